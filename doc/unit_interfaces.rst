@@ -1,0 +1,360 @@
+Unit interfaces
+===============
+
+The block is split into units that meet at the ports below. Every record type
+comes from ``mkl1_pkg``. A port named ``*_valid`` qualifies the record beside
+it. A request with a ``*_ready`` answer moves in the cycle where both are high.
+An event without ``ready`` must be taken in the cycle it is shown.
+
+Every unit takes the counts ``NumThreads``, ``NumSets``, ``NumWays``,
+``NumMshrs``, ``SbDepth``, ``MqDepth`` and ``NumWbb`` as parameters, and the
+build options where they matter. Vectors indexed by thread, way, MSHR or
+write-back buffer are sized by the package maximums, and entries past the
+build's count are held at zero.
+
+Timing words used below:
+
+- *S1 query*: the pipeline drives an address from its S1 register. The unit
+  answers combinationally from its own registers in the same cycle. The answer
+  never depends on an event shown in the same cycle.
+- *S2 event*: driven from the pipeline's S2 register in the S2 cycle. The
+  receiving unit updates its registers at the end of that cycle, so a query
+  in the next cycle sees the change.
+
+The pipeline resolves the hazard between an event in S2 and a query in S1 of
+the same cycle itself (the S2 bypass), for line state, store buffer contents,
+miss queue and MSHR matches.
+
+Pipeline (``mkl1_pipe``)
+------------------------
+
+The pipeline is the only writer of tags, data and line state. It holds the
+line-state flops (``mkl1_line_state``), the tag and data arrays, the
+read-modify-write word locks, the scrub queue and the per-thread fill capture
+registers. Its main slot takes one operation a cycle by the priority snoop
+lookup, snoop data, forced side operation, fill, eviction read, store buffer
+ownership lookup, core request, sweep and maintenance. A sweep or maintenance
+request that has waited four cycles takes the next core slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``core_req_valid_i``, ``core_req_i``, ``core_req_ppn_i``
+     - in
+     - ``core_req_t``, ``ppn_t``
+     - core request at the top ports
+   * - ``core_req_ready_o``
+     - out
+     - logic
+     - from a register, decided one cycle ahead
+   * - ``core_rsp_valid_o``, ``core_rsp_o``
+     - out
+     - ``core_rsp_t``
+     - outcome at t+3 from a register
+   * - ``outcome_valid_o``, ``outcome_o``
+     - out
+     - ``s2_outcome_t``
+     - S2 event: the outcome of every core request, one cycle before it
+       reaches the core. ``reissue`` marks a request that the pipeline
+       recognised as the re-issue of the thread's parked request.
+   * - ``thread_parked_i``
+     - in
+     - ``thread_mask_t``
+     - requests of these threads replay in S2, except a re-issue after wake
+   * - ``hold_query_set_o``, ``hold_query_ways_i``
+     - out, in
+     - ``set_idx_t``, ``way_mask_t``
+     - S1 query: held ways of the set
+   * - ``sb_fwd_thread_o``, ``sb_fwd_line_o``, ``sb_fwd_word_o``, ``sb_fwd_i``
+     - out, in
+     - ``sb_fwd_t``
+     - S1 query: newest bytes of the thread's own entries for the word, and
+       whether a store could coalesce or hits a draining entry
+   * - ``sb_full_i``, ``sb_empty_i``
+     - in
+     - ``thread_mask_t``
+     - store buffer levels from registers
+   * - ``sb_write_valid_o``, ``sb_write_o``
+     - out
+     - ``sb_write_t``
+     - S2 event: a store enters its thread's store buffer
+   * - ``sb_own_set_valid_o``, ``sb_own_set_o``
+     - out
+     - ``line_ref_t``
+     - S2 event: the line is now E or M in this way, so every entry of every
+       thread on the line becomes owned with this way
+   * - ``sb_own_clear_valid_o``, ``sb_own_clear_o``
+     - out
+     - ``line_ref_t``
+     - S2 event: the pass decided to remove or downgrade the line in this set
+       and way, so every entry on it loses its owned mark
+   * - ``sb_drain_valid_i``, ``sb_drain_i``, ``sb_drain_ready_o``
+     - in, out
+     - ``sb_drain_t``
+     - oldest owned entry offered for draining (one offer a cycle, chosen by
+       the store buffer); ``forced`` asks for a main slot
+   * - ``sb_drain_done_valid_o``, ``sb_drain_done_thread_o``, ``sb_drain_done_entry_o``
+     - out
+     - ``thread_id_t``, ``sb_idx_t``
+     - the entry's write has been performed and the entry frees
+   * - ``sb_drain_abort_valid_o``, ``sb_drain_abort_thread_o``, ``sb_drain_abort_entry_o``
+     - out
+     - ``thread_id_t``, ``sb_idx_t``
+     - an accepted drain was cancelled (its line lost ownership first); the
+       entry stays and is offered again once owned
+   * - ``sb_own_valid_i``, ``sb_own_i``, ``sb_own_ready_o``
+     - in, out
+     - ``sb_own_t``
+     - ownership lookup for an unowned entry with no request outstanding
+   * - ``sb_own_result_valid_o``, ``sb_own_result_o``
+     - out
+     - ``sb_own_t``, plus ``sb_own_result_requested_o``
+     - S2 event: the lookup ended. Owned entries are marked through
+       ``sb_own_set``. ``requested`` says a miss was sent for the line; when
+       low and not owned, the store buffer offers the entry again later.
+   * - ``miss_match_line_o``, ``miss_match_i``
+     - out, in
+     - ``line_addr_t``, ``miss_match_t``
+     - S1 query against every miss queue entry and MSHR
+   * - ``mq_room_i``, ``mq_demand_free_i``
+     - in
+     - ``thread_mask_t``
+     - the thread's miss queue can take a non-demand miss, its demand slot is
+       free (registers; the pipeline accounts for its own S2 miss)
+   * - ``miss_valid_o``, ``miss_o``
+     - out
+     - ``miss_t``
+     - S2 event: a miss, always accepted
+   * - ``wbb_match_line_o``, ``wbb_match_i``
+     - out, in
+     - ``wbb_match_t``
+     - S1 query against the write-back buffers
+   * - ``fill_valid_i``, ``fill_i``, ``fill_data_i``, ``fill_poison_i``, ``fill_ready_o``
+     - in, out
+     - ``fill_req_t``, ``line_data_t``, ``line_poison_t``
+     - install a line (or only upgrade its state when ``with_data`` is low);
+       the data stay stable until ``fill_done``
+   * - ``fill_done_valid_o``, ``fill_done_o``
+     - out
+     - ``fill_done_t``
+     - S2 event: tag, data and state are written
+   * - ``evict_valid_i``, ``evict_i``, ``evict_ready_o``
+     - in, out
+     - ``evict_pass_t``
+     - read a whole line into a write-back buffer; with ``keep`` the line
+       stays M and gets its clean-pending mark, else it becomes I (and stays
+       reserved when it was the victim of a miss)
+   * - ``evict_done_valid_o``, ``evict_done_o``
+     - out
+     - ``evict_done_t``
+     - S2 event: the line's data, corrected, with poison per word
+   * - ``snp_lookup_valid_i``, ``snp_lookup_i``, ``snp_lookup_ready_o``
+     - in, out
+     - ``snp_req_t``
+     - snoop lookup pass
+   * - ``snp_data_valid_i``, ``snp_data_i``, ``snp_data_ready_o``
+     - in, out
+     - ``snp_req_t``
+     - snoop data pass: re-checks the state in its own S2, reads the line,
+       applies the state change
+   * - ``snp_result_valid_o``, ``snp_result_o``, ``snp_line_data_o``, ``snp_line_poison_o``
+     - out
+     - ``snp_result_t``, ``line_data_t``, ``line_poison_t``
+     - S2 event: what the pass did; data valid when ``dirty`` is set on a
+       data pass
+   * - ``line_removed_valid_o``, ``line_removed_o``
+     - out
+     - ``line_ref_t``
+     - S2 event: a valid line left the array or lost E/M (snoop, eviction,
+       sweep, maintenance, parity error). Reservations on it clear.
+   * - ``rsv_set_valid_o``, ``rsv_set_thread_o``, ``rsv_set_line_o``
+     - out
+     - ``thread_id_t``, ``line_addr_t``
+     - S2 event: an LR completed with its line present
+   * - ``rsv_write_valid_o``, ``rsv_write_thread_o``, ``rsv_write_line_o``
+     - out
+     - ``thread_id_t``, ``line_addr_t``
+     - S2 event: a write to the line by this thread (drain, AMO, SC)
+   * - ``rsv_query_thread_o``, ``rsv_query_line_o``, ``rsv_query_valid_i``
+     - out, in
+     - ``thread_id_t``, ``line_addr_t``, logic
+     - S1 query for an SC
+   * - ``amo_op_o``, ``amo_size_o``, ``amo_old_o``, ``amo_operand_o``, ``amo_result_i``
+     - out, in
+     - ``amo_e``, ``size_e``, ``word_t``
+     - combinational AMO function, operands at bit 0
+   * - ``repl_set_o``, ``repl_thread_o``, ``repl_valid_ways_o``, ``repl_exclude_o``, ``repl_victim_i``, ``repl_none_i``
+     - out, in
+     - ``way_mask_t``, ``way_idx_t``, logic
+     - S1 query: victim for a miss of the thread; ``repl_none_i`` when every
+       allowed way is excluded
+   * - ``repl_touch_valid_o``, ``repl_touch_set_o``, ``repl_touch_way_o``
+     - out
+     - 
+     - S2 event: PLRU update on a hit or a fill
+   * - ``sweep_valid_i``, ``sweep_i``, ``sweep_ready_o``
+     - in, out
+     - ``maint_req_t``
+     - sweep or maintenance lookup pass
+   * - ``maint_result_valid_o``, ``maint_result_o``
+     - out
+     - ``maint_result_t``
+     - S2 event: the pass result; a clean line was invalidated (or cleaned
+       needs nothing), a dirty line was marked evicting (``need_evict``), a
+       line under an MSHR in SM_A was left alone (``skipped``)
+   * - ``state_read_set_i``, ``state_read_o``
+     - in, out
+     - ``set_idx_t``, ``line_state_t [MaxWays]``
+     - second read port of the line-state flops, for the sweep walk
+   * - ``way_disabled_i``
+     - in
+     - ``way_mask_t``
+     - ways that no new fill may target
+   * - ``cbo_valid_o``, ``cbo_thread_o``, ``cbo_i``, ``cbo_busy_i``
+     - out, in
+     - ``maint_req_t``, ``thread_mask_t``
+     - S2 event: a clean or invalidate by address handed to the maintenance
+       engine; a thread whose engine slot is busy parks with ``ParkMaint``
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - ``err_report_t``
+     - S2 event: one error report a cycle
+
+Thread control (``mkl1_thread_ctrl``)
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``outcome_valid_i``, ``outcome_i``
+     - in
+     - ``s2_outcome_t``
+     - from the pipeline
+   * - ``wake_o``
+     - out
+     - ``thread_mask_t``
+     - to ``core_wake_o``, never before the cycle of the park outcome
+   * - ``thread_parked_o``
+     - out
+     - ``thread_mask_t``
+     - to the pipeline
+   * - ``drain_urgent_o``
+     - out
+     - ``thread_mask_t``
+     - the thread is parked on its store buffer (full or drain)
+   * - ``mshr_wake_valid_i``, ``mshr_wake_i``
+     - in
+     - ``wake_t``
+     - an MSHR completed; starts the fill hold on the line
+   * - ``sb_freed_i``, ``sb_empty_i``
+     - in
+     - ``thread_mask_t``
+     - an entry freed this cycle; the store buffer is empty
+   * - ``maint_idle_i``
+     - in
+     - ``thread_mask_t``
+     - the thread has no by-address maintenance in flight
+   * - ``config_park_i``, ``quiesced_o``
+     - in, out
+     - ``thread_mask_t``
+     - park and release from the registers; parked with nothing in flight
+   * - ``miss_idle_i``
+     - in
+     - ``thread_mask_t``
+     - the thread has no miss queue entry
+   * - ``hold_query_set_i``, ``hold_query_ways_o``
+     - in, out
+     - 
+     - S1 query from the pipeline
+   * - ``hold_o``
+     - out
+     - ``hold_entry_t [HoldEntries]``
+     - the hold table, for the snoop table
+   * - ``snp_wait_valid_i``, ``snp_wait_line_i``
+     - in
+     - ``[SnoopEntries]``
+     - lines with a waiting snoop: no new hold starts on them
+
+Store buffer (``mkl1_store_buffer``)
+------------------------------------
+
+Its ports mirror the pipeline's ``sb_*`` ports, and it also drives
+``sb_freed_o``, ``sb_empty_o`` and ``sb_full_o`` and takes ``drain_urgent_i``
+from thread control. An offered drain is ``forced`` when it has waited
+``SideForceCycles`` cycles or its thread is urgent.
+
+Atomics (``mkl1_atomics``) and replacement (``mkl1_replace``)
+------------------------------------------------------------
+
+These mirror the pipeline's ``rsv_*``, ``amo_*``, ``repl_*`` and
+``line_removed`` ports. ``mkl1_replace`` also takes ``part_mask_i``
+(``way_mask_t [MaxThreads]``) and ``way_disabled_i``.
+
+Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
+---------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``miss_valid_i``, ``miss_i``, ``miss_match_line_i``, ``miss_match_o``, ``mq_room_o``, ``mq_demand_free_o``
+     - 
+     - 
+     - mirror the pipeline
+   * - ``mshr_info_o``
+     - out
+     - ``mshr_info_t [MaxMshrs]``
+     - for the fill path and the snoop table
+   * - ``req_valid_o``, ``req_o``, ``req_ready_i``
+     - out, in
+     - ``l2_send_t``
+     - L2 request to the link layer
+   * - ``evict_req_valid_o``, ``evict_req_o``, ``evict_req_ready_i``
+     - out, in
+     - ``evict_req_t``
+     - a dirty victim needs a write-back buffer
+   * - ``evict_req_done_valid_i``, ``evict_req_done_tag_i``
+     - in
+     - 
+     - the victim is in a write-back buffer
+   * - ``dat_received_valid_i``, ``dat_received_mshr_i``
+     - in
+     - 
+     - both beats of the MSHR's CompData are in a fill buffer
+   * - ``wbb_free_i``
+     - in
+     - ``logic [MaxWbb-1:0]``
+     - the buffer got its WbAck and is free
+   * - ``fill_done_valid_i``, ``fill_done_i``, ``line_removed_valid_i``, ``line_removed_i``
+     - in
+     - 
+     - from the pipeline
+   * - ``mshr_wake_valid_o``, ``mshr_wake_o``
+     - out
+     - ``wake_t``
+     - one cycle after ``fill_done``
+   * - ``miss_idle_o``
+     - out
+     - ``thread_mask_t``
+     - 
+
+Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
+-----------------------------------------------------------------
+
+They own the six L2 links and ``l1_active_o``. Toward the pipeline they
+mirror the ``snp_*``, ``fill_*``, ``evict_*`` and ``wbb_match`` ports, and
+take ``fill_done``, ``evict_done`` and ``snp_result``. Toward the MSHRs they
+mirror ``req_*``, ``evict_req_*``, ``dat_received``, ``wbb_free`` and take
+``mshr_info``. A second eviction request port (``sweep_evict_req_*``) serves
+the reconfiguration controller. They drive ``snp_wait_*`` and take ``hold_i``.
