@@ -1,0 +1,535 @@
+Marikina-L1D interface
+======================
+
+Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private data cache for an
+eight-thread core. It sits between the core's thread-select stage and the L2
+home agent. This document states what is seen at its ports and registers. It
+is written to verify from: every rule a testbench needs is given here once.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full
+     - minimal
+     - formal
+     - meaning
+   * - ``NumThreads``
+     - 8
+     - 8
+     - 2
+     - hardware threads
+   * - ``NumSets``
+     - 64
+     - 64
+     - 2
+     - sets (set index is address bits [11:6] in the full build)
+   * - ``NumWays``
+     - 8
+     - 8
+     - 2
+     - ways
+   * - ``NumMshrs``
+     - 16
+     - 16
+     - 2
+     - shared miss status holding registers
+   * - ``SbDepth``
+     - 8
+     - 8
+     - 2
+     - store buffer entries per thread
+   * - ``MqDepth``
+     - 4
+     - 4
+     - 2
+     - miss queue entries per thread
+   * - ``NumWbb``
+     - 4
+     - 4
+     - 1
+     - write-back buffers
+   * - ``EnableSecded``
+     - 1
+     - 0
+     - 0
+     - SECDED (72,64) on data words and error logging
+   * - ``EnablePartition``
+     - 1
+     - 0
+     - 0
+     - per-thread way-allocation masks
+   * - ``EnableCounters``
+     - 1
+     - 0
+     - 0
+     - performance counters
+
+Lines are 64 bytes and words 8 bytes. Physical addresses are 48 bits. All
+record types named below are packed structs of the package ``mkl1_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - the one clock; APB and the L2 links run on it
+   * - ``rst_ni``
+     - in
+     - logic
+     - active-low reset, asserted asynchronously, released synchronously
+       inside the block
+   * - ``core_req_valid_i``
+     - in
+     - logic
+     - a core request is presented
+   * - ``core_req_ready_o``
+     - out
+     - logic
+     - the block takes a presented request in this cycle; from a register
+   * - ``core_req_i``
+     - in
+     - ``core_req_t``
+     - thread, op, size, sign extension, AMO function, page offset (address
+       bits [11:0]), store data and byte mask
+   * - ``core_req_ppn_i``
+     - in
+     - ``ppn_t``
+     - physical page index (address bits [47:12]); may arrive late in the
+       request cycle
+   * - ``core_rsp_valid_o``
+     - out
+     - logic
+     - an outcome is presented; no backpressure
+   * - ``core_rsp_o``
+     - out
+     - ``core_rsp_t``
+     - thread, outcome (complete, park, replay), data, error
+   * - ``core_wake_o``
+     - out
+     - ``logic [NumThreads-1:0]``
+     - wake vector, one bit per thread, several may be set in a cycle
+   * - ``l1_active_o``
+     - out
+     - logic
+     - this block is out of reset and its links may run
+   * - ``l2_active_i``
+     - in
+     - logic
+     - the L2 side is out of reset and its links may run
+   * - ``l2_req_valid_o``, ``l2_req_o``, ``l2_req_credit_i``
+     - out, out, in
+     - ``l2_req_t``
+     - request link, L1 to L2
+   * - ``l2_rsp_valid_i``, ``l2_rsp_i``, ``l2_rsp_credit_o``
+     - in, in, out
+     - ``l2_rsp_t``
+     - response link, L2 to L1
+   * - ``l2_dat_valid_i``, ``l2_dat_i``, ``l2_dat_credit_o``
+     - in, in, out
+     - ``l2_dat_t``
+     - data link, L2 to L1, one 256-bit beat a transfer
+   * - ``l2_snp_valid_i``, ``l2_snp_i``, ``l2_snp_credit_o``
+     - in, in, out
+     - ``l2_snp_t``
+     - snoop link, L2 to L1
+   * - ``l1_rsp_valid_o``, ``l1_rsp_o``, ``l1_rsp_credit_i``
+     - out, out, in
+     - ``l1_rsp_t``
+     - response link, L1 to L2
+   * - ``l1_dat_valid_o``, ``l1_dat_o``, ``l1_dat_credit_i``
+     - out, out, in
+     - ``l1_dat_t``
+     - data link, L1 to L2, one 256-bit beat a transfer
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``, ``pwdata_i[31:0]``, ``pstrb_i[3:0]``, ``pprot_i[2:0]``
+     - in
+     - logic
+     - APB4 completer
+   * - ``pready_o``, ``prdata_o[31:0]``, ``pslverr_o``
+     - out
+     - logic
+     - APB4 completer
+   * - ``irq_o``
+     - out
+     - logic
+     - error interrupt, level
+
+Core requests
+-------------
+
+A request moves when ``core_req_valid_i`` and ``core_req_ready_o`` are both
+high at a rising edge. ``core_req_ready_o`` comes from a register, so the core
+knows one cycle ahead whether its request can be taken. The block takes at most
+one request a cycle, from any thread. A thread may have up to three requests
+in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``thread``
+     - thread ID, below ``NumThreads``
+   * - ``op``
+     - ``OpLoad``, ``OpStore``, ``OpLr``, ``OpSc``, ``OpAmo``, ``OpFence``,
+       ``OpPrefetchR``, ``OpPrefetchW``, ``OpCboClean``, ``OpCboInval``
+   * - ``size``
+     - access size for loads, LR, SC and AMOs (byte, half, word, double)
+   * - ``sign_extend``
+     - loads and LR: sign-extend the result, else zero-extend
+   * - ``amo``
+     - AMO function: swap, add, and, or, xor, min, max, minu, maxu
+   * - ``offset``
+     - address bits [11:0]; with ``core_req_ppn_i`` the 48-bit physical
+       address
+   * - ``data``
+     - store, SC and AMO data, each byte in the byte lane of its address
+       (the byte at address A is in lane A[2:0])
+   * - ``mask``
+     - store byte mask, lane-placed; any set of bytes of the word may be
+       written, and a store with an empty mask completes without effect
+
+Loads, LR, SC and AMOs whose address is not a multiple of their size are
+misaligned. They complete with the error flag and have no other effect.
+Stores never are, because their bytes come from the mask. FENCE ignores the
+address. Prefetches and CBO operations use the line address only.
+
+Outcomes
+~~~~~~~~
+
+Every accepted request gets exactly one outcome, presented on
+``core_rsp_valid_o`` and ``core_rsp_o`` three cycles after the cycle in which
+it was accepted. No outcome appears for anything else. There is no
+backpressure on outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - meaning
+   * - complete
+     - the request is done. ``data`` holds the load or LR result at bit 0,
+       sign- or zero-extended by ``size``; the old memory value for an AMO at
+       bit 0 (32-bit AMOs sign-extend it); 0 for an SC that succeeded and 1 for
+       one that failed; 0 for other ops. ``error`` marks a misaligned access or
+       data with an uncorrectable error or poison.
+   * - park
+     - the request had no effect. The thread must present no request until
+       its bit in ``core_wake_o`` has been seen, and then re-issues the same
+       request first.
+   * - replay
+     - the request had no effect and is re-issued. The core re-issues it, and
+       then its younger requests, in program order.
+
+When a request parks or replays, every younger request of the same thread
+that is already in the pipeline replays, so the core re-issues them in order.
+A request of a thread whose park outcome the core has not yet acted on also
+replays. The re-issue of a replayed request that is younger than a parked one
+waits for the wake.
+
+Each park is followed by exactly one wake of its thread. The wake bit is never
+set before the cycle in which the park outcome is presented, and may be set in
+that cycle. A wake for a thread that is not parked never appears.
+
+Reasons to park:
+
+- a load, LR or AMO that misses parks until its line is filled (an SC parks
+  only while it upgrades a shared line);
+- a store whose thread's store buffer is full and cannot coalesce parks until
+  an entry frees;
+- FENCE, LR, SC, AMO and CBO operations park until the thread's store buffer is
+  empty when it holds anything, and FENCE also until the thread's clean and
+  invalidate operations have finished;
+- a thread parked through ``THREAD_PARK`` parks at its next request and wakes
+  when it is released there.
+
+Reasons to replay: an older operation removed or downgraded the request's line
+while the request was in the pipeline (snoop, eviction, way sweep,
+maintenance); a short structural hazard, such as a word locked by a
+read-modify-write in flight or every allowed way of a set reserved; a store,
+SC or AMO to a line that is being evicted; a miss whose thread's miss queue is
+full.
+
+Memory ordering
+~~~~~~~~~~~~~~~
+
+The memory model is RVWMO. Each thread has its own store buffer. A store
+completes when it enters the buffer, and the thread's own later loads see it at
+once. Other threads and the peer cache see it only when it is written into the
+line while this cache holds the line in M, and they all see it from the same
+moment, so the cache is other-multi-copy atomic. Stores never forward from one
+thread to another.
+
+- Accesses of one thread to one address take effect in program order.
+- A load may complete before an older store of its thread to another address
+  becomes visible.
+- FENCE completes when every older store of the thread is visible and its
+  clean and invalidate operations have finished.
+- LR, SC and AMOs wait for the thread's store buffer to drain, and nothing
+  younger of the thread takes effect before them, so they act with both
+  acquire and release ordering.
+- An SC succeeds only if the thread holds a reservation on the line. An LR sets
+  it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
+  maintenance, by any write to the line from another thread (store, AMO or
+  successful SC), and by the thread's own SC. SnpShared does not clear it.
+- A prefetch completes at once, never parks and may be dropped.
+- ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
+  ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
+  is never discarded. Both complete once the block has taken them; FENCE waits
+  for them to finish.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - stores of two threads to one word
+     - their order is the order in which they become visible, which is free
+   * - a load of one thread and a store of another to one address
+     - the load returns the old or the new value; once a thread has seen a
+       value it never sees an older one
+   * - a snoop and a store drain on one line
+     - either order; a drain that loses the line waits for ownership again
+   * - a snoop and a fill of one line
+     - the home sends no snoop between CompData or Comp and CompAck; after
+       CompAck the snoop waits for the line's hold, at most 16 cycles
+   * - a snoop and an LR hold
+     - no LR hold starts while a snoop to the line waits; a started hold ends
+       within 16 cycles
+   * - misses of several threads to one line
+     - they share one MSHR and one way; a store joining a read upgrades it
+   * - a miss to a line in a write-back buffer
+     - waits until the buffer's WbAck
+   * - a store, SC or AMO to a line being evicted
+     - replays until the line has left the array
+   * - a way disable and a fill already headed for the way
+     - the fill completes, and the sweep then removes the line
+   * - two LR/SC loops on one line in this cache and the peer
+     - an LR miss asks for a shared copy, and an SC upgrades it; the first
+       upgrade to reach the home succeeds
+
+L2 links
+--------
+
+All six links carry one message per transfer, marked by ``valid``. The sender
+keeps a credit counter that starts at zero, sends only while it is above zero,
+and takes one credit per transfer. The receiver returns one credit per cycle
+with its ``credit`` pulse as its buffer frees. The data links move one
+256-bit beat per transfer. A line takes two beats, beat 0 (words 0 to 3) then
+beat 1, and the beats of one message are never interleaved with another
+message's beats on the same link, though gaps may separate them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - link
+     - receiver's credits
+     - messages
+   * - request, L1 to L2
+     - the home's choice
+     - ReadShared (S or E granted), ReadUnique (M), CleanUnique (S to M),
+       WriteBack (M, line given up), WriteClean (M, line kept)
+   * - response, L2 to L1
+     - 4
+     - Comp (CleanUnique granted), WbAck (WriteBack or WriteClean done)
+   * - data, L2 to L1
+     - 4 beats
+     - CompData with the granted state S, E or M and a poison bit per word
+   * - snoop, L2 to L1
+     - 4
+     - SnpShared (leave at most S), SnpUnique (leave I)
+   * - response, L1 to L2
+     - the home's choice
+     - SnpResp (final state I or S, data follows, was dirty), CompAck
+   * - data, L1 to L2
+     - the home's choice
+     - write-back data (``L1DatWrite``) or snoop data (``L1DatSnoop``), two
+       beats, with a poison bit per word
+
+Requests and CompData carry a transaction ID. Bit 4 clear names an MSHR and
+bit 4 set a write-back buffer. The home echoes it in Comp, CompData and WbAck,
+and CompAck carries it back. WriteBack and WriteClean send their two data beats
+after the request, and the data messages on the L1-to-L2 data link follow the
+order of the requests and snoop responses that announced them.
+
+Link activity
+~~~~~~~~~~~~~
+
+``l1_active_o`` is low while the block is in reset and rises once it can take
+traffic. ``l2_active_i`` does the same for the L2 side. While either is low,
+neither side sends a message or a credit, and both hold their credit counters
+at zero. Once both are high, each receiver returns its full credit count, one
+credit per cycle. When the block is reset while the L2 keeps running,
+``l1_active_o`` falls with ``rst_ni``. The home then ends every open
+transaction of this cache, drops messages in flight to and from it, and records
+it as holding no line, so data that only this cache held is lost, as with any
+reset. ``l2_active_i`` may fall only while the block is also being reset.
+
+The home's obligations
+~~~~~~~~~~~~~~~~~~~~~~
+
+- It handles one transaction per line at a time, and sends at most one snoop
+  per line to this cache at a time.
+- It sends no snoop for a line to this cache between its CompData or Comp for
+  that line and this cache's CompAck.
+- Every link delivers in order.
+- It sinks snoop responses, data and CompAck without waiting on any message of
+  this cache.
+- A WriteBack or WriteClean from a cache that no longer owns the line is
+  acknowledged with WbAck and its data dropped.
+- A CleanUnique from a cache that has lost its copy is answered with
+  CompData M.
+- Clean evictions are silent, so it may snoop a line that this cache no longer
+  holds. Such a snoop gets SnpResp I without data.
+
+This cache answers a snoop within 8 cycles of its arrival when the line is
+clean or absent, starts the data of a dirty line within 12 cycles, and of a
+held line within 24 cycles. It answers from its array whenever the array still
+holds the line, and from a write-back buffer only for a line that has left the
+array.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_ni`` is asserted
+asynchronously and released inside the block through a synchronizer on the
+second rising edge of ``clk_i`` after it rises. While the block is in reset,
+``core_req_ready_o``, ``core_rsp_valid_o``, ``core_wake_o``, every link
+``valid`` and ``credit`` output, ``l1_active_o``, ``pready_o`` and ``irq_o``
+are low, and no transfer is taken.
+
+After reset every line is invalid, the store buffers, miss queues, MSHRs and
+write-back buffers are empty, no thread is parked, every register holds its
+reset value and every counter is zero. ``core_req_ready_o`` may be high from
+the first cycle after the internal reset ends, and a request taken then is
+handled normally. A miss waits until the links are active and credited. APB
+transfers are taken from the first cycle after the internal reset ends.
+
+Registers
+---------
+
+The APB4 completer has 12 address bits and 32-bit registers. It answers every
+access in its access phase with no wait states. A write to a read-only or an
+unmapped address is ignored, and an access to an unmapped address sets
+``PSLVERR``. ``PSTRB`` selects the bytes written. ``PPROT`` is ignored.
+Registers of a feature that the build leaves out read as zero and ignore
+writes. The C register header in ``sw/`` gives the same map for software.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4B4C31
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - [0] SECDED, [1] partitioning, [2] counters
+   * - 0x00C
+     - ``GEOMETRY``
+     - RO
+     - [7:0] threads, [15:8] ways, [23:16] MSHRs, [31:24] log2 of the sets
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - [0] links active, [1] way change busy, [2] maintenance busy
+   * - 0x020
+     - ``WAY_ENABLE``
+     - RO
+     - [7:0] ways enabled for allocation
+   * - 0x024
+     - ``WAY_CMD``
+     - WO
+     - [2:0] way, [8] 1 to disable, 0 to enable; a write starts the change
+   * - 0x028
+     - ``WAY_STATUS``
+     - RO, [1] W1C
+     - [0] busy, [1] refused (last enabled way, or busy), [15:8] disabled
+       ways
+   * - 0x030
+     - ``THREAD_PARK``
+     - RW
+     - [7:0] threads held parked
+   * - 0x034
+     - ``THREAD_QUIESCED``
+     - RO
+     - [7:0] parked threads with nothing in flight
+   * - 0x040
+     - ``MAINT_CMD``
+     - WO
+     - [1:0] clean, invalidate or flush; [2] by address; [3] whole cache;
+       [13:8] set; [18:16] way; a write starts the operation
+   * - 0x044, 0x048
+     - ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``
+     - RW
+     - line address bits [31:6] at [31:6], and [47:32] at [15:0]
+   * - 0x04C
+     - ``MAINT_STATUS``
+     - RO
+     - [0] busy
+   * - 0x080 + 4t
+     - ``PART_MASK[t]``
+     - RW
+     - [7:0] ways thread t may allocate in (reset 0xFF)
+   * - 0x100
+     - ``ERR_STATUS``
+     - W1C
+     - [0] corrected, [1] uncorrectable, [2] tag parity, [3] poison received,
+       [4] way retired
+   * - 0x104
+     - ``ERR_IRQ_ENABLE``
+     - RW
+     - enables for the bits of ``ERR_STATUS``; ``irq_o`` is their AND, ORed
+   * - 0x108
+     - ``ERR_LOG_INFO``
+     - RO
+     - first error: [0] valid, [3:1] kind, [9:4] set, [12:10] way,
+       [15:13] word, [23:16] syndrome; cleared with ``ERR_STATUS``
+   * - 0x10C, 0x110
+     - ``ERR_LOG_ADDR_LO``, ``ERR_LOG_ADDR_HI``
+     - RO
+     - its line address, as in ``MAINT_ADDR``
+   * - 0x114
+     - ``ERR_RETIRE_THRESHOLD``
+     - RW
+     - errors in one way that retire it (0 never)
+   * - 0x120 + 4k
+     - ``ERR_COUNT[k]``
+     - RO
+     - errors of kind k
+   * - 0x140 + 4w
+     - ``ERR_WAY_COUNT[w]``
+     - RO
+     - errors in way w
+   * - 0x200
+     - ``COUNTER_CTRL``
+     - RW
+     - [0] enable, [1] clear (self-clearing)
+   * - 0x400 + 4n
+     - ``COUNTER[n]``
+     - RO
+     - performance counters, listed under Counters in the Marikina-L1D
+       architecture
