@@ -1,0 +1,242 @@
+Marikina-L1D architecture
+=========================
+
+The cache is built around one three-stage access pipeline that is the only
+writer of tags, data and line state. Every operation that reads or changes a
+line passes through it, so the pipeline is the point where coherence is
+serialized. The units around it queue work for it and act on the events it
+shows in its last stage.
+
+.. code-block:: text
+
+                 core request / outcome / wake
+                          |
+    +-----------+   +-----------+   +--------------+
+    |  thread   |<->|  access   |<->| store buffer |
+    |  control  |   | pipeline  |   |  (8 x 8)     |
+    |  holds    |   | S0 S1 S2  |   +--------------+
+    +-----------+   |  tags     |   +--------------+
+    +-----------+   |  data     |<->| atomics, LR  |
+    | replace   |<->|  state    |   | reservations |
+    | PLRU/mask |   +-----------+   +--------------+
+    +-----------+     ^   ^   ^
+          +-----------+   |   +-------------+
+          |               |                 |
+    +-----------+   +-----------+   +--------------+
+    | miss queue|-->| fill and  |<->|  coherence   |<-> L2 links (6)
+    | MSHR (16) |   | eviction  |   | snoop table  |
+    +-----------+   +-----------+   +--------------+
+    +-----------+   +-----------+   +--------------+
+    | reconfig  |   | error and |   |   APB4       |<-> APB
+    | sweeps    |   | counters  |   |  registers   |
+    +-----------+   +-----------+   +--------------+
+
+We use one clock and one reset. The reset is synchronized at the top by the
+reset synchronizer wrapper, and every unit resets its control state.
+
+Geometry
+--------
+
+Lines are 64 bytes, words 8 bytes. The set index is address bits [11:6],
+inside the 4 KiB page offset, so the virtually indexed lookup needs no alias
+handling. The tag is address bits [47:12]. A build with fewer sets takes fewer
+index bits and a wider tag.
+
+Tags sit in one array per way of 64 entries of 36 bits and a parity bit. Data
+sits in two word groups, split by address bit 3. Each group has one bank per
+way, 256 entries of 72 bits (64 data bits and 8 SECDED check bits). Word ``i``
+of a group for way ``v`` lives in bank ``(i + v) mod ways``. A core access
+reads its word for every way from all banks of its group. A line read or
+write for one way touches four banks of each group, so a fill or an eviction
+moves the whole line in one pass. Every RAM sits behind the one-port wrapper
+``mkl1_sram_sp``.
+
+Line state (MESI, and the reserved, evicting and clean-pending marks) and the
+PLRU bits are flops, read in S0 or S1 and written at the end of S2. An
+operation in S0 or S1 on the set of the operation in S2 sees S2's write through
+a bypass.
+
+Pipeline
+--------
+
+- S0: the arbiter picks one main operation and at most one side operation on a
+  bank that the main operation leaves free. Tags of all ways and the addressed
+  word of all ways are read.
+- S1: tag compare against the page index (the page index arrives late in the
+  request cycle and is first used here), way select, store buffer forwarding
+  lookup, miss queue, MSHR and write-back buffer match, hold query, ECC
+  syndrome and tag parity.
+- S2: ECC correction, byte merge, alignment, hit or miss, state and PLRU
+  update, victim reservation and the outcome, which leaves from a register in
+  the next cycle.
+
+A load accepted at t returns its data from a register at t+3.
+
+Main operations are core accesses, fills (a whole line, its tag and state),
+eviction reads (a whole line into a write-back buffer), snoop lookups, snoop
+data reads, store buffer ownership lookups, and sweep and maintenance lookups.
+Side operations use one bank: a drain write, the read half of a
+read-modify-write (partial drain, scrub), and the write half of every
+read-modify-write, AMO and SC.
+
+Main slot priority, highest first:
+
+#. snoop lookup
+#. snoop data read
+#. forced side operation
+#. fill
+#. eviction read
+#. store buffer ownership lookup
+#. core request
+#. sweep and maintenance
+
+No source starves. Snoops and fills are bounded by their link credits. The
+core request gets at least one slot in four. A sweep or maintenance request
+that has waited four cycles takes the next core slot. ``core_req_ready_o`` is
+decided a cycle ahead, so a slot taken from the core is announced by ready
+falling in the cycle before.
+
+Side operations
+~~~~~~~~~~~~~~~
+
+The write half of every read-modify-write goes into the first slot after its
+merge, so a word lock lasts about four cycles. Any other side operation that
+has waited 16 cycles, or whose thread's store buffer is full or has a FENCE or
+atomic waiting on it, is forced into a main slot. The arbiter issues no side
+operation on a set and way that a main operation in S1 or S2 reads out,
+removes or downgrades.
+
+Hazards
+~~~~~~~
+
+- A core access whose line is removed or downgraded by an older pass while it
+  is in S1 or S2 replays.
+- A store, SC or AMO that finds its line marked evicting replays until the
+  eviction read has moved the line out. A load may still hit it.
+- An access to a word locked by a read-modify-write replays.
+- A miss that matches a miss queue entry, an MSHR or the miss in S2 joins it
+  and reserves no way, so a line never has two ways.
+- When a request parks or replays, every younger request of its thread in S0
+  or S1 replays.
+
+Store buffers
+-------------
+
+Each thread has eight entries of one aligned word with a byte mask. A store
+coalesces into the thread's entry for the same word unless that entry is
+draining, and entries drain in allocation order. A load merges the newest
+bytes of its own thread's entries, and of a store of its thread in S2, over
+the array data.
+
+A store's own pass looks the line up. On a hit in E or M the entry records the
+way and is owned, and E becomes M silently. Otherwise the entry asks its
+thread's miss queue for ownership, and a fill or upgrade that makes the line E
+or M marks every entry on it owned. An owned entry with a full byte mask
+drains with one side write. A partial entry drains as a side read, merge and
+side write with the word locked between. The pass that decides to remove or
+downgrade a line clears the owned marks of every entry on it in its S2. An
+entry that loses its mark asks for ownership again through an ownership
+lookup.
+
+Misses, MSHRs and fills
+-----------------------
+
+Each thread has a miss queue of four entries: at most one demand miss (load,
+LR, AMO, SC upgrade), store ownership requests and prefetches. An entry lives
+until its MSHR completes. The 16 MSHRs are allocated one a cycle, round robin
+over threads, demand before ownership before prefetch. A prefetch allocates
+only while at least four MSHRs are free, and is dropped otherwise.
+
+A missing access reserves its victim way in its own S2: an invalid way first,
+else tree-PLRU over the ways the thread may use (partition mask, minus
+disabled, reserved and held ways and ways under an MSHR). A thread whose mask
+leaves no enabled way allocates over all enabled ways. When every allowed way
+is excluded the access replays. A clean victim is dropped silently. A dirty
+victim is marked evicting, and an eviction read moves it to a write-back
+buffer. An MSHR sends its request only once its way is reserved and any dirty
+victim is in a write-back buffer, so fill data never waits for space.
+
+Both beats of a CompData are collected in one of two fill line buffers. One
+fill pass writes data, tag and state, captures the addressed word for every
+thread parked on the line, and wakes the waiters. CompAck follows. The line is
+then held: snoops wait, and it is no victim or sweep target, until every woken
+thread has completed its re-issued access or 16 cycles have passed. A woken
+load completes from its captured word, merged with its own store buffer bytes,
+when the line has gone since.
+
+A line has at most one hold at a time, and no fill or LR hold starts on a line
+while a snoop to that line waits.
+
+When a store joins an MSHR that reads a shared copy, the MSHR upgrades: it
+sends ReadUnique if its request has not left, or else follows the shared fill
+with CleanUnique. When a snoop removes a line under an MSHR in SM_A, the way
+stays reserved and the MSHR continues as IM_D into the same way. Sweeps and
+maintenance leave such a line alone until its MSHR completes.
+
+Coherence
+---------
+
+The protocol, its transient states and the tables of every event are given in
+Marikina-L1D protocol, which the protocol models check.
+
+Snoops go into a four-entry table and are handled independently, so a snoop
+waiting on a held line never blocks a snoop to another line. A snoop lookup to
+a clean or absent line answers from its S2. A dirty hit takes a data pass that
+reads the line. The array answers whenever it holds the line. A write-back
+buffer answers only for a line that has left the array. A WriteClean keeps the
+line in M with its clean-pending mark, which every write clears, and the WbAck
+makes the line E only if it is still M with the mark set.
+
+Atomics
+-------
+
+LR, SC and AMOs wait until the thread's store buffer is empty. An LR is a load
+that asks for a shared copy on a miss and sets the thread's reservation on the
+line. After an LR completes, its line is held for up to 16 cycles or until the
+thread's SC. An SC with its reservation standing on a line in S upgrades it
+with CleanUnique, and the thread parks meanwhile. An AMO or SC reads the word
+in its own pass, computes in S2, and writes with a side write in the next slot
+with the word locked between. The AMO function covers swap, add, and, or, xor,
+min, max, minu and maxu on 32- and 64-bit words.
+
+Reconfiguration
+---------------
+
+A way disable takes the way out of the allocation mask at once, so no new fill
+targets it. A sweep then walks the sets from the flop state. Clean lines are
+invalidated with a lookup pass and dirty lines are evicted through all four
+write-back buffers. Until a line is swept, hits and snoops are served from it.
+A fill already reserved for the way completes, and the sweep comes back for
+it. The disable is done when no valid or reserved line is left in the way. The
+last enabled way cannot be disabled.
+
+Way enable, partition mask changes, thread park and release (stop the thread
+at its next request, drain its miss queue and store buffer, report it
+quiesced), and clean, invalidate and flush by set and way, by address, and of
+the whole cache use the same sweep and lookup passes. Clean and invalidate by
+address from the core are handed to the same engine, one per thread.
+
+Errors and counters
+-------------------
+
+SECDED (72,64) covers each data word. A single-bit error is corrected in the
+response and scrubbed by a locked read-modify-write. A double-bit error
+completes a load, AMO or SC with the error flag, and data sent to the L2
+carries poison. Poison also arrives on the L2-to-L1 data link. A poisoned
+word, or a merge over a word with a double-bit error, is written with a fixed
+uncorrectable check pattern, so the error survives fills, partial drains and
+AMOs. Tag parity is checked on every valid way of a lookup. A parity error on
+a clean line invalidates it. On a dirty line it is logged as uncorrectable and
+the line is invalidated. On a line under an MSHR in SM_A the tag is rewritten
+from the MSHR's address.
+
+The error unit logs the first error (kind, set, way, word, syndrome,
+address), counts errors by kind and by way, raises the interrupt, and asks for
+a way disable when a way reaches its retirement threshold.
+
+Counters
+~~~~~~~~
+
+Counters cover accesses, hits, misses, parks, wakes and replays per thread,
+and snoops, snoop data responses, fills, write-backs, MSHR merges, MSHR-full
+cycles, dropped prefetches, hold expiries and errors.
