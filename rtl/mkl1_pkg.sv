@@ -596,12 +596,6 @@ package mkl1_pkg;
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  function automatic set_idx_t line_set(line_addr_t line, int unsigned set_bits);
-    set_idx_t mask;
-    mask = set_idx_t'((1 << set_bits) - 1);
-    return set_idx_t'(line[SetIdxWidth-1:0]) & mask;
-  endfunction
-
   function automatic byte_mask_t size_mask(size_e size, logic [2:0] offset);
     byte_mask_t mask;
     unique case (size)

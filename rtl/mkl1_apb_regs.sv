@@ -1,0 +1,295 @@
+// APB4 completer holding the configuration registers and reading back status.
+`include "mkl1_assert.svh"
+
+module mkl1_apb_regs
+  import mkl1_pkg::*;
+#(
+  parameter int unsigned NumThreads = DefThreads,
+  parameter int unsigned NumSets = DefSets,
+  parameter int unsigned NumWays = DefWays,
+  parameter int unsigned NumMshrs = DefMshrs,
+  parameter bit EnableSecded = 1'b1,
+  parameter bit EnablePartition = 1'b1,
+  parameter bit EnableCounters = 1'b1,
+  parameter int unsigned NumErrKinds = 8,
+  parameter int unsigned NumCounters = 64
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic psel_i,
+  input logic penable_i,
+  input logic pwrite_i,
+  input logic [ApbAddrWidth-1:0] paddr_i,
+  input logic [ApbDataWidth-1:0] pwdata_i,
+  input logic [ApbDataWidth/8-1:0] pstrb_i,
+  input logic [2:0] pprot_i,
+  output logic pready_o,
+  output logic [ApbDataWidth-1:0] prdata_o,
+  output logic pslverr_o,
+
+  output way_mask_t part_mask_o[MaxThreads],
+  output thread_mask_t thread_park_o,
+  output logic way_cmd_valid_o,
+  output way_idx_t way_cmd_way_o,
+  output logic way_cmd_disable_o,
+  output logic maint_cmd_valid_o,
+  output maint_req_t maint_cmd_o,
+  output logic maint_cmd_whole_o,
+  output logic [4:0] err_w1c_o,
+  output logic [4:0] err_irq_enable_o,
+  output logic [15:0] retire_threshold_o,
+  output logic counter_enable_o,
+  output logic counter_clear_o,
+
+  input logic links_active_i,
+  input logic way_busy_i,
+  input logic way_refused_i,
+  input way_mask_t way_enabled_i,
+  input way_mask_t way_disabled_i,
+  input thread_mask_t quiesced_i,
+  input logic maint_busy_i,
+  input logic [4:0] err_status_i,
+  input logic err_log_valid_i,
+  input err_report_t err_log_i,
+  input logic [31:0] err_count_i[NumErrKinds],
+  input logic [31:0] err_way_count_i[MaxWays],
+  input logic [31:0] counter_i[NumCounters]
+);
+
+  localparam int unsigned StrbWidth = ApbDataWidth / 8;
+  localparam int unsigned SetBits = $clog2(NumSets);
+  localparam logic [ApbAddrWidth-1:0] PartMaskEnd = RegPartMaskBase + ApbAddrWidth'(4 * MaxThreads);
+  localparam logic [ApbAddrWidth-1:0] ErrCountEnd = RegErrCountBase + ApbAddrWidth'(4 * NumErrKinds);
+  localparam logic [ApbAddrWidth-1:0] ErrWayCountEnd = RegErrWayCountBase + ApbAddrWidth'(4 * MaxWays);
+  localparam logic [ApbAddrWidth-1:0] CounterEnd = RegCounterBase + ApbAddrWidth'(4 * NumCounters);
+  localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
+
+  // ---------------------------------------------------------------------------
+  // ACCESS DECODE
+  // ---------------------------------------------------------------------------
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  logic access;
+  logic write;
+  logic read;
+  logic [ApbAddrWidth-1:0] addr;
+  logic [ApbDataWidth-1:0] wmask;
+
+  assign access = psel_i && penable_i && live_q;
+  assign write = access && pwrite_i;
+  assign read = access && !pwrite_i;
+  assign addr = {paddr_i[ApbAddrWidth-1:2], 2'b00};
+
+  always_comb begin
+    for (int b = 0; b < StrbWidth; b++) begin
+      wmask[b*8+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  function automatic logic [ApbDataWidth-1:0] merge(logic [ApbDataWidth-1:0] old_value);
+    return (old_value & ~wmask) | (pwdata_i & wmask);
+  endfunction
+
+  logic in_part_mask;
+  logic in_err_count;
+  logic in_err_way_count;
+  logic in_counter;
+  logic [ThreadIdWidth-1:0] part_index;
+  logic [$clog2(NumErrKinds)-1:0] err_index;
+  way_idx_t err_way_index;
+  logic [$clog2(NumCounters)-1:0] counter_index;
+
+  assign in_part_mask = (addr >= RegPartMaskBase) && (addr < PartMaskEnd);
+  assign in_err_count = (addr >= RegErrCountBase) && (addr < ErrCountEnd);
+  assign in_err_way_count = (addr >= RegErrWayCountBase) && (addr < ErrWayCountEnd);
+  assign in_counter = EnableCounters && (addr >= RegCounterBase) && (addr < CounterEnd);
+  assign part_index = ThreadIdWidth'((addr - RegPartMaskBase) >> 2);
+  assign err_index = ($clog2(NumErrKinds))'((addr - RegErrCountBase) >> 2);
+  assign err_way_index = WayIdxWidth'((addr - RegErrWayCountBase) >> 2);
+  assign counter_index = ($clog2(NumCounters))'((addr - RegCounterBase) >> 2);
+
+  logic mapped;
+
+  always_comb begin
+    unique case (addr)
+      RegId, RegVersion, RegBuild, RegGeometry, RegStatus, RegWayEnable, RegWayCmd,
+      RegWayStatus, RegThreadPark, RegThreadQuiesced, RegMaintCmd, RegMaintAddrLo,
+      RegMaintAddrHi, RegMaintStatus, RegErrStatus, RegErrIrqEnable, RegErrLogInfo,
+      RegErrLogAddrLo, RegErrLogAddrHi, RegErrRetireThreshold, RegCounterCtrl:
+      mapped = 1'b1;
+      default: mapped = in_part_mask || in_err_count || in_err_way_count || in_counter;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION REGISTERS
+  // ---------------------------------------------------------------------------
+  way_mask_t part_mask_q[MaxThreads];
+  thread_mask_t thread_park_q;
+  logic [31:0] maint_addr_lo_q;
+  logic [15:0] maint_addr_hi_q;
+  logic [4:0] err_irq_enable_q;
+  logic [15:0] retire_threshold_q;
+  logic counter_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        part_mask_q[t] <= '1;
+      end
+      thread_park_q <= '0;
+      maint_addr_lo_q <= '0;
+      maint_addr_hi_q <= '0;
+      err_irq_enable_q <= '0;
+      retire_threshold_q <= '0;
+      counter_enable_q <= 1'b0;
+    end else if (write) begin
+      if (in_part_mask && EnablePartition) begin
+        part_mask_q[part_index] <= way_mask_t'(merge(32'(part_mask_q[part_index])));
+      end
+      unique case (addr)
+        RegThreadPark: begin
+          thread_park_q <= thread_mask_t'(merge(32'(thread_park_q)));
+        end
+        RegMaintAddrLo: begin
+          maint_addr_lo_q <= merge(maint_addr_lo_q) & 32'hffff_ffc0;
+        end
+        RegMaintAddrHi: begin
+          maint_addr_hi_q <= 16'(merge(32'(maint_addr_hi_q)));
+        end
+        RegErrIrqEnable: begin
+          err_irq_enable_q <= 5'(merge(32'(err_irq_enable_q)));
+        end
+        RegErrRetireThreshold: begin
+          retire_threshold_q <= 16'(merge(32'(retire_threshold_q)));
+        end
+        RegCounterCtrl: begin
+          if (EnableCounters) begin
+            counter_enable_q <= merge(32'(counter_enable_q))[0];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : gen_part_mask
+    if (EnablePartition && t < NumThreads) begin : gen_on
+      assign part_mask_o[t] = part_mask_q[t] & BuildWays;
+    end else begin : gen_off
+      assign part_mask_o[t] = BuildWays;
+    end
+  end
+
+  assign thread_park_o = thread_park_q & thread_mask_t'((1 << NumThreads) - 1);
+  assign err_irq_enable_o = EnableSecded ? err_irq_enable_q : '0;
+  assign retire_threshold_o = EnableSecded ? retire_threshold_q : '0;
+  assign counter_enable_o = counter_enable_q;
+
+  // ---------------------------------------------------------------------------
+  // COMMAND PULSES
+  // ---------------------------------------------------------------------------
+  logic [31:0] wdata_full;
+  assign wdata_full = pwdata_i & wmask;
+
+  assign way_cmd_valid_o = write && (addr == RegWayCmd);
+  assign way_cmd_way_o = way_idx_t'(wdata_full[2:0]);
+  assign way_cmd_disable_o = wdata_full[8];
+
+  assign maint_cmd_valid_o = write && (addr == RegMaintCmd);
+  assign maint_cmd_whole_o = wdata_full[3];
+
+  always_comb begin
+    maint_cmd_o = '0;
+    maint_cmd_o.by_addr = wdata_full[2];
+    maint_cmd_o.kind = maint_kind_e'(wdata_full[1:0]);
+    maint_cmd_o.line = line_addr_t'({maint_addr_hi_q, maint_addr_lo_q[31:LineOffsetWidth]});
+    maint_cmd_o.set = set_idx_t'(wdata_full[13:8]) & set_idx_t'((1 << SetBits) - 1);
+    maint_cmd_o.way = way_idx_t'(wdata_full[18:16]);
+  end
+
+  assign err_w1c_o = (write && (addr == RegErrStatus)) ? wdata_full[4:0] : '0;
+  assign counter_clear_o = write && (addr == RegCounterCtrl) && wdata_full[1] && EnableCounters;
+
+  // ---------------------------------------------------------------------------
+  // READ BACK
+  // ---------------------------------------------------------------------------
+  logic [ApbDataWidth-1:0] rdata;
+  logic way_refused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_refused_q <= 1'b0;
+    end else if (way_refused_i) begin
+      way_refused_q <= 1'b1;
+    end else if (write && (addr == RegWayStatus) && wdata_full[1]) begin
+      way_refused_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    unique case (addr)
+      RegId: rdata = BlockId;
+      RegVersion: rdata = BlockVersion;
+      RegBuild: rdata = {29'd0, EnableCounters, EnablePartition, EnableSecded};
+      RegGeometry: rdata = {8'(SetBits), 8'(NumMshrs), 8'(NumWays), 8'(NumThreads)};
+      RegStatus: rdata = {29'd0, maint_busy_i, way_busy_i, links_active_i};
+      RegWayEnable: rdata = 32'(way_enabled_i);
+      RegWayStatus: rdata = {16'd0, way_disabled_i, 6'd0, way_refused_q, way_busy_i};
+      RegThreadPark: rdata = 32'(thread_park_q);
+      RegThreadQuiesced: rdata = 32'(quiesced_i);
+      RegMaintAddrLo: rdata = maint_addr_lo_q;
+      RegMaintAddrHi: rdata = 32'(maint_addr_hi_q);
+      RegMaintStatus: rdata = {31'd0, maint_busy_i};
+      RegErrStatus: rdata = EnableSecded ? 32'(err_status_i) : '0;
+      RegErrIrqEnable: rdata = 32'(err_irq_enable_o);
+      RegErrLogInfo: begin
+        if (EnableSecded) begin
+          rdata = {8'd0, err_log_i.syndrome, err_log_i.word, err_log_i.way, err_log_i.set,
+                   err_log_i.kind, err_log_valid_i};
+        end
+      end
+      RegErrLogAddrLo: rdata = EnableSecded ? {err_log_i.line[25:0], 6'd0} : '0;
+      RegErrLogAddrHi: rdata = EnableSecded ? 32'(err_log_i.line[LineAddrWidth-1:26]) : '0;
+      RegErrRetireThreshold: rdata = 32'(retire_threshold_o);
+      RegCounterCtrl: rdata = {31'd0, counter_enable_q};
+      default: begin
+        if (in_part_mask) begin
+          rdata = 32'(part_mask_o[part_index]);
+        end else if (in_err_count) begin
+          rdata = EnableSecded ? err_count_i[err_index] : '0;
+        end else if (in_err_way_count) begin
+          rdata = EnableSecded ? err_way_count_i[err_way_index] : '0;
+        end else if (in_counter) begin
+          rdata = counter_i[counter_index];
+        end
+      end
+    endcase
+  end
+
+  // No wait states. The completer answers no access until its reset has ended.
+  assign pready_o = access && live_q;
+  assign prdata_o = read ? rdata : '0;
+  assign pslverr_o = access && !mapped;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], wdata_full[31:19], wdata_full[15:14], wdata_full[7:5]};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(penable_needs_psel, penable_i |-> psel_i)
+  `MKL1_ASSERT(setup_before_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `MKL1_ASSERT(pslverr_only_when_ready, pslverr_o |-> pready_o)
+
+endmodule

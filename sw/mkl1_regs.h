@@ -1,0 +1,70 @@
+/* Marikina-L1D register map, as seen on its APB4 port. */
+#ifndef MKL1_REGS_H
+#define MKL1_REGS_H
+
+#define MKL1_ID                   0x000u
+#define MKL1_VERSION              0x004u
+#define MKL1_BUILD                0x008u
+#define MKL1_GEOMETRY             0x00Cu
+#define MKL1_STATUS               0x010u
+#define MKL1_WAY_ENABLE           0x020u
+#define MKL1_WAY_CMD              0x024u
+#define MKL1_WAY_STATUS           0x028u
+#define MKL1_THREAD_PARK          0x030u
+#define MKL1_THREAD_QUIESCED      0x034u
+#define MKL1_MAINT_CMD            0x040u
+#define MKL1_MAINT_ADDR_LO        0x044u
+#define MKL1_MAINT_ADDR_HI        0x048u
+#define MKL1_MAINT_STATUS         0x04Cu
+#define MKL1_PART_MASK(t)         (0x080u + 4u * (t))
+#define MKL1_ERR_STATUS           0x100u
+#define MKL1_ERR_IRQ_ENABLE       0x104u
+#define MKL1_ERR_LOG_INFO         0x108u
+#define MKL1_ERR_LOG_ADDR_LO      0x10Cu
+#define MKL1_ERR_LOG_ADDR_HI      0x110u
+#define MKL1_ERR_RETIRE_THRESHOLD 0x114u
+#define MKL1_ERR_COUNT(k)         (0x120u + 4u * (k))
+#define MKL1_ERR_WAY_COUNT(w)     (0x140u + 4u * (w))
+#define MKL1_COUNTER_CTRL         0x200u
+#define MKL1_COUNTER(n)           (0x400u + 4u * (n))
+
+#define MKL1_ID_VALUE             0x4D4B4C31u
+
+/* BUILD */
+#define MKL1_BUILD_SECDED         (1u << 0)
+#define MKL1_BUILD_PARTITION      (1u << 1)
+#define MKL1_BUILD_COUNTERS       (1u << 2)
+
+/* STATUS */
+#define MKL1_STATUS_LINKS_ACTIVE  (1u << 0)
+#define MKL1_STATUS_WAY_BUSY      (1u << 1)
+#define MKL1_STATUS_MAINT_BUSY    (1u << 2)
+
+/* WAY_CMD and WAY_STATUS */
+#define MKL1_WAY_CMD_WAY(w)       ((w) & 0x7u)
+#define MKL1_WAY_CMD_DISABLE      (1u << 8)
+#define MKL1_WAY_STATUS_BUSY      (1u << 0)
+#define MKL1_WAY_STATUS_REFUSED   (1u << 1)
+#define MKL1_WAY_STATUS_DISABLED(v) (((v) >> 8) & 0xFFu)
+
+/* MAINT_CMD */
+#define MKL1_MAINT_CLEAN          0x0u
+#define MKL1_MAINT_INVAL          0x1u
+#define MKL1_MAINT_FLUSH          0x2u
+#define MKL1_MAINT_BY_ADDR        (1u << 2)
+#define MKL1_MAINT_WHOLE          (1u << 3)
+#define MKL1_MAINT_SET(s)         (((s) & 0x3Fu) << 8)
+#define MKL1_MAINT_WAY(w)         (((w) & 0x7u) << 16)
+
+/* ERR_STATUS and ERR_IRQ_ENABLE */
+#define MKL1_ERR_CORRECTED        (1u << 0)
+#define MKL1_ERR_UNCORRECTABLE    (1u << 1)
+#define MKL1_ERR_TAG_PARITY       (1u << 2)
+#define MKL1_ERR_POISON_IN        (1u << 3)
+#define MKL1_ERR_WAY_RETIRED      (1u << 4)
+
+/* COUNTER_CTRL */
+#define MKL1_COUNTER_ENABLE       (1u << 0)
+#define MKL1_COUNTER_CLEAR        (1u << 1)
+
+#endif
