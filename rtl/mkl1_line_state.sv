@@ -1,0 +1,126 @@
+// Line-state flops with the S2 write bypassed into both read ports.
+`include "mkl1_assert.svh"
+
+module mkl1_line_state
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumSets = DefSets,
+    parameter int unsigned NumWays = DefWays
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pipeline read in S1
+    input  set_idx_t                  rd_set_i,
+    output line_state_t [MaxWays-1:0] rd_state_o,
+
+    // Sweep walk
+    input  set_idx_t                  sweep_set_i,
+    output line_state_t [MaxWays-1:0] sweep_state_o,
+
+    // S2 write
+    input logic        wr_valid_i,
+    input set_idx_t    wr_set_i,
+    input way_idx_t    wr_way_i,
+    input line_state_t wr_state_i,
+
+    // A side write makes the line M and clears its clean-pending mark
+    input logic     side_write_valid_i,
+    input set_idx_t side_write_set_i,
+    input way_idx_t side_write_way_i,
+
+    // WbAck of a WriteClean: M with the clean-pending mark becomes E
+    input logic     clean_ack_valid_i,
+    input set_idx_t clean_ack_set_i,
+    input way_idx_t clean_ack_way_i
+);
+
+  line_state_t [MaxWays-1:0] state_q[NumSets];
+  line_state_t [MaxWays-1:0] state_d[NumSets];
+
+  // NEXT STATE
+  // The S2 write is applied first. A side write in the same cycle still marks
+  // the line written, and a clean acknowledgement only acts on a line that is
+  // still M with the mark set.
+  function automatic line_state_t side_written(line_state_t state);
+    line_state_t result;
+    result = state;
+    if (state.mesi inside {MesiE, MesiM}) begin
+      result.mesi = MesiM;
+      result.clean_pending = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic line_state_t clean_acked(line_state_t state);
+    line_state_t result;
+    result = state;
+    if (state.mesi == MesiM && state.clean_pending) begin
+      result.mesi = MesiE;
+      result.clean_pending = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic line_state_t next_state(line_state_t state, set_idx_t set, way_idx_t way);
+    line_state_t result;
+    result = state;
+    if (wr_valid_i && wr_set_i == set && wr_way_i == way) begin
+      result = wr_state_i;
+    end
+    if (side_write_valid_i && side_write_set_i == set && side_write_way_i == way) begin
+      result = side_written(result);
+    end
+    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way) begin
+      result = clean_acked(result);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      for (int unsigned way = 0; way < MaxWays; way++) begin
+        if (way < NumWays) begin
+          state_d[set][way] = next_state(state_q[set][way], set_idx_t'(set), way_idx_t'(way));
+        end else begin
+          state_d[set][way] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        state_q[set] <= '0;
+      end
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // READ PORTS
+  always_comb begin
+    for (int unsigned way = 0; way < MaxWays; way++) begin
+      rd_state_o[way] = '0;
+      sweep_state_o[way] = '0;
+      if (way < NumWays) begin
+        rd_state_o[way] = next_state(state_q[set_index(rd_set_i)][way], rd_set_i, way_idx_t'(way));
+        sweep_state_o[way] =
+            next_state(state_q[set_index(sweep_set_i)][way], sweep_set_i, way_idx_t'(way));
+      end
+    end
+  end
+
+  function automatic int unsigned set_index(set_idx_t set);
+    return int'(set) & (NumSets - 1);
+  endfunction
+
+  // ASSERTIONS
+  `MKL1_ASSERT(LineStateWriteInRange,
+               wr_valid_i |-> (int'(wr_set_i) < NumSets && int'(wr_way_i) < NumWays))
+  `MKL1_ASSERT(
+      LineStateReservedInvalid,
+      wr_valid_i && wr_state_i.reserved |-> wr_state_i.mesi == MesiI || wr_state_i.evicting)
+
+endmodule
