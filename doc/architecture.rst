@@ -240,3 +240,42 @@ Counters
 Counters cover accesses, hits, misses, parks, wakes and replays per thread,
 and snoops, snoop data responses, fills, write-backs, MSHR merges, MSHR-full
 cycles, dropped prefetches, hold expiries and errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - event
+   * - 0 + t
+     - accesses taken from thread t
+   * - 8 + t
+     - hits of thread t
+   * - 16 + t
+     - misses of thread t
+   * - 24 + t
+     - parks of thread t
+   * - 32 + t
+     - wakes of thread t
+   * - 40 + t
+     - replays of thread t
+   * - 48
+     - snoops received
+   * - 49
+     - snoop responses with data
+   * - 50
+     - fills
+   * - 51
+     - write-backs sent
+   * - 52
+     - misses merged into an MSHR
+   * - 53
+     - cycles with every MSHR busy
+   * - 54
+     - dropped prefetches
+   * - 55
+     - holds ended by their time limit
+   * - 56
+     - errors of every kind
+
+Counters saturate at no value. They wrap at 32 bits, count only while
+``COUNTER_CTRL`` enables them, and clear together.

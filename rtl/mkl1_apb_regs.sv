@@ -10,9 +10,7 @@ module mkl1_apb_regs
   parameter int unsigned NumMshrs = DefMshrs,
   parameter bit EnableSecded = 1'b1,
   parameter bit EnablePartition = 1'b1,
-  parameter bit EnableCounters = 1'b1,
-  parameter int unsigned NumErrKinds = 8,
-  parameter int unsigned NumCounters = 64
+  parameter bit EnableCounters = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,

@@ -559,6 +559,30 @@ package mkl1_pkg;
     line_addr_t line;
   } err_report_t;
 
+  // Performance events of one cycle
+  typedef struct packed {
+    thread_mask_t access;
+    thread_mask_t hit;
+    thread_mask_t miss;
+    thread_mask_t park;
+    thread_mask_t wake;
+    thread_mask_t replay;
+    logic snoop;
+    logic snoop_data;
+    logic fill;
+    logic writeback;
+    logic mshr_merge;
+    logic mshr_full;
+    logic prefetch_drop;
+    logic hold_expiry;
+    logic error;
+  } perf_events_t;
+
+  localparam int unsigned PerThreadEventKinds = 6;
+  localparam int unsigned GlobalEvents = 9;
+  localparam int unsigned NumCounters = PerThreadEventKinds * MaxThreads + GlobalEvents;
+  localparam int unsigned NumErrKinds = 8;
+
   // ---------------------------------------------------------------------------
   // APB REGISTER MAP
   // ---------------------------------------------------------------------------
