@@ -1,0 +1,540 @@
+// Way disable and enable sweeps, cache maintenance and clean or invalidate by address.
+`include "mkl1_assert.svh"
+
+module mkl1_reconfig
+  import mkl1_pkg::*;
+#(
+  parameter int unsigned NumThreads = DefThreads,
+  parameter int unsigned NumSets = DefSets,
+  parameter int unsigned NumWays = DefWays
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Register commands
+  input logic way_cmd_valid_i,
+  input way_idx_t way_cmd_way_i,
+  input logic way_cmd_disable_i,
+  input logic maint_cmd_valid_i,
+  input maint_req_t maint_cmd_i,
+  input logic maint_cmd_whole_i,
+
+  // Retirement requests from the error unit
+  input logic retire_valid_i,
+  input way_idx_t retire_way_i,
+  output logic retire_ready_o,
+  output logic retire_done_o,
+
+  // Status
+  output logic way_busy_o,
+  output logic way_refused_o,
+  output way_mask_t way_enabled_o,
+  output way_mask_t way_disabled_o,
+  output logic maint_busy_o,
+  output way_mask_t alloc_disabled_o,
+
+  // Sweep and maintenance passes
+  output logic sweep_valid_o,
+  output maint_req_t sweep_o,
+  input logic sweep_ready_i,
+  input logic maint_result_valid_i,
+  input maint_result_t maint_result_i,
+  output set_idx_t state_read_set_o,
+  input line_state_t state_read_i[MaxWays],
+
+  // Write-back buffer requests
+  output logic sweep_evict_req_valid_o,
+  output evict_req_t sweep_evict_req_o,
+  input logic sweep_evict_req_ready_i,
+  input logic sweep_evict_req_done_valid_i,
+  input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
+
+  // Clean and invalidate by address from the core
+  input logic cbo_valid_i,
+  input thread_id_t cbo_thread_i,
+  input maint_req_t cbo_i,
+  output thread_mask_t cbo_busy_o,
+  output thread_mask_t maint_idle_o
+);
+
+  localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
+  localparam int unsigned PassFifoDepth = 4;
+  localparam int unsigned PassPtrWidth = $clog2(PassFifoDepth);
+  localparam int unsigned EvictFifoDepth = 4;
+  localparam int unsigned EvictPtrWidth = $clog2(EvictFifoDepth);
+  localparam int unsigned EvictCntWidth = 6;
+  localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
+  localparam thread_mask_t BuildThreads = thread_mask_t'((1 << NumThreads) - 1);
+  // Tags of write-back requests: the top bit marks the walker, else a thread
+  localparam int unsigned WalkTagBit = MshrIdxWidth;
+
+  typedef enum logic [1:0] {
+    OpIdle = 2'd0,
+    OpWaySweep = 2'd1,
+    OpMaintOne = 2'd2,
+    OpMaintAll = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    logic from_cbo;
+    thread_id_t thread;
+    maint_kind_e kind;
+  } pass_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // WAY MASKS AND COMMANDS
+  // ---------------------------------------------------------------------------
+  op_e op_q;
+  maint_req_t op_req_q;
+  way_mask_t off_q;
+  way_mask_t gone_q;
+  logic op_retire_q;
+  logic op_finish;
+
+  logic take_way_cmd;
+  logic take_retire;
+  logic disable_ok;
+  way_idx_t disable_way;
+  logic start_disable;
+  logic start_maint;
+
+  assign take_retire = retire_valid_i && (op_q == OpIdle) && !way_cmd_valid_i && !maint_cmd_valid_i;
+  assign take_way_cmd = way_cmd_valid_i;
+  assign disable_way = take_way_cmd ? way_cmd_way_i : retire_way_i;
+
+  // The last enabled way stays, and a way already off needs no sweep.
+  always_comb begin
+    way_mask_t remaining;
+    remaining = BuildWays & ~off_q;
+    remaining[disable_way] = 1'b0;
+    disable_ok = (op_q == OpIdle) && (32'(disable_way) < NumWays) && !off_q[disable_way]
+                 && (remaining != '0);
+  end
+
+  assign start_disable = ((take_way_cmd && way_cmd_disable_i) || take_retire) && disable_ok;
+  assign start_maint = maint_cmd_valid_i && (op_q == OpIdle) && !take_way_cmd;
+  assign retire_ready_o = take_retire;
+  assign way_refused_o = (take_way_cmd && way_cmd_disable_i && !disable_ok)
+                         || (take_way_cmd && !way_cmd_disable_i && op_q == OpWaySweep)
+                         || (maint_cmd_valid_i && !start_maint)
+                         || (take_retire && !disable_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q <= OpIdle;
+      op_req_q <= '0;
+      off_q <= '0;
+      gone_q <= '0;
+      op_retire_q <= 1'b0;
+    end else begin
+      if (start_disable) begin
+        op_q <= OpWaySweep;
+        op_req_q <= '0;
+        op_req_q.kind <= MaintInval;
+        op_req_q.way <= disable_way;
+        off_q[disable_way] <= 1'b1;
+        op_retire_q <= take_retire && !take_way_cmd;
+      end else if (take_way_cmd && !way_cmd_disable_i && op_q != OpWaySweep) begin
+        off_q[way_cmd_way_i] <= 1'b0;
+        gone_q[way_cmd_way_i] <= 1'b0;
+      end else if (start_maint) begin
+        op_q <= maint_cmd_whole_i ? OpMaintAll : OpMaintOne;
+        op_req_q <= maint_cmd_i;
+      end else if (op_finish) begin
+        if (op_q == OpWaySweep) begin
+          gone_q[op_req_q.way] <= 1'b1;
+        end
+        op_q <= OpIdle;
+        op_retire_q <= 1'b0;
+      end
+    end
+  end
+
+  assign retire_done_o = op_finish && (op_q == OpWaySweep) && op_retire_q;
+  assign way_busy_o = (op_q == OpWaySweep);
+  assign maint_busy_o = (op_q == OpMaintOne) || (op_q == OpMaintAll);
+  assign alloc_disabled_o = off_q & BuildWays;
+  assign way_enabled_o = ~off_q & BuildWays;
+  assign way_disabled_o = gone_q & BuildWays;
+
+  // ---------------------------------------------------------------------------
+  // CORE CLEAN AND INVALIDATE SLOTS
+  // ---------------------------------------------------------------------------
+  thread_mask_t cbo_valid_q;
+  thread_mask_t cbo_evict_q;
+  maint_req_t cbo_req_q[MaxThreads];
+  thread_mask_t cbo_issue;
+  thread_mask_t cbo_done;
+  thread_mask_t cbo_retry;
+  thread_mask_t cbo_evict_set;
+  thread_mask_t cbo_evict_clear;
+  thread_mask_t cbo_inflight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbo_valid_q <= '0;
+      cbo_evict_q <= '0;
+      cbo_inflight_q <= '0;
+      for (int t = 0; t < MaxThreads; t++) begin
+        cbo_req_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (cbo_valid_i && cbo_thread_i == thread_id_t'(t) && !cbo_valid_q[t]) begin
+          cbo_valid_q[t] <= 1'b1;
+          cbo_req_q[t] <= cbo_i;
+        end else if (cbo_done[t]) begin
+          cbo_valid_q[t] <= 1'b0;
+        end
+        if (cbo_issue[t]) begin
+          cbo_inflight_q[t] <= 1'b1;
+        end else if (cbo_done[t] || cbo_retry[t]) begin
+          cbo_inflight_q[t] <= 1'b0;
+        end
+        if (cbo_evict_set[t]) begin
+          cbo_evict_q[t] <= 1'b1;
+        end else if (cbo_evict_clear[t]) begin
+          cbo_evict_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cbo_busy_o = (cbo_valid_q | cbo_evict_q) & BuildThreads;
+  assign maint_idle_o = ~(cbo_valid_q | cbo_evict_q) & BuildThreads;
+
+  // ---------------------------------------------------------------------------
+  // WALKER
+  // ---------------------------------------------------------------------------
+  // The walker reads the line-state flops a set at a time and issues a pass
+  // only for a way that holds a line. A reserved way or a skipped line makes
+  // it walk again once the passes and write-backs of this walk have drained.
+  logic [SetBits-1:0] walk_set_q;
+  way_idx_t walk_way_q;
+  logic walk_again_q;
+  logic walk_end_q;
+  logic walk_active;
+  line_state_t walk_state;
+  logic walk_wants;
+  logic walk_pending;
+  logic walk_issue;
+  logic walk_step;
+  logic walk_last;
+  logic walk_drained;
+  logic walk_restart;
+
+  assign walk_active = (op_q != OpIdle) && !walk_end_q;
+  assign state_read_set_o = set_idx_t'(walk_set_q);
+  assign walk_state = state_read_i[walk_way_q];
+
+  always_comb begin
+    walk_wants = 1'b0;
+    walk_pending = walk_state.reserved || walk_state.evicting;
+    unique case (op_q)
+      OpWaySweep: walk_wants = (walk_state.mesi != MesiI) && !walk_state.evicting;
+      OpMaintOne, OpMaintAll: begin
+        if (op_req_q.kind == MaintClean) begin
+          walk_wants = (walk_state.mesi == MesiM) && !walk_state.clean_pending
+                       && !walk_state.evicting;
+          walk_pending = 1'b0;
+        end else begin
+          walk_wants = (walk_state.mesi != MesiI) && !walk_state.evicting;
+          walk_pending = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // A maintenance pass by address or by set and way is issued as it stands.
+  logic one_shot;
+  assign one_shot = (op_q == OpMaintOne);
+
+  always_comb begin
+    walk_last = 1'b0;
+    unique case (op_q)
+      OpWaySweep: walk_last = (32'(walk_set_q) == NumSets - 1);
+      OpMaintAll: walk_last = (32'(walk_set_q) == NumSets - 1) && (32'(walk_way_q) == NumWays - 1);
+      default: walk_last = 1'b1;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // PASS ISSUE
+  // ---------------------------------------------------------------------------
+  thread_mask_t cbo_ready;
+  thread_id_t cbo_pick;
+  logic cbo_any;
+  thread_id_t cbo_rr_q;
+  logic pass_fifo_full;
+  logic evict_room;
+
+  assign cbo_ready = cbo_valid_q & ~cbo_inflight_q & ~cbo_evict_q & BuildThreads;
+
+  always_comb begin
+    cbo_any = 1'b0;
+    cbo_pick = '0;
+    for (int k = 0; k < MaxThreads; k++) begin
+      thread_id_t t;
+      t = thread_id_t'(32'(cbo_rr_q) + 32'(k));
+      if (!cbo_any && cbo_ready[t]) begin
+        cbo_any = 1'b1;
+        cbo_pick = t;
+      end
+    end
+  end
+
+  logic issue_cbo;
+  pass_tag_t issue_tag;
+
+  always_comb begin
+    sweep_valid_o = 1'b0;
+    sweep_o = '0;
+    issue_cbo = 1'b0;
+    issue_tag = '0;
+    if (!pass_fifo_full && evict_room) begin
+      if (cbo_any) begin
+        sweep_valid_o = 1'b1;
+        sweep_o = cbo_req_q[cbo_pick];
+        sweep_o.by_addr = 1'b1;
+        issue_cbo = 1'b1;
+        issue_tag.from_cbo = 1'b1;
+        issue_tag.thread = cbo_pick;
+        issue_tag.kind = cbo_req_q[cbo_pick].kind;
+      end else if (walk_active && (one_shot || walk_wants)) begin
+        sweep_valid_o = 1'b1;
+        sweep_o = op_req_q;
+        if (!one_shot) begin
+          sweep_o.by_addr = 1'b0;
+          sweep_o.set = set_idx_t'(walk_set_q);
+          sweep_o.way = walk_way_q;
+        end
+        issue_tag.kind = op_req_q.kind;
+      end
+    end
+  end
+
+  assign walk_issue = sweep_valid_o && sweep_ready_i && !issue_cbo;
+  assign walk_step = walk_active && !issue_cbo && (walk_issue || (!one_shot && !walk_wants));
+
+  always_comb begin
+    cbo_issue = '0;
+    if (sweep_valid_o && sweep_ready_i && issue_cbo) begin
+      cbo_issue[cbo_pick] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PASSES IN FLIGHT
+  // ---------------------------------------------------------------------------
+  pass_tag_t pass_tag_q[PassFifoDepth];
+  logic [PassPtrWidth:0] pass_count_q;
+  logic [PassPtrWidth-1:0] pass_head_q;
+  logic [PassPtrWidth-1:0] pass_tail_q;
+  logic pass_push;
+  logic pass_pop;
+  pass_tag_t result_tag;
+
+  assign pass_push = sweep_valid_o && sweep_ready_i;
+  assign pass_pop = maint_result_valid_i;
+  assign pass_fifo_full = (32'(pass_count_q) == PassFifoDepth);
+  assign result_tag = pass_tag_q[pass_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_count_q <= '0;
+      pass_head_q <= '0;
+      pass_tail_q <= '0;
+      for (int k = 0; k < PassFifoDepth; k++) begin
+        pass_tag_q[k] <= '0;
+      end
+    end else begin
+      if (pass_push) begin
+        pass_tag_q[pass_tail_q] <= issue_tag;
+        pass_tail_q <= pass_tail_q + 1'b1;
+      end
+      if (pass_pop) begin
+        pass_head_q <= pass_head_q + 1'b1;
+      end
+      pass_count_q <= pass_count_q + (PassPtrWidth + 1)'(pass_push) - (PassPtrWidth + 1)'(pass_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESULTS
+  // ---------------------------------------------------------------------------
+  logic evict_push;
+  evict_req_t evict_entry;
+
+  always_comb begin
+    cbo_done = '0;
+    cbo_retry = '0;
+    cbo_evict_set = '0;
+    evict_push = 1'b0;
+    evict_entry = '0;
+    if (maint_result_valid_i) begin
+      evict_entry.set = maint_result_i.set;
+      evict_entry.way = maint_result_i.way;
+      evict_entry.line = maint_result_i.line;
+      evict_entry.keep = (result_tag.kind == MaintClean);
+      if (result_tag.from_cbo) begin
+        evict_entry.src = EvictMaint;
+        evict_entry.tag = (MshrIdxWidth + 1)'(result_tag.thread);
+        if (maint_result_i.skipped) begin
+          cbo_retry[result_tag.thread] = 1'b1;
+        end else begin
+          cbo_done[result_tag.thread] = 1'b1;
+          if (maint_result_i.need_evict) begin
+            evict_push = 1'b1;
+            cbo_evict_set[result_tag.thread] = 1'b1;
+          end
+        end
+      end else begin
+        evict_entry.src = (op_q == OpWaySweep) ? EvictSweep : EvictMaint;
+        evict_entry.tag = (MshrIdxWidth + 1)'(1 << WalkTagBit);
+        evict_push = maint_result_i.need_evict;
+      end
+    end
+  end
+
+  always_comb begin
+    cbo_evict_clear = '0;
+    if (sweep_evict_req_done_valid_i && !sweep_evict_req_done_tag_i[WalkTagBit]) begin
+      cbo_evict_clear[sweep_evict_req_done_tag_i[ThreadIdWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbo_rr_q <= '0;
+    end else if (cbo_issue != '0) begin
+      cbo_rr_q <= cbo_pick + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE-BACK QUEUE
+  // ---------------------------------------------------------------------------
+  // The queue has room for every pass in flight, so a result never waits.
+  evict_req_t evict_q[EvictFifoDepth];
+  logic [EvictPtrWidth:0] evict_count_q;
+  logic [EvictPtrWidth-1:0] evict_head_q;
+  logic [EvictPtrWidth-1:0] evict_tail_q;
+  logic evict_pop;
+  logic [EvictCntWidth-1:0] walk_evicts_q;
+  logic walk_evict_done;
+
+  assign evict_room = (32'(evict_count_q) + 32'(pass_count_q) + 32'(pass_push) < EvictFifoDepth);
+  assign sweep_evict_req_valid_o = (evict_count_q != '0);
+  assign sweep_evict_req_o = evict_q[evict_head_q];
+  assign evict_pop = sweep_evict_req_valid_o && sweep_evict_req_ready_i;
+  assign walk_evict_done = sweep_evict_req_done_valid_i && sweep_evict_req_done_tag_i[WalkTagBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_count_q <= '0;
+      evict_head_q <= '0;
+      evict_tail_q <= '0;
+      walk_evicts_q <= '0;
+      for (int k = 0; k < EvictFifoDepth; k++) begin
+        evict_q[k] <= '0;
+      end
+    end else begin
+      if (evict_push) begin
+        evict_q[evict_tail_q] <= evict_entry;
+        evict_tail_q <= evict_tail_q + 1'b1;
+      end
+      if (evict_pop) begin
+        evict_head_q <= evict_head_q + 1'b1;
+      end
+      evict_count_q <= evict_count_q + (EvictPtrWidth + 1)'(evict_push) - (EvictPtrWidth + 1)'(evict_pop);
+      walk_evicts_q <= walk_evicts_q
+                       + EvictCntWidth'(evict_push && !result_tag.from_cbo)
+                       - EvictCntWidth'(walk_evict_done);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALK PROGRESS
+  // ---------------------------------------------------------------------------
+  logic walk_result_again;
+  assign walk_result_again = maint_result_valid_i && !result_tag.from_cbo
+                             && (maint_result_i.skipped || maint_result_i.need_evict);
+
+  logic walker_in_flight;
+  always_comb begin
+    walker_in_flight = 1'b0;
+    for (int k = 0; k < PassFifoDepth; k++) begin
+      if (32'(k) < 32'(pass_count_q)) begin
+        if (!pass_tag_q[PassPtrWidth'(32'(pass_head_q) + 32'(k))].from_cbo) begin
+          walker_in_flight = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic walk_result_any;
+  assign walk_result_any = maint_result_valid_i && !result_tag.from_cbo;
+  assign walk_drained = walk_end_q && !walker_in_flight && !walk_result_any
+                        && (walk_evicts_q == '0) && !evict_push;
+
+  // A way sweep walks until a walk finds nothing to do. A maintenance walk runs
+  // once, and again only for lines it had to skip.
+  assign walk_restart = walk_drained && walk_again_q;
+  assign op_finish = walk_drained && !walk_again_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_set_q <= '0;
+      walk_way_q <= '0;
+      walk_again_q <= 1'b0;
+      walk_end_q <= 1'b0;
+    end else begin
+      if (start_disable) begin
+        walk_set_q <= '0;
+        walk_way_q <= disable_way;
+        walk_again_q <= 1'b0;
+        walk_end_q <= 1'b0;
+      end else if (start_maint) begin
+        walk_set_q <= maint_cmd_whole_i ? '0 : SetBits'(maint_cmd_i.set);
+        walk_way_q <= maint_cmd_whole_i ? '0 : maint_cmd_i.way;
+        walk_again_q <= 1'b0;
+        walk_end_q <= 1'b0;
+      end else if (walk_restart) begin
+        walk_set_q <= '0;
+        walk_way_q <= (op_q == OpWaySweep) ? op_req_q.way : '0;
+        walk_again_q <= 1'b0;
+        walk_end_q <= 1'b0;
+      end else begin
+        if (walk_step) begin
+          if (walk_last) begin
+            walk_end_q <= 1'b1;
+          end else if (op_q == OpMaintAll && 32'(walk_way_q) != NumWays - 1) begin
+            walk_way_q <= walk_way_q + 1'b1;
+          end else begin
+            walk_way_q <= (op_q == OpMaintAll) ? '0 : walk_way_q;
+            walk_set_q <= walk_set_q + 1'b1;
+          end
+          if (walk_pending && op_q == OpWaySweep) begin
+            walk_again_q <= 1'b1;
+          end
+        end
+        if (walk_result_again && (op_q == OpWaySweep || maint_result_i.skipped)) begin
+          walk_again_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic unused_result;
+  assign unused_result = ^{maint_result_i.hit, maint_result_i.old_state};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(result_has_pass, maint_result_valid_i |-> (pass_count_q != '0))
+  `MKL1_ASSERT(evict_queue_no_overflow, evict_push |-> (32'(evict_count_q) < EvictFifoDepth || evict_pop))
+  `MKL1_ASSERT(last_way_stays, (alloc_disabled_o & BuildWays) != BuildWays)
+  `MKL1_ASSERT(walk_evicts_no_underflow, walk_evict_done |-> (walk_evicts_q != '0 || evict_push))
+
+endmodule
