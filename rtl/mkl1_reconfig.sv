@@ -424,7 +424,7 @@ module mkl1_reconfig
   logic [EvictCntWidth-1:0] walk_evicts_q;
   logic walk_evict_done;
 
-  assign evict_room = (32'(evict_count_q) + 32'(pass_count_q) + 32'(pass_push) < EvictFifoDepth);
+  assign evict_room = (32'(evict_count_q) + 32'(pass_count_q) < EvictFifoDepth);
   assign sweep_evict_req_valid_o = (evict_count_q != '0);
   assign sweep_evict_req_o = evict_q[evict_head_q];
   assign evict_pop = sweep_evict_req_valid_o && sweep_evict_req_ready_i;
