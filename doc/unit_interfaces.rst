@@ -358,3 +358,30 @@ take ``fill_done``, ``evict_done`` and ``snp_result``. Toward the MSHRs they
 mirror ``req_*``, ``evict_req_*``, ``dat_received``, ``wbb_free`` and take
 ``mshr_info``. A second eviction request port (``sweep_evict_req_*``) serves
 the reconfiguration controller. They drive ``snp_wait_*`` and take ``hold_i``.
+
+Reconfiguration (``mkl1_reconfig``)
+-----------------------------------
+
+It drives the pipeline's ``sweep_*`` and ``state_read_set`` ports, the fill
+path's ``sweep_evict_req_*`` port (tags with bit 4 set belong to the walker,
+others name the thread of a core clean or invalidate), ``alloc_disabled_o``
+(to ``way_disabled_i`` of the pipeline and the replacement unit), and
+``cbo_busy_o`` and ``maint_idle_o``. It takes the pipeline's ``cbo_*`` event.
+
+- The pipeline gives exactly one ``maint_result`` for every accepted sweep
+  pass, in the order the passes were accepted.
+- A pass on a line that is already marked evicting, or under an MSHR in SM_A,
+  reports ``skipped`` and changes nothing.
+- ``MaintClean`` on a dirty line reports ``need_evict`` and leaves the line M
+  without the evicting mark, since the write-back buffer keeps it (WriteClean).
+  ``MaintInval`` and ``MaintFlush`` on a dirty line mark it evicting and report
+  ``need_evict``. On a clean line they invalidate it.
+- The walker skips a way whose state is invalid, and walks the way again while
+  it finds a reserved or evicting line there.
+
+Error and status (``mkl1_err_status``) and registers (``mkl1_apb_regs``)
+----------------------------------------------------------------------
+
+The error unit takes the pipeline's ``err_*`` event and ``perf_events_t`` from
+the top, which gathers each field from the unit that sees the event. It asks
+the reconfiguration controller for a way disable through ``retire_*``.
