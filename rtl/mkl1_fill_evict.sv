@@ -1,0 +1,749 @@
+// Fill line buffers, write-back buffers and the paths that feed them.
+module mkl1_fill_evict
+  import mkl1_pkg::*;
+#(
+    // Every unit takes the same count parameters, so some go unused here.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NumThreads = DefThreads,
+    parameter int unsigned NumSets    = DefSets,
+    parameter int unsigned NumWays    = DefWays,
+    parameter int unsigned NumMshrs   = DefMshrs,
+    parameter int unsigned SbDepth    = DefSbDepth,
+    parameter int unsigned MqDepth    = DefMqDepth,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned NumWbb     = DefWbb
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Response and data links from the L2
+    input  logic                         rsp_in_valid_i,
+    input  l2_rsp_t                      rsp_in_i,
+    output logic    [CreditCntWidth-1:0] rsp_in_free_o,
+    input  logic                         dat_in_valid_i,
+    input  l2_dat_t                      dat_in_i,
+    output logic    [CreditCntWidth-1:0] dat_in_free_o,
+
+    // MSHRs
+    input  mshr_info_t                  mshr_info_i           [MaxMshrs],
+    input  logic                        evict_req_valid_i,
+    input  evict_req_t                  evict_req_i,
+    output logic                        evict_req_ready_o,
+    output logic                        evict_req_done_valid_o,
+    output logic       [MshrIdxWidth:0] evict_req_done_tag_o,
+    output logic                        dat_received_valid_o,
+    output mshr_idx_t                   dat_received_mshr_o,
+    output logic       [    MaxWbb-1:0] wbb_free_o,
+
+    // Reconfiguration controller
+    input  logic                        sweep_evict_req_valid_i,
+    input  evict_req_t                  sweep_evict_req_i,
+    output logic                        sweep_evict_req_ready_o,
+    output logic                        sweep_evict_req_done_valid_o,
+    output logic       [MshrIdxWidth:0] sweep_evict_req_done_tag_o,
+
+    // Pipeline
+    output logic         fill_valid_o,
+    output fill_req_t    fill_o,
+    output line_data_t   fill_data_o,
+    output line_poison_t fill_poison_o,
+    input  logic         fill_ready_i,
+    input  logic         fill_done_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // set, way and grant are the pipeline's
+    input  fill_done_t   fill_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         evict_valid_o,
+    output evict_pass_t  evict_o,
+    input  logic         evict_ready_i,
+    input  logic         evict_done_valid_i,
+    input  evict_done_t  evict_done_i,
+    input  line_addr_t   wbb_match_line_i,
+    output wbb_match_t   wbb_match_o,
+    input  logic         line_removed_valid_i,
+    input  line_ref_t    line_removed_i,
+    output logic         clean_ack_valid_o,
+    output line_ref_t    clean_ack_o,
+    input  logic         clean_ack_ready_i,
+
+    // Request and response senders
+    output logic    wreq_valid_o,
+    output l2_req_t wreq_o,
+    input  logic    wreq_ready_i,
+    output logic    ack_valid_o,
+    output l1_rsp_t ack_o,
+    input  logic    ack_ready_i,
+
+    // Write-back data read port, shared by write data and snoop answers
+    input  wbb_idx_t     wbb_read_idx_i,
+    input  logic         wbb_read_beat_i,
+    output line_addr_t   wbb_read_line_o,
+    output beat_data_t   wbb_read_data_o,
+    output beat_poison_t wbb_read_poison_o,
+    input  logic         wdat_done_valid_i,
+    input  wbb_idx_t     wdat_done_wbb_i,
+
+    // Snoop answers from a write-back buffer
+    input  wbb_idx_t   wbb_query_idx_i,
+    input  line_addr_t wbb_query_line_i,
+    output logic       wbb_can_give_o,
+    input  logic       wbb_take_valid_i,
+    input  logic       wbb_release_valid_i,
+    input  wbb_idx_t   wbb_release_idx_i
+);
+
+  `include "mkl1_assert.svh"
+
+  localparam int unsigned AckDepth = 4;
+  localparam int unsigned AckIdxWidth = 2;
+  localparam int unsigned RspDepth = L2RspCredits;
+  localparam int unsigned RspIdxWidth = 2;
+  localparam int unsigned InstallSources = FillBuffers + 1;
+
+  typedef logic [FillBufIdxWidth-1:0] fill_buf_idx_t;
+  typedef logic [MshrIdxWidth:0] evict_tag_t;
+
+  typedef enum logic [1:0] {
+    FbFree,
+    FbCollect,
+    FbReady,
+    FbInstall
+  } fb_state_e;
+
+  typedef enum logic [2:0] {
+    WbFree,
+    WbWaitPass,
+    WbReading,
+    WbLoaded,
+    WbCleanAck
+  } wb_state_e;
+
+  typedef struct packed {
+    mshr_idx_t  mshr;
+    line_addr_t line;
+  } ack_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // FILL BUFFERS
+  // ---------------------------------------------------------------------------
+  fb_state_e [FillBuffers-1:0] fb_state_d, fb_state_q;
+  mshr_idx_t [FillBuffers-1:0] fb_mshr_q;
+  mesi_e     [FillBuffers-1:0] fb_grant_q;
+  logic [FillBuffers-1:0][BeatsPerLine-1:0] fb_beats_d, fb_beats_q;
+  line_data_t   [FillBuffers-1:0] fb_data_q;
+  line_poison_t [FillBuffers-1:0] fb_poison_q;
+
+  logic beat_hit, beat_alloc;
+  fill_buf_idx_t beat_buf;
+  mshr_idx_t     beat_mshr;
+  logic          beat_completes;
+  logic          dat_received_q;
+  mshr_idx_t     dat_received_mshr_q;
+
+  assign beat_mshr = mshr_idx_t'(dat_in_i.txn[MshrIdxWidth-1:0]);
+
+  // Find the buffer collecting this transaction, else a free one
+  always_comb begin
+    beat_hit   = 1'b0;
+    beat_alloc = 1'b0;
+    beat_buf   = '0;
+    for (int b = FillBuffers - 1; b >= 0; b--) begin
+      if (fb_state_q[b] == FbFree) begin
+        beat_alloc = 1'b1;
+        beat_buf   = fill_buf_idx_t'(b);
+      end
+    end
+    for (int b = FillBuffers - 1; b >= 0; b--) begin
+      if (fb_state_q[b] == FbCollect && fb_mshr_q[b] == beat_mshr) begin
+        beat_hit = 1'b1;
+        beat_buf = fill_buf_idx_t'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    beat_completes = 1'b0;
+    if (dat_in_valid_i && (beat_hit || beat_alloc)) begin
+      beat_completes = beat_hit ? &(fb_beats_q[beat_buf] | (BeatsPerLine'(1) << dat_in_i.beat))
+                                : 1'b0;
+    end
+  end
+
+  // Credits of the data link are counted in beats
+  always_comb begin
+    logic [CreditCntWidth-1:0] stored;
+    stored = '0;
+    for (int b = 0; b < FillBuffers; b++) begin
+      unique case (fb_state_q[b])
+        FbFree:    stored = stored;
+        FbCollect: stored = stored + CreditCntWidth'($countones(fb_beats_q[b]));
+        default:   stored = stored + CreditCntWidth'(BeatsPerLine);
+      endcase
+    end
+    dat_in_free_o = CreditCntWidth'(L2DatCredits) - stored;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESPONSE QUEUE
+  // ---------------------------------------------------------------------------
+  l2_rsp_t [RspDepth-1:0] rq_q;
+  logic [RspIdxWidth-1:0] rq_head_q, rq_tail_q;
+  logic    [RspIdxWidth:0] rq_count_q;
+  l2_rsp_t                 rq_head;
+  logic                    rq_nonempty;
+  logic                    rq_head_wback;
+  logic                    rq_head_comp;
+  logic                    rq_pop;
+
+  assign rq_head       = rq_q[rq_head_q];
+  assign rq_nonempty   = rq_count_q != '0;
+  assign rq_head_wback = rq_nonempty && rq_head.op == RspWbAck;
+  assign rq_head_comp  = rq_nonempty && rq_head.op == RspComp;
+  assign rsp_in_free_o = CreditCntWidth'(RspDepth) - CreditCntWidth'(rq_count_q);
+
+  // ---------------------------------------------------------------------------
+  // INSTALL REQUESTS
+  // ---------------------------------------------------------------------------
+  // One install is in the pipeline at a time, so fill_data_o can follow the
+  // buffer in flight until its fill_done.
+  logic [InstallSources-1:0] inst_cand;
+  logic [InstallSources-1:0] inst_pick;
+  logic [InstallSources-1:0] inst_sel_q, inst_sel;
+  logic          [InstallSources-1:0] inst_prio_q;
+  logic                               inst_presenting_q;
+  logic                               install_busy_q;
+  fill_buf_idx_t                      inflight_buf_q;
+  logic                               inflight_data_q;
+  logic                               install_ok;
+  logic                               install_fire;
+  fill_buf_idx_t                      sel_buf;
+  logic                               sel_comp;
+  mshr_idx_t                          sel_mshr;
+  fill_buf_idx_t                      data_buf;
+  logic          [     AckIdxWidth:0] ack_count_q;
+
+  always_comb begin
+    for (int b = 0; b < FillBuffers; b++) inst_cand[b] = fb_state_q[b] == FbReady;
+    inst_cand[FillBuffers] = rq_head_comp;
+  end
+
+  // Rotating priority: the source after the last one served goes first
+  always_comb begin
+    logic found;
+    logic [1:0] idx;
+    inst_pick = '0;
+    found     = 1'b0;
+    for (int step = 0; step < InstallSources; step++) begin
+      for (int s = 0; s < InstallSources; s++) begin
+        idx = 2'((s + step) % InstallSources);
+        if (inst_prio_q[s] && inst_cand[idx] && !found) begin
+          inst_pick[idx] = 1'b1;
+          found          = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign inst_sel = inst_presenting_q ? inst_sel_q : inst_pick;
+  assign install_ok = !install_busy_q && (32'(ack_count_q) < AckDepth);
+  assign fill_valid_o = install_ok && (|inst_sel);
+  assign install_fire = fill_valid_o && fill_ready_i;
+
+  always_comb begin
+    sel_comp = inst_sel[FillBuffers];
+    sel_buf  = '0;
+    for (int b = 0; b < FillBuffers; b++) begin
+      if (inst_sel[b]) sel_buf = fill_buf_idx_t'(b);
+    end
+    sel_mshr = sel_comp ? mshr_idx_t'(rq_head.txn[MshrIdxWidth-1:0]) : fb_mshr_q[sel_buf];
+  end
+
+  always_comb begin
+    fill_o.mshr      = sel_mshr;
+    fill_o.buffer    = sel_buf;
+    fill_o.with_data = !sel_comp;
+    fill_o.line      = mshr_info_i[sel_mshr].line;
+    fill_o.way       = mshr_info_i[sel_mshr].way;
+    fill_o.grant     = sel_comp ? MesiM : fb_grant_q[sel_buf];
+  end
+
+  assign data_buf      = install_busy_q ? inflight_buf_q : sel_buf;
+  assign fill_data_o   = fb_data_q[data_buf];
+  assign fill_poison_o = fb_poison_q[data_buf];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_sel_q        <= '0;
+      inst_prio_q       <= InstallSources'(1);
+      inst_presenting_q <= 1'b0;
+      install_busy_q    <= 1'b0;
+      inflight_buf_q    <= '0;
+      inflight_data_q   <= 1'b0;
+    end else begin
+      inst_presenting_q <= fill_valid_o && !fill_ready_i;
+      if (fill_valid_o) inst_sel_q <= inst_sel;
+      if (install_fire) begin
+        inst_prio_q     <= {inst_sel[InstallSources-2:0], inst_sel[InstallSources-1]};
+        install_busy_q  <= 1'b1;
+        inflight_buf_q  <= sel_buf;
+        inflight_data_q <= !sel_comp;
+      end else if (fill_done_valid_i) begin
+        install_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Fill buffer state
+  always_comb begin
+    fb_state_d = fb_state_q;
+    fb_beats_d = fb_beats_q;
+    if (dat_in_valid_i && (beat_hit || beat_alloc)) begin
+      fb_beats_d[beat_buf] = (beat_hit ? fb_beats_q[beat_buf] : '0)
+                             | (BeatsPerLine'(1) << dat_in_i.beat);
+      fb_state_d[beat_buf] = beat_completes ? FbReady : FbCollect;
+    end
+    if (install_fire && !sel_comp) fb_state_d[sel_buf] = FbInstall;
+    if (fill_done_valid_i && inflight_data_q) begin
+      fb_state_d[inflight_buf_q] = FbFree;
+      fb_beats_d[inflight_buf_q] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_state_q          <= {FillBuffers{FbFree}};
+      fb_beats_q          <= '0;
+      fb_mshr_q           <= '0;
+      fb_grant_q          <= {FillBuffers{MesiI}};
+      dat_received_q      <= 1'b0;
+      dat_received_mshr_q <= '0;
+    end else begin
+      fb_state_q     <= fb_state_d;
+      fb_beats_q     <= fb_beats_d;
+      dat_received_q <= beat_completes;
+      if (beat_completes) dat_received_mshr_q <= beat_mshr;
+      if (dat_in_valid_i && (beat_hit || beat_alloc)) begin
+        fb_mshr_q[beat_buf]  <= beat_mshr;
+        fb_grant_q[beat_buf] <= dat_in_i.grant;
+      end
+    end
+  end
+
+  // Line data needs no reset, its valid bits are in fb_beats_q
+  always_ff @(posedge clk_i) begin
+    if (dat_in_valid_i && (beat_hit || beat_alloc)) begin
+      for (int h = 0; h < BeatsPerLine; h++) begin
+        if (dat_in_i.beat == 1'(h)) begin
+          fb_data_q[beat_buf][h*BeatWidth+:BeatWidth]         <= dat_in_i.data;
+          fb_poison_q[beat_buf][h*WordsPerBeat+:WordsPerBeat] <= dat_in_i.poison;
+        end
+      end
+    end
+  end
+
+  assign dat_received_valid_o = dat_received_q;
+  assign dat_received_mshr_o  = dat_received_mshr_q;
+
+  // ---------------------------------------------------------------------------
+  // COMPACK QUEUE
+  // ---------------------------------------------------------------------------
+  ack_entry_t [AckDepth-1:0] ack_q;
+  logic [AckIdxWidth-1:0] ack_head_q, ack_tail_q;
+  logic ack_push, ack_pop;
+
+  assign ack_push    = fill_done_valid_i;
+  assign ack_valid_o = ack_count_q != '0;
+  assign ack_pop     = ack_valid_o && ack_ready_i;
+
+  always_comb begin
+    ack_o              = '0;
+    ack_o.op           = L1RspCompAck;
+    ack_o.line         = ack_q[ack_head_q].line;
+    ack_o.txn          = txn_id_t'(ack_q[ack_head_q].mshr);
+    ack_o.final_state  = MesiI;
+    ack_o.data_follows = 1'b0;
+    ack_o.dirty        = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q       <= '0;
+      ack_head_q  <= '0;
+      ack_tail_q  <= '0;
+      ack_count_q <= '0;
+    end else begin
+      if (ack_push) begin
+        ack_q[ack_tail_q].mshr <= fill_done_i.mshr;
+        ack_q[ack_tail_q].line <= fill_done_i.line;
+        ack_tail_q             <= ack_tail_q + 1'b1;
+      end
+      if (ack_pop) ack_head_q <= ack_head_q + 1'b1;
+      ack_count_q <= ack_count_q + (AckIdxWidth + 1)'(ack_push) - (AckIdxWidth + 1)'(ack_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE-BACK BUFFERS
+  // ---------------------------------------------------------------------------
+  wb_state_e [MaxWbb-1:0] wb_state_d, wb_state_q;
+  logic         [MaxWbb-1:0] wb_keep_q;
+  logic         [MaxWbb-1:0] wb_sweep_q;
+  evict_tag_t   [MaxWbb-1:0] wb_tag_q;
+  set_idx_t     [MaxWbb-1:0] wb_set_q;
+  way_idx_t     [MaxWbb-1:0] wb_way_q;
+  line_addr_t   [MaxWbb-1:0] wb_line_q;
+  line_data_t   [MaxWbb-1:0] wb_data_q;
+  line_poison_t [MaxWbb-1:0] wb_poison_q;
+  logic [MaxWbb-1:0] wb_req_sent_d, wb_req_sent_q;  // WriteBack or WriteClean sent
+  logic [MaxWbb-1:0] wb_dat_sent_d, wb_dat_sent_q;  // both data beats sent
+  logic [MaxWbb-1:0] wb_acked_d, wb_acked_q;
+  logic [MaxWbb-1:0] wb_given_d, wb_given_q;  // a snoop took the data
+  logic [MaxWbb-1:0] wb_pinned_d, wb_pinned_q;  // snoop data still being sent
+  logic [MaxWbb-1:0] wb_removed_d, wb_removed_q;  // kept line left its way
+  logic     [MaxWbb-1:0] wb_freed;
+  logic     [MaxWbb-1:0] wbb_free_q;
+
+  // Buffer grant
+  logic                  free_found;
+  wbb_idx_t              free_idx;
+  logic                  sweep_turn_q;
+  logic grant_victim, grant_sweep;
+  /* verilator lint_off UNUSEDSIGNAL */  // the source is known from the port
+  evict_req_t grant_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int w = MaxWbb - 1; w >= 0; w--) begin
+      if (w < NumWbb && wb_state_q[w] == WbFree) begin
+        free_found = 1'b1;
+        free_idx   = wbb_idx_t'(w);
+      end
+    end
+  end
+
+  assign evict_req_ready_o = free_found && !(sweep_evict_req_valid_i && sweep_turn_q);
+  assign sweep_evict_req_ready_o = free_found && !(evict_req_valid_i && !sweep_turn_q);
+  assign grant_victim = evict_req_valid_i && evict_req_ready_o;
+  assign grant_sweep = sweep_evict_req_valid_i && sweep_evict_req_ready_o;
+  assign grant_req = grant_sweep ? sweep_evict_req_i : evict_req_i;
+
+  // Eviction read pass, held steady until the pipeline takes it
+  logic     ev_cand_found;
+  wbb_idx_t ev_cand;
+  logic     ev_presenting_q;
+  wbb_idx_t ev_sel_q, ev_sel;
+  logic ev_fire;
+
+  always_comb begin
+    ev_cand_found = 1'b0;
+    ev_cand       = '0;
+    for (int w = MaxWbb - 1; w >= 0; w--) begin
+      if (wb_state_q[w] == WbWaitPass) begin
+        ev_cand_found = 1'b1;
+        ev_cand       = wbb_idx_t'(w);
+      end
+    end
+  end
+
+  assign ev_sel = ev_presenting_q ? ev_sel_q : ev_cand;
+  assign evict_valid_o = ev_presenting_q || ev_cand_found;
+  assign ev_fire = evict_valid_o && evict_ready_i;
+
+  always_comb begin
+    evict_o.wbb  = ev_sel;
+    evict_o.set  = wb_set_q[ev_sel];
+    evict_o.way  = wb_way_q[ev_sel];
+    evict_o.keep = wb_keep_q[ev_sel];
+  end
+
+  // Request send
+  logic     wreq_found;
+  wbb_idx_t wreq_idx;
+
+  always_comb begin
+    wreq_found = 1'b0;
+    wreq_idx   = '0;
+    for (int w = MaxWbb - 1; w >= 0; w--) begin
+      if (wb_state_q[w] == WbLoaded && !wb_req_sent_q[w]) begin
+        wreq_found = 1'b1;
+        wreq_idx   = wbb_idx_t'(w);
+      end
+    end
+  end
+
+  assign wreq_valid_o = wreq_found;
+
+  always_comb begin
+    wreq_o      = '0;
+    wreq_o.op   = wb_keep_q[wreq_idx] ? ReqWriteClean : ReqWriteBack;
+    wreq_o.line = wb_line_q[wreq_idx];
+    wreq_o.txn  = txn_id_t'({1'b1, (TxnIdWidth - 1)'(wreq_idx)});
+  end
+
+  // WriteClean acknowledgement pass, held steady like the eviction pass
+  logic     ca_cand_found;
+  wbb_idx_t ca_cand;
+  logic     ca_presenting_q;
+  wbb_idx_t ca_sel_q, ca_sel;
+  logic ca_fire;
+
+  always_comb begin
+    ca_cand_found = 1'b0;
+    ca_cand       = '0;
+    for (int w = MaxWbb - 1; w >= 0; w--) begin
+      if (wb_state_q[w] == WbCleanAck) begin
+        ca_cand_found = 1'b1;
+        ca_cand       = wbb_idx_t'(w);
+      end
+    end
+  end
+
+  assign ca_sel = ca_presenting_q ? ca_sel_q : ca_cand;
+  assign clean_ack_valid_o = ca_presenting_q || ca_cand_found;
+  assign ca_fire = clean_ack_valid_o && clean_ack_ready_i;
+
+  always_comb begin
+    clean_ack_o.line = wb_line_q[ca_sel];
+    clean_ack_o.set  = wb_set_q[ca_sel];
+    clean_ack_o.way  = wb_way_q[ca_sel];
+  end
+
+  // Snoop answers
+  wbb_idx_t rsp_wbb;
+
+  assign wbb_can_give_o = wb_state_q[wbb_query_idx_i] == WbLoaded
+                          && !wb_keep_q[wbb_query_idx_i]
+                          && !wb_given_q[wbb_query_idx_i]
+                          && wb_line_q[wbb_query_idx_i] == wbb_query_line_i;
+
+  assign rsp_wbb = wbb_idx_t'(rq_head.txn[WbbIdxWidth-1:0]);
+
+  // Buffer state
+  always_comb begin
+    wb_state_d    = wb_state_q;
+    wb_req_sent_d = wb_req_sent_q;
+    wb_dat_sent_d = wb_dat_sent_q;
+    wb_acked_d    = wb_acked_q;
+    wb_given_d    = wb_given_q;
+    wb_pinned_d   = wb_pinned_q;
+    wb_removed_d  = wb_removed_q;
+    wb_freed      = '0;
+
+    if (grant_victim || grant_sweep) begin
+      wb_state_d[free_idx]    = WbWaitPass;
+      wb_req_sent_d[free_idx] = 1'b0;
+      wb_dat_sent_d[free_idx] = 1'b0;
+      wb_acked_d[free_idx]    = 1'b0;
+      wb_given_d[free_idx]    = 1'b0;
+      wb_pinned_d[free_idx]   = 1'b0;
+      wb_removed_d[free_idx]  = 1'b0;
+    end
+
+    if (ev_fire) wb_state_d[ev_sel] = WbReading;
+
+    // A line that was no longer dirty at its read needs no write-back
+    if (evict_done_valid_i) begin
+      if (evict_done_i.dirty) begin
+        wb_state_d[evict_done_i.wbb] = WbLoaded;
+      end else begin
+        wb_state_d[evict_done_i.wbb] = WbFree;
+        wb_freed[evict_done_i.wbb]   = 1'b1;
+      end
+    end
+
+    if (wreq_valid_o && wreq_ready_i) wb_req_sent_d[wreq_idx] = 1'b1;
+    if (wdat_done_valid_i) wb_dat_sent_d[wdat_done_wbb_i] = 1'b1;
+    if (rq_head_wback) wb_acked_d[rsp_wbb] = 1'b1;
+
+    if (wbb_take_valid_i) begin
+      wb_given_d[wbb_query_idx_i]  = 1'b1;
+      wb_pinned_d[wbb_query_idx_i] = 1'b1;
+    end
+    if (wbb_release_valid_i) wb_pinned_d[wbb_release_idx_i] = 1'b0;
+
+    if (line_removed_valid_i) begin
+      for (int w = 0; w < MaxWbb; w++) begin
+        if (wb_state_q[w] != WbFree && wb_keep_q[w] && wb_line_q[w] == line_removed_i.line
+            && wb_set_q[w] == line_removed_i.set && wb_way_q[w] == line_removed_i.way) begin
+          wb_removed_d[w] = 1'b1;
+        end
+      end
+    end
+
+    // A buffer ends once acknowledged, its data is out and no snoop still
+    // reads it. A WriteClean first asks the pipeline to make the line E.
+    for (int w = 0; w < MaxWbb; w++) begin
+      if (wb_state_q[w] == WbLoaded && wb_acked_q[w] && wb_dat_sent_q[w] && !wb_pinned_q[w]
+          && !(wbb_take_valid_i && wbb_query_idx_i == wbb_idx_t'(w))) begin
+        if (wb_keep_q[w] && !wb_removed_d[w]) begin
+          wb_state_d[w] = WbCleanAck;
+        end else begin
+          wb_state_d[w] = WbFree;
+          wb_freed[w]   = 1'b1;
+        end
+      end
+    end
+
+    if (ca_fire) begin
+      wb_state_d[ca_sel] = WbFree;
+      wb_freed[ca_sel]   = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_state_q      <= {MaxWbb{WbFree}};
+      wb_req_sent_q   <= '0;
+      wb_dat_sent_q   <= '0;
+      wb_acked_q      <= '0;
+      wb_given_q      <= '0;
+      wb_pinned_q     <= '0;
+      wb_removed_q    <= '0;
+      wb_keep_q       <= '0;
+      wb_sweep_q      <= '0;
+      wb_tag_q        <= '0;
+      wb_set_q        <= '0;
+      wb_way_q        <= '0;
+      wb_line_q       <= '0;
+      wbb_free_q      <= '0;
+      sweep_turn_q    <= 1'b0;
+      ev_presenting_q <= 1'b0;
+      ev_sel_q        <= '0;
+      ca_presenting_q <= 1'b0;
+      ca_sel_q        <= '0;
+    end else begin
+      wb_state_q      <= wb_state_d;
+      wb_req_sent_q   <= wb_req_sent_d;
+      wb_dat_sent_q   <= wb_dat_sent_d;
+      wb_acked_q      <= wb_acked_d;
+      wb_given_q      <= wb_given_d;
+      wb_pinned_q     <= wb_pinned_d;
+      wb_removed_q    <= wb_removed_d;
+      wbb_free_q      <= wb_freed;
+      ev_presenting_q <= evict_valid_o && !evict_ready_i;
+      ev_sel_q        <= ev_sel;
+      ca_presenting_q <= clean_ack_valid_o && !clean_ack_ready_i;
+      ca_sel_q        <= ca_sel;
+      if (grant_victim || grant_sweep) begin
+        sweep_turn_q         <= grant_victim;
+        wb_keep_q[free_idx]  <= grant_req.keep;
+        wb_sweep_q[free_idx] <= grant_sweep;
+        wb_tag_q[free_idx]   <= grant_req.tag;
+        wb_set_q[free_idx]   <= grant_req.set;
+        wb_way_q[free_idx]   <= grant_req.way;
+        wb_line_q[free_idx]  <= grant_req.line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evict_done_valid_i && evict_done_i.dirty) begin
+      wb_data_q[evict_done_i.wbb]   <= evict_done_i.data;
+      wb_poison_q[evict_done_i.wbb] <= evict_done_i.poison;
+    end
+  end
+
+  assign wbb_free_o = wbb_free_q;
+
+  // Eviction done, to the port that asked
+  logic       ev_done_q;
+  logic       ev_done_sweep_q;
+  evict_tag_t ev_done_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_done_q       <= 1'b0;
+      ev_done_sweep_q <= 1'b0;
+      ev_done_tag_q   <= '0;
+    end else begin
+      ev_done_q <= evict_done_valid_i;
+      if (evict_done_valid_i) begin
+        ev_done_sweep_q <= wb_sweep_q[evict_done_i.wbb];
+        ev_done_tag_q   <= wb_tag_q[evict_done_i.wbb];
+      end
+    end
+  end
+
+  assign evict_req_done_valid_o       = ev_done_q && !ev_done_sweep_q;
+  assign evict_req_done_tag_o         = ev_done_tag_q;
+  assign sweep_evict_req_done_valid_o = ev_done_q && ev_done_sweep_q;
+  assign sweep_evict_req_done_tag_o   = ev_done_tag_q;
+
+  // S1 match
+  always_comb begin
+    wbb_match_o = '0;
+    for (int w = MaxWbb - 1; w >= 0; w--) begin
+      if (wb_state_q[w] != WbFree && wb_line_q[w] == wbb_match_line_i) begin
+        wbb_match_o.hit   = 1'b1;
+        wbb_match_o.wbb   = wbb_idx_t'(w);
+        wbb_match_o.state = wb_keep_q[w] ? WbbWcA : WbbWbA;
+      end
+    end
+  end
+
+  // Data read port
+  assign wbb_read_line_o = wb_line_q[wbb_read_idx_i];
+  assign wbb_read_data_o = wbb_read_beat_i ? wb_data_q[wbb_read_idx_i][BeatWidth+:BeatWidth]
+                                           : wb_data_q[wbb_read_idx_i][0+:BeatWidth];
+  assign wbb_read_poison_o = wbb_read_beat_i
+      ? wb_poison_q[wbb_read_idx_i][WordsPerBeat+:WordsPerBeat]
+      : wb_poison_q[wbb_read_idx_i][0+:WordsPerBeat];
+
+  // ---------------------------------------------------------------------------
+  // RESPONSE QUEUE STATE
+  // ---------------------------------------------------------------------------
+  // WbAcks leave the head at once; a Comp leaves when its install is taken.
+  assign rq_pop = rq_head_wback || (install_fire && sel_comp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_q       <= '0;
+      rq_head_q  <= '0;
+      rq_tail_q  <= '0;
+      rq_count_q <= '0;
+    end else begin
+      if (rsp_in_valid_i) begin
+        rq_q[rq_tail_q] <= rsp_in_i;
+        rq_tail_q       <= rq_tail_q + 1'b1;
+      end
+      if (rq_pop) rq_head_q <= rq_head_q + 1'b1;
+      rq_count_q <= rq_count_q + (RspIdxWidth + 1)'(rsp_in_valid_i) - (RspIdxWidth + 1)'(rq_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(BeatHasBuffer, dat_in_valid_i |-> beat_hit || beat_alloc)
+  `MKL1_ASSERT(BeatToMshr, dat_in_valid_i |-> !dat_in_i.txn[TxnWbbBit] && 32'(beat_mshr) < NumMshrs)
+  `MKL1_ASSERT(BeatNotTwice, dat_in_valid_i && beat_hit |-> !fb_beats_q[beat_buf][dat_in_i.beat])
+  `MKL1_ASSERT(BeatGrantValid, dat_in_valid_i |-> dat_in_i.grant != MesiI)
+  `MKL1_ASSERT(RspQueueNoOverflow, rsp_in_valid_i |-> 32'(rq_count_q) < RspDepth)
+  `MKL1_ASSERT(CompToMshr, rq_head_comp |-> !rq_head.txn[TxnWbbBit])
+  `MKL1_ASSERT(
+      WbAckToBuffer,
+      rq_head_wback |-> rq_head.txn[TxnWbbBit] && wb_state_q[rsp_wbb] == WbLoaded && wb_req_sent_q[rsp_wbb] && !wb_acked_q[rsp_wbb])
+  `MKL1_ASSERT(FillDoneExpected, fill_done_valid_i |-> install_busy_q)
+  `MKL1_ASSERT(FillHeldSteady, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
+  `MKL1_ASSERT(EvictHeldSteady, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable
+                                (evict_o))
+  `MKL1_ASSERT(CleanAckHeldSteady,
+               clean_ack_valid_o && !clean_ack_ready_i |=> clean_ack_valid_o && $stable(clean_ack_o
+                                                                                           ))
+  `MKL1_ASSERT(EvictDoneExpected, evict_done_valid_i |-> wb_state_q[evict_done_i.wbb] == WbReading)
+  `MKL1_ASSERT(
+      EvictDoneLine,
+      evict_done_valid_i && evict_done_i.dirty |-> evict_done_i.line == wb_line_q[evict_done_i.wbb])
+  `MKL1_ASSERT(TakeFromLoaded, wbb_take_valid_i |-> wbb_can_give_o)
+  `MKL1_ASSERT(ReleasePinned, wbb_release_valid_i |-> wb_pinned_q[wbb_release_idx_i])
+  `MKL1_ASSERT(
+      WriteDataAfterRequest,
+      wdat_done_valid_i |-> wb_req_sent_q[wdat_done_wbb_i] && !wb_dat_sent_q[wdat_done_wbb_i])
+  `MKL1_ASSERT(
+      FillDoneMatches,
+      fill_done_valid_i |-> fill_done_i.with_data == inflight_data_q && (!inflight_data_q || fill_done_i.buffer == inflight_buf_q))
+  `MKL1_ASSERT(AckQueueNoOverflow, ack_push |-> 32'(ack_count_q) < AckDepth || ack_pop)
+  `MKL1_ASSERT_ONEHOT0(InstallOneSource, inst_sel)
+
+endmodule
