@@ -1,0 +1,151 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+TOP := mkl1_top
+RTL_LIST := rtl/mkl1.f
+BUILD_DIR ?= build
+
+# Shipped builds, as parameters of the top
+BUILDS := full minimal
+BUILD_PARAMS_full :=
+BUILD_PARAMS_minimal := EnableSecded=0 EnablePartition=0 EnableCounters=0
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := -f rtl/lint/slang.f
+
+SIM ?= poppy
+TEST_LIST ?= dv/tests.list
+TEST_RUNNER := dv/run_tests.sh
+
+include tools/flow.mk
+-include syn/syn.mk
+-include model/model.mk
+-include dv/dv.mk
+-include formal/formal.mk
+
+# The same tests in Verilator, which also counts line and branch coverage
+SIM_CMD_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal --build-jobs 2 -Mdir {dir}/obj -o sim --top-module {top} -f {flist} {params} && {dir}/obj/sim +verilator+seed+{seed} {plusargs}
+SIM_FAIL_verilator = %Error|%Fatal
+
+# DESIGN SOURCES
+RTL_SOURCES := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null))
+RTL_PACKAGES := $(shell grep -lE '^\s*package\s' /dev/null $(RTL_SOURCES))
+RTL_MODULES := $(filter-out $(RTL_PACKAGES),$(RTL_SOURCES))
+RTL_UNLISTED := $(filter-out $(RTL_SOURCES),$(wildcard rtl/*.sv))
+
+# Until the top exists, every listed module is checked alone, with the
+# packages and the rest of rtl/ as a library. Then the top is checked in both
+# builds.
+ifneq ($(filter rtl/$(TOP).sv,$(RTL_SOURCES)),)
+CHECK_UNITS := $(TOP)
+CHECK_BUILDS := $(BUILDS)
+check_sources = -f $(RTL_LIST)
+else
+CHECK_UNITS := $(basename $(notdir $(RTL_MODULES)))
+CHECK_BUILDS := full
+check_sources = +incdir+rtl $(RTL_PACKAGES) -y rtl +libext+.sv rtl/$(1).sv
+endif
+
+# CHECK RUNNER
+# check NAME COMMAND...: runs the command into NAME's log, prints one line,
+# and records a failure in the folder's list.
+check_fn = check() { \
+  local name=$$1 log=$(1)/$$1.log; shift; \
+  if "$$@" >$$log 2>&1; then echo "  pass  $$name"; \
+  else echo "  FAIL  $$name ($$log)"; head -n 40 $$log | sed 's/^/        /'; echo $$name >>$(1)/failed; fi; }; check
+
+# check_start DIR, check_end DIR STEP: reset and report a step's failure list
+define check_start
+	@rm -rf $(1) && mkdir -p $(1) && touch $(1)/failed
+	@test -n "$(CHECK_UNITS)" || { echo "no design sources listed in $(RTL_LIST)"; exit 1; }
+	@for file in $(RTL_UNLISTED); do echo "  warning: $$file is not in $(RTL_LIST) and is not checked"; done
+endef
+
+define check_end
+	@failures=$$(wc -l <$(1)/failed); \
+	if [ $$failures -ne 0 ]; then echo "$(2): $$failures failed: $$(tr '\n' ' ' <$(1)/failed)"; exit 1; fi; \
+	echo "$(2): every check passed"
+endef
+
+# LINT
+LINT_DIR := $(BUILD_DIR)/lint
+
+define lint_unit
+	@$(call check_fn,$(LINT_DIR)) verilator-$(1)-$(2) $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) $(call check_sources,$(1)) --top-module $(1) $(addprefix -G,$(BUILD_PARAMS_$(2)))
+	@$(call check_fn,$(LINT_DIR)) slang-$(1)-$(2) $(SLANG) -Werror $(SLANG_WAIVERS) $(call check_sources,$(1)) --top $(1) $(addprefix -G ,$(BUILD_PARAMS_$(2)))
+
+endef
+
+# ELABORATION
+ELAB_DIR := $(BUILD_DIR)/elab
+
+define elab_unit
+	@$(call check_fn,$(ELAB_DIR)) synthesis-$(1)-$(2) $(call elab_cmd,$(1),$(call check_sources,$(1)),$(BUILD_PARAMS_$(2)))
+
+endef
+
+.PHONY: all lint elab test tools clean help synth model formal coverage mutants
+
+# Commands that lint, elab and test need. They are looked for, not installed.
+tools:
+	@missing=""; \
+	for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	  if command -v $$tool >/dev/null; then echo "  found  $$tool"; else echo "  MISSING  $$tool"; missing+=" $$tool"; fi; \
+	done; \
+	test -z "$$missing" || { echo "missing tools:$$missing"; exit 1; }
+
+all: lint elab test
+
+lint:
+	@echo "== lint: $(CHECK_UNITS) ($(CHECK_BUILDS))"
+	$(call check_start,$(LINT_DIR))
+	$(foreach unit,$(CHECK_UNITS),$(foreach build,$(CHECK_BUILDS),$(call lint_unit,$(unit),$(build))))
+	$(call check_end,$(LINT_DIR),lint)
+
+elab:
+	@echo "== elab: $(CHECK_UNITS) ($(CHECK_BUILDS))"
+	$(call check_start,$(ELAB_DIR))
+	$(foreach unit,$(CHECK_UNITS),$(foreach build,$(CHECK_BUILDS),$(call elab_unit,$(unit),$(build))))
+	$(call check_end,$(ELAB_DIR),elab)
+
+# TESTS
+test:
+	@echo "== test: $(TEST_LIST) on $(SIM)"
+	@SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(BUILD_DIR)/tests/$(SIM) bash $(TEST_RUNNER) $(TEST_LIST)
+
+# A target whose fragment is missing fails rather than doing nothing.
+missing_fragment = echo "make $(1): $(2) is missing, so this target cannot run" >&2; exit 1
+
+ifeq ($(wildcard syn/syn.mk),)
+synth:
+	@$(call missing_fragment,$@,syn/syn.mk)
+endif
+
+ifeq ($(wildcard model/model.mk),)
+model:
+	@$(call missing_fragment,$@,model/model.mk)
+endif
+
+ifeq ($(wildcard formal/formal.mk),)
+formal:
+	@$(call missing_fragment,$@,formal/formal.mk)
+endif
+
+ifeq ($(wildcard dv/dv.mk),)
+coverage mutants:
+	@$(call missing_fragment,$@,dv/dv.mk)
+endif
+
+clean:
+	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/tests
+
+help:
+	@echo "make lint       Verilator -Wall and slang on the full and minimal builds"
+	@echo "make elab       synthesis read of both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make test       every test in $(TEST_LIST) (SIM=poppy or SIM=verilator)"
+	@echo "make synth      synthesis of the full build with timing (outside CI)"
+	@echo "make model      protocol models (outside CI)"
+	@echo "make coverage   line and branch coverage of the tests"
+	@echo "make formal     formal proofs"

@@ -1,0 +1,10 @@
+`verilator_config
+
+// The shared package gives constants for every unit and every build, and any
+// one build reads only some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/mkl1_pkg.sv"
+
+// The disable iff of every assertion macro is taken here for a synchronous
+// use of rst_ni, though no flop is built from it. Note that a real
+// synchronous use of the reset is then not reported by this tool either.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
