@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/mkl1_pkg.sv
+rtl/mkl1_sram_sp.sv
+rtl/mkl1_rst_sync.sv
+rtl/mkl1_tag_array.sv
+rtl/mkl1_data_array.sv
+rtl/mkl1_line_state.sv
+rtl/mkl1_link_tx.sv
+rtl/mkl1_link_rx.sv
+rtl/mkl1_coh_links.sv
+rtl/mkl1_fill_evict.sv
+rtl/mkl1_reconfig.sv
+rtl/mkl1_err_status.sv
+rtl/mkl1_apb_regs.sv
