@@ -25,7 +25,7 @@ module mkl1_fill_evict
     output logic    [CreditCntWidth-1:0] dat_in_free_o,
 
     // MSHRs
-    input  mshr_info_t                  mshr_info_i           [MaxMshrs],
+    input  mshr_info_t [  MaxMshrs-1:0] mshr_info_i,
     input  logic                        evict_req_valid_i,
     input  evict_req_t                  evict_req_i,
     output logic                        evict_req_ready_o,
@@ -63,7 +63,6 @@ module mkl1_fill_evict
     input  line_ref_t    line_removed_i,
     output logic         clean_ack_valid_o,
     output line_ref_t    clean_ack_o,
-    input  logic         clean_ack_ready_i,
 
     // Request and response senders
     output logic    wreq_valid_o,
@@ -113,8 +112,7 @@ module mkl1_fill_evict
     WbFree,
     WbWaitPass,
     WbReading,
-    WbLoaded,
-    WbCleanAck
+    WbLoaded
   } wb_state_e;
 
   typedef struct packed {
@@ -481,32 +479,36 @@ module mkl1_fill_evict
     wreq_o.txn  = txn_id_t'({1'b1, (TxnIdWidth - 1)'(wreq_idx)});
   end
 
-  // WriteClean acknowledgement pass, held steady like the eviction pass
-  logic     ca_cand_found;
-  wbb_idx_t ca_cand;
-  logic     ca_presenting_q;
-  wbb_idx_t ca_sel_q, ca_sel;
-  logic ca_fire;
+  // WriteClean acknowledgement: the line-state flops make the line E if it
+  // is still M with its clean-pending mark. It is sent in the cycle the buffer
+  // ends, one a cycle, so a removal of the line in the same cycle is seen.
+  logic     [MaxWbb-1:0] wb_ending;
+  logic     [MaxWbb-1:0] wb_wants_ack;
+  logic                  ca_found;
+  wbb_idx_t              ca_idx;
 
   always_comb begin
-    ca_cand_found = 1'b0;
-    ca_cand       = '0;
+    for (int w = 0; w < MaxWbb; w++) begin
+      wb_ending[w] = wb_state_q[w] == WbLoaded && wb_acked_q[w] && wb_dat_sent_q[w]
+                     && !wb_pinned_q[w] && !(wbb_take_valid_i && wbb_query_idx_i == wbb_idx_t'(w));
+      wb_wants_ack[w] = wb_ending[w] && wb_keep_q[w] && !wb_removed_d[w];
+    end
+    ca_found = 1'b0;
+    ca_idx   = '0;
     for (int w = MaxWbb - 1; w >= 0; w--) begin
-      if (wb_state_q[w] == WbCleanAck) begin
-        ca_cand_found = 1'b1;
-        ca_cand       = wbb_idx_t'(w);
+      if (wb_wants_ack[w]) begin
+        ca_found = 1'b1;
+        ca_idx   = wbb_idx_t'(w);
       end
     end
   end
 
-  assign ca_sel = ca_presenting_q ? ca_sel_q : ca_cand;
-  assign clean_ack_valid_o = ca_presenting_q || ca_cand_found;
-  assign ca_fire = clean_ack_valid_o && clean_ack_ready_i;
+  assign clean_ack_valid_o = ca_found;
 
   always_comb begin
-    clean_ack_o.line = wb_line_q[ca_sel];
-    clean_ack_o.set  = wb_set_q[ca_sel];
-    clean_ack_o.way  = wb_way_q[ca_sel];
+    clean_ack_o.line = wb_line_q[ca_idx];
+    clean_ack_o.set  = wb_set_q[ca_idx];
+    clean_ack_o.way  = wb_way_q[ca_idx];
   end
 
   // Snoop answers
@@ -572,22 +574,12 @@ module mkl1_fill_evict
     end
 
     // A buffer ends once acknowledged, its data is out and no snoop still
-    // reads it. A WriteClean first asks the pipeline to make the line E.
+    // reads it. Only one WriteClean a cycle ends, through the acknowledgement.
     for (int w = 0; w < MaxWbb; w++) begin
-      if (wb_state_q[w] == WbLoaded && wb_acked_q[w] && wb_dat_sent_q[w] && !wb_pinned_q[w]
-          && !(wbb_take_valid_i && wbb_query_idx_i == wbb_idx_t'(w))) begin
-        if (wb_keep_q[w] && !wb_removed_d[w]) begin
-          wb_state_d[w] = WbCleanAck;
-        end else begin
-          wb_state_d[w] = WbFree;
-          wb_freed[w]   = 1'b1;
-        end
+      if (wb_ending[w] && (!wb_wants_ack[w] || ca_idx == wbb_idx_t'(w))) begin
+        wb_state_d[w] = WbFree;
+        wb_freed[w]   = 1'b1;
       end
-    end
-
-    if (ca_fire) begin
-      wb_state_d[ca_sel] = WbFree;
-      wb_freed[ca_sel]   = 1'b1;
     end
   end
 
@@ -610,8 +602,6 @@ module mkl1_fill_evict
       sweep_turn_q    <= 1'b0;
       ev_presenting_q <= 1'b0;
       ev_sel_q        <= '0;
-      ca_presenting_q <= 1'b0;
-      ca_sel_q        <= '0;
     end else begin
       wb_state_q      <= wb_state_d;
       wb_req_sent_q   <= wb_req_sent_d;
@@ -623,8 +613,6 @@ module mkl1_fill_evict
       wbb_free_q      <= wb_freed;
       ev_presenting_q <= evict_valid_o && !evict_ready_i;
       ev_sel_q        <= ev_sel;
-      ca_presenting_q <= clean_ack_valid_o && !clean_ack_ready_i;
-      ca_sel_q        <= ca_sel;
       if (grant_victim || grant_sweep) begin
         sweep_turn_q         <= grant_victim;
         wb_keep_q[free_idx]  <= grant_req.keep;
@@ -728,9 +716,6 @@ module mkl1_fill_evict
   `MKL1_ASSERT(FillHeldSteady, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
   `MKL1_ASSERT(EvictHeldSteady, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable
                                 (evict_o))
-  `MKL1_ASSERT(CleanAckHeldSteady,
-               clean_ack_valid_o && !clean_ack_ready_i |=> clean_ack_valid_o && $stable(clean_ack_o
-                                                                                           ))
   `MKL1_ASSERT(EvictDoneExpected, evict_done_valid_i |-> wb_state_q[evict_done_i.wbb] == WbReading)
   `MKL1_ASSERT(
       EvictDoneLine,
