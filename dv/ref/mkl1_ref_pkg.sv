@@ -1,0 +1,907 @@
+// Coherence-order memory checker, the transaction-level reference model of the cache.
+package mkl1_ref_pkg;
+
+  import mkl1_pkg::*;
+  import mkl1_tb_api_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // SETTINGS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Slots = 64;  // live writes kept per word
+  localparam int unsigned RetireLevel = 40;
+  localparam int unsigned RetiredKept = 32;
+  localparam int unsigned ErrorsShown = 30;
+  localparam longint unsigned Never = 64'hffff_ffff_ffff_ffff;
+
+  // Write sources and observers. Threads are 0 to 7.
+  localparam int unsigned SourcePeer = MaxThreads;
+  localparam int unsigned SourceHome = MaxThreads + 1;
+  localparam int unsigned Observers = MaxThreads + 1;  // threads and the peer keep a history
+  localparam int unsigned ObserverHome = MaxThreads + 1;
+  localparam int unsigned ObserverFinal = MaxThreads + 2;
+
+  // An AMO or successful SC writes with a side write after its outcome.
+  // The bound is loose on purpose because the word is locked until then.
+  localparam longint unsigned RmwWriteSlack = 16;
+
+  // A line whose traffic is this recent when the block resets may have lost
+  // writes that the links already showed, so its history is restarted.
+  localparam longint unsigned ResetReach = 256;
+
+  // LR/SC pairs with any access to another line of the same set this close
+  // may have lost the line to a victim choice and are not held to success.
+  localparam longint unsigned SetQuietCycles = 200;
+
+  // Tests that run reconfiguration through APB clear this, because a sweep
+  // or maintenance operation may clear a reservation without a trace at the ports.
+  bit sc_must_succeed = 1'b1;
+
+  typedef logic [Slots-1:0] slot_mask_t;
+  typedef class word_history;
+
+  function automatic line_addr_t line_of(paddr_t addr);
+    return addr[PaddrWidth-1:LineOffsetWidth];
+  endfunction
+
+  function automatic paddr_t line_base(line_addr_t line);
+    return {line, {LineOffsetWidth{1'b0}}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // WRITES AND WORDS
+  // ---------------------------------------------------------------------------
+  // lo and hi bound the cycle in which the write became globally visible.
+  class write_record;
+    longint unsigned id;
+    int unsigned source;
+    byte_mask_t mask;
+    word_t data;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned superseded;  // set when retired
+    int slot;
+    word_history hist;
+    string origin;
+  endclass
+
+  // No write to one of bytes may come between before and after in the
+  // coherence order, except writes of owner (an SC's own thread).
+  class atomic_pair;
+    write_record prior;
+    write_record later;
+    byte_mask_t bytes;
+    int owner;
+  endclass
+
+  class word_history;
+    paddr_t addr;
+    write_record node[Slots];
+    slot_mask_t pred[Slots];
+    slot_mask_t succ[Slots];
+    slot_mask_t used = '0;
+    write_record last[Observers][WordBytes];
+    atomic_pair rmw[$];
+    write_record retired[$];
+    byte_mask_t wild = '0;  // bytes whose base value was lost in a reset
+    bit poisoned;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // CHECKER
+  // ---------------------------------------------------------------------------
+  class mkl1_ref_checker extends mkl1_observer;
+    mkl1_tb_config settings;
+    word_history words[paddr_t];
+    longint unsigned next_id;
+    longint unsigned now;
+    int unsigned errors;
+    bit muted;  // one message per observation
+    bit final_done;
+
+    // statistics
+    longint unsigned reads_checked;
+    longint unsigned writes_seen;
+    longint unsigned snapshots_checked;
+    longint unsigned ambiguous_bytes;
+    longint unsigned capacity_drops;
+    longint unsigned sc_success;
+    longint unsigned sc_fail;
+    longint unsigned sc_held;
+
+    // per thread
+    write_record unperformed[MaxThreads][$];
+    longint unsigned park_read_start[longint unsigned];
+    bit reserved[MaxThreads];
+    line_addr_t reserved_line[MaxThreads];
+    paddr_t reserved_word[MaxThreads];
+    longint unsigned reserved_from[MaxThreads];
+    longint unsigned reserved_done[MaxThreads];
+    write_record reserved_read[MaxThreads][WordBytes];
+
+    // per line and set
+    longint unsigned request_cycle[line_addr_t];
+    longint unsigned snoop_cycle[line_addr_t];
+    longint unsigned unique_answer_cycle[line_addr_t];
+    longint unsigned line_traffic[line_addr_t];
+    longint unsigned set_activity[line_addr_t];  // accesses and fills, read per set
+    longint unsigned line_written_back[line_addr_t];
+    longint unsigned cbo_cycle[line_addr_t];
+    longint unsigned last_reset;
+    bit seen_reset;
+    l2_snp_op_e pending_snoop_op[line_addr_t];
+
+    function new();
+      next_id = 1;
+    endfunction
+
+    // REPORTING
+    function void fail(string message);
+      errors++;
+      if (muted) return;
+      muted = 1'b1;
+      if (errors <= ErrorsShown) $error("[cycle %0d] ref: %s", now, message);
+      else if (errors == ErrorsShown + 1) $display("[cycle %0d] ref: further errors not shown", now);
+    endfunction
+
+    virtual function int unsigned error_count();
+      return errors;
+    endfunction
+
+    function string describe(write_record w);
+      if (w == null) return "none";
+      return $sformatf("write #%0d (%s, data %016h mask %02h, visible in [%0d, %0s])", w.id,
+                       w.origin, w.data, w.mask, w.lo, w.hi == Never ? "open" : $sformatf("%0d", w.hi));
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // WORD STATE
+    // ---------------------------------------------------------------------------
+    function word_history cell_of(paddr_t addr);
+      paddr_t key = {addr[PaddrWidth-1:3], 3'b000};
+      word_history hist;
+      write_record base;
+      if (words.exists(key)) return words[key];
+      hist = new();
+      hist.addr = key;
+      words[key] = hist;
+      base = new_node(hist, SourceHome, '1, initial_word(key), 0, 0, "initial value");
+      return hist;
+    endfunction
+
+    function int free_slot(word_history hist);
+      for (int s = 0; s < Slots; s++) if (!hist.used[s]) return s;
+      return -1;
+    endfunction
+
+    function write_record new_node(word_history hist, int unsigned source, byte_mask_t mask, word_t data,
+                                longint unsigned lo, longint unsigned hi, string origin);
+      write_record w = new();
+      int s;
+      if ($countones(hist.used) >= RetireLevel) retire(hist);
+      s = free_slot(hist);
+      if (s < 0) begin
+        drop_oldest(hist);
+        s = free_slot(hist);
+      end
+      w.id = next_id++;
+      w.source = source;
+      w.mask = mask;
+      w.data = data;
+      w.lo = lo;
+      w.hi = hi;
+      w.slot = s;
+      w.hist = hist;
+      w.origin = origin;
+      hist.node[s] = w;
+      hist.pred[s] = '0;
+      hist.succ[s] = '0;
+      hist.used[s] = 1'b1;
+      return w;
+    endfunction
+
+    function void remove_node(word_history hist, write_record w, bit keep_retired);
+      int s = w.slot;
+      atomic_pair keep[$];
+      if (s < 0 || hist.node[s] != w) return;
+      for (int i = 0; i < Slots; i++) begin
+        hist.pred[i][s] = 1'b0;
+        hist.succ[i][s] = 1'b0;
+      end
+      hist.used[s] = 1'b0;
+      hist.node[s] = null;
+      w.slot = -1;
+      for (int o = 0; o < Observers; o++)
+      for (int b = 0; b < WordBytes; b++) if (hist.last[o][b] == w) hist.last[o][b] = null;
+      foreach (hist.rmw[i]) if (hist.rmw[i].prior != w && hist.rmw[i].later != w) keep.push_back(hist.rmw[i]);
+      hist.rmw = keep;
+      if (keep_retired) begin
+        hist.retired.push_back(w);
+        if (hist.retired.size() > RetiredKept) void'(hist.retired.pop_front());
+      end
+    endfunction
+
+    // A write is retired once every byte of it is overwritten by a later write
+    // known to be visible, because no read that starts after that can return it.
+    function void retire(word_history hist);
+      for (int s = 0; s < Slots; s++) begin
+        write_record w;
+        byte_mask_t covered = '0;
+        longint unsigned latest = 0;
+        if (!hist.used[s]) continue;
+        w = hist.node[s];
+        for (int x = 0; x < Slots; x++) begin
+          byte_mask_t more;
+          if (!hist.succ[s][x] || hist.node[x].hi == Never || hist.node[x].hi + 8 >= now) continue;
+          more = hist.node[x].mask & w.mask & ~covered;
+          if (more == '0) continue;
+          covered |= more;
+          if (hist.node[x].hi > latest) latest = hist.node[x].hi;
+        end
+        if (covered != w.mask) continue;
+        w.superseded = latest;
+        remove_node(hist, w, 1'b1);
+      end
+    endfunction
+
+    function void drop_oldest(word_history hist);
+      int oldest = -1;
+      for (int s = 0; s < Slots; s++) begin
+        if (!hist.used[s] || hist.node[s].hi == Never) continue;
+        if (oldest < 0 || hist.node[s].hi < hist.node[oldest].hi) oldest = s;
+      end
+      if (oldest < 0) oldest = 0;
+      capacity_drops++;
+      hist.node[oldest].superseded = 0;
+      remove_node(hist, hist.node[oldest], 1'b0);
+    endfunction
+
+    function void restart_word(word_history hist);
+      write_record gone[$];
+      for (int s = 0; s < Slots; s++) if (hist.used[s]) gone.push_back(hist.node[s]);
+      foreach (gone[i]) remove_node(hist, gone[i], 1'b0);
+      hist.retired.delete();
+      hist.rmw.delete();
+      hist.wild = '1;
+    endfunction
+
+    function bit ordered(word_history hist, write_record a, write_record b);
+      return hist.pred[b.slot][a.slot];
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // ORDER
+    // ---------------------------------------------------------------------------
+    // Adds a before b in the coherence order of the word, keeps the relation
+    // transitively closed and narrows the visibility windows along it.
+    function bit add_order(word_history hist, write_record a, write_record b, string why);
+      slot_mask_t from;
+      slot_mask_t to;
+      longint unsigned from_lo = 0;
+      longint unsigned to_hi = Never;
+      if (a == null || b == null || a == b) return 1'b0;
+      if (a.slot < 0 || b.slot < 0) return 1'b0;
+      if (ordered(hist, a, b)) return 1'b0;
+      if (ordered(hist, b, a)) begin
+        fail($sformatf("word %012h: %s needs %s before %s, but the order is already the reverse",
+                       hist.addr, why, describe(a), describe(b)));
+        return 1'b0;
+      end
+      from = hist.pred[a.slot];
+      from[a.slot] = 1'b1;
+      to = hist.succ[b.slot];
+      to[b.slot] = 1'b1;
+      for (int s = 0; s < Slots; s++) begin
+        if (from[s] && hist.node[s].lo > from_lo) from_lo = hist.node[s].lo;
+        if (to[s] && hist.node[s].hi < to_hi) to_hi = hist.node[s].hi;
+      end
+      if (from_lo > to_hi) begin
+        fail($sformatf("word %012h: %s needs %s before %s, but a write at or before the first became visible no earlier than %0d and one at or after the second by %0d",
+                       hist.addr, why, describe(a), describe(b), from_lo, to_hi));
+        return 1'b0;
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (to[s]) begin
+          hist.pred[s] |= from;
+          if (hist.node[s].lo < from_lo) hist.node[s].lo = from_lo;
+        end
+        if (from[s]) begin
+          hist.succ[s] |= to;
+          if (hist.node[s].hi > to_hi) hist.node[s].hi = to_hi;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // The write was visible by cycle limit.
+    function void visible_by(word_history hist, write_record w, longint unsigned limit, string why);
+      slot_mask_t from;
+      if (w == null || w.slot < 0 || limit >= w.hi) return;
+      from = hist.pred[w.slot];
+      from[w.slot] = 1'b1;
+      for (int s = 0; s < Slots; s++) begin
+        if (!from[s]) continue;
+        if (hist.node[s].lo > limit) begin
+          fail($sformatf("word %012h: %s shows %s by cycle %0d, but %s cannot be visible before %0d",
+                         hist.addr, why, describe(w), limit, describe(hist.node[s]), hist.node[s].lo));
+          return;
+        end
+      end
+      for (int s = 0; s < Slots; s++) if (from[s] && hist.node[s].hi > limit) hist.node[s].hi = limit;
+    endfunction
+
+    // Read-modify-write atomicity: a write of another source that follows
+    // before must also follow after, and one that precedes after must
+    // precede before.
+    function void apply_rmw(word_history hist);
+      bit changed = 1'b1;
+      for (int round = 0; round < 8 && changed; round++) begin
+        changed = 1'b0;
+        foreach (hist.rmw[i]) begin
+          atomic_pair r = hist.rmw[i];
+          if (r.prior.slot < 0 || r.later.slot < 0) continue;
+          for (int s = 0; s < Slots; s++) begin
+            write_record x;
+            if (!hist.used[s]) continue;
+            x = hist.node[s];
+            if (x == r.prior || x == r.later || (x.mask & r.bytes) == '0) continue;
+            if (r.owner >= 0 && x.source == r.owner) continue;
+            if (ordered(hist, r.prior, x) && ordered(hist, x, r.later)) begin
+              fail($sformatf("word %012h: %s lies between %s and the atomic %s", hist.addr,
+                             describe(x), describe(r.prior), describe(r.later)));
+              return;
+            end
+            if (ordered(hist, r.prior, x) && !ordered(hist, r.later, x))
+              changed |= add_order(hist, r.later, x, "atomicity");
+            else if (ordered(hist, x, r.later) && !ordered(hist, x, r.prior))
+              changed |= add_order(hist, x, r.prior, "atomicity");
+          end
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // OBSERVATIONS
+    // ---------------------------------------------------------------------------
+    write_record picked[WordBytes];
+
+    // A read of bytes of the word by observer, taking effect in [start, finish].
+    // value holds the bytes in their lanes. picked[] names the write of each byte.
+    function void observe(word_history hist, int unsigned observer, byte_mask_t bytes, word_t value,
+                          longint unsigned start, longint unsigned finish, string origin);
+      for (int b = 0; b < WordBytes; b++) picked[b] = null;
+      muted = 1'b0;
+      if (bytes == '0) return;
+
+      // which write each byte came from
+      for (int b = 0; b < WordBytes; b++) begin
+        write_record found[$];
+        write_record whole[$];
+        write_record fits[$];
+        if (!bytes[b]) continue;
+        for (int s = 0; s < Slots; s++) begin
+          write_record w;
+          if (!hist.used[s]) continue;
+          w = hist.node[s];
+          if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8]) found.push_back(w);
+        end
+        if (found.size() > 1) begin
+          foreach (found[i]) begin
+            bit agrees = 1'b1;
+            for (int c = 0; c < WordBytes; c++)
+            if (bytes[c] && found[i].mask[c] && found[i].data[c*8+:8] != value[c*8+:8]) agrees = 1'b0;
+            if (agrees) whole.push_back(found[i]);
+          end
+          if (whole.size() > 0) found = whole;
+        end
+        if (found.size() > 1) begin
+          foreach (found[i]) if (could_read(hist, observer, b, found[i], start, finish)) fits.push_back(found[i]);
+          if (fits.size() > 0) found = fits;
+        end
+        if (found.size() == 1) begin
+          picked[b] = found[0];
+        end else if (found.size() > 1) begin
+          ambiguous_bytes++;
+        end else if (hist.wild[b]) begin
+          picked[b] = rebase(hist, b, value);
+        end else if (!retired_match(hist, b, value, start)) begin
+          fail($sformatf("word %012h byte %0d: %s read %02h, which no write that it may still see produced (word read %016h)",
+                         hist.addr, b, origin, value[b*8+:8], value));
+        end
+      end
+
+      // coherence and visibility of each byte
+      for (int b = 0; b < WordBytes; b++) begin
+        write_record w = picked[b];
+        bit own;
+        if (w == null || w.slot < 0) continue;
+        own = observer < MaxThreads && w.source == observer;
+        if (observer < Observers && hist.last[observer][b] != null)
+          void'(add_order(hist, hist.last[observer][b], w, {origin, " after an earlier access of the same observer"}));
+        for (int s = 0; s < Slots; s++) begin
+          write_record x;
+          if (!hist.used[s]) continue;
+          x = hist.node[s];
+          if (x == w || !x.mask[b] || x.hi >= start) continue;
+          void'(add_order(hist, x, w, {origin, " after a write was visible"}));
+        end
+        if (!own) visible_by(hist, w, finish, origin);
+        if (observer < Observers && w.slot >= 0) hist.last[observer][b] = w;
+      end
+      apply_rmw(hist);
+      hist.wild &= ~bytes;
+    endfunction
+
+    function bit could_read(word_history hist, int unsigned observer, int b, write_record w,
+                            longint unsigned start, longint unsigned finish);
+      if (observer < Observers && hist.last[observer][b] != null &&
+          hist.last[observer][b] != w && ordered(hist, w, hist.last[observer][b]))
+        return 1'b0;
+      if (w.lo > finish && !(observer < MaxThreads && w.source == observer)) return 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        write_record x;
+        if (!hist.used[s]) continue;
+        x = hist.node[s];
+        if (x != w && x.mask[b] && x.hi < start && ordered(hist, w, x)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // The byte's value before a reset that lost the line becomes a new base.
+    function write_record rebase(word_history hist, int b, word_t value);
+      write_record base = new_node(hist, SourceHome, byte_mask_t'(1 << b), value, 0, 0,
+                                "value left after a reset");
+      for (int s = 0; s < Slots; s++)
+      if (hist.used[s] && hist.node[s] != base && hist.node[s].mask[b])
+        void'(add_order(hist, base, hist.node[s], "reset base"));
+      return base;
+    endfunction
+
+    // A retired write may still be returned by a read that started before it
+    // was overwritten.
+    function bit retired_match(word_history hist, int b, word_t value, longint unsigned start);
+      foreach (hist.retired[i]) begin
+        write_record w = hist.retired[i];
+        if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8] && start <= w.superseded) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A write of source into the word, after what the source itself last saw.
+    function write_record add_write(word_history hist, int unsigned source, byte_mask_t mask, word_t data,
+                                 longint unsigned lo, longint unsigned hi, string origin);
+      write_record w;
+      if (mask == '0) return null;
+      w = new_node(hist, source, mask, data, lo, hi, origin);
+      writes_seen++;
+      for (int b = 0; b < WordBytes; b++) begin
+        if (!mask[b]) continue;
+        if (source < Observers && hist.last[source][b] != null)
+          void'(add_order(hist, hist.last[source][b], w, {origin, " after its source's earlier access"}));
+        for (int s = 0; s < Slots; s++) begin
+          if (!hist.used[s] || hist.node[s] == w || !hist.node[s].mask[b]) continue;
+          if (hist.node[s].hi < lo) void'(add_order(hist, hist.node[s], w, {origin, " after an older visible write"}));
+        end
+        if (source < Observers) hist.last[source][b] = w;
+      end
+      hist.wild &= ~mask;
+      apply_rmw(hist);
+      return w;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // CORE OPERATIONS
+    // ---------------------------------------------------------------------------
+    function bit is_misaligned(mkl1_core_op op);
+      return op.op inside {OpLoad, OpLr, OpSc, OpAmo} && misaligned(op.size, op.addr[2:0]);
+    endfunction
+
+    function int unsigned size_bytes(size_e size);
+      return 1 << size;
+    endfunction
+
+    function word_t extend(word_t raw, size_e size, bit sign_extend);
+      int unsigned bits = size_bytes(size) * 8;
+      word_t mask = bits == 64 ? '1 : (word_t'(1) << bits) - 1;
+      word_t value = raw & mask;
+      if (sign_extend && bits < 64 && value[bits-1]) value |= ~mask;
+      return value;
+    endfunction
+
+    function word_t amo_result(amo_e amo, size_e size, word_t old_value, word_t operand);
+      longint signed a;
+      longint signed b;
+      longint unsigned ua;
+      longint unsigned ub;
+      word_t r;
+      if (size == SizeWord) begin
+        a = longint'(signed'(old_value[31:0]));
+        b = longint'(signed'(operand[31:0]));
+        ua = {32'h0, old_value[31:0]};
+        ub = {32'h0, operand[31:0]};
+      end else begin
+        a = signed'(old_value);
+        b = signed'(operand);
+        ua = old_value;
+        ub = operand;
+      end
+      case (amo)
+        AmoSwap: r = operand;
+        AmoAdd: r = old_value + operand;
+        AmoAnd: r = old_value & operand;
+        AmoOr: r = old_value | operand;
+        AmoXor: r = old_value ^ operand;
+        AmoMin: r = a < b ? old_value : operand;
+        AmoMax: r = a > b ? old_value : operand;
+        AmoMinu: r = ua < ub ? old_value : operand;
+        AmoMaxu: r = ua > ub ? old_value : operand;
+        default: r = operand;
+      endcase
+      return r;
+    endfunction
+
+    virtual function void start(mkl1_tb_config settings);
+      int value;
+      this.settings = settings;
+      if ($value$plusargs("ref_sc_must_succeed=%d", value)) sc_must_succeed = value != 0;
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      now = cycle;
+      if (op.op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo, OpPrefetchR, OpPrefetchW, OpCboClean, OpCboInval})
+        set_activity[line_of(op.addr)] = cycle;
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      now = cycle;
+      muted = 1'b0;
+      if (outcome == OutPark) begin
+        if (!park_read_start.exists(op.id)) park_read_start[op.id] = op.accept_cycle;
+        return;
+      end
+      if (outcome != OutComplete) return;
+      if ($isunknown(op.result) || $isunknown(op.error)) begin
+        fail($sformatf("%s completed with unknown data or error bits", op.image()));
+        return;
+      end
+      complete(op, cycle);
+      if (park_read_start.exists(op.id)) park_read_start.delete(op.id);
+    endfunction
+
+    // A parked load may take its data at the fill, before it is accepted again.
+    function longint unsigned read_start(mkl1_core_op op);
+      if (park_read_start.exists(op.id)) return park_read_start[op.id];
+      return op.accept_cycle;
+    endfunction
+
+    function void complete(mkl1_core_op op, longint unsigned cycle);
+      int unsigned t = op.thread;
+      word_history hist;
+      string origin = op.image();
+      byte_mask_t bytes;
+      word_t lanes;
+      longint unsigned start = read_start(op);
+
+      // ops without data
+      if (op.op inside {OpFence, OpPrefetchR, OpPrefetchW, OpCboClean, OpCboInval}) begin
+        if (op.error) fail($sformatf("%s completed with the error flag", origin));
+        if (op.result != '0) fail($sformatf("%s completed with data %016h, expected 0", origin, op.result));
+        if (op.op != OpPrefetchR && op.op != OpPrefetchW) all_visible(t, cycle, origin);
+        if (op.op inside {OpCboClean, OpCboInval}) cbo_cycle[line_of(op.addr)] = cycle;
+        return;
+      end
+
+      if (is_misaligned(op)) begin
+        if (!op.error) fail($sformatf("%s is misaligned and completed without the error flag", origin));
+        return;
+      end
+
+      hist = cell_of(op.addr);
+      bytes = op.op == OpStore ? op.mask : size_mask(op.size, op.addr[2:0]);
+
+      // store
+      if (op.op == OpStore) begin
+        write_record w;
+        if (op.error) fail($sformatf("%s completed with the error flag", origin));
+        w = add_write(hist, t, op.mask, op.data, op.accept_cycle, Never, origin);
+        if (w != null) unperformed[t].push_back(w);
+        return;
+      end
+
+      // SC
+      if (op.op == OpSc) begin
+        if (op.error) begin
+          if (!hist.poisoned) fail($sformatf("%s completed with the error flag", origin));
+          reserved[t] = 1'b0;
+          return;
+        end
+        all_visible(t, cycle, origin);
+        check_sc(op, hist, bytes, cycle);
+        reserved[t] = 1'b0;
+        return;
+      end
+
+      // the read of a load, LR or AMO
+      if (op.error) begin
+        if (!hist.poisoned)
+          fail($sformatf("%s completed with the error flag, and no poison reached this word", origin));
+        if (op.op == OpLr || op.op == OpAmo) all_visible(t, cycle, origin);
+        if (op.op == OpLr) reserved[t] = 1'b0;
+        return;
+      end
+      if (op.result != extend(op.result, op.size, op.op == OpAmo ? op.size == SizeWord : op.sign_extend))
+        fail($sformatf("%s returned %016h, which is not extended by its size and sign", origin, op.result));
+      lanes = op.result << (8 * op.addr[2:0]);
+      if (op.op != OpLoad) all_visible(t, cycle, origin);
+      reads_checked++;
+      observe(hist, t, bytes, lanes, start, cycle, origin);
+
+      if (op.op == OpLr) begin
+        reserved[t] = 1'b1;
+        reserved_line[t] = line_of(op.addr);
+        reserved_word[t] = hist.addr;
+        reserved_from[t] = op.accept_cycle;
+        reserved_done[t] = cycle;
+        for (int b = 0; b < WordBytes; b++) reserved_read[t][b] = bytes[b] ? picked[b] : null;
+      end
+
+      // the write of an AMO
+      if (op.op == OpAmo) begin
+        write_record read_from[WordBytes];
+        write_record w;
+        word_t old_value = extend(op.result, op.size, 1'b0);
+        word_t operand = op.data >> (8 * op.addr[2:0]);
+        word_t new_value = amo_result(op.amo, op.size, old_value, operand);
+        for (int b = 0; b < WordBytes; b++) read_from[b] = picked[b];
+        w = add_write(hist, t, bytes, new_value << (8 * op.addr[2:0]), op.accept_cycle,
+                      cycle + RmwWriteSlack, origin);
+        for (int b = 0; b < WordBytes; b++) begin
+          if (!bytes[b] || read_from[b] == null || read_from[b].slot < 0) continue;
+          add_rmw(hist, read_from[b], w, byte_mask_t'(1 << b), -1);
+        end
+        apply_rmw(hist);
+      end
+    endfunction
+
+    function void add_rmw(word_history hist, write_record prior_write, write_record later_write, byte_mask_t bytes,
+                          int owner);
+      atomic_pair r = new();
+      r.prior = prior_write;
+      r.later = later_write;
+      r.bytes = bytes;
+      r.owner = owner;
+      hist.rmw.push_back(r);
+      void'(add_order(hist, prior_write, later_write, "atomic pair"));
+    endfunction
+
+    // FENCE, LR, SC, AMO and CBO complete only after every older store of
+    // their thread is visible.
+    function void all_visible(int unsigned t, longint unsigned cycle, string origin);
+      for (int i = 0; i < unperformed[t].size(); i++) begin
+        write_record w = unperformed[t][i];
+        if (w.slot >= 0) visible_by(w.hist, w, cycle, {origin, " (older stores of its thread)"});
+      end
+      unperformed[t].delete();
+    endfunction
+
+    function void check_sc(mkl1_core_op op, word_history hist, byte_mask_t bytes, longint unsigned cycle);
+      int unsigned t = op.thread;
+      line_addr_t line = line_of(op.addr);
+      string origin = op.image();
+      bit held = reserved[t] && reserved_line[t] == line;
+      if (op.result > 1) begin
+        fail($sformatf("%s returned %016h, expected 0 or 1", origin, op.result));
+        return;
+      end
+
+      // failed SC: no write, and only allowed where something may have cleared the reservation
+      if (op.result == 1) begin
+        sc_fail++;
+        if (sc_must_succeed && held && !reservation_may_clear(t, line, cycle))
+          fail($sformatf("%s failed although nothing cleared the reservation of the LR completed at %0d",
+                         origin, reserved_done[t]));
+        return;
+      end
+
+      sc_success++;
+      if (!held) begin
+        fail($sformatf("%s succeeded without a reservation on its line", origin));
+      end else if (unique_answer_cycle.exists(line) && unique_answer_cycle[line] > reserved_done[t] &&
+                   unique_answer_cycle[line] < op.accept_cycle) begin
+        fail($sformatf("%s succeeded although a SnpUnique to the line was answered at %0d, after its LR",
+                       origin, unique_answer_cycle[line]));
+      end
+      begin
+        write_record w = add_write(hist, t, bytes, op.data, op.accept_cycle, cycle + RmwWriteSlack, origin);
+        if (held && reserved_word[t] == hist.addr) begin
+          for (int b = 0; b < WordBytes; b++) begin
+            write_record r = reserved_read[t][b];
+            if (!bytes[b] || r == null || r.slot < 0) continue;
+            add_rmw(hist, r, w, byte_mask_t'(1 << b), int'(t));
+          end
+          apply_rmw(hist);
+        end
+      end
+    endfunction
+
+    // Anything that the ports show and that could clear the reservation.
+    function bit reservation_may_clear(int unsigned t, line_addr_t line, longint unsigned cycle);
+      longint unsigned from = reserved_from[t];
+      longint unsigned quiet = from > SetQuietCycles ? from - SetQuietCycles : 0;
+      int unsigned set = settings == null ? 0 : int'(line % settings.sets);
+      sc_held++;
+      if (seen_reset && last_reset >= quiet) return 1'b1;
+      if (snoop_cycle.exists(line) && snoop_cycle[line] >= quiet) return 1'b1;
+      if (cbo_cycle.exists(line) && cbo_cycle[line] >= quiet) return 1'b1;
+      if (line_written_back.exists(line) && line_written_back[line] >= quiet) return 1'b1;
+      foreach (set_activity[other]) begin
+        if (other != line && settings != null && int'(other % settings.sets) == set &&
+            set_activity[other] >= quiet)
+          return 1'b1;
+      end
+      for (int w = 0; w < WordsPerLine; w++) begin
+        paddr_t key = line_base(line) | paddr_t'(w * 8);
+        word_history hist;
+        if (!words.exists(key)) continue;
+        hist = words[key];
+        for (int s = 0; s < Slots; s++) begin
+          if (!hist.used[s]) continue;
+          if (hist.node[s].source != t && hist.node[s].source != SourceHome && hist.node[s].hi >= quiet)
+            return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // PEER AND LINKS
+    // ---------------------------------------------------------------------------
+    virtual function void peer_access(mkl1_peer_op op);
+      word_history hist;
+      string origin;
+      now = op.cycle;
+      if (op.kind == PeerEvict) return;
+      hist = cell_of(op.addr);
+      if (hist.poisoned) return;
+      if (op.kind == PeerRead) begin
+        origin = $sformatf("peer read of %012h at %0d", op.addr, op.cycle);
+        reads_checked++;
+        observe(hist, SourcePeer, '1, op.result, op.cycle, op.cycle, origin);
+      end else begin
+        origin = $sformatf("peer write of %012h at %0d", op.addr, op.cycle);
+        reads_checked++;
+        observe(hist, SourcePeer, ~op.mask, op.result, op.cycle, op.cycle, origin);
+        void'(add_write(hist, SourcePeer, op.mask, op.data, op.cycle, op.cycle, origin));
+      end
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      line_addr_t line = msg.line;
+      now = msg.cycle;
+      line_traffic[line] = msg.cycle;
+      case (msg.link)
+        LinkReq: begin
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) request_cycle[line] = msg.cycle;
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique}) set_activity[line] = msg.cycle;
+        end
+        LinkSnp: begin
+          snoop_cycle[line] = msg.cycle;
+          pending_snoop_op[line] = msg.snp.op;
+        end
+        LinkL1Rsp: begin
+          if (msg.l1_rsp.op == L1RspSnpResp && pending_snoop_op.exists(line) &&
+              pending_snoop_op[line] == SnpUnique)
+            unique_answer_cycle[line] = msg.cycle;
+        end
+        LinkL2Dat: begin
+          set_activity[line] = msg.cycle;
+          snapshot(line, msg.l2_dat.beat, msg.l2_dat.data, msg.l2_dat.poison,
+                   request_cycle.exists(line) ? request_cycle[line] : 0, msg.cycle,
+                   $sformatf("CompData beat %0d of line %011h at %0d", msg.l2_dat.beat, line, msg.cycle));
+        end
+        LinkL1Dat: begin
+          longint unsigned start = 0;
+          if (msg.l1_dat.op == L1DatSnoop && snoop_cycle.exists(line)) start = snoop_cycle[line];
+          else line_written_back[line] = msg.cycle;
+          snapshot(line, msg.l1_dat.beat, msg.l1_dat.data, msg.l1_dat.poison, start, msg.cycle,
+                   $sformatf("%s beat %0d of line %011h at %0d",
+                             msg.l1_dat.op == L1DatSnoop ? "snoop data" : "write-back data",
+                             msg.l1_dat.beat, line, msg.cycle));
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // A line beat is a read of its four words, taken in [start, finish].
+    function void snapshot(line_addr_t line, logic beat, beat_data_t data, beat_poison_t poison,
+                           longint unsigned start, longint unsigned finish, string origin);
+      for (int i = 0; i < WordsPerBeat; i++) begin
+        paddr_t addr = line_base(line) | paddr_t'((int'(beat) * WordsPerBeat + i) * WordBytes);
+        word_history hist = cell_of(addr);
+        if (poison[i]) begin
+          hist.poisoned = 1'b1;
+          continue;
+        end
+        if (hist.poisoned) continue;
+        snapshots_checked++;
+        observe(hist, ObserverHome, '1, data[i*64+:64], start, finish,
+                $sformatf("%s word %0d", origin, int'(beat) * WordsPerBeat + i));
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // RESET AND END OF TEST
+    // ---------------------------------------------------------------------------
+    virtual function void reset(longint unsigned cycle, bit asserted);
+      now = cycle;
+      if (!asserted) return;
+      seen_reset = 1'b1;
+      last_reset = cycle;
+      park_read_start.delete();
+      for (int t = 0; t < MaxThreads; t++) begin
+        reserved[t] = 1'b0;
+        unperformed[t].delete();
+      end
+
+      // Stores still in a store buffer are lost, and so are writes of lines
+      // whose data was on the links just before.
+      foreach (words[key]) begin
+        word_history hist = words[key];
+        line_addr_t line = line_of(key);
+        bit lost = line_traffic.exists(line) && line_traffic[line] + ResetReach >= cycle;
+        for (int s = 0; s < Slots && !lost; s++) begin
+          if (!hist.used[s] || hist.node[s].source >= MaxThreads) continue;
+          if (hist.node[s].hi == Never || hist.node[s].hi + ResetReach >= cycle) lost = 1'b1;
+        end
+        if (lost) restart_word(hist);
+      end
+    endfunction
+
+    virtual function void l1_line_dropped(line_addr_t line, mesi_e state, longint unsigned cycle);
+      now = cycle;
+      // E may have become M silently
+      if (state == MesiS) return;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        paddr_t key = line_base(line) | paddr_t'(w * 8);
+        if (words.exists(key)) restart_word(words[key]);
+      end
+    endfunction
+
+    virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
+      line_addr_t held[$];
+      now = cycle;
+      final_done = 1'b1;
+      for (int t = 0; t < MaxThreads; t++) all_visible(t, cycle, "end of test");
+
+      // every write must be at or before the final value of its bytes
+      foreach (words[key]) begin
+        word_history hist = words[key];
+        word_t value;
+        string where;
+        if (hist.poisoned) continue;
+        if (state.peer_word(key, value)) where = "peer copy";
+        else begin
+          value = state.home_word(key);
+          where = "home memory";
+        end
+        observe(hist, ObserverFinal, '1, value, cycle + 1, cycle + 1,
+                $sformatf("final %s of %012h", where, key));
+      end
+
+      state.l1_lines(held);
+      $display("ref: %0d reads and %0d link words checked against %0d writes in %0d words",
+               reads_checked, snapshots_checked, writes_seen, words.num());
+      $display("ref: SC %0d succeeded, %0d failed, %0d checked for success; %0d ambiguous bytes, %0d writes dropped for capacity, %0d lines still listed here",
+               sc_success, sc_fail, sc_held, ambiguous_bytes, capacity_drops, held.size());
+      if (capacity_drops > 0)
+        $display("ref: note, the checker dropped %0d writes for capacity, so their words were checked more weakly",
+                 capacity_drops);
+      $display("ref: %0d errors", errors);
+    endfunction
+  endclass
+
+  function automatic mkl1_observer make_checker();
+    mkl1_ref_checker model = new();
+    return model;
+  endfunction
+
+endpackage
