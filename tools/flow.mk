@@ -19,5 +19,8 @@ SIM_CMD_poppy = $(POPPY) sim --top {top} -f {flist} --seed {seed} {params} {plus
 SIM_FAIL_poppy = ^ERROR:
 
 # SYNTHESIS
-# $(call synth_cmd,SCRIPT,ARGS): a synthesis script and its words.
-synth_cmd = $(GATESYN) $(1) $(2)
+# The script takes its settings from the SYN_* variables that syn/syn.mk
+# exports. A constraint that the tool cannot run is only a warning there
+# (SDC-002), so the run fails on one.
+synth_run = set -o pipefail; $(GATESYN) tools/synth.tcl 2>&1 | tee $$SYN_DIR/synth.log || exit 1; \
+  if grep -n 'SDC-002' $$SYN_DIR/synth.log; then echo "synth: a constraint was not applied"; exit 1; fi
