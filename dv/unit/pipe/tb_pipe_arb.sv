@@ -1,0 +1,419 @@
+// Self-checking testbench of the pipeline arbiter against a cycle model.
+module tb_pipe_arb;
+  import mkl1_pkg::*;
+
+  localparam int unsigned Ways = 8;
+  localparam int unsigned Locks = 4;
+  localparam int unsigned Watchdog = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // STIMULUS
+  logic core_valid, core_reads, core_group;
+  logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
+  logic sweep_valid;
+  set_idx_t snp_data_set, evict_set;
+  way_idx_t snp_data_way, fill_way, evict_way;
+  logic write_valid;
+  way_idx_t write_way;
+  word_idx_t write_word;
+  logic drain_valid, drain_forced, drain_full;
+  set_idx_t drain_set;
+  way_idx_t drain_way;
+  word_idx_t drain_word;
+  logic scrub_valid;
+  set_idx_t scrub_set;
+  way_idx_t scrub_way;
+  word_idx_t scrub_word;
+  logic room;
+  logic s1_remove, s2_remove;
+  set_idx_t s1_remove_set, s2_remove_set;
+  logic [Locks-1:0] lock_valid;
+  set_idx_t [Locks-1:0] lock_set;
+  word_idx_t [Locks-1:0] lock_word;
+
+  // DUT OUTPUTS
+  logic core_ready, core_accept;
+  logic snp_lookup_ready, snp_data_ready, fill_ready, evict_ready, own_ready, sweep_ready;
+  logic write_go, drain_go, scrub_go;
+  main_op_e main_op;
+  side_op_e side_op;
+  logic side_in_main;
+
+  mkl1_pipe_arb #(
+      .NumWays  (Ways),
+      .LockSlots(Locks)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .core_valid_i      (core_valid),
+      .core_reads_word_i (core_reads),
+      .core_group_i      (core_group),
+      .core_ready_o      (core_ready),
+      .core_accept_o     (core_accept),
+      .snp_lookup_valid_i(snp_lookup_valid),
+      .snp_lookup_ready_o(snp_lookup_ready),
+      .snp_data_valid_i  (snp_data_valid),
+      .snp_data_set_i    (snp_data_set),
+      .snp_data_way_i    (snp_data_way),
+      .snp_data_ready_o  (snp_data_ready),
+      .fill_valid_i      (fill_valid),
+      .fill_with_data_i  (fill_with_data),
+      .fill_way_i        (fill_way),
+      .fill_ready_o      (fill_ready),
+      .evict_valid_i     (evict_valid),
+      .evict_set_i       (evict_set),
+      .evict_way_i       (evict_way),
+      .evict_ready_o     (evict_ready),
+      .own_valid_i       (own_valid),
+      .own_ready_o       (own_ready),
+      .sweep_valid_i     (sweep_valid),
+      .sweep_ready_o     (sweep_ready),
+      .rmw_write_valid_i (write_valid),
+      .rmw_write_way_i   (write_way),
+      .rmw_write_word_i  (write_word),
+      .rmw_write_go_o    (write_go),
+      .drain_valid_i     (drain_valid),
+      .drain_forced_i    (drain_forced),
+      .drain_full_i      (drain_full),
+      .drain_set_i       (drain_set),
+      .drain_way_i       (drain_way),
+      .drain_word_i      (drain_word),
+      .drain_go_o        (drain_go),
+      .scrub_valid_i     (scrub_valid),
+      .scrub_set_i       (scrub_set),
+      .scrub_way_i       (scrub_way),
+      .scrub_word_i      (scrub_word),
+      .scrub_go_o        (scrub_go),
+      .rmw_room_i        (room),
+      .s1_remove_valid_i (s1_remove),
+      .s1_remove_set_i   (s1_remove_set),
+      .s2_remove_valid_i (s2_remove),
+      .s2_remove_set_i   (s2_remove_set),
+      .lock_valid_i      (lock_valid),
+      .lock_set_i        (lock_set),
+      .lock_word_i       (lock_word),
+      .main_op_o         (main_op),
+      .side_op_o         (side_op),
+      .side_in_main_o    (side_in_main)
+  );
+
+  // REFERENCE MODEL
+  // Bank of word w of way v: group w%2, bank (w/2 + v) mod 8
+  typedef logic [15:0] banks_t;
+
+  function automatic banks_t bank_bit(int way, int word);
+    banks_t banks = '0;
+    banks[(word%2)*8+((word/2+way)%8)] = 1'b1;
+    return banks;
+  endfunction
+
+  function automatic banks_t line_bits(int way);
+    banks_t banks = '0;
+    for (int word = 0; word < 8; word++) banks |= bank_bit(way, word);
+    return banks;
+  endfunction
+
+  function automatic logic set_locked(set_idx_t set);
+    for (int slot = 0; slot < Locks; slot++) begin
+      if (lock_valid[slot] && lock_set[slot] == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic word_locked(set_idx_t set, word_idx_t word);
+    for (int slot = 0; slot < Locks; slot++) begin
+      if (lock_valid[slot] && lock_set[slot] == set && lock_word[slot] == word) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic set_removing(set_idx_t set);
+    return (s1_remove && s1_remove_set == set) || (s2_remove && s2_remove_set == set);
+  endfunction
+
+  logic model_ready = 1'b0;
+  int model_low = 1;
+  int model_sweep_wait = 0;
+  logic model_sweep_turn = 1'b0;
+  logic model_write_late = 1'b0;
+
+  main_op_e exp_main;
+  side_op_e exp_side;
+  banks_t exp_main_banks;
+  logic drain_ok, scrub_ok, snp_data_ok, evict_ok;
+
+  always_comb begin
+    drain_ok = drain_valid && !word_locked(drain_set, drain_word) && !set_removing(drain_set) &&
+        (drain_full || room);
+    scrub_ok = scrub_valid && !word_locked(scrub_set, scrub_word) && !set_removing(scrub_set) &&
+        room;
+    snp_data_ok = snp_data_valid && !set_locked(snp_data_set);
+    evict_ok = evict_valid && !set_locked(evict_set);
+
+    if (model_ready && core_valid) exp_main = MainCore;
+    else if (snp_lookup_valid) exp_main = MainSnpLookup;
+    else if (snp_data_ok) exp_main = MainSnpData;
+    else if ((write_valid && model_write_late) || (drain_ok && drain_forced)) exp_main = MainSide;
+    else if (model_sweep_turn && sweep_valid) exp_main = MainSweep;
+    else if (fill_valid) exp_main = MainFill;
+    else if (evict_ok) exp_main = MainEvict;
+    else if (own_valid) exp_main = MainSbOwn;
+    else if (sweep_valid) exp_main = MainSweep;
+    else exp_main = MainNone;
+
+    exp_main_banks = '0;
+    case (exp_main)
+      MainCore: if (core_reads) exp_main_banks = core_group ? 16'hff00 : 16'h00ff;
+      MainSnpData: exp_main_banks = line_bits(snp_data_way);
+      MainFill: if (fill_with_data) exp_main_banks = line_bits(fill_way);
+      MainEvict: exp_main_banks = line_bits(evict_way);
+      default: ;
+    endcase
+
+    exp_side = SideNone;
+    if (exp_main == MainSide) begin
+      if (write_valid && model_write_late) exp_side = SideRmwWrite;
+      else exp_side = drain_full ? SideDrainWrite : SideDrainRead;
+    end else if (write_valid && (bank_bit(write_way, write_word) & exp_main_banks) == 0) begin
+      exp_side = SideRmwWrite;
+    end else if (drain_ok && (bank_bit(drain_way, drain_word) & exp_main_banks) == 0) begin
+      exp_side = drain_full ? SideDrainWrite : SideDrainRead;
+    end else if (scrub_ok && (bank_bit(scrub_way, scrub_word) & exp_main_banks) == 0) begin
+      exp_side = SideScrubRead;
+    end
+  end
+
+  // Next ready: low while something that outranks the core still waits,
+  // high after three low cycles, and an aged sweep takes one core cycle.
+  logic exp_outranks;
+  always_comb begin
+    exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
+        || (snp_data_ok && exp_main != MainSnpData)
+        || (write_valid && exp_side != SideRmwWrite)
+        || (drain_ok && drain_forced && !(exp_side inside {SideDrainWrite, SideDrainRead}))
+        || (fill_valid && exp_main != MainFill)
+        || (evict_ok && exp_main != MainEvict)
+        || (own_valid && exp_main != MainSbOwn);
+  end
+
+  int errors = 0;
+  int cycles = 0;
+
+  task automatic check(logic ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR cycle %0d: %s", cycles, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic aged, turn, next_ready;
+      check(core_ready == model_ready, $sformatf(
+            "core ready %0b, model %0b", core_ready, model_ready));
+      check(main_op == exp_main, $sformatf("main %s, model %s", main_op.name(), exp_main.name()));
+      check(side_op == exp_side, $sformatf("side %s, model %s", side_op.name(), exp_side.name()));
+      check(core_accept == (core_ready && core_valid), "core accept");
+      check(snp_lookup_ready == (main_op == MainSnpLookup), "snoop lookup grant");
+      check(drain_go == (side_op inside {SideDrainWrite, SideDrainRead}), "drain grant");
+      check(write_go == (side_op == SideRmwWrite), "write grant");
+      check(scrub_go == (side_op == SideScrubRead), "scrub grant");
+      check(!(drain_go && set_removing(drain_set)), "drain on a set being removed");
+      check(!(drain_go && word_locked(drain_set, drain_word)), "drain on a locked word");
+
+      aged = sweep_valid && exp_main != MainSweep && !model_sweep_turn && model_sweep_wait >= 3;
+      turn = !exp_outranks || model_low >= 3;
+      next_ready = turn && !aged;
+      model_sweep_turn <= aged;
+      model_low <= next_ready ? 0 : (model_low >= 3 ? 3 : model_low + 1);
+      model_sweep_wait <= (!sweep_valid || exp_main == MainSweep) ? 0 : model_sweep_wait + 1;
+      model_write_late <= write_valid && exp_side != SideRmwWrite;
+      model_ready <= next_ready;
+    end
+  end
+
+  // STIMULUS CONTROL
+  // Main requesters hold their request until granted, as a valid/ready
+  // source must. Rates are percentages a cycle.
+  int rate_core = 0, rate_snoop = 0, rate_snp_data = 0, rate_fill = 0, rate_evict = 0;
+  int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
+  int rate_forced = 0, rate_lock = 0, rate_remove = 0;
+
+  function automatic logic chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
+      {sweep_valid, write_valid, drain_valid, scrub_valid} <= '0;
+    end else begin
+      if (core_accept || !core_valid) begin
+        core_valid <= chance(rate_core);
+        core_reads <= chance(60);
+        core_group <= $urandom;
+      end
+      if (snp_lookup_ready || !snp_lookup_valid) snp_lookup_valid <= chance(rate_snoop);
+      if (snp_data_ready || !snp_data_valid) begin
+        snp_data_valid <= chance(rate_snp_data);
+        snp_data_set   <= $urandom % 4;
+        snp_data_way   <= $urandom;
+      end
+      if (fill_ready || !fill_valid) begin
+        fill_valid <= chance(rate_fill);
+        fill_with_data <= chance(80);
+        fill_way <= $urandom;
+      end
+      if (evict_ready || !evict_valid) begin
+        evict_valid <= chance(rate_evict);
+        evict_set   <= $urandom % 4;
+        evict_way   <= $urandom;
+      end
+      if (own_ready || !own_valid) own_valid <= chance(rate_own);
+      if (sweep_ready || !sweep_valid) sweep_valid <= chance(rate_sweep);
+      if (write_go || !write_valid) begin
+        write_valid <= chance(rate_write);
+        write_way   <= $urandom;
+        write_word  <= $urandom;
+      end
+      if (drain_go || !drain_valid) begin
+        drain_valid <= chance(rate_drain);
+        drain_full  <= chance(50);
+        drain_set   <= $urandom % 4;
+        drain_way   <= $urandom;
+        drain_word  <= $urandom;
+      end
+      drain_forced <= chance(rate_forced);
+      if (scrub_go || !scrub_valid) begin
+        scrub_valid <= chance(rate_scrub);
+        scrub_set   <= $urandom % 4;
+        scrub_way   <= $urandom;
+        scrub_word  <= $urandom;
+      end
+      room <= chance(80);
+      s1_remove <= chance(rate_remove);
+      s2_remove <= chance(rate_remove);
+      s1_remove_set <= $urandom % 4;
+      s2_remove_set <= $urandom % 4;
+      for (int slot = 0; slot < Locks; slot++) begin
+        lock_valid[slot] <= chance(rate_lock);
+        lock_set[slot]   <= $urandom % 4;
+        lock_word[slot]  <= $urandom;
+      end
+    end
+  end
+
+  // MEASUREMENTS
+  int core_slots, core_busy_cycles, sweep_wait_max, sweep_age, low_run, low_run_max;
+  int snoop_wait, snoop_wait_max;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycles <= cycles + 1;
+      if (core_accept) core_slots <= core_slots + 1;
+      if (core_valid) core_busy_cycles <= core_busy_cycles + 1;
+      sweep_age = (sweep_valid && !sweep_ready) ? sweep_age + 1 : 0;
+      if (sweep_age > sweep_wait_max) sweep_wait_max = sweep_age;
+      low_run = core_ready ? 0 : low_run + 1;
+      if (low_run > low_run_max) low_run_max = low_run;
+      snoop_wait = (snp_lookup_valid && !snp_lookup_ready) ? snoop_wait + 1 : 0;
+      if (snoop_wait > snoop_wait_max) snoop_wait_max = snoop_wait;
+    end
+  end
+
+  task automatic clear_stats();
+    core_slots = 0;
+    core_busy_cycles = 0;
+    sweep_wait_max = 0;
+    sweep_age = 0;
+    low_run = 0;
+    low_run_max = 0;
+    snoop_wait = 0;
+    snoop_wait_max = 0;
+  endtask
+
+  task automatic set_rates(int core, int snoop, int snp_data, int fill, int evict, int own,
+                           int sweep, int write, int drain, int scrub, int forced, int lock,
+                           int remove);
+    rate_core = core;
+    rate_snoop = snoop;
+    rate_snp_data = snp_data;
+    rate_fill = fill;
+    rate_evict = evict;
+    rate_own = own;
+    rate_sweep = sweep;
+    rate_write = write;
+    rate_drain = drain;
+    rate_scrub = scrub;
+    rate_forced = forced;
+    rate_lock = lock;
+    rate_remove = remove;
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    clear_stats();
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Core alone: ready every cycle
+    set_rates(100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    repeat (10) @(posedge clk);
+    clear_stats();
+    repeat (500) @(posedge clk);
+    check(core_slots == 500, $sformatf("core alone got %0d of 500 slots", core_slots));
+
+    // Core with side traffic only: drains ride beside, the core keeps its
+    // slots. Write halves at 5% stand for the partial drains of a store mix.
+    set_rates(100, 0, 0, 0, 0, 0, 0, 5, 40, 10, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("core with side traffic: %0d of 2000 slots", core_slots);
+    check(core_slots >= 1900, "side traffic must not take 5% of core slots");
+
+    // Snoop flood: core keeps one slot in four, snoops wait at most one cycle
+    set_rates(100, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("snoop flood: core %0d of 2000, longest low run %0d", core_slots, low_run_max);
+    check(low_run_max <= 3, "core starved past three cycles");
+    check(core_slots >= 480, "core below one slot in four");
+
+    // Sweep under a busy core: aged sweep takes a core slot
+    set_rates(100, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("sweep under core: longest sweep wait %0d", sweep_wait_max);
+    check(sweep_wait_max <= 4, "sweep waited past its aging limit");
+
+    // Snoop latency with a busy core: granted within one cycle of arrival
+    set_rates(100, 10, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("sparse snoops: longest snoop wait %0d", snoop_wait_max);
+    check(snoop_wait_max <= 1, "snoop lookup waited more than one cycle");
+
+    // Everything at once, with locks, removals and forced drains
+    set_rates(90, 15, 15, 15, 15, 15, 15, 30, 50, 20, 20, 20, 20);
+    clear_stats();
+    repeat (20000) @(posedge clk);
+    $display("mixed: core %0d slots, low run %0d, sweep wait %0d", core_slots, low_run_max,
+             sweep_wait_max);
+    check(low_run_max <= 4, "core starved past four cycles with sweeps");
+
+    if (errors == 0) $display("PASS tb_pipe_arb");
+    else $fatal(1, "FAIL tb_pipe_arb: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "FAIL tb_pipe_arb: watchdog");
+  end
+
+endmodule

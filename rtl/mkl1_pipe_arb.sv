@@ -1,0 +1,334 @@
+// Pipeline arbiter: one main and one side operation a cycle, and the core's ready.
+`include "mkl1_assert.svh"
+
+module mkl1_pipe_arb
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumWays   = DefWays,
+    parameter int unsigned LockSlots = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core request
+    input  logic core_valid_i,
+    input  logic core_reads_word_i,
+    input  logic core_group_i,
+    output logic core_ready_o,
+    output logic core_accept_o,
+
+    // Main requesters
+    input  logic     snp_lookup_valid_i,
+    output logic     snp_lookup_ready_o,
+    input  logic     snp_data_valid_i,
+    input  set_idx_t snp_data_set_i,
+    input  way_idx_t snp_data_way_i,
+    output logic     snp_data_ready_o,
+    input  logic     fill_valid_i,
+    input  logic     fill_with_data_i,
+    input  way_idx_t fill_way_i,
+    output logic     fill_ready_o,
+    input  logic     evict_valid_i,
+    input  set_idx_t evict_set_i,
+    input  way_idx_t evict_way_i,
+    output logic     evict_ready_o,
+    input  logic     own_valid_i,
+    output logic     own_ready_o,
+    input  logic     sweep_valid_i,
+    output logic     sweep_ready_o,
+
+    // Side requesters, in priority order
+    input  logic      rmw_write_valid_i,
+    input  way_idx_t  rmw_write_way_i,
+    input  word_idx_t rmw_write_word_i,
+    output logic      rmw_write_go_o,
+    input  logic      drain_valid_i,
+    input  logic      drain_forced_i,
+    input  logic      drain_full_i,
+    input  set_idx_t  drain_set_i,
+    input  way_idx_t  drain_way_i,
+    input  word_idx_t drain_word_i,
+    output logic      drain_go_o,
+    input  logic      scrub_valid_i,
+    input  set_idx_t  scrub_set_i,
+    input  way_idx_t  scrub_way_i,
+    input  word_idx_t scrub_word_i,
+    output logic      scrub_go_o,
+
+    // A new read-modify-write may start
+    input logic rmw_room_i,
+
+    // Sets that a main operation in S1 or S2 reads out, removes or downgrades
+    input logic     s1_remove_valid_i,
+    input set_idx_t s1_remove_set_i,
+    input logic     s2_remove_valid_i,
+    input set_idx_t s2_remove_set_i,
+
+    // Words read and not yet written back by a read-modify-write
+    input logic      [LockSlots-1:0] lock_valid_i,
+    input set_idx_t  [LockSlots-1:0] lock_set_i,
+    input word_idx_t [LockSlots-1:0] lock_word_i,
+
+    // Choice for this cycle
+    output main_op_e main_op_o,
+    output side_op_e side_op_o,
+    output logic     side_in_main_o
+);
+
+  // BANK USE
+  localparam int unsigned Groups = 2;
+  localparam int unsigned Rows = WordsPerLine / Groups;
+  localparam int unsigned Banks = (NumWays < Rows) ? Rows : NumWays;
+  localparam int unsigned BankBits = $clog2(Banks);
+
+  typedef logic [Groups-1:0][Banks-1:0] bank_mask_t;
+
+  function automatic bank_mask_t word_banks(way_idx_t way, word_idx_t word);
+    bank_mask_t mask;
+    logic [BankBits-1:0] bank;
+    mask = '0;
+    bank = BankBits'(int'(way) + int'(word[2:1]));
+    mask[word[0]][bank] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bank_mask_t line_banks(way_idx_t way);
+    bank_mask_t mask;
+    mask = '0;
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      mask = mask | word_banks(way, word_idx_t'(word));
+    end
+    return mask;
+  endfunction
+
+  // A word read takes every bank of its group
+  function automatic bank_mask_t group_banks(logic group);
+    bank_mask_t mask;
+    mask = '0;
+    mask[group] = '1;
+    return mask;
+  endfunction
+
+  // SIDE CANDIDATES
+  logic       drain_blocked;
+  logic       scrub_blocked;
+  logic       drain_locked;
+  logic       scrub_locked;
+  logic       evict_locked;
+  logic       snp_data_locked;
+  bank_mask_t rmw_write_banks;
+  bank_mask_t drain_banks;
+  bank_mask_t scrub_banks;
+
+  always_comb begin
+    drain_locked = 1'b0;
+    scrub_locked = 1'b0;
+    evict_locked = 1'b0;
+    snp_data_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (lock_valid_i[slot]) begin
+        drain_locked |= lock_set_i[slot] == drain_set_i && lock_word_i[slot] == drain_word_i;
+        scrub_locked |= lock_set_i[slot] == scrub_set_i && lock_word_i[slot] == scrub_word_i;
+        evict_locked |= lock_set_i[slot] == evict_set_i;
+        snp_data_locked |= lock_set_i[slot] == snp_data_set_i;
+      end
+    end
+  end
+
+  // A drain or scrub never touches a set that an older main operation is
+  // reading out or taking away, and never a word with a merge in flight.
+  // A read half also needs room in the read-modify-write tracking.
+  assign drain_blocked = drain_locked
+      || (s1_remove_valid_i && s1_remove_set_i == drain_set_i)
+      || (s2_remove_valid_i && s2_remove_set_i == drain_set_i)
+      || (!drain_full_i && !rmw_room_i);
+  assign scrub_blocked = scrub_locked
+      || (s1_remove_valid_i && s1_remove_set_i == scrub_set_i)
+      || (s2_remove_valid_i && s2_remove_set_i == scrub_set_i)
+      || !rmw_room_i;
+
+  assign rmw_write_banks = word_banks(rmw_write_way_i, rmw_write_word_i);
+  assign drain_banks = word_banks(drain_way_i, drain_word_i);
+  assign scrub_banks = word_banks(scrub_way_i, scrub_word_i);
+
+  logic drain_eligible;
+  logic scrub_eligible;
+  logic evict_eligible;
+  logic snp_data_eligible;
+
+  assign drain_eligible = drain_valid_i && !drain_blocked;
+  assign scrub_eligible = scrub_valid_i && !scrub_blocked;
+  assign evict_eligible = evict_valid_i && !evict_locked;
+  assign snp_data_eligible = snp_data_valid_i && !snp_data_locked;
+
+  // READY AND AGING STATE
+  logic       ready_q;
+  logic       ready_d;
+  logic [1:0] low_run_q;
+  logic [1:0] low_run_d;
+  logic [2:0] sweep_wait_q;
+  logic [2:0] sweep_wait_d;
+  logic       sweep_turn_q;
+  logic       sweep_turn_d;
+  logic       rmw_write_late_q;
+  logic       rmw_write_late_d;
+
+  assign core_ready_o  = ready_q;
+  assign core_accept_o = ready_q && core_valid_i;
+
+  // MAIN SLOT
+  // A core request taken with ready owns the slot. Otherwise the order is
+  // snoop lookup, snoop data, forced side, fill, eviction read, ownership
+  // lookup and sweep, except that a sweep whose turn came takes the slot
+  // right after the forced side operations.
+  logic       forced_write;
+  logic       forced_drain;
+  bank_mask_t main_banks;
+  main_op_e   main_op;
+
+  // A write half goes into the main slot once it missed its first side slot
+  assign forced_write = rmw_write_valid_i && rmw_write_late_q;
+  assign forced_drain = drain_eligible && drain_forced_i;
+
+  always_comb begin
+    main_op = MainNone;
+    if (core_accept_o) begin
+      main_op = MainCore;
+    end else if (snp_lookup_valid_i) begin
+      main_op = MainSnpLookup;
+    end else if (snp_data_eligible) begin
+      main_op = MainSnpData;
+    end else if (forced_write || forced_drain) begin
+      main_op = MainSide;
+    end else if (sweep_turn_q && sweep_valid_i) begin
+      main_op = MainSweep;
+    end else if (fill_valid_i) begin
+      main_op = MainFill;
+    end else if (evict_eligible) begin
+      main_op = MainEvict;
+    end else if (own_valid_i) begin
+      main_op = MainSbOwn;
+    end else if (sweep_valid_i) begin
+      main_op = MainSweep;
+    end
+  end
+
+  always_comb begin
+    unique case (main_op)
+      MainCore: main_banks = core_reads_word_i ? group_banks(core_group_i) : '0;
+      MainSnpData: main_banks = line_banks(snp_data_way_i);
+      MainFill: main_banks = fill_with_data_i ? line_banks(fill_way_i) : '0;
+      MainEvict: main_banks = line_banks(evict_way_i);
+      default: main_banks = '0;
+    endcase
+  end
+
+  // SIDE SLOT
+  // With a forced side operation in the main slot, that operation is the
+  // side access. A write half goes first, then a drain, then a scrub read.
+  side_op_e side_op;
+  logic     rmw_write_go;
+  logic     drain_go;
+  logic     scrub_go;
+
+  always_comb begin
+    side_op = SideNone;
+    rmw_write_go = 1'b0;
+    drain_go = 1'b0;
+    scrub_go = 1'b0;
+    if (main_op == MainSide) begin
+      if (forced_write) begin
+        side_op = SideRmwWrite;
+        rmw_write_go = 1'b1;
+      end else begin
+        side_op  = drain_full_i ? SideDrainWrite : SideDrainRead;
+        drain_go = 1'b1;
+      end
+    end else if (rmw_write_valid_i && !(|(rmw_write_banks & main_banks))) begin
+      side_op = SideRmwWrite;
+      rmw_write_go = 1'b1;
+    end else if (drain_eligible && !(|(drain_banks & main_banks))) begin
+      side_op  = drain_full_i ? SideDrainWrite : SideDrainRead;
+      drain_go = 1'b1;
+    end else if (scrub_eligible && !(|(scrub_banks & main_banks))) begin
+      side_op  = SideScrubRead;
+      scrub_go = 1'b1;
+    end
+  end
+
+  assign main_op_o          = main_op;
+  assign side_op_o          = side_op;
+  assign side_in_main_o     = main_op == MainSide;
+  assign rmw_write_go_o     = rmw_write_go;
+  assign drain_go_o         = drain_go;
+  assign scrub_go_o         = scrub_go;
+  assign snp_lookup_ready_o = main_op == MainSnpLookup;
+  assign snp_data_ready_o   = main_op == MainSnpData;
+  assign fill_ready_o       = main_op == MainFill;
+  assign evict_ready_o      = main_op == MainEvict;
+  assign own_ready_o        = main_op == MainSbOwn;
+  assign sweep_ready_o      = main_op == MainSweep;
+
+  // NEXT READY
+  // Ready for the next cycle goes low while a requester that outranks the
+  // core is still waiting after this cycle. Three low cycles in a row force
+  // it high. An aged sweep takes a cycle that would have been the core's.
+  logic outranks_core;
+  logic core_turn;
+  logic sweep_aged;
+
+  assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
+      || (snp_data_eligible && !snp_data_ready_o)
+      || (rmw_write_valid_i && !rmw_write_go)
+      || (forced_drain && !drain_go)
+      || (fill_valid_i && !fill_ready_o)
+      || (evict_eligible && !evict_ready_o)
+      || (own_valid_i && !own_ready_o);
+
+  assign sweep_aged = sweep_valid_i && !sweep_ready_o && !sweep_turn_q
+      && (sweep_wait_q >= 3'(SweepAgeCycles - 1));
+  assign core_turn = !outranks_core || (low_run_q == 2'd3);
+
+  // The run of low cycles counts the current one
+  always_comb begin
+    ready_d = core_turn && !sweep_aged;
+    sweep_turn_d = sweep_aged;
+    low_run_d = ready_d ? 2'd0 : (low_run_q == 2'd3 ? 2'd3 : low_run_q + 2'd1);
+    if (!sweep_valid_i || sweep_ready_o) begin
+      sweep_wait_d = '0;
+    end else if (sweep_wait_q != 3'd7) begin
+      sweep_wait_d = sweep_wait_q + 3'd1;
+    end else begin
+      sweep_wait_d = sweep_wait_q;
+    end
+    rmw_write_late_d = rmw_write_valid_i && !rmw_write_go;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q          <= 1'b0;
+      low_run_q        <= 2'd1;
+      sweep_wait_q     <= '0;
+      sweep_turn_q     <= 1'b0;
+      rmw_write_late_q <= 1'b0;
+    end else begin
+      ready_q          <= ready_d;
+      low_run_q        <= low_run_d;
+      sweep_wait_q     <= sweep_wait_d;
+      sweep_turn_q     <= sweep_turn_d;
+      rmw_write_late_q <= rmw_write_late_d;
+    end
+  end
+
+  // ASSERTIONS
+  `MKL1_ASSERT(
+      ArbSideBanksFree,
+      side_op != SideNone && main_op != MainSide |-> !(|(main_banks & (rmw_write_go ? rmw_write_banks : drain_go ? drain_banks : scrub_banks))))
+  `MKL1_ASSERT(ArbOneSideGrant, $onehot0({rmw_write_go, drain_go, scrub_go}))
+  `MKL1_ASSERT(ArbCoreTakesSlot, core_ready_o && core_valid_i |-> main_op == MainCore)
+  `MKL1_ASSERT(ArbCoreOneInFive, low_run_q == 2'd3 && !ready_d |-> sweep_turn_d)
+  `MKL1_ASSERT(
+      ArbForcedWriteServed,
+      forced_write && main_op != MainSnpLookup && main_op != MainSnpData && !core_accept_o |-> rmw_write_go)
+
+endmodule
