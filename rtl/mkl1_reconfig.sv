@@ -40,7 +40,7 @@ module mkl1_reconfig
   input logic maint_result_valid_i,
   input maint_result_t maint_result_i,
   output set_idx_t state_read_set_o,
-  input line_state_t state_read_i[MaxWays],
+  input line_state_t [MaxWays-1:0] state_read_i,
 
   // Write-back buffer requests
   output logic sweep_evict_req_valid_o,
