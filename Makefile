@@ -37,15 +37,16 @@ RTL_UNLISTED := $(filter-out $(RTL_SOURCES),$(wildcard rtl/*.sv))
 
 # Until the top exists, every listed module is checked alone, with the
 # packages and the rest of rtl/ as a library. Then the top is checked in both
-# builds.
-ifneq ($(filter rtl/$(TOP).sv,$(RTL_SOURCES)),)
-CHECK_UNITS := $(TOP)
-CHECK_BUILDS := $(BUILDS)
-check_sources = -f $(RTL_LIST)
-else
+# builds. EACH=1 keeps checking every module alone.
+EACH ?=
+ifneq ($(filter rtl/$(TOP).sv,$(RTL_SOURCES))$(EACH),rtl/$(TOP).sv)
 CHECK_UNITS := $(basename $(notdir $(RTL_MODULES)))
 CHECK_BUILDS := full
 check_sources = +incdir+rtl $(RTL_PACKAGES) -y rtl +libext+.sv rtl/$(1).sv
+else
+CHECK_UNITS := $(TOP)
+CHECK_BUILDS := $(BUILDS)
+check_sources = -f $(RTL_LIST)
 endif
 
 # CHECK RUNNER

@@ -62,7 +62,7 @@ SECDED, partitioning and the counters can each be left out at build time (`Enabl
 | `make test` | every test in `dv/tests.list` on the simulator, `SIM=verilator` for Verilator |
 | `make lint elab test` | the CI run, also started by `.ci/run` |
 
-Build products go under `build/`, or under `BUILD_DIR` when it is set. Until the top level exists, lint and elab check each listed module on its own, in the full build only.
+Build products go under `build/`, or under `BUILD_DIR` when it is set. Lint and elab check `mkl1_top` in both builds. With `EACH=1` they check every module of `rtl/mkl1.f` on its own instead, in the full build, with the rest of `rtl/` as a library.
 
 Each line of `dv/tests.list` names a test, its simulation top, its file list, its arguments (`+plusarg` words, `-GName=Value` top parameters, `+seed=N` for the seed, or `-` for none) and `pass` or `known-issue`. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names. The run ends with a line `N passed, N failed`.
 
