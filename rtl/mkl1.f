@@ -8,7 +8,11 @@ rtl/mkl1_line_state.sv
 rtl/mkl1_link_tx.sv
 rtl/mkl1_link_rx.sv
 rtl/mkl1_coh_links.sv
+rtl/mkl1_coherence.sv
 rtl/mkl1_fill_evict.sv
 rtl/mkl1_reconfig.sv
 rtl/mkl1_err_status.sv
 rtl/mkl1_apb_regs.sv
+rtl/mkl1_pipe_arb.sv
+rtl/mkl1_snoop_table.sv
+rtl/mkl1_top.sv
