@@ -1,0 +1,478 @@
+// Streams and meters for the access-rate, snoop-latency and park-progress targets.
+package mkl1_perf_pkg;
+
+  import mkl1_pkg::*;
+  import mkl1_tb_api_pkg::*;
+  import mkl1_tb_pkg::*;
+
+  typedef class mkl1_ack_watch;
+
+  // Targets of the requirements
+  localparam real HitRateTarget = 0.95;
+  localparam real MissRateTarget = 0.75;
+  localparam int unsigned SnoopCleanLimit = 8;
+  localparam int unsigned SnoopDirtyLimit = 12;
+  localparam int unsigned SnoopHeldLimit = 24;
+  localparam int unsigned ParkProgressLimit = 64;
+
+  // A snoop this soon after the line's CompAck or LR may meet its hold.
+  localparam int unsigned HeldWindow = HoldCycles + 4;
+
+  typedef enum int {
+    MeterHit,
+    MeterMiss,
+    MeterSnoop,
+    MeterPark,
+    MeterNone
+  } meter_e;
+
+  // ---------------------------------------------------------------------------
+  // METER
+  // ---------------------------------------------------------------------------
+  class mkl1_snoop_rec;
+    longint unsigned arrive;
+    line_addr_t line;
+    bit held;
+    bit answered;
+    longint unsigned answer;
+    bit with_data;
+    bit data_seen;
+    longint unsigned data_start;
+  endclass
+
+  class mkl1_park_rec;
+    mkl1_core_op op;
+    longint unsigned accept;
+    longint unsigned fill;
+    bit filled;
+  endclass
+
+  class mkl1_perf_meter extends mkl1_observer;
+    meter_e mode;
+    string target;
+    int unsigned errors;
+    bit closed;  // the measured stream has ended
+
+    // access rate window
+    longint unsigned window_start;
+    longint unsigned window_length;
+    longint unsigned window_completes;
+    longint unsigned window_requests;
+    longint unsigned window_parks;
+
+    // snoops
+    mkl1_snoop_rec snoop_open[line_addr_t];
+    longint unsigned last_ack[line_addr_t];
+    longint unsigned last_lr[line_addr_t];
+    int unsigned clean_count, dirty_count, held_count;
+    int unsigned clean_worst, dirty_worst, held_worst;
+
+    // parked loads
+    mkl1_park_rec parked[int unsigned];
+    longint unsigned last_fill[line_addr_t];
+    int unsigned park_count;
+    int unsigned park_worst;
+    int unsigned park_no_fill;
+
+    function new(meter_e mode, string target);
+      this.mode = mode;
+      this.target = target;
+      window_start = 64'hffff_ffff_ffff_ffff;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $error("%s: %s", target, message);
+    endfunction
+
+    virtual function int unsigned error_count();
+      return errors;
+    endfunction
+
+    function bit in_window(longint unsigned cycle);
+      return cycle >= window_start && cycle < window_start + window_length;
+    endfunction
+
+    // A snoop is measured once its answer, and its data if any, have been seen.
+    function void settle_snoop(mkl1_snoop_rec rec);
+      longint unsigned took;
+      string kind;
+      int unsigned limit;
+      if (!rec.answered || (rec.with_data && !rec.data_seen)) return;
+      snoop_open.delete(rec.line);
+      took = (rec.with_data ? rec.data_start : rec.answer) - rec.arrive;
+      if (rec.held) begin
+        held_count++;
+        if (took > held_worst) held_worst = int'(took);
+        kind = "held";
+        limit = SnoopHeldLimit;
+      end else if (rec.with_data) begin
+        dirty_count++;
+        if (took > dirty_worst) dirty_worst = int'(took);
+        kind = "dirty";
+        limit = SnoopDirtyLimit;
+      end else begin
+        clean_count++;
+        if (took > clean_worst) clean_worst = int'(took);
+        kind = "clean or absent";
+        limit = SnoopCleanLimit;
+      end
+      if (took > limit)
+        fail($sformatf("snoop to %s line %011h arrived at %0d and took %0d cycles (limit %0d)", kind,
+                       rec.line, rec.arrive, took, limit));
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (in_window(cycle)) begin
+        if (outcome == OutComplete) window_completes++;
+        if (outcome == OutPark) window_parks++;
+      end
+      if (outcome == OutComplete && op.op == OpLr) last_lr[line_of(op.addr)] = cycle;
+      if (mode != MeterPark || op.op != OpLoad) return;
+      if (outcome == OutPark && !parked.exists(op.id)) begin
+        mkl1_park_rec rec = new();
+        rec.op = op;
+        rec.accept = op.accept_cycle;
+        parked[op.id] = rec;
+      end
+      if (outcome == OutComplete && parked.exists(op.id)) begin
+        mkl1_park_rec rec = parked[op.id];
+        longint unsigned fill;
+        parked.delete(op.id);
+        if (rec.filled) fill = rec.fill;
+        else if (last_fill.exists(line_of(op.addr))) fill = last_fill[line_of(op.addr)];
+        else begin
+          park_no_fill++;
+          return;
+        end
+        park_count++;
+        if (cycle - fill > park_worst) park_worst = int'(cycle - fill);
+        if (cycle - fill > ParkProgressLimit)
+          fail($sformatf("%s completed %0d cycles after its fill at %0d", op.image(), cycle - fill,
+                         fill));
+      end
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      mkl1_snoop_rec rec;
+      longint unsigned took;
+      case (msg.link)
+        LinkReq: if (in_window(msg.cycle) && msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+          window_requests++;
+        LinkL2Dat: begin
+          if (msg.l2_dat.beat == 1'b1) begin
+            last_fill[msg.line] = msg.cycle;
+            foreach (parked[id]) begin
+              if (!parked[id].filled && line_of(parked[id].op.addr) == msg.line &&
+                  msg.cycle >= parked[id].accept) begin
+                parked[id].filled = 1'b1;
+                parked[id].fill = msg.cycle;
+              end
+            end
+          end
+        end
+        LinkL1Rsp: begin
+          if (msg.l1_rsp.op == L1RspCompAck) begin
+            last_ack[msg.line] = msg.cycle;
+          end else if (snoop_open.exists(msg.line) && !snoop_open[msg.line].answered) begin
+            rec = snoop_open[msg.line];
+            rec.answered = 1'b1;
+            rec.answer = msg.cycle;
+            rec.with_data = msg.l1_rsp.data_follows;
+            settle_snoop(rec);
+          end
+        end
+        LinkL1Dat: begin
+          if (msg.l1_dat.op == L1DatSnoop && msg.l1_dat.beat == 1'b0 && snoop_open.exists(msg.line) &&
+              !snoop_open[msg.line].data_seen) begin
+            rec = snoop_open[msg.line];
+            rec.data_seen = 1'b1;
+            rec.data_start = msg.cycle;
+            settle_snoop(rec);
+          end
+        end
+        LinkSnp: begin
+          if (mode != MeterSnoop || closed) return;
+          rec = new();
+          rec.arrive = msg.cycle;
+          rec.line = msg.line;
+          rec.held = (last_ack.exists(msg.line) && msg.cycle - last_ack[msg.line] <= HeldWindow) ||
+              (last_lr.exists(msg.line) && msg.cycle - last_lr[msg.line] <= HeldWindow);
+          snoop_open[msg.line] = rec;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    virtual function void reset(longint unsigned cycle, bit asserted);
+      snoop_open.delete();
+      parked.delete();
+    endfunction
+
+    virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
+      real rate;
+      case (mode)
+        MeterHit, MeterMiss: begin
+          real goal = mode == MeterHit ? HitRateTarget : MissRateTarget;
+          if (window_length == 0 || window_start + window_length > cycle) begin
+            fail("the measurement window was not reached");
+            return;
+          end
+          rate = real'(window_completes) / real'(window_length);
+          $display("%s: %0.3f accesses per cycle over %0d cycles, %0.1f%% of accesses sent a request, %0d parks (target at least %0.2f) %s",
+                   target, rate, window_length, 100.0 * real'(window_requests) / real'(window_completes),
+                   window_parks, goal, rate >= goal ? "met" : "MISSED");
+          if (rate < goal) fail($sformatf("access rate %0.3f is below %0.2f", rate, goal));
+        end
+        MeterSnoop: begin
+          $display("%s: clean or absent %0d snoops, worst %0d cycles (limit %0d); dirty %0d, worst %0d (limit %0d); held %0d, worst %0d (limit %0d)",
+                   target, clean_count, clean_worst, SnoopCleanLimit, dirty_count, dirty_worst,
+                   SnoopDirtyLimit, held_count, held_worst, SnoopHeldLimit);
+          if (clean_count == 0 || dirty_count == 0 || held_count == 0)
+            fail("a snoop class was never measured");
+          if (snoop_open.num() != 0) fail($sformatf("%0d snoops never answered", snoop_open.num()));
+        end
+        MeterPark: begin
+          $display("%s: %0d parked loads, worst %0d cycles from fill to completion (limit %0d), %0d without a fill seen",
+                   target, park_count, park_worst, ParkProgressLimit, park_no_fill);
+          if (park_count < 20) fail($sformatf("only %0d parked loads measured", park_count));
+          if (parked.num() != 0) fail($sformatf("%0d parked loads never completed", parked.num()));
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // STREAM PROGRAM
+  // ---------------------------------------------------------------------------
+  // Per-thread hot lines in distinct sets, a warm-up store to each, a
+  // barrier, then the measured stream: loads_pct loads of random size,
+  // the rest stores, half of them full words; miss_pct of the accesses go
+  // to lines never touched before.
+  class mkl1_stream_program extends mkl1_program;
+    meter_e mode;
+    mkl1_perf_meter meter;
+    mkl1_rng rng;
+    int unsigned threads;
+    int unsigned hot_lines = 8;
+    int unsigned load_pct = 70;
+    int unsigned miss_pct = 0;
+    int unsigned stream_ops = 700;
+    longint unsigned window_length = 3000;
+    paddr_t hot_base = 48'h0000_0010_0000;
+    paddr_t cold_base = 48'h0000_4000_0000;
+    int unsigned cold_next;
+
+    int unsigned warm_left[MaxThreads];
+    int unsigned stream_left[MaxThreads];
+    int unsigned warm_open;
+    bit released;
+    longint unsigned release_cycle;
+
+    // snoop and park streams
+    line_addr_t pool[$];
+    line_addr_t ack_seen[$];
+    int unsigned peer_gap;
+    longint unsigned next_peer;
+
+    function new(meter_e mode, string target);
+      this.mode = mode;
+      meter = new(mode, target);
+    endfunction
+
+    virtual function void setup(mkl1_tb_config settings);
+      threads = settings.threads;
+      rng = new(settings.seed + 17);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.poison_pct = 0;
+      settings.peer_pct = 0;
+      settings.issue_pct = 100;
+      if (mode == MeterMiss) miss_pct = 10;
+      if (mode == MeterSnoop || mode == MeterPark) begin
+        stream_ops = 400;
+        for (int i = 0; i < 32; i++) pool.push_back(line_of(hot_base + paddr_t'(i * 64 * 3)));
+        peer_gap = mode == MeterSnoop ? 24 : 0;
+        load_pct = mode == MeterPark ? 85 : 60;
+      end
+      for (int t = 0; t < threads; t++) begin
+        warm_left[t] = mode == MeterPark ? 0 : hot_lines;
+        stream_left[t] = stream_ops;
+      end
+      warm_open = threads * warm_left[0];
+      mkl1_test_registry::add_observer(meter);
+      if (mode == MeterSnoop) mkl1_test_registry::add_observer(new_snoop_watch());
+    endfunction
+
+    function mkl1_observer new_snoop_watch();
+      mkl1_ack_watch watch = new(this);
+      return watch;
+    endfunction
+
+    function paddr_t hot_addr(int unsigned thread, int unsigned index, int unsigned word);
+      return hot_base + paddr_t'(((thread * hot_lines + index) * 64) + word * 8);
+    endfunction
+
+    function mkl1_core_op access(int unsigned thread, paddr_t line_addr);
+      mkl1_core_op op;
+      size_e size;
+      paddr_t addr;
+      int unsigned word = rng.below(WordsPerLine);
+      bit is_load = rng.below(100) < load_pct;
+      bit full = rng.below(2) == 0;
+      size = full ? SizeDouble : size_e'(rng.below(3));
+      addr = line_addr + paddr_t'(word * 8);
+      case (size)
+        SizeByte: addr += paddr_t'(rng.below(8));
+        SizeHalf: addr += paddr_t'(rng.below(4) * 2);
+        SizeWord: addr += paddr_t'(rng.below(2) * 4);
+        default: ;
+      endcase
+      if (is_load) begin
+        op = new(thread, OpLoad, addr, size, '0, rng.below(2) == 0);
+      end else begin
+        op = new(thread, OpStore, addr, size, '0);
+        op.data = word_t'(rng.next()) & {
+          {8{op.mask[7]}}, {8{op.mask[6]}}, {8{op.mask[5]}}, {8{op.mask[4]}},
+          {8{op.mask[3]}}, {8{op.mask[2]}}, {8{op.mask[1]}}, {8{op.mask[0]}}
+        };
+      end
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      if (warm_left[thread] > 0) begin
+        warm_left[thread]--;
+        op = new(thread, OpStore, hot_addr(thread, warm_left[thread], 0), SizeDouble,
+                 word_t'(rng.next()));
+        return op;
+      end
+      if (!released) begin
+        if (warm_open != 0) return null;
+        released = 1'b1;
+        release_cycle = cycle + 200;
+        meter.window_start = release_cycle + 100;
+        meter.window_length = window_length;
+      end
+      if (cycle < release_cycle) return null;
+      if (stream_left[thread] == 0) return null;
+      stream_left[thread]--;
+      if (pool.size() > 0) return access(thread, line_base(pool[rng.below(pool.size())]));
+      if (rng.below(100) < miss_pct) return access(thread, cold_base + paddr_t'(64 * cold_next++));
+      return access(thread, hot_addr(thread, rng.below(hot_lines), 0));
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!released && warm_open > 0) warm_open--;
+    endfunction
+
+    virtual function bit done();
+      for (int t = 0; t < threads; t++) if (stream_left[t] != 0 || warm_left[t] != 0) return 1'b0;
+      meter.closed = 1'b1;
+      return 1'b1;
+    endfunction
+
+    virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
+      mkl1_peer_op op;
+      line_addr_t line;
+      if (pool.size() == 0 || !released) return null;
+      // a line just filled here gets a snoop inside its hold
+      if (ack_seen.size() > 0 && rng.below(2) == 0) begin
+        line = ack_seen.pop_front();
+        op = new(rng.below(2) == 0 ? PeerRead : PeerWrite, line_base(line), word_t'(rng.next()));
+        return op;
+      end
+      if (cycle < next_peer) return null;
+      next_peer = cycle + peer_gap / 2 + rng.below(peer_gap + 1);
+      line = pool[rng.below(pool.size())];
+      op = new(mode == MeterPark || rng.below(2) == 0 ? PeerWrite : PeerRead,
+               line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)), word_t'(rng.next()));
+      return op;
+    endfunction
+  endclass
+
+  // Tells the snoop stream which lines were just filled here.
+  class mkl1_ack_watch extends mkl1_observer;
+    mkl1_stream_program owner;
+
+    function new(mkl1_stream_program owner);
+      this.owner = owner;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (msg.link == LinkL1Rsp && msg.l1_rsp.op == L1RspCompAck && owner.ack_seen.size() < 4 &&
+          owner.rng.below(4) == 0)
+        owner.ack_seen.push_back(msg.line);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SMOKE PROGRAM
+  // ---------------------------------------------------------------------------
+  // Random traffic over a few crowded sets, for checking the testbench itself.
+  class mkl1_smoke_program extends mkl1_program;
+    mkl1_rng rng;
+    int unsigned left[MaxThreads];
+    int unsigned threads;
+
+    virtual function void setup(mkl1_tb_config settings);
+      int unsigned ops = 200;
+      plusarg_uint("ops", ops);
+      threads = settings.threads;
+      rng = new(settings.seed + 5);
+      for (int t = 0; t < MaxThreads; t++) left[t] = t < threads ? ops : 0;
+      settings.peer_pct = 3;
+      settings.stall_pct = 10;
+      settings.link_gap_pct = 10;
+      settings.l2_latency = 12;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      paddr_t addr;
+      int unsigned pick = rng.below(100);
+      if (left[thread] == 0) return null;
+      left[thread]--;
+      addr = paddr_t'(48'h0000_0020_0000 + rng.below(12) * 4096 + rng.below(3) * 64 + rng.below(8) * 8);
+      if (pick < 55) op = new(thread, OpLoad, addr, SizeDouble);
+      else if (pick < 95) op = new(thread, OpStore, addr, SizeDouble, word_t'(rng.next()));
+      else op = new(thread, OpFence, '0);
+      return op;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REGISTRY
+  // ---------------------------------------------------------------------------
+  class mkl1_perf_maker extends mkl1_program_maker;
+    virtual function mkl1_program create(string name);
+      mkl1_stream_program stream;
+      mkl1_smoke_program smoke;
+      case (name)
+        "perf_hit": stream = new(MeterHit, "perf-hit");
+        "perf_miss": stream = new(MeterMiss, "perf-miss");
+        "snoop_latency": stream = new(MeterSnoop, "snoop-latency");
+        "park_progress": stream = new(MeterPark, "park-progress");
+        "tb_smoke": begin
+          smoke = new();
+          return smoke;
+        end
+        default: return null;
+      endcase
+      return stream;
+    endfunction
+  endclass
+
+  function automatic void register_tests();
+    mkl1_perf_maker maker = new();
+    mkl1_test_registry::add_test("perf_hit", maker);
+    mkl1_test_registry::add_test("perf_miss", maker);
+    mkl1_test_registry::add_test("snoop_latency", maker);
+    mkl1_test_registry::add_test("park_progress", maker);
+    mkl1_test_registry::add_test("tb_smoke", maker);
+  endfunction
+
+endpackage
