@@ -359,6 +359,34 @@ mirror ``req_*``, ``evict_req_*``, ``dat_received``, ``wbb_free`` and take
 ``mshr_info``. A second eviction request port (``sweep_evict_req_*``) serves
 the reconfiguration controller. They drive ``snp_wait_*`` and take ``hold_i``.
 
+Decisions on the fill and snoop ports:
+
+- One install is in the pipeline at a time. ``fill_data`` follows the buffer
+  in flight until its ``fill_done``, and a new install is offered from the
+  cycle after.
+- ``dat_received`` pulses the cycle after the second beat of a CompData. A
+  Comp is not announced, and its install carries ``with_data`` low and grant M.
+- ``evict_req_done`` and ``sweep_evict_req_done`` pulse the cycle after
+  ``evict_done``, also when the line was no longer dirty. The buffer then
+  frees at once and sends nothing.
+- ``wbb_free`` pulses the cycle after a buffer frees, which is after its
+  WbAck, its data beats and any snoop answer it gives.
+- ``wbb_match`` hits from the buffer's grant on, with ``WbbWcA`` for a
+  WriteClean and ``WbbWbA`` otherwise.
+- ``clean_ack_valid``, ``clean_ack`` (``line_ref_t``, to the pipeline): the
+  WbAck of a WriteClean whose way still holds the line. The pipeline makes the
+  line E if it is M with the clean-pending mark, and leaves it alone otherwise.
+- A snoop lookup gives ``SnpActWaitHold`` for a held line,
+  ``SnpActWaitInstall`` for a line whose data is received but not installed,
+  ``SnpActNeedData`` for a line in M (owned marks cleared, state kept),
+  ``SnpActAnswered`` with the final state applied for E or S,
+  ``SnpActFromWbb`` for an absent line in a WriteBack buffer, and
+  ``SnpActAnswered`` with I otherwise. The data pass re-checks the same cases,
+  answers a line in M with ``dirty`` set and the line's data, and gives
+  ``SnpActWaitRmw`` on a locked word, after which the pass is retried.
+- A snoop waiting for an install raises ``snp_wait`` only from the cycle after
+  the line's ``fill_done``.
+
 Reconfiguration (``mkl1_reconfig``)
 -----------------------------------
 
