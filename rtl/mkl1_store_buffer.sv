@@ -1,0 +1,597 @@
+// Per-thread coalescing store buffers with same-thread forwarding and drain offers.
+module mkl1_store_buffer
+  import mkl1_pkg::*;
+// Every unit takes the same count parameters, and this one needs only some.
+// verilator lint_off UNUSEDPARAM
+#(
+    parameter int unsigned NumThreads = DefThreads,
+    parameter int unsigned NumSets = DefSets,
+    parameter int unsigned NumWays = DefWays,
+    parameter int unsigned NumMshrs = DefMshrs,
+    parameter int unsigned SbDepth = DefSbDepth,
+    parameter int unsigned MqDepth = DefMqDepth,
+    parameter int unsigned NumWbb = DefWbb
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // S1 forwarding query
+    input  thread_id_t sb_fwd_thread_i,
+    input  line_addr_t sb_fwd_line_i,
+    input  word_idx_t  sb_fwd_word_i,
+    output sb_fwd_t    sb_fwd_o,
+
+    // S2 store write
+    input logic      sb_write_valid_i,
+    input sb_write_t sb_write_i,
+
+    // S2 ownership events
+    input logic      sb_own_set_valid_i,
+    input line_ref_t sb_own_set_i,
+    input logic      sb_own_clear_valid_i,
+    input line_ref_t sb_own_clear_i,
+
+    // Drain offer and its end
+    output logic       sb_drain_valid_o,
+    output sb_drain_t  sb_drain_o,
+    input  logic       sb_drain_ready_i,
+    input  logic       sb_drain_done_valid_i,
+    input  thread_id_t sb_drain_done_thread_i,
+    input  sb_idx_t    sb_drain_done_entry_i,
+    input  logic       sb_drain_abort_valid_i,
+    input  thread_id_t sb_drain_abort_thread_i,
+    input  sb_idx_t    sb_drain_abort_entry_i,
+
+    // Ownership lookup and its result
+    output logic    sb_own_valid_o,
+    output sb_own_t sb_own_o,
+    input  logic    sb_own_ready_i,
+    input  logic    sb_own_result_valid_i,
+    input  sb_own_t sb_own_result_i,
+    input  logic    sb_own_result_requested_i,
+
+    input thread_mask_t drain_urgent_i,
+
+    // Levels and free pulses, from registers
+    output thread_mask_t sb_full_o,
+    output thread_mask_t sb_empty_o,
+    output thread_mask_t sb_freed_o
+);
+
+  `include "mkl1_assert.svh"
+
+  localparam int unsigned ThreadBits = (NumThreads > 1) ? $clog2(NumThreads) : 1;
+  localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
+  localparam int unsigned SlotBits = (SbDepth > 1) ? $clog2(SbDepth) : 1;
+  localparam int unsigned CountWidth = SbIdxWidth + 1;
+  localparam int unsigned WaitWidth = $clog2(SideForceCycles + 1);
+  localparam int unsigned BackoffWidth = 3;
+  // A failed ownership lookup keeps the thread's lookups off the main slot
+  // for this many cycles, because a lookup outranks the core request.
+  localparam logic [BackoffWidth-1:0] BackoffCycles = '1;
+
+  localparam thread_mask_t ThreadsPresent = thread_mask_t'((1 << NumThreads) - 1);
+
+  typedef logic [ThreadBits-1:0] thread_sel_t;
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [SbDepth-1:0] entry_mask_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  // Control flops
+  logic [SbDepth-1:0] valid_q[NumThreads];
+  logic [SbDepth-1:0] owned_q[NumThreads];
+  logic [SbDepth-1:0] draining_q[NumThreads];
+  logic [SbDepth-1:0] requested_q[NumThreads];  // a miss for ownership is outstanding
+  logic [SbDepth-1:0] pending_q[NumThreads];  // ownership lookup accepted, no result yet
+  slot_t head_q[NumThreads];
+  count_t count_q[NumThreads];
+  logic [WaitWidth-1:0] wait_q[NumThreads];
+  logic [BackoffWidth-1:0] backoff_q[NumThreads];
+  thread_sel_t drain_rr_q;
+  thread_sel_t own_rr_q;
+  thread_mask_t full_q;
+  thread_mask_t empty_q;
+  thread_mask_t freed_q;
+
+  // Payload flops, meaningful only while the entry is valid
+  line_addr_t line_q[NumThreads][SbDepth];
+  word_idx_t word_q[NumThreads][SbDepth];
+  way_idx_t way_q[NumThreads][SbDepth];
+  word_t data_q[NumThreads][SbDepth];
+  byte_mask_t mask_q[NumThreads][SbDepth];
+
+  logic [SbDepth-1:0] valid_d[NumThreads];
+  logic [SbDepth-1:0] owned_d[NumThreads];
+  logic [SbDepth-1:0] draining_d[NumThreads];
+  logic [SbDepth-1:0] requested_d[NumThreads];
+  logic [SbDepth-1:0] pending_d[NumThreads];
+  slot_t head_d[NumThreads];
+  count_t count_d[NumThreads];
+  logic [WaitWidth-1:0] wait_d[NumThreads];
+  logic [BackoffWidth-1:0] backoff_d[NumThreads];
+  thread_sel_t drain_rr_d;
+  thread_sel_t own_rr_d;
+  thread_mask_t full_d;
+  thread_mask_t empty_d;
+  thread_mask_t freed_d;
+
+  line_addr_t line_d[NumThreads][SbDepth];
+  word_idx_t word_d[NumThreads][SbDepth];
+  way_idx_t way_d[NumThreads][SbDepth];
+  word_t data_d[NumThreads][SbDepth];
+  byte_mask_t mask_d[NumThreads][SbDepth];
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic slot_t next_entry(slot_t entry);
+    return (32'(entry) == SbDepth - 1) ? '0 : slot_t'(entry + 1'b1);
+  endfunction
+
+  function automatic count_t rank_of(int unsigned entry, slot_t head);
+    if (entry >= 32'(head)) begin
+      return count_t'(entry - 32'(head));
+    end
+    return count_t'(entry + SbDepth - 32'(head));
+  endfunction
+
+  // younger[i][j]: entry i was allocated after entry j
+  typedef logic [SbDepth-1:0] age_matrix_t[SbDepth];
+
+  function automatic age_matrix_t younger_matrix(slot_t head);
+    age_matrix_t younger;
+    for (int unsigned i = 0; i < SbDepth; i++) begin
+      for (int unsigned j = 0; j < SbDepth; j++) begin
+        younger[i][j] = rank_of(i, head) > rank_of(j, head);
+      end
+    end
+    return younger;
+  endfunction
+
+  // The youngest set entry of a vector, one-hot
+  function automatic entry_mask_t youngest(entry_mask_t candidates, age_matrix_t younger);
+    entry_mask_t pick;
+    for (int unsigned i = 0; i < SbDepth; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned j = 0; j < SbDepth; j++) begin
+        beaten |= candidates[j] & younger[j][i];
+      end
+      pick[i] = candidates[i] & !beaten;
+    end
+    return pick;
+  endfunction
+
+  // The oldest set entry of a vector, one-hot
+  function automatic entry_mask_t oldest(entry_mask_t candidates, age_matrix_t younger);
+    entry_mask_t pick;
+    for (int unsigned i = 0; i < SbDepth; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned j = 0; j < SbDepth; j++) begin
+        beaten |= candidates[j] & younger[i][j];
+      end
+      pick[i] = candidates[i] & !beaten;
+    end
+    return pick;
+  endfunction
+
+  function automatic slot_t encode_entry(entry_mask_t onehot);
+    slot_t index;
+    index = '0;
+    for (int unsigned i = 0; i < SbDepth; i++) begin
+      if (onehot[i]) index |= slot_t'(i);
+    end
+    return index;
+  endfunction
+
+  // Round robin: the first requester at or after the pointer
+  function automatic thread_sel_t rr_pick(logic [NumThreads-1:0] request, thread_sel_t pointer);
+    logic [NumThreads-1:0] upper;
+    thread_sel_t pick_upper;
+    thread_sel_t pick_any;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      upper[t] = request[t] && (t >= 32'(pointer));
+    end
+    pick_upper = '0;
+    pick_any   = '0;
+    for (int t = NumThreads - 1; t >= 0; t--) begin
+      if (upper[t]) pick_upper = thread_sel_t'(t);
+      if (request[t]) pick_any = thread_sel_t'(t);
+    end
+    return (|upper) ? pick_upper : pick_any;
+  endfunction
+
+  function automatic thread_sel_t next_thread(thread_sel_t thread);
+    return (32'(thread) == NumThreads - 1) ? '0 : thread_sel_t'(thread + 1'b1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AGE ORDER
+  // ---------------------------------------------------------------------------
+  age_matrix_t younger[NumThreads];
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      younger[t] = younger_matrix(head_q[t]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S1 FORWARDING
+  // ---------------------------------------------------------------------------
+  thread_sel_t fwd_thread;
+  entry_mask_t fwd_match;
+  entry_mask_t fwd_pick[WordBytes];
+
+  assign fwd_thread = thread_sel_t'(sb_fwd_thread_i);
+
+  always_comb begin
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      fwd_match[e] = valid_q[fwd_thread][e]
+          && (line_q[fwd_thread][e] == sb_fwd_line_i)
+          && (word_q[fwd_thread][e] == sb_fwd_word_i);
+    end
+
+    // Newest bytes win, byte by byte
+    sb_fwd_o = '0;
+    for (int unsigned b = 0; b < WordBytes; b++) begin
+      entry_mask_t has_byte;
+      for (int unsigned e = 0; e < SbDepth; e++) begin
+        has_byte[e] = fwd_match[e] && mask_q[fwd_thread][e][b];
+      end
+      fwd_pick[b] = youngest(has_byte, younger[fwd_thread]);
+      sb_fwd_o.mask[b] = |has_byte;
+      for (int unsigned e = 0; e < SbDepth; e++) begin
+        if (fwd_pick[b][e]) begin
+          sb_fwd_o.data[8*b+:8] |= data_q[fwd_thread][e][8*b+:8];
+        end
+      end
+    end
+    sb_fwd_o.coalesce_hit = |(fwd_match & ~draining_q[fwd_thread]);
+    sb_fwd_o.draining_hit = |(fwd_match & draining_q[fwd_thread]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAIN OFFER
+  // ---------------------------------------------------------------------------
+  logic [NumThreads-1:0] drain_candidate;
+  logic [NumThreads-1:0] drain_forced;
+  logic [NumThreads-1:0] drain_request;
+  thread_sel_t drain_thread;
+  slot_t drain_entry;
+  logic drain_accept;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      drain_candidate[t] = valid_q[t][head_q[t]] && owned_q[t][head_q[t]]
+          && !draining_q[t][head_q[t]];
+      drain_forced[t] = drain_urgent_i[t] || full_q[t] || (32'(wait_q[t]) >= SideForceCycles);
+    end
+    // Forced offers go first so that a waiting FENCE or full buffer is not
+    // kept behind side offers that keep missing their bank.
+    drain_request = (|(drain_candidate & drain_forced)) ? (drain_candidate & drain_forced)
+                                                         : drain_candidate;
+  end
+
+  assign drain_thread = rr_pick(drain_request, drain_rr_q);
+  assign drain_entry  = head_q[drain_thread];
+  assign drain_accept = sb_drain_valid_o && sb_drain_ready_i;
+
+  always_comb begin
+    sb_drain_valid_o = |drain_request;
+    sb_drain_o = '0;
+    sb_drain_o.thread = thread_id_t'(drain_thread);
+    sb_drain_o.entry = sb_idx_t'(drain_entry);
+    sb_drain_o.line = line_q[drain_thread][drain_entry];
+    sb_drain_o.word = word_q[drain_thread][drain_entry];
+    sb_drain_o.way = way_q[drain_thread][drain_entry];
+    sb_drain_o.data = data_q[drain_thread][drain_entry];
+    sb_drain_o.mask = mask_q[drain_thread][drain_entry];
+    sb_drain_o.forced = drain_forced[drain_thread];
+  end
+
+  // ---------------------------------------------------------------------------
+  // OWNERSHIP LOOKUP OFFER
+  // ---------------------------------------------------------------------------
+  entry_mask_t                  own_candidate[NumThreads];
+  entry_mask_t                  own_oldest   [NumThreads];
+  logic        [NumThreads-1:0] own_request;
+  thread_sel_t                  own_thread;
+  slot_t                        own_entry;
+  logic                         own_accept;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      own_candidate[t] = valid_q[t] & ~owned_q[t] & ~requested_q[t] & ~pending_q[t]
+          & ~draining_q[t];
+      own_oldest[t] = oldest(own_candidate[t], younger[t]);
+      own_request[t] = |own_candidate[t] && (backoff_q[t] == '0);
+    end
+  end
+
+  assign own_thread = rr_pick(own_request, own_rr_q);
+  assign own_entry  = encode_entry(own_oldest[own_thread]);
+  assign own_accept = sb_own_valid_o && sb_own_ready_i;
+
+  always_comb begin
+    sb_own_valid_o  = |own_request;
+    sb_own_o.thread = thread_id_t'(own_thread);
+    sb_own_o.entry  = sb_idx_t'(own_entry);
+    sb_own_o.line   = line_q[own_thread][own_entry];
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2 WRITE TARGET
+  // ---------------------------------------------------------------------------
+  // A store coalesces into the youngest entry of its word that is not
+  // draining. An entry whose drain is accepted in this very cycle counts as
+  // draining, or the store's bytes would leave with no write.
+  thread_sel_t write_thread;
+  entry_mask_t write_line_match;
+  entry_mask_t write_word_match;
+  entry_mask_t write_target;
+  logic write_coalesce;
+  slot_t write_tail;
+  entry_mask_t write_merge;  // entry that takes the store's bytes
+  entry_mask_t write_new;  // entry allocated for the store
+  thread_sel_t result_thread;
+  thread_sel_t done_thread;
+
+  slot_t result_entry;
+  slot_t done_entry;
+  thread_sel_t abort_thread;
+  slot_t abort_entry;
+
+  assign result_thread = thread_sel_t'(sb_own_result_i.thread);
+  assign result_entry = slot_t'(sb_own_result_i.entry);
+  assign done_thread = thread_sel_t'(sb_drain_done_thread_i);
+  assign done_entry = slot_t'(sb_drain_done_entry_i);
+  assign abort_thread = thread_sel_t'(sb_drain_abort_thread_i);
+  assign abort_entry = slot_t'(sb_drain_abort_entry_i);
+
+  assign write_thread = thread_sel_t'(sb_write_i.thread);
+
+  always_comb begin
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      write_line_match[e] = valid_q[write_thread][e]
+          && (line_q[write_thread][e] == sb_write_i.line);
+      write_word_match[e] = write_line_match[e] && (word_q[write_thread][e] == sb_write_i.word)
+          && !draining_q[write_thread][e]
+          && !(drain_accept && (drain_thread == write_thread) && (32'(drain_entry) == e));
+    end
+    write_target = youngest(write_word_match, younger[write_thread]);
+    write_coalesce = |write_word_match;
+    write_tail = slot_t'((32'(head_q[write_thread]) + 32'(count_q[write_thread])) % SbDepth);
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      write_merge[e] = write_coalesce ? write_target[e] : (32'(write_tail) == e);
+      write_new[e]   = !write_coalesce && (32'(write_tail) == e);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    valid_d = valid_q;
+    owned_d = owned_q;
+    draining_d = draining_q;
+    requested_d = requested_q;
+    pending_d = pending_q;
+    head_d = head_q;
+    count_d = count_q;
+    backoff_d = backoff_q;
+    line_d = line_q;
+    word_d = word_q;
+    way_d = way_q;
+    data_d = data_q;
+    mask_d = mask_q;
+    freed_d = '0;
+
+    // Store write
+    if (sb_write_valid_i) begin
+      for (int unsigned e = 0; e < SbDepth; e++) begin
+        if (write_new[e]) begin
+          valid_d[write_thread][e] = 1'b1;
+          owned_d[write_thread][e] = 1'b0;
+          requested_d[write_thread][e] = 1'b0;
+          pending_d[write_thread][e] = 1'b0;
+          draining_d[write_thread][e] = 1'b0;
+          line_d[write_thread][e] = sb_write_i.line;
+          word_d[write_thread][e] = sb_write_i.word;
+          data_d[write_thread][e] = '0;
+          mask_d[write_thread][e] = '0;
+          way_d[write_thread][e] = sb_write_i.way;
+        end
+        if (write_merge[e]) begin
+          for (int unsigned b = 0; b < WordBytes; b++) begin
+            if (sb_write_i.mask[b]) begin
+              data_d[write_thread][e][8*b+:8] = sb_write_i.data[8*b+:8];
+            end
+          end
+          mask_d[write_thread][e] = mask_d[write_thread][e] | sb_write_i.mask;
+          if (sb_write_i.owned) begin
+            owned_d[write_thread][e] = 1'b1;
+            way_d[write_thread][e]   = sb_write_i.way;
+          end
+        end
+        // The miss sent by this store brings ownership for every entry of
+        // the thread on the line.
+        if ((write_merge[e] || write_line_match[e]) && sb_write_i.own_requested
+            && !owned_d[write_thread][e]) begin
+          requested_d[write_thread][e] = 1'b1;
+        end
+      end
+      if (!write_coalesce) begin
+        count_d[write_thread] = count_d[write_thread] + 1'b1;
+      end
+    end
+
+    // Ownership gained, then lost. A clear wins over a set in the same cycle.
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < SbDepth; e++) begin
+        if (sb_own_set_valid_i && valid_q[t][e] && (line_q[t][e] == sb_own_set_i.line)) begin
+          owned_d[t][e] = 1'b1;
+          requested_d[t][e] = 1'b0;
+          way_d[t][e] = sb_own_set_i.way;
+        end
+        if (sb_own_clear_valid_i && valid_q[t][e] && owned_q[t][e]
+            && (line_q[t][e][SetBits-1:0] == sb_own_clear_i.set[SetBits-1:0])
+            && (way_q[t][e] == sb_own_clear_i.way)) begin
+          owned_d[t][e] = 1'b0;
+        end
+      end
+    end
+
+    // Ownership lookup accepted and its result
+    if (own_accept) begin
+      pending_d[own_thread][own_entry] = 1'b1;
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (backoff_q[t] != '0) begin
+        backoff_d[t] = backoff_q[t] - 1'b1;
+      end
+    end
+    if (sb_own_result_valid_i) begin
+      pending_d[result_thread][result_entry] = 1'b0;
+      if (sb_own_result_requested_i) begin
+        for (int unsigned e = 0; e < SbDepth; e++) begin
+          if (valid_q[result_thread][e] && (line_q[result_thread][e] == sb_own_result_i.line)
+              && !owned_d[result_thread][e]) begin
+            requested_d[result_thread][e] = 1'b1;
+          end
+        end
+      end else if (!(sb_own_set_valid_i && (sb_own_set_i.line == sb_own_result_i.line))) begin
+        backoff_d[result_thread] = BackoffCycles;
+      end
+    end
+
+    // Drain accepted, cancelled and performed
+    if (drain_accept) begin
+      draining_d[drain_thread][drain_entry] = 1'b1;
+    end
+    if (sb_drain_abort_valid_i) begin
+      draining_d[abort_thread][abort_entry] = 1'b0;
+    end
+    if (sb_drain_done_valid_i) begin
+      valid_d[done_thread][done_entry] = 1'b0;
+      owned_d[done_thread][done_entry] = 1'b0;
+      draining_d[done_thread][done_entry] = 1'b0;
+      requested_d[done_thread][done_entry] = 1'b0;
+      pending_d[done_thread][done_entry] = 1'b0;
+      head_d[done_thread] = next_entry(head_q[done_thread]);
+      count_d[done_thread] = count_d[done_thread] - 1'b1;
+      freed_d = thread_mask_t'(1'b1) << done_thread;
+    end
+
+    full_d  = '0;
+    empty_d = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      full_d[t]  = (32'(count_d[t]) == SbDepth);
+      empty_d[t] = (count_d[t] == '0);
+    end
+  end
+
+  // Waiting time of each thread's drainable head
+  always_comb begin
+    wait_d = wait_q;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (!drain_candidate[t] || (drain_accept && (32'(drain_thread) == t))) begin
+        wait_d[t] = '0;
+      end else if (32'(wait_q[t]) < SideForceCycles) begin
+        wait_d[t] = wait_q[t] + 1'b1;
+      end
+    end
+  end
+
+  // Offers rotate every cycle, so an offer that misses its bank does not
+  // block the other threads.
+  assign drain_rr_d = sb_drain_valid_o ? next_thread(drain_thread) : drain_rr_q;
+  assign own_rr_d   = sb_own_valid_o ? next_thread(own_thread) : own_rr_q;
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        valid_q[t] <= '0;
+        owned_q[t] <= '0;
+        draining_q[t] <= '0;
+        requested_q[t] <= '0;
+        pending_q[t] <= '0;
+        head_q[t] <= '0;
+        count_q[t] <= '0;
+        wait_q[t] <= '0;
+        backoff_q[t] <= '0;
+      end
+      drain_rr_q <= '0;
+      own_rr_q <= '0;
+      full_q <= '0;
+      empty_q <= ThreadsPresent;
+      freed_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      owned_q <= owned_d;
+      draining_q <= draining_d;
+      requested_q <= requested_d;
+      pending_q <= pending_d;
+      head_q <= head_d;
+      count_q <= count_d;
+      wait_q <= wait_d;
+      backoff_q <= backoff_d;
+      drain_rr_q <= drain_rr_d;
+      own_rr_q <= own_rr_d;
+      full_q <= full_d;
+      empty_q <= empty_d;
+      freed_q <= freed_d;
+    end
+  end
+
+  // Payload is not reset: every field is written when its entry is allocated.
+  always_ff @(posedge clk_i) begin
+    line_q <= line_d;
+    word_q <= word_d;
+    way_q  <= way_d;
+    data_q <= data_d;
+    mask_q <= mask_d;
+  end
+
+  assign sb_full_o  = full_q;
+  assign sb_empty_o = empty_q;
+  assign sb_freed_o = freed_q;
+
+  // The clear names its line by set and way, and the set by its line. A
+  // small build reads only the low bits of thread and entry numbers.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_fields;
+  assign unused_fields = ^{sb_own_set_i.set, sb_own_clear_i.line, sb_own_clear_i.set,
+                           sb_fwd_thread_i, sb_write_i.thread, sb_drain_done_thread_i,
+                           sb_drain_done_entry_i, sb_drain_abort_thread_i, sb_drain_abort_entry_i,
+                           sb_own_result_i.thread, sb_own_result_i.entry};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(WriteHasRoom,
+               sb_write_valid_i |-> write_coalesce || (32'(count_q[write_thread]) < SbDepth))
+  `MKL1_ASSERT(
+      DoneIsDrainingHead,
+      sb_drain_done_valid_i |-> (done_entry == head_q[done_thread]) && draining_q[done_thread][done_entry])
+  `MKL1_ASSERT(AbortIsDraining, sb_drain_abort_valid_i |-> draining_q[abort_thread][abort_entry])
+  `MKL1_ASSERT(
+      DoneAndAbortApart,
+      !(sb_drain_done_valid_i && sb_drain_abort_valid_i && (sb_drain_done_thread_i == sb_drain_abort_thread_i)))
+  `MKL1_ASSERT(OwnResultIsPending, sb_own_result_valid_i |-> pending_q[result_thread][result_entry])
+  `MKL1_ASSERT(OneDrainPerThread, drain_accept |-> !(|draining_q[drain_thread]))
+  `MKL1_ASSERT_KNOWN(DrainValidKnown, sb_drain_valid_o)
+  `MKL1_ASSERT_KNOWN(DrainKnown, sb_drain_valid_o ? sb_drain_o : '0)
+  `MKL1_ASSERT_KNOWN(OwnKnown, sb_own_valid_o ? sb_own_o : '0)
+  `MKL1_ASSERT_KNOWN(LevelsKnown, {sb_full_o, sb_empty_o, sb_freed_o})
+
+endmodule
