@@ -1,0 +1,2 @@
+dv/ref/mkl1_ref_pkg.sv
+dv/tests/mkl1_tests_pkg.sv
