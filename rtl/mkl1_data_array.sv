@@ -60,6 +60,8 @@ module mkl1_data_array
     return way_idx_t'(bank_idx_t'(int'(bank) - int'(row)));
   endfunction
 
+  // Set bits past the build's count are unused in small builds
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_addr_t bank_addr(set_idx_t set, way_idx_t way, logic [1:0] row);
     logic [RowBits-1:0] slot;
     logic [WayIdxWidth+1:0] way_row;
@@ -70,6 +72,7 @@ module mkl1_data_array
     end
     return bank_addr_t'(set[SetBits-1:0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BANK REQUESTS
   logic       [Groups-1:0][Banks-1:0] bank_req;

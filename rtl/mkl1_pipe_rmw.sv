@@ -1,0 +1,365 @@
+// Side operations: drains, read-modify-write halves, scrubs and their word locks.
+`include "mkl1_assert.svh"
+
+module mkl1_pipe_rmw
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumSets = DefSets,
+    parameter bit EnableSecded = 1'b1,
+    parameter int unsigned WriteDepth = 8,
+    localparam int unsigned LockCount = WriteDepth + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Arbiter choice and the drain on offer
+    input side_op_e  side_op_i,
+    // The forced bit is read by the arbiter only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sb_drain_t drain_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Head of the write-half queue and the scrub queue, to the arbiter
+    output logic      write_valid_o,
+    output way_idx_t  write_way_o,
+    output word_idx_t write_word_o,
+    output logic      scrub_valid_o,
+    output set_idx_t  scrub_set_o,
+    output way_idx_t  scrub_way_o,
+    output word_idx_t scrub_word_o,
+    output logic      room_o,
+
+    // Words read and not yet written back
+    output logic      [LockCount-1:0] lock_valid_o,
+    output set_idx_t  [LockCount-1:0] lock_set_o,
+    output word_idx_t [LockCount-1:0] lock_word_o,
+
+    // Write half of an AMO or SC computed in S2
+    input logic       main_write_valid_i,
+    input set_idx_t   main_write_set_i,
+    input way_idx_t   main_write_way_i,
+    input word_idx_t  main_write_word_i,
+    input word_t      main_write_data_i,
+    input logic       main_write_poison_i,
+    input thread_id_t main_write_thread_i,
+    input line_addr_t main_write_line_i,
+
+    // Corrected word seen by a load, to be scrubbed
+    input logic      scrub_req_valid_i,
+    input set_idx_t  scrub_req_set_i,
+    input way_idx_t  scrub_req_way_i,
+    input word_idx_t scrub_req_word_i,
+
+    // Data array side port
+    output logic       side_valid_o,
+    output logic       side_write_o,
+    output set_idx_t   side_set_o,
+    output way_idx_t   side_way_o,
+    output word_idx_t  side_word_o,
+    output code_word_t side_wdata_o,
+    input  code_word_t side_rdata_i,
+
+    // A drain's write was performed
+    output logic       drain_done_valid_o,
+    output thread_id_t drain_done_thread_o,
+    output sb_idx_t    drain_done_entry_o,
+
+    // Any side write, with the bytes it stored
+    output logic       written_valid_o,
+    output set_idx_t   written_set_o,
+    output way_idx_t   written_way_o,
+    output word_idx_t  written_word_o,
+    output line_addr_t written_line_o,
+    output thread_id_t written_thread_o,
+    output word_t      written_data_o,
+    output byte_mask_t written_mask_o,
+    output logic       written_by_drain_o,
+
+    // Errors found by a side read
+    output logic        err_valid_o,
+    output err_report_t err_o
+);
+
+  `include "mkl1_ecc.svh"
+
+  localparam int unsigned WriteIdxWidth = $clog2(WriteDepth);
+
+  typedef struct packed {
+    logic       drain;
+    thread_id_t thread;
+    sb_idx_t    entry;
+    line_addr_t line;
+    set_idx_t   set;
+    way_idx_t   way;
+    word_idx_t  word;
+    word_t      data;
+    byte_mask_t mask;
+  } side_rec_t;
+
+  typedef struct packed {
+    side_rec_t  rec;
+    code_word_t code;
+  } write_rec_t;
+
+  function automatic set_idx_t set_of(logic [SetIdxWidth-1:0] line_low);
+    return set_idx_t'(line_low) & set_idx_t'(NumSets - 1);
+  endfunction
+
+  function automatic code_word_t encode(word_t data, logic poison);
+    if (EnableSecded) begin
+      return {ecc_encode_poison(data, poison), data};
+    end
+    return code_word_t'(data);
+  endfunction
+
+  // DRAIN ON OFFER
+  side_rec_t drain_rec;
+
+  always_comb begin
+    drain_rec.drain  = 1'b1;
+    drain_rec.thread = drain_i.thread;
+    drain_rec.entry  = drain_i.entry;
+    drain_rec.line   = drain_i.line;
+    drain_rec.set    = set_of(drain_i.line[SetIdxWidth-1:0]);
+    drain_rec.way    = drain_i.way;
+    drain_rec.word   = drain_i.word;
+    drain_rec.data   = drain_i.data;
+    drain_rec.mask   = drain_i.mask;
+  end
+
+  // SCRUB QUEUE
+  logic      scrub_q;
+  set_idx_t  scrub_set_q;
+  way_idx_t  scrub_way_q;
+  word_idx_t scrub_word_q;
+
+  assign scrub_valid_o = scrub_q;
+  assign scrub_set_o   = scrub_set_q;
+  assign scrub_way_o   = scrub_way_q;
+  assign scrub_word_o  = scrub_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q      <= 1'b0;
+      scrub_set_q  <= '0;
+      scrub_way_q  <= '0;
+      scrub_word_q <= '0;
+    end else if (side_op_i == SideScrubRead) begin
+      scrub_q <= 1'b0;
+    end else if (EnableSecded && scrub_req_valid_i && !scrub_q) begin
+      scrub_q      <= 1'b1;
+      scrub_set_q  <= scrub_req_set_i;
+      scrub_way_q  <= scrub_req_way_i;
+      scrub_word_q <= scrub_req_word_i;
+    end
+  end
+
+  // READ HALVES
+  // A read half takes its data in side S1 and merges or corrects in side S2.
+  logic       s1_valid_q;
+  side_rec_t  s1_q;
+  logic       s2_valid_q;
+  side_rec_t  s2_q;
+  code_word_t s2_code_q;
+  logic       read_start;
+  side_rec_t  read_rec;
+
+  assign read_start = side_op_i inside {SideDrainRead, SideScrubRead};
+
+  always_comb begin
+    read_rec = drain_rec;
+    if (side_op_i == SideScrubRead) begin
+      read_rec = '0;
+      read_rec.set = scrub_set_q;
+      read_rec.way = scrub_way_q;
+      read_rec.word = scrub_word_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_q       <= '0;
+      s2_valid_q <= 1'b0;
+      s2_q       <= '0;
+      s2_code_q  <= '0;
+    end else begin
+      s1_valid_q <= read_start;
+      if (read_start) begin
+        s1_q <= read_rec;
+      end
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_q      <= s1_q;
+        s2_code_q <= side_rdata_i;
+      end
+    end
+  end
+
+  // MERGE
+  logic       [EccWidth-1:0] s2_syndrome;
+  logic                      s2_single;
+  logic                      s2_double;
+  word_t                     s2_corrected;
+  word_t                     s2_merged;
+  logic                      s2_push;
+  write_rec_t                s2_write;
+
+  always_comb begin
+    s2_syndrome  = '0;
+    s2_single    = 1'b0;
+    s2_double    = 1'b0;
+    s2_corrected = s2_code_q[WordWidth-1:0];
+    if (EnableSecded) begin
+      s2_syndrome  = ecc_syndrome(s2_code_q[WordWidth-1:0], s2_code_q[CodeWidth-1:WordWidth]);
+      s2_single    = ecc_single(s2_syndrome);
+      s2_double    = ecc_double(s2_syndrome);
+      s2_corrected = ecc_correct(s2_code_q[WordWidth-1:0], s2_syndrome);
+    end
+    for (int unsigned lane = 0; lane < WordBytes; lane++) begin
+      s2_merged[lane*8+:8] = s2_q.mask[lane] ? s2_q.data[lane*8+:8] : s2_corrected[lane*8+:8];
+    end
+
+    // A merge over a double-bit error keeps the word poisoned. A scrub only
+    // writes back a word it could correct.
+    s2_write.rec = s2_q;
+    s2_write.rec.data = s2_q.drain ? s2_merged : s2_corrected;
+    s2_write.code = encode(s2_write.rec.data, s2_double);
+    s2_push = s2_valid_q && (s2_q.drain || s2_single);
+  end
+
+  // WRITE HALVES
+  write_rec_t main_write;
+
+  always_comb begin
+    main_write.rec        = '0;
+    main_write.rec.thread = main_write_thread_i;
+    main_write.rec.line   = main_write_line_i;
+    main_write.rec.set    = main_write_set_i;
+    main_write.rec.way    = main_write_way_i;
+    main_write.rec.word   = main_write_word_i;
+    main_write.rec.data   = main_write_data_i;
+    main_write.rec.mask   = '1;
+    main_write.code       = encode(main_write_data_i, main_write_poison_i);
+  end
+
+  write_rec_t [WriteDepth-1:0] queue_q;
+  logic [WriteDepth-1:0] queue_valid_q;
+  logic [WriteIdxWidth-1:0] head_q;
+  logic [WriteIdxWidth-1:0] tail_q;
+  logic [WriteIdxWidth:0] count_q;
+  logic write_pop;
+  logic [1:0] push_count;
+
+  assign write_pop  = side_op_i == SideRmwWrite;
+  assign push_count = 2'(s2_push) + 2'(main_write_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q       <= '0;
+      queue_valid_q <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+    end else begin
+      if (write_pop) begin
+        queue_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      if (s2_push) begin
+        queue_q[tail_q] <= s2_write;
+        queue_valid_q[tail_q] <= 1'b1;
+      end
+      if (main_write_valid_i) begin
+        queue_q[tail_q+WriteIdxWidth'(s2_push)] <= main_write;
+        queue_valid_q[tail_q+WriteIdxWidth'(s2_push)] <= 1'b1;
+      end
+      tail_q  <= tail_q + WriteIdxWidth'(push_count);
+      count_q <= count_q + (WriteIdxWidth + 1)'(push_count) - (WriteIdxWidth + 1)'(write_pop);
+    end
+  end
+
+  assign write_valid_o = count_q != '0;
+  assign write_way_o = queue_q[head_q].rec.way;
+  assign write_word_o = queue_q[head_q].rec.word;
+
+  // A new read half needs room for itself, the one ahead of it and up to
+  // three AMO or SC write halves already in the main pipeline.
+  assign room_o = (count_q + (WriteIdxWidth + 1)'(s1_valid_q) + (WriteIdxWidth + 1)'(s2_valid_q))
+      <= (WriteIdxWidth + 1)'(WriteDepth - 5);
+
+  // LOCKS
+  always_comb begin
+    lock_valid_o = '0;
+    lock_set_o   = '0;
+    lock_word_o  = '0;
+    for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
+      lock_valid_o[slot] = queue_valid_q[slot];
+      lock_set_o[slot]   = queue_q[slot].rec.set;
+      lock_word_o[slot]  = queue_q[slot].rec.word;
+    end
+    lock_valid_o[WriteDepth]   = s1_valid_q;
+    lock_set_o[WriteDepth]     = s1_q.set;
+    lock_word_o[WriteDepth]    = s1_q.word;
+    lock_valid_o[WriteDepth+1] = s2_valid_q;
+    lock_set_o[WriteDepth+1]   = s2_q.set;
+    lock_word_o[WriteDepth+1]  = s2_q.word;
+  end
+
+  // DATA ARRAY SIDE PORT
+  write_rec_t performed;
+  logic       perform;
+
+  always_comb begin
+    side_valid_o = side_op_i != SideNone;
+    side_write_o = side_op_i inside {SideDrainWrite, SideRmwWrite};
+    side_set_o = read_rec.set;
+    side_way_o = read_rec.way;
+    side_word_o = read_rec.word;
+    performed.rec = drain_rec;
+    performed.code = encode(drain_i.data, 1'b0);
+    if (side_op_i == SideRmwWrite) begin
+      performed = queue_q[head_q];
+    end
+    if (side_write_o) begin
+      side_set_o  = performed.rec.set;
+      side_way_o  = performed.rec.way;
+      side_word_o = performed.rec.word;
+    end
+    side_wdata_o = performed.code;
+    perform = side_write_o;
+  end
+
+  assign drain_done_valid_o  = perform && performed.rec.drain;
+  assign drain_done_thread_o = performed.rec.thread;
+  assign drain_done_entry_o  = performed.rec.entry;
+
+  assign written_valid_o     = perform;
+  assign written_set_o       = performed.rec.set;
+  assign written_way_o       = performed.rec.way;
+  assign written_word_o      = performed.rec.word;
+  assign written_line_o      = performed.rec.line;
+  assign written_thread_o    = performed.rec.thread;
+  assign written_data_o      = performed.rec.data;
+  assign written_mask_o      = performed.rec.drain ? performed.rec.mask : '1;
+  assign written_by_drain_o  = performed.rec.drain;
+
+  // SIDE READ ERRORS
+  always_comb begin
+    err_valid_o    = s2_valid_q && (s2_single || s2_double) && s2_q.drain;
+    err_o.kind     = s2_double ? ErrDataUncorrectable : ErrDataCorrected;
+    err_o.set      = s2_q.set;
+    err_o.way      = s2_q.way;
+    err_o.word     = s2_q.word;
+    err_o.syndrome = s2_syndrome;
+    err_o.line     = s2_q.line;
+  end
+
+  // ASSERTIONS
+  `MKL1_ASSERT(
+      RmwQueueNoOverflow,
+      count_q + (WriteIdxWidth + 1)'(push_count) - (WriteIdxWidth + 1)'(write_pop) <= (WriteIdxWidth + 1)'(WriteDepth))
+  `MKL1_ASSERT(RmwPopNonEmpty, write_pop |-> count_q != '0)
+  `MKL1_ASSERT(RmwReadNeedsRoom, read_start |-> $past(room_o) || room_o)
+
+endmodule

@@ -1,0 +1,824 @@
+// Pipeline S2: hit and miss decisions, state changes, events and the core outcome.
+`include "mkl1_assert.svh"
+
+module mkl1_pipe_s2
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumThreads = DefThreads,
+    parameter int unsigned NumWays = DefWays,
+    parameter bit EnableSecded = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Records come whole and S2 reads only the fields that its pass needs.
+    // The check bits of the word are already folded into the syndrome.
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // Pass in S2
+    input main_op_e    kind_i,
+    input core_req_t   core_i,
+    input snp_req_t    snp_i,
+    input fill_req_t   fill_i,
+    input evict_pass_t evict_i,
+    input sb_own_t     own_i,
+    input maint_req_t  maint_i,
+    input set_idx_t    set_i,
+    input logic        doomed_i,
+
+    // S1 results
+    input line_addr_t                      line_i,
+    input logic                            hit_i,
+    input way_idx_t                        way_i,
+    input line_state_t                     state_i,
+    input way_mask_t                       parity_error_i,
+    input logic                            sm_a_i,
+    input miss_match_t                     miss_match_i,
+    input logic                            join_i,
+    input wbb_match_t                      wbb_i,
+    input way_mask_t                       held_i,
+    input logic                            rsv_valid_i,
+    input byte_mask_t                      fwd_mask_i,
+    input word_t                           fwd_data_i,
+    input logic                            coalesce_hit_i,
+    input logic                            locked_i,
+    input way_idx_t                        victim_i,
+    input logic                            victim_none_i,
+    input line_state_t                     victim_state_i,
+    input line_addr_t                      victim_line_i,
+    input code_word_t                      word_code_i,
+    input ecc_t                            syndrome_i,
+    input code_word_t   [WordsPerLine-1:0] line_code_i,
+    input line_data_t                      fill_data_i,
+    input line_poison_t                    fill_poison_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Unit levels
+    input thread_mask_t thread_parked_i,
+    input thread_mask_t sb_full_i,
+    input thread_mask_t sb_empty_i,
+    input thread_mask_t mq_room_i,
+    input thread_mask_t mq_demand_free_i,
+    input thread_mask_t cbo_busy_i,
+
+    // AMO function
+    output amo_e  amo_op_o,
+    output size_e amo_size_o,
+    output word_t amo_old_o,
+    output word_t amo_operand_o,
+    input  word_t amo_result_i,
+
+    // Drains, for the fill capture
+    input logic       written_valid_i,
+    input thread_id_t written_thread_i,
+    input line_addr_t written_line_i,
+    input word_idx_t  written_word_i,
+    input word_t      written_data_i,
+    input byte_mask_t written_mask_i,
+
+    // Core outcome
+    output logic        core_rsp_valid_o,
+    output core_rsp_t   core_rsp_o,
+    output logic        outcome_valid_o,
+    output s2_outcome_t outcome_o,
+    output logic        doom_valid_o,
+    output thread_id_t  doom_thread_o,
+
+    // State write
+    output logic        state_write_valid_o,
+    output set_idx_t    state_write_set_o,
+    output way_idx_t    state_write_way_o,
+    output line_state_t state_write_o,
+
+    // Events
+    output logic          sb_write_valid_o,
+    output sb_write_t     sb_write_o,
+    output logic          store_fwd_o,
+    output byte_mask_t    store_mask_o,
+    output logic          sb_own_set_valid_o,
+    output line_ref_t     sb_own_set_o,
+    output logic          sb_own_clear_valid_o,
+    output line_ref_t     sb_own_clear_o,
+    output logic          sb_own_result_valid_o,
+    output sb_own_t       sb_own_result_o,
+    output logic          sb_own_result_requested_o,
+    output logic          miss_valid_o,
+    output miss_t         miss_o,
+    output logic          fill_done_valid_o,
+    output fill_done_t    fill_done_o,
+    output logic          evict_done_valid_o,
+    output evict_done_t   evict_done_o,
+    output logic          snp_result_valid_o,
+    output snp_result_t   snp_result_o,
+    output line_data_t    snp_line_data_o,
+    output line_poison_t  snp_line_poison_o,
+    output logic          line_removed_valid_o,
+    output line_ref_t     line_removed_o,
+    output logic          rsv_set_valid_o,
+    output logic          rsv_write_valid_o,
+    output logic          repl_touch_valid_o,
+    output set_idx_t      repl_touch_set_o,
+    output way_idx_t      repl_touch_way_o,
+    output logic          maint_result_valid_o,
+    output maint_result_t maint_result_o,
+    output logic          cbo_valid_o,
+    output maint_req_t    cbo_o,
+
+    // Write half of an AMO or SC, and a scrub request
+    output logic  rmw_write_valid_o,
+    output word_t rmw_write_data_o,
+    output logic  rmw_write_poison_o,
+    output logic  scrub_valid_o,
+
+    output logic        err_valid_o,
+    output err_report_t err_o
+);
+
+  `include "mkl1_ecc.svh"
+
+  function automatic word_t align_load(word_t word, size_e size, logic [2:0] offset, logic sign);
+    word_t shifted;
+    shifted = word >> (8 * offset);
+    unique case (size)
+      SizeByte: return sign ? word_t'({{56{shifted[7]}}, shifted[7:0]}) : word_t'(shifted[7:0]);
+      SizeHalf: return sign ? word_t'({{48{shifted[15]}}, shifted[15:0]}) : word_t'(shifted[15:0]);
+      SizeWord: return sign ? word_t'({{32{shifted[31]}}, shifted[31:0]}) : word_t'(shifted[31:0]);
+      default:  return shifted;
+    endcase
+  endfunction
+
+  function automatic word_t merge_bytes(word_t base, word_t data, byte_mask_t mask);
+    word_t merged;
+    for (int unsigned lane = 0; lane < WordBytes; lane++) begin
+      merged[lane*8+:8] = mask[lane] ? data[lane*8+:8] : base[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic reads_word(op_e op);
+    return op inside {OpLoad, OpLr, OpSc, OpAmo};
+  endfunction
+
+  function automatic logic memory_op(op_e op);
+    return op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo};
+  endfunction
+
+  function automatic line_state_t make_state(mesi_e mesi, logic reserved, logic evicting,
+                                             logic clean_pending);
+    line_state_t state;
+    state.mesi = mesi;
+    state.reserved = reserved;
+    state.evicting = evicting;
+    state.clean_pending = clean_pending;
+    return state;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // WORD AND LINE DATA
+  // ---------------------------------------------------------------------------
+  thread_id_t       thread;
+  word_idx_t        word;
+  logic       [2:0] byte_offset;
+  byte_mask_t       access_mask;
+  word_t            raw_word;
+  word_t            corrected;
+  logic             single_error;
+  logic             double_error;
+  word_t            merged;
+  logic             fwd_covers;
+
+  assign thread       = core_i.thread;
+  assign word         = core_i.offset[LineOffsetWidth-1:3];
+  assign byte_offset  = core_i.offset[2:0];
+  assign access_mask  = size_mask(core_i.size, byte_offset);
+  assign raw_word     = word_code_i[WordWidth-1:0];
+  assign corrected    = EnableSecded ? ecc_correct(raw_word, syndrome_i) : raw_word;
+  assign single_error = EnableSecded && ecc_single(syndrome_i);
+  assign double_error = EnableSecded && ecc_double(syndrome_i);
+  assign merged       = merge_bytes(corrected, fwd_data_i, fwd_mask_i);
+  assign fwd_covers   = (access_mask & ~fwd_mask_i) == '0;
+
+  line_data_t   line_data;
+  line_poison_t line_poison;
+
+  always_comb begin
+    for (int unsigned index = 0; index < WordsPerLine; index++) begin
+      logic [WordWidth-1:0] data;
+      ecc_t                 syndrome;
+      data = line_code_i[index][WordWidth-1:0];
+      syndrome = EnableSecded ? ecc_syndrome(data, line_code_i[index][CodeWidth-1:WordWidth]) : '0;
+      line_data[index*WordWidth+:WordWidth] = EnableSecded ? ecc_correct(data, syndrome) : data;
+      line_poison[index] = EnableSecded && ecc_double(syndrome);
+    end
+  end
+
+  // AMO operands at bit 0
+  assign amo_op_o      = core_i.amo;
+  assign amo_size_o    = core_i.size;
+  assign amo_old_o     = align_load(corrected, core_i.size, byte_offset, 1'b0);
+  assign amo_operand_o = align_load(core_i.data, core_i.size, byte_offset, 1'b0);
+
+  // ---------------------------------------------------------------------------
+  // FILL CAPTURE
+  // ---------------------------------------------------------------------------
+  logic  capture_parked;
+  logic  capture_hit;
+  word_t capture_data;
+  logic  capture_poison;
+  logic  park_valid;
+  logic  park_load;
+  logic  core_live;
+
+  assign core_live = kind_i == MainCore && !doomed_i;
+
+  mkl1_pipe_capture #(
+      .NumThreads(NumThreads)
+  ) u_capture (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .park_valid_i  (park_valid),
+      .park_thread_i (thread),
+      .park_line_i   (line_i),
+      .park_word_i   (word),
+      .park_load_i   (park_load),
+      .done_valid_i  (core_live),
+      .done_thread_i (thread),
+      .fill_valid_i  (kind_i == MainFill && fill_i.with_data),
+      .fill_line_i   (fill_i.line),
+      .fill_data_i   (fill_data_i),
+      .fill_poison_i (fill_poison_i),
+      .drain_valid_i (written_valid_i),
+      .drain_thread_i(written_thread_i),
+      .drain_line_i  (written_line_i),
+      .drain_word_i  (written_word_i),
+      .drain_data_i  (written_data_i),
+      .drain_mask_i  (written_mask_i),
+      .query_thread_i(thread),
+      .query_line_i  (line_i),
+      .query_word_i  (word),
+      .query_parked_o(capture_parked),
+      .query_hit_o   (capture_hit),
+      .query_data_o  (capture_data),
+      .query_poison_o(capture_poison)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DECISION
+  // ---------------------------------------------------------------------------
+  outcome_e     outcome;
+  park_reason_e reason;
+  word_t        rsp_data;
+  logic         rsp_error;
+  way_idx_t     outcome_way;
+
+  logic         owned;
+  logic         shared;
+  logic         evicting;
+  logic         wants_unique;
+
+  assign owned    = hit_i && state_i.mesi inside {MesiE, MesiM};
+  assign shared   = hit_i && state_i.mesi == MesiS;
+  assign evicting = hit_i && state_i.evicting;
+
+  // First valid way with a tag parity error
+  way_idx_t parity_way;
+
+  always_comb begin
+    parity_way = '0;
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (parity_error_i[way]) parity_way = way_idx_t'(way);
+    end
+  end
+
+  // Tasks of the decision set these, all cleared first
+  logic       miss_go;
+  miss_kind_e miss_kind;
+  logic       victim_go;
+  logic       upgrade_go;
+
+  always_comb begin
+    outcome                   = OutComplete;
+    reason                    = ParkNone;
+    rsp_data                  = '0;
+    rsp_error                 = 1'b0;
+    outcome_way               = way_i;
+    park_valid                = 1'b0;
+    park_load                 = 1'b0;
+    wants_unique              = 1'b0;
+
+    state_write_valid_o       = 1'b0;
+    state_write_set_o         = set_i;
+    state_write_way_o         = way_i;
+    state_write_o             = state_i;
+    sb_write_valid_o          = 1'b0;
+    sb_write_o                = '0;
+    sb_own_set_valid_o        = 1'b0;
+    sb_own_clear_valid_o      = 1'b0;
+    sb_own_clear_o            = '{line: line_i, set: set_i, way: way_i};
+    sb_own_result_valid_o     = 1'b0;
+    sb_own_result_requested_o = 1'b0;
+    miss_go                   = 1'b0;
+    miss_kind                 = MissLoad;
+    victim_go                 = 1'b0;
+    upgrade_go                = 1'b0;
+    fill_done_valid_o         = 1'b0;
+    evict_done_valid_o        = 1'b0;
+    snp_result_valid_o        = 1'b0;
+    snp_result_o              = '0;
+    line_removed_valid_o      = 1'b0;
+    line_removed_o            = '{line: line_i, set: set_i, way: way_i};
+    rsv_set_valid_o           = 1'b0;
+    rsv_write_valid_o         = 1'b0;
+    repl_touch_valid_o        = 1'b0;
+    repl_touch_way_o          = way_i;
+    maint_result_valid_o      = 1'b0;
+    maint_result_o            = '0;
+    cbo_valid_o               = 1'b0;
+    rmw_write_valid_o         = 1'b0;
+    rmw_write_data_o          = '0;
+    rmw_write_poison_o        = 1'b0;
+    scrub_valid_o             = 1'b0;
+    err_valid_o               = 1'b0;
+    err_o                     = '0;
+    err_o.set                 = set_i;
+    err_o.way                 = way_i;
+    err_o.word                = word;
+    err_o.syndrome            = syndrome_i;
+    err_o.line                = line_i;
+
+    unique case (kind_i)
+
+      // -----------------------------------------------------------------------
+      // CORE REQUEST
+      // -----------------------------------------------------------------------
+      MainCore: begin
+        if (doomed_i || (thread_parked_i[thread] && !capture_parked)) begin
+          outcome = OutReplay;
+        end else if (memory_op(core_i.op) && misaligned(core_i.size, byte_offset)) begin
+          rsp_error = 1'b1;
+        end else if (parity_error_i != '0) begin
+          // Drop the line with the bad tag and try again
+          outcome              = OutReplay;
+          state_write_valid_o  = 1'b1;
+          state_write_way_o    = parity_way;
+          state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
+          line_removed_valid_o = 1'b1;
+          line_removed_o.way   = parity_way;
+          sb_own_clear_valid_o = 1'b1;
+          sb_own_clear_o.way   = parity_way;
+          err_valid_o          = 1'b1;
+          err_o.kind           = ErrTagParity;
+          err_o.way            = parity_way;
+        end else begin
+          unique case (core_i.op)
+            OpFence: begin
+              if (!sb_empty_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkSbDrain;
+              end
+            end
+
+            OpPrefetchR, OpPrefetchW: begin
+              wants_unique = core_i.op == OpPrefetchW;
+              if (hit_i && !evicting) begin
+                repl_touch_valid_o = 1'b1;
+              end
+              if (!evicting && mq_room_i[thread] && !join_i) begin
+                if (shared && wants_unique) begin
+                  miss_go    = 1'b1;
+                  upgrade_go = 1'b1;
+                end else if (!hit_i && !victim_none_i) begin
+                  miss_go   = 1'b1;
+                  victim_go = 1'b1;
+                end
+              end
+              miss_kind = wants_unique ? MissPrefetchW : MissPrefetchR;
+            end
+
+            OpCboClean, OpCboInval: begin
+              if (!sb_empty_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkSbDrain;
+              end else if (cbo_busy_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkMaint;
+              end else begin
+                cbo_valid_o = 1'b1;
+              end
+            end
+
+            OpStore: begin
+              if (sb_full_i[thread] && !coalesce_hit_i) begin
+                outcome = OutPark;
+                reason  = ParkSbFull;
+              end else if (evicting) begin
+                outcome = OutReplay;
+              end else begin
+                sb_write_valid_o  = 1'b1;
+                sb_write_o.thread = thread;
+                sb_write_o.line   = line_i;
+                sb_write_o.word   = word;
+                sb_write_o.data   = core_i.data;
+                sb_write_o.mask   = access_mask;
+                sb_write_o.owned  = owned;
+                sb_write_o.way    = way_i;
+                miss_kind         = MissStore;
+                if (owned) begin
+                  repl_touch_valid_o  = 1'b1;
+                  state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
+                  state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
+                end else if (mq_room_i[thread]) begin
+                  if (join_i) begin
+                    miss_go = 1'b1;
+                  end else if (shared) begin
+                    miss_go    = 1'b1;
+                    upgrade_go = 1'b1;
+                  end else if (!victim_none_i) begin
+                    miss_go   = 1'b1;
+                    victim_go = 1'b1;
+                  end
+                end
+                sb_write_o.own_requested = miss_go;
+              end
+            end
+
+            OpLoad: begin
+              miss_kind = MissLoad;
+              if (capture_hit) begin
+                rsp_data = align_load(
+                  merge_bytes(
+                    capture_data, fwd_data_i, fwd_mask_i
+                  ),
+                  core_i.size,
+                  byte_offset,
+                  core_i.sign_extend
+                );
+                rsp_error = capture_poison && !fwd_covers;
+              end else if (locked_i) begin
+                outcome = OutReplay;
+              end else if (hit_i) begin
+                repl_touch_valid_o = 1'b1;
+                rsp_data = align_load(merged, core_i.size, byte_offset, core_i.sign_extend);
+                rsp_error = double_error && !fwd_covers;
+              end else begin
+                miss_go = 1'b1;
+              end
+            end
+
+            OpLr: begin
+              miss_kind = MissLr;
+              if (!sb_empty_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkSbDrain;
+              end else if (locked_i) begin
+                outcome = OutReplay;
+              end else if (hit_i) begin
+                repl_touch_valid_o = 1'b1;
+                rsv_set_valid_o = !double_error;
+                rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.sign_extend);
+                rsp_error = double_error;
+              end else begin
+                miss_go = 1'b1;
+              end
+            end
+
+            OpSc, OpAmo: begin
+              miss_kind = core_i.op == OpSc ? MissSc : MissAmo;
+              if (!sb_empty_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkSbDrain;
+              end else if (locked_i || evicting) begin
+                outcome = OutReplay;
+              end else if (core_i.op == OpSc && !rsv_valid_i) begin
+                rsp_data = word_t'(1);
+              end else if (owned) begin
+                repl_touch_valid_o = 1'b1;
+                if (double_error) begin
+                  // Poisoned word: no write, the error is reported instead
+                  rsp_data  = word_t'(core_i.op == OpSc);
+                  rsp_error = 1'b1;
+                end else begin
+                  rmw_write_valid_o   = 1'b1;
+                  rsv_write_valid_o   = 1'b1;
+                  state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
+                  state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
+                  if (core_i.op == OpSc) begin
+                    rmw_write_data_o = merge_bytes(corrected, core_i.data, access_mask);
+                    rsp_data         = '0;
+                  end else begin
+                    rmw_write_data_o =
+                        merge_bytes(corrected, amo_result_i << (8 * byte_offset), access_mask);
+                    rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.sign_extend);
+                  end
+                end
+              end else if (core_i.op == OpSc && !shared) begin
+                rsp_data = word_t'(1);
+              end else begin
+                miss_go = 1'b1;
+              end
+            end
+
+            default: ;
+          endcase
+
+          // Demand misses park on the line, or replay when the thread's
+          // demand slot or every allowed way is taken.
+          if (miss_go && is_demand_miss(miss_kind)) begin
+            if (!mq_demand_free_i[thread]) begin
+              miss_go = 1'b0;
+              outcome = OutReplay;
+            end else if (join_i) begin
+              outcome = OutPark;
+              reason  = ParkMiss;
+            end else if (shared) begin
+              upgrade_go = 1'b1;
+              outcome    = OutPark;
+              reason     = ParkMiss;
+            end else if (victim_none_i) begin
+              miss_go = 1'b0;
+              outcome = OutReplay;
+            end else begin
+              victim_go = 1'b1;
+              outcome   = OutPark;
+              reason    = ParkMiss;
+            end
+          end
+
+          // Single-bit errors seen by a word read are scrubbed
+          if (reads_word(
+                  core_i.op
+              ) && hit_i && outcome == OutComplete && !capture_hit && !locked_i) begin
+            scrub_valid_o = single_error;
+            if (single_error || double_error) begin
+              err_valid_o = 1'b1;
+              err_o.kind  = double_error ? ErrDataUncorrectable : ErrDataCorrected;
+            end
+          end
+        end
+
+        park_valid = core_live && outcome == OutPark;
+        park_load  = core_i.op == OpLoad;
+      end
+
+      // -----------------------------------------------------------------------
+      // STORE BUFFER OWNERSHIP LOOKUP
+      // -----------------------------------------------------------------------
+      MainSbOwn: begin
+        sb_own_result_valid_o = 1'b1;
+        miss_kind = MissStore;
+        if (!evicting) begin
+          if (owned) begin
+            sb_own_set_valid_o  = 1'b1;
+            state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
+            state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
+          end else if (mq_room_i[own_i.thread]) begin
+            if (join_i) begin
+              miss_go = 1'b1;
+            end else if (shared) begin
+              miss_go    = 1'b1;
+              upgrade_go = 1'b1;
+            end else if (!victim_none_i) begin
+              miss_go   = 1'b1;
+              victim_go = 1'b1;
+            end
+          end
+        end
+        sb_own_result_requested_o = miss_go;
+      end
+
+      // -----------------------------------------------------------------------
+      // SNOOP LOOKUP AND DATA
+      // -----------------------------------------------------------------------
+      MainSnpLookup, MainSnpData: begin
+        snp_result_valid_o       = 1'b1;
+        snp_result_o.entry       = snp_i.entry;
+        snp_result_o.data_pass   = kind_i == MainSnpData;
+        snp_result_o.hit         = hit_i;
+        snp_result_o.way         = way_i;
+        snp_result_o.old_state   = hit_i ? state_i.mesi : MesiI;
+        snp_result_o.final_state = MesiI;
+        snp_result_o.wbb         = wbb_i.wbb;
+        snp_result_o.action      = SnpActAnswered;
+        if (!hit_i) begin
+          if (wbb_i.hit) begin
+            snp_result_o.action = SnpActFromWbb;
+          end else if (miss_match_i.mshr_hit && miss_match_i.data_received) begin
+            snp_result_o.action = SnpActWaitInstall;
+          end
+        end else if (held_i[way_i] && kind_i == MainSnpLookup && state_i.mesi != MesiM) begin
+          snp_result_o.action      = SnpActWaitHold;
+          snp_result_o.final_state = state_i.mesi;
+        end else if (state_i.mesi == MesiM && kind_i == MainSnpLookup) begin
+          // The data pass reads the line and changes its state
+          snp_result_o.action      = SnpActNeedData;
+          snp_result_o.final_state = state_i.mesi;
+          sb_own_clear_valid_o     = 1'b1;
+        end else begin
+          snp_result_o.final_state = snp_i.op == SnpShared ? MesiS : MesiI;
+          snp_result_o.dirty = state_i.mesi == MesiM;
+          state_write_valid_o = 1'b1;
+          // A line under an upgrade keeps its way for the MSHR
+          state_write_o =
+              make_state(snp_result_o.final_state, snp_i.op == SnpUnique && sm_a_i, 1'b0, 1'b0);
+          sb_own_clear_valid_o = state_i.mesi != MesiS || snp_i.op == SnpUnique;
+          line_removed_valid_o = sb_own_clear_valid_o;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // FILL
+      // -----------------------------------------------------------------------
+      MainFill: begin
+        fill_done_valid_o   = 1'b1;
+        state_write_valid_o = 1'b1;
+        state_write_way_o   = fill_i.way;
+        state_write_o       = make_state(fill_i.grant, 1'b0, 1'b0, 1'b0);
+        repl_touch_valid_o  = 1'b1;
+        repl_touch_way_o    = fill_i.way;
+        sb_own_set_valid_o  = fill_i.grant inside {MesiE, MesiM};
+        if (fill_i.with_data && fill_poison_i != '0) begin
+          err_valid_o = 1'b1;
+          err_o.kind  = ErrPoisonIn;
+          err_o.way   = fill_i.way;
+          err_o.line  = fill_i.line;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // EVICTION READ
+      // -----------------------------------------------------------------------
+      MainEvict: begin
+        evict_done_valid_o  = 1'b1;
+        state_write_valid_o = 1'b1;
+        state_write_way_o   = evict_i.way;
+        if (evict_i.keep && state_i.mesi == MesiM) begin
+          state_write_o = make_state(MesiM, 1'b0, 1'b0, 1'b1);
+        end else begin
+          state_write_o        = make_state(MesiI, state_i.reserved, 1'b0, 1'b0);
+          line_removed_valid_o = hit_i;
+          sb_own_clear_valid_o = hit_i;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // SWEEP AND MAINTENANCE
+      // -----------------------------------------------------------------------
+      MainSweep: begin
+        maint_result_valid_o     = 1'b1;
+        maint_result_o.hit       = hit_i;
+        maint_result_o.set       = set_i;
+        maint_result_o.way       = way_i;
+        maint_result_o.line      = line_i;
+        maint_result_o.old_state = state_i;
+        if (hit_i) begin
+          if (sm_a_i || held_i[way_i] || state_i.reserved || state_i.evicting) begin
+            maint_result_o.skipped = 1'b1;
+          end else if (state_i.mesi == MesiM) begin
+            maint_result_o.need_evict = 1'b1;
+            state_write_valid_o       = 1'b1;
+            state_write_o             = make_state(MesiM, 1'b0, 1'b1, 1'b0);
+            sb_own_clear_valid_o      = maint_i.kind != MaintClean;
+          end else if (maint_i.kind != MaintClean) begin
+            state_write_valid_o  = 1'b1;
+            state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
+            line_removed_valid_o = 1'b1;
+            sb_own_clear_valid_o = 1'b1;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+
+    // VICTIM RESERVATION
+    // A valid victim leaves now; a dirty one stays M with the evicting mark
+    // until its eviction read. Owned marks on it are cleared in this pass.
+    if (victim_go) begin
+      state_write_valid_o = 1'b1;
+      state_write_way_o   = victim_i;
+      outcome_way         = victim_i;
+      if (victim_state_i.mesi == MesiM) begin
+        state_write_o = make_state(MesiM, 1'b1, 1'b1, 1'b0);
+      end else begin
+        state_write_o = make_state(MesiI, 1'b1, 1'b0, 1'b0);
+      end
+      if (victim_state_i.mesi != MesiI) begin
+        sb_own_clear_valid_o = 1'b1;
+        sb_own_clear_o       = '{line: victim_line_i, set: set_i, way: victim_i};
+        line_removed_valid_o = victim_state_i.mesi != MesiM;
+        line_removed_o       = '{line: victim_line_i, set: set_i, way: victim_i};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EVENT RECORDS
+  // ---------------------------------------------------------------------------
+  thread_id_t miss_thread;
+
+  assign miss_thread = kind_i == MainSbOwn ? own_i.thread : thread;
+
+  always_comb begin
+    miss_valid_o        = miss_go;
+    miss_o.thread       = miss_thread;
+    miss_o.kind         = miss_kind;
+    miss_o.line         = line_i;
+    miss_o.merge        = join_i;
+    miss_o.upgrade      = upgrade_go;
+    miss_o.way          = upgrade_go ? way_i : victim_i;
+    miss_o.victim_dirty = victim_go && victim_state_i.mesi == MesiM;
+    miss_o.victim_line  = victim_line_i;
+    miss_o.wbb_wait     = wbb_i.hit;
+    miss_o.wbb          = wbb_i.wbb;
+  end
+
+  assign store_fwd_o = kind_i == MainCore && core_i.op == OpStore && !doomed_i;
+  assign store_mask_o = access_mask;
+
+  assign sb_own_set_o = '{
+          line: kind_i == MainFill ? fill_i.line : line_i,
+          set: set_i,
+          way: kind_i == MainFill ? fill_i.way : way_i
+      };
+  assign sb_own_result_o = own_i;
+
+  assign fill_done_o = '{
+          mshr: fill_i.mshr,
+          buffer: fill_i.buffer,
+          with_data: fill_i.with_data,
+          line: fill_i.line,
+          set: set_i,
+          way: fill_i.way,
+          grant: fill_i.grant
+      };
+
+  assign evict_done_o = '{
+          wbb: evict_i.wbb,
+          line: line_i,
+          dirty: hit_i && state_i.mesi == MesiM,
+          poison: line_poison,
+          data: line_data
+      };
+
+  assign snp_line_data_o = line_data;
+  assign snp_line_poison_o = line_poison;
+
+  assign repl_touch_set_o = set_i;
+
+  assign cbo_o = '{
+          by_addr: 1'b1,
+          kind: core_i.op == OpCboClean ? MaintClean : MaintInval,
+          line: line_i,
+          set: set_i,
+          way: way_i
+      };
+
+  // ---------------------------------------------------------------------------
+  // OUTCOME
+  // ---------------------------------------------------------------------------
+  assign outcome_valid_o = kind_i == MainCore;
+  assign outcome_o.thread = thread;
+  assign outcome_o.op = core_i.op;
+  assign outcome_o.outcome = outcome;
+  assign outcome_o.reason = reason;
+  assign outcome_o.line = line_i;
+  assign outcome_o.set = set_i;
+  assign outcome_o.way = outcome_way;
+  assign outcome_o.reissue = core_live && capture_parked;
+
+  assign doom_valid_o = core_live && outcome != OutComplete;
+  assign doom_thread_o = thread;
+
+  logic      rsp_valid_q;
+  core_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= kind_i == MainCore;
+      if (kind_i == MainCore) begin
+        rsp_q.thread  <= thread;
+        rsp_q.outcome <= outcome;
+        rsp_q.data    <= outcome == OutComplete ? rsp_data : '0;
+        rsp_q.error   <= outcome == OutComplete && rsp_error;
+      end
+    end
+  end
+
+  assign core_rsp_valid_o = rsp_valid_q;
+  assign core_rsp_o       = rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(S2MissOnlyFromLookups, miss_valid_o |-> kind_i inside {MainCore, MainSbOwn})
+  `MKL1_ASSERT(S2VictimOnlyOnMiss, victim_go |-> miss_go && !join_i)
+  `MKL1_ASSERT(
+      S2NoWriteWhileDoomed,
+      doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)
+  `MKL1_ASSERT(S2VictimNotReserved,
+               victim_go |-> !victim_state_i.reserved && !victim_state_i.evicting)
+
+endmodule
