@@ -1,0 +1,500 @@
+// Self-checking testbench of the access pipeline with behavioural neighbours.
+module tb_pipe;
+  import mkl1_pkg::*;
+
+  localparam int unsigned Threads = 8;
+  localparam int unsigned Sets = 64;
+  localparam int unsigned Ways = 8;
+  localparam int unsigned Watchdog = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic core_req_valid = 1'b0;
+  core_req_t core_req = '0;
+  ppn_t core_ppn = '0;
+  logic core_ready, core_rsp_valid, outcome_valid;
+  core_rsp_t core_rsp;
+  s2_outcome_t outcome;
+  set_idx_t hold_set;
+  thread_id_t fwd_thread;
+  line_addr_t fwd_line;
+  word_idx_t fwd_word;
+  sb_fwd_t fwd;
+  logic sb_write_valid, own_set_valid, own_clear_valid;
+  sb_write_t sb_write;
+  line_ref_t own_set, own_clear;
+  logic drain_valid = 1'b0;
+  sb_drain_t drain = '0;
+  logic drain_ready, drain_done_valid, drain_abort_valid;
+  thread_id_t drain_done_thread, drain_abort_thread;
+  sb_idx_t drain_done_entry, drain_abort_entry;
+  logic own_ready, own_result_valid, own_result_requested;
+  sb_own_t own_result;
+  line_addr_t miss_line, wbb_line;
+  logic miss_valid;
+  miss_t miss;
+  logic fill_valid = 1'b0;
+  fill_req_t fill = '0;
+  line_data_t fill_data = '0;
+  line_poison_t fill_poison = '0;
+  logic fill_ready, fill_done_valid, evict_ready, evict_done_valid;
+  fill_done_t  fill_done;
+  evict_done_t evict_done;
+  logic snp_lookup_ready, snp_data_ready, snp_result_valid, line_removed_valid;
+  snp_result_t snp_result;
+  line_data_t snp_line;
+  line_poison_t snp_poison;
+  line_ref_t line_removed;
+  logic rsv_set_valid, rsv_write_valid;
+  thread_id_t rsv_set_thread, rsv_write_thread, rsv_query_thread;
+  line_addr_t rsv_set_line, rsv_write_line, rsv_query_line;
+  amo_e  amo_op;
+  size_e amo_size;
+  word_t amo_old, amo_operand;
+  set_idx_t repl_set, touch_set;
+  thread_id_t repl_thread;
+  way_mask_t repl_valid_ways, repl_exclude;
+  way_idx_t repl_victim, touch_way;
+  logic repl_none, touch_valid;
+  logic sweep_ready, maint_result_valid;
+  maint_result_t maint_result;
+  set_idx_t state_set = '0;
+  line_state_t [MaxWays-1:0] state_read;
+  logic cbo_valid;
+  thread_id_t cbo_thread;
+  maint_req_t cbo;
+  logic err_valid;
+  err_report_t err;
+
+  mkl1_pipe #(
+      .NumThreads  (Threads),
+      .NumSets     (Sets),
+      .NumWays     (Ways),
+      .EnableSecded(1'b1)
+  ) dut (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .core_req_valid_i         (core_req_valid),
+      .core_req_i               (core_req),
+      .core_req_ppn_i           (core_ppn),
+      .core_req_ready_o         (core_ready),
+      .core_rsp_valid_o         (core_rsp_valid),
+      .core_rsp_o               (core_rsp),
+      .outcome_valid_o          (outcome_valid),
+      .outcome_o                (outcome),
+      .thread_parked_i          ('0),
+      .hold_query_set_o         (hold_set),
+      .hold_query_ways_i        ('0),
+      .sb_fwd_thread_o          (fwd_thread),
+      .sb_fwd_line_o            (fwd_line),
+      .sb_fwd_word_o            (fwd_word),
+      .sb_fwd_i                 (fwd),
+      .sb_full_i                ('0),
+      .sb_empty_i               ('1),
+      .sb_write_valid_o         (sb_write_valid),
+      .sb_write_o               (sb_write),
+      .sb_own_set_valid_o       (own_set_valid),
+      .sb_own_set_o             (own_set),
+      .sb_own_clear_valid_o     (own_clear_valid),
+      .sb_own_clear_o           (own_clear),
+      .sb_drain_valid_i         (drain_valid),
+      .sb_drain_i               (drain),
+      .sb_drain_ready_o         (drain_ready),
+      .sb_drain_done_valid_o    (drain_done_valid),
+      .sb_drain_done_thread_o   (drain_done_thread),
+      .sb_drain_done_entry_o    (drain_done_entry),
+      .sb_drain_abort_valid_o   (drain_abort_valid),
+      .sb_drain_abort_thread_o  (drain_abort_thread),
+      .sb_drain_abort_entry_o   (drain_abort_entry),
+      .sb_own_valid_i           (1'b0),
+      .sb_own_i                 ('0),
+      .sb_own_ready_o           (own_ready),
+      .sb_own_result_valid_o    (own_result_valid),
+      .sb_own_result_o          (own_result),
+      .sb_own_result_requested_o(own_result_requested),
+      .miss_match_line_o        (miss_line),
+      .miss_match_i             ('0),
+      .mq_room_i                ('1),
+      .mq_demand_free_i         ('1),
+      .miss_valid_o             (miss_valid),
+      .miss_o                   (miss),
+      .mshr_info_i              ('0),
+      .wbb_match_line_o         (wbb_line),
+      .wbb_match_i              ('0),
+      .fill_valid_i             (fill_valid),
+      .fill_i                   (fill),
+      .fill_data_i              (fill_data),
+      .fill_poison_i            (fill_poison),
+      .fill_ready_o             (fill_ready),
+      .fill_done_valid_o        (fill_done_valid),
+      .fill_done_o              (fill_done),
+      .evict_valid_i            (1'b0),
+      .evict_i                  ('0),
+      .evict_ready_o            (evict_ready),
+      .evict_done_valid_o       (evict_done_valid),
+      .evict_done_o             (evict_done),
+      .clean_ack_valid_i        (1'b0),
+      .clean_ack_i              ('0),
+      .snp_lookup_valid_i       (1'b0),
+      .snp_lookup_i             ('0),
+      .snp_lookup_ready_o       (snp_lookup_ready),
+      .snp_data_valid_i         (1'b0),
+      .snp_data_i               ('0),
+      .snp_data_ready_o         (snp_data_ready),
+      .snp_result_valid_o       (snp_result_valid),
+      .snp_result_o             (snp_result),
+      .snp_line_data_o          (snp_line),
+      .snp_line_poison_o        (snp_poison),
+      .line_removed_valid_o     (line_removed_valid),
+      .line_removed_o           (line_removed),
+      .rsv_set_valid_o          (rsv_set_valid),
+      .rsv_set_thread_o         (rsv_set_thread),
+      .rsv_set_line_o           (rsv_set_line),
+      .rsv_write_valid_o        (rsv_write_valid),
+      .rsv_write_thread_o       (rsv_write_thread),
+      .rsv_write_line_o         (rsv_write_line),
+      .rsv_query_thread_o       (rsv_query_thread),
+      .rsv_query_line_o         (rsv_query_line),
+      .rsv_query_valid_i        (1'b0),
+      .amo_op_o                 (amo_op),
+      .amo_size_o               (amo_size),
+      .amo_old_o                (amo_old),
+      .amo_operand_o            (amo_operand),
+      .amo_result_i             (amo_operand),
+      .repl_set_o               (repl_set),
+      .repl_thread_o            (repl_thread),
+      .repl_valid_ways_o        (repl_valid_ways),
+      .repl_exclude_o           (repl_exclude),
+      .repl_victim_i            (repl_victim),
+      .repl_none_i              (repl_none),
+      .repl_touch_valid_o       (touch_valid),
+      .repl_touch_set_o         (touch_set),
+      .repl_touch_way_o         (touch_way),
+      .sweep_valid_i            (1'b0),
+      .sweep_i                  ('0),
+      .sweep_ready_o            (sweep_ready),
+      .maint_result_valid_o     (maint_result_valid),
+      .maint_result_o           (maint_result),
+      .state_read_set_i         (state_set),
+      .state_read_o             (state_read),
+      .way_disabled_i           ('0),
+      .cbo_valid_o              (cbo_valid),
+      .cbo_thread_o             (cbo_thread),
+      .cbo_o                    (cbo),
+      .cbo_busy_i               ('0),
+      .err_valid_o              (err_valid),
+      .err_o                    (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // NEIGHBOURS
+  // ---------------------------------------------------------------------------
+  // Replacement: the first free way, else the first way not excluded
+  always_comb begin
+    repl_victim = '0;
+    repl_none   = 1'b1;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (!repl_exclude[way]) begin
+        repl_victim = way_idx_t'(way);
+        repl_none   = 1'b0;
+      end
+    end
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (!repl_valid_ways[way] && !repl_exclude[way]) repl_victim = way_idx_t'(way);
+    end
+  end
+
+  // Store buffer: one word entry per thread, with the forwarding answer
+  logic       [Threads-1:0] sb_valid = '0;
+  line_addr_t [Threads-1:0] sb_line;
+  word_idx_t  [Threads-1:0] sb_word;
+  word_t      [Threads-1:0] sb_data;
+  byte_mask_t [Threads-1:0] sb_mask;
+
+  always_comb begin
+    fwd = '0;
+    if (sb_valid[fwd_thread] && sb_line[fwd_thread] == fwd_line && sb_word[fwd_thread] == fwd_word)
+    begin
+      fwd.mask = sb_mask[fwd_thread];
+      fwd.data = sb_data[fwd_thread];
+      fwd.coalesce_hit = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sb_write_valid) begin
+      sb_valid[sb_write.thread] <= 1'b1;
+      sb_line[sb_write.thread]  <= sb_write.line;
+      sb_word[sb_write.thread]  <= sb_write.word;
+      sb_data[sb_write.thread]  <= sb_write.data;
+      sb_mask[sb_write.thread]  <= sb_write.mask;
+    end
+    if (drain_done_valid) sb_valid[drain_done_thread] <= 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MEMORY AND CHECKS
+  // ---------------------------------------------------------------------------
+  word_t memory[line_addr_t][8];
+  int errors = 0;
+
+  task automatic check(logic ok, string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic word_t expect_load(word_t word, size_e size, int offset, logic sign);
+    word_t value;
+    int bytes;
+    bytes = 1 << size;
+    value = 0;
+    for (int index = 0; index < bytes; index++) value[index*8+:8] = word[(offset+index)*8+:8];
+    if (sign && value[bytes*8-1] && bytes < 8) begin
+      for (int index = bytes * 8; index < 64; index++) value[index] = 1'b1;
+    end
+    return value;
+  endfunction
+
+  function automatic paddr_t addr_of(line_addr_t line, int word, int offset);
+    return {line, 6'(word * 8 + offset)};
+  endfunction
+
+  // Install a line through the fill port
+  task automatic install(line_addr_t line, way_idx_t way, mesi_e grant);
+    for (int word = 0; word < 8; word++) begin
+      memory[line][word] = {$urandom, $urandom};
+      fill_data[word*64+:64] = memory[line][word];
+    end
+    fill.line = line;
+    fill.way = way;
+    fill.grant = grant;
+    fill.with_data = 1'b1;
+    @(negedge clk);
+    fill_valid = 1'b1;
+    #1;
+    while (!fill_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Issue one request, wait for its acceptance, and return the response
+  // sampled exactly three cycles later. Inputs change and outputs are read at
+  // the falling edge, so nothing races the rising edge.
+  task automatic access (thread_id_t thread, op_e op, paddr_t addr, size_e size, logic sign,
+                         word_t data, output core_rsp_t rsp, output logic on_time);
+    @(negedge clk);
+    core_req = '0;
+    core_req.thread = thread;
+    core_req.op = op;
+    core_req.size = size;
+    core_req.sign_extend = sign;
+    core_req.offset = addr[11:0];
+    core_req.data = data << (8 * addr[2:0]);
+    core_req.mask = size_mask(size, addr[2:0]);
+    core_ppn = addr[47:12];
+    core_req_valid = 1'b1;
+    while (!core_ready) @(negedge clk);
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    on_time = core_rsp_valid;
+    rsp = core_rsp;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_load_hits();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    line = {30'h1234, 6'd0, 6'd5};
+    install(line, 3'd2, MesiE);
+    for (int trial = 0; trial < 40; trial++) begin
+      int word, offset;
+      size_e size;
+      logic  sign;
+      size   = size_e'($urandom % 4);
+      word   = $urandom % 8;
+      offset = ($urandom % 8) & ~((1 << size) - 1);
+      sign   = $urandom;
+      access (3'($urandom), OpLoad, addr_of(line, word, offset), size, sign, '0, rsp, on_time);
+      check(on_time, "load response not at t+3");
+      check(rsp.outcome == OutComplete && !rsp.error, "load hit did not complete");
+      check(
+          rsp.data == expect_load(memory[line][word], size, offset, sign), $sformatf(
+          "load data %h, expected %h", rsp.data, expect_load(memory[line][word], size, offset, sign)
+          ));
+    end
+  endtask
+
+  task automatic test_misaligned();
+    core_rsp_t rsp;
+    logic on_time;
+    line_addr_t line;
+    line = {30'h1234, 6'd0, 6'd5};
+    access (3'd1, OpLoad, addr_of(line, 2, 3), SizeWord, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && rsp.error, "misaligned load without error");
+    access (3'd1, OpStore, addr_of(line, 2, 1), SizeHalf, 1'b0, 64'h55, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && rsp.error, "misaligned store without error");
+  endtask
+
+  task automatic test_store_and_forward();
+    core_rsp_t rsp;
+    logic on_time;
+    line_addr_t line;
+    word_t expected;
+    line = {30'h0777, 6'd0, 6'd9};
+    install(line, 3'd4, MesiE);
+    state_set = 6'd9;
+    #1;
+    check(state_read[4].mesi == MesiE, "line not installed in E");
+
+    // Store to the E line: owned entry and a silent upgrade to M
+    access (3'd5, OpStore, addr_of(line, 6, 2), SizeHalf, 1'b0, 64'hbeef, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && !rsp.error, "store did not complete");
+    #1;
+    check(state_read[4].mesi == MesiM, "E did not become M on the store");
+    check(sb_valid[5] && sb_data[5][31:16] == 16'hbeef && sb_mask[5] == 8'h0c,
+          "store buffer entry not written");
+
+    // Same thread sees its store, another thread does not
+    expected = memory[line][6];
+    expected[31:16] = 16'hbeef;
+    access (3'd5, OpLoad, addr_of(line, 6, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.data == expected, $sformatf(
+          "forwarded load %h, expected %h", rsp.data, expected));
+    access (3'd6, OpLoad, addr_of(line, 6, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.data == memory[line][6], "another thread saw a buffered store");
+  endtask
+
+  // Store then load of the same thread in back-to-back cycles: the load meets
+  // the store in S2 and must see its bytes.
+  task automatic test_back_to_back_forward();
+    line_addr_t line;
+    word_t expected;
+    core_rsp_t rsp;
+    logic on_time;
+    line = {30'h0abc, 6'd0, 6'd17};
+    install(line, 3'd1, MesiM);
+    @(negedge clk);
+    core_req = '0;
+    core_req.thread = 3'd2;
+    core_req.op = OpStore;
+    core_req.size = SizeByte;
+    core_req.offset = addr_of(line, 3, 5) & 12'hfff;
+    core_req.data = 64'h5a << 40;
+    core_req.mask = 8'h20;
+    core_ppn = addr_of(line, 3, 5) >> 12;
+    core_req_valid = 1'b1;
+    while (!core_ready) @(negedge clk);
+    @(negedge clk);
+    core_req.op = OpLoad;
+    core_req.size = SizeDouble;
+    core_req.offset = addr_of(line, 3, 0) & 12'hfff;
+    check(core_ready, "core ready dropped on a hit stream");
+    while (!core_ready) @(negedge clk);
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    expected = memory[line][3];
+    expected[47:40] = 8'h5a;
+    check(core_rsp_valid && core_rsp.thread == 3'd2 && core_rsp.data == expected, $sformatf(
+          "back-to-back forward %h, expected %h", core_rsp.data, expected));
+  endtask
+
+  // A full-word drain writes the array, and other threads then see it
+  task automatic test_drain();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    line = {30'h0777, 6'd0, 6'd9};
+    access (3'd5, OpStore, addr_of(line, 1, 0), SizeDouble, 1'b0, 64'h0123_4567_89ab_cdef, rsp,
+            on_time);
+    @(negedge clk);
+    drain = '0;
+    drain.thread = 3'd5;
+    drain.line = line;
+    drain.word = 3'd1;
+    drain.way = 3'd4;
+    drain.data = 64'h0123_4567_89ab_cdef;
+    drain.mask = 8'hff;
+    drain_valid = 1'b1;
+    #1;
+    while (!drain_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    drain_valid = 1'b0;
+    memory[line][1] = 64'h0123_4567_89ab_cdef;
+    repeat (2) @(posedge clk);
+    access (3'd0, OpLoad, addr_of(line, 1, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.data == memory[line][1], $sformatf("drained word %h", rsp.data));
+  endtask
+
+  // A load miss parks and reserves an invalid way for its fill
+  task automatic test_miss();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    logic seen;
+    line = {30'h0999, 6'd0, 6'd33};
+    seen = 1'b0;
+    fork
+      access (3'd3, OpLoad, addr_of(line, 0, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+      begin
+        repeat (6) begin
+          @(negedge clk);
+          if (miss_valid) begin
+            seen = 1'b1;
+            check(miss.line == line && miss.kind == MissLoad && !miss.merge, "miss record wrong");
+          end
+        end
+      end
+    join
+    check(on_time && rsp.outcome == OutPark, "load miss did not park");
+    check(seen, "no miss event");
+    state_set = 6'd33;
+    #1;
+    check(state_read[0].reserved && state_read[0].mesi == MesiI, "victim way not reserved");
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    test_load_hits();
+    test_misaligned();
+    test_store_and_forward();
+    test_back_to_back_forward();
+    test_drain();
+    test_miss();
+    repeat (5) @(posedge clk);
+    if (errors == 0) $display("PASS tb_pipe");
+    else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "FAIL tb_pipe: watchdog");
+  end
+
+endmodule
