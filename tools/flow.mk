@@ -17,6 +17,8 @@ elab_cmd = $(GATESYN) lint --top $(1) --rules chip --no-latches $(2) $(addprefix
 # SIM_FAIL.
 SIM_CMD_poppy = $(POPPY) sim --top {top} -f {flist} --seed {seed} {params} {plusargs}
 SIM_FAIL_poppy = ^ERROR:
+# The top-level testbench adds a random two-state start for the design.
+TB_RANDOM_STATE_poppy = --two-state=random:{seed} --two-state-module mkl1_top
 
 # SYNTHESIS
 # The script takes its settings from the SYN_* variables that syn/syn.mk
