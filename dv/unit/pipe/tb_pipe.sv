@@ -447,6 +447,61 @@ module tb_pipe;
     check(on_time && rsp.data == memory[line][1], $sformatf("drained word %h", rsp.data));
   endtask
 
+
+  // A partial drain is a side read, merge and side write of the word
+  task automatic test_partial_drain();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    line = {30'h0777, 6'd0, 6'd9};
+    @(negedge clk);
+    drain = '0;
+    drain.thread = 3'd5;
+    drain.line = line;
+    drain.word = 3'd7;
+    drain.way = 3'd4;
+    drain.data = 64'h00aa_0000_0000_0000;
+    drain.mask = 8'h40;
+    drain_valid = 1'b1;
+    #1;
+    while (!drain_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    drain_valid = 1'b0;
+    memory[line][7][55:48] = 8'haa;
+    repeat (6) @(negedge clk);
+    access (3'd1, OpLoad, addr_of(line, 7, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.data == memory[line][7], $sformatf(
+          "partial drain gave %h, expected %h", rsp.data, memory[line][7]));
+  endtask
+
+  // AMO on an owned line returns the old value and writes the new one. The
+  // AMO function here is a swap: the neighbour returns the operand.
+  task automatic test_amo_and_sc();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    word_t old_word;
+    line = {30'h0777, 6'd0, 6'd9};
+    old_word = memory[line][4];
+    access (3'd2, OpAmo, addr_of(line, 4, 4), SizeWord, 1'b1, 64'h1357_9bdf, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && !rsp.error, "AMO did not complete");
+    check(rsp.data == expect_load(old_word, SizeWord, 4, 1'b1), $sformatf(
+          "AMO old value %h", rsp.data));
+    memory[line][4][63:32] = 32'h1357_9bdf;
+    access (3'd3, OpLoad, addr_of(line, 4, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && rsp.data == memory[line][4], $sformatf(
+          "load after AMO %h, expected %h", rsp.data, memory[line][4]));
+
+    // SC with no reservation fails and leaves the word alone
+    access (3'd2, OpSc, addr_of(line, 5, 0), SizeDouble, 1'b0, 64'hdead, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && rsp.data == 64'd1, "SC without reservation");
+    access (3'd3, OpLoad, addr_of(line, 5, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.data == memory[line][5], "failed SC wrote the word");
+  endtask
+
   // A load miss parks and reserves an invalid way for its fill
   task automatic test_miss();
     line_addr_t line;
@@ -485,6 +540,8 @@ module tb_pipe;
     test_store_and_forward();
     test_back_to_back_forward();
     test_drain();
+    test_partial_drain();
+    test_amo_and_sc();
     test_miss();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
