@@ -1,0 +1,127 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to its own copy of rtl/, runs the row's
+# top-level test against it and reports killed or survived. A build error or
+# a wall-clock time-out is no kill; the testbench's cycle watchdog is.
+set -uo pipefail
+shopt -u patsub_replacement 2>/dev/null || true
+
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+tests=${TOP_TESTS:-dv/tests/top.list}
+tb_list=${TB_LIST:-dv/tb/mkl1_tb.f}
+template=${SIM_CMD:-}
+fail_pattern=${SIM_FAIL:-}
+work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
+limit=${MUTANT_TIMEOUT:-900}
+select=${MUTANT_SELECT:-ci}  # ci: rows marked for CI, all: every row, or a list of ids
+
+if [[ -z $template ]]; then
+  echo "run_mutants: no simulator command given (SIM_CMD)" >&2
+  exit 1
+fi
+for file in "$table" "$tests" "$tb_list" rtl/mkl1.f; do
+  [[ -r $file ]] || { echo "run_mutants: $file is missing" >&2; exit 1; }
+done
+mkdir -p "$work"
+
+# plusargs of a top-level test
+plusargs_of() {
+  awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { for (i = 2; i <= NF; i++) if ($i != "known-issue") printf " %s", $i; found = 1 }
+    END { exit !found }' "$tests"
+}
+
+# run DIR RTL TEST: the test against the design sources in RTL; prints its status
+run() {
+  local dir=$1 rtl=$2 name=$3 args seed command
+  mkdir -p "$dir"
+  args=$(plusargs_of "$name") || { echo "unknown-test"; return; }
+  seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
+  sed "s#rtl/#$rtl/#g" rtl/mkl1.f >"$dir/design.f"
+  sed "s#-f rtl/mkl1.f#-f $dir/design.f#" "$tb_list" >"$dir/tb.f"
+  command=$template
+  command=${command//\{top\}/mkl1_tb}
+  command=${command//\{flist\}/$dir/tb.f}
+  command=${command//\{seed\}/${seed:-1}}
+  command=${command//\{params\}/}
+  command=${command//\{plusargs\}/$args}
+  command=${command//\{dir\}/$dir}
+  echo "$command" >"$dir/command"
+  timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1
+  local status=$?
+  if ((status == 124 || status == 137)); then echo "time-out"
+  elif ! grep -q "^test [A-Za-z0-9_]* seed" "$dir/log"; then echo "build-error"
+  elif grep -q "watchdog" "$dir/log"; then echo "watchdog"
+  elif ((status != 0)) || { [[ -n $fail_pattern ]] && grep -Eq "$fail_pattern" "$dir/log"; }; then echo "failed"
+  else echo "passed"
+  fi
+}
+
+# ROWS TO RUN
+ids=()
+while IFS=$'\t' read -r id file line kind operator old new test ci; do
+  [[ $id =~ ^[0-9]+$ ]] || continue
+  case $select in
+    all) ids+=("$id") ;;
+    ci) [[ $ci == yes ]] && ids+=("$id") ;;
+    *) [[ " $select " == *" $id "* ]] && ids+=("$id") ;;
+  esac
+done <"$table"
+if ((${#ids[@]} == 0)); then
+  echo "run_mutants: no row selected ($select)"
+  echo "0 killed, 0 survived"
+  exit 0
+fi
+
+# BASELINE: each test on the unchanged design
+declare -A baseline
+for id in "${ids[@]}"; do
+  test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
+  [[ -n ${baseline[$test]:-} ]] && continue
+  baseline[$test]=$(run "$work/baseline/$test" rtl "$test")
+  echo "baseline $test: ${baseline[$test]}"
+done
+
+# MUTANTS
+killed=0
+survived=0
+unjudged=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ file line kind operator old new test ci < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  dir=$work/m$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'EOF'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if number > len(lines) or lines[number - 1].strip() != old:
+    sys.exit(1)
+lines[number - 1] = lines[number - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+EOF
+  then
+    echo "mutant $id ($file:$line): line gone, the row leaves the table"
+    unjudged=$((unjudged + 1))
+    continue
+  fi
+  if [[ ${baseline[$test]} != passed ]]; then
+    echo "mutant $id ($file:$line): not judged, $test fails without it (${baseline[$test]})"
+    unjudged=$((unjudged + 1))
+    continue
+  fi
+  result=$(run "$dir/run" "$dir/rtl" "$test")
+  case $result in
+    failed | watchdog)
+      killed=$((killed + 1))
+      echo "mutant $id ($file:$line, $operator): killed by $test ($result)" ;;
+    passed)
+      survived=$((survived + 1))
+      echo "mutant $id ($file:$line, $operator): SURVIVED $test" ;;
+    *)
+      unjudged=$((unjudged + 1))
+      echo "mutant $id ($file:$line, $operator): no kill, $result, log $dir/run/log" ;;
+  esac
+done
+
+echo "$killed killed, $survived survived, $unjudged not judged"
+((survived == 0 && unjudged == 0))
