@@ -674,8 +674,10 @@ module mkl1_pipe_s2
           if (sm_a_i || held_i[way_i] || state_i.reserved || state_i.evicting) begin
             maint_result_o.skipped = 1'b1;
           end else if (state_i.mesi == MesiM) begin
+            // A clean keeps the line M and unmarked, because the write-back
+            // buffer copies it with WriteClean and stores may go on.
             maint_result_o.need_evict = 1'b1;
-            state_write_valid_o       = 1'b1;
+            state_write_valid_o       = maint_i.kind != MaintClean;
             state_write_o             = make_state(MesiM, 1'b0, 1'b1, 1'b0);
             sb_own_clear_valid_o      = maint_i.kind != MaintClean;
           end else if (maint_i.kind != MaintClean) begin
