@@ -7,5 +7,5 @@ MUTANT_DIR := $(BUILD_DIR)/mutants
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
-	@SIM_CMD='$(SIM_CMD_poppy) $(TB_RANDOM_STATE_poppy)' SIM_FAIL='$(SIM_FAIL_poppy)' \
+	@SIM_CMD='$(SIM_CMD_$(SIM)) $(TB_RANDOM_STATE_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' \
 	  MUTANT_DIR=$(MUTANT_DIR) TB_LIST=$(TB_LIST) TOP_TESTS=$(TOP_TESTS) bash dv/mutants/run_mutants.sh
