@@ -479,6 +479,19 @@ module mkl1_fill_evict
     wreq_o.txn  = txn_id_t'({1'b1, (TxnIdWidth - 1)'(wreq_idx)});
   end
 
+  // A kept line that leaves its way or loses M gets no acknowledgement
+  always_comb begin
+    wb_removed_d = wb_removed_q;
+    for (int w = 0; w < MaxWbb; w++) begin
+      if ((grant_victim || grant_sweep) && free_idx == wbb_idx_t'(w)) wb_removed_d[w] = 1'b0;
+      if (line_removed_valid_i && wb_state_q[w] != WbFree && wb_keep_q[w]
+          && wb_line_q[w] == line_removed_i.line && wb_set_q[w] == line_removed_i.set
+          && wb_way_q[w] == line_removed_i.way) begin
+        wb_removed_d[w] = 1'b1;
+      end
+    end
+  end
+
   // WriteClean acknowledgement: the line-state flops make the line E if it
   // is still M with its clean-pending mark. It is sent in the cycle the buffer
   // ends, one a cycle, so a removal of the line in the same cycle is seen.
@@ -529,7 +542,6 @@ module mkl1_fill_evict
     wb_acked_d    = wb_acked_q;
     wb_given_d    = wb_given_q;
     wb_pinned_d   = wb_pinned_q;
-    wb_removed_d  = wb_removed_q;
     wb_freed      = '0;
 
     if (grant_victim || grant_sweep) begin
@@ -539,7 +551,6 @@ module mkl1_fill_evict
       wb_acked_d[free_idx]    = 1'b0;
       wb_given_d[free_idx]    = 1'b0;
       wb_pinned_d[free_idx]   = 1'b0;
-      wb_removed_d[free_idx]  = 1'b0;
     end
 
     if (ev_fire) wb_state_d[ev_sel] = WbReading;
@@ -564,14 +575,6 @@ module mkl1_fill_evict
     end
     if (wbb_release_valid_i) wb_pinned_d[wbb_release_idx_i] = 1'b0;
 
-    if (line_removed_valid_i) begin
-      for (int w = 0; w < MaxWbb; w++) begin
-        if (wb_state_q[w] != WbFree && wb_keep_q[w] && wb_line_q[w] == line_removed_i.line
-            && wb_set_q[w] == line_removed_i.set && wb_way_q[w] == line_removed_i.way) begin
-          wb_removed_d[w] = 1'b1;
-        end
-      end
-    end
 
     // A buffer ends once acknowledged, its data is out and no snoop still
     // reads it. Only one WriteClean a cycle ends, through the acknowledgement.

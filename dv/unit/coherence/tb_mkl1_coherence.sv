@@ -1,0 +1,1231 @@
+// Self-checking testbench of the coherence controller's links, snoop table and fill path.
+`timescale 1ns / 1ps
+
+
+module tb_mkl1_coherence;
+  import mkl1_pkg::*;
+
+  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned CleanLimit = 8;
+  localparam int unsigned DirtyLimit = 12;
+  localparam int unsigned HeldLimit = 24;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET, DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cyc = 0;
+  int errors = 0;
+
+  always #1 clk = !clk;
+
+  logic l1_active, l2_active;
+  logic l2_req_valid, l2_req_credit;
+  l2_req_t l2_req;
+  logic l2_rsp_valid, l2_rsp_credit;
+  l2_rsp_t l2_rsp;
+  logic l2_dat_valid, l2_dat_credit;
+  l2_dat_t l2_dat;
+  logic l2_snp_valid, l2_snp_credit;
+  l2_snp_t l2_snp;
+  logic l1_rsp_valid, l1_rsp_credit;
+  l1_rsp_t l1_rsp;
+  logic l1_dat_valid, l1_dat_credit;
+  l1_dat_t l1_dat;
+  logic links_active;
+
+  logic snp_lookup_valid, snp_lookup_ready, snp_data_valid, snp_data_ready;
+  snp_req_t snp_lookup, snp_data;
+  logic snp_result_valid;
+  snp_result_t snp_result;
+  line_data_t snp_line_data;
+  line_poison_t snp_line_poison;
+  logic fill_valid, fill_ready, fill_done_valid;
+  fill_req_t fill;
+  line_data_t fill_data;
+  line_poison_t fill_poison;
+  fill_done_t fill_done;
+  logic evict_valid, evict_ready, evict_done_valid;
+  evict_pass_t evict;
+  evict_done_t evict_done;
+  line_addr_t wbb_match_line;
+  wbb_match_t wbb_match;
+  logic line_removed_valid;
+  line_ref_t line_removed;
+  logic clean_ack_valid;
+  line_ref_t clean_ack;
+
+  mshr_info_t [MaxMshrs-1:0] mshr_info;
+  logic req_valid, req_ready;
+  l2_send_t req;
+  logic evict_req_valid, evict_req_ready, evict_req_done_valid;
+  evict_req_t evict_req;
+  logic [MshrIdxWidth:0] evict_req_done_tag;
+  logic dat_received_valid;
+  mshr_idx_t dat_received_mshr;
+  logic [MaxWbb-1:0] wbb_free;
+  logic sweep_req_valid, sweep_req_ready, sweep_done_valid;
+  evict_req_t sweep_req;
+  logic [MshrIdxWidth:0] sweep_done_tag;
+  hold_entry_t [HoldEntries-1:0] hold;
+  logic [SnoopEntries-1:0] snp_wait_valid;
+  line_addr_t [SnoopEntries-1:0] snp_wait_line;
+
+  mkl1_coherence dut (
+      .clk_i                       (clk),
+      .rst_ni                      (rst_n),
+      .l1_active_o                 (l1_active),
+      .l2_active_i                 (l2_active),
+      .l2_req_valid_o              (l2_req_valid),
+      .l2_req_o                    (l2_req),
+      .l2_req_credit_i             (l2_req_credit),
+      .l2_rsp_valid_i              (l2_rsp_valid),
+      .l2_rsp_i                    (l2_rsp),
+      .l2_rsp_credit_o             (l2_rsp_credit),
+      .l2_dat_valid_i              (l2_dat_valid),
+      .l2_dat_i                    (l2_dat),
+      .l2_dat_credit_o             (l2_dat_credit),
+      .l2_snp_valid_i              (l2_snp_valid),
+      .l2_snp_i                    (l2_snp),
+      .l2_snp_credit_o             (l2_snp_credit),
+      .l1_rsp_valid_o              (l1_rsp_valid),
+      .l1_rsp_o                    (l1_rsp),
+      .l1_rsp_credit_i             (l1_rsp_credit),
+      .l1_dat_valid_o              (l1_dat_valid),
+      .l1_dat_o                    (l1_dat),
+      .l1_dat_credit_i             (l1_dat_credit),
+      .links_active_o              (links_active),
+      .snp_lookup_valid_o          (snp_lookup_valid),
+      .snp_lookup_o                (snp_lookup),
+      .snp_lookup_ready_i          (snp_lookup_ready),
+      .snp_data_valid_o            (snp_data_valid),
+      .snp_data_o                  (snp_data),
+      .snp_data_ready_i            (snp_data_ready),
+      .snp_result_valid_i          (snp_result_valid),
+      .snp_result_i                (snp_result),
+      .snp_line_data_i             (snp_line_data),
+      .snp_line_poison_i           (snp_line_poison),
+      .fill_valid_o                (fill_valid),
+      .fill_o                      (fill),
+      .fill_data_o                 (fill_data),
+      .fill_poison_o               (fill_poison),
+      .fill_ready_i                (fill_ready),
+      .fill_done_valid_i           (fill_done_valid),
+      .fill_done_i                 (fill_done),
+      .evict_valid_o               (evict_valid),
+      .evict_o                     (evict),
+      .evict_ready_i               (evict_ready),
+      .evict_done_valid_i          (evict_done_valid),
+      .evict_done_i                (evict_done),
+      .wbb_match_line_i            (wbb_match_line),
+      .wbb_match_o                 (wbb_match),
+      .line_removed_valid_i        (line_removed_valid),
+      .line_removed_i              (line_removed),
+      .clean_ack_valid_o           (clean_ack_valid),
+      .clean_ack_o                 (clean_ack),
+      .mshr_info_i                 (mshr_info),
+      .req_valid_i                 (req_valid),
+      .req_i                       (req),
+      .req_ready_o                 (req_ready),
+      .evict_req_valid_i           (evict_req_valid),
+      .evict_req_i                 (evict_req),
+      .evict_req_ready_o           (evict_req_ready),
+      .evict_req_done_valid_o      (evict_req_done_valid),
+      .evict_req_done_tag_o        (evict_req_done_tag),
+      .dat_received_valid_o        (dat_received_valid),
+      .dat_received_mshr_o         (dat_received_mshr),
+      .wbb_free_o                  (wbb_free),
+      .sweep_evict_req_valid_i     (sweep_req_valid),
+      .sweep_evict_req_i           (sweep_req),
+      .sweep_evict_req_ready_o     (sweep_req_ready),
+      .sweep_evict_req_done_valid_o(sweep_done_valid),
+      .sweep_evict_req_done_tag_o  (sweep_done_tag),
+      .hold_i                      (hold),
+      .snp_wait_valid_o            (snp_wait_valid),
+      .snp_wait_line_o             (snp_wait_line)
+  );
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cyc, message);
+  endtask
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > Watchdog) $fatal(1, "watchdog: cycle %0d reached", cyc);
+  end
+
+  // ---------------------------------------------------------------------------
+  // HOME MODEL: LINKS
+  // ---------------------------------------------------------------------------
+  // The home gives each L1-to-L2 link HomeCredits credits and returns one as
+  // it sinks each message, unless a test holds them back.
+  localparam int HomeCredits = 4;
+  typedef enum int {
+    LinkReq,
+    LinkRsp,
+    LinkDat
+  } up_link_e;
+
+  int home_owed[3];  // credits still to return
+  int home_out [3];  // credits returned and not yet used
+  bit home_hold[3];  // starve the link
+  int snp_cred, rsp_cred, dat_cred;  // credits the home holds for sending
+  bit send_hold_snp;
+  l2_snp_t snp_out_q[$];
+  l2_rsp_t rsp_out_q[$];
+  l2_dat_t dat_out_q[$];
+  logic home_up;
+  logic home_up_q;
+
+  typedef struct {
+    l2_req_t msg;
+    longint unsigned cycle;
+  } req_seen_t;
+  typedef struct {
+    l1_rsp_t msg;
+    longint unsigned cycle;
+  } rsp_seen_t;
+  typedef struct {
+    l1_dat_op_e op;
+    line_addr_t line;
+    line_data_t data;
+    line_poison_t poison;
+    longint unsigned cycle;  // beat 0
+  } dat_msg_t;
+  typedef struct {
+    l1_dat_op_e op;
+    line_addr_t line;
+  } announce_t;
+
+  req_seen_t req_seen[$];
+  rsp_seen_t rsp_seen[$];
+  dat_msg_t dat_seen[$];
+  announce_t announced[$];
+  dat_msg_t dat_partial;
+  bit dat_in_message;
+  longint unsigned snp_sent_cycle[line_addr_t];
+  int credit_count[3];  // credits the DUT returned since the last clear: snp, rsp, dat
+
+  assign home_up = l1_active && l2_active;
+
+  always @(posedge clk) begin
+    home_up_q <= home_up;
+    // Receive, in request, response, data order
+    if (l2_req_valid) begin
+      if (home_out[LinkReq] <= 0) fail("request sent without a credit");
+      home_out[LinkReq]--;
+      if (!home_hold[LinkReq]) home_owed[LinkReq]++;
+      req_seen.push_back('{l2_req, cyc - 1});
+      if (l2_req.op inside {ReqWriteBack, ReqWriteClean})
+        announced.push_back('{L1DatWrite, l2_req.line});
+    end
+    if (l1_rsp_valid) begin
+      if (home_out[LinkRsp] <= 0) fail("response sent without a credit");
+      home_out[LinkRsp]--;
+      if (!home_hold[LinkRsp]) home_owed[LinkRsp]++;
+      rsp_seen.push_back('{l1_rsp, cyc - 1});
+      if (l1_rsp.op == L1RspSnpResp) begin
+        if (!snp_sent_cycle.exists(l1_rsp.line))
+          fail($sformatf("SnpResp for %h with no snoop", l1_rsp.line));
+        if (l1_rsp.data_follows) announced.push_back('{L1DatSnoop, l1_rsp.line});
+      end
+    end
+    if (l1_dat_valid) begin
+      if (home_out[LinkDat] <= 0) fail("data sent without a credit");
+      home_out[LinkDat]--;
+      if (!home_hold[LinkDat]) home_owed[LinkDat]++;
+      if (announced.size() == 0) begin
+        fail("data beat with no announcement");
+      end else if (l1_dat.op != announced[0].op || l1_dat.line != announced[0].line) begin
+        fail($sformatf(
+             "data beat %s %h out of order, expected %s %h",
+             l1_dat.op.name(),
+             l1_dat.line,
+             announced[0].op.name(),
+             announced[0].line
+             ));
+      end else if (l1_dat.beat != dat_in_message) begin
+        fail("data beats out of order");
+      end else begin
+        if (!dat_in_message) begin
+          dat_partial.op = l1_dat.op;
+          dat_partial.line = l1_dat.line;
+          dat_partial.cycle = cyc - 1;
+          dat_partial.data[255:0] = l1_dat.data;
+          dat_partial.poison[3:0] = l1_dat.poison;
+          dat_in_message = 1'b1;
+        end else begin
+          dat_partial.data[511:256] = l1_dat.data;
+          dat_partial.poison[7:4]   = l1_dat.poison;
+          dat_seen.push_back(dat_partial);
+          void'(announced.pop_front());
+          dat_in_message = 1'b0;
+        end
+      end
+    end
+
+    if (l2_snp_credit) credit_count[0]++;
+    if (l2_rsp_credit) credit_count[1]++;
+    if (l2_dat_credit) credit_count[2]++;
+
+    // Drop every credit and message in flight while the link is down
+    if (!home_up) begin
+      for (int k = 0; k < 3; k++) begin
+        home_out[k]  = 0;
+        home_owed[k] = HomeCredits;
+      end
+      snp_cred = 0;
+      rsp_cred = 0;
+      dat_cred = 0;
+      l2_snp_valid  <= 1'b0;
+      l2_rsp_valid  <= 1'b0;
+      l2_dat_valid  <= 1'b0;
+      l2_req_credit <= 1'b0;
+      l1_rsp_credit <= 1'b0;
+      l1_dat_credit <= 1'b0;
+    end else begin
+      if (l2_snp_credit) snp_cred++;
+      if (l2_rsp_credit) rsp_cred++;
+      if (l2_dat_credit) dat_cred++;
+
+      // Send toward the cache
+      l2_snp_valid <= 1'b0;
+      if (snp_out_q.size() > 0 && snp_cred > 0 && !send_hold_snp) begin
+        l2_snp_valid <= 1'b1;
+        l2_snp <= snp_out_q[0];
+        snp_sent_cycle[snp_out_q[0].line] = cyc;
+        void'(snp_out_q.pop_front());
+        snp_cred--;
+      end
+      l2_rsp_valid <= 1'b0;
+      if (rsp_out_q.size() > 0 && rsp_cred > 0) begin
+        l2_rsp_valid <= 1'b1;
+        l2_rsp <= rsp_out_q.pop_front();
+        rsp_cred--;
+      end
+      l2_dat_valid <= 1'b0;
+      if (dat_out_q.size() > 0 && dat_cred > 0) begin
+        l2_dat_valid <= 1'b1;
+        l2_dat <= dat_out_q.pop_front();
+        dat_cred--;
+      end
+
+      // Return credits, one a cycle per link
+      l2_req_credit <= 1'b0;
+      l1_rsp_credit <= 1'b0;
+      l1_dat_credit <= 1'b0;
+      if (home_owed[LinkReq] > 0 && !home_hold[LinkReq]) begin
+        l2_req_credit <= 1'b1;
+        home_owed[LinkReq]--;
+        home_out[LinkReq]++;
+      end
+      if (home_owed[LinkRsp] > 0 && !home_hold[LinkRsp]) begin
+        l1_rsp_credit <= 1'b1;
+        home_owed[LinkRsp]--;
+        home_out[LinkRsp]++;
+      end
+      if (home_owed[LinkDat] > 0 && !home_hold[LinkDat]) begin
+        l1_dat_credit <= 1'b1;
+        home_owed[LinkDat]--;
+        home_out[LinkDat]++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE MODEL
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    mesi_e mesi;
+    bit mark;
+    way_idx_t way;
+    line_data_t data;
+  } line_model_t;
+
+  line_model_t lines[line_addr_t];
+  line_addr_t pending_install[$];  // CompData in, not installed
+  bit pipe_on;  // the pipeline takes passes
+  bit fill_on;  // the pipeline takes installs
+  bit held_lines[line_addr_t];
+
+  typedef enum int {
+    OpNone,
+    OpLookup,
+    OpData,
+    OpFill,
+    OpEvict
+  } pipe_op_e;
+  typedef struct {
+    pipe_op_e kind;
+    snp_req_t snp;
+    fill_req_t fill;
+    evict_pass_t evict;
+  } pipe_slot_t;
+
+  pipe_slot_t s1, s2;
+
+  assign snp_lookup_ready = pipe_on;
+  assign snp_data_ready = pipe_on && !snp_lookup_valid;
+  assign fill_ready = pipe_on && fill_on && !snp_lookup_valid && !snp_data_valid;
+  assign evict_ready = pipe_on && !snp_lookup_valid && !snp_data_valid && !fill_valid;
+  assign wbb_match_line = s1.kind inside {OpLookup, OpData} ? s1.snp.line : '0;
+
+  function automatic set_idx_t set_of(line_addr_t line);
+    return set_idx_t'(line[SetIdxWidth-1:0]);
+  endfunction
+
+  function automatic bit line_at(set_idx_t set, way_idx_t way, output line_addr_t line);
+    foreach (lines[key]) begin
+      if (set_of(key) == set && lines[key].way == way && lines[key].mesi != MesiI) begin
+        line = key;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_pending(line_addr_t line);
+    foreach (pending_install[k]) if (pending_install[k] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic snoop_pass(input snp_req_t snp, input bit data_pass, input wbb_match_t match);
+    snp_result_t result;
+    mesi_e state;
+    result = '0;
+    result.entry = snp.entry;
+    result.data_pass = data_pass;
+    state = lines.exists(snp.line) ? lines[snp.line].mesi : MesiI;
+    line_removed_valid <= 1'b0;
+    if (held_lines.exists(snp.line)) begin
+      result.action = SnpActWaitHold;
+      result.way = lines[snp.line].way;
+    end else if (is_pending(snp.line)) begin
+      result.action = SnpActWaitInstall;
+    end else if (state == MesiM && !data_pass) begin
+      result.action = SnpActNeedData;
+      result.way = lines[snp.line].way;
+      result.hit = 1'b1;
+    end else if (state != MesiI) begin
+      result.action = SnpActAnswered;
+      result.hit = 1'b1;
+      result.way = lines[snp.line].way;
+      result.old_state = state;
+      result.final_state = snp.op == SnpShared ? MesiS : MesiI;
+      result.dirty = state == MesiM;
+      snp_line_data   <= lines[snp.line].data;
+      snp_line_poison <= '0;
+      lines[snp.line].mesi = result.final_state;
+      lines[snp.line].mark = 1'b0;
+      if (state inside {MesiE, MesiM} || result.final_state == MesiI) begin
+        line_removed_valid <= 1'b1;
+        line_removed <= '{snp.line, set_of(snp.line), lines[snp.line].way};
+      end
+    end else if (match.hit && match.state == WbbWbA) begin
+      result.action = SnpActFromWbb;
+      result.wbb = match.wbb;
+    end else begin
+      result.action = SnpActAnswered;
+      result.final_state = MesiI;
+    end
+    snp_result_valid <= 1'b1;
+    snp_result <= result;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1.kind <= OpNone;
+      s2.kind <= OpNone;
+      snp_result_valid <= 1'b0;
+      fill_done_valid <= 1'b0;
+      evict_done_valid <= 1'b0;
+      line_removed_valid <= 1'b0;
+    end else begin
+      pipe_slot_t next;
+      snp_result_valid <= 1'b0;
+      fill_done_valid <= 1'b0;
+      evict_done_valid <= 1'b0;
+      line_removed_valid <= 1'b0;
+
+      // S1 to S2: the pass acts on the model state
+      s2 <= s1;
+      unique case (s1.kind)
+        OpLookup: snoop_pass(s1.snp, 1'b0, wbb_match);
+        OpData:   snoop_pass(s1.snp, 1'b1, wbb_match);
+        OpFill: begin
+          fill_done_valid <= 1'b1;
+          fill_done <= '{
+              s1.fill.mshr,
+              s1.fill.buffer,
+              s1.fill.with_data,
+              s1.fill.line,
+              set_of(s1.fill.line),
+              s1.fill.way,
+              s1.fill.grant
+          };
+          if (s1.fill.with_data) begin
+            lines[s1.fill.line] = '{s1.fill.grant, 1'b0, s1.fill.way, fill_data};
+            foreach (pending_install[k]) begin
+              if (pending_install[k] == s1.fill.line) begin
+                pending_install.delete(k);
+                break;
+              end
+            end
+          end else begin
+            if (!lines.exists(s1.fill.line) || lines[s1.fill.line].mesi != MesiS)
+              fail("upgrade install of a line not in S");
+            else lines[s1.fill.line].mesi = MesiM;
+          end
+        end
+        OpEvict: begin
+          line_addr_t  line;
+          evict_done_t done;
+          done = '0;
+          done.wbb = s1.evict.wbb;
+          if (line_at(s1.evict.set, s1.evict.way, line)) begin
+            done.line  = line;
+            done.dirty = lines[line].mesi == MesiM;
+            done.data  = lines[line].data;
+            if (s1.evict.keep && lines[line].mesi == MesiM) begin
+              lines[line].mark = 1'b1;
+            end else if (!s1.evict.keep) begin
+              lines[line].mesi = MesiI;
+              line_removed_valid <= 1'b1;
+              line_removed <= '{line, s1.evict.set, s1.evict.way};
+            end
+          end
+          evict_done_valid <= 1'b1;
+          evict_done <= done;
+        end
+        default:  ;
+      endcase
+
+      // S0 to S1
+      next.kind = OpNone;
+      if (snp_lookup_valid && snp_lookup_ready) begin
+        next.kind = OpLookup;
+        next.snp  = snp_lookup;
+      end else if (snp_data_valid && snp_data_ready) begin
+        next.kind = OpData;
+        next.snp  = snp_data;
+      end else if (fill_valid && fill_ready) begin
+        next.kind = OpFill;
+        next.fill = fill;
+      end else if (evict_valid && evict_ready) begin
+        next.kind  = OpEvict;
+        next.evict = evict;
+      end
+      s1 <= next;
+    end
+  end
+
+  // Fill data must stay as offered until its install reaches S2
+  line_data_t fill_data_at_accept;
+  always @(posedge clk) begin
+    if (fill_valid && fill_ready && fill.with_data) fill_data_at_accept <= fill_data;
+    if (s1.kind == OpFill && s1.fill.with_data && fill_data != fill_data_at_accept)
+      fail("fill data changed before its install");
+  end
+
+  // WriteClean acknowledgement applied to the line-state model
+  int clean_acks;
+  always @(posedge clk) begin
+    if (clean_ack_valid) begin
+      line_addr_t line;
+      clean_acks++;
+      if (line_at(
+              clean_ack.set, clean_ack.way, line
+          ) && lines[line].mesi == MesiM && lines[line].mark) begin
+        lines[line].mesi = MesiE;
+        lines[line].mark = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // THREAD CONTROL MODEL
+  // ---------------------------------------------------------------------------
+  // A fill starts a hold on its line one cycle after fill_done unless a snoop
+  // to the line waits; tests also place holds by hand.
+  int hold_left[line_addr_t];
+  int fill_holds_started;
+  int fill_hold_cycles = 10;
+  logic fill_done_q;
+  line_addr_t fill_done_line_q;
+
+  always @(posedge clk) begin
+    fill_done_q <= fill_done_valid;
+    fill_done_line_q <= fill_done.line;
+    if (fill_done_q) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int i = 0; i < SnoopEntries; i++)
+      if (snp_wait_valid[i] && snp_wait_line[i] == fill_done_line_q) waiting = 1'b1;
+      if (!waiting) begin
+        hold_left[fill_done_line_q]  = fill_hold_cycles;
+        held_lines[fill_done_line_q] = 1'b1;
+        fill_holds_started++;
+      end
+    end
+    foreach (hold_left[line]) begin
+      if (hold_left[line] > 0) begin
+        hold_left[line]--;
+        if (hold_left[line] == 0) held_lines.delete(line);
+      end
+    end
+    begin
+      hold_entry_t [HoldEntries-1:0] table_next;
+      int k;
+      table_next = '0;
+      k = 0;
+      foreach (held_lines[line]) begin
+        if (k < HoldEntries) begin
+          table_next[k].valid = 1'b1;
+          table_next[k].line  = line;
+          table_next[k].set   = set_of(line);
+        end
+        k++;
+      end
+      hold <= table_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR AND RECONFIGURATION SIDE
+  // ---------------------------------------------------------------------------
+  int dat_received_count;
+  mshr_idx_t dat_received_seen[$];
+  int evict_done_count, sweep_done_count;
+  logic [MaxWbb-1:0] wbb_freed_seen;
+
+  always @(posedge clk) begin
+    if (dat_received_valid) begin
+      dat_received_count++;
+      dat_received_seen.push_back(dat_received_mshr);
+      pending_install.push_back(mshr_info[dat_received_mshr].line);
+    end
+    if (evict_req_done_valid) evict_done_count++;
+    if (sweep_done_valid) sweep_done_count++;
+    wbb_freed_seen = wbb_freed_seen | wbb_free;
+  end
+
+  // MSHR requests are offered in order, each until taken
+  l2_send_t mshr_req_q[$];
+
+  always @(posedge clk) begin
+    if (req_valid && req_ready) void'(mshr_req_q.pop_front());
+    if (!rst_n) mshr_req_q.delete();
+    req_valid <= mshr_req_q.size() > 0;
+    if (mshr_req_q.size() > 0) req <= mshr_req_q[0];
+  end
+
+  task automatic mshr_request(l2_req_op_e op, line_addr_t line, mshr_idx_t mshr);
+    mshr_req_q.push_back('{op, line, txn_id_t'(mshr)});
+  endtask
+
+  task automatic victim_evict(line_addr_t line, mshr_idx_t mshr);
+    evict_req_valid <= 1'b1;
+    evict_req <= '{EvictVictim, {1'b0, mshr}, set_of(line), lines[line].way, line, 1'b0};
+    do @(posedge clk); while (!evict_req_ready);
+    evict_req_valid <= 1'b0;
+  endtask
+
+  task automatic sweep_clean(line_addr_t line);
+    sweep_req_valid <= 1'b1;
+    sweep_req <= '{EvictMaint, '0, set_of(line), lines[line].way, line, 1'b1};
+    do @(posedge clk); while (!sweep_req_ready);
+    sweep_req_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic line_data_t pattern(line_addr_t line, int salt);
+    line_data_t data;
+    for (int w = 0; w < WordsPerLine; w++)
+    data[w*64+:64] = {line[31:0] ^ 32'(salt), 32'(w) * 32'h0101_0101};
+    return data;
+  endfunction
+
+  task automatic place(line_addr_t line, mesi_e mesi, way_idx_t way);
+    foreach (lines[key])
+      if (set_of(key) == set_of(line) && lines[key].way == way) lines[key].mesi = MesiI;
+    lines[line] = '{mesi, 1'b0, way, pattern(line, 7)};
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic snoop(line_addr_t line, l2_snp_op_e op);
+    if (snp_sent_cycle.exists(line)) snp_sent_cycle.delete(line);
+    snp_out_q.push_back('{op, line});
+  endtask
+
+  // Wait for the SnpResp of a line and check it and its data
+  task automatic expect_answer(string name, line_addr_t line, mesi_e final_state, bit follows,
+                               line_data_t data, int limit, bit data_limit = 1'b0);
+    int found;
+    longint unsigned start;
+    start = cyc;
+    found = -1;
+    while (found < 0) begin
+      foreach (rsp_seen[k]) begin
+        if (found < 0 && rsp_seen[k].msg.op == L1RspSnpResp && rsp_seen[k].msg.line == line)
+          found = k;
+      end
+      if (found < 0) begin
+        if (cyc - start > 400) begin
+          fail($sformatf("%s: no SnpResp for %h", name, line));
+          return;
+        end
+        @(posedge clk);
+      end
+    end
+    if (rsp_seen[found].msg.final_state != final_state || rsp_seen[found].msg.data_follows != follows
+        || rsp_seen[found].msg.dirty != follows)
+      fail($sformatf(
+           "%s: SnpResp %h final %s follows %0d dirty %0d",
+           name,
+           line,
+           rsp_seen[found].msg.final_state.name(),
+           rsp_seen[found].msg.data_follows,
+           rsp_seen[found].msg.dirty
+           ));
+    if (!follows && !data_limit && rsp_seen[found].cycle - snp_sent_cycle[line] > limit)
+      fail($sformatf(
+           "%s: answered after %0d cycles", name, rsp_seen[found].cycle - snp_sent_cycle[line]));
+    $display("%s: SnpResp %h after %0d cycles", name, line,
+             rsp_seen[found].cycle - snp_sent_cycle[line]);
+    rsp_seen.delete(found);
+    if (follows) begin
+      found = -1;
+      while (found < 0) begin
+        foreach (dat_seen[k]) begin
+          if (found < 0 && dat_seen[k].op == L1DatSnoop && dat_seen[k].line == line) found = k;
+        end
+        if (found < 0) begin
+          if (cyc - start > 400) begin
+            fail($sformatf("%s: no snoop data for %h", name, line));
+            return;
+          end
+          @(posedge clk);
+        end
+      end
+      if (dat_seen[found].data != data) fail($sformatf("%s: snoop data of %h wrong", name, line));
+      if (dat_seen[found].cycle - snp_sent_cycle[line] > limit)
+        fail($sformatf(
+             "%s: data started after %0d cycles", name, dat_seen[found].cycle - snp_sent_cycle[line]
+             ));
+      $display("%s: data %h after %0d cycles", name, line,
+               dat_seen[found].cycle - snp_sent_cycle[line]);
+      dat_seen.delete(found);
+    end
+    snp_sent_cycle.delete(line);
+  endtask
+
+  task automatic expect_request(string name, l2_req_op_e op, line_addr_t line, txn_id_t txn);
+    longint unsigned start;
+    start = cyc;
+    while (req_seen.size() == 0) begin
+      if (cyc - start > 400) begin
+        fail($sformatf("%s: no request", name));
+        return;
+      end
+      @(posedge clk);
+    end
+    if (req_seen[0].msg.op != op || req_seen[0].msg.line != line || req_seen[0].msg.txn != txn) begin
+      foreach (req_seen[k])
+      $display(
+          "  seen %s %h %h", req_seen[k].msg.op.name(), req_seen[k].msg.line, req_seen[k].msg.txn
+      );
+    end
+    if (req_seen[0].msg.op != op || req_seen[0].msg.line != line || req_seen[0].msg.txn != txn)
+      fail($sformatf(
+           "%s: request %s %h txn %h",
+           name,
+           req_seen[0].msg.op.name(),
+           req_seen[0].msg.line,
+           req_seen[0].msg.txn
+           ));
+    void'(req_seen.pop_front());
+  endtask
+
+  task automatic expect_write_data(string name, line_addr_t line, line_data_t data);
+    longint unsigned start;
+    start = cyc;
+    while (dat_seen.size() == 0) begin
+      if (cyc - start > 400) begin
+        fail($sformatf("%s: no write data", name));
+        return;
+      end
+      @(posedge clk);
+    end
+    if (dat_seen[0].op != L1DatWrite || dat_seen[0].line != line || dat_seen[0].data != data)
+      fail($sformatf("%s: write data %s %h wrong", name, dat_seen[0].op.name(), dat_seen[0].line));
+    void'(dat_seen.pop_front());
+  endtask
+
+  task automatic expect_comp_ack(string name, mshr_idx_t mshr, line_addr_t line);
+    int found;
+    longint unsigned start;
+    start = cyc;
+    found = -1;
+    while (found < 0) begin
+      foreach (rsp_seen[k])
+      if (found < 0 && rsp_seen[k].msg.op == L1RspCompAck && rsp_seen[k].msg.txn == txn_id_t'(mshr))
+        found = k;
+      if (found < 0) begin
+        if (cyc - start > 400) begin
+          fail($sformatf("%s: no CompAck for MSHR %0d", name, mshr));
+          return;
+        end
+        @(posedge clk);
+      end
+    end
+    if (rsp_seen[found].msg.line != line)
+      fail($sformatf("%s: CompAck line %h", name, rsp_seen[found].msg.line));
+    rsp_seen.delete(found);
+  endtask
+
+  task automatic comp_data(mshr_idx_t mshr, mesi_e grant, line_data_t data);
+    for (int b = 0; b < 2; b++)
+      dat_out_q.push_back('{txn_id_t'(mshr), grant, 1'(b), 4'h0, data[b*256+:256]});
+  endtask
+
+  task automatic wait_idle(int extra = 10);
+    longint unsigned start;
+    start = cyc;
+    while (snp_out_q.size() != 0 || rsp_out_q.size() != 0 || dat_out_q.size() != 0
+           || dut.u_snoop_table.valid != '0 || announced.size() != 0) begin
+      if (cyc - start > 1000) begin
+        fail("traffic did not settle");
+        return;
+      end
+      @(posedge clk);
+    end
+    wait_cycles(extra);
+  endtask
+
+  task automatic clear_seen(string name);
+    if (rsp_seen.size() != 0 || dat_seen.size() != 0 || req_seen.size() != 0)
+      fail($sformatf(
+           "%s: %0d responses, %0d data and %0d requests left unchecked",
+           name,
+           rsp_seen.size(),
+           dat_seen.size(),
+           req_seen.size()
+           ));
+    rsp_seen.delete();
+    dat_seen.delete();
+    req_seen.delete();
+  endtask
+
+  function automatic bit credits_are(int n);
+    return credit_count[0] == n && credit_count[1] == n && credit_count[2] == n;
+  endfunction
+
+  task automatic check_quiet_outputs(string name);
+    if (l1_active || l2_req_valid || l1_rsp_valid || l1_dat_valid || l2_rsp_credit || l2_dat_credit
+        || l2_snp_credit || snp_lookup_valid || snp_data_valid || fill_valid || evict_valid)
+      fail($sformatf(
+           "%s: an output is active in reset (%b %b%b%b %b%b%b %b%b%b%b)",
+           name,
+           l1_active,
+           l2_req_valid,
+           l1_rsp_valid,
+           l1_dat_valid,
+           l2_rsp_credit,
+           l2_dat_credit,
+           l2_snp_credit,
+           snp_lookup_valid,
+           snp_data_valid,
+           fill_valid,
+           evict_valid
+           ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_handshake();
+    $display("-- credits from zero and the activity handshake");
+    // In reset nothing is taken, even a transfer forced onto the ports
+    force l2_snp_valid = 1'b1;
+    force l2_snp = '{SnpUnique, 42'h3f0};
+    force l2_dat_valid = 1'b1;
+    force l2_rsp_valid = 1'b1;
+    wait_cycles(3);
+    check_quiet_outputs("in reset");
+    release l2_snp_valid;
+    release l2_snp;
+    release l2_dat_valid;
+    release l2_rsp_valid;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    if (!l1_active) fail("l1_active not high after reset");
+    // The L2 stays inactive: no credits, no sends
+    credit_count = '{0, 0, 0};
+    mshr_request(ReqReadShared, 42'h100, 4'd1);
+    wait_cycles(12);
+    if (!credits_are(0)) fail("credits returned while the L2 is inactive");
+    if (req_seen.size() != 0) fail("request sent while the L2 is inactive");
+    l2_active <= 1'b1;
+    wait_cycles(12);
+    if (!credits_are(4))
+      fail($sformatf(
+           "credits returned %0d %0d %0d, expected 4 each",
+           credit_count[0],
+           credit_count[1],
+           credit_count[2]
+           ));
+    expect_request("first request", ReqReadShared, 42'h100, txn_id_t'(1));
+    // The snoop forced in reset must not have been taken
+    wait_cycles(5);
+    if (dut.u_snoop_table.valid != '0) fail("snoop taken in reset");
+    clear_seen("handshake");
+  endtask
+
+  task automatic test_clean_and_dirty();
+    line_addr_t a = 42'h1001, b = 42'h1002, c = 42'h1003, d = 42'h1004;
+    $display("-- single snoops");
+    place(a, MesiS, 3'd1);
+    place(b, MesiE, 3'd2);
+    place(d, MesiM, 3'd4);
+    snoop(a, SnpShared);
+    expect_answer("S line SnpShared", a, MesiS, 1'b0, '0, CleanLimit);
+    snoop(b, SnpUnique);
+    expect_answer("E line SnpUnique", b, MesiI, 1'b0, '0, CleanLimit);
+    snoop(c, SnpUnique);
+    expect_answer("absent line", c, MesiI, 1'b0, '0, CleanLimit);
+    snoop(d, SnpShared);
+    expect_answer("M line SnpShared", d, MesiS, 1'b1, pattern(d, 7), DirtyLimit);
+    if (lines[d].mesi != MesiS) fail("dirty line not left in S");
+    wait_idle();
+    clear_seen("single snoops");
+  endtask
+
+  task automatic test_back_to_back();
+    line_addr_t l0 = 42'h2001, l1 = 42'h2002, l2 = 42'h2003, l3 = 42'h2004;
+    $display("-- four back-to-back snoops");
+    place(l0, MesiM, 3'd0);
+    place(l1, MesiE, 3'd1);
+    place(l2, MesiM, 3'd2);
+    snoop(l0, SnpUnique);
+    snoop(l1, SnpShared);
+    snoop(l2, SnpUnique);
+    snoop(l3, SnpShared);
+    wait_cycles(1);
+    expect_answer("burst dirty 0", l0, MesiI, 1'b1, pattern(l0, 7), DirtyLimit);
+    expect_answer("burst clean 1", l1, MesiS, 1'b0, '0, CleanLimit);
+    expect_answer("burst dirty 2", l2, MesiI, 1'b1, pattern(l2, 7), DirtyLimit);
+    expect_answer("burst absent 3", l3, MesiI, 1'b0, '0, CleanLimit);
+    // Four clean ones in a row, the fourth within the limit
+    place(l0, MesiS, 3'd0);
+    place(l1, MesiS, 3'd1);
+    place(l2, MesiE, 3'd2);
+    snoop(l0, SnpUnique);
+    snoop(l1, SnpUnique);
+    snoop(l2, SnpUnique);
+    snoop(l3, SnpUnique);
+    expect_answer("clean burst 0", l0, MesiI, 1'b0, '0, CleanLimit);
+    expect_answer("clean burst 1", l1, MesiI, 1'b0, '0, CleanLimit);
+    expect_answer("clean burst 2", l2, MesiI, 1'b0, '0, CleanLimit);
+    expect_answer("clean burst 3", l3, MesiI, 1'b0, '0, CleanLimit);
+    wait_idle();
+    clear_seen("back to back");
+  endtask
+
+  task automatic test_held();
+    line_addr_t h = 42'h3005, other = 42'h3006;
+    $display("-- snoop to a held line");
+    place(h, MesiM, 3'd5);
+    place(other, MesiS, 3'd6);
+    hold_left[h]  = 14;
+    held_lines[h] = 1'b1;
+    snoop(h, SnpUnique);
+    snoop(other, SnpUnique);
+    wait_cycles(6);
+    if (!(|(snp_wait_valid & {snp_wait_line[3] == h, snp_wait_line[2] == h, snp_wait_line[1] == h,
+                               snp_wait_line[0] == h})))
+      fail("no snp_wait for the held line");
+    // The snoop to another line is not blocked by the held one
+    expect_answer("unheld line beside a held one", other, MesiI, 1'b0, '0, CleanLimit);
+    if (rsp_seen.size() != 0) fail("held line answered during its hold");
+    expect_answer("held dirty line", h, MesiI, 1'b1, pattern(h, 7), HeldLimit);
+    wait_idle();
+    clear_seen("held");
+  endtask
+
+  task automatic test_write_back_buffer();
+    line_addr_t v = 42'h4007, w = 42'h4008, x = 42'h4009;
+    $display("-- write-back buffers and snoops");
+    place(v, MesiM, 3'd7);
+    victim_evict(v, 4'd9);
+    expect_request("WriteBack", ReqWriteBack, v, txn_id_t'({1'b1, 4'd0}));
+    expect_write_data("WriteBack data", v, pattern(v, 7));
+    if (evict_done_count != 1) fail("no evict_req_done for the victim");
+    if (lines[v].mesi != MesiI) fail("victim still in the array");
+    // The line has left the array: the buffer answers, with its data, once
+    snoop(v, SnpShared);
+    expect_answer("line in a write-back buffer", v, MesiI, 1'b1, pattern(v, 7), DirtyLimit);
+    snoop(v, SnpUnique);
+    expect_answer("write-back buffer already gave its data", v, MesiI, 1'b0, '0, CleanLimit);
+    if (!dut.u_fill_evict.wbb_match_o.hit && 0) fail("");
+    wbb_freed_seen = '0;
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    wait_cycles(6);
+    if (!wbb_freed_seen[0]) fail("write-back buffer 0 not freed by its WbAck");
+
+    // WriteClean keeps the line; a snoop meanwhile is answered from the array
+    place(w, MesiM, 3'd3);
+    clean_acks = 0;
+    sweep_clean(w);
+    expect_request("WriteClean", ReqWriteClean, w, txn_id_t'({1'b1, 4'd0}));
+    expect_write_data("WriteClean data", w, pattern(w, 7));
+    if (lines[w].mesi != MesiM || !lines[w].mark) fail("WriteClean line not M with its mark");
+    if (sweep_done_count != 1) fail("no sweep done for the clean");
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    wait_cycles(6);
+    if (clean_acks != 1 || lines[w].mesi != MesiE)
+      fail("WbAck of WriteClean did not make the line E");
+
+    place(x, MesiM, 3'd4);
+    clean_acks = 0;
+    sweep_clean(x);
+    expect_request("WriteClean 2", ReqWriteClean, x, txn_id_t'({1'b1, 4'd0}));
+    expect_write_data("WriteClean 2 data", x, pattern(x, 7));
+    snoop(x, SnpShared);
+    expect_answer("snoop during WriteClean", x, MesiS, 1'b1, pattern(x, 7), DirtyLimit);
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    wait_cycles(6);
+    if (clean_acks != 0 || lines[x].mesi != MesiS) fail("WbAck after a downgrade changed the line");
+    wait_idle();
+    clear_seen("write-back buffers");
+  endtask
+
+  task automatic test_fill_buffers();
+    line_addr_t f0 = 42'h5001, f1 = 42'h5002, f2 = 42'h5003, u = 42'h5004;
+    $display("-- CompData into both fill buffers");
+    mshr_info[3] <= '{1'b1, MshrIsD, f0, 3'd2, 1'b0};
+    mshr_info[5] <= '{1'b1, MshrImD, f1, 3'd6, 1'b1};
+    mshr_info[6] <= '{1'b1, MshrIsD, f2, 3'd1, 1'b0};
+    mshr_info[7] <= '{1'b1, MshrSmA, u, 3'd0, 1'b1};
+    place(u, MesiS, 3'd0);
+    fill_on <= 1'b0;
+    dat_received_count = 0;
+    dat_received_seen.delete();
+    comp_data(4'd3, MesiE, pattern(f0, 1));
+    comp_data(4'd5, MesiM, pattern(f1, 2));
+    comp_data(4'd6, MesiS, pattern(f2, 3));
+    rsp_out_q.push_back('{RspComp, txn_id_t'(4'd7)});
+    wait_cycles(20);
+    if (dat_received_count != 2 || dat_received_seen[0] != 4'd3 || dat_received_seen[1] != 4'd5)
+      fail("dat_received not seen for both buffers");
+    if (dat_out_q.size() != 2) fail("third CompData sent with both buffers full");
+    if (dut.u_fill_evict.dat_in_free_o != 0) fail("fill buffers not both full");
+    fill_on <= 1'b1;
+    expect_comp_ack("fill 3", 4'd3, f0);
+    expect_comp_ack("fill 5", 4'd5, f1);
+    expect_comp_ack("fill 6", 4'd6, f2);
+    expect_comp_ack("upgrade 7", 4'd7, u);
+    if (lines[f0].mesi != MesiE || lines[f0].data != pattern(f0, 1) || lines[f0].way != 3'd2)
+      fail("fill 3 installed wrong");
+    if (lines[f1].mesi != MesiM || lines[f1].data != pattern(f1, 2) || lines[f1].way != 3'd6)
+      fail("fill 5 installed wrong");
+    if (lines[f2].mesi != MesiS || lines[f2].data != pattern(f2, 3)) fail("fill 6 installed wrong");
+    if (lines[u].mesi != MesiM) fail("upgrade not installed");
+    wait_idle(20);
+    if (dat_cred != 4 || dut.u_fill_evict.dat_in_free_o != 4)
+      fail("data link credits not all back");
+    clear_seen("fill buffers");
+  endtask
+
+  task automatic test_wait_install();
+    line_addr_t f = 42'h6001;
+    int holds;
+    $display("-- snoop to a line whose fill data is in but not installed");
+    mshr_info[2] <= '{1'b1, MshrImD, f, 3'd3, 1'b1};
+    fill_on <= 1'b0;
+    holds = fill_holds_started;
+    comp_data(4'd2, MesiM, pattern(f, 4));
+    wait_cycles(6);
+    snoop(f, SnpUnique);
+    wait_cycles(10);
+    if (rsp_seen.size() != 0) fail("snoop answered before the install");
+    fill_on <= 1'b1;
+    expect_comp_ack("waited fill", 4'd2, f);
+    expect_answer("snoop after install and hold", f, MesiI, 1'b1, pattern(f, 4), 400, 1'b1);
+    if (fill_holds_started != holds + 1) fail("the fill hold did not start before the snoop");
+    wait_idle();
+    clear_seen("wait install");
+  endtask
+
+  task automatic test_starvation();
+    line_addr_t s0 = 42'h7001, s1l = 42'h7002, s2l = 42'h7003, s3l = 42'h7004, s4l = 42'h7005;
+    int spent;
+    $display("-- credit starvation on each link");
+    // Request link
+    home_hold[LinkReq] = 1'b1;
+    spent = home_out[LinkReq];
+    $display("request credits held by the cache: %0d", spent);
+    for (int k = 0; k < spent; k++) mshr_request(ReqReadShared, 42'h7100 + 42'(k), 4'(k));
+    mshr_request(ReqReadUnique, 42'h7200, 4'd9);
+    wait_cycles(20);
+    if (req_ready || req_seen.size() != spent) fail("request sent without credit");
+    home_hold[LinkReq] = 1'b0;
+    home_owed[LinkReq] += spent;
+    for (int k = 0; k < spent; k++)
+      expect_request("starved requests", ReqReadShared, 42'h7100 + 42'(k), txn_id_t'(k));
+    expect_request("request after starvation", ReqReadUnique, 42'h7200, txn_id_t'(4'd9));
+
+    // Response link
+    home_hold[LinkRsp] = 1'b1;
+    spent = home_out[LinkRsp];
+    for (int k = 0; k < spent; k++) begin
+      snoop(42'h7300 + 42'(k), SnpUnique);
+      expect_answer("use up response credits", 42'h7300 + 42'(k), MesiI, 1'b0, '0, CleanLimit);
+    end
+    snoop(s0, SnpUnique);
+    wait_cycles(20);
+    if (rsp_seen.size() != 0) fail("response sent without credit");
+    home_hold[LinkRsp] = 1'b0;
+    home_owed[LinkRsp] += spent;
+    expect_answer("response after starvation", s0, MesiI, 1'b0, '0, 400, 1'b1);
+
+    // Data link toward the L2: two dirty snoops use the four beats
+    home_hold[LinkDat] = 1'b1;
+    place(s1l, MesiM, 3'd1);
+    place(s2l, MesiM, 3'd2);
+    place(s3l, MesiM, 3'd3);
+    snoop(s1l, SnpUnique);
+    snoop(s2l, SnpUnique);
+    expect_answer("use up data credits 1", s1l, MesiI, 1'b1, pattern(s1l, 7), DirtyLimit);
+    expect_answer("use up data credits 2", s2l, MesiI, 1'b1, pattern(s2l, 7), DirtyLimit);
+    snoop(s3l, SnpShared);
+    wait_cycles(20);
+    if (dat_seen.size() != 0) fail("data sent without credit");
+    home_hold[LinkDat] = 1'b0;
+    home_owed[LinkDat] += 4;
+    expect_answer("data after starvation", s3l, MesiS, 1'b1, pattern(s3l, 7), 400, 1'b1);
+    wait_idle();
+
+    // Snoop link into the cache: a full table returns no credit
+    pipe_on <= 1'b0;
+    credit_count = '{0, 0, 0};
+    snoop(42'h7400, SnpUnique);
+    snoop(42'h7401, SnpUnique);
+    snoop(42'h7402, SnpUnique);
+    snoop(42'h7403, SnpUnique);
+    snoop(s4l, SnpUnique);
+    wait_cycles(20);
+    if (credit_count[0] != 0 || snp_out_q.size() != 1)
+      fail("snoop credit returned with the table full");
+    pipe_on <= 1'b1;
+    for (int k = 0; k < 4; k++)
+      expect_answer("full table", 42'h7400 + 42'(k), MesiI, 1'b0, '0, 400, 1'b1);
+    expect_answer("snoop after a full table", s4l, MesiI, 1'b0, '0, 400, 1'b1);
+    wait_idle();
+
+    // Response link into the cache: a Comp waiting for its install blocks
+    fill_on <= 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      mshr_info[8+k] <= '{1'b1, MshrSmA, 42'h7500 + 42'(k), 3'(k), 1'b1};
+      place(42'h7500 + 42'(k), MesiS, 3'(k));
+      rsp_out_q.push_back('{RspComp, txn_id_t'(8 + k)});
+    end
+    wait_cycles(20);
+    if (rsp_out_q.size() != 1) fail("response credit returned with the queue full");
+    fill_on <= 1'b1;
+    for (int k = 0; k < 5; k++) expect_comp_ack("queued Comp", 4'(8 + k), 42'h7500 + 42'(k));
+    wait_idle();
+    clear_seen("starvation");
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    line_addr_t r0 = 42'h8001, r1 = 42'h8002, first = 42'h8003;
+    $display("-- reset in mid-traffic");
+    place(r0, MesiM, 3'd1);
+    place(r1, MesiM, 3'd2);
+    snoop(r0, SnpUnique);
+    victim_evict(r1, 4'd4);
+    mshr_info[4] <= '{1'b1, MshrIsD, 42'h8010, 3'd5, 1'b0};
+    comp_data(4'd4, MesiE, pattern(42'h8010, 5));
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #0.1;
+    check_quiet_outputs("just after reset asserted");
+    snp_out_q.delete();
+    rsp_out_q.delete();
+    dat_out_q.delete();
+    announced.delete();
+    dat_in_message = 1'b0;
+    snp_sent_cycle.delete();
+    evict_req_valid <= 1'b0;
+    sweep_req_valid <= 1'b0;
+    wait_cycles(4);
+    check_quiet_outputs("in reset");
+    lines.delete();
+    pending_install.delete();
+    held_lines.delete();
+    hold_left.delete();
+    rsp_seen.delete();
+    dat_seen.delete();
+    req_seen.delete();
+    credit_count = '{0, 0, 0};
+    @(negedge clk);
+    rst_n = 1'b1;
+    // The first snoop goes as soon as the home holds a snoop credit
+    snoop(first, SnpUnique);
+    wait_cycles(12);
+    // The first snoop's entry may already have freed and sent a fifth credit
+    if (credit_count[0] < 4 || credit_count[1] != 4 || credit_count[2] != 4)
+      fail($sformatf(
+           "credits after reset %0d %0d %0d, expected 4 each",
+           credit_count[0],
+           credit_count[1],
+           credit_count[2]
+           ));
+    expect_answer("first snoop after reset", first, MesiI, 1'b0, '0, CleanLimit);
+    wait_idle();
+    clear_seen("reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    l2_active = 1'b0;
+    evict_req_valid = 1'b0;
+    sweep_req_valid = 1'b0;
+    mshr_info = '0;
+    pipe_on = 1'b1;
+    fill_on = 1'b1;
+    send_hold_snp = 1'b0;
+    home_hold = '{0, 0, 0};
+    dat_in_message = 1'b0;
+    wbb_freed_seen = '0;
+
+    test_handshake();
+    test_clean_and_dirty();
+    test_back_to_back();
+    test_held();
+    test_write_back_buffer();
+    test_fill_buffers();
+    test_wait_install();
+    test_starvation();
+    test_reset_mid_traffic();
+
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
