@@ -27,28 +27,28 @@
 `define MKL1_TB_OPTIONS 1'b1
 `endif
 
-module mkl1_tb;
-
+module mkl1_tb
   import mkl1_pkg::*;
   import mkl1_tb_api_pkg::*;
   import mkl1_tb_pkg::*;
-
-  localparam int unsigned NumThreads = `MKL1_TB_THREADS;
-  localparam int unsigned NumSets = `MKL1_TB_SETS;
-  localparam int unsigned NumWays = `MKL1_TB_WAYS;
-  localparam int unsigned NumMshrs = `MKL1_TB_MSHRS;
-  localparam int unsigned SbDepth = `MKL1_TB_SB_DEPTH;
-  localparam int unsigned MqDepth = `MKL1_TB_MQ_DEPTH;
-  localparam int unsigned NumWbb = `MKL1_TB_WBB;
-  localparam bit EnableSecded = `MKL1_TB_OPTIONS;
-  localparam bit EnablePartition = `MKL1_TB_OPTIONS;
-  localparam bit EnableCounters = `MKL1_TB_OPTIONS;
+#(
+  parameter int unsigned NumThreads = `MKL1_TB_THREADS,
+  parameter int unsigned NumSets = `MKL1_TB_SETS,
+  parameter int unsigned NumWays = `MKL1_TB_WAYS,
+  parameter int unsigned NumMshrs = `MKL1_TB_MSHRS,
+  parameter int unsigned SbDepth = `MKL1_TB_SB_DEPTH,
+  parameter int unsigned MqDepth = `MKL1_TB_MQ_DEPTH,
+  parameter int unsigned NumWbb = `MKL1_TB_WBB,
+  parameter bit EnableSecded = `MKL1_TB_OPTIONS,
+  parameter bit EnablePartition = `MKL1_TB_OPTIONS,
+  parameter bit EnableCounters = `MKL1_TB_OPTIONS
+);
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   logic core_req_valid_i = 1'b0;
   logic core_req_ready_o;
@@ -98,7 +98,9 @@ module mkl1_tb;
   logic [CreditCntWidth-1:0] l1_rsp_credit_count = '0;
   logic [CreditCntWidth-1:0] l1_dat_credit_count = '0;
 
-  always #1 clk_i = ~clk_i;
+  // Reset falls after time zero, so the asynchronous reset sees an edge.
+  initial #1 rst_ni = 1'b0;
+  always #5 clk_i = ~clk_i;
 
   // ---------------------------------------------------------------------------
   // DESIGN
@@ -208,8 +210,9 @@ module mkl1_tb;
   initial begin
     string test_name;
     string names;
-    int unsigned seed = 1;
+    int unsigned seed;
 
+    seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_smoke";
     void'($value$plusargs("seed=%d", seed));
     mkl1_tb_log::test_name = test_name;

@@ -432,6 +432,12 @@ package mkl1_tb_pkg;
     l1_dat_t write_beats[line_addr_t][$];
     l1_dat_t snoop_beats[line_addr_t][$];
 
+    // data owed by this cache, in the order announced
+    l1_dat_op_e owed_op[$];
+    line_addr_t owed_line[$];
+    longint unsigned owed_cycle[$];
+    bit beat_open;
+
     // links toward this cache
     l2_rsp_t rsp_queue[$];
     line_addr_t rsp_lines[$];
@@ -567,6 +573,10 @@ package mkl1_tb_pkg;
       l1_dat_owed = 0;
       write_beats.delete();
       snoop_beats.delete();
+      owed_op.delete();
+      owed_line.delete();
+      owed_cycle.delete();
+      beat_open = 1'b0;
       foreach (waiting[i]) if (waiting[i].src != SrcL1) keep.push_back(waiting[i]);
       waiting = keep;
       foreach (active[line]) begin
@@ -653,6 +663,7 @@ package mkl1_tb_pkg;
           ensure_line(req.line);
           l1_lines_seen.push_back(req.line);
           if (l1_lines_seen.size() > 256) void'(l1_lines_seen.pop_front());
+          if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line, cycle);
         end
       end
 
@@ -667,6 +678,7 @@ package mkl1_tb_pkg;
         msg.l1_rsp = rsp;
         report(msg);
         take_l1_rsp(rsp, cycle);
+        if (rsp.op == L1RspSnpResp && rsp.data_follows) owe_data(L1DatSnoop, rsp.line, cycle);
       end
 
       if (dat_valid_in) begin
@@ -679,6 +691,7 @@ package mkl1_tb_pkg;
         msg.line = dat.line;
         msg.l1_dat = dat;
         report(msg);
+        check_data_order(dat, cycle);
         if (dat.op == L1DatWrite) write_beats[dat.line].push_back(dat);
         else snoop_beats[dat.line].push_back(dat);
       end
@@ -687,6 +700,45 @@ package mkl1_tb_pkg;
       if (req_credit) req_held++;
       if (l1_rsp_credit) l1_rsp_held++;
       if (l1_dat_credit) l1_dat_held++;
+    endfunction
+
+    function void owe_data(l1_dat_op_e op, line_addr_t line, longint unsigned cycle);
+      owed_op.push_back(op);
+      owed_line.push_back(line);
+      owed_cycle.push_back(cycle);
+    endfunction
+
+    // Data follows the requests and snoop responses that announced it, in
+    // their order, and the two beats of a message are never split by another.
+    function void check_data_order(l1_dat_t dat, longint unsigned cycle);
+      int pick = -1;
+      if (beat_open) begin
+        if (dat.beat != 1'b1 || dat.op != owed_op[0] || dat.line != owed_line[0]) begin
+          mkl1_tb_log::error("home", $sformatf("%s beat %0d for line %011h splits the beats of %s for line %011h",
+                                               dat.op.name(), dat.beat, dat.line, owed_op[0].name(),
+                                               owed_line[0]));
+        end
+        beat_open = 1'b0;
+        void'(owed_op.pop_front());
+        void'(owed_line.pop_front());
+        void'(owed_cycle.pop_front());
+        return;
+      end
+      // announcements of one cycle on two links have no order between them
+      for (int i = 0; i < owed_op.size() && owed_cycle[i] == owed_cycle[0]; i++)
+        if (owed_op[i] == dat.op && owed_line[i] == dat.line && pick < 0) pick = i;
+      if (dat.beat != 1'b0 || pick < 0) begin
+        mkl1_tb_log::error("home", $sformatf("%s beat %0d for line %011h was not announced next",
+                                             dat.op.name(), dat.beat, dat.line));
+        return;
+      end
+      if (pick != 0) begin
+        owed_op[pick] = owed_op[0];
+        owed_line[pick] = owed_line[0];
+        owed_op[0] = dat.op;
+        owed_line[0] = dat.line;
+      end
+      beat_open = 1'b1;
     endfunction
 
     function void take_l1_rsp(l1_rsp_t rsp, longint unsigned cycle);
