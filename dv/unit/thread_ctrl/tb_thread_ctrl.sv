@@ -1,0 +1,579 @@
+// Unit testbench of thread control: park reasons, wake timing, configuration park and holds.
+module tb_thread_ctrl;
+  import mkl1_pkg::*;
+
+  localparam int unsigned NumThreads = 8;
+  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned HoldLength = 16;  // cycles a hold is visible at most
+  localparam int unsigned WakeWindow = 2;  // wake events this many cycles before a park count
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic outcome_valid;
+  s2_outcome_t outcome;
+  thread_mask_t wake;
+  thread_mask_t parked;
+  thread_mask_t config_stop;
+  thread_mask_t urgent;
+  logic mshr_wake_valid;
+  wake_t mshr_wake;
+  thread_mask_t sb_freed;
+  thread_mask_t sb_empty;
+  thread_mask_t maint_idle;
+  thread_mask_t miss_idle;
+  thread_mask_t config_park;
+  thread_mask_t quiesced;
+  set_idx_t query_set;
+  way_mask_t query_ways;
+  hold_entry_t holds[HoldEntries];
+  logic [SnoopEntries-1:0] snp_valid;
+  line_addr_t snp_line[SnoopEntries];
+
+  mkl1_thread_ctrl #(
+      .NumThreads(NumThreads)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .outcome_valid_i(outcome_valid),
+      .outcome_i(outcome),
+      .wake_o(wake),
+      .thread_parked_o(parked),
+      .config_stop_o(config_stop),
+      .drain_urgent_o(urgent),
+      .mshr_wake_valid_i(mshr_wake_valid),
+      .mshr_wake_i(mshr_wake),
+      .sb_freed_i(sb_freed),
+      .sb_empty_i(sb_empty),
+      .maint_idle_i(maint_idle),
+      .miss_idle_i(miss_idle),
+      .config_park_i(config_park),
+      .quiesced_o(quiesced),
+      .hold_query_set_i(query_set),
+      .hold_query_ways_o(query_ways),
+      .hold_o(holds),
+      .snp_wait_valid_i(snp_valid),
+      .snp_wait_line_i(snp_line)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic void expect_eq(string what, logic [63:0] got, logic [63:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+  endfunction
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Pulses last one cycle; levels stay as set
+  task automatic clear_pulses();
+    outcome_valid = 1'b0;
+    outcome = '0;
+    mshr_wake_valid = 1'b0;
+    mshr_wake = '0;
+    sb_freed = '0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    clear_pulses();
+    sb_empty = '1;
+    maint_idle = '1;
+    miss_idle = '1;
+    config_park = '0;
+    query_set = '0;
+    snp_valid = '0;
+    for (int s = 0; s < int'(SnoopEntries); s++) snp_line[s] = '0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    #1;
+  endtask
+
+  function automatic line_addr_t line_of(int tag, int set);
+    return line_addr_t'({36'(tag), 6'(set)});
+  endfunction
+
+  task automatic drive_outcome(int thread, op_e op, outcome_e kind, park_reason_e reason,
+                               line_addr_t line, int way);
+    outcome_valid = 1'b1;
+    outcome.thread = thread_id_t'(thread);
+    outcome.op = op;
+    outcome.outcome = kind;
+    outcome.reason = reason;
+    outcome.line = line;
+    outcome.set = set_idx_t'(line);
+    outcome.way = way_idx_t'(way);
+    outcome.reissue = 1'b0;
+  endtask
+
+  task automatic drive_mshr_wake(thread_mask_t threads, line_addr_t line, int way);
+    mshr_wake_valid = 1'b1;
+    mshr_wake.threads = threads;
+    mshr_wake.line = line;
+    mshr_wake.set = set_idx_t'(line);
+    mshr_wake.way = way_idx_t'(way);
+  endtask
+
+  function automatic logic [63:0] holds_on(line_addr_t line);
+    logic [63:0] count;
+    count = 0;
+    for (int h = 0; h < int'(HoldEntries); h++) begin
+      if (holds[h].valid && holds[h].line == line) count++;
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED: PARK AND WAKE
+  // ---------------------------------------------------------------------------
+  task automatic directed_miss();
+    line_addr_t x;
+    line_addr_t y;
+    x = line_of('h111, 5);
+    y = line_of('h222, 5);
+    do_reset();
+    drive_outcome(2, OpLoad, OutPark, ParkMiss, x, 0);
+    #1;
+    expect_eq("no wake in the park's S2 cycle", 64'(wake), 0);
+    step();
+    clear_pulses();
+    expect_eq("parked after the outcome", 64'(parked), 64'h04);
+    expect_eq("miss is not urgent", 64'(urgent), 0);
+    repeat (5) begin
+      expect_eq("no wake before the fill", 64'(wake), 0);
+      expect_eq("still parked", 64'(parked[2]), 1);
+      step();
+    end
+    drive_mshr_wake(thread_mask_t'(8'h04), y, 1);
+    step();
+    clear_pulses();
+    expect_eq("fill of another line wakes nothing", 64'(wake), 0);
+    drive_mshr_wake(thread_mask_t'(8'h24), x, 3);
+    step();
+    clear_pulses();
+    expect_eq("fill wakes the parked thread only", 64'(wake), 64'h04);
+    expect_eq("fill hold on the line", 64'(holds_on(x)), 1);
+    query_set = set_idx_t'(5);
+    #1;
+    expect_eq("hold query", 64'(query_ways), 64'h08);
+    step();
+    expect_eq("wake is a pulse", 64'(wake), 0);
+    expect_eq("unparked after the wake", 64'(parked), 0);
+  endtask
+
+  task automatic directed_immediate_and_in_flight();
+    do_reset();
+    // Condition already true: the wake comes with the park's response cycle
+    drive_outcome(1, OpLr, OutPark, ParkSbDrain, line_of(1, 1), 0);
+    step();
+    clear_pulses();
+    expect_eq("immediate wake", 64'(wake), 64'h02);
+    expect_eq("parked mask covers the in-flight requests", 64'(parked), 64'h02);
+    step();
+    expect_eq("one wake only", 64'(wake), 0);
+    expect_eq("parked for a second cycle", 64'(parked), 64'h02);
+    step();
+    expect_eq("parked for a third cycle", 64'(parked), 64'h02);
+    step();
+    expect_eq("parked ends", 64'(parked), 0);
+
+    // An entry freed one and two cycles before the park outcome still wakes
+    for (int lead = 1; lead <= 3; lead++) begin
+      sb_freed = thread_mask_t'(8'h10);
+      step();
+      clear_pulses();
+      repeat (lead - 1) step();
+      drive_outcome(4, OpStore, OutPark, ParkSbFull, line_of(2, 2), 0);
+      step();
+      clear_pulses();
+      if (lead <= int'(WakeWindow)) begin
+        expect_eq($sformatf("free %0d cycles ahead wakes", lead), 64'(wake), 64'h10);
+      end else begin
+        expect_eq("free three cycles ahead is too old", 64'(wake), 0);
+        expect_eq("full park is urgent", 64'(urgent), 64'h10);
+        repeat (4) begin
+          expect_eq("still waiting for a free", 64'(wake), 0);
+          step();
+        end
+        sb_freed = thread_mask_t'(8'h10);
+        step();
+        clear_pulses();
+        expect_eq("free wakes", 64'(wake), 64'h10);
+      end
+      repeat (4) step();
+      expect_eq("not urgent after the wake", 64'(urgent), 0);
+    end
+
+    // A fill that completes two cycles before the park outcome
+    drive_mshr_wake(thread_mask_t'(8'h01), line_of(3, 3), 0);
+    step();
+    clear_pulses();
+    step();
+    drive_outcome(0, OpLoad, OutPark, ParkMiss, line_of(3, 3), 0);
+    step();
+    clear_pulses();
+    expect_eq("fill in flight wakes", 64'(wake), 64'h01);
+  endtask
+
+  task automatic directed_drain_reasons();
+    do_reset();
+    // FENCE waits for an empty buffer and idle maintenance
+    sb_empty[3]   = 1'b0;
+    maint_idle[3] = 1'b0;
+    drive_outcome(3, OpFence, OutPark, ParkSbDrain, '0, 0);
+    step();
+    clear_pulses();
+    expect_eq("drain park is urgent", 64'(urgent), 64'h08);
+    repeat (3) step();
+    sb_empty[3] = 1'b1;
+    step();
+    expect_eq("fence still waits for maintenance", 64'(wake), 0);
+    step();
+    maint_idle[3] = 1'b1;
+    step();
+    expect_eq("fence wakes", 64'(wake), 64'h08);
+
+    // An AMO does not wait for maintenance
+    repeat (4) step();
+    sb_empty[5]   = 1'b0;
+    maint_idle[5] = 1'b0;
+    drive_outcome(5, OpAmo, OutPark, ParkSbDrain, line_of(4, 4), 0);
+    step();
+    clear_pulses();
+    expect_eq("amo waits for the buffer", 64'(wake), 0);
+    sb_empty[5] = 1'b1;
+    step();
+    expect_eq("amo wakes on empty", 64'(wake), 64'h20);
+
+    // Maintenance slot busy
+    repeat (4) step();
+    maint_idle[6] = 1'b0;
+    drive_outcome(6, OpCboClean, OutPark, ParkMaint, line_of(5, 5), 0);
+    step();
+    clear_pulses();
+    expect_eq("maint park waits", 64'(wake), 0);
+    expect_eq("maint park is not urgent", 64'(urgent), 0);
+    maint_idle[5] = 1'b1;
+    step();
+    expect_eq("other thread's maintenance does not wake", 64'(wake), 0);
+    maint_idle[6] = 1'b1;
+    step();
+    expect_eq("maintenance idle wakes", 64'(wake), 64'h40);
+  endtask
+
+  task automatic directed_config();
+    do_reset();
+    config_park[6] = 1'b1;
+    sb_empty[6] = 1'b0;
+    step();
+    expect_eq("stop shown a cycle after the register", 64'(config_stop), 64'h40);
+    step();
+    expect_eq("not quiesced with stores left", 64'(quiesced), 0);
+    drive_outcome(6, OpLoad, OutPark, ParkConfig, line_of(6, 6), 0);
+    step();
+    clear_pulses();
+    expect_eq("config park does not wake", 64'(wake), 0);
+    sb_empty[6] = 1'b1;
+    step();
+    step();
+    expect_eq("quiesced once idle", 64'(quiesced), 64'h40);
+    miss_idle[6] = 1'b0;
+    step();
+    step();
+    expect_eq("not quiesced with a miss", 64'(quiesced), 0);
+    miss_idle[6] = 1'b1;
+    repeat (5) step();
+    expect_eq("no wake while held", 64'(wake), 0);
+    expect_eq("quiesced again", 64'(quiesced), 64'h40);
+    config_park[6] = 1'b0;
+    step();
+    expect_eq("release wakes", 64'(wake), 64'h40);
+    expect_eq("stop dropped", 64'(config_stop), 0);
+    expect_eq("quiesced dropped", 64'(quiesced), 0);
+
+    // An idle thread is quiesced without ever issuing
+    config_park[2] = 1'b1;
+    step();
+    step();
+    expect_eq("idle thread quiesced", 64'(quiesced), 64'h04);
+    config_park[2] = 1'b0;
+    step();
+    expect_eq("idle thread not woken", 64'(wake), 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED: HOLDS
+  // ---------------------------------------------------------------------------
+  task automatic directed_holds();
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    line_addr_t d;
+    a = line_of('h31, 9);
+    b = line_of('h32, 10);
+    c = line_of('h33, 11);
+    d = line_of('h34, 12);
+    do_reset();
+
+    // Timeout: the waiter is not parked and its buffer never drains
+    sb_empty[0] = 1'b0;
+    drive_mshr_wake(thread_mask_t'(8'h01), a, 2);
+    step();
+    clear_pulses();
+    query_set = set_idx_t'(9);
+    for (int i = 0; i < int'(HoldLength); i++) begin
+      #1;
+      expect_eq($sformatf("held cycle %0d", i), 64'(query_ways), 64'h04);
+      // A second completion on the line does not add a hold
+      if (i == 3) drive_mshr_wake(thread_mask_t'(8'h02), a, 2);
+      step();
+      clear_pulses();
+      expect_eq("one hold per line", 64'(holds_on(a) <= 1), 1);
+    end
+    #1;
+    expect_eq("hold ends after sixteen cycles", 64'(query_ways), 0);
+    sb_empty[0] = 1'b1;
+
+    // Early end: the woken thread completes its access to the line
+    drive_outcome(1, OpLoad, OutPark, ParkMiss, b, 0);
+    step();
+    clear_pulses();
+    drive_mshr_wake(thread_mask_t'(8'h02), b, 5);
+    step();
+    clear_pulses();
+    expect_eq("woken", 64'(wake), 64'h02);
+    query_set = set_idx_t'(10);
+    repeat (3) begin
+      #1;
+      expect_eq("held while the re-issue is on its way", 64'(query_ways), 64'h20);
+      step();
+    end
+    drive_outcome(1, OpLoad, OutReplay, ParkNone, b, 5);
+    step();
+    clear_pulses();
+    #1;
+    expect_eq("a replay does not end the hold", 64'(query_ways), 64'h20);
+    drive_outcome(1, OpLoad, OutComplete, ParkNone, b, 5);
+    #1;
+    expect_eq("held in the completing cycle", 64'(query_ways), 64'h20);
+    step();
+    clear_pulses();
+    #1;
+    expect_eq("hold ends after the re-issue", 64'(query_ways), 0);
+
+    // No hold while a snoop waits on the line
+    snp_valid[2] = 1'b1;
+    snp_line[2]  = c;
+    drive_mshr_wake(thread_mask_t'(8'h01), c, 1);
+    step();
+    clear_pulses();
+    expect_eq("no fill hold under a waiting snoop", 64'(holds_on(c)), 0);
+    drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("no LR hold under a waiting snoop", 64'(holds_on(c)), 0);
+    snp_valid[2] = 1'b0;
+
+    // LR hold ends at the thread's SC, not at another thread's
+    drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("LR hold", 64'(holds_on(c)), 1);
+    drive_outcome(4, OpSc, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("other SC leaves the hold", 64'(holds_on(c)), 1);
+    drive_outcome(3, OpSc, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("own SC ends the hold", 64'(holds_on(c)), 0);
+
+    // An LR woken by a fill takes the fill hold over and restarts it
+    drive_outcome(7, OpLr, OutPark, ParkMiss, d, 0);
+    step();
+    clear_pulses();
+    drive_mshr_wake(thread_mask_t'(8'h80), d, 6);
+    step();
+    clear_pulses();
+    repeat (10) step();
+    drive_outcome(7, OpLr, OutComplete, ParkNone, d, 6);
+    step();
+    clear_pulses();
+    query_set = set_idx_t'(12);
+    for (int i = 0; i < int'(HoldLength); i++) begin
+      #1;
+      expect_eq($sformatf("LR hold cycle %0d", i), 64'(query_ways), 64'h40);
+      step();
+    end
+    #1;
+    expect_eq("LR hold times out", 64'(query_ways), 0);
+    expect_eq("nothing held", 64'(holds_on(a) + holds_on(b) + holds_on(c) + holds_on(d)), 64'(0));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM PARK AND WAKE
+  // ---------------------------------------------------------------------------
+  // The model keeps each park's reason and computes the first cycle in which
+  // its condition holds. The wake must be shown exactly one cycle later.
+  typedef struct {
+    bit parked;
+    park_reason_e reason;
+    bit fence;
+    line_addr_t line;
+    int park_cycle;
+    int free_at;  // earliest cycle of a new park
+  } thread_model_t;
+
+  thread_model_t tm[NumThreads];
+  bit [NumThreads-1:0] expect_wake;
+  int freed_seen[NumThreads];  // last cycle with a free, per thread
+  int fill_seen_cycle[NumThreads];  // last cycle with an MSHR completion naming the thread
+  line_addr_t fill_seen_line[NumThreads][3];  // lines of completions 0, 1 and 2 cycles back
+  bit fill_seen_valid[NumThreads][3];
+  int unsigned stat_wakes = 0;
+
+  task automatic random_phase(int cycles);
+    line_addr_t pool[4];
+    for (int k = 0; k < 4; k++) pool[k] = line_of('h700 + k, k);
+    do_reset();
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      tm[t].parked  = 0;
+      tm[t].free_at = 0;
+      for (int h = 0; h < 3; h++) fill_seen_valid[t][h] = 0;
+    end
+    expect_wake = '0;
+
+    for (int i = 0; i < cycles; i++) begin
+      int now;
+      bit [NumThreads-1:0] cond;
+      now = int'(cycle);
+
+      // Registered outputs against last cycle's expectation
+      expect_eq("wake", 64'(wake), 64'(expect_wake));
+
+      // Levels
+      for (int t = 0; t < int'(NumThreads); t++) begin
+        if ($urandom_range(99) < 15) sb_empty[t] = !sb_empty[t];
+        if ($urandom_range(99) < 15) maint_idle[t] = !maint_idle[t];
+        if ($urandom_range(99) < 5) config_park[t] = !config_park[t];
+      end
+      clear_pulses();
+      for (int t = 0; t < int'(NumThreads); t++) sb_freed[t] = ($urandom_range(99) < 8);
+      if ($urandom_range(99) < 20) begin
+        thread_mask_t threads;
+        threads = thread_mask_t'($urandom);
+        drive_mshr_wake(threads, pool[$urandom_range(3)], 0);
+      end
+
+      // At most one park outcome a cycle, for a thread that is not parked
+      if ($urandom_range(99) < 40) begin
+        int t;
+        t = $urandom_range(NumThreads - 1);
+        if (!tm[t].parked && now >= tm[t].free_at) begin
+          park_reason_e r;
+          op_e op;
+          unique case ($urandom_range(
+              4
+          ))
+            0: r = ParkMiss;
+            1: r = ParkSbFull;
+            2: r = ParkSbDrain;
+            3: r = ParkMaint;
+            default: r = ParkConfig;
+          endcase
+          op = (r == ParkSbDrain && $urandom_range(1) == 1) ? OpFence : OpLoad;
+          drive_outcome(t, op, OutPark, r, pool[$urandom_range(3)], 0);
+          tm[t].parked = 1;
+          tm[t].reason = r;
+          tm[t].fence = (op == OpFence);
+          tm[t].line = outcome.line;
+          tm[t].park_cycle = now;
+        end
+      end
+
+      // Shift the model's record of recent completions and frees
+      for (int t = 0; t < int'(NumThreads); t++) begin
+        fill_seen_valid[t][2] = fill_seen_valid[t][1];
+        fill_seen_line[t][2]  = fill_seen_line[t][1];
+        fill_seen_valid[t][1] = fill_seen_valid[t][0];
+        fill_seen_line[t][1]  = fill_seen_line[t][0];
+        fill_seen_valid[t][0] = mshr_wake_valid && mshr_wake.threads[t];
+        fill_seen_line[t][0]  = mshr_wake.line;
+        if (sb_freed[t]) freed_seen[t] = now;
+      end
+
+      // Conditions as the interface states them
+      expect_wake = '0;
+      for (int t = 0; t < int'(NumThreads); t++) begin
+        cond[t] = 0;
+        if (!tm[t].parked) continue;
+        unique case (tm[t].reason)
+          ParkMiss: begin
+            for (int h = 0; h < 3; h++) begin
+              // Completions before the park count back to the window
+              if (fill_seen_valid[t][h] && fill_seen_line[t][h] == tm[t].line
+                  && now - h >= tm[t].park_cycle - int'(WakeWindow)) begin
+                cond[t] = 1;
+              end
+            end
+          end
+          ParkSbFull: cond[t] = freed_seen[t] >= tm[t].park_cycle - int'(WakeWindow);
+          ParkSbDrain: cond[t] = sb_empty[t] && (!tm[t].fence || maint_idle[t]);
+          ParkMaint: cond[t] = maint_idle[t];
+          default: cond[t] = !config_park[t];
+        endcase
+        if (cond[t]) begin
+          expect_wake[t] = 1;
+          tm[t].parked   = 0;
+          tm[t].free_at  = now + 2 + $urandom_range(6);
+          stat_wakes++;
+        end
+      end
+      step();
+    end
+    expect_eq("last wake", 64'(wake), 64'(expect_wake));
+  endtask
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    for (int t = 0; t < int'(NumThreads); t++) freed_seen[t] = -100;
+    rst_n = 1'b0;
+    clear_pulses();
+    directed_miss();
+    directed_immediate_and_in_flight();
+    directed_drain_reasons();
+    directed_config();
+    directed_holds();
+    $display("directed cases done, %0d checks", checks);
+    random_phase(cycles);
+    $display("random: %0d wakes", stat_wakes);
+    if (stat_wakes < 100) fail("random phase woke too few threads");
+    if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
+    $display("PASS: %0d checks", checks);
+    $finish;
+  end
+
+endmodule
