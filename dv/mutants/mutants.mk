@@ -3,7 +3,7 @@
 # runner takes MUTANT_SELECT=all or a list of ids for the rest.
 MUTANT_DIR := $(BUILD_DIR)/mutants
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"

@@ -83,7 +83,9 @@ package mkl1_ref_pkg;
     atomic_pair rmw[$];
     write_record retired[$];
     byte_mask_t wild = '0;  // bytes whose base value was lost in a reset
-    bit poisoned;
+    bit poisoned;  // poison has reached this word at some time
+    bit poison_live;  // the last fill of the word carried poison
+    longint unsigned poison_from;  // first write id not covered by that fill
   endclass
 
   // ---------------------------------------------------------------------------
@@ -129,6 +131,7 @@ package mkl1_ref_pkg;
     longint unsigned last_reset;
     bit seen_reset;
     l2_snp_op_e pending_snoop_op[line_addr_t];
+    longint unsigned open_request[line_addr_t];
 
     function new();
       next_id = 1;
@@ -473,6 +476,7 @@ package mkl1_ref_pkg;
       if (mask == '0) return null;
       w = new_node(hist, source, mask, data, lo, hi, origin);
       writes_seen++;
+      if (mask == '1) hist.poison_live = 1'b0;
       for (int b = 0; b < WordBytes; b++) begin
         if (!mask[b]) continue;
         if (source < Observers && hist.last[source][b] != null)
@@ -634,6 +638,12 @@ package mkl1_ref_pkg;
       if (op.op != OpLoad) all_visible(t, cycle, origin);
       reads_checked++;
       observe(hist, t, bytes, lanes, start, cycle, origin);
+      if (hist.poison_live && settings != null && settings.secded) begin
+        bit older = 1'b1;
+        for (int b = 0; b < WordBytes; b++)
+        if (bytes[b] && (picked[b] == null || picked[b].id >= hist.poison_from)) older = 1'b0;
+        if (older) fail($sformatf("%s returned data of a word that arrived poisoned, without the error flag", origin));
+      end
 
       if (op.op == OpLr) begin
         reserved[t] = 1'b1;
@@ -780,7 +790,13 @@ package mkl1_ref_pkg;
       line_traffic[line] = msg.cycle;
       case (msg.link)
         LinkReq: begin
-          if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) request_cycle[line] = msg.cycle;
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
+            if (open_request.exists(line))
+              fail($sformatf("%s for line %011h at %0d while its request of cycle %0d has no CompAck yet",
+                             msg.req.op.name(), line, msg.cycle, open_request[line]));
+            open_request[line] = msg.cycle;
+            request_cycle[line] = msg.cycle;
+          end
           if (msg.req.op inside {ReqReadShared, ReqReadUnique}) set_activity[line] = msg.cycle;
         end
         LinkSnp: begin
@@ -788,13 +804,14 @@ package mkl1_ref_pkg;
           pending_snoop_op[line] = msg.snp.op;
         end
         LinkL1Rsp: begin
+          if (msg.l1_rsp.op == L1RspCompAck) open_request.delete(line);
           if (msg.l1_rsp.op == L1RspSnpResp && pending_snoop_op.exists(line) &&
               pending_snoop_op[line] == SnpUnique)
             unique_answer_cycle[line] = msg.cycle;
         end
         LinkL2Dat: begin
           set_activity[line] = msg.cycle;
-          snapshot(line, msg.l2_dat.beat, msg.l2_dat.data, msg.l2_dat.poison,
+          snapshot(line, msg.l2_dat.beat, msg.l2_dat.data, msg.l2_dat.poison, 1'b1,
                    request_cycle.exists(line) ? request_cycle[line] : 0, msg.cycle,
                    $sformatf("CompData beat %0d of line %011h at %0d", msg.l2_dat.beat, line, msg.cycle));
         end
@@ -802,7 +819,7 @@ package mkl1_ref_pkg;
           longint unsigned start = 0;
           if (msg.l1_dat.op == L1DatSnoop && snoop_cycle.exists(line)) start = snoop_cycle[line];
           else line_written_back[line] = msg.cycle;
-          snapshot(line, msg.l1_dat.beat, msg.l1_dat.data, msg.l1_dat.poison, start, msg.cycle,
+          snapshot(line, msg.l1_dat.beat, msg.l1_dat.data, msg.l1_dat.poison, 1'b0, start, msg.cycle,
                    $sformatf("%s beat %0d of line %011h at %0d",
                              msg.l1_dat.op == L1DatSnoop ? "snoop data" : "write-back data",
                              msg.l1_dat.beat, line, msg.cycle));
@@ -813,10 +830,14 @@ package mkl1_ref_pkg;
 
     // A line beat is a read of its four words, taken in [start, finish].
     function void snapshot(line_addr_t line, logic beat, beat_data_t data, beat_poison_t poison,
-                           longint unsigned start, longint unsigned finish, string origin);
+                           bit fill, longint unsigned start, longint unsigned finish, string origin);
       for (int i = 0; i < WordsPerBeat; i++) begin
         paddr_t addr = line_base(line) | paddr_t'((int'(beat) * WordsPerBeat + i) * WordBytes);
         word_history hist = cell_of(addr);
+        if (fill) begin
+          hist.poison_live = poison[i];
+          hist.poison_from = next_id;
+        end
         if (poison[i]) begin
           hist.poisoned = 1'b1;
           continue;
@@ -836,6 +857,7 @@ package mkl1_ref_pkg;
       if (!asserted) return;
       seen_reset = 1'b1;
       last_reset = cycle;
+      open_request.delete();
       park_read_start.delete();
       for (int t = 0; t < MaxThreads; t++) begin
         reserved[t] = 1'b0;
