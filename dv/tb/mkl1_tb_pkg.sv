@@ -469,6 +469,8 @@ package mkl1_tb_pkg;
 
     bit link_up_q;
     int unsigned start_delay;
+    bit l2_follows_reset;  // +l2_reset: the L2 side also resets with this cache
+    bit l2_down_q;
 
     // peer
     mkl1_peer_op peer_op;
@@ -491,6 +493,7 @@ package mkl1_tb_pkg;
       this.rng = rng;
       start_delay = 3 + rng.below(8);
       peer_enable = 1'b1;
+      l2_follows_reset = $test$plusargs("l2_reset");
     endfunction
 
     // END-OF-TEST STATE
@@ -1047,7 +1050,16 @@ package mkl1_tb_pkg;
       l1_rsp_credit = 1'b0;
       l1_dat_credit = 1'b0;
 
-      if (!active_out && cycle >= start_delay) active_out = 1'b1;
+      // The L2 side may go down only while this cache is in reset.
+      if (l2_follows_reset && in_reset && active_out && cycle > start_delay) begin
+        active_out = 1'b0;
+        l2_down_q = 1'b1;
+      end
+      if (l2_down_q && !in_reset) begin
+        l2_down_q = 1'b0;
+        start_delay = int'(cycle) + 2 + rng.below(10);
+      end
+      if (!active_out && !l2_down_q && cycle >= start_delay) active_out = 1'b1;
       if (link_up_q && !up) l1_reset(cycle);
       if (!link_up_q && up) begin
         req_owed = settings.req_credits;
