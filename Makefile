@@ -112,9 +112,28 @@ elab:
 	$(call check_end,$(ELAB_DIR),elab)
 
 # TESTS
+# The runner's own lists, then the top-level tests, whose target for each
+# simulator the verification fragment defines. The last line adds them up.
+TEST_LISTS ?= $(TEST_LIST) $(sort $(wildcard dv/unit/*/tests.list))
+TEST_TARGETS ?= $(if $(TOP_TESTS),test-top-$(SIM))
+TEST_DIR := $(BUILD_DIR)/tests/$(SIM)
+
 test:
-	@echo "== test: $(TEST_LIST) on $(SIM)"
-	@SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(BUILD_DIR)/tests/$(SIM) bash $(TEST_RUNNER) $(TEST_LIST)
+	@echo "== test on $(SIM): $(TEST_LISTS) $(TEST_TARGETS)"
+	@set -o pipefail; rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR); status=0; \
+	SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(TEST_DIR)/lists \
+	  bash $(TEST_RUNNER) $(TEST_LISTS) | tee $(TEST_DIR)/lists.log || status=1; \
+	for target in $(TEST_TARGETS); do \
+	  $(MAKE) --no-print-directory $$target | tee $(TEST_DIR)/$$target.log || status=1; \
+	done; \
+	passed=0; failed=0; \
+	for log in $(TEST_DIR)/*.log; do \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  if [ -z "$$line" ]; then echo "no summary line in $$log"; failed=$$((failed + 1)); status=1; continue; fi; \
+	  set -- $$line; passed=$$((passed + $$1)); failed=$$((failed + $$3)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status
 
 # A target whose fragment is missing fails rather than doing nothing.
 missing_fragment = echo "make $(1): $(2) is missing, so this target cannot run" >&2; exit 1
@@ -140,12 +159,12 @@ coverage mutants:
 endif
 
 clean:
-	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/tests
+	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/tests $(BUILD_DIR)/syn
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the full and minimal builds"
 	@echo "make elab       synthesis read of both builds: no latch, loop, undriven or multiply driven net"
-	@echo "make test       every test in $(TEST_LIST) (SIM=poppy or SIM=verilator)"
+	@echo "make test       every listed test (SIM=poppy or SIM=verilator)"
 	@echo "make synth      synthesis of the full build with timing (outside CI)"
 	@echo "make model      protocol models (outside CI)"
 	@echo "make coverage   line and branch coverage of the tests"

@@ -2,7 +2,8 @@
 set -uo pipefail
 shopt -u patsub_replacement 2>/dev/null || true
 
-list=${1:-dv/tests.list}
+lists=("$@")
+((${#lists[@]} > 0)) || lists=(dv/tests.list)
 template=${SIM_CMD:-}
 fail_pattern=${SIM_FAIL:-}
 work=$(realpath -m "${TEST_DIR:-build/tests}")
@@ -15,13 +16,15 @@ if [[ -z $template ]]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
-if [[ ! -r $list ]]; then
-  echo "run_tests: test list $list is missing" >&2
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+for list in "${lists[@]}"; do
+  if [[ ! -r $list ]]; then
+    echo "run_tests: test list $list is missing" >&2
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
-# READ THE LIST
+# READ THE LISTS
 names=()
 tops=()
 flists=()
@@ -32,61 +35,69 @@ expects=()
 bad_lines=()
 declare -A seen
 
-line_number=0
-while IFS= read -r line || [[ -n $line ]]; do
-  line_number=$((line_number + 1))
-  line=${line%%#*}
-  read -r -a fields <<<"$line"
-  count=${#fields[@]}
-  ((count == 0)) && continue
+read_list() {
+  local list=$1
+  local line_number=0
+  local line fields count name expect word seed malformed test_params test_plusargs
+  while IFS= read -r line || [[ -n $line ]]; do
+    line_number=$((line_number + 1))
+    line=${line%%#*}
+    read -r -a fields <<<"$line"
+    count=${#fields[@]}
+    ((count == 0)) && continue
 
-  if ((count < 4)); then
-    bad_lines+=("line $line_number: expected name, top, file list, arguments and expectation")
-    continue
-  fi
-  name=${fields[0]}
-  expect=${fields[count - 1]}
-  if [[ ! $name =~ ^[A-Za-z0-9_.-]+$ || -n ${seen[$name]:-} ]]; then
-    bad_lines+=("line $line_number: test name '$name' is malformed or repeated")
-    continue
-  fi
-  if [[ $expect != pass && $expect != known-issue ]]; then
-    bad_lines+=("line $line_number: expectation '$expect' is neither pass nor known-issue")
-    continue
-  fi
+    if ((count < 4)); then
+      bad_lines+=("$list line $line_number: expected name, top, file list, arguments and expectation")
+      continue
+    fi
+    name=${fields[0]}
+    expect=${fields[count - 1]}
+    if [[ ! $name =~ ^[A-Za-z0-9_.-]+$ || -n ${seen[$name]:-} ]]; then
+      bad_lines+=("$list line $line_number: test name '$name' is malformed or repeated")
+      continue
+    fi
+    if [[ $expect != pass && $expect != known-issue ]]; then
+      bad_lines+=("$list line $line_number: expectation '$expect' is neither pass nor known-issue")
+      continue
+    fi
 
-  test_params=""
-  test_plusargs=""
-  seed=1
-  malformed=""
-  for word in "${fields[@]:3:count-4}"; do
-    case $word in
-      -) ;;
-      +seed=*)
-        seed=${word#+seed=}
-        test_plusargs+=" $word"
-        [[ $seed =~ ^[0-9]+$ ]] || malformed=$word
-        ;;
-      +*) test_plusargs+=" $word" ;;
-      -G*=*) test_params+=" $word" ;;
-      *) malformed=$word ;;
-    esac
-  done
-  if [[ -n $malformed ]]; then
-    bad_lines+=("line $line_number: argument '$malformed' is neither +plusarg nor -GName=Value")
-    continue
-  fi
+    test_params=""
+    test_plusargs=""
+    seed=1
+    malformed=""
+    for word in "${fields[@]:3:count-4}"; do
+      case $word in
+        -) ;;
+        +seed=*)
+          seed=${word#+seed=}
+          test_plusargs+=" $word"
+          [[ $seed =~ ^[0-9]+$ ]] || malformed=$word
+          ;;
+        +*) test_plusargs+=" $word" ;;
+        -G*=*) test_params+=" $word" ;;
+        *) malformed=$word ;;
+      esac
+    done
+    if [[ -n $malformed ]]; then
+      bad_lines+=("$list line $line_number: argument '$malformed' is neither +plusarg nor -GName=Value")
+      continue
+    fi
 
-  seen[$name]=1
-  [[ -n $filter && ! $name =~ $filter ]] && continue
-  names+=("$name")
-  tops+=("${fields[1]}")
-  flists+=("${fields[2]}")
-  params+=("$test_params")
-  plusargs+=("$test_plusargs")
-  seeds+=("$seed")
-  expects+=("$expect")
-done <"$list"
+    seen[$name]=1
+    [[ -n $filter && ! $name =~ $filter ]] && continue
+    names+=("$name")
+    tops+=("${fields[1]}")
+    flists+=("${fields[2]}")
+    params+=("$test_params")
+    plusargs+=("$test_plusargs")
+    seeds+=("$seed")
+    expects+=("$expect")
+  done <"$list"
+}
+
+for list in "${lists[@]}"; do
+  read_list "$list"
+done
 
 total=${#names[@]}
 
@@ -165,7 +176,7 @@ report() {
 
 # RUN IN LIST ORDER, TEST_JOBS AT A TIME
 for message in "${bad_lines[@]}"; do
-  echo "FAIL   $list $message"
+  echo "FAIL   $message"
   failed=$((failed + 1))
   unexpected=$((unexpected + 1))
 done
@@ -194,7 +205,7 @@ wait
 report_finished
 
 if ((total == 0)); then
-  echo "run_tests: no test selected from $list" >&2
+  echo "run_tests: no test selected from ${lists[*]}" >&2
   unexpected=$((unexpected + 1))
 fi
 if ((${#known_failures[@]} > 0)); then

@@ -59,12 +59,12 @@ SECDED, partitioning and the counters can each be left out at build time (`Enabl
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and minimal builds, with the waivers in `rtl/lint/` |
 | `make elab` | the synthesis tool's design check on both builds: no unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | every test in `dv/tests.list` on the simulator, `SIM=verilator` for Verilator |
+| `make test` | every test of `dv/tests.list`, of each unit's `dv/unit/*/tests.list` and of the top-level list, on the simulator, or in Verilator with `SIM=verilator` |
 | `make lint elab test` | the CI run, also started by `.ci/run` |
 
 Build products go under `build/`, or under `BUILD_DIR` when it is set. Lint and elab check `mkl1_top` in both builds. With `EACH=1` they check every module of `rtl/mkl1.f` on its own instead, in the full build, with the rest of `rtl/` as a library.
 
-Each line of `dv/tests.list` names a test, its simulation top, its file list, its arguments (`+plusarg` words, `-GName=Value` top parameters, `+seed=N` for the seed, or `-` for none) and `pass` or `known-issue`. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names. The run ends with a line `N passed, N failed`.
+Each line of `dv/tests.list` and of the unit lists names a test, its simulation top, its file list, its arguments (`+plusarg` words, `-GName=Value` top parameters, `+seed=N` for the seed, or `-` for none) and `pass` or `known-issue`. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names. The run ends with a line `N passed, N failed` that adds up every list.
 
 `make synth`, `make model`, `make formal` and `make coverage` run outside CI. Each fails with a message while its make fragment is missing.
 
