@@ -1,0 +1,470 @@
+// Per-thread miss queues in front of the shared MSHR file.
+`include "mkl1_assert.svh"
+
+module mkl1_miss_queue
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumThreads = DefThreads,
+    parameter int unsigned NumSets = DefSets,
+    parameter int unsigned NumWays = DefWays,
+    parameter int unsigned NumMshrs = DefMshrs,
+    parameter int unsigned SbDepth = DefSbDepth,
+    parameter int unsigned MqDepth = DefMqDepth,
+    parameter int unsigned NumWbb = DefWbb
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // S2 miss events
+    input  logic  miss_valid_i,
+    input  miss_t miss_i,
+    input  logic  arrive_mshr_hit_i,
+    output logic  prefetch_ok_o,
+    output logic  prefetch_drop_o,
+
+    // S1 match
+    input  line_addr_t miss_match_line_i,
+    output logic       mq_match_hit_o,
+    output logic       mq_match_own_o,
+    output logic       mq_match_upgrade_o,
+    output way_idx_t   mq_match_way_o,
+
+    // Levels for the pipeline and thread control
+    output thread_mask_t mq_room_o,
+    output thread_mask_t mq_demand_free_o,
+    output thread_mask_t miss_idle_o,
+
+    // MSHR allocation
+    output logic                   alloc_valid_o,
+    output miss_t                  alloc_o,
+    output logic                   alloc_own_o,
+    input  logic                   alloc_ready_i,
+    input  logic  [MshrIdxWidth:0] mshr_free_count_i,
+
+    // Completion
+    input  logic                    fill_done_valid_i,
+    input  fill_done_t              fill_done_i,
+    input  logic                    line_removed_valid_i,
+    input  line_ref_t               line_removed_i,
+    input  logic       [MaxWbb-1:0] wbb_free_i,
+    output logic                    mshr_wake_valid_o,
+    output wake_t                   mshr_wake_o
+);
+
+  localparam int unsigned NumEntries = NumThreads * MqDepth;
+  localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
+  localparam int unsigned EntryIdxWidth = $clog2(NumEntries);
+
+  // ---------------------------------------------------------------------------
+  // BUILD CHECKS
+  // ---------------------------------------------------------------------------
+  if (NumThreads > MaxThreads || NumThreads < 1) begin : g_bad_threads
+    $error("NumThreads out of range");
+  end
+  if (MqDepth > MaxMqDepth || MqDepth < 1) begin : g_bad_depth
+    $error("MqDepth out of range");
+  end
+  if (NumMshrs > MaxMshrs || NumWbb > MaxWbb || NumWays > MaxWays) begin : g_bad_counts
+    $error("MSHR, write-back buffer or way count out of range");
+  end
+  if (NumSets > MaxSets || SbDepth > MaxSbDepth) begin : g_bad_sizes
+    $error("set or store buffer count out of range");
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRIES
+  // ---------------------------------------------------------------------------
+  // A primary entry asks for an MSHR of its own and carries the victim. Every
+  // other entry follows the MSHR or primary of its line and is released by
+  // line when that line fills.
+  typedef struct packed {
+    logic       valid;
+    logic       pending;       // primary still waiting for an MSHR
+    miss_kind_e kind;
+    line_addr_t line;
+    way_idx_t   way;
+    logic       upgrade;
+    logic       victim_dirty;
+    line_addr_t victim_line;
+    logic       wbb_wait;
+    wbb_idx_t   wbb;
+    logic       own;           // ownership wanted by the primary or a follower
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    ClassDemand = 2'd0,
+    ClassOwn = 2'd1,
+    ClassPrefetch = 2'd2
+  } class_e;
+
+  entry_t [NumEntries-1:0] entry_q;
+  entry_t [NumEntries-1:0] entry_d;
+  logic [NumThreads-1:0][MqDepth-1:0][MqDepth-1:0] older_q;  // [t][i][j]: i older than j
+  logic [NumThreads-1:0][MqDepth-1:0][MqDepth-1:0] older_d;
+  logic [NumThreads-1:0] rr_mask_q;
+  logic [NumThreads-1:0] rr_mask_d;
+  logic [MaxWbb-1:0] wbb_free_q;
+  logic prefetch_ok_q;
+  logic prefetch_ok_d;
+  logic prefetch_drop_q;
+  logic wake_valid_q;
+  wake_t wake_q;
+  wake_t wake_d;
+
+  function automatic logic joins_unique(miss_kind_e kind);
+    return kind inside {MissStore, MissAmo, MissSc};
+  endfunction
+
+  function automatic logic is_prefetch(miss_kind_e kind);
+    return kind inside {MissPrefetchR, MissPrefetchW};
+  endfunction
+
+  function automatic class_e class_of(miss_kind_e kind);
+    if (is_demand_miss(kind)) return ClassDemand;
+    if (kind == MissStore) return ClassOwn;
+    return ClassPrefetch;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ARRIVAL
+  // ---------------------------------------------------------------------------
+  logic [NumEntries-1:0] pending_hit;
+  logic arrive_follower;
+  logic arrive_prefetch;
+  logic arrive_take;
+  logic arrive_drop;
+  logic [NumThreads-1:0][MqDepth-1:0] free_slot;
+  logic [NumEntries-1:0] slot_write;
+  entry_t new_entry;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      pending_hit[n] = entry_q[n].valid && entry_q[n].pending && entry_q[n].line == miss_i.line;
+    end
+  end
+
+  assign arrive_follower = arrive_mshr_hit_i || (|pending_hit);
+  assign arrive_prefetch = is_prefetch(miss_i.kind);
+
+  // A prefetch that joins a line already on its way needs no entry, and one
+  // that finds too few MSHRs is dropped here. The pipeline reads the same
+  // prefetch_ok register and reserves no way for it.
+  assign arrive_take = miss_valid_i && !(arrive_prefetch && (arrive_follower || !prefetch_ok_q));
+  assign arrive_drop = miss_valid_i && arrive_prefetch && !arrive_follower && !prefetch_ok_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      logic [MqDepth-1:0] empty;
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        empty[e] = !entry_q[t*MqDepth+e].valid;
+      end
+      free_slot[t] = empty & (~empty + 1'b1);
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        slot_write[t*MqDepth+e] = arrive_take && miss_i.thread == thread_id_t'(t)
+            && free_slot[t][e];
+      end
+    end
+  end
+
+  always_comb begin
+    new_entry = '0;
+    new_entry.valid = 1'b1;
+    new_entry.kind = miss_i.kind;
+    new_entry.line = miss_i.line;
+    if (!arrive_follower) begin
+      new_entry.pending = 1'b1;
+      new_entry.way = miss_i.way;
+      new_entry.upgrade = miss_i.upgrade;
+      new_entry.victim_dirty = miss_i.victim_dirty && !miss_i.upgrade;
+      new_entry.victim_line = miss_i.victim_line;
+      new_entry.wbb_wait = miss_i.wbb_wait && !wbb_free_i[miss_i.wbb] && !wbb_free_q[miss_i.wbb];
+      new_entry.wbb = miss_i.wbb;
+      new_entry.own = is_unique_miss(miss_i.kind);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ALLOCATION SELECT
+  // ---------------------------------------------------------------------------
+  logic [NumThreads-1:0][MqDepth-1:0] class_cand;
+  logic [NumThreads-1:0] has_demand;
+  logic [NumThreads-1:0] has_own;
+  logic [NumThreads-1:0] has_prefetch;
+  logic [NumThreads-1:0] thread_req;
+  logic [NumThreads-1:0] thread_masked;
+  logic [NumThreads-1:0] thread_grant;
+  class_e pick_class;
+  logic [NumEntries-1:0] pick;
+  logic [EntryIdxWidth-1:0] pick_index;
+  logic alloc_fire;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      has_demand[t] = 1'b0;
+      has_own[t] = 1'b0;
+      has_prefetch[t] = 1'b0;
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        if (entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
+            && !entry_q[t*MqDepth+e].wbb_wait) begin
+          unique case (class_of(
+              entry_q[t*MqDepth+e].kind
+          ))
+            ClassDemand: has_demand[t] = 1'b1;
+            ClassOwn: has_own[t] = 1'b1;
+            default: has_prefetch[t] = 1'b1;
+          endcase
+        end
+      end
+    end
+
+    if (|has_demand) begin
+      pick_class = ClassDemand;
+      thread_req = has_demand;
+    end else if (|has_own) begin
+      pick_class = ClassOwn;
+      thread_req = has_own;
+    end else begin
+      pick_class = ClassPrefetch;
+      thread_req = has_prefetch;
+    end
+
+    // round robin over threads from the one after the last grant
+    thread_masked = thread_req & rr_mask_q;
+    if (|thread_masked) begin
+      thread_grant = thread_masked & (~thread_masked + 1'b1);
+    end else begin
+      thread_grant = thread_req & (~thread_req + 1'b1);
+    end
+
+    // oldest entry of the chosen class within each thread
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        class_cand[t][e] = entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
+            && !entry_q[t*MqDepth+e].wbb_wait && class_of(entry_q[t*MqDepth+e].kind) == pick_class;
+      end
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        logic younger;
+        younger = 1'b0;
+        for (int unsigned j = 0; j < MqDepth; j++) begin
+          younger |= class_cand[t][j] && older_q[t][j][e];
+        end
+        pick[t*MqDepth+e] = thread_grant[t] && class_cand[t][e] && !younger;
+      end
+    end
+  end
+
+  always_comb begin
+    pick_index = '0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      if (pick[n]) begin
+        pick_index = EntryIdxWidth'(n);
+      end
+    end
+    alloc_o = '0;
+    alloc_o.thread = thread_id_t'(32'(pick_index) / MqDepth);
+    alloc_o.kind = entry_q[pick_index].kind;
+    alloc_o.line = entry_q[pick_index].line;
+    alloc_o.way = entry_q[pick_index].way;
+    alloc_o.upgrade = entry_q[pick_index].upgrade;
+    alloc_o.victim_dirty = entry_q[pick_index].victim_dirty;
+    alloc_o.victim_line = entry_q[pick_index].victim_line;
+    alloc_own_o = entry_q[pick_index].own;
+  end
+
+  assign alloc_valid_o = |thread_req;
+  assign alloc_fire = alloc_valid_o && alloc_ready_i;
+
+  assign rr_mask_d = alloc_fire ? ~(thread_grant | (thread_grant - 1'b1)) : rr_mask_q;
+
+  // ---------------------------------------------------------------------------
+  // RELEASE ON FILL
+  // ---------------------------------------------------------------------------
+  // A shared fill releases every follower that needs no ownership, and the
+  // MSHR goes on to upgrade for the rest.
+  logic [NumEntries-1:0] release_entry;
+  logic fill_pending_hit;
+
+  always_comb begin
+    fill_pending_hit = 1'b0;
+    wake_d = '0;
+    wake_d.line = fill_done_i.line;
+    wake_d.set = fill_done_i.set;
+    wake_d.way = fill_done_i.way;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      release_entry[n] = fill_done_valid_i && entry_q[n].valid && !entry_q[n].pending
+          && entry_q[n].line == fill_done_i.line
+          && (!is_unique_miss(entry_q[n].kind) || fill_done_i.grant != MesiS);
+      fill_pending_hit |= entry_q[n].valid && entry_q[n].pending
+          && entry_q[n].line == fill_done_i.line;
+      if (release_entry[n] && is_demand_miss(entry_q[n].kind)) begin
+        wake_d.threads[n/MqDepth] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    entry_d = entry_q;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      if (entry_q[n].wbb_wait && wbb_free_i[entry_q[n].wbb]) begin
+        entry_d[n].wbb_wait = 1'b0;
+      end
+      if (line_removed_valid_i && entry_q[n].pending && entry_q[n].upgrade
+          && entry_q[n].line == line_removed_i.line) begin
+        entry_d[n].upgrade = 1'b0;
+      end
+      if (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind)) begin
+        entry_d[n].own = 1'b1;
+      end
+      if (pick[n] && alloc_ready_i) begin
+        entry_d[n].pending = 1'b0;
+      end
+      if (release_entry[n]) begin
+        entry_d[n] = '0;
+      end
+      if (slot_write[n]) begin
+        entry_d[n] = new_entry;
+      end
+    end
+  end
+
+  // A new entry is younger than every other entry of its thread
+  always_comb begin
+    older_d = older_q;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        if (slot_write[t*MqDepth+e]) begin
+          for (int unsigned j = 0; j < MqDepth; j++) begin
+            older_d[t][e][j] = 1'b0;
+            older_d[t][j][e] = j != e;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LEVELS
+  // ---------------------------------------------------------------------------
+  logic [CountWidth-1:0] pending_count;
+
+  always_comb begin
+    mq_room_o = '0;
+    mq_demand_free_o = '0;
+    miss_idle_o = '0;
+    pending_count = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      logic [MqIdxWidth+1:0] other_count;
+      logic demand_busy;
+      logic busy;
+      other_count = '0;
+      demand_busy = 1'b0;
+      busy = 1'b0;
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        busy |= entry_q[t*MqDepth+e].valid;
+        if (entry_q[t*MqDepth+e].valid) begin
+          if (is_demand_miss(entry_q[t*MqDepth+e].kind)) begin
+            demand_busy = 1'b1;
+          end else begin
+            other_count += 1'b1;
+          end
+        end
+      end
+      mq_room_o[t] = other_count < (MqIdxWidth + 2)'(MqDepth - 1);
+      mq_demand_free_o[t] = !demand_busy;
+      miss_idle_o[t] = !busy;
+    end
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      pending_count += CountWidth'(entry_q[n].valid && entry_q[n].pending);
+    end
+  end
+
+  // Queued primaries will take MSHRs ahead of a prefetch, so they count as used
+  assign prefetch_ok_d = (CountWidth + 1)'(mshr_free_count_i)
+      >= (CountWidth + 1)'(pending_count) + (CountWidth + 1)'(PrefetchMinFreeMshrs);
+
+  // ---------------------------------------------------------------------------
+  // S1 MATCH
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    mq_match_hit_o = 1'b0;
+    mq_match_own_o = 1'b0;
+    mq_match_upgrade_o = 1'b0;
+    mq_match_way_o = '0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      if (entry_q[n].valid && entry_q[n].line == miss_match_line_i) begin
+        mq_match_hit_o = 1'b1;
+        mq_match_own_o |= entry_q[n].own || joins_unique(entry_q[n].kind);
+        if (entry_q[n].pending) begin
+          mq_match_upgrade_o |= entry_q[n].upgrade;
+          mq_match_way_o |= entry_q[n].way;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      older_q <= '0;
+      rr_mask_q <= '0;
+      wbb_free_q <= '0;
+      prefetch_ok_q <= 1'b0;
+      prefetch_drop_q <= 1'b0;
+      wake_valid_q <= 1'b0;
+      wake_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      older_q <= older_d;
+      rr_mask_q <= rr_mask_d;
+      wbb_free_q <= wbb_free_i;
+      prefetch_ok_q <= prefetch_ok_d;
+      prefetch_drop_q <= arrive_drop;
+      wake_valid_q <= fill_done_valid_i;
+      if (fill_done_valid_i) begin
+        wake_q <= wake_d;
+      end
+    end
+  end
+
+  assign prefetch_ok_o = prefetch_ok_q;
+  assign prefetch_drop_o = prefetch_drop_q;
+  assign mshr_wake_valid_o = wake_valid_q;
+  assign mshr_wake_o = wake_q;
+
+  // Release goes by line, and a removal names its line
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_fields;
+  assign unused_fields = ^{
+    fill_done_i.mshr, fill_done_i.buffer, fill_done_i.with_data, line_removed_i.set, line_removed_i.way
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(MissThreadInRange, miss_valid_i |-> 32'(miss_i.thread) < NumThreads)
+  `MKL1_ASSERT(DemandSlotFree, miss_valid_i && is_demand_miss(miss_i.kind
+                               ) |-> mq_demand_free_o[miss_i.thread])
+  `MKL1_ASSERT(RoomForOther, arrive_take && !is_demand_miss(miss_i.kind
+                             ) |-> mq_room_o[miss_i.thread])
+  `MKL1_ASSERT(FollowerWasMatched, miss_valid_i && arrive_follower |-> miss_i.merge)
+  `MKL1_ASSERT(PrimaryHasWay, miss_valid_i && !arrive_follower && miss_i.merge |-> miss_i.upgrade)
+  `MKL1_ASSERT(OnePrimaryPerLine, miss_valid_i |-> $onehot0(pending_hit)
+                                  && !(arrive_mshr_hit_i && |pending_hit))
+  `MKL1_ASSERT(AllocIsOneEntry, $onehot0(pick))
+  `MKL1_ASSERT(FillHasNoPrimary, fill_done_valid_i |-> !fill_pending_hit)
+  `MKL1_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+  `MKL1_ASSERT_KNOWN(WakeValidKnown, mshr_wake_valid_o)
+  `MKL1_ASSERT_KNOWN(LevelsKnown, {mq_room_o, mq_demand_free_o, miss_idle_o})
+
+endmodule
