@@ -52,6 +52,7 @@ package mkl1_perf_pkg;
     string target;
     int unsigned errors;
     bit closed;  // the measured stream has ended
+    string mix;
 
     // access rate window
     longint unsigned window_start;
@@ -219,9 +220,9 @@ package mkl1_perf_pkg;
             return;
           end
           rate = real'(window_completes) / real'(window_length);
-          $display("%s: %0.3f accesses per cycle over %0d cycles, %0.1f%% of accesses sent a request, %0d parks (target at least %0.2f) %s",
+          $display("%s: %0.3f accesses per cycle over %0d cycles, %0.1f%% of accesses sent a request, %0d parks (target at least %0.2f) %s; stream: %s",
                    target, rate, window_length, 100.0 * real'(window_requests) / real'(window_completes),
-                   window_parks, goal, rate >= goal ? "met" : "MISSED");
+                   window_parks, goal, rate >= goal ? "met" : "MISSED", mix);
           if (rate < goal) fail($sformatf("access rate %0.3f is below %0.2f", rate, goal));
         end
         MeterSnoop: begin
@@ -302,6 +303,8 @@ package mkl1_perf_pkg;
         stream_left[t] = stream_ops;
       end
       warm_open = threads * warm_left[0];
+      meter.mix = $sformatf("%0d threads, %0d%% loads of random size, %0d%% stores (half full words, half byte to word), words spread over both word groups, %0d%% of accesses to new lines, L2 latency %0d",
+                            threads, load_pct, 100 - load_pct, miss_pct, settings.l2_latency);
       mkl1_test_registry::add_observer(meter);
       if (mode == MeterSnoop) mkl1_test_registry::add_observer(new_snoop_watch());
     endfunction
