@@ -29,6 +29,7 @@ module mkl1_pipe
     output logic         outcome_valid_o,
     output s2_outcome_t  outcome_o,
     input  thread_mask_t thread_parked_i,
+    input  thread_mask_t config_stop_i,
 
     // Holds
     output set_idx_t  hold_query_set_o,
@@ -112,6 +113,8 @@ module mkl1_pipe
     output logic       rsv_set_valid_o,
     output thread_id_t rsv_set_thread_o,
     output line_addr_t rsv_set_line_o,
+    output logic       rsv_sc_valid_o,
+    output thread_id_t rsv_sc_thread_o,
     output logic       rsv_write_valid_o,
     output thread_id_t rsv_write_thread_o,
     output line_addr_t rsv_write_line_o,
@@ -648,6 +651,10 @@ module mkl1_pipe
   logic       s2_store_fwd;
   byte_mask_t s2_store_mask;
   logic       s2_rsv_write;
+  logic       s2_sc_live;
+
+  // A completed SC ends its thread's reservation at the end of S2
+  assign s2_sc_live = outcome_valid_o && outcome_o.op == OpSc && outcome_o.outcome == OutComplete;
   logic       s2_rsv_set;
 
   byte_mask_t s1_fwd_mask;
@@ -691,7 +698,10 @@ module mkl1_pipe
     s1_res.wbb = wbb_match_i;
     s1_res.held = hold_query_ways_i;
     s1_res.rsv_valid    = (rsv_query_valid_i && !(s2_rsv_write && s2_line == s1_line
-                           && s2_q.core.thread != s1_q.core.thread))
+                           && s2_q.core.thread != s1_q.core.thread)
+                           && !(drain_go && sb_drain_i.line == s1_line
+                           && sb_drain_i.thread != s1_q.core.thread)
+                           && !(s2_sc_live && s2_q.core.thread == s1_q.core.thread))
                           || (s2_rsv_set && s2_line == s1_line
                            && s2_q.core.thread == s1_q.core.thread);
     s1_res.fwd_mask = s1_fwd_mask;
@@ -791,6 +801,7 @@ module mkl1_pipe
       .fill_data_i              (fill_data_i),
       .fill_poison_i            (fill_poison_i),
       .thread_parked_i          (thread_parked_i),
+      .config_stop_i            (config_stop_i),
       .sb_full_i                (sb_full_i),
       .sb_empty_i               (sb_empty_i),
       .mq_room_i                (mq_room_i),
@@ -866,6 +877,8 @@ module mkl1_pipe
 
   // RESERVATION WRITES
   // AMO and SC writes report in their S2, drains when they start.
+  assign rsv_sc_valid_o     = s2_sc_live;
+  assign rsv_sc_thread_o    = s2_q.core.thread;
   assign rsv_write_valid_o  = s2_rsv_write || drain_go;
   assign rsv_write_thread_o = s2_rsv_write ? s2_q.core.thread : sb_drain_i.thread;
   assign rsv_write_line_o   = s2_rsv_write ? s2_line : sb_drain_i.line;

@@ -55,6 +55,7 @@ module mkl1_pipe_s2
 
     // Unit levels
     input thread_mask_t thread_parked_i,
+    input thread_mask_t config_stop_i,
     input thread_mask_t sb_full_i,
     input thread_mask_t sb_empty_i,
     input thread_mask_t mq_room_i,
@@ -354,6 +355,9 @@ module mkl1_pipe_s2
       MainCore: begin
         if (doomed_i || (thread_parked_i[thread] && !capture_parked)) begin
           outcome = OutReplay;
+        end else if (config_stop_i[thread]) begin
+          outcome = OutPark;
+          reason  = ParkConfig;
         end else if (memory_op(core_i.op) && misaligned(core_i.size, byte_offset)) begin
           rsp_error = 1'b1;
         end else if (parity_error_i != '0) begin
@@ -621,7 +625,8 @@ module mkl1_pipe_s2
           state_write_o =
               make_state(snp_result_o.final_state, snp_i.op == SnpUnique && sm_a_i, 1'b0, 1'b0);
           sb_own_clear_valid_o = state_i.mesi != MesiS || snp_i.op == SnpUnique;
-          line_removed_valid_o = sb_own_clear_valid_o;
+          // Only a line that leaves the array ends reservations on it
+          line_removed_valid_o = snp_i.op == SnpUnique;
         end
       end
 
