@@ -41,9 +41,10 @@ module mkl1_thread_ctrl
     // Holds
     input  set_idx_t                       hold_query_set_i,
     output way_mask_t                      hold_query_ways_o,
-    output hold_entry_t                    hold_o           [ HoldEntries],
+    output hold_entry_t [ HoldEntries-1:0] hold_o,
+    output logic                           hold_expired_o,
     input  logic        [SnoopEntries-1:0] snp_wait_valid_i,
-    input  line_addr_t                     snp_wait_line_i  [SnoopEntries]
+    input  line_addr_t [SnoopEntries-1:0]  snp_wait_line_i
 );
 
   `include "mkl1_assert.svh"
@@ -337,10 +338,14 @@ module mkl1_thread_ctrl
     hold_age_d = hold_age_q;
 
     // Ageing and ending of the holds in place
+    hold_expired_o = 1'b0;
     for (int unsigned h = 0; h < HoldEntries; h++) begin
       if (hold_valid_q[h]) begin
         hold_pending_d[h] = hold_pending_q[h] & ~hold_release[h];
         hold_age_d[h] = hold_age_q[h] + 1'b1;
+        if (32'(hold_age_q[h]) == HoldCycles - 1) begin
+          hold_expired_o = 1'b1;
+        end
         if ((32'(hold_age_q[h]) == HoldCycles - 1)
             || (!hold_lr_q[h] && (hold_pending_d[h] == '0))
             || (hold_lr_q[h] && sc_done && (thread_sel_t'(outcome_i.thread) == hold_thread_q[h])))
