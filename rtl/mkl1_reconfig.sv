@@ -225,7 +225,29 @@ module mkl1_reconfig
 
   assign walk_active = (op_q != OpIdle) && !walk_end_q;
   assign state_read_set_o = set_idx_t'(walk_set_q);
-  assign walk_state = state_read_i[walk_way_q];
+
+  // The state read is registered, which keeps the walker's choice off the
+  // pipeline's same-cycle state bypass. A set is used one cycle after it is
+  // presented.
+  line_state_t [MaxWays-1:0] read_state_q;
+  logic [SetBits-1:0] read_set_q;
+  logic read_ok_q;
+  logic walk_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_state_q <= '0;
+      read_set_q <= '0;
+      read_ok_q <= 1'b0;
+    end else begin
+      read_state_q <= state_read_i;
+      read_set_q <= walk_set_q;
+      read_ok_q <= walk_active;
+    end
+  end
+
+  assign walk_fresh = read_ok_q && (read_set_q == walk_set_q);
+  assign walk_state = read_state_q[walk_way_q];
 
   always_comb begin
     walk_wants = 1'b0;
@@ -301,7 +323,7 @@ module mkl1_reconfig
         issue_tag.from_cbo = 1'b1;
         issue_tag.thread = cbo_pick;
         issue_tag.kind = cbo_req_q[cbo_pick].kind;
-      end else if (walk_active && (one_shot || walk_wants)) begin
+      end else if (walk_active && (one_shot || (walk_fresh && walk_wants))) begin
         sweep_valid_o = 1'b1;
         sweep_o = op_req_q;
         if (!one_shot) begin
@@ -315,7 +337,8 @@ module mkl1_reconfig
   end
 
   assign walk_issue = sweep_valid_o && sweep_ready_i && !issue_cbo;
-  assign walk_step = walk_active && !issue_cbo && (walk_issue || (!one_shot && !walk_wants));
+  assign walk_step = walk_active && !issue_cbo
+                     && (walk_issue || (!one_shot && walk_fresh && !walk_wants));
 
   always_comb begin
     cbo_issue = '0;
@@ -515,7 +538,7 @@ module mkl1_reconfig
             walk_way_q <= (op_q == OpMaintAll) ? '0 : walk_way_q;
             walk_set_q <= walk_set_q + 1'b1;
           end
-          if (walk_pending && op_q == OpWaySweep) begin
+          if (walk_fresh && walk_pending && op_q == OpWaySweep) begin
             walk_again_q <= 1'b1;
           end
         end
