@@ -82,6 +82,7 @@ module mkl1_top
   logic outcome_valid;
   s2_outcome_t outcome;
   thread_mask_t thread_parked;
+  thread_mask_t config_stop;
   thread_mask_t wake;
   thread_mask_t drain_urgent;
   thread_mask_t quiesced;
@@ -198,6 +199,8 @@ module mkl1_top
   logic rsv_set_valid;
   thread_id_t rsv_set_thread;
   line_addr_t rsv_set_line;
+  logic rsv_sc_valid;
+  thread_id_t rsv_sc_thread;
   logic rsv_write_valid;
   thread_id_t rsv_write_thread;
   line_addr_t rsv_write_line;
@@ -298,6 +301,7 @@ module mkl1_top
     .outcome_valid_o          (outcome_valid),
     .outcome_o                (outcome),
     .thread_parked_i          (thread_parked),
+    .config_stop_i            (config_stop),
     .hold_query_set_o         (hold_query_set),
     .hold_query_ways_i        (hold_query_ways),
     .sb_fwd_thread_o          (sb_fwd_thread),
@@ -365,6 +369,8 @@ module mkl1_top
     .rsv_set_valid_o          (rsv_set_valid),
     .rsv_set_thread_o         (rsv_set_thread),
     .rsv_set_line_o           (rsv_set_line),
+    .rsv_sc_valid_o           (rsv_sc_valid),
+    .rsv_sc_thread_o          (rsv_sc_thread),
     .rsv_write_valid_o        (rsv_write_valid),
     .rsv_write_thread_o       (rsv_write_thread),
     .rsv_write_line_o         (rsv_write_line),
@@ -427,6 +433,7 @@ module mkl1_top
     .maint_idle_i     (maint_idle),
     .config_park_i    (thread_park),
     .quiesced_o       (quiesced),
+    .config_stop_o    (config_stop),
     .miss_idle_i      (miss_idle),
     .hold_query_set_i (hold_query_set),
     .hold_query_ways_o(hold_query_ways),
@@ -494,6 +501,8 @@ module mkl1_top
     .rsv_set_valid_i     (rsv_set_valid),
     .rsv_set_thread_i    (rsv_set_thread),
     .rsv_set_line_i      (rsv_set_line),
+    .rsv_sc_valid_i      (rsv_sc_valid),
+    .rsv_sc_thread_i     (rsv_sc_thread),
     .rsv_write_valid_i   (rsv_write_valid),
     .rsv_write_thread_i  (rsv_write_thread),
     .rsv_write_line_i    (rsv_write_line),

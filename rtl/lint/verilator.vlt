@@ -8,3 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/mkl1_pkg.sv"
 // use of rst_ni, though no flop is built from it. Note that a real
 // synchronous use of the reset is then not reported by this tool either.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
+
+// The same holds for the synchronized reset that the top hands to every unit.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
