@@ -1314,6 +1314,21 @@ module tb_mshr
     wait_idle();
     expect_true(drop_count == drops, "prefetch dropped with free MSHRs");
 
+    // LR reads shared, AMO reads unique, SC and AMO on a shared line upgrade
+    inject(2, MissLr, 42'h5080);
+    wait_request(42'h5080, record);
+    expect_true(record.op == ReqReadShared, "LR must read shared");
+    inject(3, MissAmo, 42'h50c0);
+    wait_request(42'h50c0, record);
+    expect_true(record.op == ReqReadUnique, "AMO must read unique");
+    array_state[42'h5100] = MesiS;
+    array_way[42'h5100]   = 3'd3;
+    inject(4, MissSc, 42'h5100);
+    wait_request(42'h5100, record);
+    expect_true(record.op == ReqCleanUnique, "SC on a shared line must send CleanUnique");
+    wait_idle();
+    forget_array();
+
     // twelve busy MSHRs leave four free: a prefetch still allocates; with
     // thirteen busy it is dropped
     l2_hold = 1;
@@ -1456,6 +1471,37 @@ module tb_mshr
     wait_idle();
   endtask
 
+  // Reset both units under traffic. The environment forgets everything in
+  // flight, as the rest of the block would after its own reset.
+  task automatic mid_reset();
+    int live = 0;
+    for (int i = 0; i < NumMshrs; i++) live += info[i].valid;
+    $display("  reset at cycle %0d with %0d MSHRs busy", cycle, live);
+    #2 rst_n = 0;
+    model_reset();
+    home_queue.delete();
+    responses.delete();
+    evict_queue.delete();
+    injections.delete();
+    removals.delete();
+    victim_open.delete();
+    wbb_open.delete();
+    home_busy.delete();
+    forget_array();
+    info_prev = '0;
+    for (int t = 0; t < NumThreads; t++) parked[t] = 0;
+    clocks(3);
+    #1;
+    for (int i = 0; i < NumMshrs; i++) expect_true(!info[i].valid, "MSHR valid in reset");
+    expect_true(!req_valid && !evict_valid && !alloc_valid, "request offered in reset");
+    expect_true(!prefetch_ok && !wake_valid, "prefetch_ok or wake in reset");
+    injections.push_back('{0, MissLoad, pool_line(1), 1'b0, 1'b0, 0, 1'b0});
+    @(posedge clk);
+    #2 rst_n = 1;
+    @(posedge clk);
+    expect_true(injections.size() == 0, "no miss in the first cycle after reset");
+  endtask
+
   // Random traffic with every knob moving
   task automatic test_random(int cycles);
     int full = stat_full;
@@ -1479,6 +1525,9 @@ module tb_mshr
       // stretches of a slow L2 fill the MSHRs and the queues
       l2_hold = (phase % 4) == 3;
       clocks(500);
+
+      // one reset in mid-traffic, with a miss in the first cycle after it
+      if (phase == ((cycles / 1000) | 3)) mid_reset();
     end
     random_traffic = 0;
     random_removals = 0;
