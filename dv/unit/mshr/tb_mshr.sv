@@ -590,6 +590,8 @@ module tb_mshr
   bit wbb_busy[NumWbb];
   longint wbb_until[NumWbb];
   longint wbb_since[NumWbb];
+  bit wbb_freed[NumWbb];
+  bit wbb_pulses;
 
   req_record_t req_log[$];
   alloc_record_t alloc_log[$];
@@ -797,7 +799,8 @@ module tb_mshr
 
     req_ready   = req_ready_mode == 2 || (req_ready_mode == 0 && $urandom_range(99) < 80);
     evict_ready = evict_ready_mode == 2 || (evict_ready_mode == 0 && $urandom_range(99) < 60);
-    for (int k = 0; k < NumWbb; k++) wbb_free[k] = !wbb_busy[k];
+    // a freed buffer shows as a level, or as a pulse in the cycle after it frees
+    for (int k = 0; k < NumWbb; k++) wbb_free[k] = wbb_pulses ? wbb_freed[k] : !wbb_busy[k];
 
     // query a line of interest or a random pool line
     if (miss_valid && $urandom_range(1) == 1) begin
@@ -1057,6 +1060,7 @@ module tb_mshr
   function automatic void wbb_step();
     // a waiting miss may go once its buffer has been free for a cycle
     line_addr_t freed[$];
+    for (int k = 0; k < NumWbb; k++) wbb_freed[k] = wbb_busy[k] && wbb_until[k] <= cycle;
     foreach (wbb_open[l]) if (!wbb_busy[wbb_open[l]]) freed.push_back(l);
     foreach (freed[k]) wbb_open.delete(freed[k]);
     for (int k = 0; k < NumWbb; k++) begin
@@ -1170,6 +1174,7 @@ module tb_mshr
     evict_ready_mode = 2;
     evict_done_hold = 0;
     shared_grants = 0;
+    wbb_pulses = 0;
   endtask
 
   task automatic forget_array();
@@ -1524,6 +1529,7 @@ module tb_mshr
     for (int phase = 0; phase < cycles / 500; phase++) begin
       // stretches of a slow L2 fill the MSHRs and the queues
       l2_hold = (phase % 4) == 3;
+      wbb_pulses = (phase % 8) >= 4;
       clocks(500);
 
       // one reset in mid-traffic, with a miss in the first cycle after it
@@ -1532,6 +1538,7 @@ module tb_mshr
     random_traffic = 0;
     random_removals = 0;
     random_wbb = 0;
+    wbb_pulses = 0;
     l2_hold = 0;
     wait_idle(20000);
     $display(
@@ -1573,6 +1580,7 @@ module tb_mshr
       wbb_busy[k]  = 0;
       wbb_until[k] = 0;
       wbb_since[k] = 0;
+      wbb_freed[k] = 0;
     end
     for (int t = 0; t < NumThreads; t++) parked[t] = 0;
     rst_n   = 0;
