@@ -28,9 +28,10 @@ module tb_thread_ctrl;
   thread_mask_t quiesced;
   set_idx_t query_set;
   way_mask_t query_ways;
-  hold_entry_t holds[HoldEntries];
+  hold_entry_t [HoldEntries-1:0] holds;
+  logic hold_expired;
   logic [SnoopEntries-1:0] snp_valid;
-  line_addr_t snp_line[SnoopEntries];
+  line_addr_t [SnoopEntries-1:0] snp_line;
 
   mkl1_thread_ctrl #(
       .NumThreads(NumThreads)
@@ -54,6 +55,7 @@ module tb_thread_ctrl;
       .hold_query_set_i(query_set),
       .hold_query_ways_o(query_ways),
       .hold_o(holds),
+      .hold_expired_o(hold_expired),
       .snp_wait_valid_i(snp_valid),
       .snp_wait_line_i(snp_line)
   );
@@ -346,6 +348,8 @@ module tb_thread_ctrl;
     for (int i = 0; i < int'(HoldLength); i++) begin
       #1;
       expect_eq($sformatf("held cycle %0d", i), 64'(query_ways), 64'h04);
+      expect_eq($sformatf("expiry pulse in cycle %0d", i), 64'(hold_expired),
+                64'(i == int'(HoldLength) - 1));
       // A second completion on the line does not add a hold
       if (i == 3) drive_mshr_wake(thread_mask_t'(8'h02), a, 2);
       step();
@@ -378,6 +382,7 @@ module tb_thread_ctrl;
     drive_outcome(1, OpLoad, OutComplete, ParkNone, b, 5);
     #1;
     expect_eq("held in the completing cycle", 64'(query_ways), 64'h20);
+    expect_eq("an early end is no expiry", 64'(hold_expired), 0);
     step();
     clear_pulses();
     #1;
@@ -425,6 +430,8 @@ module tb_thread_ctrl;
     for (int i = 0; i < int'(HoldLength); i++) begin
       #1;
       expect_eq($sformatf("LR hold cycle %0d", i), 64'(query_ways), 64'h40);
+      expect_eq($sformatf("LR expiry pulse in cycle %0d", i), 64'(hold_expired),
+                64'(i == int'(HoldLength) - 1));
       step();
     end
     #1;

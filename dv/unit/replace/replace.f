@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mkl1_pkg.sv
+rtl/mkl1_replace.sv
+dv/unit/replace/tb_replace.sv
