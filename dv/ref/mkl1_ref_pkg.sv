@@ -790,12 +790,13 @@ package mkl1_ref_pkg;
       line_traffic[line] = msg.cycle;
       case (msg.link)
         LinkReq: begin
-          if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) request_cycle[line] = msg.cycle;
+          // a second miss request for a line whose data has not come is a second MSHR on it
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique}) begin
             if (open_request.exists(line))
-              fail($sformatf("%s for line %011h at %0d while its request of cycle %0d has no CompAck yet",
+              fail($sformatf("%s for line %011h at %0d while its read of cycle %0d has had no data",
                              msg.req.op.name(), line, msg.cycle, open_request[line]));
             open_request[line] = msg.cycle;
-            request_cycle[line] = msg.cycle;
           end
           if (msg.req.op inside {ReqReadShared, ReqReadUnique}) set_activity[line] = msg.cycle;
         end
@@ -804,13 +805,13 @@ package mkl1_ref_pkg;
           pending_snoop_op[line] = msg.snp.op;
         end
         LinkL1Rsp: begin
-          if (msg.l1_rsp.op == L1RspCompAck) open_request.delete(line);
           if (msg.l1_rsp.op == L1RspSnpResp && pending_snoop_op.exists(line) &&
               pending_snoop_op[line] == SnpUnique)
             unique_answer_cycle[line] = msg.cycle;
         end
         LinkL2Dat: begin
           set_activity[line] = msg.cycle;
+          if (msg.l2_dat.beat) open_request.delete(line);
           snapshot(line, msg.l2_dat.beat, msg.l2_dat.data, msg.l2_dat.poison, 1'b1,
                    request_cycle.exists(line) ? request_cycle[line] : 0, msg.cycle,
                    $sformatf("CompData beat %0d of line %011h at %0d", msg.l2_dat.beat, line, msg.cycle));
