@@ -234,9 +234,12 @@ backpressure on outcomes.
 
 When a request parks or replays, every younger request of the same thread
 that is already in the pipeline replays, so the core re-issues them in order.
-A request of a thread whose park outcome the core has not yet acted on also
-replays. The re-issue of a replayed request that is younger than a parked one
-waits for the wake.
+A request of the thread taken in the cycle in which a park or replay outcome
+of that thread is presented also replays, and so does every request of a
+parked thread taken up to and including the cycle of its wake. The parked
+request may be re-issued from the cycle after the wake, and a replayed one
+from the cycle after its outcome. The re-issue of a replayed request that is
+younger than a parked one waits for the wake.
 
 Each park is followed by exactly one wake of its thread. The wake bit is never
 set before the cycle in which the park outcome is presented, and may be set in

@@ -28,7 +28,7 @@ module mkl1_pipe
     output core_rsp_t    core_rsp_o,
     output logic         outcome_valid_o,
     output s2_outcome_t  outcome_o,
-    input  thread_mask_t thread_parked_i,
+    input  thread_mask_t wake_i,
     input  thread_mask_t config_stop_i,
 
     // Holds
@@ -737,6 +737,32 @@ module mkl1_pipe
   logic                           doom_valid;
   thread_id_t                     doom_thread;
 
+  // A request taken while its thread waits for a wake, or in the cycle its
+  // thread's replay is shown, was issued before the core saw that outcome, so
+  // it replays too. The re-issue comes from the cycle after the wake.
+  thread_mask_t                   wait_wake_q;
+  thread_mask_t                   replay_shown_q;
+  logic                           accept_doomed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_wake_q    <= '0;
+      replay_shown_q <= '0;
+    end else begin
+      wait_wake_q    <= wait_wake_q & ~wake_i;
+      replay_shown_q <= '0;
+      if (outcome_valid_o && outcome_o.outcome == OutPark) begin
+        wait_wake_q[outcome_o.thread] <= 1'b1;
+      end
+      if (outcome_valid_o && outcome_o.outcome == OutReplay) begin
+        replay_shown_q[outcome_o.thread] <= 1'b1;
+      end
+    end
+  end
+
+  assign accept_doomed = s0_op.kind == MainCore
+                         && (wait_wake_q[s0_op.core.thread] || replay_shown_q[s0_op.core.thread]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q           <= '0;
@@ -749,7 +775,8 @@ module mkl1_pipe
     end else begin
       s1_q <= s0_op;
       s1_ppn_q <= core_req_ppn_i;
-      s1_doomed_q <= doom_valid && s0_op.kind == MainCore && s0_op.core.thread == doom_thread;
+      s1_doomed_q <= (doom_valid && s0_op.kind == MainCore && s0_op.core.thread == doom_thread)
+                     || accept_doomed;
       s2_q <= s1_q;
       s2_res_q <= s1_res;
       s2_doomed_q <= s1_doomed_q
@@ -800,7 +827,6 @@ module mkl1_pipe
       .line_code_i              (s2_line_code_q),
       .fill_data_i              (fill_data_i),
       .fill_poison_i            (fill_poison_i),
-      .thread_parked_i          (thread_parked_i),
       .config_stop_i            (config_stop_i),
       .sb_full_i                (sb_full_i),
       .sb_empty_i               (sb_empty_i),

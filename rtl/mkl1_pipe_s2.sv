@@ -54,7 +54,6 @@ module mkl1_pipe_s2
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Unit levels
-    input thread_mask_t thread_parked_i,
     input thread_mask_t config_stop_i,
     input thread_mask_t sb_full_i,
     input thread_mask_t sb_empty_i,
@@ -353,7 +352,7 @@ module mkl1_pipe_s2
       // CORE REQUEST
       // -----------------------------------------------------------------------
       MainCore: begin
-        if (doomed_i || (thread_parked_i[thread] && !capture_parked)) begin
+        if (doomed_i) begin
           outcome = OutReplay;
         end else if (config_stop_i[thread]) begin
           outcome = OutPark;

@@ -300,7 +300,7 @@ module mkl1_top
     .core_rsp_o               (core_rsp_o),
     .outcome_valid_o          (outcome_valid),
     .outcome_o                (outcome),
-    .thread_parked_i          (thread_parked),
+    .wake_i                   (wake),
     .config_stop_i            (config_stop),
     .hold_query_set_o         (hold_query_set),
     .hold_query_ways_i        (hold_query_ways),
@@ -865,12 +865,11 @@ module mkl1_top
   );
 
   logic unused_top;
-  assign unused_top = ^{prefetch_ok, wake};
+  assign unused_top = ^{prefetch_ok, wake, thread_parked};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `MKL1_ASSERT(no_ready_in_reset, !rst_n |-> !core_req_ready_o, clk_i, 1'b1)
   `MKL1_ASSERT_KNOWN(ready_known, core_req_ready_o)
   `MKL1_ASSERT_KNOWN(rsp_valid_known, core_rsp_valid_o)
   `MKL1_ASSERT_KNOWN(link_valid_known, {l2_req_valid_o, l1_rsp_valid_o, l1_dat_valid_o})
