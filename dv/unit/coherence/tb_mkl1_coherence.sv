@@ -216,7 +216,7 @@ module tb_mkl1_coherence;
     if (l2_req_valid) begin
       if (home_out[LinkReq] <= 0) fail("request sent without a credit");
       home_out[LinkReq]--;
-      if (!home_hold[LinkReq]) home_owed[LinkReq]++;
+      home_owed[LinkReq]++;
       req_seen.push_back('{l2_req, cyc - 1});
       if (l2_req.op inside {ReqWriteBack, ReqWriteClean})
         announced.push_back('{L1DatWrite, l2_req.line});
@@ -224,7 +224,7 @@ module tb_mkl1_coherence;
     if (l1_rsp_valid) begin
       if (home_out[LinkRsp] <= 0) fail("response sent without a credit");
       home_out[LinkRsp]--;
-      if (!home_hold[LinkRsp]) home_owed[LinkRsp]++;
+      home_owed[LinkRsp]++;
       rsp_seen.push_back('{l1_rsp, cyc - 1});
       if (l1_rsp.op == L1RspSnpResp) begin
         if (!snp_sent_cycle.exists(l1_rsp.line))
@@ -235,7 +235,7 @@ module tb_mkl1_coherence;
     if (l1_dat_valid) begin
       if (home_out[LinkDat] <= 0) fail("data sent without a credit");
       home_out[LinkDat]--;
-      if (!home_hold[LinkDat]) home_owed[LinkDat]++;
+      home_owed[LinkDat]++;
       if (announced.size() == 0) begin
         fail("data beat with no announcement");
       end else if (l1_dat.op != announced[0].op || l1_dat.line != announced[0].line) begin
@@ -391,6 +391,23 @@ module tb_mkl1_coherence;
     return 1'b0;
   endfunction
 
+  // Answers the passes decided, for the random phase's checker
+  // Once its WbAck is sent a buffer may free at any time, so a snoop answered
+  // from it may come with or without the data.
+  typedef struct {
+    mesi_e final_state;
+    bit follows;
+    bit either;
+    line_data_t data;
+  } answer_t;
+  answer_t expected[line_addr_t];
+  bit trace = $test$plusargs("trace");
+  int wbb_answers;  // snoops answered with write-back buffer data
+  int raced_evictions;  // data passes that found the line moved to a buffer
+  bit wbb_has[line_addr_t];  // evicted data not yet given to a snoop
+  bit wbb_acked[line_addr_t];  // its WbAck has been sent
+  line_data_t wbb_data[line_addr_t];
+
   task automatic snoop_pass(input snp_req_t snp, input bit data_pass, input wbb_match_t match);
     snp_result_t result;
     mesi_e state;
@@ -415,6 +432,7 @@ module tb_mkl1_coherence;
       result.old_state = state;
       result.final_state = snp.op == SnpShared ? MesiS : MesiI;
       result.dirty = state == MesiM;
+      expected[snp.line] = '{result.final_state, result.dirty, 1'b0, lines[snp.line].data};
       snp_line_data   <= lines[snp.line].data;
       snp_line_poison <= '0;
       lines[snp.line].mesi = result.final_state;
@@ -426,12 +444,34 @@ module tb_mkl1_coherence;
     end else if (match.hit && match.state == WbbWbA) begin
       result.action = SnpActFromWbb;
       result.wbb = match.wbb;
+      expected[snp.line] = '{
+          MesiI,
+          wbb_has[snp.line],
+          wbb_has[snp.line] && wbb_acked.exists(snp.line),
+          wbb_data[snp.line]
+      };
+      if (data_pass) raced_evictions++;
+      if (wbb_has[snp.line]) wbb_answers++;
+      wbb_has[snp.line] = 1'b0;
     end else begin
       result.action = SnpActAnswered;
       result.final_state = MesiI;
+      expected[snp.line] = '{MesiI, 1'b0, 1'b0, '0};
     end
     snp_result_valid <= 1'b1;
     snp_result <= result;
+    if (trace)
+      $display(
+          "TRACE %0d pass %0d entry %0d line %h %s action %s final %s dirty %0d",
+          cyc,
+          data_pass,
+          snp.entry,
+          snp.line,
+          snp.op.name(),
+          result.action.name(),
+          result.final_state.name(),
+          result.dirty
+      );
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -488,6 +528,11 @@ module tb_mkl1_coherence;
             done.line  = line;
             done.dirty = lines[line].mesi == MesiM;
             done.data  = lines[line].data;
+            if (done.dirty && !s1.evict.keep) begin
+              wbb_has[line] = 1'b1;
+              wbb_acked.delete(line);
+              wbb_data[line] = lines[line].data;
+            end
             if (s1.evict.keep && lines[line].mesi == MesiM) begin
               lines[line].mark = 1'b1;
             end else if (!s1.evict.keep) begin
@@ -626,10 +671,7 @@ module tb_mkl1_coherence;
   endtask
 
   task automatic victim_evict(line_addr_t line, mshr_idx_t mshr);
-    evict_req_valid <= 1'b1;
-    evict_req <= '{EvictVictim, {1'b0, mshr}, set_of(line), lines[line].way, line, 1'b0};
-    do @(posedge clk); while (!evict_req_ready);
-    evict_req_valid <= 1'b0;
+    victim_q.push_back('{EvictVictim, {1'b0, mshr}, set_of(line), lines[line].way, line, 1'b0});
   endtask
 
   task automatic sweep_clean(line_addr_t line);
@@ -644,8 +686,9 @@ module tb_mkl1_coherence;
   // ---------------------------------------------------------------------------
   function automatic line_data_t pattern(line_addr_t line, int salt);
     line_data_t data;
-    for (int w = 0; w < WordsPerLine; w++)
-    data[w*64+:64] = {line[31:0] ^ 32'(salt), 32'(w) * 32'h0101_0101};
+    for (int w = 0; w < WordsPerLine; w++) begin
+      data[w*64+:64] = ({22'h0, line} * 64'h9e37_79b9_7f4a_7c15) ^ (64'(salt) << 40) ^ (64'(w) << 56);
+    end
     return data;
   endfunction
 
@@ -980,6 +1023,16 @@ module tb_mkl1_coherence;
     wait_cycles(6);
     if (!wbb_freed_seen[0]) fail("write-back buffer 0 not freed by its WbAck");
 
+    // A victim that is no longer dirty at its read is dropped silently
+    place(42'h400a, MesiE, 3'd5);
+    wbb_freed_seen = '0;
+    victim_evict(42'h400a, 4'd10);
+    wait_cycles(12);
+    if (evict_done_count != 2) fail("no evict_req_done for the clean victim");
+    if (wbb_freed_seen == '0) fail("clean victim's buffer not freed");
+    if (req_seen.size() != 0 || dat_seen.size() != 0) fail("clean victim written back");
+    if (lines[42'h400a].mesi != MesiI) fail("clean victim still in the array");
+
     // WriteClean keeps the line; a snoop meanwhile is answered from the array
     place(w, MesiM, 3'd3);
     clean_acks = 0;
@@ -1077,7 +1130,6 @@ module tb_mkl1_coherence;
     wait_cycles(20);
     if (req_ready || req_seen.size() != spent) fail("request sent without credit");
     home_hold[LinkReq] = 1'b0;
-    home_owed[LinkReq] += spent;
     for (int k = 0; k < spent; k++)
       expect_request("starved requests", ReqReadShared, 42'h7100 + 42'(k), txn_id_t'(k));
     expect_request("request after starvation", ReqReadUnique, 42'h7200, txn_id_t'(4'd9));
@@ -1093,7 +1145,6 @@ module tb_mkl1_coherence;
     wait_cycles(20);
     if (rsp_seen.size() != 0) fail("response sent without credit");
     home_hold[LinkRsp] = 1'b0;
-    home_owed[LinkRsp] += spent;
     expect_answer("response after starvation", s0, MesiI, 1'b0, '0, 400, 1'b1);
 
     // Data link toward the L2: two dirty snoops use the four beats
@@ -1109,9 +1160,42 @@ module tb_mkl1_coherence;
     wait_cycles(20);
     if (dat_seen.size() != 0) fail("data sent without credit");
     home_hold[LinkDat] = 1'b0;
-    home_owed[LinkDat] += 4;
     expect_answer("data after starvation", s3l, MesiS, 1'b1, pattern(s3l, 7), 400, 1'b1);
     wait_idle();
+
+    // A WbAck that overtakes its data: the buffer stays busy until the data is out
+    begin
+      line_addr_t e0 = 42'h7601, e1 = 42'h7602, e2 = 42'h7603;
+      txn_id_t txn;
+      home_hold[LinkDat] = 1'b1;
+      place(e0, MesiM, 3'd1);
+      place(e1, MesiM, 3'd2);
+      place(e2, MesiM, 3'd3);
+      spent = home_out[LinkDat];
+      if (spent != 4) fail($sformatf("data credits held by the cache: %0d, expected 4", spent));
+      victim_evict(e0, 4'd1);
+      victim_evict(e1, 4'd2);
+      expect_request("write-back 0", ReqWriteBack, e0, txn_id_t'({1'b1, 4'd0}));
+      expect_request("write-back 1", ReqWriteBack, e1, txn_id_t'({1'b1, 4'd1}));
+      expect_write_data("write-back 0 data", e0, pattern(e0, 7));
+      expect_write_data("write-back 1 data", e1, pattern(e1, 7));
+      victim_evict(e2, 4'd3);
+      while (req_seen.size() == 0) @(posedge clk);
+      txn = req_seen[0].msg.txn;
+      expect_request("write-back 2", ReqWriteBack, e2, txn);
+      rsp_out_q.push_back('{RspWbAck, txn});
+      wbb_freed_seen = '0;
+      wait_cycles(20);
+      if (wbb_freed_seen[txn[WbbIdxWidth-1:0]])
+        fail("write-back buffer freed before its data left");
+      home_hold[LinkDat] = 1'b0;
+      expect_write_data("write-back 2 data", e2, pattern(e2, 7));
+      wait_cycles(4);
+      if (!wbb_freed_seen[txn[WbbIdxWidth-1:0]])
+        fail("write-back buffer not freed after its data left");
+      for (int w = 0; w < 2; w++) rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'(w)})});
+      wait_idle();
+    end
 
     // Snoop link into the cache: a full table returns no credit
     pipe_on <= 1'b0;
@@ -1165,7 +1249,6 @@ module tb_mkl1_coherence;
     announced.delete();
     dat_in_message = 1'b0;
     snp_sent_cycle.delete();
-    evict_req_valid <= 1'b0;
     sweep_req_valid <= 1'b0;
     wait_cycles(4);
     check_quiet_outputs("in reset");
@@ -1196,6 +1279,185 @@ module tb_mkl1_coherence;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RANDOM PHASE
+  // ---------------------------------------------------------------------------
+  // Snoops, evictions, holds and state changes on a few lines under random
+  // pipeline and credit backpressure. Each answer is checked against what the
+  // pipeline model decided for its pass.
+  bit random_mode;
+  int random_answers, random_write_backs;
+  evict_req_t victim_q[$];
+  txn_id_t wb_txn[line_addr_t];
+  int ack_delay[line_addr_t];
+
+  always @(posedge clk) begin
+    if (evict_req_valid && evict_req_ready) void'(victim_q.pop_front());
+    if (!rst_n) victim_q.delete();
+    evict_req_valid <= victim_q.size() > 0;
+    if (victim_q.size() > 0) evict_req <= victim_q[0];
+  end
+
+  always @(posedge clk) begin
+    if (random_mode) begin
+      pipe_on <= $urandom_range(9) < 7;
+      for (int k = 0; k < 3; k++) home_hold[k] = $urandom_range(9) < 2;
+      send_hold_snp <= $urandom_range(9) < 2;
+
+      // Answers
+      while (rsp_seen.size() > 0) begin
+        rsp_seen_t r;
+        r = rsp_seen.pop_front();
+        if (r.msg.op == L1RspSnpResp) begin
+          if (!expected.exists(r.msg.line)) begin
+            fail($sformatf("random: SnpResp %h with no decided answer", r.msg.line));
+          end else if (r.msg.final_state != expected[r.msg.line].final_state
+                       || (r.msg.data_follows != expected[r.msg.line].follows
+                           && !expected[r.msg.line].either)
+                       || r.msg.dirty != r.msg.data_follows) begin
+            fail($sformatf(
+                 "random: SnpResp %h final %s follows %0d, expected %s %0d",
+                 r.msg.line,
+                 r.msg.final_state.name(),
+                 r.msg.data_follows,
+                 expected[r.msg.line].final_state.name(),
+                 expected[r.msg.line].follows
+                 ));
+          end
+          if (!r.msg.data_follows) begin
+            expected.delete(r.msg.line);
+            snp_sent_cycle.delete(r.msg.line);
+            random_answers++;
+          end
+        end else begin
+          fail("random: unexpected CompAck");
+        end
+      end
+      while (dat_seen.size() > 0) begin
+        dat_msg_t d;
+        d = dat_seen.pop_front();
+        if (d.op == L1DatSnoop) begin
+          if (!expected.exists(d.line) || d.data != expected[d.line].data)
+            fail($sformatf("random: snoop data of %h wrong", d.line));
+          expected.delete(d.line);
+          snp_sent_cycle.delete(d.line);
+          random_answers++;
+        end else begin
+          if (!wb_txn.exists(d.line))
+            fail($sformatf("random: write data %h with no request", d.line));
+          else if (d.data != wbb_data[d.line])
+            fail($sformatf("random: write data of %h wrong", d.line));
+          ack_delay[d.line] = $urandom_range(8);
+          random_write_backs++;
+        end
+      end
+      while (req_seen.size() > 0) begin
+        req_seen_t q;
+        q = req_seen.pop_front();
+        if (q.msg.op != ReqWriteBack) fail("random: unexpected request");
+        wb_txn[q.msg.line] = q.msg.txn;
+      end
+
+      // Acknowledge write-backs after their data
+      foreach (ack_delay[line]) begin
+        if (ack_delay[line] == 0) begin
+          rsp_out_q.push_back('{RspWbAck, wb_txn[line]});
+          wbb_acked[line] = 1'b1;
+          wb_txn.delete(line);
+          ack_delay.delete(line);
+        end else begin
+          ack_delay[line]--;
+        end
+      end
+    end
+  end
+
+  // Random lines sit in distinct sets, each in the way of its index
+  function automatic line_addr_t pool_line(int k);
+    return 42'h9000 + 42'(k) * 42'h41;
+  endfunction
+
+  function automatic bit snoop_outstanding(line_addr_t line);
+    foreach (snp_out_q[k]) if (snp_out_q[k].line == line) return 1'b1;
+    return snp_sent_cycle.exists(line);
+  endfunction
+
+  function automatic bit in_write_back(line_addr_t line);
+    foreach (victim_q[k]) if (victim_q[k].line == line) return 1'b1;
+    for (int w = 0; w < MaxWbb; w++) begin
+      if (dut.u_fill_evict.wb_state_q[w] != 0 && dut.u_fill_evict.wb_line_q[w] == line) return 1'b1;
+    end
+    return wb_txn.exists(line);
+  endfunction
+
+  task automatic test_random(int steps);
+    line_addr_t line;
+    mesi_e states[4] = '{MesiI, MesiS, MesiE, MesiM};
+    $display("-- random snoops, evictions and holds under backpressure");
+    for (int k = 0; k < 8; k++) place(pool_line(k), MesiM, 3'(k));
+    random_answers = 0;
+    wbb_answers = 0;
+    raced_evictions = 0;
+    random_write_backs = 0;
+    clear_seen("before random");
+    random_mode = 1'b1;
+    for (int step = 0; step < steps; step++) begin
+      int k;
+      wait_cycles($urandom_range(3));
+      k = $urandom_range(7);
+      line = pool_line(k);
+      unique case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3, 4: begin
+          if (!snoop_outstanding(line)) snoop(line, $urandom_range(1) ? SnpUnique : SnpShared);
+        end
+        5, 6: begin
+          if (lines[line].mesi == MesiM && !in_write_back(line))
+            victim_q.push_back('{EvictVictim, 5'(k), set_of(line), lines[line].way, line, 1'b0});
+        end
+        7, 8: begin
+          if (!snoop_outstanding(line) && !in_write_back(line) && !held_lines.exists(line))
+            lines[line] = '{states[$urandom_range(3)], 1'b0, 3'(k), pattern(line, step)};
+        end
+        default: begin
+          bit waiting;
+          waiting = 1'b0;
+          for (int i = 0; i < SnoopEntries; i++)
+          if (snp_wait_valid[i] && snp_wait_line[i] == line) waiting = 1'b1;
+          if (!waiting && !held_lines.exists(line)) begin
+            hold_left[line]  = $urandom_range(16, 4);
+            held_lines[line] = 1'b1;
+          end
+        end
+      endcase
+    end
+    // Drain
+    begin
+      longint unsigned start;
+      start = cyc;
+      while (snp_out_q.size() != 0 || snp_sent_cycle.num() != 0 || victim_q.size() != 0
+             || wb_txn.num() != 0 || rsp_out_q.size() != 0 || dut.u_fill_evict.wb_state_q != '0) begin
+        if (cyc - start > 3000) begin
+          fail($sformatf("random: did not drain (%0d snoops open)", snp_sent_cycle.num()));
+          break;
+        end
+        @(posedge clk);
+      end
+    end
+    random_mode = 1'b0;
+    pipe_on <= 1'b1;
+    home_hold = '{0, 0, 0};
+    send_hold_snp <= 1'b0;
+    wait_cycles(10);
+    $display(
+        "random: %0d snoops answered, %0d write-backs, %0d answers from a buffer, %0d evictions raced a data pass",
+        random_answers, random_write_backs, wbb_answers, raced_evictions);
+    if (random_answers < steps / 4) fail("random: too few snoops answered");
+    clear_seen("random");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -1203,10 +1465,10 @@ module tb_mkl1_coherence;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     l2_active = 1'b0;
-    evict_req_valid = 1'b0;
     sweep_req_valid = 1'b0;
     mshr_info = '0;
     pipe_on = 1'b1;
+    random_mode = 1'b0;
     fill_on = 1'b1;
     send_hold_snp = 1'b0;
     home_hold = '{0, 0, 0};
@@ -1221,6 +1483,7 @@ module tb_mkl1_coherence;
     test_fill_buffers();
     test_wait_install();
     test_starvation();
+    test_random(600);
     test_reset_mid_traffic();
 
     if (errors == 0) $display("PASS");
