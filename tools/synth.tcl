@@ -52,7 +52,6 @@ report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 20 > $out_dir/paths.txt
-report_checks -unconstrained -format end > $out_dir/unconstrained.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/design_rules.txt
 
 puts "synthesis of $top"
