@@ -95,7 +95,11 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if number > len(lines) or lines[number - 1].strip() != old:
-    sys.exit(1)
+    # edits above the line move it; it is gone only if its text is not there once
+    places = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+    if len(places) != 1:
+        sys.exit(1)
+    number = places[0]
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 EOF
