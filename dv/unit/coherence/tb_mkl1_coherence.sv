@@ -401,6 +401,9 @@ module tb_mkl1_coherence;
     line_data_t data;
   } answer_t;
   answer_t expected[line_addr_t];
+  line_poison_t poison_of[line_addr_t];  // poisoned words of a line
+  bit locked_lines[line_addr_t];  // a read-modify-write holds a word of the line
+  int rmw_retries;
   bit trace = $test$plusargs("trace");
   int wbb_answers;  // snoops answered with write-back buffer data
   int raced_evictions;  // data passes that found the line moved to a buffer
@@ -416,7 +419,10 @@ module tb_mkl1_coherence;
     result.data_pass = data_pass;
     state = lines.exists(snp.line) ? lines[snp.line].mesi : MesiI;
     line_removed_valid <= 1'b0;
-    if (held_lines.exists(snp.line)) begin
+    if (locked_lines.exists(snp.line)) begin
+      result.action = SnpActWaitRmw;
+      rmw_retries++;
+    end else if (held_lines.exists(snp.line)) begin
       result.action = SnpActWaitHold;
       result.way = lines[snp.line].way;
     end else if (is_pending(snp.line)) begin
@@ -434,7 +440,7 @@ module tb_mkl1_coherence;
       result.dirty = state == MesiM;
       expected[snp.line] = '{result.final_state, result.dirty, 1'b0, lines[snp.line].data};
       snp_line_data   <= lines[snp.line].data;
-      snp_line_poison <= '0;
+      snp_line_poison <= poison_of.exists(snp.line) ? poison_of[snp.line] : '0;
       lines[snp.line].mesi = result.final_state;
       lines[snp.line].mark = 1'b0;
       if (state inside {MesiE, MesiM} || result.final_state == MesiI) begin
@@ -507,6 +513,7 @@ module tb_mkl1_coherence;
           };
           if (s1.fill.with_data) begin
             lines[s1.fill.line] = '{s1.fill.grant, 1'b0, s1.fill.way, fill_data};
+            poison_of[s1.fill.line] = fill_poison;
             foreach (pending_install[k]) begin
               if (pending_install[k] == s1.fill.line) begin
                 pending_install.delete(k);
@@ -525,9 +532,10 @@ module tb_mkl1_coherence;
           done = '0;
           done.wbb = s1.evict.wbb;
           if (line_at(s1.evict.set, s1.evict.way, line)) begin
-            done.line  = line;
-            done.dirty = lines[line].mesi == MesiM;
-            done.data  = lines[line].data;
+            done.line   = line;
+            done.dirty  = lines[line].mesi == MesiM;
+            done.data   = lines[line].data;
+            done.poison = poison_of.exists(line) ? poison_of[line] : '0;
             if (done.dirty && !s1.evict.keep) begin
               wbb_has[line] = 1'b1;
               wbb_acked.delete(line);
@@ -708,6 +716,8 @@ module tb_mkl1_coherence;
   endtask
 
   // Wait for the SnpResp of a line and check it and its data
+  line_poison_t last_poison;
+
   task automatic expect_answer(string name, line_addr_t line, mesi_e final_state, bit follows,
                                line_data_t data, int limit, bit data_limit = 1'b0);
     int found;
@@ -758,6 +768,7 @@ module tb_mkl1_coherence;
         end
       end
       if (dat_seen[found].data != data) fail($sformatf("%s: snoop data of %h wrong", name, line));
+      last_poison = dat_seen[found].poison;
       if (dat_seen[found].cycle - snp_sent_cycle[line] > limit)
         fail($sformatf(
              "%s: data started after %0d cycles", name, dat_seen[found].cycle - snp_sent_cycle[line]
@@ -1278,6 +1289,75 @@ module tb_mkl1_coherence;
     clear_seen("reset");
   endtask
 
+  task automatic test_poison_and_locks();
+    line_addr_t p0 = 42'ha001, p1 = 42'ha002, p2 = 42'ha003, r0 = 42'ha004;
+    $display("-- poison on both data links and snoops behind a word lock");
+    // Snoop data and write-back data carry the poison of each word
+    place(p0, MesiM, 3'd1);
+    poison_of[p0] = 8'b1000_0101;
+    snoop(p0, SnpShared);
+    expect_answer("poisoned snoop data", p0, MesiS, 1'b1, pattern(p0, 7), DirtyLimit);
+    if (last_poison != 8'b1000_0101) fail($sformatf("snoop data poison %b", last_poison));
+    place(p1, MesiM, 3'd2);
+    poison_of[p1] = 8'b0110_0000;
+    victim_evict(p1, 4'd11);
+    expect_request("poisoned write-back", ReqWriteBack, p1, txn_id_t'({1'b1, 4'd0}));
+    while (dat_seen.size() == 0) @(posedge clk);
+    if (dat_seen[0].poison != 8'b0110_0000)
+      fail($sformatf("write-back poison %b", dat_seen[0].poison));
+    expect_write_data("poisoned write-back data", p1, pattern(p1, 7));
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    // CompData poison reaches the install
+    mshr_info[12] <= '{1'b1, MshrIsD, p2, 3'd4, 1'b0};
+    wait_cycles(1);
+    dat_out_q.push_back('{txn_id_t'(4'd12), MesiE, 1'b0, 4'b0011, pattern(p2, 9) [255:0]});
+    dat_out_q.push_back('{txn_id_t'(4'd12), MesiE, 1'b1, 4'b1000, pattern(p2, 9) [511:256]});
+    expect_comp_ack("poisoned fill", 4'd12, p2);
+    if (poison_of[p2] != 8'b1000_0011) fail($sformatf("fill poison %b", poison_of[p2]));
+    // A word lock makes the pass come back until it is released
+    place(r0, MesiM, 3'd5);
+    locked_lines[r0] = 1'b1;
+    rmw_retries = 0;
+    snoop(r0, SnpUnique);
+    wait_cycles(10);
+    locked_lines.delete(r0);
+    expect_answer("snoop behind a word lock", r0, MesiI, 1'b1, pattern(r0, 7), 400, 1'b1);
+    if (rmw_retries < 2) fail("the locked pass was not retried");
+    wait_idle();
+    clear_seen("poison and locks");
+  endtask
+
+  // A WriteBack and a SnpResp with data leave in one cycle: the request's
+  // data goes first, which the home's order check confirms.
+  task automatic test_same_cycle_announce();
+    line_addr_t v = 42'hb001, d = 42'hb002;
+    int spent;
+    $display("-- a WriteBack and a dirty SnpResp announced in one cycle");
+    home_hold[LinkReq] = 1'b1;
+    home_hold[LinkRsp] = 1'b1;
+    spent = home_out[LinkReq];
+    for (int k = 0; k < spent; k++) mshr_request(ReqReadShared, 42'hb100 + 42'(k), 4'(k));
+    spent = home_out[LinkRsp];
+    for (int k = 0; k < spent; k++) snoop(42'hb200 + 42'(k), SnpUnique);
+    wait_cycles(20);
+    place(v, MesiM, 3'd1);
+    place(d, MesiM, 3'd2);
+    victim_evict(v, 4'd13);
+    snoop(d, SnpUnique);
+    wait_cycles(20);
+    home_hold[LinkReq] = 1'b0;
+    home_hold[LinkRsp] = 1'b0;
+    for (int k = 0; k < spent; k++)
+      expect_answer("spent response", 42'hb200 + 42'(k), MesiI, 1'b0, '0, 400, 1'b1);
+    expect_answer("dirty answer beside a WriteBack", d, MesiI, 1'b1, pattern(d, 7), 400, 1'b1);
+    while (req_seen.size() > 0 && req_seen[0].msg.op == ReqReadShared) void'(req_seen.pop_front());
+    expect_request("WriteBack beside a snoop", ReqWriteBack, v, txn_id_t'({1'b1, 4'd0}));
+    expect_write_data("WriteBack data beside a snoop", v, pattern(v, 7));
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    wait_idle();
+    clear_seen("same cycle");
+  endtask
+
   // ---------------------------------------------------------------------------
   // RANDOM PHASE
   // ---------------------------------------------------------------------------
@@ -1483,6 +1563,8 @@ module tb_mkl1_coherence;
     test_fill_buffers();
     test_wait_install();
     test_starvation();
+    test_poison_and_locks();
+    test_same_cycle_announce();
     test_random(600);
     test_reset_mid_traffic();
 
