@@ -53,7 +53,6 @@ module mkl1_miss_queue
 
   localparam int unsigned NumEntries = NumThreads * MqDepth;
   localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
-  localparam int unsigned EntryIdxWidth = $clog2(NumEntries);
 
   // ---------------------------------------------------------------------------
   // BUILD CHECKS
@@ -162,71 +161,102 @@ module mkl1_miss_queue
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned e = 0; e < MqDepth; e++) begin
-        slot_write[t*MqDepth+e] = arrive_take && miss_i.thread == thread_id_t'(t)
+        slot_write[t*MqDepth+e] = miss_valid_i && miss_i.thread == thread_id_t'(t)
             && free_slot[t][e];
       end
     end
   end
 
+  // Every field but valid and pending is written whether or not the miss
+  // joins another, so the line compare reaches only those two bits. A
+  // follower's way, victim and wait fields are never read.
   always_comb begin
-    new_entry = '0;
-    new_entry.valid = 1'b1;
+    new_entry.valid = arrive_take;
+    new_entry.pending = !arrive_follower;
     new_entry.kind = miss_i.kind;
     new_entry.line = miss_i.line;
-    if (!arrive_follower) begin
-      new_entry.pending = 1'b1;
-      new_entry.way = miss_i.way;
-      new_entry.upgrade = miss_i.upgrade;
-      new_entry.victim_dirty = miss_i.victim_dirty && !miss_i.upgrade;
-      new_entry.victim_line = miss_i.victim_line;
-      new_entry.wbb_wait = miss_i.wbb_wait && !wbb_free_i[miss_i.wbb] && !wbb_free_q[miss_i.wbb];
-      new_entry.wbb = miss_i.wbb;
-      new_entry.own = is_unique_miss(miss_i.kind);
+    new_entry.way = miss_i.way;
+    new_entry.upgrade = miss_i.upgrade;
+    new_entry.victim_dirty = miss_i.victim_dirty && !miss_i.upgrade;
+    new_entry.victim_line = miss_i.victim_line;
+    new_entry.wbb_wait = miss_i.wbb_wait && !wbb_free_i[miss_i.wbb] && !wbb_free_q[miss_i.wbb];
+    new_entry.wbb = miss_i.wbb;
+    new_entry.own = is_unique_miss(miss_i.kind);
+  end
+
+  // A removal or a joining store in this cycle is applied to a primary here,
+  // so an entry granted in the same cycle hands the MSHR its updated state.
+  logic [NumEntries-1:0] upgrade_now;
+  logic [NumEntries-1:0] own_now;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      upgrade_now[n] = entry_q[n].upgrade && !(line_removed_valid_i && entry_q[n].pending
+          && entry_q[n].line == line_removed_i.line);
+      own_now[n] = entry_q[n].own || (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind));
     end
   end
 
   // ---------------------------------------------------------------------------
   // ALLOCATION SELECT
   // ---------------------------------------------------------------------------
-  logic [NumThreads-1:0][MqDepth-1:0] class_cand;
+  logic [NumThreads-1:0][MqDepth-1:0] demand_cand;
+  logic [NumThreads-1:0][MqDepth-1:0] own_cand;
+  logic [NumThreads-1:0][MqDepth-1:0] prefetch_cand;
+  logic [NumThreads-1:0][MqDepth-1:0] demand_oldest;
+  logic [NumThreads-1:0][MqDepth-1:0] own_oldest;
+  logic [NumThreads-1:0][MqDepth-1:0] prefetch_oldest;
   logic [NumThreads-1:0] has_demand;
   logic [NumThreads-1:0] has_own;
   logic [NumThreads-1:0] has_prefetch;
   logic [NumThreads-1:0] thread_req;
   logic [NumThreads-1:0] thread_masked;
   logic [NumThreads-1:0] thread_grant;
-  class_e pick_class;
   logic [NumEntries-1:0] pick;
-  logic [EntryIdxWidth-1:0] pick_index;
   logic alloc_fire;
 
+  // The oldest entry of every class in every thread is found in parallel
+  // with the class and thread choice, which keeps the grant path short.
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      has_demand[t] = 1'b0;
-      has_own[t] = 1'b0;
-      has_prefetch[t] = 1'b0;
       for (int unsigned e = 0; e < MqDepth; e++) begin
-        if (entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
-            && !entry_q[t*MqDepth+e].wbb_wait) begin
-          unique case (class_of(
-              entry_q[t*MqDepth+e].kind
-          ))
-            ClassDemand: has_demand[t] = 1'b1;
-            ClassOwn: has_own[t] = 1'b1;
-            default: has_prefetch[t] = 1'b1;
-          endcase
+        logic eligible;
+        eligible = entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
+            && !entry_q[t*MqDepth+e].wbb_wait;
+        demand_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassDemand;
+        own_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassOwn;
+        prefetch_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassPrefetch;
+      end
+      has_demand[t] = |demand_cand[t];
+      has_own[t] = |own_cand[t];
+      has_prefetch[t] = |prefetch_cand[t];
+    end
+
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        logic demand_younger;
+        logic own_younger;
+        logic prefetch_younger;
+        demand_younger = 1'b0;
+        own_younger = 1'b0;
+        prefetch_younger = 1'b0;
+        for (int unsigned j = 0; j < MqDepth; j++) begin
+          demand_younger |= demand_cand[t][j] && older_q[t][j][e];
+          own_younger |= own_cand[t][j] && older_q[t][j][e];
+          prefetch_younger |= prefetch_cand[t][j] && older_q[t][j][e];
         end
+        demand_oldest[t][e] = demand_cand[t][e] && !demand_younger;
+        own_oldest[t][e] = own_cand[t][e] && !own_younger;
+        prefetch_oldest[t][e] = prefetch_cand[t][e] && !prefetch_younger;
       end
     end
 
+    // demand before ownership before prefetch
     if (|has_demand) begin
-      pick_class = ClassDemand;
       thread_req = has_demand;
     end else if (|has_own) begin
-      pick_class = ClassOwn;
       thread_req = has_own;
     end else begin
-      pick_class = ClassPrefetch;
       thread_req = has_prefetch;
     end
 
@@ -238,41 +268,37 @@ module mkl1_miss_queue
       thread_grant = thread_req & (~thread_req + 1'b1);
     end
 
-    // oldest entry of the chosen class within each thread
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned e = 0; e < MqDepth; e++) begin
-        class_cand[t][e] = entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
-            && !entry_q[t*MqDepth+e].wbb_wait && class_of(entry_q[t*MqDepth+e].kind) == pick_class;
-      end
-    end
-    for (int unsigned t = 0; t < NumThreads; t++) begin
-      for (int unsigned e = 0; e < MqDepth; e++) begin
-        logic younger;
-        younger = 1'b0;
-        for (int unsigned j = 0; j < MqDepth; j++) begin
-          younger |= class_cand[t][j] && older_q[t][j][e];
+        if (|has_demand) begin
+          pick[t*MqDepth+e] = thread_grant[t] && demand_oldest[t][e];
+        end else if (|has_own) begin
+          pick[t*MqDepth+e] = thread_grant[t] && own_oldest[t][e];
+        end else begin
+          pick[t*MqDepth+e] = thread_grant[t] && prefetch_oldest[t][e];
         end
-        pick[t*MqDepth+e] = thread_grant[t] && class_cand[t][e] && !younger;
       end
     end
   end
 
   always_comb begin
-    pick_index = '0;
+    logic [$bits(miss_kind_e)-1:0] kind_bits;
+    kind_bits = '0;
+    alloc_o = '0;
+    alloc_own_o = 1'b0;
     for (int unsigned n = 0; n < NumEntries; n++) begin
       if (pick[n]) begin
-        pick_index = EntryIdxWidth'(n);
+        kind_bits |= entry_q[n].kind;
+        alloc_o.thread |= thread_id_t'(n / MqDepth);
+        alloc_o.line |= entry_q[n].line;
+        alloc_o.way |= entry_q[n].way;
+        alloc_o.upgrade |= upgrade_now[n];
+        alloc_o.victim_dirty |= entry_q[n].victim_dirty;
+        alloc_o.victim_line |= entry_q[n].victim_line;
+        alloc_own_o |= own_now[n];
       end
     end
-    alloc_o = '0;
-    alloc_o.thread = thread_id_t'(32'(pick_index) / MqDepth);
-    alloc_o.kind = entry_q[pick_index].kind;
-    alloc_o.line = entry_q[pick_index].line;
-    alloc_o.way = entry_q[pick_index].way;
-    alloc_o.upgrade = entry_q[pick_index].upgrade;
-    alloc_o.victim_dirty = entry_q[pick_index].victim_dirty;
-    alloc_o.victim_line = entry_q[pick_index].victim_line;
-    alloc_own_o = entry_q[pick_index].own;
+    alloc_o.kind = miss_kind_e'(kind_bits);
   end
 
   assign alloc_valid_o = |thread_req;
@@ -315,13 +341,8 @@ module mkl1_miss_queue
       if (entry_q[n].wbb_wait && wbb_free_i[entry_q[n].wbb]) begin
         entry_d[n].wbb_wait = 1'b0;
       end
-      if (line_removed_valid_i && entry_q[n].pending && entry_q[n].upgrade
-          && entry_q[n].line == line_removed_i.line) begin
-        entry_d[n].upgrade = 1'b0;
-      end
-      if (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind)) begin
-        entry_d[n].own = 1'b1;
-      end
+      entry_d[n].upgrade = upgrade_now[n];
+      entry_d[n].own = own_now[n];
       if (pick[n] && alloc_ready_i) begin
         entry_d[n].pending = 1'b0;
       end

@@ -156,17 +156,14 @@ module mkl1_mshr
   assign alloc_ready_o = |free;
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
 
-  // An arrival or removal in the allocation cycle is not yet in the queue
-  // entry that was selected, so it is applied here.
   always_comb begin
     new_mshr = '0;
     new_mshr.valid = 1'b1;
     new_mshr.line = alloc_i.line;
     new_mshr.way = alloc_i.way;
-    new_mshr.present = alloc_i.upgrade
-        && !(line_removed_valid_i && line_removed_i.line == alloc_i.line);
-    new_mshr.own = alloc_own_i || alloc_i.upgrade || (arrive_unique && miss_i.line == alloc_i.line);
-    new_mshr.victim = alloc_i.victim_dirty && !alloc_i.upgrade;
+    new_mshr.present = alloc_i.upgrade;
+    new_mshr.own = alloc_own_i || alloc_i.upgrade;
+    new_mshr.victim = alloc_i.victim_dirty;
     new_mshr.victim_line = alloc_i.victim_line;
   end
 
