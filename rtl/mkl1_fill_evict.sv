@@ -503,7 +503,7 @@ module mkl1_fill_evict
   always_comb begin
     for (int w = 0; w < MaxWbb; w++) begin
       wb_ending[w] = wb_state_q[w] == WbLoaded && wb_acked_q[w] && wb_dat_sent_q[w]
-                     && !wb_pinned_q[w] && !(wbb_take_valid_i && wbb_query_idx_i == wbb_idx_t'(w));
+                     && !wb_pinned_q[w];
       wb_wants_ack[w] = wb_ending[w] && wb_keep_q[w] && !wb_removed_d[w];
     end
     ca_found = 1'b0;
@@ -527,9 +527,12 @@ module mkl1_fill_evict
   // Snoop answers
   wbb_idx_t rsp_wbb;
 
+  // A buffer that ends this cycle has its WbAck, so the home holds the data
+  // and the snoop is answered without it.
   assign wbb_can_give_o = wb_state_q[wbb_query_idx_i] == WbLoaded
                           && !wb_keep_q[wbb_query_idx_i]
                           && !wb_given_q[wbb_query_idx_i]
+                          && !wb_ending[wbb_query_idx_i]
                           && wb_line_q[wbb_query_idx_i] == wbb_query_line_i;
 
   assign rsp_wbb = wbb_idx_t'(rq_head.txn[WbbIdxWidth-1:0]);
