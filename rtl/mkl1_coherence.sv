@@ -374,6 +374,7 @@ module mkl1_coherence
   logic push_wbb, push_snoop;
   dat_order_t push_wbb_entry, push_snoop_entry;
   dat_order_t head;
+  logic       order_bypass;
   logic       beat_q;
   logic       dat_fire;
   logic       dat_last;
@@ -390,8 +391,11 @@ module mkl1_coherence
     push_snoop_entry.entry = snp_idx_t'(srsp.txn[SnoopIdxWidth-1:0]);
   end
 
-  assign head           = order_q[order_head_q];
-  assign dat_send_valid = order_count_q != '0;
+  // With nothing owed, the first beat of snoop data may leave in the cycle its
+  // SnpResp does; the home takes a cycle's response ahead of its data.
+  assign order_bypass   = order_count_q == '0 && push_snoop && !push_wbb;
+  assign head           = order_bypass ? push_snoop_entry : order_q[order_head_q];
+  assign dat_send_valid = order_count_q != '0 || order_bypass;
   assign dat_fire       = dat_send_valid && dat_send_ready;
   assign dat_last       = dat_fire && beat_q;
 
