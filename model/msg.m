@@ -14,7 +14,7 @@ type
   BufferState: enum { NoBuffer, WB_A, WC_A };
   HoldKind: enum { NoHold, FillHold, LRHold };
   Op: enum { Idle, Load, Store, LR, SC };
-  Mode: enum { FreeOps, LRSCLoop };
+  Mode: enum { FreeOps, OneReset, LRSCLoop };
 
   MsgKind: enum {
     ReadShared, ReadUnique, CleanUnique, WriteBack, WriteClean,
@@ -61,6 +61,7 @@ type
     kind: MsgKind;
     snoopWait: array [Cache] of boolean;
     ackWait: boolean;
+    ended: boolean;           -- requester was reset, no grant goes out
   end;
 
 var
@@ -73,6 +74,7 @@ var
   downDatLink: array [Cache] of Link;   -- data, L2 to L1
   latest: Value;                        -- ghost, last write in coherence order
   mode: Mode;
+  resetDone: boolean;
   scFails: 0..FailBound;
 
 -- LINKS
@@ -263,9 +265,22 @@ begin
   SendCtl(snpLink[d], kind);
 end;
 
+procedure Close();
+begin
+  home.busy := false;
+  home.ackWait := false;
+  home.ended := false;
+  undefine home.requester;
+  undefine home.kind;
+end;
+
 procedure Respond();
 var r: Cache;
 begin
+  if home.ended then
+    Close();
+    return;
+  endif;
   r := home.requester;
   switch home.kind
   case ReadShared:
@@ -305,7 +320,7 @@ ruleset c: Cache do
 
   ruleset o: Op do
     rule "issue"
-      mode = FreeOps & o != Idle & cache[c].op = Idle
+      mode != LRSCLoop & o != Idle & cache[c].op = Idle
     ==>
     begin
       cache[c].op := o;
@@ -348,7 +363,7 @@ ruleset c: Cache do
 
   -- Eviction, sweep and maintenance alike, and never a line in SM_A.
   rule "evict"
-    mode = FreeOps & cache[c].state != I & cache[c].mshr = NoMshr &
+    mode != LRSCLoop & cache[c].state != I & cache[c].mshr = NoMshr &
     cache[c].hold = NoHold & (cache[c].state != M | cache[c].buffer = NoBuffer)
   ==>
   begin
@@ -365,7 +380,7 @@ ruleset c: Cache do
   endrule;
 
   rule "clean"
-    mode = FreeOps & cache[c].state = M & cache[c].buffer = NoBuffer
+    mode != LRSCLoop & cache[c].state = M & cache[c].buffer = NoBuffer
   ==>
   begin
     cache[c].buffer := WC_A;
@@ -538,10 +553,69 @@ ruleset c: Cache do
     else
       assert msg.kind = CompAck "unexpected response kind";
       assert home.busy & home.ackWait & home.requester = c "CompAck without a grant";
-      home.busy := false;
-      home.ackWait := false;
-      undefine home.requester;
-      undefine home.kind;
+      Close();
+    endif;
+  endrule;
+
+-- RESET OF ONE CACHE
+
+  -- The home ends the cache's open transaction, drops what is in flight to and
+  -- from it and lists it as holding nothing. Data only this cache held is lost,
+  -- so the ghost value falls back to what the home will serve.
+  rule "reset cache"
+    mode = OneReset & !resetDone
+  ==>
+  var peerOwns: boolean;
+  begin
+    resetDone := true;
+    peerOwns := exists d: Cache do
+      d != c & (cache[d].state != I | home.hasOwner & home.owner = d)
+    endexists;
+
+    cache[c].state := I;
+    undefine cache[c].val;
+    cache[c].cleanPending := false;
+    cache[c].mshr := NoMshr;
+    cache[c].buffer := NoBuffer;
+    undefine cache[c].bufferVal;
+    undefine cache[c].bufferHasData;
+    cache[c].reserved := false;
+    cache[c].hold := NoHold;
+    cache[c].op := Idle;
+    cache[c].lrIntact := false;
+    reqLink[c].count := 0;
+    upRspLink[c].count := 0;
+    snpLink[c].count := 0;
+    downRspLink[c].count := 0;
+    downDatLink[c].count := 0;
+    undefine reqLink[c].slot;
+    undefine upRspLink[c].slot;
+    undefine snpLink[c].slot;
+    undefine downRspLink[c].slot;
+    undefine downDatLink[c].slot;
+
+    home.sharer[c] := false;
+    if home.hasOwner & home.owner = c then
+      home.hasOwner := false;
+      undefine home.owner;
+    endif;
+    if !peerOwns then
+      latest := home.mem;
+    endif;
+    if home.busy then
+      if home.requester = c then
+        if home.ackWait then
+          Close();
+        else
+          home.ended := true;
+        endif;
+      endif;
+      if home.snoopWait[c] then
+        home.snoopWait[c] := false;
+        if SnoopsDone() then
+          Respond();
+        endif;
+      endif;
     endif;
   endrule;
 
@@ -580,18 +654,25 @@ begin
   home.hasOwner := false;
   home.busy := false;
   home.ackWait := false;
+  home.ended := false;
   for c: Cache do
     home.sharer[c] := false;
     home.snoopWait[c] := false;
   endfor;
   latest := 0;
   mode := m;
+  resetDone := false;
   scFails := 0;
 end;
 
 startstate "any operations"
 begin
   Reset(FreeOps);
+end;
+
+startstate "any operations and one reset"
+begin
+  Reset(OneReset);
 end;
 
 startstate "LR/SC loops"

@@ -1,0 +1,1764 @@
+-- Cycle model of the L1 access pipeline and its coherence tables, one set
+
+const
+  LineCount: 2;
+  WayCount: 1;
+  MshrCount: 2;
+  ReqDepth: 3;
+  UpDepth: 2;
+  RspDepth: 2;
+  OpBudget: 2;                    -- new core requests per thread
+  PeerBudget: 2;                  -- peer reads and ownership requests
+  MaintBudget: 1;                 -- maintenance requests
+
+type
+  Thread: scalarset(2);
+  Line: scalarset(LineCount);
+  Way: 0..WayCount-1;
+  MshrId: 0..MshrCount-1;
+  Value: 0..1;
+  LineState: enum { I, S, E, M };
+  CoreOp: enum { Load, Store, LR, SC };
+  MaintKind: enum { Inval, Clean, Parity };
+  MainKind: enum {
+    NoMain, CoreAccess, SnoopLookup, SnoopData, SideForced, FillPass, UpgradePass,
+    EvictRead, CleanRead, OwnLookup, MaintLookup
+  };
+  SideKind: enum { NoSide, Drain, SCWrite };
+  ThreadState: enum { Ready, Retry, InPipe, ParkedFill, ParkedStore };
+  MshrState: enum { Pending, IS_D, IM_D, SM_A };
+  HoldKind: enum { NoHold, FillHold, LRHold };
+  MsgKind: enum {
+    ReadShared, ReadUnique, CleanUnique, WriteBack, WriteClean,
+    SnpShared, SnpUnique, SnpResp, CompAck, Comp, WbAck
+  };
+  UsState: enum { UsNone, UsShared, UsOwner };
+  PeerState: enum { PeerI, PeerS, PeerM };
+  HomeBusy: enum { HomeFree, HomeOurs, HomePeer };
+
+  WayRec: record
+    tag: Line;
+    state: LineState;
+    val: Value;
+    cleanPending: boolean;
+    evicting: boolean;
+    reserved: boolean;
+  end;
+
+  Stage: record
+    kind: MainKind;
+    thread: Thread;
+    op: CoreOp;
+    line: Line;
+    way: Way;
+    maint: MaintKind;
+    mshr: MshrId;
+    data: array [Way] of Value;   -- read in S0
+    expect: Value;                -- ghost, value a load must return
+    hit: boolean;                 -- S1 results from here on
+    hitWay: Way;
+    forward: boolean;
+    forwardVal: Value;
+    side: SideKind;               -- side operation issued with this slot
+    sideThread: Thread;
+    sideWay: Way;
+    sideLine: Line;
+  end;
+
+  StoreEntry: record
+    valid: boolean;
+    line: Line;
+    val: Value;
+    owned: boolean;
+    way: Way;
+    draining: boolean;
+    asked: boolean;               -- an ownership miss is queued or in an MSHR
+  end;
+
+  MissEntry: record
+    valid: boolean;
+    line: Line;
+    unique: boolean;
+    hasWay: boolean;
+    way: Way;
+    upgrade: boolean;             -- the line is here in S, send CleanUnique
+  end;
+
+  ThreadRec: record
+    state: ThreadState;
+    op: CoreOp;
+    line: Line;
+    resValid: boolean;
+    resLine: Line;
+    lrIntact: boolean;            -- ghost
+    captureValid: boolean;
+    capture: Value;
+    captureExpect: Value;         -- ghost
+    sb: StoreEntry;
+    demand: MissEntry;
+    own: MissEntry;
+  end;
+
+  MshrRec: record
+    valid: boolean;
+    line: Line;
+    state: MshrState;
+    unique: boolean;
+    upgradeAfter: boolean;        -- a store joined after ReadShared left
+    way: Way;
+    waiter: array [Thread] of boolean;
+    ownWaiter: array [Thread] of boolean;
+  end;
+
+  HoldRec: record
+    kind: HoldKind;
+    waiter: array [Thread] of boolean;
+    sbWaiter: array [Thread] of boolean;
+    lrThread: Thread;
+  end;
+
+  Msg: record
+    kind: MsgKind;
+    line: Line;
+    state: LineState;
+    hasData: boolean;
+    val: Value;
+  end;
+
+  Fifo: record
+    count: 0..ReqDepth;
+    slot: array [0..ReqDepth-1] of Msg;
+  end;
+
+  HomeLine: record
+    us: UsState;
+    peer: PeerState;
+    mem: Value;
+    busy: HomeBusy;
+    snoopUnique: boolean;
+  end;
+
+var
+  way: array [Way] of WayRec;
+  stage: array [0..2] of Stage;
+  thread: array [Thread] of ThreadRec;
+  mshr: array [MshrId] of MshrRec;
+  hold: array [Line] of HoldRec;
+
+  wbValid: boolean;               -- write-back buffer
+  wbClean: boolean;               -- WC_A, else WB_A
+  wbLine: Line;
+  wbVal: Value;
+  wbHasData: boolean;
+  wbTaken: boolean;               -- claimed by an eviction or clean read in flight
+  evictPending: array [Way] of boolean;
+
+  scValid: boolean;               -- SC write half, word locked until it issues
+  scThread: Thread;
+  scWay: Way;
+  scLine: Line;
+  scVal: Value;
+
+  snpValid: boolean;              -- snoop table
+  snpKind: MsgKind;
+  snpLine: Line;
+  snpIssued: boolean;
+  snpData: boolean;               -- dirty hit, data pass owed
+  snpWay: Way;
+
+  fillValid: boolean;             -- fill line buffer
+  fillLine: Line;
+  fillState: LineState;
+  fillVal: Value;
+  fillIssued: boolean;
+  compValid: boolean;             -- Comp waiting for its upgrade pass
+  compLine: Line;
+  compIssued: boolean;
+
+  maintValid: boolean;
+  maintKind: MaintKind;
+  maintLine: Line;
+  maintIssued: boolean;
+  cleanWay: Way;
+  cleanPendingRead: boolean;
+
+  reqLink: Fifo;
+  upLink: Fifo;
+  rspLink: Fifo;
+  home: array [Line] of HomeLine;
+  latest: array [Line] of Value;  -- ghost, last write in coherence order
+  opsLeft: array [Thread] of 0..OpBudget;
+  peerLeft: 0..PeerBudget;
+  maintLeft: 0..MaintBudget;
+  finished: boolean;              -- toggles once everything has drained
+
+-- HELPERS
+
+procedure Push(var f: Fifo; depth: 0..ReqDepth; msg: Msg);
+begin
+  assert f.count < depth "link overflow";
+  f.slot[f.count] := msg;
+  f.count := f.count + 1;
+end;
+
+procedure Pop(var f: Fifo);
+begin
+  for i: 0..ReqDepth-2 do
+    f.slot[i] := f.slot[i+1];
+  endfor;
+  undefine f.slot[ReqDepth-1];
+  f.count := f.count - 1;
+end;
+
+procedure Send(var f: Fifo; depth: 0..ReqDepth; kind: MsgKind; l: Line);
+var msg: Msg;
+begin
+  undefine msg;
+  msg.kind := kind;
+  msg.line := l;
+  msg.hasData := false;
+  Push(f, depth, msg);
+end;
+
+procedure SendData(var f: Fifo; depth: 0..ReqDepth; kind: MsgKind; l: Line; st: LineState; v: Value);
+var msg: Msg;
+begin
+  undefine msg;
+  msg.kind := kind;
+  msg.line := l;
+  msg.state := st;
+  msg.hasData := true;
+  msg.val := v;
+  Push(f, depth, msg);
+end;
+
+procedure SendResp(l: Line; st: LineState);
+var msg: Msg;
+begin
+  undefine msg;
+  msg.kind := SnpResp;
+  msg.line := l;
+  msg.state := st;
+  msg.hasData := false;
+  Push(upLink, UpDepth, msg);
+end;
+
+function Holds(w: Way; l: Line): boolean;
+begin
+  return way[w].state != I & way[w].tag = l;
+end;
+
+function Present(l: Line): boolean;
+begin
+  return exists w: Way do Holds(w, l) endexists;
+end;
+
+function MshrOn(l: Line): boolean;
+begin
+  return exists m: MshrId do mshr[m].valid & mshr[m].line = l endexists;
+end;
+
+function UpgradeOn(l: Line): boolean;
+begin
+  return exists m: MshrId do mshr[m].valid & mshr[m].line = l & mshr[m].state = SM_A endexists;
+end;
+
+function MissQueued(l: Line): boolean;
+begin
+  return exists t: Thread do
+    thread[t].demand.valid & thread[t].demand.line = l |
+    thread[t].own.valid & thread[t].own.line = l
+  endexists;
+end;
+
+function InBuffer(l: Line): boolean;
+begin
+  return wbValid & wbLine = l;
+end;
+
+function Held(l: Line): boolean;
+begin
+  return hold[l].kind != NoHold;
+end;
+
+function SnoopWaits(l: Line): boolean;
+begin
+  return snpValid & snpLine = l;
+end;
+
+function Locked(l: Line): boolean;
+begin
+  return scValid & scLine = l;
+end;
+
+-- Ways read out, removed or downgraded by a pass in S1 or S2.
+function WayBusy(w: Way): boolean;
+begin
+  return exists s: 1..2 do
+    (stage[s].kind = EvictRead | stage[s].kind = SnoopData | stage[s].kind = CleanRead) &
+      stage[s].way = w |
+    (stage[s].kind = SnoopLookup | stage[s].kind = MaintLookup) &
+      Holds(w, stage[s].line)
+  endexists;
+end;
+
+procedure ClearOwned(l: Line);
+begin
+  for t: Thread do
+    if thread[t].sb.valid & thread[t].sb.line = l & thread[t].sb.owned then
+      thread[t].sb.owned := false;
+      undefine thread[t].sb.way;
+    endif;
+  endfor;
+end;
+
+procedure ClearReservations(l: Line);
+begin
+  for t: Thread do
+    if thread[t].resValid & thread[t].resLine = l then
+      thread[t].resValid := false;
+      undefine thread[t].resLine;
+    endif;
+  endfor;
+end;
+
+procedure Invalidate(w: Way);
+begin
+  way[w].state := I;
+  undefine way[w].tag;
+  undefine way[w].val;
+  way[w].cleanPending := false;
+  way[w].evicting := false;
+end;
+
+procedure EndHold(l: Line);
+begin
+  undefine hold[l];
+  hold[l].kind := NoHold;
+end;
+
+procedure CheckHold(l: Line);
+begin
+  if hold[l].kind = FillHold &
+     forall t: Thread do !hold[l].waiter[t] & !hold[l].sbWaiter[t] endforall then
+    EndHold(l);
+  endif;
+end;
+
+procedure Wake(t: Thread);
+begin
+  assert thread[t].state = ParkedFill | thread[t].state = ParkedStore "wake of a running thread";
+  thread[t].state := Retry;
+end;
+
+-- A write to line l by thread writer, or by the peer.
+procedure Written(l: Line; v: Value; writer: Thread; peer: boolean);
+begin
+  latest[l] := v;
+  for u: Thread do
+    if peer | u != writer then
+      if thread[u].resValid & thread[u].resLine = l then
+        thread[u].lrIntact := false;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- VICTIM
+
+-- An invalid way first, else a way that is neither reserved, evicting, under
+-- an MSHR nor held. A clean victim is dropped, a dirty one is marked evicting.
+procedure FindVictim(var found: boolean; var pick: Way);
+begin
+  found := false;
+  undefine pick;
+  for w: Way do
+    if !found & way[w].state = I & !way[w].reserved then
+      found := true;
+      pick := w;
+    endif;
+  endfor;
+  for w: Way do
+    if !found & way[w].state != I & !way[w].reserved & !way[w].evicting &
+       !MshrOn(way[w].tag) & !Held(way[w].tag) & !Locked(way[w].tag) then
+      found := true;
+      pick := w;
+    endif;
+  endfor;
+end;
+
+procedure TakeVictim(w: Way);
+begin
+  way[w].reserved := true;
+  if way[w].state = M then
+    way[w].evicting := true;
+    evictPending[w] := true;
+    ClearOwned(way[w].tag);
+  elsif way[w].state != I then
+    ClearOwned(way[w].tag);
+    ClearReservations(way[w].tag);
+    Invalidate(w);
+  endif;
+end;
+
+-- Queue a miss for line l. Returns false when the access must replay.
+procedure QueueMiss(var ok: boolean; var entry: MissEntry; l: Line; unique: boolean;
+                    upgradeWay: Way; upgrade: boolean);
+var found: boolean;
+    join: boolean;
+    w: Way;
+begin
+  ok := true;
+  join := MshrOn(l) | MissQueued(l) | InBuffer(l);
+  undefine entry;
+  entry.valid := true;
+  entry.line := l;
+  entry.unique := unique;
+  entry.upgrade := upgrade;
+  entry.hasWay := false;
+  if upgrade then
+    entry.hasWay := true;
+    entry.way := upgradeWay;
+  elsif join then
+    -- join the older miss, or wait in the queue for the buffer's WbAck
+  else
+    FindVictim(found, w);
+    if !found then
+      undefine entry;
+      entry.valid := false;
+      ok := false;
+      return;
+    endif;
+    TakeVictim(w);
+    entry.hasWay := true;
+    entry.way := w;
+  endif;
+end;
+
+-- S2 OF A CORE ACCESS
+
+procedure Replay(t: Thread);
+begin
+  thread[t].state := Retry;
+end;
+
+procedure Complete(t: Thread);
+begin
+  thread[t].state := Ready;
+  undefine thread[t].op;
+  undefine thread[t].line;
+  thread[t].captureValid := false;
+  undefine thread[t].capture;
+  undefine thread[t].captureExpect;
+  for l: Line do
+    if hold[l].kind = FillHold & hold[l].waiter[t] then
+      hold[l].waiter[t] := false;
+      CheckHold(l);
+    endif;
+  endfor;
+end;
+
+procedure StartLRHold(t: Thread; l: Line);
+begin
+  if !Held(l) & !SnoopWaits(l) then
+    undefine hold[l];
+    hold[l].kind := LRHold;
+    hold[l].lrThread := t;
+  endif;
+end;
+
+procedure CoreS2(var st: Stage);
+var t: Thread;
+    l: Line;
+    w: Way;
+    v: Value;
+    ok: boolean;
+begin
+  t := st.thread;
+  l := st.line;
+  if st.hit then
+    w := st.hitWay;
+  endif;
+
+  -- LR, SC wait for an empty store buffer, and a locked word replays
+  if (st.op = LR | st.op = SC) & thread[t].sb.valid then
+    thread[t].state := ParkedStore;
+    return;
+  endif;
+  if Locked(l) then
+    Replay(t);
+    return;
+  endif;
+
+  switch st.op
+  case Load, LR:
+    if st.hit then
+      if st.forward then
+        v := st.forwardVal;
+      else
+        v := st.data[w];
+      endif;
+      assert v = st.expect "load returned a stale value";
+      if st.op = LR then
+        thread[t].resValid := true;
+        thread[t].resLine := l;
+        thread[t].lrIntact := true;
+      endif;
+      Complete(t);
+      if st.op = LR then
+        StartLRHold(t, l);
+      endif;
+    elsif st.op = Load & thread[t].captureValid then
+      if st.forward then
+        v := st.forwardVal;
+      else
+        v := thread[t].capture;
+      endif;
+      assert v = thread[t].captureExpect "captured load returned a stale value";
+      Complete(t);
+    else
+      if thread[t].demand.valid then
+        error "second demand miss";
+      endif;
+      QueueMiss(ok, thread[t].demand, l, false, 0, false);
+      if ok then
+        thread[t].state := ParkedFill;
+      else
+        Replay(t);
+      endif;
+    endif;
+
+  case Store:
+    if thread[t].sb.valid then
+      if thread[t].sb.line = l & !thread[t].sb.draining then
+        thread[t].sb.val := 1 - thread[t].sb.val;
+        Complete(t);
+      else
+        thread[t].state := ParkedStore;
+      endif;
+      return;
+    endif;
+    if st.hit & way[w].evicting then
+      Replay(t);
+      return;
+    endif;
+    undefine thread[t].sb;
+    thread[t].sb.valid := true;
+    thread[t].sb.line := l;
+    thread[t].sb.val := 1 - latest[l];
+    thread[t].sb.draining := false;
+    thread[t].sb.asked := false;
+    thread[t].sb.owned := false;
+    if st.hit & (way[w].state = E | way[w].state = M) then
+      way[w].state := M;
+      thread[t].sb.owned := true;
+      thread[t].sb.way := w;
+    else
+      if st.hit then
+        QueueMiss(ok, thread[t].own, l, true, w, !UpgradeOn(l) & !MissQueued(l));
+      else
+        QueueMiss(ok, thread[t].own, l, true, 0, false);
+      endif;
+      if !ok then
+        undefine thread[t].sb;
+        thread[t].sb.valid := false;
+        Replay(t);
+        return;
+      endif;
+      thread[t].sb.asked := true;
+    endif;
+    Complete(t);
+
+  case SC:
+    if !thread[t].resValid | thread[t].resLine != l then
+      Complete(t);
+      if hold[l].kind = LRHold & hold[l].lrThread = t then
+        EndHold(l);
+      endif;
+      return;
+    endif;
+    assert st.hit "reservation on a line that is not here";
+    if way[w].evicting then
+      Replay(t);
+      return;
+    endif;
+    if way[w].state = E | way[w].state = M then
+      assert thread[t].lrIntact "SC succeeded over another write";
+      way[w].state := M;
+      scValid := true;
+      scThread := t;
+      scWay := w;
+      scLine := l;
+      scVal := 1 - st.data[w];
+      ClearReservations(l);
+      Complete(t);
+      if hold[l].kind = LRHold & hold[l].lrThread = t then
+        EndHold(l);
+      endif;
+    else
+      QueueMiss(ok, thread[t].demand, l, true, w, true);
+      if ok then
+        thread[t].state := ParkedFill;
+      else
+        Replay(t);
+      endif;
+    endif;
+  endswitch;
+end;
+
+-- S2 OF THE OTHER PASSES
+
+procedure OwnS2(var st: Stage);
+var t: Thread;
+    l: Line;
+    w: Way;
+    ok: boolean;
+begin
+  t := st.thread;
+  if !thread[t].sb.valid | thread[t].sb.owned | thread[t].sb.asked then
+    return;
+  endif;
+  l := thread[t].sb.line;
+  if st.hit then
+    w := st.hitWay;
+  endif;
+  if st.hit & !way[w].evicting & (way[w].state = E | way[w].state = M) then
+    way[w].state := M;
+    thread[t].sb.owned := true;
+    thread[t].sb.way := w;
+  elsif st.hit & way[w].evicting then
+    -- retried after the eviction read
+  else
+    if st.hit then
+      QueueMiss(ok, thread[t].own, l, true, w, !UpgradeOn(l) & !MissQueued(l));
+    else
+      QueueMiss(ok, thread[t].own, l, true, 0, false);
+    endif;
+    thread[t].sb.asked := ok;
+  endif;
+end;
+
+procedure SnoopLookupS2(var st: Stage);
+var l: Line;
+    w: Way;
+    final: LineState;
+begin
+  l := snpLine;
+  snpIssued := false;
+  if Held(l) | Locked(l) then
+    return;
+  endif;
+  if snpKind = SnpShared then
+    final := S;
+  else
+    final := I;
+  endif;
+
+  if !st.hit then
+    if wbValid & wbLine = l & !wbClean & wbHasData then
+      SendData(upLink, UpDepth, SnpResp, l, I, wbVal);
+      wbHasData := false;
+    else
+      SendResp(l, I);
+    endif;
+    snpValid := false;
+    return;
+  endif;
+
+  w := st.hitWay;
+  ClearOwned(l);
+  if way[w].state = M then
+    snpData := true;
+    snpWay := w;
+    return;
+  endif;
+
+  SendResp(l, final);
+  if final = I then
+    ClearReservations(l);
+    if UpgradeOn(l) then
+      for m: MshrId do
+        if mshr[m].valid & mshr[m].line = l & mshr[m].state = SM_A then
+          mshr[m].state := IM_D;
+          mshr[m].way := w;
+        endif;
+      endfor;
+      way[w].reserved := true;
+    endif;
+    Invalidate(w);
+  else
+    way[w].state := S;
+  endif;
+  snpValid := false;
+end;
+
+procedure SnoopDataS2(var st: Stage);
+var l: Line;
+    w: Way;
+begin
+  l := snpLine;
+  w := st.way;
+
+  -- The line can have moved to the write-back buffer since the lookup.
+  if !Holds(w, l) then
+    assert wbValid & wbLine = l & !wbClean & wbHasData "snoop data pass lost its line";
+    SendData(upLink, UpDepth, SnpResp, l, I, wbVal);
+    wbHasData := false;
+    snpValid := false;
+    snpData := false;
+    undefine snpWay;
+    return;
+  endif;
+  assert way[w].state = M "snoop data pass on a clean line";
+
+  -- A store can have become owned since the lookup cleared the marks.
+  ClearOwned(l);
+  if snpKind = SnpShared then
+    SendData(upLink, UpDepth, SnpResp, l, S, st.data[w]);
+    way[w].state := S;
+    way[w].cleanPending := false;
+  else
+    SendData(upLink, UpDepth, SnpResp, l, I, st.data[w]);
+    ClearReservations(l);
+    Invalidate(w);
+  endif;
+  if wbValid & wbLine = l then
+    wbHasData := false;
+  endif;
+  snpValid := false;
+  snpData := false;
+  undefine snpWay;
+end;
+
+procedure FillS2(var st: Stage; upgrade: boolean);
+var m: MshrId;
+    l: Line;
+    w: Way;
+    grant: LineState;
+begin
+  m := st.mshr;
+  l := mshr[m].line;
+  w := mshr[m].way;
+  if upgrade then
+    assert Holds(w, l) & way[w].state = S "upgrade without its shared line";
+    grant := M;
+    compValid := false;
+    compIssued := false;
+    undefine compLine;
+  else
+    assert way[w].reserved & way[w].state = I "fill into a way that is not reserved";
+    grant := fillState;
+    way[w].tag := l;
+    fillValid := false;
+    fillIssued := false;
+    undefine fillLine;
+    undefine fillState;
+    undefine fillVal;
+  endif;
+  -- An E grant with a store waiting goes to M at once, as a store hit would.
+  if grant = E & exists u: Thread do mshr[m].ownWaiter[u] endexists then
+    grant := M;
+  endif;
+  way[w].state := grant;
+  way[w].reserved := false;
+  way[w].cleanPending := false;
+  Send(upLink, UpDepth, CompAck, l);
+
+  undefine hold[l];
+  hold[l].kind := NoHold;
+  if !SnoopWaits(l) then
+    hold[l].kind := FillHold;
+    for t: Thread do
+      hold[l].waiter[t] := false;
+      hold[l].sbWaiter[t] := false;
+    endfor;
+  endif;
+
+  for t: Thread do
+    if mshr[m].waiter[t] then
+      -- The captured word takes the thread's own store buffer bytes too, because
+      -- the entry may drain and the line leave before the load re-issues.
+      if thread[t].op = Load then
+        thread[t].captureValid := true;
+        if thread[t].sb.valid & thread[t].sb.line = l then
+          thread[t].capture := thread[t].sb.val;
+          thread[t].captureExpect := thread[t].sb.val;
+        else
+          thread[t].capture := way[w].val;
+          thread[t].captureExpect := latest[l];
+        endif;
+      endif;
+      Wake(t);
+      undefine thread[t].demand;
+      thread[t].demand.valid := false;
+      if hold[l].kind = FillHold then
+        hold[l].waiter[t] := true;
+      endif;
+    endif;
+    if mshr[m].ownWaiter[t] & !(!upgrade & grant = S & mshr[m].upgradeAfter) then
+      mshr[m].ownWaiter[t] := false;
+      undefine thread[t].own;
+      thread[t].own.valid := false;
+      thread[t].sb.asked := false;
+      if grant = M | grant = E then
+        if thread[t].sb.valid & thread[t].sb.line = l then
+          thread[t].sb.owned := true;
+          thread[t].sb.way := w;
+          if hold[l].kind = FillHold then
+            hold[l].sbWaiter[t] := true;
+          endif;
+        endif;
+      endif;
+    endif;
+  endfor;
+  if hold[l].kind = FillHold then
+    CheckHold(l);
+  endif;
+
+  if !upgrade & grant = S & mshr[m].upgradeAfter then
+    mshr[m].state := SM_A;
+    mshr[m].upgradeAfter := false;
+    for t: Thread do
+      mshr[m].waiter[t] := false;
+    endfor;
+    Send(reqLink, ReqDepth, CleanUnique, l);
+  else
+    undefine mshr[m];
+    mshr[m].valid := false;
+  endif;
+end;
+
+procedure EvictS2(var st: Stage);
+var w: Way;
+    l: Line;
+begin
+  w := st.way;
+  if way[w].state != I then
+    l := way[w].tag;
+  endif;
+  assert way[w].evicting | way[w].state = I "eviction read of a line that is not evicting";
+  assert !wbValid "eviction read without a free write-back buffer";
+  wbTaken := false;
+
+  -- A snoop may have downgraded the victim meanwhile, so it leaves clean.
+  if way[w].state != M then
+    if way[w].state != I then
+      ClearOwned(l);
+      ClearReservations(l);
+    endif;
+    Invalidate(w);
+    return;
+  endif;
+  wbValid := true;
+  wbClean := false;
+  wbLine := l;
+  wbVal := st.data[w];
+  wbHasData := true;
+  SendData(reqLink, ReqDepth, WriteBack, l, M, st.data[w]);
+  ClearReservations(l);
+  Invalidate(w);
+end;
+
+procedure CleanS2(var st: Stage);
+var w: Way;
+    l: Line;
+begin
+  w := st.way;
+  l := maintLine;
+  cleanPendingRead := false;
+  wbTaken := false;
+  if Holds(w, l) & way[w].state = M then
+    wbValid := true;
+    wbClean := true;
+    wbLine := l;
+    wbVal := st.data[w];
+    wbHasData := false;
+    way[w].cleanPending := true;
+    SendData(reqLink, ReqDepth, WriteClean, l, M, st.data[w]);
+  endif;
+  maintValid := false;
+  undefine maintLine;
+  undefine maintKind;
+  undefine cleanWay;
+end;
+
+-- Sweeps and maintenance come back to a line under an upgrade. A tag parity
+-- error there rewrites the tag from the MSHR, so the line stays.
+procedure MaintS2(var st: Stage);
+var l: Line;
+    w: Way;
+begin
+  l := maintLine;
+  maintIssued := false;
+  if !st.hit then
+    maintValid := false;
+    undefine maintLine;
+    undefine maintKind;
+    return;
+  endif;
+  w := st.hitWay;
+  if UpgradeOn(l) then
+    if maintKind = Parity then
+      maintValid := false;
+      undefine maintLine;
+      undefine maintKind;
+    endif;
+    return;
+  endif;
+  if Held(l) | Locked(l) | way[w].evicting | way[w].reserved then
+    return;
+  endif;
+
+  switch maintKind
+  case Inval, Parity:
+    if way[w].state = M then
+      if maintKind = Inval then
+        way[w].reserved := false;
+        way[w].evicting := true;
+        evictPending[w] := true;
+        ClearOwned(l);
+      endif;
+    else
+      ClearOwned(l);
+      ClearReservations(l);
+      Invalidate(w);
+    endif;
+  case Clean:
+    if way[w].state = M then
+      if wbValid then
+        return;
+      endif;
+      cleanPendingRead := true;
+      cleanWay := w;
+      return;
+    endif;
+  endswitch;
+  maintValid := false;
+  undefine maintLine;
+  undefine maintKind;
+end;
+
+procedure SideS2(var st: Stage);
+var t: Thread;
+begin
+  if st.side = Drain then
+    t := st.sideThread;
+    for u: Thread do
+      if u != t & thread[u].resValid & thread[u].resLine = st.sideLine then
+        thread[u].resValid := false;
+        undefine thread[u].resLine;
+      endif;
+    endfor;
+    undefine thread[t].sb;
+    thread[t].sb.valid := false;
+    if hold[st.sideLine].kind = FillHold & hold[st.sideLine].sbWaiter[t] then
+      hold[st.sideLine].sbWaiter[t] := false;
+      CheckHold(st.sideLine);
+    endif;
+    if thread[t].state = ParkedStore then
+      Wake(t);
+    endif;
+  endif;
+end;
+
+-- S0 AND THE ARBITER
+
+procedure SideWrite(w: Way; l: Line; v: Value; writer: Thread);
+begin
+  assert Holds(w, l) & (way[w].state = E | way[w].state = M)
+    "side write into a way that does not own its line";
+  way[w].state := M;
+  way[w].val := v;
+  way[w].cleanPending := false;
+  Written(l, v, writer, false);
+end;
+
+procedure IssueSide(var st: Stage; kind: SideKind; t: Thread);
+begin
+  st.side := kind;
+  st.sideThread := t;
+  if kind = Drain then
+    st.sideWay := thread[t].sb.way;
+    st.sideLine := thread[t].sb.line;
+    thread[t].sb.draining := true;
+    SideWrite(thread[t].sb.way, thread[t].sb.line, thread[t].sb.val, t);
+  else
+    st.sideWay := scWay;
+    st.sideLine := scLine;
+    SideWrite(scWay, scLine, scVal, t);
+    scValid := false;
+    undefine scThread;
+    undefine scWay;
+    undefine scLine;
+    undefine scVal;
+  endif;
+end;
+
+-- An SC in S1 or S2 has read its word, so a drain into it must wait.
+function AtomicInFlight(l: Line): boolean;
+begin
+  return exists s: 1..2 do
+    stage[s].kind = CoreAccess & stage[s].op = SC & stage[s].line = l
+  endexists;
+end;
+
+function DrainReady(t: Thread): boolean;
+begin
+  return thread[t].sb.valid & thread[t].sb.owned & !thread[t].sb.draining &
+         !Locked(thread[t].sb.line) & !AtomicInFlight(thread[t].sb.line);
+end;
+
+-- A side operation shares the slot only with a pass that leaves its bank free.
+function SideFits(kind: MainKind; mainWay: Way; w: Way): boolean;
+begin
+  switch kind
+  case NoMain, SnoopLookup, OwnLookup, MaintLookup, UpgradePass:
+    return true;
+  case FillPass, EvictRead, SnoopData, CleanRead:
+    return mainWay != w;
+  else
+    return false;
+  endswitch;
+end;
+
+function FillMshr(l: Line): MshrId;
+var pick: MshrId;
+begin
+  for m: MshrId do
+    if mshr[m].valid & mshr[m].line = l & (mshr[m].state = IS_D | mshr[m].state = IM_D) then
+      pick := m;
+    endif;
+  endfor;
+  return pick;
+end;
+
+function UpgradeMshr(l: Line): MshrId;
+var pick: MshrId;
+begin
+  for m: MshrId do
+    if mshr[m].valid & mshr[m].line = l & mshr[m].state = SM_A then
+      pick := m;
+    endif;
+  endfor;
+  return pick;
+end;
+
+procedure S0(var st: Stage; coreValid: boolean; t: Thread; o: CoreOp; l: Line;
+             drainValid: boolean; dt: Thread);
+var done: boolean;
+begin
+  undefine st;
+  st.kind := NoMain;
+  st.side := NoSide;
+  done := false;
+
+  if snpValid & !snpIssued & !snpData & !Held(snpLine) & !Locked(snpLine) then
+    st.kind := SnoopLookup;
+    st.line := snpLine;
+    snpIssued := true;
+    done := true;
+  endif;
+  if !done & snpData & !snpIssued then
+    st.kind := SnoopData;
+    st.way := snpWay;
+    st.line := snpLine;
+    snpIssued := true;
+    done := true;
+  endif;
+
+  -- the SC write half goes in this slot, as a side write or forced
+  if scValid & !WayBusy(scWay) & !(done & !SideFits(st.kind, st.way, scWay)) then
+    if !done then
+      st.kind := SideForced;
+      done := true;
+    endif;
+    IssueSide(st, SCWrite, scThread);
+  endif;
+
+  if !done & drainValid & DrainReady(dt) & !WayBusy(thread[dt].sb.way) then
+    st.kind := SideForced;
+    IssueSide(st, Drain, dt);
+    done := true;
+  endif;
+
+  if !done & fillValid & !fillIssued then
+    fillIssued := true;
+    st.kind := FillPass;
+    st.mshr := FillMshr(fillLine);
+    assert !isundefined(st.mshr) "fill without its MSHR";
+    st.way := mshr[st.mshr].way;
+    st.line := fillLine;
+    done := true;
+  endif;
+  if !done & compValid & !compIssued then
+    compIssued := true;
+    st.kind := UpgradePass;
+    st.mshr := UpgradeMshr(compLine);
+    st.line := compLine;
+    done := true;
+  endif;
+  for v: Way do
+    if !done & evictPending[v] & !wbValid & !wbTaken then
+      wbTaken := true;
+      st.kind := EvictRead;
+      st.way := v;
+      evictPending[v] := false;
+      done := true;
+    endif;
+  endfor;
+  if !done & coreValid then
+    st.kind := CoreAccess;
+    if thread[t].state = Ready then
+      opsLeft[t] := opsLeft[t] - 1;
+    endif;
+    st.thread := t;
+    st.op := o;
+    st.line := l;
+    thread[t].state := InPipe;
+    thread[t].op := o;
+    thread[t].line := l;
+    if thread[t].sb.valid & thread[t].sb.line = l then
+      st.expect := thread[t].sb.val;
+    else
+      st.expect := latest[l];
+    endif;
+    done := true;
+  endif;
+  if !done & cleanPendingRead & !maintIssued & !wbValid & !wbTaken then
+    wbTaken := true;
+    st.kind := CleanRead;
+    st.way := cleanWay;
+    maintIssued := true;
+    done := true;
+  endif;
+  if !done & maintValid & !maintIssued & !cleanPendingRead & !Locked(maintLine) then
+    st.kind := MaintLookup;
+    st.line := maintLine;
+    st.maint := maintKind;
+    maintIssued := true;
+    done := true;
+  endif;
+  for u: Thread do
+    if !done & thread[u].sb.valid & !thread[u].sb.owned & !thread[u].sb.asked then
+      st.kind := OwnLookup;
+      st.thread := u;
+      st.line := thread[u].sb.line;
+      done := true;
+    endif;
+  endfor;
+
+  -- The fill writes its data here, so an access one cycle behind that hits
+  -- through the state bypass reads the new data.
+  switch st.kind
+  case CoreAccess:
+    for v: Way do
+      if !isundefined(way[v].val) then
+        st.data[v] := way[v].val;
+      endif;
+    endfor;
+  case EvictRead, SnoopData, CleanRead:
+    if !isundefined(way[st.way].val) then
+      st.data[st.way] := way[st.way].val;
+    endif;
+  case FillPass:
+    way[st.way].val := fillVal;
+    st.data[st.way] := fillVal;
+  else
+  endswitch;
+
+  if st.side = NoSide & drainValid & DrainReady(dt) & !WayBusy(thread[dt].sb.way) &
+     SideFits(st.kind, st.way, thread[dt].sb.way) then
+    IssueSide(st, Drain, dt);
+  endif;
+end;
+
+procedure S1(var st: Stage);
+var l: Line;
+    t: Thread;
+begin
+  if st.kind = CoreAccess | st.kind = OwnLookup | st.kind = SnoopLookup |
+     st.kind = MaintLookup then
+    l := st.line;
+    st.hit := false;
+    for w: Way do
+      if Holds(w, l) then
+        st.hit := true;
+        st.hitWay := w;
+      endif;
+    endfor;
+    st.forward := false;
+    if st.kind = CoreAccess then
+      t := st.thread;
+      if thread[t].sb.valid & thread[t].sb.line = l then
+        st.forward := true;
+        st.forwardVal := thread[t].sb.val;
+      endif;
+    endif;
+  endif;
+  if st.kind = CoreAccess then
+    for w: Way do
+      if !st.hit | w != st.hitWay | st.op = Store then
+        undefine st.data[w];
+      endif;
+    endfor;
+  endif;
+end;
+
+procedure S2(var st: Stage);
+begin
+  switch st.kind
+  case CoreAccess: CoreS2(st);
+  case OwnLookup: OwnS2(st);
+  case SnoopLookup: SnoopLookupS2(st);
+  case SnoopData: SnoopDataS2(st);
+  case FillPass: FillS2(st, false);
+  case UpgradePass: FillS2(st, true);
+  case EvictRead: EvictS2(st);
+  case CleanRead: CleanS2(st);
+  case MaintLookup: MaintS2(st);
+  else
+  endswitch;
+  SideS2(st);
+end;
+
+-- UNITS OUTSIDE THE PIPELINE
+
+function OtherQueued(t: Thread; demand: boolean; l: Line): boolean;
+begin
+  return exists u: Thread do
+    (thread[u].demand.valid & thread[u].demand.line = l & thread[u].demand.hasWay &
+      !(u = t & demand)) |
+    (thread[u].own.valid & thread[u].own.line = l & thread[u].own.hasWay &
+      !(u = t & !demand))
+  endexists;
+end;
+
+procedure Drop(t: Thread; demand: boolean);
+begin
+  if demand then
+    undefine thread[t].demand;
+    thread[t].demand.valid := false;
+    Wake(t);
+  else
+    undefine thread[t].own;
+    thread[t].own.valid := false;
+    thread[t].sb.asked := false;
+  endif;
+end;
+
+procedure Allocate(t: Thread; demand: boolean);
+var entry: MissEntry;
+    done: boolean;
+begin
+  if demand then
+    entry := thread[t].demand;
+  else
+    entry := thread[t].own;
+  endif;
+  done := false;
+  for m: MshrId do
+    if !done & mshr[m].valid & mshr[m].line = entry.line then
+      if demand then
+        mshr[m].waiter[t] := true;
+      else
+        mshr[m].ownWaiter[t] := true;
+      endif;
+      if entry.unique & !mshr[m].unique then
+        mshr[m].unique := true;
+        if mshr[m].state = Pending then
+        elsif mshr[m].state = IS_D then
+          mshr[m].upgradeAfter := true;
+        endif;
+      endif;
+      done := true;
+    endif;
+  endfor;
+  if done then
+    return;
+  endif;
+
+  -- A joined miss whose older miss has gone, or an upgrade whose shared copy
+  -- has gone, is dropped and the access tries again.
+  if !entry.hasWay & !InBuffer(entry.line) &
+     !OtherQueued(t, demand, entry.line) |
+     entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
+    Drop(t, demand);
+    return;
+  endif;
+  if !entry.hasWay then
+    return;
+  endif;
+  for m: MshrId do
+    if !done & !mshr[m].valid then
+      undefine mshr[m];
+      mshr[m].valid := true;
+      mshr[m].line := entry.line;
+      mshr[m].unique := entry.unique;
+      mshr[m].upgradeAfter := false;
+      mshr[m].way := entry.way;
+      mshr[m].state := Pending;
+      for u: Thread do
+        mshr[m].waiter[u] := false;
+        mshr[m].ownWaiter[u] := false;
+      endfor;
+      if demand then
+        mshr[m].waiter[t] := true;
+      else
+        mshr[m].ownWaiter[t] := true;
+      endif;
+      if entry.upgrade then
+        mshr[m].state := SM_A;
+        Send(reqLink, ReqDepth, CleanUnique, entry.line);
+      endif;
+      done := true;
+    endif;
+  endfor;
+end;
+
+
+
+-- Each cycle the miss queues offer one entry to the MSHRs, and an MSHR whose
+-- way is free sends its request.
+procedure MissUnits();
+var done: boolean;
+begin
+  done := false;
+  for t: Thread do
+    if !done & thread[t].demand.valid &
+       !(exists m: MshrId do mshr[m].valid & mshr[m].waiter[t] endexists) then
+      Allocate(t, true);
+      done := true;
+    endif;
+  endfor;
+  for t: Thread do
+    if !done & thread[t].own.valid &
+       !(exists m: MshrId do mshr[m].valid & mshr[m].ownWaiter[t] endexists) then
+      Allocate(t, false);
+      done := true;
+    endif;
+  endfor;
+
+  for m: MshrId do
+    if mshr[m].valid & mshr[m].state = Pending & way[mshr[m].way].state = I &
+       !way[mshr[m].way].evicting & reqLink.count < ReqDepth then
+      if mshr[m].unique then
+        mshr[m].state := IM_D;
+        Send(reqLink, ReqDepth, ReadUnique, mshr[m].line);
+      else
+        mshr[m].state := IS_D;
+        Send(reqLink, ReqDepth, ReadShared, mshr[m].line);
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure Receive();
+var msg: Msg;
+begin
+  if rspLink.count = 0 | rspLink.slot[0].kind = Comp & compValid then
+    return;
+  endif;
+  msg := rspLink.slot[0];
+  Pop(rspLink);
+  if msg.kind = Comp then
+    assert UpgradeOn(msg.line) "Comp without an upgrade";
+    compValid := true;
+    compLine := msg.line;
+  else
+    assert wbValid & wbLine = msg.line "WbAck without a write-back buffer";
+    if wbClean then
+      for w: Way do
+        if Holds(w, msg.line) & way[w].state = M & way[w].cleanPending then
+          way[w].state := E;
+          way[w].cleanPending := false;
+        endif;
+      endfor;
+    endif;
+    wbValid := false;
+    undefine wbClean;
+    undefine wbLine;
+    undefine wbVal;
+    undefine wbHasData;
+  endif;
+end;
+
+procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
+                drainValid: boolean; dt: Thread);
+var next: Stage;
+begin
+  S2(stage[2]);
+  S1(stage[1]);
+  S0(next, coreValid, t, o, l, drainValid, dt);
+  MissUnits();
+  Receive();
+  stage[2] := stage[1];
+  stage[1] := next;
+  undefine stage[0];
+  stage[0].kind := NoMain;
+  stage[0].side := NoSide;
+end;
+
+function CanRequest(t: Thread; o: CoreOp; l: Line): boolean;
+begin
+  switch thread[t].state
+  case Ready:
+    return opsLeft[t] > 0;
+  case Retry:
+    return thread[t].op = o & thread[t].line = l;
+  else
+    return false;
+  endswitch;
+end;
+
+-- CYCLE
+
+function Drained(): boolean;
+begin
+  return
+    forall t: Thread do
+      thread[t].state = Ready & !thread[t].sb.valid &
+      !thread[t].demand.valid & !thread[t].own.valid
+    endforall &
+    forall m: MshrId do !mshr[m].valid endforall &
+    forall s: 0..2 do stage[s].kind = NoMain & stage[s].side = NoSide endforall &
+    forall l: Line do hold[l].kind = NoHold & home[l].busy = HomeFree endforall &
+    forall w: Way do !evictPending[w] & !way[w].reserved endforall &
+    !wbValid & !wbTaken & !scValid & !snpValid & !fillValid & !compValid & !maintValid &
+    reqLink.count = 0 & upLink.count = 0 & rspLink.count = 0;
+end;
+
+ruleset t: Thread; o: CoreOp; l: Line; dt: Thread do
+  rule "cycle with a core request and a drain"
+    CanRequest(t, o, l) & DrainReady(dt)
+  ==>
+  begin
+    Cycle(true, t, o, l, true, dt);
+  endrule;
+end;
+
+ruleset t: Thread; o: CoreOp; l: Line do
+  rule "cycle with a core request"
+    CanRequest(t, o, l)
+  ==>
+  var dt: Thread;
+  begin
+    undefine dt;
+    Cycle(true, t, o, l, false, dt);
+  endrule;
+end;
+
+ruleset dt: Thread do
+  rule "cycle with a drain"
+    DrainReady(dt)
+  ==>
+  var t: Thread;
+      o: CoreOp;
+      l: Line;
+  begin
+    undefine t;
+    undefine o;
+    undefine l;
+    Cycle(false, t, o, l, true, dt);
+  endrule;
+end;
+
+rule "idle cycle"
+  !Drained()
+==>
+var t: Thread;
+    o: CoreOp;
+    l: Line;
+begin
+  undefine t;
+  undefine o;
+  undefine l;
+  Cycle(false, t, o, l, false, t);
+endrule;
+
+ruleset l: Line do
+  rule "fill hold expires"
+    hold[l].kind = FillHold
+  ==>
+  begin
+    EndHold(l);
+  endrule;
+
+  rule "LR hold expires"
+    hold[l].kind = LRHold
+  ==>
+  begin
+    EndHold(l);
+  endrule;
+
+  ruleset k: MaintKind do
+    rule "maintenance request"
+      !maintValid & maintLeft > 0
+    ==>
+    begin
+      maintLeft := maintLeft - 1;
+      maintValid := true;
+      maintKind := k;
+      maintLine := l;
+      maintIssued := false;
+    endrule;
+  end;
+end;
+
+-- HOME AND PEER
+
+-- The peer writes once each time it takes ownership.
+procedure PeerWrites(l: Line);
+var nobody: Thread;
+begin
+  undefine nobody;
+  Written(l, 1 - latest[l], nobody, true);
+end;
+
+rule "home takes request"
+  reqLink.count > 0 & home[reqLink.slot[0].line].busy = HomeFree &
+  rspLink.count < RspDepth &
+  (reqLink.slot[0].kind = WriteBack | reqLink.slot[0].kind = WriteClean | !fillValid)
+==>
+var msg: Msg;
+    l: Line;
+begin
+  msg := reqLink.slot[0];
+  Pop(reqLink);
+  l := msg.line;
+  switch msg.kind
+  case WriteBack, WriteClean:
+    if home[l].us = UsOwner then
+      home[l].mem := msg.val;
+      if msg.kind = WriteBack then
+        home[l].us := UsNone;
+      endif;
+    endif;
+    Send(rspLink, RspDepth, WbAck, l);
+  case ReadShared:
+    if home[l].peer = PeerM then
+      home[l].mem := latest[l];
+      home[l].peer := PeerS;
+    endif;
+    assert home[l].mem = latest[l] "home serves stale data";
+    home[l].busy := HomeOurs;
+    fillValid := true;
+    fillLine := l;
+    fillVal := home[l].mem;
+    if home[l].peer = PeerS then
+      fillState := S;
+      home[l].us := UsShared;
+    else
+      fillState := E;
+      home[l].us := UsOwner;
+    endif;
+  case ReadUnique, CleanUnique:
+    if home[l].peer = PeerM then
+      home[l].mem := latest[l];
+    endif;
+    home[l].peer := PeerI;
+    assert home[l].mem = latest[l] "home serves stale data";
+    home[l].busy := HomeOurs;
+    if msg.kind = CleanUnique & home[l].us = UsShared then
+      Send(rspLink, RspDepth, Comp, l);
+    else
+      fillValid := true;
+      fillLine := l;
+      fillVal := home[l].mem;
+      fillState := M;
+    endif;
+    home[l].us := UsOwner;
+  else
+    error "unexpected request";
+  endswitch;
+endrule;
+
+rule "home sinks response"
+  upLink.count > 0
+==>
+var msg: Msg;
+    l: Line;
+begin
+  msg := upLink.slot[0];
+  Pop(upLink);
+  l := msg.line;
+  if msg.kind = CompAck then
+    assert home[l].busy = HomeOurs "CompAck without a grant";
+    home[l].busy := HomeFree;
+  else
+    assert home[l].busy = HomePeer "SnpResp without a snoop";
+    if msg.hasData then
+      home[l].mem := msg.val;
+    endif;
+    assert home[l].mem = latest[l] "dirty data lost";
+    if home[l].snoopUnique then
+      home[l].peer := PeerM;
+      home[l].us := UsNone;
+      PeerWrites(l);
+    else
+      home[l].peer := PeerS;
+      if msg.state = S then
+        home[l].us := UsShared;
+      else
+        home[l].us := UsNone;
+      endif;
+    endif;
+    home[l].busy := HomeFree;
+    undefine home[l].snoopUnique;
+  endif;
+endrule;
+
+ruleset l: Line do
+  rule "peer reads"
+    home[l].busy = HomeFree & home[l].peer = PeerI & !snpValid & peerLeft > 0
+  ==>
+  begin
+    peerLeft := peerLeft - 1;
+    if home[l].us = UsOwner then
+      home[l].busy := HomePeer;
+      home[l].snoopUnique := false;
+      snpValid := true;
+      snpKind := SnpShared;
+      snpLine := l;
+      snpIssued := false;
+      snpData := false;
+    else
+      assert home[l].mem = latest[l] "home serves stale data";
+      home[l].peer := PeerS;
+    endif;
+  endrule;
+
+  rule "peer takes ownership"
+    home[l].busy = HomeFree & home[l].peer != PeerM & !snpValid & peerLeft > 0
+  ==>
+  begin
+    peerLeft := peerLeft - 1;
+    if home[l].us != UsNone then
+      home[l].busy := HomePeer;
+      home[l].snoopUnique := true;
+      snpValid := true;
+      snpKind := SnpUnique;
+      snpLine := l;
+      snpIssued := false;
+      snpData := false;
+    else
+      assert home[l].mem = latest[l] "home serves stale data";
+      home[l].peer := PeerM;
+      PeerWrites(l);
+    endif;
+  endrule;
+
+  rule "peer evicts"
+    home[l].busy = HomeFree & home[l].peer != PeerI
+  ==>
+  begin
+    if home[l].peer = PeerM then
+      home[l].mem := latest[l];
+    endif;
+    home[l].peer := PeerI;
+  endrule;
+end;
+
+-- A drained state with every budget spent toggles a flag, so that only a
+-- state that cannot drain is left without a move.
+rule "finished"
+  Drained() & forall t: Thread do opsLeft[t] = 0 endforall & peerLeft = 0 & maintLeft = 0
+==>
+begin
+  finished := !finished;
+endrule;
+
+-- START
+
+startstate
+begin
+  undefine way;
+  for w: Way do
+    way[w].state := I;
+    way[w].cleanPending := false;
+    way[w].evicting := false;
+    way[w].reserved := false;
+    evictPending[w] := false;
+  endfor;
+  undefine stage;
+  for s: 0..2 do
+    stage[s].kind := NoMain;
+    stage[s].side := NoSide;
+  endfor;
+  undefine thread;
+  for t: Thread do
+    thread[t].state := Ready;
+    thread[t].resValid := false;
+    thread[t].lrIntact := false;
+    thread[t].captureValid := false;
+    thread[t].sb.valid := false;
+    thread[t].demand.valid := false;
+    thread[t].own.valid := false;
+  endfor;
+  undefine mshr;
+  for m: MshrId do
+    mshr[m].valid := false;
+  endfor;
+  undefine hold;
+  for l: Line do
+    hold[l].kind := NoHold;
+    undefine home[l];
+    home[l].us := UsNone;
+    home[l].peer := PeerI;
+    home[l].mem := 0;
+    home[l].busy := HomeFree;
+    latest[l] := 0;
+  endfor;
+  wbValid := false;
+  wbTaken := false;
+  scValid := false;
+  snpValid := false;
+  snpIssued := false;
+  snpData := false;
+  fillValid := false;
+  fillIssued := false;
+  compValid := false;
+  compIssued := false;
+  maintValid := false;
+  maintIssued := false;
+  cleanPendingRead := false;
+  for t: Thread do
+    opsLeft[t] := OpBudget;
+  endfor;
+  peerLeft := PeerBudget;
+  maintLeft := MaintBudget;
+  finished := false;
+  reqLink.count := 0;
+  upLink.count := 0;
+  rspLink.count := 0;
+  undefine reqLink.slot;
+  undefine upLink.slot;
+  undefine rspLink.slot;
+end;
+
+-- CHECKS
+
+invariant "single writer or multiple readers"
+  forall w: Way do
+    way[w].state = I |
+    (way[w].state = S & home[way[w].tag].peer != PeerM) |
+    home[way[w].tag].peer = PeerI
+  endforall;
+
+invariant "every copy holds the latest write"
+  forall w: Way do way[w].state = I | way[w].val = latest[way[w].tag] endforall;
+
+invariant "a line has one way"
+  forall v: Way do forall w: Way do
+    v = w | way[v].state = I | way[w].state = I | way[v].tag != way[w].tag
+  endforall endforall;
+
+invariant "an owned entry points at its line in E or M"
+  forall t: Thread do
+    !thread[t].sb.valid | !thread[t].sb.owned |
+    Holds(thread[t].sb.way, thread[t].sb.line) &
+    (way[thread[t].sb.way].state = E | way[thread[t].sb.way].state = M)
+  endforall;
+
+invariant "a reservation is on a line that is here"
+  forall t: Thread do !thread[t].resValid | Present(thread[t].resLine) endforall;
+
