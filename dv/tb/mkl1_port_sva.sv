@@ -54,6 +54,13 @@ module mkl1_port_sva
   logic link_up;
   assign link_up = l1_active_o && l2_active_i;
 
+  // A flop that starts from a random value takes an asynchronous reset only at
+  // an edge of the reset. When the block's synchronized reset starts low there
+  // is none, and the flops reset at the first clock edge instead, so the checks
+  // that run through reset start from the second edge.
+  logic past_first_edge = 1'b0;
+  always @(posedge clk_i) past_first_edge <= 1'b1;
+
   // ---------------------------------------------------------------------------
   // KNOWN VALUES
   // ---------------------------------------------------------------------------
@@ -75,18 +82,18 @@ module mkl1_port_sva
   // ---------------------------------------------------------------------------
   // Checked through reset too, because the links must be quiet then.
   ToL2QuietWhenDown :
-  assert property (@(posedge clk_i) (l2_req_valid_o || l1_rsp_valid_o || l1_dat_valid_o) |-> link_up)
+  assert property (@(posedge clk_i) past_first_edge && (l2_req_valid_o || l1_rsp_valid_o || l1_dat_valid_o) |-> link_up)
   else $error("%m: ToL2QuietWhenDown");
   FromL2QuietWhenDown :
   assert property (@(posedge clk_i) (l2_rsp_valid_i || l2_dat_valid_i || l2_snp_valid_i) |-> link_up)
   else $error("%m: FromL2QuietWhenDown");
   CreditsQuietWhenDown :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) past_first_edge &&
     (l2_rsp_credit_o || l2_dat_credit_o || l2_snp_credit_o ||
      l2_req_credit_i || l1_rsp_credit_i || l1_dat_credit_i) |-> link_up)
   else $error("%m: CreditsQuietWhenDown");
   ActiveLowInReset :
-  assert property (@(posedge clk_i) !rst_ni |-> !l1_active_o)
+  assert property (@(posedge clk_i) past_first_edge && !rst_ni |-> !l1_active_o)
   else $error("%m: ActiveLowInReset");
 
   // ---------------------------------------------------------------------------

@@ -1356,6 +1356,22 @@ package mkl1_tb_pkg;
       cycle++;
       mkl1_tb_log::cycle = cycle;
 
+      // The block's flops take the reset at the first edge when they start
+      // from random values (see mkl1_port_sva), so its outputs are not read
+      // before the second edge.
+      if (cycle <= 1) begin
+        s_rsp_valid = 1'b0;
+        s_wake = '0;
+        s_l1_active = 1'b0;
+        s_req_valid = 1'b0;
+        s_rsp_credit = 1'b0;
+        s_dat_credit = 1'b0;
+        s_snp_credit = 1'b0;
+        s_l1_rsp_valid = 1'b0;
+        s_l1_dat_valid = 1'b0;
+        s_pready = 1'b0;
+      end
+
       // reset edges
       if (in_reset && !in_reset_q) begin
         core.reset_asserted(cycle);
