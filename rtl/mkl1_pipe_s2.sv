@@ -190,7 +190,7 @@ module mkl1_pipe_s2
   assign thread       = core_i.thread;
   assign word         = core_i.offset[LineOffsetWidth-1:3];
   assign byte_offset  = core_i.offset[2:0];
-  assign access_mask  = size_mask(core_i.size, byte_offset);
+  assign access_mask  = core_i.op == OpStore ? core_i.mask : size_mask(core_i.size, byte_offset);
   assign raw_word     = word_code_i[WordWidth-1:0];
   assign corrected    = EnableSecded ? ecc_correct(raw_word, syndrome_i) : raw_word;
   assign single_error = EnableSecded && ecc_single(syndrome_i);
@@ -357,7 +357,8 @@ module mkl1_pipe_s2
         end else if (config_stop_i[thread]) begin
           outcome = OutPark;
           reason  = ParkConfig;
-        end else if (memory_op(core_i.op) && misaligned(core_i.size, byte_offset)) begin
+        end else if (memory_op(core_i.op) && core_i.op != OpStore
+                     && misaligned(core_i.size, byte_offset)) begin
           rsp_error = 1'b1;
         end else if (parity_error_i != '0) begin
           // Drop the line with the bad tag and try again
@@ -411,7 +412,9 @@ module mkl1_pipe_s2
             end
 
             OpStore: begin
-              if (sb_full_i[thread] && !coalesce_hit_i) begin
+              if (core_i.mask == '0) begin
+                outcome = OutComplete;
+              end else if (sb_full_i[thread] && !coalesce_hit_i) begin
                 outcome = OutPark;
                 reason  = ParkSbFull;
               end else if (evicting) begin
