@@ -330,9 +330,30 @@ module mkl1_pipe_rmw
     perform = side_write_o;
   end
 
-  assign drain_done_valid_o  = perform && performed.rec.drain;
-  assign drain_done_thread_o = performed.rec.thread;
-  assign drain_done_entry_o  = performed.rec.entry;
+  // The done report leaves a cycle after the write. A full-word drain is
+  // written in the cycle it is taken, and the store buffer frees an entry
+  // only after it has marked it draining.
+  logic       drain_done_q;
+  thread_id_t drain_done_thread_q;
+  sb_idx_t    drain_done_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_done_q        <= 1'b0;
+      drain_done_thread_q <= '0;
+      drain_done_entry_q  <= '0;
+    end else begin
+      drain_done_q <= perform && performed.rec.drain;
+      if (perform && performed.rec.drain) begin
+        drain_done_thread_q <= performed.rec.thread;
+        drain_done_entry_q  <= performed.rec.entry;
+      end
+    end
+  end
+
+  assign drain_done_valid_o  = drain_done_q;
+  assign drain_done_thread_o = drain_done_thread_q;
+  assign drain_done_entry_o  = drain_done_entry_q;
 
   assign written_valid_o     = perform;
   assign written_set_o       = performed.rec.set;
