@@ -661,6 +661,18 @@ module mkl1_pipe
   word_t      s1_fwd_data;
   logic       s1_locked;
 
+  // A drain taken between the S1 answer and the S2 write leaves the entry
+  // that the store would have joined, so the store then needs a new one.
+  logic s1_drain_same_word;
+  logic s2_drain_same_word;
+
+  assign s1_drain_same_word = drain_go && sb_drain_i.thread == s1_q.core.thread
+      && sb_drain_i.line == s1_line
+      && sb_drain_i.word == word_of(s1_q.core.offset[LineOffsetWidth-1:3]);
+  assign s2_drain_same_word = drain_go && sb_drain_i.thread == s2_q.core.thread
+      && sb_drain_i.line == s2_line
+      && sb_drain_i.word == word_of(s2_q.core.offset[LineOffsetWidth-1:3]);
+
   always_comb begin
     s1_fwd_mask = sb_fwd_i.mask;
     s1_fwd_data = sb_fwd_i.data;
@@ -706,7 +718,7 @@ module mkl1_pipe
                            && s2_q.core.thread == s1_q.core.thread);
     s1_res.fwd_mask = s1_fwd_mask;
     s1_res.fwd_data = s1_fwd_data;
-    s1_res.coalesce_hit = sb_fwd_i.coalesce_hit;
+    s1_res.coalesce_hit = sb_fwd_i.coalesce_hit && !s1_drain_same_word;
     s1_res.locked = s1_locked;
     s1_res.victim = repl_victim_i;
     s1_res.victim_none = repl_none_i;
@@ -816,7 +828,7 @@ module mkl1_pipe
       .rsv_valid_i              (s2_res_q.rsv_valid),
       .fwd_mask_i               (s2_res_q.fwd_mask),
       .fwd_data_i               (s2_res_q.fwd_data),
-      .coalesce_hit_i           (s2_res_q.coalesce_hit),
+      .coalesce_hit_i           (s2_res_q.coalesce_hit && !s2_drain_same_word),
       .locked_i                 (s2_res_q.locked),
       .victim_i                 (s2_res_q.victim),
       .victim_none_i            (s2_res_q.victim_none),
