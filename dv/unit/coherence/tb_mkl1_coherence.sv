@@ -1409,7 +1409,18 @@ module tb_mkl1_coherence;
             random_answers++;
           end
         end else begin
-          fail("random: unexpected CompAck");
+          mshr_idx_t m;
+          m = mshr_idx_t'(r.msg.txn);
+          if (!fill_pending.exists(r.msg.line) || fill_pending[r.msg.line] != m)
+            fail($sformatf("random: CompAck %0d for %h not expected", m, r.msg.line));
+          else if (lines[r.msg.line].mesi != fill_grant[r.msg.line]
+                   || !fill_upgrade[r.msg.line]
+                      && lines[r.msg.line].data != pattern(
+                  r.msg.line, 1000 + int'(m)
+              ))
+            fail($sformatf("random: fill of %h installed wrong", r.msg.line));
+          fill_pending.delete(r.msg.line);
+          random_fills++;
         end
       end
       while (dat_seen.size() > 0) begin
@@ -1456,9 +1467,15 @@ module tb_mkl1_coherence;
     return 42'h9000 + 42'(k) * 42'h41;
   endfunction
 
+  // The home sends no snoop between a CompData or Comp and its CompAck
+  mshr_idx_t fill_pending[line_addr_t];
+  mesi_e fill_grant[line_addr_t];
+  bit fill_upgrade[line_addr_t];
+  int random_fills;
+
   function automatic bit snoop_outstanding(line_addr_t line);
     foreach (snp_out_q[k]) if (snp_out_q[k].line == line) return 1'b1;
-    return snp_sent_cycle.exists(line);
+    return snp_sent_cycle.exists(line) || fill_pending.exists(line);
   endfunction
 
   function automatic bit in_write_back(line_addr_t line);
@@ -1471,13 +1488,15 @@ module tb_mkl1_coherence;
 
   task automatic test_random(int steps);
     line_addr_t line;
-    mesi_e states[4] = '{MesiI, MesiS, MesiE, MesiM};
+    mesi_e states[6] = '{MesiI, MesiS, MesiE, MesiM, MesiM, MesiM};
+    mesi_e grants[3] = '{MesiS, MesiE, MesiM};
     $display("-- random snoops, evictions and holds under backpressure");
     for (int k = 0; k < 8; k++) place(pool_line(k), MesiM, 3'(k));
     random_answers = 0;
     wbb_answers = 0;
     raced_evictions = 0;
     random_write_backs = 0;
+    random_fills = 0;
     clear_seen("before random");
     random_mode = 1'b1;
     for (int step = 0; step < steps; step++) begin
@@ -1486,7 +1505,7 @@ module tb_mkl1_coherence;
       k = $urandom_range(7);
       line = pool_line(k);
       unique case ($urandom_range(
-          9
+          12
       ))
         0, 1, 2, 3, 4: begin
           if (!snoop_outstanding(line)) snoop(line, $urandom_range(1) ? SnpUnique : SnpShared);
@@ -1497,7 +1516,31 @@ module tb_mkl1_coherence;
         end
         7, 8: begin
           if (!snoop_outstanding(line) && !in_write_back(line) && !held_lines.exists(line))
-            lines[line] = '{states[$urandom_range(3)], 1'b0, 3'(k), pattern(line, step)};
+            lines[line] = '{states[$urandom_range(5)], 1'b0, 3'(k), pattern(line, step)};
+        end
+        10, 11: begin
+          // A fill of an absent line, or an upgrade of a shared one
+          if (!snoop_outstanding(
+                  line
+              ) && !in_write_back(
+                  line
+              ) && !held_lines.exists(
+                  line
+              ) && lines[line].mesi inside {MesiI, MesiS}) begin
+            mshr_idx_t m;
+            m = mshr_idx_t'(k + (step % 2) * 8);
+            fill_pending[line] = m;
+            fill_upgrade[line] = lines[line].mesi == MesiS && $urandom_range(1);
+            mshr_info[m] <= '{1'b1, fill_upgrade[line] ? MshrSmA : MshrImD, line, 3'(k), 1'b1};
+            wait_cycles(1);
+            if (fill_upgrade[line]) begin
+              fill_grant[line] = MesiM;
+              rsp_out_q.push_back('{RspComp, txn_id_t'(m)});
+            end else begin
+              fill_grant[line] = grants[$urandom_range(2)];
+              comp_data(m, fill_grant[line], pattern(line, 1000 + int'(m)));
+            end
+          end
         end
         default: begin
           bit waiting;
@@ -1516,7 +1559,8 @@ module tb_mkl1_coherence;
       longint unsigned start;
       start = cyc;
       while (snp_out_q.size() != 0 || snp_sent_cycle.num() != 0 || victim_q.size() != 0
-             || wb_txn.num() != 0 || rsp_out_q.size() != 0 || dut.u_fill_evict.wb_state_q != '0) begin
+             || wb_txn.num() != 0 || rsp_out_q.size() != 0 || dut.u_fill_evict.wb_state_q != '0
+             || fill_pending.num() != 0 || dat_out_q.size() != 0) begin
         if (cyc - start > 3000) begin
           fail($sformatf("random: did not drain (%0d snoops open)", snp_sent_cycle.num()));
           break;
@@ -1530,8 +1574,8 @@ module tb_mkl1_coherence;
     send_hold_snp <= 1'b0;
     wait_cycles(10);
     $display(
-        "random: %0d snoops answered, %0d write-backs, %0d answers from a buffer, %0d evictions raced a data pass",
-        random_answers, random_write_backs, wbb_answers, raced_evictions);
+        "random: %0d snoops, %0d write-backs, %0d fills, %0d buffer answers, %0d raced evictions",
+        random_answers, random_write_backs, random_fills, wbb_answers, raced_evictions);
     if (random_answers < steps / 4) fail("random: too few snoops answered");
     clear_seen("random");
   endtask
