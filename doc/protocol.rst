@@ -1,0 +1,360 @@
+Marikina-L1D protocol
+=====================
+
+The cache keeps MESI state per line in flops beside the tag array, and every
+change of that state is made by one pass of the access pipeline in its S2.
+Misses, upgrades and write-backs add transient states held in the MSHRs and
+write-back buffers. The L2 home agent orders all requests to a line. This
+note gives the states, the events that change them, the home's rules, and
+what the two protocol models in ``model/`` check. The tables are taken from
+the models (``model/msg.m`` for messages, ``model/pipe.m`` for passes).
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - held in
+     - meaning
+   * - I, S, E, M
+     - line state flops
+     - MESI state of the line in its way
+   * - reserved
+     - line state flops
+     - the way waits for a fill; it is no victim and no hit
+   * - evicting
+     - line state flops
+     - dirty victim waiting for its eviction read; loads may hit it
+   * - clean-pending
+     - line state flops
+     - set by a WriteClean, cleared by every store drain, SC or AMO write
+   * - IS_D, IM_D
+     - MSHR
+     - ReadShared or ReadUnique sent, waiting for CompData
+   * - SM_A
+     - MSHR
+     - CleanUnique sent, the line is still S in its way
+   * - WB_A, WC_A
+     - write-back buffer
+     - WriteBack or WriteClean sent, waiting for WbAck
+
+A store buffer entry is owned when it has recorded the way of its line in E
+or M. Each thread has one reservation (line and valid bit). A line has at
+most one hold (fill hold or LR hold).
+
+Line events
+-----------
+
+Core passes, for a line in the array (S2 of the access):
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state, action
+   * - S, E, M
+     - load, LR
+     - same; data returned; LR sets the reservation and starts an LR hold
+       unless a snoop to the line waits or a hold is active
+   * - E, M
+     - store pass
+     - M; entry owned (E to M silently)
+   * - S
+     - store pass
+     - S; ownership miss queued, MSHR sends CleanUnique (SM_A)
+   * - E, M
+     - SC with reservation
+     - M; word locked, write in the next slot, every reservation on the
+       line cleared
+   * - S
+     - SC with reservation
+     - S; CleanUnique (SM_A), thread parks and re-issues the SC after Comp
+   * - any
+     - SC without reservation
+     - same; SC fails
+   * - evicting
+     - store, SC, AMO
+     - replay until the eviction read has moved the line out
+   * - any
+     - access to a word locked by an SC or AMO
+     - replay
+   * - I
+     - load, LR, store, AMO
+     - miss: joins a matching MSHR or miss queue entry, waits for a
+       write-back buffer holding the line, or reserves a victim way
+   * - E, M (owned entry)
+     - drain side write
+     - M, clean-pending cleared; other threads' reservations cleared in the
+       drain's S2; entry freed in the drain's S2
+
+Fills and acknowledgements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state, action
+   * - reserved, IS_D
+     - CompData S or E
+     - S or E (M when a store waits on the MSHR); CompAck; waiters woken and
+       their words captured; fill hold unless a snoop waits; an MSHR that a
+       store joined after ReadShared left follows with CleanUnique (SM_A)
+   * - reserved, IM_D
+     - CompData M
+     - M; CompAck; waiters woken, waiting entries owned; fill hold
+   * - S, SM_A
+     - Comp
+     - M; CompAck; waiters woken, entries owned; fill hold
+   * - M, WC_A, clean-pending
+     - WbAck
+     - E; buffer freed
+   * - any other, WB_A or WC_A
+     - WbAck
+     - unchanged; buffer freed
+
+Snoops (lookup pass in S2, and for a dirty line a data pass):
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - SnpShared
+     - SnpUnique
+   * - M
+     - data pass, SnpResp S with data, dirty; line S
+     - data pass, SnpResp I with data, dirty; line I
+   * - E, S
+     - SnpResp S; line S
+     - SnpResp I; line I; reservations cleared
+   * - S under SM_A
+     - SnpResp S
+     - SnpResp I; way stays reserved; MSHR continues as IM_D
+   * - I, line in WB_A with data
+     - SnpResp I with the buffer's data, dirty
+     - the same
+   * - I otherwise (also IS_D, IM_D)
+     - SnpResp I
+     - SnpResp I
+   * - held, or word locked
+     - waits
+     - waits
+
+The lookup clears the owned marks of every store buffer entry on the line,
+and the data pass clears them again. The data pass re-checks the line in its
+S2 and answers from the write-back buffer when the line has left the array.
+
+Evictions, sweeps and maintenance:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state, action
+   * - S, E
+     - chosen as victim, swept, invalidated
+     - I silently; owned marks and reservations cleared
+   * - M
+     - chosen as victim, swept, invalidated
+     - evicting, owned marks cleared; the eviction read moves the line to
+       a buffer (WB_A), sends WriteBack and clears the reservations
+   * - evicting, no longer M
+     - eviction read
+     - a snoop took or downgraded the line meanwhile; dropped without data
+   * - M
+     - clean by address
+     - clean read to a buffer (WC_A), WriteClean, clean-pending set; line
+       stays M
+   * - S under SM_A
+     - sweep, maintenance
+     - skipped and retried once the MSHR completes
+   * - S under SM_A
+     - tag parity error
+     - tag rewritten from the MSHR's address, line kept
+
+Home rules
+----------
+
+The home handles one transaction per line at a time and sends at most one
+snoop per line to this cache at a time. It sends no snoop for a line between
+its CompData or Comp and this cache's CompAck. Every link delivers in order,
+and the home sinks snoop responses, data and CompAck without waiting for any
+message of this cache.
+
+- ReadShared is granted E when no other cache holds the line, else S. An owner
+  is first snooped with SnpShared.
+- ReadUnique and CleanUnique snoop every other holder with SnpUnique. A
+  CleanUnique from a cache that the home still lists as a sharer gets Comp,
+  and one from a cache that has lost its copy gets CompData M.
+- A WriteBack or WriteClean from the current owner updates memory, and a
+  WriteBack ends the ownership. One from a cache that no longer owns the line
+  gets WbAck and its data is dropped.
+- A snoop response with dirty data updates memory.
+- When this cache is reset while the L2 runs, the home ends this cache's open
+  transaction once the snoops it sent have been answered, drops what is in
+  flight to and from this cache, and lists it as holding nothing.
+
+Decisions
+---------
+
+These rules are part of the specification. The models check them and found
+the counterexamples listed under Findings.
+
+- Stores, SCs and AMOs that find their line evicting replay until the
+  eviction read has moved the line to a write-back buffer. Loads may hit it.
+- The array answers snoops whenever it holds the line. A write-back buffer
+  answers only for a line that has left the array (WB_A).
+- Sweeps and maintenance skip a line in SM_A. A snoop that removes a line in
+  SM_A keeps its way reserved for the MSHR, which continues as IM_D.
+- An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
+  eviction, sweep, another thread's write and the thread's own SC clear them.
+  One hold per line, at most 16 cycles, and no fill or LR hold starts while a
+  snoop to the line waits.
+- At a fill, the word of each waiting load is captured per thread, merged
+  with the thread's own store buffer bytes. The re-issued load completes from
+  it, merged again with its own bytes, if the line has gone.
+- While ``l1_active_o`` or ``l2_active_i`` is low neither side sends, and both
+  hold their credit counters at zero.
+
+Findings
+--------
+
+Each finding has a directed test input in ``dv/tests/cases`` (named
+``model_*``). The first group confirms a decision above by showing the
+counterexample for the rule it replaced. The second group changed a rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - model
+     - what failed
+     - rule kept
+   * - ``model_wback_clean_pending``
+     - msg
+     - WbAck made a line E after a newer store, so dirty data was lost
+     - WbAck makes E only with clean-pending set
+   * - ``model_stale_writeclean``
+     - msg
+     - home wrote a late WriteClean over newer snoop data
+     - home drops write-back data from a non-owner
+   * - ``model_snoop_from_array``
+     - msg
+     - buffer answered a snoop with data older than the array's
+     - array answers while it holds the line
+   * - ``model_sweep_skips_upgrade``
+     - msg
+     - maintenance removed the S line under SM_A, Comp found no line
+     - skip SM_A
+   * - ``model_upgrade_loses_copy``
+     - msg
+     - SnpUnique under SM_A without IM_D, CompData M was unexpected
+     - continue as IM_D in the reserved way
+   * - ``model_lrsc_readunique_livelock``
+     - msg
+     - LR misses with ReadUnique: SC failures without bound
+     - LR sends ReadShared
+   * - ``model_sc_reissue_hold``
+     - msg
+     - fill hold ended before the parked SC re-issued: both SCs fail forever
+     - the fill hold must cover the woken SC's re-issue
+   * - ``model_fill_bypass_data``
+     - pipe
+     - an access one cycle behind a fill hit through the state bypass on
+       data read before the fill
+     - the fill writes the data array in its S0 slot
+   * - ``model_sc_drain_window``
+     - pipe
+     - a drain wrote a word that an SC in S1 had read, and the SC succeeded
+     - no side write to a word that an SC or AMO in S1 or S2 has read
+   * - ``model_capture_own_store``
+     - pipe
+     - a captured load missed its own store, which drained after the fill
+     - capture merges the thread's store buffer bytes at the fill
+   * - ``model_snoop_data_after_evict``
+     - pipe
+     - snoop data pass found its line moved to a write-back buffer
+     - the data pass re-checks and answers from the buffer
+   * - ``model_owned_entry_after_wback``
+     - pipe
+     - WbAck made a line E under an owned entry
+     - owned entries may point at E, and the drain sets M
+   * - ``model_store_between_snoop_passes``
+     - pipe
+     - a store owned the line between snoop lookup and data pass and kept its
+       mark on an S line
+     - the data pass clears owned marks too
+   * - ``model_buffer_claim``
+     - pipe
+     - a clean read and an eviction read both filled the one buffer
+     - a read-out claims its buffer when it is issued
+   * - ``model_victim_downgraded``
+     - pipe
+     - a victim downgraded by a snoop reached its eviction read in S
+     - the eviction read drops a line that is no longer M
+
+A fill with E granted while a store waits on the MSHR installs M, so the
+entry is owned at once. We found this while writing the pipeline model.
+
+The LR/SC loop check assumes that each cache runs one thread in the loop LR,
+SC, repeat, with no other access to the line, and that a thread woken by the
+Comp of its SC upgrade re-issues the SC before the fill hold ends. With these
+assumptions at most three SCs fail in a row across both caches. The LR hold
+itself may end at any time in the model. The RTL must make the woken SC's
+re-issue fit the hold, for example by ending the hold only on the re-issue
+when the woken access is an SC.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - covers
+     - checks
+     - states
+     - run time
+   * - message (``msg.m``)
+     - this cache and the peer with every message above, the home, one line,
+       two values, links of depth 2, one thread per cache issuing loads,
+       stores, LR and SC, evictions and cleans, one reset of a cache
+     - single writer or multiple readers, every copy and every read holds the
+       last write, home directory agrees with the caches, no dirty data lost
+       at quiescence, SC atomicity, SC failures in a row, every operation
+       completes (liveness)
+     - 172,538
+     - 5 s
+   * - pipeline (``pipe.m``)
+     - S0 to S2 each cycle with the state bypass, one set, one way, two
+       lines, two threads, two MSHRs, one write-back buffer, one store buffer
+       entry per thread, one miss queue entry per kind per thread, SC write
+       half with word lock, holds, snoop table of one, fill buffer of one,
+       maintenance (invalidate, clean, tag parity), a home with an abstract
+       peer, two new requests per thread, two peer requests, one maintenance
+       request
+     - as the message model, plus one way per line, owned entries point at
+       their line in E or M, reservations only on present lines, captured
+       loads, and a state that cannot drain (stuttering)
+     - see below
+     - see below
+
+The figures are those printed by ``make model`` on an 8-core machine with
+two checker threads. The pipeline model's run is recorded in the closing
+section.
+
+The pipeline model leaves out, to stay within five minutes: partial drains
+and their read-modify-write, AMOs (the SC write half stands for them),
+prefetches, FENCE, the PLRU (the victim is the only way), partition masks,
+way disable (a sweep is the same lookup as maintenance), more than one
+request of a thread in the pipeline, the 16-cycle timers (holds end at any
+time), and the per-cycle MSHR allocation order. Tags are bypassed like the
+line state. Side operations never share a slot with a core access because
+lines have one word. The 2-way case of DR-6 (one line in two ways) needs
+three lines to keep evictions and is not in the run that ``make model``
+makes. The link credits and the activity signals are not modelled, and the
+reset is modelled in the message model only.
