@@ -58,6 +58,7 @@ module mkl1_pipe_s2
     input thread_mask_t sb_full_i,
     input thread_mask_t sb_empty_i,
     input thread_mask_t mq_room_i,
+    input logic         prefetch_ok_i,
     input thread_mask_t mq_demand_free_i,
     input thread_mask_t cbo_busy_i,
 
@@ -387,7 +388,7 @@ module mkl1_pipe_s2
               if (hit_i && !evicting) begin
                 repl_touch_valid_o = 1'b1;
               end
-              if (!evicting && mq_room_i[thread] && !join_i) begin
+              if (!evicting && mq_room_i[thread] && prefetch_ok_i && !join_i) begin
                 if (shared && wants_unique) begin
                   miss_go    = 1'b1;
                   upgrade_go = 1'b1;

@@ -334,6 +334,7 @@ module mkl1_top
     .miss_match_line_o        (miss_match_line),
     .miss_match_i             (miss_match),
     .mq_room_i                (mq_room),
+    .prefetch_ok_i            (prefetch_ok),
     .mq_demand_free_i         (mq_demand_free),
     .miss_valid_o             (miss_valid),
     .miss_o                   (miss),
@@ -865,7 +866,7 @@ module mkl1_top
   );
 
   logic unused_top;
-  assign unused_top = ^{prefetch_ok, wake, thread_parked};
+  assign unused_top = ^{wake, thread_parked};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -124,6 +124,7 @@ module tb_pipe;
       .miss_match_line_o        (miss_line),
       .miss_match_i             ('0),
       .mq_room_i                ('1),
+      .prefetch_ok_i            (1'b1),
       .mq_demand_free_i         ('1),
       .miss_valid_o             (miss_valid),
       .miss_o                   (miss),
