@@ -277,5 +277,5 @@ cycles, dropped prefetches, hold expiries and errors.
    * - 56
      - errors of every kind
 
-Counters saturate at no value. They wrap at 32 bits, count only while
+Counters wrap at 32 bits, count only while
 ``COUNTER_CTRL`` enables them, and clear together.
