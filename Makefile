@@ -19,6 +19,23 @@ SIM ?= poppy
 TEST_LIST ?= dv/tests.list
 TEST_RUNNER := dv/run_tests.sh
 
+# FRAGMENT TARGETS
+# Each of these comes from a make fragment. Until one defines it, the target
+# fails rather than passing for want of a rule (model/ and formal/ are also
+# folders, which make would call up to date). A rule that a fragment makes
+# with eval replaces the stand-in, with a warning.
+FRAGMENTS := syn/syn.mk model/model.mk dv/dv.mk formal/formal.mk
+FRAGMENT_TARGETS := synth model formal coverage mutants
+fragment_rule = $(shell grep -lsE '^$(1)[[:space:]]*:' $(FRAGMENTS))
+
+define missing_rule
+$(1):
+	@echo "make $(1): no make fragment defines this target" >&2; exit 1
+endef
+
+.PHONY: $(FRAGMENT_TARGETS)
+$(foreach target,$(FRAGMENT_TARGETS),$(if $(call fragment_rule,$(target)),,$(eval $(call missing_rule,$(target)))))
+
 include tools/flow.mk
 -include syn/syn.mk
 -include model/model.mk
@@ -87,7 +104,7 @@ define elab_unit
 
 endef
 
-.PHONY: all lint elab test tools clean help synth model formal coverage mutants
+.PHONY: all lint elab test tools clean help
 
 # Commands that lint, elab and test need. They are looked for, not installed.
 tools:
@@ -134,29 +151,6 @@ test:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
-
-# A target whose fragment is missing fails rather than doing nothing.
-missing_fragment = echo "make $(1): $(2) is missing, so this target cannot run" >&2; exit 1
-
-ifeq ($(wildcard syn/syn.mk),)
-synth:
-	@$(call missing_fragment,$@,syn/syn.mk)
-endif
-
-ifeq ($(wildcard model/model.mk),)
-model:
-	@$(call missing_fragment,$@,model/model.mk)
-endif
-
-ifeq ($(wildcard formal/formal.mk),)
-formal:
-	@$(call missing_fragment,$@,formal/formal.mk)
-endif
-
-ifeq ($(wildcard dv/dv.mk),)
-coverage mutants:
-	@$(call missing_fragment,$@,dv/dv.mk)
-endif
 
 clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/tests $(BUILD_DIR)/syn

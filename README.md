@@ -66,7 +66,7 @@ Build products go under `build/`, or under `BUILD_DIR` when it is set. Lint and 
 
 Each line of `dv/tests.list` and of the unit lists names a test, its simulation top, its file list, its arguments (`+plusarg` words, `-GName=Value` top parameters, `+seed=N` for the seed, or `-` for none) and `pass` or `known-issue`. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names. The run ends with a line `N passed, N failed` that adds up every list.
 
-`make synth`, `make model`, `make formal` and `make coverage` run outside CI. Each fails with a message while its make fragment is missing.
+`make synth`, `make model`, `make formal`, `make coverage` and `make mutants` run outside CI. Each fails with a message while no make fragment defines it.
 
 ## Measured results
 
