@@ -78,6 +78,9 @@ Core passes, for a line in the array (S2 of the access):
    * - evicting
      - store, SC, AMO
      - replay until the eviction read has moved the line out
+   * - snoop data pass owed
+     - SC, AMO
+     - replay until the data pass is done
    * - any
      - access to a word locked by an SC or AMO
      - replay
@@ -292,6 +295,11 @@ counterexample for the rule it replaced. The second group changed a rule.
      - pipe
      - a clean read and an eviction read both filled the one buffer
      - a read-out claims its buffer when it is issued
+   * - ``model_sc_behind_snoop``
+     - pipe
+     - an SC succeeded behind a snoop lookup that owed a data pass, and its
+       write found the line in S
+     - an SC or AMO replays while a snoop data pass is owed on its line
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
@@ -335,7 +343,7 @@ Models
        entry per thread, one miss queue entry per kind per thread, SC write
        half with word lock, holds, snoop table of one, fill buffer of one,
        maintenance (invalidate, clean, tag parity), a home with an abstract
-       peer, two new requests per thread, two peer requests, one maintenance
+       peer, two new requests per thread, one peer request, one maintenance
        request
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured

@@ -8,7 +8,7 @@ const
   UpDepth: 2;
   RspDepth: 2;
   OpBudget: 2;                    -- new core requests per thread
-  PeerBudget: 2;                  -- peer reads and ownership requests
+  PeerBudget: 1;                  -- peer reads and ownership requests
   MaintBudget: 1;                 -- maintenance requests
 
 type
@@ -578,7 +578,10 @@ begin
       return;
     endif;
     assert st.hit "reservation on a line that is not here";
-    if way[w].evicting then
+
+    -- A snoop data pass already owed on the line would read it before the
+    -- SC's write, so the SC replays as it does on an evicting line.
+    if way[w].evicting | snpData & snpLine = l then
       Replay(t);
       return;
     endif;
