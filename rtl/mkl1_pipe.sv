@@ -997,7 +997,8 @@ module mkl1_pipe
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PipeCoreAcceptIsMain, core_accept |-> arb_main_op == MainCore)
-  `MKL1_ASSERT(PipeOneHitWay, $onehot0(s1_hit_ways))
+  // An empty slot reads no tags, so its compare sees the last set read
+  `MKL1_ASSERT(PipeOneHitWay, s1_q.kind != MainNone |-> $onehot0(s1_hit_ways))
   `MKL1_ASSERT(PipeRspKnown, !$isunknown(core_rsp_valid_o))
   `MKL1_ASSERT(PipeDrainOwned, drain_go |-> sb_drain_valid_i)
 
