@@ -709,6 +709,12 @@ module mkl1_fill_evict
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
+  logic [MaxWbb-1:0] wb_busy;
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) wb_busy[w] = wb_state_q[w] != WbFree;
+  end
+
   `MKL1_ASSERT(BeatHasBuffer, dat_in_valid_i |-> beat_hit || beat_alloc)
   `MKL1_ASSERT(BeatToMshr, dat_in_valid_i |-> !dat_in_i.txn[TxnWbbBit] && 32'(beat_mshr) < NumMshrs)
   `MKL1_ASSERT(BeatNotTwice, dat_in_valid_i && beat_hit |-> !fb_beats_q[beat_buf][dat_in_i.beat])
@@ -727,6 +733,7 @@ module mkl1_fill_evict
       EvictDoneLine,
       evict_done_valid_i && evict_done_i.dirty |-> evict_done_i.line == wb_line_q[evict_done_i.wbb])
   `MKL1_ASSERT(TakeFromLoaded, wbb_take_valid_i |-> wbb_can_give_o)
+  `MKL1_ASSERT(PinnedNotFree, (wb_pinned_q & ~wb_busy) == '0)
   `MKL1_ASSERT(ReleasePinned, wbb_release_valid_i |-> wb_pinned_q[wbb_release_idx_i])
   `MKL1_ASSERT(
       WriteDataAfterRequest,

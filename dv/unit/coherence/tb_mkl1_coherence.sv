@@ -1609,7 +1609,7 @@ module tb_mkl1_coherence;
     test_starvation();
     test_poison_and_locks();
     test_same_cycle_announce();
-    test_random(600);
+    test_random(4000);
     test_reset_mid_traffic();
 
     if (errors == 0) $display("PASS");
