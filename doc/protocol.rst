@@ -336,7 +336,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 5 s
+     - 13 s
    * - pipeline (``pipe.m``)
      - S0 to S2 each cycle with the state bypass, one set, one way, two
        lines, two threads, two MSHRs, one write-back buffer, one store buffer
@@ -348,12 +348,15 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - see below
-     - see below
+     - not yet complete
+     - not yet complete
 
-The figures are those printed by ``make model`` on an 8-core machine with
-two checker threads. The pipeline model's run is recorded in the closing
-section.
+The figures are those printed by ``make model`` with two checker threads on
+a shared 8-core machine. The pipeline model has not yet completed a run with
+no error: each run so far ended at a new counterexample, which is listed
+under Findings, and the last run (after ``model_sc_behind_snoop``) had not
+finished when this note was written. Until it passes, ``make model`` fails
+and the pipeline rules above are checked only as far as those runs reached.
 
 The pipeline model leaves out, to stay within five minutes: partial drains
 and their read-modify-write, AMOs (the SC write half stands for them),
