@@ -348,14 +348,15 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - not yet complete
-     - not yet complete
+     - 4,479,402 when it stopped
+     - 146 s when it stopped
 
 The figures are those printed by ``make model`` with two checker threads on
 a shared 8-core machine. The pipeline model has not yet completed a run with
 no error: each run so far ended at a new counterexample, which is listed
-under Findings, and the last run (after ``model_sc_behind_snoop``) had not
-finished when this note was written. Until it passes, ``make model`` fails
+under Findings, and the last run (after ``model_sc_behind_snoop``) explored
+4,479,402 states in 146 s before it stopped at an eviction read whose way
+was neither evicting nor invalid. That trace is not yet analysed. Until it passes, ``make model`` fails
 and the pipeline rules above are checked only as far as those runs reached.
 
 The pipeline model leaves out, to stay within five minutes: partial drains
