@@ -662,6 +662,12 @@ module mkl1_pipe
   word_t      s1_fwd_data;
   logic       s1_locked;
 
+  // The fill in S2 ends its MSHR in this cycle, so a match on that line is
+  // stale and the line state seen through the S2 write decides instead.
+  logic s2_fill_same_line;
+
+  assign s2_fill_same_line = s2_q.kind == MainFill && s2_line == s1_line;
+
   // A drain taken between the S1 answer and the S2 write leaves the entry
   // that the store would have joined, so the store then needs a new one.
   logic s1_drain_same_word;
@@ -705,9 +711,10 @@ module mkl1_pipe
     s1_res.way = s1_hit_way;
     s1_res.state = s1_state[s1_hit_way];
     s1_res.parity_error = s1_parity_ways;
-    s1_res.sm_a = miss_match_i.mshr_hit && miss_match_i.state == MshrSmA;
-    s1_res.miss = miss_match_i;
-    s1_res.joined = miss_match_i.hit || (s2_miss_valid && s2_line == s1_line);
+    s1_res.sm_a = miss_match_i.mshr_hit && miss_match_i.state == MshrSmA && !s2_fill_same_line;
+    s1_res.miss = s2_fill_same_line ? '0 : miss_match_i;
+    s1_res.joined = (miss_match_i.hit && !s2_fill_same_line)
+                    || (s2_miss_valid && s2_line == s1_line);
     s1_res.wbb = wbb_match_i;
     s1_res.held = hold_query_ways_i;
     s1_res.rsv_valid    = (rsv_query_valid_i && !(s2_rsv_write && s2_line == s1_line
