@@ -29,6 +29,10 @@ module mkl1_miss_queue
     output logic       mq_match_upgrade_o,
     output way_idx_t   mq_match_way_o,
 
+    // S1 set query: ways held by queued upgrades, never victims
+    input  set_idx_t  upgrade_set_i,
+    output way_mask_t upgrade_ways_o,
+
     // Levels for the pipeline and thread control
     output thread_mask_t mq_room_o,
     output thread_mask_t mq_demand_free_o,
@@ -53,6 +57,7 @@ module mkl1_miss_queue
 
   localparam int unsigned NumEntries = NumThreads * MqDepth;
   localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
+  localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
 
   // ---------------------------------------------------------------------------
   // BUILD CHECKS
@@ -426,6 +431,18 @@ module mkl1_miss_queue
           mq_match_upgrade_o |= entry_q[n].upgrade;
           mq_match_way_o |= entry_q[n].way;
         end
+      end
+    end
+  end
+
+  // An upgrade keeps its S line's way until it has an MSHR, which then
+  // shows it in its own info, so the way must not become a victim meanwhile.
+  always_comb begin
+    upgrade_ways_o = '0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      if (entry_q[n].valid && entry_q[n].pending && entry_q[n].upgrade
+          && (set_idx_t'(entry_q[n].line[SetIdxWidth-1:0]) & SetMask) == upgrade_set_i) begin
+        upgrade_ways_o[entry_q[n].way] = 1'b1;
       end
     end
   end

@@ -55,6 +55,8 @@ module tb_mshr
   logic mq_match_own;
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
+  set_idx_t upgrade_set;
+  way_mask_t upgrade_ways;
   logic alloc_valid;
   miss_t alloc;
   logic alloc_own;
@@ -84,6 +86,8 @@ module tb_mshr
       .mq_match_own_o(mq_match_own),
       .mq_match_upgrade_o(mq_match_upgrade),
       .mq_match_way_o(mq_match_way),
+      .upgrade_set_i(upgrade_set),
+      .upgrade_ways_o(upgrade_ways),
       .mq_room_o(mq_room),
       .mq_demand_free_o(mq_demand_free),
       .miss_idle_o(miss_idle),
@@ -296,6 +300,18 @@ module tb_mshr
           result.way = e.way;
           if (e.upgrade) result.state = MshrSmA;
         end
+      end
+    end
+    return result;
+  endfunction
+
+  // Ways of queued upgrades in the set, which the pipeline keeps from victim choice
+  function automatic way_mask_t model_upgrade_ways(set_idx_t set);
+    way_mask_t result = '0;
+    for (int t = 0; t < NumThreads; t++) begin
+      foreach (model_queue[t][k]) begin
+        model_entry_t e = model_queue[t][k];
+        if (e.primary_wait && e.upgrade && int'(e.line) % NumSets == int'(set)) result[e.way] = 1;
       end
     end
     return result;
@@ -700,6 +716,7 @@ module tb_mshr
     evict_ready = 0;
     wbb_free = '1;
     match_line = pool_line(0);
+    upgrade_set = '0;
   endfunction
 
   function automatic bit fill_ready(output int slot);
@@ -808,6 +825,7 @@ module tb_mshr
     end else begin
       match_line = pool_line($urandom_range(PoolLines - 1));
     end
+    upgrade_set = set_idx_t'(int'(match_line) % NumSets);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -875,6 +893,14 @@ module tb_mshr
              expect_info.own
              ));
       end
+    end
+    if (upgrade_ways !== model_upgrade_ways(upgrade_set)) begin
+      fail($sformatf(
+           "upgrade ways of set %0d %b, model %b",
+           upgrade_set,
+           upgrade_ways,
+           model_upgrade_ways(upgrade_set)
+           ));
     end
     expect_match = model_match(match_line);
     if (match !== expect_match) begin
