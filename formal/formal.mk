@@ -1,0 +1,20 @@
+# Formal proofs of the formal build, outside CI. Included by the top Makefile,
+# which gives BUILD_DIR and RTL_LIST.
+
+SBY ?= sby
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_LIST := formal/proofs.list
+FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv
+FORMAL_TIMEOUT ?= 600
+
+# Each task of the list runs in its own folder under FORMAL_DIR. The tool
+# reads the design through an absolute file list, so no sources are copied.
+formal:
+	@echo "== formal: $(FORMAL_LIST)"
+	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) is not installed"; echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/mkl1_* $(FORMAL_DIR)/*.log $(FORMAL_DIR)/*.seconds
+	@{ echo "+incdir+$(CURDIR)/rtl"; grep '\.sv$$' $(RTL_LIST) | sed 's#^#$(CURDIR)/#'; \
+	  printf '$(CURDIR)/%s\n' $(FORMAL_SOURCES); } >$(FORMAL_DIR)/files.f
+	@cp formal/mkl1.sby $(FORMAL_DIR)/mkl1.sby
+	@bash formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_LIST) $(FORMAL_TIMEOUT)

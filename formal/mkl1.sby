@@ -1,0 +1,36 @@
+[tasks]
+line_one_way
+line_pending
+mshr_one_line
+credits_out
+credits_in
+credits_limit
+outcome
+outcome_order
+reach
+
+[options]
+mode bmc
+reach: mode cover
+multiclock off
+depth 18
+reach: depth 24
+
+[engines]
+~reach: abc bmc3
+reach: smtbmc yices
+
+[script]
+line_one_way: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h01 --top mkl1_formal_top -f files.f
+line_pending: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h02 --top mkl1_formal_top -f files.f
+mshr_one_line: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h04 --top mkl1_formal_top -f files.f
+credits_out: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h08 --top mkl1_formal_top -f files.f
+credits_in: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h10 --top mkl1_formal_top -f files.f
+credits_limit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h20 --top mkl1_formal_top -f files.f
+outcome: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h40 --top mkl1_formal_top -f files.f
+outcome_order: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h80 --top mkl1_formal_top -f files.f
+reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 --top mkl1_formal_top -f files.f
+prep -top mkl1_formal_top
+
+[files]
+files.f

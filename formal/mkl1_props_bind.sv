@@ -1,0 +1,38 @@
+// Binds the block-level properties into every instance of the top.
+bind mkl1_top mkl1_props #(
+    .NumThreads(NumThreads),
+    .NumSets   (NumSets),
+    .NumWays   (NumWays),
+    .NumMshrs  (NumMshrs)
+) u_props (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .core_req_valid_i     (core_req_valid_i),
+    .core_req_ready_i     (core_req_ready_o),
+    .core_req_i           (core_req_i),
+    .core_rsp_valid_i     (core_rsp_valid_o),
+    .core_rsp_i           (core_rsp_o),
+    .l2_req_valid_i       (l2_req_valid_o),
+    .l2_req_credit_i      (l2_req_credit_i),
+    .l1_rsp_valid_i       (l1_rsp_valid_o),
+    .l1_rsp_credit_i      (l1_rsp_credit_i),
+    .l1_dat_valid_i       (l1_dat_valid_o),
+    .l1_dat_credit_i      (l1_dat_credit_i),
+    .l2_rsp_valid_i       (l2_rsp_valid_i),
+    .l2_rsp_credit_i      (l2_rsp_credit_o),
+    .l2_dat_valid_i       (l2_dat_valid_i),
+    .l2_dat_credit_i      (l2_dat_credit_o),
+    .l2_snp_valid_i       (l2_snp_valid_i),
+    .l2_snp_credit_i      (l2_snp_credit_o),
+    .req_credit_i         (u_coherence.u_links.u_req_tx.credit_q),
+    .l1_rsp_credit_count_i(u_coherence.u_links.u_rsp_tx.credit_q),
+    .l1_dat_credit_count_i(u_coherence.u_links.u_dat_tx.credit_q),
+    .rsp_granted_i        (u_coherence.u_links.u_rsp_rx.granted_q),
+    .dat_granted_i        (u_coherence.u_links.u_dat_rx.granted_q),
+    .snp_granted_i        (u_coherence.u_links.u_snp_rx.granted_q),
+    .rsp_free_i           (u_coherence.rsp_in_free),
+    .dat_free_i           (u_coherence.dat_in_free),
+    .snp_free_i           (u_coherence.snp_in_free),
+    .line_state_i         (u_pipe.u_state.state_q),
+    .mshr_info_i          (mshr_info)
+);

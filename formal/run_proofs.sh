@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# run_proofs.sh DIR LIST SECONDS: runs each task of LIST from DIR/mkl1.sby, two at a time.
+set -uo pipefail
+
+dir=$1
+list=$2
+limit=$3
+
+tasks=()
+expects=()
+while IFS= read -r line || [[ -n $line ]]; do
+  line=${line%%#*}
+  read -r -a fields <<<"$line"
+  ((${#fields[@]} == 0)) && continue
+  if ((${#fields[@]} != 2)) || [[ ${fields[1]} != pass && ${fields[1]} != known-issue ]]; then
+    echo "run_proofs: $list: cannot read '$line'" >&2
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  tasks+=("${fields[0]}")
+  expects+=("${fields[1]}")
+done <"$list"
+
+# RUN
+run_task() {
+  local task=$1 start
+  start=$(date +%s)
+  (cd "$dir" && timeout "$limit" sby -f mkl1.sby "$task" >"$task.log" 2>&1)
+  echo $(($(date +%s) - start)) >"$dir/$task.seconds"
+}
+export -f run_task
+export dir limit
+printf '%s\n' "${tasks[@]}" | xargs -P 2 -I{} bash -c 'run_task {}'
+
+# REPORT
+# Only a DONE (PASS) line passes. A time-out, an undecided proof or a missing
+# log counts as a failure.
+passed=0
+failed=0
+for i in "${!tasks[@]}"; do
+  task=${tasks[i]}
+  log=$dir/$task.log
+  seconds=$(cat "$dir/$task.seconds" 2>/dev/null || echo "?")
+  result=$(grep -oE 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' "$log" 2>/dev/null | tail -n 1 | sed 's/DONE (//')
+  [[ -z $result ]] && result="NO RESULT"
+  engine=$(grep -oE 'engine_0 \([^)]*\) returned' "$log" 2>/dev/null | tail -n 1 | sed 's/ returned//')
+  depth=$(grep -oE '(-t|-F) [0-9]+' "$log" 2>/dev/null | head -n 1 | awk '{print $2}')
+  detail="${engine:-no engine result}, depth ${depth:-?}, ${seconds} s"
+  if [[ $result == PASS && ${expects[i]} == pass ]]; then
+    echo "  pass         $task ($detail)"
+    passed=$((passed + 1))
+  elif [[ $result == FAIL && ${expects[i]} == known-issue ]]; then
+    echo "  known-issue  $task fails as listed ($detail)"
+    passed=$((passed + 1))
+  else
+    echo "  FAIL         $task: $result, expected ${expects[i]} ($detail, $log)"
+    grep -E 'failed assertion|Assert failed|Unreached' "$log" 2>/dev/null | head -n 5 | sed 's/^/               /'
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+((failed == 0))
