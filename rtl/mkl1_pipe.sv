@@ -75,6 +75,8 @@ module mkl1_pipe
     output logic                        miss_valid_o,
     output miss_t                       miss_o,
     input  mshr_info_t   [MaxMshrs-1:0] mshr_info_i,
+    output set_idx_t                    upgrade_set_o,
+    input  way_mask_t                   upgrade_ways_i,
     output line_addr_t                  wbb_match_line_o,
     input  wbb_match_t                  wbb_match_i,
 
@@ -607,12 +609,14 @@ module mkl1_pipe
   // QUERIES
   thread_id_t s1_thread;
   way_mask_t  s1_sm_a_ways;
+  way_mask_t  s1_upgrade_ways;
   way_mask_t  s1_reserved_ways;
   way_mask_t  s1_evicting_ways;
 
   assign s1_thread          = s1_q.kind == MainSbOwn ? s1_q.own.thread : s1_q.core.thread;
 
   assign miss_match_line_o  = s1_line;
+  assign upgrade_set_o      = s1_q.set;
   assign wbb_match_line_o   = s1_line;
   assign hold_query_set_o   = s1_q.set;
   assign sb_fwd_thread_o    = s1_q.core.thread;
@@ -634,6 +638,12 @@ module mkl1_pipe
         s1_sm_a_ways[mshr_info_i[mshr].way] = 1'b1;
       end
     end
+    // An upgrade keeps its S line's way from the cycle it leaves S2. The
+    // miss queues show it from the next cycle until its MSHR does.
+    s1_upgrade_ways = upgrade_ways_i;
+    if (miss_valid_o && miss_o.upgrade && s2_q.set == s1_q.set) begin
+      s1_upgrade_ways[miss_o.way] = 1'b1;
+    end
     for (int unsigned way = 0; way < NumWays; way++) begin
       s1_reserved_ways[way] = s1_state[way].reserved;
       s1_evicting_ways[way] = s1_state[way].evicting;
@@ -642,7 +652,7 @@ module mkl1_pipe
 
   assign repl_valid_ways_o = s1_valid_ways | s1_reserved_ways;
   assign repl_exclude_o = s1_reserved_ways | s1_evicting_ways | hold_query_ways_i | s1_sm_a_ways
-                          | way_disabled_i;
+                          | s1_upgrade_ways | way_disabled_i;
 
   // S2 EVENTS SEEN BY S1
   // Queries answer from registers, so the S2 pass of this cycle is folded in

@@ -136,6 +136,8 @@ module mkl1_top
   logic mq_match_own;
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
+  set_idx_t upgrade_set;
+  way_mask_t upgrade_ways;
   logic alloc_valid;
   miss_t alloc;
   logic alloc_own;
@@ -339,6 +341,8 @@ module mkl1_top
     .miss_valid_o             (miss_valid),
     .miss_o                   (miss),
     .mshr_info_i              (mshr_info),
+    .upgrade_set_o            (upgrade_set),
+    .upgrade_ways_i           (upgrade_ways),
     .wbb_match_line_o         (wbb_match_line),
     .wbb_match_i              (wbb_match),
     .fill_valid_i             (fill_valid),
@@ -564,6 +568,8 @@ module mkl1_top
     .mq_match_own_o      (mq_match_own),
     .mq_match_upgrade_o  (mq_match_upgrade),
     .mq_match_way_o      (mq_match_way),
+    .upgrade_set_i       (upgrade_set),
+    .upgrade_ways_o      (upgrade_ways),
     .mq_room_o           (mq_room),
     .mq_demand_free_o    (mq_demand_free),
     .miss_idle_o         (miss_idle),

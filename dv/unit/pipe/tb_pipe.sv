@@ -129,6 +129,8 @@ module tb_pipe;
       .miss_valid_o             (miss_valid),
       .miss_o                   (miss),
       .mshr_info_i              ('0),
+      .upgrade_set_o            (),
+      .upgrade_ways_i           ('0),
       .wbb_match_line_o         (wbb_line),
       .wbb_match_i              ('0),
       .fill_valid_i             (fill_valid),
