@@ -673,10 +673,13 @@ module mkl1_pipe
   logic       s1_locked;
 
   // The fill in S2 ends its MSHR in this cycle, so a match on that line is
-  // stale and the line state seen through the S2 write decides instead.
+  // stale and the line state seen through the S2 write decides instead. A
+  // shared fill under a waiting store is the exception: its MSHR goes on to
+  // upgrade the line.
   logic s2_fill_same_line;
 
-  assign s2_fill_same_line = s2_q.kind == MainFill && s2_line == s1_line;
+  assign s2_fill_same_line = s2_q.kind == MainFill && s2_line == s1_line
+      && !(miss_match_i.own && s2_q.fill.grant == MesiS);
 
   // A drain taken between the S1 answer and the S2 write leaves the entry
   // that the store would have joined, so the store then needs a new one.
