@@ -164,6 +164,8 @@ module mkl1_snoop_table
   // ---------------------------------------------------------------------------
   // PASS REQUESTS
   // ---------------------------------------------------------------------------
+  // The pipeline's data pass does not look at holds, and a held dirty line
+  // comes back from its lookup as SnpActNeedData, so the data pass waits here.
   entry_mask_t lookup_eligible, data_eligible;
   entry_mask_t lookup_pick, data_pick;
   logic lookup_presenting_q, data_presenting_q;
@@ -174,7 +176,7 @@ module mkl1_snoop_table
   always_comb begin
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_eligible[i] = state_q[i] == SnpLookup;
-      data_eligible[i]   = state_q[i] == SnpData || (state_q[i] == SnpWaitHold && !held[i]);
+      data_eligible[i]   = state_q[i] inside {SnpData, SnpWaitHold} && !held[i];
     end
     lookup_pick = oldest(lookup_eligible, older_q);
     data_pick   = oldest(data_eligible, older_q);

@@ -414,15 +414,20 @@ module tb_mkl1_coherence;
   task automatic snoop_pass(input snp_req_t snp, input bit data_pass, input wbb_match_t match);
     snp_result_t result;
     mesi_e state;
+    bit held;
     result = '0;
     result.entry = snp.entry;
     result.data_pass = data_pass;
     state = lines.exists(snp.line) ? lines[snp.line].mesi : MesiI;
     line_removed_valid <= 1'b0;
+    // The pipeline answers the lookup of a held dirty line with
+    // SnpActNeedData, so half of them do here, and the data pass must wait.
+    held = held_lines.exists(snp.line) && !(state == MesiM && !data_pass && $urandom_range(1) == 1);
+    if (data_pass && held_lines.exists(snp.line)) fail($sformatf("data pass on held line %h", snp.line));
     if (locked_lines.exists(snp.line)) begin
       result.action = SnpActWaitRmw;
       rmw_retries++;
-    end else if (held_lines.exists(snp.line)) begin
+    end else if (held) begin
       result.action = SnpActWaitHold;
       result.way = lines[snp.line].way;
     end else if (is_pending(snp.line)) begin
