@@ -262,6 +262,8 @@ module mkl1_fill_evict
     fill_o.line      = mshr_info_i[sel_mshr].line;
     fill_o.way       = mshr_info_i[sel_mshr].way;
     fill_o.grant     = sel_comp ? MesiM : fb_grant_q[sel_buf];
+    // E under a waiting store installs M, so its entry is owned at once
+    if (fill_o.grant == MesiE && mshr_info_i[sel_mshr].own) fill_o.grant = MesiM;
   end
 
   assign data_buf      = install_busy_q ? inflight_buf_q : sel_buf;

@@ -1533,17 +1533,28 @@ module tb_mkl1_coherence;
                   line
               ) && lines[line].mesi inside {MesiI, MesiS}) begin
             mshr_idx_t m;
+            bit own;
+            mesi_e grant;
             m = mshr_idx_t'(k + (step % 2) * 8);
+            own = $urandom_range(1);
             fill_pending[line] = m;
             fill_upgrade[line] = lines[line].mesi == MesiS && $urandom_range(1);
-            mshr_info[m] <= '{1'b1, fill_upgrade[line] ? MshrSmA : MshrImD, line, 3'(k), 1'b1};
+            mshr_info[m] <= '{
+                1'b1,
+                fill_upgrade[line] ? MshrSmA : own ? MshrImD : MshrIsD,
+                line,
+                3'(k),
+                own || fill_upgrade[line]
+            };
             wait_cycles(1);
             if (fill_upgrade[line]) begin
               fill_grant[line] = MesiM;
               rsp_out_q.push_back('{RspComp, txn_id_t'(m)});
             end else begin
-              fill_grant[line] = grants[$urandom_range(2)];
-              comp_data(m, fill_grant[line], pattern(line, 1000 + int'(m)));
+              // E under a waiting store is installed M
+              grant = grants[$urandom_range(2)];
+              fill_grant[line] = grant == MesiE && own ? MesiM : grant;
+              comp_data(m, grant, pattern(line, 1000 + int'(m)));
             end
           end
         end
