@@ -666,11 +666,14 @@ module mkl1_fill_evict
   assign sweep_evict_req_done_valid_o = ev_done_q && ev_done_sweep_q;
   assign sweep_evict_req_done_tag_o   = ev_done_tag_q;
 
-  // S1 match
+  // S1 match. A line evicted while its WriteClean waits for WbAck is in two
+  // buffers, and the WriteBack one is reported: it holds the newer data and
+  // answers snoops.
   always_comb begin
     wbb_match_o = '0;
     for (int w = MaxWbb - 1; w >= 0; w--) begin
-      if (wb_state_q[w] != WbFree && wb_line_q[w] == wbb_match_line_i) begin
+      if (wb_state_q[w] != WbFree && wb_line_q[w] == wbb_match_line_i
+          && !(wbb_match_o.hit && wbb_match_o.state == WbbWbA && wb_keep_q[w])) begin
         wbb_match_o.hit   = 1'b1;
         wbb_match_o.wbb   = wbb_idx_t'(w);
         wbb_match_o.state = wb_keep_q[w] ? WbbWcA : WbbWbA;

@@ -1020,7 +1020,7 @@ module tb_mkl1_coherence;
   endtask
 
   task automatic test_write_back_buffer();
-    line_addr_t v = 42'h4007, w = 42'h4008, x = 42'h4009;
+    line_addr_t v = 42'h4007, w = 42'h4008, x = 42'h4009, y = 42'h400b;
     $display("-- write-back buffers and snoops");
     place(v, MesiM, 3'd7);
     victim_evict(v, 4'd9);
@@ -1072,6 +1072,20 @@ module tb_mkl1_coherence;
     rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
     wait_cycles(6);
     if (clean_acks != 0 || lines[x].mesi != MesiS) fail("WbAck after a downgrade changed the line");
+
+    // A line evicted while its WriteClean waits for WbAck is in two buffers,
+    // and the WriteBack one answers a snoop with the data
+    place(y, MesiM, 3'd2);
+    sweep_clean(y);
+    expect_request("WriteClean 3", ReqWriteClean, y, txn_id_t'({1'b1, 4'd0}));
+    expect_write_data("WriteClean 3 data", y, pattern(y, 7));
+    victim_evict(y, 4'd11);
+    expect_request("WriteBack after WriteClean", ReqWriteBack, y, txn_id_t'({1'b1, 4'd1}));
+    expect_write_data("WriteBack after WriteClean data", y, pattern(y, 7));
+    snoop(y, SnpUnique);
+    expect_answer("line in a WriteClean and a WriteBack buffer", y, MesiI, 1'b1, pattern(y, 7),
+                  DirtyLimit);
+    for (int k = 0; k < 2; k++) rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'(k)})});
     wait_idle();
     clear_seen("write-back buffers");
   endtask
