@@ -268,7 +268,7 @@ module mkl1_apb_regs
           rdata = EnableSecded ? err_count_i[err_index] : '0;
         end else if (in_err_way_count) begin
           rdata = EnableSecded ? err_way_count_i[err_way_index] : '0;
-        end else if (in_counter) begin
+        end else if (in_counter && 32'(counter_index) < NumCounters) begin
           rdata = counter_i[counter_index];
         end
       end
