@@ -41,6 +41,7 @@ package mkl1_tests_pkg;
     int unsigned ways = MaxWays;
     mkl1_tb_config settings;
     bit built;
+    int unsigned open_phases = 32'hffff_ffff;  // later phases wait
 
     // Subclasses fill the phases here, once the build's sizes are known.
     pure virtual function void build();
@@ -118,7 +119,8 @@ package mkl1_tests_pkg;
       for (int t = 0; t < threads; t++) void'(add(p, t, OpFence, '0));
     endfunction
 
-    // A random access of any kind to one of the given words
+    // A random access to one of the given words: mix 0 loads only, 1 any
+    // kind, 2 loads and stores
     function mkl1_core_op random_access(mkl1_phase p, int unsigned t, paddr_t pool[$], int unsigned mix);
       paddr_t addr = pool[$urandom_range(pool.size() - 1, 0)];
       int unsigned pick = $urandom_range(99, 0);
@@ -127,7 +129,7 @@ package mkl1_tests_pkg;
       paddr_t atomic_addr = {addr[PaddrWidth-1:3], 3'b000} | (atomic_size == SizeWord && $urandom_range(1, 0) ? 4 : 0);
       addr[2:0] = 3'($urandom_range(7, 0)) & ~3'((1 << size) - 1);
       if (mix == 0 || pick < 40) return load(p, t, addr, size);
-      if (pick < 75) begin
+      if (pick < 75 || mix == 2) begin
         if ($urandom_range(3, 0) == 0) return store_mask(p, t, addr, byte_mask_t'($urandom_range(255, 0)));
         return store(p, t, addr, size);
       end
@@ -142,7 +144,7 @@ package mkl1_tests_pkg;
 
     // RUNNING
     function void advance(longint unsigned cycle);
-      while (current < phases.size()) begin
+      while (current < phases.size() && current < open_phases) begin
         mkl1_phase p = phases[current];
         if (!started) begin
           if (cycle < ready_cycle + p.gap) return;
@@ -196,7 +198,7 @@ package mkl1_tests_pkg;
     endfunction
 
     function void test_error(string message);
-      $error("test: %s", message);
+      mkl1_tb_pkg::mkl1_tb_log::error("test", message);
     endfunction
   endclass
 
@@ -894,6 +896,1143 @@ package mkl1_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // PORT LOG
+  // ---------------------------------------------------------------------------
+  // What the testbench saw at the ports, kept for the register and
+  // reconfiguration tests. Counts run from the start of the test.
+  class port_log extends mkl1_observer;
+    longint unsigned accepts[MaxThreads];
+    longint unsigned completes[MaxThreads];
+    longint unsigned parks[MaxThreads];
+    longint unsigned load_parks[MaxThreads];
+    longint unsigned replays[MaxThreads];
+    longint unsigned wakes[MaxThreads];
+    longint unsigned last_complete[MaxThreads];
+    longint unsigned last_park[MaxThreads];
+    longint unsigned last_wake[MaxThreads];
+    longint unsigned total_completes;
+    longint unsigned fills;
+    longint unsigned comps;
+    longint unsigned snoops;
+    longint unsigned release_cycle;
+    longint unsigned resets;
+    bit in_reset = 1'b1;
+    longint unsigned open_read[line_addr_t];
+    mkl1_link_msg requests[$];  // L1-to-L2 requests
+
+    virtual function void reset(longint unsigned cycle, bit asserted);
+      in_reset = asserted;
+      if (asserted) begin
+        resets++;
+        open_read.delete();
+      end else begin
+        release_cycle = cycle;
+      end
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      accepts[op.thread]++;
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      case (outcome)
+        OutComplete: begin
+          completes[op.thread]++;
+          total_completes++;
+          last_complete[op.thread] = cycle;
+        end
+        OutPark: begin
+          parks[op.thread]++;
+          last_park[op.thread] = cycle;
+          if (op.op == OpLoad) load_parks[op.thread]++;
+        end
+        default: replays[op.thread]++;
+      endcase
+    endfunction
+
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      wakes[thread]++;
+      last_wake[thread] = cycle;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      case (msg.link)
+        LinkReq: begin
+          requests.push_back(msg);
+          if (msg.req.op inside {ReqReadShared, ReqReadUnique}) open_read[msg.line] = msg.cycle;
+        end
+        LinkL2Dat: begin
+          if (msg.l2_dat.beat == 1'b0) fills++;
+          else open_read.delete(msg.line);
+        end
+        LinkSnp: snoops++;
+        LinkL2Rsp: if (msg.l2_rsp.op == RspComp) comps++;
+        default: ;
+      endcase
+    endfunction
+
+    // L1-to-L2 requests of one kind for one line in [from, to]
+    function int unsigned sent(l2_req_op_e op, line_addr_t line, longint unsigned from,
+                               longint unsigned to = 64'hffff_ffff_ffff_ffff);
+      int unsigned count = 0;
+      foreach (requests[i])
+      if (requests[i].req.op == op && requests[i].line == line && requests[i].cycle >= from &&
+          requests[i].cycle <= to)
+        count++;
+      return count;
+    endfunction
+
+    function int unsigned sent_any(l2_req_op_e op, longint unsigned from,
+                                   longint unsigned to = 64'hffff_ffff_ffff_ffff);
+      int unsigned count = 0;
+      foreach (requests[i]) if (requests[i].req.op == op && requests[i].cycle >= from && requests[i].cycle <= to) count++;
+      return count;
+    endfunction
+
+    function int unsigned reads_of(line_addr_t line, longint unsigned from);
+      return sent(ReqReadShared, line, from) + sent(ReqReadUnique, line, from);
+    endfunction
+  endclass
+
+  port_log ports;
+  mkl1_ref_pkg::mkl1_ref_checker ref_checker;
+
+  function automatic line_addr_t line_of(paddr_t addr);
+    return addr[PaddrWidth-1:LineOffsetWidth];
+  endfunction
+
+  function automatic longint unsigned now();
+    return mkl1_tb_pkg::mkl1_tb_log::cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REGISTER MAP
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] IdAddr = 12'h000;
+  localparam logic [11:0] VersionAddr = 12'h004;
+  localparam logic [11:0] BuildAddr = 12'h008;
+  localparam logic [11:0] GeometryAddr = 12'h00C;
+  localparam logic [11:0] StatusAddr = 12'h010;
+  localparam logic [11:0] WayEnableAddr = 12'h020;
+  localparam logic [11:0] ThreadParkAddr = 12'h030;
+  localparam logic [11:0] ThreadQuiescedAddr = 12'h034;
+  localparam logic [11:0] MaintCmdAddr = 12'h040;
+  localparam logic [11:0] MaintAddrLoAddr = 12'h044;
+  localparam logic [11:0] MaintAddrHiAddr = 12'h048;
+  localparam logic [11:0] MaintStatusAddr = 12'h04C;
+  localparam logic [11:0] ErrStatusAddr = 12'h100;
+  localparam logic [11:0] ErrIrqEnableAddr = 12'h104;
+  localparam logic [11:0] ErrLogInfoAddr = 12'h108;
+  localparam logic [11:0] ErrLogAddrLoAddr = 12'h10C;
+  localparam logic [11:0] ErrLogAddrHiAddr = 12'h110;
+  localparam logic [11:0] ErrRetireAddr = 12'h114;
+  localparam logic [11:0] ErrCountAddr = 12'h120;
+  localparam logic [11:0] ErrWayCountAddr = 12'h140;
+  localparam logic [11:0] CounterCtrlAddr = 12'h200;
+  localparam logic [11:0] CounterAddr = 12'h400;
+
+  localparam logic [31:0] IdValue = 32'h4D4B_4C31;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned ErrKinds = 5;  // the bits of ERR_STATUS
+  localparam int unsigned Counters = 57;
+
+  // Counter numbers
+  localparam int unsigned CountAccess = 0;
+  localparam int unsigned CountHit = 8;
+  localparam int unsigned CountMiss = 16;
+  localparam int unsigned CountPark = 24;
+  localparam int unsigned CountWake = 32;
+  localparam int unsigned CountReplay = 40;
+  localparam int unsigned CountSnoop = 48;
+  localparam int unsigned CountFill = 50;
+  localparam int unsigned CountPrefetchDrop = 54;
+  localparam int unsigned CountError = 56;
+
+  // MAINT_CMD operations
+  localparam logic [1:0] MaintClean = 2'd0;
+  localparam logic [1:0] MaintInval = 2'd1;
+  localparam logic [1:0] MaintFlush = 2'd2;
+
+  // Addresses that no register decodes. ERR_COUNT is left out, because the
+  // map does not bound its kinds below ERR_WAY_COUNT.
+  localparam logic [11:0] Unmapped[19] = '{
+    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
+    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h4E4, 12'h800, 12'hFFC
+  };
+
+  // ---------------------------------------------------------------------------
+  // APB TEST BASE
+  // ---------------------------------------------------------------------------
+  // Phases from open_phases on wait until the APB program opens them.
+  virtual class apb_test extends mkl1_test_base;
+    mkl1_apb_access bus;
+    bit apb_done;
+
+    virtual function void setup(mkl1_tb_config settings);
+      open_phases = 0;
+      super.setup(settings);
+    endfunction
+
+    pure virtual task apb_program(mkl1_apb_access apb);
+
+    // The program starts in the release cycle of the first reset.
+    virtual task run_apb(mkl1_apb_access apb);
+      bus = apb;
+      bus.wait_cycles(1);
+      apb_program(apb);
+      open_phases = phases.size();
+      apb_done = 1'b1;
+    endtask
+
+    virtual function bit done();
+      return apb_done && super.done();
+    endfunction
+
+    // ACCESSES
+    // The driver sets up a transfer in the cycle after it is asked and the
+    // access phase follows, so a transfer without wait states returns three
+    // cycles after the call.
+    task check_wait_states(logic [11:0] addr, longint unsigned start);
+      if (now() - start != 3)
+        test_error($sformatf("access to %03h took %0d cycles from its request, expected 3 (no wait states)", addr,
+                             now() - start));
+    endtask
+
+    task reg_read(logic [11:0] addr, output logic [31:0] data);
+      bit error;
+      longint unsigned start = now();
+      bus.read(addr, data, error);
+      if (error) test_error($sformatf("read of %03h answered with PSLVERR", addr));
+      check_wait_states(addr, start);
+    endtask
+
+    task reg_write(logic [11:0] addr, logic [31:0] data);
+      bit error;
+      longint unsigned start = now();
+      bus.write(addr, data, error);
+      if (error) test_error($sformatf("write of %08h to %03h answered with PSLVERR", data, addr));
+      check_wait_states(addr, start);
+    endtask
+
+    task expect_reg(logic [11:0] addr, logic [31:0] expected, string what);
+      logic [31:0] data;
+      reg_read(addr, data);
+      if (data !== expected) test_error($sformatf("%s at %03h reads %08h, expected %08h", what, addr, data, expected));
+    endtask
+
+    // Opens phases up to count and waits until they have finished.
+    task run_phases(int unsigned count);
+      open_phases = count;
+      while (current < count) bus.wait_cycles(4);
+    endtask
+
+    // WAYS
+    // Starts a way change, waits for busy to fall and returns the
+    // final status and the cycles from the write to the read that saw it.
+    task way_change(int unsigned way, bit disable_way, output logic [31:0] status,
+                    output longint unsigned took, input int unsigned limit = 20000);
+      longint unsigned start;
+      reg_write(WayCmdAddr, {23'h0, disable_way, 5'h0, 3'(way)});
+      start = now();
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - start < limit);
+      took = now() - start;
+      if (status[0]) test_error($sformatf("way %0d %s still busy after %0d cycles", way,
+                                          disable_way ? "disable" : "enable", took));
+    endtask
+
+    task expect_way_change(int unsigned way, bit disable_way);
+      logic [31:0] status;
+      longint unsigned took;
+      way_change(way, disable_way, status, took);
+      if (status[1]) test_error($sformatf("way %0d %s refused", way, disable_way ? "disable" : "enable"));
+      if (status[8+way] !== disable_way)
+        test_error($sformatf("way %0d is%s listed as disabled after its %s", way, disable_way ? " not" : "",
+                             disable_way ? "disable" : "enable"));
+      $display("test: way %0d %s finished, busy seen low %0d cycles after the command", way,
+               disable_way ? "disable" : "enable", took);
+    endtask
+
+    task set_masks(logic [7:0] masks[MaxThreads]);
+      for (int t = 0; t < threads; t++) reg_write(PartMaskAddr + 12'(4 * t), 32'(masks[t]));
+    endtask
+
+    task all_masks(logic [7:0] mask);
+      for (int t = 0; t < threads; t++) reg_write(PartMaskAddr + 12'(4 * t), 32'(mask));
+    endtask
+
+    // MAINTENANCE
+    task maintain(logic [31:0] command, int unsigned limit = 20000);
+      logic [31:0] status;
+      longint unsigned start;
+      reg_write(MaintCmdAddr, command);
+      start = now();
+      do reg_read(MaintStatusAddr, status); while (status[0] && now() - start < limit);
+      if (status[0]) test_error($sformatf("maintenance %08h still busy after %0d cycles", command, now() - start));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REGISTER TESTS
+  // ---------------------------------------------------------------------------
+  // Reset values, read-back of every writable field, read-only and unmapped
+  // addresses, in the full and the minimal build. The first read is set up
+  // in the first cycle after the internal reset ends: rst_ni rises after the
+  // edge before the testbench's release cycle, and the synchronizer lets go
+  // on the second edge after that, at release + 1.
+  class reg_reset_test extends apb_test;
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      // a little traffic after the register checks, with every thread
+      for (int t = 0; t < threads; t++) begin
+        void'(store(p, t, word_address(5000 + t, t)));
+        void'(load(p, t, word_address(5000 + t, t)));
+      end
+    endfunction
+
+    // Called in the release cycle, or during reset with a one-cycle wait
+    // that ends there, so the read's setup phase follows at release + 1.
+    task first_access(string when);
+      logic [31:0] data;
+      bit error;
+      if (ports.in_reset) bus.wait_cycles(1);
+      if (now() != ports.release_cycle) test_error($sformatf("first access after %s not aligned to the release", when));
+      bus.read(IdAddr, data, error);
+      if (error || data !== IdValue)
+        test_error($sformatf("first ID read after %s: data %08h error %0d", when, data, error));
+      if (now() != ports.release_cycle + 3)
+        test_error($sformatf("first ID read after %s finished at cycle %0d, reset released at %0d: expected %0d without wait states",
+                             when, now(), ports.release_cycle, ports.release_cycle + 3));
+    endtask
+
+    task check_readonly();
+      logic [31:0] geometry;
+      logic [31:0] build_value;
+      build_value = {29'h0, settings.counters, settings.partition, settings.secded};
+      geometry = {8'($clog2(sets)), 8'(settings.mshrs), 8'(ways), 8'(threads)};
+      expect_reg(IdAddr, IdValue, "ID");
+      expect_reg(VersionAddr, VersionValue, "VERSION");
+      expect_reg(BuildAddr, build_value, "BUILD");
+      expect_reg(GeometryAddr, geometry, "GEOMETRY");
+
+      // writes to read-only registers are ignored without an error
+      reg_write(IdAddr, ~IdValue);
+      reg_write(VersionAddr, 32'hffff_ffff);
+      reg_write(BuildAddr, 32'hffff_ffff);
+      reg_write(GeometryAddr, 32'h0);
+      reg_write(WayEnableAddr, 32'h0);
+      reg_write(ThreadQuiescedAddr, 32'hff);
+      reg_write(ErrLogInfoAddr, 32'hffff_ffff);
+      reg_write(CounterAddr, 32'h1234);
+      expect_reg(IdAddr, IdValue, "ID after a write");
+      expect_reg(VersionAddr, VersionValue, "VERSION after a write");
+      expect_reg(BuildAddr, build_value, "BUILD after a write");
+      expect_reg(GeometryAddr, geometry, "GEOMETRY after a write");
+      expect_reg(WayEnableAddr, 32'hff, "WAY_ENABLE after a write");
+      expect_reg(ThreadQuiescedAddr, 32'h0, "THREAD_QUIESCED after a write");
+      expect_reg(ErrLogInfoAddr, 32'h0, "ERR_LOG_INFO after a write");
+      expect_reg(CounterAddr, 32'h0, "COUNTER[0] after a write");
+    endtask
+
+    task check_reset_values();
+      bit part = settings.partition;
+      bit err = settings.secded;
+      expect_reg(StatusAddr, 32'h1, "STATUS (links active, nothing busy)");
+      expect_reg(WayEnableAddr, 32'hff, "WAY_ENABLE");
+      expect_reg(WayStatusAddr, 32'h0, "WAY_STATUS");
+      expect_reg(ThreadParkAddr, 32'h0, "THREAD_PARK");
+      expect_reg(ThreadQuiescedAddr, 32'h0, "THREAD_QUIESCED");
+      expect_reg(MaintAddrLoAddr, 32'h0, "MAINT_ADDR_LO");
+      expect_reg(MaintAddrHiAddr, 32'h0, "MAINT_ADDR_HI");
+      expect_reg(MaintStatusAddr, 32'h0, "MAINT_STATUS");
+      for (int t = 0; t < MaxThreads; t++)
+        expect_reg(PartMaskAddr + 12'(4 * t), part ? 32'hff : 32'h0, $sformatf("PART_MASK[%0d]", t));
+      expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS");
+      expect_reg(ErrIrqEnableAddr, 32'h0, "ERR_IRQ_ENABLE");
+      expect_reg(ErrLogInfoAddr, 32'h0, "ERR_LOG_INFO");
+      expect_reg(ErrLogAddrLoAddr, 32'h0, "ERR_LOG_ADDR_LO");
+      expect_reg(ErrLogAddrHiAddr, 32'h0, "ERR_LOG_ADDR_HI");
+      expect_reg(ErrRetireAddr, 32'h0, "ERR_RETIRE_THRESHOLD");
+      for (int k = 0; k < ErrKinds; k++) expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, $sformatf("ERR_COUNT[%0d]", k));
+      for (int w = 0; w < MaxWays; w++) expect_reg(ErrWayCountAddr + 12'(4 * w), 32'h0, $sformatf("ERR_WAY_COUNT[%0d]", w));
+      expect_reg(CounterCtrlAddr, 32'h0, "COUNTER_CTRL");
+      for (int n = 0; n < Counters; n++) expect_reg(CounterAddr + 12'(4 * n), 32'h0, $sformatf("COUNTER[%0d]", n));
+    endtask
+
+    // write, read back under the field mask, restore
+    task check_rw(logic [11:0] addr, logic [31:0] field, bit present, logic [31:0] restore, string what);
+      logic [31:0] patterns[3] = '{32'hffff_ffff, 32'ha5a5_a5a5, 32'h5a5a_5a5a};
+      foreach (patterns[i]) begin
+        reg_write(addr, patterns[i]);
+        expect_reg(addr, present ? patterns[i] & field : 32'h0, $sformatf("%s after writing %08h", what, patterns[i]));
+      end
+      reg_write(addr, restore);
+      expect_reg(addr, present ? restore & field : 32'h0, $sformatf("%s restored", what));
+    endtask
+
+    task check_writable();
+      bit part = settings.partition;
+      bit err = settings.secded;
+      bit count = settings.counters;
+      check_rw(ThreadParkAddr, 32'hff, 1'b1, 32'h0, "THREAD_PARK");
+      check_rw(MaintAddrLoAddr, 32'hffff_ffc0, 1'b1, 32'h0, "MAINT_ADDR_LO");
+      check_rw(MaintAddrHiAddr, 32'h0000_ffff, 1'b1, 32'h0, "MAINT_ADDR_HI");
+      for (int t = 0; t < MaxThreads; t++)
+        check_rw(PartMaskAddr + 12'(4 * t), 32'hff, part, 32'hff, $sformatf("PART_MASK[%0d]", t));
+      check_rw(ErrIrqEnableAddr, 32'h1f, err, 32'h0, "ERR_IRQ_ENABLE");
+
+      // the threshold field width is not stated, so only small values are written
+      for (int value = 1; value < 16; value += 5) begin
+        reg_write(ErrRetireAddr, 32'(value));
+        expect_reg(ErrRetireAddr, err ? 32'(value) : 32'h0, "ERR_RETIRE_THRESHOLD");
+      end
+      reg_write(ErrRetireAddr, 32'h0);
+      expect_reg(ErrRetireAddr, 32'h0, "ERR_RETIRE_THRESHOLD restored");
+
+      // enable reads back, clear never does
+      reg_write(CounterCtrlAddr, 32'h1);
+      expect_reg(CounterCtrlAddr, count ? 32'h1 : 32'h0, "COUNTER_CTRL enabled");
+      reg_write(CounterCtrlAddr, 32'h3);
+      expect_reg(CounterCtrlAddr, count ? 32'h1 : 32'h0, "COUNTER_CTRL after enable and clear");
+      reg_write(CounterCtrlAddr, 32'hffff_fffe);
+      expect_reg(CounterCtrlAddr, 32'h0, "COUNTER_CTRL after clear alone");
+    endtask
+
+    task check_unmapped();
+      logic [31:0] data;
+      bit error;
+      foreach (Unmapped[i]) begin
+        bus.read(Unmapped[i], data, error);
+        if (!error) test_error($sformatf("read of unmapped %03h gave no PSLVERR", Unmapped[i]));
+        bus.write(Unmapped[i], 32'h0, error);
+        if (!error) test_error($sformatf("write to unmapped %03h gave no PSLVERR", Unmapped[i]));
+      end
+
+      // the write to 0x0A0 next to PART_MASK[7] changed nothing
+      for (int t = 0; t < MaxThreads; t++)
+        expect_reg(PartMaskAddr + 12'(4 * t), settings.partition ? 32'hff : 32'h0,
+                   $sformatf("PART_MASK[%0d] after writes to unmapped addresses", t));
+      bus.read(StatusAddr, data, error);
+      if (error) test_error("a mapped read after unmapped ones answered with PSLVERR");
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      first_access("the first reset");
+      apb.wait_cycles(60);
+      check_reset_values();
+      check_readonly();
+      check_writable();
+      check_unmapped();
+      run_phases(phases.size());
+    endtask
+  endclass
+
+  // A reset of the block in mid-traffic, then a register read in the first
+  // cycle after it, and the registers back at their reset values. The
+  // traffic is loads only, because the data checks of a reset with stores
+  // are the reset tests' own.
+  class reg_reset_mid_test extends reg_reset_test;
+    virtual function void configure(mkl1_tb_config settings);
+      settings.reset_cycles.push_back(700);
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      paddr_t pool[$];
+      mkl1_phase p = phase(0);
+      for (int l = 0; l < 16; l++) pool.push_back(word_address(5100 + l, l % 8));
+      for (int t = 0; t < threads; t++) for (int i = 0; i < 250; i++) void'(random_access(p, t, pool, 0));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      longint unsigned resets;
+      first_access("the first reset");
+      apb.wait_cycles(60);
+      if (settings.partition) reg_write(PartMaskAddr, 32'h0f);
+      reg_write(ThreadParkAddr, 32'h0);
+      reg_write(MaintAddrLoAddr, 32'h1234_5640);
+      reg_write(CounterCtrlAddr, 32'h1);
+      open_phases = phases.size();
+      resets = ports.resets;
+      // the driver holds a request queued in reset until the release cycle
+      while (ports.resets == resets) apb.wait_cycles(1);
+      first_access("a reset in mid-traffic");
+      apb.wait_cycles(60);
+      check_reset_values();
+      run_phases(phases.size());
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // COUNTER TEST
+  // ---------------------------------------------------------------------------
+  // Counters against the events seen at the ports: accesses, parks, wakes
+  // and replays exactly, hits and misses within what the ports show, and
+  // nothing counted while disabled. Counter phase A runs enabled and B
+  // disabled.
+  class reg_counters_test extends apb_test;
+    longint unsigned window_accepts[MaxThreads];
+    longint unsigned window_parks[MaxThreads];
+    longint unsigned window_load_parks[MaxThreads];
+    longint unsigned window_wakes[MaxThreads];
+    longint unsigned window_replays[MaxThreads];
+    longint unsigned window_fills;
+    longint unsigned window_comps;
+    longint unsigned warm_hits[MaxThreads];
+    bit counting_hits;
+
+    virtual function void build();
+      mkl1_phase cold = phase(0);
+      mkl1_phase warm = phase(10);
+      mkl1_phase later = phase(10);
+      for (int t = 0; t < threads; t++) begin
+        for (int l = 0; l < 4; l++) void'(load(cold, t, word_address(5200 + t * 4 + l, t * 4 + l)));
+        void'(store(cold, t, word_address(5200 + t * 4, t * 4, 3)));
+        for (int i = 0; i < 12; i++) void'(load(warm, t, word_address(5200 + t * 4 + i % 4, t * 4 + i % 4, i % 8)));
+        for (int l = 0; l < 3; l++) void'(load(later, t, word_address(5300 + t * 4 + l, t * 4 + l)));
+      end
+    endfunction
+
+    virtual function void check(mkl1_core_op op);
+      if (current == 1 && op.op == OpLoad) warm_hits[op.thread]++;
+    endfunction
+
+    function void snapshot(int sign);
+      for (int t = 0; t < MaxThreads; t++) begin
+        window_accepts[t] += sign * ports.accepts[t];
+        window_parks[t] += sign * ports.parks[t];
+        window_load_parks[t] += sign * ports.load_parks[t];
+        window_wakes[t] += sign * ports.wakes[t];
+        window_replays[t] += sign * ports.replays[t];
+      end
+      window_fills += sign * ports.fills;
+      window_comps += sign * ports.comps;
+    endfunction
+
+    task read_counters(output logic [31:0] values[Counters]);
+      for (int n = 0; n < Counters; n++) reg_read(CounterAddr + 12'(4 * n), values[n]);
+    endtask
+
+    task compare(string counter, int unsigned n, longint unsigned expected, logic [31:0] values[Counters]);
+      if (values[n] !== 32'(expected))
+        test_error($sformatf("COUNTER[%0d] (%s) reads %0d, the ports showed %0d", n, counter, values[n], expected));
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[Counters];
+      logic [31:0] again[Counters];
+      if (!settings.counters) test_error("the counter test needs a build with counters");
+
+      // clear, then count phase A
+      reg_write(CounterCtrlAddr, 32'h2);
+      expect_reg(CounterCtrlAddr, 32'h0, "COUNTER_CTRL after clear");
+      read_counters(values);
+      foreach (values[n]) if (values[n] !== 0) test_error($sformatf("COUNTER[%0d] reads %0d after clear", n, values[n]));
+      reg_write(CounterCtrlAddr, 32'h1);
+      snapshot(-1);
+      run_phases(2);
+      apb.wait_cycles(100);
+      reg_write(CounterCtrlAddr, 32'h0);
+      snapshot(1);
+
+      read_counters(values);
+      for (int t = 0; t < threads; t++) begin
+        compare($sformatf("accesses of thread %0d", t), CountAccess + t, window_accepts[t], values);
+        compare($sformatf("parks of thread %0d", t), CountPark + t, window_parks[t], values);
+        compare($sformatf("wakes of thread %0d", t), CountWake + t, window_wakes[t], values);
+        compare($sformatf("replays of thread %0d", t), CountReplay + t, window_replays[t], values);
+        if (values[CountMiss+t] < window_load_parks[t])
+          test_error($sformatf("COUNTER[%0d] counts %0d misses of thread %0d, but %0d of its loads parked",
+                               CountMiss + t, values[CountMiss+t], t, window_load_parks[t]));
+        if (values[CountHit+t] < warm_hits[t])
+          test_error($sformatf("COUNTER[%0d] counts %0d hits of thread %0d, but %0d loads to its filled lines completed",
+                               CountHit + t, values[CountHit+t], t, warm_hits[t]));
+        if (values[CountHit+t] + values[CountMiss+t] > values[CountAccess+t])
+          test_error($sformatf("thread %0d: %0d hits and %0d misses exceed its %0d accesses", t,
+                               values[CountHit+t], values[CountMiss+t], values[CountAccess+t]));
+      end
+      // whether an upgrade's Comp counts as a fill is not stated, so both are taken
+      if (values[CountFill] < window_fills || values[CountFill] > window_fills + window_comps)
+        test_error($sformatf("COUNTER[%0d] (fills) reads %0d, the ports showed %0d CompData and %0d Comp", CountFill,
+                             values[CountFill], window_fills, window_comps));
+      compare("snoops", CountSnoop, 0, values);
+      compare("dropped prefetches", CountPrefetchDrop, 0, values);
+      compare("errors", CountError, 0, values);
+      $display("test: thread 0 counters: %0d accesses, %0d hits, %0d misses, %0d parks, %0d wakes, %0d replays",
+               values[CountAccess], values[CountHit], values[CountMiss], values[CountPark], values[CountWake],
+               values[CountReplay]);
+
+      // phase B with the counters disabled changes nothing
+      run_phases(3);
+      apb.wait_cycles(100);
+      read_counters(again);
+      foreach (again[n]) if (again[n] !== values[n])
+        test_error($sformatf("COUNTER[%0d] moved from %0d to %0d while disabled", n, values[n], again[n]));
+      if (ports.fills == window_fills) test_error("phase B made no fill, so the disabled check saw nothing");
+
+      // clear with enable set
+      reg_write(CounterCtrlAddr, 32'h3);
+      expect_reg(CounterCtrlAddr, 32'h1, "COUNTER_CTRL after enable and clear");
+      reg_write(CounterCtrlAddr, 32'h0);
+      read_counters(again);
+      foreach (again[n]) if (again[n] !== 0) test_error($sformatf("COUNTER[%0d] reads %0d after clear", n, again[n]));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RECONFIGURATION TESTS
+  // ---------------------------------------------------------------------------
+  // Background traffic: loads and stores of every thread over lines of a
+  // few sets. Atomics are left to the tests of their own, so a failure here
+  // points at the reconfiguration.
+  virtual class reconfig_test extends apb_test;
+    int unsigned background_tag = 6000;
+
+    virtual function void configure(mkl1_tb_config settings);
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    function void background(mkl1_phase p, int unsigned per_thread, int unsigned lines, int unsigned first_set,
+                             int unsigned set_count, int unsigned skip_thread = MaxThreads);
+      paddr_t pool[$];
+      for (int l = 0; l < lines; l++)
+        pool.push_back(word_address(background_tag + l, first_set + l % set_count, (l * 3) % 8));
+      background_tag += lines;
+      for (int t = 0; t < threads; t++) begin
+        if (t == skip_thread) continue;
+        for (int i = 0; i < per_thread; i++) void'(random_access(p, t, pool, 2));
+      end
+    endfunction
+  endclass
+
+  // Ways 0 to 6 disabled one by one under traffic, then way 7, the last
+  // enabled one, is refused. A command while a disable is busy is refused
+  // too. The refused bit clears by writing 1.
+  class way_refuse_test extends reconfig_test;
+    virtual function void build();
+      mkl1_phase warm = phase(0);
+      mkl1_phase p = phase(0);
+      for (int s = 0; s < sets; s++) void'(store(warm, s % threads, word_address(6100 + s, s)));
+      fence_all(warm);
+      background(p, 300, 24, 0, 8);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned took;
+      bit seen_busy;
+
+      // way 1 full of dirty lines, so its disable stays busy for a while
+      if (settings.partition) all_masks(8'h02);
+      run_phases(1);
+      if (settings.partition) all_masks(8'hff);
+      open_phases = 2;
+      reg_write(WayCmdAddr, 32'h100 | 32'd1);
+      reg_read(WayStatusAddr, status);
+      seen_busy = status[0];
+      reg_write(WayCmdAddr, 32'h100 | 32'd2);
+      reg_read(WayStatusAddr, status);
+      if (seen_busy && !status[1]) test_error("a way command while a disable was busy was not refused");
+      if (!seen_busy) $display("test: the way 1 disable was no longer busy at the second command, busy refusal not exercised");
+      while (status[0]) reg_read(WayStatusAddr, status);
+      reg_read(WayEnableAddr, status);
+      if (seen_busy && status[7:0] !== 8'hfd)
+        test_error($sformatf("WAY_ENABLE reads %02h after disabling way 1 and a refused disable of way 2", status[7:0]));
+      reg_write(WayStatusAddr, 32'h2);
+      expect_reg(WayStatusAddr, 32'h0000_0200, "WAY_STATUS after clearing refused (way 1 disabled)");
+
+      for (int w = 0; w < 7; w++) if (w != 1) expect_way_change(w, 1'b1);
+      expect_reg(WayEnableAddr, 32'h80, "WAY_ENABLE with only way 7 left");
+      way_change(7, 1'b1, status, took);
+      if (!status[1]) test_error("disabling the last enabled way was not refused");
+      if (status[15:8] !== 8'h7f) test_error($sformatf("WAY_STATUS lists ways %02h disabled after the refusal", status[15:8]));
+      expect_reg(WayEnableAddr, 32'h80, "WAY_ENABLE after the refused disable");
+      reg_write(WayStatusAddr, 32'h2);
+      reg_read(WayStatusAddr, status);
+      if (status[1]) test_error("WAY_STATUS refused did not clear on writing 1");
+      for (int w = 0; w < 7; w++) expect_way_change(w, 1'b0);
+      expect_reg(WayEnableAddr, 32'hff, "WAY_ENABLE after enabling every way");
+      run_phases(2);
+    endtask
+  endclass
+
+  // A way disabled while fills are headed for it: threads 0 to 3 may only
+  // allocate in way 5 and miss with a slow L2; the disable is written while
+  // their reads are open. The fills complete, the sweep removes the lines, so
+  // loading them again misses, and the threads, whose mask now holds no
+  // enabled way, allocate elsewhere (DR-11).
+  class way_disable_inflight_test extends reconfig_test;
+    int unsigned target_way = 5;
+    paddr_t targets[$];
+
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      settings.l2_latency = 150;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      mkl1_phase q = phase(0);
+      for (int t = 0; t < 4 && t < threads; t++)
+      for (int l = 0; l < 2; l++) begin
+        paddr_t addr = word_address(6200 + t * 2 + l, 40 + t * 2 + l);
+        targets.push_back(addr);
+        void'(load(p, t, addr));
+        void'(load(q, t, addr | 8));
+        void'(store(q, t, addr | 16));
+      end
+      background(p, 60, 16, 0, 8, 0);
+      for (int t = 0; t < 4 && t < threads; t++) void'(load(q, t, word_address(6250 + t, 40 + t * 2)));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned done_at;
+      logic [7:0] masks[MaxThreads];
+      paddr_t headed[$];
+      foreach (masks[t]) masks[t] = t < 4 ? 8'(1 << target_way) : ~8'(1 << target_way);
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      set_masks(masks);
+      open_phases = 1;
+      while (headed.size() < 2) begin
+        apb.wait_cycles(1);
+        headed.delete();
+        foreach (targets[i]) if (ports.open_read.exists(line_of(targets[i]))) headed.push_back(targets[i]);
+      end
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      headed.delete();
+      foreach (targets[i]) if (ports.open_read.exists(line_of(targets[i]))) headed.push_back(targets[i]);
+      reg_read(WayEnableAddr, status);
+      if (status[target_way]) test_error("WAY_ENABLE still lists the way right after its disable command");
+      do reg_read(WayStatusAddr, status); while (status[0]);
+      done_at = now();
+      $display("test: way %0d disabled with %0d target reads open, done at %0d", target_way, headed.size(), done_at);
+      if (headed.size() == 0) test_error("no fill was headed for the way when its disable was written");
+      if (status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with status %08h", status));
+      run_phases(1);
+
+      // the lines the fills brought in have been swept out
+      run_phases(2);
+      foreach (headed[i])
+      if (ports.reads_of(line_of(headed[i]), done_at) == 0)
+        test_error($sformatf("line %011h was loaded again after the disable without a read, so it stayed in the disabled way",
+                             line_of(headed[i])));
+      expect_way_change(target_way, 1'b0);
+      all_masks(8'hff);
+    endtask
+  endclass
+
+  // Thread 0 allocates only in way 0 and the others only in ways 1 to 7.
+  // Its second line in a set evicts its first, while the other threads'
+  // lines stay, and their eighth line never evicts thread 0's line.
+  class part_alloc_test extends reconfig_test;
+    paddr_t line_a;
+    paddr_t line_c;
+    paddr_t others[$];
+
+    virtual function void build();
+      mkl1_phase a = phase(0);
+      mkl1_phase b = phase(4);
+      mkl1_phase c = phase(4);
+      mkl1_phase d = phase(4);
+      mkl1_phase e = phase(4);
+      int unsigned set = 13;
+      line_a = word_address(6300, set);
+      line_c = word_address(6301, set);
+      void'(store(a, 0, line_a));
+      void'(add(a, 0, OpFence, '0));
+      for (int t = 1; t < threads; t++) begin
+        others.push_back(word_address(6310 + t, set));
+        void'(store(b, t, others[$]));
+        void'(add(b, t, OpFence, '0));
+      end
+      void'(load(c, 0, line_a | 8));
+      void'(store(c, 0, line_c));
+      void'(add(c, 0, OpFence, '0));
+      others.push_back(word_address(6320, set));
+      void'(store(d, 1, others[$]));
+      void'(add(d, 1, OpFence, '0));
+      void'(load(e, 0, line_c | 8));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [7:0] masks[MaxThreads];
+      longint unsigned start[5];
+      longint unsigned finish[5];
+      int unsigned count;
+      int unsigned held;
+      foreach (masks[t]) masks[t] = t == 0 ? 8'h01 : 8'hfe;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      set_masks(masks);
+      for (int k = 0; k < 5; k++) begin
+        start[k] = now();
+        run_phases(k + 1);
+        apb.wait_cycles(40);
+        finish[k] = now();
+      end
+
+      // phase c: thread 0 hits its line, then its new line evicts it
+      if (ports.reads_of(line_of(line_a), start[2]) != 0)
+        test_error("thread 0's line in way 0 was read again, so a line of another thread took way 0");
+      if (ports.sent(ReqWriteBack, line_of(line_a), start[2], finish[2]) != 1)
+        test_error($sformatf("thread 0's dirty line was written back %0d times when its second line took way 0",
+                             ports.sent(ReqWriteBack, line_of(line_a), start[2], finish[2])));
+      foreach (others[i]) if (i < others.size() - 1 && ports.sent(ReqWriteBack, line_of(others[i]), start[2], finish[2]) != 0)
+        test_error($sformatf("line %011h of thread %0d was evicted by thread 0's allocation", line_of(others[i]), i + 1));
+
+      // phase d: the other threads' eighth line evicts one of theirs, never thread 0's
+      if (ports.sent(ReqWriteBack, line_of(line_c), start[3]) != 0 || ports.reads_of(line_of(line_c), start[4]) != 0)
+        test_error("thread 0's line in way 0 was evicted by another thread's allocation");
+      count = 0;
+      held = 0;
+      foreach (others[i]) if (i < others.size() - 1) begin
+        count += ports.sent(ReqWriteBack, line_of(others[i]), start[3], finish[3]);
+        if (ports.sent(ReqWriteBack, line_of(others[i]), start[1], start[3]) == 0) held++;
+      end
+      if (count > 1)
+        test_error($sformatf("the other threads' eighth line evicted %0d of their %0d held lines", count, held));
+      if (held == 7 && count != 1)
+        test_error($sformatf("with ways 1 to 7 full, the other threads' eighth line evicted %0d of their lines, expected 1", count));
+      all_masks(8'hff);
+    endtask
+  endclass
+
+  // Threads 2 and 5 held through THREAD_PARK while every thread runs. They
+  // must park, report quiesced with their stores visible, get no wake and
+  // complete nothing until released, then finish their work.
+  class thread_park_test extends reconfig_test;
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      background(p, 250, 24, 8, 8);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      logic [7:0] held = 8'h24;
+      longint unsigned written;
+      longint unsigned quiesced;
+      longint unsigned others_before;
+      longint unsigned others_after;
+      open_phases = 1;
+      apb.wait_cycles(300);
+      reg_write(ThreadParkAddr, 32'(held));
+      written = now();
+      expect_reg(ThreadParkAddr, 32'(held), "THREAD_PARK");
+      do reg_read(ThreadQuiescedAddr, status); while (status[7:0] != held && now() - written < 5000);
+      quiesced = now();
+      if (status[7:0] != held) begin
+        test_error($sformatf("THREAD_QUIESCED reads %02h %0d cycles after holding %02h", status[7:0], quiesced - written, held));
+      end else begin
+        $display("test: threads %02h quiesced %0d cycles after THREAD_PARK", held, quiesced - written);
+      end
+
+      // quiesced threads have nothing left: their stores are visible
+      for (int t = 0; t < threads; t++) if (held[t]) ref_checker.all_visible(t, quiesced, "THREAD_QUIESCED");
+      // A thread parked on a miss when it was held may stay parked without a
+      // second park outcome. A request taken in the cycle of the read gets its
+      // park outcome three cycles later.
+      apb.wait_cycles(4);
+      for (int t = 0; t < threads; t++)
+      if (held[t] && ports.parks[t] != ports.wakes[t] + 1)
+        test_error($sformatf("held thread %0d shows %0d parks and %0d wakes when quiesced", t, ports.parks[t], ports.wakes[t]));
+      others_before = ports.total_completes - ports.completes[2] - ports.completes[5];
+      apb.wait_cycles(400);
+      others_after = ports.total_completes - ports.completes[2] - ports.completes[5];
+      for (int t = 0; t < threads; t++) begin
+        if (!held[t]) continue;
+        if (ports.last_complete[t] > quiesced) test_error($sformatf("held thread %0d completed a request at %0d after it quiesced", t, ports.last_complete[t]));
+        if (ports.last_wake[t] > quiesced) test_error($sformatf("held thread %0d woke at %0d while held", t, ports.last_wake[t]));
+      end
+      if (others_after == others_before) test_error("the other threads completed nothing while two threads were held");
+      expect_reg(ThreadQuiescedAddr, 32'(held), "THREAD_QUIESCED while held");
+
+      // release
+      reg_write(ThreadParkAddr, 32'h0);
+      written = now();
+      apb.wait_cycles(100);
+      for (int t = 0; t < threads; t++)
+      if (held[t] && ports.last_wake[t] < written) test_error($sformatf("released thread %0d did not wake within 100 cycles", t));
+      expect_reg(ThreadQuiescedAddr, 32'h0, "THREAD_QUIESCED after release");
+      run_phases(1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // MAINTENANCE TESTS
+  // ---------------------------------------------------------------------------
+  // Thread t allocates only in way t, so its line in set s sits in set s,
+  // way t. Every thread dirties one line in each of sets 0 to 7. Each
+  // operation is then checked at the links: clean sends WriteClean and keeps
+  // the line, invalidate and flush send WriteBack for a dirty line and drop
+  // it, so a later load reads it again. The reference checker checks the
+  // data for lost or duplicated writes.
+  class maint_directed_test extends reconfig_test;
+    localparam int unsigned MaintSets = 8;
+
+    function paddr_t line_at(int unsigned set, int unsigned way);
+      return word_address(6400 + way * MaintSets + set, set);
+    endfunction
+
+    virtual function void build();
+      mkl1_phase warm = phase(0);
+      for (int t = 0; t < threads; t++) for (int s = 0; s < MaintSets; s++) void'(store(warm, t, line_at(s, t)));
+      fence_all(warm);
+      // one load phase per check, filled in as they run
+      for (int k = 0; k < 12; k++) void'(phase(2));
+    endfunction
+
+    function logic [31:0] by_set_way(logic [1:0] op, int unsigned set, int unsigned way);
+      return {13'h0, 3'(way), 2'h0, 6'(set), 6'h0, op};
+    endfunction
+
+    // one load of each listed line by its owner in the next phase
+    task load_lines(paddr_t lines[$], int unsigned owners[$]);
+      mkl1_phase p = phases[open_phases];
+      foreach (lines[i]) void'(load(p, owners[i], lines[i] | 8));
+      if (lines.size() == 0) void'(add(p, 0, OpFence, '0));
+      run_phases(open_phases + 1);
+    endtask
+
+    // WriteClean and WriteBack of one line since start
+    task expect_sent(paddr_t line, longint unsigned start, int unsigned cleans, int unsigned backs, string what);
+      int unsigned seen_cleans = ports.sent(ReqWriteClean, line_of(line), start);
+      int unsigned seen_backs = ports.sent(ReqWriteBack, line_of(line), start);
+      if (seen_cleans != cleans || seen_backs != backs)
+        test_error($sformatf("%s: line %011h sent %0d WriteClean and %0d WriteBack, expected %0d and %0d", what,
+                             line_of(line), seen_cleans, seen_backs, cleans, backs));
+    endtask
+
+    task expect_only(longint unsigned start, int unsigned writes, string what);
+      int unsigned total = ports.sent_any(ReqWriteClean, start) + ports.sent_any(ReqWriteBack, start);
+      if (total != writes) test_error($sformatf("%s: %0d write requests in all, expected %0d", what, total, writes));
+    endtask
+
+    task expect_present(paddr_t line, int unsigned owner, bit present, string what);
+      paddr_t one[$] = {line};
+      int unsigned owners[$] = {owner};
+      longint unsigned from = now();
+      load_lines(one, owners);
+      if ((ports.reads_of(line_of(line), from) == 0) != present)
+        test_error($sformatf("%s: line %011h is %s after it", what, line_of(line), present ? "gone" : "still held"));
+    endtask
+
+    // one operation on one dirty line, by set and way or by address
+    task single(logic [1:0] op, bit by_address, int unsigned set, int unsigned way);
+      paddr_t line = line_at(set, way);
+      longint unsigned start;
+      string what = $sformatf("%s of set %0d way %0d %s", op == MaintClean ? "clean" : (op == MaintInval ? "invalidate" : "flush"),
+                              set, way, by_address ? "by address" : "by set and way");
+      if (by_address) begin
+        reg_write(MaintAddrLoAddr, {line[31:6], 6'h0});
+        reg_write(MaintAddrHiAddr, {16'h0, line[47:32]});
+      end
+      start = now();
+      maintain(by_address ? {28'h0, 1'b0, 1'b1, op} : by_set_way(op, set, way));
+      apb_wait(20);
+      expect_sent(line, start, op == MaintClean, op != MaintClean, what);
+      expect_only(start, 1, what);
+      expect_present(line, way, op == MaintClean, what);
+    endtask
+
+    task apb_wait(int unsigned cycles);
+      bus.wait_cycles(cycles);
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [7:0] masks[MaxThreads];
+      paddr_t dirty[$];
+      paddr_t all[$];
+      int unsigned owners[$];
+      longint unsigned start;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      foreach (masks[t]) masks[t] = 8'(1 << t);
+      set_masks(masks);
+      run_phases(1);
+      apb.wait_cycles(50);
+
+      single(MaintClean, 1'b0, 3, 2);
+      single(MaintInval, 1'b0, 4, 5);
+      single(MaintFlush, 1'b0, 5, 6);
+      single(MaintClean, 1'b1, 1, 1);
+      single(MaintInval, 1'b1, 2, 3);
+      single(MaintFlush, 1'b1, 6, 4);
+
+      // whole cache clean: every line still dirty sends one WriteClean
+      for (int t = 0; t < threads; t++)
+      for (int s = 0; s < MaintSets; s++) begin
+        paddr_t line = line_at(s, t);
+        all.push_back(line);
+        owners.push_back(t);
+        if (!((s == 3 && t == 2) || (s == 4 && t == 5) || (s == 5 && t == 6) || (s == 1 && t == 1) ||
+              (s == 2 && t == 3) || (s == 6 && t == 4)))
+          dirty.push_back(line);
+      end
+      start = now();
+      maintain(32'h8 | 32'(MaintClean));
+      apb.wait_cycles(20);
+      foreach (dirty[i]) expect_sent(dirty[i], start, 1, 0, "whole-cache clean");
+      expect_only(start, dirty.size(), "whole-cache clean");
+
+      // whole cache flush after a few lines are dirtied again
+      begin
+        mkl1_phase p = phases[open_phases];
+        for (int t = 0; t < threads; t++) void'(store(p, t, line_at(7, t) | 16));
+        fence_all(p);
+        run_phases(open_phases + 1);
+      end
+      apb.wait_cycles(20);
+      start = now();
+      maintain(32'h8 | 32'(MaintFlush));
+      apb.wait_cycles(20);
+      for (int t = 0; t < threads; t++) expect_sent(line_at(7, t), start, 0, 1, "whole-cache flush");
+      expect_only(start, threads, "whole-cache flush");
+      start = now();
+      load_lines(all, owners);
+      foreach (all[i]) if (ports.reads_of(line_of(all[i]), start) == 0)
+        test_error($sformatf("whole-cache flush: line %011h still held after it", line_of(all[i])));
+      all_masks(8'hff);
+    endtask
+  endclass
+
+  // Random traffic of every thread while clean, invalidate and flush by set
+  // and way, by address and of the whole cache run back to back; the
+  // reference checker watches for lost or duplicated dirty data.
+  class maint_random_test extends reconfig_test;
+    paddr_t pool[$];
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int l = 0; l < 32; l++) pool.push_back(word_address(6500 + l, l % 8, l % 8));
+      for (int t = 0; t < threads; t++) for (int i = 0; i < 400; i++) void'(random_access(p, t, pool, 2));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      int unsigned operations = 0;
+      open_phases = 1;
+      apb.wait_cycles(100);
+      while (!super.done() && operations < 200) begin
+        logic [1:0] op = 2'($urandom_range(2, 0));
+        int unsigned pick = $urandom_range(9, 0);
+        paddr_t line = pool[$urandom_range(pool.size() - 1, 0)];
+        if (pick < 5) begin
+          maintain({13'h0, 3'($urandom_range(7, 0)), 2'h0, 6'($urandom_range(7, 0)), 6'h0, op});
+        end else if (pick < 9) begin
+          reg_write(MaintAddrLoAddr, {line[31:6], 6'h0});
+          reg_write(MaintAddrHiAddr, {16'h0, line[47:32]});
+          maintain({28'h0, 2'b01, op});
+        end else begin
+          maintain({28'h0, 2'b10, op});
+        end
+        operations++;
+        apb.wait_cycles($urandom_range(30, 0));
+      end
+      $display("test: %0d maintenance operations under traffic", operations);
+      run_phases(1);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // WAY-DISABLE COST
+  // ---------------------------------------------------------------------------
+  // Way 3 is filled with a dirty line in every set, then every thread runs
+  // an all-hit stream on its own lines in the other ways. The access rate
+  // over 600 cycles before the disable is the reference; the disable must
+  // finish within 600 cycles and keep at least 70% of that rate.
+  localparam int unsigned WayDisableLimit = 600;
+  localparam real WayDisableRateShare = 0.70;
+
+  class way_disable_cost_test extends apb_test;
+    int unsigned target_way = 3;
+    bit streaming;
+    bit stop;
+    longint unsigned stream_ops;
+    int unsigned hot_lines = 4;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+    endfunction
+
+    function paddr_t hot(int unsigned t, int unsigned index);
+      return word_address(7000 + t * hot_lines + index, (t * hot_lines + index) % sets);
+    endfunction
+
+    virtual function void build();
+      mkl1_phase fill_way = phase(0);
+      mkl1_phase warm = phase(4);
+      for (int s = 0; s < sets; s++) void'(store(fill_way, s % threads, word_address(6800 + s, s, s % 8)));
+      fence_all(fill_way);
+      for (int t = 0; t < threads; t++) for (int i = 0; i < hot_lines; i++) void'(store(warm, t, hot(t, i)));
+      fence_all(warm);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      paddr_t addr;
+      mkl1_core_op op;
+      if (!streaming) return super.next_op(thread, cycle);
+      if (stop) return null;
+      addr = hot(thread, $urandom_range(hot_lines - 1, 0)) | paddr_t'($urandom_range(7, 0) * 8);
+      stream_ops++;
+      if ($urandom_range(3, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
+      else op = new(thread, OpLoad, addr, SizeDouble);
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!streaming) super.completed(op);
+    endfunction
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned base_start, base_end, base_count;
+      longint unsigned disable_start, disable_end, disable_count;
+      int unsigned written_back = 0;
+      real base_rate, disable_rate;
+      bit met;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      all_masks(8'(1 << target_way));
+      run_phases(1);
+      all_masks(~8'(1 << target_way));
+      run_phases(2);
+      streaming = 1'b1;
+      apb.wait_cycles(300);
+
+      base_start = now();
+      base_count = ports.total_completes;
+      apb.wait_cycles(WayDisableLimit);
+      base_end = now();
+      base_count = ports.total_completes - base_count;
+
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      disable_start = now();
+      disable_count = ports.total_completes;
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - disable_start < 20 * WayDisableLimit);
+      disable_end = now();
+      disable_count = ports.total_completes - disable_count;
+      stop = 1'b1;
+      apb.wait_cycles(50);
+
+      for (int s = 0; s < sets; s++) written_back += ports.sent(ReqWriteBack, line_of(word_address(6800 + s, s)), disable_start);
+      base_rate = real'(base_count) / real'(base_end - base_start);
+      disable_rate = real'(disable_count) / real'(disable_end - disable_start);
+      met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
+          !status[0] && !status[1];
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads, all-hit loads and stores, 1 in 4 stores",
+               written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads);
+      if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
+      if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+      if (!met) test_error("the way-disable target was missed");
+      all_masks(8'hff);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
   class mkl1_test_maker extends mkl1_program_maker;
@@ -939,12 +2078,23 @@ package mkl1_tests_pkg;
           t.order = {0, 5, 7, 2};
           return t;
         end
+        "reg_reset": begin reg_reset_test t = new(); return t; end
+        "reg_reset_mid": begin reg_reset_mid_test t = new(); return t; end
+        "reg_counters": begin reg_counters_test t = new(); return t; end
+        "way_refuse_last": begin way_refuse_test t = new(); return t; end
+        "way_disable_inflight": begin way_disable_inflight_test t = new(); return t; end
+        "part_alloc": begin part_alloc_test t = new(); return t; end
+        "thread_park": begin thread_park_test t = new(); return t; end
+        "maint_directed": begin maint_directed_test t = new(); return t; end
+        "maint_random": begin maint_random_test t = new(); return t; end
+        "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         default: ;
       endcase
       r = new();
       case (name)
         "random_mix": ;
         "random_loads": r.mix = 0;
+        "random_stores": r.mix = 2;
         "random_hot": begin
           r.lines = 4;
           r.spread = 2;
@@ -973,17 +2123,23 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "random_mix", "random_loads",
+      "dr11_empty_partition", "way_disable_fill", "reg_reset", "reg_reset_mid", "reg_counters",
+      "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
+      "maint_random", "way_disable_cost", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
     };
   endfunction
 
   function automatic void register_tests();
     mkl1_test_maker maker = new();
+    mkl1_observer reference = mkl1_ref_pkg::make_checker();
     string names[$];
     test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
-    mkl1_test_registry::add_observer(mkl1_ref_pkg::make_checker());
+    void'($cast(ref_checker, reference));
+    ports = new();
+    mkl1_test_registry::add_observer(reference);
+    mkl1_test_registry::add_observer(ports);
   endfunction
 
 endpackage
