@@ -112,3 +112,8 @@ targets:
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
+
+# Fragments: the way-disable target, coverage and mutants
+include dv/tests/targets.mk
+include dv/tests/coverage.mk
+include dv/mutants/mutants.mk
