@@ -975,6 +975,9 @@ module mkl1_pipe
       .main_write_poison_i(main_write_poison),
       .main_write_thread_i(s2_q.core.thread),
       .main_write_line_i  (s2_line),
+      .removed_valid_i    (line_removed_valid_o),
+      .removed_set_i      (line_removed_o.set),
+      .removed_way_i      (line_removed_o.way),
       .scrub_req_valid_i  (scrub_req_valid),
       .scrub_req_set_i    (s2_q.set),
       .scrub_req_way_i    (s2_res_q.way),
@@ -989,6 +992,9 @@ module mkl1_pipe
       .drain_done_valid_o (sb_drain_done_valid_o),
       .drain_done_thread_o(sb_drain_done_thread_o),
       .drain_done_entry_o (sb_drain_done_entry_o),
+      .drain_abort_valid_o (sb_drain_abort_valid_o),
+      .drain_abort_thread_o(sb_drain_abort_thread_o),
+      .drain_abort_entry_o (sb_drain_abort_entry_o),
       .written_valid_o    (written_valid),
       .written_set_o      (written_set),
       .written_way_o      (written_way),
@@ -1001,11 +1007,6 @@ module mkl1_pipe
       .err_valid_o        (rmw_err_valid),
       .err_o              (rmw_err)
   );
-
-  // Accepted drains always complete, because a removal waits for their lock
-  assign sb_drain_abort_valid_o = 1'b0;
-  assign sb_drain_abort_thread_o = '0;
-  assign sb_drain_abort_entry_o = '0;
 
   // ERROR REPORTS
   // The S2 pass reports first. A side read error in the same cycle is

@@ -44,6 +44,11 @@ module mkl1_pipe_rmw
     input thread_id_t main_write_thread_i,
     input line_addr_t main_write_line_i,
 
+    // A line dropped from its way by the S2 pass of this cycle
+    input logic     removed_valid_i,
+    input set_idx_t removed_set_i,
+    input way_idx_t removed_way_i,
+
     // Corrected word seen by a load, to be scrubbed
     input logic      scrub_req_valid_i,
     input set_idx_t  scrub_req_set_i,
@@ -59,10 +64,13 @@ module mkl1_pipe_rmw
     output code_word_t side_wdata_o,
     input  code_word_t side_rdata_i,
 
-    // A drain's write was performed
+    // A drain's write was performed, or dropped with its line
     output logic       drain_done_valid_o,
     output thread_id_t drain_done_thread_o,
     output sb_idx_t    drain_done_entry_o,
+    output logic       drain_abort_valid_o,
+    output thread_id_t drain_abort_thread_o,
+    output sb_idx_t    drain_abort_entry_o,
 
     // Any side write, with the bytes it stored
     output logic       written_valid_o,
@@ -86,6 +94,7 @@ module mkl1_pipe_rmw
 
   typedef struct packed {
     logic       drain;
+    logic       cancel;  // the line left its way after the read
     thread_id_t thread;
     sb_idx_t    entry;
     line_addr_t line;
@@ -100,6 +109,20 @@ module mkl1_pipe_rmw
     side_rec_t  rec;
     code_word_t code;
   } write_rec_t;
+
+  // The removal is passed in, so a continuous assignment sees it change
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+    way_idx_t way;
+  } removal_t;
+
+  removal_t removal;
+  assign removal = '{valid: removed_valid_i, set: removed_set_i, way: removed_way_i};
+
+  function automatic logic removed_at(removal_t removed, set_idx_t set, way_idx_t way);
+    return removed.valid && removed.set == set && removed.way == way;
+  endfunction
 
   function automatic set_idx_t set_of(logic [SetIdxWidth-1:0] line_low);
     return set_idx_t'(line_low) & set_idx_t'(NumSets - 1);
@@ -117,6 +140,7 @@ module mkl1_pipe_rmw
 
   always_comb begin
     drain_rec.drain  = 1'b1;
+    drain_rec.cancel = 1'b0;
     drain_rec.thread = drain_i.thread;
     drain_rec.entry  = drain_i.entry;
     drain_rec.line   = drain_i.line;
@@ -168,6 +192,7 @@ module mkl1_pipe_rmw
 
   always_comb begin
     read_rec = drain_rec;
+    read_rec.cancel = removed_at(removal, drain_rec.set, drain_rec.way);
     if (side_op_i == SideScrubRead) begin
       read_rec = '0;
       read_rec.set = scrub_set_q;
@@ -190,8 +215,9 @@ module mkl1_pipe_rmw
       end
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_q      <= s1_q;
-        s2_code_q <= side_rdata_i;
+        s2_q        <= s1_q;
+        s2_q.cancel <= s1_q.cancel || removed_at(removal, s1_q.set, s1_q.way);
+        s2_code_q   <= side_rdata_i;
       end
     end
   end
@@ -223,6 +249,7 @@ module mkl1_pipe_rmw
     // A merge over a double-bit error keeps the word poisoned. A scrub only
     // writes back a word it could correct.
     s2_write.rec = s2_q;
+    s2_write.rec.cancel = s2_q.cancel || removed_at(removal, s2_q.set, s2_q.way);
     s2_write.rec.data = s2_q.drain ? s2_merged : s2_corrected;
     s2_write.code = encode(s2_write.rec.data, s2_double);
     s2_push = s2_valid_q && (s2_q.drain || s2_single);
@@ -262,6 +289,12 @@ module mkl1_pipe_rmw
       tail_q        <= '0;
       count_q       <= '0;
     end else begin
+      for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
+        if (queue_valid_q[slot] && queue_q[slot].rec.drain
+            && removed_at(removal, queue_q[slot].rec.set, queue_q[slot].rec.way)) begin
+          queue_q[slot].rec.cancel <= 1'b1;
+        end
+      end
       if (write_pop) begin
         queue_valid_q[head_q] <= 1'b0;
         head_q <= head_q + 1'b1;
@@ -311,8 +344,10 @@ module mkl1_pipe_rmw
   logic       perform;
 
   always_comb begin
+    // A cancelled drain leaves the word alone. Its slot turns into a read.
     side_valid_o = side_op_i != SideNone;
-    side_write_o = side_op_i inside {SideDrainWrite, SideRmwWrite};
+    side_write_o = side_op_i == SideDrainWrite
+        || (side_op_i == SideRmwWrite && !queue_q[head_q].rec.cancel);
     side_set_o = read_rec.set;
     side_way_o = read_rec.way;
     side_word_o = read_rec.word;
@@ -330,30 +365,46 @@ module mkl1_pipe_rmw
     perform = side_write_o;
   end
 
+  // A drain whose line was dropped by the S2 pass of its own write cycle has
+  // written a way that now waits for a fill, which is harmless, but the
+  // store must stay in the buffer.
+  logic drain_end;
+  logic drain_cancel;
+
+  assign drain_end = side_op_i == SideDrainWrite
+      || (side_op_i == SideRmwWrite && queue_q[head_q].rec.drain);
+  assign drain_cancel = performed.rec.cancel || removed_at(removal, performed.rec.set, performed.rec.way);
+
   // The done report leaves a cycle after the write. A full-word drain is
   // written in the cycle it is taken, and the store buffer frees an entry
   // only after it has marked it draining.
   logic       drain_done_q;
-  thread_id_t drain_done_thread_q;
-  sb_idx_t    drain_done_entry_q;
+  logic       drain_abort_q;
+  thread_id_t drain_end_thread_q;
+  sb_idx_t    drain_end_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_done_q        <= 1'b0;
-      drain_done_thread_q <= '0;
-      drain_done_entry_q  <= '0;
+      drain_done_q       <= 1'b0;
+      drain_abort_q      <= 1'b0;
+      drain_end_thread_q <= '0;
+      drain_end_entry_q  <= '0;
     end else begin
-      drain_done_q <= perform && performed.rec.drain;
-      if (perform && performed.rec.drain) begin
-        drain_done_thread_q <= performed.rec.thread;
-        drain_done_entry_q  <= performed.rec.entry;
+      drain_done_q  <= drain_end && !drain_cancel;
+      drain_abort_q <= drain_end && drain_cancel;
+      if (drain_end) begin
+        drain_end_thread_q <= performed.rec.thread;
+        drain_end_entry_q  <= performed.rec.entry;
       end
     end
   end
 
-  assign drain_done_valid_o  = drain_done_q;
-  assign drain_done_thread_o = drain_done_thread_q;
-  assign drain_done_entry_o  = drain_done_entry_q;
+  assign drain_done_valid_o   = drain_done_q;
+  assign drain_done_thread_o  = drain_end_thread_q;
+  assign drain_done_entry_o   = drain_end_entry_q;
+  assign drain_abort_valid_o  = drain_abort_q;
+  assign drain_abort_thread_o = drain_end_thread_q;
+  assign drain_abort_entry_o  = drain_end_entry_q;
 
   assign written_valid_o     = perform;
   assign written_set_o       = performed.rec.set;
