@@ -644,6 +644,12 @@ module mkl1_pipe
     if (miss_valid_o && miss_o.upgrade && s2_q.set == s1_q.set) begin
       s1_upgrade_ways[miss_o.way] = 1'b1;
     end
+    // A shared fill under a waiting store turns its MSHR into an upgrade of
+    // that way, which its info shows only from the next cycle.
+    if (s2_q.kind == MainFill && s2_q.fill.grant == MesiS && mshr_info_i[s2_q.fill.mshr].own
+        && s2_q.set == s1_q.set) begin
+      s1_upgrade_ways[s2_q.fill.way] = 1'b1;
+    end
     for (int unsigned way = 0; way < NumWays; way++) begin
       s1_reserved_ways[way] = s1_state[way].reserved;
       s1_evicting_ways[way] = s1_state[way].evicting;
