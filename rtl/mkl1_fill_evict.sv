@@ -218,6 +218,7 @@ module mkl1_fill_evict
   mshr_idx_t                          sel_mshr;
   fill_buf_idx_t                      data_buf;
   logic          [     AckIdxWidth:0] ack_count_q;
+  mesi_e                              presented_grant_q;
 
   always_comb begin
     for (int b = 0; b < FillBuffers; b++) inst_cand[b] = fb_state_q[b] == FbReady;
@@ -262,8 +263,14 @@ module mkl1_fill_evict
     fill_o.line      = mshr_info_i[sel_mshr].line;
     fill_o.way       = mshr_info_i[sel_mshr].way;
     fill_o.grant     = sel_comp ? MesiM : fb_grant_q[sel_buf];
-    // E under a waiting store installs M, so its entry is owned at once
-    if (fill_o.grant == MesiE && mshr_info_i[sel_mshr].own) fill_o.grant = MesiM;
+    // E under a waiting store installs M, so its entry is owned at once. A
+    // store that joins while the install waits for the pipeline changes
+    // nothing, as the request must stay steady; its entry is owned in E.
+    if (inst_presenting_q) begin
+      fill_o.grant = presented_grant_q;
+    end else if (fill_o.grant == MesiE && mshr_info_i[sel_mshr].own) begin
+      fill_o.grant = MesiM;
+    end
   end
 
   assign data_buf      = install_busy_q ? inflight_buf_q : sel_buf;
@@ -278,9 +285,11 @@ module mkl1_fill_evict
       install_busy_q    <= 1'b0;
       inflight_buf_q    <= '0;
       inflight_data_q   <= 1'b0;
+      presented_grant_q <= MesiI;
     end else begin
       inst_presenting_q <= fill_valid_o && !fill_ready_i;
       if (fill_valid_o) inst_sel_q <= inst_sel;
+      if (fill_valid_o) presented_grant_q <= fill_o.grant;
       if (install_fire) begin
         inst_prio_q     <= {inst_sel[InstallSources-2:0], inst_sel[InstallSources-1]};
         install_busy_q  <= 1'b1;

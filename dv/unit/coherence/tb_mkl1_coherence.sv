@@ -1433,6 +1433,7 @@ module tb_mkl1_coherence;
           if (!fill_pending.exists(r.msg.line) || fill_pending[r.msg.line] != m)
             fail($sformatf("random: CompAck %0d for %h not expected", m, r.msg.line));
           else if (lines[r.msg.line].mesi != fill_grant[r.msg.line]
+                   && !(fill_late_own[r.msg.line] && lines[r.msg.line].mesi == MesiM)
                    || !fill_upgrade[r.msg.line]
                       && lines[r.msg.line].data != pattern(
                   r.msg.line, 1000 + int'(m)
@@ -1490,6 +1491,16 @@ module tb_mkl1_coherence;
   mshr_idx_t fill_pending[line_addr_t];
   mesi_e fill_grant[line_addr_t];
   bit fill_upgrade[line_addr_t];
+  bit fill_late_own[line_addr_t];
+  bit late_join[MaxMshrs];  // a store joins while the install is offered
+
+  always @(posedge clk) begin
+    if (fill_valid && !fill_ready && fill.with_data && late_join[fill.mshr]) begin
+      late_join[fill.mshr] = 1'b0;
+      mshr_info[fill.mshr].own <= 1'b1;
+      fill_late_own[fill.line] = fill.grant == MesiE;
+    end
+  end
   int random_fills;
 
   function automatic bit snoop_outstanding(line_addr_t line);
@@ -1565,9 +1576,12 @@ module tb_mkl1_coherence;
               fill_grant[line] = MesiM;
               rsp_out_q.push_back('{RspComp, txn_id_t'(m)});
             end else begin
-              // E under a waiting store is installed M
+              // E under a waiting store is installed M. A store may also
+              // join while the install waits, and then E and M are both right.
               grant = grants[$urandom_range(2)];
               fill_grant[line] = grant == MesiE && own ? MesiM : grant;
+              fill_late_own[line] = 1'b0;
+              late_join[m] = !own && $urandom_range(1);
               comp_data(m, grant, pattern(line, 1000 + int'(m)));
             end
           end
