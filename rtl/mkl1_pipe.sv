@@ -730,7 +730,9 @@ module mkl1_pipe
     s1_res.way = s1_hit_way;
     s1_res.state = s1_state[s1_hit_way];
     s1_res.parity_error = s1_parity_ways;
-    s1_res.sm_a = miss_match_i.mshr_hit && miss_match_i.state == MshrSmA && !s2_fill_same_line;
+    // An upgrade still in a miss queue, or leaving S2 now, counts as SM_A
+    s1_res.sm_a = (miss_match_i.hit && miss_match_i.state == MshrSmA && !s2_fill_same_line)
+                  || (miss_valid_o && miss_o.upgrade && s2_line == s1_line);
     s1_res.miss = s2_fill_same_line ? '0 : miss_match_i;
     s1_res.joined = (miss_match_i.hit && !s2_fill_same_line)
                     || (s2_miss_valid && s2_line == s1_line);
