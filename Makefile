@@ -24,7 +24,7 @@ TEST_RUNNER := dv/run_tests.sh
 # fails rather than passing for want of a rule (model/ and formal/ are also
 # folders, which make would call up to date). A rule that a fragment makes
 # with eval replaces the stand-in, with a warning.
-FRAGMENTS := syn/syn.mk model/model.mk dv/dv.mk formal/formal.mk
+FRAGMENTS := $(filter-out build/%,$(wildcard */*.mk */*/*.mk))
 FRAGMENT_TARGETS := synth model formal coverage mutants
 fragment_rule = $(shell grep -lsE '^$(1)[[:space:]]*:' $(FRAGMENTS))
 
