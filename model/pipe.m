@@ -7,9 +7,10 @@ const
   ReqDepth: 3;
   UpDepth: 2;
   RspDepth: 2;
-  OpBudget: 2;                    -- new core requests per thread
-  PeerBudget: 1;                  -- peer reads and ownership requests
-  MaintBudget: 1;                 -- maintenance requests
+  OpBudget: 4;                    -- new core requests, shared by the threads
+  PeerBudget: 2;                  -- peer reads and ownership requests
+  MaintBudget: 2;                 -- maintenance requests
+  EventBudget: 4;                 -- all of the above together
 
 type
   Thread: scalarset(2);
@@ -187,7 +188,7 @@ var
   rspLink: Fifo;
   home: array [Line] of HomeLine;
   latest: array [Line] of Value;  -- ghost, last write in coherence order
-  opsLeft: array [Thread] of 0..OpBudget;
+  opsLeft: 0..OpBudget;
   peerLeft: 0..PeerBudget;
   maintLeft: 0..MaintBudget;
   finished: boolean;              -- toggles once everything has drained
@@ -312,14 +313,30 @@ begin
   endfor;
 end;
 
+procedure DropReservation(t: Thread);
+begin
+  thread[t].resValid := false;
+  undefine thread[t].resLine;
+  thread[t].lrIntact := false;
+end;
+
 procedure ClearReservations(l: Line);
 begin
   for t: Thread do
     if thread[t].resValid & thread[t].resLine = l then
-      thread[t].resValid := false;
-      undefine thread[t].resLine;
+      DropReservation(t);
     endif;
   endfor;
+end;
+
+procedure EndSnoop();
+begin
+  snpValid := false;
+  snpIssued := false;
+  snpData := false;
+  undefine snpKind;
+  undefine snpLine;
+  undefine snpWay;
 end;
 
 procedure Invalidate(w: Way);
@@ -364,6 +381,14 @@ begin
   endfor;
 end;
 
+-- An eviction read decided for a way and not yet done. A snoop can take the
+-- line meanwhile, yet the read still comes, so the way takes no fill before it.
+function EvictOwed(w: Way): boolean;
+begin
+  return evictPending[w] |
+    exists s: 0..2 do stage[s].kind = EvictRead & stage[s].way = w endexists;
+end;
+
 -- VICTIM
 
 -- An invalid way first, else a way that is neither reserved, evicting, under
@@ -373,7 +398,7 @@ begin
   found := false;
   undefine pick;
   for w: Way do
-    if !found & way[w].state = I & !way[w].reserved then
+    if !found & way[w].state = I & !way[w].reserved & !EvictOwed(w) then
       found := true;
       pick := w;
     endif;
@@ -664,7 +689,7 @@ begin
     else
       SendResp(l, I);
     endif;
-    snpValid := false;
+    EndSnoop();
     return;
   endif;
 
@@ -692,7 +717,7 @@ begin
   else
     way[w].state := S;
   endif;
-  snpValid := false;
+  EndSnoop();
 end;
 
 procedure SnoopDataS2(var st: Stage);
@@ -707,9 +732,7 @@ begin
     assert wbValid & wbLine = l & !wbClean & wbHasData "snoop data pass lost its line";
     SendData(upLink, UpDepth, SnpResp, l, I, wbVal);
     wbHasData := false;
-    snpValid := false;
-    snpData := false;
-    undefine snpWay;
+    EndSnoop();
     return;
   endif;
   assert way[w].state = M "snoop data pass on a clean line";
@@ -728,9 +751,7 @@ begin
   if wbValid & wbLine = l then
     wbHasData := false;
   endif;
-  snpValid := false;
-  snpData := false;
-  undefine snpWay;
+  EndSnoop();
 end;
 
 procedure FillS2(var st: Stage; upgrade: boolean);
@@ -869,6 +890,7 @@ begin
   w := st.way;
   l := maintLine;
   cleanPendingRead := false;
+  maintIssued := false;
   wbTaken := false;
   if Holds(w, l) & way[w].state = M then
     wbValid := true;
@@ -948,8 +970,7 @@ begin
     t := st.sideThread;
     for u: Thread do
       if u != t & thread[u].resValid & thread[u].resLine = st.sideLine then
-        thread[u].resValid := false;
-        undefine thread[u].resLine;
+        DropReservation(u);
       endif;
     endfor;
     undefine thread[t].sb;
@@ -1112,7 +1133,7 @@ begin
   if !done & coreValid then
     st.kind := CoreAccess;
     if thread[t].state = Ready then
-      opsLeft[t] := opsLeft[t] - 1;
+      opsLeft := opsLeft - 1;
     endif;
     st.thread := t;
     st.op := o;
@@ -1120,7 +1141,8 @@ begin
     thread[t].state := InPipe;
     thread[t].op := o;
     thread[t].line := l;
-    if thread[t].sb.valid & thread[t].sb.line = l then
+    if o = Store | o = SC then
+    elsif thread[t].sb.valid & thread[t].sb.line = l then
       st.expect := thread[t].sb.val;
     else
       st.expect := latest[l];
@@ -1320,6 +1342,37 @@ end;
 
 
 
+-- An entry that waits behind another thread's miss or a write-back buffer is
+-- not offered, so it never takes the allocation slot from one that can move.
+function Offered(t: Thread; demand: boolean): boolean;
+var entry: MissEntry;
+begin
+  if demand then
+    if exists m: MshrId do mshr[m].valid & mshr[m].waiter[t] endexists then
+      return false;
+    endif;
+    entry := thread[t].demand;
+  else
+    if exists m: MshrId do mshr[m].valid & mshr[m].ownWaiter[t] endexists then
+      return false;
+    endif;
+    entry := thread[t].own;
+  endif;
+  if !entry.valid then
+    return false;
+  endif;
+  if MshrOn(entry.line) then
+    return true;
+  endif;
+  if !entry.hasWay then
+    return !InBuffer(entry.line) & !OtherQueued(t, demand, entry.line);
+  endif;
+  if entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
+    return true;
+  endif;
+  return exists m: MshrId do !mshr[m].valid endexists;
+end;
+
 -- Each cycle the miss queues offer one entry to the MSHRs, and an MSHR whose
 -- way is free sends its request.
 procedure MissUnits();
@@ -1327,15 +1380,13 @@ var done: boolean;
 begin
   done := false;
   for t: Thread do
-    if !done & thread[t].demand.valid &
-       !(exists m: MshrId do mshr[m].valid & mshr[m].waiter[t] endexists) then
+    if !done & Offered(t, true) then
       Allocate(t, true);
       done := true;
     endif;
   endfor;
   for t: Thread do
-    if !done & thread[t].own.valid &
-       !(exists m: MshrId do mshr[m].valid & mshr[m].ownWaiter[t] endexists) then
+    if !done & Offered(t, false) then
       Allocate(t, false);
       done := true;
     endif;
@@ -1343,7 +1394,7 @@ begin
 
   for m: MshrId do
     if mshr[m].valid & mshr[m].state = Pending & way[mshr[m].way].state = I &
-       !way[mshr[m].way].evicting & reqLink.count < ReqDepth then
+       !EvictOwed(mshr[m].way) & reqLink.count < ReqDepth then
       if mshr[m].unique then
         mshr[m].state := IM_D;
         Send(reqLink, ReqDepth, ReadUnique, mshr[m].line);
@@ -1387,25 +1438,30 @@ end;
 
 procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
                 drainValid: boolean; dt: Thread);
-var next: Stage;
 begin
   S2(stage[2]);
   S1(stage[1]);
-  S0(next, coreValid, t, o, l, drainValid, dt);
+  S0(stage[0], coreValid, t, o, l, drainValid, dt);
   MissUnits();
   Receive();
   stage[2] := stage[1];
-  stage[1] := next;
+  stage[1] := stage[0];
   undefine stage[0];
   stage[0].kind := NoMain;
   stage[0].side := NoSide;
+end;
+
+function EventLeft(): boolean;
+begin
+  return (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) <
+         EventBudget;
 end;
 
 function CanRequest(t: Thread; o: CoreOp; l: Line): boolean;
 begin
   switch thread[t].state
   case Ready:
-    return opsLeft[t] > 0;
+    return opsLeft > 0 & EventLeft();
   case Retry:
     return thread[t].op = o & thread[t].line = l;
   else
@@ -1495,7 +1551,7 @@ ruleset l: Line do
 
   ruleset k: MaintKind do
     rule "maintenance request"
-      !maintValid & maintLeft > 0
+      !maintValid & maintLeft > 0 & EventLeft()
     ==>
     begin
       maintLeft := maintLeft - 1;
@@ -1612,7 +1668,7 @@ endrule;
 
 ruleset l: Line do
   rule "peer reads"
-    home[l].busy = HomeFree & home[l].peer = PeerI & !snpValid & peerLeft > 0
+    home[l].busy = HomeFree & home[l].peer = PeerI & !snpValid & peerLeft > 0 & EventLeft()
   ==>
   begin
     peerLeft := peerLeft - 1;
@@ -1631,7 +1687,8 @@ ruleset l: Line do
   endrule;
 
   rule "peer takes ownership"
-    home[l].busy = HomeFree & home[l].peer != PeerM & !snpValid & peerLeft > 0
+    home[l].busy = HomeFree & home[l].peer != PeerM & !snpValid & peerLeft > 0 &
+    EventLeft()
   ==>
   begin
     peerLeft := peerLeft - 1;
@@ -1664,7 +1721,8 @@ end;
 -- A drained state with every budget spent toggles a flag, so that only a
 -- state that cannot drain is left without a move.
 rule "finished"
-  Drained() & forall t: Thread do opsLeft[t] = 0 endforall & peerLeft = 0 & maintLeft = 0
+  Drained() & !(opsLeft > 0 & EventLeft()) & !(maintLeft > 0 & EventLeft()) &
+  !(peerLeft > 0 & EventLeft())
 ==>
 begin
   finished := !finished;
@@ -1724,9 +1782,7 @@ begin
   maintValid := false;
   maintIssued := false;
   cleanPendingRead := false;
-  for t: Thread do
-    opsLeft[t] := OpBudget;
-  endfor;
+  opsLeft := OpBudget;
   peerLeft := PeerBudget;
   maintLeft := MaintBudget;
   finished := false;
