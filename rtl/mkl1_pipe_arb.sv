@@ -170,8 +170,8 @@ module mkl1_pipe_arb
   logic [2:0] sweep_wait_d;
   logic       sweep_turn_q;
   logic       sweep_turn_d;
-  logic       rmw_write_late_q;
-  logic       rmw_write_late_d;
+  logic [1:0] rmw_write_wait_q;  // side slots the head write half has missed
+  logic [1:0] rmw_write_wait_d;
 
   assign core_ready_o  = ready_q;
   assign core_accept_o = ready_q && core_valid_i;
@@ -186,8 +186,13 @@ module mkl1_pipe_arb
   bank_mask_t main_banks;
   main_op_e   main_op;
 
-  // A write half goes into the main slot once it missed its first side slot
-  assign forced_write = rmw_write_valid_i && rmw_write_late_q;
+  // A write half takes the main slot once it has missed WriteGrace side
+  // slots. One extra slot of grace keeps most write halves off the core's
+  // cycles, since a load blocks a whole word group, and adds at most one cycle
+  // to a lock.
+  localparam logic [1:0] WriteGrace = 2'd2;
+
+  assign forced_write = rmw_write_valid_i && rmw_write_wait_q == WriteGrace;
   assign forced_drain = drain_eligible && drain_forced_i;
 
   always_comb begin
@@ -279,7 +284,7 @@ module mkl1_pipe_arb
 
   assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
       || (snp_data_eligible && !snp_data_ready_o)
-      || (rmw_write_valid_i && !rmw_write_go)
+      || (rmw_write_valid_i && !rmw_write_go && rmw_write_wait_q >= WriteGrace - 2'd1)
       || (forced_drain && !drain_go)
       || (fill_valid_i && !fill_ready_o)
       || (evict_eligible && !evict_ready_o)
@@ -301,7 +306,13 @@ module mkl1_pipe_arb
     end else begin
       sweep_wait_d = sweep_wait_q;
     end
-    rmw_write_late_d = rmw_write_valid_i && !rmw_write_go;
+    if (!rmw_write_valid_i || rmw_write_go) begin
+      rmw_write_wait_d = '0;
+    end else if (rmw_write_wait_q == WriteGrace) begin
+      rmw_write_wait_d = rmw_write_wait_q;
+    end else begin
+      rmw_write_wait_d = rmw_write_wait_q + 2'd1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,13 +321,13 @@ module mkl1_pipe_arb
       low_run_q        <= 2'd1;
       sweep_wait_q     <= '0;
       sweep_turn_q     <= 1'b0;
-      rmw_write_late_q <= 1'b0;
+      rmw_write_wait_q <= '0;
     end else begin
       ready_q          <= ready_d;
       low_run_q        <= low_run_d;
       sweep_wait_q     <= sweep_wait_d;
       sweep_turn_q     <= sweep_turn_d;
-      rmw_write_late_q <= rmw_write_late_d;
+      rmw_write_wait_q <= rmw_write_wait_d;
     end
   end
 

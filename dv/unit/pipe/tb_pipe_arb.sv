@@ -139,7 +139,7 @@ module tb_pipe_arb;
   int model_low = 1;
   int model_sweep_wait = 0;
   logic model_sweep_turn = 1'b0;
-  logic model_write_late = 1'b0;
+  int model_write_wait = 0;
 
   main_op_e exp_main;
   side_op_e exp_side;
@@ -157,7 +157,7 @@ module tb_pipe_arb;
     if (model_ready && core_valid) exp_main = MainCore;
     else if (snp_lookup_valid) exp_main = MainSnpLookup;
     else if (snp_data_ok) exp_main = MainSnpData;
-    else if ((write_valid && model_write_late) || (drain_ok && drain_forced)) exp_main = MainSide;
+    else if ((write_valid && model_write_wait >= 2) || (drain_ok && drain_forced)) exp_main = MainSide;
     else if (model_sweep_turn && sweep_valid) exp_main = MainSweep;
     else if (fill_valid) exp_main = MainFill;
     else if (evict_ok) exp_main = MainEvict;
@@ -176,7 +176,7 @@ module tb_pipe_arb;
 
     exp_side = SideNone;
     if (exp_main == MainSide) begin
-      if (write_valid && model_write_late) exp_side = SideRmwWrite;
+      if (write_valid && model_write_wait >= 2) exp_side = SideRmwWrite;
       else exp_side = drain_full ? SideDrainWrite : SideDrainRead;
     end else if (write_valid && (bank_bit(write_way, write_word) & exp_main_banks) == 0) begin
       exp_side = SideRmwWrite;
@@ -193,7 +193,7 @@ module tb_pipe_arb;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
         || (snp_data_ok && exp_main != MainSnpData)
-        || (write_valid && exp_side != SideRmwWrite)
+        || (write_valid && exp_side != SideRmwWrite && model_write_wait >= 1)
         || (drain_ok && drain_forced && !(exp_side inside {SideDrainWrite, SideDrainRead}))
         || (fill_valid && exp_main != MainFill)
         || (evict_ok && exp_main != MainEvict)
@@ -231,7 +231,8 @@ module tb_pipe_arb;
       model_sweep_turn <= aged;
       model_low <= next_ready ? 0 : (model_low >= 3 ? 3 : model_low + 1);
       model_sweep_wait <= (!sweep_valid || exp_main == MainSweep) ? 0 : model_sweep_wait + 1;
-      model_write_late <= write_valid && exp_side != SideRmwWrite;
+      model_write_wait <= (write_valid && exp_side != SideRmwWrite)
+          ? (model_write_wait >= 2 ? 2 : model_write_wait + 1) : 0;
       model_ready <= next_ready;
     end
   end
