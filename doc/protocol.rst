@@ -209,6 +209,13 @@ the counterexamples listed under Findings.
 
 - Stores, SCs and AMOs that find their line evicting replay until the
   eviction read has moved the line to a write-back buffer. Loads may hit it.
+- An eviction read, once decided, runs before any fill of its way, also when
+  a snoop has taken or downgraded the line meanwhile. The MSHR that chose the
+  way sends its request only after that read, and a way that still owes one
+  (maintenance marked it, then a snoop emptied it) is no victim.
+- A miss queue entry that waits behind another thread's miss or a write-back
+  buffer is not offered for MSHR allocation, so it never takes the slot from
+  an entry that can allocate.
 - The array answers snoops whenever it holds the line. A write-back buffer
   answers only for a line that has left the array (WB_A).
 - Sweeps and maintenance skip a line in SM_A. A snoop that removes a line in
@@ -304,6 +311,13 @@ counterexample for the rule it replaced. The second group changed a rule.
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
      - the eviction read drops a line that is no longer M
+   * - ``model_evict_before_fill``
+     - pipe
+     - a snoop took a dirty victim whose eviction read waited for a buffer,
+       the MSHR then sent its request, and the late eviction read removed the
+       new line (or, one cycle behind its fill pass, wiped the fill's data)
+     - the MSHR waits for its way's eviction read, and a way that owes one is
+       no victim
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
@@ -327,6 +341,7 @@ Models
      - checks
      - states
      - run time
+     - result
    * - message (``msg.m``)
      - this cache and the peer with every message above, the home, one line,
        two values, links of depth 2, one thread per cache issuing loads,
@@ -336,35 +351,57 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 13 s
+     - 5 s
+     - no error
    * - pipeline (``pipe.m``)
      - S0 to S2 each cycle with the state bypass, one set, one way, two
        lines, two threads, two MSHRs, one write-back buffer, one store buffer
        entry per thread, one miss queue entry per kind per thread, SC write
        half with word lock, holds, snoop table of one, fill buffer of one,
        maintenance (invalidate, clean, tag parity), a home with an abstract
-       peer, two new requests per thread, one peer request, one maintenance
-       request
+       peer, at most four new events in a run (core requests from either
+       thread, up to two peer requests, up to two maintenance requests)
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - 4,479,402 when it stopped
-     - 146 s when it stopped
+     - 2,129,453
+     - 80 s
+     - no error
 
-The figures are those printed by ``make model`` with two checker threads on
-a shared 8-core machine. The pipeline model has not yet completed a run with
-no error: each run so far ended at a new counterexample, which is listed
-under Findings, and the last run (after ``model_sc_behind_snoop``) explored
-4,479,402 states in 146 s before it stopped at an eviction read whose way
-was neither evicting nor invalid. That trace is not yet analysed. Until it passes, ``make model`` fails
-and the pipeline rules above are checked only as far as those runs reached.
+The figures were measured by ``make model`` with two checker threads on the
+shared 8-core machine under a load of about 12, so the run times vary by a
+factor of two from run to run. The limit is five minutes per model.
 
-The pipeline model leaves out, to stay within five minutes: partial drains
-and their read-modify-write, AMOs (the SC write half stands for them),
-prefetches, FENCE, the PLRU (the victim is the only way), partition masks,
-way disable (a sweep is the same lookup as maintenance), more than one
-request of a thread in the pipeline, the 16-cycle timers (holds end at any
-time), and the per-cycle MSHR allocation order. Tags are bypassed like the
+A new event is a core request that is not a replay, a peer read or
+ownership request, or a maintenance request. Replays, drains, fills, hold
+expiry and the peer's silent eviction are free. The counterexample of
+``model_evict_before_fill`` uses all four (a store, an LR, a clean and a
+snoop). We have not checked that every earlier pipeline finding fits in four
+events. With five events (three core requests, one peer request and one
+maintenance request) the same rules were checked once by hand outside ``make
+model``, with no error, in 8,421,343 states and 233 s, which leaves too little
+margin for the make target. Runs with five or more events are therefore not
+part of ``make model``.
+
+To show that the bounded run still finds the two faults of its last
+counterexamples, we checked copies of the model with a rule taken back
+(deliberate test bugs, never in ``model/``). With the MSHR sending as soon as
+its victim has left the way, and an emptied way open to the victim choice,
+the run stops with "eviction read of a line that is not evicting" after
+796,703 states. With a waiting miss queue entry offered for allocation, it
+stops at a state that cannot drain after 1,499,822 states. There one
+thread's joined demand miss takes the allocation slot every cycle, while the
+ownership miss that it waits for never gets an MSHR. That one was a
+modelling slip, because the miss queue offers only entries that can
+allocate.
+
+The pipeline model leaves out, to stay within five minutes: runs with more
+than four new events, partial drains and their read-modify-write, AMOs (the
+SC write half stands for them), prefetches, FENCE, the PLRU (the victim is the
+only way), partition masks, way disable (a sweep is the same lookup as
+maintenance), more than one request of a thread in the pipeline, the
+16-cycle timers (holds end at any time), and the round-robin MSHR allocation
+order (threads are offered in a fixed order). Tags are bypassed like the
 line state. Side operations never share a slot with a core access because
 lines have one word. The 2-way case of DR-6 (one line in two ways) needs
 three lines to keep evictions and is not in the run that ``make model``
