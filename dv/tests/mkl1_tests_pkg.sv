@@ -825,6 +825,54 @@ package mkl1_tests_pkg;
   endclass
 
 
+  // A reservation is cleared by another thread's AMO or store to the line,
+  // so the SC that follows must fail.
+  class lr_write_clears_test extends mkl1_test_base;
+    mkl1_core_op late_sc[$];
+
+    virtual function void build();
+      for (int round = 0; round < 16; round++) begin
+        paddr_t addr = word_address(7500 + round, 52 + round % 4, round % 8);
+        int unsigned a = round % threads;
+        int unsigned b = (round + 3) % threads;
+        mkl1_phase p = phase(3);
+        mkl1_phase q = phase(2);
+        mkl1_phase r = phase(2);
+        void'(add(p, a, OpLr, addr));
+        if (round % 2) void'(add(q, b, OpAmo, addr, SizeDouble, 1'b0, amo_e'(round % 9)));
+        else begin
+          void'(store(q, b, addr | paddr_t'(round % 4 * 2), SizeHalf));
+          void'(add(q, b, OpFence, '0));
+        end
+        late_sc.push_back(add(r, a, OpSc, addr));
+      end
+    endfunction
+
+    virtual function void check(mkl1_core_op op);
+      if (op.op == OpSc && op.result != 1 && op inside {late_sc})
+        test_error($sformatf("%s succeeded after another thread wrote its line", op.image()));
+    endfunction
+  endclass
+
+  // Misses of four threads to four lines at once, so several MSHRs are busy,
+  // and a store and a load of other threads joining each of them.
+  class merge_busy_test extends mkl1_test_base;
+    virtual function void build();
+      for (int round = 0; round < 8; round++) begin
+        mkl1_phase p = phase(3);
+        for (int k = 0; k < 4 && k < threads; k++) begin
+          paddr_t line = word_address(7600 + round * 4 + k, (round * 4 + k) % sets);
+          int unsigned first = (k + round) % threads;
+          int unsigned second = (k + round + 4) % threads;
+          void'(load(p, first, line | paddr_t'(8 * k)));
+          void'(store(p, second, line | paddr_t'(8 * (k + 1))));
+          void'(load(p, second, line | paddr_t'(8 * (k + 2))));
+        end
+        for (int t = 0; t < threads; t++) void'(add(p, t, OpFence, '0));
+      end
+    endfunction
+  endclass
+
   // ---------------------------------------------------------------------------
   // RECONFIGURATION THROUGH APB
   // ---------------------------------------------------------------------------
@@ -2078,6 +2126,8 @@ package mkl1_tests_pkg;
           t.order = {0, 5, 7, 2};
           return t;
         end
+        "lr_write_clears": begin lr_write_clears_test t = new(); return t; end
+        "merge_busy": begin merge_busy_test t = new(); return t; end
         "reg_reset": begin reg_reset_test t = new(); return t; end
         "reg_reset_mid": begin reg_reset_mid_test t = new(); return t; end
         "reg_counters": begin reg_counters_test t = new(); return t; end
@@ -2123,7 +2173,7 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "reg_reset", "reg_reset_mid", "reg_counters",
+      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "merge_busy", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
