@@ -480,9 +480,11 @@ module mkl1_reconfig
   // ---------------------------------------------------------------------------
   // WALK PROGRESS
   // ---------------------------------------------------------------------------
+  // An evicted line leaves the way with its eviction read, so only a skipped
+  // line needs another walk.
   logic walk_result_again;
   assign walk_result_again = maint_result_valid_i && !result_tag.from_cbo
-                             && (maint_result_i.skipped || maint_result_i.need_evict);
+                             && maint_result_i.skipped;
 
   logic walker_in_flight;
   always_comb begin
@@ -542,7 +544,7 @@ module mkl1_reconfig
             walk_again_q <= 1'b1;
           end
         end
-        if (walk_result_again && (op_q == OpWaySweep || maint_result_i.skipped)) begin
+        if (walk_result_again) begin
           walk_again_q <= 1'b1;
         end
       end
