@@ -210,9 +210,10 @@ the counterexamples listed under Findings.
 - Stores, SCs and AMOs that find their line evicting replay until the
   eviction read has moved the line to a write-back buffer. Loads may hit it.
 - An eviction read, once decided, runs before any fill of its way, also when
-  a snoop has taken or downgraded the line meanwhile. The MSHR that chose the
-  way sends its request only after that read, and a way that still owes one
-  (maintenance marked it, then a snoop emptied it) is no victim.
+  a snoop has taken or downgraded the line meanwhile. An MSHR sends its
+  request only while no eviction read is owed on its way. That is its own
+  victim's read, or one that maintenance decided before a snoop emptied the
+  way and a miss chose it.
 - A miss queue entry that waits behind another thread's miss or a write-back
   buffer is not offered for MSHR allocation, so it never takes the slot from
   an entry that can allocate.
@@ -316,8 +317,7 @@ counterexample for the rule it replaced. The second group changed a rule.
      - a snoop took a dirty victim whose eviction read waited for a buffer,
        the MSHR then sent its request, and the late eviction read removed the
        new line (or, one cycle behind its fill pass, wiped the fill's data)
-     - the MSHR waits for its way's eviction read, and a way that owes one is
-       no victim
+     - an MSHR sends only while no eviction read is owed on its way
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
@@ -365,12 +365,13 @@ Models
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
      - 2,129,453
-     - 80 s
+     - 48 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
 shared 8-core machine under a load of about 12, so the run times vary by a
-factor of two from run to run. The limit is five minutes per model.
+factor of two from run to run (an earlier run of the same pipeline model took
+80 s). The limit is five minutes per model.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold
@@ -386,9 +387,8 @@ part of ``make model``.
 To show that the bounded run still finds the two faults of its last
 counterexamples, we checked copies of the model with a rule taken back
 (deliberate test bugs, never in ``model/``). With the MSHR sending as soon as
-its victim has left the way, and an emptied way open to the victim choice,
-the run stops with "eviction read of a line that is not evicting" after
-796,703 states. With a waiting miss queue entry offered for allocation, it
+its victim has left the way, the run stops with "eviction read of a line that
+is not evicting" after 796,703 states. With a waiting miss queue entry offered for allocation, it
 stops at a state that cannot drain after 1,499,822 states. There one
 thread's joined demand miss takes the allocation slot every cycle, while the
 ownership miss that it waits for never gets an MSHR. That one was a

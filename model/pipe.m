@@ -382,7 +382,8 @@ begin
 end;
 
 -- An eviction read decided for a way and not yet done. A snoop can take the
--- line meanwhile, yet the read still comes, so the way takes no fill before it.
+-- line meanwhile, yet the read still comes, so no MSHR on the way sends before
+-- it. That covers a way that maintenance marked and a miss then chose empty.
 function EvictOwed(w: Way): boolean;
 begin
   return evictPending[w] |
@@ -398,7 +399,7 @@ begin
   found := false;
   undefine pick;
   for w: Way do
-    if !found & way[w].state = I & !way[w].reserved & !EvictOwed(w) then
+    if !found & way[w].state = I & !way[w].reserved then
       found := true;
       pick := w;
     endif;
