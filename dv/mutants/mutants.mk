@@ -1,4 +1,5 @@
-# Mutants: one-line faults in copies of rtl/, each run against its test.
+# Mutants: one-line faults in copies of rtl/, each run against its test,
+# a top-level test or a unit test of dv/unit.
 # Included by dv/dv.mk. Only rows marked ci in the table run here; the
 # runner takes MUTANT_SELECT=all or a list of ids for the rest.
 MUTANT_DIR := $(BUILD_DIR)/mutants
@@ -7,5 +8,5 @@ MUTANT_DIR := $(BUILD_DIR)/mutants
 
 mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
-	@SIM_CMD='$(SIM_CMD_$(SIM)) $(TB_RANDOM_STATE_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' \
+	@SIM_CMD='$(SIM_CMD_$(SIM)) $(TB_RANDOM_STATE_$(SIM))' UNIT_SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' \
 	  MUTANT_DIR=$(MUTANT_DIR) TB_LIST=$(TB_LIST) TOP_TESTS=$(TOP_TESTS) bash dv/mutants/run_mutants.sh

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to its own copy of rtl/, runs the row's
-# top-level test against it and reports killed or survived. A build error or
+# top-level or unit test against it and reports killed or survived. A build error or
 # a wall-clock time-out is no kill; the testbench's cycle watchdog is.
 set -uo pipefail
 shopt -u patsub_replacement 2>/dev/null || true
@@ -23,17 +23,59 @@ for file in "$table" "$tests" "$tb_list" rtl/mkl1.f; do
 done
 mkdir -p "$work"
 
+unit_lists=${UNIT_LISTS:-$(ls dv/unit/*/tests.list 2>/dev/null)}
+unit_template=${UNIT_SIM_CMD:-$template}
+
+# the line of a unit test: name, top, file list, arguments, expectation
+unit_line() {
+  [[ -n $unit_lists ]] || return 1
+  awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { print; found = 1; exit } END { exit !found }' $unit_lists
+}
+
 # plusargs of a top-level test
 plusargs_of() {
   awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { for (i = 2; i <= NF; i++) if ($i != "known-issue") printf " %s", $i; found = 1 }
     END { exit !found }' "$tests"
 }
 
+# run_unit DIR RTL LINE: a unit test against the design sources in RTL
+run_unit() {
+  local dir=$1 rtl=$2 fields params="" args="" seed=1 word command
+  read -r -a fields <<<"$3"
+  for word in "${fields[@]:3:${#fields[@]}-4}"; do
+    case $word in
+      -G*) params+=" $word" ;;
+      +seed=*) seed=${word#+seed=}; args+=" $word" ;;
+      +*) args+=" $word" ;;
+    esac
+  done
+  sed "s#rtl/#$rtl/#g" "${fields[2]}" >"$dir/unit.f"
+  command=$unit_template
+  command=${command//\{top\}/${fields[1]}}
+  command=${command//\{flist\}/$dir/unit.f}
+  command=${command//\{seed\}/$seed}
+  command=${command//\{params\}/$params}
+  command=${command//\{plusargs\}/$args}
+  command=${command//\{dir\}/$dir}
+  echo "$command" >"$dir/command"
+  timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1
+  local status=$?
+  if ((status == 124 || status == 137)); then echo "time-out"
+  elif grep -Eq ":[0-9]+:[0-9]*:? ?(error|%Error)|^%Error: .*\.sv:[0-9]+:[0-9]+:" "$dir/log"; then echo "build-error"
+  elif ((status != 0)) || { [[ -n $fail_pattern ]] && grep -Eq "$fail_pattern" "$dir/log"; }; then echo "failed"
+  else echo "passed"
+  fi
+}
+
 # run DIR RTL TEST: the test against the design sources in RTL; prints its status
 run() {
-  local dir=$1 rtl=$2 name=$3 args seed command
+  local dir=$1 rtl=$2 name=$3 args seed command line
   mkdir -p "$dir"
-  args=$(plusargs_of "$name") || { echo "unknown-test"; return; }
+  if ! args=$(plusargs_of "$name"); then
+    line=$(unit_line "$name") || { echo "unknown-test"; return; }
+    run_unit "$dir" "$rtl" "$line"
+    return
+  fi
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
   sed "s#rtl/#$rtl/#g" rtl/mkl1.f >"$dir/design.f"
   sed "s#-f rtl/mkl1.f#-f $dir/design.f#" "$tb_list" >"$dir/tb.f"
