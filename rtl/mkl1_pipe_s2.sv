@@ -624,9 +624,14 @@ module mkl1_pipe_s2
           snp_result_o.final_state = snp_i.op == SnpShared ? MesiS : MesiI;
           snp_result_o.dirty = state_i.mesi == MesiM;
           state_write_valid_o = 1'b1;
-          // A line under an upgrade keeps its way for the MSHR
-          state_write_o =
-              make_state(snp_result_o.final_state, snp_i.op == SnpUnique && sm_a_i, 1'b0, 1'b0);
+          // A line under an upgrade keeps its way for the MSHR, and a victim
+          // keeps its way for the miss that chose it.
+          state_write_o = make_state(
+              snp_result_o.final_state,
+              state_i.reserved || (snp_i.op == SnpUnique && sm_a_i),
+              state_i.evicting && snp_result_o.final_state != MesiI,
+              1'b0
+          );
           sb_own_clear_valid_o = state_i.mesi != MesiS || snp_i.op == SnpUnique;
           // Only a line that leaves the array ends reservations on it
           line_removed_valid_o = snp_i.op == SnpUnique;
@@ -659,8 +664,10 @@ module mkl1_pipe_s2
         evict_done_valid_o  = 1'b1;
         state_write_valid_o = 1'b1;
         state_write_way_o   = evict_i.way;
+        // A clean copy of a line that has since become a victim leaves its
+        // reservation and its evicting mark alone.
         if (evict_i.keep && state_i.mesi == MesiM) begin
-          state_write_o = make_state(MesiM, 1'b0, 1'b0, 1'b1);
+          state_write_o = make_state(MesiM, state_i.reserved, state_i.evicting, 1'b1);
         end else begin
           state_write_o        = make_state(MesiI, state_i.reserved, 1'b0, 1'b0);
           line_removed_valid_o = hit_i;
