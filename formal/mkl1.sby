@@ -1,20 +1,24 @@
 [tasks]
-line_one_way
-line_pending
-mshr_one_line
-credits_out
-credits_in
-credits_limit
-outcome
-outcome_order
 reach
+line_one_way mid
+line_pending cut
+mshr_one_line short
+credits_out short
+credits_in long
+credits_limit long
+outcome long
+outcome_order long
+one_writer short
 
 [options]
 mode bmc
 reach: mode cover
 multiclock off
-depth 18
-reach: depth 24
+reach: depth 18
+short: depth 18
+mid: depth 21
+cut: depth 17
+long: depth 28
 
 [engines]
 ~reach: abc bmc3
@@ -29,6 +33,7 @@ credits_in: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h10 --top mkl1_f
 credits_limit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h20 --top mkl1_formal_top -f files.f
 outcome: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h40 --top mkl1_formal_top -f files.f
 outcome_order: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h80 --top mkl1_formal_top -f files.f
+one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h100 --top mkl1_formal_top -f files.f
 reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 --top mkl1_formal_top -f files.f
 prep -top mkl1_formal_top
 

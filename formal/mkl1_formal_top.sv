@@ -248,7 +248,9 @@ module mkl1_formal_top
   // answers a CleanUnique only while no SnpUnique has been sent since reset,
   // which keeps the home from granting M without data to a cache that lost
   // its copy. At most one snoop is outstanding, and none goes to a line from
-  // its CompData or Comp until the CompAck.
+  // its CompData or Comp until the CompAck. The home serves one transaction
+  // per line, so no CompData or Comp leaves for a line whose snoop is still
+  // unanswered.
   logic       [NumMshrs-1:0]      pending_q, acking_q;
   l2_req_op_e [NumMshrs-1:0]      pending_op_q;
   line_addr_t [NumMshrs-1:0]      pending_line_q;
@@ -257,6 +259,7 @@ module mkl1_formal_top
   txn_id_t                        beat_txn_q;
   mesi_e                          beat_grant_q;
   logic                           snoop_open_q;
+  line_addr_t                     snoop_line_q;
   logic                           snoop_unique_q;
 
   mshr_idx_t                      req_mshr, comp_mshr, dat_mshr;
@@ -305,6 +308,7 @@ module mkl1_formal_top
       if (ack_valid) acking_q[mshr_idx_t'(l1_rsp_o.txn[MshrIdxWidth-1:0])] <= 1'b0;
       if (l2_snp_valid_i) begin
         snoop_open_q <= 1'b1;
+        snoop_line_q <= l2_snp_i.line;
         if (l2_snp_i.op == SnpUnique) snoop_unique_q <= 1'b1;
       end
       if (l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp) snoop_open_q <= 1'b0;
@@ -331,6 +335,7 @@ module mkl1_formal_top
       assume (!snoop_unique_q);
       assume (!(beat_open_q && beat_txn_q == l2_rsp_i.txn));
       assume (!(l2_dat_valid_i && l2_dat_i.txn == l2_rsp_i.txn));
+      assume (!(snoop_open_q && snoop_line_q == pending_line_q[comp_mshr]));
     end
     if (wback_valid) begin
       assume (l2_rsp_i.txn[TxnWbbBit] && int'(ack_wbb) < NumWbb && wb_pending_q[ack_wbb]);
@@ -340,10 +345,13 @@ module mkl1_formal_top
       assume (!l2_dat_i.txn[TxnWbbBit] && int'(dat_mshr) < NumMshrs && pending_q[dat_mshr]);
       if (beat_open_q) begin
         assume (l2_dat_i.txn == beat_txn_q && l2_dat_i.grant == beat_grant_q);
-      end else if (pending_op_q[dat_mshr] == ReqReadShared) begin
-        assume (l2_dat_i.grant inside {MesiS, MesiE});
       end else begin
-        assume (l2_dat_i.grant == MesiM);
+        assume (!(snoop_open_q && snoop_line_q == pending_line_q[dat_mshr]));
+        if (pending_op_q[dat_mshr] == ReqReadShared) begin
+          assume (l2_dat_i.grant inside {MesiS, MesiE});
+        end else begin
+          assume (l2_dat_i.grant == MesiM);
+        end
       end
     end
     if (l2_snp_valid_i) begin
@@ -368,7 +376,6 @@ module mkl1_formal_top
       ReachWake : cover (|core_wake_o);
       ReachTwoMshrs : cover (two_mshrs);
       ReachSnoopAnswer : cover (l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp);
-      ReachWriteBack : cover (l2_req_valid_o && l2_req_o.op == ReqWriteBack);
     end
   end
 

@@ -20,6 +20,7 @@ module mkl1_props
     input core_req_t core_req_i,
     input logic      core_rsp_valid_i,
     input core_rsp_t core_rsp_i,
+    input logic [NumThreads-1:0] core_wake_i,
 
     // Link wires as the L2 side sees them
     input logic l2_req_valid_i,
@@ -34,6 +35,12 @@ module mkl1_props
     input logic l2_dat_credit_i,
     input logic l2_snp_valid_i,
     input logic l2_snp_credit_i,
+
+    // Link messages, for the home's view of one line
+    input l2_req_t l2_req_i,
+    input l2_rsp_t l2_rsp_i,
+    input l2_dat_t l2_dat_i,
+    input l1_rsp_t l1_rsp_i,
 
     // Credit counters inside the links
     input logic [CreditCntWidth-1:0] req_credit_i,
@@ -176,6 +183,93 @@ module mkl1_props
   end
 
   // ---------------------------------------------------------------------------
+  // ONE WRITER OR SEVERAL READERS
+  // ---------------------------------------------------------------------------
+  // The home's view of one watched line: the state it has granted this cache
+  // and not yet taken back by a snoop answer or a write-back. A peer may hold
+  // whatever the home has not granted here, so the cache must never hold more.
+  // The watch takes the line of the next ReadShared or ReadUnique while idle,
+  // when the cache holds no copy, and ends once the view is back to I with no
+  // request open.
+  logic                      watch_q, watch_open_q;
+  line_addr_t                watch_line_q;
+  mesi_e                     granted_q;
+  line_addr_t [MaxMshrs-1:0] txn_line_q;
+  logic                      watch_d, watch_open_d;
+  mesi_e                     granted_d;
+  mshr_idx_t                 req_mshr, rsp_mshr, dat_mshr;
+  logic                      req_reads, dat_watched, comp_watched;
+
+  assign req_mshr = mshr_idx_t'(l2_req_i.txn[MshrIdxWidth-1:0]);
+  assign rsp_mshr = mshr_idx_t'(l2_rsp_i.txn[MshrIdxWidth-1:0]);
+  assign dat_mshr = mshr_idx_t'(l2_dat_i.txn[MshrIdxWidth-1:0]);
+  assign req_reads = l2_req_valid_i && l2_req_i.op inside {ReqReadShared, ReqReadUnique};
+  assign dat_watched = l2_dat_valid_i && l2_dat_i.beat && !l2_dat_i.txn[TxnWbbBit] &&
+      txn_line_q[dat_mshr] == watch_line_q;
+  assign comp_watched = l2_rsp_valid_i && l2_rsp_i.op == RspComp && !l2_rsp_i.txn[TxnWbbBit] &&
+      txn_line_q[rsp_mshr] == watch_line_q;
+
+  always_comb begin
+    watch_d      = watch_q;
+    watch_open_d = watch_open_q;
+    granted_d    = granted_q;
+    if (watch_q) begin
+      if (dat_watched) begin
+        granted_d    = l2_dat_i.grant;
+        watch_open_d = 1'b0;
+      end
+      if (comp_watched) begin
+        granted_d    = MesiM;
+        watch_open_d = 1'b0;
+      end
+      if (l1_rsp_valid_i && l1_rsp_i.op == L1RspSnpResp && l1_rsp_i.line == watch_line_q) begin
+        granted_d = (l1_rsp_i.final_state == MesiS && granted_q != MesiI) ? MesiS : MesiI;
+      end
+      if (l2_req_valid_i && l2_req_i.line == watch_line_q) begin
+        if (l2_req_i.op == ReqWriteBack) granted_d = MesiI;
+        if (l2_req_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) watch_open_d = 1'b1;
+      end
+      if (granted_d == MesiI && !watch_open_d) watch_d = 1'b0;
+    end else if (req_reads) begin
+      watch_d      = 1'b1;
+      watch_open_d = 1'b1;
+      granted_d    = MesiI;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q      <= 1'b0;
+      watch_open_q <= 1'b0;
+      watch_line_q <= '0;
+      granted_q    <= MesiI;
+      txn_line_q   <= '0;
+    end else begin
+      watch_q      <= watch_d;
+      watch_open_q <= watch_open_d;
+      granted_q    <= granted_d;
+      if (!watch_q && req_reads) watch_line_q <= l2_req_i.line;
+      if (l2_req_valid_i && !l2_req_i.txn[TxnWbbBit]) txn_line_q[req_mshr] <= l2_req_i.line;
+    end
+  end
+
+  logic beyond_grant;
+
+  always_comb begin
+    beyond_grant = 1'b0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (watch_q && present(set_of(watch_line_q), way) &&
+          tag_i[set_of(watch_line_q)][way] == tag_of(watch_line_q)) begin
+        if (granted_q == MesiI) beyond_grant = 1'b1;
+        if (line_state_i[set_of(watch_line_q)][way].mesi inside {MesiE, MesiM} &&
+            !(granted_q inside {MesiE, MesiM})) begin
+          beyond_grant = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OUTCOMES
   // ---------------------------------------------------------------------------
   localparam int unsigned OutcomeDelay = 3;
@@ -194,31 +288,67 @@ module mkl1_props
     end
   end
 
-  // A park or replay outcome replays every request of its thread that was
-  // taken up to its own cycle
-  logic [MaxThreads-1:0][OutcomeDelay-1:0] stopped_q;
-  logic [MaxThreads-1:0]                   stopping;
-  logic                                    order_kept;
+  // A park or replay outcome replays every request of its thread taken from
+  // the cycle after the stopped request up to its own cycle, and every request
+  // of the thread taken in that cycle. The core re-issues a replayed request
+  // from the cycle after its outcome and a parked one from the cycle after its
+  // wake, so a replay outcome and a wake start a new program order (epoch):
+  // requests of a later epoch are older than those still in flight from an
+  // earlier one, and only requests of the stopped request's epoch are held to
+  // the rule.
+  typedef logic [2:0] epoch_t;
+
+  epoch_t     [MaxThreads-1:0]                   epoch_q;
+  epoch_t     [OutcomeDelay-1:0]                 taken_epoch_q;
+  logic       [OutcomeDelay-1:0]                 taken_stopped_q;
+  logic       [MaxThreads-1:0][OutcomeDelay-1:0] stopped_q;
+  epoch_t     [MaxThreads-1:0][OutcomeDelay-1:0] stopped_epoch_q;
+  logic       [MaxThreads-1:0]                   stopping;
+  logic       [MaxThreads-1:0]                   new_epoch;
+  logic                                          order_kept;
 
   always_comb begin
     for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
       stopping[thread] = core_rsp_valid_i && core_rsp_i.outcome != OutComplete &&
           core_rsp_i.thread == thread_id_t'(thread);
+      new_epoch[thread] = stopping[thread] && core_rsp_i.outcome == OutReplay;
+      if (thread < NumThreads && core_wake_i[thread]) new_epoch[thread] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stopped_q <= '0;
+      epoch_q         <= '0;
+      taken_epoch_q   <= '0;
+      taken_stopped_q <= '0;
+      stopped_q       <= '0;
+      stopped_epoch_q <= '0;
     end else begin
+      taken_epoch_q <= {taken_epoch_q[OutcomeDelay-2:0], epoch_q[core_req_i.thread]};
+      taken_stopped_q <= {taken_stopped_q[OutcomeDelay-2:0],
+                          core_req_valid_i && core_req_ready_i && stopping[core_req_i.thread]};
       for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
+        if (new_epoch[thread]) epoch_q[thread] <= epoch_q[thread] + 1'b1;
         stopped_q[thread] <= {stopped_q[thread][OutcomeDelay-2:0], stopping[thread]};
+        stopped_epoch_q[thread] <= {stopped_epoch_q[thread][OutcomeDelay-2:0],
+                                    taken_epoch_q[OutcomeDelay-1]};
       end
     end
   end
 
-  assign order_kept = !core_rsp_valid_i || core_rsp_i.outcome == OutReplay ||
-      stopped_q[core_rsp_i.thread] == '0;
+  logic order_bound;  // the outcome must be a replay
+
+  always_comb begin
+    order_bound = core_rsp_valid_i && taken_stopped_q[OutcomeDelay-1];
+    for (int unsigned age = 0; age < OutcomeDelay; age++) begin
+      if (core_rsp_valid_i && stopped_q[core_rsp_i.thread][age] &&
+          stopped_epoch_q[core_rsp_i.thread][age] == taken_epoch_q[OutcomeDelay-1]) begin
+        order_bound = 1'b1;
+      end
+    end
+  end
+
+  assign order_kept = !order_bound || core_rsp_i.outcome == OutReplay;
 
   assign outcome_on_time = core_rsp_valid_i == taken_q[OutcomeDelay-1] &&
       (!core_rsp_valid_i || core_rsp_i.thread == taken_thread_q[OutcomeDelay-1]);
@@ -230,9 +360,9 @@ module mkl1_props
   // The proofs take one group at a time, so a failure in one group does not
   // end the search in the others.
 `ifndef MKL1_PROPS
-`define MKL1_PROPS 8'hff
+`define MKL1_PROPS 16'hffff
 `endif
-  localparam logic [7:0] Groups = `MKL1_PROPS;
+  localparam logic [15:0] Groups = `MKL1_PROPS;
 
   always_comb begin
     if (rst_ni) begin
@@ -244,6 +374,9 @@ module mkl1_props
       if (Groups[5]) CreditsInLimit : assert (rsp_within && dat_within && snp_within);
       if (Groups[6]) OutcomeOnTime : assert (outcome_on_time);
       if (Groups[7]) OutcomeOrder : assert (order_kept);
+      if (Groups[8]) OneWriter : assert (!beyond_grant);
+      OrderReached : cover (order_bound);
+      WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
   end
 `else
@@ -259,12 +392,8 @@ module mkl1_props
                    core_rsp_i.thread == $past(core_req_i.thread, OutcomeDelay))
   `MKL1_ASSERT(OutcomeOnlyWhenTaken,
                core_rsp_valid_i |-> taken_q[OutcomeDelay-1])
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_order
-    `MKL1_ASSERT(OutcomeOrder,
-                 stopping[thread] |=>
-                     (!core_rsp_valid_i || core_rsp_i.thread != thread_id_t'(thread) ||
-                      core_rsp_i.outcome == OutReplay) [* OutcomeDelay])
-  end
+  `MKL1_ASSERT(OutcomeOrder, order_kept)
+  `MKL1_ASSERT(OneWriter, !beyond_grant)
 `endif
 
 endmodule
