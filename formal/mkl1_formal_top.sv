@@ -41,24 +41,24 @@ module mkl1_formal_top
   // ---------------------------------------------------------------------------
   // DESIGN
   // ---------------------------------------------------------------------------
-  logic                          core_req_ready_o;
-  logic                          core_rsp_valid_o;
-  core_rsp_t                     core_rsp_o;
-  logic       [NumThreads-1:0]   core_wake_o;
-  logic                          l1_active_o;
-  logic                          l2_req_valid_o;
-  l2_req_t                       l2_req_o;
-  logic                          l2_rsp_credit_o;
-  logic                          l2_dat_credit_o;
-  logic                          l2_snp_credit_o;
-  logic                          l1_rsp_valid_o;
-  l1_rsp_t                       l1_rsp_o;
-  logic                          l1_dat_valid_o;
-  l1_dat_t                       l1_dat_o;
-  logic                          pready_o;
-  logic       [ApbDataWidth-1:0] prdata_o;
-  logic                          pslverr_o;
-  logic                          irq_o;
+  logic                         core_req_ready_o;
+  logic                         core_rsp_valid_o;
+  core_rsp_t                    core_rsp_o;
+  logic      [  NumThreads-1:0] core_wake_o;
+  logic                         l1_active_o;
+  logic                         l2_req_valid_o;
+  l2_req_t                      l2_req_o;
+  logic                         l2_rsp_credit_o;
+  logic                         l2_dat_credit_o;
+  logic                         l2_snp_credit_o;
+  logic                         l1_rsp_valid_o;
+  l1_rsp_t                      l1_rsp_o;
+  logic                         l1_dat_valid_o;
+  l1_dat_t                      l1_dat_o;
+  logic                         pready_o;
+  logic      [ApbDataWidth-1:0] prdata_o;
+  logic                         pslverr_o;
+  logic                         irq_o;
 
   mkl1_top #(
       .NumThreads     (NumThreads),
@@ -202,7 +202,7 @@ module mkl1_formal_top
   // and sends only on a credit it holds.
   typedef logic [CreditCntWidth:0] count_t;
 
-  logic   links_active;
+  logic links_active;
   count_t req_given_q, rsp_given_q, dat_given_q;
   count_t rsp_held_q, dat_held_q, snp_held_q;
 
@@ -251,21 +251,21 @@ module mkl1_formal_top
   // its CompData or Comp until the CompAck. The home serves one transaction
   // per line, so no CompData or Comp leaves for a line whose snoop is still
   // unanswered.
-  logic       [NumMshrs-1:0]      pending_q, acking_q;
-  l2_req_op_e [NumMshrs-1:0]      pending_op_q;
-  line_addr_t [NumMshrs-1:0]      pending_line_q;
-  logic       [  MaxWbb-1:0]      wb_pending_q;
-  logic                           beat_open_q;
-  txn_id_t                        beat_txn_q;
-  mesi_e                          beat_grant_q;
-  logic                           snoop_open_q;
-  line_addr_t                     snoop_line_q;
-  logic                           snoop_unique_q;
+  logic [NumMshrs-1:0] pending_q, acking_q;
+  l2_req_op_e [NumMshrs-1:0] pending_op_q;
+  line_addr_t [NumMshrs-1:0] pending_line_q;
+  logic       [  MaxWbb-1:0] wb_pending_q;
+  logic                      beat_open_q;
+  txn_id_t                   beat_txn_q;
+  mesi_e                     beat_grant_q;
+  logic                      snoop_open_q;
+  line_addr_t                snoop_line_q;
+  logic                      snoop_unique_q;
 
-  mshr_idx_t                      req_mshr, comp_mshr, dat_mshr;
-  wbb_idx_t                       req_wbb, ack_wbb;
-  logic                           comp_valid, wback_valid, ack_valid;
-  logic                           snoop_blocked;
+  mshr_idx_t req_mshr, comp_mshr, dat_mshr;
+  wbb_idx_t req_wbb, ack_wbb;
+  logic comp_valid, wback_valid, ack_valid;
+  logic snoop_blocked;
 
   assign req_mshr = mshr_idx_t'(l2_req_o.txn[MshrIdxWidth-1:0]);
   assign req_wbb = wbb_idx_t'(l2_req_o.txn[WbbIdxWidth-1:0]);

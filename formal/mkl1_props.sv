@@ -12,15 +12,15 @@ module mkl1_props
     localparam int unsigned TagWidth = LineAddrWidth - SetBits
 ) (
     input logic clk_i,
-    input logic rst_ni,  // internal reset, after the synchronizer
+    input logic rst_ni, // internal reset, after the synchronizer
 
     // Core
-    input logic      core_req_valid_i,
-    input logic      core_req_ready_i,
-    input core_req_t core_req_i,
-    input logic      core_rsp_valid_i,
-    input core_rsp_t core_rsp_i,
-    input logic [NumThreads-1:0] core_wake_i,
+    input logic                       core_req_valid_i,
+    input logic                       core_req_ready_i,
+    input core_req_t                  core_req_i,
+    input logic                       core_rsp_valid_i,
+    input core_rsp_t                  core_rsp_i,
+    input logic      [NumThreads-1:0] core_wake_i,
 
     // Link wires as the L2 side sees them
     input logic l2_req_valid_i,
@@ -143,7 +143,11 @@ module mkl1_props
     for (int unsigned set = 0; set < NumSets; set++) begin
       for (int unsigned way = 0; way < NumWays; way++) begin
         for (int unsigned other = way + 1; other < NumWays; other++) begin
-          if (present(set, way) && present(set, other) && tag_i[set][way] == tag_i[set][other]) begin
+          if (present(
+                  set, way
+              ) && present(
+                  set, other
+              ) && tag_i[set][way] == tag_i[set][other]) begin
             two_ways_valid = 1'b1;
           end
         end
@@ -158,9 +162,13 @@ module mkl1_props
     pending_elsewhere = 1'b0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
       for (int unsigned way = 0; way < NumWays; way++) begin
-        if (mshr_info_i[mshr].valid && way_idx_t'(way) != mshr_info_i[mshr].way &&
-            present(set_of(mshr_info_i[mshr].line), way) &&
-            tag_i[set_of(mshr_info_i[mshr].line)][way] == tag_of(mshr_info_i[mshr].line)) begin
+        if (mshr_info_i[mshr].valid && way_idx_t'(way) != mshr_info_i[mshr].way && present(
+                set_of(mshr_info_i[mshr].line), way
+            ) && tag_i[set_of(
+                mshr_info_i[mshr].line
+            )][way] == tag_of(
+                mshr_info_i[mshr].line
+            )) begin
           pending_elsewhere = 1'b1;
         end
       end
@@ -191,14 +199,14 @@ module mkl1_props
   // The watch takes the line of the next ReadShared or ReadUnique while idle,
   // when the cache holds no copy, and ends once the view is back to I with no
   // request open.
-  logic                      watch_q, watch_open_q;
+  logic watch_q, watch_open_q;
   line_addr_t                watch_line_q;
   mesi_e                     granted_q;
   line_addr_t [MaxMshrs-1:0] txn_line_q;
-  logic                      watch_d, watch_open_d;
-  mesi_e                     granted_d;
-  mshr_idx_t                 req_mshr, rsp_mshr, dat_mshr;
-  logic                      req_reads, dat_watched, comp_watched;
+  logic watch_d, watch_open_d;
+  mesi_e granted_d;
+  mshr_idx_t req_mshr, rsp_mshr, dat_mshr;
+  logic req_reads, dat_watched, comp_watched;
 
   assign req_mshr = mshr_idx_t'(l2_req_i.txn[MshrIdxWidth-1:0]);
   assign rsp_mshr = mshr_idx_t'(l2_rsp_i.txn[MshrIdxWidth-1:0]);
@@ -258,11 +266,17 @@ module mkl1_props
   always_comb begin
     beyond_grant = 1'b0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (watch_q && present(set_of(watch_line_q), way) &&
-          tag_i[set_of(watch_line_q)][way] == tag_of(watch_line_q)) begin
+      if (watch_q && present(
+              set_of(watch_line_q), way
+          ) && tag_i[set_of(
+              watch_line_q
+          )][way] == tag_of(
+              watch_line_q
+          )) begin
         if (granted_q == MesiI) beyond_grant = 1'b1;
-        if (line_state_i[set_of(watch_line_q)][way].mesi inside {MesiE, MesiM} &&
-            !(granted_q inside {MesiE, MesiM})) begin
+        if (line_state_i[set_of(
+                watch_line_q
+            )][way].mesi inside {MesiE, MesiM} && !(granted_q inside {MesiE, MesiM})) begin
           beyond_grant = 1'b1;
         end
       end
@@ -298,14 +312,14 @@ module mkl1_props
   // the rule.
   typedef logic [2:0] epoch_t;
 
-  epoch_t     [MaxThreads-1:0]                   epoch_q;
-  epoch_t     [OutcomeDelay-1:0]                 taken_epoch_q;
-  logic       [OutcomeDelay-1:0]                 taken_stopped_q;
-  logic       [MaxThreads-1:0][OutcomeDelay-1:0] stopped_q;
-  epoch_t     [MaxThreads-1:0][OutcomeDelay-1:0] stopped_epoch_q;
-  logic       [MaxThreads-1:0]                   stopping;
-  logic       [MaxThreads-1:0]                   new_epoch;
-  logic                                          order_kept;
+  epoch_t [  MaxThreads-1:0]                   epoch_q;
+  epoch_t [OutcomeDelay-1:0]                   taken_epoch_q;
+  logic   [OutcomeDelay-1:0]                   taken_stopped_q;
+  logic   [  MaxThreads-1:0][OutcomeDelay-1:0] stopped_q;
+  epoch_t [  MaxThreads-1:0][OutcomeDelay-1:0] stopped_epoch_q;
+  logic   [  MaxThreads-1:0]                   stopping;
+  logic   [  MaxThreads-1:0]                   new_epoch;
+  logic                                        order_kept;
 
   always_comb begin
     for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
@@ -325,13 +339,16 @@ module mkl1_props
       stopped_epoch_q <= '0;
     end else begin
       taken_epoch_q <= {taken_epoch_q[OutcomeDelay-2:0], epoch_q[core_req_i.thread]};
-      taken_stopped_q <= {taken_stopped_q[OutcomeDelay-2:0],
-                          core_req_valid_i && core_req_ready_i && stopping[core_req_i.thread]};
+      taken_stopped_q <= {
+        taken_stopped_q[OutcomeDelay-2:0],
+        core_req_valid_i && core_req_ready_i && stopping[core_req_i.thread]
+      };
       for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
         if (new_epoch[thread]) epoch_q[thread] <= epoch_q[thread] + 1'b1;
         stopped_q[thread] <= {stopped_q[thread][OutcomeDelay-2:0], stopping[thread]};
-        stopped_epoch_q[thread] <= {stopped_epoch_q[thread][OutcomeDelay-2:0],
-                                    taken_epoch_q[OutcomeDelay-1]};
+        stopped_epoch_q[thread] <= {
+          stopped_epoch_q[thread][OutcomeDelay-2:0], taken_epoch_q[OutcomeDelay-1]
+        };
       end
     end
   end
@@ -360,7 +377,7 @@ module mkl1_props
   // The proofs take one group at a time, so a failure in one group does not
   // end the search in the others.
 `ifndef MKL1_PROPS
-`define MKL1_PROPS 16'hffff
+  `define MKL1_PROPS 16'hffff
 `endif
   localparam logic [15:0] Groups = `MKL1_PROPS;
 
@@ -369,8 +386,10 @@ module mkl1_props
       if (Groups[0]) LineOneWay : assert (!two_ways_valid);
       if (Groups[1]) LinePendingOneWay : assert (!pending_elsewhere);
       if (Groups[2]) MshrOneLine : assert (!mshr_twice);
-      if (Groups[3]) CreditsOutKept : assert (req_credits_kept && rsp_credits_kept && dat_credits_kept);
-      if (Groups[4]) CreditsInKept : assert (rsp_credits_match && dat_credits_match && snp_credits_match);
+      if (Groups[3])
+        CreditsOutKept : assert (req_credits_kept && rsp_credits_kept && dat_credits_kept);
+      if (Groups[4])
+        CreditsInKept : assert (rsp_credits_match && dat_credits_match && snp_credits_match);
       if (Groups[5]) CreditsInLimit : assert (rsp_within && dat_within && snp_within);
       if (Groups[6]) OutcomeOnTime : assert (outcome_on_time);
       if (Groups[7]) OutcomeOrder : assert (order_kept);
@@ -386,12 +405,11 @@ module mkl1_props
   `MKL1_ASSERT(CreditsOutKept, req_credits_kept && rsp_credits_kept && dat_credits_kept)
   `MKL1_ASSERT(CreditsInKept, rsp_credits_match && dat_credits_match && snp_credits_match)
   `MKL1_ASSERT(CreditsInLimit, rsp_within && dat_within && snp_within)
-  `MKL1_ASSERT(OutcomeAfterThree,
-               core_req_valid_i && core_req_ready_i |->
-                   ##OutcomeDelay core_rsp_valid_i &&
-                   core_rsp_i.thread == $past(core_req_i.thread, OutcomeDelay))
-  `MKL1_ASSERT(OutcomeOnlyWhenTaken,
-               core_rsp_valid_i |-> taken_q[OutcomeDelay-1])
+  `MKL1_ASSERT(
+      OutcomeAfterThree,
+      core_req_valid_i && core_req_ready_i |-> ##OutcomeDelay core_rsp_valid_i && core_rsp_i.thread == $past
+      (core_req_i.thread, OutcomeDelay))
+  `MKL1_ASSERT(OutcomeOnlyWhenTaken, core_rsp_valid_i |-> taken_q[OutcomeDelay-1])
   `MKL1_ASSERT(OutcomeOrder, order_kept)
   `MKL1_ASSERT(OneWriter, !beyond_grant)
 `endif
