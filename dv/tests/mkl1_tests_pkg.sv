@@ -825,10 +825,12 @@ package mkl1_tests_pkg;
   endclass
 
 
-  // A reservation is cleared by another thread's AMO or store to the line,
-  // so the SC that follows must fail.
+  // A reservation is cleared by another thread's AMO or store to the line
+  // and, with removal set, by a CBO invalidate of it and by its eviction, so
+  // the SC that follows must fail.
   class lr_write_clears_test extends mkl1_test_base;
     mkl1_core_op late_sc[$];
+    bit removal;
 
     virtual function void build();
       for (int round = 0; round < 16; round++) begin
@@ -839,18 +841,25 @@ package mkl1_tests_pkg;
         mkl1_phase q = phase(2);
         mkl1_phase r = phase(2);
         void'(add(p, a, OpLr, addr));
-        if (round % 2) void'(add(q, b, OpAmo, addr, SizeDouble, 1'b0, amo_e'(round % 9)));
-        else begin
-          void'(store(q, b, addr | paddr_t'(round % 4 * 2), SizeHalf));
-          void'(add(q, b, OpFence, '0));
-        end
+        case (round % 2 + (removal ? 2 : 0))
+          0: begin
+            void'(store(q, b, addr | paddr_t'(round % 4 * 2), SizeHalf));
+            void'(add(q, b, OpFence, '0));
+          end
+          1: void'(add(q, b, OpAmo, addr, SizeDouble, 1'b0, amo_e'(round % 9)));
+          2: begin
+            void'(add(q, b, OpCboInval, addr));
+            void'(add(q, b, OpFence, '0));
+          end
+          default: for (int l = 0; l <= ways; l++) void'(load(q, b, word_address(7520 + round * 16 + l, 52 + round % 4)));
+        endcase
         late_sc.push_back(add(r, a, OpSc, addr));
       end
     endfunction
 
     virtual function void check(mkl1_core_op op);
       if (op.op == OpSc && op.result != 1 && op inside {late_sc})
-        test_error($sformatf("%s succeeded after another thread wrote its line", op.image()));
+        test_error($sformatf("%s succeeded after another thread wrote, invalidated or evicted its line", op.image()));
     endfunction
   endclass
 
@@ -869,6 +878,38 @@ package mkl1_tests_pkg;
           void'(load(p, second, line | paddr_t'(8 * (k + 2))));
         end
         for (int t = 0; t < threads; t++) void'(add(p, t, OpFence, '0));
+      end
+    endfunction
+  endclass
+
+  // Threads take LR holds on their own lines while other threads' fills
+  // arrive and want holds of their own, aiming at a full hold table. Hit
+  // loads before each LR set the timing (+hold_delay, default 4),
+  // +hold_fillers threads miss (default 2), and +hold_sc=1 follows each LR
+  // with its SC. No setting tried so far has filled the table.
+  class hold_table_test extends mkl1_test_base;
+    virtual function void build();
+      int unsigned delay = 4;
+      int unsigned fillers = 2;
+      int unsigned with_sc = 0;
+      mkl1_phase warm = phase(0);
+      void'($value$plusargs("hold_delay=%d", delay));
+      void'($value$plusargs("hold_fillers=%d", fillers));
+      void'($value$plusargs("hold_sc=%d", with_sc));
+      for (int t = 0; t < threads; t++) void'(load(warm, t, word_address(7700 + t, 56 + t % 8)));
+      for (int round = 0; round < 6; round++) begin
+        mkl1_phase p = phase(4);
+        for (int t = 0; t < threads; t++) begin
+          paddr_t own = word_address(7700 + t, 56 + t % 8);
+          if ((t + threads - round % threads) % threads < fillers) begin
+            void'(load(p, t, word_address(7710 + round * threads + t, (round * threads + t) % sets, 1)));
+            continue;
+          end
+          for (int i = 0; i < delay + round % 3; i++) void'(load(p, t, own | 16));
+          void'(add(p, t, OpLr, own));
+          if (with_sc) void'(add(p, t, OpSc, own));
+          void'(load(p, t, own | 8));
+        end
       end
     endfunction
   endclass
@@ -2127,7 +2168,13 @@ package mkl1_tests_pkg;
           return t;
         end
         "lr_write_clears": begin lr_write_clears_test t = new(); return t; end
+        "lr_removal_clears": begin
+          lr_write_clears_test t = new();
+          t.removal = 1'b1;
+          return t;
+        end
         "merge_busy": begin merge_busy_test t = new(); return t; end
+        "hold_table": begin hold_table_test t = new(); return t; end
         "reg_reset": begin reg_reset_test t = new(); return t; end
         "reg_reset_mid": begin reg_reset_mid_test t = new(); return t; end
         "reg_counters": begin reg_counters_test t = new(); return t; end
@@ -2173,7 +2220,7 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "merge_busy", "reg_reset", "reg_reset_mid", "reg_counters",
+      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
