@@ -137,11 +137,12 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if number > len(lines) or lines[number - 1].strip() != old:
-    # edits above the line move it; it is gone only if its text is not there once
+    # edits above the line move it, so the nearest line with its text is
+    # taken; it is gone only if its text is nowhere
     places = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-    if len(places) != 1:
+    if not places:
         sys.exit(1)
-    number = places[0]
+    number = min(places, key=lambda place: abs(place - number))
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 EOF
