@@ -375,25 +375,56 @@ factor of two from run to run (an earlier run of the same pipeline model took
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold
-expiry and the peer's silent eviction are free. The counterexample of
-``model_evict_before_fill`` uses all four (a store, an LR, a clean and a
-snoop). We have not checked that every earlier pipeline finding fits in four
-events. With five events (three core requests, one peer request and one
-maintenance request) the same rules were checked once by hand outside ``make
-model``, with no error, in 8,421,343 states and 233 s, which leaves too little
-margin for the make target. Runs with five or more events are therefore not
-part of ``make model``.
+expiry and the peer's silent eviction are free. With five events (three core
+requests, one peer request and one maintenance request) the same rules were
+checked by hand outside ``make model``, with no error, in 8,421,343 states and
+215 s, which leaves too little margin for the make target. Runs
+with five or more events are therefore not part of ``make model``.
 
-To show that the bounded run still finds the two faults of its last
-counterexamples, we checked copies of the model with a rule taken back
-(deliberate test bugs, never in ``model/``). With the MSHR sending as soon as
-its victim has left the way, the run stops with "eviction read of a line that
-is not evicting" after 796,703 states. With a waiting miss queue entry offered for allocation, it
-stops at a state that cannot drain after 1,499,822 states. There one
-thread's joined demand miss takes the allocation slot every cycle, while the
-ownership miss that it waits for never gets an MSHR. That one was a
-modelling slip, because the miss queue offers only entries that can
-allocate.
+To see that four events still reach the pipeline findings, we checked copies
+of the model with one rule taken back each (deliberate test bugs, never in
+``model/``). Every copy below stopped with an error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule taken back
+     - error
+     - states
+   * - MSHR sends once its victim has left the way (``model_evict_before_fill``)
+     - eviction read of a line that is not evicting
+     - 796,703
+   * - waiting miss queue entry offered for allocation
+     - a state that cannot drain
+     - 1,499,822
+   * - read-out claims no buffer at issue (``model_buffer_claim``)
+     - eviction read without a free write-back buffer
+     - 95,128
+   * - capture without own store bytes (``model_capture_own_store``)
+     - captured load returned a stale value
+     - 486,289
+   * - SC not replayed behind an owed data pass (``model_sc_behind_snoop``)
+     - side write into a way that does not own its line
+     - 750,504
+   * - drain into a word an SC has read (``model_sc_drain_window``)
+     - SC succeeded over another write
+     - 241,536
+   * - data pass without re-check (``model_snoop_data_after_evict``)
+     - snoop data pass on a clean line
+     - 436,804
+   * - data pass keeps owned marks (``model_store_between_snoop_passes``)
+     - an owned entry points at its line in E or M
+     - 189,614
+   * - eviction read requires M (``model_victim_downgraded``)
+     - eviction read of a line that is not evicting
+     - 605,662
+
+``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
+rechecked this way. The second row was a modelling slip rather than a
+protocol fault. One thread's joined demand miss took the allocation slot
+every cycle, while the ownership miss that it waited for never got an MSHR.
+The miss queue offers only entries that can allocate, and the model now does
+the same.
 
 The pipeline model leaves out, to stay within five minutes: runs with more
 than four new events, partial drains and their read-modify-write, AMOs (the

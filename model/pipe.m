@@ -1142,10 +1142,9 @@ begin
     thread[t].state := InPipe;
     thread[t].op := o;
     thread[t].line := l;
-    if o = Store | o = SC then
-    elsif thread[t].sb.valid & thread[t].sb.line = l then
+    if (o = Load | o = LR) & thread[t].sb.valid & thread[t].sb.line = l then
       st.expect := thread[t].sb.val;
-    else
+    elsif o = Load | o = LR then
       st.expect := latest[l];
     endif;
     done := true;
