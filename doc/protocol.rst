@@ -383,7 +383,9 @@ with five or more events are therefore not part of ``make model``.
 
 To see that four events still reach the pipeline findings, we checked copies
 of the model with one rule taken back each (deliberate test bugs, never in
-``model/``). Every copy below stopped with an error:
+``model/``). Every copy below stopped with an error. The states are those
+explored when it stopped, which vary a little from run to run with two
+checker threads.
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +395,10 @@ of the model with one rule taken back each (deliberate test bugs, never in
      - states
    * - MSHR sends once its victim has left the way (``model_evict_before_fill``)
      - eviction read of a line that is not evicting
-     - 796,703
+     - 665,457
    * - waiting miss queue entry offered for allocation
      - a state that cannot drain
-     - 1,499,822
+     - 1,477,733
    * - read-out claims no buffer at issue (``model_buffer_claim``)
      - eviction read without a free write-back buffer
      - 95,128
