@@ -138,11 +138,21 @@ module mkl1_pipe_arb
   // A drain or scrub never touches a set that an older main operation is
   // reading out or taking away, and never a word with a merge in flight.
   // A read half also needs room in the read-modify-write tracking.
-  assign drain_blocked = drain_locked
+  // Nor does it start on a set whose eviction read or snoop data pass waits
+  // for the set's locks to clear, or a stream of them would keep it waiting.
+  logic drain_set_waited;
+  logic scrub_set_waited;
+
+  assign drain_set_waited = (evict_valid_i && evict_set_i == drain_set_i)
+      || (snp_data_valid_i && snp_data_set_i == drain_set_i);
+  assign scrub_set_waited = (evict_valid_i && evict_set_i == scrub_set_i)
+      || (snp_data_valid_i && snp_data_set_i == scrub_set_i);
+
+  assign drain_blocked = drain_locked || drain_set_waited
       || (s1_remove_valid_i && s1_remove_set_i == drain_set_i)
       || (s2_remove_valid_i && s2_remove_set_i == drain_set_i)
       || (!drain_full_i && !rmw_room_i);
-  assign scrub_blocked = scrub_locked
+  assign scrub_blocked = scrub_locked || scrub_set_waited
       || (s1_remove_valid_i && s1_remove_set_i == scrub_set_i)
       || (s2_remove_valid_i && s2_remove_set_i == scrub_set_i)
       || !rmw_room_i;
@@ -192,7 +202,13 @@ module mkl1_pipe_arb
   // to a lock.
   localparam logic [1:0] WriteGrace = 2'd2;
 
-  assign forced_write = rmw_write_valid_i && rmw_write_wait_q == WriteGrace;
+  // The grace is dropped while a snoop data pass or an eviction read waits,
+  // since either may be waiting for this very lock.
+  logic write_urgent;
+
+  assign write_urgent = snp_data_valid_i || evict_valid_i;
+  assign forced_write = rmw_write_valid_i
+      && (rmw_write_wait_q == WriteGrace || (write_urgent && rmw_write_wait_q != '0));
   assign forced_drain = drain_eligible && drain_forced_i;
 
   always_comb begin
@@ -284,10 +300,16 @@ module mkl1_pipe_arb
 
   assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
       || (snp_data_eligible && !snp_data_ready_o)
-      || (rmw_write_valid_i && !rmw_write_go && rmw_write_wait_q >= WriteGrace - 2'd1)
+      || (rmw_write_valid_i && !rmw_write_go
+          && (rmw_write_wait_q >= WriteGrace - 2'd1 || write_urgent))
       || (forced_drain && !drain_go)
       || (fill_valid_i && !fill_ready_o)
       || (evict_eligible && !evict_ready_o)
+      // AMO and SC passes lock their set in S1 and S2 even when they replay,
+      // so a core stream of them could keep an eviction or snoop data pass
+      // locked out for good. Holding the core off lets the locks clear.
+      || (evict_valid_i && evict_locked)
+      || (snp_data_valid_i && snp_data_locked)
       || (own_valid_i && !own_ready_o);
 
   assign sweep_aged = sweep_valid_i && !sweep_ready_o && !sweep_turn_q

@@ -131,6 +131,10 @@ module tb_pipe_arb;
     return 1'b0;
   endfunction
 
+  function automatic logic set_waited(set_idx_t set);
+    return (evict_valid && evict_set == set) || (snp_data_valid && snp_data_set == set);
+  endfunction
+
   function automatic logic set_removing(set_idx_t set);
     return (s1_remove && s1_remove_set == set) || (s2_remove && s2_remove_set == set);
   endfunction
@@ -146,18 +150,22 @@ module tb_pipe_arb;
   banks_t exp_main_banks;
   logic drain_ok, scrub_ok, snp_data_ok, evict_ok;
 
+  logic write_urgent, write_forced;
+
   always_comb begin
+    write_urgent = snp_data_valid || evict_valid;
+    write_forced = write_valid && (model_write_wait >= 2 || (write_urgent && model_write_wait >= 1));
     drain_ok = drain_valid && !word_locked(drain_set, drain_word) && !set_removing(drain_set) &&
-        (drain_full || room);
+        (drain_full || room) && !set_waited(drain_set);
     scrub_ok = scrub_valid && !word_locked(scrub_set, scrub_word) && !set_removing(scrub_set) &&
-        room;
+        room && !set_waited(scrub_set);
     snp_data_ok = snp_data_valid && !set_locked(snp_data_set);
     evict_ok = evict_valid && !set_locked(evict_set);
 
     if (model_ready && core_valid) exp_main = MainCore;
     else if (snp_lookup_valid) exp_main = MainSnpLookup;
     else if (snp_data_ok) exp_main = MainSnpData;
-    else if ((write_valid && model_write_wait >= 2) || (drain_ok && drain_forced)) exp_main = MainSide;
+    else if (write_forced || (drain_ok && drain_forced)) exp_main = MainSide;
     else if (model_sweep_turn && sweep_valid) exp_main = MainSweep;
     else if (fill_valid) exp_main = MainFill;
     else if (evict_ok) exp_main = MainEvict;
@@ -176,7 +184,7 @@ module tb_pipe_arb;
 
     exp_side = SideNone;
     if (exp_main == MainSide) begin
-      if (write_valid && model_write_wait >= 2) exp_side = SideRmwWrite;
+      if (write_forced) exp_side = SideRmwWrite;
       else exp_side = drain_full ? SideDrainWrite : SideDrainRead;
     end else if (write_valid && (bank_bit(write_way, write_word) & exp_main_banks) == 0) begin
       exp_side = SideRmwWrite;
@@ -193,10 +201,12 @@ module tb_pipe_arb;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
         || (snp_data_ok && exp_main != MainSnpData)
-        || (write_valid && exp_side != SideRmwWrite && model_write_wait >= 1)
+        || (write_valid && exp_side != SideRmwWrite && (model_write_wait >= 1 || write_urgent))
         || (drain_ok && drain_forced && !(exp_side inside {SideDrainWrite, SideDrainRead}))
         || (fill_valid && exp_main != MainFill)
         || (evict_ok && exp_main != MainEvict)
+        || (evict_valid && set_locked(evict_set))
+        || (snp_data_valid && set_locked(snp_data_set))
         || (own_valid && exp_main != MainSbOwn);
   end
 
