@@ -1,0 +1,248 @@
+Marikina-L1D verification
+=========================
+
+Formal
+------
+
+We prove a first set of block-level properties on the formal build of the
+top (the formal column under Parameters and builds in Marikina-L1D interface:
+two threads, two sets, two ways, two MSHRs, store buffers and miss queues of
+two, one write-back buffer, SECDED, partitioning and counters off). The RAM
+wrapper runs its behavioural model, so the tag and data RAMs are memories
+with free initial contents. ``make formal`` runs every proof of
+``formal/proofs.list`` with SymbiYosys, which reads the design through
+Yosys's ``read_slang``, and prints one line per proof. It runs outside CI.
+
+The properties live in one checker, ``mkl1_props``, which
+``formal/mkl1_props_bind.sv`` binds into every ``mkl1_top``. It reads the
+line-state flops, the tag RAMs, ``mshr_info`` and the link credit counters
+through the hierarchy, so no design file is changed. For the proofs each
+property is an immediate assertion over small monitor registers. For
+simulation the same checker carries them as concurrent assertions, with the
+outcome timing written as a sequence, so the testbench can include the two
+files and run them. The design's own concurrent assertions are left out of
+the proofs (``MKL1_NO_SVA``), because the proof front end takes none of
+them.
+
+Environment
+~~~~~~~~~~~
+
+The harness ``formal/mkl1_formal_top.sv`` drives every input of the block
+freely, within these rules taken from Marikina-L1D interface:
+
+- ``rst_ni`` is low in the first cycle only. ``l2_active_i`` may rise at any
+  time and then stays high.
+- The core presents legal threads, operations and AMO functions, and a thread
+  presents no request from the cycle after its park outcome up to and
+  including its wake. It need not re-issue the parked request first. Data,
+  masks, sizes and addresses are free.
+- APB transfers follow setup and access with the address and data held.
+  Every register may be written, including way, park and maintenance
+  commands.
+- The home returns a credit on an L1-to-L2 link only while ``l1_active_o``
+  and ``l2_active_i`` are both high and it holds fewer than two of that
+  link's credits out, and sends on an L2-to-L1 link only on a credit it
+  holds. It sinks every message at once.
+- The home answers each MSHR request once: ReadShared with CompData S or E,
+  ReadUnique with CompData M, CleanUnique with CompData M or, while it has
+  sent no SnpUnique since reset, with Comp. A data transfer is beat 0 then
+  beat 1 of one message. A write-back buffer's request gets one WbAck, at
+  any time after the request.
+- At most one snoop is outstanding, and no snoop goes to a line from its
+  CompData or Comp until the CompAck. The home serves one transaction per
+  line, so no CompData or Comp leaves for a line whose snoop is unanswered.
+
+The last two rules are the home's obligations as far as the line, MSHR and
+single-writer properties need them. The credit and outcome properties should
+need only the credit rules, but every proof runs with the full harness, and
+none was run without the transaction rules. The CleanUnique rule narrows the
+home's choice: a real home answers with Comp whenever this cache still holds
+its copy, but the harness keeps no directory to know that.
+
+The peer cache is abstract. For one watched line, the checker keeps the
+state the home has granted this cache (from CompData and Comp) and not yet
+taken back (by a snoop answer or a WriteBack). Whatever the home has not
+granted here, the peer may hold, so single writer or multiple readers holds
+exactly when this cache never holds more than its grant. The watch takes the
+line of the next ReadShared or ReadUnique while no line is watched, and ends
+once the grant is back to I with no request open, so a bounded run watches
+the first lines that miss.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - statement
+   * - ``line_one_way``
+     - ``LineOneWay``
+     - no two valid ways of a set hold the same tag
+   * - ``line_pending``
+     - ``LinePendingOneWay``
+     - the line of a valid MSHR is valid in no way of its set but the MSHR's
+       own, so a line is never valid in one way and reserved in another
+   * - ``mshr_one_line``
+     - ``MshrOneLine``
+     - no two valid MSHRs hold the same line
+   * - ``credits_out``
+     - ``CreditsOutKept``
+     - on each L1-to-L2 link the block's credit counter plus the message on
+       the wire equals the credits the home returned minus the messages it
+       received
+   * - ``credits_in``
+     - ``CreditsInKept``
+     - on each L2-to-L1 link the credits the home holds plus the credit pulse
+       on the wire equal the receiver's granted count
+   * - ``credits_limit``
+     - ``CreditsInLimit``
+     - each receiver's granted count stays within its free entries, and
+       those within the link's capacity (4, 4 beats, 4)
+   * - ``outcome``
+     - ``OutcomeOnTime``
+     - an outcome is presented exactly three cycles after each accepted
+       request, for its thread, and at no other time
+   * - ``one_writer``
+     - ``OneWriter``
+     - a valid way holding the watched line means the home has granted it,
+       and E or M there means the home has granted E or M
+   * - ``outcome_order``
+     - ``OutcomeOrder``
+     - after a park or replay outcome, every request of its thread taken
+       since the stopped request, in the same program order, replays, and so
+       does a request of the thread taken in the outcome's own cycle
+
+The reservation side of the first property is checked through the MSHRs. A
+reserved way belongs to an MSHR, which names it, so ``LinePendingOneWay`` and
+``MshrOneLine`` together say that a line under an MSHR is never valid or
+reserved in a second way. A way reserved by a miss that still waits in its
+miss queue for an MSHR is not covered.
+
+``OutcomeOrder`` counts a new program order from each replay outcome and each
+wake of the thread, because the core re-issues from there. It therefore
+leaves out requests of a later order that are taken in the window, which the
+interface also replays only when they are taken in the outcome's cycle.
+
+Results
+~~~~~~~
+
+Every proof is bounded model checking from reset with ABC's ``bmc3``; none is
+unbounded. The depth counts cycles from the first, reset cycle. The ``reach``
+task is a cover run (Yosys-SMTBMC with Yices) that shows the harness can
+produce the traffic the proofs need within their depth: a taken request at
+cycle 4, a wake at 8, two busy MSHRs and the first L2 request at 9, CompData
+at 11, a snoop answer and an exclusive grant of the watched line at 12, the
+first CompAck at 16, and a request held to the outcome order rule at 8. A
+dirty eviction's WriteBack first appears at cycle 21 (the same cover task at
+depth 24, which took 506 s, before its depth was cut to 18), so the proofs
+cover one miss with its fill and the snoops around it, but no eviction and
+no second fill into a set.
+
+The figures below were measured by ``make formal`` on a clean export of
+commit 3460651, two proofs at a time, 13 min 45 s in all. The depth of each
+proof was cut until it finished in about five minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - time (s)
+   * - ``reach``
+     - smtbmc, Yices, cover
+     - 18
+     - every cover reached
+     - 185
+   * - ``line_one_way``
+     - abc bmc3
+     - 21
+     - pass
+     - 164
+   * - ``line_pending``
+     - abc bmc3
+     - 17
+     - pass
+     - 126
+   * - ``mshr_one_line``
+     - abc bmc3
+     - 18
+     - pass
+     - 93
+   * - ``credits_out``
+     - abc bmc3
+     - 18
+     - fails at cycle 5 (known issue)
+     - 77
+   * - ``credits_in``
+     - abc bmc3
+     - 28
+     - pass
+     - 236
+   * - ``credits_limit``
+     - abc bmc3
+     - 28
+     - pass
+     - 307
+   * - ``outcome``
+     - abc bmc3
+     - 28
+     - pass
+     - 43
+   * - ``outcome_order``
+     - abc bmc3
+     - 28
+     - pass
+     - 57
+   * - ``one_writer``
+     - abc bmc3
+     - 18
+     - pass
+     - 199
+
+A time includes reading and preparing the design, about 40 s, and writing the
+counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
+so it runs at 17. Its property failed at cycle 17 on the design before commit
+6730250: a store whose S1 matched an MSHR in the cycle of that MSHR's shared
+fill became a second MSHR for the line, in an unreserved way, while the line
+sat in S in the other way. That commit ignores a miss match on a line whose
+fill is in S2, and the proof has passed since.
+
+Known issues
+~~~~~~~~~~~~
+
+- ``credits_out`` fails at cycle 5. A credit that the home returns in the
+  first cycle that ``l1_active_o`` and ``l2_active_i`` are both high is
+  dropped, because the links count credits only from the next cycle. The home
+  then counts one credit more than the block holds, for good, so one entry of
+  that link's buffer at the home is never used, and a home that offers a
+  single credit leaves the link dead. Either the sender must count from that
+  first cycle or the interface must make the home wait one cycle. The
+  top-level testbench's home returns its first credit a cycle later and does
+  not meet this.
+
+The issue stays in ``formal/proofs.list`` as a known issue, so ``make
+formal`` reports it without failing, and fails once the proof starts to pass
+so that the list gets updated.
+
+Not done
+~~~~~~~~
+
+- No proof is unbounded. ABC's ``pdr`` was tried once on ``credits_in``,
+  outside ``make formal``, and had no answer after seven minutes, which
+  counts as no result.
+- The proofs at depth 17 and 18 reach no dirty eviction, no second fill into
+  a set and no finished way sweep. Those at 21 and 28 may reach some of
+  these, but no cover shows which.
+- The home keeps no directory, and the peer is seen only through one
+  watched line at a time.
+- The simulation forms pass Verilator's lint. With the two files added to
+  the top-level testbench (minimal build, Verilator) the tests ``lrsc``,
+  ``hit_miss`` and ``random_mix`` (seed 2) raised none of them. They are not
+  yet part of the testbench's own file list.
+- ``OneWriter`` watches the first line that misses. The harness's home
+  answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
+  upgrade granted by Comp after a snoop of another line is not exercised.
