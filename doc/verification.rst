@@ -240,8 +240,14 @@ Not done
 - The home keeps no directory, and the peer is seen only through one
   watched line at a time.
 - The simulation forms pass Verilator's lint. With the two files added to
-  the top-level testbench (minimal build, Verilator) the tests ``lrsc``,
-  ``hit_miss`` and ``random_mix`` (seed 2) raised none of them. They are not
+  the top-level testbench (minimal build, Verilator, seed 1 unless given) the
+  tests ``lrsc``, ``hit_miss``, ``random_mix`` (seeds 1 to 3),
+  ``dirty_evict``, ``snoop_states``, ``snoop_fill_race``,
+  ``evict_snoop_race``, ``dr06_one_line_two_ways``,
+  ``rv2_case6_reset_links``, ``reset_mid_traffic``, ``random_peer_1``,
+  ``random_set_conflict``, ``way_disable_inflight``, ``thread_park`` and
+  ``maint_random`` raised none of them. Ten of these runs stopped early on
+  errors of the testbench's own checks, so they say little. The files are not
   yet part of the testbench's own file list.
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
