@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# run_proofs.sh DIR LIST SECONDS: runs each task of LIST from DIR/mkl1.sby, two at a time.
 set -uo pipefail
 
 dir=$1
