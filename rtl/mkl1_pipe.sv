@@ -255,6 +255,7 @@ module mkl1_pipe
     wbb_match_t  wbb;
     way_mask_t   held;
     logic        rsv_valid;
+    logic        rsv_lost;  // another thread wrote the line after the read
     byte_mask_t  fwd_mask;
     word_t       fwd_data;
     logic        coalesce_hit;
@@ -674,6 +675,10 @@ module mkl1_pipe
   assign s2_sc_live = outcome_valid_o && outcome_o.op == OpSc && outcome_o.outcome == OutComplete;
   logic       s2_rsv_set;
 
+  // An LR read its word in S0, so a write of another thread to its line in
+  // its S1 or S2 cycle came after the read and leaves it no reservation.
+  logic       s2_rsv_kept;
+
   byte_mask_t s1_fwd_mask;
   word_t      s1_fwd_data;
   logic       s1_locked;
@@ -743,8 +748,12 @@ module mkl1_pipe
                            && !(drain_go && sb_drain_i.line == s1_line
                            && sb_drain_i.thread != s1_q.core.thread)
                            && !(s2_sc_live && s2_q.core.thread == s1_q.core.thread))
-                          || (s2_rsv_set && s2_line == s1_line
+                          || (s2_rsv_kept && s2_line == s1_line
                            && s2_q.core.thread == s1_q.core.thread);
+    s1_res.rsv_lost     = (s2_rsv_write && s2_line == s1_line
+                           && s2_q.core.thread != s1_q.core.thread)
+                          || (drain_go && sb_drain_i.line == s1_line
+                           && sb_drain_i.thread != s1_q.core.thread);
     s1_res.fwd_mask = s1_fwd_mask;
     s1_res.fwd_data = s1_fwd_data;
     s1_res.coalesce_hit = sb_fwd_i.coalesce_hit && !s1_drain_same_word;
@@ -939,7 +948,10 @@ module mkl1_pipe
   assign miss_valid_o       = s2_miss_valid;
   assign s2_line            = s2_res_q.line;
   assign cbo_thread_o       = s2_q.core.thread;
-  assign rsv_set_valid_o    = s2_rsv_set;
+  assign s2_rsv_kept = s2_rsv_set && !s2_res_q.rsv_lost
+      && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
+
+  assign rsv_set_valid_o    = s2_rsv_kept;
   assign rsv_set_thread_o   = s2_q.core.thread;
   assign rsv_set_line_o     = s2_line;
 
