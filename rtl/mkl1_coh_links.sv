@@ -56,6 +56,7 @@ module mkl1_coh_links
 
   logic l1_active_q;
   logic link_up_q;
+  logic both_active;
 
   // ACTIVITY HANDSHAKE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,12 +72,17 @@ module mkl1_coh_links
   assign l1_active_o = l1_active_q;
   assign link_up_o   = link_up_q;
 
+  // The home may return a credit in the first cycle that both sides are
+  // active, so the senders count from then on and send a cycle later.
+  assign both_active = l1_active_q && l2_active_i;
+
   // SENDERS
   mkl1_link_tx #(
       .payload_t(l2_req_t)
   ) u_req_tx (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .active_i    (both_active),
       .link_up_i   (link_up_q),
       .credit_i    (l2_req_credit_i),
       .send_valid_i(req_send_valid_i),
@@ -91,6 +97,7 @@ module mkl1_coh_links
   ) u_rsp_tx (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .active_i    (both_active),
       .link_up_i   (link_up_q),
       .credit_i    (l1_rsp_credit_i),
       .send_valid_i(rsp_send_valid_i),
@@ -105,6 +112,7 @@ module mkl1_coh_links
   ) u_dat_tx (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .active_i    (both_active),
       .link_up_i   (link_up_q),
       .credit_i    (l1_dat_credit_i),
       .send_valid_i(dat_send_valid_i),

@@ -6,7 +6,8 @@ module mkl1_link_tx
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
-    input  logic     link_up_i,
+    input  logic     active_i,   // both sides active: credits count
+    input  logic     link_up_i,  // sends allowed
     input  logic     credit_i,
     input  logic     send_valid_i,
     input  payload_t send_i,
@@ -30,7 +31,7 @@ module mkl1_link_tx
 
   always_comb begin
     credit_d = credit_q;
-    if (!link_up_i) begin
+    if (!active_i) begin
       credit_d = '0;
     end else begin
       if (credit_i) credit_d = credit_d + 1'b1;
@@ -55,8 +56,8 @@ module mkl1_link_tx
   assign payload_o = payload_q;
 
   // CHECKS
-  `MKL1_ASSERT(CreditNoOverflow, !(link_up_i && credit_i && !fire && credit_q == CreditMax))
-  `MKL1_ASSERT(CreditZeroWhileDown, !link_up_i |=> credit_q == '0)
+  `MKL1_ASSERT(CreditNoOverflow, !(active_i && credit_i && !fire && credit_q == CreditMax))
+  `MKL1_ASSERT(CreditZeroWhileDown, !active_i |=> credit_q == '0)
   `MKL1_ASSERT(SendOnlyWithCredit, fire |-> credit_q != '0)
 
 endmodule

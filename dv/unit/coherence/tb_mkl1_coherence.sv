@@ -207,6 +207,7 @@ module tb_mkl1_coherence;
   bit dat_in_message;
   longint unsigned snp_sent_cycle[line_addr_t];
   int credit_count[3];  // credits the DUT returned since the last clear: snp, rsp, dat
+  bit raise_active;  // the home raises l2_active with its first credits
 
   assign home_up = l1_active && l2_active;
 
@@ -285,6 +286,18 @@ module tb_mkl1_coherence;
       l2_req_credit <= 1'b0;
       l1_rsp_credit <= 1'b0;
       l1_dat_credit <= 1'b0;
+      // The L2 comes up and returns a first credit on each link in that same cycle
+      if (raise_active && l1_active) begin
+        raise_active = 1'b0;
+        l2_active <= 1'b1;
+        l2_req_credit <= 1'b1;
+        l1_rsp_credit <= 1'b1;
+        l1_dat_credit <= 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          home_owed[k]--;
+          home_out[k]++;
+        end
+      end
     end else begin
       if (l2_snp_credit) snp_cred++;
       if (l2_rsp_credit) rsp_cred++;
@@ -932,7 +945,7 @@ module tb_mkl1_coherence;
     wait_cycles(12);
     if (!credits_are(0)) fail("credits returned while the L2 is inactive");
     if (req_seen.size() != 0) fail("request sent while the L2 is inactive");
-    l2_active <= 1'b1;
+    raise_active = 1'b1;
     wait_cycles(12);
     if (!credits_are(4))
       fail($sformatf(
