@@ -2,7 +2,8 @@
 # Every top-level test and every unit test runs with coverage counting and
 # writes its own data file. The files are merged and each RTL file is
 # reported against the requirement. Only runs that reach their end write
-# data, so a failing test adds nothing. Included by dv/dv.mk.
+# data, so a failing test adds nothing. Unit tests build one at a time,
+# because each build already takes two jobs. Included by dv/dv.mk.
 COV_DIR := $(BUILD_DIR)/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_REQUIRED := 90
@@ -30,7 +31,7 @@ coverage: $(foreach build,$(TB_BUILDS),$(call cov_binary,$(build)))
 	@$(call tb_make_list,$(TOP_TESTS),verilator) | sed 's#$(TB_DIR)/verilator-#$(COV_DIR)/tb-#' >$(COV_DIR)/top/list
 	@SIM_CMD='$(COV_RUN_TOP)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR)/top \
 	  bash $(TEST_RUNNER) $(COV_DIR)/top/list | tail -n 2 || true
-	@SIM_CMD='$(COV_RUN_UNIT)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit \
+	@SIM_CMD='$(COV_RUN_UNIT)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit TEST_JOBS=1 \
 	  bash $(TEST_RUNNER) $(sort $(wildcard dv/unit/*/tests.list)) | tail -n 2 || true
 	@files=$$(find $(COV_DIR)/top $(COV_DIR)/unit -name coverage.dat); \
 	test -n "$$files" || { echo "coverage: no run wrote coverage data"; exit 1; }; \

@@ -83,13 +83,14 @@ def main():
         print(f"  never hit: {miss}")
     print(f"waived points: {waived}, in {len(waivers)} waivers of {waiver_path}")
 
-    failed = [group for group in ("line", "branch") if share(totals[group]) < required]
-    if totals["cover"][1] and totals["cover"][0] < totals["cover"][1]:
-        failed.append("cover points")
+    failed = [f"{group}s below the required {required:.0f}%" for group in ("line", "branch")
+              if share(totals[group]) < required]
+    if totals["cover"][0] < totals["cover"][1]:
+        failed.append(f"{totals['cover'][1] - totals['cover'][0]} cover points never hit")
     if failed:
-        print(f"coverage: {', '.join(failed)} below the required {required:.0f}% (cover points: all)")
+        print("coverage: " + ", ".join(failed))
         sys.exit(1)
-    print(f"coverage: lines and branches at or above the required {required:.0f}%")
+    print(f"coverage: lines and branches at or above the required {required:.0f}%, every cover point hit")
 
 
 if __name__ == "__main__":
