@@ -6,8 +6,8 @@ module mkl1_link_tx
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
-    input  logic     active_i,   // both sides active: credits count
-    input  logic     link_up_i,  // sends allowed
+    input  logic     active_i,      // both sides active: credits count
+    input  logic     link_up_i,     // sends allowed
     input  logic     credit_i,
     input  logic     send_valid_i,
     input  payload_t send_i,

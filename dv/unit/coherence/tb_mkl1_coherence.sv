@@ -436,7 +436,8 @@ module tb_mkl1_coherence;
     // The pipeline answers the lookup of a held dirty line with
     // SnpActNeedData, so half of them do here, and the data pass must wait.
     held = held_lines.exists(snp.line) && !(state == MesiM && !data_pass && $urandom_range(1) == 1);
-    if (data_pass && held_lines.exists(snp.line)) fail($sformatf("data pass on held line %h", snp.line));
+    if (data_pass && held_lines.exists(snp.line))
+      fail($sformatf("data pass on held line %h", snp.line));
     if (locked_lines.exists(snp.line)) begin
       result.action = SnpActWaitRmw;
       rmw_retries++;

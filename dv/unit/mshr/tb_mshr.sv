@@ -899,7 +899,9 @@ module tb_mshr
            "upgrade ways of set %0d %b, model %b",
            upgrade_set,
            upgrade_ways,
-           model_upgrade_ways(upgrade_set)
+           model_upgrade_ways(
+               upgrade_set
+           )
            ));
     end
     expect_match = model_match(match_line);
