@@ -1002,6 +1002,7 @@ package mkl1_tests_pkg;
     longint unsigned total_completes;
     longint unsigned fills;
     longint unsigned comps;
+    longint unsigned poisoned_beats;
     longint unsigned snoops;
     longint unsigned release_cycle;
     longint unsigned resets;
@@ -1053,6 +1054,7 @@ package mkl1_tests_pkg;
         LinkL2Dat: begin
           if (msg.l2_dat.beat == 1'b0) fills++;
           else open_read.delete(msg.line);
+          if (msg.l2_dat.poison != '0) poisoned_beats++;
         end
         LinkSnp: snoops++;
         LinkL2Rsp: if (msg.l2_rsp.op == RspComp) comps++;
@@ -2020,6 +2022,60 @@ package mkl1_tests_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // ERROR REGISTERS
+  // ---------------------------------------------------------------------------
+  // Loads over lines whose fills carry poison: ERR_STATUS shows poison
+  // received, the log holds the first error, the counts and the error
+  // counter move, and a write of 1 clears the status and the log's valid bit.
+  class err_poison_test extends apb_test;
+    virtual function void configure(mkl1_tb_config settings);
+      settings.poison_pct = 10;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++)
+      for (int l = 0; l < 6; l++) void'(load(p, t, word_address(7800 + t * 6 + l, (t * 6 + l) % sets, l % 8)));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      logic [31:0] info;
+      logic [31:0] count;
+      if (!settings.secded) test_error("this test needs a build with error logging");
+      reg_write(ErrIrqEnableAddr, 32'h08);
+      reg_write(CounterCtrlAddr, 32'h1);
+      run_phases(1);
+      apb.wait_cycles(20);
+      reg_write(CounterCtrlAddr, 32'h0);
+      $display("test: %0d poisoned CompData beats", ports.poisoned_beats);
+      if (ports.poisoned_beats == 0) test_error("no fill carried poison, so nothing was checked");
+      reg_read(ErrStatusAddr, status);
+      if (!status[3]) test_error($sformatf("ERR_STATUS reads %08h after poisoned fills, poison received not set", status));
+      reg_read(ErrLogInfoAddr, info);
+      if (!info[0]) test_error($sformatf("ERR_LOG_INFO reads %08h after poisoned fills, no valid entry", info));
+      // the kind numbers are not given, so every ERR_COUNT that answers is summed
+      count = 0;
+      for (int k = 0; k < 8; k++) begin
+        logic [31:0] value;
+        bit error;
+        bus.read(ErrCountAddr + 12'(4 * k), value, error);
+        if (!error) count += value;
+      end
+      if (count == 0) test_error("every ERR_COUNT is zero after poisoned fills");
+      if (settings.counters) begin
+        reg_read(CounterAddr + 12'(4 * CountError), count);
+        if (count == 0) test_error("the error counter is zero after poisoned fills");
+      end
+      reg_write(ErrStatusAddr, 32'h1f);
+      expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS after writing 1 to every bit");
+      reg_read(ErrLogInfoAddr, info);
+      if (info[0]) test_error($sformatf("ERR_LOG_INFO reads %08h after ERR_STATUS was cleared, still valid", info));
+      reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // WAY-DISABLE COST
   // ---------------------------------------------------------------------------
   // Way 3 is filled with a dirty line in every set, then every thread runs
@@ -2185,6 +2241,7 @@ package mkl1_tests_pkg;
         "maint_directed": begin maint_directed_test t = new(); return t; end
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
+        "err_poison": begin err_poison_test t = new(); return t; end
         default: ;
       endcase
       r = new();
@@ -2222,7 +2279,7 @@ package mkl1_tests_pkg;
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
       "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
-      "maint_random", "way_disable_cost", "random_mix", "random_stores", "random_loads",
+      "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
     };
   endfunction
