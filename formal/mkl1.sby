@@ -1,18 +1,19 @@
 [tasks]
 reach
-line_one_way mid
-line_pending cut
-mshr_one_line short
-credits_out short
-credits_in long
-credits_limit long
-outcome long
-outcome_order long
-one_writer short
+line_one_way mid bmc
+line_pending cut bmc
+mshr_one_line short bmc
+credits_out short bmc
+credits_in long bmc
+credits_limit long bmc
+outcome unbounded
+outcome_order unbounded
+one_writer short bmc
 
 [options]
-mode bmc
 reach: mode cover
+bmc: mode bmc
+unbounded: mode prove
 multiclock off
 reach: depth 18
 short: depth 18
@@ -21,8 +22,9 @@ cut: depth 17
 long: depth 28
 
 [engines]
-~reach: abc bmc3
 reach: smtbmc yices
+bmc: abc bmc3
+unbounded: abc pdr
 
 [script]
 line_one_way: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h01 --top mkl1_formal_top -f files.f

@@ -44,7 +44,8 @@ for i in "${!tasks[@]}"; do
   [[ -z $result ]] && result="NO RESULT"
   engine=$(grep -oE 'engine_0 \([^)]*\) returned' "$log" 2>/dev/null | tail -n 1 | sed 's/ returned//')
   depth=$(grep -oE '(-t|-F) [0-9]+' "$log" 2>/dev/null | head -n 1 | awk '{print $2}')
-  detail="${engine:-no engine result}, depth ${depth:-?}, ${seconds} s"
+  [[ $engine == *pdr* ]] && depth=unbounded || depth="depth ${depth:-?}"
+  detail="${engine:-no engine result}, $depth, ${seconds} s"
   if [[ $result == PASS && ${expects[i]} == pass ]]; then
     echo "  pass         $task ($detail)"
     passed=$((passed + 1))
