@@ -380,6 +380,9 @@ module mkl1_pipe_s2
               if (!sb_empty_i[thread]) begin
                 outcome = OutPark;
                 reason  = ParkSbDrain;
+              end else if (cbo_busy_i[thread]) begin
+                outcome = OutPark;
+                reason  = ParkMaint;
               end
             end
 
