@@ -39,7 +39,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Features
 
-The RTL is being written and has not yet been assembled under its top level, so no feature below has yet been shown working by a test. The units are written for:
+Every unit is assembled under `mkl1_top`, and both builds pass lint and the elaboration check. The design contains:
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, and tags and data in single-port SRAM macros behind one wrapper
 - thread park on a load miss, wake on fill, and replay when a line is removed under a pending access
@@ -50,6 +50,8 @@ The RTL is being written and has not yet been assembled under its top level, so 
 - tree-PLRU replacement with per-thread way-allocation masks
 - online way disable and enable, and maintenance by set, way and address
 - SECDED on data, parity on tags, error logging and performance counters
+
+Not all of it works yet. A test that fails stays in its list as a known issue, and `make test` names each one. In the CI run on the commit measured below, 63 tests passed and 15 top-level tests failed in this way, among them reset in mid-traffic, the long random mixes with and without a peer, poison merging, refusal of the last way and random maintenance. Timing at 425 MHz is not met (see below).
 
 SECDED, partitioning and the counters can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`). The full build has all three and the minimal build has none. Both are shipped, so lint, elab and the tests take both.
 
@@ -70,18 +72,20 @@ Each line of `dv/tests.list` and of the unit lists names a test, its simulation 
 
 ## Measured results
 
-No target has been measured yet. A figure enters this table only from the make target named beside it.
+The figures below were measured on the tree of one commit ("Prove the outcome timing and order properties unbounded with PDR") by the make target named beside each. The test targets ran in Verilator with seed 1. A figure from synthesis rests on estimated wires and an ideal clock, before layout.
 
-| target | required | measured | make target |
-|---|---|---|---|
-| access rate, all hits, eight threads | at least 0.95 per cycle | | |
-| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | | |
-| snoop to a clean or absent line, response | within 8 cycles | | |
-| snoop to a dirty line, first data | within 12 cycles | | |
-| snoop to a held line, first data | within 24 cycles | | |
-| parked load, completion after its fill | within 64 cycles | | |
-| way disable of a fully dirty way | within 600 cycles, threads keep 70% of their rate | | |
-| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | | |
+| target | required | measured | met | make target |
+|---|---|---|---|---|
+| access rate, all hits, eight threads | at least 0.95 per cycle | 0.981 over 3,000 cycles | yes | `make perf-hit` |
+| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.808 over 3,000 cycles, with 11.4% of accesses sending a request to the L2 | yes | `make perf-miss` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 (only 4 such snoops in the run) | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 10 over 125 snoops | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 16 over 54 snoops | yes | `make snoop-latency` |
+| parked load, completion after its fill | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
+| way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
+| way disable, access rate kept meanwhile | at least 70% | 79.9% | yes | `make way-disable` |
+| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -1,263 ps | no | `make synth` |
+| area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 
 ## Tools
 
