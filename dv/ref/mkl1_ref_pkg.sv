@@ -366,6 +366,9 @@ package mkl1_ref_pkg;
     // OBSERVATIONS
     // ---------------------------------------------------------------------------
     write_record picked[WordBytes];
+    write_record candidates[WordBytes][$];
+    bit settled[WordBytes];  // no choice left to narrow
+    bit refused[WordBytes];  // already failed
 
     // A read of bytes of the word by observer, taking effect in [start, finish].
     // value holds the bytes in their lanes. picked[] names the write of each byte.
@@ -375,34 +378,72 @@ package mkl1_ref_pkg;
       muted = 1'b0;
       if (bytes == '0) return;
 
-      // which write each byte came from
+      // writes that may have produced each byte
       for (int b = 0; b < WordBytes; b++) begin
-        write_record found[$];
-        write_record whole[$];
-        write_record fits[$];
+        candidates[b].delete();
+        refused[b] = 1'b0;
         if (!bytes[b]) continue;
         for (int s = 0; s < Slots; s++) begin
           write_record w;
           if (!hist.used[s]) continue;
           w = hist.node[s];
-          if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8]) found.push_back(w);
+          if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8]) candidates[b].push_back(w);
         end
-        if (found.size() > 1) begin
-          foreach (found[i]) begin
-            bit agrees = 1'b1;
-            for (int c = 0; c < WordBytes; c++)
-            if (bytes[c] && found[i].mask[c] && found[i].data[c*8+:8] != value[c*8+:8]) agrees = 1'b0;
-            if (agrees) whole.push_back(found[i]);
-          end
-          if (whole.size() > 0) found = whole;
-        end
-        if (found.size() > 1) begin
+        settled[b] = candidates[b].size() == 0;
+        if (candidates[b].size() < 2) continue;
+        begin
+          write_record fits[$];
+          write_record found[$] = candidates[b];
           foreach (found[i]) if (could_read(hist, observer, b, found[i], start, finish)) fits.push_back(found[i]);
-          if (fits.size() > 0) found = fits;
+          if (fits.size() > 0) begin
+            candidates[b] = fits;
+          end else if (!hist.wild[b] && !retired_match(hist, b, value, start)) begin
+            fail($sformatf("word %012h byte %0d: %s read %02h, which only writes that it may no longer see produced (word read %016h)",
+                           hist.addr, b, origin, value[b*8+:8], value));
+            refused[b] = 1'b1;
+            settled[b] = 1'b1;
+          end else begin
+            settled[b] = 1'b1;
+          end
         end
-        if (found.size() == 1) begin
-          picked[b] = found[0];
-        end else if (found.size() > 1) begin
+      end
+
+      // One read takes every byte at one point of the order, so the write
+      // that gave a byte gave or preceded every other byte it covers. A
+      // write is dropped when another byte it covers shows a different
+      // value and every write that could have given that byte precedes it.
+      for (int round = 0; round < WordBytes; round++) begin
+        bit changed = 1'b0;
+        for (int b = 0; b < WordBytes; b++) begin
+          write_record keep[$];
+          write_record found[$];
+          if (!bytes[b] || settled[b] || candidates[b].size() < 2) continue;
+          found = candidates[b];
+          foreach (found[i]) begin
+            write_record w = found[i];
+            bit excluded = 1'b0;
+            for (int c = 0; c < WordBytes && !excluded; c++) begin
+              bit all_older = 1'b1;
+              if (c == b || !bytes[c] || !w.mask[c] || w.data[c*8+:8] == value[c*8+:8]) continue;
+              if (settled[c] || hist.wild[c] || retired_match(hist, c, value, start)) continue;
+              for (int j = 0; j < candidates[c].size(); j++) if (!ordered(hist, candidates[c][j], w)) all_older = 1'b0;
+              excluded = all_older;
+            end
+            if (!excluded) keep.push_back(w);
+          end
+          if (keep.size() != found.size()) begin
+            candidates[b] = keep;
+            changed = 1'b1;
+          end
+        end
+        if (!changed) break;
+      end
+
+      for (int b = 0; b < WordBytes; b++) begin
+        if (!bytes[b] || refused[b]) continue;
+        if (candidates[b].size() == 1) begin
+          picked[b] = candidates[b][0];
+        end else if (candidates[b].size() > 1) begin
           ambiguous_bytes++;
         end else if (hist.wild[b]) begin
           picked[b] = rebase(hist, b, value);
