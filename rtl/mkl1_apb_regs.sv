@@ -109,7 +109,7 @@ module mkl1_apb_regs
   assign in_part_mask = (addr >= RegPartMaskBase) && (addr < PartMaskEnd);
   assign in_err_count = (addr >= RegErrCountBase) && (addr < ErrCountEnd);
   assign in_err_way_count = (addr >= RegErrWayCountBase) && (addr < ErrWayCountEnd);
-  assign in_counter = EnableCounters && (addr >= RegCounterBase) && (addr < CounterEnd);
+  assign in_counter = (addr >= RegCounterBase) && (addr < CounterEnd);
   assign part_index = ThreadIdWidth'((addr - RegPartMaskBase) >> 2);
   assign err_index = ($clog2(NumErrKinds))'((addr - RegErrCountBase) >> 2);
   assign err_way_index = WayIdxWidth'((addr - RegErrWayCountBase) >> 2);
@@ -263,12 +263,12 @@ module mkl1_apb_regs
       RegCounterCtrl: rdata = {31'd0, counter_enable_q};
       default: begin
         if (in_part_mask) begin
-          rdata = 32'(part_mask_o[part_index]);
+          rdata = EnablePartition ? 32'(part_mask_o[part_index]) : '0;
         end else if (in_err_count) begin
           rdata = EnableSecded ? err_count_i[err_index] : '0;
         end else if (in_err_way_count) begin
           rdata = EnableSecded ? err_way_count_i[err_way_index] : '0;
-        end else if (in_counter && 32'(counter_index) < NumCounters) begin
+        end else if (EnableCounters && in_counter && 32'(counter_index) < NumCounters) begin
           rdata = counter_i[counter_index];
         end
       end
