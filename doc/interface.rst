@@ -257,6 +257,11 @@ Reasons to park:
 - a thread parked through ``THREAD_PARK`` parks at its next request and wakes
   when it is released there.
 
+A load whose bytes all come from its own thread's store buffer completes
+without the error flag, even when the word in the array is poisoned. A store
+that merges into a poisoned word leaves it poisoned, and a full-word store or
+AMO write makes it good again.
+
 Reasons to replay: an older operation removed or downgraded the request's line
 while the request was in the pipeline (snoop, eviction, way sweep,
 maintenance); a short structural hazard, such as a word locked by a
@@ -475,20 +480,23 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x030
      - ``THREAD_PARK``
      - RW
-     - [7:0] threads held parked
+     - [7:0] threads held parked (reset 0)
    * - 0x034
      - ``THREAD_QUIESCED``
      - RO
-     - [7:0] parked threads with nothing in flight
+     - [7:0] held threads with nothing in their miss queue, store buffer or
+       maintenance slot, from the cycle after the hold
    * - 0x040
      - ``MAINT_CMD``
      - WO
      - [1:0] clean, invalidate or flush; [2] by address; [3] whole cache;
-       [13:8] set; [18:16] way; a write starts the operation
+       [13:8] set; [18:16] way; a write starts the operation. Invalidate and
+       flush both write a dirty line back before invalidating it, so no
+       dirty data is discarded
    * - 0x044, 0x048
      - ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``
      - RW
-     - line address bits [31:6] at [31:6], and [47:32] at [15:0]
+     - line address bits [31:6] at [31:6], and [47:32] at [15:0] (reset 0)
    * - 0x04C
      - ``MAINT_STATUS``
      - RO
@@ -505,12 +513,15 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x104
      - ``ERR_IRQ_ENABLE``
      - RW
-     - enables for the bits of ``ERR_STATUS``; ``irq_o`` is their AND, ORed
+     - [4:0] enables for the bits of ``ERR_STATUS`` (reset 0); ``irq_o`` is
+       the OR of the enabled status bits
    * - 0x108
      - ``ERR_LOG_INFO``
      - RO
      - first error: [0] valid, [3:1] kind, [9:4] set, [12:10] way,
-       [15:13] word, [23:16] syndrome; cleared with ``ERR_STATUS``
+       [15:13] word, [23:16] syndrome. A write of ``ERR_STATUS`` with any bit
+       set clears the valid bit and the next error is logged; the other
+       fields keep their values until then
    * - 0x10C, 0x110
      - ``ERR_LOG_ADDR_LO``, ``ERR_LOG_ADDR_HI``
      - RO
@@ -518,11 +529,11 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x114
      - ``ERR_RETIRE_THRESHOLD``
      - RW
-     - errors in one way that retire it (0 never)
+     - [15:0] errors in one way that retire it (reset 0, never)
    * - 0x120 + 4k
      - ``ERR_COUNT[k]``
      - RO
-     - errors of kind k
+     - errors of kind k, for k from 0 to 7
    * - 0x140 + 4w
      - ``ERR_WAY_COUNT[w]``
      - RO
@@ -530,9 +541,42 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x200
      - ``COUNTER_CTRL``
      - RW
-     - [0] enable, [1] clear (self-clearing)
+     - [0] enable (reset 0), [1] clear (self-clearing)
    * - 0x400 + 4n
      - ``COUNTER[n]``
      - RO
      - performance counters, listed under Counters in the Marikina-L1D
        architecture
+
+Error kinds, as logged in ``ERR_LOG_INFO`` and counted in ``ERR_COUNT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - meaning
+     - ``ERR_STATUS`` bit
+   * - 1
+     - single-bit data error, corrected
+     - 0
+   * - 2
+     - uncorrectable data error
+     - 1
+   * - 3
+     - tag parity error on a clean line
+     - 2
+   * - 4
+     - tag parity error on a dirty line
+     - 1
+   * - 5
+     - poisoned data received from the L2
+     - 3
+
+Errors in a way also count towards ``ERR_WAY_COUNT`` of that way, except
+received poison. ``ERR_STATUS`` bit 4 is set when a way has been retired.
+
+Every request taken from a thread counts as an access, whatever its op and
+outcome, so a parked or replayed request counts again when it is re-issued.
+A hit is a load, store, LR, SC or AMO that completes without sending a miss.
+A miss is a request that sends a miss to the miss queue, a store's ownership
+request included. A fill is every install of a line or upgrade of its state.
