@@ -413,3 +413,34 @@ Error and status (``mkl1_err_status``) and registers (``mkl1_apb_regs``)
 The error unit takes the pipeline's ``err_*`` event and ``perf_events_t`` from
 the top, which gathers each field from the unit that sees the event. It asks
 the reconfiguration controller for a way disable through ``retire_*``.
+
+Later decisions
+---------------
+
+These were settled while the units were joined at the top.
+
+- ``config_stop_o`` of thread control (a register copy of ``config_park_i``)
+  goes to the pipeline's ``config_stop_i``. A request of such a thread parks
+  in S2 with ``ParkConfig``.
+- The pipeline takes ``wake_i`` from thread control. A request of a thread
+  that waits for its wake, up to and including the wake cycle, or that is
+  taken in the cycle the thread's replay is shown, replays. The re-issue is
+  the thread's first request after the wake.
+- ``rsv_sc_valid_o`` and ``rsv_sc_thread_o`` of the pipeline pulse for every
+  SC that completes in S2. The atomics unit ends that thread's reservation.
+  ``line_removed`` fires only when a line leaves the array, so SnpShared
+  leaves reservations alone.
+- ``prefetch_ok_i`` of the pipeline comes from the miss queues. While it is
+  low a prefetch that misses reserves no way and sends no miss.
+- ``upgrade_set_o`` and ``upgrade_ways_i`` of the pipeline meet the miss
+  queues' ``upgrade_set_i`` and ``upgrade_ways_o``. The ways of upgrades
+  still queued are kept out of victim choice.
+- ``sb_drain_done`` and ``sb_drain_abort`` come from a register, one cycle
+  after the drain's write. A drain whose line is dropped from its way between
+  acceptance and write ends with an abort, and its entry waits for ownership
+  again.
+- An MSHR sends its request only while no eviction read is owed on its way,
+  even when a snoop has taken the victim meanwhile.
+- ``mshr_wake`` pulses on every fill, with ``threads`` possibly empty.
+- ``hold_expired_o`` of thread control pulses when a hold reaches its time
+  limit, for the counters.
