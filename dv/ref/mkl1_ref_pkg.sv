@@ -441,7 +441,11 @@ package mkl1_ref_pkg;
 
       for (int b = 0; b < WordBytes; b++) begin
         if (!bytes[b] || refused[b]) continue;
-        if (candidates[b].size() == 1) begin
+        if (candidates[b].size() == 1 && hist.wild[b] &&
+            !could_read(hist, observer, b, candidates[b][0], start, finish)) begin
+          // the base left by the reset may hold the same value
+          ambiguous_bytes++;
+        end else if (candidates[b].size() == 1) begin
           picked[b] = candidates[b][0];
         end else if (candidates[b].size() > 1) begin
           ambiguous_bytes++;
@@ -511,6 +515,8 @@ package mkl1_ref_pkg;
     endfunction
 
     // A write of source into the word, after what the source itself last saw.
+    // Bytes left by a reset stay wild, because a read may return their base
+    // value until the write is visible, and rebase orders that value first.
     function write_record add_write(word_history hist, int unsigned source, byte_mask_t mask, word_t data,
                                  longint unsigned lo, longint unsigned hi, string origin);
       write_record w;
@@ -528,7 +534,6 @@ package mkl1_ref_pkg;
         end
         if (source < Observers) hist.last[source][b] = w;
       end
-      hist.wild &= ~mask;
       apply_rmw(hist);
       return w;
     endfunction
