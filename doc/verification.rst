@@ -128,21 +128,24 @@ interface also replays only when they are taken in the outcome's cycle.
 Results
 ~~~~~~~
 
-Every proof is bounded model checking from reset with ABC's ``bmc3``; none is
-unbounded. The depth counts cycles from the first, reset cycle. The ``reach``
-task is a cover run (Yosys-SMTBMC with Yices) that shows the harness can
+The outcome timing and order properties are proved unbounded with ABC's
+``pdr``. The others are bounded model checking from reset with ABC's
+``bmc3``, and their depth counts cycles from the first, reset cycle. The
+``reach`` task is a cover run (Yosys-SMTBMC with Yices) that shows the harness can
 produce the traffic the proofs need within their depth: a taken request at
 cycle 4, a wake at 8, two busy MSHRs and the first L2 request at 9, CompData
 at 11, a snoop answer and an exclusive grant of the watched line at 12, the
 first CompAck at 16, and a request held to the outcome order rule at 8. A
 dirty eviction's WriteBack first appears at cycle 21 (the same cover task at
-depth 24, which took 506 s, before its depth was cut to 18), so the proofs
-cover one miss with its fill and the snoops around it, but no eviction and
-no second fill into a set.
+depth 24, which took 506 s, before its depth was cut to 18), so the bounded
+proofs at depth 17 and 18 cover one miss with its fill and the snoops around
+it, but no eviction and no second fill into a set.
 
 The figures below were measured by ``make formal`` on a clean export of
-commit 3460651, two proofs at a time, 13 min 45 s in all. The depth of each
-proof was cut until it finished in about five minutes.
+commit e3fe979, two proofs at a time, 14 min 28 s in all. The depth of each
+bounded proof was cut until it finished in about five minutes.
+``credits_limit`` took 333 s in this run and 224 s to 307 s in earlier ones,
+so it sits at the limit.
 
 .. list-table::
    :header-rows: 1
@@ -156,52 +159,52 @@ proof was cut until it finished in about five minutes.
      - smtbmc, Yices, cover
      - 18
      - every cover reached
-     - 185
+     - 197
    * - ``line_one_way``
      - abc bmc3
      - 21
      - pass
-     - 164
+     - 160
    * - ``line_pending``
      - abc bmc3
      - 17
      - pass
-     - 126
+     - 141
    * - ``mshr_one_line``
      - abc bmc3
      - 18
      - pass
-     - 93
+     - 89
    * - ``credits_out``
      - abc bmc3
      - 18
-     - fails at cycle 5 (known issue)
-     - 77
+     - pass
+     - 44
    * - ``credits_in``
      - abc bmc3
      - 28
      - pass
-     - 236
+     - 275
    * - ``credits_limit``
      - abc bmc3
      - 28
      - pass
-     - 307
+     - 333
    * - ``outcome``
-     - abc bmc3
-     - 28
-     - pass
-     - 43
+     - abc pdr
+     - unbounded
+     - proved
+     - 35
    * - ``outcome_order``
-     - abc bmc3
-     - 28
-     - pass
-     - 57
+     - abc pdr
+     - unbounded
+     - proved
+     - 70
    * - ``one_writer``
      - abc bmc3
      - 18
      - pass
-     - 199
+     - 204
 
 A time includes reading and preparing the design, about 40 s, and writing the
 counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
@@ -211,29 +214,29 @@ fill became a second MSHR for the line, in an unreserved way, while the line
 sat in S in the other way. That commit ignores a miss match on a line whose
 fill is in S2, and the proof has passed since.
 
+``credits_out`` failed at cycle 5 on the design before commit 50771b1. A
+credit that the home returned in the first cycle that ``l1_active_o`` and
+``l2_active_i`` were both high was dropped, because the links counted credits
+only from the next cycle, so the home counted one credit more than the block
+held, for good. That commit counts the credit. In the run above the proof
+passed while ``formal/proofs.list`` still named it a known issue, so ``make
+formal`` reported it as a failure; the list has been updated since.
+
 Known issues
 ~~~~~~~~~~~~
 
-- ``credits_out`` fails at cycle 5. A credit that the home returns in the
-  first cycle that ``l1_active_o`` and ``l2_active_i`` are both high is
-  dropped, because the links count credits only from the next cycle. The home
-  then counts one credit more than the block holds, for good, so one entry of
-  that link's buffer at the home is never used, and a home that offers a
-  single credit leaves the link dead. Either the sender must count from that
-  first cycle or the interface must make the home wait one cycle. The
-  top-level testbench's home returns its first credit a cycle later and does
-  not meet this.
-
-The issue stays in ``formal/proofs.list`` as a known issue, so ``make
-formal`` reports it without failing, and fails once the proof starts to pass
-so that the list gets updated.
+None at commit e3fe979. A failing proof stays in ``formal/proofs.list``
+marked ``known-issue``, so ``make formal`` reports it without failing, and
+fails once it passes, so that the list gets updated.
 
 Not done
 ~~~~~~~~
 
-- No proof is unbounded. ABC's ``pdr`` was tried once on ``credits_in``,
-  outside ``make formal``, and had no answer after seven minutes, which
-  counts as no result.
+- The line, MSHR, credit and single-writer proofs are bounded. ABC's ``pdr``
+  was tried on them outside ``make formal``: ``credits_in`` and
+  ``credits_limit`` had no answer after seven and eight minutes, and
+  ``mshr_one_line`` none after two, when it was stopped. That counts as no
+  result.
 - The proofs at depth 17 and 18 reach no dirty eviction, no second fill into
   a set and no finished way sweep. Those at 21 and 28 may reach some of
   these, but no cover shows which.
