@@ -86,6 +86,7 @@ package mkl1_ref_pkg;
     bit poisoned;  // poison has reached this word at some time
     bit poison_live;  // the last fill of the word carried poison
     longint unsigned poison_from;  // first write id not covered by that fill
+    longint unsigned poison_cycle;  // when that fill arrived
   endclass
 
   // ---------------------------------------------------------------------------
@@ -684,10 +685,13 @@ package mkl1_ref_pkg;
       if (op.op != OpLoad) all_visible(t, cycle, origin);
       reads_checked++;
       observe(hist, t, bytes, lanes, start, cycle, origin);
-      if (hist.poison_live && settings != null && settings.secded) begin
+      if (hist.poison_live && settings != null && settings.secded && !poison_may_be_gone(hist, cycle)) begin
         bit older = 1'b1;
         for (int b = 0; b < WordBytes; b++)
-        if (bytes[b] && (picked[b] == null || picked[b].id >= hist.poison_from)) older = 1'b0;
+        // a byte of the reader's own store pending at the fill may come from its store buffer
+        if (bytes[b] && (picked[b] == null || picked[b].id >= hist.poison_from ||
+                         (picked[b].source == t && picked[b].hi > hist.poison_cycle)))
+          older = 1'b0;
         if (older) fail($sformatf("%s returned data of a word that arrived poisoned, without the error flag", origin));
       end
 
@@ -716,6 +720,18 @@ package mkl1_ref_pkg;
         end
         apply_rmw(hist);
       end
+    endfunction
+
+    // A full-word write of a thread that was still pending when the poisoned
+    // fill arrived may have replaced the word since, which ends the poison.
+    function bit poison_may_be_gone(word_history hist, longint unsigned cycle);
+      for (int s = 0; s < Slots; s++) begin
+        write_record w;
+        if (!hist.used[s]) continue;
+        w = hist.node[s];
+        if (w.source < MaxThreads && w.mask == '1 && w.hi > hist.poison_cycle && w.lo <= cycle) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void add_rmw(word_history hist, write_record prior_write, write_record later_write, byte_mask_t bytes,
@@ -884,6 +900,7 @@ package mkl1_ref_pkg;
         if (fill) begin
           hist.poison_live = poison[i];
           hist.poison_from = next_id;
+          hist.poison_cycle = finish;
         end
         if (poison[i]) begin
           hist.poisoned = 1'b1;
