@@ -5,3 +5,5 @@ dv/tb/mkl1_tb_pkg.sv
 dv/tb/mkl1_perf_pkg.sv
 dv/tb/mkl1_port_sva.sv
 dv/tb/mkl1_tb.sv
+formal/mkl1_props.sv
+formal/mkl1_props_bind.sv
