@@ -370,6 +370,7 @@ package mkl1_ref_pkg;
     write_record candidates[WordBytes][$];
     bit settled[WordBytes];  // no choice left to narrow
     bit refused[WordBytes];  // already failed
+    byte_mask_t keep_wild;
 
     // A read of bytes of the word by observer, taking effect in [start, finish].
     // value holds the bytes in their lanes. picked[] names the write of each byte.
@@ -440,12 +441,13 @@ package mkl1_ref_pkg;
         if (!changed) break;
       end
 
+      keep_wild = '0;
       for (int b = 0; b < WordBytes; b++) begin
         if (!bytes[b] || refused[b]) continue;
-        if (candidates[b].size() == 1 && hist.wild[b] &&
-            !could_read(hist, observer, b, candidates[b][0], start, finish)) begin
-          // the base left by the reset may hold the same value
+        if (candidates[b].size() > 0 && hist.wild[b] && base_possible(hist, b, start)) begin
+          // the base left by the reset may hold the same value, so the byte stays wild
           ambiguous_bytes++;
+          keep_wild[b] = 1'b1;
         end else if (candidates[b].size() == 1) begin
           picked[b] = candidates[b][0];
         end else if (candidates[b].size() > 1) begin
@@ -477,7 +479,15 @@ package mkl1_ref_pkg;
         if (observer < Observers && w.slot >= 0) hist.last[observer][b] = w;
       end
       apply_rmw(hist);
-      hist.wild &= ~bytes;
+      hist.wild &= ~bytes | keep_wild;
+    endfunction
+
+    // No write of the byte was visible before start, so the value left by a
+    // reset may still be read.
+    function bit base_possible(word_history hist, int b, longint unsigned start);
+      for (int s = 0; s < Slots; s++)
+      if (hist.used[s] && hist.node[s].mask[b] && hist.node[s].hi < start) return 1'b0;
+      return 1'b1;
     endfunction
 
     function bit could_read(word_history hist, int unsigned observer, int b, write_record w,
