@@ -109,12 +109,12 @@ endef
 # Commands that lint, elab and test need. They are looked for, not installed.
 tools:
 	@missing=""; \
-	for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS) sby yosys; do \
 	  if command -v $$tool >/dev/null; then echo "  found  $$tool"; else echo "  MISSING  $$tool"; missing+=" $$tool"; fi; \
 	done; \
 	test -z "$$missing" || { echo "missing tools:$$missing"; exit 1; }
 
-all: lint elab test
+all: lint elab test mutants formal
 
 lint:
 	@echo "== lint: $(CHECK_UNITS) ($(CHECK_BUILDS))"
