@@ -648,4 +648,33 @@ package mkl1_pkg;
     return kind inside {MissLoad, MissLr, MissAmo, MissSc};
   endfunction
 
+  // Operations that read a data word, and every memory access
+  function automatic logic reads_word(op_e op);
+    return op inside {OpLoad, OpLr, OpSc, OpAmo};
+  endfunction
+
+  function automatic logic memory_op(op_e op);
+    return op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo};
+  endfunction
+
+  // Lane-placed value to bit 0, extended by size
+  function automatic word_t align_load(word_t word, size_e size, logic [2:0] offset, logic sign);
+    word_t shifted;
+    shifted = word >> (8 * offset);
+    unique case (size)
+      SizeByte: return sign ? word_t'({{56{shifted[7]}}, shifted[7:0]}) : word_t'(shifted[7:0]);
+      SizeHalf: return sign ? word_t'({{48{shifted[15]}}, shifted[15:0]}) : word_t'(shifted[15:0]);
+      SizeWord: return sign ? word_t'({{32{shifted[31]}}, shifted[31:0]}) : word_t'(shifted[31:0]);
+      default: return shifted;
+    endcase
+  endfunction
+
+  function automatic word_t merge_bytes(word_t base, word_t data, byte_mask_t mask);
+    word_t merged;
+    for (int unsigned lane = 0; lane < WordBytes; lane++) begin
+      merged[lane*8+:8] = mask[lane] ? data[lane*8+:8] : base[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
 endpackage
