@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan added the cases
 marked R2. The table keeps each finding, its fix, and the test or run that
-covers it. A row whose cover says "none yet" has no test that has run.
+covers it. Every test named passes in both simulators. The models are run by
+``make model`` and the proofs by ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -24,27 +25,27 @@ covers it. A row whose cover says "none yet" has no test that has run.
      - No side operation on a set and way that a main operation in S1 or S2
        reads out, removes or downgrades. The pass that decides a removal
        clears the owned marks before the read-out pass.
-     - none yet
+     - ``dr01_drain_readout``; pipeline model
    * - DR-2
      - A queued ECC scrub writes an old corrected word back over a newer
        drain.
      - serious
      - A scrub is a locked read-modify-write of the word.
-     - none yet
+     - ``dr02_scrub_drain`` runs the load and drain traffic only, since no bit error can be injected at the ports, so the scrub itself is not exercised (listed)
    * - DR-3
      - A fill hold ends at an LR, which starts a new hold, and eight spinning
        threads keep a snoop waiting for ever.
      - serious
      - One hold per line, at most 16 cycles, no new fill or LR hold while a
        snoop to the line waits, and the snoop's lookup runs during the hold.
-     - none yet
+     - ``dr03_chained_holds``; held-line figure of ``make snoop-latency``
    * - DR-4
      - With a core request every cycle, sweep and maintenance never win a
        slot.
      - serious
      - A sweep or maintenance request that has waited four cycles takes the
        next core slot.
-     - none yet
+     - ``dr04_sweep_progress``, ``way_disable_inflight``; ``make way-disable``
    * - DR-5
      - A merge over a word with a double-bit error writes fresh check bits, and
        a poisoned write-back comes back from the L2 as good data.
@@ -52,67 +53,67 @@ covers it. A row whose cover says "none yet" has no test that has run.
      - Poison on the L2-to-L1 data link. Poisoned words and merges over
        uncorrectable words are written with a fixed uncorrectable check
        pattern. An AMO or SC on such a word completes with the error flag.
-     - none yet
+     - ``dr05_poison_merge``, ``err_poison``
    * - DR-6
      - Two threads miss on one line in consecutive cycles, and the second
        reserves a second way.
      - serious
      - The S1 match covers every miss queue entry and the miss in S2, and a
        matching miss joins it without reserving a way.
-     - none yet
+     - ``dr06_one_line_two_ways``; formal ``line_one_way`` and ``line_pending``
    * - DR-7
      - Another thread's successful SC does not clear a reservation, so two
        SCs to one line both succeed.
      - serious
      - Every write to the line from another thread clears the reservations on
        it in that write's S2.
-     - none yet
+     - ``dr07_sc_clears_reservation``, ``lr_write_clears``; message model
    * - DR-8
      - A snoop takes a line under an upgrade, another miss takes the freed
        way, and the upgrade's CompData M has nowhere to go.
      - serious
      - The way stays reserved for the MSHR, which continues as IM_D into the
        same way.
-     - none yet
+     - ``dr08_upgrade_loses_copy``; message model
    * - DR-9
      - A store drains while the line's WriteClean is in flight, and the WbAck
        marks the line clean, so the store is later dropped.
      - serious
      - A clean-pending mark that any write clears. The WbAck makes the line E
        only if it is still M with the mark set.
-     - none yet
+     - ``dr09_store_after_writeclean``; message model
    * - DR-10
      - A partial drain's word lock lasts 16 cycles behind loads to its word
        group, and a dirty snoop waiting on it misses its 12 cycles.
      - serious
      - The write half of every read-modify-write takes the first slot after
        its merge.
-     - none yet
+     - ``dr10_rmw_lock``; dirty figure of ``make snoop-latency``
    * - DR-11
      - A thread whose partition mask leaves no enabled way replays every miss
        for ever.
      - serious
      - Such a thread allocates over all enabled ways.
-     - none yet
+     - ``dr11_empty_partition``, ``way_disable_inflight``
    * - DR-12
      - Three dirty snoops ahead of a clean one push its answer to 9 cycles.
      - serious
      - Snoop lookups take the main slot before snoop data reads.
-     - none yet
+     - ``dr12_snoop_burst``
    * - DR-13
      - An all-hit stream confined to one word group, with sub-word stores,
        runs at about 0.91 accesses per cycle.
      - minor
      - None. The all-hit target is measured on a stream spread over both word
        groups, and this case is a listed limit with its measured figure.
-     - none yet
+     - ``dr13_word_group_stores``: 800 accesses in 1,064 cycles (0.75 a cycle) on one word group (listed limit)
    * - R2-1
      - A store hits a dirty victim already marked evicting, becomes owned, and
        later drains into the line that refills the way.
      - serious
      - Stores, SCs and AMOs that find their line evicting replay until the
        eviction read has moved it out.
-     - none yet
+     - ``rv2_case1_evicting_store``
    * - R2-2
      - A snoop answered from a write-back buffer returns data older than the
        array's, and a late WriteBack or WriteClean overwrites a newer value at
@@ -121,21 +122,21 @@ covers it. A row whose cover says "none yet" has no test that has run.
      - The array answers whenever it still holds the line. The home drops the
        data of a WriteBack or WriteClean from a cache that no longer owns the
        line.
-     - none yet
+     - ``rv2_case2_writeclean_snoop``; message model
    * - R2-3
      - A sweep or maintenance removes a shared line under a pending
        CleanUnique, and the home's Comp leaves the MSHR waiting for data.
      - serious
      - Sweeps and maintenance skip a line in SM_A and return after its MSHR
        completes. A tag parity error there rewrites the tag from the MSHR.
-     - none yet
+     - ``rv2_case3_upgrade_invalidate``; message model. The tag parity half is not built (listed)
    * - R2-4
      - LR/SC loops in this cache and the peer take the line from each other
        between LR and SC, and neither SC succeeds.
      - serious
      - An LR miss fetches a shared copy. An SC upgrades it with CleanUnique
        while its reservation stands, and SnpShared leaves reservations alone.
-     - none yet
+     - ``rv2_case4_lrsc_livelock``, ``lrsc_loop``; message model, at most three SC failures in a row
    * - R2-5
      - Eight threads wait on one fill. At one core slot in four they need 32
        cycles to re-issue, the 16-cycle hold ends, a snoop takes the line,
@@ -143,7 +144,7 @@ covers it. A row whose cover says "none yet" has no test that has run.
      - serious
      - The fill captures the addressed word of each waiting load, and the
        re-issued load completes from it merged with its own stores.
-     - none yet
+     - ``rv2_case5_merged_park``; ``make park-progress``
    * - R2-6
      - This cache is reset while the L2 runs. Snoops are lost, credits are
        doubled on one side and never returned on the other.
@@ -151,4 +152,4 @@ covers it. A row whose cover says "none yet" has no test that has run.
      - A link-activity signal each way. Both sides send nothing and hold their
        counters at zero while either is low. The home ends this cache's open
        transactions.
-     - none yet
+     - ``rv2_case6_reset_links``, ``reset_mid_traffic``; message model with one cache reset; formal ``credits_out``
