@@ -24,7 +24,11 @@ done <"$list"
 run_task() {
   local task=$1 start
   start=$(date +%s)
-  (cd "$dir" && timeout "$limit" sby -f mkl1.sby "$task" >"$task.log" 2>&1)
+  # Each task runs in a folder of its own, so tasks that run side by side
+  # never share the tool's status database.
+  mkdir -p "$dir/$task.run"
+  cp "$dir/mkl1.sby" "$dir/files.f" "$dir/$task.run/"
+  (cd "$dir/$task.run" && timeout "$limit" sby -f mkl1.sby "$task" >"../$task.log" 2>&1)
   echo $(($(date +%s) - start)) >"$dir/$task.seconds"
 }
 export -f run_task
