@@ -1,0 +1,71 @@
+Marikina-L1D known issues
+=========================
+
+This is the one list of what fails, what misses its target, what is not yet
+built, and what our checks leave open. Each line gives its reason. Nothing
+here is known to corrupt data or hang the block in the tests we run.
+
+Targets missed
+--------------
+
+- The way disable of a fully dirty way takes 636 cycles against
+  the specification's limit of 600 (``make way-disable``, seed 1). Each dirty
+  line holds one of the four write-back buffers for a round trip of about
+  40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
+  rate during the disable is met (79.9% against at least 70%).
+- Synthesis at the ASAP7 slow corner misses the 425 MHz clock. The estimate
+  before layout gives a worst setup slack of -1,263 ps (``make synth``). The
+  worst path runs from the store buffer's entry order through the same-thread
+  forwarding lookup into the pipeline's S1 result register. No timing fix has
+  been tried yet.
+
+Not built or not run
+--------------------
+
+- A tag parity error on a line under an MSHR in SM_A drops the line instead
+  of rewriting its tag from the MSHR's address. The sweep and maintenance
+  half of that rule is built.
+- A load whose bytes all come from its own thread's store buffer still misses
+  and parks when its line is absent, instead of completing at once. This
+  costs time, never data.
+- ``make pnr`` (layout, equivalence of the routed netlist, gate-level
+  simulation from X) has not been run.
+- ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
+  of branches of the RTL over the top-level and unit tests, and misses the
+  one cover point it has (every hold entry in use).
+- The scrub of a corrected word (DR-2) is not exercised: nothing at the ports
+  can flip a bit in the data array, so ``dr02_scrub_drain`` runs the load and
+  drain traffic only.
+- The register test has no partial write with ``PSTRB``, because the
+  testbench's APB driver always writes whole words.
+- The counterexample cases of the protocol models (``dv/tests/cases/``) are
+  not yet read by the top-level testbench, so none of them runs as a
+  directed test.
+
+Checks that leave gaps
+----------------------
+
+- Eight of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 24,
+  30, 31 and 34 of the mutant table). None is waived or proved equivalent.
+  Row 24 is a scrub fault that the ports cannot reach.
+- The formal proofs of the small build are bounded at depths 17 to 28, except
+  the two outcome properties, which are proved unbounded. At those depths no
+  dirty eviction or second fill into a set is reached.
+- The pipeline protocol model runs with at most four new events. It leaves
+  out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
+  disable, the hold timers and more than one request per thread in flight.
+  Link credits and activity are not modelled.
+- Four rules found by the pipeline model have not been checked against the
+  RTL one by one: a hold whose woken access is an SC lasts until that SC
+  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
+  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
+  replays while a snoop data pass is owed on its line; a fill writes its data
+  in its S0 slot.
+- The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
+  four snoops.
+- The reference checker counts a byte as ambiguous when several writes could
+  have produced it, and checks nothing more for it. A read that takes its
+  bytes from two writes in an order that contradicts the write order is not
+  caught.
+- When all eight hold entries are in use, a new fill or LR hold is dropped.
+  No test fills the hold table, so its cover point is never reached.
