@@ -11,7 +11,7 @@ two, one write-back buffer, SECDED, partitioning and counters off). The RAM
 wrapper runs its behavioural model, so the tag and data RAMs are memories
 with free initial contents. ``make formal`` runs every proof of
 ``formal/proofs.list`` with SymbiYosys, which reads the design through
-Yosys's ``read_slang``, and prints one line per proof. It runs outside CI.
+Yosys's ``read_slang``, and prints one line per proof. CI runs it.
 
 The properties live in one checker, ``mkl1_props``, which
 ``formal/mkl1_props_bind.sv`` binds into every ``mkl1_top``. It reads the
