@@ -3,6 +3,10 @@
 
 GATESYN ?= gatesyn
 POPPY ?= poppy
+
+# The team simulator's name, which the Makefile and the test fragments take
+# as the default simulator
+TEAM_SIM := poppy
 FLOW_TOOLS = $(GATESYN) $(POPPY)
 
 # ELABORATION CHECK
