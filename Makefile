@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := -f rtl/lint/slang.f
 
-SIM ?= poppy
+SIM ?= $(TEAM_SIM)
 TEST_LIST ?= dv/tests.list
 TEST_RUNNER := dv/run_tests.sh
 
@@ -158,7 +158,7 @@ clean:
 help:
 	@echo "make lint       Verilator -Wall and slang on the full and minimal builds"
 	@echo "make elab       synthesis read of both builds: no latch, loop, undriven or multiply driven net"
-	@echo "make test       every listed test (SIM=poppy or SIM=verilator)"
+	@echo "make test       every listed test (SIM=$(TEAM_SIM) or SIM=verilator)"
 	@echo "make synth      synthesis of the full build with timing (outside CI)"
 	@echo "make model      protocol models (outside CI)"
 	@echo "make coverage   line and branch coverage of the tests"

@@ -17,9 +17,9 @@ TB_PARAMS_minimal := -GEnableSecded=0 -GEnablePartition=0 -GEnableCounters=0
 TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --build-jobs 2
 TB_RUN_verilator = {flist} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
-TB_RUN_poppy = $(SIM_CMD_poppy) $(TB_RANDOM_STATE_poppy)
+TB_RUN_$(TEAM_SIM) = $(SIM_CMD_$(TEAM_SIM)) $(TB_RANDOM_STATE_$(TEAM_SIM))
 TB_FAIL_verilator := %Error|%Fatal
-TB_FAIL_poppy = $(SIM_FAIL_poppy)
+TB_FAIL_$(TEAM_SIM) = $(SIM_FAIL_$(TEAM_SIM))
 
 # One Verilator binary per build
 tb_binary = $(TB_DIR)/verilator-$(1)/obj/sim
@@ -44,14 +44,14 @@ define tb_list_awk
     else args = args " " $$i;
   }
   if (args !~ /\+test=/) args = " +test=" $$1 args;
-  if (sim == "poppy") { flist = tblist; if (build == "minimal") args = args " " minparams; }
+  if (sim == teamsim) { flist = tblist; if (build == "minimal") args = args " " minparams; }
   else flist = bindir "/verilator-" build "/obj/sim";
   if (args == "") args = " -";
   print $$1, top, flist args, expect }
 endef
 export tb_list_awk
 
-tb_make_list = awk -v sim=$(2) -v top=$(TB_TOP) -v tblist=$(TB_LIST) -v bindir=$(TB_DIR) \
+tb_make_list = awk -v sim=$(2) -v teamsim=$(TEAM_SIM) -v top=$(TB_TOP) -v tblist=$(TB_LIST) -v bindir=$(TB_DIR) \
   -v minparams="$(TB_PARAMS_minimal)" "$$tb_list_awk" $(1)
 
 # run_tb_list LIST SIM DIR: every test of LIST in one simulator
@@ -61,20 +61,20 @@ define run_tb_list
 	@SIM_CMD='$(TB_RUN_$(2))' SIM_FAIL='$(TB_FAIL_$(2))' TEST_DIR=$(3) bash $(TEST_RUNNER) $(3)/list
 endef
 
-.PHONY: test-top test-top-poppy test-top-verilator tb-binaries perf-hit perf-miss snoop-latency park-progress targets
+.PHONY: test-top test-top-$(TEAM_SIM) test-top-verilator tb-binaries perf-hit perf-miss snoop-latency park-progress targets
 
 tb-binaries: $(foreach build,$(TB_BUILDS),$(call tb_binary,$(build)))
 
 test-top:
 	@status=0; \
-	$(MAKE) --no-print-directory test-top-poppy || status=1; \
+	$(MAKE) --no-print-directory test-top-$(TEAM_SIM) || status=1; \
 	$(MAKE) --no-print-directory test-top-verilator || status=1; \
 	exit $$status
 
-test-top-poppy:
+test-top-$(TEAM_SIM):
 	@test -r $(TOP_TESTS) || { echo "$(TOP_TESTS) is missing"; echo "0 passed, 1 failed"; exit 1; }
 	@echo "== test-top: $(TOP_TESTS) on the simulator"
-	$(call run_tb_list,$(TOP_TESTS),poppy,$(TB_DIR)/top-poppy)
+	$(call run_tb_list,$(TOP_TESTS),$(TEAM_SIM),$(TB_DIR)/top-$(TEAM_SIM))
 
 test-top-verilator: tb-binaries
 	@test -r $(TOP_TESTS) || { echo "$(TOP_TESTS) is missing"; echo "0 passed, 1 failed"; exit 1; }
