@@ -19,6 +19,13 @@ Targets missed
   forwarding lookup into the pipeline's S1 result register. No timing fix has
   been tried yet.
 
+- An all-hit stream confined to one word group, with sub-word stores, reaches
+  0.75 accesses per cycle (800 accesses in 1,064 cycles, test
+  ``dr13_word_group_stores``). Every access and every read-modify-write then
+  needs the same group's banks. The 0.95 target is defined on a stream spread
+  over both word groups, which ``make perf-hit`` measures, so this is a known
+  limit of the bank layout rather than a missed target.
+
 Not built or not run
 --------------------
 
