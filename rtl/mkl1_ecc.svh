@@ -63,3 +63,9 @@ function automatic logic ecc_double(logic [7:0] syndrome);
   return (syndrome != 8'h00) && !ecc_single(syndrome);
 endfunction
 
+// Stored word with its check bits; 64 bits alone in a build without SECDED.
+// The including module gives EnableSecded.
+function automatic mkl1_pkg::code_word_t encode(logic [63:0] data, logic poison);
+  if (EnableSecded) return {ecc_encode_poison(data, poison), data};
+  return mkl1_pkg::code_word_t'(data);
+endfunction

@@ -195,11 +195,6 @@ module mkl1_pipe
     return offset_word;
   endfunction
 
-  function automatic code_word_t encode(word_t data, logic poison);
-    if (EnableSecded) return {ecc_encode_poison(data, poison), data};
-    return code_word_t'(data);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // STAGE RECORDS
   // ---------------------------------------------------------------------------

@@ -128,13 +128,6 @@ module mkl1_pipe_rmw
     return set_idx_t'(line_low) & set_idx_t'(NumSets - 1);
   endfunction
 
-  function automatic code_word_t encode(word_t data, logic poison);
-    if (EnableSecded) begin
-      return {ecc_encode_poison(data, poison), data};
-    end
-    return code_word_t'(data);
-  endfunction
-
   // DRAIN ON OFFER
   side_rec_t drain_rec;
 
