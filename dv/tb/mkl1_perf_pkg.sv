@@ -15,6 +15,9 @@ package mkl1_perf_pkg;
   localparam int unsigned SnoopHeldLimit = 24;
   localparam int unsigned ParkProgressLimit = 64;
 
+  // Fewest snoops of each class that make a figure
+  localparam int unsigned SnoopCleanSamples = 100;
+
   // A snoop this soon after the line's CompAck or LR may meet its hold.
   localparam int unsigned HeldWindow = HoldCycles + 4;
 
@@ -229,8 +232,10 @@ package mkl1_perf_pkg;
           $display("%s: clean or absent %0d snoops, worst %0d cycles (limit %0d); dirty %0d, worst %0d (limit %0d); held %0d, worst %0d (limit %0d)",
                    target, clean_count, clean_worst, SnoopCleanLimit, dirty_count, dirty_worst,
                    SnoopDirtyLimit, held_count, held_worst, SnoopHeldLimit);
-          if (clean_count == 0 || dirty_count == 0 || held_count == 0)
-            fail("a snoop class was never measured");
+          if (clean_count < SnoopCleanSamples)
+            fail($sformatf("only %0d snoops to a clean or absent line measured (at least %0d needed)",
+                           clean_count, SnoopCleanSamples));
+          if (dirty_count == 0 || held_count == 0) fail("a snoop class was never measured");
           if (snoop_open.num() != 0) fail($sformatf("%0d snoops never answered", snoop_open.num()));
         end
         MeterPark: begin
@@ -273,6 +278,7 @@ package mkl1_perf_pkg;
 
     // snoop and park streams
     line_addr_t pool[$];
+    int unsigned read_only_lines;  // the first lines of the pool are only loaded
     line_addr_t ack_seen[$];
     int unsigned peer_gap;
     longint unsigned next_peer;
@@ -293,8 +299,9 @@ package mkl1_perf_pkg;
       settings.issue_pct = 100;
       if (mode == MeterMiss) miss_pct = 10;
       if (mode == MeterSnoop || mode == MeterPark) begin
-        stream_ops = 400;
+        stream_ops = mode == MeterSnoop ? 800 : 400;
         for (int i = 0; i < 32; i++) pool.push_back(line_of(hot_base + paddr_t'(i * 64 * 3)));
+        read_only_lines = mode == MeterSnoop ? 16 : 0;
         peer_gap = mode == MeterSnoop ? 24 : 0;
         load_pct = mode == MeterPark ? 85 : 60;
       end
@@ -318,12 +325,12 @@ package mkl1_perf_pkg;
       return hot_base + paddr_t'(((thread * hot_lines + index) * 64) + word * 8);
     endfunction
 
-    function mkl1_core_op access(int unsigned thread, paddr_t line_addr);
+    function mkl1_core_op access(int unsigned thread, paddr_t line_addr, bit load_only = 1'b0);
       mkl1_core_op op;
       size_e size;
       paddr_t addr;
       int unsigned word = rng.below(WordsPerLine);
-      bit is_load = rng.below(100) < load_pct;
+      bit is_load = rng.below(100) < load_pct || load_only;
       bit full = rng.below(2) == 0;
       size = full ? SizeDouble : size_e'(rng.below(3));
       addr = line_addr + paddr_t'(word * 8);
@@ -363,7 +370,10 @@ package mkl1_perf_pkg;
       if (cycle < release_cycle) return null;
       if (stream_left[thread] == 0) return null;
       stream_left[thread]--;
-      if (pool.size() > 0) return access(thread, line_base(pool[rng.below(pool.size())]));
+      if (pool.size() > 0) begin
+        int unsigned index = rng.below(pool.size());
+        return access(thread, line_base(pool[index]), index < read_only_lines);
+      end
       if (rng.below(100) < miss_pct) return access(thread, cold_base + paddr_t'(64 * cold_next++));
       return access(thread, hot_addr(thread, rng.below(hot_lines), 0));
     endfunction
@@ -390,9 +400,14 @@ package mkl1_perf_pkg;
       end
       if (cycle < next_peer) return null;
       next_peer = cycle + peer_gap / 2 + rng.below(peer_gap + 1);
-      line = pool[rng.below(pool.size())];
-      op = new(mode == MeterPark || rng.below(2) == 0 ? PeerWrite : PeerRead,
-               line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)), word_t'(rng.next()));
+      begin
+        int unsigned index = rng.below(pool.size());
+        // A write to a line that is only loaded here snoops a clean copy.
+        bit write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
+        line = pool[index];
+        op = new(write ? PeerWrite : PeerRead, line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)),
+                 word_t'(rng.next()));
+      end
       return op;
     endfunction
   endclass
