@@ -30,3 +30,4 @@ TB_RANDOM_STATE_poppy = --two-state=random:{seed} --two-state-module mkl1_top
 # (SDC-002), so the run fails on one.
 synth_run = set -o pipefail; $(GATESYN) tools/synth.tcl 2>&1 | tee $$SYN_DIR/synth.log || exit 1; \
   if grep -n 'SDC-002' $$SYN_DIR/synth.log; then echo "synth: a constraint was not applied"; exit 1; fi
+include tools/pnr.mk

@@ -1,0 +1,153 @@
+# make pnr: synthesis of the full build with gatesyn, layout with laypnr under
+# the stock OpenROAD-flow-scripts, the sign-off figures, eqcheck of the
+# routed netlist against the RTL, and the synthesized netlist in Poppy. The
+# layout settings and constraints are in pnr/. Included by tools/flow.mk.
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_JOBS ?= 4
+
+PNR_HOME := $(abspath pnr)
+PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/mkl1/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/mkl1/base
+PNR_SYNTH_DIR = $(PNR_DIR)/synth
+PNR_NETLIST = $(PNR_SYNTH_DIR)/$(TOP).v
+
+# The stock flow with this design's settings. Every make call of the flow
+# goes through here, so the flow's own variables (libraries, cells) are read
+# from it rather than written twice.
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
+  PNR_HOME=$(PNR_HOME) WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_JOBS)
+pnr_flow_var = $$($(pnr_flow) print-$(1) | sed -n 's/^$(1): //p')
+
+# Gate-level simulation: the package for the testbench's types, the cell
+# models, the macro models, and the testbench without the RTL and its
+# bound properties.
+PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_GATES_TEST ?= hit_miss
+PNR_GATES_SEED ?= 1
+
+.PHONY: pnr pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gates
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; failed=""; \
+	for step in pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gates; do \
+	  echo "== $$step"; \
+	  if ! $(MAKE) --no-print-directory $$step; then status=1; failed+=" $$step"; fi; \
+	  if [ $$step = pnr-synth ] && [ $$status -ne 0 ]; then break; fi; \
+	done; \
+	echo "pnr: failed steps:$${failed:- none}"; \
+	exit $$status
+
+# SYNTHESIS FOR LAYOUT
+# Registers keep their polarity and the stages are kept, so eqcheck can pair
+# the routed netlist with the RTL.
+pnr-synth:
+	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
+	@set -f -o pipefail; \
+	libs="$(call pnr_flow_var,WC_LIB_FILES)"; \
+	dont_use="$(call pnr_flow_var,DONT_USE_CELLS)"; \
+	tie_low="$(call pnr_flow_var,TIELO_CELL_AND_PORT)"; \
+	tie_high="$(call pnr_flow_var,TIEHI_CELL_AND_PORT)"; \
+	test -n "$$libs" || { echo "pnr-synth: the flow gave no libraries"; exit 1; }; \
+	options=""; \
+	for lib in $$libs; do options+=" --lib $$lib"; done; \
+	for cell in $$dont_use; do options+=" --dont-use $$cell"; done; \
+	$(GATESYN) --top $(TOP) $$options --threads $(PNR_JOBS) --sdc $(PNR_HOME)/mkl1.sdc \
+	  --same-polarity --reset rst_ni --tie-cells $$tie_low $$tie_high -D MKL1_SRAM_MACROS=1 \
+	  --stages $(PNR_SYNTH_DIR)/stages --stat $(PNR_SYNTH_DIR)/cells.txt -o $(PNR_NETLIST) \
+	  -f $(RTL_LIST) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log
+
+# LAYOUT
+# The netlist and constraints go in as the flow's synthesis results, and make
+# is told not to rebuild them. Older results are removed first, because the
+# flow would otherwise keep stages that are newer than the netlist.
+pnr-layout:
+	@test -s $(PNR_NETLIST) || { echo "pnr-layout: no netlist, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(PNR_HOME)/mkl1.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "  layout  log in $(PNR_DIR)/flow.log"
+	@$(pnr_flow) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >$(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	@grep -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+' $(PNR_DIR)/flow.log | sort -u || true
+
+# SIGN-OFF FIGURES
+pnr-signoff:
+	@test -s $(PNR_RESULTS)/6_final.odb || { echo "pnr-signoff: no final layout, run make pnr-layout"; exit 1; }
+	@$(pnr_flow) run RUN_SCRIPT=$(PNR_HOME)/signoff.tcl RUN_LOG_NAME_STEM=7_signoff >/dev/null 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/logs/asap7/mkl1/base/7_signoff.log; exit 1; }
+	@python3 $(PNR_HOME)/check_layout.py $(PNR_REPORTS) $(PNR_DIR)/logs/asap7/mkl1/base $(PNR_SYNTH_DIR)/cells.txt
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs are copied one folder below it. The macros are compared at their
+# pins.
+PNR_EQ_DIR = $(PNR_DIR)/eqcheck
+
+pnr-eqcheck:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr-eqcheck: no routed netlist, run make pnr-layout"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
+	@cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	@$(GATESYN) ref --top $(TOP) -D MKL1_SRAM_MACROS=1 -o $(PNR_EQ_DIR)/in/ref.v \
+	  --findings $(PNR_EQ_DIR)/in/ref.findings -f $(RTL_LIST) >$(PNR_EQ_DIR)/ref.log 2>&1 || \
+	  { tail -n 20 $(PNR_EQ_DIR)/ref.log; exit 1; }
+	@libs="$(call pnr_flow_var,WC_LIB_FILES)"; cd $(PNR_EQ_DIR) && { \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: [$$(echo $$libs | sed 's/ /, /g')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'eqcheck.json'"; \
+	  echo "budget_wall_s: 3600"; \
+	} >job.yaml && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; \
+	tail -n 5 eqcheck.log; \
+	if [ $$status -eq 0 ]; then echo "pnr-eqcheck: the routed netlist is equivalent to the RTL"; \
+	else echo "pnr-eqcheck: no proof of equivalence (exit $$status, $(PNR_EQ_DIR)/eqcheck.log)"; exit 1; fi
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist takes the place of mkl1_top under its own name.
+# One top-level test runs on it, and a testbench of its own checks that the
+# control outputs are known after a reset from an unknown start.
+PNR_GATES_DIR = $(PNR_DIR)/gates
+
+pnr-gates:
+	@test -s $(PNR_NETLIST) || { echo "pnr-gates: no netlist, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_GATES_DIR) && mkdir -p $(PNR_GATES_DIR)
+	@sed 's/^module $(TOP)(/module $(TOP)_gates(/' $(PNR_NETLIST) >$(PNR_GATES_DIR)/$(TOP)_gates.v
+	@grep -q '^module $(TOP)_gates(' $(PNR_GATES_DIR)/$(TOP)_gates.v || { echo "pnr-gates: top module not found in the netlist"; exit 1; }
+	@{ echo +incdir+rtl; echo $(filter %_pkg.sv,$(RTL_PACKAGES)); \
+	  for model in $(PNR_CELL_MODELS); do echo -v $$model; done; \
+	  echo dv/gates/mkl1_fakeram_models.sv; echo $(PNR_GATES_DIR)/$(TOP)_gates.v; } | tr ' ' '\n' >$(PNR_GATES_DIR)/netlist.f
+	@{ cat $(PNR_GATES_DIR)/netlist.f; echo dv/gates/mkl1_top_gates.sv; \
+	  grep -v -e '^-f rtl/' -e '^formal/' $(TB_LIST); } >$(PNR_GATES_DIR)/tb.f
+	@status=0; \
+	echo "  run  $(PNR_GATES_TEST) on the netlist"; \
+	$(POPPY) sim --top $(TB_TOP) -f $(PNR_GATES_DIR)/tb.f -nospecify --seed $(PNR_GATES_SEED) \
+	  +test=$(PNR_GATES_TEST) +seed=$(PNR_GATES_SEED) >$(PNR_GATES_DIR)/test.log 2>&1 || status=1; \
+	if grep -qE '$(SIM_FAIL_poppy)' $(PNR_GATES_DIR)/test.log; then status=1; fi; \
+	grep -E '^PASS test' $(PNR_GATES_DIR)/test.log || status=1; \
+	if [ $$status -eq 0 ]; then echo "  pass  $(PNR_GATES_TEST) on the netlist"; \
+	else echo "  FAIL  $(PNR_GATES_TEST) on the netlist ($(PNR_GATES_DIR)/test.log)"; fi; \
+	echo "  run  reset from unknown state"; \
+	reset=0; \
+	$(POPPY) sim --top mkl1_gates_reset_tb -f $(PNR_GATES_DIR)/netlist.f dv/gates/mkl1_gates_reset_tb.sv \
+	  -nospecify --seed $(PNR_GATES_SEED) >$(PNR_GATES_DIR)/reset.log 2>&1 || reset=1; \
+	if grep -qE '$(SIM_FAIL_poppy)' $(PNR_GATES_DIR)/reset.log; then reset=1; fi; \
+	grep -E '^gates-reset:' $(PNR_GATES_DIR)/reset.log || reset=1; \
+	grep -q 'every control output known' $(PNR_GATES_DIR)/reset.log || reset=1; \
+	if [ $$reset -eq 0 ]; then echo "  pass  reset from unknown state"; \
+	else echo "  FAIL  reset from unknown state ($(PNR_GATES_DIR)/reset.log)"; status=1; fi; \
+	exit $$status
