@@ -433,7 +433,9 @@ Registers
 The APB4 completer has 12 address bits and 32-bit registers. It answers every
 access in its access phase with no wait states. A write to a read-only or an
 unmapped address is ignored, and an access to an unmapped address sets
-``PSLVERR``. ``PSTRB`` selects the bytes written. ``PPROT`` is ignored.
+``PSLVERR``. ``PSTRB`` selects the bytes written: a byte whose strobe is low
+keeps its value, and in a W1C register its ones clear nothing. ``PPROT`` is
+ignored.
 Registers of a feature that the build leaves out read as zero and ignore
 writes. The C register header in ``sw/`` gives the same map for software.
 
@@ -519,9 +521,9 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - ``ERR_LOG_INFO``
      - RO
      - first error: [0] valid, [3:1] kind, [9:4] set, [12:10] way,
-       [15:13] word, [23:16] syndrome. A write of ``ERR_STATUS`` with any bit
-       set clears the valid bit and the next error is logged; the other
-       fields keep their values until then
+       [15:13] word, [23:16] syndrome. A write of ``ERR_STATUS`` that carries
+       a one in a byte whose strobe is high clears the valid bit and the next
+       error is logged; the other fields keep their values until then
    * - 0x10C, 0x110
      - ``ERR_LOG_ADDR_LO``, ``ERR_LOG_ADDR_HI``
      - RO
@@ -580,3 +582,144 @@ outcome, so a parked or replayed request counts again when it is re-issued.
 A hit is a load, store, LR, SC or AMO that completes without sending a miss.
 A miss is a request that sends a miss to the miss queue, a store's ownership
 request included. A fill is every install of a line or upgrade of its state.
+
+Errors
+------
+
+In the full build every data word is stored with eight SECDED check bits and
+every tag with an even parity bit. An error is found by the pass that reads
+the word or the tag, and what it does depends on that pass. Nothing at the
+ports shows an error that no pass has read.
+
+Data words
+~~~~~~~~~~
+
+Every read of a stored word checks it: the read of a load, LR, AMO or SC, the
+read half of a partial drain, a scrub, and each word of a snoop data read or
+an eviction read. Eviction reads include the write-backs of way disables,
+maintenance and CBO operations. A core access checks only the word of the way
+it hits. The same word of the other ways, which is read alongside, is neither
+checked nor reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read
+     - single-bit error
+     - double-bit error
+   * - load, LR
+     - completes with the corrected data and no error flag
+     - completes with the error flag and undefined data; an LR sets no
+       reservation
+   * - AMO
+     - returns the corrected old value and writes its result
+     - completes with the error flag and writes nothing
+   * - SC whose reservation stands
+     - merges its bytes over the corrected word
+     - completes with the error flag, writes nothing and clears the
+       reservation
+   * - read half of a partial drain
+     - merges the store over the corrected word
+     - writes the merged word with the poison pattern, so it stays
+       uncorrectable
+   * - snoop data read, eviction read
+     - the corrected word goes out on the data link with its poison bit
+       clear
+     - the word goes out with its poison bit set; the other words of the
+       line are not affected
+
+A word with a double-bit error stays uncorrectable, and every later read
+finds it again, until a full-word store or write replaces it.
+
+After a read has corrected a single-bit error in a line that stays in the
+array (every read above except an eviction read and the data read of a
+SnpUnique), the word is scrubbed within 64 cycles of that read. The scrub is a
+read-modify-write under the word's lock: it reads the word again, corrects it
+and writes it back with good check bits. A scrub never changes the value of a
+word. A store whose write reaches the word between the first read and the
+scrub is kept, because the scrub reads the word after that write. A scrub
+whose line has left its way by then writes nothing. At least one scrub can
+wait at a time. A corrected read that finds no room for its scrub starts none,
+and the next read of the word finds the error again.
+
+Tags
+~~~~
+
+Every lookup by address (core access, store ownership lookup, snoop lookup,
+sweep and maintenance lookup) checks the parity of every valid way of its
+set. A way with a parity error never hits, whichever of its bits is wrong,
+the parity bit included. The lookup that finds the error acts on the line in
+its own S2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - action
+     - kind
+   * - clean (S or E)
+     - invalidated without a message, as in a clean eviction. A later access
+       misses and reads the line again, and a snoop to it gets SnpResp I.
+     - 3
+   * - dirty (M)
+     - invalidated without a write-back, so its data is lost. A later snoop
+       gets SnpResp I without data and the home keeps its older copy.
+     - 4
+   * - S under an MSHR waiting for the Comp of its CleanUnique (SM_A)
+     - the tag is rewritten from the MSHR's line address with good parity.
+       The line keeps its way and state, and the upgrade completes as if no
+       error had occurred.
+     - 3
+
+An invalidated line clears the reservations on it, and store buffer entries
+that owned it ask for ownership again, as for any removal. Each tag error is
+reported once, by the lookup that invalidates or rewrites its line.
+
+Reporting
+~~~~~~~~~
+
+Each read or lookup that finds an error reports it once, with the kind given
+under Registers. A scrub's own read reports nothing. A reported error:
+
+- sets its ``ERR_STATUS`` bit;
+- adds one to ``ERR_COUNT`` of its kind and, for kinds 1 to 4, to
+  ``ERR_WAY_COUNT`` of its way;
+- is logged when the valid bit of ``ERR_LOG_INFO`` is clear, which sets it.
+
+An APB read taken 8 cycles or more after the outcome or the link transfer of
+the pass that found the error shows it. For a data error the log gives the
+set, the way, the word (address bits [5:3]), a syndrome other than zero, and
+the line address in ``ERR_LOG_ADDR_LO`` and ``ERR_LOG_ADDR_HI``. For a tag
+error the word and syndrome are zero and the address is formed from the tag
+as stored and the set, so one of its bits may be wrong. ``irq_o`` follows
+``ERR_STATUS`` and ``ERR_IRQ_ENABLE`` one cycle after either changes.
+
+Way retirement
+~~~~~~~~~~~~~~
+
+When a reported error makes ``ERR_WAY_COUNT`` of way w equal to a nonzero
+``ERR_RETIRE_THRESHOLD``, way w is retired. The block starts a disable of the
+way under the rules of a ``WAY_CMD`` disable, so a retirement that meets a
+busy way change, or that would disable the last enabled way, is refused and
+sets the refused bit of ``WAY_STATUS``. A retirement that starts behaves at
+the ports as that disable does:
+
+- the way leaves ``WAY_ENABLE`` and allocation at once, and ``WAY_STATUS``
+  shows busy;
+- its dirty lines are written back and its clean lines invalidated, while
+  every thread keeps running and snoops are answered;
+- busy falls once no valid or reserved line is left, with the way's bit set
+  in ``WAY_STATUS`` [15:8];
+- ``ERR_STATUS`` bit 4 is set no later than the cycle in which busy falls.
+
+A retired way is never allocated again until a ``WAY_CMD`` enables it. A
+retirement changes neither the log nor the counts, and the count of a way
+that keeps counting past the threshold starts no second retirement.
+
+Minimal build
+~~~~~~~~~~~~~
+
+The minimal build has no check bits, so a flipped data bit is read as data.
+Tags keep their parity, and a parity error acts on the line as in the table
+above, but nothing is reported: the error registers read as zero and ignore
+writes, and ``irq_o`` stays low.
