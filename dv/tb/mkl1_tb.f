@@ -1,6 +1,7 @@
 -f rtl/mkl1.f
 dv/tb/mkl1_tb_api.sv
 dv/tb/mkl1_tb_pkg.sv
+dv/tb/mkl1_tb_backdoor.sv
 -f dv/tests/tests.f
 dv/tb/mkl1_perf_pkg.sv
 dv/tb/mkl1_port_sva.sv

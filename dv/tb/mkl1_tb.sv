@@ -200,6 +200,13 @@ module mkl1_tb
     .dir_peer_i(dir_peer)
   );
 
+  mkl1_tb_backdoor #(
+    .NumWays(NumWays)
+  ) backdoor (
+    .clk_i(clk_i),
+    .irq_i(irq_o)
+  );
+
   // ---------------------------------------------------------------------------
   // PROGRAM SELECTION
   // ---------------------------------------------------------------------------
@@ -301,7 +308,7 @@ module mkl1_tb
       pwrite_i <= env.apb.pwrite;
       paddr_i <= env.apb.paddr;
       pwdata_i <= env.apb.pwdata;
-      pstrb_i <= 4'hf;
+      pstrb_i <= env.apb.pstrb;
       dir_event <= env.home.dir_event;
       dir_l1 <= env.home.dir_l1;
       dir_peer <= env.home.dir_peer;

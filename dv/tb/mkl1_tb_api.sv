@@ -169,6 +169,7 @@ package mkl1_tb_api_pkg;
   // ---------------------------------------------------------------------------
   virtual class mkl1_apb_access;
     pure virtual task write(logic [11:0] addr, logic [31:0] data, output bit error);
+    pure virtual task write_bytes(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe, output bit error);
     pure virtual task read(logic [11:0] addr, output logic [31:0] data, output bit error);
     pure virtual task wait_cycles(int unsigned cycles);
   endclass

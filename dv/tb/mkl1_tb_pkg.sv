@@ -1129,6 +1129,7 @@ package mkl1_tb_pkg;
     bit is_wait;
     logic [11:0] addr;
     logic [31:0] data;
+    logic [3:0] strobe = 4'hf;
     int unsigned cycles;
     bit error;
   endclass
@@ -1145,6 +1146,7 @@ package mkl1_tb_pkg;
     bit pwrite;
     logic [11:0] paddr;
     logic [31:0] pwdata;
+    logic [3:0] pstrb = 4'h0;
 
     function new();
       requests = new();
@@ -1156,6 +1158,17 @@ package mkl1_tb_pkg;
       item.is_write = 1'b1;
       item.addr = addr;
       item.data = data;
+      requests.put(item);
+      responses.get(item);
+      error = item.error;
+    endtask
+
+    virtual task write_bytes(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe, output bit error);
+      mkl1_apb_item item = new();
+      item.is_write = 1'b1;
+      item.addr = addr;
+      item.data = data;
+      item.strobe = strobe;
       requests.put(item);
       responses.get(item);
       error = item.error;
@@ -1225,6 +1238,7 @@ package mkl1_tb_pkg;
         pwrite = current.is_write;
         paddr = current.addr;
         pwdata = current.data;
+        pstrb = current.is_write ? current.strobe : 4'h0;
       end
     endfunction
   endclass
