@@ -2177,12 +2177,16 @@ package mkl1_tests_pkg;
     endtask
   endclass
 
+`include "mkl1_err_tests.svh"
+
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
+      mkl1_program error_test = make_err_test(name);
+      if (error_test != null) return error_test;
       case (name)
         "hit_miss": begin hit_miss_test t = new(); return t; end
         "forward": begin forward_test t = new(); return t; end
@@ -2289,6 +2293,7 @@ package mkl1_tests_pkg;
     mkl1_observer reference = mkl1_ref_pkg::make_checker();
     string names[$];
     test_names(names);
+    add_err_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();

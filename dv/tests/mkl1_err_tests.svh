@@ -1,0 +1,1315 @@
+  // ---------------------------------------------------------------------------
+  // ERROR PATH
+  // ---------------------------------------------------------------------------
+  // Bit errors are planted in stored data words and tags through the
+  // testbench backdoor. A single-bit error must not change any value that
+  // the reference checker expects. A double-bit error and a tag error on a
+  // dirty line do, so the checker is told of them when they are planted.
+  typedef mkl1_tb_backdoor_pkg::entry_t entry_t;
+
+  // L1-to-L2 data beats and snoop responses, as the home saw them
+  class err_link_log extends mkl1_observer;
+    mkl1_link_msg beats[$];
+    mkl1_link_msg snoop_answers[$];
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (msg.link == LinkL1Dat) beats.push_back(msg);
+      if (msg.link == LinkL1Rsp && msg.l1_rsp.op == L1RspSnpResp) snoop_answers.push_back(msg);
+    endfunction
+
+    // the beat of one message kind that carries word, sent from cycle from on
+    function mkl1_link_msg beat_of(l1_dat_op_e op, paddr_t addr, longint unsigned from);
+      foreach (beats[i])
+      if (beats[i].cycle >= from && beats[i].l1_dat.op == op && beats[i].line == line_of(addr) &&
+          beats[i].l1_dat.beat == addr[5])
+        return beats[i];
+      return null;
+    endfunction
+
+    function mkl1_link_msg answer_of(paddr_t addr, longint unsigned from);
+      foreach (snoop_answers[i]) if (snoop_answers[i].cycle >= from && snoop_answers[i].line == line_of(addr)) return snoop_answers[i];
+      return null;
+    endfunction
+
+    function int unsigned answers_between(longint unsigned from, longint unsigned to);
+      int unsigned count = 0;
+      foreach (snoop_answers[i]) if (snoop_answers[i].cycle >= from && snoop_answers[i].cycle <= to) count++;
+      return count;
+    endfunction
+  endclass
+
+  // A planted data error: where the word sits and its entry before and after
+  class err_site;
+    paddr_t addr;
+    int unsigned group;
+    int unsigned bank;
+    int unsigned index;  // entry in the bank
+    int unsigned way;
+    int unsigned set;
+    entry_t good;
+    entry_t bad;
+  endclass
+
+  virtual class err_test extends apb_test;
+    err_link_log links;
+    logic [31:0] kind_count[8];
+    logic [31:0] way_count[8];
+    int unsigned next_tag = 9000;
+    int unsigned set_bits;
+    int unsigned tag_bits;
+    bit layout_known;
+    bit layout_row_major;  // bank address is row * sets + set, else set * 4 + row
+
+    virtual function void setup(mkl1_tb_config settings);
+      super.setup(settings);
+      links = new();
+      mkl1_test_registry::add_observer(links);
+      set_bits = $clog2(sets);
+      tag_bits = PaddrWidth - LineOffsetWidth - set_bits;
+    endfunction
+
+    virtual function void build();
+    endfunction
+
+    // ADDRESSES AND VALUES
+    function paddr_t fresh_line(int unsigned set);
+      return word_address(next_tag++, set % sets);
+    endfunction
+
+    function int unsigned set_of(paddr_t addr);
+      return int'((addr >> LineOffsetWidth) % sets);
+    endfunction
+
+    function logic [47:0] tag_of(paddr_t addr);
+      return 48'(addr >> (LineOffsetWidth + set_bits));
+    endfunction
+
+    // PHASES
+    // Phases are added while the program runs and started one at a time.
+    task run();
+      run_phases(phases.size());
+    endtask
+
+    task wait_cycles(int unsigned cycles);
+      bus.wait_cycles(cycles);
+    endtask
+
+    // Loads of every word of a line into the array by thread t
+    task bring_in(int unsigned t, paddr_t line, bit dirty = 1'b0);
+      mkl1_phase p = phase(2);
+      if (dirty) void'(store(p, t, line));
+      else void'(load(p, t, line));
+      void'(add(p, t, OpFence, '0));
+      run();
+    endtask
+
+    // BACKDOOR
+    function bit backdoor_ready();
+      if (mkl1_tb_backdoor_pkg::ready()) return 1'b1;
+      test_error("the array backdoor is not connected");
+      return 1'b0;
+    endfunction
+
+    // Finds the stored word of addr by its value. Word i of a word group
+    // for way v lives in bank (i + v) mod ways, so the bank names the way,
+    // which the tag of that way must then confirm.
+    function err_site locate_word(paddr_t addr, word_t value);
+      err_site site = new();
+      int unsigned found = 0;
+      int unsigned group = int'(addr[3]);
+      int unsigned row = int'(addr[5:4]);
+      if (!backdoor_ready()) return null;
+      for (int unsigned bank = 0; bank < ways; bank++) begin
+        int unsigned depth = mkl1_tb_backdoor_pkg::data_banks[group*16+bank].depth;
+        for (int unsigned a = 0; a < depth; a++) begin
+          entry_t entry = mkl1_tb_backdoor_pkg::data_peek(group, bank, a);
+          if (entry[63:0] !== value) continue;
+          found++;
+          site.bank = bank;
+          site.index = a;
+          site.good = entry;
+        end
+      end
+      if (found != 1) begin
+        test_error($sformatf("word %012h with value %016h found %0d times in the data array", addr, value, found));
+        return null;
+      end
+      site.addr = {addr[PaddrWidth-1:3], 3'b000};
+      site.group = group;
+      site.set = set_of(addr);
+      site.way = (site.bank + ways - row) % ways;
+      if ((48'(mkl1_tb_backdoor_pkg::tag_peek(site.way, site.set)) & ((48'(1) << tag_bits) - 1)) != tag_of(addr)) begin
+        test_error($sformatf("word %012h found in bank %0d of group %0d, but way %0d of set %0d holds another tag",
+                             addr, site.bank, group, site.way, site.set));
+        return null;
+      end
+      if (!layout_known) begin
+        layout_row_major = site.index == row * sets + site.set;
+        layout_known = layout_row_major || site.index == site.set * 4 + row;
+        if (!layout_known) test_error($sformatf("bank entry %0d for set %0d and row %0d fits no known layout",
+                                                site.index, site.set, row));
+      end
+      return site;
+    endfunction
+
+    // Flips the bits of mask in the stored word, after the falling edge.
+    task flip_word(err_site site, entry_t mask);
+      mkl1_tb_backdoor_pkg::settle();
+      site.good = mkl1_tb_backdoor_pkg::data_peek(site.group, site.bank, site.index);
+      site.bad = site.good ^ mask;
+      mkl1_tb_backdoor_pkg::data_poke(site.group, site.bank, site.index, site.bad);
+    endtask
+
+    function entry_t stored(err_site site);
+      return mkl1_tb_backdoor_pkg::data_peek(site.group, site.bank, site.index);
+    endfunction
+
+    // The way whose tag names the line; -1 when none or several do
+    function int tag_way(paddr_t addr);
+      int way = -1;
+      int unsigned found = 0;
+      for (int unsigned w = 0; w < ways; w++) begin
+        entry_t entry = mkl1_tb_backdoor_pkg::tag_peek(w, set_of(addr));
+        if ((48'(entry) & ((48'(1) << tag_bits) - 1)) == tag_of(addr)) begin
+          way = int'(w);
+          found++;
+        end
+      end
+      return found == 1 ? way : -1;
+    endfunction
+
+    // Flips one bit of the line's tag entry; bit tag_bits is the parity bit.
+    task flip_tag(paddr_t addr, int unsigned bit_index, output int way, output entry_t good);
+      mkl1_tb_backdoor_pkg::settle();
+      way = tag_way(addr);
+      good = '0;
+      if (way < 0) begin
+        test_error($sformatf("no single way of set %0d holds the tag of line %011h", set_of(addr), line_of(addr)));
+        return;
+      end
+      good = mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr));
+      mkl1_tb_backdoor_pkg::tag_poke(way, set_of(addr), good ^ (entry_t'(1) << bit_index));
+    endtask
+
+    // The reference checker takes a double-bit error as poison of the word.
+    function void poison_in_checker(paddr_t addr);
+      mkl1_ref_pkg::word_history hist = ref_checker.cell_of(addr);
+      hist.poisoned = 1'b1;
+    endfunction
+
+    // the line address that a tag entry names in a set
+    function logic [47:0] tag_line(entry_t entry, int unsigned set);
+      return ((48'(entry) & ((48'(1) << tag_bits) - 1)) << (LineOffsetWidth + set_bits)) |
+          (48'(set) << LineOffsetWidth);
+    endfunction
+
+    function bit irq();
+      return mkl1_tb_backdoor_pkg::irq_level;
+    endfunction
+
+    // REGISTERS
+    task read_counts();
+      for (int k = 0; k < 8; k++) reg_read(ErrCountAddr + 12'(4 * k), kind_count[k]);
+      for (int w = 0; w < 8; w++) reg_read(ErrWayCountAddr + 12'(4 * w), way_count[w]);
+    endtask
+
+    // Counts moved by exactly one error of kind in way since before.
+    task expect_counted(int unsigned kind, int unsigned way, logic [31:0] kinds_before[8],
+                        logic [31:0] ways_before[8], string what, int unsigned errors = 1);
+      read_counts();
+      for (int k = 0; k < 8; k++) begin
+        logic [31:0] expected = kinds_before[k] + (k == kind ? errors : 0);
+        if (kind_count[k] !== expected)
+          test_error($sformatf("%s: ERR_COUNT[%0d] reads %0d, expected %0d", what, k, kind_count[k], expected));
+      end
+      for (int w = 0; w < 8; w++) begin
+        logic [31:0] expected = ways_before[w] + (w == way && kind != 5 ? errors : 0);
+        if (way_count[w] !== expected)
+          test_error($sformatf("%s: ERR_WAY_COUNT[%0d] reads %0d, expected %0d", what, w, way_count[w], expected));
+      end
+    endtask
+
+    // The log after the first error since it was cleared
+    task expect_log(int unsigned kind, int unsigned set, int unsigned way, int unsigned word, logic [47:0] line_addr,
+                    bit data_error, string what);
+      logic [31:0] info;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [47:0] logged;
+      reg_read(ErrLogInfoAddr, info);
+      reg_read(ErrLogAddrLoAddr, low);
+      reg_read(ErrLogAddrHiAddr, high);
+      logged = {high[15:0], low[31:6], 6'h0};
+      if (!info[0]) begin
+        test_error($sformatf("%s: ERR_LOG_INFO reads %08h, no valid entry", what, info));
+        return;
+      end
+      if (info[3:1] != 3'(kind) || info[9:4] != 6'(set) || info[12:10] != 3'(way) ||
+          (data_error && info[15:13] != 3'(word)))
+        test_error($sformatf("%s: ERR_LOG_INFO reads kind %0d set %0d way %0d word %0d, expected kind %0d set %0d way %0d word %0d",
+                             what, info[3:1], info[9:4], info[12:10], info[15:13], kind, set, way, word));
+      if (data_error && info[23:16] == 8'h0) test_error($sformatf("%s: ERR_LOG_INFO syndrome is zero", what));
+      if (!data_error && info[23:13] != '0)
+        test_error($sformatf("%s: ERR_LOG_INFO word and syndrome of a tag error read %0d and %02h, expected zero",
+                             what, info[15:13], info[23:16]));
+      if (logged != {line_addr[47:6], 6'h0})
+        test_error($sformatf("%s: ERR_LOG_ADDR reads %012h, expected %012h", what, logged, {line_addr[47:6], 6'h0}));
+    endtask
+
+    // Clears every status bit, which also frees the log.
+    task clear_status(string what);
+      logic [31:0] info;
+      reg_write(ErrStatusAddr, 32'h1f);
+      expect_reg(ErrStatusAddr, 32'h0, {what, ": ERR_STATUS after writing ones"});
+      reg_read(ErrLogInfoAddr, info);
+      if (info[0]) test_error($sformatf("%s: ERR_LOG_INFO still valid after ERR_STATUS was cleared", what));
+      wait_cycles(2);
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error($sformatf("%s: irq_o high with ERR_STATUS clear", what));
+    endtask
+
+    task expect_status_bit(int unsigned status_bit, string what);
+      logic [31:0] status;
+      reg_read(ErrStatusAddr, status);
+      if (!status[status_bit]) test_error($sformatf("%s: ERR_STATUS reads %08h, bit %0d not set", what, status, status_bit));
+      mkl1_tb_backdoor_pkg::settle();
+      if (!irq()) test_error($sformatf("%s: irq_o low with ERR_STATUS bit %0d set and enabled", what, status_bit));
+    endtask
+
+    // Waits up to limit cycles after cycle from for the scrub to restore the entry.
+    task expect_scrub(err_site site, longint unsigned from, string what, int unsigned limit = 64);
+      entry_t now_entry;
+      do begin
+        mkl1_tb_backdoor_pkg::settle();
+        now_entry = stored(site);
+        if (now_entry === site.good) break;
+        wait_cycles(1);
+      end while (now() <= from + limit + 2);
+      if (now_entry !== site.good)
+        test_error($sformatf("%s: word %012h not scrubbed %0d cycles after its read, entry %018h, expected %018h",
+                             what, site.addr, now() - from, now_entry, site.good));
+    endtask
+
+    task expect_result(mkl1_core_op op, word_t expected, bit error, string what);
+      if (!op.completed) begin
+        test_error($sformatf("%s: %s did not complete", what, op.image()));
+        return;
+      end
+      if (op.error !== error)
+        test_error($sformatf("%s: %s completed with error flag %0d, expected %0d", what, op.image(), op.error, error));
+      if (!error && op.result !== expected)
+        test_error($sformatf("%s: %s returned %016h, expected %016h", what, op.image(), op.result, expected));
+    endtask
+
+    // The word in a data beat of the L1-to-L2 link, with its poison bit. With
+    // alone set, no other word of the beat may carry poison.
+    task expect_beat(l1_dat_op_e kind, paddr_t addr, longint unsigned from, word_t expected, bit poisoned, string what,
+                     bit alone = 1'b1);
+      mkl1_link_msg msg = links.beat_of(kind, addr, from);
+      int unsigned index = int'(addr[4:3]);
+      if (msg == null) begin
+        test_error($sformatf("%s: no %s beat for line %011h", what, kind.name(), line_of(addr)));
+        return;
+      end
+      if (alone ? msg.l1_dat.poison != beat_poison_t'(poisoned ? 1 << index : 0) : msg.l1_dat.poison[index] != poisoned)
+        test_error($sformatf("%s: %s beat %0d of line %011h carries poison %b, expected only word %0d %s", what,
+                             kind.name(), msg.l1_dat.beat, line_of(addr), msg.l1_dat.poison, addr[5:3],
+                             poisoned ? "poisoned" : "clear"));
+      if (!poisoned && msg.l1_dat.data[index*64+:64] !== expected)
+        test_error($sformatf("%s: %s beat carries %016h for word %012h, expected %016h", what, kind.name(),
+                             msg.l1_dat.data[index*64+:64], addr, expected));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SINGLE-BIT DATA ERRORS
+  // ---------------------------------------------------------------------------
+  // One error at a time on a load, an LR, an AMO, an SC, a snoop data read
+  // of SnpShared and of SnpUnique, and an eviction read. Each gives the
+  // corrected value at the port or on the link, is logged and counted once,
+  // and, where the line stays, is scrubbed.
+  class err_correct_test extends err_test;
+    int unsigned bits[$] = '{0, 37, 63, 64, 71, 12, 50};
+    int unsigned pick;
+    bit core_reads = 1'b1;  // load, LR, AMO and SC
+    bit link_reads = 1'b1;  // snoop data and eviction reads
+
+    function int unsigned next_bit();
+      return bits[pick++ % bits.size()];
+    endfunction
+
+    // a line and one of its words, neither word 0
+    function paddr_t word_of(paddr_t line, int unsigned word);
+      return line | paddr_t'(8 * word);
+    endfunction
+
+    task start_case(output logic [31:0] kinds[8], output logic [31:0] way_counts[8]);
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+    endtask
+
+    task finish_case(err_site site, logic [31:0] kinds[8], logic [31:0] way_counts[8], string what);
+      wait_cycles(8);
+      expect_counted(1, site.way, kinds, way_counts, what);
+      expect_status_bit(0, what);
+      expect_log(1, site.set, site.way, int'(site.addr[5:3]), site.addr, 1'b1, what);
+      clear_status(what);
+    endtask
+
+    // a load or LR of a word in a clean line
+    task read_case(op_e kind, int unsigned set, int unsigned word, string what);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = word_of(fresh_line(set), word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      bring_in(0, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      flip_word(site, entry_t'(1) << next_bit());
+      p = phase(2);
+      op = add(p, 1, kind, addr, SizeDouble);
+      run();
+      expect_result(op, initial_word(addr), 1'b0, what);
+      expect_scrub(site, op.complete_cycle, what);
+      finish_case(site, kinds, way_counts, what);
+    endtask
+
+    task amo_case(int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = word_of(fresh_line(set), word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      bring_in(2, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      flip_word(site, entry_t'(1) << next_bit());
+      p = phase(2);
+      op = add(p, 2, OpAmo, addr, SizeDouble, 1'b0, AmoAdd);
+      run();
+      expect_result(op, initial_word(addr), 1'b0, "AMO read");
+      finish_case(site, kinds, way_counts, "AMO read");
+    endtask
+
+    // LR, then an error in the upper half, then an SC of the lower half
+    task sc_case(int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = word_of(fresh_line(set), word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op lr;
+      mkl1_core_op sc;
+      mkl1_core_op check;
+      word_t expected;
+      bring_in(3, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      p = phase(2);
+      lr = add(p, 3, OpLr, addr, SizeWord);
+      run();
+      flip_word(site, entry_t'(1) << (40 + pick++ % 20));
+      p = phase(0);
+      sc = add(p, 3, OpSc, addr, SizeWord);
+      run();
+      p = phase(2);
+      check = add(p, 4, OpLoad, addr, SizeDouble);
+      run();
+      expected = {initial_word(addr)[63:32], sc.data[31:0]};
+      expect_result(sc, 64'h0, 1'b0, "SC read");
+      expect_result(check, expected, 1'b0, "load after the SC");
+      finish_case(site, kinds, way_counts, "SC read");
+    endtask
+
+    // a dirty line read out by a snoop: SnpShared keeps it, SnpUnique takes it
+    task snoop_case(bit unique_snoop, int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = word_of(fresh_line(set), word);
+      string what = unique_snoop ? "SnpUnique data read" : "SnpShared data read";
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      longint unsigned from;
+      p = phase(2);
+      op = store(p, 5, addr);
+      void'(add(p, 5, OpFence, '0));
+      run();
+      site = locate_word(addr, op.data);
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      flip_word(site, entry_t'(1) << next_bit());
+      from = now();
+      p = phase(2);
+      peer_op(p, unique_snoop ? PeerWrite : PeerRead, addr ^ 8, 0, unique_snoop ? 8'h0f : 8'hff);
+      run();
+      expect_beat(L1DatSnoop, addr, from, op.data, 1'b0, what);
+      if (!unique_snoop) expect_scrub(site, from, what, 200);
+      finish_case(site, kinds, way_counts, what);
+    endtask
+
+    // a dirty line evicted by misses of other threads to its set
+    task evict_case(int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = word_of(fresh_line(set), word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      longint unsigned from;
+      p = phase(2);
+      op = store(p, 6, addr);
+      void'(add(p, 6, OpFence, '0));
+      run();
+      site = locate_word(addr, op.data);
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      flip_word(site, entry_t'(1) << next_bit());
+      from = now();
+      p = phase(2);
+      for (int i = 0; i < 3 * ways; i++) void'(load(p, i % threads, fresh_line(set)));
+      run();
+      expect_beat(L1DatWrite, addr, from, op.data, 1'b0, "eviction read");
+      finish_case(site, kinds, way_counts, "eviction read");
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      reg_write(ErrIrqEnableAddr, 32'h1f);
+      if (core_reads) begin
+        read_case(OpLoad, 3, 5, "load read");
+        read_case(OpLoad, 4, 1, "load read, second word");
+        read_case(OpLoad, 9, 6, "load read, check bit");
+        read_case(OpLr, 5, 3, "LR read");
+        amo_case(6, 2);
+        sc_case(7, 4);
+      end
+      if (link_reads) begin
+        snoop_case(1'b0, 8, 7);
+        snoop_case(1'b1, 10, 1);
+        evict_case(11, 3);
+      end
+      reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // STALE SCRUB (DR-2)
+  // ---------------------------------------------------------------------------
+  // A load corrects a word, and a store of another thread to the same word
+  // drains while the scrub is owed. The store must be kept. The store
+  // trails the load by a few cycles that change from round to round, and the
+  // stored entry is watched every cycle to see which write came first.
+  class err_scrub_race_test extends err_test;
+    int unsigned rounds = 28;
+
+    virtual task apb_program(mkl1_apb_access apb);
+      int unsigned race_seen = 0;
+      int unsigned scrub_first = 0;
+      paddr_t filler = fresh_line(50);
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      bring_in(2, filler);
+      for (int unsigned r = 0; r < rounds; r++) begin
+        paddr_t addr = fresh_line(20 + r % 8) | paddr_t'(8 * (1 + r % 7));
+        mkl1_phase p;
+        mkl1_core_op first;
+        mkl1_core_op read;
+        mkl1_core_op later;
+        mkl1_core_op check;
+        err_site site;
+        word_t expected;
+        entry_t entry;
+        longint unsigned changed_at = 0;
+        bit drain_first;
+        bit partial = r % 2 == 0;
+        int offset = int'(r / 2) - 8;  // cycles from the load's issue to the store's
+        p = phase(2);
+        first = store(p, 0, addr);
+        void'(add(p, 0, OpFence, '0));
+        run();
+        site = locate_word(addr, first.data);
+        if (site == null) continue;
+        flip_word(site, entry_t'(1) << ((r * 11) % 72));
+        p = phase(0);
+        for (int i = 0; i < (offset < 0 ? -offset : 0); i++) void'(load(p, 1, filler | paddr_t'(8 * (i % 8))));
+        read = load(p, 1, addr);
+        for (int i = 0; i < (offset > 0 ? offset : 0); i++) void'(load(p, 2, filler | paddr_t'(8 * (i % 8))));
+        later = partial ? store(p, 2, addr | 2, SizeHalf) : store(p, 2, addr);
+        void'(add(p, 2, OpFence, '0));
+        open_phases = phases.size();
+
+        // watch the entry until it has settled
+        entry = site.bad;
+        while (current < phases.size() || now() < later.complete_cycle + 80) begin
+          entry_t seen;
+          mkl1_tb_backdoor_pkg::settle();
+          seen = stored(site);
+          if (seen !== entry && changed_at == 0) begin
+            changed_at = now();
+            drain_first = seen !== site.good;
+          end
+          entry = seen;
+          wait_cycles(1);
+        end
+        expected = first.data;
+        if (partial) expected[31:16] = later.data[31:16];
+        else expected = later.data;
+        // the load may come before or after the store, and the checker holds it to one of them
+        if (!read.completed || read.error || (read.result !== first.data && read.result !== expected))
+          test_error($sformatf("round %0d: %s returned %016h with error flag %0d, expected %016h or %016h", r,
+                               read.image(), read.result, read.error, first.data, expected));
+        if (entry[63:0] !== expected)
+          test_error($sformatf("round %0d: word %012h holds %016h after the race, expected %016h", r, addr, entry[63:0],
+                               expected));
+        if (changed_at != 0 && read.completed && changed_at >= read.complete_cycle - 1) begin
+          if (drain_first) race_seen++;
+          else scrub_first++;
+        end
+
+        // a read of the settled word finds no error
+        read_counts();
+        begin
+          logic [31:0] corrected = kind_count[1];
+          p = phase(2);
+          check = load(p, 3, addr);
+          run();
+          wait_cycles(8);
+          read_counts();
+          expect_result(check, expected, 1'b0, $sformatf("round %0d check load", r));
+          if (kind_count[1] != corrected)
+            test_error($sformatf("round %0d: the settled word %012h still has an error", r, addr));
+        end
+      end
+      $display("test: %0d of %0d rounds drained the store between the corrected read and the scrub, %0d scrubbed first",
+               race_seen, rounds, scrub_first);
+      if (race_seen == 0) test_error("no round put the drain between the corrected read and the scrub write");
+      if (scrub_first == 0) test_error("no round scrubbed the word before the drain");
+      reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // DOUBLE-BIT DATA ERRORS
+  // ---------------------------------------------------------------------------
+  // A load, an LR, an AMO and an SC complete with the error flag and write
+  // nothing; snoop and eviction data carry poison for the word alone. Each
+  // read is logged as uncorrectable and raises the interrupt.
+  class err_uncorrectable_test extends err_test;
+    bit core_reads = 1'b1;
+    bit link_reads = 1'b1;
+
+    task start_case(output logic [31:0] kinds[8], output logic [31:0] way_counts[8]);
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+    endtask
+
+    task finish_case(err_site site, logic [31:0] kinds[8], logic [31:0] way_counts[8], string what,
+                     int unsigned errors = 1);
+      wait_cycles(8);
+      expect_counted(2, site.way, kinds, way_counts, what, errors);
+      expect_status_bit(1, what);
+      expect_log(2, site.set, site.way, int'(site.addr[5:3]), site.addr, 1'b1, what);
+      clear_status(what);
+    endtask
+
+    task plant(err_site site, int unsigned first_bit, int unsigned second_bit);
+      flip_word(site, (entry_t'(1) << first_bit) | (entry_t'(1) << second_bit));
+      poison_in_checker(site.addr);
+    endtask
+
+    // load, LR or AMO on a clean line, then a load that finds the error again
+    task read_case(op_e kind, int unsigned set, int unsigned word, int unsigned first_bit, int unsigned second_bit,
+                   string what);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(set) | paddr_t'(8 * word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      mkl1_core_op again;
+      bring_in(0, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      plant(site, first_bit, second_bit);
+      p = phase(2);
+      op = add(p, 1, kind, addr, SizeDouble, 1'b0, AmoAdd);
+      run();
+      p = phase(2);
+      again = load(p, 2, addr);
+      run();
+      expect_result(op, '0, 1'b1, what);
+      expect_result(again, '0, 1'b1, {what, ", second read"});
+      finish_case(site, kinds, way_counts, what, 2);
+    endtask
+
+    task sc_case(int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(set) | paddr_t'(8 * word);
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op sc;
+      mkl1_core_op again;
+      bring_in(3, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      p = phase(2);
+      void'(add(p, 3, OpLr, addr, SizeWord));
+      run();
+      plant(site, 7, 45);
+      p = phase(0);
+      sc = add(p, 3, OpSc, addr, SizeWord);
+      run();
+      p = phase(2);
+      again = load(p, 4, addr);
+      run();
+      expect_result(sc, '0, 1'b1, "SC read");
+      expect_result(again, '0, 1'b1, "load after the SC");
+      finish_case(site, kinds, way_counts, "SC read", 2);
+    endtask
+
+    task link_case(bit evict, int unsigned set, int unsigned word);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(set) | paddr_t'(8 * word);
+      string what = evict ? "eviction read" : "snoop data read";
+      err_site site;
+      mkl1_phase p;
+      mkl1_core_op op;
+      longint unsigned from;
+      p = phase(2);
+      op = store(p, 5, addr);
+      void'(add(p, 5, OpFence, '0));
+      run();
+      site = locate_word(addr, op.data);
+      if (site == null) return;
+      start_case(kinds, way_counts);
+      plant(site, 2, 69);
+      from = now();
+      p = phase(2);
+      if (evict) for (int i = 0; i < 3 * ways; i++) void'(load(p, i % threads, fresh_line(set)));
+      else peer_op(p, PeerRead, addr ^ 8);
+      run();
+      expect_beat(evict ? L1DatWrite : L1DatSnoop, addr, from, '0, 1'b1, what);
+      expect_beat(evict ? L1DatWrite : L1DatSnoop, addr ^ 8, from, initial_word(addr ^ 8), 1'b0,
+                  {what, ", the next word"}, 1'b0);
+      finish_case(site, kinds, way_counts, what);
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      reg_write(ErrIrqEnableAddr, 32'h02);
+      if (core_reads) begin
+        read_case(OpLoad, 3, 5, 1, 2, "load read");
+        read_case(OpLoad, 4, 2, 30, 70, "load read, a check bit");
+        read_case(OpLr, 5, 6, 63, 64, "LR read");
+        read_case(OpAmo, 6, 1, 10, 11, "AMO read");
+        sc_case(7, 3);
+      end
+      if (link_reads) begin
+        link_case(1'b0, 8, 5);
+        link_case(1'b1, 9, 2);
+      end
+      reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TAG PARITY
+  // ---------------------------------------------------------------------------
+  // A clean line (a tag bit, then the parity bit), a dirty line, and a clean
+  // line found by a snoop. The lookup of another line of the set finds the
+  // error. A clean line is fetched again, a dirty line is lost and a snoop
+  // to it gets SnpResp I without data. In the minimal build the lines act
+  // the same and nothing is reported.
+  class err_tag_parity_test extends err_test;
+    task start_case(output logic [31:0] kinds[8], output logic [31:0] way_counts[8]);
+      if (settings.secded) read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+    endtask
+
+    task finish_case(int unsigned kind, int unsigned status_bit, paddr_t addr, int way, entry_t bad_tag,
+                     logic [31:0] kinds[8], logic [31:0] way_counts[8], string what);
+      logic [47:0] logged_line;
+      wait_cycles(8);
+      if (!settings.secded) begin
+        expect_reg(ErrStatusAddr, 32'h0, {what, ": ERR_STATUS in the minimal build"});
+        expect_reg(ErrLogInfoAddr, 32'h0, {what, ": ERR_LOG_INFO in the minimal build"});
+        expect_reg(ErrCountAddr + 12'(4 * kind), 32'h0, {what, ": ERR_COUNT in the minimal build"});
+        expect_reg(ErrWayCountAddr + 12'(4 * way), 32'h0, {what, ": ERR_WAY_COUNT in the minimal build"});
+        mkl1_tb_backdoor_pkg::settle();
+        if (irq()) test_error($sformatf("%s: irq_o high in the minimal build", what));
+        return;
+      end
+      expect_counted(kind, way, kinds, way_counts, what);
+      expect_status_bit(status_bit, what);
+      logged_line = tag_line(bad_tag, set_of(addr));
+      expect_log(kind, set_of(addr), way, 0, logged_line, 1'b0, what);
+      clear_status(what);
+    endtask
+
+    // a clean or dirty line, found by a hit of another line of its set
+    task line_case(bit dirty, int unsigned set, int unsigned bit_index, string what);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(set);
+      paddr_t other = fresh_line(set);
+      mkl1_phase p;
+      mkl1_core_op op;
+      mkl1_core_op again;
+      int way;
+      entry_t good;
+      longint unsigned from;
+      mkl1_link_msg answer;
+      bring_in(0, other);
+      bring_in(1, addr, dirty);
+      start_case(kinds, way_counts);
+      flip_tag(addr, bit_index, way, good);
+      if (way < 0) return;
+      if (dirty) ref_checker.l1_line_dropped(line_of(addr), MesiM, now());
+      from = now();
+      p = phase(2);
+      void'(load(p, 2, other | 8));
+      run();
+      p = phase(2);
+      if (dirty) peer_op(p, PeerRead, addr);
+      again = load(p, 3, addr | 16);
+      run();
+      if (!again.completed || again.error) test_error($sformatf("%s: the load after the error did not complete cleanly", what));
+      if (ports.reads_of(line_of(addr), from) == 0)
+        test_error($sformatf("%s: line %011h was not read again after its tag error", what, line_of(addr)));
+      if (dirty) begin
+        answer = links.answer_of(addr, from);
+        if (answer == null) test_error($sformatf("%s: no snoop answer for the lost line", what));
+        else if (answer.l1_rsp.data_follows || answer.l1_rsp.final_state != MesiI)
+          test_error($sformatf("%s: the snoop of the lost line got final state %s with data %0d, expected I without data",
+                               what, answer.l1_rsp.final_state.name(), answer.l1_rsp.data_follows));
+      end
+      finish_case(dirty ? 4 : 3, dirty ? 1 : 2, addr, way, good ^ (entry_t'(1) << bit_index), kinds, way_counts, what);
+    endtask
+
+    // a clean line whose error a SnpUnique lookup finds
+    task snoop_case(int unsigned set, int unsigned bit_index);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(set);
+      mkl1_phase p;
+      int way;
+      entry_t good;
+      longint unsigned from;
+      mkl1_link_msg answer;
+      bring_in(4, addr);
+      start_case(kinds, way_counts);
+      flip_tag(addr, bit_index, way, good);
+      if (way < 0) return;
+      from = now();
+      p = phase(2);
+      peer_op(p, PeerWrite, addr | 8);
+      run();
+      answer = links.answer_of(addr, from);
+      if (answer == null) test_error("snoop lookup: no snoop answer for the line");
+      else if (answer.l1_rsp.data_follows || answer.l1_rsp.final_state != MesiI)
+        test_error($sformatf("snoop lookup: answer with final state %s and data %0d, expected I without data",
+                             answer.l1_rsp.final_state.name(), answer.l1_rsp.data_follows));
+      finish_case(3, 2, addr, way, good ^ (entry_t'(1) << bit_index), kinds, way_counts, "snoop lookup");
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!backdoor_ready()) return;
+      if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
+      else begin
+        bit error;
+        apb.write_bytes(ErrIrqEnableAddr, 32'h1f, 4'hf, error);
+        expect_reg(ErrIrqEnableAddr, 32'h0, "ERR_IRQ_ENABLE after a write in the minimal build");
+      end
+      line_case(1'b0, 12, 5, "clean line, tag bit");
+      line_case(1'b0, 13, tag_bits, "clean line, parity bit");
+      line_case(1'b1, 14, 20, "dirty line");
+      snoop_case(15, 3);
+      if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TAG PARITY UNDER AN UPGRADE
+  // ---------------------------------------------------------------------------
+  // A store upgrades a shared line with CleanUnique, and the line's tag is
+  // hit while the Comp is still away (SM_A). The tag must be rewritten from
+  // the MSHR's address, the line keep its way, and the upgrade complete
+  // without another read of the line.
+  class err_tag_upgrade_test extends err_test;
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 150;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] kinds[8], way_counts[8];
+      paddr_t addr = fresh_line(30);
+      paddr_t other = fresh_line(30);
+      mkl1_phase p;
+      mkl1_core_op upgrade;
+      mkl1_core_op check;
+      int way;
+      entry_t good;
+      longint unsigned from;
+      if (!backdoor_ready()) return;
+      if (settings.secded) begin
+        reg_write(ErrIrqEnableAddr, 32'h1f);
+        read_counts();
+      end
+      kinds = kind_count;
+      way_counts = way_count;
+
+      // the line in S here, with the peer holding it too
+      p = phase(2);
+      peer_op(p, PeerRead, addr);
+      run();
+      bring_in(0, other);
+      bring_in(0, addr);
+
+      // the upgrade, and the tag error while it waits for its Comp
+      from = now();
+      p = phase(2);
+      upgrade = store(p, 1, addr | 16);
+      open_phases = phases.size();
+      while (ports.sent(ReqCleanUnique, line_of(addr), from) == 0 && now() < from + 400) wait_cycles(1);
+      if (ports.sent(ReqCleanUnique, line_of(addr), from) == 0) begin
+        test_error("the store sent no CleanUnique, so the line was not in S");
+        return;
+      end
+      flip_tag(addr, 9, way, good);
+      if (way < 0) return;
+      from = now();
+      p = phase(0);
+      void'(load(p, 2, other | 8));
+      run();
+      wait_cycles(4);
+      mkl1_tb_backdoor_pkg::settle();
+      if (mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr)) !== good)
+        test_error($sformatf("the tag of way %0d was not rewritten from the MSHR: entry %010h, expected %010h", way,
+                             mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr)), good));
+
+      // the upgrade completes and the store is seen without another read
+      p = phase(2);
+      void'(add(p, 1, OpFence, '0));
+      run();
+      p = phase(2);
+      check = load(p, 3, addr | 16);
+      run();
+      expect_result(check, upgrade.data, 1'b0, "load after the upgrade");
+      if (ports.reads_of(line_of(addr), from) != 0)
+        test_error($sformatf("line %011h was read again after the tag error under its upgrade", line_of(addr)));
+      if (settings.secded) begin
+        wait_cycles(8);
+        expect_counted(3, way, kinds, way_counts, "tag error under an upgrade");
+        expect_status_bit(2, "tag error under an upgrade");
+        expect_log(3, set_of(addr), way, 0, tag_line(good ^ (entry_t'(1) << 9), set_of(addr)), 1'b0,
+                   "tag error under an upgrade");
+        clear_status("tag error under an upgrade");
+        reg_write(ErrIrqEnableAddr, 32'h0);
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // WAY RETIREMENT
+  // ---------------------------------------------------------------------------
+  // Dirty and clean lines are placed in way 6 through the partition masks.
+  // Single-bit errors are planted in clean lines of the way and read while
+  // every thread runs loads and stores on other lines and the peer reads and
+  // writes them. The read that reaches the threshold retires the way: it
+  // leaves WAY_ENABLE, its dirty lines are written back, busy falls and the
+  // way retired bit and the interrupt are seen. Misses then never touch the
+  // way until it is enabled again.
+  class err_retire_test extends err_test;
+    int unsigned target = 6;
+    int unsigned threshold = 4;
+    paddr_t dirty_lines[$];
+    paddr_t error_words[$];
+    bit go;
+
+    virtual function void configure(mkl1_tb_config settings);
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    function void snapshot(ref entry_t tags[$]);
+      tags.delete();
+      for (int s = 0; s < sets; s++) tags.push_back(mkl1_tb_backdoor_pkg::tag_peek(target, s));
+    endfunction
+
+    function int unsigned tags_changed(entry_t earlier[$]);
+      int unsigned changed = 0;
+      for (int s = 0; s < sets; s++) if (mkl1_tb_backdoor_pkg::tag_peek(target, s) !== earlier[s]) changed++;
+      return changed;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      mkl1_phase p;
+      err_site sites[$];
+      paddr_t pool[$];
+      entry_t tags[$];
+      logic [31:0] status;
+      logic [31:0] info;
+      longint unsigned planted_at;
+      longint unsigned disabled_at = 0;
+      longint unsigned done_at = 0;
+      longint unsigned completes_before[MaxThreads];
+      if (!settings.secded || !settings.partition) begin
+        test_error("this test needs a build with SECDED and partitioning");
+        return;
+      end
+      if (!backdoor_ready()) return;
+
+      // threshold with a strobe on its low byte only, interrupt on retirement
+      begin
+        bit error;
+        apb.write_bytes(ErrRetireAddr, 32'h0000_1200 | threshold, 4'b0001, error);
+        expect_reg(ErrRetireAddr, threshold, "ERR_RETIRE_THRESHOLD after a low-byte write");
+      end
+      reg_write(ErrIrqEnableAddr, 32'h10);
+
+      // dirty lines in sets 16 to 39 and clean ones in 40 to 45, all in the way
+      all_masks(8'(1 << target));
+      p = phase(2);
+      for (int i = 0; i < 24; i++) begin
+        paddr_t line = fresh_line(16 + i);
+        dirty_lines.push_back(line);
+        void'(store(p, i % threads, line | paddr_t'(8 * (i % 8))));
+      end
+      for (int i = 0; i < threshold + 2; i++) begin
+        paddr_t word = fresh_line(40 + i) | paddr_t'(8 * (1 + i % 7));
+        error_words.push_back(word);
+        void'(load(p, i % threads, word));
+      end
+      fence_all(p);
+      run();
+      all_masks(8'hff);
+      foreach (error_words[i]) begin
+        err_site site = locate_word(error_words[i], initial_word(error_words[i]));
+        if (site == null) return;
+        if (site.way != target) test_error($sformatf("line of %012h sits in way %0d, not in way %0d", error_words[i], site.way, target));
+        sites.push_back(site);
+      end
+
+      // traffic on other lines of sets 0 to 7, with the errors read by thread 7
+      for (int l = 0; l < 16; l++) pool.push_back(fresh_line(l % 8) | paddr_t'(8 * (l % 8)));
+      p = phase(2);
+      for (int t = 0; t < threads; t++)
+      for (int i = 0; i < 300; i++) begin
+        if (t == threads - 1 && i % 12 == 6 && i / 12 < threshold) void'(load(p, t, error_words[i/12]));
+        else void'(random_access(p, t, pool, 2));
+      end
+      for (int i = 0; i < 80; i++) begin
+        paddr_t addr = i % 4 == 0 ? dirty_lines[i % dirty_lines.size()] | 8 : pool[i % pool.size()];
+        peer_op(p, i % 3 == 0 ? PeerWrite : PeerRead, addr, 40 * i, 8'hff);
+      end
+      for (int i = 0; i < threshold; i++) flip_word(sites[i], entry_t'(1) << (3 + 17 * i));
+      planted_at = now();
+      open_phases = phases.size();
+
+      // the retirement under traffic
+      while (disabled_at == 0 && now() < planted_at + 20000) begin
+        reg_read(WayEnableAddr, status);
+        if (!status[target]) begin
+          disabled_at = now();
+          foreach (completes_before[t]) completes_before[t] = ports.completes[t];
+        end
+      end
+      if (disabled_at == 0) begin
+        test_error($sformatf("way %0d never left WAY_ENABLE after %0d errors in it", target, threshold));
+        return;
+      end
+      do reg_read(WayStatusAddr, status); while (status[0] && now() < disabled_at + 20000);
+      done_at = now();
+      $display("test: way %0d left WAY_ENABLE at %0d and its retirement finished at %0d, %0d snoops answered meanwhile",
+               target, disabled_at, done_at, links.answers_between(disabled_at, done_at));
+      if (status[0] || status[1] || !status[8+target])
+        test_error($sformatf("WAY_STATUS reads %08h after the retirement", status));
+      for (int t = 0; t < threads; t++)
+      if (ports.completes[t] == completes_before[t] && current < phases.size())
+        test_error($sformatf("thread %0d completed nothing while way %0d was retired", t, target));
+      if (links.answers_between(disabled_at, done_at) == 0 && current < phases.size())
+        test_error("no snoop was answered while the way was retired, so the snoop service was not seen");
+      reg_read(ErrStatusAddr, status);
+      if (!status[4] || !status[0]) test_error($sformatf("ERR_STATUS reads %08h after the retirement", status));
+      mkl1_tb_backdoor_pkg::settle();
+      if (!irq()) test_error("irq_o low with the way retired bit enabled");
+      read_counts();
+      if (way_count[target] != threshold || kind_count[1] != threshold)
+        test_error($sformatf("after the retirement ERR_WAY_COUNT[%0d] reads %0d and ERR_COUNT[1] %0d, expected %0d",
+                             target, way_count[target], kind_count[1], threshold));
+      reg_read(ErrLogInfoAddr, info);
+      if (!info[0] || info[3:1] != 3'd1 || info[12:10] != 3'(target))
+        test_error($sformatf("ERR_LOG_INFO reads %08h after the retirement, expected the first corrected error in way %0d",
+                             info, target));
+      run();
+
+      // every dirty line left the way with its data
+      foreach (dirty_lines[i]) begin
+        line_addr_t line = line_of(dirty_lines[i]);
+        if (ports.sent(ReqWriteBack, line, planted_at) == 0 && links.answer_of(dirty_lines[i], planted_at) == null)
+          test_error($sformatf("dirty line %011h of the retired way was neither written back nor given to a snoop", line));
+      end
+
+      // Misses never allocate in the retired way, even where it is the only
+      // invalid way of a full set and the masks name it alone.
+      mkl1_tb_backdoor_pkg::settle();
+      snapshot(tags);
+      all_masks(8'(1 << target));
+      p = phase(2);
+      for (int t = 0; t < threads; t++) for (int i = 0; i < 12; i++) void'(load(p, t, fresh_line(48 + t)));
+      run();
+      mkl1_tb_backdoor_pkg::settle();
+      if (tags_changed(tags) != 0)
+        test_error($sformatf("%0d tags of the retired way %0d changed under misses", tags_changed(tags), target));
+
+      // until the way is enabled again
+      expect_way_change(target, 1'b0);
+      p = phase(2);
+      for (int t = 0; t < threads; t++) for (int i = 0; i < 2; i++) void'(load(p, t, fresh_line(48 + t)));
+      run();
+      all_masks(8'hff);
+      mkl1_tb_backdoor_pkg::settle();
+      if (tags_changed(tags) < threads)
+        test_error($sformatf("%0d sets allocated in way %0d after it was enabled again with the masks naming it alone, expected %0d",
+                             tags_changed(tags), target, threads));
+      reg_write(ErrStatusAddr, 32'h1f);
+      reg_write(ErrIrqEnableAddr, 32'h0);
+      reg_write(ErrRetireAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ERROR REGISTERS
+  // ---------------------------------------------------------------------------
+  // Partial writes with PSTRB, the log keeping its first error until
+  // ERR_STATUS is written, the next error logged after that, and the
+  // interrupt masked and cleared. In the minimal build every error register
+  // reads zero whatever is written.
+  class err_registers_test extends err_test;
+    task strobe_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
+      bit error;
+      longint unsigned start = now();
+      bus.write_bytes(addr, data, strobe, error);
+      if (error) test_error($sformatf("write of %08h to %03h with strobes %b answered with PSLVERR", data, addr, strobe));
+      check_wait_states(addr, start);
+    endtask
+
+    task error_at(int unsigned t, int unsigned set, int unsigned word, output err_site site);
+      paddr_t addr = fresh_line(set) | paddr_t'(8 * word);
+      mkl1_phase p;
+      bring_in(t, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      flip_word(site, entry_t'(1) << (5 + 9 * word));
+      p = phase(2);
+      void'(load(p, (t + 1) % threads, addr));
+      run();
+      wait_cycles(8);
+    endtask
+
+    task minimal_program();
+      logic [11:0] writable[3] = '{ErrIrqEnableAddr, ErrRetireAddr, ErrStatusAddr};
+      foreach (writable[i]) begin
+        strobe_write(writable[i], 32'hffff_ffff, 4'hf);
+        strobe_write(writable[i], 32'h0000_00ff, 4'h1);
+        expect_reg(writable[i], 32'h0, "an error register in the minimal build");
+      end
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error("irq_o high in the minimal build");
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      err_site first;
+      err_site second;
+      err_site third;
+      logic [31:0] status;
+
+      // byte strobes on plain read-write registers
+      strobe_write(MaintAddrLoAddr, 32'h1234_5640, 4'hf);
+      strobe_write(MaintAddrLoAddr, 32'hab00_00c0, 4'b1000);
+      expect_reg(MaintAddrLoAddr, 32'hab34_5640, "MAINT_ADDR_LO after a write of byte 3");
+      strobe_write(MaintAddrLoAddr, 32'h00cd_0000, 4'b0100);
+      expect_reg(MaintAddrLoAddr, 32'habcd_5640, "MAINT_ADDR_LO after a write of byte 2");
+      strobe_write(MaintAddrLoAddr, 32'hffff_ffff, 4'b0000);
+      expect_reg(MaintAddrLoAddr, 32'habcd_5640, "MAINT_ADDR_LO after a write with no strobe");
+      strobe_write(MaintAddrHiAddr, 32'h0000_beef, 4'b0011);
+      strobe_write(MaintAddrHiAddr, 32'h0000_12cd, 4'b0001);
+      expect_reg(MaintAddrHiAddr, 32'h0000_becd, "MAINT_ADDR_HI after a write of byte 0");
+      strobe_write(MaintAddrLoAddr, 32'h0, 4'hf);
+      strobe_write(MaintAddrHiAddr, 32'h0, 4'hf);
+      if (!settings.secded) begin
+        minimal_program();
+        return;
+      end
+      strobe_write(ErrRetireAddr, 32'h0000_a5c3, 4'b0010);
+      expect_reg(ErrRetireAddr, 32'h0000_a500, "ERR_RETIRE_THRESHOLD after a write of byte 1");
+      strobe_write(ErrRetireAddr, 32'hffff_00c3, 4'b1101);
+      expect_reg(ErrRetireAddr, 32'h0000_a5c3, "ERR_RETIRE_THRESHOLD after a write of bytes 0, 2 and 3");
+      strobe_write(ErrRetireAddr, 32'h0, 4'b0011);
+      expect_reg(ErrRetireAddr, 32'h0, "ERR_RETIRE_THRESHOLD cleared");
+      strobe_write(ErrIrqEnableAddr, 32'h1f, 4'b1110);
+      expect_reg(ErrIrqEnableAddr, 32'h0, "ERR_IRQ_ENABLE after a write that leaves out byte 0");
+
+      // first error: logged, status and interrupt
+      strobe_write(ErrIrqEnableAddr, 32'h01, 4'b0001);
+      expect_reg(ErrIrqEnableAddr, 32'h01, "ERR_IRQ_ENABLE after a write of byte 0");
+      error_at(0, 33, 3, first);
+      if (first == null) return;
+      expect_status_bit(0, "first error");
+      expect_log(1, first.set, first.way, 3, first.addr, 1'b1, "first error");
+
+      // a second error leaves the log alone
+      error_at(2, 34, 5, second);
+      if (second == null) return;
+      expect_log(1, first.set, first.way, 3, first.addr, 1'b1, "log after a second error");
+      read_counts();
+      if (kind_count[1] != 2) test_error($sformatf("ERR_COUNT[1] reads %0d after two corrected errors", kind_count[1]));
+
+      // mask and unmask the interrupt
+      strobe_write(ErrIrqEnableAddr, 32'h0, 4'b0001);
+      wait_cycles(2);
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error("irq_o high with its enable cleared");
+      strobe_write(ErrIrqEnableAddr, 32'h1, 4'hf);
+      wait_cycles(2);
+      mkl1_tb_backdoor_pkg::settle();
+      if (!irq()) test_error("irq_o low after its enable was set again");
+
+      // a write of ERR_STATUS without the strobe of byte 0 clears nothing
+      strobe_write(ErrStatusAddr, 32'hffff_ffff, 4'b1110);
+      reg_read(ErrStatusAddr, status);
+      if (!status[0]) test_error($sformatf("ERR_STATUS reads %08h after a write that left out byte 0", status));
+      expect_log(1, first.set, first.way, 3, first.addr, 1'b1, "log after a write of ERR_STATUS that left out byte 0");
+
+      // a one in another bit frees the log, and the next error is logged
+      strobe_write(ErrStatusAddr, 32'h0000_0002, 4'b0001);
+      reg_read(ErrStatusAddr, status);
+      if (!status[0]) test_error($sformatf("ERR_STATUS reads %08h after writing one to bit 1 only", status));
+      reg_read(ErrLogInfoAddr, status);
+      if (status[0]) test_error("ERR_LOG_INFO still valid after a write of ERR_STATUS with a one in byte 0");
+      error_at(4, 35, 6, third);
+      if (third == null) return;
+      expect_log(1, third.set, third.way, 6, third.addr, 1'b1, "log after it was freed");
+      clear_status("end");
+      strobe_write(ErrIrqEnableAddr, 32'h0, 4'hf);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RANDOM SINGLE-BIT ERRORS
+  // ---------------------------------------------------------------------------
+  // Random traffic of every kind from every thread, with peer traffic, while
+  // single-bit errors are planted in random words and ways of the busy sets.
+  // No read may show them: the reference checker sees every value, no
+  // request may get the error flag, and nothing is counted as uncorrectable.
+  class err_random_test extends err_test;
+    int unsigned chunks = 6;
+    int unsigned length = 40;
+
+    // The entry of a word of a way, from the layout the first located word showed
+    function void site_of(int unsigned set, int unsigned way, int unsigned word, err_site site);
+      int unsigned row = word >> 1;
+      site.group = word & 1;
+      site.index = layout_row_major ? row * sets + set : set * 4 + row;
+      site.bank = (row + way) % ways;
+      site.way = way;
+      site.set = set;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t pool[$];
+      err_site planted[$];
+      int unsigned plants = 0;
+      paddr_t probe = fresh_line(63) | 8;
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      bring_in(0, probe & ~paddr_t'(63));
+      if (locate_word(probe, initial_word(probe)) == null || !layout_known) return;
+      for (int l = 0; l < 20; l++) begin
+        paddr_t line = fresh_line(l % 5 * 3);
+        for (int w = 0; w < WordsPerLine; w += 2) pool.push_back(line | paddr_t'(8 * (w + l % 2)));
+      end
+      for (int c = 0; c < chunks; c++) begin
+        mkl1_phase p = phase(10);
+        for (int t = 0; t < threads; t++) for (int i = 0; i < length; i++) void'(random_access(p, t, pool, 1));
+        for (int i = 0; i < length / 4; i++) begin
+          paddr_t addr = pool[$urandom_range(pool.size() - 1, 0)];
+          peer_op(p, $urandom_range(1, 0) ? PeerRead : PeerWrite, addr, $urandom_range(length * 6, 0),
+                  $urandom_range(1, 0) ? 8'hff : 8'h0f);
+        end
+        open_phases = phases.size();
+        while (current < phases.size()) begin
+          err_site site = new();
+          bit busy = 1'b0;
+          wait_cycles($urandom_range(12, 4));
+          mkl1_tb_backdoor_pkg::settle();
+          site_of(($urandom_range(4, 0) * 3) % sets, $urandom_range(ways - 1, 0), $urandom_range(7, 0), site);
+          foreach (planted[i])
+          if (planted[i].group == site.group && planted[i].bank == site.bank && planted[i].index == site.index &&
+              stored(planted[i]) === planted[i].bad)
+            busy = 1'b1;
+          if (busy) continue;
+          flip_word(site, entry_t'(1) << $urandom_range(71, 0));
+          planted.push_back(site);
+          plants++;
+        end
+      end
+      wait_cycles(8);
+      read_counts();
+      $display("test: %0d single-bit errors planted, %0d reads corrected one", plants, kind_count[1]);
+      if (kind_count[2] != 0) test_error($sformatf("ERR_COUNT[2] reads %0d with only single-bit errors planted", kind_count[2]));
+      if (kind_count[1] == 0) test_error("no planted error was read, so nothing was checked");
+      reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+  endclass
+
+  function automatic mkl1_program make_err_test(string name);
+    case (name)
+      "err_correct_core": begin
+        err_correct_test t = new();
+        t.link_reads = 1'b0;
+        return t;
+      end
+      "err_correct_link": begin
+        err_correct_test t = new();
+        t.core_reads = 1'b0;
+        return t;
+      end
+      "err_scrub_race": begin err_scrub_race_test t = new(); return t; end
+      "err_uncorrectable_core": begin
+        err_uncorrectable_test t = new();
+        t.link_reads = 1'b0;
+        return t;
+      end
+      "err_uncorrectable_link": begin
+        err_uncorrectable_test t = new();
+        t.core_reads = 1'b0;
+        return t;
+      end
+      "err_tag_parity": begin err_tag_parity_test t = new(); return t; end
+      "err_tag_upgrade": begin err_tag_upgrade_test t = new(); return t; end
+      "err_retire": begin err_retire_test t = new(); return t; end
+      "err_registers": begin err_registers_test t = new(); return t; end
+      "err_random": begin err_random_test t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction
+
+  function automatic void add_err_test_names(ref string names[$]);
+    names = {names, "err_correct_core", "err_correct_link", "err_scrub_race", "err_uncorrectable_core",
+             "err_uncorrectable_link", "err_tag_parity", "err_tag_upgrade",
+             "err_retire", "err_registers", "err_random"};
+  endfunction
