@@ -1213,9 +1213,12 @@
   // single-bit errors are planted in random words and ways of the busy sets.
   // No read may show them: the reference checker sees every value, no
   // request may get the error flag, and nothing is counted as uncorrectable.
+  // With double_pct, that share of the errors are double-bit ones, and the
+  // checker takes the word that the way's tag names as poisoned.
   class err_random_test extends err_test;
     int unsigned chunks = 6;
     int unsigned length = 40;
+    int unsigned double_pct = 0;
 
     // The entry of a word of a way, from the layout the first located word showed
     function void site_of(int unsigned set, int unsigned way, int unsigned word, err_site site);
@@ -1231,6 +1234,7 @@
       paddr_t pool[$];
       err_site planted[$];
       int unsigned plants = 0;
+      int unsigned doubles = 0;
       paddr_t probe = fresh_line(63) | 8;
       if (!settings.secded) begin
         test_error("this test needs a build with SECDED");
@@ -1262,15 +1266,28 @@
               stored(planted[i]) === planted[i].bad)
             busy = 1'b1;
           if (busy) continue;
-          flip_word(site, entry_t'(1) << $urandom_range(71, 0));
+          if ($urandom_range(99, 0) < double_pct) begin
+            int unsigned first_bit = $urandom_range(71, 0);
+            int unsigned word = site.group + 2 * ((layout_row_major ? site.index / sets : site.index % 4));
+            paddr_t addr = paddr_t'(tag_line(mkl1_tb_backdoor_pkg::tag_peek(site.way, site.set), site.set)) |
+                paddr_t'(8 * word);
+            poison_in_checker(addr);
+            flip_word(site, (entry_t'(1) << first_bit) | (entry_t'(1) << ((first_bit + $urandom_range(70, 1)) % 72)));
+            doubles++;
+          end else begin
+            flip_word(site, entry_t'(1) << $urandom_range(71, 0));
+          end
           planted.push_back(site);
           plants++;
         end
       end
       wait_cycles(8);
       read_counts();
-      $display("test: %0d single-bit errors planted, %0d reads corrected one", plants, kind_count[1]);
-      if (kind_count[2] != 0) test_error($sformatf("ERR_COUNT[2] reads %0d with only single-bit errors planted", kind_count[2]));
+      $display("test: %0d errors planted, %0d of them double-bit; %0d reads corrected one and %0d found one uncorrectable",
+               plants, doubles, kind_count[1], kind_count[2]);
+      if (doubles == 0 && kind_count[2] != 0)
+        test_error($sformatf("ERR_COUNT[2] reads %0d with only single-bit errors planted", kind_count[2]));
+      if (doubles != 0 && kind_count[2] == 0) test_error("no double-bit error was read, so none was checked");
       if (kind_count[1] == 0) test_error("no planted error was read, so nothing was checked");
       reg_write(ErrStatusAddr, 32'h1f);
     endtask
@@ -1304,6 +1321,11 @@
       "err_retire": begin err_retire_test t = new(); return t; end
       "err_registers": begin err_registers_test t = new(); return t; end
       "err_random": begin err_random_test t = new(); return t; end
+      "err_random_double": begin
+        err_random_test t = new();
+        t.double_pct = 20;
+        return t;
+      end
       default: return null;
     endcase
   endfunction
@@ -1311,5 +1333,5 @@
   function automatic void add_err_test_names(ref string names[$]);
     names = {names, "err_correct_core", "err_correct_link", "err_scrub_race", "err_uncorrectable_core",
              "err_uncorrectable_link", "err_tag_parity", "err_tag_upgrade",
-             "err_retire", "err_registers", "err_random"};
+             "err_retire", "err_registers", "err_random", "err_random_double"};
   endfunction
