@@ -71,6 +71,35 @@
     virtual function void build();
     endfunction
 
+    // +err_watch=GROUP,BANK,ENTRY prints every change of one data entry, for
+    // reading a failing seed.
+    virtual task run_apb(mkl1_apb_access apb);
+      string text;
+      longint unsigned place[$];
+      if ($value$plusargs("err_watch=%s", text)) begin
+        mkl1_tb_pkg::parse_list(text, place);
+        // the watcher must not move the program's random numbers
+        if (place.size() == 3) begin
+          process self = process::self();
+          string state = self.get_randstate();
+          fork watch_entry(int'(place[0]), int'(place[1]), int'(place[2])); join_none
+          self.set_randstate(state);
+        end
+      end
+      super.run_apb(apb);
+    endtask
+
+    task watch_entry(int unsigned group, int unsigned bank, int unsigned index);
+      entry_t last = '0;
+      forever begin
+        entry_t entry;
+        mkl1_tb_backdoor_pkg::settle();
+        entry = mkl1_tb_backdoor_pkg::data_peek(group, bank, index);
+        if (entry !== last) $display("[cycle %0d] watch: group %0d bank %0d entry %0d holds %018h", now(), group, bank, index, entry);
+        last = entry;
+      end
+    endtask
+
     // ADDRESSES AND VALUES
     function paddr_t fresh_line(int unsigned set);
       return word_address(next_tag++, set % sets);
@@ -1207,6 +1236,134 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // POISONED WORDS READ FROM THE ARRAY
+  // ---------------------------------------------------------------------------
+  // Every word of every fill carries poison. Once the lines are in, loads
+  // of every word hit in the array, and a byte store merged into one word of
+  // each line must leave it poisoned. Every such load must complete with the
+  // error flag. The peer reads half of the lines first, so that those are
+  // shared here and their stores drain after an upgrade.
+  class err_poison_hit_test extends err_test;
+    int unsigned lines = 24;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.poison_pct = 100;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      mkl1_phase p;
+      paddr_t bases[$];
+      mkl1_core_op reads[$];
+      int unsigned clean = 0;
+      for (int l = 0; l < lines; l++) bases.push_back(fresh_line(l * 5));
+      p = phase(2);
+      for (int l = 0; l < lines; l += 2) peer_op(p, PeerRead, bases[l], 0);
+      run();
+      p = phase(2);
+      foreach (bases[l]) void'(load(p, l % threads, bases[l]));
+      run();
+
+      // hits on every word
+      p = phase(2);
+      foreach (bases[l]) for (int w = 0; w < WordsPerLine; w++) reads.push_back(load(p, (l + w) % threads, bases[l] | paddr_t'(8 * w)));
+      run();
+
+      // a byte merged into word 3, then read again
+      p = phase(2);
+      foreach (bases[l]) begin
+        void'(store_mask(p, l % threads, bases[l] | 24, 8'h04));
+        void'(add(p, l % threads, OpFence, '0));
+      end
+      run();
+      p = phase(2);
+      foreach (bases[l]) reads.push_back(load(p, (l + 3) % threads, bases[l] | 24));
+      run();
+      foreach (reads[i]) begin
+        if (reads[i].completed && reads[i].error) continue;
+        clean++;
+        if (clean <= 8)
+          test_error($sformatf("%s of a poisoned word completed without the error flag, data %016h", reads[i].image(),
+                               reads[i].result));
+      end
+      $display("test: %0d of %0d loads of poisoned words completed without the error flag", clean, reads.size());
+      if (settings.secded) reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // EVERY ERROR OF ONE AND TWO BITS
+  // ---------------------------------------------------------------------------
+  // Every double-bit error of the 72 bits of one stored word is planted in
+  // turn and read by a load, which must complete with the error flag. The
+  // entry is put back between reads. Then every single-bit error must read
+  // as the good value and be scrubbed. The counts must match exactly.
+  class err_code_sweep_test extends err_test;
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t addr = fresh_line(44) | 40;
+      err_site site;
+      entry_t good;
+      mkl1_phase p;
+      mkl1_core_op op;
+      int unsigned width;
+      int unsigned missed = 0;
+      int unsigned wrong = 0;
+      logic [31:0] kinds[8];
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      bring_in(0, addr & ~paddr_t'(63));
+      site = locate_word(addr, initial_word(addr));
+      if (site == null) return;
+      width = mkl1_tb_backdoor_pkg::data_banks[site.group*16+site.bank].width;
+      read_counts();
+      kinds = kind_count;
+      poison_in_checker(addr);
+
+      // double-bit errors
+      for (int unsigned first = 0; first < width; first++)
+      for (int unsigned second = first + 1; second < width; second++) begin
+        flip_word(site, (entry_t'(1) << first) | (entry_t'(1) << second));
+        good = site.good;
+        p = phase(0);
+        op = load(p, 1 + (first + second) % (threads - 1), addr);
+        run();
+        if (!op.completed || !op.error) begin
+          missed++;
+          if (missed <= 8)
+            test_error($sformatf("bits %0d and %0d of word %012h flipped, the load completed without the error flag, data %016h",
+                                 first, second, addr, op.result));
+        end
+        mkl1_tb_backdoor_pkg::settle();
+        mkl1_tb_backdoor_pkg::data_poke(site.group, site.bank, site.index, good);
+      end
+
+      // single-bit errors
+      for (int unsigned flipped = 0; flipped < width; flipped++) begin
+        flip_word(site, entry_t'(1) << flipped);
+        p = phase(0);
+        op = load(p, 1 + flipped % (threads - 1), addr);
+        run();
+        if (!op.completed || op.error || op.result !== initial_word(addr)) begin
+          wrong++;
+          if (wrong <= 8)
+            test_error($sformatf("bit %0d of word %012h flipped, the load completed with error flag %0d and data %016h",
+                                 flipped, addr, op.error, op.result));
+        end
+        expect_scrub(site, op.complete_cycle, $sformatf("bit %0d", flipped));
+      end
+      wait_cycles(8);
+      read_counts();
+      $display("test: %0d double-bit errors read without the error flag, %0d single-bit errors read wrong", missed,
+               wrong);
+      if (kind_count[2] != kinds[2] + width * (width - 1) / 2 || kind_count[1] != kinds[1] + width)
+        test_error($sformatf("ERR_COUNT[1] and [2] grew by %0d and %0d, expected %0d and %0d", kind_count[1] - kinds[1],
+                             kind_count[2] - kinds[2], width, width * (width - 1) / 2));
+      reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // RANDOM SINGLE-BIT ERRORS
   // ---------------------------------------------------------------------------
   // Random traffic of every kind from every thread, with peer traffic, while
@@ -1249,9 +1406,12 @@
       for (int c = 0; c < chunks; c++) begin
         mkl1_phase p = phase(10);
         for (int t = 0; t < threads; t++) for (int i = 0; i < length; i++) void'(random_access(p, t, pool, 1));
+        // The checker keeps no peer writes to a poisoned word, so with
+        // double-bit errors the peer only reads.
         for (int i = 0; i < length / 4; i++) begin
           paddr_t addr = pool[$urandom_range(pool.size() - 1, 0)];
-          peer_op(p, $urandom_range(1, 0) ? PeerRead : PeerWrite, addr, $urandom_range(length * 6, 0),
+          bit peer_write = $urandom_range(1, 0) && double_pct == 0;
+          peer_op(p, peer_write ? PeerWrite : PeerRead, addr, $urandom_range(length * 6, 0),
                   $urandom_range(1, 0) ? 8'hff : 8'h0f);
         end
         open_phases = phases.size();
@@ -1266,17 +1426,26 @@
               stored(planted[i]) === planted[i].bad)
             busy = 1'b1;
           if (busy) continue;
+
+          // A word that is already uncorrectable gets no further bits, which
+          // would take it past what the code can detect.
+          begin
+            int unsigned word = site.group + 2 * ((layout_row_major ? site.index / sets : site.index % 4));
+            site.addr = paddr_t'(tag_line(mkl1_tb_backdoor_pkg::tag_peek(site.way, site.set), site.set)) |
+                paddr_t'(8 * word);
+          end
+          if (ref_checker.words.exists(site.addr) && ref_checker.words[site.addr].poisoned) continue;
           if ($urandom_range(99, 0) < double_pct) begin
             int unsigned first_bit = $urandom_range(71, 0);
-            int unsigned word = site.group + 2 * ((layout_row_major ? site.index / sets : site.index % 4));
-            paddr_t addr = paddr_t'(tag_line(mkl1_tb_backdoor_pkg::tag_peek(site.way, site.set), site.set)) |
-                paddr_t'(8 * word);
-            poison_in_checker(addr);
+            poison_in_checker(site.addr);
             flip_word(site, (entry_t'(1) << first_bit) | (entry_t'(1) << ((first_bit + $urandom_range(70, 1)) % 72)));
             doubles++;
           end else begin
             flip_word(site, entry_t'(1) << $urandom_range(71, 0));
           end
+          if ($test$plusargs("err_trace"))
+            $display("[cycle %0d] test: planted %018h over %018h in group %0d bank %0d entry %0d (set %0d way %0d)", now(),
+                     site.bad, site.good, site.group, site.bank, site.index, site.set, site.way);
           planted.push_back(site);
           plants++;
         end
@@ -1320,6 +1489,8 @@
       "err_tag_upgrade": begin err_tag_upgrade_test t = new(); return t; end
       "err_retire": begin err_retire_test t = new(); return t; end
       "err_registers": begin err_registers_test t = new(); return t; end
+      "err_poison_hit": begin err_poison_hit_test t = new(); return t; end
+      "err_code_sweep": begin err_code_sweep_test t = new(); return t; end
       "err_random": begin err_random_test t = new(); return t; end
       "err_random_double": begin
         err_random_test t = new();
@@ -1333,5 +1504,5 @@
   function automatic void add_err_test_names(ref string names[$]);
     names = {names, "err_correct_core", "err_correct_link", "err_scrub_race", "err_uncorrectable_core",
              "err_uncorrectable_link", "err_tag_parity", "err_tag_upgrade",
-             "err_retire", "err_registers", "err_random", "err_random_double"};
+             "err_retire", "err_registers", "err_poison_hit", "err_code_sweep", "err_random", "err_random_double"};
   endfunction
