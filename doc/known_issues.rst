@@ -2,7 +2,8 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
+built, and what our checks leave open. Each line gives its reason. The tag
+parity error under an upgrade, listed below, loses a store. Nothing else
 here is known to corrupt data or hang the block in the tests we run.
 
 Targets missed
@@ -30,8 +31,10 @@ Not built or not run
 --------------------
 
 - A tag parity error on a line under an MSHR in SM_A drops the line instead
-  of rewriting its tag from the MSHR's address. The sweep and maintenance
-  half of that rule is built.
+  of rewriting its tag from the MSHR's address, and the store that asked for
+  the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
+  known issues). This is data corruption after a tag error. The sweep and
+  maintenance half of that rule is built.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -40,11 +43,16 @@ Not built or not run
 - ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
   of branches of the RTL over the top-level and unit tests, and misses the
   one cover point it has (every hold entry in use).
-- The scrub of a corrected word (DR-2) is not exercised: nothing at the ports
-  can flip a bit in the data array, so ``dr02_scrub_drain`` runs the load and
-  drain traffic only.
-- The register test has no partial write with ``PSTRB``, because the
-  testbench's APB driver always writes whole words.
+- Data errors found by a snoop data read or an eviction read are corrected
+  or poisoned on the link as specified but not reported: no count, status
+  bit, log entry or interrupt (``err_correct_link`` and
+  ``err_uncorrectable_link``, known issues). A corrected word of a line
+  that SnpShared leaves in the array is not scrubbed.
+- Tag parity errors are reported with the word and address of the lookup
+  that found them instead of zero and the stored tag, a dirty line's error
+  is reported as kind 3 instead of 4, and an error found by a snoop lookup
+  is not reported (``err_tag_parity``, known issue). The line itself is
+  handled as specified.
 - The counterexample cases of the protocol models (``dv/tests/cases/``) are
   not yet read by the top-level testbench, so none of them runs as a
   directed test.
@@ -52,9 +60,15 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- Eight of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 24,
-  30, 31 and 34 of the mutant table). None is waived or proved equivalent.
-  Row 24 is a scrub fault that the ports cannot reach.
+- Seven of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 30,
+  31 and 34 of the mutant table). None is waived or proved equivalent.
+- A retirement that meets a busy way change or the last enabled way, and a
+  word that the scrub finds with no room in its queue, are specified but not
+  tested.
+- The reference checker stops recording peer writes to a word once poison
+  has reached it, but keeps checking core reads of that word, so a run that
+  mixes poison and peer writes on one word fails falsely. The random
+  double-bit error test lets the peer read only for this reason.
 - The formal proofs of the small build are bounded at depths 17 to 28, except
   the two outcome properties, which are proved unbounded. At those depths no
   dirty eviction or second fill into a set is reached.

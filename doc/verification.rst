@@ -255,3 +255,104 @@ Not done
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
+
+Error path
+----------
+
+Bit errors are planted in the arrays by the testbench's backdoor
+(``dv/tb/mkl1_tb_backdoor.sv``). It reads and writes the behavioural array of
+the RAM wrapper in every data bank and tag RAM, after the falling clock edge,
+and changes no port or behaviour of the design. Simulation always runs the
+behavioural array, because the SRAM macros are used in synthesis only, so
+the backdoor needs no path into a macro model. A test finds a stored word by
+its value, which must occur exactly once in the banks of its word group, and
+takes its way from the bank (word i of a group for way v lives in bank
+(i + v) mod ways), which the tag of that way must confirm. A tag is found by
+its value among the ways of its set.
+
+A single-bit error changes nothing that the reference checker expects, so the
+checker is not told of it. A double-bit error is told to it as poison of the
+word, and a tag error on a dirty line as the loss of that line. The tests
+take their expected registers, link words and outcomes from Marikina-L1D
+interface, section Errors, and the backdoor. The scrub is seen in the array:
+the entry must return to its value from before the flip.
+
+The tests are in ``dv/tests/mkl1_err_tests.svh`` and run on the full build
+unless the name says minimal. Results are from ``make test-top-poppy`` and
+``make test-top-verilator`` with ``TEST_FILTER='^err_'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - planted and checked
+     - result
+   * - ``err_correct_core``
+     - single-bit errors (data and check bits) read by a load, an LR, an AMO
+       and an SC that merges over the word: corrected result, scrub within 64
+       cycles, counts, status, log, ``irq_o``
+     - passes in both simulators; kills mutant row 24
+   * - ``err_correct_link``
+     - single-bit errors read by SnpShared, SnpUnique and an eviction:
+       corrected word on the link, report, scrub after SnpShared
+     - known issue: link data is right, nothing is reported, no scrub
+   * - ``err_scrub_race``
+     - DR-2: a store of another thread leads or trails a corrected load by
+       -8 to +5 cycles over 28 rounds; the word must end with the store and a
+       good check code, and the run fails unless some round drains the store
+       between the corrected read and the scrub and some round scrubs first
+     - passes in both simulators; 4 of 28 rounds put the drain between the
+       read and the scrub (seed 1)
+   * - ``err_uncorrectable_core``
+     - double-bit errors read by a load, an LR, an AMO and an SC: error flag,
+       the word still uncorrectable on the next read, report and interrupt
+     - passes in both simulators
+   * - ``err_uncorrectable_link``
+     - double-bit errors read by SnpShared and by an eviction: poison on the
+       word alone, report and interrupt
+     - known issue: poison is right, nothing is reported
+   * - ``err_tag_parity``
+     - a tag bit and the parity bit of clean lines, a tag bit of a dirty
+       line, and a clean line found by a SnpUnique lookup: the line fetched
+       again or lost, snoop answers, report
+     - known issue: line handling is right; log word and address, the dirty
+       kind and the snoop lookup report are not
+   * - ``err_tag_parity_minimal``
+     - the same on the minimal build, where nothing may be reported
+     - passes in both simulators
+   * - ``err_tag_upgrade``, ``err_tag_upgrade_minimal``
+     - R2-3: a tag error on a line in SM_A; the tag rewritten from the MSHR,
+       no new read of the line, the store seen after FENCE
+     - known issue: the line is dropped and the store is lost
+   * - ``err_retire``
+     - threshold 4 written with a low-byte strobe, four corrected errors in
+       clean lines of way 6 while every thread runs and the peer snoops, 24
+       dirty lines in the way; the way leaves ``WAY_ENABLE``, dirty lines are
+       written back, busy falls, status, interrupt, counts; no tag of the way
+       changes under misses until it is enabled, then misses allocate in it
+     - passes in both simulators
+   * - ``err_registers``, ``err_registers_minimal``
+     - ``PSTRB`` on ``MAINT_ADDR``, ``ERR_RETIRE_THRESHOLD``,
+       ``ERR_IRQ_ENABLE`` and ``ERR_STATUS``; the log keeping its first
+       error, freed by a write of ``ERR_STATUS``, and the next error logged;
+       ``irq_o`` masked and unmasked; in the minimal build every error
+       register reads zero
+     - passes in both simulators
+   * - ``err_poison_hit``
+     - every word of every fill poisoned, half of the lines shared with the
+       peer; loads of every word from the array and after a byte store merged
+       into one word must all carry the error flag
+     - passes in both simulators
+   * - ``err_code_sweep``
+     - all 2,556 double-bit and 72 single-bit errors of one stored word, each
+       read by a load: error flag for every double, the good value and a
+       scrub for every single, exact counts
+     - passes in both simulators
+   * - ``err_random_1``, ``err_random_2``, ``err_random_double``
+     - random traffic of every kind with the peer, and single-bit errors
+       planted blind in the busy sets every 4 to 12 cycles; the last with a
+       fifth of them double-bit and the peer reading only. No bit is planted
+       in a word that is already uncorrectable, which would take it past
+       what the code detects
+     - passes in both simulators
