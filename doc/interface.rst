@@ -521,9 +521,10 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - ``ERR_LOG_INFO``
      - RO
      - first error: [0] valid, [3:1] kind, [9:4] set, [12:10] way,
-       [15:13] word, [23:16] syndrome. A write of ``ERR_STATUS`` that carries
-       a one in a byte whose strobe is high clears the valid bit and the next
-       error is logged; the other fields keep their values until then
+       [15:13] word, [23:16] syndrome. A write of ``ERR_STATUS`` that writes
+       a one to any of its bits [4:0], with the strobe of byte 0 high, clears
+       the valid bit and the next error is logged; the other fields keep their
+       values until then
    * - 0x10C, 0x110
      - ``ERR_LOG_ADDR_LO``, ``ERR_LOG_ADDR_HI``
      - RO
@@ -699,9 +700,10 @@ Way retirement
 
 When a reported error makes ``ERR_WAY_COUNT`` of way w equal to a nonzero
 ``ERR_RETIRE_THRESHOLD``, way w is retired. The block starts a disable of the
-way under the rules of a ``WAY_CMD`` disable, so a retirement that meets a
-busy way change, or that would disable the last enabled way, is refused and
-sets the refused bit of ``WAY_STATUS``. A retirement that starts behaves at
+way under the rules of a ``WAY_CMD`` disable. A retirement is refused, and
+sets the refused bit of ``WAY_STATUS``, when a way change or a maintenance
+operation is busy, when the way is already disabled, or when it would disable
+the last enabled way. A refused retirement is not tried again. A retirement that starts behaves at
 the ports as that disable does:
 
 - the way leaves ``WAY_ENABLE`` and allocation at once, and ``WAY_STATUS``
