@@ -118,7 +118,9 @@ pnr-eqcheck:
 	else echo "pnr-eqcheck: no proof of equivalence (exit $$status, $(PNR_EQ_DIR)/eqcheck.log)"; exit 1; fi
 
 # GATE-LEVEL SIMULATION
-# The synthesized netlist takes the place of mkl1_top under its own name.
+# The synthesized netlist takes the place of mkl1_top under its own name, and
+# the testbench backdoor, which reaches into the RTL's arrays, keeps only its
+# package.
 # One top-level test runs on it, and a testbench of its own checks that the
 # control outputs are known after a reset from an unknown start.
 PNR_GATES_DIR = $(PNR_DIR)/gates
@@ -131,8 +133,12 @@ pnr-gates:
 	@{ echo +incdir+rtl; echo $(filter %_pkg.sv,$(RTL_PACKAGES)); \
 	  for model in $(PNR_CELL_MODELS); do echo -v $$model; done; \
 	  echo dv/gates/mkl1_fakeram_models.sv; echo $(PNR_GATES_DIR)/$(TOP)_gates.v; } | tr ' ' '\n' >$(PNR_GATES_DIR)/netlist.f
+	@sed '/^endpackage/q' dv/tb/mkl1_tb_backdoor.sv >$(PNR_GATES_DIR)/mkl1_tb_backdoor_pkg.sv
 	@{ cat $(PNR_GATES_DIR)/netlist.f; echo dv/gates/mkl1_top_gates.sv; \
-	  grep -v -e '^-f rtl/' -e '^formal/' $(TB_LIST); } >$(PNR_GATES_DIR)/tb.f
+	  grep -v -e '^-f rtl/' -e '^formal/' $(TB_LIST) | \
+	  sed 's#^dv/tb/mkl1_tb_backdoor.sv$$#$(PNR_GATES_DIR)/mkl1_tb_backdoor_pkg.sv dv/gates/mkl1_tb_backdoor_gates.sv#'; \
+	} >$(PNR_GATES_DIR)/tb.f
+	@grep -q mkl1_tb_backdoor_gates $(PNR_GATES_DIR)/tb.f || { echo "pnr-gates: the backdoor is not in $(TB_LIST)"; exit 1; }
 	@status=0; \
 	echo "  run  $(PNR_GATES_TEST) on the netlist"; \
 	$(POPPY) sim --top $(TB_TOP) -f $(PNR_GATES_DIR)/tb.f -nospecify --seed $(PNR_GATES_SEED) \
