@@ -95,7 +95,8 @@ pnr-eqcheck:
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
 	@cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	@$(GATESYN) ref --top $(TOP) -D MKL1_SRAM_MACROS=1 -o $(PNR_EQ_DIR)/in/ref.v \
+	@macros=""; for lib in $(call pnr_flow_var,ADDITIONAL_LIBS); do macros+=" --lib $$lib"; done; \
+	$(GATESYN) ref --top $(TOP) -D MKL1_SRAM_MACROS=1 $$macros -o $(PNR_EQ_DIR)/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/in/ref.findings -f $(RTL_LIST) >$(PNR_EQ_DIR)/ref.log 2>&1 || \
 	  { tail -n 20 $(PNR_EQ_DIR)/ref.log; exit 1; }
 	@libs="$(call pnr_flow_var,WC_LIB_FILES)"; cd $(PNR_EQ_DIR) && { \
@@ -111,6 +112,7 @@ pnr-eqcheck:
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'eqcheck.json'"; \
+	  echo "threads: $(PNR_JOBS)"; \
 	  echo "budget_wall_s: 3600"; \
 	} >job.yaml && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; \
 	tail -n 5 eqcheck.log; \
