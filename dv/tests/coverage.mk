@@ -11,10 +11,12 @@ COV_WAIVERS := dv/tests/coverage_waivers.txt
 COV_KNOWN_MISSES := dv/tests/coverage_known_misses.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Parallel runs. A unit test builds before it runs, with two build jobs.
+# Parallel runs. A unit test builds before it runs, with two build jobs, so
+# its time limit covers the build too.
 COV_BUILD_JOBS ?= 2
 COV_JOBS ?= 2
 COV_UNIT_JOBS ?= 1
+COV_UNIT_TIMEOUT ?= 1800
 
 cov_binary = $(COV_DIR)/tb-$(1)/obj/sim
 
@@ -40,6 +42,7 @@ coverage: coverage-binaries
 	@SIM_CMD='$(COV_RUN_TOP)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR)/top TEST_JOBS=$(COV_JOBS) \
 	  bash $(TEST_RUNNER) $(COV_DIR)/top/list | tail -n 2 || true
 	@SIM_CMD='$(COV_RUN_UNIT)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit TEST_JOBS=$(COV_UNIT_JOBS) \
+	  TEST_TIMEOUT=$(COV_UNIT_TIMEOUT) \
 	  bash $(TEST_RUNNER) $(sort $(wildcard dv/unit/*/tests.list)) | tail -n 2 || true
 	@files=$$(find $(COV_DIR)/top $(COV_DIR)/unit -name coverage.dat); \
 	test -n "$$files" || { echo "coverage: no run wrote coverage data"; exit 1; }; \
