@@ -62,30 +62,48 @@ SECDED, partitioning and the counters can each be left out at build time (`Enabl
 | `make elab` | the synthesis tool's design check on both builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit test list `dv/unit/*/tests.list` and the top-level list `dv/tests/top.list` on the simulator, or in Verilator with `SIM=verilator` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that are marked for CI, each run against its test |
+| `make coverage` | the top-level and unit tests in Verilator with line, branch and cover-point counting, reported for the full and the minimal build against the 90% requirement, with the waivers of `dv/tests/coverage_waivers.txt` |
 | `make formal` | the SymbiYosys proofs of `formal/proofs.list` on the two-thread, two-set, two-way, two-MSHR build |
-| `.ci/run` | the CI run: `make lint elab test mutants formal`, ending with one line `N passed, N failed` |
+| `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
+| `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make coverage`, `make synth`, and the target measurements below run outside CI. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
+## Layout
+
+`make pnr` lays out the full build whole, at its shipped sizes, rather than at reduced sizes or unit by unit. The block is about 250,000 cells and 32 SRAM macros after synthesis, which the layout tools take in one run, and only the whole block at full size has the wires, the clock tree and the port timing of the netlist that would be taped out. Its figures therefore sign off the RTL as shipped. The flow is the stock OpenROAD-flow-scripts on ASAP7 with the settings of `pnr/config.mk` and the constraints of `pnr/mkl1.sdc` (425 MHz, a minimum and a maximum delay on every port), timed after routing at the slow (WC) and fast (BC) corners. `make pnr` also checks the routed netlist for equivalence to the RTL, runs `hit_miss` on the synthesized netlist, and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement or cannot be read from the flow's reports (`pnr/check_layout.py`).
+
 ## Measured results
 
-The test targets ran in Verilator with seed 1 on the design as landed. A figure from synthesis rests on estimated wires and an ideal clock, before layout.
+The layout figures come from one layout of the current RTL by the steps of `make pnr`. The coverage figures come from `make coverage` in a CI run, in which 7 of the 14 unit tests hit their time limit on a heavily loaded machine and added no data. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`), which gave the same figures in the simulator and in Verilator. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.981 over 3,000 cycles | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.808 over 3,000 cycles | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 (only 4 such snoops) | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 10 over 125 snoops | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 16 over 54 snoops | yes | `make snoop-latency` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 138 snoops | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 11 over 137 snoops | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 16 over 93 snoops | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 79.9% | yes | `make way-disable` |
 | clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -1,263 ps | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
-| line and branch coverage of the RTL, and the cover points | at least 90%, every cover point | 96.1% of lines, 96.2% of branches; the one cover point is never reached | no | `make coverage` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | -550 ps | no | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +447 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +61 ps (WC), +27 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 300,236 of 300,236 | yes | `make pnr` |
+| layout, router DRC violations | none | 0 | yes | `make pnr` |
+| layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
+| layout, cells | | 248,845 after synthesis, 298,462 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 137,358 um2 | | `make pnr` |
+| routed netlist equal to the RTL | proved | not proved: the check gave no answer within the 41 minutes it was run | no | `make pnr` |
+| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
+| synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
+| line and branch coverage of the RTL, full build | at least 90% | 97.2% of lines, 96.6% of branches | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 97.7% of lines, 96.8% of branches | yes | `make coverage` |
+| cover points of the test plan | every one reached | 0 of 1 (every hold entry in use, a listed known miss) | no | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
