@@ -79,7 +79,7 @@ package mkl1_ref_pkg;
     slot_mask_t pred[Slots];
     slot_mask_t succ[Slots];
     slot_mask_t used = '0;
-    write_record last[Observers][WordBytes];
+    write_record seen[Observers][WordBytes][$];  // what each observer's last read may have returned
     atomic_pair rmw[$];
     write_record retired[$];
     byte_mask_t wild = '0;  // bytes whose base value was lost in a reset
@@ -215,7 +215,11 @@ package mkl1_ref_pkg;
       hist.node[s] = null;
       w.slot = -1;
       for (int o = 0; o < Observers; o++)
-      for (int b = 0; b < WordBytes; b++) if (hist.last[o][b] == w) hist.last[o][b] = null;
+      for (int b = 0; b < WordBytes; b++) begin
+        write_record left[$];
+        foreach (hist.seen[o][b][i]) if (hist.seen[o][b][i] != w) left.push_back(hist.seen[o][b][i]);
+        hist.seen[o][b] = left;
+      end
       foreach (hist.rmw[i]) if (hist.rmw[i].prior != w && hist.rmw[i].later != w) keep.push_back(hist.rmw[i]);
       hist.rmw = keep;
       if (keep_retired) begin
@@ -368,79 +372,143 @@ package mkl1_ref_pkg;
     // ---------------------------------------------------------------------------
     write_record picked[WordBytes];
     write_record candidates[WordBytes][$];
-    bit settled[WordBytes];  // no choice left to narrow
+    bit sure[WordBytes];  // the byte came from one of its candidates
+    bit escape[WordBytes];  // a retired write or a reset base may have given the byte
     bit refused[WordBytes];  // already failed
+    bit base_read[WordBytes];  // no live write matches, the reset base is taken
     byte_mask_t keep_wild;
 
+    // Slots of the live writes that cover byte b
+    function slot_mask_t covering(word_history hist, int b);
+      slot_mask_t slots = '0;
+      for (int s = 0; s < Slots; s++) if (hist.used[s] && hist.node[s].mask[b]) slots[s] = 1'b1;
+      return slots;
+    endfunction
+
+    // A thread's own store may reach its load from the store buffer before it
+    // is visible, so such a byte is not tied to the point of the other bytes.
+    function bit forwarded(int unsigned observer, write_record w, longint unsigned start);
+      return observer < MaxThreads && w.source == observer && w.hi >= start;
+    endfunction
+
+    // Byte b from u and byte c from v at one point of the order: no write of
+    // b lies after u and at or before v, and no write of c after v and at or
+    // before u.
+    function bit one_point(word_history hist, int b, write_record u, int c, write_record v,
+                           slot_mask_t cover_b, slot_mask_t cover_c);
+      slot_mask_t upto_u = hist.pred[u.slot];
+      slot_mask_t upto_v = hist.pred[v.slot];
+      if (u == v) return 1'b1;
+      upto_u[u.slot] = 1'b1;
+      upto_v[v.slot] = 1'b1;
+      if ((hist.succ[u.slot] & upto_v & cover_b) != '0) return 1'b0;
+      if ((hist.succ[v.slot] & upto_u & cover_c) != '0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // The observer's last reads of byte b bound what it may read next: a
+    // write ordered before every write that the last read may have returned
+    // is older than what it saw.
+    function bit below_seen(word_history hist, int unsigned observer, int b, write_record w);
+      if (observer >= Observers || hist.seen[observer][b].size() == 0) return 1'b0;
+      foreach (hist.seen[observer][b][i]) begin
+        write_record u = hist.seen[observer][b][i];
+        if (u == w || !ordered(hist, w, u)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function string list_writes(write_record found[$]);
+      string text = "";
+      foreach (found[i]) text = {text, i == 0 ? "" : ", ", $sformatf("#%0d", found[i].id)};
+      return text;
+    endfunction
+
     // A read of bytes of the word by observer, taking effect in [start, finish].
-    // value holds the bytes in their lanes. picked[] names the write of each byte.
+    // value holds the bytes in their lanes. picked[] names the write of each
+    // byte where exactly one is left.
     function void observe(word_history hist, int unsigned observer, byte_mask_t bytes, word_t value,
                           longint unsigned start, longint unsigned finish, string origin);
+      slot_mask_t covers[WordBytes];
+      int unsigned matched[WordBytes];
       for (int b = 0; b < WordBytes; b++) picked[b] = null;
       muted = 1'b0;
       if (bytes == '0) return;
 
       // writes that may have produced each byte
       for (int b = 0; b < WordBytes; b++) begin
+        write_record found[$];
         candidates[b].delete();
         refused[b] = 1'b0;
+        sure[b] = 1'b0;
+        escape[b] = 1'b0;
+        base_read[b] = 1'b0;
+        covers[b] = covering(hist, b);
+        matched[b] = 0;
         if (!bytes[b]) continue;
         for (int s = 0; s < Slots; s++) begin
           write_record w;
           if (!hist.used[s]) continue;
           w = hist.node[s];
-          if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8]) candidates[b].push_back(w);
+          if (w.mask[b] && w.data[b*8+:8] == value[b*8+:8]) found.push_back(w);
         end
-        settled[b] = candidates[b].size() == 0;
-        if (candidates[b].size() < 2) continue;
-        begin
-          write_record fits[$];
-          write_record found[$] = candidates[b];
-          foreach (found[i]) if (could_read(hist, observer, b, found[i], start, finish)) fits.push_back(found[i]);
-          if (fits.size() > 0) begin
-            candidates[b] = fits;
-          end else if (!hist.wild[b] && !retired_match(hist, b, value, start)) begin
-            fail($sformatf("word %012h byte %0d: %s read %02h, which only writes that it may no longer see produced (word read %016h)",
+        matched[b] = found.size();
+        escape[b] = hist.wild[b] || retired_match(hist, b, value, start);
+        foreach (found[i]) if (could_read(hist, observer, b, found[i], start, finish)) candidates[b].push_back(found[i]);
+        if (candidates[b].size() > 0) continue;
+        if (found.size() == 0 && hist.wild[b]) begin
+          base_read[b] = 1'b1;
+        end else if (!escape[b]) begin
+          if (found.size() == 0)
+            fail($sformatf("word %012h byte %0d: %s read %02h, which no write that it may still see produced (word read %016h)",
                            hist.addr, b, origin, value[b*8+:8], value));
-            refused[b] = 1'b1;
-            settled[b] = 1'b1;
-          end else begin
-            settled[b] = 1'b1;
-          end
+          else
+            fail($sformatf("word %012h byte %0d: %s read %02h, which only writes that it may no longer see produced (%s, word read %016h)",
+                           hist.addr, b, origin, value[b*8+:8], list_writes(found), value));
+          refused[b] = 1'b1;
         end
       end
 
-      // One read takes every byte at one point of the order, so the write
-      // that gave a byte gave or preceded every other byte it covers. A
-      // write is dropped when another byte it covers shows a different
-      // value and every write that could have given that byte precedes it.
-      for (int round = 0; round < WordBytes; round++) begin
+      // One aligned read takes every byte at one point of the coherence
+      // order. A candidate of one byte stays only while every other byte has
+      // a candidate at a point consistent with it. A byte that a retired
+      // write or a reset base may have given narrows the others not at all.
+      for (int round = 0; round < 2 * WordBytes; round++) begin
         bit changed = 1'b0;
         for (int b = 0; b < WordBytes; b++) begin
           write_record keep[$];
-          write_record found[$];
-          if (!bytes[b] || settled[b] || candidates[b].size() < 2) continue;
-          found = candidates[b];
-          foreach (found[i]) begin
-            write_record w = found[i];
-            bit excluded = 1'b0;
-            for (int c = 0; c < WordBytes && !excluded; c++) begin
-              bit all_older = 1'b1;
-              if (c == b || !bytes[c] || !w.mask[c] || w.data[c*8+:8] == value[c*8+:8]) continue;
-              if (settled[c] || hist.wild[c] || retired_match(hist, c, value, start)) continue;
-              for (int j = 0; j < candidates[c].size(); j++) if (!ordered(hist, candidates[c][j], w)) all_older = 1'b0;
-              excluded = all_older;
+          if (!bytes[b] || candidates[b].size() == 0) continue;
+          foreach (candidates[b][i]) begin
+            write_record u = candidates[b][i];
+            bit fits = 1'b1;
+            for (int c = 0; c < WordBytes && fits; c++) begin
+              bit supported = 1'b0;
+              if (c == b || !bytes[c] || escape[c] || candidates[c].size() == 0) continue;
+              if (forwarded(observer, u, start)) continue;
+              foreach (candidates[c][j]) begin
+                write_record v = candidates[c][j];
+                if (forwarded(observer, v, start) || one_point(hist, b, u, c, v, covers[b], covers[c])) begin
+                  supported = 1'b1;
+                  break;
+                end
+              end
+              fits = supported;
             end
-            if (!excluded) keep.push_back(w);
+            if (fits) keep.push_back(u);
           end
-          if (keep.size() != found.size()) begin
-            candidates[b] = keep;
-            changed = 1'b1;
+          if (keep.size() == candidates[b].size()) continue;
+          changed = 1'b1;
+          if (keep.size() == 0 && !escape[b]) begin
+            fail($sformatf("word %012h byte %0d: %s read %016h, but no single point of the order gives this byte from any of %s together with the other bytes",
+                           hist.addr, b, origin, value, list_writes(candidates[b])));
+            refused[b] = 1'b1;
           end
+          candidates[b] = keep;
         end
         if (!changed) break;
       end
 
+      // what is left of each byte
       keep_wild = '0;
       for (int b = 0; b < WordBytes; b++) begin
         if (!bytes[b] || refused[b]) continue;
@@ -448,15 +516,29 @@ package mkl1_ref_pkg;
           // the base left by the reset may hold the same value, so the byte stays wild
           ambiguous_bytes++;
           keep_wild[b] = 1'b1;
-        end else if (candidates[b].size() == 1) begin
-          picked[b] = candidates[b][0];
-        end else if (candidates[b].size() > 1) begin
-          ambiguous_bytes++;
-        end else if (hist.wild[b]) begin
+        end else if (candidates[b].size() > 0) begin
+          // a single match keeps the older rule that a retired write does not compete with it
+          sure[b] = matched[b] == 1 || !retired_match(hist, b, value, start);
+          if (candidates[b].size() == 1 && sure[b]) picked[b] = candidates[b][0];
+          else ambiguous_bytes++;
+        end else if (base_read[b]) begin
           picked[b] = rebase(hist, b, value);
-        end else if (!retired_match(hist, b, value, start)) begin
-          fail($sformatf("word %012h byte %0d: %s read %02h, which no write that it may still see produced (word read %016h)",
-                         hist.addr, b, origin, value[b*8+:8], value));
+          sure[b] = 1'b1;
+        end
+      end
+
+      // one point for the bytes picked: a picked write that covers another
+      // byte precedes that byte's write, and every later write of a byte
+      // follows every picked write
+      for (int b = 0; b < WordBytes; b++) begin
+        if (picked[b] == null || picked[b].slot < 0 || forwarded(observer, picked[b], start)) continue;
+        for (int c = 0; c < WordBytes; c++) begin
+          write_record v = picked[c];
+          if (c == b || v == null || v == picked[b] || v.slot < 0 || forwarded(observer, v, start)) continue;
+          if (v.mask[b]) void'(add_order(hist, v, picked[b], {origin, " at one point of the order"}));
+          for (int s = 0; s < Slots; s++)
+          if (hist.used[s] && hist.node[s].mask[b] && hist.node[s] != v && ordered(hist, picked[b], hist.node[s]))
+            void'(add_order(hist, v, hist.node[s], {origin, " at one point of the order"}));
         end
       end
 
@@ -466,8 +548,8 @@ package mkl1_ref_pkg;
         bit own;
         if (w == null || w.slot < 0) continue;
         own = observer < MaxThreads && w.source == observer;
-        if (observer < Observers && hist.last[observer][b] != null)
-          void'(add_order(hist, hist.last[observer][b], w, {origin, " after an earlier access of the same observer"}));
+        if (observer < Observers && hist.seen[observer][b].size() == 1)
+          void'(add_order(hist, hist.seen[observer][b][0], w, {origin, " after an earlier access of the same observer"}));
         for (int s = 0; s < Slots; s++) begin
           write_record x;
           if (!hist.used[s]) continue;
@@ -476,7 +558,16 @@ package mkl1_ref_pkg;
           void'(add_order(hist, x, w, {origin, " after a write was visible"}));
         end
         if (!own) visible_by(hist, w, finish, origin);
-        if (observer < Observers && w.slot >= 0) hist.last[observer][b] = w;
+      end
+
+      // the observer's new lower bound: what this read may have returned
+      if (observer < Observers)
+      for (int b = 0; b < WordBytes; b++) begin
+        write_record bound[$];
+        if (!bytes[b] || refused[b] || !sure[b]) continue;
+        foreach (candidates[b][i]) if (candidates[b][i].slot >= 0) bound.push_back(candidates[b][i]);
+        if (picked[b] != null && picked[b].slot >= 0 && candidates[b].size() == 0) bound.push_back(picked[b]);
+        if (bound.size() > 0) hist.seen[observer][b] = bound;
       end
       apply_rmw(hist);
       hist.wild &= ~bytes | keep_wild;
@@ -492,9 +583,7 @@ package mkl1_ref_pkg;
 
     function bit could_read(word_history hist, int unsigned observer, int b, write_record w,
                             longint unsigned start, longint unsigned finish);
-      if (observer < Observers && hist.last[observer][b] != null &&
-          hist.last[observer][b] != w && ordered(hist, w, hist.last[observer][b]))
-        return 1'b0;
+      if (below_seen(hist, observer, b, w)) return 1'b0;
       if (w.lo > finish && !(observer < MaxThreads && w.source == observer)) return 1'b0;
       for (int s = 0; s < Slots; s++) begin
         write_record x;
@@ -537,13 +626,13 @@ package mkl1_ref_pkg;
       if (mask == '1) hist.poison_live = 1'b0;
       for (int b = 0; b < WordBytes; b++) begin
         if (!mask[b]) continue;
-        if (source < Observers && hist.last[source][b] != null)
-          void'(add_order(hist, hist.last[source][b], w, {origin, " after its source's earlier access"}));
+        if (source < Observers && hist.seen[source][b].size() == 1)
+          void'(add_order(hist, hist.seen[source][b][0], w, {origin, " after its source's earlier access"}));
         for (int s = 0; s < Slots; s++) begin
           if (!hist.used[s] || hist.node[s] == w || !hist.node[s].mask[b]) continue;
           if (hist.node[s].hi < lo) void'(add_order(hist, hist.node[s], w, {origin, " after an older visible write"}));
         end
-        if (source < Observers) hist.last[source][b] = w;
+        if (source < Observers) hist.seen[source][b] = '{w};
       end
       apply_rmw(hist);
       return w;
