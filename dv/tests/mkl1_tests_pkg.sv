@@ -2180,6 +2180,8 @@ package mkl1_tests_pkg;
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
+`include "mkl1_order_tests.sv"
+
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
@@ -2188,13 +2190,13 @@ package mkl1_tests_pkg;
         "forward": begin forward_test t = new(); return t; end
         "fence": begin fence_test t = new(); return t; end
         "misaligned": begin misaligned_test t = new(); return t; end
-        "merge": begin merge_test t = new(); return t; end
+        "merge": begin merge_count_test t = new(); return t; end
         "dirty_evict": begin dirty_evict_test t = new(); return t; end
         "snoop_states": begin snoop_states_test t = new(); return t; end
-        "snoop_fill_race": begin snoop_fill_race_test t = new(); return t; end
-        "evict_snoop_race": begin evict_snoop_race_test t = new(); return t; end
-        "lrsc": begin lrsc_test t = new(); return t; end
-        "lrsc_loop": begin lrsc_loop_test t = new(); return t; end
+        "snoop_fill_race": begin snoop_fill_race_count_test t = new(); return t; end
+        "evict_snoop_race": begin evict_snoop_race_count_test t = new(); return t; end
+        "lrsc": begin lrsc_count_test t = new(); return t; end
+        "lrsc_loop": begin lrsc_loop_count_test t = new(); return t; end
         "amo": begin amo_test t = new(); return t; end
         "prefetch": begin prefetch_test t = new(); return t; end
         "cbo": begin cbo_test t = new(); return t; end
@@ -2218,19 +2220,16 @@ package mkl1_tests_pkg;
           t.partition_thread = 0;
           return t;
         end
-        "way_disable_fill": begin
-          way_change_test t = new();
-          t.order = {0, 5, 7, 2};
-          return t;
-        end
+        "way_disable_fill": begin way_disable_fill_test t = new(); return t; end
+        "order_narrow": begin order_narrow_test t = new(); return t; end
         "lr_write_clears": begin lr_write_clears_test t = new(); return t; end
         "lr_removal_clears": begin
           lr_write_clears_test t = new();
           t.removal = 1'b1;
           return t;
         end
-        "merge_busy": begin merge_busy_test t = new(); return t; end
-        "hold_table": begin hold_table_test t = new(); return t; end
+        "merge_busy": begin merge_busy_count_test t = new(); return t; end
+        "hold_table": begin hold_table_count_test t = new(); return t; end
         "reg_reset": begin reg_reset_test t = new(); return t; end
         "reg_reset_mid": begin reg_reset_mid_test t = new(); return t; end
         "reg_counters": begin reg_counters_test t = new(); return t; end
@@ -2277,7 +2276,7 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "reg_reset", "reg_reset_mid", "reg_counters",
+      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
@@ -2292,8 +2291,10 @@ package mkl1_tests_pkg;
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();
+    corners = new();
     mkl1_test_registry::add_observer(reference);
     mkl1_test_registry::add_observer(ports);
+    mkl1_test_registry::add_observer(corners);
   endfunction
 
 endpackage
