@@ -117,3 +117,4 @@ targets:
 include dv/tests/targets.mk
 include dv/tests/coverage.mk
 include dv/mutants/mutants.mk
+include dv/ref/ref.mk

@@ -99,6 +99,7 @@ package mkl1_ref_pkg;
     longint unsigned now;
     int unsigned errors;
     bit muted;  // one message per observation
+    bit quiet;  // failures as notes, for the checker's own tests
     bit final_done;
 
     // statistics
@@ -143,7 +144,8 @@ package mkl1_ref_pkg;
       errors++;
       if (muted) return;
       muted = 1'b1;
-      if (errors <= ErrorsShown) $error("[cycle %0d] ref: %s", now, message);
+      if (quiet) $display("[cycle %0d] ref, refused: %s", now, message);
+      else if (errors <= ErrorsShown) $error("[cycle %0d] ref: %s", now, message);
       else if (errors == ErrorsShown + 1) $display("[cycle %0d] ref: further errors not shown", now);
     endfunction
 

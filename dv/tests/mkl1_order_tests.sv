@@ -332,7 +332,7 @@
       lines = 6;
       spread = 2;
       length = 200;
-      peer_pct = 30;
+      peer_pct = 100;
     endfunction
 
     function word_t narrow();
@@ -596,5 +596,35 @@
       peer_round = current;
       op = new(current % 2 ? PeerWrite : PeerRead, own(current % threads) | 8, unique_data());
       return op;
+    endfunction
+  endclass
+
+  // Bursts of stores from one thread to one word with changing byte masks
+  // and two-valued data, so a drain can start while younger stores to the
+  // same word arrive. Other threads and the peer read and write the word
+  // between and after the bursts, and the thread reads it back.
+  class order_same_word_test extends order_narrow_test;
+    virtual function void configure(mkl1_tb_config settings);
+    endfunction
+
+    virtual function void build();
+      byte_mask_t masks[6] = '{8'h0f, 8'hf0, 8'hff, 8'h3c, 8'hc3, 8'h81};
+      for (int round = 0; round < 24; round++) begin
+        paddr_t word = word_address(5200 + round % 2, 44, 0);
+        int unsigned writer = round % threads;
+        mkl1_phase p = phase(2);
+        mkl1_phase q = phase(0);
+        peer_op(p, round % 2 ? PeerRead : PeerWrite, word, 0, byte_mask_t'(8'h55 << round % 2));
+        for (int i = 0; i < 6; i++) begin
+          mkl1_core_op op = store_mask(p, writer, word, masks[(i + round) % 6]);
+          if (op != null) op.data = narrow();
+        end
+        void'(load(p, writer, word));
+        void'(add(p, writer, OpFence, '0));
+        void'(load(p, writer, word));
+        for (int t = 0; t < threads; t++) if (t != writer) void'(load(q, t, word));
+        peer_op(q, PeerRead, word, 4);
+      end
+      foreach (phases[i]) foreach (phases[i].peer[j]) if (phases[i].peer[j].kind == PeerWrite) phases[i].peer[j].data = narrow();
     endfunction
   endclass

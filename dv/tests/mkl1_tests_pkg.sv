@@ -2222,6 +2222,7 @@ package mkl1_tests_pkg;
         end
         "way_disable_fill": begin way_disable_fill_test t = new(); return t; end
         "order_narrow": begin order_narrow_test t = new(); return t; end
+        "order_same_word": begin order_same_word_test t = new(); return t; end
         "lr_write_clears": begin lr_write_clears_test t = new(); return t; end
         "lr_removal_clears": begin
           lr_write_clears_test t = new();
@@ -2276,7 +2277,7 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "reg_reset", "reg_reset_mid", "reg_counters",
+      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "order_same_word", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Runs the checker's hand-made traces and the deliberate test bugs of
+# dv/ref/checker_bugs.tsv twice: with the reference checker as it was before
+# the order rules (CHECKER_BASE, a commit) and with the present one. Prints
+# one line per trace and per bug, with the checker's own error count.
+set -uo pipefail
+
+table=${CHECKER_BUG_TABLE:-dv/ref/checker_bugs.tsv}
+base=${CHECKER_BASE:-941b8ce}
+work=$(realpath -m "${CHECKER_BUG_DIR:-build/checker-bugs}")
+mkdir -p "$work/old" "$work/new"
+
+# the old checker, taken from the repository's history
+if ! git show "$base:dv/ref/mkl1_ref_pkg.sv" >"$work/old/mkl1_ref_pkg.sv"; then
+  echo "checker_bugs: no reference checker at $base" >&2
+  exit 1
+fi
+cp dv/ref/mkl1_ref_pkg.sv "$work/new/mkl1_ref_pkg.sv"
+
+# a testbench file list naming each checker
+for which in old new; do
+  sed "s#^dv/ref/mkl1_ref_pkg.sv#$work/$which/mkl1_ref_pkg.sv#" dv/tests/tests.f >"$work/$which/tests.f"
+  sed "s#^-f dv/tests/tests.f#-f $work/$which/tests.f#" dv/tb/mkl1_tb.f >"$work/$which/tb.f"
+done
+
+# hand-made traces, judged by the checker's error count alone
+status=0
+for which in old new; do
+  sed "s#^dv/ref/mkl1_ref_pkg.sv#$work/$which/mkl1_ref_pkg.sv#" dv/unit/ref/ref.f >"$work/$which/ref.f"
+  poppy_cmd=${SIM_CMD%% *}
+  $poppy_cmd sim --top tb_ref_checker -f "$work/$which/ref.f" --seed 1 -DMKL1_REF_LOUD >"$work/$which/traces.log" 2>&1
+  grep -q "^case " "$work/$which/traces.log" || { echo "checker_bugs: the traces did not run with the $which checker" >&2; status=1; }
+done
+echo "== hand-made traces, checker errors: old | new"
+paste -d'|' <(sed -n 's/^case \([a-z_]*\): \([0-9]*\) checker errors, \(.*\) expected/\1 (\3 expected): \2 /p' "$work/old/traces.log") \
+  <(sed -n 's/^case [a-z_]*: \([0-9]*\) checker errors.*/ \1/p' "$work/new/traces.log")
+
+for which in old new; do
+  echo "== $which checker"
+  MUTANT_TABLE=$table MUTANT_SELECT=all MUTANT_DIR=$work/$which/runs TB_LIST=$work/$which/tb.f \
+    bash dv/mutants/run_mutants.sh | tee "$work/$which/summary.log"
+  grep -q "baseline .*: passed" "$work/$which/summary.log" || status=1
+done
+
+# one line per bug: old result, new result
+echo "== deliberate test bugs, old checker against new"
+awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1, $2, $8 }' "$table" | while read -r id file test; do
+  line=""
+  for which in old new; do
+    result=$(sed -n "s/^mutant $id (.*): \(killed\|SURVIVED\|no kill\)\(.*\)/\1\2/p" "$work/$which/summary.log" | head -n 1)
+    log=$work/$which/runs/m$id/run/log
+    errors=$(sed -n 's/^ref: \([0-9]*\) errors$/\1/p' "$log" 2>/dev/null | tail -n 1)
+    same=$(cmp -s <(grep '^summary' "$log" 2>/dev/null) <(grep '^summary' "$work/$which/runs/baseline/$test/log" 2>/dev/null) && echo ", run as without it")
+    line+=" | $which: ${result:-not run}, checker errors ${errors:-none printed}$same"
+  done
+  echo "bug $id $file $test$line"
+done
+exit $status
