@@ -25,10 +25,19 @@ done
 
 # hand-made traces, judged by the checker's error count alone
 status=0
+template=${TRACE_CMD:-${SIM_CMD:-}}
+[[ -n $template ]] || { echo "checker_bugs: no simulator command given (TRACE_CMD or SIM_CMD)" >&2; exit 1; }
 for which in old new; do
-  sed "s#^dv/ref/mkl1_ref_pkg.sv#$work/$which/mkl1_ref_pkg.sv#" dv/unit/ref/ref.f >"$work/$which/ref.f"
-  poppy_cmd=${SIM_CMD%% *}
-  $poppy_cmd sim --top tb_ref_checker -f "$work/$which/ref.f" --seed 1 -DMKL1_REF_LOUD >"$work/$which/traces.log" 2>&1
+  { echo "+define+MKL1_REF_LOUD"; sed "s#^dv/ref/mkl1_ref_pkg.sv#$work/$which/mkl1_ref_pkg.sv#" dv/unit/ref/ref.f; } >"$work/$which/ref.f"
+  command=$template
+  command=${command//\{top\}/tb_ref_checker}
+  command=${command//\{flist\}/$work/$which/ref.f}
+  command=${command//\{seed\}/1}
+  command=${command//\{params\}/}
+  command=${command//\{plusargs\}/}
+  command=${command//\{dir\}/$work/$which/traces}
+  mkdir -p "$work/$which/traces"
+  bash -c "$command" >"$work/$which/traces.log" 2>&1 </dev/null
   grep -q "^case " "$work/$which/traces.log" || { echo "checker_bugs: the traces did not run with the $which checker" >&2; status=1; }
 done
 echo "== hand-made traces, checker errors: old | new"
