@@ -70,9 +70,14 @@ Checks that leave gaps
   in its S0 slot.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
-- The reference checker counts a byte as ambiguous when several writes could
-  have produced it, and checks nothing more for it. A read that takes its
-  bytes from two writes in an order that contradicts the write order is not
-  caught.
+- The reference checker keeps every candidate write of a byte and ties the
+  bytes of one read to one point of the coherence order, but a byte left
+  with several candidates still orders no writes, and bytes that the
+  reader's own store buffer may have given are exempt from the one point
+  rule. None of the twelve faults planted in copies of the design for
+  ``make checker-bugs`` separates the checker from its earlier form: each
+  either never acts in its test or is stopped by a design assertion or the
+  watchdog. Only the hand-made traces show the new rules refusing reads.
 - When all eight hold entries are in use, a new fill or LR hold is dropped.
-  No test fills the hold table, so its cover point is never reached.
+  ``hold_table`` fills the table from eight LR holds, as the ports show it,
+  and sees no fill or LR go without its hold there.

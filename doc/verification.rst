@@ -255,3 +255,276 @@ Not done
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
+
+Reference checker
+-----------------
+
+The checker in ``dv/ref`` keeps, for every word that the tests touch, the
+writes that may still be read, a partial coherence order between them and a
+window of cycles in which each became visible. Every load, LR and AMO result,
+every peer read, every CompData beat and every word of write-back or snoop
+data is a read that must be explained by these writes. We check each read by
+these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - what it refuses
+   * - candidates
+     - a byte whose value no write that the reader may still see produced
+   * - visibility
+     - a write older than one that was visible before the read started, or
+       one that became visible only after the read ended (the reader's own
+       stores excepted)
+   * - one point
+     - an aligned read whose bytes cannot all come from one point of the
+       coherence order, so a single-copy atomic read never mixes a newer
+       write on one byte with an older one on another (bytes that the
+       reader's own store buffer may have given are exempt)
+   * - lower bound
+     - a read by a thread or the peer of a write that is older than every
+       write its last read of that byte may have returned, so once a value
+       has been seen an older one never is
+   * - atomicity
+     - a write of another source between an AMO's or SC's read and its write
+
+A byte matched by several writes keeps all of them as candidates. The one
+point rule narrows the candidates of every byte against those of the other
+bytes, and the lower bound is the set that remains. A byte is picked, and
+orders the writes, only when one candidate is left. The end-of-test line of
+every run prints how many bytes stayed ambiguous. Before these rules such a
+byte was not checked further. The counts below come from single runs in the
+simulator, with the checker before the order rules (commit 941b8ce) and with
+the present one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ambiguous bytes before
+     - ambiguous bytes now
+   * - ``order_narrow``
+     - 6,079
+     - 6,040
+   * - ``order_narrow_conflict``
+     - 32,116
+     - 17,135
+   * - ``order_same_word``
+     - 266
+     - 97
+   * - ``random_long``
+     - 346
+     - 148
+   * - ``amo``
+     - 246
+     - 228
+   * - ``random_mix_1``
+     - 44
+     - 37
+
+The ``order_narrow`` and ``order_same_word`` tests write only the bytes 5A
+and A5, so nearly every byte matches many writes and only the order rules
+tie a read to its write.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``make checker-bugs`` runs two sets of checks, each once with the checker
+before the order rules and once with the present one. It is outside CI.
+
+The first set is hand-made traces fed straight into the checker
+(``dv/unit/ref``, also the unit test ``ref_checker``). The numbers are the
+checker's own error counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - trace
+     - expected
+     - errors before
+     - errors now
+   * - thread 1 stores A, B, A, B, thread 0 reads B, A, B, A
+     - refused
+     - 0
+     - 8
+   * - the same stores, thread 0 reads A, B, A, B
+     - taken
+     - 0
+     - 0
+   * - stores A, B, A, a read of B on the low half and A on the high half
+     - refused
+     - 0
+     - 4
+   * - the same stores, whole reads of B and then A
+     - taken
+     - 0
+     - 0
+   * - A, then B on the low half, a read of B low and A high
+     - taken
+     - 0
+     - 0
+   * - B, A, then B on the low half, a read of A low and B high
+     - refused
+     - 0
+     - 4
+   * - a thread's own buffered byte next to another thread's visible store
+     - taken
+     - 0
+     - 0
+
+The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
+planted in a copy of ``rtl/`` by the mutant runner and run against one test.
+These are deliberate test bugs on a copy, never in the design. "Same run"
+means the run took exactly the cycles and counts of the unchanged design, so
+the fault never acted in that test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - test
+     - checker before
+     - checker now
+   * - 1
+     - store buffer drains any ready entry, not the oldest
+     - ``order_narrow``
+     - fails on a store buffer assertion, 0 checker errors
+     - the same
+   * - 2
+     - store buffer drains the youngest ready entry first
+     - ``order_same_word``
+     - passes, same run
+     - passes, same run
+   * - 3
+     - the same fault
+     - ``order_narrow_conflict``
+     - watchdog
+     - watchdog
+   * - 4
+     - same-thread forwarding takes the oldest entry's byte
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 5
+     - a store coalesces into the oldest entry of its word
+     - ``order_same_word``
+     - passes, same run
+     - passes, same run
+   * - 6
+     - every snoop data pass reads a write-back buffer
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 7
+     - no replay when a line is removed under a pending access
+     - ``order_narrow_conflict``
+     - passes, same run
+     - passes, same run
+   * - 8
+     - an owned-mark clear names way 7
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 9
+     - the fill capture register keeps word 0
+     - ``order_narrow_conflict``
+     - passes, 0 checker errors
+     - the same
+   * - 10
+     - the MSHR request mask is never registered
+     - ``order_narrow_conflict``
+     - passes, 0 checker errors
+     - the same
+   * - 11
+     - a line-state write of I leaves S
+     - ``order_narrow_conflict``
+     - fails on a line-state assertion and 46,825 checker errors
+     - fails, 47,646 checker errors
+   * - 12
+     - another line-state write of I leaves S
+     - ``random_peer_1``
+     - passes, same run
+     - passes, same run
+
+The traces show that the new rules refuse what the old checker took. None of
+the faults tried on the design separates the two checkers: where a fault acts
+in its test, a design assertion or the watchdog stops the run, or both
+checkers find its data wrong, and most of them never act in these tests.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a test that counts, from the core
+and link transfers alone, how often its case happened, and fails below a
+stated count. The counts are printed at the end of the run as ``corner:``
+lines. The figures below are from ``make test-top-poppy`` at seed 1 unless
+the list gives another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is counted
+     - required
+     - counted
+   * - ``snoop_fill_race``
+     - a SnpUnique to a line that arrives after the line's CompData and
+       before a load parked on the line and woken by that fill has completed
+     - 4
+     - 17 (5 with ``+l2_latency=12``)
+   * - ``merge``
+     - a load parked on a line and a later store of another thread to it,
+       both before the fill, with one read request; and the store's
+       ownership shown as that read being ReadUnique or as a CleanUnique
+       after the fill
+     - 6 and 6
+     - 12 and 12 (the same on the minimal build)
+   * - ``merge_busy``
+     - the same, with four MSHRs busy at once
+     - 16 and 16
+     - 32 and 32
+   * - ``way_disable_fill``
+     - a way disable written while a read of a thread that may allocate only
+       in that way is out with no data back
+     - 4 (every round)
+     - 4
+   * - ``lrsc``
+     - an LR, a request of another thread, a SnpUnique answered, and the SC
+       failing; and the same with only SnpShared and the SC succeeding
+     - 4 and 4
+     - 4 and 4
+   * - ``lrsc_loop``
+     - the same, in the LR/SC loops of eight threads
+     - 2 and 2
+     - 28 and 7
+   * - ``evict_snoop_race``
+     - a snoop to the dirty victim of thread 0, which may allocate only in
+       way 0, after the evicting load is taken: before the victim's read
+       shows (no WriteBack follows, and the snoop came no later than the
+       evicting read request), in a write-back buffer before WriteBack, and
+       between WriteBack and WbAck
+     - 2, 2 and 2
+     - 2, 14 and 4
+   * - ``hold_table``
+     - a snoop to a held line that arrives while every thread holds an LR
+       line taken less than 16 cycles before and not yet followed by its SC
+     - 4
+     - 8
+
+The home sends no snoop between CompData and CompAck, so the snoop that
+``snoop_fill_race`` counts comes after the CompAck, while the woken loads
+are still in flight and the line is held. The eviction windows are told
+apart by what the links show: the eviction read itself is not visible.
+
+The merge tests have the peer read every line first, so the home grants the
+load's fill in S and the store's upgrade shows on the links. With an E grant
+the store upgrades silently. The ``lrsc_loop`` test sends a peer read in the
+cycle after an LR completes once an SC has succeeded since its last read.
+
+``hold_table`` also checks that every snoop to a held line starts its answer
+(SnpResp without data, or the first data beat) within 24 cycles of its
+arrival, and that every parked load completes within 64 cycles of its fill.
+In the run above the worst were 12 and 11 cycles. Eight LR holds on eight
+lines fill the table; the peer's access is sent once every thread holds one.

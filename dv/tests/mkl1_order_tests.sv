@@ -61,6 +61,10 @@
     longint unsigned full_snoops;
     longint unsigned worst_progress;
     longint unsigned last_sample;
+    int unsigned fill_waiters[line_addr_t];  // parked requests that a fill woke and that have not completed
+    longint unsigned fill_full_cycles;
+    int unsigned most_fill_holds;
+    bit progress_on = 1'b1;  // cleared while a test holds the core back
 
     function void require(string name, int unsigned at_least);
       needed[name] = at_least;
@@ -95,6 +99,14 @@
       return live;
     endfunction
 
+    // Fill holds that the ports show as live: the fill came less than 16
+    // cycles ago and a request that it woke has not completed yet.
+    function int unsigned live_fill_holds(longint unsigned cycle);
+      int unsigned live = 0;
+      foreach (fill_waiters[line]) if (fill_waiters[line] > 0 && cycle < fill_cycle[line] + 16) live++;
+      return live;
+    endfunction
+
     function bit line_held(line_addr_t line, longint unsigned cycle);
       for (int t = 0; t < MaxThreads; t++)
       if (lr_open[t] && lr_line[t] == line && cycle < lr_done[t] + 16 && sc_accept[t] <= lr_done[t]) return 1'b1;
@@ -125,7 +137,7 @@
         last_sample = cycle;
         sample_holds(cycle);
       end
-      if (outcome == OutPark && op.op inside {OpLoad, OpLr, OpAmo}) begin
+      if (outcome == OutPark && op.op inside {OpLoad, OpLr, OpAmo, OpSc}) begin
         if (!park_cycle.exists(op.id)) begin
           park_cycle[op.id] = cycle;
           park_accept[op.id] = op.accept_cycle;
@@ -140,13 +152,14 @@
       if (park_cycle.exists(op.id)) begin
         if (fill_cycle.exists(line) && fill_cycle[line] > park_cycle[op.id]) begin
           longint unsigned fill = fill_cycle[line];
+          if (fill_waiters.exists(line) && fill_waiters[line] > 0) fill_waiters[line]--;
           if (unique_snoop_cycle.exists(line) && unique_snoop_cycle[line] > fill &&
               unique_snoop_cycle[line] < cycle &&
               (!counted_snoop.exists(line) || counted_snoop[line] != unique_snoop_cycle[line])) begin
             counted_snoop[line] = unique_snoop_cycle[line];
             bump("snoop_between_fill_and_completion");
           end
-          if (watch_holds) begin
+          if (watch_holds && progress_on) begin
             if (cycle - fill > worst_progress) worst_progress = cycle - fill;
             if (cycle - fill > progress_bound)
               error($sformatf("%s completed %0d cycles after the fill of its line, bound %0d", op.image(),
@@ -196,6 +209,7 @@
         end
         LinkL2Dat: if (msg.l2_dat.beat) fill_done(line, msg.cycle);
         LinkL2Rsp: begin
+          if (msg.l2_rsp.op == RspComp) upgrade_done(line, msg.cycle);
           if (msg.l2_rsp.op == RspWbAck)
             foreach (victims[i]) if (victims[i] == line && evict_wb[i] != 0 && evict_ack[i] == 0) evict_ack[i] = msg.cycle;
         end
@@ -211,6 +225,7 @@
               full_snoops++;
               bump("snoop_while_hold_table_full");
             end
+            if (live_fill_holds(msg.cycle) >= MaxThreads) bump("snoop_while_eight_fill_holds");
           end
         end
         LinkL1Rsp: begin
@@ -240,6 +255,15 @@
       int unsigned load_thread = MaxThreads;
       bit merged = 1'b0;
       fill_cycle[line] = cycle;
+      fill_waiters[line] = 0;
+      foreach (park_line[id]) if (park_line[id] == line && park_cycle[id] <= cycle) fill_waiters[line]++;
+      if (watch_holds) begin
+        if (live_fill_holds(cycle) > most_fill_holds) most_fill_holds = live_fill_holds(cycle);
+        if (cycle != last_sample) begin
+          last_sample = cycle;
+          sample_holds(cycle);
+        end
+      end
       if (!read_cycle.exists(line)) return;
       foreach (park_line[id]) begin
         if (park_line[id] != line || park_cycle[id] > cycle) continue;
@@ -259,6 +283,19 @@
       else upgrade_owed[line] = 1'b1;
     endfunction
 
+    // A Comp grants an upgrade, which holds the line like a fill.
+    function void upgrade_done(line_addr_t line, longint unsigned cycle);
+      fill_cycle[line] = cycle;
+      fill_waiters[line] = 0;
+      foreach (park_line[id]) if (park_line[id] == line && park_cycle[id] <= cycle) fill_waiters[line]++;
+      if (!watch_holds) return;
+      if (live_fill_holds(cycle) > most_fill_holds) most_fill_holds = live_fill_holds(cycle);
+      if (cycle != last_sample) begin
+        last_sample = cycle;
+        sample_holds(cycle);
+      end
+    endfunction
+
     function void snoop_answered(line_addr_t line, longint unsigned cycle);
       longint unsigned took = cycle - snoop_arrival[line];
       snoop_open[line] = 1'b0;
@@ -273,6 +310,10 @@
     // in the cycles that present an outcome.
     function void sample_holds(longint unsigned cycle);
       if (live_lr_holds(cycle) >= MaxThreads) full_cycles++;
+      if (live_fill_holds(cycle) >= MaxThreads) begin
+        if (fill_full_cycles == 0) bump("eight_fill_holds");
+        fill_full_cycles++;
+      end
     endfunction
 
     // Each watched eviction is placed in the window that its snoop hit.
@@ -303,8 +344,9 @@
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
       classify_evictions();
       if (watch_holds)
-        $display("corner: %0d snoops to held lines, worst answer %0d cycles (bound %0d); %0d cycles and %0d snoops with every thread holding an LR line; worst parked-load completion %0d cycles after its fill (bound %0d)",
-                 held_snoops, worst_held_snoop, held_bound, full_cycles, full_snoops, worst_progress, progress_bound);
+        $display("corner: %0d snoops to held lines, worst answer %0d cycles (bound %0d); %0d cycles and %0d snoops with every thread holding an LR line; %0d cycles with eight fill holds, at most %0d at once; worst parked-load completion %0d cycles after its fill (bound %0d)",
+                 held_snoops, worst_held_snoop, held_bound, full_cycles, full_snoops, fill_full_cycles, most_fill_holds, worst_progress,
+                 progress_bound);
       foreach (counts[name]) begin
         if (needed.exists(name)) begin
           $display("corner: %s happened %0d times, at least %0d required", name, counts[name], needed[name]);
@@ -554,23 +596,38 @@
     endtask
   endclass
 
-  // Every thread takes an LR on its own dirty line in consecutive cycles, so
-  // eight LR holds on eight lines are live at once, and then misses on a new
-  // line whose fill wants a hold too. The peer reads or writes the held
-  // lines meanwhile. Snoops to held lines must start their answer within 24
-  // cycles and parked loads complete within 64 cycles of their fill.
+  // LR rounds: every thread takes an LR on its own dirty line in
+  // consecutive cycles, so eight LR holds on eight lines are live at once,
+  // and then misses on a new line. Upgrade rounds: the peer first reads
+  // every thread's line, so each is shared here, and then every thread runs
+  // an LR and an SC on it. Each SC parks while its CleanUnique is out, and
+  // once all eight have parked the core offers a request in only one cycle
+  // in twenty, so the eight Comps arrive while no woken SC has come back and
+  // eight fill holds are live at once. The peer reads or writes a held line
+  // once a round is full. Snoops to held lines must start their answer
+  // within 24 cycles, and parked loads of the LR rounds, where the core
+  // re-issues at once, must complete within 64 cycles of their fill.
   class hold_table_count_test extends mkl1_test_base;
     int unsigned rounds = 16;
+    int unsigned slow_pct = 5;
     int unsigned peer_round;
+    bit slowed;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 6;
       corners.watch_holds = 1'b1;
       corners.require("snoop_while_hold_table_full", 4);
+      corners.require("eight_fill_holds", 1);
+      corners.require("snoop_while_eight_fill_holds", 2);
     endfunction
 
     function paddr_t own(int unsigned t);
       return word_address(7700 + t, 56 + t % 8);
+    endfunction
+
+    // phases: warm, then per round a peer phase and a thread phase
+    function bit fill_round(int unsigned index);
+      return index >= 4 && index % 4 == 0;
     endfunction
 
     virtual function void build();
@@ -579,8 +636,15 @@
       for (int t = 0; t < threads; t++) void'(store(warm, t, own(t)));
       fence_all(warm);
       for (int round = 0; round < rounds; round++) begin
-        mkl1_phase p = phase(4);
+        mkl1_phase shared = phase(4);
+        mkl1_phase p = phase(0);
         for (int t = 0; t < threads; t++) begin
+          if (round % 2 == 1) begin
+            peer_op(shared, PeerRead, own(t) | 8);
+            void'(add(p, t, OpLr, own(t)));
+            void'(add(p, t, OpSc, own(t)));
+            continue;
+          end
           void'(add(p, t, OpLr, own(t)));
           void'(load(p, t, word_address(7800 + round * threads + t, (round * threads + t) % 48, 1)));
           void'(add(p, t, OpSc, own(t)));
@@ -588,14 +652,50 @@
       end
     endfunction
 
-    // One peer access a round, sent once every thread holds an LR line
+    // Polled every cycle while the peer is idle: sets the core's pace and
+    // sends one peer access a round once the round's holds are all live.
     virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
-      mkl1_peer_op op;
-      if (current == 0 || current >= phases.size() || peer_round == current) return null;
-      if (corners.live_lr_holds(cycle) < threads) return null;
+      mkl1_peer_op op = super.next_peer_op(cycle);
+      bit full;
+      if (op != null) return op;
+      if (current >= phases.size()) begin
+        settings.issue_pct = 100;
+        return null;
+      end
+      corners.progress_on = !fill_round(current);
+      if (fill_round(current) && started) begin
+        int unsigned waiting = 0;
+        foreach (corners.park_line[id]) waiting++;
+        if (!slowed && waiting >= threads) begin
+          slowed = 1'b1;
+          settings.issue_pct = slow_pct;
+        end
+      end else if (slowed) begin
+        slowed = 1'b0;
+        settings.issue_pct = 100;
+      end
+      if (current == 0 || current % 2 == 1 || peer_round == current) return null;
+      full = fill_round(current) ? corners.live_fill_holds(cycle) >= threads : corners.live_lr_holds(cycle) >= threads;
+      if (!full) return null;
       peer_round = current;
-      op = new(current % 2 ? PeerWrite : PeerRead, own(current % threads) | 8, unique_data());
+      if (fill_round(current)) begin
+        line_addr_t held[$];
+        foreach (corners.fill_waiters[line])
+        if (corners.fill_waiters[line] > 0 && cycle < corners.fill_cycle[line] + 16) held.push_back(line);
+        op = new(PeerRead, {held[current % held.size()], 6'h10});
+        mkl1_tb_pkg::mkl1_tb_log::note("test", $sformatf("peer read of line %011h with %0d fill holds live", held[current % held.size()], held.size()));
+      end else begin
+        op = new(current % 4 == 1 ? PeerWrite : PeerRead, own(current % threads) | 8, unique_data());
+      end
       return op;
+    endfunction
+
+    virtual function bit phase_finished(mkl1_phase p);
+      if (slowed && p.done_count >= p.total) begin
+        slowed = 1'b0;
+        settings.issue_pct = 100;
+      end
+      return super.phase_finished(p);
     endfunction
   endclass
 
