@@ -79,5 +79,6 @@ Checks that leave gaps
   either never acts in its test or is stopped by a design assertion or the
   watchdog. Only the hand-made traces show the new rules refusing reads.
 - When all eight hold entries are in use, a new fill or LR hold is dropped.
-  ``hold_table`` fills the table from eight LR holds, as the ports show it,
-  and sees no fill or LR go without its hold there.
+  ``hold_table`` now brings eight LR holds and, in other rounds, eight
+  upgrade holds on eight lines at once, as the ports show them, and checks
+  the snoop bound and progress meanwhile.

@@ -509,9 +509,11 @@ the list gives another.
      - 2, 14 and 4
    * - ``hold_table``
      - a snoop to a held line that arrives while every thread holds an LR
-       line taken less than 16 cycles before and not yet followed by its SC
-     - 4
-     - 8
+       line taken less than 16 cycles before and not yet followed by its SC;
+       eight fill holds live at once (an upgrade's Comp less than 16 cycles
+       before, its woken SC not yet completed); a snoop arriving meanwhile
+     - 4, 1 and 2
+     - 8, 1 and 8
 
 The home sends no snoop between CompData and CompAck, so the snoop that
 ``snoop_fill_race`` counts comes after the CompAck, while the woken loads
@@ -526,5 +528,14 @@ cycle after an LR completes once an SC has succeeded since its last read.
 ``hold_table`` also checks that every snoop to a held line starts its answer
 (SnpResp without data, or the first data beat) within 24 cycles of its
 arrival, and that every parked load completes within 64 cycles of its fill.
-In the run above the worst were 12 and 11 cycles. Eight LR holds on eight
-lines fill the table; the peer's access is sent once every thread holds one.
+In the run above the worst were 13 and 15 cycles. It alternates two kinds
+of round. In one, eight LRs on eight lines in consecutive cycles give eight
+LR holds. In the other, the peer reads every thread's line first, so each
+thread's LR and SC make eight upgrades, and once all eight SCs have parked
+the test lets the core offer a request in only one cycle in twenty. The
+Comps then arrive close together and no woken SC ends its hold early, so
+eight fill holds are live at once. Fills with data come about one every
+3.5 cycles, too slowly for eight 16-cycle holds to overlap, which is why the
+rounds use upgrades. The peer's access is sent once a round is full. The
+progress bound is not applied in the upgrade rounds, where the test holds
+the core back.

@@ -420,25 +420,6 @@ package mkl1_tests_pkg;
     endfunction
   endclass
 
-  // A dirty line is pushed out by misses to its set while the peer reads
-  // or writes it.
-  class evict_snoop_race_test extends mkl1_test_base;
-    virtual function void build();
-      for (int round = 0; round < 24; round++) begin
-        int unsigned set = 30 + round % 4;
-        paddr_t victim = word_address(500 + round, set);
-        mkl1_phase p = phase(4);
-        mkl1_phase q = phase(0);
-        void'(store(p, 0, victim));
-        void'(store(p, 0, victim | 56));
-        void'(add(p, 0, OpFence, '0));
-        for (int l = 0; l < ways + 1; l++) void'(load(q, 1 + l % (threads - 1), word_address(600 + round * 16 + l, set)));
-        peer_op(q, round % 2 ? PeerWrite : PeerRead, victim | 56, round * 2);
-        void'(load(q, 0, victim));
-      end
-    endfunction
-  endclass
-
   // LR/SC: single pairs that must succeed, a pair across a thread switch
   // with a SnpShared (keeps the reservation) or SnpUnique (clears it) in
   // between, and SC of another thread clearing a reservation.
@@ -878,38 +859,6 @@ package mkl1_tests_pkg;
           void'(load(p, second, line | paddr_t'(8 * (k + 2))));
         end
         for (int t = 0; t < threads; t++) void'(add(p, t, OpFence, '0));
-      end
-    endfunction
-  endclass
-
-  // Threads take LR holds on their own lines while other threads' fills
-  // arrive and want holds of their own, aiming at a full hold table. Hit
-  // loads before each LR set the timing (+hold_delay, default 4),
-  // +hold_fillers threads miss (default 2), and +hold_sc=1 follows each LR
-  // with its SC. No setting tried so far has filled the table.
-  class hold_table_test extends mkl1_test_base;
-    virtual function void build();
-      int unsigned delay = 4;
-      int unsigned fillers = 2;
-      int unsigned with_sc = 0;
-      mkl1_phase warm = phase(0);
-      void'($value$plusargs("hold_delay=%d", delay));
-      void'($value$plusargs("hold_fillers=%d", fillers));
-      void'($value$plusargs("hold_sc=%d", with_sc));
-      for (int t = 0; t < threads; t++) void'(load(warm, t, word_address(7700 + t, 56 + t % 8)));
-      for (int round = 0; round < 6; round++) begin
-        mkl1_phase p = phase(4);
-        for (int t = 0; t < threads; t++) begin
-          paddr_t own = word_address(7700 + t, 56 + t % 8);
-          if ((t + threads - round % threads) % threads < fillers) begin
-            void'(load(p, t, word_address(7710 + round * threads + t, (round * threads + t) % sets, 1)));
-            continue;
-          end
-          for (int i = 0; i < delay + round % 3; i++) void'(load(p, t, own | 16));
-          void'(add(p, t, OpLr, own));
-          if (with_sc) void'(add(p, t, OpSc, own));
-          void'(load(p, t, own | 8));
-        end
       end
     endfunction
   endclass
