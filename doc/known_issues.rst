@@ -79,6 +79,8 @@ Checks that leave gaps
   either never acts in its test or is stopped by a design assertion or the
   watchdog. Only the hand-made traces show the new rules refusing reads.
 - When all eight hold entries are in use, a new fill or LR hold is dropped.
-  ``hold_table`` now brings eight LR holds and, in other rounds, eight
-  upgrade holds on eight lines at once, as the ports show them, and checks
-  the snoop bound and progress meanwhile.
+  ``hold_table`` now brings eight LR holds on eight lines at once, as the
+  ports show them, and checks the snoop bound and progress meanwhile, but
+  the cover point of a full hold table is still not hit. Fill and upgrade
+  passes come about three cycles apart, so at most six 16-cycle fill holds
+  are live at once.

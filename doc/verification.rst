@@ -510,10 +510,11 @@ the list gives another.
    * - ``hold_table``
      - a snoop to a held line that arrives while every thread holds an LR
        line taken less than 16 cycles before and not yet followed by its SC;
-       eight fill holds live at once (an upgrade's Comp less than 16 cycles
-       before, its woken SC not yet completed); a snoop arriving meanwhile
-     - 4, 1 and 2
-     - 8, 1 and 8
+       a snoop to a held line while at least five fill holds are live (an
+       upgrade pass less than 16 cycles before, shown by its wake, whose
+       woken SC has not completed)
+     - 4 and 2
+     - 8 and 3
 
 The home sends no snoop between CompData and CompAck, so the snoop that
 ``snoop_fill_race`` counts comes after the CompAck, while the woken loads
@@ -528,14 +529,20 @@ cycle after an LR completes once an SC has succeeded since its last read.
 ``hold_table`` also checks that every snoop to a held line starts its answer
 (SnpResp without data, or the first data beat) within 24 cycles of its
 arrival, and that every parked load completes within 64 cycles of its fill.
-In the run above the worst were 13 and 15 cycles. It alternates two kinds
+In the run above the worst were 18 and 12 cycles. It alternates two kinds
 of round. In one, eight LRs on eight lines in consecutive cycles give eight
 LR holds. In the other, the peer reads every thread's line first, so each
 thread's LR and SC make eight upgrades, and once all eight SCs have parked
-the test lets the core offer a request in only one cycle in twenty. The
-Comps then arrive close together and no woken SC ends its hold early, so
-eight fill holds are live at once. Fills with data come about one every
-3.5 cycles, too slowly for eight 16-cycle holds to overlap, which is why the
-rounds use upgrades. The peer's access is sent once a round is full. The
-progress bound is not applied in the upgrade rounds, where the test holds
-the core back.
+the test lets the core offer a request in only one cycle in twenty, so no
+woken SC ends its hold early. The peer's access is sent once a round has
+its holds. The progress bound is not applied in the upgrade rounds, where
+the test holds the core back.
+
+At the ports the upgrade passes come about one every three cycles, and fills
+with data about one every 3.5 cycles, so no more than six 16-cycle fill
+holds were live at once. By the rework's rule that a new pass leaves four
+entries free, five live holds is where new passes wait. In a Verilator coverage run of ``hold_table`` on
+this branch merged with the hold table rework, ``LrHoldEveryThread`` was hit
+144 times, ``FillHoldsAtLimit`` 9 times and ``FillHoldTableFull`` never. On
+the design before that rework its one cover point, every hold entry in use,
+was never hit either.

@@ -62,9 +62,11 @@
     longint unsigned worst_progress;
     longint unsigned last_sample;
     int unsigned fill_waiters[line_addr_t];  // parked requests that a fill woke and that have not completed
+    longint unsigned hold_start[line_addr_t];  // the first wake after the line's fill
     longint unsigned fill_full_cycles;
     int unsigned most_fill_holds;
     bit progress_on = 1'b1;  // cleared while a test holds the core back
+    int unsigned fill_limit = 5;  // fill holds live when a new pass must leave four entries free
 
     function void require(string name, int unsigned at_least);
       needed[name] = at_least;
@@ -103,7 +105,10 @@
     // cycles ago and a request that it woke has not completed yet.
     function int unsigned live_fill_holds(longint unsigned cycle);
       int unsigned live = 0;
-      foreach (fill_waiters[line]) if (fill_waiters[line] > 0 && cycle < fill_cycle[line] + 16) live++;
+      foreach (fill_waiters[line])
+      if (fill_waiters[line] > 0 && hold_start.exists(line) && hold_start[line] >= fill_cycle[line] &&
+          cycle < hold_start[line] + 16)
+        live++;
       return live;
     endfunction
 
@@ -114,6 +119,22 @@
     endfunction
 
     // CORE SIDE
+    // A fill's pass wakes its waiters, which the ports show as the hold's start.
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      foreach (park_thread[id]) begin
+        line_addr_t line;
+        if (park_thread[id] != thread) continue;
+        line = park_line[id];
+        if (!fill_cycle.exists(line) || fill_cycle[line] < park_cycle[id]) continue;
+        if (hold_start.exists(line) && hold_start[line] >= fill_cycle[line]) continue;
+        hold_start[line] = cycle;
+        if (watch_holds) begin
+          if (live_fill_holds(cycle) > most_fill_holds) most_fill_holds = live_fill_holds(cycle);
+          sample_holds(cycle);
+        end
+      end
+    endfunction
+
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
       line_addr_t line = op.addr[PaddrWidth-1:LineOffsetWidth];
       now_cycle = cycle;
@@ -225,7 +246,7 @@
               full_snoops++;
               bump("snoop_while_hold_table_full");
             end
-            if (live_fill_holds(msg.cycle) >= MaxThreads) bump("snoop_while_eight_fill_holds");
+            if (live_fill_holds(msg.cycle) >= fill_limit) bump("snoop_while_fill_holds_at_limit");
           end
         end
         LinkL1Rsp: begin
@@ -310,10 +331,7 @@
     // in the cycles that present an outcome.
     function void sample_holds(longint unsigned cycle);
       if (live_lr_holds(cycle) >= MaxThreads) full_cycles++;
-      if (live_fill_holds(cycle) >= MaxThreads) begin
-        if (fill_full_cycles == 0) bump("eight_fill_holds");
-        fill_full_cycles++;
-      end
+      if (live_fill_holds(cycle) >= fill_limit) fill_full_cycles++;
     endfunction
 
     // Each watched eviction is placed in the window that its snoop hit.
@@ -344,8 +362,8 @@
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
       classify_evictions();
       if (watch_holds)
-        $display("corner: %0d snoops to held lines, worst answer %0d cycles (bound %0d); %0d cycles and %0d snoops with every thread holding an LR line; %0d cycles with eight fill holds, at most %0d at once; worst parked-load completion %0d cycles after its fill (bound %0d)",
-                 held_snoops, worst_held_snoop, held_bound, full_cycles, full_snoops, fill_full_cycles, most_fill_holds, worst_progress,
+        $display("corner: %0d snoops to held lines, worst answer %0d cycles (bound %0d); %0d cycles and %0d snoops with every thread holding an LR line; %0d cycles with at least %0d fill holds, at most %0d at once; worst parked-load completion %0d cycles after its fill (bound %0d)",
+                 held_snoops, worst_held_snoop, held_bound, full_cycles, full_snoops, fill_full_cycles, fill_limit, most_fill_holds, worst_progress,
                  progress_bound);
       foreach (counts[name]) begin
         if (needed.exists(name)) begin
@@ -602,9 +620,9 @@
   // every thread's line, so each is shared here, and then every thread runs
   // an LR and an SC on it. Each SC parks while its CleanUnique is out, and
   // once all eight have parked the core offers a request in only one cycle
-  // in twenty, so the eight Comps arrive while no woken SC has come back and
-  // eight fill holds are live at once. The peer reads or writes a held line
-  // once a round is full. Snoops to held lines must start their answer
+  // in twenty, so no woken SC ends its upgrade's hold early and the fill
+  // holds reach the limit at which new passes wait. The peer reads or
+  // writes a held line once a round is full. Snoops to held lines must start their answer
   // within 24 cycles, and parked loads of the LR rounds, where the core
   // re-issues at once, must complete within 64 cycles of their fill.
   class hold_table_count_test extends mkl1_test_base;
@@ -617,8 +635,7 @@
       settings.l2_latency = 6;
       corners.watch_holds = 1'b1;
       corners.require("snoop_while_hold_table_full", 4);
-      corners.require("eight_fill_holds", 1);
-      corners.require("snoop_while_eight_fill_holds", 2);
+      corners.require("snoop_while_fill_holds_at_limit", 2);
     endfunction
 
     function paddr_t own(int unsigned t);
@@ -675,13 +692,15 @@
         settings.issue_pct = 100;
       end
       if (current == 0 || current % 2 == 1 || peer_round == current) return null;
-      full = fill_round(current) ? corners.live_fill_holds(cycle) >= threads : corners.live_lr_holds(cycle) >= threads;
+      full = fill_round(current) ? corners.live_fill_holds(cycle) >= corners.fill_limit : corners.live_lr_holds(cycle) >= threads;
       if (!full) return null;
       peer_round = current;
       if (fill_round(current)) begin
         line_addr_t held[$];
         foreach (corners.fill_waiters[line])
-        if (corners.fill_waiters[line] > 0 && cycle < corners.fill_cycle[line] + 16) held.push_back(line);
+        if (corners.fill_waiters[line] > 0 && corners.hold_start.exists(line) &&
+            corners.hold_start[line] >= corners.fill_cycle[line] && cycle < corners.hold_start[line] + 16)
+          held.push_back(line);
         op = new(PeerRead, {held[current % held.size()], 6'h10});
         mkl1_tb_pkg::mkl1_tb_log::note("test", $sformatf("peer read of line %011h with %0d fill holds live", held[current % held.size()], held.size()));
       end else begin
