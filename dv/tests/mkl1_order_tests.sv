@@ -9,7 +9,6 @@
   class corner_watch extends mkl1_observer;
     longint unsigned counts[string];
     int unsigned needed[string];
-    longint unsigned now_cycle;
 
     // line state seen on the links
     longint unsigned read_cycle[line_addr_t];
@@ -20,9 +19,6 @@
     l2_snp_op_e snoop_op[line_addr_t];
     longint unsigned snoop_arrival[line_addr_t];
     bit snoop_open[line_addr_t];
-    bit snoop_data_owed[line_addr_t];
-    longint unsigned writeback_cycle[line_addr_t];
-    longint unsigned wback_ack_cycle[line_addr_t];
 
     // parked requests and stores, per line
     longint unsigned park_cycle[int unsigned];
@@ -137,7 +133,6 @@
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
       line_addr_t line = op.addr[PaddrWidth-1:LineOffsetWidth];
-      now_cycle = cycle;
       for (int t = 0; t < MaxThreads; t++) if (t != op.thread && lr_open[t]) lr_switch[t] = 1'b1;
       if (op.op == OpSc) sc_accept[op.thread] = cycle;
       if (op.op == OpStore) begin
@@ -153,7 +148,6 @@
 
     virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
       line_addr_t line = op.addr[PaddrWidth-1:LineOffsetWidth];
-      now_cycle = cycle;
       if (watch_holds && cycle != last_sample) begin
         last_sample = cycle;
         sample_holds(cycle);
@@ -212,7 +206,6 @@
     // LINK SIDE
     virtual function void link_message(mkl1_link_msg msg);
       line_addr_t line = msg.line;
-      now_cycle = msg.cycle;
       case (msg.link)
         LinkReq: begin
           if (msg.req.op inside {ReqReadShared, ReqReadUnique}) begin
@@ -256,7 +249,6 @@
               if (snoop_op[line] == SnpUnique) lr_unique[t] = 1'b1;
               else lr_shared[t] = 1'b1;
             end
-            snoop_data_owed[line] = msg.l1_rsp.data_follows;
             if (!msg.l1_rsp.data_follows) snoop_answered(line, msg.cycle);
           end
         end
