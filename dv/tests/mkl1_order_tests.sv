@@ -97,8 +97,9 @@
       return live;
     endfunction
 
-    // Fill holds that the ports show as live: the fill came less than 16
-    // cycles ago and a request that it woke has not completed yet.
+    // Fill holds that the ports show as live: the wake of the fill's pass
+    // came less than 16 cycles ago and a request that it woke has not
+    // completed yet.
     function int unsigned live_fill_holds(longint unsigned cycle);
       int unsigned live = 0;
       foreach (fill_waiters[line])
