@@ -543,6 +543,6 @@ with data about one every 3.5 cycles, so no more than six 16-cycle fill
 holds were live at once. By the rework's rule that a new pass leaves four
 entries free, five live holds is where new passes wait. In a Verilator
 coverage run of ``hold_table`` on this branch merged with the hold table
-rework, ``LrHoldEveryThread`` was hit 144 times, ``FillHoldsAtLimit`` 9
+rework, ``LrHoldEveryThread`` was hit 144 times, ``FillHoldsAtLimit`` 16
 times and ``FillHoldTableFull`` never. On the design before that rework its
 one cover point, every hold entry in use, was never hit either.
