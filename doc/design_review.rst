@@ -153,3 +153,45 @@ covers it. Every test named passes in both simulators. The models are run by
        counters at zero while either is low. The home ends this cache's open
        transactions.
      - ``rv2_case6_reset_links``, ``reset_mid_traffic``; message model with one cache reset; formal ``credits_out``
+
+A third review looked at the restructured access pipeline for the 425 MHz
+clock, in which S1 reads the line state without the same cycle's writes, and
+at the two hold tables with their room register. Its cases are marked R3 and
+were worked through the plan only, with no test run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - A load that hits replays on any side write to its way in its S1
+       cycle. Thread 1 runs AMOs on word 1 of a line, each taken two cycles
+       before an issue of thread 0's load to word 0, so every write half
+       lands in the load's S1 cycle. The load, woken by the line's fill,
+       replays every time and never completes, which breaks the 64-cycle
+       progress bound.
+     - serious
+     - A load that hits (not an LR) does not replay on a side write to
+       another word. It read its word in S0, before the write, and the word
+       lock already covers its own word. LR, SC, AMO, stores and misses keep
+       the replay, because an LR that read before another thread's write and
+       set its reservation after it would let a later SC succeed.
+     - none yet
+   * - R3-2
+     - Threads 0 and 1 have the partition masks 0x0F and 0xF0 and miss on
+       one absent line in consecutive cycles. The second miss's S1 match sees
+       no miss queue entry yet, the first reserves way 0 and the second would
+       reserve way 4, so no replay rule fires and the line gets two ways and
+       two MSHRs.
+     - serious
+     - The pass behind matches the miss one cycle ahead in its S2, from the
+       registered record, and joins it. Without masks both misses pick the
+       same way and the second replays, so the formal build and the pipeline
+       model cannot show the case.
+     - none yet (``dr06_one_line_two_ways`` was not read for partition
+       masks)
