@@ -91,7 +91,6 @@ module mkl1_store_buffer
   count_t count_q[NumThreads];
   logic [WaitWidth-1:0] wait_q[NumThreads];
   logic [BackoffWidth-1:0] backoff_q[NumThreads];
-  thread_sel_t drain_rr_q;
   thread_sel_t own_rr_q;
   thread_mask_t full_q;
   thread_mask_t empty_q;
@@ -113,7 +112,6 @@ module mkl1_store_buffer
   count_t count_d[NumThreads];
   logic [WaitWidth-1:0] wait_d[NumThreads];
   logic [BackoffWidth-1:0] backoff_d[NumThreads];
-  thread_sel_t drain_rr_d;
   thread_sel_t own_rr_d;
   thread_mask_t full_d;
   thread_mask_t empty_d;
@@ -132,61 +130,21 @@ module mkl1_store_buffer
     return (32'(entry) == SbDepth - 1) ? '0 : slot_t'(entry + 1'b1);
   endfunction
 
-  function automatic count_t rank_of(int unsigned entry, slot_t head);
-    if (entry >= 32'(head)) begin
-      return count_t'(entry - 32'(head));
+  // The first set entry at or after a pointer, in circular order
+  function automatic slot_t first_from(entry_mask_t candidates, slot_t pointer);
+    entry_mask_t upper;
+    slot_t pick_upper;
+    slot_t pick_any;
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      upper[e] = candidates[e] && (e >= 32'(pointer));
     end
-    return count_t'(entry + SbDepth - 32'(head));
-  endfunction
-
-  // younger[i][j]: entry i was allocated after entry j
-  typedef logic [SbDepth-1:0] age_matrix_t[SbDepth];
-
-  function automatic age_matrix_t younger_matrix(slot_t head);
-    age_matrix_t younger;
-    for (int unsigned i = 0; i < SbDepth; i++) begin
-      for (int unsigned j = 0; j < SbDepth; j++) begin
-        younger[i][j] = rank_of(i, head) > rank_of(j, head);
-      end
+    pick_upper = '0;
+    pick_any   = '0;
+    for (int e = SbDepth - 1; e >= 0; e--) begin
+      if (upper[e]) pick_upper = slot_t'(e);
+      if (candidates[e]) pick_any = slot_t'(e);
     end
-    return younger;
-  endfunction
-
-  // The youngest set entry of a vector, one-hot
-  function automatic entry_mask_t youngest(entry_mask_t candidates, age_matrix_t younger);
-    entry_mask_t pick;
-    for (int unsigned i = 0; i < SbDepth; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int unsigned j = 0; j < SbDepth; j++) begin
-        beaten |= candidates[j] & younger[j][i];
-      end
-      pick[i] = candidates[i] & !beaten;
-    end
-    return pick;
-  endfunction
-
-  // The oldest set entry of a vector, one-hot
-  function automatic entry_mask_t oldest(entry_mask_t candidates, age_matrix_t younger);
-    entry_mask_t pick;
-    for (int unsigned i = 0; i < SbDepth; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int unsigned j = 0; j < SbDepth; j++) begin
-        beaten |= candidates[j] & younger[i][j];
-      end
-      pick[i] = candidates[i] & !beaten;
-    end
-    return pick;
-  endfunction
-
-  function automatic slot_t encode_entry(entry_mask_t onehot);
-    slot_t index;
-    index = '0;
-    for (int unsigned i = 0; i < SbDepth; i++) begin
-      if (onehot[i]) index |= slot_t'(i);
-    end
-    return index;
+    return (|upper) ? pick_upper : pick_any;
   endfunction
 
   // Round robin: the first requester at or after the pointer
@@ -211,13 +169,20 @@ module mkl1_store_buffer
   endfunction
 
   // ---------------------------------------------------------------------------
-  // AGE ORDER
+  // HEAD ENTRIES
   // ---------------------------------------------------------------------------
-  age_matrix_t younger[NumThreads];
+  // A store joins the one entry of its word that is not draining, and only
+  // the head drains. So a word has at most one entry besides the head, and
+  // that entry is the younger one, which keeps any age order out of the
+  // forwarding lookup and the write target.
+  entry_mask_t head_mask[NumThreads];
+  thread_sel_t write_thread;
+
+  assign write_thread = thread_sel_t'(sb_write_i.thread);
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      younger[t] = younger_matrix(head_q[t]);
+      head_mask[t] = entry_mask_t'(1) << head_q[t];
     end
   end
 
@@ -226,7 +191,8 @@ module mkl1_store_buffer
   // ---------------------------------------------------------------------------
   thread_sel_t fwd_thread;
   entry_mask_t fwd_match;
-  entry_mask_t fwd_pick[WordBytes];
+  entry_mask_t fwd_newer;
+  entry_mask_t fwd_head;
 
   assign fwd_thread = thread_sel_t'(sb_fwd_thread_i);
 
@@ -236,21 +202,32 @@ module mkl1_store_buffer
           && (line_q[fwd_thread][e] == sb_fwd_line_i)
           && (word_q[fwd_thread][e] == sb_fwd_word_i);
     end
+    fwd_newer = fwd_match & ~head_mask[fwd_thread];
+    fwd_head  = fwd_match & head_mask[fwd_thread];
 
-    // Newest bytes win, byte by byte
+    // Bytes of the younger entry win over the head's
     sb_fwd_o = '0;
     for (int unsigned b = 0; b < WordBytes; b++) begin
-      entry_mask_t has_byte;
+      logic [7:0] newer_byte;
+      logic [7:0] head_byte;
+      logic       newer_has;
+      logic       head_has;
+      newer_byte = '0;
+      head_byte  = '0;
+      newer_has  = 1'b0;
+      head_has   = 1'b0;
       for (int unsigned e = 0; e < SbDepth; e++) begin
-        has_byte[e] = fwd_match[e] && mask_q[fwd_thread][e][b];
-      end
-      fwd_pick[b] = youngest(has_byte, younger[fwd_thread]);
-      sb_fwd_o.mask[b] = |has_byte;
-      for (int unsigned e = 0; e < SbDepth; e++) begin
-        if (fwd_pick[b][e]) begin
-          sb_fwd_o.data[8*b+:8] |= data_q[fwd_thread][e][8*b+:8];
+        if (fwd_newer[e] && mask_q[fwd_thread][e][b]) begin
+          newer_byte |= data_q[fwd_thread][e][8*b+:8];
+          newer_has = 1'b1;
+        end
+        if (fwd_head[e] && mask_q[fwd_thread][e][b]) begin
+          head_byte |= data_q[fwd_thread][e][8*b+:8];
+          head_has = 1'b1;
         end
       end
+      sb_fwd_o.mask[b] = newer_has || head_has;
+      sb_fwd_o.data[8*b+:8] = newer_has ? newer_byte : head_byte;
     end
     sb_fwd_o.coalesce_hit = |(fwd_match & ~draining_q[fwd_thread]);
     sb_fwd_o.draining_hit = |(fwd_match & draining_q[fwd_thread]);
@@ -259,9 +236,23 @@ module mkl1_store_buffer
   // ---------------------------------------------------------------------------
   // DRAIN OFFER
   // ---------------------------------------------------------------------------
+  // The head to offer is picked a cycle ahead and its entry copied into the
+  // offer register, so the offer leaves from flops and a choice of this
+  // cycle never reaches the pipeline's arbiter. A copy that a store or an
+  // ownership event may have changed is not offered, and one whose entry
+  // left the head or stopped being drainable is dropped when offered.
   logic [NumThreads-1:0] drain_candidate;
   logic [NumThreads-1:0] drain_forced;
   logic [NumThreads-1:0] drain_request;
+  thread_sel_t drain_pick_d;
+  slot_t drain_pick_entry;
+  logic offer_copy_q;
+  logic offer_copy_d;
+  sb_drain_t offer_q;
+  // The forced bit is taken when the copy is offered
+  // verilator lint_off UNUSEDSIGNAL
+  sb_drain_t offer_d;
+  // verilator lint_on UNUSEDSIGNAL
   thread_sel_t drain_thread;
   slot_t drain_entry;
   logic drain_accept;
@@ -278,20 +269,33 @@ module mkl1_store_buffer
                                                          : drain_candidate;
   end
 
-  assign drain_thread = rr_pick(drain_request, drain_rr_q);
-  assign drain_entry  = head_q[drain_thread];
+  assign drain_thread = thread_sel_t'(offer_q.thread);
+  assign drain_entry  = slot_t'(offer_q.entry);
   assign drain_accept = sb_drain_valid_o && sb_drain_ready_i;
 
+  // Offers rotate every cycle, so an offer that misses its bank does not
+  // block the other threads.
+  assign drain_pick_d = (|drain_request) ? rr_pick(drain_request, next_thread(drain_thread))
+                                         : drain_thread;
+  assign drain_pick_entry = head_q[drain_pick_d];
+
   always_comb begin
-    sb_drain_valid_o = |drain_request;
-    sb_drain_o = '0;
-    sb_drain_o.thread = thread_id_t'(drain_thread);
-    sb_drain_o.entry = sb_idx_t'(drain_entry);
-    sb_drain_o.line = line_q[drain_thread][drain_entry];
-    sb_drain_o.word = word_q[drain_thread][drain_entry];
-    sb_drain_o.way = way_q[drain_thread][drain_entry];
-    sb_drain_o.data = data_q[drain_thread][drain_entry];
-    sb_drain_o.mask = mask_q[drain_thread][drain_entry];
+    offer_d = '0;
+    offer_d.thread = thread_id_t'(drain_pick_d);
+    offer_d.entry = sb_idx_t'(drain_pick_entry);
+    offer_d.line = line_q[drain_pick_d][drain_pick_entry];
+    offer_d.word = word_q[drain_pick_d][drain_pick_entry];
+    offer_d.way = way_q[drain_pick_d][drain_pick_entry];
+    offer_d.data = data_q[drain_pick_d][drain_pick_entry];
+    offer_d.mask = mask_q[drain_pick_d][drain_pick_entry];
+    offer_copy_d = drain_candidate[drain_pick_d] && !sb_own_set_valid_i
+        && !(sb_write_valid_i && write_thread == drain_pick_d);
+  end
+
+  always_comb begin
+    sb_drain_valid_o = offer_copy_q && head_q[drain_thread] == drain_entry
+        && drain_candidate[drain_thread];
+    sb_drain_o = offer_q;
     sb_drain_o.forced = drain_forced[drain_thread];
   end
 
@@ -299,7 +303,7 @@ module mkl1_store_buffer
   // OWNERSHIP LOOKUP OFFER
   // ---------------------------------------------------------------------------
   entry_mask_t                  own_candidate[NumThreads];
-  entry_mask_t                  own_oldest   [NumThreads];
+  slot_t                        own_oldest   [NumThreads];
   logic        [NumThreads-1:0] own_request;
   thread_sel_t                  own_thread;
   slot_t                        own_entry;
@@ -309,13 +313,13 @@ module mkl1_store_buffer
     for (int unsigned t = 0; t < NumThreads; t++) begin
       own_candidate[t] = valid_q[t] & ~owned_q[t] & ~requested_q[t] & ~pending_q[t]
           & ~draining_q[t];
-      own_oldest[t] = oldest(own_candidate[t], younger[t]);
+      own_oldest[t] = first_from(own_candidate[t], head_q[t]);
       own_request[t] = |own_candidate[t] && (backoff_q[t] == '0);
     end
   end
 
   assign own_thread = rr_pick(own_request, own_rr_q);
-  assign own_entry  = encode_entry(own_oldest[own_thread]);
+  assign own_entry  = own_oldest[own_thread];
   assign own_accept = sb_own_valid_o && sb_own_ready_i;
 
   always_comb begin
@@ -329,9 +333,8 @@ module mkl1_store_buffer
   // S2 WRITE TARGET
   // ---------------------------------------------------------------------------
   // A store coalesces into the youngest entry of its word that is not
-  // draining. An entry whose drain is accepted in this very cycle counts as
-  // draining, or the store's bytes would leave with no write.
-  thread_sel_t write_thread;
+  // draining. The pipeline never takes a drain of a word that a store of the
+  // same thread is writing in the same cycle.
   entry_mask_t write_line_match;
   entry_mask_t write_word_match;
   entry_mask_t write_target;
@@ -354,17 +357,16 @@ module mkl1_store_buffer
   assign abort_thread = thread_sel_t'(sb_drain_abort_thread_i);
   assign abort_entry = slot_t'(sb_drain_abort_entry_i);
 
-  assign write_thread = thread_sel_t'(sb_write_i.thread);
 
   always_comb begin
     for (int unsigned e = 0; e < SbDepth; e++) begin
       write_line_match[e] = valid_q[write_thread][e]
           && (line_q[write_thread][e] == sb_write_i.line);
       write_word_match[e] = write_line_match[e] && (word_q[write_thread][e] == sb_write_i.word)
-          && !draining_q[write_thread][e]
-          && !(drain_accept && (drain_thread == write_thread) && (32'(drain_entry) == e));
+          && !draining_q[write_thread][e];
     end
-    write_target = youngest(write_word_match, younger[write_thread]);
+    write_target = (|(write_word_match & ~head_mask[write_thread]))
+        ? (write_word_match & ~head_mask[write_thread]) : write_word_match;
     write_coalesce = |write_word_match;
     write_tail = slot_t'((32'(head_q[write_thread]) + 32'(count_q[write_thread])) % SbDepth);
     for (int unsigned e = 0; e < SbDepth; e++) begin
@@ -508,10 +510,7 @@ module mkl1_store_buffer
     end
   end
 
-  // Offers rotate every cycle, so an offer that misses its bank does not
-  // block the other threads.
-  assign drain_rr_d = sb_drain_valid_o ? next_thread(drain_thread) : drain_rr_q;
-  assign own_rr_d   = sb_own_valid_o ? next_thread(own_thread) : own_rr_q;
+  assign own_rr_d = sb_own_valid_o ? next_thread(own_thread) : own_rr_q;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -529,7 +528,8 @@ module mkl1_store_buffer
         wait_q[t] <= '0;
         backoff_q[t] <= '0;
       end
-      drain_rr_q <= '0;
+      offer_copy_q <= 1'b0;
+      offer_q <= '0;
       own_rr_q <= '0;
       full_q <= '0;
       empty_q <= ThreadsPresent;
@@ -544,7 +544,8 @@ module mkl1_store_buffer
       count_q <= count_d;
       wait_q <= wait_d;
       backoff_q <= backoff_d;
-      drain_rr_q <= drain_rr_d;
+      offer_copy_q <= offer_copy_d;
+      offer_q <= offer_d;
       own_rr_q <= own_rr_d;
       full_q <= full_d;
       empty_q <= empty_d;
@@ -589,6 +590,11 @@ module mkl1_store_buffer
       !(sb_drain_done_valid_i && sb_drain_abort_valid_i && (sb_drain_done_thread_i == sb_drain_abort_thread_i)))
   `MKL1_ASSERT(OwnResultIsPending, sb_own_result_valid_i |-> pending_q[result_thread][result_entry])
   `MKL1_ASSERT(OneDrainPerThread, drain_accept |-> !(|draining_q[drain_thread]))
+  `MKL1_ASSERT(OneYoungerPerWord, $onehot0(fwd_newer))
+  `MKL1_ASSERT(OneWriteTarget, sb_write_valid_i |-> $onehot0(write_target))
+  `MKL1_ASSERT(
+      NoWriteToLeavingWord,
+      sb_write_valid_i && drain_accept && (drain_thread == write_thread) |-> !write_word_match[drain_entry])
   `MKL1_ASSERT_KNOWN(DrainValidKnown, sb_drain_valid_o)
   `MKL1_ASSERT_KNOWN(DrainKnown, sb_drain_valid_o ? sb_drain_o : '0)
   `MKL1_ASSERT_KNOWN(OwnKnown, sb_own_valid_o ? sb_own_o : '0)

@@ -230,6 +230,9 @@ module tb_store_buffer;
     write = make_write(5, LineA, 1, 64'h3333, 8'hff, 1, 2, 0);
     step();
     write_valid = 1'b0;
+    // The head is copied for the offer only in a cycle without a store of its thread
+    expect_eq("no offer copied while the thread stores", 64'(drain_valid), 0);
+    step();
     expect_eq("offer valid", 64'(drain_valid), 1);
     expect_eq("first offer word", 64'(drain.word), 0);
     expect_eq("first offer mask", 64'(drain.mask), 64'h03);
@@ -262,6 +265,8 @@ module tb_store_buffer;
     step();
     done_valid = 1'b0;
     expect_eq("freed pulse", 64'(freed), 64'(1 << 5));
+    expect_eq("new head copied for the next cycle", 64'(drain_valid), 0);
+    step();
     expect_eq("second offer word", 64'(drain.word), 7);
     expect_eq("second offer data", 64'(drain.data & 64'hffff_0000_0000), 64'h2222_0000_0000);
     drain_ready = 1'b1;
@@ -272,16 +277,19 @@ module tb_store_buffer;
     done_valid = 1'b1;
     step();
     done_valid = 1'b0;
+    step();
     expect_eq("third offer line", 64'(drain.line), 64'(LineA));
     expect_eq("third offer way", 64'(drain.way), 2);
-    // Accept in the same cycle as a store to that word: the store must not
-    // merge into the leaving entry.
+    // A store to that word in the cycle after the accept must not merge into
+    // the leaving entry. The pipeline never takes a drain of a word in the
+    // cycle that a store of its thread writes it.
     drain_ready = 1'b1;
-    write_valid = 1'b1;
-    write = make_write(5, LineA, 1, 64'h7700, 8'h02, 1, 2, 0);
-    done_entry = drain.entry;
+    done_entry  = drain.entry;
     step();
     drain_ready = 1'b0;
+    write_valid = 1'b1;
+    write = make_write(5, LineA, 1, 64'h7700, 8'h02, 1, 2, 0);
+    step();
     write_valid = 1'b0;
     fwd_line = LineA;
     fwd_word = word_idx_t'(1);
@@ -291,6 +299,7 @@ module tb_store_buffer;
     done_valid = 1'b1;
     step();
     done_valid = 1'b0;
+    step();
     expect_eq("fourth offer is the LineB store", 64'(drain.line), 64'(LineB));
     expect_eq("fourth offer mask", 64'(drain.mask), 64'h02);
   endtask
@@ -302,6 +311,9 @@ module tb_store_buffer;
     write = make_write(3, LineA, 2, 64'h55, 8'h01, 1, 4, 0);
     step();
     write_valid = 1'b0;
+    // The offer is picked a cycle ahead
+    expect_eq("not offered in the first cycle", 64'(drain_valid), 0);
+    step();
     expect_eq("owned entry offered", 64'(drain_valid), 1);
     // Another line in the same set but another way does not touch it
     own_clear_valid = 1'b1;
@@ -347,6 +359,7 @@ module tb_store_buffer;
     own_set = make_ref(LineA, 1);
     step();
     own_set_valid = 1'b0;
+    step();
     expect_eq("owned again", 64'(drain_valid), 1);
     expect_eq("new way", 64'(drain.way), 1);
     // The drain is accepted, then the line is lost and the drain aborted
@@ -418,6 +431,7 @@ module tb_store_buffer;
     own_set = make_ref(LineA, 3);
     step();
     own_set_valid = 1'b0;
+    repeat (2) step();
     expect_eq("full thread forced", 64'(drain.forced), 1);
     expect_eq("drain thread", 64'(drain.thread), 0);
     expect_eq("coalesced drain mask", 64'(drain.mask), 64'h82);
@@ -453,7 +467,8 @@ module tb_store_buffer;
   model_entry_t model[NumThreads][$];
   int unsigned model_wait[NumThreads];
   int unsigned model_backoff[NumThreads];
-  int unsigned model_drain_rr;
+  int unsigned model_drain_pick;  // thread whose head is offered in this cycle
+  bit model_drain_copy;  // its head was copied unchanged in the cycle before
   int unsigned model_own_rr;
   bit [NumThreads-1:0] model_full;
   bit [NumThreads-1:0] model_freed;
@@ -519,7 +534,8 @@ module tb_store_buffer;
         drained_image[t][i] = 8'h00;
       end
     end
-    model_drain_rr = 0;
+    model_drain_pick = 0;
+    model_drain_copy = 0;
     model_own_rr = 0;
     model_full = '0;
     model_freed = '0;
@@ -634,7 +650,9 @@ module tb_store_buffer;
       forced_set[t] = eligible[t] && forced_of(t);
       lookup_set[t] = model_backoff[t] == 0 && oldest_candidate(t) >= 0;
     end
-    drain_t = rr_choice((|forced_set) ? forced_set : eligible, model_drain_rr);
+    // The offered thread was picked in the cycle before, and is offered only
+    // if its head can still drain.
+    drain_t = (model_drain_copy && eligible[model_drain_pick]) ? int'(model_drain_pick) : -1;
     expect_eq("drain offer valid", 64'(drain_valid), 64'(drain_t >= 0));
     if (drain_t >= 0 && drain_valid) begin
       model_entry_t head;
@@ -799,7 +817,10 @@ module tb_store_buffer;
         word_idx_t word;
         word   = word_idx_t'($urandom_range(PoolWords - 1));
         target = coalesce_target(write_t, pool[write_k], word, drain_accept && drain_t == write_t);
-        if (target >= 0 || model[write_t].size() < SbDepth) begin
+        if (drain_accept && drain_t == write_t && model[write_t][0].line == pool[write_k]
+            && model[write_t][0].word == word) begin
+          // The pipeline holds such a drain back, so no store is sent here
+        end else if (target >= 0 || model[write_t].size() < SbDepth) begin
           bit owned_now;
           byte_mask_t mask;
           owned_now = world_owned[write_k];
@@ -848,7 +869,11 @@ module tb_store_buffer;
                                      bit own_accept);
     int t;
     bit [NumThreads-1:0] was_drainable;
-    for (int u = 0; u < int'(NumThreads); u++) was_drainable[u] = drainable(u);
+    bit [NumThreads-1:0] was_forced;
+    for (int u = 0; u < int'(NumThreads); u++) begin
+      was_drainable[u] = drainable(u);
+      was_forced[u] = was_drainable[u] && forced_of(u);
+    end
     model_freed = '0;
     for (int u = 0; u < int'(NumThreads); u++) begin
       for (int i = 0; i < model[u].size(); i++) model[u][i].fresh = 0;
@@ -988,7 +1013,13 @@ module tb_store_buffer;
         model_wait[u]++;
       end
     end
-    if (drain_t >= 0) model_drain_rr = (drain_t + 1) % NumThreads;
+    // Next offer: round robin after this cycle's pick, forced heads first
+    if (was_drainable != '0) begin
+      model_drain_pick = rr_choice((|was_forced) ? was_forced : was_drainable,
+                                   (model_drain_pick + 1) % NumThreads);
+    end
+    model_drain_copy = was_drainable[model_drain_pick] && !own_set_valid
+        && !(write_valid && int'(write.thread) == model_drain_pick);
     if (own_t >= 0) model_own_rr = (own_t + 1) % NumThreads;
     for (int u = 0; u < int'(NumThreads); u++) model_full[u] = model[u].size() == SbDepth;
   endfunction
