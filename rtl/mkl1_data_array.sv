@@ -94,19 +94,26 @@ module mkl1_data_array
   assign side_row   = side_word_i[2:1];
   assign side_bank  = bank_of(side_way_i, side_row);
 
+  // The side access only takes banks that the main access leaves free, so
+  // every bank not in main use carries the side address and data. Only its
+  // request and write enable wait for the side choice, which is late.
+  bank_addr_t                         side_addr;
+  logic       [Groups-1:0][Banks-1:0] side_use;
+  logic       [Groups-1:0][Banks-1:0] main_write;
+
+  assign side_addr = bank_addr(side_set_i, side_way_i, side_row);
+
   always_comb begin
-    bank_req    = '0;
-    bank_we     = '0;
+    main_use    = '0;
+    main_write  = '0;
     bank_addr_w = '0;
     bank_wdata  = '0;
-    main_use    = '0;
 
     // Word read of every way in one group
     if (main_word_read_i) begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         if (int'(way_at(bank_idx_t'(bank), main_row)) < NumWays) begin
           main_use[main_group][bank] = 1'b1;
-          bank_req[main_group][bank] = 1'b1;
           bank_addr_w[main_group][bank] =
               bank_addr(main_set_i, way_at(bank_idx_t'(bank), main_row), main_row);
         end
@@ -118,8 +125,7 @@ module mkl1_data_array
       for (int unsigned group = 0; group < Groups; group++) begin
         for (int unsigned row = 0; row < Rows; row++) begin
           main_use[group][bank_of(main_way_i, 2'(row))] = 1'b1;
-          bank_req[group][bank_of(main_way_i, 2'(row))] = 1'b1;
-          bank_we[group][bank_of(main_way_i, 2'(row))] = main_line_write_i;
+          main_write[group][bank_of(main_way_i, 2'(row))] = main_line_write_i;
           bank_addr_w[group][bank_of(main_way_i, 2'(row))] =
               bank_addr(main_set_i, main_way_i, 2'(row));
           bank_wdata[group][bank_of(main_way_i, 2'(row))] = main_line_wdata_i[row*Groups+group];
@@ -128,12 +134,18 @@ module mkl1_data_array
     end
 
     // Side access on a bank that the main access leaves free
-    if (side_valid_i) begin
-      bank_req[side_group][side_bank] = 1'b1;
-      bank_we[side_group][side_bank] = side_write_i;
-      bank_addr_w[side_group][side_bank] = bank_addr(side_set_i, side_way_i, side_row);
-      bank_wdata[side_group][side_bank] = side_wdata_i;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        side_use[group][bank] = side_valid_i && side_group == 1'(group)
+            && side_bank == bank_idx_t'(bank);
+        if (!main_use[group][bank]) begin
+          bank_addr_w[group][bank] = side_addr;
+          bank_wdata[group][bank]  = side_wdata_i;
+        end
+      end
     end
+    bank_req = main_use | side_use;
+    bank_we  = main_write | (side_write_i ? side_use : '0);
   end
 
   for (genvar group = 0; group < Groups; group++) begin : g_group

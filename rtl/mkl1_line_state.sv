@@ -1,4 +1,4 @@
-// Line-state flops with the S2 write bypassed into both read ports.
+// Line-state flops, with the S2 write bypassed into the sweep read port.
 `include "mkl1_assert.svh"
 
 module mkl1_line_state
@@ -10,7 +10,7 @@ module mkl1_line_state
     input logic clk_i,
     input logic rst_ni,
 
-    // Pipeline read in S1
+    // Pipeline read in S1, without this cycle's S2 and side writes
     input  set_idx_t                  rd_set_i,
     output line_state_t [MaxWays-1:0] rd_state_o,
 
@@ -77,6 +77,18 @@ module mkl1_line_state
     return result;
   endfunction
 
+  // The pipeline read sees only the clean acknowledgement. The pass in S2
+  // and a side write come from a choice made in this cycle, so S2 applies
+  // them to the pass behind from registered copies.
+  function automatic line_state_t acked(line_state_t state, set_idx_t set, way_idx_t way);
+    line_state_t result;
+    result = state;
+    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way) begin
+      result = clean_acked(result);
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int unsigned set = 0; set < NumSets; set++) begin
       for (int unsigned way = 0; way < MaxWays; way++) begin
@@ -105,7 +117,7 @@ module mkl1_line_state
       rd_state_o[way] = '0;
       sweep_state_o[way] = '0;
       if (way < NumWays) begin
-        rd_state_o[way] = next_state(state_q[set_index(rd_set_i)][way], rd_set_i, way_idx_t'(way));
+        rd_state_o[way] = acked(state_q[set_index(rd_set_i)][way], rd_set_i, way_idx_t'(way));
         sweep_state_o[way] =
             next_state(state_q[set_index(sweep_set_i)][way], sweep_set_i, way_idx_t'(way));
       end

@@ -266,6 +266,8 @@ module mkl1_pipe
 
   op_t                      s1_q;
   op_t                      s2_q;
+  line_addr_t               s1_line;
+  line_addr_t               s2_line;
   logic                     s1_remove;
   logic                     s2_remove;
   logic                     s1_rmw;
@@ -292,9 +294,35 @@ module mkl1_pipe
   end
 
   // A drain claims the reservation port at its start, which an AMO or SC in
-  // S2 may already be using.
+  // S2 may already be using. Nor does a drain start on a word that a store of
+  // its thread in S1 or S2 will write into the store buffer, so that store
+  // never joins an entry that is leaving.
   logic drain_offer_valid;
-  assign drain_offer_valid = sb_drain_valid_i && !s2_rmw;
+  logic drain_store_clash;
+
+  assign drain_store_clash = (s1_q.kind == MainCore && s1_q.core.op == OpStore
+      && s1_q.core.thread == sb_drain_i.thread && s1_line == sb_drain_i.line
+      && word_of(s1_q.core.offset[LineOffsetWidth-1:3]) == sb_drain_i.word)
+      || (s2_q.kind == MainCore && s2_q.core.op == OpStore
+      && s2_q.core.thread == sb_drain_i.thread && s2_line == sb_drain_i.line
+      && word_of(s2_q.core.offset[LineOffsetWidth-1:3]) == sb_drain_i.word);
+  assign drain_offer_valid = sb_drain_valid_i && !s2_rmw && !drain_store_clash;
+
+  // MAIN OPERATIONS HELD BEHIND S1
+  // Line state is read in S1 without the write of the pass in S2. A snoop
+  // corrects its S1 answer in S2 from that registered write, and a core
+  // access replays on it. The other lookups are not issued behind a pass on
+  // their set, so they always read the state that pass leaves.
+  logic s1_busy;
+  logic evict_hold;
+  logic own_hold;
+  logic sweep_hold;
+
+  assign s1_busy = s1_q.kind != MainNone;
+  assign evict_hold = s1_busy && evict_i.set == s1_q.set;
+  assign own_hold = s1_busy && set_of(sb_own_i.line[SetIdxWidth-1:0]) == s1_q.set;
+  assign sweep_hold = s1_busy && (sweep_i.by_addr ? set_of(sweep_i.line[SetIdxWidth-1:0])
+                                                  : sweep_i.set) == s1_q.set;
 
   mkl1_pipe_arb #(
       .NumWays  (NumWays),
@@ -320,10 +348,13 @@ module mkl1_pipe
       .evict_valid_i     (evict_valid_i),
       .evict_set_i       (evict_i.set),
       .evict_way_i       (evict_i.way),
+      .evict_hold_i      (evict_hold),
       .evict_ready_o     (evict_ready_o),
       .own_valid_i       (sb_own_valid_i),
+      .own_hold_i        (own_hold),
       .own_ready_o       (sb_own_ready_o),
       .sweep_valid_i     (sweep_valid_i),
+      .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready_o),
       .rmw_write_valid_i (rmw_write_valid),
       .rmw_write_way_i   (rmw_write_way),
@@ -473,7 +504,6 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   ppn_t                      s1_ppn_q;
   logic                      s1_doomed_q;
-  line_addr_t                s1_line;
   s1_result_t                s1_res;
 
   line_state_t [MaxWays-1:0] s1_state;
@@ -574,6 +604,28 @@ module mkl1_pipe
     end
   end
 
+  // The syndrome of every way is formed beside the tag compare, and the hit
+  // ways pick word and syndrome directly.
+  ecc_t       [MaxWays-1:0] way_syndrome;
+  code_word_t               s1_word_code;
+  ecc_t                     s1_syndrome;
+
+  always_comb begin
+    s1_word_code = '0;
+    s1_syndrome  = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      way_syndrome[way] = EnableSecded ? ecc_syndrome(
+          word_rdata[way][WordWidth-1:0], word_rdata[way][CodeWidth-1:WordWidth]) : '0;
+      if (s1_hit_ways[way]) begin
+        s1_word_code |= word_rdata[way];
+        s1_syndrome  |= way_syndrome[way];
+      end
+    end
+    for (int unsigned way = NumWays; way < MaxWays; way++) begin
+      way_syndrome[way] = '0;
+    end
+  end
+
   // QUERIES
   thread_id_t s1_thread;
   way_mask_t  s1_sm_a_ways;
@@ -606,12 +658,9 @@ module mkl1_pipe
         s1_sm_a_ways[mshr_info_i[mshr].way] = 1'b1;
       end
     end
-    // An upgrade keeps its S line's way from the cycle it leaves S2. The
-    // miss queues show it from the next cycle until its MSHR does.
+    // The miss queues show an upgrade's way from the cycle after it leaves
+    // S2. A core access in S1 in that very cycle replays if it picks it.
     s1_upgrade_ways = upgrade_ways_i;
-    if (miss_valid_o && miss_o.upgrade && s2_q.set == s1_q.set) begin
-      s1_upgrade_ways[miss_o.way] = 1'b1;
-    end
     // A shared fill under a waiting store turns its MSHR into an upgrade of
     // that way, which its info shows only from the next cycle.
     if (s2_q.kind == MainFill && s2_q.fill.grant == MesiS && mshr_info_i[s2_q.fill.mshr].own
@@ -632,7 +681,6 @@ module mkl1_pipe
   // Queries answer from registers, so the S2 pass of this cycle is folded in
   // here: its miss, its store and its reservation changes.
   logic       s2_miss_valid;
-  line_addr_t s2_line;
   logic       s2_store_fwd;
   byte_mask_t s2_store_mask;
   logic       s2_rsv_write;
@@ -645,31 +693,12 @@ module mkl1_pipe
   // An LR read its word in S0, so a write of another thread to its line in
   // its S1 or S2 cycle came after the read and leaves it no reservation.
   logic       s2_rsv_kept;
+  logic       s2_rsv_valid;
+  logic       s2_rsv_lost;
 
   byte_mask_t s1_fwd_mask;
   word_t      s1_fwd_data;
   logic       s1_locked;
-
-  // The fill in S2 ends its MSHR in this cycle, so a match on that line is
-  // stale and the line state seen through the S2 write decides instead. A
-  // shared fill under a waiting store is the exception: its MSHR goes on to
-  // upgrade the line.
-  logic s2_fill_same_line;
-
-  assign s2_fill_same_line = s2_q.kind == MainFill && s2_line == s1_line
-      && !(miss_match_i.own && s2_q.fill.grant == MesiS);
-
-  // A drain taken between the S1 answer and the S2 write leaves the entry
-  // that the store would have joined, so the store then needs a new one.
-  logic s1_drain_same_word;
-  logic s2_drain_same_word;
-
-  assign s1_drain_same_word = drain_go && sb_drain_i.thread == s1_q.core.thread
-      && sb_drain_i.line == s1_line
-      && sb_drain_i.word == word_of(s1_q.core.offset[LineOffsetWidth-1:3]);
-  assign s2_drain_same_word = drain_go && sb_drain_i.thread == s2_q.core.thread
-      && sb_drain_i.line == s2_line
-      && sb_drain_i.word == word_of(s2_q.core.offset[LineOffsetWidth-1:3]);
 
   always_comb begin
     s1_fwd_mask = sb_fwd_i.mask;
@@ -688,11 +717,6 @@ module mkl1_pipe
       s1_locked |= rmw_lock_valid[slot] && rmw_lock_set[slot] == s1_q.set
                    && rmw_lock_word[slot] == word_of(s1_q.core.offset[LineOffsetWidth-1:3]);
     end
-    s1_locked |= s2_rmw && s2_q.set == s1_q.set && word_of(
-        s2_q.core.offset[LineOffsetWidth-1:3]
-    ) == word_of(
-        s1_q.core.offset[LineOffsetWidth-1:3]
-    );
   end
 
   always_comb begin
@@ -703,35 +727,25 @@ module mkl1_pipe
     s1_res.state = s1_state[s1_hit_way];
     s1_res.parity_error = s1_parity_ways;
     // An upgrade still in a miss queue, or leaving S2 now, counts as SM_A
-    s1_res.sm_a = (miss_match_i.hit && miss_match_i.state == MshrSmA && !s2_fill_same_line)
-                  || (miss_valid_o && miss_o.upgrade && s2_line == s1_line);
-    s1_res.miss = s2_fill_same_line ? '0 : miss_match_i;
-    s1_res.joined = (miss_match_i.hit && !s2_fill_same_line)
-                    || (s2_miss_valid && s2_line == s1_line);
+    s1_res.sm_a = miss_match_i.hit && miss_match_i.state == MshrSmA;
+    s1_res.miss = miss_match_i;
+    s1_res.joined = miss_match_i.hit;
     s1_res.wbb = wbb_match_i;
     s1_res.held = hold_query_ways_i;
-    s1_res.rsv_valid    = (rsv_query_valid_i && !(s2_rsv_write && s2_line == s1_line
-                           && s2_q.core.thread != s1_q.core.thread)
-                           && !(drain_go && sb_drain_i.line == s1_line
-                           && sb_drain_i.thread != s1_q.core.thread)
-                           && !(s2_sc_live && s2_q.core.thread == s1_q.core.thread))
-                          || (s2_rsv_kept && s2_line == s1_line
-                           && s2_q.core.thread == s1_q.core.thread);
-    s1_res.rsv_lost     = (s2_rsv_write && s2_line == s1_line
-                           && s2_q.core.thread != s1_q.core.thread)
-                          || (drain_go && sb_drain_i.line == s1_line
-                           && sb_drain_i.thread != s1_q.core.thread);
+    // The S2 pass of this cycle is folded in from its registered record in S2
+    s1_res.rsv_lost = drain_go && sb_drain_i.line == s1_line
+                      && sb_drain_i.thread != s1_q.core.thread;
+    s1_res.rsv_valid = rsv_query_valid_i && !s1_res.rsv_lost;
     s1_res.fwd_mask = s1_fwd_mask;
     s1_res.fwd_data = s1_fwd_data;
-    s1_res.coalesce_hit = sb_fwd_i.coalesce_hit && !s1_drain_same_word;
+    s1_res.coalesce_hit = sb_fwd_i.coalesce_hit;
     s1_res.locked = s1_locked;
     s1_res.victim = repl_victim_i;
     s1_res.victim_none = repl_none_i;
     s1_res.victim_state = s1_state[repl_victim_i];
     s1_res.victim_line = line_from(tag_rdata[repl_victim_i], s1_q.set);
-    s1_res.word_code = word_rdata[s1_hit_way];
-    s1_res.syndrome = EnableSecded ? ecc_syndrome(
-        word_rdata[s1_hit_way][WordWidth-1:0], word_rdata[s1_hit_way][CodeWidth-1:WordWidth]) : '0;
+    s1_res.word_code = s1_word_code;
+    s1_res.syndrome = s1_syndrome;
   end
 
   // ---------------------------------------------------------------------------
@@ -780,6 +794,136 @@ module mkl1_pipe
   assign accept_doomed = s0_op.kind == MainCore
                          && (wait_wake_q[s0_op.core.thread] || replay_shown_q[s0_op.core.thread]);
 
+  // PASS IN S2 SEEN FROM THE NEXT ONE
+  // What the S2 pass of this cycle changed is registered and applied by the
+  // pass behind it in its own S2, rather than bypassed into its S1.
+  typedef struct packed {
+    logic        fill;
+    mesi_e       fill_grant;
+    logic        write;
+    way_idx_t    way;
+    line_state_t state;
+    logic        miss;
+    logic        upgrade;
+    way_idx_t    upgrade_way;
+    logic        rsv_write;
+    logic        sc_live;
+    logic        rsv_kept;
+    logic        rmw_write;
+    thread_id_t  thread;
+  } s2_record_t;
+
+  s2_record_t prev_q;
+  logic       same_set_q;  // this S2 pass and the one before share a set
+  logic       same_line_q;  // and a line
+  logic       same_word_q;  // and the word of a core access
+  logic       side_written_q;
+  set_idx_t   side_written_set_q;
+  way_idx_t   side_written_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_q             <= '0;
+      same_set_q         <= 1'b0;
+      same_line_q        <= 1'b0;
+      same_word_q        <= 1'b0;
+      side_written_q     <= 1'b0;
+      side_written_set_q <= '0;
+      side_written_way_q <= '0;
+    end else begin
+      prev_q.fill        <= s2_q.kind == MainFill;
+      prev_q.fill_grant  <= s2_q.fill.grant;
+      prev_q.write       <= state_write_valid;
+      prev_q.way         <= state_write_way;
+      prev_q.state       <= state_write;
+      prev_q.miss        <= s2_miss_valid;
+      prev_q.upgrade     <= s2_miss_valid && miss_o.upgrade;
+      prev_q.upgrade_way <= miss_o.way;
+      prev_q.rsv_write   <= s2_rsv_write;
+      prev_q.sc_live     <= s2_sc_live;
+      prev_q.rsv_kept    <= s2_rsv_kept;
+      prev_q.rmw_write   <= main_write_valid;
+      prev_q.thread      <= s2_q.core.thread;
+      same_set_q         <= s2_q.kind != MainNone && s1_q.set == s2_q.set;
+      same_line_q        <= s2_q.kind != MainNone && s1_line == s2_line;
+      same_word_q        <= s2_q.kind == MainCore && s1_q.set == s2_q.set
+          && word_of(s1_q.core.offset[LineOffsetWidth-1:3])
+          == word_of(s2_q.core.offset[LineOffsetWidth-1:3]);
+      side_written_q     <= written_valid;
+      side_written_set_q <= written_set;
+      side_written_way_q <= written_way;
+    end
+  end
+
+  // A snoop takes the state that the pass before it wrote, and a fill of its
+  // line ends the MSHR match unless a waiting store goes on to upgrade it.
+  logic        prev_touched;
+  logic        prev_filled_line;
+  logic        snoop_in_s2;
+  logic        s2_hit;
+  way_idx_t    s2_way;
+  line_state_t s2_state;
+  miss_match_t s2_miss_match;
+  logic        s2_sm_a;
+  logic        s2_joined;
+  logic        s2_conflict;
+  logic        s2_core_lookup;
+
+  assign prev_touched = same_set_q && prev_q.write;
+  assign prev_filled_line = same_line_q && prev_q.fill
+      && !(s2_res_q.miss.own && prev_q.fill_grant == MesiS);
+  assign snoop_in_s2 = s2_q.kind inside {MainSnpLookup, MainSnpData};
+
+  always_comb begin
+    s2_hit   = s2_res_q.hit;
+    s2_way   = s2_res_q.way;
+    s2_state = s2_res_q.state;
+    if (snoop_in_s2) begin
+      if (same_line_q && prev_q.fill && prev_q.write
+          && (s2_q.kind == MainSnpLookup || prev_q.way == s2_q.snp.way)) begin
+        s2_hit   = prev_q.state.mesi != MesiI;
+        s2_way   = prev_q.way;
+        s2_state = prev_q.state;
+      end else if (prev_touched && s2_res_q.hit && prev_q.way == s2_res_q.way) begin
+        s2_hit   = prev_q.state.mesi != MesiI;
+        s2_state = prev_q.state;
+      end
+    end
+  end
+
+  assign s2_miss_match = prev_filled_line ? '0 : s2_res_q.miss;
+  assign s2_sm_a = (s2_res_q.sm_a && !prev_filled_line) || (same_line_q && prev_q.upgrade);
+  assign s2_joined = (s2_res_q.joined && !prev_filled_line) || (same_line_q && prev_q.miss);
+
+  // A core access replays when the pass before it changed its hit way, filled
+  // its missing line, or took the way it would reserve.
+  assign s2_core_lookup = s2_q.kind == MainCore
+      && (memory_op(s2_q.core.op) || s2_q.core.op inside {OpPrefetchR, OpPrefetchW});
+  assign s2_conflict = s2_core_lookup && (
+      (prev_touched && s2_res_q.hit && prev_q.way == s2_res_q.way)
+      || (same_line_q && prev_q.fill && !s2_res_q.hit)
+      || (prev_touched && !s2_res_q.hit && prev_q.way == s2_res_q.victim)
+      || (same_set_q && prev_q.upgrade && !s2_res_q.hit && prev_q.upgrade_way == s2_res_q.victim)
+      || (side_written_q && side_written_set_q == s2_q.set && !s2_res_q.hit
+          && side_written_way_q == s2_res_q.victim));
+
+  // An AMO or SC that writes its word in the pass before locks it. One that
+  // replays or fails writes nothing, so a run of them never locks itself.
+  logic s2_locked;
+
+  assign s2_locked = s2_res_q.locked || (prev_q.rmw_write && same_word_q);
+
+  // Reservation changes of the pass before, on this line or thread
+  logic prev_same_thread;
+  logic prev_other_write;
+
+  assign prev_same_thread = prev_q.thread == s2_q.core.thread;
+  assign prev_other_write = prev_q.rsv_write && same_line_q && !prev_same_thread;
+  assign s2_rsv_lost = s2_res_q.rsv_lost || prev_other_write;
+  assign s2_rsv_valid = (s2_res_q.rsv_valid && !prev_other_write
+                         && !(prev_q.sc_live && prev_same_thread))
+                        || (prev_q.rsv_kept && same_line_q && prev_same_thread);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q           <= '0;
@@ -820,21 +964,22 @@ module mkl1_pipe
       .maint_i                  (s2_q.maint),
       .set_i                    (s2_q.set),
       .doomed_i                 (s2_doomed_q),
+      .conflict_i               (s2_conflict),
       .line_i                   (s2_res_q.line),
-      .hit_i                    (s2_res_q.hit),
-      .way_i                    (s2_res_q.way),
-      .state_i                  (s2_res_q.state),
+      .hit_i                    (s2_hit),
+      .way_i                    (s2_way),
+      .state_i                  (s2_state),
       .parity_error_i           (s2_res_q.parity_error),
-      .sm_a_i                   (s2_res_q.sm_a),
-      .miss_match_i             (s2_res_q.miss),
-      .join_i                   (s2_res_q.joined),
+      .sm_a_i                   (s2_sm_a),
+      .miss_match_i             (s2_miss_match),
+      .join_i                   (s2_joined),
       .wbb_i                    (s2_res_q.wbb),
       .held_i                   (s2_res_q.held),
-      .rsv_valid_i              (s2_res_q.rsv_valid),
+      .rsv_valid_i              (s2_rsv_valid),
       .fwd_mask_i               (s2_res_q.fwd_mask),
       .fwd_data_i               (s2_res_q.fwd_data),
-      .coalesce_hit_i           (s2_res_q.coalesce_hit && !s2_drain_same_word),
-      .locked_i                 (s2_res_q.locked),
+      .coalesce_hit_i           (s2_res_q.coalesce_hit),
+      .locked_i                 (s2_locked),
       .victim_i                 (s2_res_q.victim),
       .victim_none_i            (s2_res_q.victim_none),
       .victim_state_i           (s2_res_q.victim_state),
@@ -915,7 +1060,7 @@ module mkl1_pipe
   assign miss_valid_o       = s2_miss_valid;
   assign s2_line            = s2_res_q.line;
   assign cbo_thread_o       = s2_q.core.thread;
-  assign s2_rsv_kept = s2_rsv_set && !s2_res_q.rsv_lost
+  assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
 
   assign rsv_set_valid_o    = s2_rsv_kept;

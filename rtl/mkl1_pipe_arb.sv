@@ -31,10 +31,13 @@ module mkl1_pipe_arb
     input  logic     evict_valid_i,
     input  set_idx_t evict_set_i,
     input  way_idx_t evict_way_i,
+    input  logic     evict_hold_i,
     output logic     evict_ready_o,
     input  logic     own_valid_i,
+    input  logic     own_hold_i,
     output logic     own_ready_o,
     input  logic     sweep_valid_i,
+    input  logic     sweep_hold_i,
     output logic     sweep_ready_o,
 
     // Side requesters, in priority order
@@ -163,12 +166,20 @@ module mkl1_pipe_arb
 
   logic drain_eligible;
   logic scrub_eligible;
+  logic evict_free;
   logic evict_eligible;
+  logic own_eligible;
+  logic sweep_eligible;
   logic snp_data_eligible;
 
+  // A held lookup waits one cycle for the pass on its set to leave S1, and
+  // still counts as waiting when the core's next slot is decided.
   assign drain_eligible = drain_valid_i && !drain_blocked;
   assign scrub_eligible = scrub_valid_i && !scrub_blocked;
-  assign evict_eligible = evict_valid_i && !evict_locked;
+  assign evict_free = evict_valid_i && !evict_locked;
+  assign evict_eligible = evict_free && !evict_hold_i;
+  assign own_eligible = own_valid_i && !own_hold_i;
+  assign sweep_eligible = sweep_valid_i && !sweep_hold_i;
   assign snp_data_eligible = snp_data_valid_i && !snp_data_locked;
 
   // READY AND AGING STATE
@@ -221,15 +232,15 @@ module mkl1_pipe_arb
       main_op = MainSnpData;
     end else if (forced_write || forced_drain) begin
       main_op = MainSide;
-    end else if (sweep_turn_q && sweep_valid_i) begin
+    end else if (sweep_turn_q && sweep_eligible) begin
       main_op = MainSweep;
     end else if (fill_valid_i) begin
       main_op = MainFill;
     end else if (evict_eligible) begin
       main_op = MainEvict;
-    end else if (own_valid_i) begin
+    end else if (own_eligible) begin
       main_op = MainSbOwn;
-    end else if (sweep_valid_i) begin
+    end else if (sweep_eligible) begin
       main_op = MainSweep;
     end
   end
@@ -304,7 +315,7 @@ module mkl1_pipe_arb
           && (rmw_write_wait_q >= WriteGrace - 2'd1 || write_urgent))
       || (forced_drain && !drain_go)
       || (fill_valid_i && !fill_ready_o)
-      || (evict_eligible && !evict_ready_o)
+      || (evict_free && !evict_ready_o)
       // AMO and SC passes lock their set in S1 and S2 even when they replay,
       // so a core stream of them could keep an eviction or snoop data pass
       // locked out for good. Holding the core off lets the locks clear.

@@ -25,6 +25,7 @@ module mkl1_pipe_s2
     input maint_req_t  maint_i,
     input set_idx_t    set_i,
     input logic        doomed_i,
+    input logic        conflict_i,  // the pass before changed what S1 read
 
     // S1 results
     input line_addr_t                      line_i,
@@ -334,6 +335,8 @@ module mkl1_pipe_s2
         end else if (memory_op(core_i.op) && core_i.op != OpStore
                      && misaligned(core_i.size, byte_offset)) begin
           rsp_error = 1'b1;
+        end else if (conflict_i) begin
+          outcome = OutReplay;
         end else if (parity_error_i != '0) begin
           // Drop the line with the bad tag and try again
           outcome              = OutReplay;

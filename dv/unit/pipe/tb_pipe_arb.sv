@@ -15,6 +15,7 @@ module tb_pipe_arb;
   logic core_valid, core_reads, core_group;
   logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
   logic sweep_valid;
+  logic evict_hold, own_hold, sweep_hold;  // the pass in S1 is on the requester's set
   set_idx_t snp_data_set, evict_set;
   way_idx_t snp_data_way, fill_way, evict_way;
   logic write_valid;
@@ -67,10 +68,13 @@ module tb_pipe_arb;
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_way_i       (evict_way),
+      .evict_hold_i      (evict_hold),
       .evict_ready_o     (evict_ready),
       .own_valid_i       (own_valid),
+      .own_hold_i        (own_hold),
       .own_ready_o       (own_ready),
       .sweep_valid_i     (sweep_valid),
+      .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready),
       .rmw_write_valid_i (write_valid),
       .rmw_write_way_i   (write_way),
@@ -162,15 +166,16 @@ module tb_pipe_arb;
     snp_data_ok = snp_data_valid && !set_locked(snp_data_set);
     evict_ok = evict_valid && !set_locked(evict_set);
 
+    // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
     else if (snp_lookup_valid) exp_main = MainSnpLookup;
     else if (snp_data_ok) exp_main = MainSnpData;
     else if (write_forced || (drain_ok && drain_forced)) exp_main = MainSide;
-    else if (model_sweep_turn && sweep_valid) exp_main = MainSweep;
+    else if (model_sweep_turn && sweep_valid && !sweep_hold) exp_main = MainSweep;
     else if (fill_valid) exp_main = MainFill;
-    else if (evict_ok) exp_main = MainEvict;
-    else if (own_valid) exp_main = MainSbOwn;
-    else if (sweep_valid) exp_main = MainSweep;
+    else if (evict_ok && !evict_hold) exp_main = MainEvict;
+    else if (own_valid && !own_hold) exp_main = MainSbOwn;
+    else if (sweep_valid && !sweep_hold) exp_main = MainSweep;
     else exp_main = MainNone;
 
     exp_main_banks = '0;
@@ -252,7 +257,7 @@ module tb_pipe_arb;
   // source must. Rates are percentages a cycle.
   int rate_core = 0, rate_snoop = 0, rate_snp_data = 0, rate_fill = 0, rate_evict = 0;
   int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
-  int rate_forced = 0, rate_lock = 0, rate_remove = 0;
+  int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0;
 
   function automatic logic chance(int percent);
     return ($urandom % 100) < percent;
@@ -262,6 +267,7 @@ module tb_pipe_arb;
     if (!rst_n) begin
       {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
       {sweep_valid, write_valid, drain_valid, scrub_valid} <= '0;
+      {evict_hold, own_hold, sweep_hold} <= '0;
     end else begin
       if (core_accept || !core_valid) begin
         core_valid <= chance(rate_core);
@@ -306,6 +312,9 @@ module tb_pipe_arb;
         scrub_word  <= $urandom;
       end
       room <= chance(80);
+      evict_hold <= chance(rate_hold);
+      own_hold <= chance(rate_hold);
+      sweep_hold <= chance(rate_hold);
       s1_remove <= chance(rate_remove);
       s2_remove <= chance(rate_remove);
       s1_remove_set <= $urandom % 4;
@@ -409,8 +418,10 @@ module tb_pipe_arb;
     $display("sparse snoops: longest snoop wait %0d", snoop_wait_max);
     check(snoop_wait_max <= 1, "snoop lookup waited more than one cycle");
 
-    // Everything at once, with locks, removals and forced drains
+    // Everything at once, with locks, removals, forced drains and lookups
+    // held behind a pass on their set
     set_rates(90, 15, 15, 15, 15, 15, 15, 30, 50, 20, 20, 20, 20);
+    rate_hold = 20;
     clear_stats();
     repeat (20000) @(posedge clk);
     $display("mixed: core %0d slots, low run %0d, sweep wait %0d", core_slots, low_run_max,
