@@ -277,7 +277,8 @@ counterexample for the rule it replaced. The second group changed a rule.
      - pipe
      - an access one cycle behind a fill hit through the state bypass on
        data read before the fill
-     - the fill writes the data array in its S0 slot
+     - the fill writes the data array in its S0 slot (the bypass has since
+       gone, and such an access replays)
    * - ``model_sc_drain_window``
      - pipe
      - a drain wrote a word that an SC in S1 had read, and the SC succeeded
@@ -354,7 +355,10 @@ Models
      - 5 s
      - no error
    * - pipeline (``pipe.m``)
-     - S0 to S2 each cycle with the state bypass, one set, one way, two
+     - S0 to S2 each cycle, S1 reading the line state before the S2 write of
+       its cycle, a core access behind a changed way replaying and a snoop
+       taking the new state in its S2, ownership, maintenance and eviction
+       lookups held behind a pass in S1, one set, one way, two
        lines, two threads, two MSHRs, one write-back buffer, one store buffer
        entry per thread, one miss queue entry per kind per thread, SC write
        half with word lock, holds, snoop table of one, fill buffer of one,
@@ -364,14 +368,16 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - 2,129,453
-     - 48 s
+     - 2,686,590
+     - 275 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of about 12, so the run times vary by a
-factor of two from run to run (an earlier run of the same pipeline model took
-80 s). The limit is five minutes per model.
+shared 8-core machine, the message model under a load of about 12 and the
+pipeline model under a load of about 30, so the run times vary by a factor of
+two or more from run to run (the pipeline model took 48 s before the state
+bypass was removed, in 2,129,453 states). The limit is five minutes per
+model, and the pipeline model is close to it on a loaded machine.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold
@@ -434,8 +440,10 @@ SC write half stands for them), prefetches, FENCE, the PLRU (the victim is the
 only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the
 16-cycle timers (holds end at any time), and the round-robin MSHR allocation
-order (threads are offered in a fixed order). Tags are bypassed like the
-line state. Side operations never share a slot with a core access because
+order (threads are offered in a fixed order). Tags change with the line
+state in S2, and S1 reads both before that write. A core access replays on
+any change to a way between its S1 and S2, which is wider than the rule of
+the RTL. Side operations never share a slot with a core access because
 lines have one word. The 2-way case of DR-6 (one line in two ways) needs
 three lines to keep evictions and is not in the run that ``make model``
 makes. The link credits and the activity signals are not modelled, and the

@@ -57,6 +57,7 @@ type
     data: array [Way] of Value;   -- read in S0
     expect: Value;                -- ghost, value a load must return
     hit: boolean;                 -- S1 results from here on
+    seen: array [Way] of WayRec;  -- line state as S1 read it, data left out
     hitWay: Way;
     forward: boolean;
     forwardVal: Value;
@@ -1068,6 +1069,12 @@ begin
   return pick;
 end;
 
+-- A pass in S1 holds back the lookups that would read its set behind it
+function S1Busy(): boolean;
+begin
+  return stage[1].kind != NoMain & stage[1].kind != SideForced;
+end;
+
 procedure S0(var st: Stage; coreValid: boolean; t: Thread; o: CoreOp; l: Line;
              drainValid: boolean; dt: Thread);
 var done: boolean;
@@ -1123,7 +1130,7 @@ begin
     done := true;
   endif;
   for v: Way do
-    if !done & evictPending[v] & !wbValid & !wbTaken then
+    if !done & evictPending[v] & !wbValid & !wbTaken & !S1Busy() then
       wbTaken := true;
       st.kind := EvictRead;
       st.way := v;
@@ -1149,14 +1156,15 @@ begin
     endif;
     done := true;
   endif;
-  if !done & cleanPendingRead & !maintIssued & !wbValid & !wbTaken then
+  if !done & cleanPendingRead & !maintIssued & !wbValid & !wbTaken & !S1Busy() then
     wbTaken := true;
     st.kind := CleanRead;
     st.way := cleanWay;
     maintIssued := true;
     done := true;
   endif;
-  if !done & maintValid & !maintIssued & !cleanPendingRead & !Locked(maintLine) then
+  if !done & maintValid & !maintIssued & !cleanPendingRead & !Locked(maintLine) &
+     !S1Busy() then
     st.kind := MaintLookup;
     st.line := maintLine;
     st.maint := maintKind;
@@ -1164,7 +1172,8 @@ begin
     done := true;
   endif;
   for u: Thread do
-    if !done & thread[u].sb.valid & !thread[u].sb.owned & !thread[u].sb.asked then
+    if !done & thread[u].sb.valid & !thread[u].sb.owned & !thread[u].sb.asked &
+       !S1Busy() then
       st.kind := OwnLookup;
       st.thread := u;
       st.line := thread[u].sb.line;
@@ -1201,6 +1210,15 @@ procedure S1(var st: Stage);
 var l: Line;
     t: Thread;
 begin
+  if st.kind = CoreAccess | st.kind = SnoopLookup then
+    st.seen := way;
+    for w: Way do
+      undefine st.seen[w].val;
+      if way[w].state = I then
+        undefine st.seen[w].tag;
+      endif;
+    endfor;
+  endif;
   if st.kind = CoreAccess | st.kind = OwnLookup | st.kind = SnoopLookup |
      st.kind = MaintLookup then
     l := st.line;
@@ -1229,8 +1247,38 @@ begin
   endif;
 end;
 
+-- S1 reads the line state without the write of the pass in S2 in the same
+-- cycle. A way that the pass before changed makes a core access replay and a
+-- snoop take the new state. Ownership, maintenance and eviction lookups are
+-- never issued behind a pass in S1, so they read what it leaves.
+function WayChanged(st: Stage; w: Way): boolean;
+begin
+  if st.seen[w].state != way[w].state | st.seen[w].reserved != way[w].reserved then
+    return true;
+  endif;
+  if way[w].state = I then
+    return false;
+  endif;
+  return st.seen[w].tag != way[w].tag | st.seen[w].evicting != way[w].evicting |
+         st.seen[w].cleanPending != way[w].cleanPending;
+end;
+
 procedure S2(var st: Stage);
 begin
+  if st.kind = CoreAccess & exists w: Way do WayChanged(st, w) endexists then
+    Replay(st.thread);
+    SideS2(st);
+    return;
+  endif;
+  if st.kind = SnoopLookup then
+    st.hit := false;
+    for w: Way do
+      if Holds(w, st.line) then
+        st.hit := true;
+        st.hitWay := w;
+      endif;
+    endfor;
+  endif;
   switch st.kind
   case CoreAccess: CoreS2(st);
   case OwnLookup: OwnS2(st);
@@ -1439,8 +1487,8 @@ end;
 procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
                 drainValid: boolean; dt: Thread);
 begin
-  S2(stage[2]);
   S1(stage[1]);
+  S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt);
   MissUnits();
   Receive();
