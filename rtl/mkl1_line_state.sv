@@ -1,4 +1,4 @@
-// Line-state flops, with the S2 write bypassed into the sweep read port.
+// Line-state flops, read in S1 and by the sweep walk without the writes of the same cycle.
 `include "mkl1_assert.svh"
 
 module mkl1_line_state
@@ -14,7 +14,7 @@ module mkl1_line_state
     input  set_idx_t                  rd_set_i,
     output line_state_t [MaxWays-1:0] rd_state_o,
 
-    // Sweep walk
+    // Sweep walk, from the flops as they are
     input  set_idx_t                  sweep_set_i,
     output line_state_t [MaxWays-1:0] sweep_state_o,
 
@@ -118,8 +118,7 @@ module mkl1_line_state
       sweep_state_o[way] = '0;
       if (way < NumWays) begin
         rd_state_o[way] = acked(state_q[set_index(rd_set_i)][way], rd_set_i, way_idx_t'(way));
-        sweep_state_o[way] =
-            next_state(state_q[set_index(sweep_set_i)][way], sweep_set_i, way_idx_t'(way));
+        sweep_state_o[way] = state_q[set_index(sweep_set_i)][way];
       end
     end
   end

@@ -349,7 +349,8 @@ module mkl1_pipe_rmw
     if (side_op_i == SideRmwWrite) begin
       performed = queue_q[head_q];
     end
-    if (side_write_o) begin
+    // A cancelled write half still takes the banks the arbiter checked
+    if (side_write_o || side_op_i == SideRmwWrite) begin
       side_set_o  = performed.rec.set;
       side_way_o  = performed.rec.way;
       side_word_o = performed.rec.word;
