@@ -6,6 +6,10 @@ set out_dir $env(SYN_DIR)
 set defines $env(SYN_DEFINES)
 set libraries $env(SYN_LIBS)
 set dont_use $env(SYN_DONT_USE)
+set parameters {}
+if {[info exists env(SYN_PARAMS)]} {
+  set parameters $env(SYN_PARAMS)
+}
 file mkdir $out_dir
 
 # LIBRARIES
@@ -37,8 +41,13 @@ foreach define $defines {
   lappend define_options -define $define
 }
 
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+
 set_reset_inputs rst_ni
-read_rtl -top $top {*}$includes {*}$define_options {*}$sources
+read_rtl -top $top {*}$includes {*}$define_options {*}$parameter_options {*}$sources
 link_design $top
 read_sdc $constraints
 
