@@ -222,7 +222,6 @@ module mkl1_pipe
     wbb_match_t  wbb;
     way_mask_t   held;
     logic        rsv_valid;
-    logic        rsv_lost;  // another thread wrote the line after the read
     byte_mask_t  fwd_mask;
     word_t       fwd_data;
     logic        coalesce_hit;
@@ -661,12 +660,9 @@ module mkl1_pipe
     // The miss queues show an upgrade's way from the cycle after it leaves
     // S2. A core access in S1 in that very cycle replays if it picks it.
     s1_upgrade_ways = upgrade_ways_i;
-    // A shared fill under a waiting store turns its MSHR into an upgrade of
-    // that way, which its info shows only from the next cycle.
-    if (s2_q.kind == MainFill && s2_q.fill.grant == MesiS && mshr_info_i[s2_q.fill.mshr].own
-        && s2_q.set == s1_q.set) begin
-      s1_upgrade_ways[s2_q.fill.way] = 1'b1;
-    end
+    // A shared fill in S2 under a waiting store turns its MSHR into an
+    // upgrade of the fill's way. A core access that picks that way replays
+    // in S2, as on any way the pass ahead wrote.
     for (int unsigned way = 0; way < NumWays; way++) begin
       s1_reserved_ways[way] = s1_state[way].reserved;
       s1_evicting_ways[way] = s1_state[way].evicting;
@@ -732,10 +728,9 @@ module mkl1_pipe
     s1_res.joined = miss_match_i.hit;
     s1_res.wbb = wbb_match_i;
     s1_res.held = hold_query_ways_i;
-    // The S2 pass of this cycle is folded in from its registered record in S2
-    s1_res.rsv_lost = drain_go && sb_drain_i.line == s1_line
-                      && sb_drain_i.thread != s1_q.core.thread;
-    s1_res.rsv_valid = rsv_query_valid_i && !s1_res.rsv_lost;
+    // The S2 pass and the drain of this cycle are folded in from their
+    // registered records in S2
+    s1_res.rsv_valid = rsv_query_valid_i;
     s1_res.fwd_mask = s1_fwd_mask;
     s1_res.fwd_data = s1_fwd_data;
     s1_res.coalesce_hit = sb_fwd_i.coalesce_hit;
@@ -820,6 +815,9 @@ module mkl1_pipe
   logic       side_written_q;
   set_idx_t   side_written_set_q;
   way_idx_t   side_written_way_q;
+  logic       drained_q;  // a drain started in the cycle before
+  thread_id_t drained_thread_q;
+  line_addr_t drained_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -830,6 +828,9 @@ module mkl1_pipe
       side_written_q     <= 1'b0;
       side_written_set_q <= '0;
       side_written_way_q <= '0;
+      drained_q          <= 1'b0;
+      drained_thread_q   <= '0;
+      drained_line_q     <= '0;
     end else begin
       prev_q.fill        <= s2_q.kind == MainFill;
       prev_q.fill_grant  <= s2_q.fill.grant;
@@ -852,6 +853,9 @@ module mkl1_pipe
       side_written_q     <= written_valid;
       side_written_set_q <= written_set;
       side_written_way_q <= written_way;
+      drained_q          <= drain_go;
+      drained_thread_q   <= sb_drain_i.thread;
+      drained_line_q     <= sb_drain_i.line;
     end
   end
 
@@ -918,8 +922,9 @@ module mkl1_pipe
   logic prev_other_write;
 
   assign prev_same_thread = prev_q.thread == s2_q.core.thread;
-  assign prev_other_write = prev_q.rsv_write && same_line_q && !prev_same_thread;
-  assign s2_rsv_lost = s2_res_q.rsv_lost || prev_other_write;
+  assign prev_other_write = (prev_q.rsv_write && same_line_q && !prev_same_thread)
+      || (drained_q && drained_line_q == s2_line && drained_thread_q != s2_q.core.thread);
+  assign s2_rsv_lost = prev_other_write;
   assign s2_rsv_valid = (s2_res_q.rsv_valid && !prev_other_write
                          && !(prev_q.sc_live && prev_same_thread))
                         || (prev_q.rsv_kept && same_line_q && prev_same_thread);
