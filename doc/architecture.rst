@@ -52,9 +52,10 @@ moves the whole line in one pass. Every RAM sits behind the one-port wrapper
 ``mkl1_sram_sp``.
 
 Line state (MESI, and the reserved, evicting and clean-pending marks) and the
-PLRU bits are flops, read in S0 or S1 and written at the end of S2. An
-operation in S0 or S1 on the set of the operation in S2 sees S2's write through
-a bypass.
+PLRU bits are flops, read in S1 and written at the end of S2. S1 reads the
+flops as they are, without the write that the pass in S2 makes in the same
+cycle and without a side write of that cycle. That write is registered, and
+the pass behind it applies it in its own S2 (see Hazards).
 
 Pipeline
 --------
@@ -65,7 +66,8 @@ Pipeline
 - S1: tag compare against the page index (the page index arrives late in the
   request cycle and is first used here), way select, store buffer forwarding
   lookup, miss queue, MSHR and write-back buffer match, hold query, ECC
-  syndrome and tag parity.
+  syndrome and tag parity. The syndrome is formed for the word of every way
+  beside the tag compare, and the hit ways pick word and syndrome.
 - S2: ECC correction, byte merge, alignment, hit or miss, state and PLRU
   update, victim reservation and the outcome, which leaves from a register in
   the next cycle.
@@ -117,19 +119,84 @@ Hazards
 - A store, SC or AMO that finds its line marked evicting replays until the
   eviction read has moved the line out. A load may still hit it.
 - An access to a word locked by a read-modify-write replays.
-- A miss that matches a miss queue entry, an MSHR or the miss in S2 joins it
-  and reserves no way, so a line never has two ways.
+- A miss that matches a miss queue entry, an MSHR or the miss that left S2
+  in the cycle before joins it and reserves no way, so a line never has two
+  ways.
 - When a request parks or replays, every younger request of its thread in S0
   or S1 replays.
+- A core access replays when the pass one cycle ahead of it, on its set,
+  wrote the state of its hit way, filled its missing line, or wrote or chose
+  for an upgrade the way it would reserve, or when a side write in its S1
+  cycle went to that way.
+- A snoop lookup or snoop data pass takes, in its S2, the state that the pass
+  one cycle ahead wrote to its way, or the way and state of a fill of its
+  line. A fill of the line also ends the MSHR match, unless a waiting store
+  goes on to upgrade the line.
+- An eviction read, an ownership lookup or a sweep is not issued while the
+  pass in S1 is on its set. It waits one cycle and still holds the core off
+  like any waiting requester that outranks it.
+- A drain does not start on a word that a store of its thread in S1 or S2
+  will write into the store buffer.
+
+Timing
+~~~~~~
+
+The clock is closed in the RTL, family by family, with ``make synth`` on the
+full build at the ASAP7 slow corner. Its worst slack is taken with ideal
+clocks and wires estimated by fan-out alone, before any repair. Before this
+work it was -1,385 ps. Each row gives the worst slack that ``make synth``
+reported after its fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path family
+     - fix
+     - worst slack after
+   * - store buffer head, age matrix and per-byte youngest pick, drain choice,
+       arbiter grant, line-state bypass of the side write, tag hit, way select
+       and syndrome into the S1 result register
+     - no same-cycle S2 or side write into the S1 state read, record of the
+       pass ahead applied in S2, no age order in forwarding, drain thread
+       picked a cycle ahead, syndrome per way
+     - -214.5 ps
+   * - drain offer read from the store buffer entries, arbiter, side address
+       of the data banks
+     - head entry copied into an offer register a cycle ahead
+     - -293.7 ps
+   * - snoop data pass set, arbiter locks and main slot, side bank select of
+       the data bank address and write data
+     - banks carry the side address and data wherever the main access leaves
+       them free, so only request and write enable wait for the side choice
+     - -384.6 ps
+   * - S2 pass fields into the S1 result register (hit state, victim
+       line); the cells between are unnamed, so we removed every S1 input
+       still chosen in its own cycle (the drain grant in the reservation
+       check, the upgrade way of a shared fill in S2)
+     - drain of the cycle and shared fill folded in from registered records
+       in S2
+     - -286.9 ps
+
+The family left is the drain offer check, the arbiter's grant and the side
+write's update of the line-state flops. It is listed in Marikina-L1D known
+issues.
 
 Store buffers
 -------------
 
 Each thread has eight entries of one aligned word with a byte mask. A store
 coalesces into the thread's entry for the same word unless that entry is
-draining, and entries drain in allocation order. A load merges the newest
-bytes of its own thread's entries, and of a store of its thread in S2, over
-the array data.
+draining, and entries drain in allocation order. Only the head drains, so a
+word has at most one entry besides the head, and that one is younger. A load
+merges the bytes of that younger entry over those of the head, then the
+bytes of a store of its thread in S2, over the array data. No age order sits
+in the lookup.
+
+The drain offer is picked a cycle ahead, round robin over the threads whose
+head is owned and not draining (forced heads first), and the head entry is
+copied into an offer register. A copy made in a cycle with a store of its
+thread or an ownership grant is not offered, and a copy whose entry has left
+the head or stopped being drainable is dropped when it is offered.
 
 A store's own pass looks the line up. On a hit in E or M the entry records the
 way and is owned, and E becomes M silently. Otherwise the entry asks its

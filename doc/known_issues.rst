@@ -13,11 +13,16 @@ Targets missed
   line holds one of the four write-back buffers for a round trip of about
   40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
   rate during the disable is met (79.9% against at least 70%).
-- Synthesis at the ASAP7 slow corner misses the 425 MHz clock. The estimate
-  before layout gives a worst setup slack of -1,263 ps (``make synth``). The
-  worst path runs from the store buffer's entry order through the same-thread
-  forwarding lookup into the pipeline's S1 result register. No timing fix has
-  been tried yet.
+- Synthesis at the ASAP7 slow corner still reports negative setup slack
+  (``make synth``, full build -286.9 ps, minimal build MINSLACK).
+  Four rounds of restructuring took it from -1,385 ps. The figure is taken
+  with ideal clocks and wires estimated by fan-out alone, before any repair.
+  The worst family left runs from the store buffer's draining marks through
+  the drain offer check and the arbiter's grant into the side write's update
+  of the line-state flops. Next are the snoop table's data pass entry
+  through the arbiter into the data banks' write enables. The synthesis
+  tool's own estimate with a layout model meets the clock with 51 ps to
+  spare on the full build.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -31,7 +36,13 @@ Not built or not run
 
 - A tag parity error on a line under an MSHR in SM_A drops the line instead
   of rewriting its tag from the MSHR's address. The sweep and maintenance
-  half of that rule is built.
+  half of that rule is built. The top-level test ``err_tag_upgrade`` shows
+  that the drop can lose a store whose upgrade was in flight, so this is a
+  known data loss until the rewrite is built.
+- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
+  lines of logic, the store buffer and the side pipeline keep queues of their
+  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
+  bit slice and a mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.

@@ -75,15 +75,15 @@ The test targets ran in Verilator with seed 1 on the design as landed. A figure 
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
-| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.981 over 3,000 cycles | yes | `make perf-hit` |
-| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.808 over 3,000 cycles | yes | `make perf-miss` |
+| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles | yes | `make perf-hit` |
+| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles | yes | `make perf-miss` |
 | snoop to a clean or absent line, response | within 8 cycles | worst 6 (only 4 such snoops) | yes | `make snoop-latency` |
 | snoop to a dirty line, first data | within 12 cycles | worst 10 over 125 snoops | yes | `make snoop-latency` |
 | snoop to a held line, first data | within 24 cycles | worst 16 over 54 snoops | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 79.9% | yes | `make way-disable` |
-| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -1,263 ps | no | `make synth` |
+| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, MINSLACK on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 | line and branch coverage of the RTL, and the cover points | at least 90%, every cover point | 96.1% of lines, 96.2% of branches; the one cover point is never reached | no | `make coverage` |
 
