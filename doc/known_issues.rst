@@ -15,7 +15,7 @@ Targets missed
   40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
   rate during the disable is met (79.9% against at least 70%).
 - Synthesis at the ASAP7 slow corner still reports negative setup slack
-  (``make synth``, full build -286.9 ps, minimal build MINSLACK).
+  (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
   Four rounds of restructuring took it from -1,385 ps. The figure is taken
   with ideal clocks and wires estimated by fan-out alone, before any repair.
   The worst family left runs from the store buffer's draining marks through

@@ -71,7 +71,7 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Measured results
 
-The test targets ran in Verilator with seed 1 on the design as landed. A figure from synthesis rests on estimated wires and an ideal clock, before layout.
+The test targets ran in Verilator with seed 1 on the design as landed, except `make perf-hit` and `make perf-miss`, which last ran in the simulator (`TB_TARGET_SIM` set to it) with seed 1. A figure from synthesis rests on estimated wires and an ideal clock, before layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -83,7 +83,7 @@ The test targets ran in Verilator with seed 1 on the design as landed. A figure 
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 79.9% | yes | `make way-disable` |
-| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, MINSLACK on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
+| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, -147.3 ps on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 | line and branch coverage of the RTL, and the cover points | at least 90%, every cover point | 96.1% of lines, 96.2% of branches; the one cover point is never reached | no | `make coverage` |
 
