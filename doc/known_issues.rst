@@ -21,7 +21,10 @@ Targets missed
   The worst family left runs from the store buffer's draining marks through
   the drain offer check and the arbiter's grant into the side write's update
   of the line-state flops. Next are the snoop table's data pass entry
-  through the arbiter into the data banks' write enables. The synthesis
+  through the arbiter into the data banks' write enables. On the minimal
+  build the worst path runs from the thread of the pass in S2 into the word
+  of the S1 result register, through cells that the netlist does not name,
+  and we have not found it in the RTL yet. The synthesis
   tool's own estimate with a layout model meets the clock with 51 ps to
   spare on the full build.
 
