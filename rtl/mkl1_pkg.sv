@@ -60,7 +60,8 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
-  localparam int unsigned HoldEntries = 8;
+  localparam int unsigned FillHoldEntries = 8;
+  localparam int unsigned HoldEntries = FillHoldEntries + MaxThreads;  // fill holds, then one LR hold per thread
   localparam int unsigned SideForceCycles = 16;
   localparam int unsigned SweepAgeCycles = 4;
   localparam int unsigned PrefetchMinFreeMshrs = 4;

@@ -1,4 +1,4 @@
-// Thread park and wake, configuration park and the line hold table.
+// Thread park and wake, configuration park and the line hold tables.
 module mkl1_thread_ctrl
   import mkl1_pkg::*;
 // Every unit takes the same count parameters, and this one needs only some.
@@ -39,36 +39,43 @@ module mkl1_thread_ctrl
     output thread_mask_t quiesced_o,
 
     // Holds
+    output logic                           fill_hold_room_o,
     input  set_idx_t                       hold_query_set_i,
     output way_mask_t                      hold_query_ways_o,
     output hold_entry_t [ HoldEntries-1:0] hold_o,
     output logic                           hold_expired_o,
     input  logic        [SnoopEntries-1:0] snp_wait_valid_i,
-    input  line_addr_t [SnoopEntries-1:0]  snp_wait_line_i
+    input  line_addr_t  [SnoopEntries-1:0] snp_wait_line_i
 );
 
   `include "mkl1_assert.svh"
 
   localparam int unsigned ThreadBits = (NumThreads > 1) ? $clog2(NumThreads) : 1;
-  localparam int unsigned HoldBits = $clog2(HoldEntries);
+  localparam int unsigned FillBits = $clog2(FillHoldEntries);
   localparam int unsigned AgeWidth = $clog2(HoldCycles);
   localparam int unsigned HistoryDepth = 2;  // cycles a wake event is remembered
   localparam int unsigned ParkedTail = 3;  // cycles a park keeps the thread's requests replaying
+  localparam int unsigned FillPassLead = 3;  // fill passes between the room register and a hold start
   localparam thread_mask_t ThreadsPresent = thread_mask_t'((1 << NumThreads) - 1);
 
   typedef logic [ThreadBits-1:0] thread_sel_t;
-  typedef logic [HoldBits-1:0] hold_sel_t;
+  typedef logic [FillBits-1:0] fill_sel_t;
   typedef logic [AgeWidth-1:0] age_t;
+  typedef logic [FillBits:0] fill_count_t;
 
   // ---------------------------------------------------------------------------
   // PARK STATE
   // ---------------------------------------------------------------------------
   thread_mask_t park_active_q;
   thread_mask_t park_active_d;
-  park_reason_e reason_q                                             [  NumThreads];
+  park_reason_e reason_q              [  NumThreads];
   thread_mask_t fence_q;
-  line_addr_t   line_q                                               [  NumThreads];
-  thread_mask_t recent_park_q                                        [  ParkedTail];
+  line_addr_t   line_q                [  NumThreads];
+  thread_mask_t recent_park_q         [ParkedTail-1];
+  thread_mask_t parked_q;
+  thread_mask_t parked_d;
+  thread_mask_t urgent_q;
+  thread_mask_t urgent_d;
   thread_mask_t wake_q;
   thread_mask_t wake_d;
   thread_mask_t config_stop_q;
@@ -76,73 +83,95 @@ module mkl1_thread_ctrl
   thread_mask_t quiesced_d;
 
   // Wake events of the last cycles, for parks that were still in the pipeline
-  logic         mshr_history_valid_q                                 [HistoryDepth];
-  thread_mask_t mshr_history_threads_q                               [HistoryDepth];
-  line_addr_t   mshr_history_line_q                                  [HistoryDepth];
-  thread_mask_t freed_history_q                                      [HistoryDepth];
+  logic         mshr_history_valid_q  [HistoryDepth];
+  thread_mask_t mshr_history_threads_q[HistoryDepth];
+  line_addr_t   mshr_history_line_q   [HistoryDepth];
+  thread_mask_t freed_history_q       [HistoryDepth];
 
   logic         parking;
   thread_sel_t  park_thread;
   thread_mask_t park_now;
-  thread_mask_t waiting;
-  thread_mask_t miss_event;
-  thread_mask_t miss_event_now;  // from this cycle's MSHR completion
-  thread_mask_t condition;
-  park_reason_e reason                                               [  NumThreads];
-  thread_mask_t fence;
-  line_addr_t   park_line                                            [  NumThreads];
+  thread_mask_t fence_new;
 
   assign parking = outcome_valid_i && (outcome_i.outcome == OutPark);
   assign park_thread = thread_sel_t'(outcome_i.thread);
 
   always_comb begin
+    park_now = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
       park_now[t] = parking && (32'(park_thread) == t);
-      reason[t] = park_now[t] ? outcome_i.reason : reason_q[t];
-      fence[t] = park_now[t] ? (outcome_i.op == OpFence) : fence_q[t];
-      park_line[t] = park_now[t] ? outcome_i.line : line_q[t];
-      waiting[t] = park_now[t] || park_active_q[t];
     end
-    for (int unsigned t = NumThreads; t < MaxThreads; t++) begin
-      park_now[t] = 1'b0;
-      fence[t] = 1'b0;
-      waiting[t] = 1'b0;
-    end
+    fence_new = {MaxThreads{outcome_i.op == OpFence}};
   end
 
   // ---------------------------------------------------------------------------
   // WAKE CONDITIONS
   // ---------------------------------------------------------------------------
+  // The outcome of S2 arrives late in the cycle. Every condition is formed
+  // twice, for a park already recorded and for one being recorded now, and
+  // the outcome only picks between them at the end.
+  logic wake_line_new;  // this cycle's MSHR completion is on the outcome's line
+  logic history_line_new[HistoryDepth];
+  thread_mask_t miss_old;
+  thread_mask_t miss_new;
+  thread_mask_t woken_now;  // threads whose park on this cycle's completed line ends
+  thread_mask_t condition_old;
+  thread_mask_t condition_new;
+
   always_comb begin
-    miss_event = '0;
-    miss_event_now = '0;
-    condition = '0;
+    wake_line_new = mshr_wake_i.line == outcome_i.line;
+    for (int unsigned h = 0; h < HistoryDepth; h++) begin
+      history_line_new[h] = mshr_history_line_q[h] == outcome_i.line;
+    end
+
+    miss_old = '0;
+    miss_new = '0;
+    woken_now = '0;
+    condition_old = '0;
+    condition_new = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
+      logic completes_old;
+      logic completes_new;
       logic freed_event;
-      miss_event_now[t] = mshr_wake_valid_i && mshr_wake_i.threads[t]
-          && (mshr_wake_i.line == park_line[t]);
-      miss_event[t] = miss_event_now[t];
+      completes_old = mshr_wake_valid_i && mshr_wake_i.threads[t] && (mshr_wake_i.line == line_q[t]);
+      completes_new = mshr_wake_valid_i && mshr_wake_i.threads[t] && wake_line_new;
+      miss_old[t] = completes_old;
+      miss_new[t] = completes_new;
       freed_event = sb_freed_i[t];
       for (int unsigned h = 0; h < HistoryDepth; h++) begin
-        miss_event[t] |= mshr_history_valid_q[h] && mshr_history_threads_q[h][t]
-            && (mshr_history_line_q[h] == park_line[t]);
+        miss_old[t] |= mshr_history_valid_q[h] && mshr_history_threads_q[h][t]
+            && (mshr_history_line_q[h] == line_q[t]);
+        miss_new[t] |= mshr_history_valid_q[h] && mshr_history_threads_q[h][t]
+            && history_line_new[h];
         freed_event |= freed_history_q[h][t];
       end
+      woken_now[t] = park_now[t] ? completes_new : (park_active_q[t] && completes_old);
 
-      unique case (reason[t])
-        ParkMiss: condition[t] = miss_event[t];
-        ParkSbFull: condition[t] = freed_event;
-        ParkSbDrain: condition[t] = sb_empty_i[t] && (!fence[t] || maint_idle_i[t]);
-        ParkMaint: condition[t] = maint_idle_i[t];
-        ParkConfig: condition[t] = !config_park_i[t];
-        default: condition[t] = 1'b1;
+      unique case (reason_q[t])
+        ParkMiss: condition_old[t] = miss_old[t];
+        ParkSbFull: condition_old[t] = freed_event;
+        ParkSbDrain: condition_old[t] = sb_empty_i[t] && (!fence_q[t] || maint_idle_i[t]);
+        ParkMaint: condition_old[t] = maint_idle_i[t];
+        ParkConfig: condition_old[t] = !config_park_i[t];
+        default: condition_old[t] = 1'b1;
+      endcase
+
+      unique case (outcome_i.reason)
+        ParkMiss: condition_new[t] = miss_new[t];
+        ParkSbFull: condition_new[t] = freed_event;
+        ParkSbDrain: condition_new[t] = sb_empty_i[t] && (!fence_new[t] || maint_idle_i[t]);
+        ParkMaint: condition_new[t] = maint_idle_i[t];
+        ParkConfig: condition_new[t] = !config_park_i[t];
+        default: condition_new[t] = 1'b1;
       endcase
     end
 
     // The wake leaves from a register, so it is never shown before the cycle
     // in which the core sees the park outcome.
-    wake_d = waiting & condition;
-    park_active_d = waiting & ~condition;
+    for (int unsigned t = 0; t < MaxThreads; t++) begin
+      wake_d[t] = park_now[t] ? condition_new[t] : (park_active_q[t] && condition_old[t]);
+      park_active_d[t] = park_now[t] ? !condition_new[t] : (park_active_q[t] && !condition_old[t]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -159,6 +188,21 @@ module mkl1_thread_ctrl
     end
   end
 
+  // Parked and urgent leave from registers too, so the store buffer and the
+  // pipeline see no logic of this unit in front of them.
+  always_comb begin
+    urgent_d = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      park_reason_e reason_next;
+      reason_next = park_now[t] ? outcome_i.reason : reason_q[t];
+      urgent_d[t] = park_active_d[t] && ((reason_next == ParkSbFull) || (reason_next == ParkSbDrain));
+    end
+    parked_d = park_active_d | park_now;
+    for (int unsigned k = 0; k < ParkedTail - 1; k++) begin
+      parked_d |= recent_park_q[k];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // PARK REGISTERS
   // ---------------------------------------------------------------------------
@@ -167,12 +211,14 @@ module mkl1_thread_ctrl
       park_active_q <= '0;
       fence_q <= '0;
       wake_q <= '0;
+      parked_q <= '0;
+      urgent_q <= '0;
       config_stop_q <= '0;
       quiesced_q <= '0;
       for (int unsigned t = 0; t < NumThreads; t++) begin
         reason_q[t] <= ParkNone;
       end
-      for (int unsigned k = 0; k < ParkedTail; k++) begin
+      for (int unsigned k = 0; k < ParkedTail - 1; k++) begin
         recent_park_q[k] <= '0;
       end
       for (int unsigned h = 0; h < HistoryDepth; h++) begin
@@ -180,18 +226,20 @@ module mkl1_thread_ctrl
         freed_history_q[h] <= '0;
       end
     end else begin
-      park_active_q <= park_active_d;
+      park_active_q <= park_active_d & ThreadsPresent;
       wake_q <= wake_d;
+      parked_q <= parked_d & ThreadsPresent;
+      urgent_q <= urgent_d;
       config_stop_q <= config_park_i & ThreadsPresent;
       quiesced_q <= quiesced_d;
       for (int unsigned t = 0; t < NumThreads; t++) begin
         if (park_now[t]) begin
           reason_q[t] <= outcome_i.reason;
-          fence_q[t]  <= fence[t];
+          fence_q[t]  <= fence_new[t];
         end
       end
       recent_park_q[0] <= park_now;
-      for (int unsigned k = 1; k < ParkedTail; k++) begin
+      for (int unsigned k = 1; k < ParkedTail - 1; k++) begin
         recent_park_q[k] <= recent_park_q[k-1];
       end
       mshr_history_valid_q[0] <= mshr_wake_valid_i;
@@ -218,206 +266,220 @@ module mkl1_thread_ctrl
     end
   end
 
-  always_comb begin
-    thread_mask_t recent;
-    recent = '0;
-    for (int unsigned k = 0; k < ParkedTail; k++) begin
-      recent |= recent_park_q[k];
-    end
-    thread_parked_o = park_active_q | recent;
-    drain_urgent_o  = '0;
-    for (int unsigned t = 0; t < NumThreads; t++) begin
-      drain_urgent_o[t] = park_active_q[t]
-          && ((reason_q[t] == ParkSbFull) || (reason_q[t] == ParkSbDrain));
-    end
-  end
-
   assign wake_o = wake_q;
+  assign thread_parked_o = parked_q;
+  assign drain_urgent_o = urgent_q;
   assign config_stop_o = config_stop_q;
   assign quiesced_o = quiesced_q;
 
   // ---------------------------------------------------------------------------
-  // HOLD TABLE
+  // FILL HOLDS
   // ---------------------------------------------------------------------------
-  logic [HoldEntries-1:0] hold_valid_q;
-  logic [HoldEntries-1:0] hold_valid_d;
-  logic [HoldEntries-1:0] hold_lr_q;  // LR hold, else fill hold
-  logic [HoldEntries-1:0] hold_lr_d;
-  line_addr_t hold_line_q[HoldEntries];
-  line_addr_t hold_line_d[HoldEntries];
-  set_idx_t hold_set_q[HoldEntries];
-  set_idx_t hold_set_d[HoldEntries];
-  way_idx_t hold_way_q[HoldEntries];
-  way_idx_t hold_way_d[HoldEntries];
-  thread_sel_t hold_thread_q[HoldEntries];  // the LR's thread
-  thread_sel_t hold_thread_d[HoldEntries];
-  thread_mask_t hold_pending_q[HoldEntries];  // threads whose access the hold waits for
-  thread_mask_t hold_pending_d[HoldEntries];
-  thread_mask_t hold_woken_q[HoldEntries];  // pending threads that were parked on the line
-  thread_mask_t hold_woken_d[HoldEntries];
-  age_t hold_age_q[HoldEntries];
-  age_t hold_age_d[HoldEntries];
+  // A fill hold waits for the threads that the fill woke. A line may carry a
+  // fill hold and LR holds at once, and each ends on its own.
+  logic [FillHoldEntries-1:0] fill_valid_q;
+  logic [FillHoldEntries-1:0] fill_valid_d;
+  line_addr_t fill_line_q[FillHoldEntries];
+  set_idx_t fill_set_q[FillHoldEntries];
+  way_idx_t fill_way_q[FillHoldEntries];
+  thread_mask_t fill_pending_q[FillHoldEntries];  // threads the hold waits for
+  thread_mask_t fill_pending_d[FillHoldEntries];
+  thread_mask_t fill_woken_q[FillHoldEntries];  // pending threads parked on the line
+  thread_mask_t fill_woken_d[FillHoldEntries];
+  age_t fill_age_q[FillHoldEntries];
+  logic [FillHoldEntries-1:0] fill_expire;
+  logic [FillHoldEntries-1:0] fill_line_done;  // an outcome on the line completes
+  logic fill_room_q;
 
-  logic fill_start;
-  logic lr_start;
-  logic fill_snoop_waits;
-  logic lr_snoop_waits;
-  logic [HoldEntries-1:0] fill_line_held;
-  logic [HoldEntries-1:0] lr_line_held;
-  logic [HoldEntries-1:0] hold_free;
-  hold_sel_t fill_slot;
-  hold_sel_t lr_slot;
-  logic fill_allocate;
-  logic lr_allocate;
   logic completion;
-  logic sc_done;
-
-  assign completion = outcome_valid_i && (outcome_i.outcome == OutComplete);
-  assign sc_done = completion && (outcome_i.op == OpSc);
-  assign lr_start = completion && (outcome_i.op == OpLr);
-  assign fill_start = mshr_wake_valid_i && ((mshr_wake_i.threads & ThreadsPresent) != '0);
-
-  always_comb begin
-    fill_snoop_waits = 1'b0;
-    lr_snoop_waits   = 1'b0;
-    for (int unsigned s = 0; s < SnoopEntries; s++) begin
-      fill_snoop_waits |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == mshr_wake_i.line);
-      lr_snoop_waits |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == outcome_i.line);
-    end
-    for (int unsigned h = 0; h < HoldEntries; h++) begin
-      fill_line_held[h] = hold_valid_q[h] && (hold_line_q[h] == mshr_wake_i.line);
-      lr_line_held[h]   = hold_valid_q[h] && (hold_line_q[h] == outcome_i.line);
-    end
-    hold_free = ~hold_valid_q;
-
-    // Fills take the lowest free entry and LR holds the highest, so both can
-    // start in one cycle. With one entry left the fill gets it.
-    fill_slot = '0;
-    for (int h = HoldEntries - 1; h >= 0; h--) begin
-      if (hold_free[h]) fill_slot = hold_sel_t'(h);
-    end
-    lr_slot = '0;
-    for (int unsigned h = 0; h < HoldEntries; h++) begin
-      if (hold_free[h]) lr_slot = hold_sel_t'(h);
-    end
-
-    // An LR on the line of a new fill takes the line's one hold.
-    fill_allocate = fill_start && !fill_snoop_waits && !(|fill_line_held) && (|hold_free)
-        && !(lr_start && !lr_snoop_waits && (outcome_i.line == mshr_wake_i.line));
-    lr_allocate = lr_start && !lr_snoop_waits && !(|lr_line_held) && (|hold_free)
-        && !(fill_allocate && (fill_slot == lr_slot));
-  end
-
-  // A woken thread releases the hold by completing an access to the line, and
-  // a waiter that was not parked on it by draining its store buffer.
   thread_mask_t completer;
   thread_mask_t store_progress;
-  thread_mask_t hold_release[HoldEntries];
+  logic fill_start;
+  logic fill_snoop_waits;
+  logic fill_allocate;
+  fill_sel_t fill_slot;
+  fill_count_t fill_free_count;
+
+  assign completion = outcome_valid_i && (outcome_i.outcome == OutComplete);
+  assign fill_start = mshr_wake_valid_i && ((mshr_wake_i.threads & ThreadsPresent) != '0);
 
   always_comb begin
     completer = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      completer[t] = completion && (32'(park_thread) == t);
+      completer[t] = 32'(park_thread) == t;
     end
-    store_progress = (sb_freed_i | sb_empty_i) & ThreadsPresent;
-    for (int unsigned h = 0; h < HoldEntries; h++) begin
-      hold_release[h] = (~hold_woken_q[h] & store_progress)
-          | ((outcome_i.line == hold_line_q[h]) ? completer : '0);
+    store_progress   = (sb_freed_i | sb_empty_i) & ThreadsPresent;
+
+    fill_snoop_waits = 1'b0;
+    for (int unsigned s = 0; s < SnoopEntries; s++) begin
+      fill_snoop_waits |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == mshr_wake_i.line);
+    end
+
+    // The lowest free entry takes the next fill
+    fill_slot = '0;
+    fill_free_count = '0;
+    for (int f = FillHoldEntries - 1; f >= 0; f--) begin
+      if (!fill_valid_q[f]) fill_slot = fill_sel_t'(f);
+    end
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      fill_free_count += fill_count_t'(!fill_valid_q[f]);
+    end
+    fill_allocate = fill_start && !fill_snoop_waits && !fill_valid_q[fill_slot];
+  end
+
+  // A woken thread releases the hold by completing an access to the line, and
+  // a waiter that was not parked on it by draining its store buffer. The
+  // completion is late, so it is applied last: the hold ends if nothing else
+  // is pending or only the completing thread is.
+  always_comb begin
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      thread_mask_t rest;
+      rest = fill_pending_q[f] & ~(~fill_woken_q[f] & store_progress);
+      fill_line_done[f] = outcome_i.line == fill_line_q[f];
+      fill_expire[f] = fill_valid_q[f] && (32'(fill_age_q[f]) == HoldCycles - 1);
+      fill_pending_d[f] = rest & ~((completion && fill_line_done[f]) ? completer : '0);
+      fill_woken_d[f] = fill_woken_q[f];
+      if (fill_valid_q[f]) begin
+        fill_valid_d[f] = !fill_expire[f] && (rest != '0)
+            && !(completion && fill_line_done[f] && (rest == completer));
+      end else begin
+        fill_valid_d[f]   = fill_allocate && (fill_slot == fill_sel_t'(f));
+        fill_pending_d[f] = mshr_wake_i.threads & ThreadsPresent;
+        fill_woken_d[f]   = woken_now;
+      end
     end
   end
 
+  // A fill pass reaches its hold start three cycles after the arbiter issues
+  // it, so up to three fills already in flight may start holds before one
+  // issued on this register's word. The room counts the one starting now.
+  logic fill_room_d;
+  assign fill_room_d = fill_free_count >= fill_count_t'(FillPassLead + 1) + fill_count_t'(fill_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= '0;
+      fill_room_q  <= 1'b0;
+      for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+        fill_age_q[f] <= '0;
+      end
+    end else begin
+      fill_valid_q <= fill_valid_d;
+      fill_room_q  <= fill_room_d;
+      for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+        fill_age_q[f] <= fill_valid_q[f] ? fill_age_q[f] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // Each free entry loads the completion's fields, whether or not it starts.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      fill_pending_q[f] <= fill_pending_d[f];
+      fill_woken_q[f]   <= fill_woken_d[f];
+      if (!fill_valid_q[f]) begin
+        fill_line_q[f] <= mshr_wake_i.line;
+        fill_set_q[f]  <= mshr_wake_i.set;
+        fill_way_q[f]  <= mshr_wake_i.way;
+      end
+    end
+  end
+
+  assign fill_hold_room_o = fill_room_q;
+
+  // ---------------------------------------------------------------------------
+  // LR HOLDS
+  // ---------------------------------------------------------------------------
+  // One per thread, like the reservation, so an LR never lacks an entry. A
+  // thread's next LR replaces the hold, and its next completed SC ends it.
+  thread_mask_t lr_valid_q;
+  thread_mask_t lr_valid_d;
+  line_addr_t   lr_line_q                                            [MaxThreads];
+  set_idx_t     lr_set_q                                             [MaxThreads];
+  way_idx_t     lr_way_q                                             [MaxThreads];
+  age_t         lr_age_q                                             [MaxThreads];
+  thread_mask_t lr_expire;
+  thread_mask_t lr_in_s2;  // an LR of the thread has its outcome now
+  logic         lr_start;
+  logic         lr_snoop_waits;
+  logic         sc_done;
+
+  assign sc_done  = completion && (outcome_i.op == OpSc);
+  assign lr_start = completion && (outcome_i.op == OpLr);
+
   always_comb begin
-    hold_valid_d = hold_valid_q;
-    hold_lr_d = hold_lr_q;
-    hold_line_d = hold_line_q;
-    hold_set_d = hold_set_q;
-    hold_way_d = hold_way_q;
-    hold_thread_d = hold_thread_q;
-    hold_pending_d = hold_pending_q;
-    hold_woken_d = hold_woken_q;
-    hold_age_d = hold_age_q;
-
-    // Ageing and ending of the holds in place
-    hold_expired_o = 1'b0;
-    for (int unsigned h = 0; h < HoldEntries; h++) begin
-      if (hold_valid_q[h]) begin
-        hold_pending_d[h] = hold_pending_q[h] & ~hold_release[h];
-        hold_age_d[h] = hold_age_q[h] + 1'b1;
-        if (32'(hold_age_q[h]) == HoldCycles - 1) begin
-          hold_expired_o = 1'b1;
-        end
-        if ((32'(hold_age_q[h]) == HoldCycles - 1)
-            || (!hold_lr_q[h] && (hold_pending_d[h] == '0))
-            || (hold_lr_q[h] && sc_done && (thread_sel_t'(outcome_i.thread) == hold_thread_q[h])))
-        begin
-          hold_valid_d[h] = 1'b0;
-        end
-      end
+    lr_snoop_waits = 1'b0;
+    for (int unsigned s = 0; s < SnoopEntries; s++) begin
+      lr_snoop_waits |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == outcome_i.line);
     end
 
-    // An LR that completes on a held line turns that hold into its own and
-    // restarts it. No snoop waits on the line, so nothing is delayed past the
-    // bound that a snoop sees.
-    if (lr_start && !lr_snoop_waits) begin
-      for (int unsigned h = 0; h < HoldEntries; h++) begin
-        if (lr_line_held[h] || (lr_allocate && (32'(lr_slot) == h))) begin
-          hold_valid_d[h] = 1'b1;
-          hold_lr_d[h] = 1'b1;
-          hold_line_d[h] = outcome_i.line;
-          hold_set_d[h] = outcome_i.set;
-          hold_way_d[h] = outcome_i.way;
-          hold_thread_d[h] = thread_sel_t'(outcome_i.thread);
-          hold_pending_d[h] = '0;
-          hold_woken_d[h] = '0;
-          hold_age_d[h] = '0;
+    lr_in_s2   = '0;
+    lr_expire  = '0;
+    lr_valid_d = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      lr_in_s2[t]  = outcome_valid_i && (outcome_i.op == OpLr) && completer[t];
+      lr_expire[t] = lr_valid_q[t] && (32'(lr_age_q[t]) == HoldCycles - 1);
+      if (lr_in_s2[t]) begin
+        lr_valid_d[t] = 1'b0;
+        if (lr_start && !lr_snoop_waits) begin
+          lr_valid_d[t] = 1'b1;
         end
+      end else begin
+        lr_valid_d[t] = lr_valid_q[t] && !lr_expire[t] && !(sc_done && completer[t]);
       end
-    end
-
-    if (fill_allocate) begin
-      hold_valid_d[fill_slot] = 1'b1;
-      hold_lr_d[fill_slot] = 1'b0;
-      hold_line_d[fill_slot] = mshr_wake_i.line;
-      hold_set_d[fill_slot] = mshr_wake_i.set;
-      hold_way_d[fill_slot] = mshr_wake_i.way;
-      hold_thread_d[fill_slot] = '0;
-      hold_pending_d[fill_slot] = mshr_wake_i.threads & ThreadsPresent;
-      hold_woken_d[fill_slot] = miss_event_now & waiting;
-      hold_age_d[fill_slot] = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= '0;
+      lr_valid_q <= '0;
+      for (int unsigned t = 0; t < MaxThreads; t++) begin
+        lr_age_q[t] <= '0;
+      end
     end else begin
-      hold_valid_q <= hold_valid_d;
+      lr_valid_q <= lr_valid_d;
+      for (int unsigned t = 0; t < MaxThreads; t++) begin
+        lr_age_q[t] <= (lr_valid_q[t] && !lr_in_s2[t]) ? lr_age_q[t] + 1'b1 : '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    hold_lr_q <= hold_lr_d;
-    hold_line_q <= hold_line_d;
-    hold_set_q <= hold_set_d;
-    hold_way_q <= hold_way_d;
-    hold_thread_q <= hold_thread_d;
-    hold_pending_q <= hold_pending_d;
-    hold_woken_q <= hold_woken_d;
-    hold_age_q <= hold_age_d;
-  end
-
-  always_comb begin
-    hold_query_ways_o = '0;
-    for (int unsigned h = 0; h < HoldEntries; h++) begin
-      hold_o[h].valid = hold_valid_q[h];
-      hold_o[h].line  = hold_line_q[h];
-      hold_o[h].set   = hold_set_q[h];
-      hold_o[h].way   = hold_way_q[h];
-      if (hold_valid_q[h] && (hold_set_q[h] == hold_query_set_i)) begin
-        hold_query_ways_o[hold_way_q[h]] = 1'b1;
+    for (int unsigned t = 0; t < MaxThreads; t++) begin
+      if (lr_in_s2[t]) begin
+        lr_line_q[t] <= outcome_i.line;
+        lr_set_q[t]  <= outcome_i.set;
+        lr_way_q[t]  <= outcome_i.way;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // HOLD OUTPUTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    hold_query_ways_o = '0;
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      hold_o[f].valid = fill_valid_q[f];
+      hold_o[f].line  = fill_line_q[f];
+      hold_o[f].set   = fill_set_q[f];
+      hold_o[f].way   = fill_way_q[f];
+      if (fill_valid_q[f] && (fill_set_q[f] == hold_query_set_i)) begin
+        hold_query_ways_o[fill_way_q[f]] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < MaxThreads; t++) begin
+      hold_o[FillHoldEntries+t].valid = lr_valid_q[t];
+      hold_o[FillHoldEntries+t].line  = lr_line_q[t];
+      hold_o[FillHoldEntries+t].set   = lr_set_q[t];
+      hold_o[FillHoldEntries+t].way   = lr_way_q[t];
+      if (lr_valid_q[t] && (lr_set_q[t] == hold_query_set_i)) begin
+        hold_query_ways_o[lr_way_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
 
   // A small build reads only the low thread bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -431,15 +493,32 @@ module mkl1_thread_ctrl
   `MKL1_ASSERT(ParkHasReason, parking |-> (outcome_i.reason != ParkNone))
   `MKL1_ASSERT(NoParkWhileParked, (park_now & park_active_q) == '0)
   `MKL1_ASSERT(WakeOnlyParked, (wake_o & ~ThreadsPresent) == '0)
-  `MKL1_COVER(HoldTableFull, fill_start && !fill_snoop_waits && !(|fill_line_held) && !(|hold_free))
-  `MKL1_ASSERT_KNOWN(WakeKnown, {wake_o, thread_parked_o, drain_urgent_o, quiesced_o})
+  `MKL1_ASSERT_KNOWN(WakeKnown, {wake_o, thread_parked_o, drain_urgent_o, quiesced_o,
+                                 fill_hold_room_o})
 
-  // One hold per line
-  for (genvar a = 0; a < HoldEntries; a++) begin : gen_one_hold
-    for (genvar b = a + 1; b < HoldEntries; b++) begin : gen_pair
-      `MKL1_ASSERT(OneHoldPerLine,
-                   !(hold_valid_q[a] && hold_valid_q[b] && (hold_line_q[a] == hold_line_q[b])))
+  // A fill that wakes threads always finds a free hold entry, because the
+  // arbiter issues fill passes only while the room register is set.
+  `MKL1_ASSERT(FillHoldFound, fill_start && !fill_snoop_waits |-> !fill_valid_q[fill_slot])
+  `MKL1_ASSERT(LrHoldStarts, lr_start && !lr_snoop_waits |=> lr_valid_q[$past(park_thread)])
+  `MKL1_COVER(FillHoldsAtLimit, !fill_room_d && fill_start)
+  `MKL1_COVER(FillHoldTableFull, fill_valid_q == '1)
+  `MKL1_COVER(LrHoldEveryThread, lr_valid_q == ThreadsPresent)
+
+  for (genvar f = 0; f < FillHoldEntries; f++) begin : gen_fill_rules
+    // Every hold ends within HoldCycles of its start
+    `MKL1_ASSERT(FillHoldBounded, fill_expire[f] |=> !fill_valid_q[f])
+
+    // A thread woken by the fill keeps the hold until it completes an access
+    // to the line, a woken SC included, or the hold reaches its limit.
+    for (genvar t = 0; t < NumThreads; t++) begin : gen_woken
+      `MKL1_ASSERT(WokenHoldLasts,
+                   fill_valid_q[f] && fill_woken_q[f][t] && fill_pending_q[f][t] && !fill_expire[f]
+          && !(completion && completer[t] && fill_line_done[f]) |=> fill_valid_q[f])
     end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : gen_lr_rules
+    `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
   end
 
 endmodule

@@ -30,6 +30,7 @@ module tb_thread_ctrl;
   way_mask_t query_ways;
   hold_entry_t [HoldEntries-1:0] holds;
   logic hold_expired;
+  logic room;
   logic [SnoopEntries-1:0] snp_valid;
   line_addr_t [SnoopEntries-1:0] snp_line;
 
@@ -52,6 +53,7 @@ module tb_thread_ctrl;
       .miss_idle_i(miss_idle),
       .config_park_i(config_park),
       .quiesced_o(quiesced),
+      .fill_hold_room_o(room),
       .hold_query_set_i(query_set),
       .hold_query_ways_o(query_ways),
       .hold_o(holds),
@@ -328,6 +330,10 @@ module tb_thread_ctrl;
   // ---------------------------------------------------------------------------
   // DIRECTED: HOLDS
   // ---------------------------------------------------------------------------
+  function automatic logic [63:0] lr_holds_of(int thread);
+    return 64'(holds[FillHoldEntries+thread].valid);
+  endfunction
+
   task automatic directed_holds();
     line_addr_t a;
     line_addr_t b;
@@ -350,14 +356,25 @@ module tb_thread_ctrl;
       expect_eq($sformatf("held cycle %0d", i), 64'(query_ways), 64'h04);
       expect_eq($sformatf("expiry pulse in cycle %0d", i), 64'(hold_expired),
                 64'(i == int'(HoldLength) - 1));
-      // A second completion on the line does not add a hold
-      if (i == 3) drive_mshr_wake(thread_mask_t'(8'h02), a, 2);
       step();
-      clear_pulses();
-      expect_eq("one hold per line", 64'(holds_on(a) <= 1), 1);
     end
     #1;
     expect_eq("hold ends after sixteen cycles", 64'(query_ways), 0);
+
+    // A second completion on a held line starts a hold of its own, and each
+    // ends at its own limit
+    drive_mshr_wake(thread_mask_t'(8'h01), a, 2);
+    step();
+    clear_pulses();
+    repeat (3) step();
+    drive_mshr_wake(thread_mask_t'(8'h01), a, 2);
+    step();
+    clear_pulses();
+    expect_eq("two holds on one line", 64'(holds_on(a)), 2);
+    repeat (12) step();
+    expect_eq("first hold ended", 64'(holds_on(a)), 1);
+    repeat (4) step();
+    expect_eq("second hold ended", 64'(holds_on(a)), 0);
     sb_empty[0] = 1'b1;
 
     // Early end: the woken thread completes its access to the line
@@ -406,6 +423,7 @@ module tb_thread_ctrl;
     step();
     clear_pulses();
     expect_eq("LR hold", 64'(holds_on(c)), 1);
+    expect_eq("LR hold in the thread's entry", lr_holds_of(3), 1);
     drive_outcome(4, OpSc, OutComplete, ParkNone, c, 1);
     step();
     clear_pulses();
@@ -415,7 +433,22 @@ module tb_thread_ctrl;
     clear_pulses();
     expect_eq("own SC ends the hold", 64'(holds_on(c)), 0);
 
-    // An LR woken by a fill takes the fill hold over and restarts it
+    // A thread's next LR replaces its LR hold
+    drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    drive_outcome(3, OpLr, OutComplete, ParkNone, d, 6);
+    step();
+    clear_pulses();
+    expect_eq("old LR hold gone", 64'(holds_on(c)), 0);
+    expect_eq("new LR hold", 64'(holds_on(d)), 1);
+    drive_outcome(3, OpLr, OutReplay, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("a replayed LR ends the thread's LR hold", 64'(holds_on(d)), 0);
+
+    // An LR woken by a fill starts its own hold, and its completion releases
+    // the fill hold
     drive_outcome(7, OpLr, OutPark, ParkMiss, d, 0);
     step();
     clear_pulses();
@@ -426,6 +459,8 @@ module tb_thread_ctrl;
     drive_outcome(7, OpLr, OutComplete, ParkNone, d, 6);
     step();
     clear_pulses();
+    expect_eq("only the LR hold is left", 64'(holds_on(d)), 1);
+    expect_eq("it is thread 7's", lr_holds_of(7), 1);
     query_set = set_idx_t'(12);
     for (int i = 0; i < int'(HoldLength); i++) begin
       #1;
@@ -437,6 +472,256 @@ module tb_thread_ctrl;
     #1;
     expect_eq("LR hold times out", 64'(query_ways), 0);
     expect_eq("nothing held", 64'(holds_on(a) + holds_on(b) + holds_on(c) + holds_on(d)), 64'(0));
+  endtask
+
+  // The hold after an SC's upgrade lasts until the woken SC completes, at
+  // most 16 cycles. An SC taken 12 cycles after its wake is shown completes
+  // while the line is still held.
+  task automatic directed_sc_hold();
+    line_addr_t x;
+    int wake_cycle;
+    x = line_of('h51, 20);
+    do_reset();
+    query_set = set_idx_t'(20);
+
+    for (int late = 0; late < 2; late++) begin
+      drive_outcome(2, OpLr, OutComplete, ParkNone, x, 4);
+      step();
+      clear_pulses();
+      drive_outcome(2, OpSc, OutPark, ParkMiss, x, 4);
+      step();
+      clear_pulses();
+      expect_eq("an SC that parks keeps the LR hold", lr_holds_of(2), 1);
+      repeat (4) step();
+      drive_mshr_wake(thread_mask_t'(8'h04), x, 4);
+      step();
+      clear_pulses();
+      expect_eq("SC woken", 64'(wake), 64'h04);
+      wake_cycle = int'(cycle);
+      expect_eq("fill hold beside the LR hold", 64'(holds_on(x)), 2);
+
+      // A snoop now waits on the line, and the woken thread's store buffer
+      // activity does not end its hold
+      snp_valid[0] = 1'b1;
+      snp_line[0]  = x;
+      sb_freed[2]  = 1'b1;
+      step();
+      clear_pulses();
+      if (late == 0) begin
+        // Accepted 12 cycles after the wake, S2 two cycles later
+        while (int'(cycle) < wake_cycle + 14) begin
+          #1;
+          expect_eq("held until the SC", 64'(query_ways), 64'h10);
+          step();
+        end
+        #1;
+        expect_eq("held in the SC's S2 cycle", 64'(query_ways), 64'h10);
+        drive_outcome(2, OpSc, OutComplete, ParkNone, x, 4);
+        step();
+        clear_pulses();
+        expect_eq("SC ends both holds", 64'(holds_on(x)), 0);
+      end else begin
+        // Never re-issued: the hold ends at its limit and no new one starts
+        while (int'(cycle) < wake_cycle + int'(HoldLength)) begin
+          #1;
+          expect_eq("held at most sixteen cycles", 64'(query_ways != 0), 1);
+          step();
+        end
+        expect_eq("fill hold ended at its limit", 64'(holds_on(x)), 0);
+        drive_mshr_wake(thread_mask_t'(8'h01), x, 4);
+        drive_outcome(5, OpLr, OutComplete, ParkNone, x, 4);
+        step();
+        clear_pulses();
+        expect_eq("no new hold while the snoop waits", 64'(holds_on(x)), 0);
+        drive_outcome(2, OpSc, OutComplete, ParkNone, x, 4);
+        step();
+        clear_pulses();
+      end
+      snp_valid[0] = 1'b0;
+      repeat (4) step();
+    end
+  endtask
+
+  // Fills issued only on the room register, three cycles ahead of their hold
+  // start as in the pipeline, always find an entry. The room falls once four
+  // or fewer fill entries would be left.
+  task automatic directed_fill_room();
+    do_reset();
+    sb_empty = '0;
+    step();
+    expect_eq("room after reset", 64'(room), 1);
+    for (int k = 0; k < 4; k++) begin
+      drive_mshr_wake(thread_mask_t'(8'h01 << k), line_of('h60 + k, k), 0);
+      step();
+      clear_pulses();
+    end
+    expect_eq("four fill holds leave room", 64'(room), 1);
+    drive_mshr_wake(thread_mask_t'(8'h10), line_of('h64, 4), 0);
+    step();
+    clear_pulses();
+    expect_eq("five fill holds close the room", 64'(room), 0);
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      drive_outcome(t, OpLr, OutComplete, ParkNone, line_of('h70 + t, 30 + t), 0);
+      step();
+      clear_pulses();
+    end
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      expect_eq($sformatf("LR hold of thread %0d beside the fill holds", t), lr_holds_of(t), 1);
+    end
+    repeat (8) step();
+    expect_eq("room back once the holds time out", 64'(room), 1);
+    sb_empty = '1;
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM HOLDS
+  // ---------------------------------------------------------------------------
+  // A model of the hold rules as specified: fill holds wait for the threads
+  // the fill names, LR holds for the thread's SC, and every hold ends after
+  // 16 cycles. Fills are issued on the room register and reach the unit
+  // three cycles later. Threads are never parked here, so no fill wakes one.
+  typedef struct {
+    line_addr_t line;
+    thread_mask_t pending;
+    int age;
+  } hold_model_t;
+
+  hold_model_t fill_model[$];
+  bit lr_model_valid[NumThreads];
+  line_addr_t lr_model_line[NumThreads];
+  int lr_model_age[NumThreads];
+  int unsigned stat_fill_holds = 0;
+  int unsigned stat_room_low = 0;
+
+  task automatic random_holds(int cycles);
+    line_addr_t pool[10];
+    bit issue_at[int];
+    thread_mask_t issue_threads[int];
+    line_addr_t issue_line[int];
+    bit room_model;
+    for (int k = 0; k < 10; k++) pool[k] = line_of('h900 + k, k % 6);
+    do_reset();
+    fill_model.delete();
+    for (int t = 0; t < int'(NumThreads); t++) lr_model_valid[t] = 0;
+    room_model = 0;
+
+    for (int i = 0; i < cycles; i++) begin
+      int now;
+      int fill_count;
+      bit fill_now;
+      bit expiry;
+      thread_mask_t progress;
+      now = int'(cycle);
+
+      // Registered outputs of the last cycle
+      expect_eq("fill room", 64'(room), 64'(room_model));
+      if (!room) stat_room_low++;
+      for (int k = 0; k < 10; k++) begin
+        bit held;
+        held = 0;
+        foreach (fill_model[e]) if (fill_model[e].line == pool[k]) held = 1;
+        for (int t = 0; t < int'(NumThreads); t++) begin
+          if (lr_model_valid[t] && lr_model_line[t] == pool[k]) held = 1;
+        end
+        expect_eq($sformatf("line %0d held", k), 64'(holds_on(pool[k]) != 0), 64'(held));
+      end
+
+      // Stimulus
+      clear_pulses();
+      for (int t = 0; t < int'(NumThreads); t++) begin
+        if ($urandom_range(99) < 10) sb_empty[t] = ($urandom_range(99) < 20);
+        sb_freed[t] = ($urandom_range(99) < 2);
+      end
+      for (int s = 0; s < int'(SnoopEntries); s++) begin
+        if ($urandom_range(99) < 5) begin
+          snp_valid[s] = !snp_valid[s];
+          snp_line[s]  = pool[$urandom_range(9)];
+        end
+      end
+      if (room && $urandom_range(99) < 45) begin
+        issue_at[now+3] = 1;
+        issue_threads[now+3] = thread_mask_t'($urandom_range(255)) | thread_mask_t'(1);
+        issue_line[now+3] = pool[$urandom_range(9)];
+      end
+      fill_now = issue_at.exists(now);
+      if (fill_now) begin
+        drive_mshr_wake(issue_threads[now], issue_line[now], 1);
+        issue_at.delete(now);
+      end
+      if ($urandom_range(99) < 50) begin
+        int t;
+        int pick;
+        op_e op;
+        outcome_e kind;
+        t = $urandom_range(NumThreads - 1);
+        pick = $urandom_range(9);
+        op = pick < 4 ? OpLr : (pick < 7 ? OpSc : OpLoad);
+        kind = $urandom_range(99) < 80 ? OutComplete : OutReplay;
+        drive_outcome(t, op, kind, ParkNone, pool[$urandom_range(9)], 1);
+      end
+      #1;
+
+      // Model, for the edge that ends this cycle. The room counts the
+      // entries busy at the start of the cycle.
+      fill_count = fill_model.size();
+      expiry = 0;
+      progress = (sb_freed | sb_empty);
+      for (int e = fill_model.size() - 1; e >= 0; e--) begin
+        if (fill_model[e].age == int'(HoldLength) - 1) begin
+          expiry = 1;
+          fill_model.delete(e);
+          continue;
+        end
+        fill_model[e].pending &= ~progress;
+        if (outcome_valid && outcome.outcome == OutComplete && outcome.line == fill_model[e].line)
+          fill_model[e].pending[outcome.thread] = 1'b0;
+        if (fill_model[e].pending == '0) fill_model.delete(e);
+        else fill_model[e].age++;
+      end
+      for (int t = 0; t < int'(NumThreads); t++) begin
+        if (!lr_model_valid[t]) continue;
+        if (lr_model_age[t] == int'(HoldLength) - 1) begin
+          expiry = 1;
+          lr_model_valid[t] = 0;
+        end else if (outcome_valid && int'(outcome.thread) == t
+                     && (outcome.op == OpLr || (outcome.op == OpSc && outcome.outcome == OutComplete))) begin
+          lr_model_valid[t] = 0;
+        end else begin
+          lr_model_age[t]++;
+        end
+      end
+      expect_eq("hold expiry", 64'(hold_expired), 64'(expiry));
+      if (fill_now) begin
+        bit waits;
+        waits = 0;
+        for (int s = 0; s < int'(SnoopEntries); s++)
+        if (snp_valid[s] && snp_line[s] == mshr_wake.line) waits = 1;
+        if (!waits) begin
+          hold_model_t h;
+          if (fill_model.size() >= int'(FillHoldEntries))
+            fail("a fill issued on the room found no hold entry in the model");
+          h.line = mshr_wake.line;
+          h.pending = mshr_wake.threads;
+          h.age = 0;
+          fill_model.push_back(h);
+          stat_fill_holds++;
+        end
+      end
+      if (outcome_valid && outcome.op == OpLr && outcome.outcome == OutComplete) begin
+        bit waits;
+        waits = 0;
+        for (int s = 0; s < int'(SnoopEntries); s++)
+        if (snp_valid[s] && snp_line[s] == outcome.line) waits = 1;
+        if (!waits) begin
+          lr_model_valid[outcome.thread] = 1;
+          lr_model_line[outcome.thread]  = outcome.line;
+          lr_model_age[outcome.thread]   = 0;
+        end
+      end
+      room_model = int'(FillHoldEntries) - fill_count >= 4 + int'(fill_now);
+      step();
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -463,6 +748,8 @@ module tb_thread_ctrl;
 
   task automatic random_phase(int cycles);
     line_addr_t pool[4];
+    bit [3:0] room_seen;
+    room_seen = '0;
     for (int k = 0; k < 4; k++) pool[k] = line_of('h700 + k, k);
     do_reset();
     for (int t = 0; t < int'(NumThreads); t++) begin
@@ -488,7 +775,9 @@ module tb_thread_ctrl;
       end
       clear_pulses();
       for (int t = 0; t < int'(NumThreads); t++) sb_freed[t] = ($urandom_range(99) < 8);
-      if ($urandom_range(99) < 20) begin
+      // Completions keep to the fill room, three cycles behind it
+      room_seen = {room_seen[2:0], room};
+      if (room_seen[3] && $urandom_range(99) < 20) begin
         thread_mask_t threads;
         threads = thread_mask_t'($urandom);
         drive_mshr_wake(threads, pool[$urandom_range(3)], 0);
@@ -574,7 +863,13 @@ module tb_thread_ctrl;
     directed_drain_reasons();
     directed_config();
     directed_holds();
+    directed_sc_hold();
+    directed_fill_room();
     $display("directed cases done, %0d checks", checks);
+    random_holds(cycles / 4);
+    $display("random holds: %0d fill holds, %0d cycles without room", stat_fill_holds,
+             stat_room_low);
+    if (stat_fill_holds < 100 || stat_room_low < 20) fail("random hold phase reached too little");
     random_phase(cycles);
     $display("random: %0d wakes", stat_wakes);
     if (stat_wakes < 100) fail("random phase woke too few threads");
