@@ -41,8 +41,8 @@ States
      - WriteBack or WriteClean sent, waiting for WbAck
 
 A store buffer entry is owned when it has recorded the way of its line in E
-or M. Each thread has one reservation (line and valid bit). A line has at
-most one hold (fill hold or LR hold).
+or M. Each thread has one reservation (line and valid bit) and at most one LR
+hold. A line may carry a fill hold and LR holds at once.
 
 Line events
 -----------
@@ -57,8 +57,8 @@ Core passes, for a line in the array (S2 of the access):
      - next state, action
    * - S, E, M
      - load, LR
-     - same; data returned; LR sets the reservation and starts an LR hold
-       unless a snoop to the line waits or a hold is active
+     - same; data returned; LR sets the reservation and starts the thread's
+       LR hold unless a snoop to the line waits
    * - E, M
      - store pass
      - M; entry owned (E to M silently)
@@ -223,8 +223,10 @@ the counterexamples listed under Findings.
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
-  One hold per line, at most 16 cycles, and no fill or LR hold starts while a
-  snoop to the line waits.
+- Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
+  at most 16 cycles, none starts while a snoop to the line waits, and a fill
+  or LR never goes without its hold. A fill hold lasts until the threads it
+  woke, a woken SC included, have completed a request to the line.
 - At a fill, the word of each waiting load is captured per thread, merged
   with the thread's own store buffer bytes. The re-issued load completes from
   it, merged again with its own bytes, if the line has gone.
@@ -326,9 +328,23 @@ The LR/SC loop check assumes that each cache runs one thread in the loop LR,
 SC, repeat, with no other access to the line, and that a thread woken by the
 Comp of its SC upgrade re-issues the SC before the fill hold ends. With these
 assumptions at most three SCs fail in a row across both caches. The LR hold
-itself may end at any time in the model. The RTL must make the woken SC's
-re-issue fit the hold, for example by ending the hold only on the re-issue
-when the woken access is an SC.
+itself may end at any time in the model.
+
+An earlier draft of the rules let the fill hold after an SC upgrade last until
+the SC re-issued, with no time limit. We dropped that rule, because the
+re-issue depends on the core, and an unbounded hold breaks the 24-cycle bound
+for a snoop to a held line. Every hold now ends after 16 cycles at most, and
+the assumption of the loop check becomes a condition on the core, stated with
+the hold rules in the interface: a woken SC taken within 12 cycles of its
+wake completes inside its fill hold. The RTL also used to give no fill hold to
+a fill on a line that already had a hold, so the Comp of an SC upgrade under
+the thread's own LR hold left the woken SC with only the rest of the LR hold.
+A fill now always starts a hold of its own.
+
+The pipeline model follows the RTL's hold rules. A line has a fill hold whose
+waiters a later fill adds to, each thread has one LR hold, which its next LR
+replaces and its completed SC ends, and both kinds may be on one line. Since
+the model has no timers, every hold may still end at any time.
 
 Models
 ------
@@ -351,7 +367,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 5 s
+     - 30 s
      - no error
    * - pipeline (``pipe.m``)
      - S0 to S2 each cycle with the state bypass, one set, one way, two
@@ -364,14 +380,15 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - 2,129,453
-     - 48 s
+     - 2,152,450
+     - 245 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of about 12, so the run times vary by a
-factor of two from run to run (an earlier run of the same pipeline model took
-80 s). The limit is five minutes per model.
+shared 8-core machine under a load of 30 to 60, after the hold rules changed.
+At a load of about 12 the same models had taken 5 s and 48 s, with 2,129,453
+pipeline states before the change, so the run time is set by the machine's
+load far more than by the state count. The limit is five minutes per model.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold

@@ -28,7 +28,6 @@ type
   SideKind: enum { NoSide, Drain, SCWrite };
   ThreadState: enum { Ready, Retry, InPipe, ParkedFill, ParkedStore };
   MshrState: enum { Pending, IS_D, IM_D, SM_A };
-  HoldKind: enum { NoHold, FillHold, LRHold };
   MsgKind: enum {
     ReadShared, ReadUnique, CleanUnique, WriteBack, WriteClean,
     SnpShared, SnpUnique, SnpResp, CompAck, Comp, WbAck
@@ -111,11 +110,15 @@ type
     ownWaiter: array [Thread] of boolean;
   end;
 
-  HoldRec: record
-    kind: HoldKind;
+  HoldRec: record                  -- fill hold of a line
+    active: boolean;
     waiter: array [Thread] of boolean;
     sbWaiter: array [Thread] of boolean;
-    lrThread: Thread;
+  end;
+
+  LRHoldRec: record                -- LR hold of a thread
+    valid: boolean;
+    line: Line;
   end;
 
   Msg: record
@@ -145,6 +148,7 @@ var
   thread: array [Thread] of ThreadRec;
   mshr: array [MshrId] of MshrRec;
   hold: array [Line] of HoldRec;
+  lrHold: array [Thread] of LRHoldRec;
 
   wbValid: boolean;               -- write-back buffer
   wbClean: boolean;               -- WC_A, else WB_A
@@ -279,7 +283,7 @@ end;
 
 function Held(l: Line): boolean;
 begin
-  return hold[l].kind != NoHold;
+  return hold[l].active | exists t: Thread do lrHold[t].valid & lrHold[t].line = l endexists;
 end;
 
 function SnoopWaits(l: Line): boolean;
@@ -351,12 +355,18 @@ end;
 procedure EndHold(l: Line);
 begin
   undefine hold[l];
-  hold[l].kind := NoHold;
+  hold[l].active := false;
+end;
+
+procedure EndLRHold(t: Thread);
+begin
+  undefine lrHold[t];
+  lrHold[t].valid := false;
 end;
 
 procedure CheckHold(l: Line);
 begin
-  if hold[l].kind = FillHold &
+  if hold[l].active &
      forall t: Thread do !hold[l].waiter[t] & !hold[l].sbWaiter[t] endforall then
     EndHold(l);
   endif;
@@ -477,19 +487,21 @@ begin
   undefine thread[t].capture;
   undefine thread[t].captureExpect;
   for l: Line do
-    if hold[l].kind = FillHold & hold[l].waiter[t] then
+    if hold[l].active & hold[l].waiter[t] then
       hold[l].waiter[t] := false;
       CheckHold(l);
     endif;
   endfor;
 end;
 
+-- A thread has one LR hold. Its next LR replaces it, whatever that LR's
+-- outcome, and a line may carry it beside a fill hold.
 procedure StartLRHold(t: Thread; l: Line);
 begin
-  if !Held(l) & !SnoopWaits(l) then
-    undefine hold[l];
-    hold[l].kind := LRHold;
-    hold[l].lrThread := t;
+  EndLRHold(t);
+  if !SnoopWaits(l) then
+    lrHold[t].valid := true;
+    lrHold[t].line := l;
   endif;
 end;
 
@@ -504,6 +516,10 @@ begin
   l := st.line;
   if st.hit then
     w := st.hitWay;
+  endif;
+
+  if st.op = LR then
+    EndLRHold(t);
   endif;
 
   -- LR, SC wait for an empty store buffer, and a locked word replays
@@ -598,9 +614,7 @@ begin
   case SC:
     if !thread[t].resValid | thread[t].resLine != l then
       Complete(t);
-      if hold[l].kind = LRHold & hold[l].lrThread = t then
-        EndHold(l);
-      endif;
+      EndLRHold(t);
       return;
     endif;
     assert st.hit "reservation on a line that is not here";
@@ -621,9 +635,7 @@ begin
       scVal := 1 - st.data[w];
       ClearReservations(l);
       Complete(t);
-      if hold[l].kind = LRHold & hold[l].lrThread = t then
-        EndHold(l);
-      endif;
+      EndLRHold(t);
     else
       QueueMiss(ok, thread[t].demand, l, true, w, true);
       if ok then
@@ -789,10 +801,10 @@ begin
   way[w].cleanPending := false;
   Send(upLink, UpDepth, CompAck, l);
 
-  undefine hold[l];
-  hold[l].kind := NoHold;
-  if !SnoopWaits(l) then
-    hold[l].kind := FillHold;
+  -- A fill on a line with a fill hold adds its waiters to it. The RTL gives
+  -- it an entry of its own, which the free expiry here covers.
+  if !SnoopWaits(l) & !hold[l].active then
+    hold[l].active := true;
     for t: Thread do
       hold[l].waiter[t] := false;
       hold[l].sbWaiter[t] := false;
@@ -816,7 +828,7 @@ begin
       Wake(t);
       undefine thread[t].demand;
       thread[t].demand.valid := false;
-      if hold[l].kind = FillHold then
+      if hold[l].active & !SnoopWaits(l) then
         hold[l].waiter[t] := true;
       endif;
     endif;
@@ -829,14 +841,14 @@ begin
         if thread[t].sb.valid & thread[t].sb.line = l then
           thread[t].sb.owned := true;
           thread[t].sb.way := w;
-          if hold[l].kind = FillHold then
+          if hold[l].active & !SnoopWaits(l) then
             hold[l].sbWaiter[t] := true;
           endif;
         endif;
       endif;
     endif;
   endfor;
-  if hold[l].kind = FillHold then
+  if hold[l].active then
     CheckHold(l);
   endif;
 
@@ -976,7 +988,7 @@ begin
     endfor;
     undefine thread[t].sb;
     thread[t].sb.valid := false;
-    if hold[st.sideLine].kind = FillHold & hold[st.sideLine].sbWaiter[t] then
+    if hold[st.sideLine].active & hold[st.sideLine].sbWaiter[t] then
       hold[st.sideLine].sbWaiter[t] := false;
       CheckHold(st.sideLine);
     endif;
@@ -1480,7 +1492,8 @@ begin
     endforall &
     forall m: MshrId do !mshr[m].valid endforall &
     forall s: 0..2 do stage[s].kind = NoMain & stage[s].side = NoSide endforall &
-    forall l: Line do hold[l].kind = NoHold & home[l].busy = HomeFree endforall &
+    forall l: Line do !hold[l].active & home[l].busy = HomeFree endforall &
+    forall t: Thread do !lrHold[t].valid endforall &
     forall w: Way do !evictPending[w] & !way[w].reserved endforall &
     !wbValid & !wbTaken & !scValid & !snpValid & !fillValid & !compValid & !maintValid &
     reqLink.count = 0 & upLink.count = 0 & rspLink.count = 0;
@@ -1534,16 +1547,18 @@ begin
   Cycle(false, t, o, l, false, t);
 endrule;
 
-ruleset l: Line do
-  rule "fill hold expires"
-    hold[l].kind = FillHold
+ruleset t: Thread do
+  rule "LR hold expires"
+    lrHold[t].valid
   ==>
   begin
-    EndHold(l);
+    EndLRHold(t);
   endrule;
+end;
 
-  rule "LR hold expires"
-    hold[l].kind = LRHold
+ruleset l: Line do
+  rule "fill hold expires"
+    hold[l].active
   ==>
   begin
     EndHold(l);
@@ -1760,8 +1775,12 @@ begin
     mshr[m].valid := false;
   endfor;
   undefine hold;
+  undefine lrHold;
+  for t: Thread do
+    lrHold[t].valid := false;
+  endfor;
   for l: Line do
-    hold[l].kind := NoHold;
+    hold[l].active := false;
     undefine home[l];
     home[l].us := UsNone;
     home[l].peer := PeerI;
