@@ -161,14 +161,39 @@ victim is in a write-back buffer, so fill data never waits for space.
 
 Both beats of a CompData are collected in one of two fill line buffers. One
 fill pass writes data, tag and state, captures the addressed word for every
-thread parked on the line, and wakes the waiters. CompAck follows. The line is
-then held: snoops wait, and it is no victim or sweep target, until every woken
-thread has completed its re-issued access or 16 cycles have passed. A woken
-load completes from its captured word, merged with its own store buffer bytes,
-when the line has gone since.
+thread parked on the line, and wakes the waiters. CompAck follows, and the
+line is then held as Marikina-L1D interface, section Line holds, specifies. A
+woken load completes from its captured word, merged with its own store buffer
+bytes, when the line has gone since.
 
-A line has at most one hold at a time, and no fill or LR hold starts on a line
-while a snoop to that line waits.
+Holds
+~~~~~
+
+Thread control keeps two hold tables. Fill holds take one of eight entries,
+and each entry records the line, its set and way, the threads it waits for,
+the woken ones among them, and an age. LR holds take one entry per thread,
+since a thread has one reservation, so an LR never looks for room. Each entry
+ends by its own release or when its age reaches 16. Entries are not merged by
+line, so a fill on a line that is already held, such as the Comp of an SC
+upgrade under the thread's LR hold, starts a fill hold of its own. The hold
+query of S1 and the snoop table both see the union of the two tables.
+
+A fill pass reaches its hold start three cycles after the arbiter issues it.
+Thread control therefore shows a room register, which is set while at least
+four fill entries are free after any fill hold starting in this cycle, and
+the top level withholds the fill request from the arbiter while it is clear.
+Up to three fill passes already issued can start holds before a pass issued on
+the register's word, so that pass always finds an entry.
+
+The wait cannot deadlock. An entry ends at most 16 cycles after it starts,
+counted by its own age register, whatever the threads, snoops or other passes
+do. While fills are withheld no new fill entry starts apart from the three
+already in flight, so the room returns within 19 cycles. A snoop never waits
+for a withheld fill. The home sends no snoop for a line between CompData or
+Comp and CompAck, and CompAck follows the fill pass, so no snoop to the
+withheld line is in the table. A snoop to another held line waits only on
+that hold's age. The waiting fill keeps its MSHR and fill line buffer, which
+delays later CompData, but nothing that a hold waits for depends on them.
 
 When a store joins an MSHR that reads a shared copy, the MSHR upgrades: it
 sends ReadUnique if its request has not left, or else follows the shared fill
@@ -195,9 +220,10 @@ Atomics
 
 LR, SC and AMOs wait until the thread's store buffer is empty. An LR is a load
 that asks for a shared copy on a miss and sets the thread's reservation on the
-line. After an LR completes, its line is held for up to 16 cycles or until the
-thread's SC. An SC with its reservation standing on a line in S upgrades it
-with CleanUnique, and the thread parks meanwhile. An AMO or SC reads the word
+line. After an LR completes, its line is held in the thread's LR hold until
+the thread's next SC or LR, or for 16 cycles. An SC with its reservation
+standing on a line in S upgrades it with CleanUnique, and the thread parks
+meanwhile. An AMO or SC reads the word
 in its own pass, computes in S2, and writes with a side write in the next slot
 with the word locked between. The AMO function covers swap, add, and, or, xor,
 min, max, minu and maxu on 32- and 64-bit words.

@@ -36,8 +36,8 @@ covers it. Every test named passes in both simulators. The models are run by
      - A fill hold ends at an LR, which starts a new hold, and eight spinning
        threads keep a snoop waiting for ever.
      - serious
-     - One hold per line, at most 16 cycles, no new fill or LR hold while a
-       snoop to the line waits, and the snoop's lookup runs during the hold.
+     - Every hold lasts at most 16 cycles, no new fill or LR hold starts while
+       a snoop to the line waits, and the snoop's lookup runs during the hold.
      - ``dr03_chained_holds``; held-line figure of ``make snoop-latency``
    * - DR-4
      - With a core request every cycle, sweep and maintenance never win a

@@ -314,10 +314,10 @@ Requests that meet
      - either order; a drain that loses the line waits for ownership again
    * - a snoop and a fill of one line
      - the home sends no snoop between CompData or Comp and CompAck; after
-       CompAck the snoop waits for the line's hold, at most 16 cycles
+       CompAck the snoop waits for the line's holds (see Line holds)
    * - a snoop and an LR hold
-     - no LR hold starts while a snoop to the line waits; a started hold ends
-       within 16 cycles
+     - the snoop waits for the hold, and no hold starts on the line while the
+       snoop waits (see Line holds)
    * - misses of several threads to one line
      - they share one MSHR and one way; a store joining a read upgrades it
    * - a miss to a line in a write-back buffer
@@ -328,7 +328,43 @@ Requests that meet
      - the fill completes, and the sweep then removes the line
    * - two LR/SC loops on one line in this cache and the peer
      - an LR miss asks for a shared copy, and an SC upgrades it; the first
-       upgrade to reach the home succeeds
+       upgrade to reach the home succeeds (see Line holds for the bound on
+       failures)
+
+Line holds
+~~~~~~~~~~
+
+A hold keeps a line in this cache for a short time so that a woken thread or
+an LR/SC pair can use it. While a line is held, a snoop to it waits (its
+lookup may already run), and the line is neither chosen as a victim nor
+removed by a sweep or by maintenance, which come back for it later. A line
+may carry several holds at once, and each ends by its own rule.
+
+- A fill hold starts when a fill or an upgrade (CompData or Comp) is
+  installed that completes a demand miss (load, LR, AMO or SC) of at least
+  one thread. It ends when every such thread that it woke from a park on the
+  line has completed a request to the line, and every other such thread has
+  completed a request to the line, freed a store buffer entry or has an empty
+  store buffer, or 16 cycles after it started, whichever comes first. A woken
+  SC ends its part by completing, whether it succeeds or fails. A replay or a
+  new park ends nothing. A fill that completes only store ownership requests
+  or prefetches starts no hold.
+- An LR hold starts when an LR completes. It ends when its thread's next SC
+  completes, when its thread's next LR reaches its outcome, or 16 cycles
+  after it started.
+- No hold starts on a line while a snoop to that line waits in this cache.
+  Every fill and every completed LR gets its hold otherwise. None is dropped
+  for lack of room.
+
+A snoop to a held line therefore starts its data within 24 cycles, as stated
+under L2 links.
+
+With a constrained LR/SC loop on one line in one thread of this cache and in
+the peer, at most three SCs fail in a row across both caches, provided the
+core presents every SC that was woken by its own upgrade so that the block
+takes it within 12 cycles after the cycle in which its ``core_wake_o`` bit is
+set. The SC then completes inside its fill hold. An SC taken later may find
+the line snooped away and fail, and the bound on failures no longer holds.
 
 L2 links
 --------

@@ -38,8 +38,9 @@ Not built or not run
 - ``make pnr`` (layout, equivalence of the routed netlist, gate-level
   simulation from X) has not been run.
 - ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
-  of branches of the RTL over the top-level and unit tests, and misses the
-  one cover point it has (every hold entry in use).
+  of branches of the RTL over the top-level and unit tests. That figure was
+  taken before the hold tables changed, when the one cover point then in
+  place (every hold entry in use) was missed.
 - The scrub of a corrected word (DR-2) is not exercised: nothing at the ports
   can flip a bit in the data array, so ``dr02_scrub_drain`` runs the load and
   drain traffic only.
@@ -62,17 +63,25 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Four rules found by the pipeline model have not been checked against the
-  RTL one by one: a hold whose woken access is an SC lasts until that SC
-  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
-  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
-  replays while a snoop data pass is owed on its line; a fill writes its data
-  in its S0 slot.
+- Three rules found by the pipeline model have not been checked against the
+  RTL one by one: no side write goes to a word that an SC or AMO in S1 or S2
+  has read; an SC or AMO replays while a snoop data pass is owed on its line;
+  a fill writes its data in its S0 slot.
+- A fill that completes only a store's ownership request starts no hold,
+  because the miss queue names only demand misses in the fill's wake. A snoop
+  can then take the line before the store buffer entry drains, and the entry
+  asks for ownership again. We found this by reading the RTL. No bound on
+  such repeats is shown, and no test aims at it.
+- The bound of three SC failures in a row for LR/SC loops holds only when the
+  core re-issues an SC woken by its upgrade within 12 cycles of the wake
+  (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this, and no test measures how late the testbench's core re-issues.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker counts a byte as ambiguous when several writes could
   have produced it, and checks nothing more for it. A read that takes its
   bytes from two writes in an order that contradicts the write order is not
   caught.
-- When all eight hold entries are in use, a new fill or LR hold is dropped.
-  No test fills the hold table, so its cover point is never reached.
+- The hold cover points of thread control (``FillHoldsAtLimit``,
+  ``FillHoldTableFull``, ``LrHoldEveryThread``) are reached by its unit test.
+  Whether a top-level test reaches them has not been measured.

@@ -253,7 +253,8 @@ Thread control (``mkl1_thread_ctrl``)
    * - ``mshr_wake_valid_i``, ``mshr_wake_i``
      - in
      - ``wake_t``
-     - an MSHR completed; starts the fill hold on the line
+     - an MSHR completed; starts a fill hold on the line, three cycles after
+       the arbiter issued the fill pass
    * - ``sb_freed_i``, ``sb_empty_i``
      - in
      - ``thread_mask_t``
@@ -270,6 +271,11 @@ Thread control (``mkl1_thread_ctrl``)
      - in
      - ``thread_mask_t``
      - the thread has no miss queue entry
+   * - ``fill_hold_room_o``
+     - out
+     - logic
+     - from a register; a fill pass may be issued in this cycle. The top
+       level withholds ``fill_valid`` from the pipeline while it is low
    * - ``hold_query_set_i``, ``hold_query_ways_o``
      - in, out
      - 
@@ -277,7 +283,8 @@ Thread control (``mkl1_thread_ctrl``)
    * - ``hold_o``
      - out
      - ``hold_entry_t [HoldEntries]``
-     - the hold table, for the snoop table
+     - the fill hold entries, then one LR hold entry per thread, for the
+       snoop table
    * - ``snp_wait_valid_i``, ``snp_wait_line_i``
      - in
      - ``[SnoopEntries]``
