@@ -75,7 +75,12 @@ Checks that leave gaps
 - The bound of three SC failures in a row for LR/SC loops holds only when the
   core re-issues an SC woken by its upgrade within 12 cycles of the wake
   (Marikina-L1D interface, section Line holds). The block cannot enforce
-  this, and no test measures how late the testbench's core re-issues.
+  this, and no test checks it. A simulation probe, run by hand on
+  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
+  saw the testbench's core re-issue every such SC within 9 cycles. Many of
+  those SCs then replayed on a word locked by another thread's SC, and in
+  ``lrsc_loop`` five fill holds reached their limit with a woken thread
+  still pending.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker counts a byte as ambiguous when several writes could
