@@ -330,8 +330,8 @@ Comp of its SC upgrade re-issues the SC before the fill hold ends. With these
 assumptions at most three SCs fail in a row across both caches. The LR hold
 itself may end at any time in the model.
 
-An earlier draft of the rules let the fill hold after an SC upgrade last until
-the SC re-issued, with no time limit. We dropped that rule, because the
+This note used to suggest that the fill hold after an SC upgrade last until
+the SC re-issued, with no time limit. We decided against it, because the
 re-issue depends on the core, and an unbounded hold breaks the 24-cycle bound
 for a snoop to a held line. Every hold now ends after 16 cycles at most, and
 the assumption of the loop check becomes a condition on the core, stated with
