@@ -334,6 +334,9 @@ module mkl1_miss_queue
       if (release_entry[n] && is_demand_miss(entry_q[n].kind)) begin
         wake_d.threads[n/MqDepth] = 1'b1;
       end
+      if (release_entry[n] && (entry_q[n].kind == MissStore)) begin
+        wake_d.own_threads[n/MqDepth] = 1'b1;
+      end
     end
   end
 

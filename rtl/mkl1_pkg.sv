@@ -416,6 +416,7 @@ package mkl1_pkg;
   // Threads woken by a completed MSHR and the line they wait on
   typedef struct packed {
     thread_mask_t threads;
+    thread_mask_t own_threads;  // threads whose store ownership the fill grants
     line_addr_t line;
     set_idx_t set;
     way_idx_t way;

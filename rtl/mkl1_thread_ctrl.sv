@@ -275,8 +275,9 @@ module mkl1_thread_ctrl
   // ---------------------------------------------------------------------------
   // FILL HOLDS
   // ---------------------------------------------------------------------------
-  // A fill hold waits for the threads that the fill woke. A line may carry a
-  // fill hold and LR holds at once, and each ends on its own.
+  // A fill hold waits for the threads whose demand miss or store ownership the
+  // fill completes. A line may carry a fill hold and LR holds at once, and
+  // each ends on its own.
   logic [FillHoldEntries-1:0] fill_valid_q;
   logic [FillHoldEntries-1:0] fill_valid_d;
   line_addr_t fill_line_q[FillHoldEntries];
@@ -301,7 +302,8 @@ module mkl1_thread_ctrl
   fill_count_t fill_free_count;
 
   assign completion = outcome_valid_i && (outcome_i.outcome == OutComplete);
-  assign fill_start = mshr_wake_valid_i && ((mshr_wake_i.threads & ThreadsPresent) != '0);
+  assign fill_start = mshr_wake_valid_i
+      && (((mshr_wake_i.threads | mshr_wake_i.own_threads) & ThreadsPresent) != '0);
 
   always_comb begin
     completer = '0;
@@ -344,7 +346,7 @@ module mkl1_thread_ctrl
             && !(completion && fill_line_done[f] && (rest == completer));
       end else begin
         fill_valid_d[f]   = fill_allocate && (fill_slot == fill_sel_t'(f));
-        fill_pending_d[f] = mshr_wake_i.threads & ThreadsPresent;
+        fill_pending_d[f] = (mshr_wake_i.threads | mshr_wake_i.own_threads) & ThreadsPresent;
         fill_woken_d[f]   = woken_now;
       end
     end
@@ -502,6 +504,7 @@ module mkl1_thread_ctrl
   `MKL1_ASSERT(LrHoldStarts, lr_start && !lr_snoop_waits |=> lr_valid_q[$past(park_thread)])
   `MKL1_COVER(FillHoldsAtLimit, !fill_room_d && fill_start)
   `MKL1_COVER(FillHoldTableFull, fill_valid_q == '1)
+  `MKL1_COVER(OwnershipFillHold, fill_allocate && (mshr_wake_i.threads == '0))
   `MKL1_COVER(LrHoldEveryThread, lr_valid_q == ThreadsPresent)
 
   for (genvar f = 0; f < FillHoldEntries; f++) begin : gen_fill_rules

@@ -388,6 +388,7 @@ module tb_mshr
     int cand_pos;
     model_entry_t cand;
     thread_mask_t wake_threads = '0;
+    thread_mask_t own_threads = '0;
 
     for (int i = 0; i < NumMshrs; i++) begin
       if (!model_mshr[i].valid) begin
@@ -478,6 +479,7 @@ module tb_mshr
             (!kind_unique(e.kind) || in_fill.grant != MesiS);
         if (released) begin
           if (kind_demand(e.kind)) wake_threads[t] = 1;
+          if (e.kind == MissStore) own_threads[t] = 1;
           continue;
         end
         if (e.wbb_wait && in_wbb_free[e.wbb]) e.wbb_wait = 0;
@@ -522,6 +524,7 @@ module tb_mshr
     model_wake_valid = in_fill_valid;
     if (in_fill_valid) begin
       model_wake.threads = wake_threads;
+      model_wake.own_threads = own_threads;
       model_wake.line = in_fill.line;
       model_wake.set = in_fill.set;
       model_wake.way = in_fill.way;

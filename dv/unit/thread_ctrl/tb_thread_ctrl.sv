@@ -135,6 +135,7 @@ module tb_thread_ctrl;
   task automatic drive_mshr_wake(thread_mask_t threads, line_addr_t line, int way);
     mshr_wake_valid = 1'b1;
     mshr_wake.threads = threads;
+    mshr_wake.own_threads = '0;
     mshr_wake.line = line;
     mshr_wake.set = set_idx_t'(line);
     mshr_wake.way = way_idx_t'(way);
@@ -405,6 +406,26 @@ module tb_thread_ctrl;
     #1;
     expect_eq("hold ends after the re-issue", 64'(query_ways), 0);
 
+    // A fill that grants only store ownership holds the line until the thread
+    // frees a store buffer entry
+    sb_empty[5] = 1'b0;
+    drive_mshr_wake('0, c, 1);
+    mshr_wake.own_threads = thread_mask_t'(8'h20);
+    step();
+    clear_pulses();
+    expect_eq("ownership fill hold", 64'(holds_on(c)), 1);
+    repeat (3) step();
+    expect_eq("held until the thread frees an entry", 64'(holds_on(c)), 1);
+    sb_freed[5] = 1'b1;
+    step();
+    clear_pulses();
+    expect_eq("freed entry ends the ownership hold", 64'(holds_on(c)), 0);
+    drive_mshr_wake('0, c, 1);
+    step();
+    clear_pulses();
+    expect_eq("a fill naming no thread starts no hold", 64'(holds_on(c)), 0);
+    sb_empty[5]  = 1'b1;
+
     // No hold while a snoop waits on the line
     snp_valid[2] = 1'b1;
     snp_line[2]  = c;
@@ -598,6 +619,7 @@ module tb_thread_ctrl;
     line_addr_t pool[10];
     bit issue_at[int];
     thread_mask_t issue_threads[int];
+    thread_mask_t issue_own[int];
     line_addr_t issue_line[int];
     bit room_model;
     for (int k = 0; k < 10; k++) pool[k] = line_of('h900 + k, k % 6);
@@ -641,12 +663,14 @@ module tb_thread_ctrl;
       end
       if (room && $urandom_range(99) < 45) begin
         issue_at[now+3] = 1;
-        issue_threads[now+3] = thread_mask_t'($urandom_range(255)) | thread_mask_t'(1);
+        issue_threads[now+3] = $urandom_range(99) < 30 ? '0 : thread_mask_t'($urandom_range(255));
+        issue_own[now+3] = $urandom_range(99) < 50 ? '0 : thread_mask_t'($urandom_range(255));
         issue_line[now+3] = pool[$urandom_range(9)];
       end
       fill_now = issue_at.exists(now);
       if (fill_now) begin
         drive_mshr_wake(issue_threads[now], issue_line[now], 1);
+        mshr_wake.own_threads = issue_own[now];
         issue_at.delete(now);
       end
       if ($urandom_range(99) < 50) begin
@@ -697,12 +721,12 @@ module tb_thread_ctrl;
         waits = 0;
         for (int s = 0; s < int'(SnoopEntries); s++)
         if (snp_valid[s] && snp_line[s] == mshr_wake.line) waits = 1;
-        if (!waits) begin
+        if (!waits && (mshr_wake.threads | mshr_wake.own_threads) != '0) begin
           hold_model_t h;
           if (fill_model.size() >= int'(FillHoldEntries))
             fail("a fill issued on the room found no hold entry in the model");
           h.line = mshr_wake.line;
-          h.pending = mshr_wake.threads;
+          h.pending = mshr_wake.threads | mshr_wake.own_threads;
           h.age = 0;
           fill_model.push_back(h);
           stat_fill_holds++;
@@ -719,7 +743,8 @@ module tb_thread_ctrl;
           lr_model_age[outcome.thread]   = 0;
         end
       end
-      room_model = int'(FillHoldEntries) - fill_count >= 4 + int'(fill_now);
+      room_model = int'(FillHoldEntries) - fill_count
+          >= 4 + int'(fill_now && (mshr_wake.threads | mshr_wake.own_threads) != '0);
       step();
     end
   endtask
