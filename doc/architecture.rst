@@ -180,8 +180,9 @@ query of S1 and the snoop table both see the union of the two tables.
 
 A fill pass reaches its hold start three cycles after the arbiter issues it.
 Thread control therefore shows a room register, which is set while at least
-four fill entries are free after any fill hold starting in this cycle, and
-the top level withholds the fill request from the arbiter while it is clear.
+four fill entries are free besides one for a fill naming threads in this
+cycle, and the top level withholds the fill request from the arbiter while it
+is clear.
 Up to three fill passes already issued can start holds before a pass issued on
 the register's word, so that pass always finds an entry.
 

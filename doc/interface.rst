@@ -341,14 +341,14 @@ removed by a sweep or by maintenance, which come back for it later. A line
 may carry several holds at once, and each ends by its own rule.
 
 - A fill hold starts when a fill or an upgrade (CompData or Comp) is
-  installed that completes a demand miss (load, LR, AMO or SC) of at least
-  one thread. It ends when every such thread that it woke from a park on the
-  line has completed a request to the line, and every other such thread has
-  completed a request to the line, freed a store buffer entry or has an empty
-  store buffer, or 16 cycles after it started, whichever comes first. A woken
-  SC ends its part by completing, whether it succeeds or fails. A replay or a
-  new park ends nothing. A fill that completes only store ownership requests
-  or prefetches starts no hold.
+  installed that completes a demand miss (load, LR, AMO or SC) or grants a
+  store's ownership request of at least one thread. It ends when every thread
+  that it woke from a park on the line has completed a request to the line,
+  and every other thread it names has completed a request to the line, freed
+  a store buffer entry or has an empty store buffer, or 16 cycles after it
+  started, whichever comes first. A woken SC ends its part by completing,
+  whether it succeeds or fails. A replay or a new park ends nothing. A fill
+  that completes only prefetches starts no hold.
 - An LR hold starts when an LR completes. It ends when its thread's next SC
   completes, when its thread's next LR reaches its outcome, or 16 cycles
   after it started.

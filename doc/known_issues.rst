@@ -67,11 +67,6 @@ Checks that leave gaps
   RTL one by one: no side write goes to a word that an SC or AMO in S1 or S2
   has read; an SC or AMO replays while a snoop data pass is owed on its line;
   a fill writes its data in its S0 slot.
-- A fill that completes only a store's ownership request starts no hold,
-  because the miss queue names only demand misses in the fill's wake. A snoop
-  can then take the line before the store buffer entry drains, and the entry
-  asks for ownership again. We found this by reading the RTL. No bound on
-  such repeats is shown, and no test aims at it.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
   core re-issues an SC woken by its upgrade within 12 cycles of the wake
   (Marikina-L1D interface, section Line holds). The block cannot enforce
@@ -88,5 +83,6 @@ Checks that leave gaps
   bytes from two writes in an order that contradicts the write order is not
   caught.
 - The hold cover points of thread control (``FillHoldsAtLimit``,
-  ``FillHoldTableFull``, ``LrHoldEveryThread``) are reached by its unit test.
+  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
+  reached by its unit test.
   Whether a top-level test reaches them has not been measured.

@@ -448,6 +448,7 @@ These were settled while the units were joined at the top.
   again.
 - An MSHR sends its request only while no eviction read is owed on its way,
   even when a snoop has taken the victim meanwhile.
-- ``mshr_wake`` pulses on every fill, with ``threads`` possibly empty.
+- ``mshr_wake`` pulses on every fill, with ``threads`` (demand misses) and
+  ``own_threads`` (store ownership granted) possibly empty.
 - ``hold_expired_o`` of thread control pulses when a hold reaches its time
   limit, for the counters.
