@@ -84,5 +84,8 @@ Checks that leave gaps
   caught.
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
-  reached by its unit test.
-  Whether a top-level test reaches them has not been measured.
+  reached by its unit test. ``hold_table`` has not reached
+  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
+  entries are free besides one for a fill starting that cycle, and the fill
+  passes seen in that test come at most one in three cycles, which keeps no
+  more than one in flight and six fill holds live.
