@@ -396,10 +396,10 @@ module mkl1_thread_ctrl
   // thread's next LR replaces the hold, and its next completed SC ends it.
   thread_mask_t lr_valid_q;
   thread_mask_t lr_valid_d;
-  line_addr_t   lr_line_q                                            [MaxThreads];
-  set_idx_t     lr_set_q                                             [MaxThreads];
-  way_idx_t     lr_way_q                                             [MaxThreads];
-  age_t         lr_age_q                                             [MaxThreads];
+  line_addr_t   lr_line_q                                            [NumThreads];
+  set_idx_t     lr_set_q                                             [NumThreads];
+  way_idx_t     lr_way_q                                             [NumThreads];
+  age_t         lr_age_q                                             [NumThreads];
   thread_mask_t lr_expire;
   thread_mask_t lr_in_s2;  // an LR of the thread has its outcome now
   logic         lr_start;
@@ -435,19 +435,19 @@ module mkl1_thread_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lr_valid_q <= '0;
-      for (int unsigned t = 0; t < MaxThreads; t++) begin
+      for (int unsigned t = 0; t < NumThreads; t++) begin
         lr_age_q[t] <= '0;
       end
     end else begin
       lr_valid_q <= lr_valid_d;
-      for (int unsigned t = 0; t < MaxThreads; t++) begin
+      for (int unsigned t = 0; t < NumThreads; t++) begin
         lr_age_q[t] <= (lr_valid_q[t] && !lr_in_s2[t]) ? lr_age_q[t] + 1'b1 : '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < MaxThreads; t++) begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
       if (lr_in_s2[t]) begin
         lr_line_q[t] <= outcome_i.line;
         lr_set_q[t]  <= outcome_i.set;
@@ -470,7 +470,11 @@ module mkl1_thread_ctrl
         hold_query_ways_o[fill_way_q[f]] = 1'b1;
       end
     end
-    for (int unsigned t = 0; t < MaxThreads; t++) begin
+    // Entries of threads that the build leaves out stay empty
+    for (int unsigned t = NumThreads; t < MaxThreads; t++) begin
+      hold_o[FillHoldEntries+t] = '0;
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
       hold_o[FillHoldEntries+t].valid = lr_valid_q[t];
       hold_o[FillHoldEntries+t].line  = lr_line_q[t];
       hold_o[FillHoldEntries+t].set   = lr_set_q[t];
