@@ -420,25 +420,6 @@ package mkl1_tests_pkg;
     endfunction
   endclass
 
-  // A dirty line is pushed out by misses to its set while the peer reads
-  // or writes it.
-  class evict_snoop_race_test extends mkl1_test_base;
-    virtual function void build();
-      for (int round = 0; round < 24; round++) begin
-        int unsigned set = 30 + round % 4;
-        paddr_t victim = word_address(500 + round, set);
-        mkl1_phase p = phase(4);
-        mkl1_phase q = phase(0);
-        void'(store(p, 0, victim));
-        void'(store(p, 0, victim | 56));
-        void'(add(p, 0, OpFence, '0));
-        for (int l = 0; l < ways + 1; l++) void'(load(q, 1 + l % (threads - 1), word_address(600 + round * 16 + l, set)));
-        peer_op(q, round % 2 ? PeerWrite : PeerRead, victim | 56, round * 2);
-        void'(load(q, 0, victim));
-      end
-    endfunction
-  endclass
-
   // LR/SC: single pairs that must succeed, a pair across a thread switch
   // with a SnpShared (keeps the reservation) or SnpUnique (clears it) in
   // between, and SC of another thread clearing a reservation.
@@ -878,38 +859,6 @@ package mkl1_tests_pkg;
           void'(load(p, second, line | paddr_t'(8 * (k + 2))));
         end
         for (int t = 0; t < threads; t++) void'(add(p, t, OpFence, '0));
-      end
-    endfunction
-  endclass
-
-  // Threads take LR holds on their own lines while other threads' fills
-  // arrive and want holds of their own, aiming at a full hold table. Hit
-  // loads before each LR set the timing (+hold_delay, default 4),
-  // +hold_fillers threads miss (default 2), and +hold_sc=1 follows each LR
-  // with its SC. No setting tried so far has filled the table.
-  class hold_table_test extends mkl1_test_base;
-    virtual function void build();
-      int unsigned delay = 4;
-      int unsigned fillers = 2;
-      int unsigned with_sc = 0;
-      mkl1_phase warm = phase(0);
-      void'($value$plusargs("hold_delay=%d", delay));
-      void'($value$plusargs("hold_fillers=%d", fillers));
-      void'($value$plusargs("hold_sc=%d", with_sc));
-      for (int t = 0; t < threads; t++) void'(load(warm, t, word_address(7700 + t, 56 + t % 8)));
-      for (int round = 0; round < 6; round++) begin
-        mkl1_phase p = phase(4);
-        for (int t = 0; t < threads; t++) begin
-          paddr_t own = word_address(7700 + t, 56 + t % 8);
-          if ((t + threads - round % threads) % threads < fillers) begin
-            void'(load(p, t, word_address(7710 + round * threads + t, (round * threads + t) % sets, 1)));
-            continue;
-          end
-          for (int i = 0; i < delay + round % 3; i++) void'(load(p, t, own | 16));
-          void'(add(p, t, OpLr, own));
-          if (with_sc) void'(add(p, t, OpSc, own));
-          void'(load(p, t, own | 8));
-        end
       end
     endfunction
   endclass
@@ -2182,6 +2131,8 @@ package mkl1_tests_pkg;
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
+`include "mkl1_order_tests.sv"
+
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
@@ -2192,13 +2143,13 @@ package mkl1_tests_pkg;
         "forward": begin forward_test t = new(); return t; end
         "fence": begin fence_test t = new(); return t; end
         "misaligned": begin misaligned_test t = new(); return t; end
-        "merge": begin merge_test t = new(); return t; end
+        "merge": begin merge_count_test t = new(); return t; end
         "dirty_evict": begin dirty_evict_test t = new(); return t; end
         "snoop_states": begin snoop_states_test t = new(); return t; end
-        "snoop_fill_race": begin snoop_fill_race_test t = new(); return t; end
-        "evict_snoop_race": begin evict_snoop_race_test t = new(); return t; end
-        "lrsc": begin lrsc_test t = new(); return t; end
-        "lrsc_loop": begin lrsc_loop_test t = new(); return t; end
+        "snoop_fill_race": begin snoop_fill_race_count_test t = new(); return t; end
+        "evict_snoop_race": begin evict_snoop_race_count_test t = new(); return t; end
+        "lrsc": begin lrsc_count_test t = new(); return t; end
+        "lrsc_loop": begin lrsc_loop_count_test t = new(); return t; end
         "amo": begin amo_test t = new(); return t; end
         "prefetch": begin prefetch_test t = new(); return t; end
         "cbo": begin cbo_test t = new(); return t; end
@@ -2222,19 +2173,17 @@ package mkl1_tests_pkg;
           t.partition_thread = 0;
           return t;
         end
-        "way_disable_fill": begin
-          way_change_test t = new();
-          t.order = {0, 5, 7, 2};
-          return t;
-        end
+        "way_disable_fill": begin way_disable_fill_test t = new(); return t; end
+        "order_narrow": begin order_narrow_test t = new(); return t; end
+        "order_same_word": begin order_same_word_test t = new(); return t; end
         "lr_write_clears": begin lr_write_clears_test t = new(); return t; end
         "lr_removal_clears": begin
           lr_write_clears_test t = new();
           t.removal = 1'b1;
           return t;
         end
-        "merge_busy": begin merge_busy_test t = new(); return t; end
-        "hold_table": begin hold_table_test t = new(); return t; end
+        "merge_busy": begin merge_busy_count_test t = new(); return t; end
+        "hold_table": begin hold_table_count_test t = new(); return t; end
         "reg_reset": begin reg_reset_test t = new(); return t; end
         "reg_reset_mid": begin reg_reset_mid_test t = new(); return t; end
         "reg_counters": begin reg_counters_test t = new(); return t; end
@@ -2281,7 +2230,7 @@ package mkl1_tests_pkg;
       "dr07_sc_clears_reservation", "dr08_upgrade_loses_copy", "dr09_store_after_writeclean",
       "dr10_rmw_lock", "dr12_snoop_burst", "dr13_word_group_stores", "rv2_case1_evicting_store",
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
-      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "reg_reset", "reg_reset_mid", "reg_counters",
+      "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "order_same_word", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long"
@@ -2297,8 +2246,10 @@ package mkl1_tests_pkg;
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();
+    corners = new();
     mkl1_test_registry::add_observer(reference);
     mkl1_test_registry::add_observer(ports);
+    mkl1_test_registry::add_observer(corners);
   endfunction
 
 endpackage
