@@ -53,8 +53,9 @@ Not built or not run
 - ``make pnr`` (layout, equivalence of the routed netlist, gate-level
   simulation from X) has not been run.
 - ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
-  of branches of the RTL over the top-level and unit tests, and misses the
-  one cover point it has (every hold entry in use).
+  of branches of the RTL over the top-level and unit tests. That figure was
+  taken before the hold tables changed, when the one cover point then in
+  place (every hold entry in use) was missed.
 - Data errors found by a snoop data read or an eviction read are corrected
   or poisoned on the link as specified but not reported: no count, status
   bit, log entry or interrupt (``err_correct_link`` and
@@ -88,12 +89,19 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Four rules found by the pipeline model have not been checked against the
-  RTL one by one: a hold whose woken access is an SC lasts until that SC
-  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
-  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
-  replays while a snoop data pass is owed on its line; a fill writes its data
-  in its S0 slot.
+- Three rules found by the pipeline model have not been checked against the
+  RTL one by one: no side write goes to a word that an SC or AMO in S1 or S2
+  has read; an SC or AMO replays while a snoop data pass is owed on its line;
+  a fill writes its data in its S0 slot.
+- The bound of three SC failures in a row for LR/SC loops holds only when the
+  core re-issues an SC woken by its upgrade within 12 cycles of the wake
+  (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this, and no test checks it. A simulation probe, run by hand on
+  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
+  saw the testbench's core re-issue every such SC within 9 cycles. Many of
+  those SCs then replayed on a word locked by another thread's SC, and in
+  ``lrsc_loop`` five fill holds reached their limit with a woken thread
+  still pending.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker keeps every candidate write of a byte and ties the
@@ -104,9 +112,10 @@ Checks that leave gaps
   ``make checker-bugs`` separates the checker from its earlier form: each
   either never acts in its test or is stopped by a design assertion or the
   watchdog. Only the hand-made traces show the new rules refusing reads.
-- When all eight hold entries are in use, a new fill or LR hold is dropped.
-  ``hold_table`` now brings eight LR holds on eight lines at once, as the
-  ports show them, and checks the snoop bound and progress meanwhile, but
-  the cover point of a full hold table is still not hit. Fill and upgrade
-  passes come about three cycles apart, so at most six 16-cycle fill holds
-  are live at once.
+- The hold cover points of thread control (``FillHoldsAtLimit``,
+  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
+  reached by its unit test. ``hold_table`` has not reached
+  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
+  entries are free besides one for a fill starting that cycle, and the fill
+  passes seen in that test come at most one in three cycles, which keeps no
+  more than one in flight and six fill holds live.
