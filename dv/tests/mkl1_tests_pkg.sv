@@ -2132,11 +2132,14 @@ package mkl1_tests_pkg;
   // REGISTRY
   // ---------------------------------------------------------------------------
 `include "mkl1_order_tests.sv"
+`include "mkl1_review3_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
       mkl1_program error_test = make_err_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_review3_test(name);
       if (error_test != null) return error_test;
       case (name)
         "hit_miss": begin hit_miss_test t = new(); return t; end
@@ -2243,6 +2246,7 @@ package mkl1_tests_pkg;
     string names[$];
     test_names(names);
     add_err_test_names(names);
+    add_review3_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();
