@@ -82,29 +82,31 @@
   endclass
 
   // R3-1: thread 0's load parks on the fill of its line. Once the fill is in,
-  // thread 1 runs AMOs on word 1 of the line, one every four cycles, which
-  // is the pace of the load's re-issues while it replays. Before the load's
-  // first re-issue the stream starts base cycles after the fill; after it,
-  // each AMO is taken lead cycles before the load's next re-issue would be,
-  // and the review's case is a lead of two. Both are swept over the rounds.
+  // thread 1 runs AMOs on word 1 of the line, at most one every four cycles,
+  // which is the pace of the load's re-issues while it replays. Before the
+  // load's first re-issue the stream starts 0 to 3 cycles after the fill;
+  // after it, each AMO is taken 1 to 3 cycles before the load's next
+  // re-issue would be, and the review's case is two. Both are swept over
+  // the rounds.
   // Every woken load must complete within 64 cycles of its fill.
   class review3_woken_load_test extends mkl1_test_base;
-    int unsigned rounds = 24;
+    int unsigned rounds = 36;
     int unsigned amo_limit = 32;  // a round's AMOs outlast the progress bound
     int unsigned progress_bound = 64;
-    int unsigned leads[4] = '{2, 2, 1, 3};
+    int unsigned leads[4] = '{2, 1, 3, 2};
     review3_watch watch;
     paddr_t load_addr[$];
     mkl1_core_op loads[$];
     int unsigned amo_count[$];
+    longint unsigned last_amo;
     longint unsigned worst_progress;
 
     virtual function void configure(mkl1_tb_config settings);
       watch = new();
       mkl1_test_registry::add_observer(watch);
       watch.require("load_parked_and_woken", rounds);
-      watch.require("load_reissue_one_to_three_behind_amo", rounds / 3);
-      watch.require("load_reissue_two_behind_amo", rounds / 6);
+      watch.require("load_reissue_one_to_three_behind_amo", rounds / 4);
+      watch.require("load_reissue_two_behind_amo", rounds / 9);
     endfunction
 
     virtual function void build();
@@ -132,11 +134,17 @@
       line = line_of(load_addr[current]);
       if (!watch.fill_cycle.exists(line) || watch.fill_cycle[line] < start_cycle) return null;
       if (watch.reissues.exists(line) && watch.reissues[line].size() > 0)
-        target = watch.reissues[line][$] + 4 - leads[current % 4];
-      else target = watch.fill_cycle[line] + current % 6;
+        target = watch.reissues[line][$] + 4 - leads[current / 4 % 4];
+      else target = watch.fill_cycle[line] + current % 4;
       if (present < target || (present - target) % 4 != 0) return null;
-      op = add(phases[current], 1, OpAmo, load_addr[current] | 8, SizeDouble, 1'b0,
-               amo_count[current] % 2 ? AmoAdd : AmoSwap);
+
+      // AMOs rotate over words 1, 3, 5 and 7, all in the other word group
+      // from the load's word, so that one three cycles behind another does
+      // not replay on the word lock of the one ahead.
+      if (amo_count[current] > 0 && present < last_amo + 3) return null;
+      last_amo = present;
+      op = add(phases[current], 1, OpAmo, load_addr[current] | paddr_t'(8 + amo_count[current] % 4 * 16), SizeDouble,
+               1'b0, amo_count[current] % 2 ? AmoAdd : AmoSwap);
       amo_count[current]++;
       return op;
     endfunction
@@ -170,11 +178,16 @@
       foreach (watch.reissues[line][i]) begin
         bit one_to_three = 1'b0;
         bit two = 1'b0;
+        bit modified = 1'b0;
         foreach (watch.amo_done[line][j]) begin
           longint unsigned amo = watch.amo_done[line][j];
           if (watch.reissues[line][i] > amo && watch.reissues[line][i] <= amo + 3) one_to_three = 1'b1;
-          if (watch.reissues[line][i] == amo + 2) two = 1'b1;
+          if (watch.reissues[line][i] == amo + 2) begin
+            two = 1'b1;
+            foreach (watch.amo_done[line][k]) if (watch.amo_done[line][k] < amo) modified = 1'b1;
+          end
         end
+        if (modified) watch.bump("load_reissue_two_behind_amo_on_modified_line");
         if (one_to_three) begin
           near++;
           watch.bump("load_reissue_one_to_three_behind_amo");
