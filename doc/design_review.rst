@@ -181,7 +181,7 @@ were worked through the plan only, with no test run.
        lock already covers its own word. LR, SC, AMO, stores and misses keep
        the replay, because an LR that read before another thread's write and
        set its reservation after it would let a later SC succeed.
-     - none yet
+     - ``r3_01_woken_load_amo_stream``
    * - R3-2
      - Threads 0 and 1 have the partition masks 0x0F and 0xF0 and miss on
        one absent line in consecutive cycles. The second miss's S1 match sees
@@ -193,5 +193,4 @@ were worked through the plan only, with no test run.
        registered record, and joins it. Without masks both misses pick the
        same way and the second replays, so the formal build and the pipeline
        model cannot show the case.
-     - none yet (``dr06_one_line_two_ways`` was not read for partition
-       masks)
+     - ``r3_02_masks_one_line_two_ways``

@@ -98,3 +98,12 @@ Checks that leave gaps
   the cover point of a full hold table is still not hit. Fill and upgrade
   passes come about three cycles apart, so at most six 16-cycle fill holds
   are live at once.
+- Neither case of the third review showed its fault at the ports, on the
+  pipeline before or after its restructure for the clock.
+  ``r3_01_woken_load_amo_stream`` places an AMO one to three cycles ahead
+  of each re-issue of a woken load, because the cycle of the AMO's write
+  half is not visible at the ports, and no woken load replayed more than
+  once. ``r3_02_masks_one_line_two_ways`` brought second misses one and
+  two cycles behind the first, and every line was read once. No copy of
+  the design with either fault was run, so neither test has been seen to
+  fail.
