@@ -119,3 +119,12 @@ Checks that leave gaps
   entries are free besides one for a fill starting that cycle, and the fill
   passes seen in that test come at most one in three cycles, which keeps no
   more than one in flight and six fill holds live.
+- Neither case of the third review showed its fault at the ports, on the
+  pipeline before or after its restructure for the clock.
+  ``r3_01_woken_load_amo_stream`` places an AMO one to three cycles ahead
+  of each re-issue of a woken load, because the cycle of the AMO's write
+  half is not visible at the ports, and no woken load replayed more than
+  once. ``r3_02_masks_one_line_two_ways`` brought second misses one and
+  two cycles behind the first, and every line was read once. No copy of
+  the design with either fault was run, so neither test has been seen to
+  fail.
