@@ -368,7 +368,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 30 s
+     - 8 s
      - no error
    * - pipeline (``pipe.m``)
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -384,15 +384,16 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - 2,152,450
-     - 245 s
+     - 2,709,339
+     - 185 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of 30 to 60, after the hold rules changed.
-At a load of about 12 the same models had taken 5 s and 48 s, with 2,129,453
-pipeline states before the change, so the run time is set by the machine's
-load far more than by the state count. The limit is five minutes per model.
+shared 8-core machine under a load of 30 to 40, after the hold rules changed
+and the state bypass was removed. At a load of about 12 the same models had
+taken 5 s and 48 s, with 2,129,453 pipeline states before the change, so the
+run time is set by the machine's load far more than by the state count. The
+limit is five minutes per model.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold
