@@ -2177,6 +2177,8 @@ package mkl1_tests_pkg;
     endtask
   endclass
 
+`include "mkl1_mutant_tests.svh"
+
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
@@ -2242,6 +2244,7 @@ package mkl1_tests_pkg;
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
+        "capture_words", "removal_refill", "parity_owned": return mutant_test(name);
         default: ;
       endcase
       r = new();
@@ -2280,7 +2283,8 @@ package mkl1_tests_pkg;
       "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
-      "random_hot", "random_peer", "random_set_conflict", "random_long"
+      "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
+      "removal_refill", "parity_owned"
     };
   endfunction
 
