@@ -41,6 +41,7 @@ module mkl1_props
     input l2_rsp_t l2_rsp_i,
     input l2_dat_t l2_dat_i,
     input l1_rsp_t l1_rsp_i,
+    input l1_dat_t l1_dat_i,
 
     // Credit counters inside the links
     input logic [CreditCntWidth-1:0] req_credit_i,
@@ -371,6 +372,196 @@ module mkl1_props
       (!core_rsp_valid_i || core_rsp_i.thread == taken_thread_q[OutcomeDelay-1]);
 
   // ---------------------------------------------------------------------------
+  // DIRTY DATA OF THE WATCHED LINE
+  // ---------------------------------------------------------------------------
+  // The dirty copy of the watched line may sit in the array (M and not
+  // copied by a WriteClean since its last write), in a
+  // write-back buffer that owes its data beats, or in a snoop table entry
+  // whose answer carries data. Every copy leaves only with its data on the
+  // L1-to-L2 data link, so once a holder exists, a cycle without any holder
+  // must follow the last data beat of the line.
+  localparam int unsigned SnpAnswerState = 8;  // SnpAnswer in the snoop table's encoding
+  localparam int unsigned WbFreeState = 0;  // WbFree and WbWaitPass in the write-back buffers'
+  localparam int unsigned WbWaitPassState = 1;
+
+  logic array_dirty, array_dirty_settled;
+  logic [MaxWbb-1:0] wbb_owes, wbb_loaded;
+  logic snoop_owes;
+  logic dirty_held, dirty_left;
+  logic dirty_held_q, dirty_left_q;
+  logic dirty_twice;
+
+  always_comb begin
+    array_dirty = 1'b0;
+    array_dirty_settled = 1'b0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (watch_q && line_state_i[set_of(watch_line_q)][way].mesi == MesiM &&
+          !line_state_i[set_of(watch_line_q)][way].clean_pending &&
+          tag_i[set_of(watch_line_q)][way] == tag_of(watch_line_q)) begin
+        array_dirty = 1'b1;
+        if (!line_state_i[set_of(watch_line_q)][way].evicting) array_dirty_settled = 1'b1;
+      end
+    end
+    for (int unsigned buffer = 0; buffer < MaxWbb; buffer++) begin
+      wbb_owes[buffer] = watch_q &&
+          int'(u_coherence.u_fill_evict.wb_state_q[buffer]) != WbFreeState &&
+          u_coherence.u_fill_evict.wb_line_q[buffer] == watch_line_q &&
+          !u_coherence.u_fill_evict.wb_dat_sent_q[buffer] &&
+          !u_coherence.u_fill_evict.wb_given_q[buffer];
+      wbb_loaded[buffer] = wbb_owes[buffer] &&
+          int'(u_coherence.u_fill_evict.wb_state_q[buffer]) != WbWaitPassState &&
+          !u_coherence.u_fill_evict.wb_keep_q[buffer];
+    end
+    snoop_owes = 1'b0;
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      if (watch_q && int'(u_coherence.u_snoop_table.state_q[entry]) == SnpAnswerState &&
+          u_coherence.u_snoop_table.line_q[entry] == watch_line_q &&
+          u_coherence.u_snoop_table.follows_q[entry] &&
+          !u_coherence.u_snoop_table.dat_sent_q[entry]) begin
+        snoop_owes = 1'b1;
+      end
+    end
+    dirty_held = array_dirty || (|wbb_owes) || snoop_owes;
+    dirty_left = watch_q && l1_dat_valid_i && l1_dat_i.beat && l1_dat_i.line == watch_line_q;
+    dirty_twice = ($countones(wbb_loaded) > 1) || ((|wbb_loaded) && array_dirty_settled);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_held_q <= 1'b0;
+      dirty_left_q <= 1'b0;
+    end else begin
+      dirty_held_q <= dirty_held && watch_d;
+      dirty_left_q <= dirty_left;
+    end
+  end
+
+  // A tag parity error drops a dirty line and reports it as uncorrectable,
+  // so a holder may end in the cycle after such a report.
+  logic parity_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_drop_q <= 1'b0;
+    end else begin
+      parity_drop_q <= u_pipe.err_valid_o && u_pipe.err_o.kind inside {ErrTagParity, ErrTagParityDirty};
+    end
+  end
+
+  logic dirty_kept;
+  assign dirty_kept = !dirty_held_q || dirty_held || dirty_left_q || dirty_left || parity_drop_q;
+
+  // ---------------------------------------------------------------------------
+  // PIPELINE RULES
+  // ---------------------------------------------------------------------------
+  // No side write goes to a word that an SC or AMO in S1 or S2 has read,
+  // unless the pass replays or parks and so drops what it read. A write
+  // while the pass is in S1 is carried to its S2, where the outcome is known.
+  function automatic logic rmw_kind(main_op_e kind, op_e op);
+    return kind == MainCore && op inside {OpSc, OpAmo};
+  endfunction
+
+  logic side_on_s1, side_on_s2, side_on_s1_q;
+  logic side_write_on_rmw;
+
+  always_comb begin
+    side_on_s1 = u_pipe.side_valid && u_pipe.side_write &&
+        rmw_kind(u_pipe.s1_q.kind, u_pipe.s1_q.core.op) && u_pipe.s1_q.set == u_pipe.side_set &&
+        u_pipe.s1_q.core.offset[LineOffsetWidth-1:3] == u_pipe.side_word &&
+        u_pipe.s1_hit_ways[u_pipe.side_way];
+    side_on_s2 = u_pipe.side_valid && u_pipe.side_write &&
+        rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) && u_pipe.s2_q.set == u_pipe.side_set &&
+        u_pipe.s2_q.core.offset[LineOffsetWidth-1:3] == u_pipe.side_word &&
+        u_pipe.s2_res_q.hit && u_pipe.s2_res_q.way == u_pipe.side_way;
+    side_write_on_rmw = (side_on_s1_q || side_on_s2) && rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) &&
+        u_pipe.outcome_valid_o && u_pipe.outcome_o.outcome == OutComplete;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_on_s1_q <= 1'b0;
+    end else begin
+      side_on_s1_q <= side_on_s1;
+    end
+  end
+
+  // An SC or AMO replays while a snoop data pass is owed on its line: the
+  // snoop waits for its hold (SnpWaitHold) or for its data pass (SnpData,
+  // SnpDataBusy) in the snoop table's encoding.
+  localparam int unsigned SnpWaitHoldState = 5;
+  localparam int unsigned SnpDataState = 6;
+  localparam int unsigned SnpDataBusyState = 7;
+
+  logic rmw_behind_data_pass;
+
+  always_comb begin
+    rmw_behind_data_pass = 1'b0;
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      if (u_pipe.outcome_valid_o && u_pipe.outcome_o.op inside {OpSc, OpAmo} &&
+          u_pipe.outcome_o.outcome == OutComplete &&
+          u_coherence.u_snoop_table.line_q[entry] == u_pipe.outcome_o.line &&
+          int'(u_coherence.u_snoop_table.state_q[entry]) inside
+          {SnpWaitHoldState, SnpDataState, SnpDataBusyState}) begin
+        rmw_behind_data_pass = 1'b1;
+      end
+    end
+  end
+
+  // A fill writes its data in its S0 slot: the cycle the pipeline takes a
+  // fill with data is the cycle its line is written into the data array.
+  logic fill_taken, fill_written;
+
+  assign fill_taken = u_pipe.fill_valid_i && u_pipe.fill_ready_o && u_pipe.fill_i.with_data;
+  assign fill_written = u_pipe.u_data.main_line_write_i &&
+      u_pipe.u_data.main_set_i == set_idx_t'(set_of(u_pipe.fill_i.line)) &&
+      u_pipe.u_data.main_way_i == u_pipe.fill_i.way;
+
+  // A fill hold on the line of an SC parked on its miss or upgrade lasts
+  // until that SC is back in S2, which is the thread's next outcome.
+  logic [MaxThreads-1:0] sc_parked_q;
+  line_addr_t [MaxThreads-1:0] sc_line_q;
+  logic [HoldEntries-1:0] hold_owed, hold_owed_q;
+  line_addr_t [HoldEntries-1:0] hold_owed_line_q;
+  logic hold_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_parked_q <= '0;
+      sc_line_q   <= '0;
+      hold_owed_q <= '0;
+      hold_owed_line_q <= '0;
+    end else begin
+      if (u_pipe.outcome_valid_o) begin
+        sc_parked_q[u_pipe.outcome_o.thread] <= u_pipe.outcome_o.op == OpSc &&
+            u_pipe.outcome_o.outcome == OutPark && u_pipe.outcome_o.reason == ParkMiss;
+        sc_line_q[u_pipe.outcome_o.thread] <= u_pipe.outcome_o.line;
+      end
+      hold_owed_q <= hold_owed;
+      for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+        hold_owed_line_q[hold] <= u_thread_ctrl.hold_o[hold].line;
+      end
+    end
+  end
+
+  always_comb begin
+    hold_kept = 1'b1;
+    for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+      hold_owed[hold] = 1'b0;
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (u_thread_ctrl.hold_o[hold].valid && !u_thread_ctrl.hold_lr_q[hold] && sc_parked_q[thread] &&
+            sc_line_q[thread] == u_thread_ctrl.hold_o[hold].line &&
+            !(u_pipe.outcome_valid_o && int'(u_pipe.outcome_o.thread) == thread)) begin
+          hold_owed[hold] = 1'b1;
+        end
+      end
+      if (hold_owed_q[hold] && !(u_thread_ctrl.hold_o[hold].valid &&
+                                 u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
+        hold_kept = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -394,11 +585,22 @@ module mkl1_props
       if (Groups[6]) OutcomeOnTime : assert (outcome_on_time);
       if (Groups[7]) OutcomeOrder : assert (order_kept);
       if (Groups[8]) OneWriter : assert (!beyond_grant);
+      if (Groups[9]) DirtyKept : assert (dirty_kept);
+      if (Groups[10]) DirtyOnce : assert (!dirty_twice);
+      if (Groups[11]) SideWriteSparesRmw : assert (!side_write_on_rmw);
+      if (Groups[12]) RmwReplaysBehindDataPass : assert (!rmw_behind_data_pass);
+      if (Groups[13]) FillWritesInS0 : assert (!fill_taken || fill_written);
+      if (Groups[14]) ScHoldKept : assert (hold_kept);
       OrderReached : cover (order_bound);
       WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
   end
 `else
+  // A rule that the design does not keep yet is checked only in the runs that
+  // ask for it with +pipe_rules, which the test list marks as known issues.
+  bit pipe_rules;
+  initial pipe_rules = $test$plusargs("pipe_rules");
+
   `MKL1_ASSERT(LineOneWay, !two_ways_valid)
   `MKL1_ASSERT(LinePendingOneWay, !pending_elsewhere)
   `MKL1_ASSERT(MshrOneLine, !mshr_twice)
@@ -412,6 +614,12 @@ module mkl1_props
   `MKL1_ASSERT(OutcomeOnlyWhenTaken, core_rsp_valid_i |-> taken_q[OutcomeDelay-1])
   `MKL1_ASSERT(OutcomeOrder, order_kept)
   `MKL1_ASSERT(OneWriter, !beyond_grant)
+  `MKL1_ASSERT(DirtyKept, dirty_kept)
+  `MKL1_ASSERT(DirtyOnce, !dirty_twice)
+  `MKL1_ASSERT(SideWriteSparesRmw, !side_write_on_rmw)
+  `MKL1_ASSERT(RmwReplaysBehindDataPass, !pipe_rules || !rmw_behind_data_pass)
+  `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
+  `MKL1_ASSERT(ScHoldKept, hold_kept)
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ bind mkl1_top mkl1_props #(
     .l2_rsp_i             (l2_rsp_i),
     .l2_dat_i             (l2_dat_i),
     .l1_rsp_i             (l1_rsp_o),
+    .l1_dat_i             (l1_dat_o),
     .req_credit_i         (u_coherence.u_links.u_req_tx.credit_q),
     .l1_rsp_credit_count_i(u_coherence.u_links.u_rsp_tx.credit_q),
     .l1_dat_credit_count_i(u_coherence.u_links.u_dat_tx.credit_q),

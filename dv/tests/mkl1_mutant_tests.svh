@@ -168,11 +168,35 @@
     endfunction
   endclass
 
+  // SC RE-ISSUE UNDER ITS HOLD
+  // An SC on a shared line parks for its upgrade, and its thread re-issues
+  // slowly. The fill hold that the Comp starts must last until the SC is
+  // back (checked by ScHoldKept in the bound properties).
+  class sc_reissue_hold_test extends mkl1_test_base;
+    virtual function void configure(mkl1_tb_config settings);
+      settings.issue_pct = 5;
+    endfunction
+
+    virtual function void build();
+      for (int round = 0; round < 12; round++) begin
+        paddr_t addr = word_address(8500 + round, 12 + round % 4);
+        int unsigned t = round % threads;
+        mkl1_phase p = phase(3);
+        mkl1_phase q = phase(2);
+        peer_op(p, PeerRead, addr);
+        void'(load(p, t, addr));
+        void'(add(q, t, OpLr, addr));
+        void'(add(q, t, OpSc, addr));
+      end
+    endfunction
+  endclass
+
   function automatic mkl1_program mutant_test(string name);
     case (name)
       "capture_words": begin capture_words_test t = new(); return t; end
       "removal_refill": begin removal_refill_test t = new(); return t; end
       "parity_owned": begin parity_owned_test t = new(); return t; end
+      "sc_reissue_hold": begin sc_reissue_hold_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
