@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to its own copy of rtl/, runs the row's
 # top-level or unit test against it and reports killed or survived. A build error or
-# a wall-clock time-out is no kill; the testbench's cycle watchdog is.
+# a wall-clock time-out is no kill; the testbench's cycle watchdog is. A row
+# whose test is eqy is proved equivalent to the design instead, and a waived
+# row runs its test but may survive.
 set -uo pipefail
 shopt -u patsub_replacement 2>/dev/null || true
 
@@ -12,7 +14,9 @@ template=${SIM_CMD:-}
 fail_pattern=${SIM_FAIL:-}
 work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
 limit=${MUTANT_TIMEOUT:-900}
-select=${MUTANT_SELECT:-ci}  # ci: rows marked for CI, all: every row, or a list of ids
+select=${MUTANT_SELECT:-ci}  # ci: rows marked yes or waived, all: every row, or a list of ids
+equiv_template=${MUTANT_EQY:-dv/mutants/equiv.eqy}
+equiv_jobs=${MUTANT_EQY_JOBS:-4}
 
 if [[ -z $template ]]; then
   echo "run_mutants: no simulator command given (SIM_CMD)" >&2
@@ -67,6 +71,24 @@ run_unit() {
   fi
 }
 
+# equivalent DIR RTL FILE: eqy proves the mutated module in RTL equal to the
+# design's; prints equivalent, different or no-result
+equivalent() {
+  local dir=$1 rtl=$2 file=$3 top
+  top=$(basename "$file" .sv)
+  mkdir -p "$dir"
+  { echo "+incdir+$PWD/rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^#$PWD/#"; } >"$dir/gold.f"
+  { echo "+incdir+$rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^rtl/#$rtl/#"; } >"$dir/gate.f"
+  sed "s#{top}#$top#g" "$equiv_template" >"$dir/equiv.eqy"
+  (cd "$dir" && timeout --kill-after=10 "$limit" eqy -f -j "$equiv_jobs" equiv.eqy </dev/null >log 2>&1)
+  local status=$?
+  if ((status == 124 || status == 137)); then echo "time-out"
+  elif ((status == 0)) && grep -q "Successfully proved designs equivalent" "$dir/log"; then echo "equivalent"
+  elif grep -q "Failed to prove equivalence" "$dir/log"; then echo "different"
+  else echo "no-result"
+  fi
+}
+
 # run DIR RTL TEST: the test against the design sources in RTL; prints its status
 run() {
   local dir=$1 rtl=$2 name=$3 args seed command line
@@ -103,7 +125,7 @@ while IFS=$'\t' read -r id file line kind operator old new test ci; do
   [[ $id =~ ^[0-9]+$ ]] || continue
   case $select in
     all) ids+=("$id") ;;
-    ci) [[ $ci == yes ]] && ids+=("$id") ;;
+    ci) [[ $ci == yes || $ci == waived ]] && ids+=("$id") ;;
     *) [[ " $select " == *" $id "* ]] && ids+=("$id") ;;
   esac
 done <"$table"
@@ -117,7 +139,7 @@ fi
 declare -A baseline
 for id in "${ids[@]}"; do
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
-  [[ -n ${baseline[$test]:-} ]] && continue
+  [[ $test == eqy || -n ${baseline[$test]:-} ]] && continue
   baseline[$test]=$(run "$work/baseline/$test" rtl "$test")
   echo "baseline $test: ${baseline[$test]}"
 done
@@ -126,6 +148,8 @@ done
 killed=0
 survived=0
 unjudged=0
+proved=0
+waived=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ file line kind operator old new test ci < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$work/m$id
@@ -151,6 +175,17 @@ EOF
     unjudged=$((unjudged + 1))
     continue
   fi
+  if [[ $test == eqy ]]; then
+    result=$(equivalent "$dir/equiv" "$dir/rtl" "$file")
+    if [[ $result == equivalent ]]; then
+      proved=$((proved + 1))
+      echo "mutant $id ($file:$line, $operator): proved equivalent by eqy"
+    else
+      unjudged=$((unjudged + 1))
+      echo "mutant $id ($file:$line, $operator): no equivalence proof, $result, log $dir/equiv/log"
+    fi
+    continue
+  fi
   if [[ ${baseline[$test]} != passed ]]; then
     echo "mutant $id ($file:$line): not judged, $test fails without it (${baseline[$test]})"
     unjudged=$((unjudged + 1))
@@ -162,13 +197,18 @@ EOF
       killed=$((killed + 1))
       echo "mutant $id ($file:$line, $operator): killed by $test ($result)" ;;
     passed)
-      survived=$((survived + 1))
-      echo "mutant $id ($file:$line, $operator): SURVIVED $test" ;;
+      if [[ $ci == waived ]]; then
+        waived=$((waived + 1))
+        echo "mutant $id ($file:$line, $operator): survives $test, waived"
+      else
+        survived=$((survived + 1))
+        echo "mutant $id ($file:$line, $operator): SURVIVED $test"
+      fi ;;
     *)
       unjudged=$((unjudged + 1))
       echo "mutant $id ($file:$line, $operator): no kill, $result, log $dir/run/log" ;;
   esac
 done
 
-echo "$killed killed, $survived survived, $unjudged not judged"
+echo "$killed killed, $proved proved equivalent, $waived waived, $survived survived, $unjudged not judged"
 ((survived == 0 && unjudged == 0))
