@@ -52,9 +52,10 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- Eight of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 24,
-  30, 31 and 34 of the mutant table). None is waived or proved equivalent.
-  Row 24 is a scrub fault that the ports cannot reach.
+- Two of the 30 mutants are waived (rows 8 and 30, which change only the
+  order of ready requests on the request link) and one is proved equivalent
+  with eqy (row 9). Row 24, a scrub fault that the ports cannot reach, waits
+  for its error-injection test and is not run by ``make mutants``.
 - The formal proofs of the small build are bounded at depths 17 to 28, except
   the two outcome properties, which are proved unbounded. At those depths no
   dirty eviction or second fill into a set is reached.
@@ -62,12 +63,15 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Four rules found by the pipeline model have not been checked against the
-  RTL one by one: a hold whose woken access is an SC lasts until that SC
-  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
-  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
-  replays while a snoop data pass is owed on its line; a fill writes its data
-  in its S0 slot.
+- The design ends every hold after 16 cycles, also a fill hold whose woken
+  access is an SC, against the rule that such a hold lasts until the SC is
+  back. The checker ``ScHoldKept`` fails in ``sc_reissue_hold``, where the core
+  re-issues slowly, and the test is listed as a known issue.
+- An SC or AMO can complete while a snoop data pass is owed on its line,
+  against the rule that it replays. ``RmwReplaysBehindDataPass`` fails in
+  ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and ``random_peer_1``. It is
+  checked only in runs with ``+pipe_rules``, of which ``rule_rmw_data_pass``
+  (``amo``) is listed as a known issue, so the other tests keep passing.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker counts a byte as ambiguous when several writes could

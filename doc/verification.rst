@@ -68,6 +68,27 @@ line of the next ReadShared or ReadUnique while no line is watched, and ends
 once the grant is back to I with no request open, so a bounded run watches
 the first lines that miss.
 
+Eviction start
+~~~~~~~~~~~~~~
+
+The proofs from reset reach no dirty eviction within the depth they can
+afford. The ``evict_*`` tasks therefore narrow the first 24 cycles
+(``MKL1_PREAMBLE``) to the traffic that makes one in set 0, and leave every
+input free afterwards:
+
+- thread 0 may only store to word 0 of line A, and thread 1 may only load
+  word 0 of lines B and C, all three in set 0;
+- ``l2_active_i`` is high from the first cycle after reset, and the home
+  returns every credit its rules allow;
+- no snoop and no APB transfer comes.
+
+Every run of the narrowed start is a legal run of the full harness, so a
+failure found there is a real one. The cover statements ``EvictWatchedLine``
+(the watched line leaves by WriteBack), ``EvictBufferAnswers`` (a snoop to
+the watched line is answered with data while only a write-back buffer holds
+it) and ``EvictRefill`` (a fill completes while a write-back buffer still
+holds the watched line) show what the proofs reach and when.
+
 Properties
 ~~~~~~~~~~
 
@@ -113,6 +134,38 @@ Properties
      - after a park or replay outcome, every request of its thread taken
        since the stopped request, in the same program order, replays, and so
        does a request of the thread taken in the outcome's own cycle
+   * - ``evict_one_writer``
+     - ``OneWriter``
+     - as ``one_writer``, from the eviction start
+   * - ``evict_dirty``
+     - ``DirtyKept``
+     - once the watched line has a dirty copy here (a way in M that no
+       WriteClean has copied since its last write, a write-back buffer that
+       owes its data beats, or a snoop answer that owes its data), a cycle
+       without any such copy comes only right after the line's last data
+       beat to the L2, or after a tag parity error, which drops a dirty line
+       by design
+   * - ``evict_dirty``
+     - ``DirtyOnce``
+     - no two write-back buffers hold the watched line's data for a
+       WriteBack, and none does while a way holds the line in M without the
+       evicting mark
+   * - ``side_write``
+     - ``SideWriteSparesRmw``
+     - no side write goes to the word, in its way, that an SC or AMO in S1 or
+       S2 has read, unless that pass replays or parks
+   * - ``rmw_data_pass``
+     - ``RmwReplaysBehindDataPass``
+     - an SC or AMO does not complete while a snoop data pass is owed on its
+       line
+   * - ``fill_s0``
+     - ``FillWritesInS0``
+     - a fill with data that the pipeline takes writes its line into the data
+       array, at its set and way, in the same cycle
+   * - (simulation only)
+     - ``ScHoldKept``
+     - a fill hold on the line of an SC parked on its miss or upgrade stays
+       until that SC is back in S2
 
 The reservation side of the first property is checked through the MSHRs. A
 reserved way belongs to an MSHR, which names it, so ``LinePendingOneWay`` and
@@ -124,6 +177,47 @@ miss queue for an MSHR is not covered.
 wake of the thread, because the core re-issues from there. It therefore
 leaves out requests of a later order that are taken in the window, which the
 interface also replays only when they are taken in the outcome's cycle.
+
+Rules of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model in Marikina-L1D protocol needed four rules that the RTL
+must keep. Each is a concurrent assertion of ``mkl1_props``, which the
+top-level testbench binds, and three are also formal tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - assertion
+     - simulation
+     - formal
+   * - a hold whose woken access is an SC lasts until that SC re-issues
+     - ``ScHoldKept``
+     - fails in ``sc_reissue_hold`` (known issue): the design ends every
+       hold after 16 cycles
+     - none, a hold expiry needs more than 30 cycles after reset
+   * - no side write goes to a word that an SC or AMO in S1 or S2 has read
+     - ``SideWriteSparesRmw``
+     - holds in every top-level test
+     - ``side_write``
+   * - an SC or AMO replays while a snoop data pass is owed on its line
+     - ``RmwReplaysBehindDataPass``
+     - fails in ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and
+       ``random_peer_1``; checked only with ``+pipe_rules``, in
+       ``rule_rmw_data_pass`` (known issue)
+     - ``rmw_data_pass``
+   * - a fill writes its data in its S0 slot
+     - ``FillWritesInS0``
+     - holds in every top-level test
+     - ``fill_s0``
+
+The first rule is written as the protocol note states it. Its final form is
+decided with the thread control design, and the checker follows it. A read
+that is replayed or parked is dropped, so the second rule holds such passes
+to nothing. The third is checked at the snoop table, whose entries wait for
+their data pass (or for the hold that comes before it) after a lookup that
+found the line dirty.
 
 Results
 ~~~~~~~
@@ -255,3 +349,82 @@ Not done
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, planted as deliberate
+test bugs in a copy of ``rtl/`` and never in the design. Each row gives the
+file and line, half of them in control logic, the operator, the old and new
+text, the test that must catch the fault and its CI mark. The lines were drawn
+once with ``shuf`` by ``dv/mutants/draw.py`` from a fixed random source, and
+later draws only add rows. A row leaves the table only when its mutant does not
+build or its line is gone. ``make mutants`` runs every row marked ``yes`` or
+``waived`` with ``dv/mutants/run_mutants.sh``: it runs each row's test on the
+unchanged design first, applies the row to its own copy, runs the test again
+and prints one line per row and a summary. A build error or a wall-clock
+time-out is no kill. The testbench's cycle watchdog is.
+
+A row whose test is ``eqy`` is not run. Instead, ``eqy`` proves the mutated
+module equal to the design's with the row's script ``dv/mutants/m<id>.eqy``,
+and only a completed proof counts. A ``waived`` row runs its test and may
+survive, and ``make mutants`` then reports it as waived.
+
+The eight rows that survived every test tried were settled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - settled by
+   * - 8
+     - the request link's turn between write-back buffers and MSHRs also
+       flips in cycles without a send
+     - waived
+   * - 9
+     - the park flag of the fill capture is set in every pass, not only in a
+       core pass
+     - proved equivalent by ``eqy`` (``dv/mutants/m9.eqy``): the capture takes
+       the flag only together with a park, which only a core pass makes
+   * - 12
+     - the two wake-history entries of thread control come out of reset
+       valid
+     - ``thread_ctrl_reset``, a unit test of thread control with a wake event
+       on its inputs through a one-cycle reset and a park on the same line
+       right after it. At the top it cannot fail, because the reset
+       synchronizer holds the block in reset for two clock edges, while the
+       miss queue drives no thread in its wake event
+   * - 15
+     - the fill capture records word 0 instead of the parked load's word
+     - ``capture_words``: eight threads park on one line, each on a word other
+       than word 0, the peer writes the line near its fill and the core
+       re-issues at half rate against an 80-cycle L2. Every parked load must
+       complete within 64 cycles of its line's fill
+   * - 24
+     - the scrub records word 0
+     - not settled here; its error-injection test is written with the other
+       error tests
+   * - 30
+     - the MSHRs' request pick is fixed-priority instead of round robin
+     - waived
+   * - 31
+     - a CBO invalidate of a clean line does not report the line as removed
+     - ``removal_refill``: LR, a CBO invalidate of the line by another thread,
+       a load that brings the line back, then the SC, which must fail
+   * - 34
+     - a tag parity drop clears the owned marks of way 7 instead of the
+       dropped way
+     - ``parity_owned``: a write prefetch brings the line in M, owned stores
+       wait behind a missing store, a tag parity error drops the line, and
+       the stores must still be visible after the thread's FENCE. The test
+       flips the parity bit in the behavioural tag RAM through
+       ``dv/tests/mkl1_tag_flip.sv``
+
+Rows 8 and 30 only change the order in which requests that are ready at once
+take the request link: write-back buffers against MSHRs in row 8, and MSHRs
+among themselves in row 30. Marikina-L1D interface leaves that order free and
+gives no bound on the time a miss request waits for the link, so no check
+from the specification can fail on either. Both would starve a requester
+only while other requests stay ready in every cycle the link has a credit,
+which the MSHR count and the write-back buffers' own limits end.

@@ -1,11 +1,12 @@
-# Formal proofs of the formal build, outside CI. Included by the top Makefile,
+# Formal proofs of the formal build. Included by the top Makefile,
 # which gives BUILD_DIR and RTL_LIST.
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_LIST := formal/proofs.list
 FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 8
 
 # Each task of the list runs in its own folder under FORMAL_DIR. The tool
 # reads the design through an absolute file list, so no sources are copied.
@@ -17,4 +18,4 @@ formal:
 	@{ echo "+incdir+$(CURDIR)/rtl"; grep '\.sv$$' $(RTL_LIST) | sed 's#^#$(CURDIR)/#'; \
 	  printf '$(CURDIR)/%s\n' $(FORMAL_SOURCES); } >$(FORMAL_DIR)/files.f
 	@cp formal/mkl1.sby $(FORMAL_DIR)/mkl1.sby
-	@bash formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_LIST) $(FORMAL_TIMEOUT)
+	@bash formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_LIST) $(FORMAL_TIMEOUT) $(FORMAL_JOBS)

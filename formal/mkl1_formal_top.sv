@@ -359,6 +359,67 @@ module mkl1_formal_top
     end
   end
 
+`ifdef MKL1_PREAMBLE
+  // ---------------------------------------------------------------------------
+  // START WITH A DIRTY EVICTION
+  // ---------------------------------------------------------------------------
+  // The eviction proofs narrow the first MKL1_PREAMBLE cycles to the traffic
+  // that makes a dirty eviction in set 0: thread 0 stores to word 0 of line
+  // A, thread 1 loads word 0 of lines B and C, the L2 side comes up at once
+  // and returns every credit it may, and no snoop or APB transfer comes.
+  // Every input is free afterwards, within the rules above.
+  localparam int unsigned PreambleCycles = `MKL1_PREAMBLE;
+  localparam ppn_t LineA = ppn_t'(1);
+  localparam ppn_t LineB = ppn_t'(2);
+  localparam ppn_t LineC = ppn_t'(3);
+
+  logic [5:0] age_q = '0;
+  logic in_preamble;
+
+  always_ff @(posedge clk_i) begin
+    if (age_q != '1) age_q <= age_q + 1'b1;
+  end
+
+  assign in_preamble = int'(age_q) < PreambleCycles;
+
+  always_comb begin
+    if (in_preamble) begin
+      assume (!psel_i);
+      assume (!l2_snp_valid_i);
+      if (started_q) assume (l2_active_i);
+      if (links_active && req_given_q < count_t'(HomeCredits)) assume (l2_req_credit_i);
+      if (links_active && rsp_given_q < count_t'(HomeCredits)) assume (l1_rsp_credit_i);
+      if (links_active && dat_given_q < count_t'(HomeCredits)) assume (l1_dat_credit_i);
+      if (core_req_valid_i) begin
+        assume (core_req_i.size == SizeDouble && core_req_i.offset == '0);
+        assume (core_req_i.thread == thread_id_t'(0) && core_req_i.op == OpStore &&
+                core_req_ppn_i == LineA ||
+                core_req_i.thread == thread_id_t'(1) && core_req_i.op == OpLoad &&
+                core_req_ppn_i inside {LineB, LineC});
+      end
+    end
+  end
+
+  // What the eviction proofs must reach within their depth
+  logic watched_evicted, buffer_answers, refilled;
+
+  assign watched_evicted = l2_req_valid_o && l2_req_o.op == ReqWriteBack &&
+      u_top.u_props.watch_q && l2_req_o.line == u_top.u_props.watch_line_q;
+  assign buffer_answers = l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp && l1_rsp_o.data_follows &&
+      u_top.u_props.watch_q && l1_rsp_o.line == u_top.u_props.watch_line_q &&
+      (|u_top.u_props.wbb_owes) && !u_top.u_props.array_dirty;
+  assign refilled = l2_dat_valid_i && l2_dat_i.beat && !l2_dat_i.txn[TxnWbbBit] &&
+      u_top.u_props.watch_q && (|u_top.u_props.wbb_owes);
+
+  always_comb begin
+    if (rst_ni) begin
+      EvictWatchedLine : cover (watched_evicted);
+      EvictBufferAnswers : cover (buffer_answers);
+      EvictRefill : cover (refilled);
+    end
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // REACH
   // ---------------------------------------------------------------------------

@@ -4,6 +4,7 @@ set -uo pipefail
 dir=$1
 list=$2
 limit=$3
+jobs=${4:-8}
 
 tasks=()
 expects=()
@@ -33,7 +34,7 @@ run_task() {
 }
 export -f run_task
 export dir limit
-printf '%s\n' "${tasks[@]}" | xargs -P 2 -I{} bash -c 'run_task {}'
+printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_task {}'
 
 # REPORT
 # Only a DONE (PASS) line passes. A time-out, an undecided proof or a missing
@@ -52,6 +53,8 @@ for i in "${!tasks[@]}"; do
   detail="${engine:-no engine result}, $depth, ${seconds} s"
   if [[ $result == PASS && ${expects[i]} == pass ]]; then
     echo "  pass         $task ($detail)"
+    grep -oE 'Reached cover statement in step [0-9]+ at [^ ]+: [A-Za-z_.]+' "$log" 2>/dev/null |
+      sed -E 's/Reached cover statement in step ([0-9]+) at [^ ]+: (.*)/\2 at step \1/' | sed 's/^/               /'
     passed=$((passed + 1))
   elif [[ $result == FAIL && ${expects[i]} == known-issue ]]; then
     echo "  known-issue  $task fails as listed ($detail)"

@@ -15,8 +15,7 @@ fail_pattern=${SIM_FAIL:-}
 work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
 limit=${MUTANT_TIMEOUT:-900}
 select=${MUTANT_SELECT:-ci}  # ci: rows marked yes or waived, all: every row, or a list of ids
-equiv_template=${MUTANT_EQY:-dv/mutants/equiv.eqy}
-equiv_jobs=${MUTANT_EQY_JOBS:-4}
+equiv_jobs=${MUTANT_EQY_JOBS:-8}
 
 if [[ -z $template ]]; then
   echo "run_mutants: no simulator command given (SIM_CMD)" >&2
@@ -71,10 +70,12 @@ run_unit() {
   fi
 }
 
-# equivalent DIR RTL FILE: eqy proves the mutated module in RTL equal to the
-# design's; prints equivalent, different or no-result
+# equivalent DIR RTL FILE ID: eqy proves the mutated module in RTL equal to
+# the design's with the row's script dv/mutants/mID.eqy; prints equivalent,
+# different or no-result
 equivalent() {
-  local dir=$1 rtl=$2 file=$3 top
+  local dir=$1 rtl=$2 file=$3 id=$4 top equiv_template=dv/mutants/m$4.eqy
+  [[ -r $equiv_template ]] || { echo "no-script"; return; }
   top=$(basename "$file" .sv)
   mkdir -p "$dir"
   { echo "+incdir+$PWD/rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^#$PWD/#"; } >"$dir/gold.f"
@@ -176,7 +177,7 @@ EOF
     continue
   fi
   if [[ $test == eqy ]]; then
-    result=$(equivalent "$dir/equiv" "$dir/rtl" "$file")
+    result=$(equivalent "$dir/equiv" "$dir/rtl" "$file" "$id")
     if [[ $result == equivalent ]]; then
       proved=$((proved + 1))
       echo "mutant $id ($file:$line, $operator): proved equivalent by eqy"
