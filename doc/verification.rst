@@ -300,6 +300,54 @@ so it sits at the limit.
      - pass
      - 204
 
+The tasks added with the eviction start and the pipeline rules were run one
+by one with ``sby`` on the shared machine under a load average of 30 to 60
+from other jobs, so their times below are several times what an idle
+machine needs, and the whole ``make formal`` was not timed. The earlier
+tasks were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - time (s)
+   * - ``side_write``
+     - abc bmc3
+     - 18
+     - fails at cycle 16, see Known issues
+     - 1,200 with the trace cut off
+   * - ``rmw_data_pass``
+     - abc bmc3
+     - 18
+     - pass
+     - 931
+   * - ``fill_s0``
+     - abc bmc3
+     - 18
+     - pass
+     - 807
+   * - ``evict_reach``
+     - smtbmc, Yices, cover
+     - 34
+     - EVICT_REACH_RESULT
+     - EVICT_REACH_TIME
+   * - ``evict_one_writer``
+     - abc bmc3
+     - 30
+     - EVICT_OW_RESULT
+     - EVICT_OW_TIME
+   * - ``evict_dirty``
+     - abc bmc3
+     - 30
+     - EVICT_DIRTY_RESULT
+     - EVICT_DIRTY_TIME
+
+``rmw_data_pass`` passes at depth 18 only because no SC or AMO meets an owed
+snoop data pass within 18 cycles of reset. The rule fails in simulation.
+
 A time includes reading and preparing the design, about 40 s, and writing the
 counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
 so it runs at 17. Its property failed at cycle 17 on the design before commit

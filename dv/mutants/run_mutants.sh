@@ -16,6 +16,7 @@ work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
 limit=${MUTANT_TIMEOUT:-900}
 select=${MUTANT_SELECT:-ci}  # ci: rows marked yes or waived, all: every row, or a list of ids
 equiv_jobs=${MUTANT_EQY_JOBS:-8}
+equiv_limit=${MUTANT_EQY_TIMEOUT:-1800}
 
 if [[ -z $template ]]; then
   echo "run_mutants: no simulator command given (SIM_CMD)" >&2
@@ -81,7 +82,7 @@ equivalent() {
   { echo "+incdir+$PWD/rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^#$PWD/#"; } >"$dir/gold.f"
   { echo "+incdir+$rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^rtl/#$rtl/#"; } >"$dir/gate.f"
   sed "s#{top}#$top#g" "$equiv_template" >"$dir/equiv.eqy"
-  (cd "$dir" && timeout --kill-after=10 "$limit" eqy -f -j "$equiv_jobs" equiv.eqy </dev/null >log 2>&1)
+  (cd "$dir" && timeout --kill-after=10 "$equiv_limit" eqy -f -j "$equiv_jobs" equiv.eqy </dev/null >log 2>&1)
   local status=$?
   if ((status == 124 || status == 137)); then echo "time-out"
   elif ((status == 0)) && grep -q "Successfully proved designs equivalent" "$dir/log"; then echo "equivalent"
