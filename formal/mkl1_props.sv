@@ -455,10 +455,16 @@ module mkl1_props
   // PIPELINE RULES
   // ---------------------------------------------------------------------------
   // No side write goes to a word that an SC or AMO in S1 or S2 has read,
-  // unless the pass replays or parks and so drops what it read. A write
+  // unless the pass replays or parks, or is misaligned, and so drops what it
+  // read. A write
   // while the pass is in S1 is carried to its S2, where the outcome is known.
   function automatic logic rmw_kind(main_op_e kind, op_e op);
     return kind == MainCore && op inside {OpSc, OpAmo};
+  endfunction
+
+  // A misaligned SC or AMO completes with the error flag and no effect
+  function automatic logic aligned(size_e size, logic [2:0] byte_offset);
+    return (byte_offset & 3'((1 << size) - 1)) == '0;
   endfunction
 
   logic side_on_s1, side_on_s2, side_on_s1_q;
@@ -474,6 +480,7 @@ module mkl1_props
         u_pipe.s2_q.core.offset[LineOffsetWidth-1:3] == u_pipe.side_word &&
         u_pipe.s2_res_q.hit && u_pipe.s2_res_q.way == u_pipe.side_way;
     side_write_on_rmw = (side_on_s1_q || side_on_s2) && rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) &&
+        aligned(u_pipe.s2_q.core.size, u_pipe.s2_q.core.offset[2:0]) &&
         u_pipe.outcome_valid_o && u_pipe.outcome_o.outcome == OutComplete;
   end
 
@@ -498,6 +505,7 @@ module mkl1_props
     rmw_behind_data_pass = 1'b0;
     for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
       if (u_pipe.outcome_valid_o && u_pipe.outcome_o.op inside {OpSc, OpAmo} &&
+          aligned(u_pipe.s2_q.core.size, u_pipe.s2_q.core.offset[2:0]) &&
           u_pipe.outcome_o.outcome == OutComplete &&
           u_coherence.u_snoop_table.line_q[entry] == u_pipe.outcome_o.line &&
           int'(u_coherence.u_snoop_table.state_q[entry]) inside

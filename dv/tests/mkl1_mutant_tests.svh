@@ -191,12 +191,39 @@
     endfunction
   endclass
 
+  // BACK-TO-BACK ATOMICS OF ONE THREAD
+  // One thread alone sends AMOs and SCs to one word in consecutive cycles,
+  // so each reads the word while the one ahead of it is in S1 or S2. Every
+  // result must follow program order.
+  class rmw_back_to_back_test extends mkl1_test_base;
+    virtual function void build();
+      for (int round = 0; round < 8; round++) begin
+        paddr_t addr = word_address(8600 + round, 20 + round % 4);
+        int unsigned t = round % threads;
+        mkl1_phase p = phase(3);
+        mkl1_phase q = phase(2);
+        void'(store(p, t, addr));
+        void'(add(p, t, OpFence, '0));
+        for (int i = 0; i < 6; i++) begin
+          if (round % 2 && i % 3 == 2) begin
+            void'(add(q, t, OpLr, addr));
+            void'(add(q, t, OpSc, addr));
+          end else begin
+            void'(add(q, t, OpAmo, addr, SizeDouble, 1'b0, i % 2 ? AmoAdd : AmoSwap));
+          end
+        end
+        void'(load(q, t, addr));
+      end
+    endfunction
+  endclass
+
   function automatic mkl1_program mutant_test(string name);
     case (name)
       "capture_words": begin capture_words_test t = new(); return t; end
       "removal_refill": begin removal_refill_test t = new(); return t; end
       "parity_owned": begin parity_owned_test t = new(); return t; end
       "sc_reissue_hold": begin sc_reissue_hold_test t = new(); return t; end
+      "rmw_back_to_back": begin rmw_back_to_back_test t = new(); return t; end
       default: return null;
     endcase
   endfunction

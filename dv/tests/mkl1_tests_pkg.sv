@@ -2247,7 +2247,8 @@ package mkl1_tests_pkg;
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
-        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold": return mutant_test(name);
+        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back":
+          return mutant_test(name);
         default: ;
       endcase
       r = new();
@@ -2287,7 +2288,7 @@ package mkl1_tests_pkg;
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
-      "removal_refill", "parity_owned", "sc_reissue_hold"
+      "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back"
     };
   endfunction
 
