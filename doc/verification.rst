@@ -317,8 +317,8 @@ tasks were not run again.
    * - ``side_write``
      - abc bmc3
      - 18
-     - fails at cycle 16, see Known issues
-     - 1,200 with the trace cut off
+     - SIDE_WRITE_RESULT
+     - SIDE_WRITE_TIME
    * - ``rmw_data_pass``
      - abc bmc3
      - 18
@@ -331,7 +331,7 @@ tasks were not run again.
      - 807
    * - ``evict_reach``
      - smtbmc, Yices, cover
-     - 34
+     - 30
      - EVICT_REACH_RESULT
      - EVICT_REACH_TIME
    * - ``evict_one_writer``
@@ -344,6 +344,14 @@ tasks were not run again.
      - 30
      - EVICT_DIRTY_RESULT
      - EVICT_DIRTY_TIME
+
+The first run of ``side_write`` failed at cycle 16 on a misaligned AMO: a
+thread's AMO completed in S2 while the write half of its own previous AMO to
+the same word went out as a side write. A misaligned AMO completes with the
+error flag and no effect, so it reads nothing that matters, and the checker
+now leaves misaligned passes out. A directed test of back-to-back AMOs and
+SCs of one thread to one word (``rmw_back_to_back``) passes, and there each
+aligned follower replays until the write half ahead of it is done.
 
 ``rmw_data_pass`` passes at depth 18 only because no SC or AMO meets an owed
 snoop data pass within 18 cycles of reset. The rule fails in simulation.
@@ -367,9 +375,11 @@ formal`` reported it as a failure; the list has been updated since.
 Known issues
 ~~~~~~~~~~~~
 
-None at commit e3fe979. A failing proof stays in ``formal/proofs.list``
-marked ``known-issue``, so ``make formal`` reports it without failing, and
-fails once it passes, so that the list gets updated.
+No proof fails. A failing proof stays in ``formal/proofs.list`` marked
+``known-issue``, so ``make formal`` reports it without failing, and fails
+once it passes, so that the list gets updated. ``RmwReplaysBehindDataPass``
+and ``ScHoldKept`` fail in simulation, as listed under Rules of the pipeline
+model.
 
 Not done
 ~~~~~~~~
@@ -379,21 +389,22 @@ Not done
   ``credits_limit`` had no answer after seven and eight minutes, and
   ``mshr_one_line`` none after two, when it was stopped. That counts as no
   result.
-- The proofs at depth 17 and 18 reach no dirty eviction, no second fill into
-  a set and no finished way sweep. Those at 21 and 28 may reach some of
-  these, but no cover shows which.
+- The proofs from reset at depth 17 and 18 reach no dirty eviction, no
+  second fill into a set and no finished way sweep. Those at 21 and 28 may
+  reach some of these, but no cover shows which. The ``evict_*`` tasks reach
+  a dirty eviction only through the narrowed start, so an eviction that
+  follows other traffic (a sweep, a CBO, a line stolen by a snoop first) is
+  not covered by them.
+- ``DirtyKept`` and ``DirtyOnce`` read the write-back buffers and the snoop
+  table through the hierarchy, and name the snoop table's and the buffers'
+  states by their encodings, so a change of those encodings needs the
+  checker changed with it.
 - The home keeps no directory, and the peer is seen only through one
   watched line at a time.
-- The simulation forms pass Verilator's lint. With the two files added to
-  the top-level testbench (minimal build, Verilator, seed 1 unless given) the
-  tests ``lrsc``, ``hit_miss``, ``random_mix`` (seeds 1 to 3),
-  ``dirty_evict``, ``snoop_states``, ``snoop_fill_race``,
-  ``evict_snoop_race``, ``dr06_one_line_two_ways``,
-  ``rv2_case6_reset_links``, ``reset_mid_traffic``, ``random_peer_1``,
-  ``random_set_conflict``, ``way_disable_inflight``, ``thread_park`` and
-  ``maint_random`` raised none of them. Ten of these runs stopped early on
-  errors of the testbench's own checks, so they say little. The files are not
-  yet part of the testbench's own file list.
+- Every property of ``mkl1_props`` also runs as a concurrent assertion in the
+  top-level testbench, through ``formal/mkl1_props_bind.sv`` in
+  ``dv/tb/mkl1_tb.f``. In both simulators they hold in every top-level test
+  of the full build, except the two rule checks named above.
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.

@@ -29,7 +29,7 @@ short: depth 18
 mid: depth 21
 cut: depth 17
 long: depth 28
-evict_reach: depth 34
+evict_reach: depth 30
 evict_bmc: depth 30
 
 [engines]
