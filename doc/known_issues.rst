@@ -70,9 +70,13 @@ Checks that leave gaps
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random
   double-bit error test lets the peer read only for this reason.
-- The formal proofs of the small build are bounded at depths 17 to 28, except
-  the two outcome properties, which are proved unbounded. At those depths no
-  dirty eviction or second fill into a set is reached.
+- The formal proofs of the small build are bounded at depths 17 to 30, except
+  the two outcome properties, which are proved unbounded. From reset no dirty
+  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
+  them through a narrowed start, but none of the three finished in the
+  session that added them, on a machine loaded by other jobs, so their
+  results and times are open (see Marikina-L1D verification, Formal,
+  Results).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.

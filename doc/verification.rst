@@ -580,6 +580,13 @@ The eight rows that survived every test tried were settled as follows.
        flips the parity bit in the behavioural tag RAM through
        ``dv/tests/mkl1_tag_flip.sv``
 
+After main was merged at commit f47bf25 the table was run again. Every row's
+line was still found, so no row was removed and none was drawn. In that run
+(``make mutants`` with the simulator, every row but 9) 27 rows were killed, rows 8 and
+30 survived as waived, and none survived otherwise. Row 9's proof was run on
+its own (``MUTANT_SELECT=9``), with the result and time under Results of the
+mutant run below.
+
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
 among themselves in row 30. Marikina-L1D interface leaves that order free and
