@@ -73,8 +73,8 @@ Checks that leave gaps
 - The formal proofs of the small build are bounded at depths 17 to 30, except
   the two outcome properties, which are proved unbounded. From reset no dirty
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
-  them through a narrowed start, but none of the three finished in the
-  session that added them, on a machine loaded by other jobs, so their
+  them through a narrowed start, but none of the three finished in the runs
+  made when they were added, on a machine loaded by other jobs, so their
   results and times are open (see Marikina-L1D verification, Formal,
   Results).
 - The pipeline protocol model runs with at most four new events. It leaves
