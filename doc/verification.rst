@@ -317,13 +317,13 @@ tasks were not run again.
    * - ``side_write``
      - abc bmc3
      - 18
-     - SIDE_WRITE_RESULT
-     - SIDE_WRITE_TIME
+     - pass
+     - 815
    * - ``rmw_data_pass``
      - abc bmc3
      - 18
      - pass
-     - 931
+     - 930
    * - ``fill_s0``
      - abc bmc3
      - 18
@@ -583,9 +583,11 @@ The eight rows that survived every test tried were settled as follows.
 After main was merged at commit f47bf25 the table was run again. Every row's
 line was still found, so no row was removed and none was drawn. In that run
 (``make mutants`` with the simulator, every row but 9) 27 rows were killed, rows 8 and
-30 survived as waived, and none survived otherwise. Row 9's proof was run on
-its own (``MUTANT_SELECT=9``), with the result and time under Results of the
-mutant run below.
+30 survived as waived, and none survived otherwise. That run took about 8
+minutes on the shared machine under a load average of about 50. Row 9's proof
+was run on its own (``MUTANT_SELECT=9``): ``eqy`` proved all 2,630
+partitions of ``mkl1_pipe_s2`` equal in 1,050 s under the same load, which
+``make mutants`` allows 30 minutes (``MUTANT_EQY_TIMEOUT``).
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
