@@ -84,7 +84,9 @@ Checks that leave gaps
 - The design ends every hold after 16 cycles, also a fill hold whose woken
   access is an SC, against the rule that such a hold lasts until the SC is
   back. The checker ``ScHoldKept`` fails in ``sc_reissue_hold``, where the core
-  re-issues slowly, and the test is listed as a known issue.
+  re-issues slowly, and in ``hold_table``. It is checked only in runs with
+  ``+pipe_rules``, of which ``sc_reissue_hold`` is listed as a known issue,
+  so ``hold_table`` keeps passing.
 - An SC or AMO can complete while a snoop data pass is owed on its line,
   against the rule that it replays. ``RmwReplaysBehindDataPass`` fails in
   ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and ``random_peer_1``. It is

@@ -194,8 +194,9 @@ top-level testbench binds, and three are also formal tasks.
      - formal
    * - a hold whose woken access is an SC lasts until that SC re-issues
      - ``ScHoldKept``
-     - fails in ``sc_reissue_hold`` (known issue): the design ends every
-       hold after 16 cycles
+     - fails in ``sc_reissue_hold`` and ``hold_table``: the design ends every
+       hold after 16 cycles; checked only with ``+pipe_rules``, in
+       ``sc_reissue_hold`` (known issue)
      - none, a hold expiry needs more than 30 cycles after reset
    * - no side write goes to a word that an SC or AMO in S1 or S2 has read
      - ``SideWriteSparesRmw``

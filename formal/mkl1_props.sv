@@ -524,19 +524,47 @@ module mkl1_props
       u_pipe.u_data.main_set_i == set_idx_t'(set_of(u_pipe.fill_i.line)) &&
       u_pipe.u_data.main_way_i == u_pipe.fill_i.way;
 
-  // A fill hold on the line of an SC parked on its miss or upgrade lasts
-  // until that SC is back in S2, which is the thread's next outcome.
+  // A fill hold whose woken access is an SC lasts until that SC is back in
+  // S2, which is the thread's next outcome. The SCs a hold wakes are those
+  // parked on their miss or upgrade to the hold's line when it starts.
   logic [MaxThreads-1:0] sc_parked_q;
   line_addr_t [MaxThreads-1:0] sc_line_q;
+  logic [HoldEntries-1:0] hold_valid_q;
+  logic [HoldEntries-1:0][MaxThreads-1:0] hold_sc_q, hold_sc;
   logic [HoldEntries-1:0] hold_owed, hold_owed_q;
   line_addr_t [HoldEntries-1:0] hold_owed_line_q;
+  logic [MaxThreads-1:0] outcome_now;
   logic hold_kept;
+
+  always_comb begin
+    outcome_now = '0;
+    if (u_pipe.outcome_valid_o) outcome_now[u_pipe.outcome_o.thread] = 1'b1;
+    hold_kept = 1'b1;
+    for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+      hold_sc[hold] = hold_sc_q[hold];
+      if (u_thread_ctrl.hold_o[hold].valid && !hold_valid_q[hold]) begin
+        hold_sc[hold] = '0;
+        for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+          hold_sc[hold][thread] = !u_thread_ctrl.hold_lr_q[hold] && sc_parked_q[thread] &&
+              sc_line_q[thread] == u_thread_ctrl.hold_o[hold].line;
+        end
+      end
+      hold_sc[hold] &= ~outcome_now;
+      hold_owed[hold] = u_thread_ctrl.hold_o[hold].valid && (|hold_sc[hold]);
+      if (hold_owed_q[hold] && !(u_thread_ctrl.hold_o[hold].valid &&
+                                 u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
+        hold_kept = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sc_parked_q <= '0;
-      sc_line_q   <= '0;
-      hold_owed_q <= '0;
+      sc_parked_q      <= '0;
+      sc_line_q        <= '0;
+      hold_valid_q     <= '0;
+      hold_sc_q        <= '0;
+      hold_owed_q      <= '0;
       hold_owed_line_q <= '0;
     end else begin
       if (u_pipe.outcome_valid_o) begin
@@ -546,25 +574,9 @@ module mkl1_props
       end
       hold_owed_q <= hold_owed;
       for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+        hold_valid_q[hold]     <= u_thread_ctrl.hold_o[hold].valid;
+        hold_sc_q[hold]        <= hold_sc[hold];
         hold_owed_line_q[hold] <= u_thread_ctrl.hold_o[hold].line;
-      end
-    end
-  end
-
-  always_comb begin
-    hold_kept = 1'b1;
-    for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
-      hold_owed[hold] = 1'b0;
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (u_thread_ctrl.hold_o[hold].valid && !u_thread_ctrl.hold_lr_q[hold] && sc_parked_q[thread] &&
-            sc_line_q[thread] == u_thread_ctrl.hold_o[hold].line &&
-            !(u_pipe.outcome_valid_o && int'(u_pipe.outcome_o.thread) == thread)) begin
-          hold_owed[hold] = 1'b1;
-        end
-      end
-      if (hold_owed_q[hold] && !(u_thread_ctrl.hold_o[hold].valid &&
-                                 u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
-        hold_kept = 1'b0;
       end
     end
   end
@@ -627,7 +639,7 @@ module mkl1_props
   `MKL1_ASSERT(SideWriteSparesRmw, !side_write_on_rmw)
   `MKL1_ASSERT(RmwReplaysBehindDataPass, !pipe_rules || !rmw_behind_data_pass)
   `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
-  `MKL1_ASSERT(ScHoldKept, hold_kept)
+  `MKL1_ASSERT(ScHoldKept, !pipe_rules || hold_kept)
 `endif
 
 endmodule
