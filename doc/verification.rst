@@ -141,7 +141,8 @@ Properties
      - ``DirtyKept``
      - once the watched line has a dirty copy here (a way in M that no
        WriteClean has copied since its last write, a write-back buffer that
-       owes its data beats, or a snoop answer that owes its data), a cycle
+       has loaded the line and owes its data beats, or a snoop answer that
+       owes its data), a cycle
        without any such copy comes only right after the line's last data
        beat to the L2, or after a tag parity error, which drops a dirty line
        by design

@@ -375,14 +375,15 @@ module mkl1_props
   // DIRTY DATA OF THE WATCHED LINE
   // ---------------------------------------------------------------------------
   // The dirty copy of the watched line may sit in the array (M and not
-  // copied by a WriteClean since its last write), in a
-  // write-back buffer that owes its data beats, or in a snoop table entry
+  // copied by a WriteClean since its last write), in a write-back buffer
+  // that has loaded the line and owes its data beats (a buffer before that
+  // holds nothing, and is dropped when a snoop has taken the line first), or
+  // in a snoop table entry
   // whose answer carries data. Every copy leaves only with its data on the
   // L1-to-L2 data link, so once a holder exists, a cycle without any holder
   // must follow the last data beat of the line.
   localparam int unsigned SnpAnswerState = 8;  // SnpAnswer in the snoop table's encoding
-  localparam int unsigned WbFreeState = 0;  // WbFree and WbWaitPass in the write-back buffers'
-  localparam int unsigned WbWaitPassState = 1;
+  localparam int unsigned WbLoadedState = 3;  // WbLoaded in the write-back buffers' encoding
 
   logic array_dirty, array_dirty_settled;
   logic [MaxWbb-1:0] wbb_owes, wbb_loaded;
@@ -404,13 +405,11 @@ module mkl1_props
     end
     for (int unsigned buffer = 0; buffer < MaxWbb; buffer++) begin
       wbb_owes[buffer] = watch_q &&
-          int'(u_coherence.u_fill_evict.wb_state_q[buffer]) != WbFreeState &&
+          int'(u_coherence.u_fill_evict.wb_state_q[buffer]) == WbLoadedState &&
           u_coherence.u_fill_evict.wb_line_q[buffer] == watch_line_q &&
           !u_coherence.u_fill_evict.wb_dat_sent_q[buffer] &&
           !u_coherence.u_fill_evict.wb_given_q[buffer];
-      wbb_loaded[buffer] = wbb_owes[buffer] &&
-          int'(u_coherence.u_fill_evict.wb_state_q[buffer]) != WbWaitPassState &&
-          !u_coherence.u_fill_evict.wb_keep_q[buffer];
+      wbb_loaded[buffer] = wbb_owes[buffer] && !u_coherence.u_fill_evict.wb_keep_q[buffer];
     end
     snoop_owes = 1'b0;
     for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
