@@ -75,8 +75,8 @@ Checks that leave gaps
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
   them through a narrowed start, but none of the three finished in the runs
   made when they were added, on a machine loaded by other jobs, so their
-  results and times are open (see Marikina-L1D verification, Formal,
-  Results).
+  results and times are open and they are not in CI (``formal/evict.list``,
+  see Marikina-L1D verification, Formal, Results).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.

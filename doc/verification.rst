@@ -83,7 +83,10 @@ input free afterwards:
 - no snoop and no APB transfer comes.
 
 Every run of the narrowed start is a legal run of the full harness, so a
-failure found there is a real one. The cover statements ``EvictWatchedLine``
+failure found there is a real one. These three tasks are listed in
+``formal/evict.list`` and run with ``make formal FORMAL_LIST=formal/evict.list``.
+They are not in CI yet, because their run time on an idle machine has not
+been measured, and the runs below did not finish. The cover statements ``EvictWatchedLine``
 (the watched line leaves by WriteBack), ``EvictBufferAnswers`` (a snoop to
 the watched line is answered with data while only a write-back buffer holds
 it) and ``EvictRefill`` (a fill completes while a write-back buffer still
@@ -306,7 +309,8 @@ The tasks added with the eviction start and the pipeline rules were run one
 by one with ``sby`` on the shared machine under a load average of 30 to 60
 from other jobs, so their times below are several times what an idle
 machine needs, and the whole ``make formal`` was not timed. The earlier
-tasks were not run again.
+tasks were not run again. ``make formal`` now runs up to eight tasks at once
+(``FORMAL_JOBS``) and allows each 900 s (``FORMAL_TIMEOUT``).
 
 .. list-table::
    :header-rows: 1
@@ -334,18 +338,20 @@ tasks were not run again.
    * - ``evict_reach``
      - smtbmc, Yices, cover
      - 30
-     - EVICT_REACH_RESULT
-     - EVICT_REACH_TIME
+     - not finished: stopped after 3,600 s at step REACH_STEP, with the
+       eviction covers not yet reached
+     - (3,600)
    * - ``evict_one_writer``
      - abc bmc3
      - 30
-     - EVICT_OW_RESULT
-     - EVICT_OW_TIME
+     - not finished: no failure up to cycle 22, stopped after 3,600 s
+     - (3,600)
    * - ``evict_dirty``
      - abc bmc3
      - 30
-     - EVICT_DIRTY_RESULT
-     - EVICT_DIRTY_TIME
+     - not finished: no failure up to cycle 22 with the first form of
+       ``DirtyKept``, stopped after 3,600 s
+     - (3,600)
 
 The first run of ``side_write`` failed at cycle 16 on a misaligned AMO: a
 thread's AMO completed in S2 while the write half of its own previous AMO to
@@ -354,6 +360,15 @@ error flag and no effect, so it reads nothing that matters, and the checker
 now leaves misaligned passes out. A directed test of back-to-back AMOs and
 SCs of one thread to one word (``rmw_back_to_back``) passes, and there each
 aligned follower replays until the write half ahead of it is done.
+
+The ``evict_reach`` run had reached, from the narrowed start, a taken
+request at cycle 4, the first L2 request and two busy MSHRs at 9, CompData at
+11 and an exclusive grant of the watched line at 12 when it was stopped. The
+first form of ``DirtyKept`` also counted a write-back buffer that had not
+loaded its line yet. Simulation showed that such a buffer is dropped when a
+snoop takes the line first, so the checker now counts a buffer only once it
+has loaded the line. The ``evict_dirty`` run above used the first form, and
+the final form has been run in simulation only.
 
 ``rmw_data_pass`` passes at depth 18 only because no SC or AMO meets an owed
 snoop data pass within 18 cycles of reset. The rule fails in simulation.

@@ -3,7 +3,7 @@
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_LIST := formal/proofs.list
+FORMAL_LIST ?= formal/proofs.list
 FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 8
