@@ -338,9 +338,9 @@ tasks were not run again. ``make formal`` now runs up to eight tasks at once
    * - ``evict_reach``
      - smtbmc, Yices, cover
      - 30
-     - not finished: stopped after 3,600 s at step REACH_STEP, with the
-       eviction covers not yet reached
-     - (3,600)
+     - not finished: stopped at step 21, with the eviction covers not yet
+       reached
+     - (2,614)
    * - ``evict_one_writer``
      - abc bmc3
      - 30
@@ -363,7 +363,9 @@ aligned follower replays until the write half ahead of it is done.
 
 The ``evict_reach`` run had reached, from the narrowed start, a taken
 request at cycle 4, the first L2 request and two busy MSHRs at 9, CompData at
-11 and an exclusive grant of the watched line at 12 when it was stopped. The
+11, an exclusive grant of the watched line at 12, and the first CompAck and
+wake at 16, when it was stopped while checking step 21. Whether the eviction
+covers fall within depth 30 is therefore open. The
 first form of ``DirtyKept`` also counted a write-back buffer that had not
 loaded its line yet. Simulation showed that such a buffer is dropped when a
 snoop takes the line first, so the checker now counts a buffer only once it
@@ -420,8 +422,13 @@ Not done
   watched line at a time.
 - Every property of ``mkl1_props`` also runs as a concurrent assertion in the
   top-level testbench, through ``formal/mkl1_props_bind.sv`` in
-  ``dv/tb/mkl1_tb.f``. In both simulators they hold in every top-level test
-  of the full build, except the two rule checks named above.
+  ``dv/tb/mkl1_tb.f``. With the team simulator they hold in every test of
+  ``dv/tests/top.list`` (``make test-top``, both builds), except the two rule
+  checks named above. Verilator ran the full-build tests of the list before
+  the last merge of main and the last two changes to the checker (the SCs a
+  hold wakes, and the write-back buffer's loaded state), with the same
+  result, and sixteen of them again afterwards on a binary that still had the
+  earlier checker, where ``hold_table`` fails only on ``ScHoldKept``.
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
