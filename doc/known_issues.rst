@@ -14,11 +14,19 @@ Targets missed
   line holds one of the four write-back buffers for a round trip of about
   40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
   rate during the disable is met (79.9% against at least 70%).
-- Synthesis at the ASAP7 slow corner misses the 425 MHz clock. The estimate
-  before layout gives a worst setup slack of -1,263 ps (``make synth``). The
-  worst path runs from the store buffer's entry order through the same-thread
-  forwarding lookup into the pipeline's S1 result register. No timing fix has
-  been tried yet.
+- Synthesis at the ASAP7 slow corner still reports negative setup slack
+  (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
+  Four rounds of restructuring took it from -1,385 ps. The figure is taken
+  with ideal clocks and wires estimated by fan-out alone, before any repair.
+  The worst family left runs from the store buffer's draining marks through
+  the drain offer check and the arbiter's grant into the side write's update
+  of the line-state flops. Next are the snoop table's data pass entry
+  through the arbiter into the data banks' write enables. On the minimal
+  build the worst path runs from the thread of the pass in S2 into the word
+  of the S1 result register, through cells that the netlist does not name,
+  and we have not found it in the RTL yet. The synthesis
+  tool's own estimate with a layout model meets the clock with 51 ps to
+  spare on the full build.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -35,14 +43,19 @@ Not built or not run
   the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
   known issues). This is data corruption after a tag error. The sweep and
   maintenance half of that rule is built.
+- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
+  lines of logic, the store buffer and the side pipeline keep queues of their
+  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
+  bit slice and a mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
 - ``make pnr`` (layout, equivalence of the routed netlist, gate-level
   simulation from X) has not been run.
 - ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
-  of branches of the RTL over the top-level and unit tests, and misses the
-  one cover point it has (every hold entry in use).
+  of branches of the RTL over the top-level and unit tests. That figure was
+  taken before the hold tables changed, when the one cover point then in
+  place (every hold entry in use) was missed.
 - Data errors found by a snoop data read or an eviction read are corrected
   or poisoned on the link as specified but not reported: no count, status
   bit, log entry or interrupt (``err_correct_link`` and
@@ -81,17 +94,21 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- The design ends every hold after 16 cycles, also a fill hold whose woken
-  access is an SC, against the rule that such a hold lasts until the SC is
-  back. The checker ``ScHoldKept`` fails in ``sc_reissue_hold``, where the core
-  re-issues slowly, and in ``hold_table``. It is checked only in runs with
-  ``+pipe_rules``, of which ``sc_reissue_hold`` is listed as a known issue,
-  so ``hold_table`` keeps passing.
-- An SC or AMO can complete while a snoop data pass is owed on its line,
-  against the rule that it replays. ``RmwReplaysBehindDataPass`` fails in
-  ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and ``random_peer_1``. It is
-  checked only in runs with ``+pipe_rules``, of which ``rule_rmw_data_pass``
-  (``amo``) is listed as a known issue, so the other tests keep passing.
+- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
+  pipeline model's rule that an SC or AMO replays while a snoop data pass is
+  owed on its line. The specification has replaced that rule by the word
+  lock ordering, which the checker does not yet express, so it runs only with
+  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
+  re-targeted.
+- The bound of three SC failures in a row for LR/SC loops holds only when the
+  core re-issues an SC woken by its upgrade within 12 cycles of the wake
+  (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this, and no test checks it. A simulation probe, run by hand on
+  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
+  saw the testbench's core re-issue every such SC within 9 cycles. Many of
+  those SCs then replayed on a word locked by another thread's SC, and in
+  ``lrsc_loop`` five fill holds reached their limit with a woken thread
+  still pending.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker keeps every candidate write of a byte and ties the
@@ -102,9 +119,10 @@ Checks that leave gaps
   ``make checker-bugs`` separates the checker from its earlier form: each
   either never acts in its test or is stopped by a design assertion or the
   watchdog. Only the hand-made traces show the new rules refusing reads.
-- When all eight hold entries are in use, a new fill or LR hold is dropped.
-  ``hold_table`` now brings eight LR holds on eight lines at once, as the
-  ports show them, and checks the snoop bound and progress meanwhile, but
-  the cover point of a full hold table is still not hit. Fill and upgrade
-  passes come about three cycles apart, so at most six 16-cycle fill holds
-  are live at once.
+- The hold cover points of thread control (``FillHoldsAtLimit``,
+  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
+  reached by its unit test. ``hold_table`` has not reached
+  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
+  entries are free besides one for a fill starting that cycle, and the fill
+  passes seen in that test come at most one in three cycles, which keeps no
+  more than one in flight and six fill holds live.

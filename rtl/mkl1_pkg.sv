@@ -60,7 +60,8 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
-  localparam int unsigned HoldEntries = 8;
+  localparam int unsigned FillHoldEntries = 8;
+  localparam int unsigned HoldEntries = FillHoldEntries + MaxThreads;  // fill holds, then one LR hold per thread
   localparam int unsigned SideForceCycles = 16;
   localparam int unsigned SweepAgeCycles = 4;
   localparam int unsigned PrefetchMinFreeMshrs = 4;
@@ -415,6 +416,7 @@ package mkl1_pkg;
   // Threads woken by a completed MSHR and the line they wait on
   typedef struct packed {
     thread_mask_t threads;
+    thread_mask_t own_threads;  // threads whose store ownership the fill grants
     line_addr_t line;
     set_idx_t set;
     way_idx_t way;
