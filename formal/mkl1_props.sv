@@ -524,11 +524,14 @@ module mkl1_props
       u_pipe.u_data.main_way_i == u_pipe.fill_i.way;
 
   // A fill hold whose woken access is an SC lasts until that SC is back in
-  // S2, which is the thread's next outcome. The SCs a hold wakes are those
-  // parked on their miss or upgrade to the hold's line when it starts.
+  // S2, which is the thread's next outcome, or until the hold's 16 cycles are
+  // up. The SCs a hold wakes are those parked on their miss or upgrade to the
+  // hold's line when it starts. Fill holds are the first entries of the
+  // table.
   logic [MaxThreads-1:0] sc_parked_q;
   line_addr_t [MaxThreads-1:0] sc_line_q;
   logic [HoldEntries-1:0] hold_valid_q;
+  logic [HoldEntries-1:0][4:0] hold_age_q;
   logic [HoldEntries-1:0][MaxThreads-1:0] hold_sc_q, hold_sc;
   logic [HoldEntries-1:0] hold_owed, hold_owed_q;
   line_addr_t [HoldEntries-1:0] hold_owed_line_q;
@@ -544,14 +547,15 @@ module mkl1_props
       if (u_thread_ctrl.hold_o[hold].valid && !hold_valid_q[hold]) begin
         hold_sc[hold] = '0;
         for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-          hold_sc[hold][thread] = !u_thread_ctrl.hold_lr_q[hold] && sc_parked_q[thread] &&
+          hold_sc[hold][thread] = hold < FillHoldEntries && sc_parked_q[thread] &&
               sc_line_q[thread] == u_thread_ctrl.hold_o[hold].line;
         end
       end
       hold_sc[hold] &= ~outcome_now;
       hold_owed[hold] = u_thread_ctrl.hold_o[hold].valid && (|hold_sc[hold]);
-      if (hold_owed_q[hold] && !(u_thread_ctrl.hold_o[hold].valid &&
-                                 u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
+      if (hold_owed_q[hold] && int'(hold_age_q[hold]) < HoldCycles &&
+          !(u_thread_ctrl.hold_o[hold].valid &&
+            u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
         hold_kept = 1'b0;
       end
     end
@@ -562,6 +566,7 @@ module mkl1_props
       sc_parked_q      <= '0;
       sc_line_q        <= '0;
       hold_valid_q     <= '0;
+      hold_age_q       <= '0;
       hold_sc_q        <= '0;
       hold_owed_q      <= '0;
       hold_owed_line_q <= '0;
@@ -574,6 +579,8 @@ module mkl1_props
       hold_owed_q <= hold_owed;
       for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
         hold_valid_q[hold]     <= u_thread_ctrl.hold_o[hold].valid;
+        if (!u_thread_ctrl.hold_o[hold].valid || !hold_valid_q[hold]) hold_age_q[hold] <= 5'd1;
+        else if (hold_age_q[hold] != '1) hold_age_q[hold] <= hold_age_q[hold] + 1'b1;
         hold_sc_q[hold]        <= hold_sc[hold];
         hold_owed_line_q[hold] <= u_thread_ctrl.hold_o[hold].line;
       end
@@ -638,7 +645,7 @@ module mkl1_props
   `MKL1_ASSERT(SideWriteSparesRmw, !side_write_on_rmw)
   `MKL1_ASSERT(RmwReplaysBehindDataPass, !pipe_rules || !rmw_behind_data_pass)
   `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
-  `MKL1_ASSERT(ScHoldKept, !pipe_rules || hold_kept)
+  `MKL1_ASSERT(ScHoldKept, hold_kept)
 `endif
 
 endmodule
