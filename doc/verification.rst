@@ -196,17 +196,19 @@ top-level testbench binds, and three are also formal tasks.
      - assertion
      - simulation
      - formal
-   * - a hold whose woken access is an SC lasts until that SC re-issues
+   * - a hold whose woken access is an SC lasts until that SC re-issues,
+       or, as Marikina-L1D interface (Line holds) now states it, until the
+       SC completes or the hold's 16 cycles are up
      - ``ScHoldKept``
-     - fails in ``sc_reissue_hold`` and ``hold_table``: the design ends every
-       hold after 16 cycles; checked only with ``+pipe_rules``, in
-       ``sc_reissue_hold`` (known issue)
+     - holds in every top-level test, also ``sc_reissue_hold`` and
+       ``hold_table``
      - none, a hold expiry needs more than 30 cycles after reset
    * - no side write goes to a word that an SC or AMO in S1 or S2 has read
      - ``SideWriteSparesRmw``
      - holds in every top-level test
      - ``side_write``
    * - an SC or AMO replays while a snoop data pass is owed on its line
+       (replaced in the specification by the word lock ordering, see below)
      - ``RmwReplaysBehindDataPass``
      - fails in ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and
        ``random_peer_1``; checked only with ``+pipe_rules``, in
@@ -217,12 +219,19 @@ top-level testbench binds, and three are also formal tasks.
      - holds in every top-level test
      - ``fill_s0``
 
-The first rule is written as the protocol note states it. Its final form is
-decided with the thread control design, and the checker follows it. A read
-that is replayed or parked is dropped, so the second rule holds such passes
-to nothing. The third is checked at the snoop table, whose entries wait for
-their data pass (or for the hold that comes before it) after a lookup that
-found the line dirty.
+The first rule was settled with the thread control design: a fill hold
+ends once every thread it woke has completed a request to the line, a woken
+SC by completing, or after 16 cycles. The checker allows the end at 16
+cycles. The third rule was settled the other way: the specification takes
+the design's word lock ordering (an SC or AMO may complete while a data pass
+is owed, its write half holds the word lock, and no data pass reads a set
+while a word lock in it is held). ``RmwReplaysBehindDataPass`` still states
+the model's rule and is to be replaced by two properties of the new one: no
+side write goes to a way whose line is not in E or M, and no snoop data pass
+is issued while a word lock in its set is held. A read that is replayed or
+parked is dropped, so the second rule holds such passes to nothing. The
+third is checked at the snoop table, whose entries wait for their data pass
+(or for the hold before it) after a lookup that found the line dirty.
 
 Results
 ~~~~~~~
