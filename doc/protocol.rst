@@ -80,7 +80,8 @@ Core passes, for a line in the array (S2 of the access):
      - replay until the eviction read has moved the line out
    * - snoop data pass owed
      - SC, AMO
-     - replay until the data pass is done
+     - may complete; its write half holds the word lock, and the data pass
+       waits until no word lock in its set is held
    * - any
      - access to a word locked by an SC or AMO
      - replay
@@ -310,7 +311,10 @@ counterexample for the rule it replaced. The second group changed a rule.
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
        write found the line in S
-     - an SC or AMO replays while a snoop data pass is owed on its line
+     - the data pass waits for the word locks in its set, so the write half
+       lands first (the model keeps the stricter replay rule, which the RTL
+       does not follow; the bound properties check the lock ordering in
+       simulation instead)
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
