@@ -313,8 +313,7 @@ counterexample for the rule it replaced. The second group changed a rule.
        write found the line in S
      - the data pass waits for the word locks in its set, so the write half
        lands first (the model keeps the stricter replay rule, which the RTL
-       does not follow; the bound properties check the lock ordering in
-       simulation instead)
+       does not follow)
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
