@@ -913,6 +913,16 @@ was run on its own (``MUTANT_SELECT=9``): ``eqy`` proved all 2,630
 partitions of ``mkl1_pipe_s2`` equal in 1,050 s under the same load, which
 ``make mutants`` allows 30 minutes (``MUTANT_EQY_TIMEOUT``).
 
+Main was merged again at commit 1e5df7d, with the pipeline restructure and
+the new hold tables, and the table was run once more (every row, with row
+9's proof cut short). The lines of rows 6 and 18 in ``mkl1_thread_ctrl.sv``
+are gone, so both rows left the table, and ``dv/mutants/draw.py --count 2
+rtl/mkl1_thread_ctrl.sv`` drew rows 35 and 36 in their place. Their first
+run against ``rv2_case5_merged_park`` is under Not done. Row 15 no longer runs
+in CI, because its test ``capture_words`` now fails on the design itself
+(parked loads completing up to 130 cycles after their fill) and is listed as
+a known issue. Row 9's proof was not repeated on the merged design.
+
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
 among themselves in row 30. Marikina-L1D interface leaves that order free and
