@@ -76,9 +76,9 @@ Checks that leave gaps
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and one is proved equivalent
   with eqy (row 9, not repeated since the pipeline restructure). Row 15 is
-  not run in CI while its test ``capture_words`` fails, and rows 35 and 36,
-  drawn after the restructure removed the lines of rows 6 and 18, have no
-  confirmed killing test yet.
+  not run in CI while its test ``capture_words`` fails. Of rows 35 and 36,
+  drawn after the restructure removed the lines of rows 6 and 18, row 36
+  survives its test and has no killing test yet.
 - ``capture_words`` fails since the pipeline restructure and the new hold
   tables: with the peer writing a line near its fill and the core
   re-issuing at half rate, parked loads complete up to 130 cycles after their

@@ -917,8 +917,10 @@ Main was merged again at commit 1e5df7d, with the pipeline restructure and
 the new hold tables, and the table was run once more (every row, with row
 9's proof cut short). The lines of rows 6 and 18 in ``mkl1_thread_ctrl.sv``
 are gone, so both rows left the table, and ``dv/mutants/draw.py --count 2
-rtl/mkl1_thread_ctrl.sv`` drew rows 35 and 36 in their place. Their first
-run against ``rv2_case5_merged_park`` is under Not done. Row 15 no longer runs
+rtl/mkl1_thread_ctrl.sv`` drew rows 35 and 36 in their place. Row 35 is
+killed by ``rv2_case5_merged_park`` (watchdog) and runs in CI. Row 36 (the
+default wake condition of a thread with no park reason stuck at 0) survives
+that test and has no killing test yet, so it is not run in CI. Row 15 no longer runs
 in CI, because its test ``capture_words`` now fails on the design itself
 (parked loads completing up to 130 cycles after their fill) and is listed as
 a known issue. Row 9's proof was not repeated on the merged design.
