@@ -317,8 +317,11 @@ so it sits at the limit.
 The tasks added with the eviction start and the pipeline rules were run one
 by one with ``sby`` on the shared machine under a load average of 30 to 60
 from other jobs, so their times below are several times what an idle
-machine needs, and the whole ``make formal`` was not timed. The earlier
-tasks were not run again. ``make formal`` now runs up to eight tasks at once
+machine needs, and the whole ``make formal`` was not timed. They ran on the
+design before the pipeline restructure and the new hold tables were merged
+(commit 1e5df7d). On the merged design the harness and checker were only
+read and elaborated, and no proof was run again. The earlier tasks were not
+run again. ``make formal`` now runs up to eight tasks at once
 (``FORMAL_JOBS``) and allows each 900 s (``FORMAL_TIMEOUT``).
 
 .. list-table::
