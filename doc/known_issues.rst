@@ -73,8 +73,16 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- Seven of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 30,
-  31 and 34 of the mutant table). None is waived or proved equivalent.
+- Two of the 30 mutants are waived (rows 8 and 30, which change only the
+  order of ready requests on the request link) and one is proved equivalent
+  with eqy (row 9, not repeated since the pipeline restructure). Row 15 is
+  not run in CI while its test ``capture_words`` fails. Of rows 35 and 36,
+  drawn after the restructure removed the lines of rows 6 and 18, row 36
+  survives its test and has no killing test yet.
+- ``capture_words`` fails since the pipeline restructure and the new hold
+  tables: with the peer writing a line near its fill and the core
+  re-issuing at half rate, parked loads complete up to 130 cycles after their
+  fill, against the specification's 64.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
@@ -82,17 +90,23 @@ Checks that leave gaps
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random
   double-bit error test lets the peer read only for this reason.
-- The formal proofs of the small build are bounded at depths 17 to 28, except
-  the two outcome properties, which are proved unbounded. At those depths no
-  dirty eviction or second fill into a set is reached.
+- The formal proofs of the small build are bounded at depths 17 to 30, except
+  the two outcome properties, which are proved unbounded. From reset no dirty
+  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
+  them through a narrowed start, but none of the three finished in the runs
+  made when they were added, on a machine loaded by other jobs, so their
+  results and times are open and they are not in CI (``formal/evict.list``,
+  see Marikina-L1D verification, Formal, Results).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Three rules found by the pipeline model have not been checked against the
-  RTL one by one: no side write goes to a word that an SC or AMO in S1 or S2
-  has read; an SC or AMO replays while a snoop data pass is owed on its line;
-  a fill writes its data in its S0 slot.
+- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
+  pipeline model's rule that an SC or AMO replays while a snoop data pass is
+  owed on its line. The specification has replaced that rule by the word
+  lock ordering, which the checker does not yet express, so it runs only with
+  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
+  re-targeted.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
   core re-issues an SC woken by its upgrade within 12 cycles of the wake
   (Marikina-L1D interface, section Line holds). The block cannot enforce
