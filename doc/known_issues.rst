@@ -15,21 +15,30 @@ Targets missed
   is marked known-issue until the limit is met. Each dirty
   line holds one of the four write-back buffers for a round trip of about
   40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.9% against at least 70%).
-- Synthesis at the ASAP7 slow corner misses the 425 MHz clock. The estimate
-  before layout gives a worst setup slack of -1,263 ps (``make synth``). The
-  worst path runs from the store buffer's entry order through the same-thread
-  forwarding lookup into the pipeline's S1 result register. No timing fix has
-  been tried yet.
+  rate during the disable is met (79.7% against at least 70%).
+- Synthesis at the ASAP7 slow corner still reports negative setup slack
+  (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
+  Four rounds of restructuring took it from -1,385 ps. The figure is taken
+  with ideal clocks and wires estimated by fan-out alone, before any repair.
+  The worst family left runs from the store buffer's draining marks through
+  the drain offer check and the arbiter's grant into the side write's update
+  of the line-state flops. Next are the snoop table's data pass entry
+  through the arbiter into the data banks' write enables. On the minimal
+  build the worst path runs from the thread of the pass in S2 into the word
+  of the S1 result register, through cells that the netlist does not name,
+  and we have not found it in the RTL yet. The synthesis
+  tool's own estimate with a layout model meets the clock with 51 ps to
+  spare on the full build.
 - The layout of the full build misses the 425 MHz clock at the slow corner
   (``make pnr``). After routing, the worst setup slack is -550 ps at WC, on
   the same path (``u_store_buffer.head_q`` to ``u_pipe.s2_res_q``). Setup at
   BC (+447 ps) and hold at both corners (+61 ps at WC, +27 ps at BC) are met,
   every net is routed, and the router leaves no DRC violation. These are the
-  figures of one complete layout of the current RTL, which was restarted once
+  figures of one complete layout of the RTL before the pipeline was
+  restructured for the clock, which was restarted once
   at clock-tree synthesis with setup repair limited to the worst 5% of the
-  failing endpoints. A second attempt was not made, because the slack is set
-  by the RTL path and no change to it has landed.
+  failing endpoints. A second attempt, on the restructured pipeline, has not been
+  run yet.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -46,6 +55,10 @@ Not built or not run
   the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
   known issues). This is data corruption after a tag error. The sweep and
   maintenance half of that rule is built.
+- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
+  lines of logic, the store buffer and the side pipeline keep queues of their
+  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
+  bit slice and a mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -57,9 +70,6 @@ Not built or not run
   leaves reset with every control output known.
 - The layout figures come from the steps of ``make pnr`` run one at a time.
   ``make pnr`` has not yet been run end to end in one call.
-- The one cover point of the test plan (every hold entry in use) is never
-  reached. ``make coverage`` lists it as a known miss in
-  ``dv/tests/coverage_known_misses.txt``, so it does not fail CI.
 - Data errors found by a snoop data read or an eviction read are corrected
   or poisoned on the link as specified but not reported: no count, status
   bit, log entry or interrupt (``err_correct_link`` and
@@ -77,8 +87,16 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- Seven of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 30,
-  31 and 34 of the mutant table). None is waived or proved equivalent.
+- Two of the 30 mutants are waived (rows 8 and 30, which change only the
+  order of ready requests on the request link) and one is proved equivalent
+  with eqy (row 9, not repeated since the pipeline restructure). Row 15 is
+  not run in CI while its test ``capture_words`` fails. Of rows 35 and 36,
+  drawn after the restructure removed the lines of rows 6 and 18, row 36
+  survives its test and has no killing test yet.
+- ``capture_words`` fails since the pipeline restructure and the new hold
+  tables: with the peer writing a line near its fill and the core
+  re-issuing at half rate, parked loads complete up to 130 cycles after their
+  fill, against the specification's 64.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
@@ -86,22 +104,53 @@ Checks that leave gaps
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random
   double-bit error test lets the peer read only for this reason.
-- The formal proofs of the small build are bounded at depths 17 to 28, except
-  the two outcome properties, which are proved unbounded. At those depths no
-  dirty eviction or second fill into a set is reached.
+- The formal proofs of the small build are bounded at depths 17 to 30, except
+  the two outcome properties, which are proved unbounded. From reset no dirty
+  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
+  them through a narrowed start, but none of the three finished in the runs
+  made when they were added, on a machine loaded by other jobs, so their
+  results and times are open and they are not in CI (``formal/evict.list``,
+  see Marikina-L1D verification, Formal, Results).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Four rules found by the pipeline model have not been checked against the
-  RTL one by one: a hold whose woken access is an SC lasts until that SC
-  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
-  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
-  replays while a snoop data pass is owed on its line; a fill writes its data
-  in its S0 slot.
-- The reference checker counts a byte as ambiguous when several writes could
-  have produced it, and checks nothing more for it. A read that takes its
-  bytes from two writes in an order that contradicts the write order is not
-  caught.
-- When all eight hold entries are in use, a new fill or LR hold is dropped.
-  No test fills the hold table, so its cover point is never reached.
+- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
+  pipeline model's rule that an SC or AMO replays while a snoop data pass is
+  owed on its line. The specification has replaced that rule by the word
+  lock ordering, which the checker does not yet express, so it runs only with
+  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
+  re-targeted.
+- The bound of three SC failures in a row for LR/SC loops holds only when the
+  core re-issues an SC woken by its upgrade within 12 cycles of the wake
+  (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this, and no test checks it. A simulation probe, run by hand on
+  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
+  saw the testbench's core re-issue every such SC within 9 cycles. Many of
+  those SCs then replayed on a word locked by another thread's SC, and in
+  ``lrsc_loop`` five fill holds reached their limit with a woken thread
+  still pending.
+- The reference checker keeps every candidate write of a byte and ties the
+  bytes of one read to one point of the coherence order, but a byte left
+  with several candidates still orders no writes, and bytes that the
+  reader's own store buffer may have given are exempt from the one point
+  rule. None of the twelve faults planted in copies of the design for
+  ``make checker-bugs`` separates the checker from its earlier form: each
+  either never acts in its test or is stopped by a design assertion or the
+  watchdog. Only the hand-made traces show the new rules refusing reads.
+- The hold cover points of thread control (``FillHoldsAtLimit``,
+  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
+  reached by its unit test. ``hold_table`` has not reached
+  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
+  entries are free besides one for a fill starting that cycle, and the fill
+  passes seen in that test come at most one in three cycles, which keeps no
+  more than one in flight and six fill holds live.
+- Neither case of the third review showed its fault at the ports, on the
+  pipeline before or after its restructure for the clock.
+  ``r3_01_woken_load_amo_stream`` places an AMO one to three cycles ahead
+  of each re-issue of a woken load, because the cycle of the AMO's write
+  half is not visible at the ports, and no woken load replayed more than
+  once. ``r3_02_masks_one_line_two_ways`` brought second misses one and
+  two cycles behind the first, and every line was read once. No copy of
+  the design with either fault was run, so neither test has been seen to
+  fail.

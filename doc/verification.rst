@@ -68,6 +68,30 @@ line of the next ReadShared or ReadUnique while no line is watched, and ends
 once the grant is back to I with no request open, so a bounded run watches
 the first lines that miss.
 
+Eviction start
+~~~~~~~~~~~~~~
+
+The proofs from reset reach no dirty eviction within the depth they can
+afford. The ``evict_*`` tasks therefore narrow the first 24 cycles
+(``MKL1_PREAMBLE``) to the traffic that makes one in set 0, and leave every
+input free afterwards:
+
+- thread 0 may only store to word 0 of line A, and thread 1 may only load
+  word 0 of lines B and C, all three in set 0;
+- ``l2_active_i`` is high from the first cycle after reset, and the home
+  returns every credit its rules allow;
+- no snoop and no APB transfer comes.
+
+Every run of the narrowed start is a legal run of the full harness, so a
+failure found there is a real one. These three tasks are listed in
+``formal/evict.list`` and run with ``make formal FORMAL_LIST=formal/evict.list``.
+They are not in CI yet, because their run time on an idle machine has not
+been measured, and the runs below did not finish. The cover statements ``EvictWatchedLine``
+(the watched line leaves by WriteBack), ``EvictBufferAnswers`` (a snoop to
+the watched line is answered with data while only a write-back buffer holds
+it) and ``EvictRefill`` (a fill completes while a write-back buffer still
+holds the watched line) show what the proofs reach and when.
+
 Properties
 ~~~~~~~~~~
 
@@ -113,6 +137,39 @@ Properties
      - after a park or replay outcome, every request of its thread taken
        since the stopped request, in the same program order, replays, and so
        does a request of the thread taken in the outcome's own cycle
+   * - ``evict_one_writer``
+     - ``OneWriter``
+     - as ``one_writer``, from the eviction start
+   * - ``evict_dirty``
+     - ``DirtyKept``
+     - once the watched line has a dirty copy here (a way in M that no
+       WriteClean has copied since its last write, a write-back buffer that
+       has loaded the line and owes its data beats, or a snoop answer that
+       owes its data), a cycle
+       without any such copy comes only right after the line's last data
+       beat to the L2, or after a tag parity error, which drops a dirty line
+       by design
+   * - ``evict_dirty``
+     - ``DirtyOnce``
+     - no two write-back buffers hold the watched line's data for a
+       WriteBack, and none does while a way holds the line in M without the
+       evicting mark
+   * - ``side_write``
+     - ``SideWriteSparesRmw``
+     - no side write goes to the word, in its way, that an SC or AMO in S1 or
+       S2 has read, unless that pass replays or parks
+   * - ``rmw_data_pass``
+     - ``RmwReplaysBehindDataPass``
+     - an SC or AMO does not complete while a snoop data pass is owed on its
+       line
+   * - ``fill_s0``
+     - ``FillWritesInS0``
+     - a fill with data that the pipeline takes writes its line into the data
+       array, at its set and way, in the same cycle
+   * - (simulation only)
+     - ``ScHoldKept``
+     - a fill hold on the line of an SC parked on its miss or upgrade stays
+       until that SC is back in S2
 
 The reservation side of the first property is checked through the MSHRs. A
 reserved way belongs to an MSHR, which names it, so ``LinePendingOneWay`` and
@@ -124,6 +181,57 @@ miss queue for an MSHR is not covered.
 wake of the thread, because the core re-issues from there. It therefore
 leaves out requests of a later order that are taken in the window, which the
 interface also replays only when they are taken in the outcome's cycle.
+
+Rules of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model in Marikina-L1D protocol needed four rules that the RTL
+must keep. Each is a concurrent assertion of ``mkl1_props``, which the
+top-level testbench binds, and three are also formal tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - assertion
+     - simulation
+     - formal
+   * - a hold whose woken access is an SC lasts until that SC re-issues,
+       or, as Marikina-L1D interface (Line holds) now states it, until the
+       SC completes or the hold's 16 cycles are up
+     - ``ScHoldKept``
+     - holds in every top-level test, also ``sc_reissue_hold`` and
+       ``hold_table``
+     - none, a hold expiry needs more than 30 cycles after reset
+   * - no side write goes to a word that an SC or AMO in S1 or S2 has read
+     - ``SideWriteSparesRmw``
+     - holds in every top-level test
+     - ``side_write``
+   * - an SC or AMO replays while a snoop data pass is owed on its line
+       (replaced in the specification by the word lock ordering, see below)
+     - ``RmwReplaysBehindDataPass``
+     - fails in ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and
+       ``random_peer_1``; checked only with ``+pipe_rules``, in
+       ``rule_rmw_data_pass`` (known issue)
+     - ``rmw_data_pass``
+   * - a fill writes its data in its S0 slot
+     - ``FillWritesInS0``
+     - holds in every top-level test
+     - ``fill_s0``
+
+The first rule was settled with the thread control design: a fill hold
+ends once every thread it woke has completed a request to the line, a woken
+SC by completing, or after 16 cycles. The checker allows the end at 16
+cycles. The third rule was settled the other way: the specification takes
+the design's word lock ordering (an SC or AMO may complete while a data pass
+is owed, its write half holds the word lock, and no data pass reads a set
+while a word lock in it is held). ``RmwReplaysBehindDataPass`` still states
+the model's rule and is to be replaced by two properties of the new one: no
+side write goes to a way whose line is not in E or M, and no snoop data pass
+is issued while a word lock in its set is held. A read that is replayed or
+parked is dropped, so the second rule holds such passes to nothing. The
+third is checked at the snoop table, whose entries wait for their data pass
+(or for the hold before it) after a lookup that found the line dirty.
 
 Results
 ~~~~~~~
@@ -206,6 +314,79 @@ so it sits at the limit.
      - pass
      - 204
 
+The tasks added with the eviction start and the pipeline rules were run one
+by one with ``sby`` on the shared machine under a load average of 30 to 60
+from other jobs, so their times below are several times what an idle
+machine needs, and the whole ``make formal`` was not timed. They ran on the
+design before the pipeline restructure and the new hold tables were merged
+(commit 1e5df7d). On the merged design the harness and checker were only
+read and elaborated, and no proof was run again. The earlier tasks were not
+run again. ``make formal`` now runs up to eight tasks at once
+(``FORMAL_JOBS``) and allows each 900 s (``FORMAL_TIMEOUT``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - time (s)
+   * - ``side_write``
+     - abc bmc3
+     - 18
+     - pass
+     - 815
+   * - ``rmw_data_pass``
+     - abc bmc3
+     - 18
+     - pass
+     - 930
+   * - ``fill_s0``
+     - abc bmc3
+     - 18
+     - pass
+     - 807
+   * - ``evict_reach``
+     - smtbmc, Yices, cover
+     - 30
+     - not finished: stopped at step 21, with the eviction covers not yet
+       reached
+     - (2,614)
+   * - ``evict_one_writer``
+     - abc bmc3
+     - 30
+     - not finished: no failure up to cycle 22, stopped after 3,600 s
+     - (3,600)
+   * - ``evict_dirty``
+     - abc bmc3
+     - 30
+     - not finished: no failure up to cycle 22 with the first form of
+       ``DirtyKept``, stopped after 3,600 s
+     - (3,600)
+
+The first run of ``side_write`` failed at cycle 16 on a misaligned AMO: a
+thread's AMO completed in S2 while the write half of its own previous AMO to
+the same word went out as a side write. A misaligned AMO completes with the
+error flag and no effect, so it reads nothing that matters, and the checker
+now leaves misaligned passes out. A directed test of back-to-back AMOs and
+SCs of one thread to one word (``rmw_back_to_back``) passes, and there each
+aligned follower replays until the write half ahead of it is done.
+
+The ``evict_reach`` run had reached, from the narrowed start, a taken
+request at cycle 4, the first L2 request and two busy MSHRs at 9, CompData at
+11, an exclusive grant of the watched line at 12, and the first CompAck and
+wake at 16, when it was stopped while checking step 21. Whether the eviction
+covers fall within depth 30 is therefore open. The
+first form of ``DirtyKept`` also counted a write-back buffer that had not
+loaded its line yet. Simulation showed that such a buffer is dropped when a
+snoop takes the line first, so the checker now counts a buffer only once it
+has loaded the line. The ``evict_dirty`` run above used the first form, and
+the final form has been run in simulation only.
+
+``rmw_data_pass`` passes at depth 18 only because no SC or AMO meets an owed
+snoop data pass within 18 cycles of reset. The rule fails in simulation.
+
 A time includes reading and preparing the design, about 40 s, and writing the
 counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
 so it runs at 17. Its property failed at cycle 17 on the design before commit
@@ -225,9 +406,11 @@ formal`` reported it as a failure; the list has been updated since.
 Known issues
 ~~~~~~~~~~~~
 
-None at commit e3fe979. A failing proof stays in ``formal/proofs.list``
-marked ``known-issue``, so ``make formal`` reports it without failing, and
-fails once it passes, so that the list gets updated.
+No proof fails. A failing proof stays in ``formal/proofs.list`` marked
+``known-issue``, so ``make formal`` reports it without failing, and fails
+once it passes, so that the list gets updated. ``RmwReplaysBehindDataPass``
+and ``ScHoldKept`` fail in simulation, as listed under Rules of the pipeline
+model.
 
 Not done
 ~~~~~~~~
@@ -237,21 +420,27 @@ Not done
   ``credits_limit`` had no answer after seven and eight minutes, and
   ``mshr_one_line`` none after two, when it was stopped. That counts as no
   result.
-- The proofs at depth 17 and 18 reach no dirty eviction, no second fill into
-  a set and no finished way sweep. Those at 21 and 28 may reach some of
-  these, but no cover shows which.
+- The proofs from reset at depth 17 and 18 reach no dirty eviction, no
+  second fill into a set and no finished way sweep. Those at 21 and 28 may
+  reach some of these, but no cover shows which. The ``evict_*`` tasks reach
+  a dirty eviction only through the narrowed start, so an eviction that
+  follows other traffic (a sweep, a CBO, a line stolen by a snoop first) is
+  not covered by them.
+- ``DirtyKept`` and ``DirtyOnce`` read the write-back buffers and the snoop
+  table through the hierarchy, and name the snoop table's and the buffers'
+  states by their encodings, so a change of those encodings needs the
+  checker changed with it.
 - The home keeps no directory, and the peer is seen only through one
   watched line at a time.
-- The simulation forms pass Verilator's lint. With the two files added to
-  the top-level testbench (minimal build, Verilator, seed 1 unless given) the
-  tests ``lrsc``, ``hit_miss``, ``random_mix`` (seeds 1 to 3),
-  ``dirty_evict``, ``snoop_states``, ``snoop_fill_race``,
-  ``evict_snoop_race``, ``dr06_one_line_two_ways``,
-  ``rv2_case6_reset_links``, ``reset_mid_traffic``, ``random_peer_1``,
-  ``random_set_conflict``, ``way_disable_inflight``, ``thread_park`` and
-  ``maint_random`` raised none of them. Ten of these runs stopped early on
-  errors of the testbench's own checks, so they say little. The files are not
-  yet part of the testbench's own file list.
+- Every property of ``mkl1_props`` also runs as a concurrent assertion in the
+  top-level testbench, through ``formal/mkl1_props_bind.sv`` in
+  ``dv/tb/mkl1_tb.f``. With the team simulator they hold in every test of
+  ``dv/tests/top.list`` (``make test-top``, both builds), except the two rule
+  checks named above. Verilator ran the full-build tests of the list before
+  the last merge of main and the last two changes to the checker (the SCs a
+  hold wakes, and the write-back buffer's loaded state), with the same
+  result, and sixteen of them again afterwards on a binary that still had the
+  earlier checker, where ``hold_table`` fails only on ``ScHoldKept``.
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
@@ -356,3 +545,393 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        in a word that is already uncorrectable, which would take it past
        what the code detects
      - passes in both simulators
+
+Reference checker
+-----------------
+
+The checker in ``dv/ref`` keeps, for every word that the tests touch, the
+writes that may still be read, a partial coherence order between them and a
+window of cycles in which each became visible. Every load, LR and AMO result,
+every peer read, every CompData beat and every word of write-back or snoop
+data is a read that must be explained by these writes. We check each read by
+these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - what it refuses
+   * - candidates
+     - a byte whose value no write that the reader may still see produced
+   * - visibility
+     - a write older than one that was visible before the read started, or
+       one that became visible only after the read ended (the reader's own
+       stores excepted)
+   * - one point
+     - an aligned read whose bytes cannot all come from one point of the
+       coherence order, so a single-copy atomic read never mixes a newer
+       write on one byte with an older one on another (bytes that the
+       reader's own store buffer may have given are exempt)
+   * - lower bound
+     - a read by a thread or the peer of a write that is older than every
+       write its last read of that byte may have returned, so once a value
+       has been seen an older one never is
+   * - atomicity
+     - a write of another source between an AMO's or SC's read and its write
+
+A byte matched by several writes keeps all of them as candidates. The one
+point rule narrows the candidates of every byte against those of the other
+bytes, and the lower bound is the set that remains. A byte is picked, and
+orders the writes, only when one candidate is left. The end-of-test line of
+every run prints how many bytes stayed ambiguous. Before these rules such a
+byte was not checked further. The counts below come from single runs in the
+simulator, with the checker before the order rules (commit 941b8ce) and with
+the present one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ambiguous bytes before
+     - ambiguous bytes now
+   * - ``order_narrow``
+     - 6,079
+     - 6,040
+   * - ``order_narrow_conflict``
+     - 32,116
+     - 17,135
+   * - ``order_same_word``
+     - 266
+     - 97
+   * - ``random_long``
+     - 346
+     - 148
+   * - ``amo``
+     - 246
+     - 228
+   * - ``random_mix_1``
+     - 44
+     - 37
+
+The ``order_narrow`` and ``order_same_word`` tests write only the bytes 5A
+and A5, so nearly every byte matches many writes and only the order rules
+tie a read to its write.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``make checker-bugs`` runs two sets of checks, each once with the checker
+before the order rules and once with the present one. It is outside CI.
+
+The first set is hand-made traces fed straight into the checker
+(``dv/unit/ref``, also the unit test ``ref_checker``). The numbers are the
+checker's own error counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - trace
+     - expected
+     - errors before
+     - errors now
+   * - thread 1 stores A, B, A, B, thread 0 reads B, A, B, A
+     - refused
+     - 0
+     - 8
+   * - the same stores, thread 0 reads A, B, A, B
+     - taken
+     - 0
+     - 0
+   * - stores A, B, A, a read of B on the low half and A on the high half
+     - refused
+     - 0
+     - 4
+   * - the same stores, whole reads of B and then A
+     - taken
+     - 0
+     - 0
+   * - A, then B on the low half, a read of B low and A high
+     - taken
+     - 0
+     - 0
+   * - B, A, then B on the low half, a read of A low and B high
+     - refused
+     - 0
+     - 4
+   * - a thread's own buffered byte next to another thread's visible store
+     - taken
+     - 0
+     - 0
+
+The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
+planted in a copy of ``rtl/`` by the mutant runner and run against one test.
+These are deliberate test bugs on a copy, never in the design. "Same run"
+means the run took exactly the cycles and counts of the unchanged design, so
+the fault never acted in that test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - test
+     - checker before
+     - checker now
+   * - 1
+     - store buffer drains any ready entry, not the oldest
+     - ``order_narrow``
+     - fails on a store buffer assertion, 0 checker errors
+     - the same
+   * - 2
+     - store buffer drains the youngest ready entry first
+     - ``order_same_word``
+     - passes, same run
+     - passes, same run
+   * - 3
+     - the same fault
+     - ``order_narrow_conflict``
+     - watchdog
+     - watchdog
+   * - 4
+     - same-thread forwarding takes the oldest entry's byte
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 5
+     - a store coalesces into the oldest entry of its word
+     - ``order_same_word``
+     - passes, same run
+     - passes, same run
+   * - 6
+     - every snoop data pass reads a write-back buffer
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 7
+     - no replay when a line is removed under a pending access
+     - ``order_narrow_conflict``
+     - passes, same run
+     - passes, same run
+   * - 8
+     - an owned-mark clear names way 7
+     - ``order_narrow``
+     - passes, same run
+     - passes, same run
+   * - 9
+     - the fill capture register keeps word 0
+     - ``order_narrow_conflict``
+     - passes, 0 checker errors
+     - the same
+   * - 10
+     - the MSHR request mask is never registered
+     - ``order_narrow_conflict``
+     - passes, 0 checker errors
+     - the same
+   * - 11
+     - a line-state write of I leaves S
+     - ``order_narrow_conflict``
+     - fails on a line-state assertion and 46,825 checker errors
+     - fails, 47,646 checker errors
+   * - 12
+     - another line-state write of I leaves S
+     - ``random_peer_1``
+     - passes, same run
+     - passes, same run
+
+The traces show that the new rules refuse what the old checker took. None of
+the faults tried on the design separates the two checkers: where a fault acts
+in its test, a design assertion or the watchdog stops the run, or both
+checkers find its data wrong, and most of them never act in these tests.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a test that counts, from the core
+and link transfers alone, how often its case happened, and fails below a
+stated count. The counts are printed at the end of the run as ``corner:``
+lines. The figures below are from ``make test-top-poppy`` at seed 1 unless
+the list gives another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is counted
+     - required
+     - counted
+   * - ``snoop_fill_race``
+     - a SnpUnique to a line that arrives after the line's CompData and
+       before a load parked on the line and woken by that fill has completed
+     - 4
+     - 17 (5 with ``+l2_latency=12``)
+   * - ``merge``
+     - a load parked on a line and a later store of another thread to it,
+       both before the fill, with one read request; and the store's
+       ownership shown as that read being ReadUnique or as a CleanUnique
+       after the fill
+     - 6 and 6
+     - 12 and 12 (the same on the minimal build)
+   * - ``merge_busy``
+     - the same, with four MSHRs busy at once
+     - 16 and 16
+     - 32 and 32
+   * - ``way_disable_fill``
+     - a way disable written while a read of a thread that may allocate only
+       in that way is out with no data back
+     - 4 (every round)
+     - 4
+   * - ``lrsc``
+     - an LR, a request of another thread, a SnpUnique answered, and the SC
+       failing; and the same with only SnpShared and the SC succeeding
+     - 4 and 4
+     - 4 and 4
+   * - ``lrsc_loop``
+     - the same, in the LR/SC loops of eight threads
+     - 2 and 2
+     - 28 and 7
+   * - ``evict_snoop_race``
+     - a snoop to the dirty victim of thread 0, which may allocate only in
+       way 0, after the evicting load is taken: before the victim's read
+       shows (no WriteBack follows, and the snoop came no later than the
+       evicting read request), in a write-back buffer before WriteBack, and
+       between WriteBack and WbAck
+     - 2, 2 and 2
+     - 2, 14 and 4
+   * - ``hold_table``
+     - a snoop to a held line that arrives while every thread holds an LR
+       line taken less than 16 cycles before and not yet followed by its SC;
+       a snoop to a held line while at least five fill holds are live (an
+       upgrade pass less than 16 cycles before, shown by its wake, whose
+       woken SC has not completed)
+     - 4 and 2
+     - 8 and 3
+
+The home sends no snoop between CompData and CompAck, so the snoop that
+``snoop_fill_race`` counts comes after the CompAck, while the woken loads
+are still in flight and the line is held. The eviction windows are told
+apart by what the links show: the eviction read itself is not visible.
+
+The merge tests have the peer read every line first, so the home grants the
+load's fill in S and the store's upgrade shows on the links. With an E grant
+the store upgrades silently. The ``lrsc_loop`` test sends a peer read in the
+cycle after an LR completes once an SC has succeeded since its last read.
+
+``hold_table`` also checks that every snoop to a held line starts its answer
+(SnpResp without data, or the first data beat) within 24 cycles of its
+arrival, and that every parked load completes within 64 cycles of its fill.
+In the run above the worst were 18 and 12 cycles. It alternates two kinds
+of round. In one, eight LRs on eight lines in consecutive cycles give eight
+LR holds. In the other, the peer reads every thread's line first, so each
+thread's LR and SC make eight upgrades, and once all eight SCs have parked
+the test lets the core offer a request in only one cycle in twenty, so no
+woken SC ends its hold early. The peer's access is sent once a round has
+its holds. The progress bound is not applied in the upgrade rounds, where
+the test holds the core back.
+
+At the ports the upgrade passes come about one every three cycles, and fills
+with data about one every 3.5 cycles, so no more than six 16-cycle fill
+holds were live at once. By the rework's rule that a new pass leaves four
+entries free, five live holds is where new passes wait. In a Verilator
+coverage run of ``hold_table`` on this branch merged with the hold table
+rework, ``LrHoldEveryThread`` was hit 144 times, ``FillHoldsAtLimit`` 16
+times and ``FillHoldTableFull`` never. On the design before that rework its
+one cover point, every hold entry in use, was never hit either.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, planted as deliberate
+test bugs in a copy of ``rtl/`` and never in the design. Each row gives the
+file and line, half of them in control logic, the operator, the old and new
+text, the test that must catch the fault and its CI mark. The lines were drawn
+once with ``shuf`` by ``dv/mutants/draw.py`` from a fixed random source, and
+later draws only add rows. A row leaves the table only when its mutant does not
+build or its line is gone. ``make mutants`` runs every row marked ``yes`` or
+``waived`` with ``dv/mutants/run_mutants.sh``: it runs each row's test on the
+unchanged design first, applies the row to its own copy, runs the test again
+and prints one line per row and a summary. A build error or a wall-clock
+time-out is no kill. The testbench's cycle watchdog is.
+
+A row whose test is ``eqy`` is not run. Instead, ``eqy`` proves the mutated
+module equal to the design's with the row's script ``dv/mutants/m<id>.eqy``,
+and only a completed proof counts. A ``waived`` row runs its test and may
+survive, and ``make mutants`` then reports it as waived.
+
+The eight rows that survived every test tried were settled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - settled by
+   * - 8
+     - the request link's turn between write-back buffers and MSHRs also
+       flips in cycles without a send
+     - waived
+   * - 9
+     - the park flag of the fill capture is set in every pass, not only in a
+       core pass
+     - proved equivalent by ``eqy`` (``dv/mutants/m9.eqy``): the capture takes
+       the flag only together with a park, which only a core pass makes
+   * - 12
+     - the two wake-history entries of thread control come out of reset
+       valid
+     - ``thread_ctrl_reset``, a unit test of thread control with a wake event
+       on its inputs through a one-cycle reset and a park on the same line
+       right after it. At the top it cannot fail, because the reset
+       synchronizer holds the block in reset for two clock edges, while the
+       miss queue drives no thread in its wake event
+   * - 15
+     - the fill capture records word 0 instead of the parked load's word
+     - ``capture_words``: eight threads park on one line, each on a word other
+       than word 0, the peer writes the line near its fill and the core
+       re-issues at half rate against an 80-cycle L2. Every parked load must
+       complete within 64 cycles of its line's fill
+   * - 24
+     - the scrub records word 0
+     - ``err_correct_core``, one of the error-path tests
+   * - 30
+     - the MSHRs' request pick is fixed-priority instead of round robin
+     - waived
+   * - 31
+     - a CBO invalidate of a clean line does not report the line as removed
+     - ``removal_refill``: LR, a CBO invalidate of the line by another thread,
+       a load that brings the line back, then the SC, which must fail
+   * - 34
+     - a tag parity drop clears the owned marks of way 7 instead of the
+       dropped way
+     - ``parity_owned``: a write prefetch brings the line in M, owned stores
+       wait behind a missing store, a tag parity error drops the line, and
+       the stores must still be visible after the thread's FENCE. The test
+       flips the parity bit in the behavioural tag RAM through
+       ``dv/tests/mkl1_tag_flip.sv``
+
+After main was merged at commit f47bf25 the table was run again. Every row's
+line was still found, so no row was removed and none was drawn. In that run
+(``make mutants`` with the simulator, every row but 9) 27 rows were killed, rows 8 and
+30 survived as waived, and none survived otherwise. That run took about 8
+minutes on the shared machine under a load average of about 50. Row 9's proof
+was run on its own (``MUTANT_SELECT=9``): ``eqy`` proved all 2,630
+partitions of ``mkl1_pipe_s2`` equal in 1,050 s under the same load, which
+``make mutants`` allows 30 minutes (``MUTANT_EQY_TIMEOUT``).
+
+Main was merged again at commit 1e5df7d, with the pipeline restructure and
+the new hold tables, and the table was run once more (every row, with row
+9's proof cut short). The lines of rows 6 and 18 in ``mkl1_thread_ctrl.sv``
+are gone, so both rows left the table, and ``dv/mutants/draw.py --count 2
+rtl/mkl1_thread_ctrl.sv`` drew rows 35 and 36 in their place. Row 35 is
+killed by ``rv2_case5_merged_park`` (watchdog) and runs in CI. Row 36 (the
+default wake condition of a thread with no park reason stuck at 0) survives
+that test and has no killing test yet, so it is not run in CI. Row 15 no longer runs
+in CI, because its test ``capture_words`` now fails on the design itself
+(parked loads completing up to 130 cycles after their fill) and is listed as
+a known issue. Row 9's proof was not repeated on the merged design.
+
+Rows 8 and 30 only change the order in which requests that are ready at once
+take the request link: write-back buffers against MSHRs in row 8, and MSHRs
+among themselves in row 30. Marikina-L1D interface leaves that order free and
+gives no bound on the time a miss request waits for the link, so no check
+from the specification can fail on either. Both would starve a requester
+only while other requests stay ready in every cycle the link has a credit,
+which the MSHR count and the write-back buffers' own limits end.

@@ -77,19 +77,19 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Measured results
 
-The layout figures come from one layout of the current RTL by the steps of `make pnr`. The coverage figures come from `make coverage` in a CI run, in which 7 of the 14 unit tests hit their time limit on a heavily loaded machine and added no data. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`), which gave the same figures in the simulator and in Verilator. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before layout.
+The layout figures come from one layout, by the steps of `make pnr`, of the RTL before the pipeline was restructured for the clock. The coverage figures come from `make coverage` in a CI run on that same earlier RTL, in which 7 of the 14 unit tests hit their time limit on a heavily loaded machine and added no data. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`), run in the simulator on the present design. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
-| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.981 over 3,000 cycles | yes | `make perf-hit` |
-| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.808 over 3,000 cycles | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 138 snoops | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 11 over 137 snoops | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 16 over 93 snoops | yes | `make snoop-latency` |
-| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
+| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles | yes | `make perf-hit` |
+| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles | yes | `make perf-miss` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 127 snoops | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 11 over 150 snoops | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 22 over 83 snoops | yes | `make snoop-latency` |
+| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 79.9% | yes | `make way-disable` |
-| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -1,263 ps | no | `make synth` |
+| way disable, access rate kept meanwhile | at least 70% | 79.7% | yes | `make way-disable` |
+| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, -147.3 ps on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | -550 ps | no | `make pnr` |
 | layout, worst setup slack after routing, fast corner (BC) | no negative slack | +447 ps | yes | `make pnr` |
@@ -103,7 +103,7 @@ The layout figures come from one layout of the current RTL by the steps of `make
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 97.2% of lines, 96.6% of branches | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 97.7% of lines, 96.8% of branches | yes | `make coverage` |
-| cover points of the test plan | every one reached | 0 of 1 (every hold entry in use, a listed known miss) | no | `make coverage` |
+| cover points of the test plan | every one reached | 0 of 1 before the hold tables changed; the four hold cover points of now are reached by the thread control unit test, not yet measured by `make coverage` | no | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
