@@ -441,6 +441,25 @@ module mkl1_pipe
                                        MainSweep};
   assign tag_write = s0_op.kind == MainFill && fill_i.with_data;
 
+  // TAG REWRITE UNDER SM_A
+  // A tag that fails parity on a line under an SM_A MSHR is rewritten from
+  // the MSHR's line in the next cycle whose S0 leaves the tag port free. Until
+  // then S1 compares that way against the MSHR's tag, or the pending one.
+  typedef struct packed {
+    logic       valid;
+    set_idx_t   set;
+    way_idx_t   way;
+    line_addr_t line;
+  } tag_fix_t;
+
+  tag_fix_t tag_fix_q;
+  logic     tag_fix_write;
+  logic     tag_fix_start;
+  logic     tag_fix_cancel;
+
+  assign tag_fix_write  = tag_fix_q.valid && !tag_read && !tag_write;
+  assign tag_fix_cancel = tag_write && s0_op.set == tag_fix_q.set && fill_i.way == tag_fix_q.way;
+
   always_comb begin
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
       fill_code[word] = encode(fill_data_i[word*WordWidth+:WordWidth], fill_poison_i[word]);
@@ -456,10 +475,10 @@ module mkl1_pipe
       .rst_ni           (rst_ni),
       .rd_valid_i       (tag_read),
       .rd_set_i         (SetBits'(s0_op.set)),
-      .wr_valid_i       (tag_write),
-      .wr_set_i         (SetBits'(s0_op.set)),
-      .wr_way_i         (fill_i.way),
-      .wr_tag_i         (tag_of(fill_i.line)),
+      .wr_valid_i       (tag_write || tag_fix_write),
+      .wr_set_i         (SetBits'(tag_write ? s0_op.set : tag_fix_q.set)),
+      .wr_way_i         (tag_write ? fill_i.way : tag_fix_q.way),
+      .wr_tag_i         (tag_write ? tag_of(fill_i.line) : tag_of(tag_fix_q.line)),
       .rd_tag_o         (tag_rdata),
       .rd_parity_error_o(tag_parity_error)
   );
@@ -543,6 +562,32 @@ module mkl1_pipe
       .clean_ack_way_i   (clean_ack_i.way)
   );
 
+  // Tags as S1 compares them. The MSHR's tag stands in for an SM_A way
+  // whether or not the stored one fails parity, because the two are equal
+  // while the MSHR waits, and this keeps the parity tree off the select.
+  way_mask_t               s1_fix_ways;
+  tag_t      [MaxWays-1:0] s1_fix_tag;
+  tag_t      [MaxWays-1:0] s1_tag;
+
+  always_comb begin
+    s1_fix_ways = '0;
+    s1_fix_tag  = '0;
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA
+          && set_of(mshr_info_i[mshr].line[SetIdxWidth-1:0]) == s1_q.set) begin
+        s1_fix_ways[mshr_info_i[mshr].way] = 1'b1;
+        s1_fix_tag[mshr_info_i[mshr].way]  = tag_of(mshr_info_i[mshr].line);
+      end
+    end
+    if (tag_fix_q.valid && tag_fix_q.set == s1_q.set) begin
+      s1_fix_ways[tag_fix_q.way] = 1'b1;
+      s1_fix_tag[tag_fix_q.way]  = tag_of(tag_fix_q.line);
+    end
+    for (int unsigned way = 0; way < MaxWays; way++) begin
+      s1_tag[way] = s1_fix_ways[way] ? s1_fix_tag[way] : tag_rdata[way];
+    end
+  end
+
   // Line addressed by the pass
   way_idx_t s1_given_way;
 
@@ -555,12 +600,12 @@ module mkl1_pipe
       MainSbOwn: s1_line = s1_q.own.line;
       MainEvict: begin
         s1_given_way = s1_q.evict.way;
-        s1_line = line_from(tag_rdata[s1_q.evict.way], s1_q.set);
+        s1_line = line_from(s1_tag[s1_q.evict.way], s1_q.set);
       end
       MainSweep: begin
         s1_given_way = s1_q.maint.way;
         s1_line = s1_q.maint.by_addr ? s1_q.maint.line :
-            line_from(tag_rdata[s1_q.maint.way], s1_q.set);
+            line_from(s1_tag[s1_q.maint.way], s1_q.set);
       end
       default: s1_line = '0;
     endcase
@@ -580,9 +625,9 @@ module mkl1_pipe
     s1_parity_ways = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
       s1_valid_ways[way] = s1_state[way].mesi != MesiI;
-      s1_parity_ways[way] = s1_valid_ways[way] && tag_parity_error[way];
-      s1_hit_ways[way] = s1_valid_ways[way] && !tag_parity_error[way] &&
-          tag_rdata[way] == tag_of(s1_line);
+      s1_parity_ways[way] = s1_valid_ways[way] && tag_parity_error[way] && !s1_fix_ways[way];
+      s1_hit_ways[way] = s1_valid_ways[way] && (!tag_parity_error[way] || s1_fix_ways[way]) &&
+          s1_tag[way] == tag_of(s1_line);
     end
     if (s1_by_way) begin
       s1_hit_ways = '0;
@@ -738,9 +783,62 @@ module mkl1_pipe
     s1_res.victim = repl_victim_i;
     s1_res.victim_none = repl_none_i;
     s1_res.victim_state = s1_state[repl_victim_i];
-    s1_res.victim_line = line_from(tag_rdata[repl_victim_i], s1_q.set);
+    s1_res.victim_line = line_from(s1_tag[repl_victim_i], s1_q.set);
     s1_res.word_code = s1_word_code;
     s1_res.syndrome = s1_syndrome;
+  end
+
+  // TAG ERRORS SEEN IN S1
+  typedef struct packed {
+    way_mask_t  fixed_ways;  // SM_A ways that fail parity
+    way_idx_t   fix_way;
+    line_addr_t fix_line;
+    logic       fix_known;   // a rewrite of that way is already pending
+    line_addr_t bad_line;    // stored tag and set of the way reported
+    logic       bad_dirty;
+  } tag_err_t;
+
+  tag_err_t s1_tag_err;
+  tag_err_t s2_tag_err_q;
+  way_idx_t s1_bad_way;
+
+  always_comb begin
+    s1_tag_err = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      s1_tag_err.fixed_ways[way] = !s1_by_way && s1_valid_ways[way] && tag_parity_error[way]
+          && s1_fix_ways[way];
+    end
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (s1_tag_err.fixed_ways[way]) s1_tag_err.fix_way = way_idx_t'(way);
+    end
+    s1_bad_way = s1_tag_err.fix_way;
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (s1_parity_ways[way]) s1_bad_way = way_idx_t'(way);
+    end
+    s1_tag_err.fix_line = line_from(s1_tag[s1_tag_err.fix_way], s1_q.set);
+    s1_tag_err.fix_known = tag_fix_q.valid && tag_fix_q.set == s1_q.set
+        && tag_fix_q.way == s1_tag_err.fix_way;
+    s1_tag_err.bad_line = line_from(tag_rdata[s1_bad_way], s1_q.set);
+    s1_tag_err.bad_dirty = s1_state[s1_bad_way].mesi == MesiM;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_tag_err_q <= '0;
+      tag_fix_q    <= '0;
+    end else begin
+      s2_tag_err_q <= s1_tag_err;
+      if (tag_fix_start) begin
+        tag_fix_q <= '{
+            valid: 1'b1,
+            set: s2_q.set,
+            way: s2_tag_err_q.fix_way,
+            line: s2_tag_err_q.fix_line
+        };
+      end else if (tag_fix_write || tag_fix_cancel) begin
+        tag_fix_q.valid <= 1'b0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -754,6 +852,8 @@ module mkl1_pipe
   word_t                          main_write_data;
   logic                           main_write_poison;
   logic                           scrub_req_valid;
+  way_idx_t                       scrub_req_way;
+  word_idx_t                      scrub_req_word;
   logic                           s2_err_valid;
   err_report_t                    s2_err;
   logic                           rmw_err_valid;
@@ -975,6 +1075,11 @@ module mkl1_pipe
       .way_i                    (s2_way),
       .state_i                  (s2_state),
       .parity_error_i           (s2_res_q.parity_error),
+      .fix_ways_i               (s2_tag_err_q.fixed_ways),
+      .fix_way_i                (s2_tag_err_q.fix_way),
+      .fix_known_i              (s2_tag_err_q.fix_known || tag_fix_q.valid),
+      .bad_line_i               (s2_tag_err_q.bad_line),
+      .bad_dirty_i              (s2_tag_err_q.bad_dirty),
       .sm_a_i                   (s2_sm_a),
       .miss_match_i             (s2_miss_match),
       .join_i                   (s2_joined),
@@ -1058,6 +1163,9 @@ module mkl1_pipe
       .rmw_write_data_o         (main_write_data),
       .rmw_write_poison_o       (main_write_poison),
       .scrub_valid_o            (scrub_req_valid),
+      .scrub_way_o              (scrub_req_way),
+      .scrub_word_o             (scrub_req_word),
+      .tag_fix_valid_o          (tag_fix_start),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );
@@ -1117,8 +1225,8 @@ module mkl1_pipe
       .removed_way_i      (line_removed_o.way),
       .scrub_req_valid_i  (scrub_req_valid),
       .scrub_req_set_i    (s2_q.set),
-      .scrub_req_way_i    (s2_res_q.way),
-      .scrub_req_word_i   (word_of(s2_q.core.offset[LineOffsetWidth-1:3])),
+      .scrub_req_way_i    (scrub_req_way),
+      .scrub_req_word_i   (scrub_req_word),
       .side_valid_o       (side_valid),
       .side_write_o       (side_write),
       .side_set_o         (side_set),

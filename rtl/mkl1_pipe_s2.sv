@@ -33,6 +33,11 @@ module mkl1_pipe_s2
     input way_idx_t                        way_i,
     input line_state_t                     state_i,
     input way_mask_t                       parity_error_i,
+    input way_mask_t                       fix_ways_i,      // bad tags read through an SM_A MSHR
+    input way_idx_t                        fix_way_i,
+    input logic                            fix_known_i,     // rewrite already under way
+    input line_addr_t                      bad_line_i,      // stored tag of the way reported
+    input logic                            bad_dirty_i,
     input logic                            sm_a_i,
     input miss_match_t                     miss_match_i,
     input logic                            join_i,
@@ -127,10 +132,15 @@ module mkl1_pipe_s2
     output maint_req_t    cbo_o,
 
     // Write half of an AMO or SC, and a scrub request
-    output logic  rmw_write_valid_o,
-    output word_t rmw_write_data_o,
-    output logic  rmw_write_poison_o,
-    output logic  scrub_valid_o,
+    output logic      rmw_write_valid_o,
+    output word_t     rmw_write_data_o,
+    output logic      rmw_write_poison_o,
+    output logic      scrub_valid_o,
+    output way_idx_t  scrub_way_o,
+    output word_idx_t scrub_word_o,
+
+    // Tag rewrite of a line under an SM_A MSHR
+    output logic tag_fix_valid_o,
 
     output logic        err_valid_o,
     output err_report_t err_o
@@ -175,16 +185,34 @@ module mkl1_pipe_s2
 
   line_data_t   line_data;
   line_poison_t line_poison;
+  line_poison_t line_single;
+  ecc_t         line_syndrome[WordsPerLine];
 
   always_comb begin
     for (int unsigned index = 0; index < WordsPerLine; index++) begin
       logic [WordWidth-1:0] data;
-      ecc_t                 syndrome;
       data = line_code_i[index][WordWidth-1:0];
-      syndrome = EnableSecded ? ecc_syndrome(data, line_code_i[index][CodeWidth-1:WordWidth]) : '0;
-      line_data[index*WordWidth+:WordWidth] = EnableSecded ? ecc_correct(data, syndrome) : data;
-      line_poison[index] = EnableSecded && ecc_double(syndrome);
+      line_syndrome[index] = EnableSecded ?
+          ecc_syndrome(data, line_code_i[index][CodeWidth-1:WordWidth]) : '0;
+      line_data[index*WordWidth+:WordWidth] = EnableSecded ?
+          ecc_correct(data, line_syndrome[index]) : data;
+      line_poison[index] = EnableSecded && ecc_double(line_syndrome[index]);
+      line_single[index] = EnableSecded && ecc_single(line_syndrome[index]);
     end
+  end
+
+  // First word of a line read with an error, and its syndrome
+  logic      line_error;
+  word_idx_t line_error_word;
+  ecc_t      line_error_syndrome;
+
+  always_comb begin
+    line_error_word = '0;
+    for (int index = WordsPerLine - 1; index >= 0; index--) begin
+      if (line_poison[index] || line_single[index]) line_error_word = word_idx_t'(index);
+    end
+    line_error = (line_poison | line_single) != '0;
+    line_error_syndrome = line_syndrome[line_error_word];
   end
 
   // AMO operands at bit 0
@@ -313,6 +341,8 @@ module mkl1_pipe_s2
     rmw_write_data_o          = '0;
     rmw_write_poison_o        = 1'b0;
     scrub_valid_o             = 1'b0;
+    scrub_way_o               = way_i;
+    scrub_word_o              = word;
     err_valid_o               = 1'b0;
     err_o                     = '0;
     err_o.set                 = set_i;
@@ -348,7 +378,7 @@ module mkl1_pipe_s2
           sb_own_clear_valid_o = 1'b1;
           sb_own_clear_o.way   = parity_way;
           err_valid_o          = 1'b1;
-          err_o.kind           = ErrTagParity;
+          err_o.kind           = bad_dirty_i ? ErrTagParityDirty : ErrTagParity;
           err_o.way            = parity_way;
         end else begin
           unique case (core_i.op)
@@ -615,6 +645,34 @@ module mkl1_pipe_s2
           // Only a line that leaves the array ends reservations on it
           line_removed_valid_o = snp_i.op == SnpUnique;
         end
+
+        // Errors in the words that the data pass sends. A corrected word of a
+        // line that stays in the array is scrubbed, the first one only,
+        // because one scrub is taken per pass.
+        if (kind_i == MainSnpData && hit_i && line_error) begin
+          err_valid_o    = 1'b1;
+          err_o.kind     = line_poison[line_error_word] ? ErrDataUncorrectable : ErrDataCorrected;
+          err_o.word     = line_error_word;
+          err_o.syndrome = line_error_syndrome;
+          scrub_valid_o  = snp_i.op == SnpShared && line_single[line_error_word];
+          scrub_word_o   = line_error_word;
+        end
+
+        // A snoop lookup that misses drops a line whose tag fails parity, as
+        // a core access does. One that hits leaves it to the next lookup,
+        // since the state has one write port.
+        if (kind_i == MainSnpLookup && parity_error_i != '0 && !hit_i) begin
+          state_write_valid_o  = 1'b1;
+          state_write_way_o    = parity_way;
+          state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
+          line_removed_valid_o = 1'b1;
+          line_removed_o.way   = parity_way;
+          sb_own_clear_valid_o = 1'b1;
+          sb_own_clear_o.way   = parity_way;
+          err_valid_o          = 1'b1;
+          err_o.kind           = bad_dirty_i ? ErrTagParityDirty : ErrTagParity;
+          err_o.way            = parity_way;
+        end
       end
 
       // -----------------------------------------------------------------------
@@ -643,6 +701,13 @@ module mkl1_pipe_s2
         evict_done_valid_o  = 1'b1;
         state_write_valid_o = 1'b1;
         state_write_way_o   = evict_i.way;
+        if (hit_i && line_error) begin
+          err_valid_o    = 1'b1;
+          err_o.kind     = line_poison[line_error_word] ? ErrDataUncorrectable : ErrDataCorrected;
+          err_o.way      = evict_i.way;
+          err_o.word     = line_error_word;
+          err_o.syndrome = line_error_syndrome;
+        end
         // A clean copy of a line that has since become a victim leaves its
         // reservation and its evicting mark alone.
         if (evict_i.keep && state_i.mesi == MesiM) begin
@@ -685,6 +750,25 @@ module mkl1_pipe_s2
 
       default: ;
     endcase
+
+    // TAG REWRITE UNDER SM_A
+    // The lookup already went through the MSHR's tag, so only the stored
+    // entry is put right here. A pass with a report of its own leaves the
+    // rewrite to the next lookup of the set.
+    tag_fix_valid_o = 1'b0;
+    if (fix_ways_i != '0 && parity_error_i == '0 && !fix_known_i && !err_valid_o) begin
+      tag_fix_valid_o = 1'b1;
+      err_valid_o     = 1'b1;
+      err_o.kind      = ErrTagParity;
+      err_o.way       = fix_way_i;
+    end
+
+    // A tag error names the line by its stored tag, with no word or syndrome
+    if (err_o.kind inside {ErrTagParity, ErrTagParityDirty}) begin
+      err_o.word     = '0;
+      err_o.syndrome = '0;
+      err_o.line     = bad_line_i;
+    end
 
     // VICTIM RESERVATION
     // A valid victim leaves now; a dirty one stays M with the evicting mark
