@@ -327,6 +327,24 @@ a clean line invalidates it. On a dirty line it is logged as uncorrectable and
 the line is invalidated. On a line under an MSHR in SM_A the tag is rewritten
 from the MSHR's address.
 
+The rewrite works as follows:
+
+- S1 compares every way that holds an SM_A line of its set against the
+  MSHR's tag rather than the stored one. The two are equal while the MSHR
+  waits, so the parity tree stays off the tag select, and a bad tag there
+  still hits.
+- The S2 pass that sees such a way fail parity reports it and registers the
+  rewrite. The entry is written in the next cycle whose S0 leaves the tag
+  port free, at the latest by the fill pass of the Comp, which reads no tags.
+- Until it is written, S1 also compares that way against the pending tag,
+  and passes that read the bad entry before then report nothing, so the
+  error is reported once.
+- A fill that writes the way first cancels the rewrite.
+
+A snoop data read or an eviction read reports the first word of its line that
+has an error. After a SnpShared data read that word is scrubbed when its error
+was single.
+
 The error unit logs the first error (kind, set, way, word, syndrome,
 address), counts errors by kind and by way, raises the interrupt, and asks for
 a way disable when a way reaches its retirement threshold.

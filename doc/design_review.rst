@@ -129,7 +129,8 @@ covers it. Every test named passes in both simulators. The models are run by
      - serious
      - Sweeps and maintenance skip a line in SM_A and return after its MSHR
        completes. A tag parity error there rewrites the tag from the MSHR.
-     - ``rv2_case3_upgrade_invalidate``; message model. The tag parity half is not built (listed)
+     - ``rv2_case3_upgrade_invalidate``; message model; ``err_tag_upgrade``,
+       ``err_tag_upgrade_minimal``
    * - R2-4
      - LR/SC loops in this cache and the peer take the line from each other
        between LR and SC, and neither SC succeeds.

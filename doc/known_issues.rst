@@ -2,8 +2,7 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The tag
-parity error under an upgrade, listed below, loses a store. Nothing else
+built, and what our checks leave open. Each line gives its reason. Nothing
 here is known to corrupt data or hang the block in the tests we run.
 
 Targets missed
@@ -38,11 +37,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- A tag parity error on a line under an MSHR in SM_A drops the line instead
-  of rewriting its tag from the MSHR's address, and the store that asked for
-  the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
-  known issues). This is data corruption after a tag error. The sweep and
-  maintenance half of that rule is built.
 - ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
   lines of logic, the store buffer and the side pipeline keep queues of their
   own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
@@ -56,16 +50,18 @@ Not built or not run
   of branches of the RTL over the top-level and unit tests. That figure was
   taken before the hold tables changed, when the one cover point then in
   place (every hold entry in use) was missed.
-- Data errors found by a snoop data read or an eviction read are corrected
-  or poisoned on the link as specified but not reported: no count, status
-  bit, log entry or interrupt (``err_correct_link`` and
-  ``err_uncorrectable_link``, known issues). A corrected word of a line
-  that SnpShared leaves in the array is not scrubbed.
-- Tag parity errors are reported with the word and address of the lookup
-  that found them instead of zero and the stored tag, a dirty line's error
-  is reported as kind 3 instead of 4, and an error found by a snoop lookup
-  is not reported (``err_tag_parity``, known issue). The line itself is
-  handled as specified.
+- A snoop data read or an eviction read that finds errors in more than one
+  word of a line reports only the first of them, and after a SnpShared data
+  read only that word is scrubbed, because a pass has one report and takes
+  one scrub. No test plants two errors in one line.
+- A tag parity error is acted on only by a core access and by a snoop
+  lookup that misses. A snoop lookup that hits another way, an ownership
+  lookup and a sweep or maintenance lookup by address leave the bad line to
+  the next core access, because the state has one write port. A rewrite
+  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
+  one rewrite is pending at a time. Lookups in between compare the way
+  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
+  tag port busy for long or plants two such errors at once.
 - The counterexample cases of the protocol models (``dv/tests/cases/``) are
   not yet read by the top-level testbench, so none of them runs as a
   directed test.

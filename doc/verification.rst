@@ -296,7 +296,7 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
    * - ``err_correct_link``
      - single-bit errors read by SnpShared, SnpUnique and an eviction:
        corrected word on the link, report, scrub after SnpShared
-     - known issue: link data is right, nothing is reported, no scrub
+     - passes in both simulators
    * - ``err_scrub_race``
      - DR-2: a store of another thread leads or trails a corrected load by
        -8 to +5 cycles over 28 rounds; the word must end with the store and a
@@ -311,20 +311,19 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
    * - ``err_uncorrectable_link``
      - double-bit errors read by SnpShared and by an eviction: poison on the
        word alone, report and interrupt
-     - known issue: poison is right, nothing is reported
+     - passes in both simulators
    * - ``err_tag_parity``
      - a tag bit and the parity bit of clean lines, a tag bit of a dirty
        line, and a clean line found by a SnpUnique lookup: the line fetched
        again or lost, snoop answers, report
-     - known issue: line handling is right; log word and address, the dirty
-       kind and the snoop lookup report are not
+     - passes in both simulators
    * - ``err_tag_parity_minimal``
      - the same on the minimal build, where nothing may be reported
      - passes in both simulators
    * - ``err_tag_upgrade``, ``err_tag_upgrade_minimal``
      - R2-3: a tag error on a line in SM_A; the tag rewritten from the MSHR,
        no new read of the line, the store seen after FENCE
-     - known issue: the line is dropped and the store is lost
+     - passes in both simulators
    * - ``err_retire``
      - threshold 4 written with a low-byte strobe, four corrected errors in
        clean lines of way 6 while every thread runs and the peer snoops, 24
