@@ -93,9 +93,7 @@ module mkl1_fill_evict
   `include "mkl1_assert.svh"
 
   localparam int unsigned AckDepth = 4;
-  localparam int unsigned AckIdxWidth = 2;
   localparam int unsigned RspDepth = L2RspCredits;
-  localparam int unsigned RspIdxWidth = 2;
   localparam int unsigned InstallSources = FillBuffers + 1;
 
   typedef logic [FillBufIdxWidth-1:0] fill_buf_idx_t;
@@ -183,20 +181,40 @@ module mkl1_fill_evict
   // ---------------------------------------------------------------------------
   // RESPONSE QUEUE
   // ---------------------------------------------------------------------------
-  l2_rsp_t [RspDepth-1:0] rq_q;
-  logic [RspIdxWidth-1:0] rq_head_q, rq_tail_q;
-  logic    [RspIdxWidth:0] rq_count_q;
-  l2_rsp_t                 rq_head;
-  logic                    rq_nonempty;
-  logic                    rq_head_wback;
-  logic                    rq_head_comp;
-  logic                    rq_pop;
+  // Only Comp waits here, for its install. A WbAck acts on its buffer in the
+  // cycle it arrives, which lets a write-back buffer turn round sooner.
+  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
 
-  assign rq_head       = rq_q[rq_head_q];
-  assign rq_nonempty   = rq_count_q != '0;
-  assign rq_head_wback = rq_nonempty && rq_head.op == RspWbAck;
-  assign rq_head_comp  = rq_nonempty && rq_head.op == RspComp;
-  assign rsp_in_free_o = CreditCntWidth'(RspDepth) - CreditCntWidth'(rq_count_q);
+  txn_id_t                      rq_head_txn;
+  logic                         rq_empty;
+  logic                         rq_full;
+  logic     [RspCountWidth-1:0] rq_count;
+  logic                         rq_push;
+  logic                         rq_pop;
+  logic                         rq_head_comp;
+  logic                         wback_in;
+  wbb_idx_t                     wback_wbb;
+
+  assign rq_push       = rsp_in_valid_i && rsp_in_i.op == RspComp;
+  assign rq_head_comp  = !rq_empty;
+  assign wback_in      = rsp_in_valid_i && rsp_in_i.op == RspWbAck;
+  assign wback_wbb     = wbb_idx_t'(rsp_in_i.txn[WbbIdxWidth-1:0]);
+  assign rsp_in_free_o = CreditCntWidth'(RspDepth) - CreditCntWidth'(rq_count);
+
+  mkl1_fifo #(
+      .entry_t(txn_id_t),
+      .Depth  (RspDepth)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (rq_push),
+      .push_data_i(rsp_in_i.txn),
+      .pop_i      (rq_pop),
+      .head_o     (rq_head_txn),
+      .empty_o    (rq_empty),
+      .full_o     (rq_full),
+      .count_o    (rq_count)
+  );
 
   // ---------------------------------------------------------------------------
   // INSTALL REQUESTS
@@ -217,7 +235,7 @@ module mkl1_fill_evict
   logic                               sel_comp;
   mshr_idx_t                          sel_mshr;
   fill_buf_idx_t                      data_buf;
-  logic          [     AckIdxWidth:0] ack_count_q;
+  logic                               ack_full;
   mesi_e                              presented_grant_q;
 
   always_comb begin
@@ -243,7 +261,7 @@ module mkl1_fill_evict
   end
 
   assign inst_sel = inst_presenting_q ? inst_sel_q : inst_pick;
-  assign install_ok = !install_busy_q && (32'(ack_count_q) < AckDepth);
+  assign install_ok = !install_busy_q && !ack_full;
   assign fill_valid_o = install_ok && (|inst_sel);
   assign install_fire = fill_valid_o && fill_ready_i;
 
@@ -253,7 +271,7 @@ module mkl1_fill_evict
     for (int b = 0; b < FillBuffers; b++) begin
       if (inst_sel[b]) sel_buf = fill_buf_idx_t'(b);
     end
-    sel_mshr = sel_comp ? mshr_idx_t'(rq_head.txn[MshrIdxWidth-1:0]) : fb_mshr_q[sel_buf];
+    sel_mshr = sel_comp ? mshr_idx_t'(rq_head_txn[MshrIdxWidth-1:0]) : fb_mshr_q[sel_buf];
   end
 
   always_comb begin
@@ -355,39 +373,42 @@ module mkl1_fill_evict
   // ---------------------------------------------------------------------------
   // COMPACK QUEUE
   // ---------------------------------------------------------------------------
-  ack_entry_t [AckDepth-1:0] ack_q;
-  logic [AckIdxWidth-1:0] ack_head_q, ack_tail_q;
-  logic ack_push, ack_pop;
+  ack_entry_t                          ack_head;
+  logic       [$clog2(AckDepth+1)-1:0] ack_count;
+  ack_entry_t                          ack_entry;
+  logic                                ack_empty;
+  logic                                ack_push;
+  logic                                ack_pop;
 
-  assign ack_push    = fill_done_valid_i;
-  assign ack_valid_o = ack_count_q != '0;
-  assign ack_pop     = ack_valid_o && ack_ready_i;
+  assign ack_push       = fill_done_valid_i;
+  assign ack_entry.mshr = fill_done_i.mshr;
+  assign ack_entry.line = fill_done_i.line;
+  assign ack_valid_o    = !ack_empty;
+  assign ack_pop        = ack_valid_o && ack_ready_i;
+
+  mkl1_fifo #(
+      .entry_t(ack_entry_t),
+      .Depth  (AckDepth)
+  ) u_ack_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (ack_push),
+      .push_data_i(ack_entry),
+      .pop_i      (ack_pop),
+      .head_o     (ack_head),
+      .empty_o    (ack_empty),
+      .full_o     (ack_full),
+      .count_o    (ack_count)
+  );
 
   always_comb begin
     ack_o              = '0;
     ack_o.op           = L1RspCompAck;
-    ack_o.line         = ack_q[ack_head_q].line;
-    ack_o.txn          = txn_id_t'(ack_q[ack_head_q].mshr);
+    ack_o.line         = ack_head.line;
+    ack_o.txn          = txn_id_t'(ack_head.mshr);
     ack_o.final_state  = MesiI;
     ack_o.data_follows = 1'b0;
     ack_o.dirty        = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_q       <= '0;
-      ack_head_q  <= '0;
-      ack_tail_q  <= '0;
-      ack_count_q <= '0;
-    end else begin
-      if (ack_push) begin
-        ack_q[ack_tail_q].mshr <= fill_done_i.mshr;
-        ack_q[ack_tail_q].line <= fill_done_i.line;
-        ack_tail_q             <= ack_tail_q + 1'b1;
-      end
-      if (ack_pop) ack_head_q <= ack_head_q + 1'b1;
-      ack_count_q <= ack_count_q + (AckIdxWidth + 1)'(ack_push) - (AckIdxWidth + 1)'(ack_pop);
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -410,6 +431,7 @@ module mkl1_fill_evict
   logic [MaxWbb-1:0] wb_removed_d, wb_removed_q;  // kept line left its way
   logic     [MaxWbb-1:0] wb_freed;
   logic     [MaxWbb-1:0] wbb_free_q;
+  logic     [MaxWbb-1:0] wb_ending;
 
   // Buffer grant
   logic                  free_found;
@@ -420,11 +442,29 @@ module mkl1_fill_evict
   evict_req_t grant_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A WriteBack buffer is granted again in the cycle it ends, or already in the
+  // cycle its WbAck arrives if its data is out and no snoop reads it. A snoop
+  // cannot take it in that cycle, since the home then holds the data. The old
+  // line still gets its free pulse. No miss can wait on the new line before
+  // that pulse has passed, because the new line leaves the array three cycles
+  // after the grant at the earliest.
+  logic [MaxWbb-1:0] wb_ack_frees;
+  logic [MaxWbb-1:0] wb_grantable;
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
+      wb_ack_frees[w] = wback_in && wback_wbb == wbb_idx_t'(w) && wb_state_q[w] == WbLoaded
+                        && !wb_keep_q[w] && wb_dat_sent_q[w] && !wb_pinned_q[w];
+    end
+  end
+
   always_comb begin
     free_found = 1'b0;
     free_idx   = '0;
     for (int w = MaxWbb - 1; w >= 0; w--) begin
-      if (w < NumWbb && wb_state_q[w] == WbFree) begin
+      wb_grantable[w] = w < NumWbb && (wb_state_q[w] == WbFree || (wb_ending[w] && !wb_keep_q[w])
+                                       || wb_ack_frees[w]);
+      if (wb_grantable[w]) begin
         free_found = 1'b1;
         free_idx   = wbb_idx_t'(w);
       end
@@ -466,22 +506,28 @@ module mkl1_fill_evict
     evict_o.keep = wb_keep_q[ev_sel];
   end
 
-  // Request send
-  logic     wreq_found;
+  // Request send. A buffer whose eviction read ends this cycle sends its
+  // request at once, so the request leaves the link register as the data
+  // lands, and the data link reads the buffer from the next cycle on.
+  logic     loaded_found;
+  wbb_idx_t loaded_idx;
+  logic     read_ends_dirty;
   wbb_idx_t wreq_idx;
 
   always_comb begin
-    wreq_found = 1'b0;
-    wreq_idx   = '0;
+    loaded_found = 1'b0;
+    loaded_idx   = '0;
     for (int w = MaxWbb - 1; w >= 0; w--) begin
       if (wb_state_q[w] == WbLoaded && !wb_req_sent_q[w]) begin
-        wreq_found = 1'b1;
-        wreq_idx   = wbb_idx_t'(w);
+        loaded_found = 1'b1;
+        loaded_idx   = wbb_idx_t'(w);
       end
     end
   end
 
-  assign wreq_valid_o = wreq_found;
+  assign read_ends_dirty = evict_done_valid_i && evict_done_i.dirty;
+  assign wreq_idx = loaded_found ? loaded_idx : evict_done_i.wbb;
+  assign wreq_valid_o = loaded_found || read_ends_dirty;
 
   always_comb begin
     wreq_o      = '0;
@@ -506,7 +552,6 @@ module mkl1_fill_evict
   // WriteClean acknowledgement: the line-state flops make the line E if it
   // is still M with its clean-pending mark. It is sent in the cycle the buffer
   // ends, one a cycle, so a removal of the line in the same cycle is seen.
-  logic     [MaxWbb-1:0] wb_ending;
   logic     [MaxWbb-1:0] wb_wants_ack;
   logic                  ca_found;
   wbb_idx_t              ca_idx;
@@ -515,6 +560,11 @@ module mkl1_fill_evict
     for (int w = 0; w < MaxWbb; w++) begin
       wb_ending[w] = wb_state_q[w] == WbLoaded && wb_acked_q[w] && wb_dat_sent_q[w]
                      && !wb_pinned_q[w];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
       wb_wants_ack[w] = wb_ending[w] && wb_keep_q[w] && !wb_removed_d[w];
     end
     ca_found = 1'b0;
@@ -536,17 +586,14 @@ module mkl1_fill_evict
   end
 
   // Snoop answers
-  wbb_idx_t rsp_wbb;
-
   // A buffer that ends this cycle has its WbAck, so the home holds the data
   // and the snoop is answered without it.
   assign wbb_can_give_o = wb_state_q[wbb_query_idx_i] == WbLoaded
                           && !wb_keep_q[wbb_query_idx_i]
                           && !wb_given_q[wbb_query_idx_i]
                           && !wb_ending[wbb_query_idx_i]
+                          && !wb_ack_frees[wbb_query_idx_i]
                           && wb_line_q[wbb_query_idx_i] == wbb_query_line_i;
-
-  assign rsp_wbb = wbb_idx_t'(rq_head.txn[WbbIdxWidth-1:0]);
 
   // Buffer state
   always_comb begin
@@ -557,15 +604,6 @@ module mkl1_fill_evict
     wb_given_d    = wb_given_q;
     wb_pinned_d   = wb_pinned_q;
     wb_freed      = '0;
-
-    if (grant_victim || grant_sweep) begin
-      wb_state_d[free_idx]    = WbWaitPass;
-      wb_req_sent_d[free_idx] = 1'b0;
-      wb_dat_sent_d[free_idx] = 1'b0;
-      wb_acked_d[free_idx]    = 1'b0;
-      wb_given_d[free_idx]    = 1'b0;
-      wb_pinned_d[free_idx]   = 1'b0;
-    end
 
     if (ev_fire) wb_state_d[ev_sel] = WbReading;
 
@@ -581,7 +619,7 @@ module mkl1_fill_evict
 
     if (wreq_valid_o && wreq_ready_i) wb_req_sent_d[wreq_idx] = 1'b1;
     if (wdat_done_valid_i) wb_dat_sent_d[wdat_done_wbb_i] = 1'b1;
-    if (rq_head_wback) wb_acked_d[rsp_wbb] = 1'b1;
+    if (wback_in) wb_acked_d[wback_wbb] = 1'b1;
 
     if (wbb_take_valid_i) begin
       wb_given_d[wbb_query_idx_i]  = 1'b1;
@@ -591,12 +629,23 @@ module mkl1_fill_evict
 
 
     // A buffer ends once acknowledged, its data is out and no snoop still
-    // reads it. Only one WriteClean a cycle ends, through the acknowledgement.
+    // reads it, and a WriteBack buffer already as its WbAck arrives. Only one
+    // WriteClean a cycle ends, through the acknowledgement.
     for (int w = 0; w < MaxWbb; w++) begin
-      if (wb_ending[w] && (!wb_wants_ack[w] || ca_idx == wbb_idx_t'(w))) begin
+      if ((wb_ending[w] && (!wb_wants_ack[w] || ca_idx == wbb_idx_t'(w))) || wb_ack_frees[w]) begin
         wb_state_d[w] = WbFree;
         wb_freed[w]   = 1'b1;
       end
+    end
+
+    // An ending buffer may be granted in the same cycle, so the grant comes last
+    if (grant_victim || grant_sweep) begin
+      wb_state_d[free_idx]    = WbWaitPass;
+      wb_req_sent_d[free_idx] = 1'b0;
+      wb_dat_sent_d[free_idx] = 1'b0;
+      wb_acked_d[free_idx]    = 1'b0;
+      wb_given_d[free_idx]    = 1'b0;
+      wb_pinned_d[free_idx]   = 1'b0;
     end
   end
 
@@ -698,27 +747,8 @@ module mkl1_fill_evict
       ? wb_poison_q[wbb_read_idx_i][WordsPerBeat+:WordsPerBeat]
       : wb_poison_q[wbb_read_idx_i][0+:WordsPerBeat];
 
-  // ---------------------------------------------------------------------------
-  // RESPONSE QUEUE STATE
-  // ---------------------------------------------------------------------------
-  // WbAcks leave the head at once; a Comp leaves when its install is taken.
-  assign rq_pop = rq_head_wback || (install_fire && sel_comp);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_q       <= '0;
-      rq_head_q  <= '0;
-      rq_tail_q  <= '0;
-      rq_count_q <= '0;
-    end else begin
-      if (rsp_in_valid_i) begin
-        rq_q[rq_tail_q] <= rsp_in_i;
-        rq_tail_q       <= rq_tail_q + 1'b1;
-      end
-      if (rq_pop) rq_head_q <= rq_head_q + 1'b1;
-      rq_count_q <= rq_count_q + (RspIdxWidth + 1)'(rsp_in_valid_i) - (RspIdxWidth + 1)'(rq_pop);
-    end
-  end
+  // A Comp leaves the queue when its install is taken
+  assign rq_pop = install_fire && sel_comp;
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -733,11 +763,11 @@ module mkl1_fill_evict
   `MKL1_ASSERT(BeatToMshr, dat_in_valid_i |-> !dat_in_i.txn[TxnWbbBit] && 32'(beat_mshr) < NumMshrs)
   `MKL1_ASSERT(BeatNotTwice, dat_in_valid_i && beat_hit |-> !fb_beats_q[beat_buf][dat_in_i.beat])
   `MKL1_ASSERT(BeatGrantValid, dat_in_valid_i |-> dat_in_i.grant != MesiI)
-  `MKL1_ASSERT(RspQueueNoOverflow, rsp_in_valid_i |-> 32'(rq_count_q) < RspDepth)
-  `MKL1_ASSERT(CompToMshr, rq_head_comp |-> !rq_head.txn[TxnWbbBit])
+  `MKL1_ASSERT(RspQueueNoOverflow, rq_push |-> !rq_full)
+  `MKL1_ASSERT(CompToMshr, rq_head_comp |-> !rq_head_txn[TxnWbbBit])
   `MKL1_ASSERT(
       WbAckToBuffer,
-      rq_head_wback |-> rq_head.txn[TxnWbbBit] && wb_state_q[rsp_wbb] == WbLoaded && wb_req_sent_q[rsp_wbb] && !wb_acked_q[rsp_wbb])
+      wback_in |-> rsp_in_i.txn[TxnWbbBit] && wb_state_q[wback_wbb] == WbLoaded && wb_req_sent_q[wback_wbb] && !wb_acked_q[wback_wbb])
   `MKL1_ASSERT(FillDoneExpected, fill_done_valid_i |-> install_busy_q)
   `MKL1_ASSERT(FillHeldSteady, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
   `MKL1_ASSERT(EvictHeldSteady, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable
@@ -755,7 +785,11 @@ module mkl1_fill_evict
   `MKL1_ASSERT(
       FillDoneMatches,
       fill_done_valid_i |-> fill_done_i.with_data == inflight_data_q && (!inflight_data_q || fill_done_i.buffer == inflight_buf_q))
-  `MKL1_ASSERT(AckQueueNoOverflow, ack_push |-> 32'(ack_count_q) < AckDepth || ack_pop)
+  `MKL1_ASSERT(AckQueueNoOverflow, ack_push |-> 32'(ack_count) < AckDepth || ack_pop)
+  `MKL1_ASSERT(
+      GrantEndsWriteBack,
+      (grant_victim || grant_sweep) && wb_state_q[free_idx] != WbFree |-> (wb_ending[free_idx] || wb_ack_frees[free_idx]) && !wb_keep_q[free_idx])
+  `MKL1_ASSERT(RequestWithData, wreq_valid_o && !loaded_found |-> wb_state_q[wreq_idx] == WbReading)
   `MKL1_ASSERT_ONEHOT0(InstallOneSource, inst_sel)
 
 endmodule

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mkl1_pkg.sv
+rtl/mkl1_fifo.sv
 rtl/mkl1_link_tx.sv
 rtl/mkl1_link_rx.sv
 rtl/mkl1_coh_links.sv
