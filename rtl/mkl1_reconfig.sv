@@ -4,65 +4,65 @@
 module mkl1_reconfig
   import mkl1_pkg::*;
 #(
-  parameter int unsigned NumThreads = DefThreads,
-  parameter int unsigned NumSets = DefSets,
-  parameter int unsigned NumWays = DefWays
+    parameter int unsigned NumThreads = DefThreads,
+    parameter int unsigned NumSets = DefSets,
+    parameter int unsigned NumWays = DefWays
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Register commands
-  input logic way_cmd_valid_i,
-  input way_idx_t way_cmd_way_i,
-  input logic way_cmd_disable_i,
-  input logic maint_cmd_valid_i,
-  input maint_req_t maint_cmd_i,
-  input logic maint_cmd_whole_i,
+    // Register commands
+    input logic way_cmd_valid_i,
+    input way_idx_t way_cmd_way_i,
+    input logic way_cmd_disable_i,
+    input logic maint_cmd_valid_i,
+    input maint_req_t maint_cmd_i,
+    input logic maint_cmd_whole_i,
 
-  // Retirement requests from the error unit
-  input logic retire_valid_i,
-  input way_idx_t retire_way_i,
-  output logic retire_ready_o,
-  output logic retire_done_o,
+    // Retirement requests from the error unit
+    input logic retire_valid_i,
+    input way_idx_t retire_way_i,
+    output logic retire_ready_o,
+    output logic retire_done_o,
 
-  // Status
-  output logic way_busy_o,
-  output logic way_refused_o,
-  output way_mask_t way_enabled_o,
-  output way_mask_t way_disabled_o,
-  output logic maint_busy_o,
-  output way_mask_t alloc_disabled_o,
+    // Status
+    output logic way_busy_o,
+    output logic way_refused_o,
+    output way_mask_t way_enabled_o,
+    output way_mask_t way_disabled_o,
+    output logic maint_busy_o,
+    output way_mask_t alloc_disabled_o,
 
-  // Sweep and maintenance passes
-  output logic sweep_valid_o,
-  output maint_req_t sweep_o,
-  input logic sweep_ready_i,
-  input logic maint_result_valid_i,
-  input maint_result_t maint_result_i,
-  output set_idx_t state_read_set_o,
-  input line_state_t [MaxWays-1:0] state_read_i,
+    // Sweep and maintenance passes
+    output logic sweep_valid_o,
+    output maint_req_t sweep_o,
+    input logic sweep_ready_i,
+    input logic maint_result_valid_i,
+    input maint_result_t maint_result_i,
+    output set_idx_t state_read_set_o,
+    input line_state_t [MaxWays-1:0] state_read_i,
 
-  // Write-back buffer requests
-  output logic sweep_evict_req_valid_o,
-  output evict_req_t sweep_evict_req_o,
-  input logic sweep_evict_req_ready_i,
-  input logic sweep_evict_req_done_valid_i,
-  input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
+    // Write-back buffer requests
+    output logic sweep_evict_req_valid_o,
+    output evict_req_t sweep_evict_req_o,
+    input logic sweep_evict_req_ready_i,
+    input logic sweep_evict_req_done_valid_i,
+    input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
 
-  // Clean and invalidate by address from the core
-  input logic cbo_valid_i,
-  input thread_id_t cbo_thread_i,
-  input maint_req_t cbo_i,
-  output thread_mask_t cbo_busy_o,
-  output thread_mask_t maint_idle_o
+    // Clean and invalidate by address from the core
+    input logic cbo_valid_i,
+    input thread_id_t cbo_thread_i,
+    input maint_req_t cbo_i,
+    output thread_mask_t cbo_busy_o,
+    output thread_mask_t maint_idle_o
 );
 
   localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
   localparam int unsigned PassFifoDepth = 4;
-  localparam int unsigned PassPtrWidth = $clog2(PassFifoDepth);
+  localparam int unsigned PassCntWidth = $clog2(PassFifoDepth + 1);
   localparam int unsigned EvictFifoDepth = 4;
-  localparam int unsigned EvictPtrWidth = $clog2(EvictFifoDepth);
-  localparam int unsigned EvictCntWidth = 6;
+  localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
+  localparam int unsigned WalkEvictCntWidth = 6;
   localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
   localparam thread_mask_t BuildThreads = thread_mask_t'((1 << NumThreads) - 1);
   // Tags of write-back requests: the top bit marks the walker, else a thread
@@ -98,9 +98,12 @@ module mkl1_reconfig
   logic start_disable;
   logic start_maint;
 
-  assign take_retire = retire_valid_i && (op_q == OpIdle) && !way_cmd_valid_i && !maint_cmd_valid_i;
+  // A retirement is a disable under the register command's rules, so one that
+  // meets a busy controller is refused rather than kept waiting. A register
+  // command in the same cycle goes first and the retirement is taken next.
+  assign take_retire  = retire_valid_i && !way_cmd_valid_i && !maint_cmd_valid_i;
   assign take_way_cmd = way_cmd_valid_i;
-  assign disable_way = take_way_cmd ? way_cmd_way_i : retire_way_i;
+  assign disable_way  = take_way_cmd ? way_cmd_way_i : retire_way_i;
 
   // The last enabled way stays, and a way already off needs no sweep.
   always_comb begin
@@ -135,7 +138,7 @@ module mkl1_reconfig
         off_q[disable_way] <= 1'b1;
         op_retire_q <= take_retire && !take_way_cmd;
       end else if (take_way_cmd && !way_cmd_disable_i && op_q != OpWaySweep) begin
-        off_q[way_cmd_way_i] <= 1'b0;
+        off_q[way_cmd_way_i]  <= 1'b0;
         gone_q[way_cmd_way_i] <= 1'b0;
       end else if (start_maint) begin
         op_q <= maint_cmd_whole_i ? OpMaintAll : OpMaintOne;
@@ -182,7 +185,7 @@ module mkl1_reconfig
       for (int t = 0; t < MaxThreads; t++) begin
         if (cbo_valid_i && cbo_thread_i == thread_id_t'(t) && !cbo_valid_q[t]) begin
           cbo_valid_q[t] <= 1'b1;
-          cbo_req_q[t] <= cbo_i;
+          cbo_req_q[t]   <= cbo_i;
         end else if (cbo_done[t]) begin
           cbo_valid_q[t] <= 1'b0;
         end
@@ -200,7 +203,7 @@ module mkl1_reconfig
     end
   end
 
-  assign cbo_busy_o = (cbo_valid_q | cbo_evict_q) & BuildThreads;
+  assign cbo_busy_o   = (cbo_valid_q | cbo_evict_q) & BuildThreads;
   assign maint_idle_o = ~(cbo_valid_q | cbo_evict_q) & BuildThreads;
 
   // ---------------------------------------------------------------------------
@@ -250,7 +253,7 @@ module mkl1_reconfig
   assign walk_state = read_state_q[walk_way_q];
 
   always_comb begin
-    walk_wants = 1'b0;
+    walk_wants   = 1'b0;
     walk_pending = walk_state.reserved || walk_state.evicting;
     unique case (op_q)
       OpWaySweep: walk_wants = (walk_state.mesi != MesiI) && !walk_state.evicting;
@@ -260,7 +263,7 @@ module mkl1_reconfig
                        && !walk_state.evicting;
           walk_pending = 1'b0;
         end else begin
-          walk_wants = (walk_state.mesi != MesiI) && !walk_state.evicting;
+          walk_wants   = (walk_state.mesi != MesiI) && !walk_state.evicting;
           walk_pending = 1'b0;
         end
       end
@@ -288,61 +291,91 @@ module mkl1_reconfig
   thread_id_t cbo_pick;
   logic cbo_any;
   thread_id_t cbo_rr_q;
-  logic pass_fifo_full;
+  logic pass_room;
   logic evict_room;
 
   assign cbo_ready = cbo_valid_q & ~cbo_inflight_q & ~cbo_evict_q & BuildThreads;
 
   always_comb begin
-    cbo_any = 1'b0;
+    cbo_any  = 1'b0;
     cbo_pick = '0;
     for (int k = 0; k < MaxThreads; k++) begin
       thread_id_t t;
       t = thread_id_t'(32'(cbo_rr_q) + 32'(k));
       if (!cbo_any && cbo_ready[t]) begin
-        cbo_any = 1'b1;
+        cbo_any  = 1'b1;
         cbo_pick = t;
       end
     end
   end
 
   logic issue_cbo;
+  logic issue_valid;
+  maint_req_t issue_req;
   pass_tag_t issue_tag;
+  logic issue_load;
 
   always_comb begin
-    sweep_valid_o = 1'b0;
-    sweep_o = '0;
-    issue_cbo = 1'b0;
-    issue_tag = '0;
-    if (!pass_fifo_full && evict_room) begin
-      if (cbo_any) begin
-        sweep_valid_o = 1'b1;
-        sweep_o = cbo_req_q[cbo_pick];
-        sweep_o.by_addr = 1'b1;
-        issue_cbo = 1'b1;
-        issue_tag.from_cbo = 1'b1;
-        issue_tag.thread = cbo_pick;
-        issue_tag.kind = cbo_req_q[cbo_pick].kind;
-      end else if (walk_active && (one_shot || (walk_fresh && walk_wants))) begin
-        sweep_valid_o = 1'b1;
-        sweep_o = op_req_q;
-        if (!one_shot) begin
-          sweep_o.by_addr = 1'b0;
-          sweep_o.set = set_idx_t'(walk_set_q);
-          sweep_o.way = walk_way_q;
-        end
-        issue_tag.kind = op_req_q.kind;
+    issue_valid = 1'b0;
+    issue_req   = '0;
+    issue_cbo   = 1'b0;
+    issue_tag   = '0;
+    if (cbo_any) begin
+      issue_valid = 1'b1;
+      issue_req = cbo_req_q[cbo_pick];
+      issue_req.by_addr = 1'b1;
+      issue_cbo = 1'b1;
+      issue_tag.from_cbo = 1'b1;
+      issue_tag.thread = cbo_pick;
+      issue_tag.kind = cbo_req_q[cbo_pick].kind;
+    end else if (walk_active && (one_shot || (walk_fresh && walk_wants))) begin
+      issue_valid = 1'b1;
+      issue_req   = op_req_q;
+      if (!one_shot) begin
+        issue_req.by_addr = 1'b0;
+        issue_req.set = set_idx_t'(walk_set_q);
+        issue_req.way = walk_way_q;
+      end
+      issue_tag.kind = op_req_q.kind;
+    end
+  end
+
+  // PASS REGISTER
+  // Passes leave from a register, so the thread pick and the walker stay out
+  // of the pipeline arbiter's paths. The pass in the register counts as in
+  // flight for the room checks.
+  logic out_valid_q;
+  maint_req_t out_req_q;
+  pass_tag_t out_tag_q;
+  logic out_free;
+
+  assign out_free   = !out_valid_q || sweep_ready_i;
+  assign issue_load = issue_valid && out_free && pass_room && evict_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_req_q   <= '0;
+      out_tag_q   <= '0;
+    end else if (out_free) begin
+      out_valid_q <= issue_load;
+      if (issue_load) begin
+        out_req_q <= issue_req;
+        out_tag_q <= issue_tag;
       end
     end
   end
 
-  assign walk_issue = sweep_valid_o && sweep_ready_i && !issue_cbo;
+  assign sweep_valid_o = out_valid_q;
+  assign sweep_o = out_req_q;
+
+  assign walk_issue = issue_load && !issue_cbo;
   assign walk_step = walk_active && !issue_cbo
                      && (walk_issue || (!one_shot && walk_fresh && !walk_wants));
 
   always_comb begin
     cbo_issue = '0;
-    if (sweep_valid_o && sweep_ready_i && issue_cbo) begin
+    if (issue_load && issue_cbo) begin
       cbo_issue[cbo_pick] = 1'b1;
     end
   end
@@ -350,36 +383,39 @@ module mkl1_reconfig
   // ---------------------------------------------------------------------------
   // PASSES IN FLIGHT
   // ---------------------------------------------------------------------------
-  pass_tag_t pass_tag_q[PassFifoDepth];
-  logic [PassPtrWidth:0] pass_count_q;
-  logic [PassPtrWidth-1:0] pass_head_q;
-  logic [PassPtrWidth-1:0] pass_tail_q;
   logic pass_push;
   logic pass_pop;
+  logic pass_empty;
+  logic pass_full;
+  logic [PassCntWidth-1:0] pass_count;
   pass_tag_t result_tag;
+  logic [PassCntWidth-1:0] walk_passes_q;  // walker passes here or in the register
 
   assign pass_push = sweep_valid_o && sweep_ready_i;
-  assign pass_pop = maint_result_valid_i;
-  assign pass_fifo_full = (32'(pass_count_q) == PassFifoDepth);
-  assign result_tag = pass_tag_q[pass_head_q];
+  assign pass_pop  = maint_result_valid_i;
+  assign pass_room = (32'(pass_count) + 32'(out_valid_q) < PassFifoDepth);
+
+  mkl1_fifo #(
+      .entry_t(pass_tag_t),
+      .Depth  (PassFifoDepth)
+  ) u_pass_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (pass_push),
+      .push_data_i(out_tag_q),
+      .pop_i      (pass_pop),
+      .head_o     (result_tag),
+      .empty_o    (pass_empty),
+      .full_o     (pass_full),
+      .count_o    (pass_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_count_q <= '0;
-      pass_head_q <= '0;
-      pass_tail_q <= '0;
-      for (int k = 0; k < PassFifoDepth; k++) begin
-        pass_tag_q[k] <= '0;
-      end
+      walk_passes_q <= '0;
     end else begin
-      if (pass_push) begin
-        pass_tag_q[pass_tail_q] <= issue_tag;
-        pass_tail_q <= pass_tail_q + 1'b1;
-      end
-      if (pass_pop) begin
-        pass_head_q <= pass_head_q + 1'b1;
-      end
-      pass_count_q <= pass_count_q + (PassPtrWidth + 1)'(pass_push) - (PassPtrWidth + 1)'(pass_pop);
+      walk_passes_q <= walk_passes_q + PassCntWidth'(walk_issue)
+                       - PassCntWidth'(pass_pop && !result_tag.from_cbo);
     end
   end
 
@@ -396,8 +432,8 @@ module mkl1_reconfig
     evict_push = 1'b0;
     evict_entry = '0;
     if (maint_result_valid_i) begin
-      evict_entry.set = maint_result_i.set;
-      evict_entry.way = maint_result_i.way;
+      evict_entry.set  = maint_result_i.set;
+      evict_entry.way  = maint_result_i.way;
       evict_entry.line = maint_result_i.line;
       evict_entry.keep = (result_tag.kind == MaintClean);
       if (result_tag.from_cbo) begin
@@ -439,41 +475,40 @@ module mkl1_reconfig
   // WRITE-BACK QUEUE
   // ---------------------------------------------------------------------------
   // The queue has room for every pass in flight, so a result never waits.
-  evict_req_t evict_q[EvictFifoDepth];
-  logic [EvictPtrWidth:0] evict_count_q;
-  logic [EvictPtrWidth-1:0] evict_head_q;
-  logic [EvictPtrWidth-1:0] evict_tail_q;
+  logic evict_empty;
+  logic evict_full;
+  logic [EvictCntWidth-1:0] evict_count;
   logic evict_pop;
-  logic [EvictCntWidth-1:0] walk_evicts_q;
+  logic [WalkEvictCntWidth-1:0] walk_evicts_q;
   logic walk_evict_done;
 
-  assign evict_room = (32'(evict_count_q) + 32'(pass_count_q) < EvictFifoDepth);
-  assign sweep_evict_req_valid_o = (evict_count_q != '0);
-  assign sweep_evict_req_o = evict_q[evict_head_q];
+  assign evict_room = (32'(evict_count) + 32'(pass_count) + 32'(out_valid_q) < EvictFifoDepth);
+  assign sweep_evict_req_valid_o = !evict_empty;
   assign evict_pop = sweep_evict_req_valid_o && sweep_evict_req_ready_i;
   assign walk_evict_done = sweep_evict_req_done_valid_i && sweep_evict_req_done_tag_i[WalkTagBit];
 
+  mkl1_fifo #(
+      .entry_t(evict_req_t),
+      .Depth  (EvictFifoDepth)
+  ) u_evict_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (evict_push),
+      .push_data_i(evict_entry),
+      .pop_i      (evict_pop),
+      .head_o     (sweep_evict_req_o),
+      .empty_o    (evict_empty),
+      .full_o     (evict_full),
+      .count_o    (evict_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evict_count_q <= '0;
-      evict_head_q <= '0;
-      evict_tail_q <= '0;
       walk_evicts_q <= '0;
-      for (int k = 0; k < EvictFifoDepth; k++) begin
-        evict_q[k] <= '0;
-      end
     end else begin
-      if (evict_push) begin
-        evict_q[evict_tail_q] <= evict_entry;
-        evict_tail_q <= evict_tail_q + 1'b1;
-      end
-      if (evict_pop) begin
-        evict_head_q <= evict_head_q + 1'b1;
-      end
-      evict_count_q <= evict_count_q + (EvictPtrWidth + 1)'(evict_push) - (EvictPtrWidth + 1)'(evict_pop);
       walk_evicts_q <= walk_evicts_q
-                       + EvictCntWidth'(evict_push && !result_tag.from_cbo)
-                       - EvictCntWidth'(walk_evict_done);
+                       + WalkEvictCntWidth'(evict_push && !result_tag.from_cbo)
+                       - WalkEvictCntWidth'(walk_evict_done);
     end
   end
 
@@ -483,24 +518,11 @@ module mkl1_reconfig
   // An evicted line leaves the way with its eviction read, so only a skipped
   // line needs another walk.
   logic walk_result_again;
-  assign walk_result_again = maint_result_valid_i && !result_tag.from_cbo
-                             && maint_result_i.skipped;
-
-  logic walker_in_flight;
-  always_comb begin
-    walker_in_flight = 1'b0;
-    for (int k = 0; k < PassFifoDepth; k++) begin
-      if (32'(k) < 32'(pass_count_q)) begin
-        if (!pass_tag_q[PassPtrWidth'(32'(pass_head_q) + 32'(k))].from_cbo) begin
-          walker_in_flight = 1'b1;
-        end
-      end
-    end
-  end
+  assign walk_result_again = maint_result_valid_i && !result_tag.from_cbo && maint_result_i.skipped;
 
   logic walk_result_any;
   assign walk_result_any = maint_result_valid_i && !result_tag.from_cbo;
-  assign walk_drained = walk_end_q && !walker_in_flight && !walk_result_any
+  assign walk_drained = walk_end_q && (walk_passes_q == '0) && !walk_result_any
                         && (walk_evicts_q == '0) && !evict_push;
 
   // A way sweep walks until a walk finds nothing to do. A maintenance walk runs
@@ -510,26 +532,26 @@ module mkl1_reconfig
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_set_q <= '0;
-      walk_way_q <= '0;
+      walk_set_q   <= '0;
+      walk_way_q   <= '0;
       walk_again_q <= 1'b0;
-      walk_end_q <= 1'b0;
+      walk_end_q   <= 1'b0;
     end else begin
       if (start_disable) begin
-        walk_set_q <= '0;
-        walk_way_q <= disable_way;
+        walk_set_q   <= '0;
+        walk_way_q   <= disable_way;
         walk_again_q <= 1'b0;
-        walk_end_q <= 1'b0;
+        walk_end_q   <= 1'b0;
       end else if (start_maint) begin
-        walk_set_q <= maint_cmd_whole_i ? '0 : SetBits'(maint_cmd_i.set);
-        walk_way_q <= maint_cmd_whole_i ? '0 : maint_cmd_i.way;
+        walk_set_q   <= maint_cmd_whole_i ? '0 : SetBits'(maint_cmd_i.set);
+        walk_way_q   <= maint_cmd_whole_i ? '0 : maint_cmd_i.way;
         walk_again_q <= 1'b0;
-        walk_end_q <= 1'b0;
+        walk_end_q   <= 1'b0;
       end else if (walk_restart) begin
-        walk_set_q <= '0;
-        walk_way_q <= (op_q == OpWaySweep) ? op_req_q.way : '0;
+        walk_set_q   <= '0;
+        walk_way_q   <= (op_q == OpWaySweep) ? op_req_q.way : '0;
         walk_again_q <= 1'b0;
-        walk_end_q <= 1'b0;
+        walk_end_q   <= 1'b0;
       end else begin
         if (walk_step) begin
           if (walk_last) begin
@@ -557,9 +579,15 @@ module mkl1_reconfig
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `MKL1_ASSERT(result_has_pass, maint_result_valid_i |-> (pass_count_q != '0))
-  `MKL1_ASSERT(evict_queue_no_overflow, evict_push |-> (32'(evict_count_q) < EvictFifoDepth || evict_pop))
+  `MKL1_ASSERT(result_has_pass, maint_result_valid_i |-> !pass_empty)
+  `MKL1_ASSERT(evict_queue_no_overflow, evict_push |-> (!evict_full || evict_pop))
+  `MKL1_ASSERT(walk_passes_in_flight, 32'(walk_passes_q) <= 32'(pass_count) + 32'(out_valid_q))
+  `MKL1_ASSERT(pass_push_has_room, pass_push |-> !pass_full || pass_pop)
+  `MKL1_ASSERT(pass_held_steady, sweep_valid_o && !sweep_ready_i |=> sweep_valid_o && $stable
+                                 (sweep_o))
   `MKL1_ASSERT(last_way_stays, (alloc_disabled_o & BuildWays) != BuildWays)
+  `MKL1_ASSERT(disabled_way_not_allocated, (gone_q & ~off_q) == '0)
+  `MKL1_ASSERT(swept_way_not_allocated, op_q == OpWaySweep |-> off_q[op_req_q.way])
   `MKL1_ASSERT(walk_evicts_no_underflow, walk_evict_done |-> (walk_evicts_q != '0 || evict_push))
 
 endmodule
