@@ -190,6 +190,24 @@ buffer answers only for a line that has left the array. A WriteClean keeps the
 line in M with its clean-pending mark, which every write clears, and the WbAck
 makes the line E only if it is still M with the mark set.
 
+Write-back buffers
+~~~~~~~~~~~~~~~~~~
+
+A dirty victim, and a dirty line that a sweep, maintenance or CBO operation
+writes back, is granted one of the four write-back buffers. An eviction read
+then moves the line into it. The buffer sends its WriteBack or WriteClean in
+the cycle the eviction read delivers the data, and the two data beats follow
+from the buffer.
+
+A WbAck acts on its buffer in the cycle it arrives and never waits behind a
+Comp. A WriteBack buffer whose data has left and that no snoop is reading ends
+in that cycle, and the next line can be granted the buffer at once. Any other
+buffer ends in the first cycle in which it is acknowledged, its data has left
+and no snoop reads it. WriteClean buffers end one a cycle, each with its
+acknowledgement to the line state. With a 30-cycle L2 a buffer turns round in
+36 cycles, so the 64 dirty lines of a way are written back in about 570 cycles
+(``make way-disable``).
+
 Atomics
 -------
 
@@ -206,12 +224,21 @@ Reconfiguration
 ---------------
 
 A way disable takes the way out of the allocation mask at once, so no new fill
-targets it. A sweep then walks the sets from the flop state. Clean lines are
-invalidated with a lookup pass and dirty lines are evicted through all four
-write-back buffers. Until a line is swept, hits and snoops are served from it.
-A fill already reserved for the way completes, and the sweep comes back for
-it. The disable is done when no valid or reserved line is left in the way. The
-last enabled way cannot be disabled.
+targets it. A sweep then walks the sets from the flop state and issues a lookup
+pass for every entry of the way that holds a line. A clean line is invalidated
+by its pass. A dirty line is queued for a write-back buffer and leaves the way
+with its eviction read. The walker keeps up to four passes and queued
+write-backs ahead of the buffers, so the next dirty line takes a buffer in the
+cycle the buffer frees. Passes leave the controller from a register, which
+keeps the thread pick and the walker out of the arbiter's paths. Until a line
+is swept, hits and snoops are served from it. A fill already reserved for the
+way completes, and the sweep comes back for it. The disable is done when no
+valid or reserved line is left in the way, so its last write-backs may still
+wait for their WbAck then. The last enabled way cannot be disabled.
+
+A way retirement from the error unit starts the same disable. Like a register
+command, it is refused while the controller is busy, for a way that is already
+disabled, and for the last enabled way.
 
 Way enable, partition mask changes, thread park and release (stop the thread
 at its next request, drain its miss queue and store buffer, report it

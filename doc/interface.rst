@@ -548,6 +548,35 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - performance counters, listed under Counters in the Marikina-L1D
        architecture
 
+Way changes
+~~~~~~~~~~~
+
+A write of ``WAY_CMD`` with bit 8 set disables the way. It is refused, and
+``WAY_STATUS`` bit 1 set, when the way is the last enabled one or is already
+disabled, or while a way change or a maintenance operation is busy. Otherwise
+the way leaves ``WAY_ENABLE`` in the cycle after the write, ``WAY_STATUS``
+bit 0 is set, and no miss allocates in the way from then on. The way is then
+swept while every thread keeps running:
+
+- a dirty line is written back with WriteBack and leaves the way, and a clean
+  line is dropped;
+- until its line is swept, a hit is served from it and a snoop is answered
+  from it;
+- a fill already headed for the way completes, and the sweep then removes its
+  line.
+
+Bit 0 clears once no valid line and no fill is left in the way, and the way's
+bit in [15:8] is set in the same cycle. Write-backs of the way may still wait
+for their WbAck then. With a 30-cycle L2, a disable of a way whose every line
+is dirty must end within 600 cycles, while the threads keep at least 70% of the
+access rate they had before it.
+
+A write with bit 8 clear enables the way. It is refused while a disable is
+busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in
+``WAY_STATUS`` [15:8] cleared in the cycle after the write. A ``MAINT_CMD``
+written while a way change or maintenance operation is busy is refused and
+also sets ``WAY_STATUS`` bit 1.
+
 Error kinds, as logged in ``ERR_LOG_INFO`` and counted in ``ERR_COUNT``:
 
 .. list-table::

@@ -8,11 +8,6 @@ here is known to corrupt data or hang the block in the tests we run.
 Targets missed
 --------------
 
-- The way disable of a fully dirty way takes 636 cycles against
-  the specification's limit of 600 (``make way-disable``, seed 1). Each dirty
-  line holds one of the four write-back buffers for a round trip of about
-  40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.9% against at least 70%).
 - Synthesis at the ASAP7 slow corner misses the 425 MHz clock. The estimate
   before layout gives a worst setup slack of -1,263 ps (``make synth``). The
   worst path runs from the store buffer's entry order through the same-thread
