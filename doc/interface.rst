@@ -568,7 +568,7 @@ swept while every thread keeps running:
 - a fill already headed for the way completes, and the sweep then removes its
   line.
 
-Bit 0 clears once no valid line and no fill is left in the way, and the way's
+Bit 0 clears once no valid or reserved line is left in the way, and the way's
 bit in [15:8] is set in the same cycle. Write-backs of the way may still wait
 for their WbAck then. With a 30-cycle L2, a disable of a way whose every line
 is dirty must end within 600 cycles, while the threads keep at least 70% of the
