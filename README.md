@@ -82,7 +82,7 @@ The test targets ran in Verilator with seed 1 on the design as landed, except `m
 | snoop to a held line, first data | within 24 cycles | worst 16 over 54 snoops | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 24 over 490 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
+| way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
 | clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, -147.3 ps on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 | line and branch coverage of the RTL, and the cover points | at least 90%, every cover point | 96.1% of lines, 96.2% of branches; the one cover point is never reached | no | `make coverage` |
