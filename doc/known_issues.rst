@@ -8,13 +8,6 @@ here is known to corrupt data or hang the block in the tests we run.
 Targets missed
 --------------
 
-- The way disable of a fully dirty way takes 636 cycles against
-  the specification's limit of 600 (``make way-disable``, seed 1). The
-  top-level test ``way_disable_cost`` measures the same in ``make test`` and
-  is marked known-issue until the limit is met. Each dirty
-  line holds one of the four write-back buffers for a round trip of about
-  40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.7% against at least 70%).
 - Synthesis at the ASAP7 slow corner still reports negative setup slack
   (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
   Four rounds of restructuring took it from -1,385 ps. The figure is taken
