@@ -878,6 +878,27 @@ module mkl1_pipe
       && !(s2_res_q.miss.own && prev_q.fill_grant == MesiS);
   assign snoop_in_s2 = s2_q.kind inside {MainSnpLookup, MainSnpData};
 
+  // A side write marks an owned line M. S1 read the state without the side
+  // write of its cycle, so S2 applies it to the hit way and to the victim, as
+  // the state flops do, instead of replaying. A stream of drains or AMO write
+  // halves to a way can then never hold off the access behind them.
+  function automatic line_state_t side_applied(line_state_t state);
+    line_state_t result;
+    result = state;
+    if (state.mesi inside {MesiE, MesiM}) begin
+      result.mesi = MesiM;
+      result.clean_pending = 1'b0;
+    end
+    return result;
+  endfunction
+
+  logic        side_on_set;
+  line_state_t s2_victim_state;
+
+  assign side_on_set = side_written_q && side_written_set_q == s2_q.set;
+  assign s2_victim_state = side_on_set && side_written_way_q == s2_res_q.victim
+      ? side_applied(s2_res_q.victim_state) : s2_res_q.victim_state;
+
   always_comb begin
     s2_hit   = s2_res_q.hit;
     s2_way   = s2_res_q.way;
@@ -893,23 +914,32 @@ module mkl1_pipe
         s2_state = prev_q.state;
       end
     end
+    if (s2_hit && side_on_set && side_written_way_q == s2_way) begin
+      s2_state = side_applied(s2_state);
+    end
   end
 
   assign s2_miss_match = prev_filled_line ? '0 : s2_res_q.miss;
   assign s2_sm_a = (s2_res_q.sm_a && !prev_filled_line) || (same_line_q && prev_q.upgrade);
-  assign s2_joined = (s2_res_q.joined && !prev_filled_line) || (same_line_q && prev_q.miss);
+
+  // The miss one cycle ahead reaches the miss queue only at the end of its S2,
+  // after the S1 match of the pass behind. That pass joins it here from the
+  // registered record, whichever way the miss ahead reserved.
+  logic prev_missed_line;
+
+  assign prev_missed_line = same_line_q && prev_q.miss;
+  assign s2_joined = (s2_res_q.joined && !prev_filled_line) || prev_missed_line;
 
   // A core access replays when the pass before it changed its hit way, filled
-  // its missing line, or took the way it would reserve.
+  // its missing line, or took the way it would reserve. A miss that joins the
+  // miss ahead reserves nothing, so the way that miss took is no conflict.
   assign s2_core_lookup = s2_q.kind == MainCore
       && (memory_op(s2_q.core.op) || s2_q.core.op inside {OpPrefetchR, OpPrefetchW});
   assign s2_conflict = s2_core_lookup && (
       (prev_touched && s2_res_q.hit && prev_q.way == s2_res_q.way)
       || (same_line_q && prev_q.fill && !s2_res_q.hit)
-      || (prev_touched && !s2_res_q.hit && prev_q.way == s2_res_q.victim)
-      || (same_set_q && prev_q.upgrade && !s2_res_q.hit && prev_q.upgrade_way == s2_res_q.victim)
-      || (side_written_q && side_written_set_q == s2_q.set && !s2_res_q.hit
-          && side_written_way_q == s2_res_q.victim));
+      || (prev_touched && !s2_res_q.hit && !prev_missed_line && prev_q.way == s2_res_q.victim)
+      || (same_set_q && prev_q.upgrade && !s2_res_q.hit && prev_q.upgrade_way == s2_res_q.victim));
 
   // An AMO or SC that writes its word in the pass before locks it. One that
   // replays or fails writes nothing, so a run of them never locks itself.
@@ -987,7 +1017,7 @@ module mkl1_pipe
       .locked_i                 (s2_locked),
       .victim_i                 (s2_res_q.victim),
       .victim_none_i            (s2_res_q.victim_none),
-      .victim_state_i           (s2_res_q.victim_state),
+      .victim_state_i           (s2_victim_state),
       .victim_line_i            (s2_res_q.victim_line),
       .word_code_i              (s2_res_q.word_code),
       .syndrome_i               (s2_res_q.syndrome),
