@@ -119,15 +119,26 @@ Hazards
 - A store, SC or AMO that finds its line marked evicting replays until the
   eviction read has moved the line out. A load may still hit it.
 - An access to a word locked by a read-modify-write replays.
-- A miss that matches a miss queue entry, an MSHR or the miss that left S2
-  in the cycle before joins it and reserves no way, so a line never has two
-  ways.
+- A miss to a line that already has a miss joins it and reserves no way, so
+  a line never has two ways. The S1 match reads the miss queue entries and
+  the MSHRs, which hold every miss that left S2 at least one cycle before.
+  A miss one cycle ahead enters the miss queue only at the end of the S1
+  cycle of the pass behind, so that pass matches it in its own S2, from the
+  registered line and miss of the pass ahead. This holds whatever way the
+  miss ahead reserved, including under disjoint partition masks.
 - When a request parks or replays, every younger request of its thread in S0
   or S1 replays.
 - A core access replays when the pass one cycle ahead of it, on its set,
   wrote the state of its hit way, filled its missing line, or wrote or chose
-  for an upgrade the way it would reserve, or when a side write in its S1
-  cycle went to that way.
+  for an upgrade the way it would reserve. A miss that joins the miss ahead
+  does not replay on the way that miss reserved.
+- A side write in the S1 cycle of a pass is applied in its S2 to the state of
+  its hit way and of its victim, as the state flops apply it (an E line
+  becomes M and loses its clean-pending mark). No pass replays on a side
+  write, because a stream of drains or write halves to one way would
+  otherwise hold off a load or a miss behind it without bound. A load read
+  its word in S0, before the side write, which is a legal order, and an
+  access to a word under a read-modify-write replays on the word lock.
 - A snoop lookup or snoop data pass takes, in its S2, the state that the pass
   one cycle ahead wrote to its way, or the way and state of a fill of its
   line. A fill of the line also ends the MSHR match, unless a waiting store

@@ -176,12 +176,15 @@ were worked through the plan only, with no test run.
        replays every time and never completes, which breaks the 64-cycle
        progress bound.
      - serious
-     - A load that hits (not an LR) does not replay on a side write to
-       another word. It read its word in S0, before the write, and the word
-       lock already covers its own word. LR, SC, AMO, stores and misses keep
-       the replay, because an LR that read before another thread's write and
-       set its reservation after it would let a later SC succeed.
-     - ``r3_01_woken_load_amo_stream``
+     - The RTL never replayed a hit on a side write, only a miss whose victim
+       way took one in its S1 cycle, and a stream of drains or write halves
+       to that way could hold such a miss off without bound. That replay is
+       removed. S2 applies the registered side write to the state of the hit
+       way and of the victim, as the state flops do, so a dirty victim is
+       evicted and no pass replays on a side write. A load that hits read its
+       word in S0, before the write, and the word lock covers its own word.
+     - ``r3_01_woken_load_amo_stream`` (load case); the miss under a stream
+       of side writes to its victim has no test
    * - R3-2
      - Threads 0 and 1 have the partition masks 0x0F and 0xF0 and miss on
        one absent line in consecutive cycles. The second miss's S1 match sees
@@ -189,8 +192,9 @@ were worked through the plan only, with no test run.
        reserve way 4, so no replay rule fires and the line gets two ways and
        two MSHRs.
      - serious
-     - The pass behind matches the miss one cycle ahead in its S2, from the
-       registered record, and joins it. Without masks both misses pick the
-       same way and the second replays, so the formal build and the pipeline
-       model cannot show the case.
-     - ``r3_02_masks_one_line_two_ways``
+     - The pass behind joins the miss one cycle ahead in its S2, from the
+       registered line and miss of the pass ahead, and reserves no way. The
+       restructured RTL already did so. It no longer replays on the way the
+       miss ahead reserved, so the case takes the same path with and without
+       masks.
+     - ``r3_02_masks_one_line_two_ways``, ``dr06_one_line_two_ways``
