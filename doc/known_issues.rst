@@ -135,11 +135,10 @@ Checks that leave gaps
   passes seen in that test come at most one in three cycles, which keeps no
   more than one in flight and six fill holds live.
 - Neither case of the third review showed its fault at the ports, on the
-  pipeline before or after its restructure for the clock.
-  ``r3_01_woken_load_amo_stream`` places an AMO one to three cycles ahead
-  of each re-issue of a woken load, because the cycle of the AMO's write
-  half is not visible at the ports, and no woken load replayed more than
-  once. ``r3_02_masks_one_line_two_ways`` brought second misses one and
-  two cycles behind the first, and every line was read once. No copy of
-  the design with either fault was run, so neither test has been seen to
-  fail.
+  pipeline before or after its restructure for the clock, because the design
+  already joined a miss one cycle behind in its S2 and never replayed a hit
+  on a side write. ``r3_02_masks_one_line_two_ways`` and
+  ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
+  without that join. ``r3_01_woken_load_amo_stream`` has not been seen to
+  fail, and no test covers the related case that was fixed, a miss held off
+  by a stream of side writes to the way it would evict.
