@@ -189,8 +189,10 @@ module mkl1_miss_queue
     new_entry.own = is_unique_miss(miss_i.kind);
   end
 
-  // A removal or a joining store in this cycle is applied to a primary here,
-  // so an entry granted in the same cycle hands the MSHR its updated state.
+  // A removal or a joining store in this cycle is applied to a waiting
+  // primary here. An entry granted in the same cycle hands the MSHR its state
+  // from before them, and the MSHR applies the same events to its new entry,
+  // which keeps the late S2 events off the grant path.
   logic [NumEntries-1:0] upgrade_now;
   logic [NumEntries-1:0] own_now;
 
@@ -297,10 +299,10 @@ module mkl1_miss_queue
         alloc_o.thread |= thread_id_t'(n / MqDepth);
         alloc_o.line |= entry_q[n].line;
         alloc_o.way |= entry_q[n].way;
-        alloc_o.upgrade |= upgrade_now[n];
+        alloc_o.upgrade |= entry_q[n].upgrade;
         alloc_o.victim_dirty |= entry_q[n].victim_dirty;
         alloc_o.victim_line |= entry_q[n].victim_line;
-        alloc_own_o |= own_now[n];
+        alloc_own_o |= entry_q[n].own;
       end
     end
     alloc_o.kind = miss_kind_e'(kind_bits);

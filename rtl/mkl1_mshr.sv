@@ -156,13 +156,22 @@ module mkl1_mshr
   assign alloc_ready_o = |free;
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
 
+  // The miss queue grants with the state its entry had at the start of the
+  // cycle. A store joining the line or a removal of its copy in the same
+  // cycle is applied here, as it is to the entries already held.
+  logic alloc_joined;
+  logic alloc_removed;
+
+  assign alloc_joined = arrive_unique && miss_i.line == alloc_i.line;
+  assign alloc_removed = line_removed_valid_i && alloc_i.upgrade && line_removed_i.line == alloc_i.line;
+
   always_comb begin
     new_mshr = '0;
     new_mshr.valid = 1'b1;
     new_mshr.line = alloc_i.line;
     new_mshr.way = alloc_i.way;
-    new_mshr.present = alloc_i.upgrade;
-    new_mshr.own = alloc_own_i || alloc_i.upgrade;
+    new_mshr.present = alloc_i.upgrade && !alloc_removed;
+    new_mshr.own = alloc_own_i || alloc_i.upgrade || alloc_joined;
     new_mshr.victim = alloc_i.victim_dirty;
     new_mshr.victim_line = alloc_i.victim_line;
   end
