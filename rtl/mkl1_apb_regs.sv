@@ -35,6 +35,7 @@ module mkl1_apb_regs
   output maint_req_t maint_cmd_o,
   output logic maint_cmd_whole_o,
   output logic [4:0] err_w1c_o,
+  output logic err_log_clear_o,
   output logic [4:0] err_irq_enable_o,
   output logic [15:0] retire_threshold_o,
   output logic counter_enable_o,
@@ -63,8 +64,24 @@ module mkl1_apb_regs
   localparam logic [ApbAddrWidth-1:0] CounterEnd = RegCounterBase + ApbAddrWidth'(4 * NumCounters);
   localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
 
+  // Register selects, decoded in the setup phase
+  typedef struct packed {
+    logic mapped;
+    logic thread_park;
+    logic way_cmd;
+    logic way_status;
+    logic maint_cmd;
+    logic maint_addr_lo;
+    logic maint_addr_hi;
+    logic part_mask;
+    logic err_status;
+    logic err_irq_enable;
+    logic err_retire;
+    logic counter_ctrl;
+  } select_t;
+
   // ---------------------------------------------------------------------------
-  // ACCESS DECODE
+  // TRANSFER PHASES
   // ---------------------------------------------------------------------------
   logic live_q;
 
@@ -78,14 +95,72 @@ module mkl1_apb_regs
 
   logic access;
   logic write;
-  logic read;
-  logic [ApbAddrWidth-1:0] addr;
-  logic [ApbDataWidth-1:0] wmask;
+  logic capture;
 
   assign access = psel_i && penable_i && live_q;
   assign write = access && pwrite_i;
-  assign read = access && !pwrite_i;
+
+  // The address is held from the setup phase to the end of the access, so the
+  // decode and the read mux run in the setup phase and are registered. The
+  // access phase then only strobes the selected register. Capture also runs
+  // in an access that cannot end yet, the one in the cycle after reset.
+  assign capture = psel_i && !access;
+
+  // ---------------------------------------------------------------------------
+  // ADDRESS DECODE
+  // ---------------------------------------------------------------------------
+  logic [ApbAddrWidth-1:0] addr;
+  logic in_part_mask;
+  logic in_err_count;
+  logic in_err_way_count;
+  logic in_counter;
+  logic [ThreadIdWidth-1:0] part_index;
+  select_t select;
+
   assign addr = {paddr_i[ApbAddrWidth-1:2], 2'b00};
+  assign in_part_mask = (addr >= RegPartMaskBase) && (addr < PartMaskEnd);
+  assign in_err_count = (addr >= RegErrCountBase) && (addr < ErrCountEnd);
+  assign in_err_way_count = (addr >= RegErrWayCountBase) && (addr < ErrWayCountEnd);
+  assign in_counter = (addr >= RegCounterBase) && (addr < CounterEnd);
+  assign part_index = ThreadIdWidth'((addr - RegPartMaskBase) >> 2);
+
+  always_comb begin
+    select = '0;
+    unique case (addr)
+      RegThreadPark: select.thread_park = 1'b1;
+      RegWayCmd: select.way_cmd = 1'b1;
+      RegWayStatus: select.way_status = 1'b1;
+      RegMaintCmd: select.maint_cmd = 1'b1;
+      RegMaintAddrLo: select.maint_addr_lo = 1'b1;
+      RegMaintAddrHi: select.maint_addr_hi = 1'b1;
+      RegErrStatus: select.err_status = 1'b1;
+      RegErrIrqEnable: select.err_irq_enable = 1'b1;
+      RegErrRetireThreshold: select.err_retire = 1'b1;
+      RegCounterCtrl: select.counter_ctrl = 1'b1;
+      default: select.part_mask = in_part_mask;
+    endcase
+
+    unique case (addr)
+      RegId, RegVersion, RegBuild, RegGeometry,
+      RegStatus, RegWayEnable, RegWayCmd, RegWayStatus,
+      RegThreadPark, RegThreadQuiesced, RegMaintCmd,
+      RegMaintAddrLo, RegMaintAddrHi, RegMaintStatus,
+      RegErrStatus, RegErrIrqEnable, RegErrLogInfo,
+      RegErrLogAddrLo, RegErrLogAddrHi, RegErrRetireThreshold,
+      RegCounterCtrl:
+      select.mapped = 1'b1;
+      default: select.mapped = in_part_mask || in_err_count || in_err_way_count || in_counter;
+    endcase
+  end
+
+  select_t select_q;
+  logic [ThreadIdWidth-1:0] part_index_q;
+
+  // ---------------------------------------------------------------------------
+  // WRITE DATA
+  // ---------------------------------------------------------------------------
+  logic [ApbDataWidth-1:0] wmask;
+  logic [ApbDataWidth-1:0] wdata;
 
   always_comb begin
     for (int b = 0; b < StrbWidth; b++) begin
@@ -93,40 +168,12 @@ module mkl1_apb_regs
     end
   end
 
+  // A byte whose strobe is low keeps its value, and writes no one to a W1C bit
+  assign wdata = pwdata_i & wmask;
+
   function automatic logic [ApbDataWidth-1:0] merge(logic [ApbDataWidth-1:0] old_value);
-    return (old_value & ~wmask) | (pwdata_i & wmask);
+    return (old_value & ~wmask) | wdata;
   endfunction
-
-  logic in_part_mask;
-  logic in_err_count;
-  logic in_err_way_count;
-  logic in_counter;
-  logic [ThreadIdWidth-1:0] part_index;
-  logic [$clog2(NumErrKinds)-1:0] err_index;
-  way_idx_t err_way_index;
-  logic [$clog2(NumCounters)-1:0] counter_index;
-
-  assign in_part_mask = (addr >= RegPartMaskBase) && (addr < PartMaskEnd);
-  assign in_err_count = (addr >= RegErrCountBase) && (addr < ErrCountEnd);
-  assign in_err_way_count = (addr >= RegErrWayCountBase) && (addr < ErrWayCountEnd);
-  assign in_counter = (addr >= RegCounterBase) && (addr < CounterEnd);
-  assign part_index = ThreadIdWidth'((addr - RegPartMaskBase) >> 2);
-  assign err_index = ($clog2(NumErrKinds))'((addr - RegErrCountBase) >> 2);
-  assign err_way_index = WayIdxWidth'((addr - RegErrWayCountBase) >> 2);
-  assign counter_index = ($clog2(NumCounters))'((addr - RegCounterBase) >> 2);
-
-  logic mapped;
-
-  always_comb begin
-    unique case (addr)
-      RegId, RegVersion, RegBuild, RegGeometry, RegStatus, RegWayEnable, RegWayCmd,
-      RegWayStatus, RegThreadPark, RegThreadQuiesced, RegMaintCmd, RegMaintAddrLo,
-      RegMaintAddrHi, RegMaintStatus, RegErrStatus, RegErrIrqEnable, RegErrLogInfo,
-      RegErrLogAddrLo, RegErrLogAddrHi, RegErrRetireThreshold, RegCounterCtrl:
-      mapped = 1'b1;
-      default: mapped = in_part_mask || in_err_count || in_err_way_count || in_counter;
-    endcase
-  end
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION REGISTERS
@@ -151,32 +198,27 @@ module mkl1_apb_regs
       retire_threshold_q <= '0;
       counter_enable_q <= 1'b0;
     end else if (write) begin
-      if (in_part_mask && EnablePartition) begin
-        part_mask_q[part_index] <= way_mask_t'(merge(32'(part_mask_q[part_index])));
+      if (select_q.part_mask && EnablePartition) begin
+        part_mask_q[part_index_q] <= way_mask_t'(merge(32'(part_mask_q[part_index_q])));
       end
-      unique case (addr)
-        RegThreadPark: begin
-          thread_park_q <= thread_mask_t'(merge(32'(thread_park_q)));
-        end
-        RegMaintAddrLo: begin
-          maint_addr_lo_q <= merge(maint_addr_lo_q) & 32'hffff_ffc0;
-        end
-        RegMaintAddrHi: begin
-          maint_addr_hi_q <= 16'(merge(32'(maint_addr_hi_q)));
-        end
-        RegErrIrqEnable: begin
-          err_irq_enable_q <= 5'(merge(32'(err_irq_enable_q)));
-        end
-        RegErrRetireThreshold: begin
-          retire_threshold_q <= 16'(merge(32'(retire_threshold_q)));
-        end
-        RegCounterCtrl: begin
-          if (EnableCounters) begin
-            counter_enable_q <= merge(32'(counter_enable_q))[0];
-          end
-        end
-        default: ;
-      endcase
+      if (select_q.thread_park) begin
+        thread_park_q <= thread_mask_t'(merge(32'(thread_park_q)));
+      end
+      if (select_q.maint_addr_lo) begin
+        maint_addr_lo_q <= merge(maint_addr_lo_q) & 32'hffff_ffc0;
+      end
+      if (select_q.maint_addr_hi) begin
+        maint_addr_hi_q <= 16'(merge(32'(maint_addr_hi_q)));
+      end
+      if (select_q.err_irq_enable && EnableSecded) begin
+        err_irq_enable_q <= 5'(merge(32'(err_irq_enable_q)));
+      end
+      if (select_q.err_retire && EnableSecded) begin
+        retire_threshold_q <= 16'(merge(32'(retire_threshold_q)));
+      end
+      if (select_q.counter_ctrl && EnableCounters) begin
+        counter_enable_q <= merge(32'(counter_enable_q))[0];
+      end
     end
   end
 
@@ -191,37 +233,35 @@ module mkl1_apb_regs
   assign thread_park_o = thread_park_q & thread_mask_t'((1 << NumThreads) - 1);
   assign err_irq_enable_o = EnableSecded ? err_irq_enable_q : '0;
   assign retire_threshold_o = EnableSecded ? retire_threshold_q : '0;
-  assign counter_enable_o = counter_enable_q;
+  assign counter_enable_o = EnableCounters && counter_enable_q;
 
   // ---------------------------------------------------------------------------
   // COMMAND PULSES
   // ---------------------------------------------------------------------------
-  logic [31:0] wdata_full;
-  assign wdata_full = pwdata_i & wmask;
+  assign way_cmd_valid_o = write && select_q.way_cmd;
+  assign way_cmd_way_o = way_idx_t'(wdata[2:0]);
+  assign way_cmd_disable_o = wdata[8];
 
-  assign way_cmd_valid_o = write && (addr == RegWayCmd);
-  assign way_cmd_way_o = way_idx_t'(wdata_full[2:0]);
-  assign way_cmd_disable_o = wdata_full[8];
-
-  assign maint_cmd_valid_o = write && (addr == RegMaintCmd);
-  assign maint_cmd_whole_o = wdata_full[3];
+  assign maint_cmd_valid_o = write && select_q.maint_cmd;
+  assign maint_cmd_whole_o = wdata[3];
 
   always_comb begin
     maint_cmd_o = '0;
-    maint_cmd_o.by_addr = wdata_full[2];
-    maint_cmd_o.kind = maint_kind_e'(wdata_full[1:0]);
+    maint_cmd_o.by_addr = wdata[2];
+    maint_cmd_o.kind = maint_kind_e'(wdata[1:0]);
     maint_cmd_o.line = line_addr_t'({maint_addr_hi_q, maint_addr_lo_q[31:LineOffsetWidth]});
-    maint_cmd_o.set = set_idx_t'(wdata_full[13:8]) & set_idx_t'((1 << SetBits) - 1);
-    maint_cmd_o.way = way_idx_t'(wdata_full[18:16]);
+    maint_cmd_o.set = set_idx_t'(wdata[13:8]) & set_idx_t'((1 << SetBits) - 1);
+    maint_cmd_o.way = way_idx_t'(wdata[18:16]);
   end
 
-  assign err_w1c_o = (write && (addr == RegErrStatus)) ? wdata_full[4:0] : '0;
-  assign counter_clear_o = write && (addr == RegCounterCtrl) && wdata_full[1] && EnableCounters;
+  // Any one written to ERR_STATUS frees the log, not only the status bits
+  assign err_w1c_o = (write && select_q.err_status) ? wdata[4:0] : '0;
+  assign err_log_clear_o = write && select_q.err_status && (wdata != '0);
+  assign counter_clear_o = write && select_q.counter_ctrl && wdata[1] && EnableCounters;
 
   // ---------------------------------------------------------------------------
   // READ BACK
   // ---------------------------------------------------------------------------
-  logic [ApbDataWidth-1:0] rdata;
   logic way_refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,13 +269,38 @@ module mkl1_apb_regs
       way_refused_q <= 1'b0;
     end else if (way_refused_i) begin
       way_refused_q <= 1'b1;
-    end else if (write && (addr == RegWayStatus) && wdata_full[1]) begin
+    end else if (write && select_q.way_status && wdata[1]) begin
       way_refused_q <= 1'b0;
     end
   end
 
+  logic [ApbDataWidth-1:0] rdata;
+  logic [ApbDataWidth-1:0] table_data;
+
+  // Indexed registers, selected without reading past the end of any array
   always_comb begin
-    rdata = '0;
+    table_data = '0;
+    if (in_part_mask && EnablePartition) begin
+      table_data = 32'(part_mask_o[part_index]);
+    end
+    for (int k = 0; k < NumErrKinds; k++) begin
+      if (EnableSecded && addr == RegErrCountBase + ApbAddrWidth'(4 * k)) begin
+        table_data = err_count_i[k];
+      end
+    end
+    for (int w = 0; w < MaxWays; w++) begin
+      if (EnableSecded && addr == RegErrWayCountBase + ApbAddrWidth'(4 * w)) begin
+        table_data = err_way_count_i[w];
+      end
+    end
+    for (int n = 0; n < NumCounters; n++) begin
+      if (EnableCounters && addr == RegCounterBase + ApbAddrWidth'(4 * n)) begin
+        table_data = counter_i[n];
+      end
+    end
+  end
+
+  always_comb begin
     unique case (addr)
       RegId: rdata = BlockId;
       RegVersion: rdata = BlockVersion;
@@ -252,6 +317,7 @@ module mkl1_apb_regs
       RegErrStatus: rdata = EnableSecded ? 32'(err_status_i) : '0;
       RegErrIrqEnable: rdata = 32'(err_irq_enable_o);
       RegErrLogInfo: begin
+        rdata = '0;
         if (EnableSecded) begin
           rdata = {8'd0, err_log_i.syndrome, err_log_i.word, err_log_i.way, err_log_i.set,
                    err_log_i.kind, err_log_valid_i};
@@ -260,34 +326,44 @@ module mkl1_apb_regs
       RegErrLogAddrLo: rdata = EnableSecded ? {err_log_i.line[25:0], 6'd0} : '0;
       RegErrLogAddrHi: rdata = EnableSecded ? 32'(err_log_i.line[LineAddrWidth-1:26]) : '0;
       RegErrRetireThreshold: rdata = 32'(retire_threshold_o);
-      RegCounterCtrl: rdata = {31'd0, counter_enable_q};
-      default: begin
-        if (in_part_mask) begin
-          rdata = EnablePartition ? 32'(part_mask_o[part_index]) : '0;
-        end else if (in_err_count) begin
-          rdata = EnableSecded ? err_count_i[err_index] : '0;
-        end else if (in_err_way_count) begin
-          rdata = EnableSecded ? err_way_count_i[err_way_index] : '0;
-        end else if (EnableCounters && in_counter && 32'(counter_index) < NumCounters) begin
-          rdata = counter_i[counter_index];
-        end
-      end
+      RegCounterCtrl: rdata = {31'd0, counter_enable_o};
+      default: rdata = table_data;
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // SETUP-PHASE REGISTERS
+  // ---------------------------------------------------------------------------
+  // A read returns the register as it stood in the cycle before its access.
+  logic [ApbDataWidth-1:0] rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+      part_index_q <= '0;
+      rdata_q <= '0;
+    end else if (capture) begin
+      select_q <= select;
+      part_index_q <= part_index;
+      rdata_q <= pwrite_i ? '0 : rdata;
+    end
+  end
+
   // No wait states. The completer answers no access until its reset has ended.
-  assign pready_o = access && live_q;
-  assign prdata_o = read ? rdata : '0;
-  assign pslverr_o = access && !mapped;
+  assign pready_o = access;
+  assign prdata_o = (access && !pwrite_i) ? rdata_q : '0;
+  assign pslverr_o = access && !select_q.mapped;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], wdata_full[31:19], wdata_full[15:14], wdata_full[7:5]};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], wdata[31:19], wdata[15:14], wdata[7:5]};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(penable_needs_psel, penable_i |-> psel_i)
   `MKL1_ASSERT(setup_before_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `MKL1_ASSERT(access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
+  `MKL1_ASSERT(access_holds_address, (psel_i && penable_i) |-> $stable({paddr_i, pwrite_i}))
   `MKL1_ASSERT(pslverr_only_when_ready, pslverr_o |-> pready_o)
 
 endmodule

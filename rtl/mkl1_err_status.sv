@@ -16,6 +16,7 @@ module mkl1_err_status
   input err_report_t err_i,
 
   input logic [4:0] err_w1c_i,
+  input logic err_log_clear_i,
   input logic [4:0] err_irq_enable_i,
   input logic [15:0] retire_threshold_i,
   output logic [4:0] err_status_o,
@@ -44,18 +45,38 @@ module mkl1_err_status
 
   if (EnableSecded) begin : gen_errors
     // -------------------------------------------------------------------------
+    // REPORT REGISTER
+    // -------------------------------------------------------------------------
+    // The pipeline decides its error late in S2, so every report is taken
+    // into a register first and acted on in the next cycle.
+    logic report_valid_q;
+    err_report_t report_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_valid_q <= 1'b0;
+        report_q <= '0;
+      end else begin
+        report_valid_q <= err_valid_i && err_i.kind != ErrNone;
+        if (err_valid_i) begin
+          report_q <= err_i;
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
     // STATUS AND FIRST-ERROR LOG
     // -------------------------------------------------------------------------
     logic [4:0] status_q;
     logic [4:0] status_set;
     logic log_valid_q;
     err_report_t log_q;
-    logic retire_event;
+    logic irq_q;
 
     always_comb begin
       status_set = '0;
-      if (err_valid_i) begin
-        unique case (err_i.kind)
+      if (report_valid_q) begin
+        unique case (report_q.kind)
           ErrDataCorrected: status_set[StatusCorrected] = 1'b1;
           ErrDataUncorrectable, ErrTagParityDirty: status_set[StatusUncorrectable] = 1'b1;
           ErrTagParity: status_set[StatusTagParity] = 1'b1;
@@ -63,7 +84,7 @@ module mkl1_err_status
           default: ;
         endcase
       end
-      status_set[StatusRetired] = retire_event;
+      status_set[StatusRetired] = retire_done_i;
     end
 
     // A set and a clear of one bit in the same cycle keep it set, so no
@@ -73,27 +94,32 @@ module mkl1_err_status
         status_q <= '0;
         log_valid_q <= 1'b0;
         log_q <= '0;
+        irq_q <= 1'b0;
       end else begin
         status_q <= (status_q & ~err_w1c_i) | status_set;
-        if (err_valid_i && err_i.kind != ErrNone && (!log_valid_q || err_w1c_i != '0)) begin
+        if (report_valid_q && (!log_valid_q || err_log_clear_i)) begin
           log_valid_q <= 1'b1;
-          log_q <= err_i;
-        end else if (err_w1c_i != '0) begin
+          log_q <= report_q;
+        end else if (err_log_clear_i) begin
           log_valid_q <= 1'b0;
         end
+        irq_q <= |(status_q & err_irq_enable_i);
       end
     end
 
     assign err_status_o = status_q;
     assign err_log_valid_o = log_valid_q;
     assign err_log_o = log_q;
-    assign irq_o = |(status_q & err_irq_enable_i);
+    assign irq_o = irq_q;
 
     // -------------------------------------------------------------------------
     // COUNTS BY KIND AND BY WAY
     // -------------------------------------------------------------------------
     logic [31:0] kind_count_q[NumErrKinds];
     logic [31:0] way_count_q[MaxWays];
+    logic way_counted;
+
+    assign way_counted = report_valid_q && report_q.kind != ErrPoisonIn;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -103,12 +129,12 @@ module mkl1_err_status
         for (int w = 0; w < MaxWays; w++) begin
           way_count_q[w] <= '0;
         end
-      end else if (err_valid_i && err_i.kind != ErrNone) begin
-        if (kind_count_q[err_i.kind] != '1) begin
-          kind_count_q[err_i.kind] <= kind_count_q[err_i.kind] + 32'd1;
+      end else if (report_valid_q) begin
+        if (kind_count_q[report_q.kind] != '1) begin
+          kind_count_q[report_q.kind] <= kind_count_q[report_q.kind] + 32'd1;
         end
-        if (err_i.kind != ErrPoisonIn && way_count_q[err_i.way] != '1) begin
-          way_count_q[err_i.way] <= way_count_q[err_i.way] + 32'd1;
+        if (way_counted && way_count_q[report_q.way] != '1) begin
+          way_count_q[report_q.way] <= way_count_q[report_q.way] + 32'd1;
         end
       end
     end
@@ -119,52 +145,66 @@ module mkl1_err_status
     // -------------------------------------------------------------------------
     // WAY RETIREMENT
     // -------------------------------------------------------------------------
-    // Each way is asked for once. The request waits until the reconfiguration
-    // controller takes it, which it refuses for the last enabled way.
-    way_mask_t asked_q;
-    way_mask_t due;
+    // Only the error that brings a way's count to the threshold retires it,
+    // so a way that counts on past it, or a threshold lowered below a count
+    // already reached, starts nothing. Each due way waits until the
+    // reconfiguration controller takes its request, which may refuse it.
+    logic [31:0] retire_before;
+    way_mask_t reaches;
+    way_mask_t due_q;
+    way_mask_t due_d;
     logic pending_q;
     way_idx_t pending_way_q;
-    way_idx_t due_way;
-    logic due_any;
+    way_idx_t next_way;
+    logic next_any;
+
+    assign retire_before = 32'(retire_threshold_i) - 32'd1;
 
     always_comb begin
-      due = '0;
+      reaches = '0;
       for (int w = 0; w < NumWays; w++) begin
-        due[w] = (retire_threshold_i != '0) && !asked_q[w]
-                 && (way_count_q[w] >= 32'(retire_threshold_i));
+        reaches[w] = way_counted && report_q.way == way_idx_t'(w) && retire_threshold_i != '0
+                     && way_count_q[w] == retire_before;
       end
-      due_any = 1'b0;
-      due_way = '0;
+
+      next_any = 1'b0;
+      next_way = '0;
       for (int w = NumWays - 1; w >= 0; w--) begin
-        if (due[w]) begin
-          due_any = 1'b1;
-          due_way = way_idx_t'(w);
+        if (due_q[w]) begin
+          next_any = 1'b1;
+          next_way = way_idx_t'(w);
         end
+      end
+
+      due_d = due_q | reaches;
+      if (!pending_q && next_any) begin
+        due_d[next_way] = reaches[next_way];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        asked_q <= '0;
+        due_q <= '0;
         pending_q <= 1'b0;
         pending_way_q <= '0;
       end else begin
+        due_q <= due_d;
         if (pending_q && retire_ready_i) begin
           pending_q <= 1'b0;
-        end else if (!pending_q && due_any) begin
+        end else if (!pending_q && next_any) begin
           pending_q <= 1'b1;
-          pending_way_q <= due_way;
-          asked_q[due_way] <= 1'b1;
+          pending_way_q <= next_way;
         end
       end
     end
 
     assign retire_valid_o = pending_q;
     assign retire_way_o = pending_way_q;
-    assign retire_event = retire_done_i;
 
     `MKL1_ASSERT(retire_way_in_range, retire_valid_o |-> (32'(retire_way_o) < NumWays))
+    `MKL1_ASSERT(report_way_in_range, report_valid_q |-> (32'(report_q.way) < NumWays))
+    `MKL1_ASSERT(retire_valid_held, retire_valid_o && !retire_ready_i |=> retire_valid_o
+                                    && $stable(retire_way_o))
   end else begin : gen_no_errors
     assign err_status_o = '0;
     assign err_log_valid_o = 1'b0;
@@ -180,7 +220,7 @@ module mkl1_err_status
     end
 
     logic unused_errors;
-    assign unused_errors = ^{err_valid_i, err_i, err_w1c_i, err_irq_enable_i,
+    assign unused_errors = ^{err_valid_i, err_i, err_w1c_i, err_log_clear_i, err_irq_enable_i,
                              retire_threshold_i, retire_ready_i, retire_done_i};
   end
 
@@ -191,6 +231,7 @@ module mkl1_err_status
     // Counter n: kinds 0 to 5 (access, hit, miss, park, wake, replay) of thread
     // t at n = 8 * kind + t, then the global events from 48 on.
     logic [NumCounters-1:0] bump;
+    logic [NumCounters-1:0] bump_q;
     logic [31:0] count_q[NumCounters];
 
     always_comb begin
@@ -214,6 +255,17 @@ module mkl1_err_status
       bump[PerThreadEventKinds*MaxThreads+8] = events_i.error;
     end
 
+    // Events come late in their cycle, so they are registered before the
+    // adds. The enable and the clear apply in the cycle of the event, as if
+    // it were counted at once.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bump_q <= '0;
+      end else begin
+        bump_q <= (counter_enable_i && !counter_clear_i) ? bump : '0;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         for (int n = 0; n < NumCounters; n++) begin
@@ -223,9 +275,9 @@ module mkl1_err_status
         for (int n = 0; n < NumCounters; n++) begin
           count_q[n] <= '0;
         end
-      end else if (counter_enable_i) begin
+      end else begin
         for (int n = 0; n < NumCounters; n++) begin
-          if (bump[n]) begin
+          if (bump_q[n]) begin
             count_q[n] <= count_q[n] + 32'd1;
           end
         end
