@@ -35,7 +35,6 @@ module mkl1_apb_regs
   output maint_req_t maint_cmd_o,
   output logic maint_cmd_whole_o,
   output logic [4:0] err_w1c_o,
-  output logic err_log_clear_o,
   output logic [4:0] err_irq_enable_o,
   output logic [15:0] retire_threshold_o,
   output logic counter_enable_o,
@@ -254,9 +253,7 @@ module mkl1_apb_regs
     maint_cmd_o.way = way_idx_t'(wdata[18:16]);
   end
 
-  // Any one written to ERR_STATUS frees the log, not only the status bits
   assign err_w1c_o = (write && select_q.err_status) ? wdata[4:0] : '0;
-  assign err_log_clear_o = write && select_q.err_status && (wdata != '0);
   assign counter_clear_o = write && select_q.counter_ctrl && wdata[1] && EnableCounters;
 
   // ---------------------------------------------------------------------------

@@ -16,7 +16,6 @@ module mkl1_err_status
   input err_report_t err_i,
 
   input logic [4:0] err_w1c_i,
-  input logic err_log_clear_i,
   input logic [4:0] err_irq_enable_i,
   input logic [15:0] retire_threshold_i,
   output logic [4:0] err_status_o,
@@ -89,6 +88,11 @@ module mkl1_err_status
 
     // A set and a clear of one bit in the same cycle keep it set, so no
     // error is lost to a software clear.
+    // A one written to any status bit frees the log
+    logic log_clear;
+
+    assign log_clear = err_w1c_i != '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         status_q <= '0;
@@ -97,10 +101,10 @@ module mkl1_err_status
         irq_q <= 1'b0;
       end else begin
         status_q <= (status_q & ~err_w1c_i) | status_set;
-        if (report_valid_q && (!log_valid_q || err_log_clear_i)) begin
+        if (report_valid_q && (!log_valid_q || log_clear)) begin
           log_valid_q <= 1'b1;
           log_q <= report_q;
-        end else if (err_log_clear_i) begin
+        end else if (log_clear) begin
           log_valid_q <= 1'b0;
         end
         irq_q <= |(status_q & err_irq_enable_i);
@@ -220,7 +224,7 @@ module mkl1_err_status
     end
 
     logic unused_errors;
-    assign unused_errors = ^{err_valid_i, err_i, err_w1c_i, err_log_clear_i, err_irq_enable_i,
+    assign unused_errors = ^{err_valid_i, err_i, err_w1c_i, err_irq_enable_i,
                              retire_threshold_i, retire_ready_i, retire_done_i};
   end
 

@@ -263,7 +263,6 @@ module mkl1_top
   logic err_valid;
   err_report_t err;
   logic [4:0] err_w1c;
-  logic err_log_clear;
   logic [4:0] err_irq_enable;
   logic [15:0] retire_threshold;
   logic [4:0] err_status;
@@ -805,7 +804,6 @@ module mkl1_top
     .err_valid_i       (err_valid),
     .err_i             (err),
     .err_w1c_i         (err_w1c),
-    .err_log_clear_i   (err_log_clear),
     .err_irq_enable_i  (err_irq_enable),
     .retire_threshold_i(retire_threshold),
     .err_status_o      (err_status),
@@ -854,7 +852,6 @@ module mkl1_top
     .maint_cmd_o       (maint_cmd),
     .maint_cmd_whole_o (maint_cmd_whole),
     .err_w1c_o         (err_w1c),
-    .err_log_clear_o   (err_log_clear),
     .err_irq_enable_o  (err_irq_enable),
     .retire_threshold_o(retire_threshold),
     .counter_enable_o  (counter_enable),
