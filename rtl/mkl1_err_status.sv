@@ -50,6 +50,16 @@ module mkl1_err_status
     // into a register first and acted on in the next cycle.
     logic report_valid_q;
     err_report_t report_q;
+    err_report_t report_d;
+
+    // A tag error names no word and has no syndrome
+    always_comb begin
+      report_d = err_i;
+      if (err_i.kind inside {ErrTagParity, ErrTagParityDirty}) begin
+        report_d.word = '0;
+        report_d.syndrome = '0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -58,7 +68,7 @@ module mkl1_err_status
       end else begin
         report_valid_q <= err_valid_i && err_i.kind != ErrNone;
         if (err_valid_i) begin
-          report_q <= err_i;
+          report_q <= report_d;
         end
       end
     end
