@@ -274,26 +274,41 @@ module mkl1_apb_regs
   logic [ApbDataWidth-1:0] rdata;
   logic [ApbDataWidth-1:0] table_data;
 
-  // Indexed registers, selected without reading past the end of any array
+  // Indexed registers. The counter table is padded to a power of two, so
+  // each index selects through a plain mux and no read passes an array end.
+  localparam int unsigned CounterIndexWidth = $clog2(NumCounters);
+  localparam int unsigned CounterSlots = 1 << CounterIndexWidth;
+
+  logic [2:0] err_index;
+  logic [2:0] err_way_index;
+  logic [CounterIndexWidth-1:0] counter_index;
+  logic [31:0] counter_slot[CounterSlots];
+
+  assign err_index = 3'((addr - RegErrCountBase) >> 2);
+  assign err_way_index = 3'((addr - RegErrWayCountBase) >> 2);
+  assign counter_index = CounterIndexWidth'((addr - RegCounterBase) >> 2);
+
+  for (genvar n = 0; n < CounterSlots; n++) begin : gen_counter_slot
+    if (n < NumCounters) begin : gen_used
+      assign counter_slot[n] = counter_i[n];
+    end else begin : gen_pad
+      assign counter_slot[n] = '0;
+    end
+  end
+
   always_comb begin
     table_data = '0;
     if (in_part_mask && EnablePartition) begin
-      table_data = 32'(part_mask_o[part_index]);
+      table_data |= 32'(part_mask_o[part_index]);
     end
-    for (int k = 0; k < NumErrKinds; k++) begin
-      if (EnableSecded && addr == RegErrCountBase + ApbAddrWidth'(4 * k)) begin
-        table_data = err_count_i[k];
-      end
+    if (in_err_count && EnableSecded) begin
+      table_data |= err_count_i[err_index];
     end
-    for (int w = 0; w < MaxWays; w++) begin
-      if (EnableSecded && addr == RegErrWayCountBase + ApbAddrWidth'(4 * w)) begin
-        table_data = err_way_count_i[w];
-      end
+    if (in_err_way_count && EnableSecded) begin
+      table_data |= err_way_count_i[err_way_index];
     end
-    for (int n = 0; n < NumCounters; n++) begin
-      if (EnableCounters && addr == RegCounterBase + ApbAddrWidth'(4 * n)) begin
-        table_data = counter_i[n];
-      end
+    if (in_counter && EnableCounters) begin
+      table_data |= counter_slot[counter_index];
     end
   end
 
