@@ -63,6 +63,21 @@
 #define MKL1_ERR_POISON_IN        (1u << 3)
 #define MKL1_ERR_WAY_RETIRED      (1u << 4)
 
+/* ERR_LOG_INFO */
+#define MKL1_ERR_LOG_VALID        (1u << 0)
+#define MKL1_ERR_LOG_KIND(v)      (((v) >> 1) & 0x7u)
+#define MKL1_ERR_LOG_SET(v)       (((v) >> 4) & 0x3Fu)
+#define MKL1_ERR_LOG_WAY(v)       (((v) >> 10) & 0x7u)
+#define MKL1_ERR_LOG_WORD(v)      (((v) >> 13) & 0x7u)
+#define MKL1_ERR_LOG_SYNDROME(v)  (((v) >> 16) & 0xFFu)
+
+/* Error kinds, as logged and counted */
+#define MKL1_ERR_KIND_CORRECTED       1u
+#define MKL1_ERR_KIND_UNCORRECTABLE   2u
+#define MKL1_ERR_KIND_TAG_CLEAN       3u
+#define MKL1_ERR_KIND_TAG_DIRTY       4u
+#define MKL1_ERR_KIND_POISON_IN       5u
+
 /* COUNTER_CTRL */
 #define MKL1_COUNTER_ENABLE       (1u << 0)
 #define MKL1_COUNTER_CLEAR        (1u << 1)
