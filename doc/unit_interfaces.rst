@@ -349,6 +349,11 @@ Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
      - ``thread_mask_t``
      - 
 
+The miss queue grants an MSHR with the state its entry had at the start of
+the cycle. A store that joins the line, or a removal of the line's copy, in
+the grant cycle is applied by the MSHR to its new entry, as to the entries it
+already holds. This keeps the S2 events off the grant path.
+
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
 -----------------------------------------------------------------
 
@@ -413,6 +418,15 @@ Error and status (``mkl1_err_status``) and registers (``mkl1_apb_regs``)
 The error unit takes the pipeline's ``err_*`` event and ``perf_events_t`` from
 the top, which gathers each field from the unit that sees the event. It asks
 the reconfiguration controller for a way disable through ``retire_*``.
+
+- Error reports and counter events are registered on entry and act one cycle
+  later. The counter enable and clear are applied in the cycle of the event.
+- The completer decodes the address and reads the selected register in the
+  setup phase, and registers both. A read returns the register as it stood in
+  the cycle before the access phase.
+- ``retire_valid_o`` holds its way until ``retire_ready_i``. A way is due only
+  in the cycle its count reaches the threshold, and due ways are asked for in
+  way order.
 
 Later decisions
 ---------------
