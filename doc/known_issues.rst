@@ -48,11 +48,11 @@ Not built or not run
   bit, log entry or interrupt (``err_correct_link`` and
   ``err_uncorrectable_link``, known issues). A corrected word of a line
   that SnpShared leaves in the array is not scrubbed.
-- Tag parity errors are reported with the word and address of the lookup
-  that found them instead of zero and the stored tag, a dirty line's error
+- Tag parity errors are logged with the address of the lookup that found
+  them instead of the one formed from the stored tag, a dirty line's error
   is reported as kind 3 instead of 4, and an error found by a snoop lookup
   is not reported (``err_tag_parity``, known issue). The line itself is
-  handled as specified.
+  handled as specified, and the log's word and syndrome are zero.
 - The counterexample cases of the protocol models (``dv/tests/cases/``) are
   not yet read by the top-level testbench, so none of them runs as a
   directed test.
