@@ -199,6 +199,7 @@ module tb_mshr
   int stat_wbb_wait;
   int stat_victim;
   int stat_clean_unique;
+  int stat_grant_event;
 
   function automatic bit kind_joins_unique(miss_kind_e kind);
     return kind == MissStore || kind == MissAmo || kind == MissSc;
@@ -457,6 +458,10 @@ module tb_mshr
     end
     if (alloc_fire) begin
       model_mshr_t m = '{default: 0};
+      if ((unique_join && in_miss.line == cand.line)
+          || (in_removed_valid && cand.upgrade && in_removed.line == cand.line)) begin
+        stat_grant_event++;
+      end
       m.valid = 1;
       m.line = cand.line;
       m.way = cand.way;
@@ -1545,6 +1550,7 @@ module tb_mshr
     int waits = stat_wbb_wait;
     int victims = stat_victim;
     int cleans = stat_clean_unique;
+    int granted = stat_grant_event;
     int drops = drop_count;
     $display("test: random traffic, %0d cycles", cycles);
     quiet_knobs();
@@ -1576,11 +1582,13 @@ module tb_mshr
     $display("  lost upgrades %0d, buffer waits %0d, dirty victims %0d, CleanUnique %0d, drops %0d",
              stat_lost_upgrade - lost, stat_wbb_wait - waits, stat_victim - victims,
              stat_clean_unique - cleans, drop_count - drops);
+    $display("  grants meeting a joining store or a removal %0d", stat_grant_event - granted);
     expect_true(
         stat_full > full && stat_follow > follow && stat_cross_thread > crossed
                 && stat_continue > continued && stat_lost_upgrade > lost
                 && stat_wbb_wait > waits && stat_victim > victims
-                && stat_clean_unique > cleans && drop_count > drops,
+                && stat_clean_unique > cleans && stat_grant_event > granted
+                && drop_count > drops,
         "random traffic missed a case");
   endtask
 
