@@ -140,13 +140,7 @@ module mkl1_snoop_table
   // ---------------------------------------------------------------------------
   // HOLDS
   // ---------------------------------------------------------------------------
-  // The line compare against every hold is registered, so a data pass may
-  // start one cycle after its hold ends. No hold starts on the line of an
-  // entry that waits for a pass (snp_wait_*), and an entry reaches SnpData or
-  // SnpWaitHold only through a lookup pass, so the register never misses a
-  // hold that a data pass could meet.
   entry_mask_t held;
-  entry_mask_t held_q;
 
   always_comb begin
     for (int i = 0; i < SnoopEntries; i++) begin
@@ -154,14 +148,6 @@ module mkl1_snoop_table
       for (int k = 0; k < HoldEntries; k++) begin
         if (hold_i[k].valid && hold_i[k].line == line_q[i]) held[i] = 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held;
     end
   end
 
@@ -190,7 +176,7 @@ module mkl1_snoop_table
   always_comb begin
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_eligible[i] = state_q[i] == SnpLookup;
-      data_eligible[i]   = state_q[i] inside {SnpData, SnpWaitHold} && !held_q[i];
+      data_eligible[i]   = state_q[i] inside {SnpData, SnpWaitHold} && !held[i];
     end
     lookup_pick = oldest(lookup_eligible, older_q);
     data_pick   = oldest(data_eligible, older_q);
@@ -420,16 +406,7 @@ module mkl1_snoop_table
   `MKL1_ASSERT(
       DataDoneExpected,
       sdat_done_valid_i |-> state_q[sdat_entry_i] == SnpAnswer && follows_q[sdat_entry_i] && !dat_sent_q[sdat_entry_i])
-  entry_mask_t wants_data;
-
-  always_comb begin
-    for (int i = 0; i < SnoopEntries; i++) begin
-      wants_data[i] = state_q[i] inside {SnpData, SnpWaitHold};
-    end
-  end
-
   `MKL1_ASSERT(OneSnoopPerLine, snp_in_valid_i |-> !line_busy)
-  `MKL1_ASSERT(HoldSeenBeforeData, (wants_data & held & ~held_q) == '0)
   `MKL1_ASSERT_ONEHOT0(RspOnePick, rsp_pick)
 
 endmodule
