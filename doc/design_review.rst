@@ -36,8 +36,8 @@ covers it. Every test named passes in both simulators. The models are run by
      - A fill hold ends at an LR, which starts a new hold, and eight spinning
        threads keep a snoop waiting for ever.
      - serious
-     - One hold per line, at most 16 cycles, no new fill or LR hold while a
-       snoop to the line waits, and the snoop's lookup runs during the hold.
+     - Every hold lasts at most 16 cycles, no new fill or LR hold starts while
+       a snoop to the line waits, and the snoop's lookup runs during the hold.
      - ``dr03_chained_holds``; held-line figure of ``make snoop-latency``
    * - DR-4
      - With a core request every cycle, sweep and maintenance never win a
@@ -181,7 +181,7 @@ were worked through the plan only, with no test run.
        lock already covers its own word. LR, SC, AMO, stores and misses keep
        the replay, because an LR that read before another thread's write and
        set its reservation after it would let a later SC succeed.
-     - none yet
+     - ``r3_01_woken_load_amo_stream``
    * - R3-2
      - Threads 0 and 1 have the partition masks 0x0F and 0xF0 and miss on
        one absent line in consecutive cycles. The second miss's S1 match sees
@@ -193,5 +193,4 @@ were worked through the plan only, with no test run.
        registered record, and joins it. Without masks both misses pick the
        same way and the second replays, so the formal build and the pipeline
        model cannot show the case.
-     - none yet (``dr06_one_line_two_ways`` was not read for partition
-       masks)
+     - ``r3_02_masks_one_line_two_ways``

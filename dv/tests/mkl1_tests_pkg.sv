@@ -2127,16 +2127,20 @@ package mkl1_tests_pkg;
   endclass
 
 `include "mkl1_err_tests.svh"
+`include "mkl1_mutant_tests.svh"
 
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
 `include "mkl1_order_tests.sv"
+`include "mkl1_review3_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
       mkl1_program error_test = make_err_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_review3_test(name);
       if (error_test != null) return error_test;
       case (name)
         "hit_miss": begin hit_miss_test t = new(); return t; end
@@ -2195,6 +2199,8 @@ package mkl1_tests_pkg;
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
+        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back":
+          return mutant_test(name);
         default: ;
       endcase
       r = new();
@@ -2233,7 +2239,8 @@ package mkl1_tests_pkg;
       "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "order_same_word", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
-      "random_hot", "random_peer", "random_set_conflict", "random_long"
+      "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
+      "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back"
     };
   endfunction
 
@@ -2243,6 +2250,7 @@ package mkl1_tests_pkg;
     string names[$];
     test_names(names);
     add_err_test_names(names);
+    add_review3_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();
