@@ -31,7 +31,9 @@ covers it. Every test named passes in both simulators. The models are run by
        drain.
      - serious
      - A scrub is a locked read-modify-write of the word.
-     - ``dr02_scrub_drain`` runs the load and drain traffic only, since no bit error can be injected at the ports, so the scrub itself is not exercised (listed)
+     - ``err_scrub_race`` (drains before and after a corrected read, through
+       the testbench's array backdoor), ``err_correct_core``,
+       ``dr02_scrub_drain``
    * - DR-3
      - A fill hold ends at an LR, which starts a new hold, and eight spinning
        threads keep a snoop waiting for ever.

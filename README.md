@@ -50,7 +50,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list passes in
 - LR/SC with per-thread reservations and a bounded LR hold, and AMOs executed near the cache
 - tree-PLRU replacement with per-thread way-allocation masks
 - online way disable and enable, thread park through the registers, and clean, invalidate and flush by set and way, by address and of the whole cache
-- SECDED on data with correction and poison, parity on tags, an error log with way retirement requests, and performance counters (the scrub of a corrected word is built but no test reaches it)
+- SECDED on data with correction, scrub and poison, parity on tags with the tag of a line under an upgrade rewritten, an error log, repeat-error way retirement, and performance counters
 
 SECDED, partitioning and the counters can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`). The full build has all three and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
 
