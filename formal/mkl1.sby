@@ -10,7 +10,7 @@ outcome unbounded
 outcome_order unbounded
 one_writer short bmc
 side_write short bmc
-rmw_data_pass short bmc
+word_lock short bmc
 fill_s0 short bmc
 evict_reach evict
 evict_one_writer evict_bmc bmc
@@ -49,7 +49,7 @@ outcome: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h40 --top mkl1_form
 outcome_order: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h80 --top mkl1_formal_top -f files.f
 one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h100 --top mkl1_formal_top -f files.f
 side_write: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h0800 --top mkl1_formal_top -f files.f
-rmw_data_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h1000 --top mkl1_formal_top -f files.f
+word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1_formal_top -f files.f
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
 evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PREAMBLE=24 -D MKL1_PROPS=16'h0000 --top mkl1_formal_top -f files.f
 evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PREAMBLE=24 -D MKL1_PROPS=16'h0100 --top mkl1_formal_top -f files.f

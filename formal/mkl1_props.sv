@@ -491,25 +491,49 @@ module mkl1_props
     end
   end
 
-  // An SC or AMO replays while a snoop data pass is owed on its line: the
-  // snoop waits for its hold (SnpWaitHold) or for its data pass (SnpData,
-  // SnpDataBusy) in the snoop table's encoding.
-  localparam int unsigned SnpWaitHoldState = 5;
-  localparam int unsigned SnpDataState = 6;
-  localparam int unsigned SnpDataBusyState = 7;
+  // An SC or AMO may complete while a snoop data pass is owed on its line.
+  // Its write half holds the word lock, and no data pass reads a set while a
+  // word lock in it is held, so the write lands before the line is given up.
+  // Scrubs carry no bytes of their own and are left out, because correcting
+  // a clean copy in place is allowed.
+  localparam int unsigned SideLocks = 10;  // write-half queue and both side read halves
 
-  logic rmw_behind_data_pass;
+  logic side_write_owned_line;
+  logic side_write_unowned;
 
   always_comb begin
-    rmw_behind_data_pass = 1'b0;
-    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
-      if (u_pipe.outcome_valid_o && u_pipe.outcome_o.op inside {OpSc, OpAmo} &&
-          aligned(u_pipe.s2_q.core.size, u_pipe.s2_q.core.offset[2:0]) &&
-          u_pipe.outcome_o.outcome == OutComplete &&
-          u_coherence.u_snoop_table.line_q[entry] == u_pipe.outcome_o.line &&
-          int'(u_coherence.u_snoop_table.state_q[entry]) inside
-          {SnpWaitHoldState, SnpDataState, SnpDataBusyState}) begin
-        rmw_behind_data_pass = 1'b1;
+    side_write_owned_line = line_state_i[int'(u_pipe.side_set) & (NumSets - 1)][u_pipe.side_way].mesi
+        inside {MesiE, MesiM} && tag_i[int'(u_pipe.side_set) & (NumSets - 1)][u_pipe.side_way] ==
+        tag_of(u_pipe.u_rmw.performed.rec.line);
+    side_write_unowned = u_pipe.side_valid && u_pipe.side_write &&
+        (u_pipe.u_rmw.performed.rec.drain || u_pipe.u_rmw.performed.rec.mask != '0) &&
+        !side_write_owned_line;
+  end
+
+  // Word locks: an SC or AMO pass in S1 or S2 has read its word, and the side
+  // unit lists every word read and not yet written back.
+  logic [SideLocks-1:0] side_lock_valid;
+  set_idx_t [SideLocks-1:0] side_lock_set;
+  set_idx_t data_pass_set;
+  logic data_pass_read;
+  logic data_pass_locked;
+
+  assign side_lock_valid = u_pipe.rmw_lock_valid;
+  assign side_lock_set = u_pipe.rmw_lock_set;
+  assign data_pass_set = u_pipe.s0_op.set;
+  assign data_pass_read = u_pipe.s0_op.kind == MainSnpData && u_pipe.u_data.main_line_read_i;
+
+  always_comb begin
+    data_pass_locked = 1'b0;
+    if (data_pass_read) begin
+      if (rmw_kind(u_pipe.s1_q.kind, u_pipe.s1_q.core.op) && u_pipe.s1_q.set == data_pass_set) begin
+        data_pass_locked = 1'b1;
+      end
+      if (rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) && u_pipe.s2_q.set == data_pass_set) begin
+        data_pass_locked = 1'b1;
+      end
+      for (int unsigned slot = 0; slot < SideLocks; slot++) begin
+        if (side_lock_valid[slot] && side_lock_set[slot] == data_pass_set) data_pass_locked = 1'b1;
       end
     end
   end
@@ -614,19 +638,15 @@ module mkl1_props
       if (Groups[9]) DirtyKept : assert (dirty_kept);
       if (Groups[10]) DirtyOnce : assert (!dirty_twice);
       if (Groups[11]) SideWriteSparesRmw : assert (!side_write_on_rmw);
-      if (Groups[12]) RmwReplaysBehindDataPass : assert (!rmw_behind_data_pass);
+      if (Groups[12]) SideWriteOwnsLine : assert (!side_write_unowned);
       if (Groups[13]) FillWritesInS0 : assert (!fill_taken || fill_written);
       if (Groups[14]) ScHoldKept : assert (hold_kept);
+      if (Groups[15]) DataPassUnlocked : assert (!data_pass_locked);
       OrderReached : cover (order_bound);
       WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
   end
 `else
-  // A rule that the design does not keep yet is checked only in the runs that
-  // ask for it with +pipe_rules, which the test list marks as known issues.
-  bit pipe_rules;
-  initial pipe_rules = $test$plusargs("pipe_rules");
-
   `MKL1_ASSERT(LineOneWay, !two_ways_valid)
   `MKL1_ASSERT(LinePendingOneWay, !pending_elsewhere)
   `MKL1_ASSERT(MshrOneLine, !mshr_twice)
@@ -643,7 +663,8 @@ module mkl1_props
   `MKL1_ASSERT(DirtyKept, dirty_kept)
   `MKL1_ASSERT(DirtyOnce, !dirty_twice)
   `MKL1_ASSERT(SideWriteSparesRmw, !side_write_on_rmw)
-  `MKL1_ASSERT(RmwReplaysBehindDataPass, !pipe_rules || !rmw_behind_data_pass)
+  `MKL1_ASSERT(SideWriteOwnsLine, !side_write_unowned)
+  `MKL1_ASSERT(DataPassUnlocked, !data_pass_locked)
   `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
   `MKL1_ASSERT(ScHoldKept, hold_kept)
 `endif
