@@ -111,12 +111,13 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
-  pipeline model's rule that an SC or AMO replays while a snoop data pass is
-  owed on its line. The specification has replaced that rule by the word
-  lock ordering, which the checker does not yet express, so it runs only with
-  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
-  re-targeted.
+- The word lock ordering is checked by ``SideWriteOwnsLine`` and
+  ``DataPassUnlocked``. The second takes the words read and not yet written
+  back from the side unit's own list, so a word that the design fails to
+  list is missed by both the arbiter and the check. Its formal task
+  ``word_lock`` has not been run as a proof, and the earlier task of the
+  replaced rule passed only because no SC or AMO meets an owed data pass
+  within its depth.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
   core re-issues an SC woken by its upgrade within 12 cycles of the wake
   (Marikina-L1D interface, section Line holds). The block cannot enforce

@@ -158,10 +158,14 @@ Properties
      - ``SideWriteSparesRmw``
      - no side write goes to the word, in its way, that an SC or AMO in S1 or
        S2 has read, unless that pass replays or parks
-   * - ``rmw_data_pass``
-     - ``RmwReplaysBehindDataPass``
-     - an SC or AMO does not complete while a snoop data pass is owed on its
-       line
+   * - ``word_lock``
+     - ``SideWriteOwnsLine``
+     - a drain or the write half of an SC or AMO writes only a way that
+       holds its line in E or M in that cycle (scrubs are left out)
+   * - ``word_lock``
+     - ``DataPassUnlocked``
+     - a snoop data pass reads the data banks, in its S0 slot, only while no
+       word lock is held in its set
    * - ``fill_s0``
      - ``FillWritesInS0``
      - a fill with data that the pipeline takes writes its line into the data
@@ -186,8 +190,9 @@ Rules of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The pipeline model in Marikina-L1D protocol needed four rules that the RTL
-must keep. Each is a concurrent assertion of ``mkl1_props``, which the
-top-level testbench binds, and three are also formal tasks.
+must keep, and the third of them is checked as two properties. Each is a
+concurrent assertion of ``mkl1_props``, which the top-level testbench binds,
+and every one but ``ScHoldKept`` is also in a formal task.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +212,18 @@ top-level testbench binds, and three are also formal tasks.
      - ``SideWriteSparesRmw``
      - holds in every top-level test
      - ``side_write``
-   * - an SC or AMO replays while a snoop data pass is owed on its line
-       (replaced in the specification by the word lock ordering, see below)
-     - ``RmwReplaysBehindDataPass``
-     - fails in ``amo``, ``lrsc_loop``, ``dr03_chained_holds`` and
-       ``random_peer_1``; checked only with ``+pipe_rules``, in
-       ``rule_rmw_data_pass`` (known issue)
-     - ``rmw_data_pass``
+   * - an SC or AMO may complete while a snoop data pass is owed on its
+       line, and no side write goes to a way whose line is not in E or M
+     - ``SideWriteOwnsLine``
+     - holds in every top-level test with the team simulator; Verilator
+       ran ``amo``, ``lrsc_loop``, ``dr03_chained_holds``,
+       ``random_peer_1``, ``random_mix_1``, ``hold_table``,
+       ``sc_reissue_hold``, ``rule_word_lock`` and ``rmw_back_to_back``
+     - ``word_lock``
+   * - no snoop data pass is issued while a word lock in its set is held
+     - ``DataPassUnlocked``
+     - as ``SideWriteOwnsLine``
+     - ``word_lock``
    * - a fill writes its data in its S0 slot
      - ``FillWritesInS0``
      - holds in every top-level test
@@ -223,15 +233,33 @@ The first rule was settled with the thread control design: a fill hold
 ends once every thread it woke has completed a request to the line, a woken
 SC by completing, or after 16 cycles. The checker allows the end at 16
 cycles. The third rule was settled the other way: the specification takes
-the design's word lock ordering (an SC or AMO may complete while a data pass
-is owed, its write half holds the word lock, and no data pass reads a set
-while a word lock in it is held). ``RmwReplaysBehindDataPass`` still states
-the model's rule and is to be replaced by two properties of the new one: no
-side write goes to a way whose line is not in E or M, and no snoop data pass
-is issued while a word lock in its set is held. A read that is replayed or
-parked is dropped, so the second rule holds such passes to nothing. The
-third is checked at the snoop table, whose entries wait for their data pass
-(or for the hold before it) after a lookup that found the line dirty.
+the design's word lock ordering. An SC or AMO may complete while a data pass
+is owed on its line. Its write half holds the word lock, and no data pass
+reads a set while a word lock in it is held, so the data pass reads the
+written word and the write half never lands on a line its way has given up.
+The model's invariant for this rule (a side write into a way that does not
+own its line) is ``SideWriteOwnsLine``, and the ordering itself is
+``DataPassUnlocked``. Both are always on. The earlier check that an SC or AMO
+replays behind an owed data pass is gone, together with its ``+pipe_rules``
+switch.
+
+``SideWriteOwnsLine`` compares the way's state and tag with the line of the
+write. A scrub writes back a corrected word with no bytes of its own, so it
+is left out, and a write half that its line's removal cancelled writes
+nothing. ``DataPassUnlocked`` counts as word locks an SC or AMO pass in S1 or
+S2 and the side unit's list of words read and not yet written back (queued
+write halves and the two side read halves). That list is read from the
+design, so a word that the design forgets to list would go unseen.
+
+Both properties were seen to fail on a copy of the design whose arbiter
+ignored the locks in a data pass's set, a deliberate test bug that is not
+kept. With the team simulator, ``DataPassUnlocked`` then failed in ``amo``,
+``lrsc_loop``, ``random_peer_1`` and ``dr03_chained_holds``. With that
+assertion also removed, ``SideWriteOwnsLine`` failed in ``random_peer_1``,
+and the reference checker stopped the other three on a stale read first.
+On the design before the tag of a line under an upgrade was rewritten from
+its MSHR, ``SideWriteOwnsLine`` also failed in ``err_tag_upgrade``, after
+the test's own check, on a write into the way whose tag had been left wrong.
 
 Results
 ~~~~~~~
@@ -337,7 +365,7 @@ run again. ``make formal`` now runs up to eight tasks at once
      - 18
      - pass
      - 815
-   * - ``rmw_data_pass``
+   * - ``rmw_data_pass`` (the replaced rule)
      - abc bmc3
      - 18
      - pass
@@ -384,8 +412,10 @@ snoop takes the line first, so the checker now counts a buffer only once it
 has loaded the line. The ``evict_dirty`` run above used the first form, and
 the final form has been run in simulation only.
 
-``rmw_data_pass`` passes at depth 18 only because no SC or AMO meets an owed
-snoop data pass within 18 cycles of reset. The rule fails in simulation.
+``rmw_data_pass`` passed at depth 18 only because no SC or AMO meets an owed
+snoop data pass within 18 cycles of reset. The task now runs the two
+properties of the word lock ordering as ``word_lock``, which has not been run
+as a proof. Its two assertions were elaborated with the formal front end only.
 
 A time includes reading and preparing the design, about 40 s, and writing the
 counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
@@ -408,9 +438,7 @@ Known issues
 
 No proof fails. A failing proof stays in ``formal/proofs.list`` marked
 ``known-issue``, so ``make formal`` reports it without failing, and fails
-once it passes, so that the list gets updated. ``RmwReplaysBehindDataPass``
-and ``ScHoldKept`` fail in simulation, as listed under Rules of the pipeline
-model.
+once it passes, so that the list gets updated.
 
 Not done
 ~~~~~~~~
@@ -435,8 +463,9 @@ Not done
 - Every property of ``mkl1_props`` also runs as a concurrent assertion in the
   top-level testbench, through ``formal/mkl1_props_bind.sv`` in
   ``dv/tb/mkl1_tb.f``. With the team simulator they hold in every test of
-  ``dv/tests/top.list`` (``make test-top``, both builds), except the two rule
-  checks named above. Verilator ran the full-build tests of the list before
+  ``dv/tests/top.list`` (``make test-top``, both builds). ``snoop_latency``
+  stops early on the design's ``PipeOneHitWay`` assertion, on main as merged
+  here too, so the checker is not exercised past that point in it. Verilator ran the full-build tests of the list before
   the last merge of main and the last two changes to the checker (the SCs a
   hold wakes, and the write-back buffer's loaded state), with the same
   result, and sixteen of them again afterwards on a binary that still had the
