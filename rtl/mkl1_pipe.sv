@@ -70,7 +70,7 @@ module mkl1_pipe
     output line_addr_t                  miss_match_line_o,
     input  miss_match_t                 miss_match_i,
     input  thread_mask_t                mq_room_i,
-    input  logic         prefetch_ok_i,
+    input  logic                        prefetch_ok_i,
     input  thread_mask_t                mq_demand_free_i,
     output logic                        miss_valid_o,
     output miss_t                       miss_o,
@@ -237,40 +237,40 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // ARBITER
   // ---------------------------------------------------------------------------
-  main_op_e                 arb_main_op;
-  side_op_e                 arb_side_op;
-  logic                     arb_side_in_main;
-  logic                     core_accept;
-  logic                     drain_go;
+  main_op_e                  arb_main_op;
+  side_op_e                  arb_side_op;
+  logic                      arb_side_in_main;
+  logic                      core_accept;
+  logic                      drain_go;
   // The side operation code already carries these two grants
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     rmw_write_go;
-  logic                     scrub_go;
+  logic                      rmw_write_go;
+  logic                      scrub_go;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                     rmw_write_valid;
-  way_idx_t                 rmw_write_way;
-  word_idx_t                rmw_write_word;
-  logic                     rmw_scrub_valid;
-  set_idx_t                 rmw_scrub_set;
-  way_idx_t                 rmw_scrub_way;
-  word_idx_t                rmw_scrub_word;
-  logic                     rmw_room;
-  logic      [RmwLocks-1:0] rmw_lock_valid;
-  set_idx_t  [RmwLocks-1:0] rmw_lock_set;
-  word_idx_t [RmwLocks-1:0] rmw_lock_word;
-  logic      [ArbLocks-1:0] lock_valid;
-  set_idx_t  [ArbLocks-1:0] lock_set;
-  word_idx_t [ArbLocks-1:0] lock_word;
+  logic                      rmw_write_valid;
+  way_idx_t                  rmw_write_way;
+  word_idx_t                 rmw_write_word;
+  logic                      rmw_scrub_valid;
+  set_idx_t                  rmw_scrub_set;
+  way_idx_t                  rmw_scrub_way;
+  word_idx_t                 rmw_scrub_word;
+  logic                      rmw_room;
+  logic       [RmwLocks-1:0] rmw_lock_valid;
+  set_idx_t   [RmwLocks-1:0] rmw_lock_set;
+  word_idx_t  [RmwLocks-1:0] rmw_lock_word;
+  logic       [ArbLocks-1:0] lock_valid;
+  set_idx_t   [ArbLocks-1:0] lock_set;
+  word_idx_t  [ArbLocks-1:0] lock_word;
 
-  op_t                      s1_q;
-  op_t                      s2_q;
-  line_addr_t               s1_line;
-  line_addr_t               s2_line;
-  logic                     s1_remove;
-  logic                     s2_remove;
-  logic                     s1_rmw;
-  logic                     s2_rmw;
+  op_t                       s1_q;
+  op_t                       s2_q;
+  line_addr_t                s1_line;
+  line_addr_t                s2_line;
+  logic                      s1_remove;
+  logic                      s2_remove;
+  logic                      s1_rmw;
+  logic                      s2_rmw;
 
   function automatic logic removes(main_op_e kind);
     return kind inside {MainSnpLookup, MainSnpData, MainEvict, MainSweep};
@@ -301,10 +301,12 @@ module mkl1_pipe
 
   assign drain_store_clash = (s1_q.kind == MainCore && s1_q.core.op == OpStore
       && s1_q.core.thread == sb_drain_i.thread && s1_line == sb_drain_i.line
-      && word_of(s1_q.core.offset[LineOffsetWidth-1:3]) == sb_drain_i.word)
-      || (s2_q.kind == MainCore && s2_q.core.op == OpStore
-      && s2_q.core.thread == sb_drain_i.thread && s2_line == sb_drain_i.line
-      && word_of(s2_q.core.offset[LineOffsetWidth-1:3]) == sb_drain_i.word);
+      && word_of(
+      s1_q.core.offset[LineOffsetWidth-1:3]
+  ) == sb_drain_i.word) || (s2_q.kind == MainCore && s2_q.core.op == OpStore && s2_q.core.thread ==
+                            sb_drain_i.thread && s2_line == sb_drain_i.line && word_of(
+      s2_q.core.offset[LineOffsetWidth-1:3]
+  ) == sb_drain_i.word);
   assign drain_offer_valid = sb_drain_valid_i && !s2_rmw && !drain_store_clash;
 
   // MAIN OPERATIONS HELD BEHIND S1
@@ -320,8 +322,9 @@ module mkl1_pipe
   assign s1_busy = s1_q.kind != MainNone;
   assign evict_hold = s1_busy && evict_i.set == s1_q.set;
   assign own_hold = s1_busy && set_of(sb_own_i.line[SetIdxWidth-1:0]) == s1_q.set;
-  assign sweep_hold = s1_busy && (sweep_i.by_addr ? set_of(sweep_i.line[SetIdxWidth-1:0])
-                                                  : sweep_i.set) == s1_q.set;
+  assign sweep_hold = s1_busy && (sweep_i.by_addr ? set_of(
+      sweep_i.line[SetIdxWidth-1:0]
+  ) : sweep_i.set) == s1_q.set;
 
   mkl1_pipe_arb #(
       .NumWays  (NumWays),
@@ -437,8 +440,11 @@ module mkl1_pipe
   code_word_t [     MaxWays-1:0]               word_rdata;
   code_word_t [WordsPerLine-1:0]               line_rdata;
 
-  assign tag_read = s0_op.kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn,
-                                       MainSweep};
+  function automatic logic reads_tags(main_op_e kind);
+    return kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn, MainSweep};
+  endfunction
+
+  assign tag_read  = reads_tags(s0_op.kind);
   assign tag_write = s0_op.kind == MainFill && fill_i.with_data;
 
   // TAG REWRITE UNDER SM_A
@@ -569,17 +575,22 @@ module mkl1_pipe
   tag_t      [MaxWays-1:0] s1_fix_tag;
   tag_t      [MaxWays-1:0] s1_tag;
 
+  // A pass that read no tags (a fill) compares what the port last gave, so no
+  // MSHR tag may stand in there and make a second way hit.
   always_comb begin
     s1_fix_ways = '0;
     s1_fix_tag  = '0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
-      if (mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA
-          && set_of(mshr_info_i[mshr].line[SetIdxWidth-1:0]) == s1_q.set) begin
+      if (reads_tags(
+              s1_q.kind
+          ) && mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA && set_of(
+              mshr_info_i[mshr].line[SetIdxWidth-1:0]
+          ) == s1_q.set) begin
         s1_fix_ways[mshr_info_i[mshr].way] = 1'b1;
         s1_fix_tag[mshr_info_i[mshr].way]  = tag_of(mshr_info_i[mshr].line);
       end
     end
-    if (tag_fix_q.valid && tag_fix_q.set == s1_q.set) begin
+    if (reads_tags(s1_q.kind) && tag_fix_q.valid && tag_fix_q.set == s1_q.set) begin
       s1_fix_ways[tag_fix_q.way] = 1'b1;
       s1_fix_tag[tag_fix_q.way]  = tag_of(tag_fix_q.line);
     end
@@ -658,11 +669,11 @@ module mkl1_pipe
     s1_word_code = '0;
     s1_syndrome  = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      way_syndrome[way] = EnableSecded ? ecc_syndrome(
-          word_rdata[way][WordWidth-1:0], word_rdata[way][CodeWidth-1:WordWidth]) : '0;
+      way_syndrome[way] = EnableSecded ?
+          ecc_syndrome(word_rdata[way][WordWidth-1:0], word_rdata[way][CodeWidth-1:WordWidth]) : '0;
       if (s1_hit_ways[way]) begin
         s1_word_code |= word_rdata[way];
-        s1_syndrome  |= way_syndrome[way];
+        s1_syndrome |= way_syndrome[way];
       end
     end
     for (int unsigned way = NumWays; way < MaxWays; way++) begin
@@ -844,31 +855,31 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // S2
   // ---------------------------------------------------------------------------
-  s1_result_t                     s2_res_q;
-  logic                           s2_doomed_q;
-  code_word_t  [WordsPerLine-1:0] s2_line_code_q;
+  s1_result_t                      s2_res_q;
+  logic                            s2_doomed_q;
+  code_word_t   [WordsPerLine-1:0] s2_line_code_q;
 
-  logic                           main_write_valid;
-  word_t                          main_write_data;
-  logic                           main_write_poison;
-  logic                           scrub_req_valid;
-  way_idx_t                       scrub_req_way;
-  word_idx_t                      scrub_req_word;
-  logic                           s2_err_valid;
-  err_report_t                    s2_err;
-  logic                           rmw_err_valid;
-  err_report_t                    rmw_err;
+  logic                            main_write_valid;
+  word_t                           main_write_data;
+  logic                            main_write_poison;
+  logic                            scrub_req_valid;
+  way_idx_t                        scrub_req_way;
+  word_idx_t                       scrub_req_word;
+  logic                            s2_err_valid;
+  err_report_t                     s2_err;
+  logic                            rmw_err_valid;
+  err_report_t                     rmw_err;
 
   // Younger requests of a thread whose request parks or replays in S2
-  logic                           doom_valid;
-  thread_id_t                     doom_thread;
+  logic                            doom_valid;
+  thread_id_t                      doom_thread;
 
   // A request taken while its thread waits for a wake, or in the cycle its
   // thread's replay is shown, was issued before the core saw that outcome, so
   // it replays too. The re-issue comes from the cycle after the wake.
-  thread_mask_t                   wait_wake_q;
-  thread_mask_t                   replay_shown_q;
-  logic                           accept_doomed;
+  thread_mask_t                    wait_wake_q;
+  thread_mask_t                    replay_shown_q;
+  logic                            accept_doomed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -932,30 +943,32 @@ module mkl1_pipe
       drained_thread_q   <= '0;
       drained_line_q     <= '0;
     end else begin
-      prev_q.fill        <= s2_q.kind == MainFill;
-      prev_q.fill_grant  <= s2_q.fill.grant;
-      prev_q.write       <= state_write_valid;
-      prev_q.way         <= state_write_way;
-      prev_q.state       <= state_write;
-      prev_q.miss        <= s2_miss_valid;
-      prev_q.upgrade     <= s2_miss_valid && miss_o.upgrade;
+      prev_q.fill <= s2_q.kind == MainFill;
+      prev_q.fill_grant <= s2_q.fill.grant;
+      prev_q.write <= state_write_valid;
+      prev_q.way <= state_write_way;
+      prev_q.state <= state_write;
+      prev_q.miss <= s2_miss_valid;
+      prev_q.upgrade <= s2_miss_valid && miss_o.upgrade;
       prev_q.upgrade_way <= miss_o.way;
-      prev_q.rsv_write   <= s2_rsv_write;
-      prev_q.sc_live     <= s2_sc_live;
-      prev_q.rsv_kept    <= s2_rsv_kept;
-      prev_q.rmw_write   <= main_write_valid;
-      prev_q.thread      <= s2_q.core.thread;
-      same_set_q         <= s2_q.kind != MainNone && s1_q.set == s2_q.set;
-      same_line_q        <= s2_q.kind != MainNone && s1_line == s2_line;
-      same_word_q        <= s2_q.kind == MainCore && s1_q.set == s2_q.set
-          && word_of(s1_q.core.offset[LineOffsetWidth-1:3])
-          == word_of(s2_q.core.offset[LineOffsetWidth-1:3]);
-      side_written_q     <= written_valid;
+      prev_q.rsv_write <= s2_rsv_write;
+      prev_q.sc_live <= s2_sc_live;
+      prev_q.rsv_kept <= s2_rsv_kept;
+      prev_q.rmw_write <= main_write_valid;
+      prev_q.thread <= s2_q.core.thread;
+      same_set_q <= s2_q.kind != MainNone && s1_q.set == s2_q.set;
+      same_line_q <= s2_q.kind != MainNone && s1_line == s2_line;
+      same_word_q <= s2_q.kind == MainCore && s1_q.set == s2_q.set && word_of(
+          s1_q.core.offset[LineOffsetWidth-1:3]
+      ) == word_of(
+          s2_q.core.offset[LineOffsetWidth-1:3]
+      );
+      side_written_q <= written_valid;
       side_written_set_q <= written_set;
       side_written_way_q <= written_way;
-      drained_q          <= drain_go;
-      drained_thread_q   <= sb_drain_i.thread;
-      drained_line_q     <= sb_drain_i.line;
+      drained_q <= drain_go;
+      drained_thread_q <= sb_drain_i.thread;
+      drained_line_q <= sb_drain_i.line;
     end
   end
 
@@ -996,8 +1009,9 @@ module mkl1_pipe
   line_state_t s2_victim_state;
 
   assign side_on_set = side_written_q && side_written_set_q == s2_q.set;
-  assign s2_victim_state = side_on_set && side_written_way_q == s2_res_q.victim
-      ? side_applied(s2_res_q.victim_state) : s2_res_q.victim_state;
+  assign s2_victim_state = side_on_set && side_written_way_q == s2_res_q.victim ? side_applied(
+      s2_res_q.victim_state
+  ) : s2_res_q.victim_state;
 
   always_comb begin
     s2_hit   = s2_res_q.hit;
@@ -1033,8 +1047,9 @@ module mkl1_pipe
   // A core access replays when the pass before it changed its hit way, filled
   // its missing line, or took the way it would reserve. A miss that joins the
   // miss ahead reserves nothing, so the way that miss took is no conflict.
-  assign s2_core_lookup = s2_q.kind == MainCore
-      && (memory_op(s2_q.core.op) || s2_q.core.op inside {OpPrefetchR, OpPrefetchW});
+  assign s2_core_lookup = s2_q.kind == MainCore && (memory_op(
+      s2_q.core.op
+  ) || s2_q.core.op inside {OpPrefetchR, OpPrefetchW});
   assign s2_conflict = s2_core_lookup && (
       (prev_touched && s2_res_q.hit && prev_q.way == s2_res_q.way)
       || (same_line_q && prev_q.fill && !s2_res_q.hit)
@@ -1200,23 +1215,23 @@ module mkl1_pipe
       .err_o                    (s2_err)
   );
 
-  assign miss_valid_o       = s2_miss_valid;
-  assign s2_line            = s2_res_q.line;
-  assign cbo_thread_o       = s2_q.core.thread;
+  assign miss_valid_o = s2_miss_valid;
+  assign s2_line = s2_res_q.line;
+  assign cbo_thread_o = s2_q.core.thread;
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
 
-  assign rsv_set_valid_o    = s2_rsv_kept;
-  assign rsv_set_thread_o   = s2_q.core.thread;
-  assign rsv_set_line_o     = s2_line;
+  assign rsv_set_valid_o = s2_rsv_kept;
+  assign rsv_set_thread_o = s2_q.core.thread;
+  assign rsv_set_line_o = s2_line;
 
   // RESERVATION WRITES
   // AMO and SC writes report in their S2, drains when they start.
-  assign rsv_sc_valid_o     = s2_sc_live;
-  assign rsv_sc_thread_o    = s2_q.core.thread;
-  assign rsv_write_valid_o  = s2_rsv_write || drain_go;
+  assign rsv_sc_valid_o = s2_sc_live;
+  assign rsv_sc_thread_o = s2_q.core.thread;
+  assign rsv_write_valid_o = s2_rsv_write || drain_go;
   assign rsv_write_thread_o = s2_rsv_write ? s2_q.core.thread : sb_drain_i.thread;
-  assign rsv_write_line_o   = s2_rsv_write ? s2_line : sb_drain_i.line;
+  assign rsv_write_line_o = s2_rsv_write ? s2_line : sb_drain_i.line;
 
   // ---------------------------------------------------------------------------
   // SIDE OPERATIONS
@@ -1227,60 +1242,60 @@ module mkl1_pipe
       .EnableSecded(EnableSecded),
       .WriteDepth  (RmwWriteDepth)
   ) u_rmw (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .side_op_i          (arb_side_op),
-      .drain_i            (sb_drain_i),
-      .write_valid_o      (rmw_write_valid),
-      .write_way_o        (rmw_write_way),
-      .write_word_o       (rmw_write_word),
-      .scrub_valid_o      (rmw_scrub_valid),
-      .scrub_set_o        (rmw_scrub_set),
-      .scrub_way_o        (rmw_scrub_way),
-      .scrub_word_o       (rmw_scrub_word),
-      .room_o             (rmw_room),
-      .lock_valid_o       (rmw_lock_valid),
-      .lock_set_o         (rmw_lock_set),
-      .lock_word_o        (rmw_lock_word),
-      .main_write_valid_i (main_write_valid),
-      .main_write_set_i   (s2_q.set),
-      .main_write_way_i   (s2_res_q.way),
-      .main_write_word_i  (word_of(s2_q.core.offset[LineOffsetWidth-1:3])),
-      .main_write_data_i  (main_write_data),
-      .main_write_poison_i(main_write_poison),
-      .main_write_thread_i(s2_q.core.thread),
-      .main_write_line_i  (s2_line),
-      .removed_valid_i    (line_removed_valid_o),
-      .removed_set_i      (line_removed_o.set),
-      .removed_way_i      (line_removed_o.way),
-      .scrub_req_valid_i  (scrub_req_valid),
-      .scrub_req_set_i    (s2_q.set),
-      .scrub_req_way_i    (scrub_req_way),
-      .scrub_req_word_i   (scrub_req_word),
-      .side_valid_o       (side_valid),
-      .side_write_o       (side_write),
-      .side_set_o         (side_set),
-      .side_way_o         (side_way),
-      .side_word_o        (side_word),
-      .side_wdata_o       (side_wdata),
-      .side_rdata_i       (side_rdata),
-      .drain_done_valid_o (sb_drain_done_valid_o),
-      .drain_done_thread_o(sb_drain_done_thread_o),
-      .drain_done_entry_o (sb_drain_done_entry_o),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .side_op_i           (arb_side_op),
+      .drain_i             (sb_drain_i),
+      .write_valid_o       (rmw_write_valid),
+      .write_way_o         (rmw_write_way),
+      .write_word_o        (rmw_write_word),
+      .scrub_valid_o       (rmw_scrub_valid),
+      .scrub_set_o         (rmw_scrub_set),
+      .scrub_way_o         (rmw_scrub_way),
+      .scrub_word_o        (rmw_scrub_word),
+      .room_o              (rmw_room),
+      .lock_valid_o        (rmw_lock_valid),
+      .lock_set_o          (rmw_lock_set),
+      .lock_word_o         (rmw_lock_word),
+      .main_write_valid_i  (main_write_valid),
+      .main_write_set_i    (s2_q.set),
+      .main_write_way_i    (s2_res_q.way),
+      .main_write_word_i   (word_of(s2_q.core.offset[LineOffsetWidth-1:3])),
+      .main_write_data_i   (main_write_data),
+      .main_write_poison_i (main_write_poison),
+      .main_write_thread_i (s2_q.core.thread),
+      .main_write_line_i   (s2_line),
+      .removed_valid_i     (line_removed_valid_o),
+      .removed_set_i       (line_removed_o.set),
+      .removed_way_i       (line_removed_o.way),
+      .scrub_req_valid_i   (scrub_req_valid),
+      .scrub_req_set_i     (s2_q.set),
+      .scrub_req_way_i     (scrub_req_way),
+      .scrub_req_word_i    (scrub_req_word),
+      .side_valid_o        (side_valid),
+      .side_write_o        (side_write),
+      .side_set_o          (side_set),
+      .side_way_o          (side_way),
+      .side_word_o         (side_word),
+      .side_wdata_o        (side_wdata),
+      .side_rdata_i        (side_rdata),
+      .drain_done_valid_o  (sb_drain_done_valid_o),
+      .drain_done_thread_o (sb_drain_done_thread_o),
+      .drain_done_entry_o  (sb_drain_done_entry_o),
       .drain_abort_valid_o (sb_drain_abort_valid_o),
       .drain_abort_thread_o(sb_drain_abort_thread_o),
       .drain_abort_entry_o (sb_drain_abort_entry_o),
-      .written_valid_o    (written_valid),
-      .written_set_o      (written_set),
-      .written_way_o      (written_way),
-      .written_word_o     (written_word),
-      .written_line_o     (written_line),
-      .written_thread_o   (written_thread),
-      .written_data_o     (written_data),
-      .written_mask_o     (written_mask),
-      .written_by_drain_o (written_by_drain),
-      .err_valid_o        (rmw_err_valid),
-      .err_o              (rmw_err)
+      .written_valid_o     (written_valid),
+      .written_set_o       (written_set),
+      .written_way_o       (written_way),
+      .written_word_o      (written_word),
+      .written_line_o      (written_line),
+      .written_thread_o    (written_thread),
+      .written_data_o      (written_data),
+      .written_mask_o      (written_mask),
+      .written_by_drain_o  (written_by_drain),
+      .err_valid_o         (rmw_err_valid),
+      .err_o               (rmw_err)
   );
 
   // ERROR REPORTS
