@@ -127,7 +127,8 @@ Hazards
 - A core access replays when the pass one cycle ahead of it, on its set,
   wrote the state of its hit way, filled its missing line, or wrote or chose
   for an upgrade the way it would reserve, or when a side write in its S1
-  cycle went to that way.
+  cycle went to that way. A woken load that finds its captured word is
+  exempt, because it reads nothing from the arrays.
 - A snoop lookup or snoop data pass takes, in its S2, the state that the pass
   one cycle ahead wrote to its way, or the way and state of a fill of its
   line. A fill of the line also ends the MSHR match, unless a waiting store
@@ -231,7 +232,8 @@ fill pass writes data, tag and state, captures the addressed word for every
 thread parked on the line, and wakes the waiters. CompAck follows, and the
 line is then held as Marikina-L1D interface, section Line holds, specifies. A
 woken load completes from its captured word, merged with its own store buffer
-bytes, when the line has gone since.
+bytes, when the line has gone since. The capture of a thread is kept until
+its next request completes or parks, so a replay in between does not lose it.
 
 Holds
 ~~~~~

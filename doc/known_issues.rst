@@ -79,10 +79,6 @@ Checks that leave gaps
   not run in CI while its test ``capture_words`` fails. Of rows 35 and 36,
   drawn after the restructure removed the lines of rows 6 and 18, row 36
   survives its test and has no killing test yet.
-- ``capture_words`` fails since the pipeline restructure and the new hold
-  tables: with the peer writing a line near its fill and the core
-  re-issuing at half rate, parked loads complete up to 130 cycles after their
-  fill, against the specification's 64.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.

@@ -16,7 +16,7 @@ module mkl1_pipe_capture
     input word_idx_t  park_word_i,
     input logic       park_load_i,
 
-    // The thread's next request reached S2, so its record ends
+    // The thread's next request completed or parked, so its record ends
     input logic       done_valid_i,
     input thread_id_t done_thread_i,
 

@@ -196,13 +196,14 @@ module mkl1_pipe_s2
   // ---------------------------------------------------------------------------
   // FILL CAPTURE
   // ---------------------------------------------------------------------------
-  logic  capture_parked;
-  logic  capture_hit;
-  word_t capture_data;
-  logic  capture_poison;
-  logic  park_valid;
-  logic  park_load;
-  logic  core_live;
+  logic     capture_parked;
+  logic     capture_hit;
+  word_t    capture_data;
+  logic     capture_poison;
+  logic     park_valid;
+  logic     park_load;
+  logic     core_live;
+  outcome_e outcome;
 
   assign core_live = kind_i == MainCore && !doomed_i;
 
@@ -216,7 +217,7 @@ module mkl1_pipe_s2
       .park_line_i   (line_i),
       .park_word_i   (word),
       .park_load_i   (park_load),
-      .done_valid_i  (core_live),
+      .done_valid_i  (core_live && outcome != OutReplay),
       .done_thread_i (thread),
       .fill_valid_i  (kind_i == MainFill && fill_i.with_data),
       .fill_line_i   (fill_i.line),
@@ -240,7 +241,6 @@ module mkl1_pipe_s2
   // ---------------------------------------------------------------------------
   // DECISION
   // ---------------------------------------------------------------------------
-  outcome_e     outcome;
   park_reason_e reason;
   word_t        rsp_data;
   logic         rsp_error;
@@ -335,7 +335,7 @@ module mkl1_pipe_s2
         end else if (memory_op(core_i.op) && core_i.op != OpStore
                      && misaligned(core_i.size, byte_offset)) begin
           rsp_error = 1'b1;
-        end else if (conflict_i) begin
+        end else if (conflict_i && !(core_i.op == OpLoad && capture_hit)) begin
           outcome = OutReplay;
         end else if (parity_error_i != '0) begin
           // Drop the line with the bad tag and try again
