@@ -928,6 +928,12 @@ in CI, because its test ``capture_words`` now fails on the design itself
 (parked loads completing up to 130 cycles after their fill) and is listed as
 a known issue. Row 9's proof was not repeated on the merged design.
 
+The cause was a woken load that had its captured word but replayed on the
+pass ahead of it, and lost the capture with the replay. Once that was fixed,
+``capture_words`` passed again (worst 31 cycles after the fill) and row 15,
+run on its own (``make mutants MUTANT_SELECT=15``), was killed by it, so it
+runs in CI again.
+
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
 among themselves in row 30. Marikina-L1D interface leaves that order free and
