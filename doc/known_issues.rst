@@ -2,18 +2,19 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The tag
-parity error under an upgrade, listed below, loses a store. Nothing else
+built, and what our checks leave open. Each line gives its reason. Nothing
 here is known to corrupt data or hang the block in the tests we run.
 
 Targets missed
 --------------
 
 - The way disable of a fully dirty way takes 636 cycles against
-  the specification's limit of 600 (``make way-disable``, seed 1). Each dirty
+  the specification's limit of 600 (``make way-disable``, seed 1). The
+  top-level test ``way_disable_cost`` measures the same in ``make test`` and
+  is marked known-issue until the limit is met. Each dirty
   line holds one of the four write-back buffers for a round trip of about
   40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.9% against at least 70%).
+  rate during the disable is met (79.7% against at least 70%).
 - Synthesis at the ASAP7 slow corner still reports negative setup slack
   (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
   Four rounds of restructuring took it from -1,385 ps. The figure is taken
@@ -27,6 +28,16 @@ Targets missed
   and we have not found it in the RTL yet. The synthesis
   tool's own estimate with a layout model meets the clock with 51 ps to
   spare on the full build.
+- The layout of the full build misses the 425 MHz clock at the slow corner
+  (``make pnr``). After routing, the worst setup slack is -550 ps at WC, on
+  the same path (``u_store_buffer.head_q`` to ``u_pipe.s2_res_q``). Setup at
+  BC (+447 ps) and hold at both corners (+61 ps at WC, +27 ps at BC) are met,
+  every net is routed, and the router leaves no DRC violation. These are the
+  figures of one complete layout of the RTL before the pipeline was
+  restructured for the clock, which was restarted once
+  at clock-tree synthesis with setup repair limited to the worst 5% of the
+  failing endpoints. A second attempt, on the restructured pipeline, has not been
+  run yet.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -38,11 +49,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- A tag parity error on a line under an MSHR in SM_A drops the line instead
-  of rewriting its tag from the MSHR's address, and the store that asked for
-  the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
-  known issues). This is data corruption after a tag error. The sweep and
-  maintenance half of that rule is built.
 - ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
   lines of logic, the store buffer and the side pipeline keep queues of their
   own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
@@ -50,22 +56,26 @@ Not built or not run
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
-- ``make pnr`` (layout, equivalence of the routed netlist, gate-level
-  simulation from X) has not been run.
-- ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
-  of branches of the RTL over the top-level and unit tests. That figure was
-  taken before the hold tables changed, when the one cover point then in
-  place (every hold entry in use) was missed.
-- Data errors found by a snoop data read or an eviction read are corrected
-  or poisoned on the link as specified but not reported: no count, status
-  bit, log entry or interrupt (``err_correct_link`` and
-  ``err_uncorrectable_link``, known issues). A corrected word of a line
-  that SnpShared leaves in the array is not scrubbed.
-- Tag parity errors are reported with the word and address of the lookup
-  that found them instead of zero and the stored tag, a dirty line's error
-  is reported as kind 3 instead of 4, and an error found by a snoop lookup
-  is not reported (``err_tag_parity``, known issue). The line itself is
-  handled as specified.
+- The routed netlist is not yet proved equal to the RTL. The equivalence
+  check of ``make pnr`` ran for 41 minutes of its one-hour budget without an
+  answer, on a machine shared with other jobs, and was stopped. A trial on
+  the synthesized netlist was stopped after 38 minutes, also without an
+  answer. The synthesized netlist passes ``hit_miss`` in the simulator and
+  leaves reset with every control output known.
+- The layout figures come from the steps of ``make pnr`` run one at a time.
+  ``make pnr`` has not yet been run end to end in one call.
+- A snoop data read or an eviction read that finds errors in more than one
+  word of a line reports only the first of them, and after a SnpShared data
+  read only that word is scrubbed, because a pass has one report and takes
+  one scrub. No test plants two errors in one line.
+- A tag parity error is acted on only by a core access and by a snoop
+  lookup that misses. A snoop lookup that hits another way, an ownership
+  lookup and a sweep or maintenance lookup by address leave the bad line to
+  the next core access, because the state has one write port. A rewrite
+  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
+  one rewrite is pending at a time. Lookups in between compare the way
+  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
+  tag port busy for long or plants two such errors at once.
 - The counterexample cases of the protocol models (``dv/tests/cases/``) are
   not yet read by the top-level testbench, so none of them runs as a
   directed test.
@@ -111,8 +121,6 @@ Checks that leave gaps
   those SCs then replayed on a word locked by another thread's SC, and in
   ``lrsc_loop`` five fill holds reached their limit with a woken thread
   still pending.
-- The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
-  four snoops.
 - The reference checker keeps every candidate write of a byte and ties the
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the
