@@ -8,13 +8,6 @@ here is known to corrupt data or hang the block in the tests we run.
 Targets missed
 --------------
 
-- The way disable of a fully dirty way takes 636 cycles against
-  the specification's limit of 600 (``make way-disable``, seed 1). The
-  top-level test ``way_disable_cost`` measures the same in ``make test`` and
-  is marked known-issue until the limit is met. Each dirty
-  line holds one of the four write-back buffers for a round trip of about
-  40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.7% against at least 70%).
 - Synthesis at the ASAP7 slow corner still reports negative setup slack
   (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
   Four rounds of restructuring took it from -1,385 ps. The figure is taken
@@ -137,11 +130,10 @@ Checks that leave gaps
   passes seen in that test come at most one in three cycles, which keeps no
   more than one in flight and six fill holds live.
 - Neither case of the third review showed its fault at the ports, on the
-  pipeline before or after its restructure for the clock.
-  ``r3_01_woken_load_amo_stream`` places an AMO one to three cycles ahead
-  of each re-issue of a woken load, because the cycle of the AMO's write
-  half is not visible at the ports, and no woken load replayed more than
-  once. ``r3_02_masks_one_line_two_ways`` brought second misses one and
-  two cycles behind the first, and every line was read once. No copy of
-  the design with either fault was run, so neither test has been seen to
-  fail.
+  pipeline before or after its restructure for the clock, because the design
+  already joined a miss one cycle behind in its S2 and never replayed a hit
+  on a side write. ``r3_02_masks_one_line_two_ways`` and
+  ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
+  without that join. ``r3_01_woken_load_amo_stream`` has not been seen to
+  fail, and no test covers the related case that was fixed, a miss held off
+  by a stream of side writes to the way it would evict.

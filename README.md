@@ -50,7 +50,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list passes in
 - LR/SC with per-thread reservations and a bounded LR hold, and AMOs executed near the cache
 - tree-PLRU replacement with per-thread way-allocation masks
 - online way disable and enable, thread park through the registers, and clean, invalidate and flush by set and way, by address and of the whole cache
-- SECDED on data with correction and poison, parity on tags, an error log with way retirement requests, and performance counters (the scrub of a corrected word is built but no test reaches it)
+- SECDED on data with correction, scrub and poison, parity on tags with the tag of a line under an upgrade rewritten, an error log, repeat-error way retirement, and performance counters
 
 SECDED, partitioning and the counters can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`). The full build has all three and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
 
@@ -87,8 +87,8 @@ The layout figures come from one layout, by the steps of `make pnr`, of the RTL 
 | snoop to a dirty line, first data | within 12 cycles | worst 11 over 150 snoops | yes | `make snoop-latency` |
 | snoop to a held line, first data | within 24 cycles | worst 22 over 83 snoops | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 636 cycles | no | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 79.7% | yes | `make way-disable` |
+| way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
+| way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
 | clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, -147.3 ps on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
 | area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | -550 ps | no | `make pnr` |
