@@ -131,7 +131,9 @@ Hazards
 - A core access replays when the pass one cycle ahead of it, on its set,
   wrote the state of its hit way, filled its missing line, or wrote or chose
   for an upgrade the way it would reserve. A miss that joins the miss ahead
-  does not replay on the way that miss reserved.
+  does not replay on the way that miss reserved. A woken load that finds its
+  captured word does not replay either, because it reads nothing from the
+  arrays.
 - A side write in the S1 cycle of a pass is applied in its S2 to the state of
   its hit way and of its victim, as the state flops apply it (an E line
   becomes M and loses its clean-pending mark). No pass replays on a side
@@ -242,7 +244,8 @@ fill pass writes data, tag and state, captures the addressed word for every
 thread parked on the line, and wakes the waiters. CompAck follows, and the
 line is then held as Marikina-L1D interface, section Line holds, specifies. A
 woken load completes from its captured word, merged with its own store buffer
-bytes, when the line has gone since.
+bytes, when the line has gone since. The capture of a thread is kept until
+its next request completes or parks, so a replay in between does not lose it.
 
 Holds
 ~~~~~
