@@ -2178,6 +2178,7 @@ package mkl1_tests_pkg;
   endclass
 
 `include "mkl1_err_tests.svh"
+`include "mkl1_model_tests.svh"
 
   // ---------------------------------------------------------------------------
   // REGISTRY
@@ -2186,7 +2187,9 @@ package mkl1_tests_pkg;
     virtual function mkl1_program create(string name);
       random_test r;
       mkl1_program error_test = make_err_test(name);
+      mkl1_program model_test = make_model_test(name);
       if (error_test != null) return error_test;
+      if (model_test != null) return model_test;
       case (name)
         "hit_miss": begin hit_miss_test t = new(); return t; end
         "forward": begin forward_test t = new(); return t; end
@@ -2294,6 +2297,7 @@ package mkl1_tests_pkg;
     string names[$];
     test_names(names);
     add_err_test_names(names);
+    add_model_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();
