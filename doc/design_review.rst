@@ -25,7 +25,7 @@ covers it. Every test named passes in both simulators. The models are run by
      - No side operation on a set and way that a main operation in S1 or S2
        reads out, removes or downgrades. The pass that decides a removal
        clears the owned marks before the read-out pass.
-     - ``dr01_drain_readout``; pipeline model
+     - ``dr01_drain_readout``, ``model_store_between_snoop_passes``; pipeline model
    * - DR-2
      - A queued ECC scrub writes an old corrected word back over a newer
        drain.
@@ -67,21 +67,21 @@ covers it. Every test named passes in both simulators. The models are run by
      - serious
      - Every write to the line from another thread clears the reservations on
        it in that write's S2.
-     - ``dr07_sc_clears_reservation``, ``lr_write_clears``; message model
+     - ``dr07_sc_clears_reservation``, ``lr_write_clears``, ``model_sc_drain_window``; message model
    * - DR-8
      - A snoop takes a line under an upgrade, another miss takes the freed
        way, and the upgrade's CompData M has nowhere to go.
      - serious
      - The way stays reserved for the MSHR, which continues as IM_D into the
        same way.
-     - ``dr08_upgrade_loses_copy``; message model
+     - ``dr08_upgrade_loses_copy``, ``model_upgrade_loses_copy``; message model
    * - DR-9
      - A store drains while the line's WriteClean is in flight, and the WbAck
        marks the line clean, so the store is later dropped.
      - serious
      - A clean-pending mark that any write clears. The WbAck makes the line E
        only if it is still M with the mark set.
-     - ``dr09_store_after_writeclean``; message model
+     - ``dr09_store_after_writeclean``, ``model_wback_clean_pending``; message model
    * - DR-10
      - A partial drain's word lock lasts 16 cycles behind loads to its word
        group, and a dirty snoop waiting on it misses its 12 cycles.
@@ -122,21 +122,21 @@ covers it. Every test named passes in both simulators. The models are run by
      - The array answers whenever it still holds the line. The home drops the
        data of a WriteBack or WriteClean from a cache that no longer owns the
        line.
-     - ``rv2_case2_writeclean_snoop``; message model
+     - ``rv2_case2_writeclean_snoop``, ``model_snoop_from_array``, ``model_stale_writeclean``; message model
    * - R2-3
      - A sweep or maintenance removes a shared line under a pending
        CleanUnique, and the home's Comp leaves the MSHR waiting for data.
      - serious
      - Sweeps and maintenance skip a line in SM_A and return after its MSHR
        completes. A tag parity error there rewrites the tag from the MSHR.
-     - ``rv2_case3_upgrade_invalidate``; message model. The tag parity half is not built (listed)
+     - ``rv2_case3_upgrade_invalidate``, ``model_sweep_skips_upgrade``; message model. The tag parity half is not built (listed)
    * - R2-4
      - LR/SC loops in this cache and the peer take the line from each other
        between LR and SC, and neither SC succeeds.
      - serious
      - An LR miss fetches a shared copy. An SC upgrades it with CleanUnique
        while its reservation stands, and SnpShared leaves reservations alone.
-     - ``rv2_case4_lrsc_livelock``, ``lrsc_loop``; message model, at most three SC failures in a row
+     - ``rv2_case4_lrsc_livelock``, ``lrsc_loop``, ``model_lrsc_readunique_livelock``, ``model_sc_reissue_hold``; message model, at most three SC failures in a row
    * - R2-5
      - Eight threads wait on one fill. At one core slot in four they need 32
        cycles to re-issue, the 16-cycle hold ends, a snoop takes the line,
@@ -144,7 +144,7 @@ covers it. Every test named passes in both simulators. The models are run by
      - serious
      - The fill captures the addressed word of each waiting load, and the
        re-issued load completes from it merged with its own stores.
-     - ``rv2_case5_merged_park``; ``make park-progress``
+     - ``rv2_case5_merged_park``, ``model_capture_own_store``; ``make park-progress``
    * - R2-6
      - This cache is reset while the L2 runs. Snoops are lost, credits are
        doubled on one side and never returned on the other.

@@ -53,9 +53,6 @@ Not built or not run
   is reported as kind 3 instead of 4, and an error found by a snoop lookup
   is not reported (``err_tag_parity``, known issue). The line itself is
   handled as specified.
-- The counterexample cases of the protocol models (``dv/tests/cases/``) are
-  not yet read by the top-level testbench, so none of them runs as a
-  directed test.
 
 Checks that leave gaps
 ----------------------
@@ -76,12 +73,27 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- Four rules found by the pipeline model have not been checked against the
-  RTL one by one: a hold whose woken access is an SC lasts until that SC
-  re-issues (the RTL ends every hold after 16 cycles at the latest); no side
-  write goes to a word that an SC or AMO in S1 or S2 has read; an SC or AMO
-  replays while a snoop data pass is owed on its line; a fill writes its data
-  in its S0 slot.
+- The protocol model cases run as top-level tests (``model_*``), but the
+  ports cannot put their events into one cycle. Each test sweeps the offset
+  between them and counts the rounds in which the links show the collision.
+  Three cases were reached in one round each (``model_owned_entry_after_wback``,
+  ``model_snoop_from_array`` and ``model_upgrade_loses_copy``).
+- Where the colliding event is inside the block, its test infers it from
+  the ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles
+  of the other thread's store as the drain winning the race, and
+  ``model_fill_bypass_data`` counts a load that hits within 4 cycles of the
+  last fill beat. The drain slot and the fill's S0 slot are not seen.
+- With four write-back buffers the eviction read of ``model_buffer_claim``
+  never waits for the WriteClean's buffer, so the test checks that the two
+  read-outs use two buffers. In ``model_evict_before_fill`` cleans of other
+  lines hold every buffer, because the home model takes no snoop for a line
+  whose own WriteClean is open.
+- ``model_lrsc_readunique_livelock`` checks the bound of three SC failures in
+  a row against a peer that runs its loop as a read and a write, and takes
+  the peer's SC as failed when this cache sent an upgrade after the peer's
+  read. An LR that joins a miss already in flight, for example an SC's
+  upgrade that lost its copy and went out as ReadUnique, is not held to the
+  ReadShared rule.
 - The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
   four snoops.
 - The reference checker counts a byte as ambiguous when several writes could
