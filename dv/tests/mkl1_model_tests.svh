@@ -317,6 +317,14 @@
       end
     endfunction
 
+    // Hit loads of threads 2 and up on lines of their own, to keep the
+    // pipeline full from an offset on
+    function void busy(model_phase p, int unsigned at, int unsigned count);
+      for (int t = 2; t < threads; t++)
+      for (int unsigned i = 0; i < count; i++)
+        void'(at_op(p, at, t, OpLoad, word_address(ModelTag - 16 + t, 56 + t, i % 8)));
+    endfunction
+
     // RUNNING
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       mkl1_phase p;
@@ -554,7 +562,7 @@
   // WbAck makes X E under an owned store buffer entry; the drain makes it M.
   class model_owned_entry_after_wback_test extends model_case_test;
     virtual function void tune();
-      sweep = 24;
+      sweep = 48;
       collision_text = "X was cleaned while the joined store still waited in its buffer";
     endfunction
 
@@ -565,8 +573,9 @@
       r.ops["lr"] = at_op(round_phase, 0, 1, OpLr, r.x);
       r.ops["store"] = at_op(round_phase, 1, 0, OpStore, r.x);
       void'(at_op(round_phase, 1, 0, OpFence, '0));
-      r.ops["clean"] = at_op(round_phase, latency - 4 + r.offset, 2, OpCboClean, r.x);
-      void'(at_op(round_phase, latency - 4 + r.offset, 2, OpFence, '0));
+      r.ops["clean"] = at_op(round_phase, latency - 4 + r.offset % 24, 2, OpCboClean, r.x);
+      void'(at_op(round_phase, latency - 4 + r.offset % 24, 2, OpFence, '0));
+      if (r.offset >= 24) busy(round_phase, latency - 6, 12);
       r.peers["read"] = peer(check_phase, PeerRead, r.x, 0);
     endfunction
 
@@ -593,6 +602,7 @@
   // complete, and then the snoop data holds its write.
   class model_sc_behind_snoop_test extends model_case_test;
     int unsigned replayed;
+    int unsigned written_under_snoop;
 
     virtual function void tune();
       sweep = 40;
@@ -633,7 +643,10 @@
       end
       met = sc.accept_cycle > snoop_msg.cycle && sc.accept_cycle <= resp.cycle && resp.l1_rsp.data_follows;
       if (met && sc.accepts > 1) replayed++;
-      details = $sformatf(", %0d of them replayed the SC first", replayed);
+      if (met && sc.result == 0 && log.ownership_requests(r.x, snoop_msg.cycle, sc.complete_cycle) == 0)
+        written_under_snoop++;
+      details = $sformatf(", the SC completing before the answer with its write in the snoop data in %0d, replayed first in %0d",
+                          written_under_snoop, replayed);
       return met;
     endfunction
   endclass
@@ -841,7 +854,7 @@
     bit home_first;
 
     virtual function void tune();
-      sweep = home_first ? 45 : 24;
+      sweep = 45;
       collision_text = home_first ? "the home took the peer read before the WriteClean, whose data was older than the snoop's" :
           "a SnpShared arrived after the newer store was visible and before the WriteClean's WbAck";
     endfunction
@@ -985,9 +998,17 @@
   // peer's SnpUnique, and succeeds.
   class model_sc_reissue_hold_test extends model_case_test;
     int unsigned late;
+    longint unsigned slowest;
+
+    // The core offers a request in two cycles of five, so with the other
+    // threads busy the woken SC re-issues some cycles after its wake.
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      settings.issue_pct = 40;
+    endfunction
 
     virtual function void tune();
-      sweep = 14;
+      sweep = 28;
       collision_text = "the peer's SnpUnique arrived after the Comp of the SC's upgrade and before the SC re-issued";
     endfunction
 
@@ -999,9 +1020,12 @@
       r.x = fresh(round_set(r));
       void'(peer(setup_phase, PeerRead, r.x | 8, 0));
       void'(at_op(setup_phase, 4, 0, OpLoad, r.x));
+      busy(setup_phase, 0, 1);
       r.ops["lr"] = at_op(reserve_phase, 0, 0, OpLr, r.x);
       r.ops["sc"] = at_op(round_phase, 0, 0, OpSc, r.x);
-      r.peers["write"] = peer(round_phase, PeerWrite, r.x | 8, 2 + 2 * r.offset);
+      r.peers["write"] = peer(round_phase, PeerWrite, r.x | 8, 2 + 2 * (r.offset % 14));
+      // a full pipeline delays the woken SC in the second half of the sweep
+      if (r.offset >= 14) busy(round_phase, latency - 4, 16);
       r.ops["check"] = at_op(check_phase, 0, 1, OpLoad, r.x);
     endfunction
 
@@ -1019,8 +1043,16 @@
       if (resp == null || take.cycle > sc.accept_cycle + 2) return 1'b0;
       if (woken == NoCycle || sc.accept_cycle > woken + 12) begin
         late++;
-        details = $sformatf(", %0d more re-issued later than 12 cycles after the wake", late);
         return 1'b0;
+      end
+      if (sc.accept_cycle - woken > slowest) slowest = sc.accept_cycle - woken;
+      details = $sformatf(", SC re-issued up to %0d cycles after its wake; %0d more re-issued later than 12 cycles",
+                          slowest, late);
+      begin
+        mkl1_link_msg data_start = log.first(LinkL1Dat, int'(L1DatSnoop), r.x, resp.cycle);
+        if (data_start == null || data_start.cycle > take.cycle + 24)
+          fail(r, $sformatf("data of the SnpUnique to held X started %0d cycles after it arrived, limit 24",
+                            cycle_of(data_start) - take.cycle));
       end
       if (sc.result != 0) fail(r, "the SC re-issued within 12 cycles of its wake failed, so the fill hold ended early");
       else if (resp.cycle <= sc.accept_cycle)
