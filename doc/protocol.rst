@@ -239,8 +239,10 @@ top-level test of the same name. The ports cannot put two events into one
 cycle, so each test sweeps the offset between the case's colliding events,
 one round per offset on fresh lines, decides from the link messages whether
 the collision happened in that round, and fails unless it happened in at
-least one. The first group confirms a decision above by showing the
-counterexample for the rule it replaced. The second group changed a rule.
+least one. The test column gives the rounds in which it happened, the same
+in both simulators (``make test-top``, seed 1). The first group confirms a
+decision above by showing the counterexample for the rule it replaced. The
+second group changed a rule.
 
 .. list-table::
    :header-rows: 1
@@ -254,92 +256,95 @@ counterexample for the rule it replaced. The second group changed a rule.
      - msg
      - WbAck made a line E after a newer store, so dirty data was lost
      - WbAck makes E only with clean-pending set
-     - ``model_wback_clean_pending``
+     - ``model_wback_clean_pending``, 14 of 20 rounds
    * - ``model_stale_writeclean``
      - msg
      - home wrote a late WriteClean over newer snoop data
      - home drops write-back data from a non-owner
-     - ``model_stale_writeclean``
+     - ``model_stale_writeclean``, 6 of 45 rounds
    * - ``model_snoop_from_array``
      - msg
      - buffer answered a snoop with data older than the array's
      - array answers while it holds the line
-     - ``model_snoop_from_array``
+     - ``model_snoop_from_array``, 1 of 45 rounds
    * - ``model_sweep_skips_upgrade``
      - msg
      - maintenance removed the S line under SM_A, Comp found no line
      - skip SM_A
-     - ``model_sweep_skips_upgrade``
+     - ``model_sweep_skips_upgrade``, 15 of 20 rounds
    * - ``model_upgrade_loses_copy``
      - msg
      - SnpUnique under SM_A without IM_D, CompData M was unexpected
      - continue as IM_D in the reserved way
-     - ``model_upgrade_loses_copy``
+     - ``model_upgrade_loses_copy``, 1 of 16 rounds
    * - ``model_lrsc_readunique_livelock``
      - msg
      - LR misses with ReadUnique: SC failures without bound
      - LR sends ReadShared
-     - ``model_lrsc_readunique_livelock``
+     - ``model_lrsc_readunique_livelock``, 8 of 8 rounds
    * - ``model_sc_reissue_hold``
      - msg
      - fill hold ended before the parked SC re-issued: both SCs fail forever
      - the fill hold must cover the woken SC's re-issue
-     - ``model_sc_reissue_hold``
+     - ``model_sc_reissue_hold``, 17 of 28 rounds
    * - ``model_fill_bypass_data``
      - pipe
      - an access one cycle behind a fill hit through the state bypass on
        data read before the fill
      - the fill writes the data array in its S0 slot
-     - ``model_fill_bypass_data``
+     - ``model_fill_bypass_data``, 3 of 24 rounds
    * - ``model_sc_drain_window``
      - pipe
      - a drain wrote a word that an SC in S1 had read, and the SC succeeded
      - no side write to a word that an SC or AMO in S1 or S2 has read
-     - ``model_sc_drain_window``
+     - ``model_sc_drain_window``, 10 of 20 rounds
    * - ``model_capture_own_store``
      - pipe
      - a captured load missed its own store, which drained after the fill
      - capture merges the thread's store buffer bytes at the fill
-     - ``model_capture_own_store``
+     - ``model_capture_own_store``, 5 of 16 rounds
    * - ``model_snoop_data_after_evict``
      - pipe
      - snoop data pass found its line moved to a write-back buffer
      - the data pass re-checks and answers from the buffer
-     - ``model_snoop_data_after_evict``
+     - ``model_snoop_data_after_evict``, 7 of 24 rounds
    * - ``model_owned_entry_after_wback``
      - pipe
      - WbAck made a line E under an owned entry
      - owned entries may point at E, and the drain sets M
-     - ``model_owned_entry_after_wback``
+     - ``model_owned_entry_after_wback``, 1 of 48 rounds
    * - ``model_store_between_snoop_passes``
      - pipe
      - a store owned the line between snoop lookup and data pass and kept its
        mark on an S line
      - the data pass clears owned marks too
-     - ``model_store_between_snoop_passes``
+     - ``model_store_between_snoop_passes``, 8 of 24 rounds
    * - ``model_buffer_claim``
      - pipe
      - a clean read and an eviction read both filled the one buffer
      - a read-out claims its buffer when it is issued
-     - ``model_buffer_claim``
+     - ``model_buffer_claim``, 11 of 16 rounds
    * - ``model_sc_behind_snoop``
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
        write found the line in S
      - an SC or AMO replays while a snoop data pass is owed on its line
-     - ``model_sc_behind_snoop``, which holds the RTL to the rule as decided: the SC may complete, and the snoop data then holds its write
+     - ``model_sc_behind_snoop``, 17 of 40 rounds. It holds the RTL to the
+       rule as decided: the SC may complete, and the snoop data then holds
+       its write
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
      - the eviction read drops a line that is no longer M
-     - ``model_victim_downgraded``
+     - ``model_victim_downgraded``, 16 of 16 rounds
    * - ``model_evict_before_fill``
      - pipe
      - a snoop took a dirty victim whose eviction read waited for a buffer,
        the MSHR then sent its request, and the late eviction read removed the
        new line (or, one cycle behind its fill pass, wiped the fill's data)
      - an MSHR sends only while no eviction read is owed on its way
-     - ``model_evict_before_fill``, with cleans of other lines holding every buffer
+     - ``model_evict_before_fill``, 16 of 16 rounds, with cleans of other
+       lines holding every buffer
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
