@@ -294,7 +294,8 @@
       return op;
     endfunction
 
-    // Round lines sit in sets 4 to 51; sets 52 to 63 hold the helper lines.
+    // Round lines sit in sets 4 to 51, and the lines that hold buffers or
+    // keep the pipeline busy in sets 52 to 63.
     function paddr_t fresh(int unsigned set, int unsigned word = 0);
       return word_address(next_tag++, set % sets, word);
     endfunction
