@@ -52,9 +52,10 @@ moves the whole line in one pass. Every RAM sits behind the one-port wrapper
 ``mkl1_sram_sp``.
 
 Line state (MESI, and the reserved, evicting and clean-pending marks) and the
-PLRU bits are flops, read in S0 or S1 and written at the end of S2. An
-operation in S0 or S1 on the set of the operation in S2 sees S2's write through
-a bypass.
+PLRU bits are flops, read in S1 and written at the end of S2. S1 reads the
+flops as they are, without the write that the pass in S2 makes in the same
+cycle and without a side write of that cycle. That write is registered, and
+the pass behind it applies it in its own S2 (see Hazards).
 
 Pipeline
 --------
@@ -65,7 +66,8 @@ Pipeline
 - S1: tag compare against the page index (the page index arrives late in the
   request cycle and is first used here), way select, store buffer forwarding
   lookup, miss queue, MSHR and write-back buffer match, hold query, ECC
-  syndrome and tag parity.
+  syndrome and tag parity. The syndrome is formed for the word of every way
+  beside the tag compare, and the hit ways pick word and syndrome.
 - S2: ECC correction, byte merge, alignment, hit or miss, state and PLRU
   update, victim reservation and the outcome, which leaves from a register in
   the next cycle.
@@ -117,19 +119,84 @@ Hazards
 - A store, SC or AMO that finds its line marked evicting replays until the
   eviction read has moved the line out. A load may still hit it.
 - An access to a word locked by a read-modify-write replays.
-- A miss that matches a miss queue entry, an MSHR or the miss in S2 joins it
-  and reserves no way, so a line never has two ways.
+- A miss that matches a miss queue entry, an MSHR or the miss that left S2
+  in the cycle before joins it and reserves no way, so a line never has two
+  ways.
 - When a request parks or replays, every younger request of its thread in S0
   or S1 replays.
+- A core access replays when the pass one cycle ahead of it, on its set,
+  wrote the state of its hit way, filled its missing line, or wrote or chose
+  for an upgrade the way it would reserve, or when a side write in its S1
+  cycle went to that way.
+- A snoop lookup or snoop data pass takes, in its S2, the state that the pass
+  one cycle ahead wrote to its way, or the way and state of a fill of its
+  line. A fill of the line also ends the MSHR match, unless a waiting store
+  goes on to upgrade the line.
+- An eviction read, an ownership lookup or a sweep is not issued while the
+  pass in S1 is on its set. It waits one cycle and still holds the core off
+  like any waiting requester that outranks it.
+- A drain does not start on a word that a store of its thread in S1 or S2
+  will write into the store buffer.
+
+Timing
+~~~~~~
+
+The clock is closed in the RTL, family by family, with ``make synth`` on the
+full build at the ASAP7 slow corner. Its worst slack is taken with ideal
+clocks and wires estimated by fan-out alone, before any repair. Before this
+work it was -1,385 ps. Each row gives the worst slack that ``make synth``
+reported after its fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path family
+     - fix
+     - worst slack after
+   * - store buffer head, age matrix and per-byte youngest pick, drain choice,
+       arbiter grant, line-state bypass of the side write, tag hit, way select
+       and syndrome into the S1 result register
+     - no same-cycle S2 or side write into the S1 state read, record of the
+       pass ahead applied in S2, no age order in forwarding, drain thread
+       picked a cycle ahead, syndrome per way
+     - -214.5 ps
+   * - drain offer read from the store buffer entries, arbiter, side address
+       of the data banks
+     - head entry copied into an offer register a cycle ahead
+     - -293.7 ps
+   * - snoop data pass set, arbiter locks and main slot, side bank select of
+       the data bank address and write data
+     - banks carry the side address and data wherever the main access leaves
+       them free, so only request and write enable wait for the side choice
+     - -384.6 ps
+   * - S2 pass fields into the S1 result register (hit state, victim
+       line); the cells between are unnamed, so we removed every S1 input
+       still chosen in its own cycle (the drain grant in the reservation
+       check, the upgrade way of a shared fill in S2)
+     - drain of the cycle and shared fill folded in from registered records
+       in S2
+     - -286.9 ps
+
+The family left is the drain offer check, the arbiter's grant and the side
+write's update of the line-state flops. It is listed in Marikina-L1D known
+issues.
 
 Store buffers
 -------------
 
 Each thread has eight entries of one aligned word with a byte mask. A store
 coalesces into the thread's entry for the same word unless that entry is
-draining, and entries drain in allocation order. A load merges the newest
-bytes of its own thread's entries, and of a store of its thread in S2, over
-the array data.
+draining, and entries drain in allocation order. Only the head drains, so a
+word has at most one entry besides the head, and that one is younger. A load
+merges the bytes of that younger entry over those of the head, then the
+bytes of a store of its thread in S2, over the array data. No age order sits
+in the lookup.
+
+The drain offer is picked a cycle ahead, round robin over the threads whose
+head is owned and not draining (forced heads first), and the head entry is
+copied into an offer register. A copy made in a cycle with a store of its
+thread or an ownership grant is not offered, and a copy whose entry has left
+the head or stopped being drainable is dropped when it is offered.
 
 A store's own pass looks the line up. On a hit in E or M the entry records the
 way and is owned, and E becomes M silently. Otherwise the entry asks its
@@ -161,14 +228,40 @@ victim is in a write-back buffer, so fill data never waits for space.
 
 Both beats of a CompData are collected in one of two fill line buffers. One
 fill pass writes data, tag and state, captures the addressed word for every
-thread parked on the line, and wakes the waiters. CompAck follows. The line is
-then held: snoops wait, and it is no victim or sweep target, until every woken
-thread has completed its re-issued access or 16 cycles have passed. A woken
-load completes from its captured word, merged with its own store buffer bytes,
-when the line has gone since.
+thread parked on the line, and wakes the waiters. CompAck follows, and the
+line is then held as Marikina-L1D interface, section Line holds, specifies. A
+woken load completes from its captured word, merged with its own store buffer
+bytes, when the line has gone since.
 
-A line has at most one hold at a time, and no fill or LR hold starts on a line
-while a snoop to that line waits.
+Holds
+~~~~~
+
+Thread control keeps two hold tables. Fill holds take one of eight entries,
+and each entry records the line, its set and way, the threads it waits for,
+the woken ones among them, and an age. LR holds take one entry per thread,
+since a thread has one reservation, so an LR never looks for room. Each entry
+ends by its own release or when its age reaches 16. Entries are not merged by
+line, so a fill on a line that is already held, such as the Comp of an SC
+upgrade under the thread's LR hold, starts a fill hold of its own. The hold
+query of S1 and the snoop table both see the union of the two tables.
+
+A fill pass reaches its hold start three cycles after the arbiter issues it.
+Thread control therefore shows a room register, which is set while at least
+four fill entries are free besides one for a fill naming threads in this
+cycle, and the top level withholds the fill request from the arbiter while it
+is clear.
+Up to three fill passes already issued can start holds before a pass issued on
+the register's word, so that pass always finds an entry.
+
+The wait cannot deadlock. An entry ends at most 16 cycles after it starts,
+counted by its own age register, whatever the threads, snoops or other passes
+do. While fills are withheld no new fill entry starts apart from the three
+already in flight, so the room returns within 19 cycles. A snoop never waits
+for a withheld fill. The home sends no snoop for a line between CompData or
+Comp and CompAck, and CompAck follows the fill pass, so no snoop to the
+withheld line is in the table. A snoop to another held line waits only on
+that hold's age. The waiting fill keeps its MSHR and fill line buffer, which
+delays later CompData, but nothing that a hold waits for depends on them.
 
 When a store joins an MSHR that reads a shared copy, the MSHR upgrades: it
 sends ReadUnique if its request has not left, or else follows the shared fill
@@ -195,9 +288,10 @@ Atomics
 
 LR, SC and AMOs wait until the thread's store buffer is empty. An LR is a load
 that asks for a shared copy on a miss and sets the thread's reservation on the
-line. After an LR completes, its line is held for up to 16 cycles or until the
-thread's SC. An SC with its reservation standing on a line in S upgrades it
-with CleanUnique, and the thread parks meanwhile. An AMO or SC reads the word
+line. After an LR completes, its line is held in the thread's LR hold until
+the thread's next SC or LR, or for 16 cycles. An SC with its reservation
+standing on a line in S upgrades it with CleanUnique, and the thread parks
+meanwhile. An AMO or SC reads the word
 in its own pass, computes in S2, and writes with a side write in the next slot
 with the word locked between. The AMO function covers swap, add, and, or, xor,
 min, max, minu and maxu on 32- and 64-bit words.
