@@ -183,17 +183,23 @@
 
     // A transaction ID names one MSHR or buffer, so it is not sent again
     // before the CompAck or WbAck that ends its previous use.
+    // A CompAck in the cycle of the next request closes the ID in time, as
+    // the two travel on different links.
     function int unsigned reused_ids();
       int unsigned faults = 0;
       foreach (msgs[i]) begin
-        bit closed = 1'b0;
         if (msgs[i].link != LinkReq) continue;
         for (int j = i + 1; j < msgs.size(); j++) begin
           mkl1_link_msg m = msgs[j];
-          if (m.link == LinkL1Rsp && m.l1_rsp.op == L1RspCompAck && m.l1_rsp.txn == msgs[i].req.txn) closed = 1'b1;
-          if (m.link == LinkL2Rsp && m.l2_rsp.op == RspWbAck && m.l2_rsp.txn == msgs[i].req.txn) closed = 1'b1;
           if (m.link == LinkReq && m.req.txn == msgs[i].req.txn) begin
-            if (!closed && m.cycle != msgs[i].cycle) begin
+            bit closed = 1'b0;
+            foreach (msgs[k]) begin
+              mkl1_link_msg c = msgs[k];
+              if (c.cycle < msgs[i].cycle || c.cycle > m.cycle) continue;
+              if (c.link == LinkL1Rsp && c.l1_rsp.op == L1RspCompAck && c.l1_rsp.txn == msgs[i].req.txn) closed = 1'b1;
+              if (c.link == LinkL2Rsp && c.l2_rsp.op == RspWbAck && c.l2_rsp.txn == msgs[i].req.txn) closed = 1'b1;
+            end
+            if (!closed) begin
               faults++;
               mkl1_tb_pkg::mkl1_tb_log::error("test", $sformatf(
                   "%s line %011h at %0d uses txn %0d, still open from %s line %011h at %0d", m.req.op.name(),
@@ -441,7 +447,7 @@
 
     virtual function void tune();
       one_way = 1'b1;
-      sweep = 16;
+      sweep = 32;
       collision_text = "a parked load re-issued after its line had been written back";
     endfunction
 
@@ -458,7 +464,7 @@
         r.ops[$sformatf("store%0d", t)] = at_op(round_phase, 0, t, OpStore, r.x | paddr_t'(8 * t));
         r.ops[$sformatf("load%0d", t)] = at_op(round_phase, 0, t, OpLoad, r.x | paddr_t'(8 * t));
       end
-      r.ops["evict"] = at_op(round_phase, latency - 8 + 2 * r.offset, 0, OpLoad, r.y);
+      r.ops["evict"] = at_op(round_phase, latency - 8 + r.offset, 0, OpLoad, r.y);
     endfunction
 
     virtual function bit evaluate(model_round r);
@@ -854,10 +860,20 @@
   class model_writeclean_snoop_test extends model_case_test;
     bit home_first;
 
+    // The request link takes one request at a time and returns its credit
+    // late, and other threads' misses queue ahead of the WriteClean, so a
+    // snoop can reach X while the WriteClean is still in this cache.
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      if (home_first) return;
+      settings.req_credits = 1;
+      settings.stall_pct = 75;
+    endfunction
+
     virtual function void tune();
       sweep = 45;
       collision_text = home_first ? "the home took the peer read before the WriteClean, whose data was older than the snoop's" :
-          "a SnpShared arrived after the newer store was visible and before the WriteClean's WbAck";
+          "a SnpShared arrived after another thread had read the newer store and before the older WriteClean's WbAck";
     endfunction
 
     virtual function void build_round(model_round r);
@@ -872,9 +888,13 @@
         r.ops["clean"] = at_op(round_phase, 0, 1, OpCboClean, r.x);
         r.ops["store"] = at_op(round_phase, r.offset % 9, 0, OpStore, r.x);
       end else begin
-        r.ops["clean"] = at_op(round_phase, 0, 1, OpCboClean, r.x);
-        r.ops["store"] = at_op(round_phase, 2, 0, OpStore, r.x);
-        r.peers["read"] = peer(round_phase, PeerRead, r.x, 4 + r.offset);
+        for (int t = 4; t < 8; t++) void'(at_op(round_phase, 0, t, OpLoad, fresh(52 + t)));
+        r.ops["clean"] = at_op(round_phase, 2, 1, OpCboClean, r.x);
+        r.ops["store"] = at_op(round_phase, 3 + 2 * (r.offset % 5), 0, OpStore, r.x);
+        r.peers["read"] = peer(round_phase, PeerRead, r.x, 8 + 2 * (r.offset % 5) + 2 * (r.offset / 5));
+        // another thread's loads show when the newer store is in the array
+        for (int i = 0; i < 12; i++)
+          r.ops[$sformatf("probe%0d", i)] = at_op(round_phase, 4 + 2 * (r.offset % 5), 3, OpLoad, r.x);
       end
       r.ops["fence"] = at_op(round_phase, 0, 0, OpFence, '0);
       void'(at_op(round_phase, 0, 1, OpFence, '0));
@@ -901,8 +921,15 @@
         expect_value(r, "peer read that the snoop served", r.peers["read"].result, store_op.data);
         return 1'b1;
       end
-      if (snoop_msg.cycle <= clean.cycle || snoop_msg.cycle >= clean_ack.cycle) return 1'b0;
-      if (r.ops["fence"].complete_cycle >= snoop_msg.cycle) return 1'b0;
+      if (snoop_msg.cycle >= clean_ack.cycle || sent_word(clean) !== r.ops["old"].data) return 1'b0;
+      begin
+        longint unsigned visible = NoCycle;
+        for (int i = 0; i < 12; i++) begin
+          mkl1_core_op probe = r.ops[$sformatf("probe%0d", i)];
+          if (probe.result === store_op.data && probe.accept_cycle < visible) visible = probe.accept_cycle;
+        end
+        if (visible >= snoop_msg.cycle) return 1'b0;
+      end
       if (resp.l1_rsp.final_state != MesiS || !resp.l1_rsp.data_follows || !resp.l1_rsp.dirty)
         fail(r, $sformatf("SnpShared answered %s data=%0d dirty=%0d, expected S with the array's dirty data",
                           resp.l1_rsp.final_state.name(), resp.l1_rsp.data_follows, resp.l1_rsp.dirty));
