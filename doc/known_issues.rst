@@ -89,8 +89,9 @@ Checks that leave gaps
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.
-  Three cases were reached in one round each (``model_owned_entry_after_wback``,
-  ``model_snoop_from_array`` and ``model_upgrade_loses_copy``).
+  ``model_upgrade_loses_copy`` reached its case in one round of 16, and
+  ``model_owned_entry_after_wback`` and ``model_snoop_from_array`` in three
+  rounds each.
 - Where the colliding event is inside the block, its test infers it from
   the ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles
   of the other thread's store as the drain winning the race, and
@@ -98,9 +99,10 @@ Checks that leave gaps
   last fill beat. The drain slot and the fill's S0 slot are not seen.
 - With four write-back buffers the eviction read of ``model_buffer_claim``
   never waits for the WriteClean's buffer, so the test checks that the two
-  read-outs use two buffers. In ``model_evict_before_fill`` cleans of other
-  lines hold every buffer, because the home model takes no snoop for a line
-  whose own WriteClean is open.
+  read-outs use two buffers. The home model takes no snoop for a line whose
+  own WriteClean is open, so in ``model_evict_before_fill`` cleans of other
+  lines hold every buffer, and ``model_snoop_from_array`` slows the request
+  link to keep the WriteClean in this cache while the peer read goes first.
 - ``model_lrsc_readunique_livelock`` checks the bound of three SC failures in
   a row against a peer that runs its loop as a read and a write, and takes
   the peer's SC as failed when this cache sent an upgrade after the peer's

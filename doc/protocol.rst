@@ -258,7 +258,7 @@ second group changed a rule.
      - msg
      - WbAck made a line E after a newer store, so dirty data was lost
      - WbAck makes E only with clean-pending set
-     - ``model_wback_clean_pending``, 14 of 20 rounds
+     - ``model_wback_clean_pending``, 13 of 20 rounds
    * - ``model_stale_writeclean``
      - msg
      - home wrote a late WriteClean over newer snoop data
@@ -268,7 +268,7 @@ second group changed a rule.
      - msg
      - buffer answered a snoop with data older than the array's
      - array answers while it holds the line
-     - ``model_snoop_from_array``, 1 of 45 rounds
+     - ``model_snoop_from_array``, 3 of 45 rounds
    * - ``model_sweep_skips_upgrade``
      - msg
      - maintenance removed the S line under SM_A, Comp found no line
@@ -283,7 +283,7 @@ second group changed a rule.
      - msg
      - LR misses with ReadUnique: SC failures without bound
      - LR sends ReadShared
-     - ``model_lrsc_readunique_livelock``, 8 of 8 rounds
+     - ``model_lrsc_readunique_livelock``, 5 of 8 rounds
    * - ``model_sc_reissue_hold``
      - msg
      - fill hold ended before the parked SC re-issued: both SCs fail forever
@@ -295,17 +295,17 @@ second group changed a rule.
        data read before the fill
      - the fill writes the data array in its S0 slot (the bypass has since
        gone, and such an access replays)
-     - ``model_fill_bypass_data``, 3 of 24 rounds
+     - ``model_fill_bypass_data``, 2 of 24 rounds
    * - ``model_sc_drain_window``
      - pipe
      - a drain wrote a word that an SC in S1 had read, and the SC succeeded
      - no side write to a word that an SC or AMO in S1 or S2 has read
-     - ``model_sc_drain_window``, 10 of 20 rounds
+     - ``model_sc_drain_window``, 12 of 20 rounds
    * - ``model_capture_own_store``
      - pipe
      - a captured load missed its own store, which drained after the fill
      - capture merges the thread's store buffer bytes at the fill
-     - ``model_capture_own_store``, 5 of 16 rounds
+     - ``model_capture_own_store``, 5 of 32 rounds
    * - ``model_snoop_data_after_evict``
      - pipe
      - snoop data pass found its line moved to a write-back buffer
@@ -315,13 +315,13 @@ second group changed a rule.
      - pipe
      - WbAck made a line E under an owned entry
      - owned entries may point at E, and the drain sets M
-     - ``model_owned_entry_after_wback``, 1 of 48 rounds
+     - ``model_owned_entry_after_wback``, 3 of 48 rounds
    * - ``model_store_between_snoop_passes``
      - pipe
      - a store owned the line between snoop lookup and data pass and kept its
        mark on an S line
      - the data pass clears owned marks too
-     - ``model_store_between_snoop_passes``, 8 of 24 rounds
+     - ``model_store_between_snoop_passes``, 7 of 24 rounds
    * - ``model_buffer_claim``
      - pipe
      - a clean read and an eviction read both filled the one buffer
