@@ -2,18 +2,12 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The tag
-parity error under an upgrade, listed below, loses a store. Nothing else
+built, and what our checks leave open. Each line gives its reason. Nothing
 here is known to corrupt data or hang the block in the tests we run.
 
 Targets missed
 --------------
 
-- The way disable of a fully dirty way takes 636 cycles against
-  the specification's limit of 600 (``make way-disable``, seed 1). Each dirty
-  line holds one of the four write-back buffers for a round trip of about
-  40 cycles to a 30-cycle L2, and 16 rounds do not fit. The access
-  rate during the disable is met (79.9% against at least 70%).
 - Synthesis at the ASAP7 slow corner still reports negative setup slack
   (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
   Four rounds of restructuring took it from -1,385 ps. The figure is taken
@@ -27,6 +21,16 @@ Targets missed
   and we have not found it in the RTL yet. The synthesis
   tool's own estimate with a layout model meets the clock with 51 ps to
   spare on the full build.
+- The layout of the full build misses the 425 MHz clock at the slow corner
+  (``make pnr``). After routing, the worst setup slack is -550 ps at WC, on
+  the same path (``u_store_buffer.head_q`` to ``u_pipe.s2_res_q``). Setup at
+  BC (+447 ps) and hold at both corners (+61 ps at WC, +27 ps at BC) are met,
+  every net is routed, and the router leaves no DRC violation. These are the
+  figures of one complete layout of the RTL before the pipeline was
+  restructured for the clock, which was restarted once
+  at clock-tree synthesis with setup repair limited to the worst 5% of the
+  failing endpoints. A second attempt, on the restructured pipeline, has not been
+  run yet.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -38,11 +42,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- A tag parity error on a line under an MSHR in SM_A drops the line instead
-  of rewriting its tag from the MSHR's address, and the store that asked for
-  the upgrade is lost (``err_tag_upgrade`` and ``err_tag_upgrade_minimal``,
-  known issues). This is data corruption after a tag error. The sweep and
-  maintenance half of that rule is built.
 - ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
   lines of logic, the store buffer and the side pipeline keep queues of their
   own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
@@ -50,28 +49,40 @@ Not built or not run
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
-- ``make pnr`` (layout, equivalence of the routed netlist, gate-level
-  simulation from X) has not been run.
-- ``make coverage`` is not in CI yet. It measures 96.1% of lines and 96.2%
-  of branches of the RTL over the top-level and unit tests. That figure was
-  taken before the hold tables changed, when the one cover point then in
-  place (every hold entry in use) was missed.
-- Data errors found by a snoop data read or an eviction read are corrected
-  or poisoned on the link as specified but not reported: no count, status
-  bit, log entry or interrupt (``err_correct_link`` and
-  ``err_uncorrectable_link``, known issues). A corrected word of a line
-  that SnpShared leaves in the array is not scrubbed.
-- Tag parity errors are reported with the word and address of the lookup
-  that found them instead of zero and the stored tag, a dirty line's error
-  is reported as kind 3 instead of 4, and an error found by a snoop lookup
-  is not reported (``err_tag_parity``, known issue). The line itself is
-  handled as specified.
+- The routed netlist is not yet proved equal to the RTL. The equivalence
+  check of ``make pnr`` ran for 41 minutes of its one-hour budget without an
+  answer, on a machine shared with other jobs, and was stopped. A trial on
+  the synthesized netlist was stopped after 38 minutes, also without an
+  answer. The synthesized netlist passes ``hit_miss`` in the simulator and
+  leaves reset with every control output known.
+- The layout figures come from the steps of ``make pnr`` run one at a time.
+  ``make pnr`` has not yet been run end to end in one call.
+- A snoop data read or an eviction read that finds errors in more than one
+  word of a line reports only the first of them, and after a SnpShared data
+  read only that word is scrubbed, because a pass has one report and takes
+  one scrub. No test plants two errors in one line.
+- A tag parity error is acted on only by a core access and by a snoop
+  lookup that misses. A snoop lookup that hits another way, an ownership
+  lookup and a sweep or maintenance lookup by address leave the bad line to
+  the next core access, because the state has one write port. A rewrite
+  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
+  one rewrite is pending at a time. Lookups in between compare the way
+  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
+  tag port busy for long or plants two such errors at once.
 
 Checks that leave gaps
 ----------------------
 
-- Seven of the 30 mutants survive every test tried (rows 8, 9, 12, 15, 30,
-  31 and 34 of the mutant table). None is waived or proved equivalent.
+- Two of the 30 mutants are waived (rows 8 and 30, which change only the
+  order of ready requests on the request link) and one is proved equivalent
+  with eqy (row 9, not repeated since the pipeline restructure). Row 15 is
+  not run in CI while its test ``capture_words`` fails. Of rows 35 and 36,
+  drawn after the restructure removed the lines of rows 6 and 18, row 36
+  survives its test and has no killing test yet.
+- ``capture_words`` fails since the pipeline restructure and the new hold
+  tables: with the peer writing a line near its fill and the core
+  re-issuing at half rate, parked loads complete up to 130 cycles after their
+  fill, against the specification's 64.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
@@ -79,13 +90,23 @@ Checks that leave gaps
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random
   double-bit error test lets the peer read only for this reason.
-- The formal proofs of the small build are bounded at depths 17 to 28, except
-  the two outcome properties, which are proved unbounded. At those depths no
-  dirty eviction or second fill into a set is reached.
+- The formal proofs of the small build are bounded at depths 17 to 30, except
+  the two outcome properties, which are proved unbounded. From reset no dirty
+  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
+  them through a narrowed start, but none of the three finished in the runs
+  made when they were added, on a machine loaded by other jobs, so their
+  results and times are open and they are not in CI (``formal/evict.list``,
+  see Marikina-L1D verification, Formal, Results).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
+- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
+  pipeline model's rule that an SC or AMO replays while a snoop data pass is
+  owed on its line. The specification has replaced that rule by the word
+  lock ordering, which the checker does not yet express, so it runs only with
+  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
+  re-targeted.
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.
@@ -121,8 +142,6 @@ Checks that leave gaps
   ``model_sc_reissue_hold`` checks the block's half: an SC that the core
   re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
   12 cycles after the wake.
-- The clean-or-absent snoop figure of ``make snoop-latency`` rests on only
-  four snoops.
 - The reference checker keeps every candidate write of a byte and ties the
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the
@@ -138,3 +157,11 @@ Checks that leave gaps
   entries are free besides one for a fill starting that cycle, and the fill
   passes seen in that test come at most one in three cycles, which keeps no
   more than one in flight and six fill holds live.
+- Neither case of the third review showed its fault at the ports, on the
+  pipeline before or after its restructure for the clock, because the design
+  already joined a miss one cycle behind in its S2 and never replayed a hit
+  on a side write. ``r3_02_masks_one_line_two_ways`` and
+  ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
+  without that join. ``r3_01_woken_load_amo_stream`` has not been seen to
+  fail, and no test covers the related case that was fixed, a miss held off
+  by a stream of side writes to the way it would evict.

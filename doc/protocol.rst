@@ -80,7 +80,8 @@ Core passes, for a line in the array (S2 of the access):
      - replay until the eviction read has moved the line out
    * - snoop data pass owed
      - SC, AMO
-     - replay until the data pass is done
+     - may complete; its write half holds the word lock, and the data pass
+       waits until no word lock in its set is held
    * - any
      - access to a word locked by an SC or AMO
      - replay
@@ -331,10 +332,11 @@ second group changed a rule.
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
        write found the line in S
-     - an SC or AMO replays while a snoop data pass is owed on its line
-     - ``model_sc_behind_snoop``, 17 of 40 rounds. It holds the RTL to the
-       rule as decided: the SC may complete, and the snoop data then holds
-       its write
+     - the data pass waits for the word locks in its set, so the write half
+       lands first (the model keeps the stricter replay rule, which the RTL
+       does not follow)
+     - ``model_sc_behind_snoop``, 17 of 40 rounds; the snoop data holds the
+       write of an SC that completed before the answer
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
@@ -395,7 +397,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 30 s
+     - 8 s
      - no error
    * - pipeline (``pipe.m``)
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -411,15 +413,16 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, and a state that cannot drain (stuttering)
-     - 2,152,450
-     - 245 s
+     - 2,709,339
+     - 185 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of 30 to 60, after the hold rules changed.
-At a load of about 12 the same models had taken 5 s and 48 s, with 2,129,453
-pipeline states before the change, so the run time is set by the machine's
-load far more than by the state count. The limit is five minutes per model.
+shared 8-core machine under a load of 30 to 40, after the hold rules changed
+and the state bypass was removed. At a load of about 12 the same models had
+taken 5 s and 48 s, with 2,129,453 pipeline states before the change, so the
+run time is set by the machine's load far more than by the state count. The
+limit is five minutes per model.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, or a maintenance request. Replays, drains, fills, hold

@@ -2127,18 +2127,22 @@ package mkl1_tests_pkg;
   endclass
 
 `include "mkl1_err_tests.svh"
+`include "mkl1_mutant_tests.svh"
 `include "mkl1_model_tests.svh"
 
   // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
 `include "mkl1_order_tests.sv"
+`include "mkl1_review3_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       random_test r;
       mkl1_program error_test = make_err_test(name);
       mkl1_program model_test = make_model_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_review3_test(name);
       if (error_test != null) return error_test;
       if (model_test != null) return model_test;
       case (name)
@@ -2198,6 +2202,8 @@ package mkl1_tests_pkg;
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
+        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back":
+          return mutant_test(name);
         default: ;
       endcase
       r = new();
@@ -2236,7 +2242,8 @@ package mkl1_tests_pkg;
       "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "order_same_word", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
-      "random_hot", "random_peer", "random_set_conflict", "random_long"
+      "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
+      "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back"
     };
   endfunction
 
@@ -2246,6 +2253,7 @@ package mkl1_tests_pkg;
     string names[$];
     test_names(names);
     add_err_test_names(names);
+    add_review3_test_names(names);
     add_model_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
