@@ -110,9 +110,9 @@ Checks that leave gaps
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.
-  ``model_upgrade_loses_copy`` reached its case in one round of 16, and
-  ``model_owned_entry_after_wback`` and ``model_snoop_from_array`` in three
-  rounds each.
+  ``model_upgrade_loses_copy`` and ``model_snoop_from_array`` reached their
+  cases in one round each (of 16 and 45), and ``model_capture_own_store`` and
+  ``model_stale_writeclean`` in three.
 - Where the colliding event is inside the block, its test infers it from
   the ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles
   of the other thread's store as the drain winning the race, and

@@ -264,12 +264,12 @@ second group changed a rule.
      - msg
      - home wrote a late WriteClean over newer snoop data
      - home drops write-back data from a non-owner
-     - ``model_stale_writeclean``, 6 of 45 rounds
+     - ``model_stale_writeclean``, 3 of 45 rounds
    * - ``model_snoop_from_array``
      - msg
      - buffer answered a snoop with data older than the array's
      - array answers while it holds the line
-     - ``model_snoop_from_array``, 3 of 45 rounds
+     - ``model_snoop_from_array``, 1 of 45 rounds
    * - ``model_sweep_skips_upgrade``
      - msg
      - maintenance removed the S line under SM_A, Comp found no line
@@ -306,17 +306,17 @@ second group changed a rule.
      - pipe
      - a captured load missed its own store, which drained after the fill
      - capture merges the thread's store buffer bytes at the fill
-     - ``model_capture_own_store``, 5 of 32 rounds
+     - ``model_capture_own_store``, 3 of 32 rounds
    * - ``model_snoop_data_after_evict``
      - pipe
      - snoop data pass found its line moved to a write-back buffer
      - the data pass re-checks and answers from the buffer
-     - ``model_snoop_data_after_evict``, 7 of 24 rounds
+     - ``model_snoop_data_after_evict``, 6 of 24 rounds
    * - ``model_owned_entry_after_wback``
      - pipe
      - WbAck made a line E under an owned entry
      - owned entries may point at E, and the drain sets M
-     - ``model_owned_entry_after_wback``, 3 of 48 rounds
+     - ``model_owned_entry_after_wback``, 4 of 48 rounds
    * - ``model_store_between_snoop_passes``
      - pipe
      - a store owned the line between snoop lookup and data pass and kept its
@@ -327,7 +327,7 @@ second group changed a rule.
      - pipe
      - a clean read and an eviction read both filled the one buffer
      - a read-out claims its buffer when it is issued
-     - ``model_buffer_claim``, 11 of 16 rounds
+     - ``model_buffer_claim``, 10 of 16 rounds
    * - ``model_sc_behind_snoop``
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
