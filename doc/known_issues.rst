@@ -101,12 +101,13 @@ Checks that leave gaps
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
   Link credits and activity are not modelled.
-- The checker ``RmwReplaysBehindDataPass`` still holds the design to the
-  pipeline model's rule that an SC or AMO replays while a snoop data pass is
-  owed on its line. The specification has replaced that rule by the word
-  lock ordering, which the checker does not yet express, so it runs only with
-  ``+pipe_rules`` (``rule_rmw_data_pass``, a known issue) and is to be
-  re-targeted.
+- The word lock ordering is checked by ``SideWriteOwnsLine`` and
+  ``DataPassUnlocked``. The second takes the words read and not yet written
+  back from the side unit's own list, so a word that the design fails to
+  list is missed by both the arbiter and the check. Its formal task
+  ``word_lock`` has not been run as a proof, and the earlier task of the
+  replaced rule passed only because no SC or AMO meets an owed data pass
+  within its depth.
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.
