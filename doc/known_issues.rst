@@ -69,9 +69,6 @@ Not built or not run
   one rewrite is pending at a time. Lookups in between compare the way
   against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
   tag port busy for long or plants two such errors at once.
-- The counterexample cases of the protocol models (``dv/tests/cases/``) are
-  not yet read by the top-level testbench, so none of them runs as a
-  directed test.
 
 Checks that leave gaps
 ----------------------
@@ -106,6 +103,29 @@ Checks that leave gaps
   ``word_lock`` has not been run as a proof, and the earlier task of the
   replaced rule passed only because no SC or AMO meets an owed data pass
   within its depth.
+- The protocol model cases run as top-level tests (``model_*``), but the
+  ports cannot put their events into one cycle. Each test sweeps the offset
+  between them and counts the rounds in which the links show the collision.
+  ``model_upgrade_loses_copy`` and ``model_snoop_from_array`` reached their
+  cases in one round each (of 16 and 45), and ``model_capture_own_store`` and
+  ``model_stale_writeclean`` in three.
+- Where the colliding event is inside the block, its test infers it from
+  the ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles
+  of the other thread's store as the drain winning the race, and
+  ``model_fill_bypass_data`` counts a load that hits within 4 cycles of the
+  last fill beat. The drain slot and the fill's S0 slot are not seen.
+- With four write-back buffers the eviction read of ``model_buffer_claim``
+  never waits for the WriteClean's buffer, so the test checks that the two
+  read-outs use two buffers. The home model takes no snoop for a line whose
+  own WriteClean is open, so in ``model_evict_before_fill`` cleans of other
+  lines hold every buffer, and ``model_snoop_from_array`` slows the request
+  link to keep the WriteClean in this cache while the peer read goes first.
+- ``model_lrsc_readunique_livelock`` checks the bound of three SC failures in
+  a row against a peer that runs its loop as a read and a write, and takes
+  the peer's SC as failed when this cache sent an upgrade after the peer's
+  read. An LR that joins a miss already in flight, for example an SC's
+  upgrade that lost its copy and went out as ReadUnique, is not held to the
+  ReadShared rule.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
   core re-issues an SC woken by its upgrade within 12 cycles of the wake
   (Marikina-L1D interface, section Line holds). The block cannot enforce
@@ -115,6 +135,9 @@ Checks that leave gaps
   those SCs then replayed on a word locked by another thread's SC, and in
   ``lrsc_loop`` five fill holds reached their limit with a woken thread
   still pending.
+  ``model_sc_reissue_hold`` checks the block's half: an SC that the core
+  re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
+  12 cycles after the wake.
 - The reference checker keeps every candidate write of a byte and ties the
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the

@@ -237,9 +237,15 @@ the counterexamples listed under Findings.
 Findings
 --------
 
-Each finding has a directed test input in ``dv/tests/cases`` (named
-``model_*``). The first group confirms a decision above by showing the
-counterexample for the rule it replaced. The second group changed a rule.
+Each finding is described by a case in ``dv/tests/cases`` and runs as the
+top-level test of the same name. The ports cannot put two events into one
+cycle, so each test sweeps the offset between the case's colliding events,
+one round per offset on fresh lines, decides from the link messages whether
+the collision happened in that round, and fails unless it happened in at
+least one. The test column gives the rounds in which it happened, the same
+in both simulators (``make test-top``, seed 1). The first group confirms a
+decision above by showing the counterexample for the rule it replaced. The
+second group changed a rule.
 
 .. list-table::
    :header-rows: 1
@@ -248,65 +254,80 @@ counterexample for the rule it replaced. The second group changed a rule.
      - model
      - what failed
      - rule kept
+     - test
    * - ``model_wback_clean_pending``
      - msg
      - WbAck made a line E after a newer store, so dirty data was lost
      - WbAck makes E only with clean-pending set
+     - ``model_wback_clean_pending``, 13 of 20 rounds
    * - ``model_stale_writeclean``
      - msg
      - home wrote a late WriteClean over newer snoop data
      - home drops write-back data from a non-owner
+     - ``model_stale_writeclean``, 3 of 45 rounds
    * - ``model_snoop_from_array``
      - msg
      - buffer answered a snoop with data older than the array's
      - array answers while it holds the line
+     - ``model_snoop_from_array``, 1 of 45 rounds
    * - ``model_sweep_skips_upgrade``
      - msg
      - maintenance removed the S line under SM_A, Comp found no line
      - skip SM_A
+     - ``model_sweep_skips_upgrade``, 15 of 20 rounds
    * - ``model_upgrade_loses_copy``
      - msg
      - SnpUnique under SM_A without IM_D, CompData M was unexpected
      - continue as IM_D in the reserved way
+     - ``model_upgrade_loses_copy``, 1 of 16 rounds
    * - ``model_lrsc_readunique_livelock``
      - msg
      - LR misses with ReadUnique: SC failures without bound
      - LR sends ReadShared
+     - ``model_lrsc_readunique_livelock``, 5 of 8 rounds
    * - ``model_sc_reissue_hold``
      - msg
      - fill hold ended before the parked SC re-issued: both SCs fail forever
      - the fill hold must cover the woken SC's re-issue
+     - ``model_sc_reissue_hold``, 17 of 28 rounds
    * - ``model_fill_bypass_data``
      - pipe
      - an access one cycle behind a fill hit through the state bypass on
        data read before the fill
      - the fill writes the data array in its S0 slot (the bypass has since
        gone, and such an access replays)
+     - ``model_fill_bypass_data``, 2 of 24 rounds
    * - ``model_sc_drain_window``
      - pipe
      - a drain wrote a word that an SC in S1 had read, and the SC succeeded
      - no side write to a word that an SC or AMO in S1 or S2 has read
+     - ``model_sc_drain_window``, 12 of 20 rounds
    * - ``model_capture_own_store``
      - pipe
      - a captured load missed its own store, which drained after the fill
      - capture merges the thread's store buffer bytes at the fill
+     - ``model_capture_own_store``, 3 of 32 rounds
    * - ``model_snoop_data_after_evict``
      - pipe
      - snoop data pass found its line moved to a write-back buffer
      - the data pass re-checks and answers from the buffer
+     - ``model_snoop_data_after_evict``, 6 of 24 rounds
    * - ``model_owned_entry_after_wback``
      - pipe
      - WbAck made a line E under an owned entry
      - owned entries may point at E, and the drain sets M
+     - ``model_owned_entry_after_wback``, 4 of 48 rounds
    * - ``model_store_between_snoop_passes``
      - pipe
      - a store owned the line between snoop lookup and data pass and kept its
        mark on an S line
      - the data pass clears owned marks too
+     - ``model_store_between_snoop_passes``, 7 of 24 rounds
    * - ``model_buffer_claim``
      - pipe
      - a clean read and an eviction read both filled the one buffer
      - a read-out claims its buffer when it is issued
+     - ``model_buffer_claim``, 10 of 16 rounds
    * - ``model_sc_behind_snoop``
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
@@ -314,16 +335,21 @@ counterexample for the rule it replaced. The second group changed a rule.
      - the data pass waits for the word locks in its set, so the write half
        lands first (the model keeps the stricter replay rule, which the RTL
        does not follow)
+     - ``model_sc_behind_snoop``, 17 of 40 rounds; the snoop data holds the
+       write of an SC that completed before the answer
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S
      - the eviction read drops a line that is no longer M
+     - ``model_victim_downgraded``, 16 of 16 rounds
    * - ``model_evict_before_fill``
      - pipe
      - a snoop took a dirty victim whose eviction read waited for a buffer,
        the MSHR then sent its request, and the late eviction read removed the
        new line (or, one cycle behind its fill pass, wiped the fill's data)
      - an MSHR sends only while no eviction read is owed on its way
+     - ``model_evict_before_fill``, 16 of 16 rounds, with cleans of other
+       lines holding every buffer
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
