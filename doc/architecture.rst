@@ -190,9 +190,14 @@ reported after its fix.
        in S2
      - -286.9 ps
 
-The family left is the drain offer check, the arbiter's grant and the side
-write's update of the line-state flops. It is listed in Marikina-L1D known
-issues.
+The miss queue grant, the MSHR's new entry, the error and counter events
+and the APB read were registered in the same way, and thread control's late
+S2 outcome now picks between conditions formed a cycle ahead. With every unit
+in, ``make synth`` gives -314.1 ps on the full build. The families left run
+from the store buffer's valid bits through the arbiter into the tag RAM's
+read register and into the fill capture, and they are listed in Marikina-L1D
+known issues. After repair and routing the layout meets the clock, with a
+worst setup slack of +128.2 ps at the slow corner (``make pnr``).
 
 Store buffers
 -------------

@@ -8,29 +8,22 @@ here is known to corrupt data or hang the block in the tests we run.
 Targets missed
 --------------
 
-- Synthesis at the ASAP7 slow corner still reports negative setup slack
-  (``make synth``, full build -286.9 ps, minimal build -147.3 ps).
-  Four rounds of restructuring took it from -1,385 ps. The figure is taken
-  with ideal clocks and wires estimated by fan-out alone, before any repair.
-  The worst family left runs from the store buffer's draining marks through
-  the drain offer check and the arbiter's grant into the side write's update
-  of the line-state flops. Next are the snoop table's data pass entry
-  through the arbiter into the data banks' write enables. On the minimal
-  build the worst path runs from the thread of the pass in S2 into the word
-  of the S1 result register, through cells that the netlist does not name,
-  and we have not found it in the RTL yet. The synthesis
-  tool's own estimate with a layout model meets the clock with 51 ps to
-  spare on the full build.
-- The layout of the full build misses the 425 MHz clock at the slow corner
-  (``make pnr``). After routing, the worst setup slack is -550 ps at WC, on
-  the same path (``u_store_buffer.head_q`` to ``u_pipe.s2_res_q``). Setup at
-  BC (+447 ps) and hold at both corners (+61 ps at WC, +27 ps at BC) are met,
-  every net is routed, and the router leaves no DRC violation. These are the
-  figures of one complete layout of the RTL before the pipeline was
-  restructured for the clock, which was restarted once
-  at clock-tree synthesis with setup repair limited to the worst 5% of the
-  failing endpoints. A second attempt, on the restructured pipeline, has not been
-  run yet.
+- ``make synth`` still reports negative setup slack at the ASAP7 slow
+  corner: -314.1 ps on the full build and -211.0 ps on the minimal build
+  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
+  restructuring. That figure is taken with ideal clocks and wires estimated
+  by fan-out alone, before any repair, and its own estimate with a layout
+  model meets the clock with 64 ps to spare. The layout, which repairs and
+  routes, meets it (next line). The worst families left run from the store
+  buffer's valid bits through the arbiter into the tag RAM's read register
+  and into the fill capture's merge of the thread's own store bytes, and
+  from the S1 pass record into the tag RAM's read register.
+- The layout meets the 425 MHz clock, but its figures come from the design
+  one commit before the last changes to the pipeline's S1 and S2 (the fill's
+  tag compare and the woken load's capture). At that commit ``make pnr``
+  routed every net with no router DRC violation and gave a worst setup slack
+  of +128.2 ps at WC and +672.4 ps at BC, and a worst hold slack of +60.8 ps
+  at WC and +24.6 ps at BC.
 
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
@@ -49,14 +42,21 @@ Not built or not run
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
-- The routed netlist is not yet proved equal to the RTL. The equivalence
-  check of ``make pnr`` ran for 41 minutes of its one-hour budget without an
-  answer, on a machine shared with other jobs, and was stopped. A trial on
-  the synthesized netlist was stopped after 38 minutes, also without an
-  answer. The synthesized netlist passes ``hit_miss`` in the simulator and
-  leaves reset with every control output known.
-- The layout figures come from the steps of ``make pnr`` run one at a time.
-  ``make pnr`` has not yet been run end to end in one call.
+- The routed netlist is not proved equal to the RTL. On the layout before
+  the pipeline restructure the check of ``make pnr`` ran for 41 minutes of
+  its one-hour budget without an answer and was stopped, and a trial on the
+  synthesized netlist was stopped after 38 minutes, also without an answer.
+  On the layout that meets the clock it was stopped after two minutes, to
+  leave the machine to the other checks.
+- The synthesized netlist of the restructured pipeline fails ``hit_miss`` in
+  the simulator when it starts from unknown values: a load completes with
+  unknown data at cycle 224 and the run then stalls. The same test passes on
+  the RTL started from unknown values in four states, and the netlist of the
+  earlier pipeline passed it, so we suspect that an unknown value is carried
+  further in the cells than in the RTL, but we have not found where. The
+  netlist leaves reset with every control output known.
+- The layout figures come from the steps of ``make pnr``, and ``make pnr``
+  as one call stops at the equivalence and gate-level steps above.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes

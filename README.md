@@ -43,6 +43,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list passes in
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of every younger request of its thread
+- a hold of at most 16 cycles on every filled line and every LR's line, never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
 - per-thread store buffers of eight coalescing word entries with same-thread forwarding, FENCE drain and no forwarding between threads
 - per-thread miss queues of four feeding 16 shared MSHRs that merge same-line misses across threads and upgrade a merged read when a store joins
 - MESI coherence with the transient states of the protocol models, a four-entry snoop table, two fill line buffers and four write-back buffers, over six credited links with an activity handshake each way
@@ -77,7 +78,7 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Measured results
 
-The layout figures come from one layout, by the steps of `make pnr`, of the RTL before the pipeline was restructured for the clock. The coverage figures come from `make coverage` in a CI run on that same earlier RTL, in which 7 of the 14 unit tests hit their time limit on a heavily loaded machine and added no data. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`), run in the simulator on the present design. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before layout.
+The layout figures come from one layout, by the steps of `make pnr`, of the design one commit before the last changes to the pipeline's S1 and S2 (the fill's tag compare and the woken load's capture). The synthesis figures, the coverage figures from `make coverage` in a CI run, and the target figures from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator) are of the present design. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -89,17 +90,17 @@ The layout figures come from one layout, by the steps of `make pnr`, of the RTL 
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
-| clock at the ASAP7 slow corner | 425 MHz (2.353 ns) | worst setup slack -286.9 ps on the full build, -147.3 ps on the minimal build (`SYN_BUILD=minimal`) | no | `make synth` |
-| area of the full build | | 53,407 um2, cells and SRAM macros | | `make synth` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | -550 ps | no | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +447 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +61 ps (WC), +27 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 300,236 of 300,236 | yes | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -314.1 ps on the full build, -211.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 55,124 um2, cells and SRAM macros | | `make synth` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +128.2 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +672.4 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +60.8 ps (WC), +24.6 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 305,713 of 305,713 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 248,845 after synthesis, 298,462 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 137,358 um2 | | `make pnr` |
-| routed netlist equal to the RTL | proved | not proved: the check gave no answer within the 41 minutes it was run | no | `make pnr` |
-| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
+| layout, cells | | 262,682 after synthesis, 303,906 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 141,667 um2 | | `make pnr` |
+| routed netlist equal to the RTL | proved | not proved: no answer within 41 minutes on the earlier layout; stopped after two minutes on this one | no | `make pnr` |
+| synthesized netlist, top-level test `hit_miss` in the simulator | passes | fails from unknown values (unknown load data at cycle 224), not yet diagnosed | no | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 97.2% of lines, 96.6% of branches | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 97.7% of lines, 96.8% of branches | yes | `make coverage` |
