@@ -962,6 +962,17 @@ pass ahead of it, and lost the capture with the replay. Once that was fixed,
 run on its own (``make mutants MUTANT_SELECT=15``), was killed by it, so it
 runs in CI again.
 
+In the CI run of the integrated design, after the error paths, the hazard
+fixes and the faster miss and error units joined, the lines of rows 11
+(``mkl1_err_status.sv``) and 26 (``mkl1_apb_regs.sv``) were gone, so both rows
+left the table, and ``dv/mutants/draw.py --count 2 rtl/mkl1_err_status.sv
+rtl/mkl1_apb_regs.sv`` drew rows 37 and 38. Run on their own, row 37 was
+killed by ``err_retire`` and row 38 by ``err_registers``, and both run in CI.
+Row 31 survived that CI run because a new line with the same text had been
+added nearer to its old line number, so the runner planted the fault there.
+Its line number now names the line it was drawn on, and run on its own it is
+killed by ``removal_refill`` again.
+
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
 among themselves in row 30. Marikina-L1D interface leaves that order free and

@@ -102,9 +102,9 @@ The layout figures come from one layout, by the steps of `make pnr`, of the desi
 | routed netlist equal to the RTL | proved | not proved: no answer within 41 minutes on the earlier layout; stopped after two minutes on this one | no | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | fails from unknown values (unknown load data at cycle 224), not yet diagnosed | no | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 97.2% of lines, 96.6% of branches | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 97.7% of lines, 96.8% of branches | yes | `make coverage` |
-| cover points of the test plan | every one reached | 0 of 1 before the hold tables changed; the four hold cover points of now are reached by the thread control unit test, not yet measured by `make coverage` | no | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
+| cover points of the test plan | every one reached | 4 of 4 (the hold cover points of thread control; `FillHoldTableFull` only by its unit test) | yes | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
