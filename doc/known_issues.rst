@@ -75,9 +75,10 @@ Checks that leave gaps
 
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and one is proved equivalent
-  with eqy (row 9, not repeated since the pipeline restructure). Of rows 35
-  and 36, drawn after the restructure removed the lines of rows 6 and 18,
-  row 36 survives its test and has no killing test yet.
+  with eqy (row 9, proved again in a CI run of the integrated design). Of
+  rows 35 and 36, drawn after the restructure removed the lines of rows 6
+  and 18, row 36 survives its test, has no killing test yet and is left out
+  of CI.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
