@@ -197,7 +197,7 @@ in, ``make synth`` gives -314.1 ps on the full build. The families left run
 from the store buffer's valid bits through the arbiter into the tag RAM's
 read register and into the fill capture, and they are listed in Marikina-L1D
 known issues. After repair and routing the layout meets the clock, with a
-worst setup slack of +128.2 ps at the slow corner (``make pnr``).
+worst setup slack of +106.2 ps at the slow corner (``make pnr``).
 
 Store buffers
 -------------

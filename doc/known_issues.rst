@@ -12,19 +12,13 @@ Targets missed
   corner: -314.1 ps on the full build and -211.0 ps on the minimal build
   (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair, and its own estimate with a layout
-  model meets the clock with 64 ps to spare. The layout, which repairs and
-  routes, meets it (next line). The worst families left run from the store
-  buffer's valid bits through the arbiter into the tag RAM's read register
-  and into the fill capture's merge of the thread's own store bytes, and
-  from the S1 pass record into the tag RAM's read register.
-- The layout meets the 425 MHz clock, but its figures come from the design
-  one commit before the last changes to the pipeline's S1 and S2 (the fill's
-  tag compare and the woken load's capture). At that commit ``make pnr``
-  routed every net with no router DRC violation and gave a worst setup slack
-  of +128.2 ps at WC and +672.4 ps at BC, and a worst hold slack of +60.8 ps
-  at WC and +24.6 ps at BC.
-
+  by fan-out alone, before any repair. The tool's own estimate with a layout
+  model meets the clock with 64 ps to spare, and the layout, which repairs
+  and routes, meets it (``make pnr``, +106.2 ps at WC). The worst families
+  left run from the store buffer's valid bits through the arbiter into the
+  tag RAM's read register and into the fill capture's merge of the thread's
+  own store bytes, and from the S1 pass record into the tag RAM's read
+  register.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
   ``dr13_word_group_stores``). Every access and every read-modify-write then
@@ -46,17 +40,10 @@ Not built or not run
   the pipeline restructure the check of ``make pnr`` ran for 41 minutes of
   its one-hour budget without an answer and was stopped, and a trial on the
   synthesized netlist was stopped after 38 minutes, also without an answer.
-  On the layout that meets the clock it was stopped after two minutes, to
-  leave the machine to the other checks.
-- The synthesized netlist of the restructured pipeline fails ``hit_miss`` in
-  the simulator when it starts from unknown values: a load completes with
-  unknown data at cycle 224 and the run then stalls. The same test passes on
-  the RTL started from unknown values in four states, and the netlist of the
-  earlier pipeline passed it, so we suspect that an unknown value is carried
-  further in the cells than in the RTL, but we have not found where. The
-  netlist leaves reset with every control output known.
-- The layout figures come from the steps of ``make pnr``, and ``make pnr``
-  as one call stops at the equivalence and gate-level steps above.
+  On the layout that meets the clock it had not finished when these figures
+  were taken.
+- The layout figures come from the steps of ``make pnr`` run one at a time.
+  ``make pnr`` as one call stops at the equivalence step above.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes

@@ -78,7 +78,7 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Measured results
 
-The layout figures come from one layout, by the steps of `make pnr`, of the design one commit before the last changes to the pipeline's S1 and S2 (the fill's tag compare and the woken load's capture). The synthesis figures, the coverage figures from `make coverage` in a CI run, and the target figures from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator) are of the present design. Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The layout, synthesis and coverage figures are of the present design, from `make pnr` (its steps run one at a time), `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -92,15 +92,15 @@ The layout figures come from one layout, by the steps of `make pnr`, of the desi
 | way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -314.1 ps on the full build, -211.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 55,124 um2, cells and SRAM macros | | `make synth` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +128.2 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +672.4 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +60.8 ps (WC), +24.6 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 305,713 of 305,713 | yes | `make pnr` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +106.2 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +629.7 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +60.6 ps (WC), +19.4 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 308,166 of 308,166 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 262,682 after synthesis, 303,906 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 141,667 um2 | | `make pnr` |
-| routed netlist equal to the RTL | proved | not proved: no answer within 41 minutes on the earlier layout; stopped after two minutes on this one | no | `make pnr` |
-| synthesized netlist, top-level test `hit_miss` in the simulator | passes | fails from unknown values (unknown load data at cycle 224), not yet diagnosed | no | `make pnr` |
+| layout, cells | | 264,839 after synthesis, 306,367 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 141,977 um2 | | `make pnr` |
+| routed netlist equal to the RTL | proved | not proved: no answer within 41 minutes on an earlier layout, and not finished on this one when these figures were taken | no | `make pnr` |
+| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
