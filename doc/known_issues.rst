@@ -80,6 +80,13 @@ Checks that leave gaps
   made when they were added, on a machine loaded by other jobs, so their
   results and times are open and they are not in CI (``formal/evict.list``,
   see Marikina-L1D verification, Formal, Results).
+- The ``reach`` cover task left CI (``formal/long.list``). On the design
+  with the new hold tables and the restructured pipeline, a CI run under a
+  load average of about 12 had reached six of its covers by step 11 after
+  seven minutes, and each further step took over a minute, so it could not
+  end within the 900 s limit of a proof. It took 197 s on the design before.
+  Its covers show the traffic the bounded proofs reach, so until it runs
+  again their reach at depth 17 and 18 rests on that earlier run.
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.

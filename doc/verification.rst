@@ -267,7 +267,9 @@ Results
 The outcome timing and order properties are proved unbounded with ABC's
 ``pdr``. The others are bounded model checking from reset with ABC's
 ``bmc3``, and their depth counts cycles from the first, reset cycle. The
-``reach`` task is a cover run (Yosys-SMTBMC with Yices) that shows the harness can
+``reach`` task is a cover run (Yosys-SMTBMC with Yices), listed in
+``formal/long.list`` and run with ``make formal FORMAL_LIST=formal/long.list``
+outside CI, that shows the harness can
 produce the traffic the proofs need within their depth: a taken request at
 cycle 4, a wake at 8, two busy MSHRs and the first L2 request at 9, CompData
 at 11, a snoop answer and an exclusive grant of the watched line at 12, the
