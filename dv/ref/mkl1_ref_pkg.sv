@@ -80,13 +80,19 @@ package mkl1_ref_pkg;
     slot_mask_t succ[Slots];
     slot_mask_t used = '0;
     write_record seen[Observers][WordBytes][$];  // what each observer's last read may have returned
+    write_record youngest[Observers][WordBytes];  // each thread's and the peer's last write of each byte
     atomic_pair rmw[$];
     write_record retired[$];
     byte_mask_t wild = '0;  // bytes whose base value was lost in a reset
-    bit poisoned;  // poison has reached this word at some time
+    bit poisoned;  // this cache's copy may hold poison, set by tests that plant a double-bit error
+    bit poison_noted;  // poisoned has been taken in at poison_cycle
+    bit poison_seen;  // poison has reached this word at some time
     bit poison_live;  // the last fill of the word carried poison
-    longint unsigned poison_from;  // first write id not covered by that fill
-    longint unsigned poison_cycle;  // when that fill arrived
+    longint unsigned poison_from;  // first write id not covered by the poison
+    longint unsigned poison_cycle;  // when the poison arrived or was planted
+    longint unsigned poison_cleared;  // when a clean fill last replaced a copy that may have held poison
+    bit home_poison;  // the copy of the home or the peer may hold poison
+    bit peer_after_poison;  // the peer wrote the word after poison reached it
   endclass
 
   // ---------------------------------------------------------------------------
@@ -111,6 +117,11 @@ package mkl1_ref_pkg;
     longint unsigned sc_success;
     longint unsigned sc_fail;
     longint unsigned sc_held;
+    longint unsigned data_accesses;  // accepted requests with data, peer accesses and data link words
+    longint unsigned peer_reads_unchecked;
+    longint unsigned poison_peer_writes;
+    longint unsigned poison_peer_reads;
+    longint unsigned poison_peer_needed;  // +ref_poison_peer_writes, least count of both
 
     // per thread
     write_record unperformed[MaxThreads][$];
@@ -166,12 +177,25 @@ package mkl1_ref_pkg;
       paddr_t key = {addr[PaddrWidth-1:3], 3'b000};
       word_history hist;
       write_record base;
-      if (words.exists(key)) return words[key];
+      if (words.exists(key)) begin
+        note_poison(words[key]);
+        return words[key];
+      end
       hist = new();
       hist.addr = key;
       words[key] = hist;
       base = new_node(hist, SourceHome, '1, initial_word(key), 0, 0, "initial value");
       return hist;
+    endfunction
+
+    // A test that plants a double-bit error sets poisoned, which is taken in
+    // at the next use of the word, so the plant happened at or before that.
+    function void note_poison(word_history hist);
+      if (!hist.poisoned || hist.poison_noted) return;
+      hist.poison_noted = 1'b1;
+      hist.poison_seen = 1'b1;
+      hist.poison_cycle = now;
+      hist.poison_from = next_id;
     endfunction
 
     function int free_slot(word_history hist);
@@ -387,10 +411,51 @@ package mkl1_ref_pkg;
       return slots;
     endfunction
 
-    // A thread's own store may reach its load from the store buffer before it
-    // is visible, so such a byte is not tied to the point of the other bytes.
-    function bit forwarded(int unsigned observer, write_record w, longint unsigned start);
-      return observer < MaxThreads && w.source == observer && w.hi >= start;
+    // Writes of byte b at or before every write of the set. A write that has
+    // left the history could be anywhere, so the set then bounds nothing.
+    function slot_mask_t below_all(word_history hist, int b, write_record set[$]);
+      slot_mask_t common = covering(hist, b);
+      if (set.size() == 0) return '0;
+      foreach (set[i]) begin
+        slot_mask_t upto;
+        if (set[i] == null || set[i].slot < 0) return '0;
+        upto = hist.pred[set[i].slot];
+        upto[set[i].slot] = 1'b1;
+        common &= upto;
+      end
+      return common;
+    endfunction
+
+    // Writes of byte b after every write of the set
+    function slot_mask_t above_all(word_history hist, int b, write_record set[$]);
+      slot_mask_t common = covering(hist, b);
+      if (set.size() == 0) return '0;
+      foreach (set[i]) begin
+        if (set[i] == null || set[i].slot < 0) return '0;
+        common &= hist.succ[set[i].slot];
+      end
+      return common;
+    endfunction
+
+    function slot_mask_t last_of(word_history hist, slot_mask_t set);
+      slot_mask_t last = set;
+      for (int s = 0; s < Slots; s++) if (set[s] && (hist.succ[s] & set) != '0) last[s] = 1'b0;
+      return last;
+    endfunction
+
+    function slot_mask_t first_of(word_history hist, slot_mask_t set);
+      slot_mask_t first = set;
+      for (int s = 0; s < Slots; s++) if (set[s] && (hist.pred[s] & set) != '0) first[s] = 1'b0;
+      return first;
+    endfunction
+
+    // Whatever the source's last access of byte b returned is at or before w,
+    // and so is every write before all that it may have returned.
+    function void after_seen(word_history hist, int unsigned source, int b, write_record w, string why);
+      slot_mask_t last;
+      if (source >= Observers || w == null || w.slot < 0) return;
+      last = last_of(hist, below_all(hist, b, hist.seen[source][b]));
+      for (int s = 0; s < Slots; s++) if (last[s]) void'(add_order(hist, hist.node[s], w, why));
     endfunction
 
     // Byte b from u and byte c from v at one point of the order: no write of
@@ -426,16 +491,40 @@ package mkl1_ref_pkg;
       return text;
     endfunction
 
+    function bit listed(write_record set[$], write_record w);
+      if (w == null) return 1'b0;
+      foreach (set[i]) if (set[i] == w) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A read of bytes of the word by observer, taking effect in [start, finish].
     // value holds the bytes in their lanes. picked[] names the write of each
-    // byte where exactly one is left.
+    // byte where exactly one is left. from_buffer marks a load, which may take
+    // bytes from its own store buffer.
     function void observe(word_history hist, int unsigned observer, byte_mask_t bytes, word_t value,
-                          longint unsigned start, longint unsigned finish, string origin);
+                          longint unsigned start, longint unsigned finish, string origin,
+                          bit from_buffer = 1'b0);
       slot_mask_t covers[WordBytes];
       int unsigned matched[WordBytes];
+      write_record own[WordBytes];
+      write_record buffered[WordBytes];
+      bit placed[WordBytes];
+      slot_mask_t early[WordBytes];
+      slot_mask_t late[WordBytes];
       for (int b = 0; b < WordBytes; b++) picked[b] = null;
       muted = 1'b0;
       if (bytes == '0) return;
+
+      // The observer's own last write of each byte comes before its read in
+      // program order. Store buffer forwarding gives a load that write and no
+      // older one, and only while it may still be in the buffer.
+      for (int b = 0; b < WordBytes; b++) begin
+        own[b] = null;
+        buffered[b] = null;
+        if (observer < Observers && hist.youngest[observer][b] != null && hist.youngest[observer][b].slot >= 0)
+          own[b] = hist.youngest[observer][b];
+        if (from_buffer && own[b] != null && own[b].hi >= start) buffered[b] = own[b];
+      end
 
       // writes that may have produced each byte
       for (int b = 0; b < WordBytes; b++) begin
@@ -456,7 +545,8 @@ package mkl1_ref_pkg;
         end
         matched[b] = found.size();
         escape[b] = hist.wild[b] || retired_match(hist, b, value, start);
-        foreach (found[i]) if (could_read(hist, observer, b, found[i], start, finish)) candidates[b].push_back(found[i]);
+        foreach (found[i])
+        if (could_read(hist, observer, b, found[i], start, finish, own[b])) candidates[b].push_back(found[i]);
         if (candidates[b].size() > 0) continue;
         if (found.size() == 0 && hist.wild[b]) begin
           base_read[b] = 1'b1;
@@ -474,7 +564,8 @@ package mkl1_ref_pkg;
       // One aligned read takes every byte at one point of the coherence
       // order. A candidate of one byte stays only while every other byte has
       // a candidate at a point consistent with it. A byte that a retired
-      // write or a reset base may have given narrows the others not at all.
+      // write or a reset base may have given narrows the others not at all,
+      // and neither does one that the store buffer may have given.
       for (int round = 0; round < 2 * WordBytes; round++) begin
         bit changed = 1'b0;
         for (int b = 0; b < WordBytes; b++) begin
@@ -483,13 +574,16 @@ package mkl1_ref_pkg;
           foreach (candidates[b][i]) begin
             write_record u = candidates[b][i];
             bit fits = 1'b1;
+            if (u == buffered[b]) begin
+              keep.push_back(u);
+              continue;
+            end
             for (int c = 0; c < WordBytes && fits; c++) begin
               bit supported = 1'b0;
               if (c == b || !bytes[c] || escape[c] || candidates[c].size() == 0) continue;
-              if (forwarded(observer, u, start)) continue;
               foreach (candidates[c][j]) begin
                 write_record v = candidates[c][j];
-                if (forwarded(observer, v, start) || one_point(hist, b, u, c, v, covers[b], covers[c])) begin
+                if (v == buffered[c] || one_point(hist, b, u, c, v, covers[b], covers[c])) begin
                   supported = 1'b1;
                   break;
                 end
@@ -529,29 +623,72 @@ package mkl1_ref_pkg;
         end
       end
 
-      // one point for the bytes picked: a picked write that covers another
-      // byte precedes that byte's write, and every later write of a byte
-      // follows every picked write
+      // Bytes that the array gave at the read's point: a picked byte, or one
+      // whose candidates are all known and none of them may be buffered.
+      // early[] holds writes of the byte at or before the point, late[]
+      // writes of it after the point.
       for (int b = 0; b < WordBytes; b++) begin
-        if (picked[b] == null || picked[b].slot < 0 || forwarded(observer, picked[b], start)) continue;
-        for (int c = 0; c < WordBytes; c++) begin
-          write_record v = picked[c];
-          if (c == b || v == null || v == picked[b] || v.slot < 0 || forwarded(observer, v, start)) continue;
-          if (v.mask[b]) void'(add_order(hist, v, picked[b], {origin, " at one point of the order"}));
-          for (int s = 0; s < Slots; s++)
-          if (hist.used[s] && hist.node[s].mask[b] && hist.node[s] != v && ordered(hist, picked[b], hist.node[s]))
-            void'(add_order(hist, v, hist.node[s], {origin, " at one point of the order"}));
+        write_record one[$];
+        placed[b] = 1'b0;
+        early[b] = '0;
+        late[b] = '0;
+        if (picked[b] != null) begin
+          if (picked[b].slot < 0 || picked[b] == buffered[b]) continue;
+          one.push_back(picked[b]);
+        end else begin
+          if (!bytes[b] || refused[b] || !sure[b] || keep_wild[b] || candidates[b].size() < 2) continue;
+          if (listed(candidates[b], buffered[b])) continue;
+          one = candidates[b];
+        end
+        early[b] = below_all(hist, b, one);
+        late[b] = above_all(hist, b, one);
+        placed[b] = early[b] != '0 || late[b] != '0;
+      end
+
+      // One point for the placed bytes: a write at or before one byte's
+      // point that covers another byte precedes that byte's picked write,
+      // and every write at or before the point precedes every write after it.
+      for (int c = 0; c < WordBytes; c++) begin
+        slot_mask_t upto;
+        if (!placed[c]) continue;
+        upto = last_of(hist, early[c]);
+        for (int b = 0; b < WordBytes; b++) begin
+          slot_mask_t later;
+          if (b == c || !placed[b]) continue;
+          if (picked[b] != null) begin
+            slot_mask_t covered = last_of(hist, early[c] & covers[b]);
+            for (int s = 0; s < Slots; s++)
+            if (covered[s] && hist.node[s] != picked[b])
+              void'(add_order(hist, hist.node[s], picked[b], {origin, " at one point of the order"}));
+          end
+          later = first_of(hist, late[b]);
+          for (int s = 0; s < Slots; s++) begin
+            if (!upto[s]) continue;
+            for (int x = 0; x < Slots; x++)
+            if (later[x] && x != s) void'(add_order(hist, hist.node[s], hist.node[x], {origin, " at one point of the order"}));
+          end
         end
       end
 
       // coherence and visibility of each byte
       for (int b = 0; b < WordBytes; b++) begin
         write_record w = picked[b];
-        bit own;
-        if (w == null || w.slot < 0) continue;
-        own = observer < MaxThreads && w.source == observer;
-        if (observer < Observers && hist.seen[observer][b].size() == 1)
-          void'(add_order(hist, hist.seen[observer][b][0], w, {origin, " after an earlier access of the same observer"}));
+        if (!placed[b]) continue;
+
+        // the observer's own last write of the byte was visible unless it was forwarded
+        if (!base_read[b] && own[b] != null && own[b].slot >= 0 && !listed(candidates[b], own[b]) && own[b] != w) begin
+          if (w != null) void'(add_order(hist, own[b], w, {origin, " after its own last write"}));
+          visible_by(hist, own[b], finish, {origin, ", which did not return its own last write,"});
+        end
+
+        // several candidates: the writes before all of them were visible
+        if (w == null) begin
+          slot_mask_t upto = last_of(hist, early[b]);
+          for (int s = 0; s < Slots; s++) if (upto[s]) visible_by(hist, hist.node[s], finish, origin);
+          continue;
+        end
+
+        after_seen(hist, observer, b, w, {origin, " after an earlier access of the same observer"});
         for (int s = 0; s < Slots; s++) begin
           write_record x;
           if (!hist.used[s]) continue;
@@ -559,7 +696,21 @@ package mkl1_ref_pkg;
           if (x == w || !x.mask[b] || x.hi >= start) continue;
           void'(add_order(hist, x, w, {origin, " after a write was visible"}));
         end
-        if (!own) visible_by(hist, w, finish, origin);
+        visible_by(hist, w, finish, origin);
+      end
+
+      // a picked byte that the buffer may have given still follows what was visible
+      for (int b = 0; b < WordBytes; b++) begin
+        write_record w = picked[b];
+        if (w == null || w.slot < 0 || w != buffered[b]) continue;
+        after_seen(hist, observer, b, w, {origin, " after an earlier access of the same observer"});
+        for (int s = 0; s < Slots; s++) begin
+          write_record x;
+          if (!hist.used[s]) continue;
+          x = hist.node[s];
+          if (x == w || !x.mask[b] || x.hi >= start) continue;
+          void'(add_order(hist, x, w, {origin, " after a write was visible"}));
+        end
       end
 
       // the observer's new lower bound: what this read may have returned
@@ -583,9 +734,12 @@ package mkl1_ref_pkg;
       return 1'b1;
     endfunction
 
+    // own is the observer's last write of the byte, which program order puts
+    // at or before whatever it reads.
     function bit could_read(word_history hist, int unsigned observer, int b, write_record w,
-                            longint unsigned start, longint unsigned finish);
+                            longint unsigned start, longint unsigned finish, write_record own = null);
       if (below_seen(hist, observer, b, w)) return 1'b0;
+      if (own != null && own != w && ordered(hist, w, own)) return 1'b0;
       if (w.lo > finish && !(observer < MaxThreads && w.source == observer)) return 1'b0;
       for (int s = 0; s < Slots; s++) begin
         write_record x;
@@ -616,9 +770,10 @@ package mkl1_ref_pkg;
       return 1'b0;
     endfunction
 
-    // A write of source into the word, after what the source itself last saw.
-    // Bytes left by a reset stay wild, because a read may return their base
-    // value until the write is visible, and rebase orders that value first.
+    // A write of source into the word, after its own earlier writes and after
+    // what the source itself last saw. Bytes left by a reset stay wild,
+    // because a read may return their base value until the write is visible,
+    // and rebase orders that value first.
     function write_record add_write(word_history hist, int unsigned source, byte_mask_t mask, word_t data,
                                  longint unsigned lo, longint unsigned hi, string origin);
       write_record w;
@@ -628,13 +783,20 @@ package mkl1_ref_pkg;
       if (mask == '1) hist.poison_live = 1'b0;
       for (int b = 0; b < WordBytes; b++) begin
         if (!mask[b]) continue;
-        if (source < Observers && hist.seen[source][b].size() == 1)
-          void'(add_order(hist, hist.seen[source][b][0], w, {origin, " after its source's earlier access"}));
+        if (source < Observers) begin
+          write_record last = hist.youngest[source][b];
+          if (last != null && last.slot >= 0)
+            void'(add_order(hist, last, w, {origin, " after its source's earlier write"}));
+          after_seen(hist, source, b, w, {origin, " after its source's earlier access"});
+        end
         for (int s = 0; s < Slots; s++) begin
           if (!hist.used[s] || hist.node[s] == w || !hist.node[s].mask[b]) continue;
           if (hist.node[s].hi < lo) void'(add_order(hist, hist.node[s], w, {origin, " after an older visible write"}));
         end
-        if (source < Observers) hist.seen[source][b] = '{w};
+        if (source < Observers) begin
+          hist.seen[source][b] = '{w};
+          hist.youngest[source][b] = w;
+        end
       end
       apply_rmw(hist);
       return w;
@@ -695,10 +857,12 @@ package mkl1_ref_pkg;
       int value;
       this.settings = settings;
       if ($value$plusargs("ref_sc_must_succeed=%d", value)) sc_must_succeed = value != 0;
+      if ($value$plusargs("ref_poison_peer_writes=%d", value)) poison_peer_needed = value;
     endfunction
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
       now = cycle;
+      if (op.op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo}) data_accesses++;
       if (op.op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo, OpPrefetchR, OpPrefetchW, OpCboClean, OpCboInval})
         set_activity[line_of(op.addr)] = cycle;
     endfunction
@@ -759,10 +923,13 @@ package mkl1_ref_pkg;
         return;
       end
 
+      if (hist.peer_after_poison) poison_peer_reads++;
+
       // SC
       if (op.op == OpSc) begin
         if (op.error) begin
-          if (!hist.poisoned) fail($sformatf("%s completed with the error flag", origin));
+          if (!poison_may_stand(hist, start))
+            fail($sformatf("%s completed with the error flag, and no poison may stand in this word", origin));
           reserved[t] = 1'b0;
           return;
         end
@@ -774,8 +941,8 @@ package mkl1_ref_pkg;
 
       // the read of a load, LR or AMO
       if (op.error) begin
-        if (!hist.poisoned)
-          fail($sformatf("%s completed with the error flag, and no poison reached this word", origin));
+        if (!poison_may_stand(hist, start))
+          fail($sformatf("%s completed with the error flag, and no poison may stand in this word", origin));
         if (op.op == OpLr || op.op == OpAmo) all_visible(t, cycle, origin);
         if (op.op == OpLr) reserved[t] = 1'b0;
         return;
@@ -785,7 +952,7 @@ package mkl1_ref_pkg;
       lanes = op.result << (8 * op.addr[2:0]);
       if (op.op != OpLoad) all_visible(t, cycle, origin);
       reads_checked++;
-      observe(hist, t, bytes, lanes, start, cycle, origin);
+      observe(hist, t, bytes, lanes, start, cycle, origin, op.op == OpLoad);
       if (hist.poison_live && settings != null && settings.secded && !poison_may_be_gone(hist, cycle)) begin
         bit older = 1'b1;
         for (int b = 0; b < WordBytes; b++)
@@ -823,16 +990,37 @@ package mkl1_ref_pkg;
       end
     endfunction
 
-    // A full-word write of a thread that was still pending when the poisoned
-    // fill arrived may have replaced the word since, which ends the poison.
+    // Stores of a thread that were still pending when the poisoned fill
+    // arrived may have replaced the whole word since, which ends the poison.
+    // The store buffer coalesces them into one word entry, so their bytes
+    // count together.
     function bit poison_may_be_gone(word_history hist, longint unsigned cycle);
+      byte_mask_t pending[MaxThreads];
+      for (int t = 0; t < MaxThreads; t++) pending[t] = '0;
       for (int s = 0; s < Slots; s++) begin
         write_record w;
         if (!hist.used[s]) continue;
         w = hist.node[s];
-        if (w.source < MaxThreads && w.mask == '1 && w.hi > hist.poison_cycle && w.lo <= cycle) return 1'b1;
+        if (w.source < MaxThreads && w.hi > hist.poison_cycle && w.lo <= cycle) pending[w.source] |= w.mask;
       end
+      for (int t = 0; t < MaxThreads; t++) if (pending[t] == '1) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // A read that started at start may find poison while this cache's copy
+    // may hold it and no full-word write made after the poison was visible
+    // by then, or when a clean fill replaced a poisoned copy only after the
+    // read started.
+    function bit poison_may_stand(word_history hist, longint unsigned start);
+      if (hist.poison_seen && hist.poison_cleared >= start) return 1'b1;
+      if (!hist.poisoned) return 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        write_record w;
+        if (!hist.used[s]) continue;
+        w = hist.node[s];
+        if (w.source != SourceHome && w.mask == '1 && w.lo >= hist.poison_cycle && w.hi < start) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function void add_rmw(word_history hist, write_record prior_write, write_record later_write, byte_mask_t bytes,
@@ -933,18 +1121,36 @@ package mkl1_ref_pkg;
       string origin;
       now = op.cycle;
       if (op.kind == PeerEvict) return;
+      data_accesses++;
       hist = cell_of(op.addr);
-      if (hist.poisoned) return;
+
+      // The peer's copy of a word that the home holds poisoned is undefined,
+      // and the peer has no error flag to show it.
       if (op.kind == PeerRead) begin
         origin = $sformatf("peer read of %012h at %0d", op.addr, op.cycle);
+        if (hist.home_poison) begin
+          peer_reads_unchecked++;
+          return;
+        end
         reads_checked++;
         observe(hist, SourcePeer, '1, op.result, op.cycle, op.cycle, origin);
-      end else begin
-        origin = $sformatf("peer write of %012h at %0d", op.addr, op.cycle);
+        return;
+      end
+
+      // A peer write is kept in any case. Only a full-word write ends poison.
+      origin = $sformatf("peer write of %012h at %0d", op.addr, op.cycle);
+      if (hist.home_poison) begin
+        peer_reads_unchecked++;
+      end else if (op.mask != '1) begin
         reads_checked++;
         observe(hist, SourcePeer, ~op.mask, op.result, op.cycle, op.cycle, origin);
-        void'(add_write(hist, SourcePeer, op.mask, op.data, op.cycle, op.cycle, origin));
       end
+      if (hist.poison_seen) begin
+        hist.peer_after_poison = 1'b1;
+        poison_peer_writes++;
+      end
+      void'(add_write(hist, SourcePeer, op.mask, op.data, op.cycle, op.cycle, origin));
+      if (op.mask == '1) hist.home_poison = 1'b0;
     endfunction
 
     virtual function void link_message(mkl1_link_msg msg);
@@ -998,16 +1204,28 @@ package mkl1_ref_pkg;
       for (int i = 0; i < WordsPerBeat; i++) begin
         paddr_t addr = line_base(line) | paddr_t'((int'(beat) * WordsPerBeat + i) * WordBytes);
         word_history hist = cell_of(addr);
-        if (fill) begin
-          hist.poison_live = poison[i];
+        data_accesses++;
+
+        // A fill is this cache's new copy, and its poison bit the home's.
+        if (fill && poison[i]) begin
+          hist.poisoned = 1'b1;
+          hist.poison_noted = 1'b1;
+          hist.poison_seen = 1'b1;
+          hist.poison_live = 1'b1;
           hist.poison_from = next_id;
           hist.poison_cycle = finish;
+        end else if (fill) begin
+          if (hist.poisoned) hist.poison_cleared = finish;
+          hist.poisoned = 1'b0;
+          hist.poison_noted = 1'b0;
+          hist.poison_live = 1'b0;
+        end else if (poison[i] && !hist.poison_seen) begin
+          muted = 1'b0;
+          fail($sformatf("%s word %0d carries poison, but no poison reached word %012h",
+                         origin, int'(beat) * WordsPerBeat + i, addr));
         end
-        if (poison[i]) begin
-          hist.poisoned = 1'b1;
-          continue;
-        end
-        if (hist.poisoned) continue;
+        hist.home_poison = poison[i];
+        if (poison[i]) continue;
         snapshots_checked++;
         observe(hist, ObserverHome, '1, data[i*64+:64], start, finish,
                 $sformatf("%s word %0d", origin, int'(beat) * WordsPerBeat + i));
@@ -1064,7 +1282,7 @@ package mkl1_ref_pkg;
         word_history hist = words[key];
         word_t value;
         string where;
-        if (hist.poisoned) continue;
+        if (hist.poisoned || hist.home_poison) continue;
         if (state.peer_word(key, value)) where = "peer copy";
         else begin
           value = state.home_word(key);
@@ -1075,10 +1293,22 @@ package mkl1_ref_pkg;
       end
 
       state.l1_lines(held);
+      muted = 1'b0;
+      if (reads_checked == 0 && data_accesses > 0)
+        fail($sformatf("no read was checked in a run with %0d accesses and link words, so it showed nothing about memory order",
+                       data_accesses));
+      else if (reads_checked == 0) $display("ref: the run accessed no memory, so no read was checked");
+      muted = 1'b0;
+      if (poison_peer_needed > 0 && (poison_peer_writes < poison_peer_needed || poison_peer_reads < poison_peer_needed))
+        fail($sformatf("%0d peer writes to words that poison had reached and %0d reads of them after such a write, expected at least %0d of each",
+                       poison_peer_writes, poison_peer_reads, poison_peer_needed));
       $display("ref: %0d reads and %0d link words checked against %0d writes in %0d words",
                reads_checked, snapshots_checked, writes_seen, words.num());
       $display("ref: SC %0d succeeded, %0d failed, %0d checked for success; %0d ambiguous bytes, %0d writes dropped for capacity, %0d lines still listed here",
                sc_success, sc_fail, sc_held, ambiguous_bytes, capacity_drops, held.size());
+      if (poison_peer_writes > 0 || peer_reads_unchecked > 0 || poison_peer_needed > 0)
+        $display("ref: %0d peer writes to words that poison had reached, %0d core reads of such words after them, %0d peer reads of poisoned words not checked",
+                 poison_peer_writes, poison_peer_reads, peer_reads_unchecked);
       if (capacity_drops > 0)
         $display("ref: note, the checker dropped %0d writes for capacity, so their words were checked more weakly",
                  capacity_drops);

@@ -6,7 +6,31 @@ module tb_ref_checker;
 
   localparam word_t ValueA = 64'ha5a5_a5a5_a5a5_a5a5;
   localparam word_t ValueB = 64'h5a5a_5a5a_5a5a_5a5a;
+  localparam word_t ValueC = 64'h3c3c_3c3c_3c3c_3c3c;
+  localparam word_t Garbage = 64'hdead_beef_dead_beef;
   localparam paddr_t Word = 48'h0000_4000_0040;
+
+  // the home's memory at the end of a trace: the word holds final, the rest their initial values
+  class final_state extends mkl1_tb_state;
+    word_t final_value;
+
+    virtual function word_t home_word(paddr_t addr);
+      return addr == Word ? final_value : initial_word(addr);
+    endfunction
+
+    virtual function bit peer_word(paddr_t addr, output word_t value);
+      value = '0;
+      return 1'b0;
+    endfunction
+
+    virtual function void l1_lines(ref line_addr_t lines[$]);
+      lines.delete();
+    endfunction
+
+    virtual function void touched_lines(ref line_addr_t lines[$]);
+      lines.delete();
+    endfunction
+  endclass
 
   mkl1_ref_checker model;
   mkl1_tb_config settings;
@@ -24,15 +48,45 @@ module tb_ref_checker;
 
   // a core request accepted at cycle and completed three cycles later
   function automatic void core(int unsigned thread, op_e kind, word_t data, word_t result, longint unsigned cycle,
-                               byte_mask_t mask = '1);
+                               byte_mask_t mask = '1, bit error = 1'b0);
     mkl1_core_op op = new(thread, kind, Word, SizeDouble, data);
     op.id = next_id++;
     op.mask = mask;
     op.accept_cycle = cycle;
     op.result = result;
-    op.error = 1'b0;
+    op.error = error;
     model.accepted(op, cycle);
     model.outcome(op, OutComplete, cycle + 3);
+  endfunction
+
+  // beat 0 of the word's line on a data link, the other words at their initial values
+  function automatic void beat(link_e link, word_t value, bit poisoned, longint unsigned cycle);
+    mkl1_link_msg msg = new();
+    beat_data_t data;
+    for (int i = 0; i < WordsPerBeat; i++) data[i*64+:64] = i == 0 ? value : initial_word(Word + paddr_t'(8 * i));
+    msg.link = link;
+    msg.cycle = cycle;
+    msg.line = Word[PaddrWidth-1:LineOffsetWidth];
+    msg.l2_dat = '0;
+    msg.l1_dat = '0;
+    if (link == LinkL2Dat) begin
+      msg.l2_dat.grant = MesiS;
+      msg.l2_dat.poison = beat_poison_t'(poisoned);
+      msg.l2_dat.data = data;
+    end else begin
+      msg.l1_dat.op = L1DatWrite;
+      msg.l1_dat.line = msg.line;
+      msg.l1_dat.poison = beat_poison_t'(poisoned);
+      msg.l1_dat.data = data;
+    end
+    model.link_message(msg);
+  endfunction
+
+  function automatic void peer_write(word_t data, byte_mask_t mask, word_t result, longint unsigned cycle);
+    mkl1_peer_op op = new(PeerWrite, Word, data, mask);
+    op.cycle = cycle;
+    op.result = result;
+    model.peer_access(op);
   endfunction
 
   function automatic void expect_errors(string name, bit refused);
@@ -103,6 +157,120 @@ module tb_ref_checker;
     core(0, OpStore, ValueB, '0, 20, 8'h01);
     core(0, OpLoad, '0, {ValueA[63:8], ValueB[7:0]}, 30);
     expect_errors("own_store_forwarded", 1'b0);
+
+    // Thread 0 stores A, then loads A while thread 1's visible A may also
+    // give it, then stores B. Its next load may not return A: its own A and
+    // thread 1's are both older than its B.
+    fresh();
+    core(0, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueA, '0, 11);
+    core(1, OpFence, '0, '0, 12);
+    core(0, OpLoad, '0, ValueA, 20);
+    core(0, OpStore, ValueB, '0, 30);
+    core(0, OpLoad, '0, ValueA, 40);
+    expect_errors("own_store_order", 1'b1);
+
+    // Thread 0 stores A and then loads thread 1's visible B, so its A left
+    // the store buffer first and B is newer. Thread 2 may not read A later.
+    fresh();
+    core(0, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueB, '0, 11);
+    core(1, OpFence, '0, '0, 12);
+    core(0, OpLoad, '0, ValueB, 20);
+    core(2, OpLoad, '0, ValueA, 30);
+    expect_errors("own_store_drained", 1'b1);
+
+    // The same, with thread 2 reading B.
+    fresh();
+    core(0, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueB, '0, 11);
+    core(1, OpFence, '0, '0, 12);
+    core(0, OpLoad, '0, ValueB, 20);
+    core(2, OpLoad, '0, ValueB, 30);
+    expect_errors("own_store_drained_newer", 1'b0);
+
+    // Thread 1 stores A, B, A. A read of A may have either A, but both are
+    // at or after the first, which was therefore visible. A later read of
+    // the initial value is stale.
+    fresh();
+    core(1, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueB, '0, 11);
+    core(1, OpStore, ValueA, '0, 12);
+    core(0, OpLoad, '0, ValueA, 20);
+    core(2, OpLoad, '0, initial_word(Word), 30);
+    expect_errors("ambiguous_lower_bound", 1'b1);
+
+    // The same, with the later read of the last A.
+    fresh();
+    core(1, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueB, '0, 11);
+    core(1, OpStore, ValueA, '0, 12);
+    core(0, OpLoad, '0, ValueA, 20);
+    core(2, OpLoad, '0, ValueA, 30);
+    expect_errors("ambiguous_then_same", 1'b0);
+
+    // Thread 1 stores A twice over the word and thread 2 B on the low half.
+    // A read of A high and B low puts thread 1's first A before B, whichever
+    // A it had. A read of the initial high half with B low then has no point.
+    fresh();
+    core(1, OpStore, ValueA, '0, 10);
+    core(1, OpStore, ValueA, '0, 11);
+    core(2, OpStore, ValueB, '0, 12, 8'h0f);
+    core(0, OpLoad, '0, {ValueA[63:32], ValueB[31:0]}, 20);
+    core(5, OpLoad, '0, {initial_word(Word) [63:32], ValueB[31:0]}, 21);
+    expect_errors("ambiguous_point", 1'b1);
+
+    // A fill carries poison, the peer writes the whole word, and a clean fill
+    // brings the peer's value, which a load returns.
+    fresh();
+    beat(LinkL2Dat, Garbage, 1'b1, 10);
+    peer_write(ValueC, '1, ValueC, 20);
+    beat(LinkL2Dat, ValueC, 1'b0, 30);
+    core(0, OpLoad, '0, ValueC, 40);
+    expect_errors("poison_then_peer_write", 1'b0);
+
+    // The same, with the load completing with the error flag.
+    fresh();
+    beat(LinkL2Dat, Garbage, 1'b1, 10);
+    peer_write(ValueC, '1, ValueC, 20);
+    beat(LinkL2Dat, ValueC, 1'b0, 30);
+    core(0, OpLoad, '0, '0, 40, '1, 1'b1);
+    expect_errors("poison_after_peer_write", 1'b1);
+
+    // The peer writes half the word, so the next fill still carries poison
+    // and a load completes with the error flag.
+    fresh();
+    beat(LinkL2Dat, Garbage, 1'b1, 10);
+    peer_write(ValueC, 8'h0f, {Garbage[63:32], ValueC[31:0]}, 20);
+    beat(LinkL2Dat, Garbage, 1'b1, 30);
+    core(0, OpLoad, '0, '0, 40, '1, 1'b1);
+    expect_errors("poison_after_peer_half", 1'b0);
+
+    // Write-back data carries poison for a word that no poison reached.
+    fresh();
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 10);
+    beat(LinkL1Dat, Garbage, 1'b1, 20);
+    expect_errors("poison_from_nowhere", 1'b1);
+
+    // A run that stores and never reads checks nothing, and fails.
+    fresh();
+    core(0, OpStore, ValueA, '0, 10);
+    core(0, OpFence, '0, '0, 11);
+    begin
+      final_state memory = new();
+      memory.final_value = ValueA;
+      model.end_of_test(memory, 100);
+    end
+    expect_errors("no_read_checked", 1'b1);
+
+    // A run with no memory access at all has nothing to check.
+    fresh();
+    begin
+      final_state memory = new();
+      memory.final_value = initial_word(Word);
+      model.end_of_test(memory, 100);
+    end
+    expect_errors("no_memory_access", 1'b0);
 
     if (mismatches == 0) $display("tb_ref_checker: every case as expected");
     $finish;
