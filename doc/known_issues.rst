@@ -69,10 +69,6 @@ Checks that leave gaps
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
-- The reference checker stops recording peer writes to a word once poison
-  has reached it, but keeps checking core reads of that word, so a run that
-  mixes poison and peer writes on one word fails falsely. The random
-  double-bit error test lets the peer read only for this reason.
 - The formal proofs of the small build are bounded at depths 17 to 30, except
   the two outcome properties, which are proved unbounded. From reset no dirty
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
@@ -133,14 +129,28 @@ Checks that leave gaps
   ``model_sc_reissue_hold`` checks the block's half: an SC that the core
   re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
   12 cycles after the wake.
-- The reference checker keeps every candidate write of a byte and ties the
-  bytes of one read to one point of the coherence order, but a byte left
-  with several candidates still orders no writes, and bytes that the
-  reader's own store buffer may have given are exempt from the one point
-  rule. None of the twelve faults planted in copies of the design for
-  ``make checker-bugs`` separates the checker from its earlier form: each
-  either never acts in its test or is stopped by a design assertion or the
-  watchdog. Only the hand-made traces show the new rules refusing reads.
+- A byte that the reference checker leaves with several candidate writes
+  places only the writes before all or after all of them. A write that was
+  visible before the read started and is unordered with some candidate
+  stays unordered, and an AMO or SC whose read of a byte was ambiguous gets
+  no atomicity pair for that byte. A byte that a retired write or a reset
+  base may have given places nothing.
+- The checker does not see which bytes a load took from its store buffer.
+  While its thread's youngest store to a byte may still be buffered, that
+  byte is exempt from the one point rule, also when the load in fact read
+  it from the array after the store drained.
+- The checker follows poison in this cache's copy as "may be present". A
+  double-bit error planted in a way that no longer holds its line, or
+  coalesced partial stores that replace a poisoned word together, leave the
+  error flag allowed until the next clean fill. Only a fill's poison is held
+  as certain, so a load without the error flag is refused only after a
+  poisoned fill, and the error tests check planted errors themselves. A peer
+  read of a word whose home copy may hold poison is counted and not checked.
+- None of the twelve faults planted in copies of the design for ``make
+  checker-bugs`` separated the checker of commit cd04ae4 from its earlier
+  form: each either never acts in its test or is stopped by a design
+  assertion or the watchdog. Only the hand-made traces show its order rules
+  and the present program order, placement and poison rules refusing reads.
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached

@@ -595,28 +595,78 @@ these rules:
      - a byte whose value no write that the reader may still see produced
    * - visibility
      - a write older than one that was visible before the read started, or
-       one that became visible only after the read ended (the reader's own
-       stores excepted)
+       one that became visible only after the read ended (a load's own
+       buffered store excepted)
+   * - program order
+     - a read by a thread or the peer of a write older than its own last
+       write to the byte. A load that does not return its thread's last
+       store to a byte shows that this store was visible by the load's end
+       and is older than what the load returned.
    * - one point
      - an aligned read whose bytes cannot all come from one point of the
        coherence order, so a single-copy atomic read never mixes a newer
-       write on one byte with an older one on another (bytes that the
-       reader's own store buffer may have given are exempt)
+       write on one byte with an older one on another. Only a byte that a
+       load may have taken from its store buffer is exempt, and that is the
+       thread's youngest store to the byte while it may still be buffered.
    * - lower bound
      - a read by a thread or the peer of a write that is older than every
        write its last read of that byte may have returned, so once a value
        has been seen an older one never is
    * - atomicity
      - a write of another source between an AMO's or SC's read and its write
+   * - poison
+     - the error flag on a read while no poison may stand in this cache's
+       copy of the word, a poison bit on write-back or snoop data for a word
+       that no poison reached, and data without the error flag from a word
+       whose fill carried poison and that no later full-word write can have
+       replaced
 
 A byte matched by several writes keeps all of them as candidates. The one
 point rule narrows the candidates of every byte against those of the other
-bytes, and the lower bound is the set that remains. A byte is picked, and
-orders the writes, only when one candidate is left. The end-of-test line of
-every run prints how many bytes stayed ambiguous. Before these rules such a
-byte was not checked further. The counts below come from single runs in the
-simulator, with the checker before the order rules (commit 941b8ce) and with
-the present one.
+bytes, and the lower bound is the set that remains. A byte with one
+candidate left is picked. A byte with several still places writes, as long
+as none of its candidates can be a retired write, a reset base or a buffered
+store: the writes at or before all of its candidates lie at or before the
+read's point and were visible by the read's end, the writes after all of
+them lie after the point, and the picked writes of the read's other bytes
+lie between. A later write or read of the same thread or the peer follows
+every write that lies before all that its last read may have returned. The
+end-of-test line of every run prints how many reads were checked and how many
+bytes stayed ambiguous.
+
+Poison is followed per copy of the word, from what the ports show and from
+the tests that plant double-bit errors:
+
+- This cache's copy may hold poison from a fill whose word carries the poison
+  bit, or from a planted error, until a clean fill replaces the copy or a
+  full-word write made after the poison is visible. A read may complete with
+  the error flag only while its copy may hold poison, or when a clean fill
+  replaced a poisoned copy after the read started.
+- The home's copy, which the peer reads, follows the last poison bit of the
+  word on either data link, and a full-word peer write makes it good. The
+  peer model has no error flag, so a peer read of a word whose home copy
+  may be poisoned is counted and not checked.
+- Every peer write is kept as a write, also after poison. A partial peer
+  write leaves the word poisoned, so the next fill carries poison again and
+  a read completes with the error flag. A full-word peer write replaces the
+  poison, and reads after it must return that write or a later one.
+
+A run that accesses memory and checks no read fails. A run that accesses no
+memory at all (``err_registers_minimal``) prints that no read was checked.
+In a Verilator run of the whole top-level list, every test printed the
+checker's count line, and only that test printed the note.
+
+``err_random_double_peer`` runs the random double-bit error test with the
+testbench's random peer (``+peer_pct=10``), which writes whole or partial
+words of the lines this cache has seen while the plants go on. The checker
+counts the peer writes to words that poison had reached and the core reads
+of those words after such a write, and ``+ref_poison_peer_writes=2`` fails
+the run below two of either. ``make test-top-poppy`` at seed 4 counted 7 and
+17, and ``make test-top-verilator`` 6 and 24.
+
+The ambiguous bytes below come from single runs in the simulator on the same
+design and seeds, with the checker before the present rules (commit cd04ae4)
+and with the present one.
 
 .. list-table::
    :header-rows: 1
@@ -625,73 +675,157 @@ the present one.
      - ambiguous bytes before
      - ambiguous bytes now
    * - ``order_narrow``
-     - 6,079
-     - 6,040
+     - 6,638
+     - 6,498
    * - ``order_narrow_conflict``
-     - 32,116
-     - 17,135
+     - 11,399
+     - 11,287
    * - ``order_same_word``
-     - 266
-     - 97
+     - 86
+     - 29
    * - ``random_long``
-     - 346
-     - 148
+     - 151
+     - 151
    * - ``amo``
-     - 246
-     - 228
+     - 289
+     - 289
    * - ``random_mix_1``
-     - 44
-     - 37
+     - 16
+     - 16
 
 The ``order_narrow`` and ``order_same_word`` tests write only the bytes 5A
 and A5, so nearly every byte matches many writes and only the order rules
-tie a read to its write.
+tie a read to its write. In ``order_narrow`` the checker before dropped 24
+writes for lack of room, and the present one none, because the added order
+lets it retire overwritten writes sooner.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make checker-bugs`` runs two sets of checks, each once with the checker
-before the order rules and once with the present one. It is outside CI.
+before the order rules (commit 941b8ce) and once with the present one. It is
+outside CI.
 
 The first set is hand-made traces fed straight into the checker
 (``dv/unit/ref``, also the unit test ``ref_checker``). The numbers are the
-checker's own error counts.
+checker's own error counts. The column for commit cd04ae4, the checker
+before the program order, placement and poison rules, comes from the same
+traces run by hand in Verilator.
 
 .. list-table::
    :header-rows: 1
 
    * - trace
      - expected
-     - errors before
-     - errors now
+     - 941b8ce
+     - cd04ae4
+     - now
    * - thread 1 stores A, B, A, B, thread 0 reads B, A, B, A
      - refused
      - 0
      - 8
+     - 8
    * - the same stores, thread 0 reads A, B, A, B
      - taken
+     - 0
      - 0
      - 0
    * - stores A, B, A, a read of B on the low half and A on the high half
      - refused
      - 0
      - 4
+     - 4
    * - the same stores, whole reads of B and then A
      - taken
+     - 0
      - 0
      - 0
    * - A, then B on the low half, a read of B low and A high
      - taken
      - 0
      - 0
+     - 0
    * - B, A, then B on the low half, a read of A low and B high
      - refused
      - 0
+     - 4
      - 4
    * - a thread's own buffered byte next to another thread's visible store
      - taken
      - 0
      - 0
+     - 0
+   * - thread 0 stores A, loads A (its own or thread 1's visible A), stores
+       B, and loads A again
+     - refused
+     - 8
+     - 0
+     - 8
+   * - thread 0 stores A and loads thread 1's visible B, then thread 2
+       loads A
+     - refused
+     - 8
+     - 8
+     - 8
+   * - the same, with thread 2 loading B
+     - taken
+     - 0
+     - 0
+     - 0
+   * - stores A, B, A, a read of A, then a read of the initial value
+     - refused
+     - 0
+     - 0
+     - 8
+   * - the same, with the second read of A
+     - taken
+     - 0
+     - 0
+     - 0
+   * - stores A, A over the word and B on the low half, a read of A high
+       and B low, then a read of the initial high half with B low
+     - refused
+     - 0
+     - 0
+     - 4
+   * - a poisoned fill, a full-word peer write, a clean fill and a load of
+       the peer's value
+     - taken
+     - 8
+     - 8
+     - 0
+   * - the same, with the load completing with the error flag
+     - refused
+     - 0
+     - 0
+     - 1
+   * - a poisoned fill, a peer write of the low half, a poisoned fill and a
+       load with the error flag
+     - taken
+     - 0
+     - 0
+     - 0
+   * - write-back data with a poison bit on a word that no poison reached
+     - refused
+     - 0
+     - 0
+     - 1
+   * - a store and a FENCE with no read before the end of the run
+     - refused
+     - 0
+     - 0
+     - 1
+   * - no access before the end of the run
+     - taken
+     - 0
+     - 0
+     - 0
+
+The trace of a thread's own buffered store and thread 1's B was already
+refused, because the earlier checker ordered a thread's store before its
+next read. The trace of thread 0's two stores was refused by the checker of
+941b8ce and taken by that of cd04ae4, which lost the order of a thread's
+stores once a read in between had several candidates.
 
 The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
 planted in a copy of ``rtl/`` by the mutant runner and run against one test.
