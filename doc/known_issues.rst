@@ -146,11 +146,14 @@ Checks that leave gaps
   as certain, so a load without the error flag is refused only after a
   poisoned fill, and the error tests check planted errors themselves. A peer
   read of a word whose home copy may hold poison is counted and not checked.
-- None of the twelve faults planted in copies of the design for ``make
-  checker-bugs`` separated the checker of commit cd04ae4 from its earlier
-  form: each either never acts in its test or is stopped by a design
-  assertion or the watchdog. Only the hand-made traces show its order rules
-  and the present program order, placement and poison rules refusing reads.
+- No fault planted in a copy of the design for ``make checker-bugs`` has
+  separated a checker from its earlier form, so only the hand-made traces
+  show the order rules and the program order, placement and poison rules
+  refusing reads. Run with ``CHECKER_BASE=cd04ae4`` on the present design,
+  rows 1 to 5 did not run because their store buffer lines are gone. Rows 6
+  to 10 and 12 survived with both checkers and no checker error, rows 6, 7,
+  8 and 12 with exactly the run of the unchanged design, and row 11 was
+  killed by both (33,166 checker errors before, 33,022 now).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached
