@@ -708,9 +708,10 @@ outside CI.
 
 The first set is hand-made traces fed straight into the checker
 (``dv/unit/ref``, also the unit test ``ref_checker``). The numbers are the
-checker's own error counts. The column for commit cd04ae4, the checker
-before the program order, placement and poison rules, comes from the same
-traces run by hand in Verilator.
+checker's own error counts. Commit cd04ae4 holds the checker before the
+program order, placement and poison rules. Its column and the present one
+come from ``make checker-bugs CHECKER_BASE=cd04ae4``, and the column for
+941b8ce from the same traces run by hand in Verilator.
 
 .. list-table::
    :header-rows: 1
