@@ -2,8 +2,23 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The two
+failing tests below lose a store, and nothing else here is known to corrupt
+data or hang the block in the tests we run.
+
+Tests that fail
+---------------
+
+- ``random_hot_peer`` and ``random_hot_peer_poison`` (``random_hot`` with the
+  random peer, the second also with poisoned fills, seed 8) fail in the
+  simulator and pass in Verilator, and are listed as known issues. In both, a
+  line has two WriteCleans in flight, a store drains into it between them,
+  and the snoop that follows is answered without data as if the line were
+  clean. In ``random_hot_peer_poison`` the home then drops the second
+  WriteClean as coming from a non-owner, and the next fill lacks the store.
+  In ``random_hot_peer`` the design's ``SideWriteOwnsLine`` property fires
+  and a peer read misses the store. Both fail in the same way with the
+  reference checker before its program order, placement and poison rules.
 
 Targets missed
 --------------
