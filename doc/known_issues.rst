@@ -17,8 +17,10 @@ Tests that fail
   clean. In ``random_hot_peer_poison`` the home then drops the second
   WriteClean as coming from a non-owner, and the next fill lacks the store.
   In ``random_hot_peer`` the design's ``SideWriteOwnsLine`` property fires
-  and a peer read misses the store. Both fail in the same way with the
-  reference checker before its program order, placement and poison rules.
+  and a peer read misses the store. ``random_hot_peer`` fails in the same
+  way with the reference checker before its program order, placement and
+  poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
+  on peer writes to poisoned words that it did not keep.
 
 Targets missed
 --------------
