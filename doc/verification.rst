@@ -656,6 +656,14 @@ memory at all (``err_registers_minimal``) prints that no read was checked.
 In a Verilator run of the whole top-level list, every test printed the
 checker's count line, and only that test printed the note.
 
+Besides the list, we ran 47 probes in the simulator: ``random_hot``,
+``random_mix``, ``random_long``, ``random_stores``, ``random_set_conflict``,
+the order tests, ``amo``, ``maint_random``, ``reset`` and the random error
+tests at other seeds, with the random peer, poisoned fills or both, and on
+the minimal build. All passed except seed 8 of ``random_hot`` with the peer,
+with and without poisoned fills, which lost a store in the design and is
+now in the list as two known-issue tests (Marikina-L1D known issues).
+
 ``err_random_double_peer`` runs the random double-bit error test with the
 testbench's random peer (``+peer_pct=10``), which writes whole or partial
 words of the lines this cache has seen while the plants go on. The checker
