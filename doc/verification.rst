@@ -658,9 +658,10 @@ checker's count line, and only that test printed the note.
 
 Besides the list, we ran 47 probes in the simulator: ``random_hot``,
 ``random_mix``, ``random_long``, ``random_stores``, ``random_set_conflict``,
-the order tests, ``amo``, ``maint_random``, ``reset`` and the random error
-tests at other seeds, with the random peer, poisoned fills or both, and on
-the minimal build. All passed except seed 8 of ``random_hot`` with the peer,
+``random_peer``, the order tests, ``amo``, ``lrsc_loop``, ``maint_random``,
+``reset``, ``err_poison_hit`` and the random error tests at other seeds,
+most with the random peer, poisoned fills or both, two on the minimal
+build. All passed except seed 8 of ``random_hot`` with the peer,
 with and without poisoned fills, which lost a store in the design and is
 now in the list as two known-issue tests (Marikina-L1D known issues).
 
