@@ -619,7 +619,7 @@ these rules:
        copy of the word, a poison bit on write-back or snoop data for a word
        that no poison reached, and data without the error flag from a word
        whose fill carried poison and that no later full-word write can have
-       replaced
+       replaced (bytes of the reader's own pending stores excepted)
 
 A byte matched by several writes keeps all of them as candidates. The one
 point rule narrows the candidates of every byte against those of the other
