@@ -23,7 +23,11 @@ rtl/mkl1_apb_regs.sv
 rtl/mkl1_pipe_arb.sv
 rtl/mkl1_pipe_capture.sv
 rtl/mkl1_pipe_rmw.sv
+rtl/mkl1_pipe_s2_core.sv
 rtl/mkl1_pipe_s2.sv
+rtl/mkl1_pipe_s2_hazard.sv
+rtl/mkl1_pipe_s1.sv
+rtl/mkl1_pipe_s0.sv
 rtl/mkl1_pipe.sv
 rtl/mkl1_snoop_table.sv
 rtl/mkl1_top.sv

@@ -124,10 +124,6 @@ module mkl1_pipe_rmw
     return removed.valid && removed.set == set && removed.way == way;
   endfunction
 
-  function automatic set_idx_t set_of(logic [SetIdxWidth-1:0] line_low);
-    return set_idx_t'(line_low) & set_idx_t'(NumSets - 1);
-  endfunction
-
   // DRAIN ON OFFER
   side_rec_t drain_rec;
 
@@ -137,7 +133,7 @@ module mkl1_pipe_rmw
     drain_rec.thread = drain_i.thread;
     drain_rec.entry  = drain_i.entry;
     drain_rec.line   = drain_i.line;
-    drain_rec.set    = set_of(drain_i.line[SetIdxWidth-1:0]);
+    drain_rec.set    = set_of(drain_i.line, NumSets);
     drain_rec.way    = drain_i.way;
     drain_rec.word   = drain_i.word;
     drain_rec.data   = drain_i.data;

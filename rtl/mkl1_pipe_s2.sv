@@ -1,4 +1,4 @@
-// Pipeline S2: hit and miss decisions, state changes, events and the core outcome.
+// Pipeline S2: state writes, events and the outcome of the pass in S2.
 `include "mkl1_assert.svh"
 
 module mkl1_pipe_s2
@@ -25,7 +25,7 @@ module mkl1_pipe_s2
     input maint_req_t  maint_i,
     input set_idx_t    set_i,
     input logic        doomed_i,
-    input logic        conflict_i,  // the pass before changed what S1 read
+    input logic        conflict_i, // the pass before changed what S1 read
 
     // S1 results
     input line_addr_t                      line_i,
@@ -148,40 +148,14 @@ module mkl1_pipe_s2
 
   `include "mkl1_ecc.svh"
 
-  function automatic line_state_t make_state(mesi_e mesi, logic reserved, logic evicting,
-                                             logic clean_pending);
-    line_state_t state;
-    state.mesi = mesi;
-    state.reserved = reserved;
-    state.evicting = evicting;
-    state.clean_pending = clean_pending;
-    return state;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // WORD AND LINE DATA
+  // LINE DATA
   // ---------------------------------------------------------------------------
-  thread_id_t       thread;
-  word_idx_t        word;
-  logic       [2:0] byte_offset;
-  byte_mask_t       access_mask;
-  word_t            raw_word;
-  word_t            corrected;
-  logic             single_error;
-  logic             double_error;
-  word_t            merged;
-  logic             fwd_covers;
+  thread_id_t thread;
+  word_idx_t  word;
 
-  assign thread       = core_i.thread;
-  assign word         = core_i.offset[LineOffsetWidth-1:3];
-  assign byte_offset  = core_i.offset[2:0];
-  assign access_mask  = core_i.op == OpStore ? core_i.mask : size_mask(core_i.size, byte_offset);
-  assign raw_word     = word_code_i[WordWidth-1:0];
-  assign corrected    = EnableSecded ? ecc_correct(raw_word, syndrome_i) : raw_word;
-  assign single_error = EnableSecded && ecc_single(syndrome_i);
-  assign double_error = EnableSecded && ecc_double(syndrome_i);
-  assign merged       = merge_bytes(corrected, fwd_data_i, fwd_mask_i);
-  assign fwd_covers   = (access_mask & ~fwd_mask_i) == '0;
+  assign thread = core_i.thread;
+  assign word   = core_i.offset[LineOffsetWidth-1:3];
 
   line_data_t   line_data;
   line_poison_t line_poison;
@@ -214,12 +188,6 @@ module mkl1_pipe_s2
     line_error = (line_poison | line_single) != '0;
     line_error_syndrome = line_syndrome[line_error_word];
   end
-
-  // AMO operands at bit 0
-  assign amo_op_o      = core_i.amo;
-  assign amo_size_o    = core_i.size;
-  assign amo_old_o     = align_load(corrected, core_i.size, byte_offset, 1'b0);
-  assign amo_operand_o = align_load(core_i.data, core_i.size, byte_offset, 1'b0);
 
   // ---------------------------------------------------------------------------
   // FILL CAPTURE
@@ -267,6 +235,106 @@ module mkl1_pipe_s2
   );
 
   // ---------------------------------------------------------------------------
+  // CORE REQUEST
+  // ---------------------------------------------------------------------------
+  logic owned;
+  logic shared;
+  logic evicting;
+
+  assign owned    = hit_i && state_i.mesi inside {MesiE, MesiM};
+  assign shared   = hit_i && state_i.mesi == MesiS;
+  assign evicting = hit_i && state_i.evicting;
+
+  byte_mask_t   access_mask;
+  outcome_e     core_outcome;
+  park_reason_e core_reason;
+  word_t        core_rsp_data;
+  logic         core_rsp_error;
+  logic         core_parity_drop;
+  logic         core_state_write_valid;
+  line_state_t  core_state_write;
+  logic         core_sb_write_valid;
+  sb_write_t    core_sb_write;
+  logic         core_miss_go;
+  miss_kind_e   core_miss_kind;
+  logic         core_victim_go;
+  logic         core_upgrade_go;
+  logic         core_repl_touch_valid;
+  logic         core_cbo_valid;
+  logic         core_rmw_write_valid;
+  word_t        core_rmw_write_data;
+  logic         core_rsv_set_valid;
+  logic         core_rsv_write_valid;
+  logic         core_scrub_valid;
+  logic         core_err_valid;
+  err_kind_e    core_err_kind;
+
+  mkl1_pipe_s2_core #(
+      .EnableSecded(EnableSecded)
+  ) u_core (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .core_i             (core_i),
+      .doomed_i           (doomed_i),
+      .conflict_i         (conflict_i),
+      .line_i             (line_i),
+      .hit_i              (hit_i),
+      .way_i              (way_i),
+      .state_i            (state_i),
+      .owned_i            (owned),
+      .shared_i           (shared),
+      .evicting_i         (evicting),
+      .parity_error_i     (parity_error_i),
+      .join_i             (join_i),
+      .rsv_valid_i        (rsv_valid_i),
+      .fwd_mask_i         (fwd_mask_i),
+      .fwd_data_i         (fwd_data_i),
+      .coalesce_hit_i     (coalesce_hit_i),
+      .locked_i           (locked_i),
+      .victim_none_i      (victim_none_i),
+      .word_code_i        (word_code_i),
+      .syndrome_i         (syndrome_i),
+      .capture_hit_i      (capture_hit),
+      .capture_data_i     (capture_data),
+      .capture_poison_i   (capture_poison),
+      .config_stop_i      (config_stop_i),
+      .sb_full_i          (sb_full_i),
+      .sb_empty_i         (sb_empty_i),
+      .mq_room_i          (mq_room_i),
+      .prefetch_ok_i      (prefetch_ok_i),
+      .mq_demand_free_i   (mq_demand_free_i),
+      .cbo_busy_i         (cbo_busy_i),
+      .amo_op_o           (amo_op_o),
+      .amo_size_o         (amo_size_o),
+      .amo_old_o          (amo_old_o),
+      .amo_operand_o      (amo_operand_o),
+      .amo_result_i       (amo_result_i),
+      .access_mask_o      (access_mask),
+      .outcome_o          (core_outcome),
+      .reason_o           (core_reason),
+      .rsp_data_o         (core_rsp_data),
+      .rsp_error_o        (core_rsp_error),
+      .parity_drop_o      (core_parity_drop),
+      .state_write_valid_o(core_state_write_valid),
+      .state_write_o      (core_state_write),
+      .sb_write_valid_o   (core_sb_write_valid),
+      .sb_write_o         (core_sb_write),
+      .miss_go_o          (core_miss_go),
+      .miss_kind_o        (core_miss_kind),
+      .victim_go_o        (core_victim_go),
+      .upgrade_go_o       (core_upgrade_go),
+      .repl_touch_valid_o (core_repl_touch_valid),
+      .cbo_valid_o        (core_cbo_valid),
+      .rmw_write_valid_o  (core_rmw_write_valid),
+      .rmw_write_data_o   (core_rmw_write_data),
+      .rsv_set_valid_o    (core_rsv_set_valid),
+      .rsv_write_valid_o  (core_rsv_write_valid),
+      .scrub_valid_o      (core_scrub_valid),
+      .err_valid_o        (core_err_valid),
+      .err_kind_o         (core_err_kind)
+  );
+
+  // ---------------------------------------------------------------------------
   // DECISION
   // ---------------------------------------------------------------------------
   park_reason_e reason;
@@ -274,17 +342,8 @@ module mkl1_pipe_s2
   logic         rsp_error;
   way_idx_t     outcome_way;
 
-  logic         owned;
-  logic         shared;
-  logic         evicting;
-  logic         wants_unique;
-
-  assign owned    = hit_i && state_i.mesi inside {MesiE, MesiM};
-  assign shared   = hit_i && state_i.mesi == MesiS;
-  assign evicting = hit_i && state_i.evicting;
-
   // First valid way with a tag parity error
-  way_idx_t parity_way;
+  way_idx_t     parity_way;
 
   always_comb begin
     parity_way = '0;
@@ -298,6 +357,7 @@ module mkl1_pipe_s2
   miss_kind_e miss_kind;
   logic       victim_go;
   logic       upgrade_go;
+  logic       parity_drop;
 
   always_comb begin
     outcome                   = OutComplete;
@@ -307,7 +367,7 @@ module mkl1_pipe_s2
     outcome_way               = way_i;
     park_valid                = 1'b0;
     park_load                 = 1'b0;
-    wants_unique              = 1'b0;
+    parity_drop               = 1'b0;
 
     state_write_valid_o       = 1'b0;
     state_write_set_o         = set_i;
@@ -357,223 +417,30 @@ module mkl1_pipe_s2
       // CORE REQUEST
       // -----------------------------------------------------------------------
       MainCore: begin
-        if (doomed_i) begin
-          outcome = OutReplay;
-        end else if (config_stop_i[thread]) begin
-          outcome = OutPark;
-          reason  = ParkConfig;
-        end else if (memory_op(core_i.op) && core_i.op != OpStore
-                     && misaligned(core_i.size, byte_offset)) begin
-          rsp_error = 1'b1;
-        end else if (conflict_i && !(core_i.op == OpLoad && capture_hit)) begin
-          outcome = OutReplay;
-        end else if (parity_error_i != '0) begin
-          // Drop the line with the bad tag and try again
-          outcome              = OutReplay;
-          state_write_valid_o  = 1'b1;
-          state_write_way_o    = parity_way;
-          state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
-          line_removed_valid_o = 1'b1;
-          line_removed_o.way   = parity_way;
-          sb_own_clear_valid_o = 1'b1;
-          sb_own_clear_o.way   = parity_way;
-          err_valid_o          = 1'b1;
-          err_o.kind           = bad_dirty_i ? ErrTagParityDirty : ErrTagParity;
-          err_o.way            = parity_way;
-        end else begin
-          unique case (core_i.op)
-            OpFence: begin
-              if (!sb_empty_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkSbDrain;
-              end else if (cbo_busy_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkMaint;
-              end
-            end
-
-            OpPrefetchR, OpPrefetchW: begin
-              wants_unique = core_i.op == OpPrefetchW;
-              if (hit_i && !evicting) begin
-                repl_touch_valid_o = 1'b1;
-              end
-              if (!evicting && mq_room_i[thread] && prefetch_ok_i && !join_i) begin
-                if (shared && wants_unique) begin
-                  miss_go    = 1'b1;
-                  upgrade_go = 1'b1;
-                end else if (!hit_i && !victim_none_i) begin
-                  miss_go   = 1'b1;
-                  victim_go = 1'b1;
-                end
-              end
-              miss_kind = wants_unique ? MissPrefetchW : MissPrefetchR;
-            end
-
-            OpCboClean, OpCboInval: begin
-              if (!sb_empty_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkSbDrain;
-              end else if (cbo_busy_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkMaint;
-              end else begin
-                cbo_valid_o = 1'b1;
-              end
-            end
-
-            OpStore: begin
-              if (core_i.mask == '0) begin
-                outcome = OutComplete;
-              end else if (sb_full_i[thread] && !coalesce_hit_i) begin
-                outcome = OutPark;
-                reason  = ParkSbFull;
-              end else if (evicting) begin
-                outcome = OutReplay;
-              end else begin
-                sb_write_valid_o  = 1'b1;
-                sb_write_o.thread = thread;
-                sb_write_o.line   = line_i;
-                sb_write_o.word   = word;
-                sb_write_o.data   = core_i.data;
-                sb_write_o.mask   = access_mask;
-                sb_write_o.owned  = owned;
-                sb_write_o.way    = way_i;
-                miss_kind         = MissStore;
-                if (owned) begin
-                  repl_touch_valid_o  = 1'b1;
-                  state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
-                  state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
-                end else if (mq_room_i[thread]) begin
-                  if (join_i) begin
-                    miss_go = 1'b1;
-                  end else if (shared) begin
-                    miss_go    = 1'b1;
-                    upgrade_go = 1'b1;
-                  end else if (!victim_none_i) begin
-                    miss_go   = 1'b1;
-                    victim_go = 1'b1;
-                  end
-                end
-                sb_write_o.own_requested = miss_go;
-              end
-            end
-
-            OpLoad: begin
-              miss_kind = MissLoad;
-              if (capture_hit) begin
-                rsp_data = align_load(
-                  merge_bytes(
-                    capture_data, fwd_data_i, fwd_mask_i
-                  ),
-                  core_i.size,
-                  byte_offset,
-                  core_i.sign_extend
-                );
-                rsp_error = capture_poison && !fwd_covers;
-              end else if (locked_i) begin
-                outcome = OutReplay;
-              end else if (hit_i) begin
-                repl_touch_valid_o = 1'b1;
-                rsp_data = align_load(merged, core_i.size, byte_offset, core_i.sign_extend);
-                rsp_error = double_error && !fwd_covers;
-              end else begin
-                miss_go = 1'b1;
-              end
-            end
-
-            OpLr: begin
-              miss_kind = MissLr;
-              if (!sb_empty_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkSbDrain;
-              end else if (locked_i) begin
-                outcome = OutReplay;
-              end else if (hit_i) begin
-                repl_touch_valid_o = 1'b1;
-                rsv_set_valid_o = !double_error;
-                rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.sign_extend);
-                rsp_error = double_error;
-              end else begin
-                miss_go = 1'b1;
-              end
-            end
-
-            OpSc, OpAmo: begin
-              miss_kind = core_i.op == OpSc ? MissSc : MissAmo;
-              if (!sb_empty_i[thread]) begin
-                outcome = OutPark;
-                reason  = ParkSbDrain;
-              end else if (locked_i || evicting) begin
-                outcome = OutReplay;
-              end else if (core_i.op == OpSc && !rsv_valid_i) begin
-                rsp_data = word_t'(1);
-              end else if (owned) begin
-                repl_touch_valid_o = 1'b1;
-                if (double_error) begin
-                  // Poisoned word: no write, the error is reported instead
-                  rsp_data  = word_t'(core_i.op == OpSc);
-                  rsp_error = 1'b1;
-                end else begin
-                  rmw_write_valid_o   = 1'b1;
-                  rsv_write_valid_o   = 1'b1;
-                  state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
-                  state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
-                  if (core_i.op == OpSc) begin
-                    rmw_write_data_o = merge_bytes(corrected, core_i.data, access_mask);
-                    rsp_data         = '0;
-                  end else begin
-                    rmw_write_data_o =
-                        merge_bytes(corrected, amo_result_i << (8 * byte_offset), access_mask);
-                    rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.sign_extend);
-                  end
-                end
-              end else if (core_i.op == OpSc && !shared) begin
-                rsp_data = word_t'(1);
-              end else begin
-                miss_go = 1'b1;
-              end
-            end
-
-            default: ;
-          endcase
-
-          // Demand misses park on the line, or replay when the thread's
-          // demand slot or every allowed way is taken.
-          if (miss_go && is_demand_miss(miss_kind)) begin
-            if (!mq_demand_free_i[thread]) begin
-              miss_go = 1'b0;
-              outcome = OutReplay;
-            end else if (join_i) begin
-              outcome = OutPark;
-              reason  = ParkMiss;
-            end else if (shared) begin
-              upgrade_go = 1'b1;
-              outcome    = OutPark;
-              reason     = ParkMiss;
-            end else if (victim_none_i) begin
-              miss_go = 1'b0;
-              outcome = OutReplay;
-            end else begin
-              victim_go = 1'b1;
-              outcome   = OutPark;
-              reason    = ParkMiss;
-            end
-          end
-
-          // Single-bit errors seen by a word read are scrubbed
-          if (reads_word(
-                  core_i.op
-              ) && hit_i && outcome == OutComplete && !capture_hit && !locked_i) begin
-            scrub_valid_o = single_error;
-            if (single_error || double_error) begin
-              err_valid_o = 1'b1;
-              err_o.kind  = double_error ? ErrDataUncorrectable : ErrDataCorrected;
-            end
-          end
-        end
-
-        park_valid = core_live && outcome == OutPark;
-        park_load  = core_i.op == OpLoad;
+        outcome             = core_outcome;
+        reason              = core_reason;
+        rsp_data            = core_rsp_data;
+        rsp_error           = core_rsp_error;
+        parity_drop         = core_parity_drop;
+        state_write_valid_o = core_state_write_valid;
+        state_write_o       = core_state_write;
+        sb_write_valid_o    = core_sb_write_valid;
+        sb_write_o          = core_sb_write;
+        miss_go             = core_miss_go;
+        miss_kind           = core_miss_kind;
+        victim_go           = core_victim_go;
+        upgrade_go          = core_upgrade_go;
+        repl_touch_valid_o  = core_repl_touch_valid;
+        cbo_valid_o         = core_cbo_valid;
+        rmw_write_valid_o   = core_rmw_write_valid;
+        rmw_write_data_o    = core_rmw_write_data;
+        rsv_set_valid_o     = core_rsv_set_valid;
+        rsv_write_valid_o   = core_rsv_write_valid;
+        scrub_valid_o       = core_scrub_valid;
+        err_valid_o         = core_err_valid;
+        err_o.kind          = core_err_kind;
+        park_valid          = core_live && outcome == OutPark;
+        park_load           = core_i.op == OpLoad;
       end
 
       // -----------------------------------------------------------------------
@@ -636,10 +503,10 @@ module mkl1_pipe_s2
           // A line under an upgrade keeps its way for the MSHR, and a victim
           // keeps its way for the miss that chose it.
           state_write_o = make_state(
-              snp_result_o.final_state,
-              state_i.reserved || (snp_i.op == SnpUnique && sm_a_i),
-              state_i.evicting && snp_result_o.final_state != MesiI,
-              1'b0
+            snp_result_o.final_state,
+            state_i.reserved || (snp_i.op == SnpUnique && sm_a_i),
+            state_i.evicting && snp_result_o.final_state != MesiI,
+            1'b0
           );
           sb_own_clear_valid_o = state_i.mesi != MesiS || snp_i.op == SnpUnique;
           // Only a line that leaves the array ends reservations on it
@@ -661,18 +528,7 @@ module mkl1_pipe_s2
         // A snoop lookup that misses drops a line whose tag fails parity, as
         // a core access does. One that hits leaves it to the next lookup,
         // since the state has one write port.
-        if (kind_i == MainSnpLookup && parity_error_i != '0 && !hit_i) begin
-          state_write_valid_o  = 1'b1;
-          state_write_way_o    = parity_way;
-          state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
-          line_removed_valid_o = 1'b1;
-          line_removed_o.way   = parity_way;
-          sb_own_clear_valid_o = 1'b1;
-          sb_own_clear_o.way   = parity_way;
-          err_valid_o          = 1'b1;
-          err_o.kind           = bad_dirty_i ? ErrTagParityDirty : ErrTagParity;
-          err_o.way            = parity_way;
-        end
+        parity_drop = kind_i == MainSnpLookup && parity_error_i != '0 && !hit_i;
       end
 
       // -----------------------------------------------------------------------
@@ -750,6 +606,20 @@ module mkl1_pipe_s2
 
       default: ;
     endcase
+
+    // TAG PARITY DROP
+    if (parity_drop) begin
+      state_write_valid_o  = 1'b1;
+      state_write_way_o    = parity_way;
+      state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
+      line_removed_valid_o = 1'b1;
+      line_removed_o.way   = parity_way;
+      sb_own_clear_valid_o = 1'b1;
+      sb_own_clear_o.way   = parity_way;
+      err_valid_o          = 1'b1;
+      err_o.kind           = bad_dirty_i ? ErrTagParityDirty : ErrTagParity;
+      err_o.way            = parity_way;
+    end
 
     // TAG REWRITE UNDER SM_A
     // The lookup already went through the MSHR's tag, so only the stored

@@ -620,8 +620,89 @@ package mkl1_pkg;
   localparam logic [ApbAddrWidth-1:0] RegCounterBase = 12'h400;
 
   // ---------------------------------------------------------------------------
+  // PIPELINE RECORDS
+  // ---------------------------------------------------------------------------
+  // Main pass as S0 selects it, carried through S1 and S2
+  typedef struct packed {
+    main_op_e    kind;
+    core_req_t   core;
+    snp_req_t    snp;
+    fill_req_t   fill;
+    evict_pass_t evict;
+    sb_own_t     own;
+    maint_req_t  maint;
+    set_idx_t    set;
+  } pipe_op_t;
+
+  // Results of S1, registered into S2
+  typedef struct packed {
+    line_addr_t  line;
+    logic        hit;
+    way_idx_t    way;
+    line_state_t state;
+    way_mask_t   parity_error;
+    logic        sm_a;
+    miss_match_t miss;
+    logic        joined;
+    wbb_match_t  wbb;
+    way_mask_t   held;
+    logic        rsv_valid;
+    byte_mask_t  fwd_mask;
+    word_t       fwd_data;
+    logic        coalesce_hit;
+    logic        locked;
+    way_idx_t    victim;
+    logic        victim_none;
+    line_state_t victim_state;
+    line_addr_t  victim_line;
+    code_word_t  word_code;
+    ecc_t        syndrome;
+  } s1_result_t;
+
+  // Tag errors seen in S1
+  typedef struct packed {
+    way_mask_t  fixed_ways;  // SM_A ways that fail parity
+    way_idx_t   fix_way;
+    line_addr_t fix_line;
+    logic       fix_known;   // a rewrite of that way is already pending
+    line_addr_t bad_line;    // stored tag and set of the way reported
+    logic       bad_dirty;
+  } tag_err_t;
+
+  // Tag rewrite pending for a line under an SM_A MSHR
+  typedef struct packed {
+    logic       valid;
+    set_idx_t   set;
+    way_idx_t   way;
+    line_addr_t line;
+  } tag_fix_t;
+
+  // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
+  // Set of a line. Every build has a power-of-two set count, so the low line
+  // bits under the mask are the set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_idx_t set_of(line_addr_t line, int unsigned num_sets);
+    return set_idx_t'(line) & set_idx_t'(num_sets - 1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic line_state_t make_state(mesi_e mesi, logic reserved, logic evicting,
+                                             logic clean_pending);
+    line_state_t state;
+    state.mesi = mesi;
+    state.reserved = reserved;
+    state.evicting = evicting;
+    state.clean_pending = clean_pending;
+    return state;
+  endfunction
+
+  // Main passes that read the tags in S0
+  function automatic logic reads_tags(main_op_e kind);
+    return kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn, MainSweep};
+  endfunction
+
   function automatic byte_mask_t size_mask(size_e size, logic [2:0] offset);
     byte_mask_t mask;
     unique case (size)

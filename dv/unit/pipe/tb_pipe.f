@@ -7,6 +7,10 @@ rtl/mkl1_line_state.sv
 rtl/mkl1_pipe_arb.sv
 rtl/mkl1_pipe_rmw.sv
 rtl/mkl1_pipe_capture.sv
+rtl/mkl1_pipe_s2_core.sv
 rtl/mkl1_pipe_s2.sv
+rtl/mkl1_pipe_s2_hazard.sv
+rtl/mkl1_pipe_s1.sv
+rtl/mkl1_pipe_s0.sv
 rtl/mkl1_pipe.sv
 dv/unit/pipe/tb_pipe.sv

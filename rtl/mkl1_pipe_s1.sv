@@ -1,0 +1,318 @@
+// Pipeline S1: tag compare, way select and the answers to the queries of the pass.
+`include "mkl1_assert.svh"
+
+module mkl1_pipe_s1
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned NumSets = DefSets,
+    parameter int unsigned NumWays = DefWays,
+    parameter int unsigned NumMshrs = DefMshrs,
+    parameter int unsigned RmwLocks = 10,
+    parameter bit EnableSecded = 1'b1,
+    localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1,
+    localparam int unsigned TagWidth = LineAddrWidth - SetBits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass in S1 and the arrays read for it in S0. Records come whole.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pipe_op_t                                op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ppn_t                                    ppn_i,
+    input logic        [MaxWays-1:0][TagWidth-1:0] tag_rdata_i,
+    input way_mask_t                               tag_parity_error_i,
+    input line_state_t [MaxWays-1:0]               state_i,
+    input code_word_t  [MaxWays-1:0]               word_rdata_i,
+    input tag_fix_t                                tag_fix_i,
+
+    // Unit queries and their answers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_info_t [MaxMshrs-1:0] mshr_info_i,
+    input sb_fwd_t sb_fwd_i,  // draining_hit is for the store buffer itself
+    /* verilator lint_on UNUSEDSIGNAL */
+    input way_mask_t upgrade_ways_i,
+    input way_mask_t hold_query_ways_i,
+    input way_mask_t way_disabled_i,
+    input miss_match_t miss_match_i,
+    input wbb_match_t wbb_match_i,
+    input logic rsv_query_valid_i,
+    input way_idx_t repl_victim_i,
+    input logic repl_none_i,
+    input logic [RmwLocks-1:0] rmw_lock_valid_i,
+    input set_idx_t [RmwLocks-1:0] rmw_lock_set_i,
+    input word_idx_t [RmwLocks-1:0] rmw_lock_word_i,
+
+    // Store of the pass in S2
+    input logic       s2_store_fwd_i,
+    input byte_mask_t s2_store_mask_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input core_req_t  s2_core_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input line_addr_t s2_line_i,
+
+    output line_addr_t line_o,
+    output way_mask_t  hit_ways_o,
+    output way_mask_t  repl_valid_ways_o,
+    output way_mask_t  repl_exclude_o,
+    output s1_result_t result_o,
+    output tag_err_t   tag_err_o
+);
+
+  `include "mkl1_ecc.svh"
+
+  // ---------------------------------------------------------------------------
+  // TAG HELPERS
+  // ---------------------------------------------------------------------------
+  typedef logic [TagWidth-1:0] tag_t;
+
+  // Set bits past the build's count are unused in small builds
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tag_t tag_of(line_addr_t line);
+    logic [SetBits-1:0] unused_set;
+    unused_set = line[SetBits-1:0];
+    return line[LineAddrWidth-1:SetBits];
+  endfunction
+
+  function automatic line_addr_t line_from(tag_t tag, set_idx_t set);
+    return {tag, set[SetBits-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // TAG COMPARE
+  // ---------------------------------------------------------------------------
+  // Tags as S1 compares them. The MSHR's tag stands in for an SM_A way
+  // whether or not the stored one fails parity, because the two are equal
+  // while the MSHR waits, and this keeps the parity tree off the select.
+  way_mask_t               fix_ways;
+  tag_t      [MaxWays-1:0] fix_tag;
+  tag_t      [MaxWays-1:0] tag;
+
+  // A pass that read no tags (a fill) compares what the port last gave, so no
+  // MSHR tag may stand in there and make a second way hit.
+  always_comb begin
+    fix_ways = '0;
+    fix_tag  = '0;
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (reads_tags(
+              op_i.kind
+          ) && mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA && set_of(
+              mshr_info_i[mshr].line, NumSets
+          ) == op_i.set) begin
+        fix_ways[mshr_info_i[mshr].way] = 1'b1;
+        fix_tag[mshr_info_i[mshr].way]  = tag_of(mshr_info_i[mshr].line);
+      end
+    end
+    if (reads_tags(op_i.kind) && tag_fix_i.valid && tag_fix_i.set == op_i.set) begin
+      fix_ways[tag_fix_i.way] = 1'b1;
+      fix_tag[tag_fix_i.way]  = tag_of(tag_fix_i.line);
+    end
+    for (int unsigned way = 0; way < MaxWays; way++) begin
+      tag[way] = fix_ways[way] ? fix_tag[way] : tag_rdata_i[way];
+    end
+  end
+
+  // Line addressed by the pass
+  way_idx_t given_way;
+
+  always_comb begin
+    given_way = '0;
+    unique case (op_i.kind)
+      MainCore: line_o = {ppn_i, op_i.core.offset[PageOffsetWidth-1:LineOffsetWidth]};
+      MainSnpLookup, MainSnpData: line_o = op_i.snp.line;
+      MainFill: line_o = op_i.fill.line;
+      MainSbOwn: line_o = op_i.own.line;
+      MainEvict: begin
+        given_way = op_i.evict.way;
+        line_o = line_from(tag[op_i.evict.way], op_i.set);
+      end
+      MainSweep: begin
+        given_way = op_i.maint.way;
+        line_o = op_i.maint.by_addr ? op_i.maint.line : line_from(tag[op_i.maint.way], op_i.set);
+      end
+      default: line_o = '0;
+    endcase
+  end
+
+  // Tag compare against the late page index
+  way_mask_t valid_ways;
+  way_mask_t parity_ways;
+  logic      by_way;
+
+  assign by_way = op_i.kind == MainEvict || (op_i.kind == MainSweep && !op_i.maint.by_addr);
+
+  always_comb begin
+    valid_ways  = '0;
+    hit_ways_o  = '0;
+    parity_ways = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      valid_ways[way] = state_i[way].mesi != MesiI;
+      parity_ways[way] = valid_ways[way] && tag_parity_error_i[way] && !fix_ways[way];
+      hit_ways_o[way] = valid_ways[way] && (!tag_parity_error_i[way] || fix_ways[way]) &&
+          tag[way] == tag_of(line_o);
+    end
+    if (by_way) begin
+      hit_ways_o = '0;
+      hit_ways_o[given_way] = valid_ways[given_way];
+      parity_ways = '0;
+    end
+    if (op_i.kind == MainSnpData) begin
+      hit_ways_o = hit_ways_o & (way_mask_t'(1) << op_i.snp.way);
+    end
+  end
+
+  way_idx_t hit_way;
+
+  always_comb begin
+    hit_way = given_way;
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (hit_ways_o[way]) hit_way = way_idx_t'(way);
+    end
+  end
+
+  // The syndrome of every way is formed beside the tag compare, and the hit
+  // ways pick word and syndrome directly.
+  ecc_t       [MaxWays-1:0] way_syndrome;
+  code_word_t               word_code;
+  ecc_t                     syndrome;
+
+  always_comb begin
+    word_code = '0;
+    syndrome  = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      way_syndrome[way] = EnableSecded ? ecc_syndrome(
+          word_rdata_i[way][WordWidth-1:0], word_rdata_i[way][CodeWidth-1:WordWidth]) : '0;
+      if (hit_ways_o[way]) begin
+        word_code |= word_rdata_i[way];
+        syndrome |= way_syndrome[way];
+      end
+    end
+    for (int unsigned way = NumWays; way < MaxWays; way++) begin
+      way_syndrome[way] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REPLACEMENT
+  // ---------------------------------------------------------------------------
+  way_mask_t sm_a_ways;
+  way_mask_t upgrade_ways;
+  way_mask_t reserved_ways;
+  way_mask_t evicting_ways;
+
+  always_comb begin
+    sm_a_ways     = '0;
+    reserved_ways = '0;
+    evicting_ways = '0;
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA && set_of(
+              mshr_info_i[mshr].line, NumSets
+          ) == op_i.set) begin
+        sm_a_ways[mshr_info_i[mshr].way] = 1'b1;
+      end
+    end
+    // The miss queues show an upgrade's way from the cycle after it leaves
+    // S2. A core access in S1 in that very cycle replays if it picks it.
+    upgrade_ways = upgrade_ways_i;
+    // A shared fill in S2 under a waiting store turns its MSHR into an
+    // upgrade of the fill's way. A core access that picks that way replays
+    // in S2, as on any way the pass ahead wrote.
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      reserved_ways[way] = state_i[way].reserved;
+      evicting_ways[way] = state_i[way].evicting;
+    end
+  end
+
+  assign repl_valid_ways_o = valid_ways | reserved_ways;
+  assign repl_exclude_o = reserved_ways | evicting_ways | hold_query_ways_i | sm_a_ways
+                          | upgrade_ways | way_disabled_i;
+
+  // ---------------------------------------------------------------------------
+  // FORWARDING AND WORD LOCKS
+  // ---------------------------------------------------------------------------
+  // Queries answer from registers, so the store of the S2 pass of this cycle
+  // is folded in here.
+  byte_mask_t fwd_mask;
+  word_t      fwd_data;
+  logic       locked;
+
+  always_comb begin
+    fwd_mask = sb_fwd_i.mask;
+    fwd_data = sb_fwd_i.data;
+    if (s2_store_fwd_i && s2_core_i.thread == op_i.core.thread && s2_line_i == line_o
+        && s2_core_i.offset[LineOffsetWidth-1:3] == op_i.core.offset[LineOffsetWidth-1:3]) begin
+      fwd_data = merge_bytes(fwd_data, s2_core_i.data, s2_store_mask_i);
+      fwd_mask = fwd_mask | s2_store_mask_i;
+    end
+
+    locked = 1'b0;
+    for (int unsigned slot = 0; slot < RmwLocks; slot++) begin
+      locked |= rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set
+                && rmw_lock_word_i[slot] == op_i.core.offset[LineOffsetWidth-1:3];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESULT RECORD
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    result_o = '0;
+    result_o.line = line_o;
+    result_o.hit = |hit_ways_o;
+    result_o.way = hit_way;
+    result_o.state = state_i[hit_way];
+    result_o.parity_error = parity_ways;
+    // An upgrade still in a miss queue, or leaving S2 now, counts as SM_A
+    result_o.sm_a = miss_match_i.hit && miss_match_i.state == MshrSmA;
+    result_o.miss = miss_match_i;
+    result_o.joined = miss_match_i.hit;
+    result_o.wbb = wbb_match_i;
+    result_o.held = hold_query_ways_i;
+    // The S2 pass and the drain of this cycle are folded in from their
+    // registered records in S2
+    result_o.rsv_valid = rsv_query_valid_i;
+    result_o.fwd_mask = fwd_mask;
+    result_o.fwd_data = fwd_data;
+    result_o.coalesce_hit = sb_fwd_i.coalesce_hit;
+    result_o.locked = locked;
+    result_o.victim = repl_victim_i;
+    result_o.victim_none = repl_none_i;
+    result_o.victim_state = state_i[repl_victim_i];
+    result_o.victim_line = line_from(tag[repl_victim_i], op_i.set);
+    result_o.word_code = word_code;
+    result_o.syndrome = syndrome;
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAG ERRORS
+  // ---------------------------------------------------------------------------
+  way_idx_t bad_way;
+
+  always_comb begin
+    tag_err_o = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      tag_err_o.fixed_ways[way] = !by_way && valid_ways[way] && tag_parity_error_i[way]
+          && fix_ways[way];
+    end
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (tag_err_o.fixed_ways[way]) tag_err_o.fix_way = way_idx_t'(way);
+    end
+    bad_way = tag_err_o.fix_way;
+    for (int way = int'(NumWays) - 1; way >= 0; way--) begin
+      if (parity_ways[way]) bad_way = way_idx_t'(way);
+    end
+    tag_err_o.fix_line = line_from(tag[tag_err_o.fix_way], op_i.set);
+    tag_err_o.fix_known = tag_fix_i.valid && tag_fix_i.set == op_i.set
+        && tag_fix_i.way == tag_err_o.fix_way;
+    tag_err_o.bad_line = line_from(tag_rdata_i[bad_way], op_i.set);
+    tag_err_o.bad_dirty = state_i[bad_way].mesi == MesiM;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // An empty slot reads no tags, so its compare sees the last set read
+  `MKL1_ASSERT(PipeOneHitWay, op_i.kind != MainNone |-> $onehot0(hit_ways_o))
+
+endmodule
