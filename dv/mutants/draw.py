@@ -22,7 +22,11 @@ SEED = "marikina-l1d-mutants"
 UNIT_TESTS = {
     "mkl1_pipe": "random_mix_1",
     "mkl1_pipe_arb": "random_mix_1",
+    "mkl1_pipe_s0": "random_mix_1",
+    "mkl1_pipe_s1": "random_mix_1",
     "mkl1_pipe_s2": "random_mix_1",
+    "mkl1_pipe_s2_hazard": "random_mix_1",
+    "mkl1_pipe_s2_core": "random_mix_1",
     "mkl1_pipe_rmw": "amo",
     "mkl1_pipe_capture": "rv2_case5_merged_park",
     "mkl1_store_buffer": "forward",
