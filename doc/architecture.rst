@@ -40,7 +40,9 @@ Geometry
 Lines are 64 bytes, words 8 bytes. The set index is address bits [11:6],
 inside the 4 KiB page offset, so the virtually indexed lookup needs no alias
 handling. The tag is address bits [47:12]. A build with fewer sets takes fewer
-index bits and a wider tag.
+index bits and a wider tag. The set count of every build must be a power of
+two, because every unit takes the set of a line as its low bits under the
+mask ``NumSets - 1``, from one function of the package.
 
 Tags sit in one array per way of 64 entries of 36 bits and a parity bit. Data
 sits in two word groups, split by address bit 3. Each group has one bank per
@@ -73,6 +75,33 @@ Pipeline
   the next cycle.
 
 A load accepted at t returns its data from a register at t+3.
+
+``mkl1_pipe`` holds the arrays, the line-state flops, the stage registers and
+the tag rewrite register, and places one module for each stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``mkl1_pipe_s0``
+     - the arbiter (``mkl1_pipe_arb``), the word locks of S1 and S2, the drain
+       offer, the main pass select and the replay of requests taken behind a
+       park or replay of their thread
+   * - ``mkl1_pipe_s1``
+     - tag compare, way select, syndrome, replacement masks, the forwarding
+       merge of the store in S2, and the S1 result and tag error records
+   * - ``mkl1_pipe_s2_hazard``
+     - the registered record of the pass ahead and its application to the S1
+       results of the pass in S2 (see Hazards)
+   * - ``mkl1_pipe_s2``
+     - line read correction, the decisions of every pass other than a core
+       request, the tag parity drop and rewrite, victim reservation, events,
+       the outcome and the fill capture (``mkl1_pipe_capture``)
+   * - ``mkl1_pipe_s2_core``
+     - word correction, AMO operands and the decision of a core request
+   * - ``mkl1_pipe_rmw``
+     - the side operations (see Side operations)
 
 Main operations are core accesses, fills (a whole line, its tag and state),
 eviction reads (a whole line into a write-back buffer), snoop lookups, snoop
