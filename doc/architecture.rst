@@ -408,12 +408,16 @@ The rewrite works as follows:
   MSHR's tag rather than the stored one. The two are equal while the MSHR
   waits, so the parity tree stays off the tag select, and a bad tag there
   still hits.
-- The S2 pass that sees such a way fail parity reports it and registers the
-  rewrite. The entry is written in the next cycle whose S0 leaves the tag
-  port free, at the latest by the fill pass of the Comp, which reads no tags.
+- The S2 pass that sees such a way fail parity reports it and, when no other
+  rewrite is pending, registers the rewrite. The entry is written in the
+  next cycle whose S0 leaves the tag port free.
 - Until it is written, S1 also compares that way against the pending tag,
   and passes that read the bad entry before then report nothing, so the
   error is reported once.
+- A bad tag found while another rewrite is pending is reported and marked
+  against its MSHR until the MSHR leaves SM_A, so later lookups report
+  nothing. Every fill pass writes its tag, with data or without, so the fill
+  pass of the Comp writes that entry.
 - A fill that writes the way first cancels the rewrite.
 
 A snoop data read or an eviction read reports the first word of its line that

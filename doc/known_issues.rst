@@ -49,11 +49,12 @@ Not built or not run
 - A tag parity error is acted on only by a core access and by a snoop
   lookup that misses. A snoop lookup that hits another way, an ownership
   lookup and a sweep or maintenance lookup by address leave the bad line to
-  the next core access, because the state has one write port. A rewrite
-  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
-  one rewrite is pending at a time. Lookups in between compare the way
-  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
-  tag port busy for long or plants two such errors at once.
+  the next core access, because the state has one write port. Only one
+  rewrite under SM_A is pending at a time. A second bad tag under another
+  SM_A MSHR is reported at once, and its entry is written only by the fill
+  pass of its Comp. A new error in the same tag before that Comp is not
+  reported, because the error is marked against the MSHR until it leaves
+  SM_A.
 
 Checks that leave gaps
 ----------------------

@@ -160,7 +160,6 @@ module mkl1_pipe
     output err_report_t err_o
 );
 
-
   `include "mkl1_ecc.svh"
 
   // ---------------------------------------------------------------------------
@@ -286,23 +285,36 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   logic                                        tag_read;
   logic                                        tag_write;
+  logic                                        line_write;
   logic       [     MaxWays-1:0][TagWidth-1:0] tag_rdata;
   way_mask_t                                   tag_parity_error;
   code_word_t [WordsPerLine-1:0]               fill_code;
   code_word_t [     MaxWays-1:0]               word_rdata;
   code_word_t [WordsPerLine-1:0]               line_rdata;
 
-  assign tag_read  = reads_tags(s0_op.kind);
-  assign tag_write = s0_op.kind == MainFill && fill_i.with_data;
+  assign tag_read   = reads_tags(s0_op.kind);
+  assign line_write = s0_op.kind == MainFill && fill_i.with_data;
+
+  // A fill without data, the Comp of an upgrade, writes its tag too. The port
+  // is free in a fill pass, and this puts right a bad tag under SM_A whose
+  // rewrite could not be queued.
+  assign tag_write  = s0_op.kind == MainFill;
 
   // TAG REWRITE UNDER SM_A
   // A tag that fails parity on a line under an SM_A MSHR is rewritten from
   // the MSHR's line in the next cycle whose S0 leaves the tag port free. Until
   // then S1 compares that way against the MSHR's tag, or the pending one.
-  tag_fix_t tag_fix_q;
-  logic     tag_fix_write;
-  logic     tag_fix_start;
-  logic     tag_fix_cancel;
+  tag_fix_t                tag_fix_q;
+  logic                    tag_fix_write;
+  logic                    tag_fix_report;
+  logic                    tag_fix_start;
+  logic                    tag_fix_cancel;
+  logic                    tag_fix_known;
+
+  // One rewrite is pending at a time. A bad tag found under another SM_A MSHR
+  // meanwhile is reported and marked against its MSHR, so no later lookup
+  // reports it again, and the Comp fill of the upgrade writes its tag.
+  logic     [MaxMshrs-1:0] tag_seen_q;
 
   assign tag_fix_write  = tag_fix_q.valid && !tag_read && !tag_write;
   assign tag_fix_cancel = tag_write && s0_op.set == tag_fix_q.set && fill_i.way == tag_fix_q.way;
@@ -347,7 +359,7 @@ module mkl1_pipe
       .rst_ni(rst_ni),
       .main_word_read_i(s0_op.kind == MainCore && reads_word(core_req_i.op)),
       .main_line_read_i(s0_op.kind inside {MainSnpData, MainEvict}),
-      .main_line_write_i(tag_write),
+      .main_line_write_i(line_write),
       .main_set_i(s0_op.set),
       .main_way_i       (s0_op.kind == MainFill ? fill_i.way :
                          s0_op.kind == MainEvict ? evict_i.way : snp_data_i.way),
@@ -496,12 +508,25 @@ module mkl1_pipe
     end
   end
 
+  assign tag_fix_known = s2_tag_err_q.fix_known
+      || (tag_fix_q.valid && tag_fix_q.set == s2_q.set && tag_fix_q.way == s2_tag_err_q.fix_way)
+      || tag_seen_q[s2_tag_err_q.fix_mshr];
+  assign tag_fix_start = tag_fix_report && !tag_fix_q.valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_tag_err_q <= '0;
       tag_fix_q    <= '0;
+      tag_seen_q   <= '0;
     end else begin
       s2_tag_err_q <= s1_tag_err;
+      for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+        tag_seen_q[mshr] <= tag_seen_q[mshr] && mshr_info_i[mshr].valid
+            && mshr_info_i[mshr].state == MshrSmA;
+      end
+      if (tag_fix_report && tag_fix_q.valid) begin
+        tag_seen_q[s2_tag_err_q.fix_mshr] <= 1'b1;
+      end
       if (tag_fix_start) begin
         tag_fix_q <= '{
             valid: 1'b1,
@@ -610,7 +635,7 @@ module mkl1_pipe
       .parity_error_i           (s2_res_q.parity_error),
       .fix_ways_i               (s2_tag_err_q.fixed_ways),
       .fix_way_i                (s2_tag_err_q.fix_way),
-      .fix_known_i              (s2_tag_err_q.fix_known || tag_fix_q.valid),
+      .fix_known_i              (tag_fix_known),
       .bad_line_i               (s2_tag_err_q.bad_line),
       .bad_dirty_i              (s2_tag_err_q.bad_dirty),
       .sm_a_i                   (s2_sm_a),
@@ -698,7 +723,7 @@ module mkl1_pipe
       .scrub_valid_o            (scrub_req_valid),
       .scrub_way_o              (scrub_req_way),
       .scrub_word_o             (scrub_req_word),
-      .tag_fix_valid_o          (tag_fix_start),
+      .tag_fix_valid_o          (tag_fix_report),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );

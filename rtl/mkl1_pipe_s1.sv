@@ -87,6 +87,7 @@ module mkl1_pipe_s1
   // while the MSHR waits, and this keeps the parity tree off the select.
   way_mask_t               fix_ways;
   tag_t      [MaxWays-1:0] fix_tag;
+  mshr_idx_t [MaxWays-1:0] fix_mshr;
   tag_t      [MaxWays-1:0] tag;
 
   // A pass that read no tags (a fill) compares what the port last gave, so no
@@ -94,6 +95,7 @@ module mkl1_pipe_s1
   always_comb begin
     fix_ways = '0;
     fix_tag  = '0;
+    fix_mshr = '0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
       if (reads_tags(
               op_i.kind
@@ -102,6 +104,7 @@ module mkl1_pipe_s1
           ) == op_i.set) begin
         fix_ways[mshr_info_i[mshr].way] = 1'b1;
         fix_tag[mshr_info_i[mshr].way]  = tag_of(mshr_info_i[mshr].line);
+        fix_mshr[mshr_info_i[mshr].way] = mshr_idx_t'(mshr);
       end
     end
     if (reads_tags(op_i.kind) && tag_fix_i.valid && tag_fix_i.set == op_i.set) begin
@@ -303,6 +306,7 @@ module mkl1_pipe_s1
       if (parity_ways[way]) bad_way = way_idx_t'(way);
     end
     tag_err_o.fix_line = line_from(tag[tag_err_o.fix_way], op_i.set);
+    tag_err_o.fix_mshr = fix_mshr[tag_err_o.fix_way];
     tag_err_o.fix_known = tag_fix_i.valid && tag_fix_i.set == op_i.set
         && tag_fix_i.way == tag_err_o.fix_way;
     tag_err_o.bad_line = line_from(tag_rdata_i[bad_way], op_i.set);

@@ -35,7 +35,7 @@ module mkl1_pipe_s2
     input way_mask_t                       parity_error_i,
     input way_mask_t                       fix_ways_i,      // bad tags read through an SM_A MSHR
     input way_idx_t                        fix_way_i,
-    input logic                            fix_known_i,     // rewrite already under way
+    input logic                            fix_known_i,     // rewrite pending or error reported
     input line_addr_t                      bad_line_i,      // stored tag of the way reported
     input logic                            bad_dirty_i,
     input logic                            sm_a_i,

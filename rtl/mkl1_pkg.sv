@@ -664,6 +664,7 @@ package mkl1_pkg;
     way_mask_t  fixed_ways;  // SM_A ways that fail parity
     way_idx_t   fix_way;
     line_addr_t fix_line;
+    mshr_idx_t  fix_mshr;    // MSHR whose line that way holds
     logic       fix_known;   // a rewrite of that way is already pending
     line_addr_t bad_line;    // stored tag and set of the way reported
     logic       bad_dirty;
