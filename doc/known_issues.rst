@@ -26,12 +26,16 @@ Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -314.1 ps on the full build and -211.0 ps on the minimal build
+  corner: -425.9 ps on the full build and -233.0 ps on the minimal build
   (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair. The tool's own estimate with a layout
-  model meets the clock with 64 ps to spare, and the layout, which repairs
-  and routes, meets it (``make pnr``, +106.2 ps at WC). The worst families
+  by fan-out alone, before any repair. It moves by about 100 ps from one
+  draw of the tool to the next. The design before the pipeline was split
+  into one module per stage gave -314.1 ps, and the same design gave
+  -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
+  make target). The tool's own estimate with a layout model meets the clock
+  with 34 ps to spare. The layout, which repairs and routes, met it on the
+  design before the split (``make pnr``, +106.2 ps at WC). The worst families
   left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
@@ -46,10 +50,8 @@ Targets missed
 Not built or not run
 --------------------
 
-- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
-  lines of logic, the store buffer and the side pipeline keep queues of their
-  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
-  bit slice and a mask) that agree only for a power-of-two set count.
+- The store buffer and the side pipeline keep queues of their own instead of
+  ``mkl1_fifo``.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -68,11 +70,12 @@ Not built or not run
 - A tag parity error is acted on only by a core access and by a snoop
   lookup that misses. A snoop lookup that hits another way, an ownership
   lookup and a sweep or maintenance lookup by address leave the bad line to
-  the next core access, because the state has one write port. A rewrite
-  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
-  one rewrite is pending at a time. Lookups in between compare the way
-  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
-  tag port busy for long or plants two such errors at once.
+  the next core access, because the state has one write port. Only one
+  rewrite under SM_A is pending at a time. A second bad tag under another
+  SM_A MSHR is reported at once, and its entry is written only by the fill
+  pass of its Comp. A new error in the same tag before that Comp is not
+  reported, because the error is marked against the MSHR until it leaves
+  SM_A.
 
 Checks that leave gaps
 ----------------------
