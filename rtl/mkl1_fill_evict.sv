@@ -429,6 +429,7 @@ module mkl1_fill_evict
   logic [MaxWbb-1:0] wb_given_d, wb_given_q;  // a snoop took the data
   logic [MaxWbb-1:0] wb_pinned_d, wb_pinned_q;  // snoop data still being sent
   logic [MaxWbb-1:0] wb_removed_d, wb_removed_q;  // kept line left its way
+  logic [MaxWbb-1:0] wb_superseded_d, wb_superseded_q;  // a later clean read of the line follows
   logic     [MaxWbb-1:0] wb_freed;
   logic     [MaxWbb-1:0] wbb_free_q;
   logic     [MaxWbb-1:0] wb_ending;
@@ -506,6 +507,49 @@ module mkl1_fill_evict
     evict_o.keep = wb_keep_q[ev_sel];
   end
 
+  // A later clean read of the line sets its clean-pending mark anew, so the
+  // WbAck of an earlier WriteClean must not clean it: a store between the two
+  // copies is only in the later one. Reads finish in pipeline order, so a
+  // buffer loaded before this read holds the older copy. Set and way suffice,
+  // because another line in that way has already marked the older buffer
+  // removed. An acknowledgement in the cycle of the later read is dropped by
+  // the line-state flops. The newest copy is also sent last, so the home
+  // never writes an older copy over it.
+  logic [MaxWbb-1:0][MaxWbb-1:0] wb_same_slot;
+  logic                          clean_read_done;
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
+      for (int v = 0; v < MaxWbb; v++) begin
+        wb_same_slot[w][v] = w != v && wb_keep_q[w] && wb_state_q[w] == WbLoaded
+                             && wb_set_q[w] == wb_set_q[v] && wb_way_q[w] == wb_way_q[v];
+      end
+    end
+  end
+
+  assign clean_read_done = evict_done_valid_i && evict_done_i.dirty && wb_keep_q[evict_done_i.wbb];
+
+  logic [MaxWbb-1:0] wb_send_waits;
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
+      wb_send_waits[w] = 1'b0;
+      for (int v = 0; v < MaxWbb; v++) begin
+        if (wb_same_slot[v][w] && !wb_req_sent_q[v] && wb_keep_q[w] && !wb_superseded_q[w]) begin
+          wb_send_waits[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wb_superseded_d = wb_superseded_q;
+    for (int w = 0; w < MaxWbb; w++) begin
+      if (clean_read_done && wb_same_slot[w][evict_done_i.wbb]) wb_superseded_d[w] = 1'b1;
+      if ((grant_victim || grant_sweep) && free_idx == wbb_idx_t'(w)) wb_superseded_d[w] = 1'b0;
+    end
+  end
+
   // Request send. A buffer whose eviction read ends this cycle sends its
   // request at once, so the request leaves the link register as the data
   // lands, and the data link reads the buffer from the next cycle on.
@@ -518,7 +562,7 @@ module mkl1_fill_evict
     loaded_found = 1'b0;
     loaded_idx   = '0;
     for (int w = MaxWbb - 1; w >= 0; w--) begin
-      if (wb_state_q[w] == WbLoaded && !wb_req_sent_q[w]) begin
+      if (wb_state_q[w] == WbLoaded && !wb_req_sent_q[w] && !wb_send_waits[w]) begin
         loaded_found = 1'b1;
         loaded_idx   = wbb_idx_t'(w);
       end
@@ -565,7 +609,7 @@ module mkl1_fill_evict
 
   always_comb begin
     for (int w = 0; w < MaxWbb; w++) begin
-      wb_wants_ack[w] = wb_ending[w] && wb_keep_q[w] && !wb_removed_d[w];
+      wb_wants_ack[w] = wb_ending[w] && wb_keep_q[w] && !wb_removed_d[w] && !wb_superseded_q[w];
     end
     ca_found = 1'b0;
     ca_idx   = '0;
@@ -658,6 +702,7 @@ module mkl1_fill_evict
       wb_given_q      <= '0;
       wb_pinned_q     <= '0;
       wb_removed_q    <= '0;
+      wb_superseded_q <= '0;
       wb_keep_q       <= '0;
       wb_sweep_q      <= '0;
       wb_tag_q        <= '0;
@@ -676,6 +721,7 @@ module mkl1_fill_evict
       wb_given_q      <= wb_given_d;
       wb_pinned_q     <= wb_pinned_d;
       wb_removed_q    <= wb_removed_d;
+      wb_superseded_q <= wb_superseded_d;
       wbb_free_q      <= wb_freed;
       ev_presenting_q <= evict_valid_o && !evict_ready_i;
       ev_sel_q        <= ev_sel;
@@ -791,5 +837,22 @@ module mkl1_fill_evict
       (grant_victim || grant_sweep) && wb_state_q[free_idx] != WbFree |-> (wb_ending[free_idx] || wb_ack_frees[free_idx]) && !wb_keep_q[free_idx])
   `MKL1_ASSERT(RequestWithData, wreq_valid_o && !loaded_found |-> wb_state_q[wreq_idx] == WbReading)
   `MKL1_ASSERT_ONEHOT0(InstallOneSource, inst_sel)
+
+  // At most one loaded WriteClean of a line may still clean it
+  logic [MaxWbb-1:0] wb_current_twice;
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
+      wb_current_twice[w] = 1'b0;
+      for (int v = 0; v < MaxWbb; v++) begin
+        if (wb_same_slot[w][v] && wb_keep_q[v] && wb_state_q[v] == WbLoaded
+            && !wb_superseded_q[w] && !wb_superseded_q[v]) begin
+          wb_current_twice[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `MKL1_ASSERT(CleanCopyCurrentOnce, wb_current_twice == '0)
 
 endmodule

@@ -29,7 +29,7 @@ module mkl1_line_state
     input set_idx_t side_write_set_i,
     input way_idx_t side_write_way_i,
 
-    // WbAck of a WriteClean: M with the clean-pending mark becomes E
+    // WbAck of the newest WriteClean: M with the clean-pending mark becomes E
     input logic     clean_ack_valid_i,
     input set_idx_t clean_ack_set_i,
     input way_idx_t clean_ack_way_i
@@ -39,9 +39,11 @@ module mkl1_line_state
   line_state_t [MaxWays-1:0] state_d[NumSets];
 
   // NEXT STATE
-  // The S2 write is applied first. A side write in the same cycle still marks
-  // the line written, and a clean acknowledgement only acts on a line that is
-  // still M with the mark set.
+  // A clean acknowledgement acts on the flops, and only on a line that is
+  // still M with the mark set. The S2 write then overrides it, so a clean
+  // read in the same cycle keeps its new copy dirty. No other S2 write leaves
+  // M with the mark, so nothing else is lost. A side write in the same cycle
+  // still marks the line written.
   function automatic line_state_t side_written(line_state_t state);
     line_state_t result;
     result = state;
@@ -65,21 +67,24 @@ module mkl1_line_state
   function automatic line_state_t next_state(line_state_t state, set_idx_t set, way_idx_t way);
     line_state_t result;
     result = state;
+    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way) begin
+      result = clean_acked(result);
+    end
     if (wr_valid_i && wr_set_i == set && wr_way_i == way) begin
       result = wr_state_i;
     end
     if (side_write_valid_i && side_write_set_i == set && side_write_way_i == way) begin
       result = side_written(result);
     end
-    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way) begin
-      result = clean_acked(result);
-    end
     return result;
   endfunction
 
   // The pipeline read sees only the clean acknowledgement. The pass in S2
   // and a side write come from a choice made in this cycle, so S2 applies
-  // them to the pass behind from registered copies.
+  // them to the pass behind from registered copies. An acknowledgement that
+  // the flops drop under a new clean copy is still seen here. The pass behind
+  // then replays or takes that copy's state in its S2, so no choice rests on
+  // it.
   function automatic line_state_t acked(line_state_t state, set_idx_t set, way_idx_t way);
     line_state_t result;
     result = state;
