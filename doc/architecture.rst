@@ -329,7 +329,10 @@ a clean or absent line answers from its S2. A dirty hit takes a data pass that
 reads the line. The array answers whenever it holds the line. A write-back
 buffer answers only for a line that has left the array. A WriteClean keeps the
 line in M with its clean-pending mark, which every write clears, and the WbAck
-makes the line E only if it is still M with the mark set.
+makes the line E only if it is still M with the mark set and no later clean
+copy of the line has been taken. A buffer is marked superseded when a later
+clean read of its set and way loads, and its WriteClean is sent before the
+later one.
 
 Write-back buffers
 ~~~~~~~~~~~~~~~~~~

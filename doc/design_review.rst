@@ -83,7 +83,7 @@ covers it. Every test named passes in both simulators. The models are run by
      - serious
      - A clean-pending mark that any write clears. The WbAck makes the line E
        only if it is still M with the mark set.
-     - ``dr09_store_after_writeclean``, ``model_wback_clean_pending``; message model
+     - ``dr09_store_after_writeclean``, ``model_wback_clean_pending``, ``writeclean_twice``; message model
    * - DR-10
      - A partial drain's word lock lasts 16 cycles behind loads to its word
        group, and a dirty snoop waiting on it misses its 12 cycles.

@@ -322,6 +322,10 @@ Requests that meet
      - they share one MSHR and one way; a store joining a read upgrades it
    * - a miss to a line in a write-back buffer
      - waits until the buffer's WbAck
+   * - a clean of a line whose WriteClean waits for its WbAck
+     - a second WriteClean is sent after the first; the line stays dirty at
+       least until the WbAck of the second, so a snoop between the two WbAcks
+       is answered with dirty data
    * - a store, SC or AMO to a line being evicted
      - replays until the line has left the array
    * - a way disable and a fill already headed for the way

@@ -2,25 +2,26 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The two
-failing tests below lose a store, and nothing else here is known to corrupt
+built, and what our checks leave open. Each line gives its reason. The
+failing test below loses a store, and nothing else here is known to corrupt
 data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
-- ``random_hot_peer`` and ``random_hot_peer_poison`` (``random_hot`` with the
-  random peer, the second also with poisoned fills, seed 8) fail in the
-  simulator and pass in Verilator, and are listed as known issues. In both, a
-  line has two WriteCleans in flight, a store drains into it between them,
-  and the snoop that follows is answered without data as if the line were
-  clean. In ``random_hot_peer_poison`` the home then drops the second
-  WriteClean as coming from a non-owner, and the next fill lacks the store.
-  In ``random_hot_peer`` the design's ``SideWriteOwnsLine`` property fires
-  and a peer read misses the store. ``random_hot_peer`` fails in the same
-  way with the reference checker before its program order, placement and
-  poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
-  on peer writes to poisoned words that it did not keep.
+- ``random_hot_peer`` (``random_hot`` with the random peer, seed 8) fails in
+  the simulator and passes in Verilator, and is listed as a known issue. A
+  WbAck makes a line E under an owned store buffer entry, which the protocol
+  allows, and the entry then drains as a partial store (side read, word
+  lock, write half). A SnpShared lookup between the read and the write half
+  answers from the E line without waiting for the word lock, and the write
+  half lands on the S line. The design's ``SideWriteOwnsLine`` property
+  fires and a peer read misses the store. Marikina-L1D protocol, Line
+  events, has a snoop to a word-locked line wait. The same race may follow
+  any other way an owned entry comes to point at an E line, such as a store
+  that joined a miss granted E. This test used to be listed with
+  ``random_hot_peer_poison``, whose lost store came from two WriteCleans of
+  one line and is fixed.
 
 Targets missed
 --------------
@@ -114,6 +115,10 @@ Checks that leave gaps
   ``word_lock`` has not been run as a proof, and the earlier task of the
   replaced rule passed only because no SC or AMO meets an owed data pass
   within its depth.
+- ``writeclean_twice`` cleans by address only, so two WriteCleans of one
+  line from a set and way clean or the whole-cache clean are not tested,
+  although they use the same write-back buffers. The formal build has one
+  write-back buffer, so the proofs never see two WriteCleans of one line.
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.

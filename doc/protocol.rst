@@ -113,7 +113,7 @@ Fills and acknowledgements:
    * - S, SM_A
      - Comp
      - M; CompAck; waiters woken, entries owned; fill hold
-   * - M, WC_A, clean-pending
+   * - M, WC_A of the newest clean copy, clean-pending
      - WbAck
      - E; buffer freed
    * - any other, WB_A or WC_A
@@ -179,6 +179,17 @@ Evictions, sweeps and maintenance:
    * - S under SM_A
      - tag parity error
      - tag rewritten from the MSHR's address, line kept
+
+A clean of a line whose WriteClean is still open copies the line again into
+another buffer and sends a second WriteClean. Only the WbAck of the newest
+copy can make the line E, because a store written between two copies is only
+in the newer one. Older WriteCleans of the line are sent before the newest,
+so the home writes the newest copy last. A snoop between two WbAcks finds the
+line in M and answers with its data. These rules sit in the write-back
+buffers, so they hold for every source of a clean read (clean by address, by
+set and way, and the whole-cache clean). The way-disable sweep writes lines
+back with WriteBack, and its removal of a line ends the clean of any
+WriteClean of it still open.
 
 Home rules
 ----------
@@ -478,6 +489,12 @@ protocol fault. One thread's joined demand miss took the allocation slot
 every cycle, while the ownership miss that it waited for never got an MSHR.
 The miss queue offers only entries that can allocate, and the model now does
 the same.
+
+Neither model lets a line have two WriteCleans in flight. The message model
+starts a clean only when no buffer holds the line, and the pipeline model has
+one write-back buffer. The rules for a second clean copy are therefore
+checked only in simulation, by the test ``writeclean_twice`` and the
+assertion ``CleanCopyCurrentOnce``.
 
 The pipeline model leaves out, to stay within five minutes: runs with more
 than four new events, partial drains and their read-modify-write, AMOs (the

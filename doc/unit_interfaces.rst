@@ -386,8 +386,12 @@ Decisions on the fill and snoop ports:
 - ``wbb_match`` hits from the buffer's grant on, with ``WbbWcA`` for a
   WriteClean and ``WbbWbA`` otherwise.
 - ``clean_ack_valid``, ``clean_ack`` (``line_ref_t``, to the pipeline): the
-  WbAck of a WriteClean whose way still holds the line. The pipeline makes the
-  line E if it is M with the clean-pending mark, and leaves it alone otherwise.
+  WbAck of a WriteClean whose way still holds the line and whose buffer no
+  later clean read of that set and way has superseded. The pipeline makes the
+  line E if it is M with the clean-pending mark, and leaves it alone
+  otherwise, also when a clean read sets the mark in the same cycle.
+- Of the WriteCleans of one set and way, the one loaded last is sent after
+  all the others.
 - A snoop lookup gives ``SnpActWaitHold`` for a held line,
   ``SnpActWaitInstall`` for a line whose data is received but not installed,
   ``SnpActNeedData`` for a line in M (owned marks cleared, state kept),
