@@ -136,6 +136,7 @@ package mkl1_tb_api_pkg;
     // run
     longint unsigned max_cycles = 200_000;  // +max_cycles, watchdog
     int unsigned issue_pct = 100;  // +issue_pct, chance a ready thread offers its next request
+    int unsigned wake_delay = 0;  // +wake_delay, cycles a woken request other than an SC waits to re-issue
     longint unsigned reset_cycles[$];  // +reset_at=C1,C2,... mid-traffic resets of this block
     int unsigned reset_length = 5;  // +reset_length
     bit drain_at_end = 1'b1;  // +drain_at_end, home pulls every line back before end_of_test
@@ -198,6 +199,12 @@ package mkl1_tb_api_pkg;
     // polled every cycle while the peer is idle
     virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
       return null;
+    endfunction
+
+    // asked every cycle in which the home could send a read's CompData or an
+    // upgrade's Comp; the grant waits while it returns 0
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      return 1'b1;
     endfunction
 
     // started at the first cycle after the first reset

@@ -99,6 +99,7 @@ package mkl1_tb_pkg;
     longint unsigned values[$];
     plusarg_ulong("max_cycles", settings.max_cycles);
     plusarg_uint("issue_pct", settings.issue_pct);
+    plusarg_uint("wake_delay", settings.wake_delay);
     plusarg_uint("reset_length", settings.reset_length);
     plusarg_uint("l2_latency", settings.l2_latency);
     plusarg_uint("req_credits", settings.req_credits);
@@ -152,6 +153,8 @@ package mkl1_tb_pkg;
     bit parked[MaxThreads];
     bit flushing[MaxThreads];
     bit exhausted[MaxThreads];
+    mkl1_core_op parked_op[MaxThreads];  // the request that parked the thread, until it is taken again
+    longint unsigned wake_cycle[MaxThreads];
     int unsigned rr_next;
     int unsigned next_id;
 
@@ -181,6 +184,7 @@ package mkl1_tb_pkg;
         in_flight[t] = 0;
         parked[t] = 1'b0;
         flushing[t] = 1'b0;
+        parked_op[t] = null;
       end
       accepts.delete();
       drive_valid = 1'b0;
@@ -223,6 +227,7 @@ package mkl1_tb_pkg;
           continue;
         end
         parked[t] = 1'b0;
+        wake_cycle[t] = cycle;
         wakes++;
         foreach (observers[i]) observers[i].wake(t, cycle);
       end
@@ -243,6 +248,7 @@ package mkl1_tb_pkg;
         next_issue[drive_thread]++;
         drive_op.accepts++;
         drive_op.accept_cycle = cycle;
+        if (parked_op[drive_thread] == drive_op) parked_op[drive_thread] = null;
         rr_next = (drive_thread + 1) % settings.threads;
         foreach (observers[i]) observers[i].accepted(drive_op, cycle);
       end
@@ -319,7 +325,10 @@ package mkl1_tb_pkg;
       end
       foreach (accepts[i]) if (accepts[i].op.thread == t) accepts[i].doomed = 1'b1;
       flushing[t] = 1'b1;
-      if (outcome == OutPark) parked[t] = 1'b1;
+      if (outcome == OutPark) begin
+        parked[t] = 1'b1;
+        parked_op[t] = rec.op;
+      end
     endfunction
 
     function bit eligible(int unsigned t, longint unsigned cycle);
@@ -330,6 +339,8 @@ package mkl1_tb_pkg;
         flushing[t] = 1'b0;
       end
       if (in_flight[t] >= MaxInFlight) return 1'b0;
+      if (parked_op[t] != null && parked_op[t].op != OpSc && cycle + 1 < wake_cycle[t] + settings.wake_delay)
+        return 1'b0;
       if (next_issue[t] < pending[t].size()) return 1'b1;
       if (stop_fetch || test_program == null) return 1'b0;
       op = test_program.next_op(t, cycle);
@@ -343,11 +354,24 @@ package mkl1_tb_pkg;
     endfunction
 
     // Choose the request for the next cycle.
+    // A woken SC goes ahead of the round robin, so that the block takes it
+    // within the 12 cycles after its wake that its fill hold counts on. A
+    // test that throttles the core keeps the plain round robin, because it
+    // delays woken requests on purpose.
     function void drive(longint unsigned cycle, bit in_reset);
       drive_valid = 1'b0;
       drive_op = null;
       if (in_reset) return;
       if (!rng.chance(settings.issue_pct)) return;
+      if (settings.issue_pct >= 100)
+      for (int t = 0; t < settings.threads; t++) begin
+        if (parked[t] || parked_op[t] == null || parked_op[t].op != OpSc) continue;
+        if (!eligible(t, cycle) || pending[t][next_issue[t]] != parked_op[t]) continue;
+        drive_valid = 1'b1;
+        drive_thread = t;
+        drive_op = parked_op[t];
+        return;
+      end
       for (int k = 0; k < settings.threads; k++) begin
         int unsigned t = (rr_next + k) % settings.threads;
         if (!eligible(t, cycle)) continue;
@@ -864,6 +888,7 @@ package mkl1_tb_pkg;
         txn.finished = 1'b1;
         return;
       end
+      if (test_program != null && !test_program.grant_now(txn.line, txn.op, cycle)) return;
       send_grant(txn, cycle);
     endfunction
 
@@ -1288,6 +1313,97 @@ package mkl1_tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // SC RE-ISSUE AFTER ITS UPGRADE
+  // ---------------------------------------------------------------------------
+  // The bound on SC failures in a row holds only while the core has the
+  // block take every SC woken by its own upgrade within 12 cycles of the
+  // wake. An SC counts as woken by its upgrade when a Comp or CompData for
+  // its line arrived between its park and its wake. A test that throttles
+  // the core (issue_pct below 100) gives up the premise on purpose, and its
+  // late SCs are counted apart instead of failing the run.
+  class mkl1_sc_reissue_watch extends mkl1_observer;
+    int unsigned bound = 12;
+    mkl1_core_op parked_sc[MaxThreads];
+    bit upgraded[MaxThreads];
+    bit waiting[MaxThreads];
+    bit throttled[MaxThreads];
+    bit reported[MaxThreads];
+    longint unsigned wake_at[MaxThreads];
+    longint unsigned woken;
+    longint unsigned throttled_late;
+    longint unsigned worst;
+    longint unsigned worst_throttled;
+
+    function void clear(int unsigned t);
+      parked_sc[t] = null;
+      upgraded[t] = 1'b0;
+      waiting[t] = 1'b0;
+      throttled[t] = 1'b0;
+      reported[t] = 1'b0;
+    endfunction
+
+    virtual function void reset(longint unsigned cycle, bit asserted);
+      for (int t = 0; t < MaxThreads; t++) clear(t);
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (outcome != OutPark || waiting[op.thread]) return;
+      clear(op.thread);
+      if (op.op == OpSc) parked_sc[op.thread] = op;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      bit granted = (msg.link == LinkL2Rsp && msg.l2_rsp.op == RspComp) || (msg.link == LinkL2Dat && msg.l2_dat.beat);
+      if (!granted) return;
+      for (int t = 0; t < MaxThreads; t++)
+      if (parked_sc[t] != null && !waiting[t] && line_of(parked_sc[t].addr) == msg.line) upgraded[t] = 1'b1;
+    endfunction
+
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      if (parked_sc[thread] == null) return;
+      if (!upgraded[thread]) begin
+        clear(thread);
+        return;
+      end
+      waiting[thread] = 1'b1;
+      wake_at[thread] = cycle;
+      woken++;
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      int unsigned t = op.thread;
+      if (!waiting[t] || parked_sc[t] != op) return;
+      if (cycle - wake_at[t] > worst && !throttled[t]) worst = cycle - wake_at[t];
+      if (cycle - wake_at[t] > worst_throttled && throttled[t]) worst_throttled = cycle - wake_at[t];
+      if (cycle > wake_at[t] + bound && throttled[t]) throttled_late++;
+      clear(t);
+    endfunction
+
+    // Called once a cycle, after the outputs of the cycle were taken.
+    function void tick(longint unsigned cycle, int unsigned issue_pct);
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (!waiting[t]) continue;
+        if (issue_pct < 100) throttled[t] = 1'b1;
+        if (cycle > wake_at[t] + bound && !throttled[t] && !reported[t]) begin
+          reported[t] = 1'b1;
+          mkl1_tb_log::error("core", $sformatf(
+                             "%s, woken by its upgrade at cycle %0d, was not taken within %0d cycles of the wake",
+                             parked_sc[t].image(), wake_at[t], bound));
+        end
+      end
+    endfunction
+
+    virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
+      for (int t = 0; t < MaxThreads; t++)
+      if (waiting[t] && !throttled[t] && !reported[t])
+        mkl1_tb_log::error("core", $sformatf("%s, woken by its upgrade at cycle %0d, was never taken again",
+                                             parked_sc[t].image(), wake_at[t]));
+      $display("sc_reissue: %0d SCs woken by their upgrade, latest taken %0d cycles after its wake (bound %0d); with the core throttled, %0d taken later than the bound, latest %0d cycles",
+               woken, worst, bound, throttled_late, worst_throttled);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // ENVIRONMENT
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -1307,6 +1423,7 @@ package mkl1_tb_pkg;
     mkl1_core_model core;
     mkl1_home_model home;
     mkl1_apb_driver apb;
+    mkl1_sc_reissue_watch sc_watch;
 
     longint unsigned cycle;
     env_phase_e phase;
@@ -1353,6 +1470,8 @@ package mkl1_tb_pkg;
         mkl1_trace trace = new();
         observers.push_back(trace);
       end
+      sc_watch = new();
+      observers.push_back(sc_watch);
       core.observers = observers;
       home.observers = observers;
       rst_n = 1'b0;
@@ -1408,6 +1527,7 @@ package mkl1_tb_pkg;
       home.advance(cycle, up);
       home.peer_step(cycle, up);
       apb.step(in_reset, s_pready, s_prdata, s_pslverr);
+      if (!in_reset) sc_watch.tick(cycle, settings.issue_pct);
 
       // next cycle
       schedule_reset();
