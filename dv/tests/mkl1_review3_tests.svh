@@ -329,10 +329,11 @@
     case (name)
       "r3_01_woken_load_amo_stream": begin review3_woken_load_test t = new(); return t; end
       "r3_02_masks_one_line_two_ways": begin review3_masks_test t = new(); return t; end
-      default: return null;
+      default: return make_progress_test(name);
     endcase
   endfunction
 
   function automatic void add_review3_test_names(ref string names[$]);
     names = {names, "r3_01_woken_load_amo_stream", "r3_02_masks_one_line_two_ways"};
+    add_progress_test_names(names);
   endfunction

@@ -2134,6 +2134,7 @@ package mkl1_tests_pkg;
   // REGISTRY
   // ---------------------------------------------------------------------------
 `include "mkl1_order_tests.sv"
+`include "mkl1_progress_tests.svh"
 `include "mkl1_review3_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
