@@ -82,18 +82,21 @@
   endclass
 
   // R3-1: thread 0's load parks on the fill of its line. Once the fill is in,
-  // thread 1 runs AMOs on word 1 of the line, at most one every four cycles,
-  // which is the pace of the load's re-issues while it replays. Before the
-  // load's first re-issue the stream starts 0 to 3 cycles after the fill;
-  // after it, each AMO is taken 1 to 3 cycles before the load's next
-  // re-issue would be, and the review's case is two. Both are swept over
-  // the rounds.
+  // thread 1 runs AMOs on the odd words of the line, at most one every four
+  // cycles, which is the pace of the load's re-issues while it replays. The
+  // first AMO is taken 1 to 3 cycles before the load's first re-issue is
+  // due, two cycles in four rounds of six, which is the review's case: the
+  // AMO's write half then lands in the load's S1 cycle. The re-issue is
+  // expected as many cycles after the fill as in the latest round that
+  // showed one. After a re-issue, each AMO is taken the same 1 to 3 cycles
+  // before the load's next re-issue would be.
   // Every woken load must complete within 64 cycles of its fill.
   class review3_woken_load_test extends mkl1_test_base;
-    int unsigned rounds = 36;
+    int unsigned rounds = 48;
     int unsigned amo_limit = 32;  // a round's AMOs outlast the progress bound
     int unsigned progress_bound = 64;
-    int unsigned leads[4] = '{2, 1, 3, 2};
+    int unsigned leads[6] = '{2, 1, 2, 3, 2, 2};
+    longint unsigned reissue_delay = 6;  // fill to first re-issue, as last seen
     review3_watch watch;
     paddr_t load_addr[$];
     mkl1_core_op loads[$];
@@ -105,8 +108,8 @@
       watch = new();
       mkl1_test_registry::add_observer(watch);
       watch.require("load_parked_and_woken", rounds);
-      watch.require("load_reissue_one_to_three_behind_amo", rounds / 4);
-      watch.require("load_reissue_two_behind_amo", rounds / 9);
+      watch.require("load_reissue_one_to_three_behind_amo", rounds * 3 / 4);
+      watch.require("load_reissue_two_behind_amo", rounds / 2);
     endfunction
 
     virtual function void build();
@@ -134,8 +137,10 @@
       line = line_of(load_addr[current]);
       if (!watch.fill_cycle.exists(line) || watch.fill_cycle[line] < start_cycle) return null;
       if (watch.reissues.exists(line) && watch.reissues[line].size() > 0)
-        target = watch.reissues[line][$] + 4 - leads[current / 4 % 4];
-      else target = watch.fill_cycle[line] + current % 4;
+        target = watch.reissues[line][$] + 4 - leads[current % 6];
+      else if (watch.fill_cycle[line] + reissue_delay > leads[current % 6])
+        target = watch.fill_cycle[line] + reissue_delay - leads[current % 6];
+      else target = watch.fill_cycle[line];
       if (present < target || (present - target) % 4 != 0) return null;
 
       // AMOs rotate over words 1, 3, 5 and 7, all in the other word group
@@ -167,6 +172,8 @@
         return;
       end
       watch.bump("load_parked_and_woken");
+      if (watch.reissues.exists(line) && watch.reissues[line].size() > 0)
+        reissue_delay = watch.reissues[line][0] - watch.fill_cycle[line];
       took = op.complete_cycle - watch.fill_cycle[line];
       if (took > worst_progress) worst_progress = took;
       if (took > progress_bound)
