@@ -122,17 +122,24 @@ Checks that leave gaps
   upgrade that lost its copy and went out as ReadUnique, is not held to the
   ReadShared rule.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
-  core re-issues an SC woken by its upgrade within 12 cycles of the wake
-  (Marikina-L1D interface, section Line holds). The block cannot enforce
-  this, and no test checks it. A simulation probe, run by hand on
-  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
-  saw the testbench's core re-issue every such SC within 9 cycles. Many of
-  those SCs then replayed on a word locked by another thread's SC, and in
-  ``lrsc_loop`` five fill holds reached their limit with a woken thread
-  still pending.
+  core has the block take an SC woken by its upgrade within 12 cycles of the
+  wake (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this. The testbench core presents such an SC ahead of its round robin, and
+  its watch fails any run in which the block takes one later. Tests that
+  throttle the core on purpose (``hold_table``, ``random_mix_2``,
+  ``model_sc_reissue_hold``) give up the premise, and their late SCs are
+  only counted. The watch tells an SC woken by its upgrade from one woken by
+  its store buffer by a Comp or CompData for its line between park and wake,
+  so an SC parked on its store buffer while an unrelated fill of its line
+  arrives is held to the bound too.
   ``model_sc_reissue_hold`` checks the block's half: an SC that the core
   re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
   12 cycles after the wake.
+- ``lrsc_peer_loops`` runs the LR/SC loops of eight threads on eight lines,
+  one line each, against the peer's loop over the same lines. The bound of
+  the interface is stated for one thread of this cache on a line, so eight
+  threads on one line, whose SCs also fail on each other's writes, are not
+  held to it.
 - The reference checker keeps every candidate write of a byte and ties the
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the
@@ -143,16 +150,29 @@ Checks that leave gaps
   watchdog. Only the hand-made traces show the new rules refusing reads.
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
-  reached by its unit test. ``hold_table`` has not reached
-  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
-  entries are free besides one for a fill starting that cycle, and the fill
-  passes seen in that test come at most one in three cycles, which keeps no
-  more than one in flight and six fill holds live.
+  reached by its unit test. ``FillHoldTableFull`` is not reached from the
+  ports, and ``hold_table_full``, which tries, fails and is listed as a known
+  issue. It parks four loads whose threads wait 20 cycles after their wake,
+  and then has the home send four Comps in consecutive cycles, but the wakes
+  of two fills still come at least three cycles apart, so their passes do
+  too. A hold lasts at most 16 cycles, so with that spacing no more than six
+  holds can start within one hold's life, and the room register holds new
+  passes back at about five. Neither Marikina-L1D interface nor
+  Marikina-L1D architecture states this spacing. The architecture's room
+  rule allows up to three passes in flight, so a full table is reachable by
+  the plan but not by this design. Fills that wake no thread (a store's
+  ownership) were not measured, and no coverage run read the cover point
+  for this test.
 - Neither case of the third review showed its fault at the ports, on the
   pipeline before or after its restructure for the clock, because the design
   already joined a miss one cycle behind in its S2 and never replayed a hit
   on a side write. ``r3_02_masks_one_line_two_ways`` and
   ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
-  without that join. ``r3_01_woken_load_amo_stream`` has not been seen to
-  fail, and no test covers the related case that was fixed, a miss held off
-  by a stream of side writes to the way it would evict.
+  without that join. ``r3_01_woken_load_amo_stream`` now times its AMOs from
+  the fill-to-re-issue delay of the round before, so most re-issues meet an
+  AMO two cycles ahead, but it has still not been run on a faulty copy.
+  ``miss_side_write_stream`` covers the related case that was fixed, a miss
+  held off by a stream of side writes to the way it would evict. The
+  interface gives no figure for the time a miss may take to be sent, so the
+  test applies the 64-cycle progress bound from the load's first
+  presentation to its read request.

@@ -867,6 +867,117 @@ rework, ``LrHoldEveryThread`` was hit 144 times, ``FillHoldsAtLimit`` 16
 times and ``FillHoldTableFull`` never. On the design before that rework its
 one cover point, every hold entry in use, was never hit either.
 
+Progress and holds
+------------------
+
+These tests take the progress bounds of Marikina-L1D interface, section Line
+holds, and the hold tables of Marikina-L1D architecture, section Holds, to
+the ports. Each counts its case from the core and link transfers alone and
+fails below a stated count. The counts are printed at the end of the run as
+``progress:`` or ``review3:`` lines. The figures below are from ``make
+test-top-poppy`` at seed 1, and ``make test-top-verilator`` gave the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is counted
+     - required
+     - counted
+   * - ``hold_table_full``
+     - rounds in which the ports show eight fill holds live at once (a wake
+       less than 12 cycles ago whose woken request has not completed), and
+       woken upgrade SCs that succeeded
+     - 8 and 96
+     - 0 and 96, a known issue
+   * - ``lrsc_peer_loops``
+     - SCs of this cache that failed with a SnpUnique of their line between
+       their LR and their outcome, and peer SCs that went through
+     - 24 and 24
+     - 167 and 193
+   * - ``miss_side_write_stream``
+     - rounds in which the miss was taken while a side write of the stream
+       was in flight on its victim way (an AMO taken up to four cycles
+       before, a store up to twelve)
+     - 18 of 36
+     - 36
+   * - ``r3_01_woken_load_amo_stream``
+     - woken loads, and their re-issues taken one to three cycles, and
+       exactly two cycles, after a completed AMO of the line
+     - 48, 36 and 24
+     - 48, 42 and 27
+
+``hold_table_full`` parks four loads whose threads wait 20 cycles after their
+wake (``wake_delay``) and four SCs on their CleanUnique. The home holds every
+answer of a round until all eight requests are in, sends the four CompData,
+and then the four Comps in consecutive cycles. The wakes of two fills still
+that woke a thread still came at least three cycles apart, and at most four
+fill holds were live at once as the ports show them. Marikina-L1D known
+issues gives the reason.
+
+``lrsc_peer_loops`` gives each thread its own line, because the bound is
+stated for one thread of this cache on a line. The peer visits the eight
+lines in turn. The longest run of failed SCs on a line across both caches
+was one. One thread lost 130 SCs in a row to the peer, whose SCs all went
+through, and finished 62 of its 64 increments in its 200 tries. The bound
+of the interface allows this.
+
+``miss_side_write_stream`` disables ways 1 to 7, so every miss of a set
+evicts way 0, and runs a stream of AMOs or sub-word stores from threads 1
+to 3 to line X in way 0 while thread 0 misses on another line of the set.
+X is clean in two rounds of three. The read of the miss went out at most 47
+cycles after the load was first presented, with up to eight replays while
+an ownership request of the stream for X was out, and every woken load
+completed at most 15 cycles after its fill. The reference checker saw the
+stream's data survive the eviction. The minimal build gives the same
+figures.
+
+SC re-issue
+~~~~~~~~~~~
+
+The bound of three SC failures in a row holds only while the block takes
+every SC woken by its own upgrade within 12 cycles of the wake. The
+testbench core presents a woken SC ahead of its round robin, and a watch in
+the testbench checks the premise in every test. It counts an SC as woken by
+its upgrade when a Comp or CompData for its line arrived between its park
+and its wake, and fails the run when the block has not taken it 12 cycles
+after the wake. A test that throttles the core (``issue_pct`` below 100)
+delays woken requests on purpose. Its core keeps the plain round robin, and
+the watch only counts its late SCs. Each run prints the figures as an
+``sc_reissue:`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - SCs woken by their upgrade
+     - latest re-issue after the wake
+     - late, with the core throttled
+   * - ``lrsc_loop``
+     - 159
+     - 10 cycles
+     - none
+   * - ``dr03_chained_holds``
+     - 20
+     - 8 cycles
+     - none
+   * - ``lrsc_peer_loops``
+     - 193
+     - 3 cycles
+     - none
+   * - ``hold_table_full``
+     - 96
+     - 2 cycles
+     - none
+   * - ``hold_table``
+     - 80
+     - 1 cycle
+     - 69, up to 224 cycles
+   * - ``model_sc_reissue_hold``
+     - 28
+     - none unthrottled
+     - 5, up to 22 cycles
+
 Mutants
 -------
 
