@@ -139,8 +139,8 @@
   // every answer of a round until all eight requests have arrived, sends the
   // four CompData, and sends the four Comps back to back once the last
   // CompData is in, at an offset swept over the rounds. Four upgrade passes
-  // in consecutive cycles on top of four live load holds fill all eight
-  // entries. The woken SCs re-issue at once and must succeed.
+  // in consecutive cycles on top of four live load holds would take all
+  // eight entries. The woken SCs re-issue at once and must succeed.
   class hold_round_ops;
     mkl1_core_op ops[MaxThreads];
   endclass
