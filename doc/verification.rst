@@ -944,7 +944,9 @@ and its wake, and fails the run when the block has not taken it 12 cycles
 after the wake. A test that throttles the core (``issue_pct`` below 100)
 delays woken requests on purpose. Its core keeps the plain round robin, and
 the watch only counts its late SCs. Each run prints the figures as an
-``sc_reissue:`` line.
+``sc_reissue:`` line. On a copy of the testbench whose core held every woken
+SC back for 14 cycles, the watch failed ``lrsc_loop`` and
+``lrsc_peer_loops`` at their first such SC with the team simulator.
 
 .. list-table::
    :header-rows: 1
