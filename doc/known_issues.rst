@@ -139,7 +139,10 @@ Checks that leave gaps
   one line each, against the peer's loop over the same lines. The bound of
   the interface is stated for one thread of this cache on a line, so eight
   threads on one line, whose SCs also fail on each other's writes, are not
-  held to it.
+  held to it. The bound counts failures across both caches, so a thread may
+  lose every SC to the peer while the peer's SCs go through. In this test
+  one thread lost 130 SCs in a row that way and finished 62 of its 64
+  increments, and the test passes.
 - The reference checker keeps every candidate write of a byte and ties the
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the
