@@ -2,26 +2,15 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The
-failing test below loses a store, and nothing else here is known to corrupt
-data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The race
+of a snoop and a partial drain below can lose a store, and nothing else here
+is known to corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
-- ``random_hot_peer`` (``random_hot`` with the random peer, seed 8) fails in
-  the simulator and passes in Verilator, and is listed as a known issue. A
-  WbAck makes a line E under an owned store buffer entry, which the protocol
-  allows, and the entry then drains as a partial store (side read, word
-  lock, write half). A SnpShared lookup between the read and the write half
-  answers from the E line without waiting for the word lock, and the write
-  half lands on the S line. The design's ``SideWriteOwnsLine`` property
-  fires and a peer read misses the store. Marikina-L1D protocol, Line
-  events, has a snoop to a word-locked line wait. The same race may follow
-  any other way an owned entry comes to point at an E line, such as a store
-  that joined a miss granted E. This test used to be listed with
-  ``random_hot_peer_poison``, whose lost store came from two WriteCleans of
-  one line and is fixed.
+Only ``hold_table_full`` fails, and it is listed as a known issue because
+it does not reach its cover point (see Checks that leave gaps).
 
 Targets missed
 --------------
@@ -115,6 +104,18 @@ Checks that leave gaps
   ``word_lock`` has not been run as a proof, and the earlier task of the
   replaced rule passed only because no SC or AMO meets an owed data pass
   within its depth.
+- A snoop lookup does not wait for the word lock of a partial store drain
+  when it finds the line E or S, although Marikina-L1D protocol, Line events,
+  has a snoop to a word-locked line wait. A WbAck can make a line E under an
+  owned store buffer entry, which the protocol allows. When that entry
+  drains as a partial store (side read, word lock, write half), a SnpShared
+  lookup between the read and the write half answers from the E line without
+  data, and the write half lands on the S line, so the store is lost.
+  ``random_hot_peer`` (seed 8) failed this way in the simulator, with
+  ``SideWriteOwnsLine`` firing, until the testbench changes of the main line
+  moved its timing. It now passes in both simulators, and no test is known
+  to reach the race. The same race may follow any other way an owned entry
+  comes to point at an E line, such as a store that joined a miss granted E.
 - ``writeclean_twice`` cleans by address only, so two WriteCleans of one
   line from a set and way clean or the whole-cache clean are not tested,
   although they use the same write-back buffers. The formal build has one
