@@ -16,10 +16,12 @@ PNR_NETLIST = $(PNR_SYNTH_DIR)/$(TOP).v
 
 # The stock flow with this design's settings. Every make call of the flow
 # goes through here, so the flow's own variables (libraries, cells) are read
-# from it rather than written twice.
+# from it rather than written twice. Under OPENROAD_HIERARCHICAL,
+# PNR_KEEP_MODULES has laypnr keep the ports of the kept modules as the RTL
+# has them, so that each module can be proved on its own.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
   PNR_HOME=$(PNR_HOME) WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_JOBS)
+  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_JOBS) PNR_KEEP_MODULES=1
 pnr_flow_var = $$($(pnr_flow) print-$(1) | sed -n 's/^$(1): //p')
 
 # Gate-level simulation: the package for the testbench's types, the cell
@@ -44,8 +46,9 @@ pnr:
 	exit $$status
 
 # SYNTHESIS FOR LAYOUT
-# Registers keep their polarity and the stages are kept, so eqcheck can pair
-# the routed netlist with the RTL.
+# Registers keep their polarity, and the modules of SYNTH_KEEP_MODULES keep
+# the ports of the RTL (--in-place), so that eqcheck can take the netlist one
+# module at a time.
 pnr-synth:
 	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
 	@set -f -o pipefail; \
@@ -53,13 +56,16 @@ pnr-synth:
 	dont_use="$(call pnr_flow_var,DONT_USE_CELLS)"; \
 	tie_low="$(call pnr_flow_var,TIELO_CELL_AND_PORT)"; \
 	tie_high="$(call pnr_flow_var,TIEHI_CELL_AND_PORT)"; \
+	keep="$(call pnr_flow_var,SYNTH_KEEP_MODULES)"; \
 	test -n "$$libs" || { echo "pnr-synth: the flow gave no libraries"; exit 1; }; \
 	options=""; \
 	for lib in $$libs; do options+=" --lib $$lib"; done; \
 	for cell in $$dont_use; do options+=" --dont-use $$cell"; done; \
+	for module in $$keep; do options+=" --keep $$module"; done; \
+	test -z "$$keep" || options+=" --in-place"; \
 	$(GATESYN) --top $(TOP) $$options --threads $(PNR_JOBS) --sdc $(PNR_HOME)/mkl1.sdc \
 	  --same-polarity --reset rst_ni --tie-cells $$tie_low $$tie_high -D MKL1_SRAM_MACROS=1 \
-	  --stages $(PNR_SYNTH_DIR)/stages --stat $(PNR_SYNTH_DIR)/cells.txt -o $(PNR_NETLIST) \
+	  --stat $(PNR_SYNTH_DIR)/cells.txt -o $(PNR_NETLIST) \
 	  -f $(RTL_LIST) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log
 
 # LAYOUT
@@ -85,39 +91,22 @@ pnr-signoff:
 	@python3 $(PNR_HOME)/check_layout.py $(PNR_REPORTS) $(PNR_DIR)/logs/asap7/mkl1/base $(PNR_SYNTH_DIR)/cells.txt
 
 # EQUIVALENCE
-# eqcheck refuses inputs in its working folder and paths through links, so
-# the inputs are copied one folder below it. The macros are compared at their
-# pins.
+# One eqcheck job for each module of the routed netlist, against the RTL of
+# that module at the parameters its parent gives it, with the modules below
+# it and the SRAM macros compared at their pins. The flat design of over
+# 250,000 cells gave no answer within an hour in one job.
 PNR_EQ_DIR = $(PNR_DIR)/eqcheck
+PNR_EQ_JOBS ?= $(PNR_JOBS)
+PNR_EQ_BUDGET ?= 3600
 
 pnr-eqcheck:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr-eqcheck: no routed netlist, run make pnr-layout"; exit 1; }
-	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
-	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
-	@cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	@macros=""; for lib in $(call pnr_flow_var,ADDITIONAL_LIBS); do macros+=" --lib $$lib"; done; \
-	$(GATESYN) ref --top $(TOP) -D MKL1_SRAM_MACROS=1 $$macros -o $(PNR_EQ_DIR)/in/ref.v \
-	  --findings $(PNR_EQ_DIR)/in/ref.findings -f $(RTL_LIST) >$(PNR_EQ_DIR)/ref.log 2>&1 || \
-	  { tail -n 20 $(PNR_EQ_DIR)/ref.log; exit 1; }
-	@libs="$(call pnr_flow_var,WC_LIB_FILES)"; cd $(PNR_EQ_DIR) && { \
-	  echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
-	  echo "liberty_files: [$$(echo $$libs | sed 's/ /, /g')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "report_json: 'eqcheck.json'"; \
-	  echo "threads: $(PNR_JOBS)"; \
-	  echo "budget_wall_s: 3600"; \
-	} >job.yaml && $(EQCHECK) --config job.yaml >eqcheck.log 2>&1; status=$$?; \
-	tail -n 5 eqcheck.log; \
-	if [ $$status -eq 0 ]; then echo "pnr-eqcheck: the routed netlist is equivalent to the RTL"; \
-	else echo "pnr-eqcheck: no proof of equivalence (exit $$status, $(PNR_EQ_DIR)/eqcheck.log)"; exit 1; fi
+	@set -f; \
+	cells=""; for lib in $(call pnr_flow_var,WC_LIB_FILES); do cells+=" --lib $$lib"; done; \
+	macros=""; for lib in $(call pnr_flow_var,ADDITIONAL_LIBS); do macros+=" --macro-lib $$lib"; done; \
+	python3 tools/eqcheck_units.py --netlist $(PNR_RESULTS)/6_final.v --top $(TOP) --file-list $(RTL_LIST) \
+	  --work $(PNR_EQ_DIR) --define MKL1_SRAM_MACROS=1 $$cells $$macros \
+	  --jobs $(PNR_EQ_JOBS) --threads 1 --budget $(PNR_EQ_BUDGET) --gatesyn $(GATESYN) --eqcheck $(EQCHECK)
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist takes the place of mkl1_top under its own name, and
