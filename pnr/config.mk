@@ -9,6 +9,21 @@ export DESIGN_NICKNAME = mkl1
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(PNR_HOME)/mkl1.sdc
 
+# HIERARCHY
+# The units stay modules, with the ports of the RTL, through synthesis and
+# layout. The routed netlist is then proved equal to the RTL one unit at a
+# time, because the flat block of over 250,000 cells is too large for one
+# proof. Smaller modules (FIFOs, link endpoints, the RAM wrapper, the reset
+# synchronizer) are flattened into the unit that holds them.
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = \
+  mkl1_pipe mkl1_pipe_arb mkl1_pipe_s2 mkl1_pipe_capture mkl1_pipe_rmw \
+  mkl1_tag_array mkl1_data_array mkl1_line_state \
+  mkl1_store_buffer mkl1_miss_queue mkl1_mshr mkl1_thread_ctrl \
+  mkl1_coherence mkl1_coh_links mkl1_fill_evict mkl1_snoop_table \
+  mkl1_atomics mkl1_replace mkl1_reconfig mkl1_err_status mkl1_apb_regs
+
 # SRAM MACROS
 # The data banks are 256 x 64 macros, with a narrower macro for the check
 # bits. The macros have one Liberty file, used at both corners.
