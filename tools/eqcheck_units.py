@@ -175,7 +175,8 @@ def main():
     # The largest modules start first, since they take longest.
     ready = [module for module in order if (work / module / "job.yaml").exists()]
     ready.sort(key=lambda module: len(modules[module]), reverse=True)
-    cells = {module: len(INSTANCE_RE.findall(modules[module])) for module in ready}
+    cells = {module: len(INSTANCE_RE.findall(modules[module])) - len(children_of(modules[module], names))
+             for module in ready}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = [pool.submit(check, args, module, work / module) for module in ready]

@@ -111,7 +111,9 @@ pnr-eqcheck:
 # GATE-LEVEL SIMULATION
 # The synthesized netlist takes the place of mkl1_top under its own name, and
 # the testbench backdoor, which reaches into the RTL's arrays, keeps only its
-# package.
+# package. Every module of the netlist gets the suffix _gates, because the
+# testbench binds checkers into RTL modules whose names the kept modules
+# share.
 # One top-level test runs on it, and a testbench of its own checks that the
 # control outputs are known after a reset from an unknown start.
 PNR_GATES_DIR = $(PNR_DIR)/gates
@@ -119,7 +121,7 @@ PNR_GATES_DIR = $(PNR_DIR)/gates
 pnr-gates:
 	@test -s $(PNR_NETLIST) || { echo "pnr-gates: no netlist, run make pnr-synth"; exit 1; }
 	@rm -rf $(PNR_GATES_DIR) && mkdir -p $(PNR_GATES_DIR)
-	@sed 's/^module $(TOP)(/module $(TOP)_gates(/' $(PNR_NETLIST) >$(PNR_GATES_DIR)/$(TOP)_gates.v
+	@sed -E 's/\<(mkl1_[a-z0-9_]+)\>/\1_gates/g' $(PNR_NETLIST) >$(PNR_GATES_DIR)/$(TOP)_gates.v
 	@grep -q '^module $(TOP)_gates(' $(PNR_GATES_DIR)/$(TOP)_gates.v || { echo "pnr-gates: top module not found in the netlist"; exit 1; }
 	@{ echo +incdir+rtl; echo $(filter %_pkg.sv,$(RTL_PACKAGES)); \
 	  for model in $(PNR_CELL_MODELS); do echo -v $$model; done; \
