@@ -37,7 +37,10 @@ def route_metric(path):
 
 
 def synth_cells(path):
-    match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", path.read_text(), re.MULTILINE)
+    # With kept modules the report lists each module, and the whole design
+    # comes last, under its own heading.
+    text = path.read_text().split("=== design hierarchy ===")[-1]
+    match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", text, re.MULTILINE)
     if not match:
         raise ValueError(f"{path}: no cell count")
     return int(match.group(1))
