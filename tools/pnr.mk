@@ -16,12 +16,13 @@ PNR_NETLIST = $(PNR_SYNTH_DIR)/$(TOP).v
 
 # The stock flow with this design's settings. Every make call of the flow
 # goes through here, so the flow's own variables (libraries, cells) are read
-# from it rather than written twice. Under OPENROAD_HIERARCHICAL,
-# PNR_KEEP_MODULES has laypnr keep the ports of the kept modules as the RTL
-# has them, so that each module can be proved on its own.
+# from it rather than written twice. Under OPENROAD_HIERARCHICAL the hook
+# before the floorplan has laypnr keep the ports of the kept modules as the
+# RTL has them, so that each module can be proved on its own. The setting is
+# stored in the design and holds for the later steps.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
   PNR_HOME=$(PNR_HOME) WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_JOBS) PNR_KEEP_MODULES=1
+  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_JOBS) PRE_FLOORPLAN_TCL=$(abspath tools/pnr_keep_modules.tcl)
 pnr_flow_var = $$($(pnr_flow) print-$(1) | sed -n 's/^$(1): //p')
 
 # Gate-level simulation: the package for the testbench's types, the cell

@@ -1,0 +1,1 @@
+set_opt_config -keep_module_ports 1
