@@ -32,6 +32,123 @@ def children_of(body, names):
     return found
 
 
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+WIRE_RE = re.compile(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+BLOCK_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+PIN_RE = re.compile(r"\.(\w+)\s*\(\s*(\{.*?\}|[^(){}]*?)\s*\)", re.DOTALL)
+
+
+def ports_of(body):
+    ports = {}
+    for direction, high, low, names in PORT_RE.findall(body):
+        bits = abs(int(high) - int(low)) + 1 if high else 1
+        for name in names.split(","):
+            ports[name.strip()] = (direction, bits)
+    return ports
+
+
+def signal_list(text):
+    text = text.strip()
+    if text.startswith("{"):
+        return [item.strip() for item in text[1:-1].split(",")]
+    return [text]
+
+
+def reads_port_bit(modules, module, port, bit):
+    # Whether the module's netlist reads the port bit. A bit that is only
+    # handed on to an input of a kept module is read if that module reads it.
+    body = modules[module]
+    inner = body[body.index(");") + 2:]
+    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
+    inner = "\n".join(line for line in inner.splitlines() if not declarations.match(line))
+    whole = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])(?!\s*\[)")
+    if whole.search(inner):
+        return True
+    name = f"{port}[{bit}]"
+    handed_on = []
+    for cell, _instance, connections in BLOCK_RE.findall(inner):
+        for pin, signal in PIN_RE.findall(connections):
+            items = [item.replace(" ", "") for item in signal_list(signal)]
+            if name not in items:
+                continue
+            if cell not in modules or ports_of(modules[cell]).get(pin, ("", 0))[0] != "input":
+                return True
+            handed_on.append((cell, pin, len(items) - 1 - items.index(name)))
+    seen = sum(1 for _ in re.finditer(rf"(?<![\w$\\]){re.escape(port)}\s*\[\s*{bit}\s*\]", inner))
+    if seen != len(handed_on):
+        return True
+    return any(reads_port_bit(modules, cell, pin, index) for cell, pin, index in handed_on)
+
+
+def unread_open_pins(modules, module):
+    # Box input pins whose net has no driver in this module: OpenROAD leaves
+    # them when it buffers a net that also reaches a port with no load
+    # behind it. They are tied only where the child's own netlist never
+    # reads the pin, so its value cannot matter.
+    body = modules[module]
+    own_ports = ports_of(body)
+    uses = {}
+    blocks = []
+    for cell, instance, connections in BLOCK_RE.findall(body[body.index(");") + 2:]):
+        child_ports = ports_of(modules[cell]) if cell in modules else None
+        for pin, signal in PIN_RE.findall(connections):
+            items = signal_list(signal)
+            to_box_input = child_ports is not None and child_ports.get(pin, ("", 0))[0] == "input"
+            for position, item in enumerate(items):
+                uses.setdefault(item, []).append((to_box_input, cell, instance.lstrip("\\"), pin, position, len(items)))
+    for match in re.finditer(r"^\s*assign\s+(.*);", body, re.MULTILINE):
+        for token in re.findall(r"[\w$\\\[\]]+", match.group(1)):
+            uses.setdefault(token, []).append((False,))
+    ties = []
+    for net, places in uses.items():
+        if net in own_ports or re.sub(r"\[\d+\]$", "", net) in own_ports or "'" in net:
+            continue
+        if not all(place[0] for place in places):
+            continue
+        for _box, cell, instance, pin, position, width in places:
+            bit = width - 1 - position
+            if reads_port_bit(modules, cell, pin, bit):
+                return None
+            ties.append((instance, pin, bit, net))
+    return ties
+
+
+def tie_candidate(text, ties):
+    for instance, pin, bit, net in ties:
+        start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
+        end = text.index(");", start)
+        block = text[start:end]
+        block = re.sub(rf"(\.{pin}\s*\([^)]*?)(?<![\w$]){re.escape(net)}(?![\w$])", r"\g<1>1'b0", block, count=1)
+        text = text[:start] + block + text[end:]
+    return text
+
+
+def tie_reference(text, ties):
+    ranges = {}
+    for high, low, names in WIRE_RE.findall(text) + [(h, l, n) for _d, h, l, n in PORT_RE.findall(text)]:
+        for name in names.split(","):
+            ranges[name.strip()] = (int(high), int(low)) if high else (0, 0)
+    pins = {}
+    for instance, pin, bit, _net in ties:
+        pins.setdefault((instance, pin), []).append(bit)
+    for (instance, pin), tied_bits in pins.items():
+        start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
+        end = text.index(");", start)
+        block = text[start:end]
+        match = re.search(rf"\.{pin}\(([\w$\\.]+)\)", block)
+        if not match or match.group(1) not in ranges:
+            return None
+        name = match.group(1)
+        high, low = ranges[name]
+        step = 1 if low <= high else -1
+        bits = [f"{name}[{index}]" for index in range(high, low - step, -step)] if high != low else [name]
+        for bit in tied_bits:
+            bits[len(bits) - 1 - bit] = "1'b0"
+        block = block[:match.start(1)] + "{ " + ", ".join(bits) + " }" + block[match.end(1):]
+        text = text[:start] + block + text[end:]
+    return text
+
+
 def box_parameters(boxes_text):
     # The reference names each box by a hash of its parameters and lists the
     # values in a comment above it.
@@ -148,6 +265,7 @@ def main():
     parameters = {args.top: []}
     order = [args.top]
     failed = []
+    tied = {}
     for module in order:
         folder = work / module
         (folder / "in").mkdir(parents=True)
@@ -159,6 +277,19 @@ def main():
         if child_parameters is None:
             failed.append((module, "no reference"))
             continue
+        ties = unread_open_pins(modules, module)
+        if ties is None:
+            failed.append((module, "an undriven box pin is read by its module"))
+            continue
+        if ties:
+            reference = tie_reference((folder / "in" / "ref.v").read_text(), ties)
+            if reference is None:
+                failed.append((module, "a box pin to tie is no plain wire in the reference"))
+                continue
+            (folder / "in" / "ref.v").write_text(reference)
+            (folder / "in" / "net.v").write_text(tie_candidate(modules[module], ties))
+            (folder / "ties.tsv").write_text("".join(f"{i}\t{p}\t{b}\t{n}\n" for i, p, b, n in ties))
+            tied[module] = len(ties)
         write_job(args, module, folder)
         for box in boxes:
             if box in parameters:
@@ -183,15 +314,17 @@ def main():
         for future in concurrent.futures.as_completed(pending):
             module, status, verdict, seconds = future.result()
             results.append((module, status, verdict, seconds))
-            print(f"  {module:<24} {cells[module]:>8} cells  exit {status}  {verdict:<14} {seconds:8.1f} s", flush=True)
+            note = f"  ({tied[module]} unread box pins tied)" if module in tied else ""
+            print(f"  {module:<24} {cells[module]:>8} cells  exit {status}  {verdict:<14} {seconds:8.1f} s{note}",
+                  flush=True)
 
     summary = work / "summary.tsv"
     with open(summary, "w") as channel:
-        channel.write("module\tcells\texit\tverdict\tseconds\n")
+        channel.write("module\tcells\texit\tverdict\tseconds\ttied\n")
         for module, status, verdict, seconds in sorted(results):
-            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\n")
+            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{tied.get(module, 0)}\n")
         for module, reason in failed:
-            channel.write(f"{module}\t-\t-\t{reason}\t-\n")
+            channel.write(f"{module}\t-\t-\t{reason}\t-\t-\n")
 
     for module, reason in failed:
         print(f"  {module:<24} {reason}")
