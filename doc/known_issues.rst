@@ -14,7 +14,7 @@ Targets missed
   restructuring. That figure is taken with ideal clocks and wires estimated
   by fan-out alone, before any repair. The tool's own estimate with a layout
   model meets the clock with 64 ps to spare, and the layout, which repairs
-  and routes, meets it (``make pnr``, +106.2 ps at WC). The worst families
+  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst families
   left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
@@ -36,14 +36,18 @@ Not built or not run
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
-- The routed netlist is not proved equal to the RTL. On the layout before
-  the pipeline restructure the check of ``make pnr`` ran for 41 minutes of
-  its one-hour budget without an answer and was stopped, and a trial on the
-  synthesized netlist was stopped after 38 minutes, also without an answer.
-  On the layout that meets the clock it had not finished when these figures
-  were taken.
+- The routed netlist is proved equal to the RTL one kept module at a time
+  (``make pnr-eqcheck``), never as a whole. Each proof takes the modules
+  below as black boxes compared at their pins. The top is taken at the
+  parameters of the full build, and the minimal build is not laid out or
+  proved. In the top's proof 11 input pins of kept modules, which
+  the layout left on nets with no driver, are tied to 0 in both designs.
+  No netlist below these pins reads them, which the check confirms.
+- Kept modules are not optimized across their borders, and the logic behind
+  module outputs that no parent reads stays in the layout. The block has
+  275,618 cells after synthesis with the units kept, against 264,839 flat,
+  and 317,593 placed.
 - The layout figures come from the steps of ``make pnr`` run one at a time.
-  ``make pnr`` as one call stops at the equivalence step above.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes

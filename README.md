@@ -74,11 +74,13 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Layout
 
-`make pnr` lays out the full build whole, at its shipped sizes, rather than at reduced sizes or unit by unit. The block is about 250,000 cells and 32 SRAM macros after synthesis, which the layout tools take in one run, and only the whole block at full size has the wires, the clock tree and the port timing of the netlist that would be taped out. Its figures therefore sign off the RTL as shipped. The flow is the stock OpenROAD-flow-scripts on ASAP7 with the settings of `pnr/config.mk` and the constraints of `pnr/mkl1.sdc` (425 MHz, a minimum and a maximum delay on every port), timed after routing at the slow (WC) and fast (BC) corners. `make pnr` also checks the routed netlist for equivalence to the RTL, runs `hit_miss` on the synthesized netlist, and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement or cannot be read from the flow's reports (`pnr/check_layout.py`).
+`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline modules, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, and the APB registers. FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
+
+The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the slow (WC) and fast (BC) corners, at 425 MHz with a minimum and a maximum delay on every port. `make pnr` also runs `hit_miss` on the synthesized netlist and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement, when a module is not proved equal, or when a figure cannot be read from the flow's reports (`pnr/check_layout.py`).
 
 ## Measured results
 
-The layout, synthesis and coverage figures are of the present design, from `make pnr` (its steps run one at a time), `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The layout, synthesis and coverage figures are of the present design, from the steps of `make pnr` run one at a time, `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -92,16 +94,16 @@ The layout, synthesis and coverage figures are of the present design, from `make
 | way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -314.1 ps on the full build, -211.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 55,124 um2, cells and SRAM macros | | `make synth` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +106.2 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +629.7 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +60.6 ps (WC), +19.4 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 308,166 of 308,166 | yes | `make pnr` |
-| layout, router DRC violations | none | 0 | yes | `make pnr` |
-| layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 264,839 after synthesis, 306,367 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 141,977 um2 | | `make pnr` |
-| routed netlist equal to the RTL | proved | not proved: no answer within 41 minutes on an earlier layout, and not finished on this one when these figures were taken | no | `make pnr` |
-| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
-| synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +104.4 ps | yes | `make pnr-signoff` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +584.7 ps | yes | `make pnr-signoff` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +60.2 ps (WC), +26.7 ps (BC) | yes | `make pnr-signoff` |
+| layout, nets routed | every net | 319,134 of 319,134 | yes | `make pnr-signoff` |
+| layout, router DRC violations | none | 0 | yes | `make pnr-signoff` |
+| layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr-signoff` |
+| layout, cells | | 275,618 after synthesis, 317,593 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,607 um2 | | `make pnr-signoff` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer, 128,226 cells) in 182 s, all in 4.5 minutes with four jobs | yes | `make pnr-eqcheck` |
+| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr-gates` |
+| synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr-gates` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
 | cover points of the test plan | every one reached | 4 of 4 (the hold cover points of thread control; `FillHoldTableFull` only by its unit test) | yes | `make coverage` |
