@@ -13,12 +13,16 @@ MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
 INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?(\S+)\s*\(", re.MULTILINE)
 PARAMS_RE = re.compile(r"^//\s*(\S+)__[0-9a-f]+:\s*\S+\s*#\((.*)\)\s*$", re.MULTILINE)
 PARAM_RE = re.compile(r"\.(\w+)\((\d+)'([bhd])([0-9a-fA-F_]+)\)")
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+WIRE_RE = re.compile(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+BLOCK_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+PIN_RE = re.compile(r"\.(\w+)\s*\(\s*(\{.*?\}|[^(){}]*?)\s*\)", re.DOTALL)
 
 
 def split_modules(text):
     starts = [(match.start(), match.group(1)) for match in MODULE_RE.finditer(text)]
     modules = {}
-    for index, (start, name) in enumerate(starts):
+    for start, name in starts:
         end = text.index("endmodule", start) + len("endmodule")
         modules[name] = text[start:end] + "\n"
     return modules
@@ -30,12 +34,6 @@ def children_of(body, names):
         if match.group(1) in names and match.group(1) not in found:
             found.append(match.group(1))
     return found
-
-
-PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
-WIRE_RE = re.compile(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
-BLOCK_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
-PIN_RE = re.compile(r"\.(\w+)\s*\(\s*(\{.*?\}|[^(){}]*?)\s*\)", re.DOTALL)
 
 
 def ports_of(body):
@@ -81,14 +79,13 @@ def reads_port_bit(modules, module, port, bit):
 
 
 def unread_open_pins(modules, module):
-    # Box input pins whose net has no driver in this module: OpenROAD leaves
+    # Box input pins whose net has no driver in this module. laypnr leaves
     # them when it buffers a net that also reaches a port with no load
     # behind it. They are tied only where the child's own netlist never
     # reads the pin, so its value cannot matter.
     body = modules[module]
     own_ports = ports_of(body)
     uses = {}
-    blocks = []
     for cell, instance, connections in BLOCK_RE.findall(body[body.index(");") + 2:]):
         child_ports = ports_of(modules[cell]) if cell in modules else None
         for pin, signal in PIN_RE.findall(connections):
@@ -209,8 +206,6 @@ def write_job(args, module, folder):
         f"threads: {args.threads}",
         f"budget_wall_s: {args.budget}",
     ]
-    if args.hints:
-        lines.append("hints: ['in/hints']")
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
@@ -243,7 +238,6 @@ def main():
     parser.add_argument("--macro-lib", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--clock", default="clk_i")
-    parser.add_argument("--hints")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
@@ -270,8 +264,6 @@ def main():
         folder = work / module
         (folder / "in").mkdir(parents=True)
         (folder / "in" / "net.v").write_text(modules[module])
-        if args.hints:
-            shutil.copytree(args.hints, folder / "in" / "hints")
         boxes = children_of(modules[module], names)
         child_parameters = write_reference(args, module, parameters[module], boxes, folder)
         if child_parameters is None:
