@@ -101,7 +101,7 @@ The layout, synthesis and coverage figures are of the present design, from the s
 | layout, router DRC violations | none | 0 | yes | `make pnr-signoff` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr-signoff` |
 | layout, cells | | 275,618 after synthesis, 317,593 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,607 um2 | | `make pnr-signoff` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer, 128,226 cells) in 182 s, all in 4.5 minutes with four jobs | yes | `make pnr-eqcheck` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved in each of two runs, the longest (store buffer, 128,226 cells) in 182 s and 396 s, with four jobs at once | yes | `make pnr-eqcheck` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr-gates` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr-gates` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
