@@ -31,8 +31,8 @@ Targets missed
   restructuring. That figure is taken with ideal clocks and wires estimated
   by fan-out alone, before any repair. The tool's own estimate with a layout
   model meets the clock with 64 ps to spare, and the layout, which repairs
-  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst families
-  left run from the store buffer's valid bits through the arbiter into the
+  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst
+  families left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
   register.
@@ -64,7 +64,8 @@ Not built or not run
   module outputs that no parent reads stays in the layout. The block has
   275,618 cells after synthesis with the units kept, against 264,839 flat,
   and 317,593 placed.
-- The layout figures come from the steps of ``make pnr`` run one at a time.
+- ``make pnr`` as one call was not run on this design. Its steps were run
+  one at a time, so that the gate-level runs could go beside the layout.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes
