@@ -11,6 +11,16 @@
   class err_link_log extends mkl1_observer;
     mkl1_link_msg beats[$];
     mkl1_link_msg snoop_answers[$];
+    longint unsigned accept_cycles[$];
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      if (accept_cycles.size() == 0 || accept_cycles[$] != cycle) accept_cycles.push_back(cycle);
+    endfunction
+
+    function longint unsigned first_accept_after(longint unsigned from);
+      foreach (accept_cycles[i]) if (accept_cycles[i] >= from) return accept_cycles[i];
+      return 0;
+    endfunction
 
     virtual function void link_message(mkl1_link_msg msg);
       if (msg.link == LinkL1Dat) beats.push_back(msg);
@@ -1462,6 +1472,1008 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // REFUSED RETIREMENT
+  // ---------------------------------------------------------------------------
+  // Way 6 reaches its threshold while a disable of way 1 is busy, while a
+  // whole-cache clean is busy, while its own disable is busy, and as the last
+  // enabled way. Each retirement must be refused: the refused bit is set,
+  // the way keeps its state, the way retired bit stays clear, and nothing
+  // retires the way later, also when its count goes past the threshold.
+  // Every thread keeps completing requests meanwhile. A way whose disable
+  // has finished holds no line, so an error can be found in a disabled way
+  // only while its own disable is still busy.
+  class err_retire_refused_test extends err_test;
+    int unsigned target = 6;
+    int unsigned other = 1;
+    int unsigned reader;
+    paddr_t pool[$];
+    int unsigned refusals;
+    logic [31:0] threshold;
+
+    // Lines brought into one way through the partition masks
+    task place(paddr_t lines[$], int unsigned way, bit dirty);
+      mkl1_phase p = phase(2);
+      all_masks(8'(1 << way));
+      foreach (lines[i]) begin
+        if (dirty) void'(store(p, i % threads, lines[i]));
+        else void'(load(p, i % threads, lines[i]));
+      end
+      fence_all(p);
+      run();
+      all_masks(8'hff);
+    endtask
+
+    // One single-bit error in a word of each clean line, which must sit in way
+    task plant(paddr_t lines[$], int unsigned way, ref paddr_t words[$]);
+      words.delete();
+      foreach (lines[i]) begin
+        paddr_t word = lines[i] | paddr_t'(8 * (1 + i % 7));
+        err_site site = locate_word(word, initial_word(word));
+        if (site == null) continue;
+        if (site.way != way) begin
+          test_error($sformatf("line of %012h sits in way %0d, not in way %0d", word, site.way, way));
+          continue;
+        end
+        flip_word(site, entry_t'(1) << ((5 + 11 * i) % 72));
+        words.push_back(word);
+      end
+    endtask
+
+    // The next error in the target way reaches the threshold.
+    task arm();
+      read_counts();
+      threshold = way_count[target] + 1;
+      reg_write(ErrRetireAddr, threshold);
+      reg_write(WayStatusAddr, 32'h2);
+      reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+
+    // The reader loads the planted words first, while the other threads run
+    // loads and stores. busy_bit of STATUS is read 8 cycles after the last
+    // of those loads, so it covers every report they made.
+    task read_planted(paddr_t words[$], int busy_bit, output int unsigned found, output bit still_busy);
+      mkl1_phase p = phase(0);
+      mkl1_core_op reads[$];
+      logic [31:0] earlier;
+      logic [31:0] status;
+      longint unsigned start = now();
+      read_counts();
+      earlier = way_count[target];
+      foreach (words[i]) reads.push_back(load(p, reader, words[i]));
+      for (int t = 0; t < threads; t++) if (t != reader) for (int i = 0; i < 60; i++) void'(random_access(p, t, pool, 2));
+      open_phases = phases.size();
+      foreach (reads[i]) while (!reads[i].completed && now() < start + 5000) wait_cycles(1);
+      wait_cycles(8);
+      still_busy = 1'b1;
+      if (busy_bit >= 0) begin
+        reg_read(StatusAddr, status);
+        still_busy = status[busy_bit];
+      end
+      run();
+      foreach (reads[i]) expect_result(reads[i], initial_word(words[i]), 1'b0, "load of a planted word");
+      read_counts();
+      found = way_count[target] - earlier;
+    endtask
+
+    task wait_idle(logic [11:0] addr);
+      logic [31:0] status;
+      longint unsigned start = now();
+      do reg_read(addr, status); while (status[0] && now() < start + 20000);
+      if (status[0]) test_error($sformatf("register %03h still busy after %0d cycles", addr, now() - start));
+    endtask
+
+    task expect_refused(string what, int unsigned found, bit still_busy, logic [7:0] enabled, logic [7:0] disabled);
+      logic [31:0] status;
+      logic [31:0] info;
+      $display("test: %s: %0d errors reported in way %0d, busy %0d after them", what, found, target, still_busy);
+      if (found == 0 || !still_busy) begin
+        test_error($sformatf("%s: the case was not reached (%0d errors in way %0d, busy %0d after them)", what, found,
+                             target, still_busy));
+        return;
+      end
+      refusals++;
+      expect_reg(WayEnableAddr, 32'(enabled), {what, ": WAY_ENABLE"});
+      reg_read(WayStatusAddr, status);
+      if (status[0] || !status[1] || status[15:8] !== disabled)
+        test_error($sformatf("%s: WAY_STATUS reads %08h, expected refused set, not busy and ways %02h disabled", what,
+                             status, disabled));
+      reg_read(ErrStatusAddr, status);
+      if (status[4] || !status[0]) test_error($sformatf("%s: ERR_STATUS reads %08h, expected bit 0 and not bit 4", what, status));
+      if (way_count[target] != threshold + found - 1)
+        test_error($sformatf("%s: ERR_WAY_COUNT[%0d] reads %0d, expected %0d", what, target, way_count[target],
+                             threshold + found - 1));
+      reg_read(ErrLogInfoAddr, info);
+      if (!info[0] || info[3:1] != 3'd1 || info[12:10] != 3'(target))
+        test_error($sformatf("%s: ERR_LOG_INFO reads %08h, expected a corrected error in way %0d", what, info, target));
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error($sformatf("%s: irq_o high with only the way retired bit enabled", what));
+
+      // not tried again
+      wait_cycles(200);
+      expect_reg(WayEnableAddr, 32'(enabled), {what, ": WAY_ENABLE 200 cycles later"});
+      reg_read(WayStatusAddr, status);
+      if (status[0] || status[15:8] !== disabled)
+        test_error($sformatf("%s: WAY_STATUS reads %08h 200 cycles later, a way change started", what, status));
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t dirty[$];
+      paddr_t clean[$];
+      paddr_t words[$];
+      int unsigned found;
+      bit busy;
+      mkl1_phase p;
+      if (!settings.secded || !settings.partition) begin
+        test_error("this test needs a build with SECDED and partitioning");
+        return;
+      end
+      if (!backdoor_ready()) return;
+      reader = threads - 1;
+      for (int l = 0; l < 16; l++) pool.push_back(fresh_line(l % 8) | paddr_t'(8 * (l % 8)));
+      reg_write(ErrIrqEnableAddr, 32'h10);
+
+      // ANOTHER WAY BEING DISABLED
+      for (int s = 8; s < sets; s++) if (!(s inside {10, 30, 50})) dirty.push_back(fresh_line(s));
+      place(dirty, other, 1'b1);
+      clean = '{fresh_line(10), fresh_line(30), fresh_line(50)};
+      place(clean, target, 1'b0);
+      plant(clean, target, words);
+      arm();
+      reg_write(WayCmdAddr, 32'h100 | other);
+      read_planted(words, 1, found, busy);
+      wait_idle(WayStatusAddr);
+      expect_refused("disable of another way busy", found, busy, ~8'(1 << other), 8'(1 << other));
+      reg_write(WayStatusAddr, 32'h2);
+      expect_way_change(other, 1'b0);
+
+      // MAINTENANCE BUSY
+      dirty.delete();
+      p = phase(2);
+      for (int i = 0; i < 160; i++) void'(store(p, i % threads, fresh_line(8 + i % 56)));
+      fence_all(p);
+      run();
+      clean = '{fresh_line(12), fresh_line(32), fresh_line(52)};
+      place(clean, target, 1'b0);
+      plant(clean, target, words);
+      arm();
+      reg_write(MaintCmdAddr, 32'h8 | 32'(MaintClean));
+      read_planted(words, 2, found, busy);
+      wait_idle(MaintStatusAddr);
+      expect_refused("whole-cache clean busy", found, busy, 8'hff, 8'h00);
+
+      // ITS OWN DISABLE BUSY
+      // Clean lines of the sweep are dropped quickly, so the planted lines
+      // are spread over the sets and every other line of the way is dirty.
+      dirty.delete();
+      for (int s = 8; s < sets; s++) if (!(s inside {9, 29, 49, 62})) dirty.push_back(fresh_line(s));
+      place(dirty, target, 1'b1);
+      clean = '{fresh_line(9), fresh_line(29), fresh_line(49), fresh_line(62)};
+      place(clean, target, 1'b0);
+      plant(clean, target, words);
+      arm();
+      reg_write(WayCmdAddr, 32'h100 | target);
+      read_planted(words, 1, found, busy);
+      wait_idle(WayStatusAddr);
+      expect_refused("its own disable busy", found, busy, ~8'(1 << target), 8'(1 << target));
+      reg_write(WayStatusAddr, 32'h2);
+      expect_way_change(target, 1'b0);
+
+      // THE LAST ENABLED WAY
+      for (int w = 0; w < ways; w++) if (w != target) expect_way_change(w, 1'b1);
+      clean = '{fresh_line(11), fresh_line(31)};
+      place(clean, target, 1'b0);
+      plant(clean, target, words);
+      arm();
+      read_planted(words, -1, found, busy);
+      expect_refused("last enabled way", found, busy, 8'(1 << target), ~8'(1 << target));
+
+      // traffic on the one way left, then every way back
+      begin
+        longint unsigned earlier[MaxThreads];
+        foreach (earlier[t]) earlier[t] = ports.completes[t];
+        p = phase(0);
+        for (int t = 0; t < threads; t++) for (int i = 0; i < 40; i++) void'(random_access(p, t, pool, 2));
+        run();
+        for (int t = 0; t < threads; t++)
+        if (ports.completes[t] < earlier[t] + 40)
+          test_error($sformatf("thread %0d completed %0d requests on the last way, expected 40", t,
+                               ports.completes[t] - earlier[t]));
+      end
+      reg_write(WayStatusAddr, 32'h2);
+      for (int w = 0; w < ways; w++) if (w != target) expect_way_change(w, 1'b0);
+      expect_reg(WayEnableAddr, 32'hff, "WAY_ENABLE at the end");
+      $display("test: %0d of 4 retirements met their refusal case", refusals);
+      reg_write(ErrStatusAddr, 32'h1f);
+      reg_write(ErrIrqEnableAddr, 32'h0);
+      reg_write(ErrRetireAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SCRUB WITHOUT ROOM
+  // ---------------------------------------------------------------------------
+  // Corrected reads of 24 words come in a burst from every thread, more than
+  // the scrub can take at once. Every read returns the corrected word and is
+  // reported once. A word whose read found no room for its scrub keeps its
+  // error, with its value, until its next read, which corrects and reports it
+  // again: a load, which then scrubs it, or the read half of a partial store,
+  // which merges over the corrected word.
+  class err_scrub_full_test extends err_test;
+    int unsigned lines = 12;
+
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t words[$];
+      err_site sites[$];
+      mkl1_core_op reads[$];
+      mkl1_phase p;
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      int unsigned left[$];
+      int unsigned first = 0;
+      longint unsigned replays_before = 0;
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      reg_write(ErrIrqEnableAddr, 32'h01);
+
+      // two words of each clean line
+      p = phase(2);
+      for (int l = 0; l < lines; l++) begin
+        paddr_t line = fresh_line(16 + l);
+        words.push_back(line | 8);
+        words.push_back(line | 48);
+        void'(load(p, l % threads, line));
+      end
+      run();
+      foreach (words[i]) begin
+        err_site site = locate_word(words[i], initial_word(words[i]));
+        if (site == null) return;
+        sites.push_back(site);
+      end
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      foreach (sites[i]) flip_word(sites[i], entry_t'(1) << ((7 * i + 3) % 72));
+
+      // the burst
+      foreach (ports.replays[t]) replays_before += ports.replays[t];
+      p = phase(0);
+      foreach (words[i]) reads.push_back(load(p, i % threads, words[i]));
+      run();
+      foreach (reads[i]) begin
+        expect_result(reads[i], initial_word(words[i]), 1'b0, "burst read");
+        if (reads[i].complete_cycle < reads[first].complete_cycle) first = i;
+      end
+      wait_cycles(80);
+      mkl1_tb_backdoor_pkg::settle();
+      foreach (sites[i]) begin
+        entry_t entry = stored(sites[i]);
+        if (entry === sites[i].good) continue;
+        if (entry !== sites[i].bad)
+          test_error($sformatf("word %012h holds %018h after the burst, neither its planted %018h nor its scrubbed %018h",
+                               words[i], entry, sites[i].bad, sites[i].good));
+        else left.push_back(i);
+      end
+      begin
+        longint unsigned replays = 0;
+        foreach (ports.replays[t]) replays += ports.replays[t];
+        $display("test: %0d corrected reads in a burst, %0d replays, %0d words left without a scrub", words.size(),
+                 replays - replays_before, left.size());
+      end
+      read_counts();
+      if (kind_count[1] != kinds[1] + words.size())
+        test_error($sformatf("ERR_COUNT[1] grew by %0d over %0d corrected reads", kind_count[1] - kinds[1], words.size()));
+      for (int w = 0; w < 8; w++) begin
+        int unsigned expected = way_counts[w];
+        foreach (sites[i]) if (sites[i].way == w) expected++;
+        if (way_count[w] != expected)
+          test_error($sformatf("ERR_WAY_COUNT[%0d] reads %0d after the burst, expected %0d", w, way_count[w], expected));
+      end
+      expect_status_bit(0, "burst");
+      expect_log(1, sites[first].set, sites[first].way, int'(words[first][5:3]), words[first], 1'b1,
+                 "log after the burst");
+      clear_status("burst");
+      if (left.size() == 0) begin
+        test_error("every corrected read of the burst got its scrub, so no read found the scrub without room");
+        return;
+      end
+
+      // no scrub starts later on its own
+      wait_cycles(200);
+      mkl1_tb_backdoor_pkg::settle();
+      foreach (left[k])
+      if (stored(sites[left[k]]) !== sites[left[k]].bad)
+        test_error($sformatf("word %012h changed without a read after its scrub found no room", words[left[k]]));
+
+      // the next read of each word left
+      foreach (left[k]) begin
+        int unsigned i = left[k];
+        int unsigned t = k % threads;
+        logic [31:0] earlier;
+        mkl1_core_op op;
+        read_counts();
+        earlier = kind_count[1];
+        p = phase(2);
+        if (k % 2 == 0) op = load(p, t, words[i]);
+        else begin
+          op = store_mask(p, t, words[i], 8'h10);
+          void'(add(p, t, OpFence, '0));
+        end
+        run();
+        if (k % 2 == 0) begin
+          expect_result(op, initial_word(words[i]), 1'b0, "second read of a word left without a scrub");
+          expect_scrub(sites[i], op.complete_cycle, "second read of a word left without a scrub");
+        end
+        wait_cycles(8);
+        read_counts();
+        if (kind_count[1] != earlier + 1)
+          test_error($sformatf("the %s of word %012h, left with its error, moved ERR_COUNT[1] by %0d, expected 1",
+                               k % 2 == 0 ? "load" : "partial store", words[i], kind_count[1] - earlier));
+      end
+
+      // every word reads clean now
+      begin
+        logic [31:0] earlier;
+        read_counts();
+        earlier = kind_count[1] + kind_count[2];
+        p = phase(2);
+        foreach (words[i]) void'(load(p, (i + 3) % threads, words[i]));
+        run();
+        wait_cycles(8);
+        read_counts();
+        if (kind_count[1] + kind_count[2] != earlier)
+          test_error($sformatf("%0d errors found when every word should be good again", kind_count[1] + kind_count[2] - earlier));
+      end
+      reg_write(ErrStatusAddr, 32'h1f);
+      reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TWO BAD WORDS IN ONE LINE
+  // ---------------------------------------------------------------------------
+  // Errors in two words of one dirty line, read out by SnpShared, SnpUnique
+  // and an eviction: every word on the link is right, poison marks exactly
+  // the words with a double-bit error, and only the first bad word of the
+  // line is reported. After SnpShared only that word is scrubbed, and only
+  // when its error is single, so the other keeps its error until a core read
+  // finds it. A core read checks the word it reads and no other. In the
+  // minimal build the flipped bits are data, seen as such at every port, and
+  // nothing is reported or scrubbed.
+  class err_two_words_test extends err_test;
+    int unsigned cases;
+
+    task dirty_line(int unsigned set, int unsigned t, int unsigned stored_word, output paddr_t line,
+                    output word_t values[8]);
+      mkl1_phase p = phase(2);
+      mkl1_core_op op;
+      line = fresh_line(set);
+      op = store(p, t, line | paddr_t'(8 * stored_word));
+      void'(add(p, t, OpFence, '0));
+      run();
+      for (int w = 0; w < 8; w++) values[w] = initial_word(line | paddr_t'(8 * w));
+      values[stored_word] = op.data;
+    endtask
+
+    // errors[w]: 0 none, 1 one bit, 2 two bits
+    task plant_line(paddr_t line, word_t values[8], int unsigned errors[8], output err_site sites[8], output bit ok);
+      ok = 1'b1;
+      for (int w = 0; w < 8; w++) begin
+        paddr_t addr = line | paddr_t'(8 * w);
+        sites[w] = null;
+        if (errors[w] == 0) continue;
+        sites[w] = locate_word(addr, values[w]);
+        if (sites[w] == null) begin
+          ok = 1'b0;
+          return;
+        end
+        if (errors[w] == 1) flip_word(sites[w], entry_t'(1) << ((9 * w + 4) % 64));
+        else begin
+          flip_word(sites[w], (entry_t'(1) << ((5 * w + 1) % 72)) | (entry_t'(1) << ((5 * w + 40) % 72)));
+          poison_in_checker(addr);
+        end
+      end
+    endtask
+
+    task expect_line(l1_dat_op_e kind, paddr_t line, longint unsigned from, word_t values[8], logic [7:0] poisoned,
+                     string what);
+      for (int b = 0; b < 2; b++) begin
+        mkl1_link_msg msg = links.beat_of(kind, line | paddr_t'(32 * b), from);
+        if (msg == null) begin
+          test_error($sformatf("%s: no %s beat %0d for line %011h", what, kind.name(), b, line_of(line)));
+          continue;
+        end
+        if (msg.l1_dat.poison !== beat_poison_t'(poisoned[4*b+:4]))
+          test_error($sformatf("%s: %s beat %0d carries poison %b, expected %b", what, kind.name(), b, msg.l1_dat.poison,
+                               poisoned[4*b+:4]));
+        for (int i = 0; i < 4; i++)
+        if (!poisoned[4*b+i] && msg.l1_dat.data[64*i+:64] !== values[4*b+i])
+          test_error($sformatf("%s: %s word %0d carries %016h, expected %016h", what, kind.name(), 4 * b + i,
+                               msg.l1_dat.data[64*i+:64], values[4*b+i]));
+      end
+    endtask
+
+    // how: 0 SnpShared, 1 SnpUnique, 2 eviction
+    task link_case(string what, int unsigned how, int unsigned set, int unsigned stored_word, int unsigned errors[8]);
+      paddr_t line;
+      word_t values[8];
+      err_site sites[8];
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      logic [7:0] poisoned = '0;
+      int first = -1;
+      int unsigned quiet_word = 0;
+      int unsigned kind;
+      longint unsigned from;
+      bit ok;
+      mkl1_phase p;
+      dirty_line(set, 5, stored_word, line, values);
+      for (int w = 7; w >= 0; w--) begin
+        if (errors[w] != 0) first = w;
+        else quiet_word = w;
+        poisoned[w] = errors[w] == 2;
+      end
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      plant_line(line, values, errors, sites, ok);
+      if (!ok) return;
+      kind = errors[first] == 1 ? 1 : 2;
+      from = now();
+      p = phase(2);
+      case (how)
+        0: peer_op(p, PeerRead, line | paddr_t'(8 * quiet_word));
+        1: peer_op(p, PeerWrite, line | paddr_t'(8 * quiet_word), 0, 8'h0f);
+        default: for (int i = 0; i < 3 * ways; i++) void'(load(p, i % threads, fresh_line(set)));
+      endcase
+      run();
+      expect_line(how == 2 ? L1DatWrite : L1DatSnoop, line, from, values, poisoned, what);
+      if (links.beat_of(how == 2 ? L1DatWrite : L1DatSnoop, line, from) != null) cases++;
+      wait_cycles(8);
+      expect_counted(kind, sites[first].way, kinds, way_counts, what);
+      expect_status_bit(kind == 1 ? 0 : 1, what);
+      expect_log(kind, sites[first].set, sites[first].way, first, line | paddr_t'(8 * first), 1'b1, what);
+      clear_status(what);
+      if (how != 0) return;
+
+      // SnpShared keeps the line: the first word scrubbed when single, the others left
+      if (kind == 1) expect_scrub(sites[first], from, what, 200);
+      else wait_cycles(200);
+      mkl1_tb_backdoor_pkg::settle();
+      for (int w = 0; w < 8; w++)
+      if (errors[w] != 0 && (w != first || kind == 2) && stored(sites[w]) !== sites[w].bad)
+        test_error($sformatf("%s: word %0d changed although SnpShared scrubs only the first bad word when single",
+                             what, w));
+      for (int w = 0; w < 8; w++) begin
+        mkl1_core_op op;
+        if (errors[w] == 0 || (w == first && kind == 1)) continue;
+        read_counts();
+        kinds = kind_count;
+        way_counts = way_count;
+        p = phase(2);
+        op = load(p, 2, line | paddr_t'(8 * w));
+        run();
+        expect_result(op, values[w], errors[w] == 2, $sformatf("%s, later load of word %0d", what, w));
+        wait_cycles(8);
+        expect_counted(errors[w], sites[w].way, kinds, way_counts, $sformatf("%s, later load of word %0d", what, w));
+        expect_log(errors[w], sites[w].set, sites[w].way, w, line | paddr_t'(8 * w), 1'b1,
+                   $sformatf("%s, later load of word %0d", what, w));
+        clear_status(what);
+      end
+    endtask
+
+    // A clean line with one bit wrong in word 0 and two in word 7, read by loads
+    task core_case(int unsigned set);
+      paddr_t line = fresh_line(set);
+      word_t values[8];
+      int unsigned errors[8] = '{1, 0, 0, 0, 0, 0, 0, 2};
+      err_site sites[8];
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      mkl1_phase p;
+      mkl1_core_op op;
+      bit ok;
+      bring_in(0, line);
+      for (int w = 0; w < 8; w++) values[w] = initial_word(line | paddr_t'(8 * w));
+      plant_line(line, values, errors, sites, ok);
+      if (!ok) return;
+
+      // word 7 and a good word: only the double is reported
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      p = phase(2);
+      op = load(p, 1, line | 56);
+      void'(load(p, 3, line | 24));
+      run();
+      expect_result(op, '0, 1'b1, "core read of word 7");
+      wait_cycles(8);
+      expect_counted(2, sites[7].way, kinds, way_counts, "core reads of words 7 and 3");
+      expect_log(2, sites[7].set, sites[7].way, 7, line | 56, 1'b1, "core read of word 7");
+      clear_status("core read of word 7");
+      mkl1_tb_backdoor_pkg::settle();
+      if (stored(sites[0]) !== sites[0].bad) test_error("word 0 changed after a core read of word 7");
+
+      // word 0
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      p = phase(2);
+      op = load(p, 4, line);
+      run();
+      expect_result(op, values[0], 1'b0, "core read of word 0");
+      expect_scrub(sites[0], op.complete_cycle, "core read of word 0");
+      wait_cycles(8);
+      expect_counted(1, sites[0].way, kinds, way_counts, "core read of word 0");
+      expect_log(1, sites[0].set, sites[0].way, 0, line, 1'b1, "core read of word 0");
+      clear_status("core read of word 0");
+      mkl1_tb_backdoor_pkg::settle();
+      if (stored(sites[7]) !== sites[7].bad) test_error("word 7 changed after a core read of word 0");
+      cases++;
+    endtask
+
+    // The minimal build: one data bit flipped in words 2 and 5 of a dirty
+    // line is read as data by a load, a SnpShared and, in a second line, an
+    // eviction. The checker is told that those words now hold unknown values,
+    // and the test itself expects the flipped ones.
+    task minimal_case(int unsigned set, bit evict);
+      paddr_t line;
+      word_t values[8];
+      err_site sites[8];
+      longint unsigned from;
+      mkl1_phase p;
+      mkl1_core_op op;
+      string what = evict ? "eviction read in the minimal build" : "load and SnpShared in the minimal build";
+      dirty_line(set, 5, 0, line, values);
+      foreach (sites[w]) sites[w] = null;
+      for (int w = 2; w <= 5; w += 3) begin
+        sites[w] = locate_word(line | paddr_t'(8 * w), values[w]);
+        if (sites[w] == null) return;
+        flip_word(sites[w], entry_t'(1) << (9 * w + 4));
+        values[w] = sites[w].bad[63:0];
+        ref_checker.restart_word(ref_checker.cell_of(line | paddr_t'(8 * w)));
+      end
+      from = now();
+      if (evict) begin
+        p = phase(2);
+        for (int i = 0; i < 3 * ways; i++) void'(load(p, i % threads, fresh_line(set)));
+        run();
+        expect_line(L1DatWrite, line, from, values, 8'h00, what);
+        if (links.beat_of(L1DatWrite, line, from) != null) cases++;
+      end else begin
+        p = phase(2);
+        op = load(p, 1, line | 16);
+        run();
+        expect_result(op, values[2], 1'b0, what);
+        p = phase(2);
+        peer_op(p, PeerRead, line | 8);
+        run();
+        expect_line(L1DatSnoop, line, from, values, 8'h00, what);
+        if (links.beat_of(L1DatSnoop, line, from) != null) cases++;
+        wait_cycles(100);
+        mkl1_tb_backdoor_pkg::settle();
+        foreach (sites[w]) if (sites[w] != null && stored(sites[w]) !== sites[w].bad) test_error({what, ": a flipped word changed"});
+      end
+      expect_reg(ErrStatusAddr, 32'h0, {what, ": ERR_STATUS"});
+      expect_reg(ErrLogInfoAddr, 32'h0, {what, ": ERR_LOG_INFO"});
+      for (int k = 0; k < 8; k++) expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, {what, ": ERR_COUNT"});
+      for (int w = 0; w < 8; w++) expect_reg(ErrWayCountAddr + 12'(4 * w), 32'h0, {what, ": ERR_WAY_COUNT"});
+      expect_reg(WayEnableAddr, 32'hff, {what, ": WAY_ENABLE"});
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error({what, ": irq_o high"});
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!backdoor_ready()) return;
+      if (!settings.secded) begin
+        bit error;
+        apb.write_bytes(ErrRetireAddr, 32'h1, 4'hf, error);
+        apb.write_bytes(ErrIrqEnableAddr, 32'h1f, 4'hf, error);
+        minimal_case(20, 1'b0);
+        minimal_case(21, 1'b1);
+        $display("test: %0d of 2 reads of a line with two flipped words seen at the ports", cases);
+        if (cases != 2) test_error("not every read of a line with two flipped words was seen");
+        return;
+      end
+      reg_write(ErrIrqEnableAddr, 32'h03);
+      link_case("SnpShared, two single-bit errors", 0, 20, 0, '{0, 0, 1, 0, 0, 1, 0, 0});
+      link_case("SnpUnique, two single-bit errors", 1, 21, 3, '{0, 1, 0, 0, 0, 0, 1, 0});
+      link_case("eviction, two single-bit errors", 2, 22, 6, '{0, 0, 0, 1, 1, 0, 0, 0});
+      link_case("SnpShared, single then double", 0, 23, 4, '{0, 1, 0, 0, 0, 0, 2, 0});
+      link_case("SnpShared, double then single", 0, 24, 5, '{2, 0, 0, 1, 0, 0, 0, 0});
+      link_case("eviction, double then single", 2, 25, 7, '{0, 0, 2, 0, 0, 1, 0, 0});
+      link_case("SnpUnique, single then double", 1, 26, 2, '{0, 0, 0, 0, 1, 0, 0, 2});
+      core_case(27);
+      $display("test: %0d of 8 reads of a line with two bad words seen at the ports", cases);
+      if (cases != 8) test_error("not every read of a line with two bad words was seen");
+      reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TAG ERRORS WHILE THE TAG PORT IS BUSY
+  // ---------------------------------------------------------------------------
+  // A line in SM_A gets a tag error while every thread streams hits, so
+  // that the rewrite has to wait for a free tag port. Loads of the line in
+  // the meantime must hit with the right data. Then a clean and a dirty line
+  // in different sets get tag errors found by back-to-back lookups. With
+  // two_upgrades, two lines in SM_A in different sets get them instead:
+  // both tags must be rewritten and no upgrade may read its line again.
+  // Every error is reported once. In the minimal build the lines act the
+  // same and nothing is reported.
+  class err_tag_busy_test extends err_test;
+    paddr_t hot[$];
+    int unsigned between;
+    bit two_upgrades;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 300;
+    endfunction
+
+    task shared_line(paddr_t line);
+      mkl1_phase p = phase(2);
+      peer_op(p, PeerRead, line);
+      run();
+      bring_in(0, line);
+    endtask
+
+    task upgrade(int unsigned t, paddr_t addr, output mkl1_core_op op);
+      longint unsigned from = now();
+      mkl1_phase p = phase(0);
+      op = store(p, t, addr);
+      run();
+      while (ports.sent(ReqCleanUnique, line_of(addr), from) == 0 && now() < from + 600) wait_cycles(1);
+      if (ports.sent(ReqCleanUnique, line_of(addr), from) == 0)
+        test_error($sformatf("the store to %012h sent no CleanUnique, so its line was not in S", addr));
+    endtask
+
+    task start_counts(output logic [31:0] kinds[8], output logic [31:0] way_counts[8]);
+      if (settings.secded) read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+    endtask
+
+    // kinds and ways reported since the counts earlier, one error each
+    task expect_reports(int unsigned kind_of[$], int way_of[$], logic [31:0] kinds[8], logic [31:0] way_counts[8],
+                        string what);
+      logic [31:0] expected_kinds[8] = kinds;
+      logic [31:0] expected_ways[8] = way_counts;
+      wait_cycles(8);
+      if (!settings.secded) begin
+        expect_reg(ErrStatusAddr, 32'h0, {what, ": ERR_STATUS in the minimal build"});
+        expect_reg(ErrLogInfoAddr, 32'h0, {what, ": ERR_LOG_INFO in the minimal build"});
+        for (int k = 0; k < 8; k++) expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, {what, ": ERR_COUNT in the minimal build"});
+        for (int w = 0; w < 8; w++)
+          expect_reg(ErrWayCountAddr + 12'(4 * w), 32'h0, {what, ": ERR_WAY_COUNT in the minimal build"});
+        mkl1_tb_backdoor_pkg::settle();
+        if (irq()) test_error({what, ": irq_o high in the minimal build"});
+        return;
+      end
+      foreach (kind_of[i]) begin
+        expected_kinds[kind_of[i]]++;
+        expected_ways[way_of[i]]++;
+      end
+      read_counts();
+      for (int k = 0; k < 8; k++)
+      if (kind_count[k] != expected_kinds[k])
+        test_error($sformatf("%s: ERR_COUNT[%0d] reads %0d, expected %0d", what, k, kind_count[k], expected_kinds[k]));
+      for (int w = 0; w < 8; w++)
+      if (way_count[w] != expected_ways[w])
+        test_error($sformatf("%s: ERR_WAY_COUNT[%0d] reads %0d, expected %0d", what, w, way_count[w], expected_ways[w]));
+    endtask
+
+    // One SM_A line and a stream of hits from every other thread, with
+    // loads of the line among them.
+    task busy_case();
+      paddr_t addr = fresh_line(30) | 16;
+      paddr_t other = fresh_line(30);
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      mkl1_phase p;
+      mkl1_core_op up;
+      mkl1_core_op finder;
+      mkl1_core_op check;
+      mkl1_core_op line_loads[$];
+      int way;
+      entry_t good;
+      longint unsigned flipped;
+      longint unsigned rewritten = 0;
+      start_counts(kinds, way_counts);
+      shared_line(addr & ~paddr_t'(63));
+      bring_in(0, other);
+      upgrade(1, addr, up);
+      flip_tag(addr, 11, way, good);
+      if (way < 0) return;
+      flipped = now();
+      p = phase(0);
+      finder = load(p, 0, other | 8);
+      for (int t = 2; t < threads; t++)
+      for (int i = 0; i < 36; i++) begin
+        if (i % 6 == 3) line_loads.push_back(load(p, t, (addr & ~paddr_t'(63)) | paddr_t'(8 * (i % 8))));
+        else void'(load(p, t, hot[(t * 7 + i) % hot.size()]));
+      end
+      open_phases = phases.size();
+      while (current < phases.size()) begin
+        mkl1_tb_backdoor_pkg::settle();
+        if (rewritten == 0 && mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr)) === good) rewritten = now();
+        wait_cycles(1);
+      end
+      foreach (line_loads[i])
+      if (line_loads[i].accept_cycle > flipped && (rewritten == 0 || line_loads[i].complete_cycle < rewritten))
+        between++;
+      $display("test: tag flipped at %0d, found by a load done at %0d, rewritten at %0d; %0d loads of the line in between",
+               flipped, finder.complete_cycle, rewritten, between);
+
+      // the upgrade completes and the store is seen without another read
+      p = phase(2);
+      void'(add(p, 1, OpFence, '0));
+      run();
+      p = phase(2);
+      check = load(p, 3, addr);
+      run();
+      mkl1_tb_backdoor_pkg::settle();
+      if (mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr)) !== good)
+        test_error($sformatf("the tag of way %0d was not rewritten: entry %010h, expected %010h", way,
+                             mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr)), good));
+      expect_result(check, up.data, 1'b0, "load after the upgrade");
+      if (ports.reads_of(line_of(addr), flipped) != 0)
+        test_error($sformatf("line %011h was read again after the tag error under its upgrade", line_of(addr)));
+      expect_reports('{3}, '{way}, kinds, way_counts, "tag error under an upgrade, tag port busy");
+      if (settings.secded) begin
+        expect_log(3, set_of(addr), way, 0, tag_line(good ^ (entry_t'(1) << 11), set_of(addr)), 1'b0,
+                   "tag error under an upgrade, tag port busy");
+        clear_status("tag error under an upgrade, tag port busy");
+      end
+    endtask
+
+    // Two SM_A lines in sets 40 and 41, found one after the other
+    task two_upgrades_case();
+      paddr_t addr[2];
+      paddr_t other[2];
+      mkl1_core_op up[2];
+      int way[2];
+      entry_t good[2];
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      mkl1_phase p;
+      longint unsigned flipped;
+      start_counts(kinds, way_counts);
+      for (int i = 0; i < 2; i++) begin
+        addr[i] = fresh_line(40 + i) | paddr_t'(8 * (2 + i));
+        other[i] = fresh_line(40 + i);
+        shared_line(addr[i] & ~paddr_t'(63));
+        bring_in(0, other[i]);
+      end
+      for (int i = 0; i < 2; i++) upgrade(1 + i, addr[i], up[i]);
+      for (int i = 0; i < 2; i++) begin
+        flip_tag(addr[i], 4 + 3 * i, way[i], good[i]);
+        if (way[i] < 0) return;
+      end
+      flipped = now();
+      p = phase(0);
+      void'(load(p, 0, other[0] | 8));
+      void'(load(p, 0, other[1] | 8));
+      for (int t = 3; t < threads; t++)
+      for (int i = 0; i < 24; i++) begin
+        if (i >= 8 && i % 4 == 0) void'(load(p, t, addr[i/4%2]));
+        else void'(load(p, t, hot[(t * 5 + i) % hot.size()]));
+      end
+      run();
+      p = phase(2);
+      void'(add(p, 1, OpFence, '0));
+      void'(add(p, 2, OpFence, '0));
+      run();
+      p = phase(2);
+      for (int i = 0; i < 2; i++) void'(load(p, 3 + i, addr[i]));
+      run();
+      mkl1_tb_backdoor_pkg::settle();
+      for (int i = 0; i < 2; i++) begin
+        if (mkl1_tb_backdoor_pkg::tag_peek(way[i], set_of(addr[i])) !== good[i])
+          test_error($sformatf("two upgrades: the tag of line %011h in way %0d was not rewritten", line_of(addr[i]), way[i]));
+        if (ports.reads_of(line_of(addr[i]), flipped) != 0)
+          test_error($sformatf("two upgrades: line %011h was read again after its tag error", line_of(addr[i])));
+      end
+      expect_reports('{3, 3}, '{way[0], way[1]}, kinds, way_counts, "two tag errors under upgrades");
+      if (settings.secded) begin
+        expect_log(3, set_of(addr[0]), way[0], 0, tag_line(good[0] ^ (entry_t'(1) << 4), set_of(addr[0])), 1'b0,
+                   "two tag errors under upgrades");
+        clear_status("two tag errors under upgrades");
+      end
+    endtask
+
+    // A clean line in set 44 and a dirty one in set 45, found one after the other
+    task two_lines_case();
+      paddr_t addr[2];
+      paddr_t other[2];
+      int way[2];
+      entry_t good[2];
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      mkl1_phase p;
+      longint unsigned flipped;
+      start_counts(kinds, way_counts);
+      for (int i = 0; i < 2; i++) begin
+        addr[i] = fresh_line(44 + i);
+        other[i] = fresh_line(44 + i);
+        bring_in(0, other[i]);
+        bring_in(1, addr[i], i == 1);
+      end
+      for (int i = 0; i < 2; i++) begin
+        flip_tag(addr[i], 6 + i, way[i], good[i]);
+        if (way[i] < 0) return;
+      end
+      ref_checker.l1_line_dropped(line_of(addr[1]), MesiM, now());
+      flipped = now();
+      p = phase(0);
+      void'(load(p, 0, other[0] | 8));
+      void'(load(p, 0, other[1] | 8));
+      for (int t = 3; t < threads; t++) for (int i = 0; i < 16; i++) void'(load(p, t, hot[(t * 3 + i) % hot.size()]));
+      run();
+      p = phase(2);
+      for (int i = 0; i < 2; i++) void'(load(p, 2 + i, addr[i] | 16));
+      run();
+      for (int i = 0; i < 2; i++)
+      if (ports.reads_of(line_of(addr[i]), flipped) == 0)
+        test_error($sformatf("two lines: line %011h was not read again after its tag error", line_of(addr[i])));
+      expect_reports('{3, 4}, '{way[0], way[1]}, kinds, way_counts, "tag errors on a clean and a dirty line");
+      if (settings.secded) begin
+        logic [31:0] status;
+        reg_read(ErrStatusAddr, status);
+        if (status[2:1] != 2'b11) test_error($sformatf("two lines: ERR_STATUS reads %08h, expected bits 1 and 2", status));
+        expect_log(3, set_of(addr[0]), way[0], 0, tag_line(good[0] ^ (entry_t'(1) << 6), set_of(addr[0])), 1'b0,
+                   "tag errors on a clean and a dirty line");
+        clear_status("tag errors on a clean and a dirty line");
+      end
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      mkl1_phase p;
+      if (!backdoor_ready()) return;
+      if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
+      for (int l = 0; l < 16; l++) hot.push_back(fresh_line(l % 8) | paddr_t'(8 * (l % 8)));
+      p = phase(2);
+      foreach (hot[i]) void'(load(p, i % threads, hot[i]));
+      run();
+      if (two_upgrades) two_upgrades_case();
+      else begin
+        busy_case();
+        two_lines_case();
+        if (between == 0) test_error("no load of the line came between the tag error under its upgrade and the rewrite");
+      end
+      if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h0);
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ERRORS ACROSS A RESET
+  // ---------------------------------------------------------------------------
+  // Errors are found and reported, more are planted and left unread, and
+  // the block is reset while threads 1 to 7 run loads and stores. Thread 0
+  // waits for the reset and then loads every planted word. An APB read is
+  // set up in the first cycle after the reset, and every error register
+  // must read its reset value. The loads must return the home's data without
+  // the error flag, and nothing may be reported after the reset, because
+  // every line left the array with it.
+  class err_reset_test extends err_test;
+    int unsigned resets_before = 32'hffff_ffff;
+    longint unsigned first_accept;
+
+    // thread 0 takes no request until the reset
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (thread == 0 && ports.resets == resets_before) return null;
+      return super.next_op(thread, cycle);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t single_word = fresh_line(40) | 16;
+      paddr_t double_word = fresh_line(41) | 24;
+      paddr_t tag_word = fresh_line(42) | 8;
+      paddr_t finder = fresh_line(42);
+      paddr_t unread_word = fresh_line(43) | 40;
+      paddr_t unread_tag = fresh_line(44) | 32;
+      paddr_t planted[$];
+      paddr_t pool[$];
+      mkl1_core_op after[$];
+      mkl1_phase p;
+      err_site site;
+      int way;
+      entry_t good;
+      logic [31:0] status;
+      logic [31:0] data;
+      bit error;
+      if (!backdoor_ready()) return;
+      planted = '{single_word, double_word, tag_word, unread_word, unread_tag};
+
+      // errors found and reported
+      foreach (planted[i]) bring_in(0, planted[i] & ~paddr_t'(63));
+      bring_in(0, finder);
+      if (settings.secded) begin
+        site = locate_word(single_word, initial_word(single_word));
+        if (site == null) return;
+        flip_word(site, entry_t'(1) << 33);
+        site = locate_word(double_word, initial_word(double_word));
+        if (site == null) return;
+        flip_word(site, (entry_t'(1) << 2) | (entry_t'(1) << 66));
+        poison_in_checker(double_word);
+        reg_write(ErrIrqEnableAddr, 32'h1f);
+        reg_write(ErrRetireAddr, 32'h7);
+      end
+      flip_tag(tag_word, 3, way, good);
+      if (way < 0) return;
+      p = phase(2);
+      void'(load(p, 1, single_word));
+      void'(load(p, 2, double_word));
+      void'(load(p, 3, finder | 16));
+      run();
+      wait_cycles(8);
+      if (settings.secded) begin
+        reg_read(ErrStatusAddr, status);
+        if (status[2:0] != 3'b111) test_error($sformatf("ERR_STATUS reads %08h before the reset, expected bits 0 to 2", status));
+        read_counts();
+        if (kind_count[1] != 1 || kind_count[2] != 1 || kind_count[3] != 1)
+          test_error($sformatf("ERR_COUNT[1..3] read %0d %0d %0d before the reset, expected 1 each", kind_count[1],
+                               kind_count[2], kind_count[3]));
+        mkl1_tb_backdoor_pkg::settle();
+        if (!irq()) test_error("irq_o low before the reset with errors reported and enabled");
+      end else begin
+        expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS before the reset in the minimal build");
+      end
+
+      // errors left in the array, not told to the checker
+      if (settings.secded) begin
+        site = locate_word(unread_word, initial_word(unread_word));
+        if (site == null) return;
+        flip_word(site, (entry_t'(1) << 9) | (entry_t'(1) << 50));
+      end
+      flip_tag(unread_tag, 8, way, good);
+      if (way < 0) return;
+
+      // the reset in mid-traffic
+      for (int l = 0; l < 16; l++) pool.push_back(fresh_line(l % 8) | paddr_t'(8 * (l % 8)));
+      p = phase(0);
+      foreach (planted[i]) after.push_back(load(p, 0, planted[i]));
+      for (int t = 1; t < threads; t++) for (int i = 0; i < 150; i++) void'(random_access(p, t, pool, 2));
+      resets_before = ports.resets;
+      open_phases = phases.size();
+      wait_cycles(80);
+      settings.reset_cycles.push_back(now() + 2);
+      while (ports.resets == resets_before) bus.wait_cycles(1);
+
+      // APB set up in the first cycle after the reset
+      if (ports.in_reset) bus.wait_cycles(1);
+      if (now() != ports.release_cycle) test_error($sformatf("first APB access after the reset not aligned to the release at %0d", ports.release_cycle));
+      bus.read(ErrStatusAddr, data, error);
+      if (error || data !== 32'h0) test_error($sformatf("first read of ERR_STATUS after the reset: data %08h error %0d", data, error));
+      mkl1_tb_backdoor_pkg::settle();
+      if (irq()) test_error("irq_o high after the reset");
+      expect_reg(ErrIrqEnableAddr, 32'h0, "ERR_IRQ_ENABLE after the reset");
+      expect_reg(ErrLogInfoAddr, 32'h0, "ERR_LOG_INFO after the reset");
+      expect_reg(ErrLogAddrLoAddr, 32'h0, "ERR_LOG_ADDR_LO after the reset");
+      expect_reg(ErrLogAddrHiAddr, 32'h0, "ERR_LOG_ADDR_HI after the reset");
+      expect_reg(ErrRetireAddr, 32'h0, "ERR_RETIRE_THRESHOLD after the reset");
+      for (int k = 0; k < 8; k++) expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, $sformatf("ERR_COUNT[%0d] after the reset", k));
+      for (int w = 0; w < 8; w++)
+        expect_reg(ErrWayCountAddr + 12'(4 * w), 32'h0, $sformatf("ERR_WAY_COUNT[%0d] after the reset", w));
+      expect_reg(WayStatusAddr, 32'h0, "WAY_STATUS after the reset");
+      run();
+
+      // the planted words read right, and nothing found
+      foreach (after[i]) expect_result(after[i], initial_word(planted[i]), 1'b0, "load of a planted word after the reset");
+      // Ready may rise later than the first cycle after the reset, so only a
+      // request that waits past the end of the block's own reset handling fails.
+      first_accept = links.first_accept_after(ports.release_cycle);
+      $display("test: first request after the reset taken at release + %0d, thread 0's first load presented at release + %0d",
+               first_accept - ports.release_cycle, after[0].issue_cycle - ports.release_cycle);
+      if (first_accept == 0 || first_accept > ports.release_cycle + 16)
+        test_error($sformatf("no request was taken within 16 cycles of the release at %0d", ports.release_cycle));
+      wait_cycles(8);
+      expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS after the traffic that followed the reset");
+      for (int k = 0; k < 8; k++) expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, $sformatf("ERR_COUNT[%0d] after the traffic", k));
+    endtask
+  endclass
+
   function automatic mkl1_program make_err_test(string name);
     case (name)
       "err_correct_core": begin
@@ -1497,6 +2509,16 @@
         t.double_pct = 20;
         return t;
       end
+      "err_retire_refused": begin err_retire_refused_test t = new(); return t; end
+      "err_scrub_full": begin err_scrub_full_test t = new(); return t; end
+      "err_two_words": begin err_two_words_test t = new(); return t; end
+      "err_tag_busy": begin err_tag_busy_test t = new(); return t; end
+      "err_tag_two_upgrades": begin
+        err_tag_busy_test t = new();
+        t.two_upgrades = 1'b1;
+        return t;
+      end
+      "err_reset": begin err_reset_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
@@ -1504,5 +2526,7 @@
   function automatic void add_err_test_names(ref string names[$]);
     names = {names, "err_correct_core", "err_correct_link", "err_scrub_race", "err_uncorrectable_core",
              "err_uncorrectable_link", "err_tag_parity", "err_tag_upgrade",
-             "err_retire", "err_registers", "err_poison_hit", "err_code_sweep", "err_random", "err_random_double"};
+             "err_retire", "err_registers", "err_poison_hit", "err_code_sweep", "err_random", "err_random_double",
+             "err_retire_refused", "err_scrub_full", "err_two_words", "err_tag_busy", "err_tag_two_upgrades",
+             "err_reset"};
   endfunction
