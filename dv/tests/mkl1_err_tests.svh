@@ -1969,6 +1969,7 @@
       paddr_t line = fresh_line(set);
       word_t values[8];
       int unsigned errors[8] = '{1, 0, 0, 0, 0, 0, 0, 2};
+      mkl1_core_op line_reads[$];
       err_site sites[8];
       logic [31:0] kinds[8];
       logic [31:0] way_counts[8];
@@ -2011,6 +2012,16 @@
       clear_status("core read of word 0");
       mkl1_tb_backdoor_pkg::settle();
       if (stored(sites[7]) !== sites[7].bad) test_error("word 7 changed after a core read of word 0");
+
+      // every word of the line
+      p = phase(2);
+      for (int w = 0; w < 8; w++) begin
+        op = load(p, w % threads, line | paddr_t'(8 * w));
+        line_reads.push_back(op);
+      end
+      run();
+      foreach (line_reads[w]) expect_result(line_reads[w], values[w], w == 7, $sformatf("core read of word %0d", w));
+      reg_write(ErrStatusAddr, 32'h1f);
       cases++;
     endtask
 
