@@ -2,8 +2,22 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. Apart
+from the failing test below, which loses a store, nothing here is known to
+corrupt data or hang the block in the tests we run.
+
+Failing tests
+-------------
+
+- ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
+  lines in SM_A in different sets get tag parity errors, found by lookups
+  one cycle apart while both CleanUniques wait. The first tag is rewritten
+  as specified. The second line is taken for an M line with a bad tag once
+  its Comp arrives, so it is dropped, its store is lost, the error is
+  reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
+  The specification (Marikina-L1D interface, section Errors, Tags) asks for
+  both rewrites. The pipeline holds one pending rewrite at a time, and the
+  second error found meanwhile appears to be dropped.
 
 Targets missed
 --------------
@@ -47,15 +61,18 @@ Not built or not run
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes
-  one scrub. No test plants two errors in one line.
+  one scrub. The other word keeps its error until a later read finds it.
+  ``err_two_words`` checks this with two errors in one line, and the data on
+  the link and the poison bits are right in every word.
 - A tag parity error is acted on only by a core access and by a snoop
   lookup that misses. A snoop lookup that hits another way, an ownership
   lookup and a sweep or maintenance lookup by address leave the bad line to
   the next core access, because the state has one write port. A rewrite
-  under SM_A waits for a cycle in which S0 leaves the tag port free, and only
-  one rewrite is pending at a time. Lookups in between compare the way
-  against the MSHR's tag, so nothing is lost meanwhile, but no test holds the
-  tag port busy for long or plants two such errors at once.
+  under SM_A waits for a cycle in which S0 leaves the tag port free.
+  ``err_tag_busy`` held the port busy with hits so that the rewrite came 208
+  cycles after the error was found, and the 36 loads of the line in between
+  hit with the right data. Only one rewrite is pending at a time, and a
+  second error found meanwhile loses its line (see Failing tests).
 
 Checks that leave gaps
 ----------------------
@@ -66,9 +83,11 @@ Checks that leave gaps
   rows 35 and 36, drawn after the restructure removed the lines of rows 6
   and 18, row 36 survives its test, has no killing test yet and is left out
   of CI.
-- A retirement that meets a busy way change or the last enabled way, and a
-  word that the scrub finds with no room in its queue, are specified but not
-  tested.
+- A retirement refused because its way is already disabled can only happen
+  while that way's own disable is still busy, since a way whose disable has
+  finished holds no line in which an error could be found.
+  ``err_retire_refused`` therefore covers the already-disabled and the busy
+  reasons in one case.
 - The reference checker stops recording peer writes to a word once poison
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random

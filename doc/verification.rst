@@ -492,10 +492,21 @@ its value among the ways of its set.
 
 A single-bit error changes nothing that the reference checker expects, so the
 checker is not told of it. A double-bit error is told to it as poison of the
-word, and a tag error on a dirty line as the loss of that line. The tests
-take their expected registers, link words and outcomes from Marikina-L1D
-interface, section Errors, and the backdoor. The scrub is seen in the array:
-the entry must return to its value from before the flip.
+word, and a tag error on a dirty line as the loss of that line. In the
+minimal build a flipped data bit is data, so the checker is told that the
+word now holds an unknown value, as after a reset, and the test itself
+expects the flipped value at the ports. The tests take their expected
+registers, link words and outcomes from Marikina-L1D interface, section
+Errors, and the backdoor. The rule that a snoop data read or an eviction
+read reports only the first bad word of its line, and scrubs only that word
+after SnpShared, is taken from Marikina-L1D architecture, section Errors and
+counters, because the interface does not state it. The scrub is seen in the
+array: the entry must return to its value from before the flip.
+
+Each test counts the case it was written for and fails when the count falls
+short: the retirements that met their refusal, the words left without a
+scrub, the line read-outs seen on the link, the loads of a line between its
+tag error and the rewrite, and the requests taken after the reset.
 
 The tests are in ``dv/tests/mkl1_err_tests.svh`` and run on the full build
 unless the name says minimal. Results are from ``make test-top-poppy`` and
@@ -575,6 +586,71 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        in a word that is already uncorrectable, which would take it past
        what the code detects
      - passes in both simulators
+   * - ``err_retire_refused``
+     - way 6 reaches its threshold while a disable of way 1 is busy, while a
+       whole-cache clean is busy, while its own disable is busy, and as the
+       last enabled way, with every other thread running loads and stores.
+       The refused bit is set, ``WAY_ENABLE`` and the disabled ways keep
+       their values, ``ERR_STATUS`` bit 4 stays clear, the counts go on past
+       the threshold, and no way change starts in the 200 cycles after. Each
+       case must see at least one report in way 6 while the other operation
+       is still busy
+     - passes in both simulators; 3, 3, 3 and 2 reports in way 6 while busy
+       (seed 1)
+   * - ``err_scrub_full``
+     - 24 corrected loads of 24 words in a burst from every thread. Every
+       load returns the good word and is reported once, and every word ends
+       either scrubbed or exactly as planted. The run fails unless some word
+       is left without a scrub. Those keep their error for 200 cycles, then
+       a load corrects, reports and scrubs each, or a partial store merges
+       over the corrected word and reports it. A last load of every word
+       finds no error
+     - passes in both simulators; 17 of 24 words left without a scrub, no
+       replays (seed 1)
+   * - ``err_two_words``
+     - errors in two words of a dirty line read out by SnpShared, SnpUnique
+       and an eviction (two single-bit, a single-bit and a double-bit in
+       either order), and a clean line with a single-bit and a double-bit
+       error read by loads. Every word on the link is checked, poison must
+       mark exactly the double-bit words, and only the first bad word is
+       reported and, after SnpShared, scrubbed when single. The other bad
+       word keeps its error until a load finds it, and a load reports only
+       the word it reads
+     - passes in both simulators; 8 of 8 read-outs seen
+   * - ``err_two_words_minimal``
+     - one data bit flipped in two words of a dirty line: a load, SnpShared
+       data and WriteBack data carry the flipped words without poison,
+       nothing is scrubbed, every error register reads zero, a threshold
+       write is ignored and ``WAY_ENABLE`` stays full
+     - passes in both simulators
+   * - ``err_tag_busy``, ``err_tag_busy_minimal``
+     - a tag error on a line in SM_A while every other thread streams hits,
+       with loads of the line among them, and a slow L2 (300 cycles). The
+       loads must hit with the right data, the tag is rewritten, the upgrade
+       completes without another read of the line, and the error is
+       reported once. Then a clean and a dirty line in two sets get tag
+       errors found by back-to-back lookups: both lines are read again, the
+       dirty data is lost, kinds 3 and 4 are reported once each and the
+       first is logged
+     - passes in both simulators; the rewrite came 208 cycles after the
+       tag error was found, with 36 loads of the line in between (seed 1)
+   * - ``err_tag_two_upgrades``, ``err_tag_two_upgrades_minimal``
+     - two lines in SM_A in different sets get tag errors found by
+       back-to-back lookups: both tags must be rewritten, neither line read
+       again, both stores kept, and two errors of kind 3 reported
+     - fails, listed as a known issue: the second line is dropped after its
+       Comp, its store is lost and the error is reported as kind 4
+   * - ``err_reset``, ``err_reset_minimal``
+     - errors found and reported (a single-bit, a double-bit and a tag
+       error, in the minimal build the tag error only), more planted and
+       left unread, then a reset while threads 1 to 7 run loads and stores.
+       An APB read set up in the first cycle after the reset and every error
+       register read their reset values and ``irq_o`` is low. Thread 0 waits
+       for the reset and then loads every planted word, which must return
+       the home's data without the error flag, and nothing is reported
+       after the reset
+     - passes in both simulators; the first request after the reset was
+       taken 3 cycles after the release (seed 1)
 
 Reference checker
 -----------------

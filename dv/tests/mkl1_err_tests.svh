@@ -2472,8 +2472,8 @@
 
       // the planted words read right, and nothing found
       foreach (after[i]) expect_result(after[i], initial_word(planted[i]), 1'b0, "load of a planted word after the reset");
-      // Ready may rise later than the first cycle after the reset, so only a
-      // request that waits past the end of the block's own reset handling fails.
+      // The interface lets ready rise later than the first cycle after the
+      // reset, so this bound only catches a block that takes nothing for long.
       first_accept = links.first_accept_after(ports.release_cycle);
       $display("test: first request after the reset taken at release + %0d, thread 0's first load presented at release + %0d",
                first_accept - ports.release_cycle, after[0].issue_cycle - ports.release_cycle);
