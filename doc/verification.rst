@@ -632,8 +632,10 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        errors found by back-to-back lookups: both lines are read again, the
        dirty data is lost, kinds 3 and 4 are reported once each and the
        first is logged
-     - passes in both simulators; the rewrite came 208 cycles after the
-       tag error was found, with 36 loads of the line in between (seed 1)
+     - passes in both simulators. With seed 1 the block took a request in
+       every cycle from the tag error to cycle 1596, and the rewrite came in
+       the next cycle, 208 cycles after the error was found and 81 before
+       the Comp, with 36 loads of the line in between
    * - ``err_tag_two_upgrades``, ``err_tag_two_upgrades_minimal``
      - two lines in SM_A in different sets get tag errors found by
        back-to-back lookups: both tags must be rewritten, neither line read
