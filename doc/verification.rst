@@ -646,8 +646,9 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
      - errors found and reported (a single-bit, a double-bit and a tag
        error, in the minimal build the tag error only), more planted and
        left unread, then a reset while threads 1 to 7 run loads and stores.
-       An APB read set up in the first cycle after the reset and every error
-       register read their reset values and ``irq_o`` is low. Thread 0 waits
+       An APB read set up in the first cycle after the reset, every error
+       register, ``COUNTER_CTRL`` and the error counter (3 before the reset)
+       read their reset values and ``irq_o`` is low. Thread 0 waits
        for the reset and then loads every planted word, which must return
        the home's data without the error flag, and nothing is reported
        after the reset

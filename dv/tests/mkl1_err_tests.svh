@@ -2366,7 +2366,8 @@
   // set up in the first cycle after the reset, and every error register
   // must read its reset value. The loads must return the home's data without
   // the error flag, and nothing may be reported after the reset, because
-  // every line left the array with it.
+  // every line left the array with it. The error counter of the counter
+  // block counts the reports before the reset and reads zero after it.
   class err_reset_test extends err_test;
     int unsigned resets_before = 32'hffff_ffff;
     longint unsigned first_accept;
@@ -2411,6 +2412,7 @@
         reg_write(ErrIrqEnableAddr, 32'h1f);
         reg_write(ErrRetireAddr, 32'h7);
       end
+      if (settings.counters) reg_write(CounterCtrlAddr, 32'h1);
       flip_tag(tag_word, 3, way, good);
       if (way < 0) return;
       p = phase(2);
@@ -2428,6 +2430,7 @@
                                kind_count[2], kind_count[3]));
         mkl1_tb_backdoor_pkg::settle();
         if (!irq()) test_error("irq_o low before the reset with errors reported and enabled");
+        if (settings.counters) expect_reg(CounterAddr + 12'(4 * CountError), 32'd3, "error counter before the reset");
       end else begin
         expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS before the reset in the minimal build");
       end
@@ -2468,6 +2471,8 @@
       for (int w = 0; w < 8; w++)
         expect_reg(ErrWayCountAddr + 12'(4 * w), 32'h0, $sformatf("ERR_WAY_COUNT[%0d] after the reset", w));
       expect_reg(WayStatusAddr, 32'h0, "WAY_STATUS after the reset");
+      expect_reg(CounterCtrlAddr, 32'h0, "COUNTER_CTRL after the reset");
+      expect_reg(CounterAddr + 12'(4 * CountError), 32'h0, "error counter after the reset");
       run();
 
       // the planted words read right, and nothing found
