@@ -17,7 +17,10 @@ Failing tests
   reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
   The specification (Marikina-L1D interface, section Errors, Tags) asks for
   both rewrites. The pipeline holds one pending rewrite at a time, and the
-  second error found meanwhile appears to be dropped.
+  second error found meanwhile appears to be dropped. In a probe on a copy
+  of the test, not kept, the second error was found 40 cycles after the
+  first, once the first rewrite had been written, and both lines came
+  through intact.
 
 Targets missed
 --------------
