@@ -11,7 +11,7 @@ Failing tests
 
 - ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
   lines in SM_A in different sets get tag parity errors, found by lookups
-  one cycle apart while both CleanUniques wait. The first tag is rewritten
+  six cycles apart while both CleanUniques wait. The first tag is rewritten
   as specified. The second line is taken for an M line with a bad tag once
   its Comp arrives, so it is dropped, its store is lost, the error is
   reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
