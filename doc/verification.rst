@@ -631,7 +631,8 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        reported once. Then a clean and a dirty line in two sets get tag
        errors found by back-to-back lookups: both lines are read again, the
        dirty data is lost, kinds 3 and 4 are reported once each and the
-       first is logged
+       first is logged. Last, a line in SM_A and a clean line get them the
+       same way: the first is rewritten and kept, the second read again
      - passes in both simulators. With seed 1 the block took a request in
        every cycle from the tag error to cycle 1596, and the rewrite came in
        the next cycle, 208 cycles after the error was found and 81 before

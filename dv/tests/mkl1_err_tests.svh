@@ -2109,7 +2109,8 @@
   // A line in SM_A gets a tag error while every thread streams hits, so
   // that the rewrite has to wait for a free tag port. Loads of the line in
   // the meantime must hit with the right data. Then a clean and a dirty line
-  // in different sets get tag errors found by back-to-back lookups. With
+  // in different sets get tag errors found by back-to-back lookups, and so
+  // do a line in SM_A and a clean line. With
   // two_upgrades, two lines in SM_A in different sets get them instead:
   // both tags must be rewritten and no upgrade may read its line again.
   // Every error is reported once. In the minimal build the lines act the
@@ -2339,6 +2340,58 @@
       end
     endtask
 
+    // A line in SM_A in set 46 and a clean line in set 47, found one after the other
+    task upgrade_and_clean_case();
+      paddr_t addr[2];
+      paddr_t other[2];
+      mkl1_core_op up;
+      int way[2];
+      entry_t good[2];
+      logic [31:0] kinds[8];
+      logic [31:0] way_counts[8];
+      mkl1_phase p;
+      longint unsigned flipped;
+      start_counts(kinds, way_counts);
+      for (int i = 0; i < 2; i++) begin
+        addr[i] = fresh_line(46 + i) | 24;
+        other[i] = fresh_line(46 + i);
+        if (i == 0) shared_line(addr[i] & ~paddr_t'(63));
+        else bring_in(1, addr[i] & ~paddr_t'(63));
+        bring_in(0, other[i]);
+      end
+      upgrade(1, addr[0], up);
+      for (int i = 0; i < 2; i++) begin
+        flip_tag(addr[i], 5 + i, way[i], good[i]);
+        if (way[i] < 0) return;
+      end
+      flipped = now();
+      p = phase(0);
+      void'(load(p, 0, other[0] | 8));
+      void'(load(p, 0, other[1] | 8));
+      for (int t = 3; t < threads; t++) for (int i = 0; i < 16; i++) void'(load(p, t, hot[(t * 3 + i) % hot.size()]));
+      run();
+      p = phase(2);
+      void'(add(p, 1, OpFence, '0));
+      run();
+      p = phase(2);
+      for (int i = 0; i < 2; i++) void'(load(p, 2 + i, addr[i]));
+      run();
+      mkl1_tb_backdoor_pkg::settle();
+      if (mkl1_tb_backdoor_pkg::tag_peek(way[0], set_of(addr[0])) !== good[0])
+        test_error($sformatf("upgrade and clean line: the tag of line %011h in way %0d was not rewritten",
+                             line_of(addr[0]), way[0]));
+      if (ports.reads_of(line_of(addr[0]), flipped) != 0)
+        test_error($sformatf("upgrade and clean line: line %011h was read again after its tag error", line_of(addr[0])));
+      if (ports.reads_of(line_of(addr[1]), flipped) == 0)
+        test_error($sformatf("upgrade and clean line: line %011h was not read again after its tag error", line_of(addr[1])));
+      expect_reports('{3, 3}, '{way[0], way[1]}, kinds, way_counts, "tag errors under an upgrade and on a clean line");
+      if (settings.secded) begin
+        expect_log(3, set_of(addr[0]), way[0], 0, tag_line(good[0] ^ (entry_t'(1) << 5), set_of(addr[0])), 1'b0,
+                   "tag errors under an upgrade and on a clean line");
+        clear_status("tag errors under an upgrade and on a clean line");
+      end
+    endtask
+
     virtual task apb_program(mkl1_apb_access apb);
       mkl1_phase p;
       if (!backdoor_ready()) return;
@@ -2351,6 +2404,7 @@
       else begin
         busy_case();
         two_lines_case();
+        upgrade_and_clean_case();
         if (between == 0) test_error("no load of the line came between the tag error under its upgrade and the rewrite");
       end
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h0);
