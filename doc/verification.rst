@@ -642,7 +642,9 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        back-to-back lookups: both tags must be rewritten, neither line read
        again, both stores kept, and two errors of kind 3 reported
      - fails, listed as a known issue: the second line is dropped after its
-       Comp, its store is lost and the error is reported as kind 4
+       Comp, its store is lost, the error is reported as kind 4, and the
+       property ``SideWriteOwnsLine`` of ``mkl1_props`` fails in both
+       simulators
    * - ``err_reset``, ``err_reset_minimal``
      - errors found and reported (a single-bit, a double-bit and a tag
        error, in the minimal build the tag error only), more planted and
