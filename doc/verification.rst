@@ -582,10 +582,11 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
    * - ``err_random_1``, ``err_random_2``, ``err_random_double``
      - random traffic of every kind with the peer, and single-bit errors
        planted blind in the busy sets every 4 to 12 cycles; the last with a
-       fifth of them double-bit and the peer reading only. No bit is planted
-       in a word that is already uncorrectable, which would take it past
-       what the code detects
-     - passes in both simulators
+       fifth of them double-bit. The peer reads and writes words of the
+       same lines. No bit is planted in a word that is already
+       uncorrectable, which would take it past what the code detects
+     - passes in both simulators; ``err_random_double`` counted 3 peer
+       writes to words that poison had reached (seed 3, simulator)
    * - ``err_retire_refused``
      - way 6 reaches its threshold while a disable of way 1 is busy, while a
        whole-cache clean is busy, while its own disable is busy, and as the

@@ -1381,7 +1381,8 @@
   // No read may show them: the reference checker sees every value, no
   // request may get the error flag, and nothing is counted as uncorrectable.
   // With double_pct, that share of the errors are double-bit ones, and the
-  // checker takes the word that the way's tag names as poisoned.
+  // checker takes the word that the way's tag names as poisoned. The peer
+  // reads and writes in both.
   class err_random_test extends err_test;
     int unsigned chunks = 6;
     int unsigned length = 40;
@@ -1416,11 +1417,9 @@
       for (int c = 0; c < chunks; c++) begin
         mkl1_phase p = phase(10);
         for (int t = 0; t < threads; t++) for (int i = 0; i < length; i++) void'(random_access(p, t, pool, 1));
-        // The checker keeps no peer writes to a poisoned word, so with
-        // double-bit errors the peer only reads.
         for (int i = 0; i < length / 4; i++) begin
           paddr_t addr = pool[$urandom_range(pool.size() - 1, 0)];
-          bit peer_write = $urandom_range(1, 0) && double_pct == 0;
+          bit peer_write = $urandom_range(1, 0);
           peer_op(p, peer_write ? PeerWrite : PeerRead, addr, $urandom_range(length * 6, 0),
                   $urandom_range(1, 0) ? 8'hff : 8'h0f);
         end
