@@ -586,7 +586,8 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
        same lines. No bit is planted in a word that is already
        uncorrectable, which would take it past what the code detects
      - passes in both simulators; ``err_random_double`` counted 3 peer
-       writes to words that poison had reached (seed 3, simulator)
+       writes to words that poison had reached in the simulator and 1 in
+       Verilator (seed 3)
    * - ``err_retire_refused``
      - way 6 reaches its threshold while a disable of way 1 is busy, while a
        whole-cache clean is busy, while its own disable is busy, and as the
@@ -753,8 +754,9 @@ testbench's random peer (``+peer_pct=10``), which writes whole or partial
 words of the lines this cache has seen while the plants go on. The checker
 counts the peer writes to words that poison had reached and the core reads
 of those words after such a write, and ``+ref_poison_peer_writes=2`` fails
-the run below two of either. ``make test-top-poppy`` at seed 4 counted 7 and
-17, and ``make test-top-verilator`` 6 and 24.
+the run below two of either. With the test's own peer operations writing
+too, ``make test-top-poppy`` at seed 4 counted 13 and 22, and ``make
+test-top-verilator`` 9 and 26.
 
 The ambiguous bytes below come from single runs in the simulator on the same
 design and seeds, with the checker before the present rules (commit cd04ae4)
