@@ -708,6 +708,11 @@ whose line has left its way by then writes nothing. At least one scrub can
 wait at a time. A corrected read that finds no room for its scrub starts none,
 and the next read of the word finds the error again.
 
+A snoop data read or an eviction read that finds errors in several words of
+its line corrects or poisons every word it sends, but reports only the lowest
+of those words, and after a SnpShared data read only that word is scrubbed.
+The other words keep their errors until a later read finds them.
+
 Tags
 ~~~~
 
