@@ -1,0 +1,329 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
+INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?(\S+)\s*\(", re.MULTILINE)
+PARAMS_RE = re.compile(r"^//\s*(\S+)__[0-9a-f]+:\s*\S+\s*#\((.*)\)\s*$", re.MULTILINE)
+PARAM_RE = re.compile(r"\.(\w+)\((\d+)'([bhd])([0-9a-fA-F_]+)\)")
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+WIRE_RE = re.compile(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+BLOCK_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+PIN_RE = re.compile(r"\.(\w+)\s*\(\s*(\{.*?\}|[^(){}]*?)\s*\)", re.DOTALL)
+
+
+def split_modules(text):
+    starts = [(match.start(), match.group(1)) for match in MODULE_RE.finditer(text)]
+    modules = {}
+    for start, name in starts:
+        end = text.index("endmodule", start) + len("endmodule")
+        modules[name] = text[start:end] + "\n"
+    return modules
+
+
+def children_of(body, names):
+    found = []
+    for match in INSTANCE_RE.finditer(body):
+        if match.group(1) in names and match.group(1) not in found:
+            found.append(match.group(1))
+    return found
+
+
+def ports_of(body):
+    ports = {}
+    for direction, high, low, names in PORT_RE.findall(body):
+        bits = abs(int(high) - int(low)) + 1 if high else 1
+        for name in names.split(","):
+            ports[name.strip()] = (direction, bits)
+    return ports
+
+
+def signal_list(text):
+    text = text.strip()
+    if text.startswith("{"):
+        return [item.strip() for item in text[1:-1].split(",")]
+    return [text]
+
+
+def reads_port_bit(modules, module, port, bit):
+    # Whether the module's netlist reads the port bit. A bit that is only
+    # handed on to an input of a kept module is read if that module reads it.
+    body = modules[module]
+    inner = body[body.index(");") + 2:]
+    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
+    inner = "\n".join(line for line in inner.splitlines() if not declarations.match(line))
+    whole = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])(?!\s*\[)")
+    if whole.search(inner):
+        return True
+    name = f"{port}[{bit}]"
+    handed_on = []
+    for cell, _instance, connections in BLOCK_RE.findall(inner):
+        for pin, signal in PIN_RE.findall(connections):
+            items = [item.replace(" ", "") for item in signal_list(signal)]
+            if name not in items:
+                continue
+            if cell not in modules or ports_of(modules[cell]).get(pin, ("", 0))[0] != "input":
+                return True
+            handed_on.append((cell, pin, len(items) - 1 - items.index(name)))
+    seen = sum(1 for _ in re.finditer(rf"(?<![\w$\\]){re.escape(port)}\s*\[\s*{bit}\s*\]", inner))
+    if seen != len(handed_on):
+        return True
+    return any(reads_port_bit(modules, cell, pin, index) for cell, pin, index in handed_on)
+
+
+def unread_open_pins(modules, module):
+    # Box input pins whose net has no driver in this module. laypnr leaves
+    # them when it buffers a net that also reaches a port with no load
+    # behind it. They are tied only where the child's own netlist never
+    # reads the pin, so its value cannot matter.
+    body = modules[module]
+    own_ports = ports_of(body)
+    uses = {}
+    for cell, instance, connections in BLOCK_RE.findall(body[body.index(");") + 2:]):
+        child_ports = ports_of(modules[cell]) if cell in modules else None
+        for pin, signal in PIN_RE.findall(connections):
+            items = signal_list(signal)
+            to_box_input = child_ports is not None and child_ports.get(pin, ("", 0))[0] == "input"
+            for position, item in enumerate(items):
+                uses.setdefault(item, []).append((to_box_input, cell, instance.lstrip("\\"), pin, position, len(items)))
+    for match in re.finditer(r"^\s*assign\s+(.*);", body, re.MULTILINE):
+        for token in re.findall(r"[\w$\\\[\]]+", match.group(1)):
+            uses.setdefault(token, []).append((False,))
+    ties = []
+    for net, places in uses.items():
+        if net in own_ports or re.sub(r"\[\d+\]$", "", net) in own_ports or "'" in net:
+            continue
+        if not all(place[0] for place in places):
+            continue
+        for _box, cell, instance, pin, position, width in places:
+            bit = width - 1 - position
+            if reads_port_bit(modules, cell, pin, bit):
+                return None
+            ties.append((instance, pin, bit, net))
+    return ties
+
+
+def tie_candidate(text, ties):
+    for instance, pin, bit, net in ties:
+        start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
+        end = text.index(");", start)
+        block = text[start:end]
+        block = re.sub(rf"(\.{pin}\s*\([^)]*?)(?<![\w$]){re.escape(net)}(?![\w$])", r"\g<1>1'b0", block, count=1)
+        text = text[:start] + block + text[end:]
+    return text
+
+
+def tie_reference(text, ties):
+    ranges = {}
+    for high, low, names in WIRE_RE.findall(text) + [(h, l, n) for _d, h, l, n in PORT_RE.findall(text)]:
+        for name in names.split(","):
+            ranges[name.strip()] = (int(high), int(low)) if high else (0, 0)
+    pins = {}
+    for instance, pin, bit, _net in ties:
+        pins.setdefault((instance, pin), []).append(bit)
+    for (instance, pin), tied_bits in pins.items():
+        start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
+        end = text.index(");", start)
+        block = text[start:end]
+        match = re.search(rf"\.{pin}\(([\w$\\.]+)\)", block)
+        if not match or match.group(1) not in ranges:
+            return None
+        name = match.group(1)
+        high, low = ranges[name]
+        step = 1 if low <= high else -1
+        bits = [f"{name}[{index}]" for index in range(high, low - step, -step)] if high != low else [name]
+        for bit in tied_bits:
+            bits[len(bits) - 1 - bit] = "1'b0"
+        block = block[:match.start(1)] + "{ " + ", ".join(bits) + " }" + block[match.end(1):]
+        text = text[:start] + block + text[end:]
+    return text
+
+
+def box_parameters(boxes_text):
+    # The reference names each box by a hash of its parameters and lists the
+    # values in a comment above it.
+    parameters = {}
+    for match in PARAMS_RE.finditer(boxes_text):
+        values = []
+        for name, _width, base, digits in PARAM_RE.findall(match.group(2)):
+            radix = {"b": 2, "h": 16, "d": 10}[base]
+            values.append(f"{name}={int(digits.replace('_', ''), radix)}")
+        parameters[match.group(1)] = values
+    return parameters
+
+
+def run(command, log, cwd=None):
+    with open(log, "w") as channel:
+        return subprocess.run(command, stdout=channel, stderr=subprocess.STDOUT, cwd=cwd).returncode
+
+
+def write_reference(args, module, parameters, boxes, folder):
+    common = ["--top", module] + [f"-D{define}" for define in args.define]
+    for library in args.macro_lib:
+        common += ["--lib", library]
+    for box in boxes:
+        common += ["--blackbox", box]
+    for value in parameters:
+        common += ["-G", value]
+    sources = ["-f", args.file_list]
+
+    # Named by parameters, only to read the children's values
+    status = run([args.gatesyn, "ref"] + common + ["--boxes-by-parameters", "-o", str(folder / "named.v")] + sources,
+                 folder / "named.log")
+    if status != 0:
+        return None
+    child_parameters = box_parameters((folder / "named.v.boxes").read_text())
+
+    inputs = folder / "in"
+    status = run([args.gatesyn, "ref"] + common + ["-o", str(inputs / "ref.v"), "--findings", str(inputs / "ref.findings")]
+                 + sources, folder / "ref.log")
+    if status != 0:
+        return None
+    return child_parameters
+
+
+def write_job(args, module, folder):
+    libraries = ", ".join(args.lib + [library for library in args.macro_lib if library not in args.lib])
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{module}'",
+        f"verilog_design2_top: '{module}'",
+        f"liberty_files: [{libraries}]",
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: ['{args.clock}']",
+        "report_json: 'eqcheck.json'",
+        f"threads: {args.threads}",
+        f"budget_wall_s: {args.budget}",
+    ]
+    (folder / "job.yaml").write_text("\n".join(lines) + "\n")
+
+
+def check(args, module, folder):
+    start = time.monotonic()
+    try:
+        with open(folder / "eqcheck.log", "w") as channel:
+            status = subprocess.run([args.eqcheck, "--config", "job.yaml"], stdout=channel, stderr=subprocess.STDOUT,
+                                    cwd=folder, timeout=args.budget + 600).returncode
+    except subprocess.TimeoutExpired:
+        status = "timeout"
+    seconds = time.monotonic() - start
+    verdict = "no report"
+    report = folder / "eqcheck.json"
+    if report.exists():
+        try:
+            verdict = json.loads(report.read_text()).get("verdict", "no verdict")
+        except ValueError:
+            verdict = "unreadable report"
+    return module, status, verdict, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--file-list", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--lib", action="append", default=[])
+    parser.add_argument("--macro-lib", action="append", default=[])
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--clock", default="clk_i")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--gatesyn", default="gatesyn")
+    parser.add_argument("--eqcheck", default="eqcheck")
+    args = parser.parse_args()
+
+    modules = split_modules(pathlib.Path(args.netlist).read_text())
+    if args.top not in modules:
+        print(f"eqcheck-units: no module {args.top} in {args.netlist}")
+        return 1
+    names = set(modules)
+    work = pathlib.Path(args.work)
+    if work.exists():
+        shutil.rmtree(work)
+
+    # REFERENCES
+    # From the top down, so that each module takes its parent's parameters.
+    parameters = {args.top: []}
+    order = [args.top]
+    failed = []
+    tied = {}
+    for module in order:
+        folder = work / module
+        (folder / "in").mkdir(parents=True)
+        (folder / "in" / "net.v").write_text(modules[module])
+        boxes = children_of(modules[module], names)
+        child_parameters = write_reference(args, module, parameters[module], boxes, folder)
+        if child_parameters is None:
+            failed.append((module, "no reference"))
+            continue
+        ties = unread_open_pins(modules, module)
+        if ties is None:
+            failed.append((module, "an undriven box pin is read by its module"))
+            continue
+        if ties:
+            reference = tie_reference((folder / "in" / "ref.v").read_text(), ties)
+            if reference is None:
+                failed.append((module, "a box pin to tie is no plain wire in the reference"))
+                continue
+            (folder / "in" / "ref.v").write_text(reference)
+            (folder / "in" / "net.v").write_text(tie_candidate(modules[module], ties))
+            (folder / "ties.tsv").write_text("".join(f"{i}\t{p}\t{b}\t{n}\n" for i, p, b, n in ties))
+            tied[module] = len(ties)
+        write_job(args, module, folder)
+        for box in boxes:
+            if box in parameters:
+                failed.append((box, "instantiated twice"))
+                continue
+            parameters[box] = child_parameters.get(box, [])
+            order.append(box)
+
+    missing = sorted(names - set(order))
+    for module in missing:
+        failed.append((module, "not reached from the top"))
+
+    # CHECKS
+    # The largest modules start first, since they take longest.
+    ready = [module for module in order if (work / module / "job.yaml").exists()]
+    ready.sort(key=lambda module: len(modules[module]), reverse=True)
+    cells = {module: len(INSTANCE_RE.findall(modules[module])) - len(children_of(modules[module], names))
+             for module in ready}
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        pending = [pool.submit(check, args, module, work / module) for module in ready]
+        for future in concurrent.futures.as_completed(pending):
+            module, status, verdict, seconds = future.result()
+            results.append((module, status, verdict, seconds))
+            note = f"  ({tied[module]} unread box pins tied)" if module in tied else ""
+            print(f"  {module:<24} {cells[module]:>8} cells  exit {status}  {verdict:<14} {seconds:8.1f} s{note}",
+                  flush=True)
+
+    summary = work / "summary.tsv"
+    with open(summary, "w") as channel:
+        channel.write("module\tcells\texit\tverdict\tseconds\ttied\n")
+        for module, status, verdict, seconds in sorted(results):
+            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{tied.get(module, 0)}\n")
+        for module, reason in failed:
+            channel.write(f"{module}\t-\t-\t{reason}\t-\t-\n")
+
+    for module, reason in failed:
+        print(f"  {module:<24} {reason}")
+    proved = sum(1 for result in results if result[1] == 0)
+    print(f"eqcheck-units: {proved} of {len(results) + len(failed)} modules proved equal")
+    return 0 if proved == len(results) and not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
