@@ -2,31 +2,38 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The race
-of a snoop and a partial drain below can lose a store, and nothing else here
-is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The
+failing tests below lose a store, as can the race of a snoop and a partial
+drain under Checks that leave gaps, and nothing else here is known to
+corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` fails, and it is listed as a known issue because
-it does not reach its cover point (see Checks that leave gaps).
+- ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
+  lines in SM_A in different sets get tag parity errors, found by lookups
+  six cycles apart while both CleanUniques wait. The first tag is rewritten
+  as specified. The second line is taken for an M line with a bad tag once
+  its Comp arrives, so it is dropped, its store is lost, the error is
+  reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
+  The specification (Marikina-L1D interface, section Errors, Tags) asks for
+  both rewrites. The pipeline holds one pending rewrite at a time, and the
+  second error found meanwhile appears to be dropped. In a probe on a copy
+  of the test, not kept, the second error was found 40 cycles after the
+  first, once the first rewrite had been written, and both lines came
+  through intact.
 
 Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -425.9 ps on the full build and -233.0 ps on the minimal build
+  corner: -314.1 ps on the full build and -211.0 ps on the minimal build
   (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair. It moves by about 100 ps from one
-  draw of the tool to the next. The design before the pipeline was split
-  into one module per stage gave -314.1 ps, and the same design gave
-  -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
-  make target). The tool's own estimate with a layout model meets the clock
-  with 34 ps to spare. The layout, which repairs and routes, met it on the
-  design before the split (``make pnr``, +106.2 ps at WC). The worst families
-  left run from the store buffer's valid bits through the arbiter into the
+  by fan-out alone, before any repair. The tool's own estimate with a layout
+  model meets the clock with 64 ps to spare, and the layout, which repairs
+  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst
+  families left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
   register.
@@ -40,32 +47,41 @@ Targets missed
 Not built or not run
 --------------------
 
-- The store buffer and the side pipeline keep queues of their own instead of
-  ``mkl1_fifo``.
+- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
+  lines of logic, the store buffer and the side pipeline keep queues of their
+  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
+  bit slice and a mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
-- The routed netlist is not proved equal to the RTL. On the layout before
-  the pipeline restructure the check of ``make pnr`` ran for 41 minutes of
-  its one-hour budget without an answer and was stopped, and a trial on the
-  synthesized netlist was stopped after 38 minutes, also without an answer.
-  On the layout that meets the clock it had not finished when these figures
-  were taken.
-- The layout figures come from the steps of ``make pnr`` run one at a time.
-  ``make pnr`` as one call stops at the equivalence step above.
+- The routed netlist is proved equal to the RTL one kept module at a time
+  (``make pnr-eqcheck``), never as a whole. Each proof takes the modules
+  below as black boxes compared at their pins. The top is taken at the
+  parameters of the full build, and the minimal build is not laid out or
+  proved. In the top's proof 11 input pins of kept modules, which
+  the layout left on nets with no driver, are tied to 0 in both designs.
+  No netlist below these pins reads them, which the check confirms.
+- Kept modules are not optimized across their borders, and the logic behind
+  module outputs that no parent reads stays in the layout. The block has
+  275,618 cells after synthesis with the units kept, against 264,839 flat,
+  and 317,593 placed.
+- ``make pnr`` as one call was not run on this design. Its steps were run
+  one at a time, so that the gate-level runs could go beside the layout.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the first of them, and after a SnpShared data
   read only that word is scrubbed, because a pass has one report and takes
-  one scrub. No test plants two errors in one line.
+  one scrub. The other word keeps its error until a later read finds it.
+  ``err_two_words`` checks this with two errors in one line, and the data on
+  the link and the poison bits are right in every word.
 - A tag parity error is acted on only by a core access and by a snoop
   lookup that misses. A snoop lookup that hits another way, an ownership
   lookup and a sweep or maintenance lookup by address leave the bad line to
-  the next core access, because the state has one write port. Only one
-  rewrite under SM_A is pending at a time. A second bad tag under another
-  SM_A MSHR is reported at once, and its entry is written only by the fill
-  pass of its Comp. A new error in the same tag before that Comp is not
-  reported, because the error is marked against the MSHR until it leaves
-  SM_A.
+  the next core access, because the state has one write port. A rewrite
+  under SM_A waits for a cycle in which S0 leaves the tag port free.
+  ``err_tag_busy`` held the port busy with hits so that the rewrite came 208
+  cycles after the error was found, and the 36 loads of the line in between
+  hit with the right data. Only one rewrite is pending at a time, and a
+  second error found meanwhile loses its line (see Failing tests).
 
 Checks that leave gaps
 ----------------------
@@ -76,9 +92,11 @@ Checks that leave gaps
   rows 35 and 36, drawn after the restructure removed the lines of rows 6
   and 18, row 36 survives its test, has no killing test yet and is left out
   of CI.
-- A retirement that meets a busy way change or the last enabled way, and a
-  word that the scrub finds with no room in its queue, are specified but not
-  tested.
+- A retirement refused because its way is already disabled can only happen
+  while that way's own disable is still busy, since a way whose disable has
+  finished holds no line in which an error could be found.
+  ``err_retire_refused`` therefore covers the already-disabled and the busy
+  reasons in one case.
 - The formal proofs of the small build are bounded at depths 17 to 30, except
   the two outcome properties, which are proved unbounded. From reset no dirty
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
