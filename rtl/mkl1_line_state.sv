@@ -39,11 +39,11 @@ module mkl1_line_state
   line_state_t [MaxWays-1:0] state_d[NumSets];
 
   // NEXT STATE
-  // A clean acknowledgement acts on the flops, and only on a line that is
-  // still M with the mark set. The S2 write then overrides it, so a clean
-  // read in the same cycle keeps its new copy dirty. No other S2 write leaves
-  // M with the mark, so nothing else is lost. A side write in the same cycle
-  // still marks the line written.
+  // The S2 write is applied first. A side write in the same cycle still marks
+  // the line written, and a clean acknowledgement only acts on a line that is
+  // still M with the mark set. An S2 write that sets the mark is a new clean
+  // copy of the line, which the acknowledgement of an older WriteClean must
+  // leave alone.
   function automatic line_state_t side_written(line_state_t state);
     line_state_t result;
     result = state;
@@ -66,15 +66,18 @@ module mkl1_line_state
 
   function automatic line_state_t next_state(line_state_t state, set_idx_t set, way_idx_t way);
     line_state_t result;
-    result = state;
-    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way) begin
-      result = clean_acked(result);
-    end
-    if (wr_valid_i && wr_set_i == set && wr_way_i == way) begin
+    logic written;
+    result  = state;
+    written = wr_valid_i && wr_set_i == set && wr_way_i == way;
+    if (written) begin
       result = wr_state_i;
     end
     if (side_write_valid_i && side_write_set_i == set && side_write_way_i == way) begin
       result = side_written(result);
+    end
+    if (clean_ack_valid_i && clean_ack_set_i == set && clean_ack_way_i == way
+        && !(written && wr_state_i.clean_pending)) begin
+      result = clean_acked(result);
     end
     return result;
   endfunction
