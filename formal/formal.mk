@@ -4,7 +4,7 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_LIST ?= formal/proofs.list
-FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv
+FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv formal/mkl1_formal_evict.sv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 8
 
@@ -14,7 +14,7 @@ formal:
 	@echo "== formal: $(FORMAL_LIST)"
 	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) is not installed"; echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
-	@rm -rf $(FORMAL_DIR)/mkl1_* $(FORMAL_DIR)/*.run $(FORMAL_DIR)/*.log $(FORMAL_DIR)/*.seconds
+	@rm -rf $(FORMAL_DIR)/mkl1_* $(FORMAL_DIR)/*.run $(FORMAL_DIR)/*.log $(FORMAL_DIR)/*.time
 	@{ echo "+incdir+$(CURDIR)/rtl"; grep '\.sv$$' $(RTL_LIST) | sed 's#^#$(CURDIR)/#'; \
 	  printf '$(CURDIR)/%s\n' $(FORMAL_SOURCES); } >$(FORMAL_DIR)/files.f
 	@cp formal/mkl1.sby $(FORMAL_DIR)/mkl1.sby

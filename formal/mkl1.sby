@@ -1,44 +1,55 @@
 [tasks]
-reach
-line_one_way mid bmc
-line_pending cut bmc
-mshr_one_line short bmc
-credits_out short bmc
-credits_in long bmc
-credits_limit long bmc
-outcome unbounded
-outcome_order unbounded
-one_writer short bmc
-side_write short bmc
-word_lock short bmc
-fill_s0 short bmc
-evict_reach evict
-evict_one_writer evict_bmc bmc
-evict_dirty evict_bmc bmc
+reach_early reset reach
+reach_fill reset reach
+reach_snoop reset reach
+reach_ack reset reach
+line_one_way reset mid bmc
+line_pending reset cut bmc
+mshr_one_line reset short bmc
+credits_out reset short bmc
+credits_in reset long bmc
+credits_limit reset long bmc
+outcome reset unbounded
+outcome_order reset unbounded
+one_writer reset short bmc
+side_write reset short bmc
+word_lock reset short bmc
+fill_s0 reset short bmc
+evict_reach start start_cover
+evict_one_writer start start_bmc bmc
+evict_dirty start start_bmc bmc
+evict_lines start start_bmc bmc
 
 [options]
 reach: mode cover
 reach: vcd off
-evict_reach: mode cover
-evict_reach: vcd off
+start_cover: mode cover
+start_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 multiclock off
-reach: depth 18
+reach_early: depth 9
+reach_fill: depth 12
+reach_snoop: depth 13
+reach_ack: depth 17
 short: depth 18
 mid: depth 21
 cut: depth 17
 long: depth 28
-evict_reach: depth 30
-evict_bmc: depth 30
+start_cover: depth 12
+start_bmc: depth 14
 
 [engines]
-reach: smtbmc yices
-evict_reach: smtbmc yices
+reach: smtbmc bitwuzla
+start_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 
 [script]
+reach_early: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0091 --top mkl1_formal_top -f files.f
+reach_fill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0026 --top mkl1_formal_top -f files.f
+reach_snoop: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0140 --top mkl1_formal_top -f files.f
+reach_ack: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0008 --top mkl1_formal_top -f files.f
 line_one_way: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h01 --top mkl1_formal_top -f files.f
 line_pending: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h02 --top mkl1_formal_top -f files.f
 mshr_one_line: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h04 --top mkl1_formal_top -f files.f
@@ -51,11 +62,18 @@ one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h100 --top mkl1
 side_write: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h0800 --top mkl1_formal_top -f files.f
 word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1_formal_top -f files.f
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
-evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PREAMBLE=24 -D MKL1_PROPS=16'h0000 --top mkl1_formal_top -f files.f
-evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PREAMBLE=24 -D MKL1_PROPS=16'h0100 --top mkl1_formal_top -f files.f
-evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PREAMBLE=24 -D MKL1_PROPS=16'h0600 --top mkl1_formal_top -f files.f
-reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 --top mkl1_formal_top -f files.f
-prep -top mkl1_formal_top
+evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
+evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
+evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
+evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
+reset: prep -top mkl1_formal_top
+start: prep -top mkl1_formal_evict
+start: flatten
+start: chformal -lower
+start: select -set rules t:$assume
+start: chformal -assume2assert @rules
+start: sim -clock clk_i -n 31 -zinit -assert -q -w
+start: chformal -assert2assume @rules
 
 [files]
 files.f

@@ -359,63 +359,19 @@ module mkl1_formal_top
     end
   end
 
-`ifdef MKL1_PREAMBLE
+`ifdef MKL1_NARROW_TRAFFIC
   // ---------------------------------------------------------------------------
-  // START WITH A DIRTY EVICTION
+  // NARROWER TRAFFIC FOR COVERS
   // ---------------------------------------------------------------------------
-  // The eviction proofs narrow the first MKL1_PREAMBLE cycles to the traffic
-  // that makes a dirty eviction in set 0: thread 0 stores to word 0 of line
-  // A, thread 1 loads word 0 of lines B and C, the L2 side comes up at once
-  // and returns every credit it may, and no snoop or APB transfer comes.
-  // Every input is free afterwards, within the rules above.
-  localparam int unsigned PreambleCycles = `MKL1_PREAMBLE;
-  localparam ppn_t LineA = ppn_t'(1);
-  localparam ppn_t LineB = ppn_t'(2);
-  localparam ppn_t LineC = ppn_t'(3);
-
-  logic [5:0] age_q = '0;
-  logic in_preamble;
-
-  always_ff @(posedge clk_i) begin
-    if (age_q != '1) age_q <= age_q + 1'b1;
-  end
-
-  assign in_preamble = int'(age_q) < PreambleCycles;
-
+  // A cover found with fewer free inputs is still a run of the full harness.
+  // The cover tasks keep the APB master idle, bring the L2 side up at once
+  // and send only doubleword accesses to word 0 of two lines of set 0.
   always_comb begin
-    if (in_preamble) begin
-      assume (!psel_i);
-      assume (!l2_snp_valid_i);
-      if (started_q) assume (l2_active_i);
-      if (links_active && req_given_q < count_t'(HomeCredits)) assume (l2_req_credit_i);
-      if (links_active && rsp_given_q < count_t'(HomeCredits)) assume (l1_rsp_credit_i);
-      if (links_active && dat_given_q < count_t'(HomeCredits)) assume (l1_dat_credit_i);
-      if (core_req_valid_i) begin
-        assume (core_req_i.size == SizeDouble && core_req_i.offset == '0);
-        assume (core_req_i.thread == thread_id_t'(0) && core_req_i.op == OpStore &&
-                core_req_ppn_i == LineA ||
-                core_req_i.thread == thread_id_t'(1) && core_req_i.op == OpLoad &&
-                core_req_ppn_i inside {LineB, LineC});
-      end
-    end
-  end
-
-  // What the eviction proofs must reach within their depth
-  logic watched_evicted, buffer_answers, refilled;
-
-  assign watched_evicted = l2_req_valid_o && l2_req_o.op == ReqWriteBack &&
-      u_top.u_props.watch_q && l2_req_o.line == u_top.u_props.watch_line_q;
-  assign buffer_answers = l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp && l1_rsp_o.data_follows &&
-      u_top.u_props.watch_q && l1_rsp_o.line == u_top.u_props.watch_line_q &&
-      (|u_top.u_props.wbb_owes) && !u_top.u_props.array_dirty;
-  assign refilled = l2_dat_valid_i && l2_dat_i.beat && !l2_dat_i.txn[TxnWbbBit] &&
-      u_top.u_props.watch_q && (|u_top.u_props.wbb_owes);
-
-  always_comb begin
-    if (rst_ni) begin
-      EvictWatchedLine : cover (watched_evicted);
-      EvictBufferAnswers : cover (buffer_answers);
-      EvictRefill : cover (refilled);
+    assume (!psel_i);
+    if (started_q) assume (l2_active_i);
+    if (core_req_valid_i) begin
+      assume (core_req_i.size == SizeDouble && core_req_i.offset == '0);
+      assume (core_req_ppn_i == ppn_t'(1) || core_req_ppn_i == ppn_t'(2));
     end
   end
 `endif
@@ -423,20 +379,27 @@ module mkl1_formal_top
   // ---------------------------------------------------------------------------
   // REACH
   // ---------------------------------------------------------------------------
-  // Traffic that the bounded proofs must be able to reach within their depth
+  // Traffic that the bounded proofs must be able to reach within their depth.
+  // The cover tasks take a few of these at a time through MKL1_REACH, which
+  // also selects the checker's own covers (bits 7 and 8).
+`ifndef MKL1_REACH
+  `define MKL1_REACH 16'hffff
+`endif
+  localparam logic [15:0] ReachCovers = `MKL1_REACH;
+
   logic two_mshrs;
 
   assign two_mshrs = u_top.mshr_info[0].valid && u_top.mshr_info[1].valid;
 
   always_comb begin
     if (rst_ni) begin
-      ReachTaken : cover (core_req_valid_i && core_req_ready_o);
-      ReachRequest : cover (l2_req_valid_o);
-      ReachCompData : cover (l2_dat_valid_i && l2_dat_i.beat);
-      ReachCompAck : cover (ack_valid);
-      ReachWake : cover (|core_wake_o);
-      ReachTwoMshrs : cover (two_mshrs);
-      ReachSnoopAnswer : cover (l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp);
+      if (ReachCovers[0]) ReachTaken : cover (core_req_valid_i && core_req_ready_o);
+      if (ReachCovers[1]) ReachRequest : cover (l2_req_valid_o);
+      if (ReachCovers[2]) ReachCompData : cover (l2_dat_valid_i && l2_dat_i.beat);
+      if (ReachCovers[3]) ReachCompAck : cover (ack_valid);
+      if (ReachCovers[4]) ReachWake : cover (|core_wake_o);
+      if (ReachCovers[5]) ReachTwoMshrs : cover (two_mshrs);
+      if (ReachCovers[6]) ReachSnoopAnswer : cover (l1_rsp_valid_o && l1_rsp_o.op == L1RspSnpResp);
     end
   end
 

@@ -199,12 +199,15 @@ module mkl1_props
   // whatever the home has not granted here, so the cache must never hold more.
   // The watch takes the line of the next ReadShared or ReadUnique while idle,
   // when the cache holds no copy, and ends once the view is back to I with no
-  // request open.
+  // request open and no dirty copy held. A WriteBack or a snoop answer takes
+  // the grant back before its data leaves, so the watch must outlive the
+  // grant for the dirty-data checks to follow the data to the link.
   logic watch_q, watch_open_q;
   line_addr_t                watch_line_q;
   mesi_e                     granted_q;
   line_addr_t [MaxMshrs-1:0] txn_line_q;
   logic watch_d, watch_open_d;
+  logic dirty_held;
   mesi_e granted_d;
   mshr_idx_t req_mshr, rsp_mshr, dat_mshr;
   logic req_reads, dat_watched, comp_watched;
@@ -238,7 +241,7 @@ module mkl1_props
         if (l2_req_i.op == ReqWriteBack) granted_d = MesiI;
         if (l2_req_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) watch_open_d = 1'b1;
       end
-      if (granted_d == MesiI && !watch_open_d) watch_d = 1'b0;
+      if (granted_d == MesiI && !watch_open_d && !dirty_held) watch_d = 1'b0;
     end else if (req_reads) begin
       watch_d      = 1'b1;
       watch_open_d = 1'b1;
@@ -388,7 +391,7 @@ module mkl1_props
   logic array_dirty, array_dirty_settled;
   logic [MaxWbb-1:0] wbb_owes, wbb_loaded;
   logic snoop_owes;
-  logic dirty_held, dirty_left;
+  logic dirty_left;
   logic dirty_held_q, dirty_left_q;
   logic dirty_twice;
 
@@ -620,7 +623,11 @@ module mkl1_props
 `ifndef MKL1_PROPS
   `define MKL1_PROPS 16'hffff
 `endif
+`ifndef MKL1_REACH
+  `define MKL1_REACH 16'hffff
+`endif
   localparam logic [15:0] Groups = `MKL1_PROPS;
+  localparam logic [15:0] ReachCovers = `MKL1_REACH;
 
   always_comb begin
     if (rst_ni) begin
@@ -642,8 +649,8 @@ module mkl1_props
       if (Groups[13]) FillWritesInS0 : assert (!fill_taken || fill_written);
       if (Groups[14]) ScHoldKept : assert (hold_kept);
       if (Groups[15]) DataPassUnlocked : assert (!data_pass_locked);
-      OrderReached : cover (order_bound);
-      WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
+      if (ReachCovers[7]) OrderReached : cover (order_bound);
+      if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
   end
 `else

@@ -23,14 +23,13 @@ done <"$list"
 
 # RUN
 run_task() {
-  local task=$1 start
-  start=$(date +%s)
+  local task=$1
+  local TIMEFORMAT='%R %U %S'
   # Each task runs in a folder of its own, so tasks that run side by side
   # never share the tool's status database.
   mkdir -p "$dir/$task.run"
   cp "$dir/mkl1.sby" "$dir/files.f" "$dir/$task.run/"
-  (cd "$dir/$task.run" && timeout "$limit" sby -f mkl1.sby "$task" >"../$task.log" 2>&1)
-  echo $(($(date +%s) - start)) >"$dir/$task.seconds"
+  { time (cd "$dir/$task.run" && timeout "$limit" sby -f mkl1.sby "$task" >"../$task.log" 2>&1); } 2>"$dir/$task.time"
 }
 export -f run_task
 export dir limit
@@ -44,13 +43,18 @@ failed=0
 for i in "${!tasks[@]}"; do
   task=${tasks[i]}
   log=$dir/$task.log
-  seconds=$(cat "$dir/$task.seconds" 2>/dev/null || echo "?")
+  seconds="?"
+  cpu="?"
+  if read -r wall user system 2>/dev/null <"$dir/$task.time"; then
+    seconds=$(awk -v w="$wall" 'BEGIN { printf "%.0f", w }')
+    cpu=$(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')
+  fi
   result=$(grep -oE 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' "$log" 2>/dev/null | tail -n 1 | sed 's/DONE (//')
   [[ -z $result ]] && result="NO RESULT"
   engine=$(grep -oE 'engine_0 \([^)]*\) returned' "$log" 2>/dev/null | tail -n 1 | sed 's/ returned//')
   depth=$(grep -oE '(-t|-F) [0-9]+' "$log" 2>/dev/null | head -n 1 | awk '{print $2}')
   [[ $engine == *pdr* ]] && depth=unbounded || depth="depth ${depth:-?}"
-  detail="${engine:-no engine result}, $depth, ${seconds} s"
+  detail="${engine:-no engine result}, $depth, ${seconds} s, ${cpu} s CPU"
   if [[ $result == PASS && ${expects[i]} == pass ]]; then
     echo "  pass         $task ($detail)"
     grep -oE 'Reached cover statement in step [0-9]+ at [^ ]+: [A-Za-z_.]+' "$log" 2>/dev/null |
