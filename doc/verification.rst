@@ -11,7 +11,9 @@ two, one write-back buffer, SECDED, partitioning and counters off). The RAM
 wrapper runs its behavioural model, so the tag and data RAMs are memories
 with free initial contents. ``make formal`` runs every proof of
 ``formal/proofs.list`` with SymbiYosys, which reads the design through
-Yosys's ``read_slang``, and prints one line per proof. CI runs it.
+Yosys's ``read_slang``, and prints one line per task with its engine, depth,
+wall-clock time and CPU time, and the step at which each cover was reached.
+CI runs it.
 
 The properties live in one checker, ``mkl1_props``, which
 ``formal/mkl1_props_bind.sv`` binds into every ``mkl1_top``. It reads the
@@ -65,32 +67,59 @@ taken back (by a snoop answer or a WriteBack). Whatever the home has not
 granted here, the peer may hold, so single writer or multiple readers holds
 exactly when this cache never holds more than its grant. The watch takes the
 line of the next ReadShared or ReadUnique while no line is watched, and ends
-once the grant is back to I with no request open, so a bounded run watches
-the first lines that miss.
+once the grant is back to I with no request open and no dirty copy of the
+line is held, so a bounded run watches the first lines that miss. A
+WriteBack and a snoop answer take the grant back before their data leaves,
+so the watch stays on the line until its last data beat is on the link.
 
-Eviction start
-~~~~~~~~~~~~~~
+Start at an eviction
+~~~~~~~~~~~~~~~~~~~~
 
 The proofs from reset reach no dirty eviction within the depth they can
-afford. The ``evict_*`` tasks therefore narrow the first 24 cycles
-(``MKL1_PREAMBLE``) to the traffic that makes one in set 0, and leave every
-input free afterwards:
+afford. The ``evict_*`` tasks therefore start from a state just before one.
+``formal/mkl1_formal_evict.sv`` wraps the harness and drives a fixed run for
+its first 31 cycles, all in set 0:
 
-- thread 0 may only store to word 0 of line A, and thread 1 may only load
-  word 0 of lines B and C, all three in set 0;
-- ``l2_active_i`` is high from the first cycle after reset, and the home
-  returns every credit its rules allow;
+- thread 0 stores to word 0 of line A, and once line A is dirty, thread 1
+  loads word 0 of line B, and once that fill is done and thread 1 is awake,
+  word 0 of line C, which must evict line A;
+- ``l2_active_i`` is high from the first cycle after reset, the home returns
+  every request and response credit its rules allow and no credit on the
+  L1-to-L2 data link, answers the lowest pending MSHR with CompData as soon
+  as it holds a data credit (S for ReadShared, M otherwise) and a write-back
+  buffer with WbAck as soon as it holds a response credit;
 - no snoop and no APB transfer comes.
 
-Every run of the narrowed start is a legal run of the full harness, so a
-failure found there is a real one. These three tasks are listed in
-``formal/evict.list`` and run with ``make formal FORMAL_LIST=formal/evict.list``.
-They are not in CI yet, because their run time on an idle machine has not
-been measured, and the runs below did not finish. The cover statements ``EvictWatchedLine``
-(the watched line leaves by WriteBack), ``EvictBufferAnswers`` (a snoop to
-the watched line is answered with data while only a write-back buffer holds
-it) and ``EvictRefill`` (a fill completes while a write-back buffer still
-holds the watched line) show what the proofs reach and when.
+The proof script simulates these 31 cycles with Yosys's ``sim`` command, with
+the harness's assumptions turned into assertions, so a run that breaks a
+rule of the harness stops the task. It then keeps the state the simulation
+ends in as the initial state of the proof (``sim -w``). The RAMs and the
+flops without reset start at zero in that simulation, which is one legal
+choice of their free contents, so the start state is reachable from reset
+and a failure found from it is a real one. At the first step of the proof,
+``StartWatched``, ``StartDirty`` and ``StartRunDone`` assert that line A is
+the watched line, that a dirty copy of it is held and that the run has
+ended. From there every input is free within the rules above, and the depth
+of these tasks counts steps from cycle 31.
+
+In the simulation the store is taken at cycle 2, its ReadUnique leaves at 7,
+line A is dirty from 13, the load of line B is taken at 14 and filled at 21,
+thread 1 is woken at 26, the load of line C is taken at 28, and line A carries
+the evicting mark from 31. The start state therefore holds line A dirty and
+marked for eviction, line B clean in the other way, the miss of line C
+waiting for its victim, and no credit yet on the L1-to-L2 data link, so the
+proof decides when the eviction's data may leave and whether a snoop to line
+A comes before, during or after it.
+
+The cover task ``evict_reach`` shows what the proofs reach from this state.
+It keeps the core and the APB master idle after the start, because a cover
+found with fewer free inputs is still a run of the full harness. Its covers
+are ``EvictWatchedLine`` (the WriteBack of line A), ``EvictBufferTaken`` (a
+snoop takes line A's data from the write-back buffer), ``EvictDataLeft``
+(the last data beat of line A on the L1-to-L2 data link), ``EvictSnoopAnswer``
+(a snoop to line A is answered), ``EvictFill`` (a fill completes, which is
+the second fill into set 0) and ``EvictRefill`` (a fill completes while the
+write-back buffer still owes line A's data).
 
 Properties
 ~~~~~~~~~~
@@ -140,6 +169,14 @@ Properties
    * - ``evict_one_writer``
      - ``OneWriter``
      - as ``one_writer``, from the eviction start
+   * - ``evict_lines``
+     - ``LineOneWay``, ``LinePendingOneWay``, ``MshrOneLine``
+     - as ``line_one_way``, ``line_pending`` and ``mshr_one_line``, from the
+       eviction start
+   * - ``evict_credits``
+     - ``CreditsOutKept``, ``CreditsInKept``, ``CreditsInLimit``
+     - as ``credits_out``, ``credits_in`` and ``credits_limit``, from the
+       eviction start
    * - ``evict_dirty``
      - ``DirtyKept``
      - once the watched line has a dirty copy here (a way in M that no

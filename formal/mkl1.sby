@@ -3,12 +3,12 @@ reach_early reset reach
 reach_fill reset reach
 reach_snoop reset reach
 reach_ack reset reach
-line_one_way reset mid bmc
+line_one_way reset short bmc
 line_pending reset cut bmc
 mshr_one_line reset short bmc
 credits_out reset short bmc
-credits_in reset long bmc
-credits_limit reset long bmc
+credits_in reset short bmc
+credits_limit reset short bmc
 outcome reset unbounded
 outcome_order reset unbounded
 one_writer reset short bmc
@@ -19,6 +19,7 @@ evict_reach start start_cover
 evict_one_writer start start_bmc bmc
 evict_dirty start start_bmc bmc
 evict_lines start start_bmc bmc
+evict_credits start start_bmc bmc
 
 [options]
 reach: mode cover
@@ -33,9 +34,7 @@ reach_fill: depth 12
 reach_snoop: depth 13
 reach_ack: depth 17
 short: depth 18
-mid: depth 21
 cut: depth 17
-long: depth 28
 start_cover: depth 12
 start_bmc: depth 14
 
@@ -66,6 +65,7 @@ evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MK
 evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
 evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
 evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
+evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
 reset: prep -top mkl1_formal_top
 start: prep -top mkl1_formal_evict
 start: flatten

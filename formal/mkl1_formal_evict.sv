@@ -33,6 +33,7 @@ module mkl1_formal_evict
   `define MKL1_START 40
 `endif
   localparam int unsigned StartCycle = `MKL1_START;
+  localparam int unsigned NumMshrs = 2;
   localparam int unsigned HomeCredits = 2;
   localparam ppn_t LineA = ppn_t'(1);
   localparam ppn_t LineB = ppn_t'(2);
@@ -71,33 +72,32 @@ module mkl1_formal_evict
   // ---------------------------------------------------------------------------
   // HARNESS
   // ---------------------------------------------------------------------------
-  logic                      run_rst_n;
-  logic                      run_core_valid;
-  core_req_t                 run_core_req;
-  ppn_t                      run_core_ppn;
-  logic                      run_req_credit;
-  logic                      run_rsp_credit;
-  logic                      run_dat_credit;
-  logic                      run_rsp_valid;
-  l2_rsp_t                   run_rsp;
-  logic                      run_dat_valid;
-  l2_dat_t                   run_dat;
+  logic      run_core_valid;
+  core_req_t run_core_req;
+  ppn_t      run_core_ppn;
+  logic      run_req_credit;
+  logic      run_rsp_credit;
+  logic      run_dat_credit;
+  logic      run_rsp_valid;
+  l2_rsp_t   run_rsp;
+  logic      run_dat_valid;
+  l2_dat_t   run_dat;
 
-  logic                      rst_n;
-  logic                      core_req_valid;
-  core_req_t                 core_req;
-  ppn_t                      core_req_ppn;
-  logic                      l2_active;
-  logic                      l2_req_credit;
-  logic                      l2_rsp_valid;
-  l2_rsp_t                   l2_rsp;
-  logic                      l2_dat_valid;
-  l2_dat_t                   l2_dat;
-  logic                      l2_snp_valid;
-  logic                      l1_rsp_credit;
-  logic                      l1_dat_credit;
-  logic                      psel;
-  logic                      penable;
+  logic      rst_n;
+  logic      core_req_valid;
+  core_req_t core_req;
+  ppn_t      core_req_ppn;
+  logic      l2_active;
+  logic      l2_req_credit;
+  logic      l2_rsp_valid;
+  l2_rsp_t   l2_rsp;
+  logic      l2_dat_valid;
+  l2_dat_t   l2_dat;
+  logic      l2_snp_valid;
+  logic      l1_rsp_credit;
+  logic      l1_dat_credit;
+  logic      psel;
+  logic      penable;
 
   assign rst_n          = in_run ? age_q != '0 : rst_ni;
   assign core_req_valid = in_run ? run_core_valid : core_req_valid_i;
@@ -116,6 +116,7 @@ module mkl1_formal_evict
   assign penable        = in_run ? 1'b0 : penable_i;
 
   mkl1_formal_top #(
+      .NumMshrs   (NumMshrs),
       .HomeCredits(HomeCredits)
   ) u_harness (
       .clk_i           (clk_i),
@@ -150,25 +151,18 @@ module mkl1_formal_evict
   // otherwise), and a WbAck as soon as a response credit is held. No credit
   // is returned on the L1-to-L2 data link, which the run does not use, so
   // that the proof decides when the eviction's data may leave.
-  logic [MaxMshrs-1:0] answerable;
   mshr_idx_t answer_mshr;
   logic answer_any;
 
-  assign run_req_credit = u_harness.links_active &&
-      u_harness.req_given_q < count_t'(HomeCredits);
-  assign run_rsp_credit = u_harness.links_active &&
-      u_harness.rsp_given_q < count_t'(HomeCredits);
+  assign run_req_credit = u_harness.links_active && u_harness.req_given_q < count_t'(HomeCredits);
+  assign run_rsp_credit = u_harness.links_active && u_harness.rsp_given_q < count_t'(HomeCredits);
   assign run_dat_credit = 1'b0;
 
   always_comb begin
-    answerable  = '0;
     answer_mshr = '0;
     answer_any  = 1'b0;
-    for (int unsigned mshr = 0; mshr < 2; mshr++) begin
-      answerable[mshr] = u_harness.pending_q[mshr];
-    end
-    for (int mshr = 1; mshr >= 0; mshr--) begin
-      if (answerable[mshr]) begin
+    for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
+      if (u_harness.pending_q[mshr]) begin
         answer_mshr = mshr_idx_t'(mshr);
         answer_any  = 1'b1;
       end
@@ -209,7 +203,7 @@ module mkl1_formal_evict
   // word 0 of line B, and once that fill is done and thread 1 is awake, word
   // 0 of line C, which evicts line A from set 0.
   run_e run_q;
-  logic [3:0] wait_q = '0;
+  logic [3:0] wait_q;
   logic taken;
 
   assign taken = core_req_valid && u_harness.core_req_ready_o;
@@ -248,7 +242,7 @@ module mkl1_formal_evict
     run_core_ppn = LineA;
     unique case (run_q)
       RunStoreA: begin
-        run_core_valid = rst_n;
+        run_core_valid  = rst_n;
         run_core_req.op = OpStore;
       end
       RunLoadB: begin
@@ -272,8 +266,8 @@ module mkl1_formal_evict
   // load of line C taken.
   always_comb begin
     if (at_start) begin
-      StartWatched : assert (u_harness.u_top.u_props.watch_q &&
-                             u_harness.u_top.u_props.watch_line_q[0] == 1'b0);
+      StartWatched :
+      assert (u_harness.u_top.u_props.watch_q && u_harness.u_top.u_props.watch_line_q[0] == 1'b0);
       StartDirty : assert (u_harness.u_top.u_props.dirty_held);
       StartRunDone : assert (run_q == RunDone);
     end

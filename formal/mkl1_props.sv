@@ -207,7 +207,7 @@ module mkl1_props
   mesi_e                     granted_q;
   line_addr_t [MaxMshrs-1:0] txn_line_q;
   logic watch_d, watch_open_d;
-  logic dirty_held;
+  logic  dirty_held;
   mesi_e granted_d;
   mshr_idx_t req_mshr, rsp_mshr, dat_mshr;
   logic req_reads, dat_watched, comp_watched;
