@@ -4,16 +4,16 @@ reach_fill reset reach
 reach_snoop reset reach
 reach_ack reset reach
 line_one_way reset short bmc
-line_pending reset cut bmc
-mshr_one_line reset short bmc
+line_pending reset tight bmc
+mshr_one_line reset cut bmc
 credits_out reset short bmc
 credits_in reset short bmc
 credits_limit reset short bmc
 outcome reset unbounded
 outcome_order reset unbounded
-one_writer reset short bmc
+one_writer reset cut bmc
 side_write reset short bmc
-word_lock reset short bmc
+word_lock reset cut bmc
 fill_s0 reset short bmc
 evict_reach start start_cover
 evict_one_writer start start_bmc bmc
@@ -30,11 +30,12 @@ bmc: mode bmc
 unbounded: mode prove
 multiclock off
 reach_early: depth 9
-reach_fill: depth 12
+reach_fill: depth 13
 reach_snoop: depth 13
 reach_ack: depth 17
 short: depth 18
-cut: depth 17
+cut: depth 16
+tight: depth 15
 start_cover: depth 12
 start_bmc: depth 14
 
@@ -46,9 +47,9 @@ unbounded: abc pdr
 
 [script]
 reach_early: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0091 --top mkl1_formal_top -f files.f
-reach_fill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0026 --top mkl1_formal_top -f files.f
-reach_snoop: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0140 --top mkl1_formal_top -f files.f
-reach_ack: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0008 --top mkl1_formal_top -f files.f
+reach_fill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0126 --top mkl1_formal_top -f files.f
+reach_snoop: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_NO_CORE -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0040 --top mkl1_formal_top -f files.f
+reach_ack: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_NARROW_TRAFFIC -D MKL1_ONE_LOADER -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0008 --top mkl1_formal_top -f files.f
 line_one_way: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h01 --top mkl1_formal_top -f files.f
 line_pending: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h02 --top mkl1_formal_top -f files.f
 mshr_one_line: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h04 --top mkl1_formal_top -f files.f

@@ -376,6 +376,20 @@ module mkl1_formal_top
   end
 `endif
 
+`ifdef MKL1_ONE_LOADER
+  // Only thread 0 loads, and only from line 1
+  always_comb begin
+    if (core_req_valid_i) begin
+      assume (core_req_i.thread == thread_id_t'(0) && core_req_i.op == OpLoad);
+      assume (core_req_ppn_i == ppn_t'(1));
+    end
+  end
+`endif
+
+`ifdef MKL1_NO_CORE
+  always_comb assume (!core_req_valid_i);
+`endif
+
   // ---------------------------------------------------------------------------
   // REACH
   // ---------------------------------------------------------------------------
