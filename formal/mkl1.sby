@@ -16,6 +16,7 @@ side_write reset short bmc
 word_lock reset cut bmc
 fill_s0 reset short bmc
 evict_reach start start_cover
+evict_refill start start_cover
 evict_one_writer start start_bmc bmc
 evict_dirty start start_bmc bmc
 evict_lines start start_bmc bmc
@@ -62,7 +63,8 @@ one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h100 --top mkl1
 side_write: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h0800 --top mkl1_formal_top -f files.f
 word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1_formal_top -f files.f
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
-evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
+evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h1e00 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
+evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h6000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
 evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
 evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
 evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f

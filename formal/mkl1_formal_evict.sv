@@ -304,14 +304,20 @@ module mkl1_formal_evict
   end
 `endif
 
+  // The cover tasks take a few of these at a time through MKL1_REACH
+`ifndef MKL1_REACH
+  `define MKL1_REACH 16'hffff
+`endif
+  localparam logic [15:0] ReachCovers = `MKL1_REACH;
+
   always_comb begin
     if (!in_run) begin
-      EvictWatchedLine : cover (watched_evicted);
-      EvictBufferTaken : cover (buffer_taken);
-      EvictFill : cover (filled);
-      EvictRefill : cover (refilled);
-      EvictDataLeft : cover (u_harness.u_top.u_props.dirty_left);
-      EvictSnoopAnswer : cover (snooped);
+      if (ReachCovers[9]) EvictWatchedLine : cover (watched_evicted);
+      if (ReachCovers[10]) EvictBufferTaken : cover (buffer_taken);
+      if (ReachCovers[11]) EvictDataLeft : cover (u_harness.u_top.u_props.dirty_left);
+      if (ReachCovers[12]) EvictSnoopAnswer : cover (snooped);
+      if (ReachCovers[13]) EvictFill : cover (filled);
+      if (ReachCovers[14]) EvictRefill : cover (refilled);
     end
   end
 
