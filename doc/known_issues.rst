@@ -2,8 +2,25 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The two
+failing tests below lose a store, and nothing else here is known to corrupt
+data or hang the block in the tests we run.
+
+Tests that fail
+---------------
+
+- ``random_hot_peer`` and ``random_hot_peer_poison`` (``random_hot`` with the
+  random peer, the second also with poisoned fills, seed 8) fail in the
+  simulator and pass in Verilator, and are listed as known issues. In both, a
+  line has two WriteCleans in flight, a store drains into it between them,
+  and the snoop that follows is answered without data as if the line were
+  clean. In ``random_hot_peer_poison`` the home then drops the second
+  WriteClean as coming from a non-owner, and the next fill lacks the store.
+  In ``random_hot_peer`` the design's ``SideWriteOwnsLine`` property fires
+  and a peer read misses the store. ``random_hot_peer`` fails in the same
+  way with the reference checker before its program order, placement and
+  poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
+  on peer writes to poisoned words that it did not keep.
 
 Targets missed
 --------------
@@ -69,10 +86,6 @@ Checks that leave gaps
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
-- The reference checker stops recording peer writes to a word once poison
-  has reached it, but keeps checking core reads of that word, so a run that
-  mixes poison and peer writes on one word fails falsely. The random
-  double-bit error test lets the peer read only for this reason.
 - The formal proofs of the small build are bounded at depths 17 to 30, except
   the two outcome properties, which are proved unbounded. From reset no dirty
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
@@ -122,37 +135,79 @@ Checks that leave gaps
   upgrade that lost its copy and went out as ReadUnique, is not held to the
   ReadShared rule.
 - The bound of three SC failures in a row for LR/SC loops holds only when the
-  core re-issues an SC woken by its upgrade within 12 cycles of the wake
-  (Marikina-L1D interface, section Line holds). The block cannot enforce
-  this, and no test checks it. A simulation probe, run by hand on
-  ``lrsc_loop`` and ``dr03_chained_holds`` and not kept in the repository,
-  saw the testbench's core re-issue every such SC within 9 cycles. Many of
-  those SCs then replayed on a word locked by another thread's SC, and in
-  ``lrsc_loop`` five fill holds reached their limit with a woken thread
-  still pending.
+  core has the block take an SC woken by its upgrade within 12 cycles of the
+  wake (Marikina-L1D interface, section Line holds). The block cannot enforce
+  this. The testbench core presents such an SC ahead of its round robin, and
+  its watch fails any run in which the block takes one later. Tests that
+  throttle the core on purpose (``hold_table``, ``random_mix_2``,
+  ``model_sc_reissue_hold``) give up the premise, and their late SCs are
+  only counted. The watch tells an SC woken by its upgrade from one woken by
+  its store buffer by a Comp or CompData for its line between park and wake,
+  so an SC parked on its store buffer while an unrelated fill of its line
+  arrives is held to the bound too.
   ``model_sc_reissue_hold`` checks the block's half: an SC that the core
   re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
   12 cycles after the wake.
-- The reference checker keeps every candidate write of a byte and ties the
-  bytes of one read to one point of the coherence order, but a byte left
-  with several candidates still orders no writes, and bytes that the
-  reader's own store buffer may have given are exempt from the one point
-  rule. None of the twelve faults planted in copies of the design for
-  ``make checker-bugs`` separates the checker from its earlier form: each
-  either never acts in its test or is stopped by a design assertion or the
-  watchdog. Only the hand-made traces show the new rules refusing reads.
+- ``lrsc_peer_loops`` runs the LR/SC loops of eight threads on eight lines,
+  one line each, against the peer's loop over the same lines. The bound of
+  the interface is stated for one thread of this cache on a line, so eight
+  threads on one line, whose SCs also fail on each other's writes, are not
+  held to it. The bound counts failures across both caches, so a thread may
+  lose every SC to the peer while the peer's SCs go through. In this test
+  one thread lost 130 SCs in a row that way and finished 62 of its 64
+  increments, and the test passes.
+- A byte that the reference checker leaves with several candidate writes
+  places only the writes before all or after all of them. A write that was
+  visible before the read started and is unordered with some candidate
+  stays unordered, and an AMO or SC whose read of a byte was ambiguous gets
+  no atomicity pair for that byte. A byte that a retired write or a reset
+  base may have given places nothing.
+- The checker does not see which bytes a load took from its store buffer.
+  While its thread's youngest store to a byte may still be buffered, that
+  byte is exempt from the one point rule, also when the load in fact read
+  it from the array after the store drained.
+- The checker follows poison in this cache's copy as "may be present". A
+  double-bit error planted in a way that no longer holds its line, or
+  coalesced partial stores that replace a poisoned word together, leave the
+  error flag allowed until the next clean fill. Only a fill's poison is held
+  as certain, so a load without the error flag is refused only after a
+  poisoned fill, and the error tests check planted errors themselves. A peer
+  read of a word whose home copy may hold poison is counted and not checked.
+- No fault planted in a copy of the design for ``make checker-bugs`` has
+  separated a checker from its earlier form, so only the hand-made traces
+  show the order rules and the program order, placement and poison rules
+  refusing reads. Run with ``CHECKER_BASE=cd04ae4`` on the present design,
+  rows 1 to 5 did not run because their store buffer lines are gone. Rows 6
+  to 10 and 12 survived with both checkers and no checker error, rows 6, 7,
+  8 and 12 with exactly the run of the unchanged design, and row 11 was
+  killed by both (33,166 checker errors before, 33,022 now).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
-  reached by its unit test. ``hold_table`` has not reached
-  ``FillHoldTableFull`` from the ports. A fill pass is issued only while four
-  entries are free besides one for a fill starting that cycle, and the fill
-  passes seen in that test come at most one in three cycles, which keeps no
-  more than one in flight and six fill holds live.
+  reached by its unit test. ``FillHoldTableFull`` is not reached from the
+  ports, and ``hold_table_full``, which tries, fails and is listed as a known
+  issue. It parks four loads whose threads wait 20 cycles after their wake,
+  and then has the home send four Comps in consecutive cycles, but the wakes
+  of two fills still come at least three cycles apart, so their passes do
+  too. A hold lasts at most 16 cycles, so with that spacing no more than six
+  holds can start within one hold's life, and the room register holds new
+  passes back at about five. Neither Marikina-L1D interface nor
+  Marikina-L1D architecture states this spacing. The architecture's room
+  rule allows up to three passes in flight, so a full table is reachable by
+  the plan but not by this design. Fills that wake no thread (a store's
+  ownership) were not measured. A failing run writes no coverage data, so
+  the cover point was not read for this test. A Verilator coverage run of
+  ``hold_table`` read ``FillHoldsAtLimit`` 16 times and ``FillHoldTableFull``
+  never.
 - Neither case of the third review showed its fault at the ports, on the
   pipeline before or after its restructure for the clock, because the design
   already joined a miss one cycle behind in its S2 and never replayed a hit
   on a side write. ``r3_02_masks_one_line_two_ways`` and
   ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
-  without that join. ``r3_01_woken_load_amo_stream`` has not been seen to
-  fail, and no test covers the related case that was fixed, a miss held off
-  by a stream of side writes to the way it would evict.
+  without that join. ``r3_01_woken_load_amo_stream`` now times its AMOs from
+  the fill-to-re-issue delay of the round before, so most re-issues meet an
+  AMO two cycles ahead, but it has still not been run on a faulty copy.
+  ``miss_side_write_stream`` covers the related case that was fixed, a miss
+  held off by a stream of side writes to the way it would evict. The
+  interface gives no figure for the time a miss may take to be sent, so the
+  test applies the 64-cycle progress bound from the load's first
+  presentation to its read request.
