@@ -86,20 +86,24 @@ Checks that leave gaps
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
-- The formal proofs of the small build are bounded at depths 17 to 30, except
-  the two outcome properties, which are proved unbounded. From reset no dirty
-  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
-  them through a narrowed start, but none of the three finished in the runs
-  made when they were added, on a machine loaded by other jobs, so their
-  results and times are open and they are not in CI (``formal/evict.list``,
-  see Marikina-L1D verification, Formal, Results).
-- The ``reach`` cover task left CI (``formal/long.list``). On the design
-  with the new hold tables and the restructured pipeline, a CI run under a
-  load average of about 12 had reached six of its covers by step 11 after
-  seven minutes, and each further step took over a minute, so it could not
-  end within the 900 s limit of a proof. It took 197 s on the design before.
-  Its covers show the traffic the bounded proofs reach, so until it runs
-  again their reach at depth 17 and 18 rests on that earlier run.
+- The formal proofs of the small build from reset are bounded at depths 15
+  to 18, except the two outcome properties, which are proved unbounded.
+  They reach one miss with its fill and the snoops around it, but no dirty
+  eviction and no second fill into a set. The ``evict_*`` tasks prove the
+  line, credit, single-writer and dirty-data properties for 14 cycles from
+  one reachable state just before a dirty eviction in set 0, so an eviction
+  after other traffic (a way sweep, a CBO, a clean victim) and anything
+  later is not covered (see Marikina-L1D verification, Formal).
+- ``make formal`` allows each task 900 s of wall-clock time. While we
+  measured, other jobs kept the shared machine's load average between 7
+  and 80 on its eight cores, and a task got a fraction of a core. In the
+  last run (commit de3fa52) ``reach_fill``, ``reach_ack`` and
+  ``evict_refill`` stopped at that limit, which counts as a failure. The
+  depths were cut so that each bounded proof needs at most about 110 s of
+  CPU time, but the cover tasks also write a trace for every cover they
+  reach, which took minutes under that load, and ``reach_ack`` has not yet
+  ended within the limit in any run (see Marikina-L1D verification,
+  Formal, Known issues).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
@@ -108,9 +112,10 @@ Checks that leave gaps
   ``DataPassUnlocked``. The second takes the words read and not yet written
   back from the side unit's own list, so a word that the design fails to
   list is missed by both the arbiter and the check. Its formal task
-  ``word_lock`` has not been run as a proof, and the earlier task of the
-  replaced rule passed only because no SC or AMO meets an owed data pass
-  within its depth.
+  ``word_lock`` passes at depth 16 (and passed at 18 in an earlier run),
+  but no cover shows an SC or AMO meeting an owed snoop data pass within
+  that depth, so, like the task of the replaced rule before it, it may pass
+  only because the case is not reached.
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.

@@ -97,29 +97,29 @@ ends in as the initial state of the proof (``sim -w``). The RAMs and the
 flops without reset start at zero in that simulation, which is one legal
 choice of their free contents, so the start state is reachable from reset
 and a failure found from it is a real one. At the first step of the proof,
-``StartWatched``, ``StartDirty`` and ``StartRunDone`` assert that line A is
-the watched line, that a dirty copy of it is held and that the run has
-ended. From there every input is free within the rules above, and the depth
+``StartWatched``, ``StartDirty`` and ``StartRunDone`` assert that a line of
+set 0 is watched (line A, whose ReadUnique was the first request), that a
+dirty copy of it is held and that the run has ended. From there every input is free within the rules above, and the depth
 of these tasks counts steps from cycle 31.
 
 In the simulation the store is taken at cycle 2, its ReadUnique leaves at 7,
 line A is dirty from 13, the load of line B is taken at 14 and filled at 21,
 thread 1 is woken at 26, the load of line C is taken at 28, and line A carries
 the evicting mark from 31. The start state therefore holds line A dirty and
-marked for eviction, line B clean in the other way, the miss of line C
-waiting for its victim, and no credit yet on the L1-to-L2 data link, so the
+marked for eviction, line B clean in the other way, thread 1 parked on the
+miss of line C, and no credit yet on the L1-to-L2 data link, so the
 proof decides when the eviction's data may leave and whether a snoop to line
 A comes before, during or after it.
 
-The cover task ``evict_reach`` shows what the proofs reach from this state.
-It keeps the core and the APB master idle after the start, because a cover
-found with fewer free inputs is still a run of the full harness. Its covers
-are ``EvictWatchedLine`` (the WriteBack of line A), ``EvictBufferTaken`` (a
+The cover tasks ``evict_reach`` and ``evict_refill`` show what the proofs
+reach from this state. They keep the core and the APB master idle after the
+start, because a cover found with fewer free inputs is still a run of the
+full harness. Their covers are ``EvictWatchedLine`` (the WriteBack of line A), ``EvictBufferTaken`` (a
 snoop takes line A's data from the write-back buffer), ``EvictDataLeft``
 (the last data beat of line A on the L1-to-L2 data link), ``EvictSnoopAnswer``
-(a snoop to line A is answered), ``EvictFill`` (a fill completes, which is
-the second fill into set 0) and ``EvictRefill`` (a fill completes while the
-write-back buffer still owes line A's data).
+(a snoop to line A is answered), and in ``evict_refill`` ``EvictFill`` (a
+fill completes, which is the second fill into set 0) and ``EvictRefill`` (a
+fill completes while the write-back buffer still owes line A's data).
 
 Properties
 ~~~~~~~~~~
@@ -302,25 +302,65 @@ Results
 ~~~~~~~
 
 The outcome timing and order properties are proved unbounded with ABC's
-``pdr``. The others are bounded model checking from reset with ABC's
-``bmc3``, and their depth counts cycles from the first, reset cycle. The
-``reach`` task is a cover run (Yosys-SMTBMC with Yices), listed in
-``formal/long.list`` and run with ``make formal FORMAL_LIST=formal/long.list``
-outside CI, that shows the harness can
-produce the traffic the proofs need within their depth: a taken request at
-cycle 4, a wake at 8, two busy MSHRs and the first L2 request at 9, CompData
-at 11, a snoop answer and an exclusive grant of the watched line at 12, the
-first CompAck at 16, and a request held to the outcome order rule at 8. A
-dirty eviction's WriteBack first appears at cycle 21 (the same cover task at
-depth 24, which took 506 s, before its depth was cut to 18), so the bounded
-proofs at depth 17 and 18 cover one miss with its fill and the snoops around
-it, but no eviction and no second fill into a set.
+``pdr``. The other properties are bounded model checking with ABC's
+``bmc3``. From reset, a depth counts cycles from the first, reset cycle, and
+a property holds in every cycle below it. The ``evict_*`` depths count
+cycles from the start state at cycle 31. The ``reach_*``, ``evict_reach``
+and ``evict_refill`` tasks are cover runs with Yosys-SMTBMC and Bitwuzla.
+Each ends once all its covers are reached, and fails if one is not reached
+within its depth.
 
-The figures below were measured by ``make formal`` on a clean export of
-commit e3fe979, two proofs at a time, 14 min 28 s in all. The depth of each
-bounded proof was cut until it finished in about five minutes.
-``credits_limit`` took 333 s in this run and 224 s to 307 s in earlier ones,
-so it sits at the limit.
+The reach tasks show the traffic that the proofs from reset reach. Only
+``reach_early`` runs the full harness. The others narrow it, because a
+cover found with fewer free inputs is still a run of the full harness, so
+the step found is an upper bound of the first step at which the full
+harness reaches the cover:
+
+- ``MKL1_NARROW_TRAFFIC`` keeps the APB master idle, brings the L2 side up
+  at once and sends only doubleword accesses to word 0 of two lines of set
+  0 (``reach_fill``, ``reach_snoop``, ``reach_ack``);
+- ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``);
+- ``MKL1_ONE_LOADER`` lets only thread 0 load, and only from one line
+  (``reach_ack``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - cover, step reached
+   * - ``reach_early``
+     - ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+   * - ``reach_fill``
+     - ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+       ``WatchExclusive`` 12
+   * - ``reach_snoop``
+     - ``ReachSnoopAnswer`` 12
+   * - ``reach_ack``
+     - ``ReachCompAck`` 16
+   * - ``evict_reach``
+     - ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5, ``EvictDataLeft`` 7,
+       ``EvictSnoopAnswer`` 7
+   * - ``evict_refill``
+     - ``EvictFill`` 9, ``EvictRefill`` 9
+
+The proofs from reset at depth 18 therefore cover one miss with its fill, a
+second busy MSHR, the snoops around them and the first CompAck. Those at
+depth 15 and 16 end before the first CompAck. None reaches a dirty eviction
+or a second fill into a set. The ``evict_*`` proofs at depth 14 cover the
+WriteBack of a dirty line, a snoop that takes its data from the write-back
+buffer, the data leaving on the link and a second fill into the set, in
+every order the free inputs allow, and four more cycles after the last of
+these covers.
+
+The figures below were measured by ``make formal`` on commit de3fa52,
+eight tasks at a time, while other jobs on the shared machine kept its load
+average between 7 and 80 on eight cores. Wall-clock times are therefore up
+to several times the CPU times, and a task alone on an idle machine needs
+about its CPU time. The CPU time of a task stopped at the limit leaves out
+its prover, which was killed. A time includes reading and preparing the
+design, about 60 s of CPU time, and for the ``evict_*`` tasks the
+simulation of the run. The whole step took 19 min 42 s, with 26 min of CPU
+time in all, and ended with 19 tasks passed and 3 failed.
 
 .. list-table::
    :header-rows: 1
@@ -329,108 +369,157 @@ so it sits at the limit.
      - engine
      - depth
      - result
-     - time (s)
-   * - ``reach``
-     - smtbmc, Yices, cover
-     - 18
+     - wall (s)
+     - CPU (s)
+   * - ``reach_early``
+     - smtbmc, Bitwuzla, cover
+     - 9
      - every cover reached
-     - 197
+     - 60
+     - 58
+   * - ``reach_fill``
+     - smtbmc, Bitwuzla, cover
+     - 13
+     - no result: stopped at the 900 s limit
+     - 900
+     - 25
+   * - ``reach_snoop``
+     - smtbmc, Bitwuzla, cover
+     - 13
+     - every cover reached
+     - 411
+     - 56
+   * - ``reach_ack``
+     - smtbmc, Bitwuzla, cover
+     - 17
+     - no result: stopped at the 900 s limit
+     - 901
+     - 25
    * - ``line_one_way``
      - abc bmc3
-     - 21
-     - pass
-     - 160
-   * - ``line_pending``
-     - abc bmc3
-     - 17
-     - pass
-     - 141
-   * - ``mshr_one_line``
-     - abc bmc3
      - 18
      - pass
-     - 89
+     - 215
+     - 69
+   * - ``line_pending``
+     - abc bmc3
+     - 15
+     - pass
+     - 358
+     - 70
+   * - ``mshr_one_line``
+     - abc bmc3
+     - 16
+     - pass
+     - 677
+     - 104
    * - ``credits_out``
      - abc bmc3
      - 18
      - pass
-     - 44
+     - 76
+     - 78
    * - ``credits_in``
      - abc bmc3
-     - 28
+     - 18
      - pass
-     - 275
+     - 319
+     - 70
    * - ``credits_limit``
      - abc bmc3
-     - 28
+     - 18
      - pass
-     - 333
+     - 216
+     - 71
    * - ``outcome``
      - abc pdr
      - unbounded
      - proved
-     - 35
+     - 73
+     - 69
    * - ``outcome_order``
      - abc pdr
      - unbounded
      - proved
-     - 70
+     - 102
+     - 85
    * - ``one_writer``
      - abc bmc3
-     - 18
+     - 16
      - pass
-     - 204
-
-The tasks added with the eviction start and the pipeline rules were run one
-by one with ``sby`` on the shared machine under a load average of 30 to 60
-from other jobs, so their times below are several times what an idle
-machine needs, and the whole ``make formal`` was not timed. They ran on the
-design before the pipeline restructure and the new hold tables were merged
-(commit 1e5df7d). On the merged design the harness and checker were only
-read and elaborated, and no proof was run again. The earlier tasks were not
-run again. ``make formal`` now runs up to eight tasks at once
-(``FORMAL_JOBS``) and allows each 900 s (``FORMAL_TIMEOUT``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - engine
-     - depth
-     - result
-     - time (s)
+     - 574
+     - 96
    * - ``side_write``
      - abc bmc3
      - 18
      - pass
-     - 815
-   * - ``rmw_data_pass`` (the replaced rule)
+     - 216
+     - 71
+   * - ``word_lock``
      - abc bmc3
-     - 18
+     - 16
      - pass
-     - 930
+     - 415
+     - 74
    * - ``fill_s0``
      - abc bmc3
      - 18
      - pass
-     - 807
+     - 104
+     - 70
    * - ``evict_reach``
-     - smtbmc, Yices, cover
-     - 30
-     - not finished: stopped at step 21, with the eviction covers not yet
-       reached
-     - (2,614)
+     - smtbmc, Bitwuzla, cover
+     - 12
+     - every cover reached
+     - 617
+     - 93
+   * - ``evict_refill``
+     - smtbmc, Bitwuzla, cover
+     - 12
+     - no result: stopped at the 900 s limit
+     - 900
+     - 28
    * - ``evict_one_writer``
      - abc bmc3
-     - 30
-     - not finished: no failure up to cycle 22, stopped after 3,600 s
-     - (3,600)
+     - 14
+     - pass
+     - 628
+     - 108
    * - ``evict_dirty``
      - abc bmc3
-     - 30
-     - not finished: no failure up to cycle 22 with the first form of
-       ``DirtyKept``, stopped after 3,600 s
-     - (3,600)
+     - 14
+     - pass
+     - 531
+     - 111
+   * - ``evict_lines``
+     - abc bmc3
+     - 14
+     - pass
+     - 488
+     - 112
+   * - ``evict_credits``
+     - abc bmc3
+     - 14
+     - pass
+     - 391
+     - 85
+
+An earlier run of the list took 26 min under a load average of 35 to 73.
+It had ``line_one_way`` at depth 21, ``credits_in`` and ``credits_limit`` at
+28, ``line_pending`` at 17, ``mshr_one_line``, ``one_writer`` and
+``word_lock`` at 18, and ``reach_snoop`` and ``reach_ack`` on the two-line
+traffic. Eight tasks hit the 900 s limit, every one of these but
+``word_lock``, which passed at depth 18 in 651 s (207 s of CPU time). The
+``evict_*`` proofs and the eviction covers passed in 400 s to 600 s. A
+second run with the credit proofs and
+``line_one_way`` at depth 18 still lost seven tasks to the limit, among them
+``word_lock`` and the eviction cover task, whose six traces took minutes to
+write. We then cut the other proofs from reset to depth 15 and 16, moved the
+deeper credit checks to the eviction start (``evict_credits``), narrowed the
+two slowest covers further and split the eviction covers into two tasks.
+In a trial of ``reach_early`` on the two-line traffic, ``ReachWake`` was not
+reached within depth 10, because a wake there needs a fill first, so that
+task runs the full harness.
 
 The first run of ``side_write`` failed at cycle 16 on a misaligned AMO: a
 thread's AMO completed in S2 while the write half of its own previous AMO to
@@ -440,42 +529,39 @@ now leaves misaligned passes out. A directed test of back-to-back AMOs and
 SCs of one thread to one word (``rmw_back_to_back``) passes, and there each
 aligned follower replays until the write half ahead of it is done.
 
-The ``evict_reach`` run had reached, from the narrowed start, a taken
-request at cycle 4, the first L2 request and two busy MSHRs at 9, CompData at
-11, an exclusive grant of the watched line at 12, and the first CompAck and
-wake at 16, when it was stopped while checking step 21. Whether the eviction
-covers fall within depth 30 is therefore open. The
-first form of ``DirtyKept`` also counted a write-back buffer that had not
-loaded its line yet. Simulation showed that such a buffer is dropped when a
-snoop takes the line first, so the checker now counts a buffer only once it
-has loaded the line. The ``evict_dirty`` run above used the first form, and
-the final form has been run in simulation only.
-
-``rmw_data_pass`` passed at depth 18 only because no SC or AMO meets an owed
-snoop data pass within 18 cycles of reset. The task now runs the two
-properties of the word lock ordering as ``word_lock``, which has not been run
-as a proof. Its two assertions were elaborated with the formal front end only.
-
-A time includes reading and preparing the design, about 40 s, and writing the
-counterexample trace of a failure. ``line_pending`` needed 580 s at depth 18,
-so it runs at 17. Its property failed at cycle 17 on the design before commit
-6730250: a store whose S1 matched an MSHR in the cycle of that MSHR's shared
-fill became a second MSHR for the line, in an unreserved way, while the line
-sat in S in the other way. That commit ignores a miss match on a line whose
-fill is in S2, and the proof has passed since.
+``line_pending`` failed at cycle 17 on the design before commit 6730250: a
+store whose S1 matched an MSHR in the cycle of that MSHR's shared fill
+became a second MSHR for the line, in an unreserved way, while the line sat
+in S in the other way. That commit ignores a miss match on a line whose
+fill is in S2, and the proof has passed since, at depth 17 until it was cut
+to 15. From reset the case is now reached only by ``evict_lines``, which
+proves the same property through the fill of line C.
 
 ``credits_out`` failed at cycle 5 on the design before commit 50771b1. A
 credit that the home returned in the first cycle that ``l1_active_o`` and
 ``l2_active_i`` were both high was dropped, because the links counted credits
 only from the next cycle, so the home counted one credit more than the block
-held, for good. That commit counts the credit. In the run above the proof
-passed while ``formal/proofs.list`` still named it a known issue, so ``make
-formal`` reported it as a failure; the list has been updated since.
+held, for good. That commit counts the credit.
+
+Before the watch on a line was kept while its dirty data is held, the watch
+ended in the cycle of the WriteBack request, so ``DirtyKept`` and
+``DirtyOnce`` never followed the data through the write-back buffer to the
+link, and a cover of a fill while the buffer still owed the watched line
+could not be reached. The eviction covers now show both, and every
+top-level test passes with the changed checker (see Not done).
 
 Known issues
 ~~~~~~~~~~~~
 
-No proof fails. A failing proof stays in ``formal/proofs.list`` marked
+No proof fails on the design. In the run above ``reach_fill``,
+``reach_ack`` and ``evict_refill`` stopped at the 900 s limit under the
+machine's load, with no result, so that run of ``make formal`` failed.
+``evict_refill``'s two covers were reached at step 9 in ``evict_reach``
+before the split, and ``reach_fill`` passed alone in 802 s (197 s of CPU
+time). ``reach_ack`` reached its cover at step 16 after 4.5 min and then
+spent the rest of the limit writing the cover's trace, which the prover
+does for every cover reached and which took minutes under the load, so it
+has not yet ended within the limit in any run. A failing proof stays in ``formal/proofs.list`` marked
 ``known-issue``, so ``make formal`` reports it without failing, and fails
 once it passes, so that the list gets updated.
 
@@ -483,16 +569,18 @@ Not done
 ~~~~~~~~
 
 - The line, MSHR, credit and single-writer proofs are bounded. ABC's ``pdr``
-  was tried on them outside ``make formal``: ``credits_in`` and
-  ``credits_limit`` had no answer after seven and eight minutes, and
-  ``mshr_one_line`` none after two, when it was stopped. That counts as no
-  result.
-- The proofs from reset at depth 17 and 18 reach no dirty eviction, no
-  second fill into a set and no finished way sweep. Those at 21 and 28 may
-  reach some of these, but no cover shows which. The ``evict_*`` tasks reach
-  a dirty eviction only through the narrowed start, so an eviction that
-  follows other traffic (a sweep, a CBO, a line stolen by a snoop first) is
-  not covered by them.
+  was tried on them outside ``make formal`` on an earlier design:
+  ``credits_in`` and ``credits_limit`` had no answer after seven and eight
+  minutes, and ``mshr_one_line`` none after two, when it was stopped. That
+  counts as no result. It was not tried from the eviction start.
+- The ``evict_*`` tasks start from one state. An eviction that follows other
+  traffic (a way sweep, a CBO, a clean victim, a line taken by a snoop
+  before its eviction is chosen, two write-back buffers) is not covered by
+  them, nor is anything later than 14 cycles after the start.
+- ``word_lock`` passes, but no cover shows an SC or AMO meeting an owed
+  snoop data pass within its depth, and the earlier task of the replaced
+  rule passed at depth 18 only because the two never met. The proof may
+  hold for the same reason.
 - ``DirtyKept`` and ``DirtyOnce`` read the write-back buffers and the snoop
   table through the hierarchy, and name the snoop table's and the buffers'
   states by their encodings, so a change of those encodings needs the
@@ -501,14 +589,13 @@ Not done
   watched line at a time.
 - Every property of ``mkl1_props`` also runs as a concurrent assertion in the
   top-level testbench, through ``formal/mkl1_props_bind.sv`` in
-  ``dv/tb/mkl1_tb.f``. With the team simulator they hold in every test of
-  ``dv/tests/top.list`` (``make test-top``, both builds). ``snoop_latency``
-  stops early on the design's ``PipeOneHitWay`` assertion, on main as merged
-  here too, so the checker is not exercised past that point in it. Verilator ran the full-build tests of the list before
-  the last merge of main and the last two changes to the checker (the SCs a
-  hold wakes, and the write-back buffer's loaded state), with the same
-  result, and sixteen of them again afterwards on a binary that still had the
-  earlier checker, where ``hold_table`` fails only on ``ScHoldKept``.
+  ``dv/tb/mkl1_tb.f``. With the present checker, before the last merge of
+  main, every test of ``dv/tests/top.list`` passed with both simulators
+  (``make test-top-poppy`` and ``make test-top-verilator``, 124 tests each).
+  After the last merge of main, ``make test-top-poppy`` ran the 133 tests of
+  the list with the same checker. Every test passed except
+  ``hold_table_full``, which fails as listed on its own progress check, and
+  Verilator was not run again.
 - ``OneWriter`` watches the first line that misses. The harness's home
   answers a CleanUnique with Comp only while it has sent no SnpUnique, so an
   upgrade granted by Comp after a snoop of another line is not exercised.
