@@ -2,8 +2,8 @@
 # Applies each mutant of the table to its own copy of rtl/, runs the row's
 # top-level or unit test against it and reports killed or survived. A build error or
 # a wall-clock time-out is no kill; the testbench's cycle watchdog is. A row
-# whose test is eqy is proved equivalent to the design instead, and a waived
-# row runs its test but may survive.
+# whose test is eqy or sby is proved equivalent to the design instead, and a
+# waived row runs its test but may survive.
 set -uo pipefail
 shopt -u patsub_replacement 2>/dev/null || true
 
@@ -17,6 +17,7 @@ limit=${MUTANT_TIMEOUT:-900}
 select=${MUTANT_SELECT:-ci}  # ci: rows marked yes or waived, all: every row, or a list of ids
 equiv_jobs=${MUTANT_EQY_JOBS:-8}
 equiv_limit=${MUTANT_EQY_TIMEOUT:-1800}
+defines=${MUTANT_DEFINES:-}  # +define+ words for the copy's builds only
 
 if [[ -z $template ]]; then
   echo "run_mutants: no simulator command given (SIM_CMD)" >&2
@@ -53,7 +54,7 @@ run_unit() {
       +*) args+=" $word" ;;
     esac
   done
-  sed "s#rtl/#$rtl/#g" "${fields[2]}" >"$dir/unit.f"
+  { [[ -z $defines ]] || echo "$defines"; sed "s#rtl/#$rtl/#g" "${fields[2]}"; } >"$dir/unit.f"
   command=$unit_template
   command=${command//\{top\}/${fields[1]}}
   command=${command//\{flist\}/$dir/unit.f}
@@ -91,6 +92,29 @@ equivalent() {
   fi
 }
 
+# prove DIR RTL FILE ID: SymbiYosys proves, on the mutated module in RTL, the
+# property of the row's harness dv/mutants/mID_check.sv with its script
+# dv/mutants/mID.sby. The property states that the changed line never
+# matters where it is read, so the mutant is equivalent. Prints equivalent,
+# property-fails or no-result.
+prove() {
+  local dir=$1 rtl=$2 file=$3 id=$4 top harness=dv/mutants/m$4_check.sv script=dv/mutants/m$4.sby
+  [[ -r $harness && -r $script ]] || { echo "no-script"; return; }
+  top=$(basename "$file" .sv)
+  mkdir -p "$dir"
+  cp rtl/mkl1_pkg.sv rtl/mkl1_assert.svh "$dir/"
+  cp "$rtl/${file#rtl/}" "$dir/$top.sv"
+  cp "$harness" "$dir/check.sv"
+  sed "s#{top}#$top#g" "$script" >"$dir/equiv.sby"
+  (cd "$dir" && timeout --kill-after=10 "$equiv_limit" sby -f equiv.sby </dev/null >log 2>&1)
+  local status=$?
+  if ((status == 124 || status == 137)); then echo "time-out"
+  elif grep -q "DONE (PASS" "$dir/log"; then echo "equivalent"
+  elif grep -q "DONE (FAIL" "$dir/log"; then echo "property-fails"
+  else echo "no-result"
+  fi
+}
+
 # run DIR RTL TEST: the test against the design sources in RTL; prints its status
 run() {
   local dir=$1 rtl=$2 name=$3 args seed command line
@@ -101,7 +125,7 @@ run() {
     return
   fi
   seed=$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<<"$args")
-  sed "s#rtl/#$rtl/#g" rtl/mkl1.f >"$dir/design.f"
+  { [[ -z $defines ]] || echo "$defines"; sed "s#rtl/#$rtl/#g" rtl/mkl1.f; } >"$dir/design.f"
   sed "s#-f rtl/mkl1.f#-f $dir/design.f#" "$tb_list" >"$dir/tb.f"
   command=$template
   command=${command//\{top\}/mkl1_tb}
@@ -123,7 +147,7 @@ run() {
 
 # ROWS TO RUN
 ids=()
-while IFS=$'\t' read -r id file line kind operator old new test ci; do
+while IFS=$'\t' read -r id file line kind operator old new test ci _; do
   [[ $id =~ ^[0-9]+$ ]] || continue
   case $select in
     all) ids+=("$id") ;;
@@ -141,7 +165,7 @@ fi
 declare -A baseline
 for id in "${ids[@]}"; do
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
-  [[ $test == eqy || -n ${baseline[$test]:-} ]] && continue
+  [[ $test == eqy || $test == sby || -n ${baseline[$test]:-} ]] && continue
   baseline[$test]=$(run "$work/baseline/$test" rtl "$test")
   echo "baseline $test: ${baseline[$test]}"
 done
@@ -153,14 +177,14 @@ unjudged=0
 proved=0
 waived=0
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ file line kind operator old new test ci < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line kind operator old new test ci probe _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$work/m$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'EOF'
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" "${probe:-}" <<'EOF'
 import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+path, number, old, new, probe = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split("\n")
 if number > len(lines) or lines[number - 1].strip() != old:
     # edits above the line move it, so the nearest line with its text is
@@ -170,6 +194,14 @@ if number > len(lines) or lines[number - 1].strip() != old:
         sys.exit(1)
     number = min(places, key=lambda place: abs(place - number))
 lines[number - 1] = lines[number - 1].replace(old, new, 1)
+
+# A probe prints a line in every cycle in which its condition holds, so a
+# run shows how often the fault acted. It goes into this copy alone.
+if probe and probe != "-":
+    end = max(index for index, text in enumerate(lines) if text.startswith("endmodule"))
+    lines[end:end] = ["  always_ff @(posedge clk_i) begin",
+                      f"    if (rst_ni && ({probe})) $display(\"probe: the fault acted at %0t\", $time);",
+                      "  end", ""]
 open(path, "w").write("\n".join(lines))
 EOF
   then
@@ -177,11 +209,15 @@ EOF
     unjudged=$((unjudged + 1))
     continue
   fi
-  if [[ $test == eqy ]]; then
-    result=$(equivalent "$dir/equiv" "$dir/rtl" "$file" "$id")
+  if [[ $test == eqy || $test == sby ]]; then
+    if [[ $test == eqy ]]; then
+      result=$(equivalent "$dir/equiv" "$dir/rtl" "$file" "$id")
+    else
+      result=$(prove "$dir/equiv" "$dir/rtl" "$file" "$id")
+    fi
     if [[ $result == equivalent ]]; then
       proved=$((proved + 1))
-      echo "mutant $id ($file:$line, $operator): proved equivalent by eqy"
+      echo "mutant $id ($file:$line, $operator): proved equivalent by $test"
     else
       unjudged=$((unjudged + 1))
       echo "mutant $id ($file:$line, $operator): no equivalence proof, $result, log $dir/equiv/log"
