@@ -61,11 +61,12 @@ Checks that leave gaps
 ----------------------
 
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
-  order of ready requests on the request link) and one is proved equivalent
-  with eqy (row 9, proved again in a CI run of the integrated design). Of
-  rows 35 and 36, drawn after the restructure removed the lines of rows 6
-  and 18, row 36 survives its test, has no killing test yet and is left out
-  of CI.
+  order of ready requests on the request link) and two are proved
+  equivalent: row 9 with eqy (proved again in a CI run of the integrated
+  design) and row 36 with a SymbiYosys property on the mutated thread
+  control. The requirements name eqy or mcy for such proofs. Row 36 rests
+  on a reachable-state invariant, which eqy's matching of registers cuts,
+  and eqy gave no proof of it (Marikina-L1D verification, Mutants).
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.

@@ -884,10 +884,15 @@ time-out is no kill. The testbench's cycle watchdog is.
 
 A row whose test is ``eqy`` is not run. Instead, ``eqy`` proves the mutated
 module equal to the design's with the row's script ``dv/mutants/m<id>.eqy``,
-and only a completed proof counts. A ``waived`` row runs its test and may
-survive, and ``make mutants`` then reports it as waived.
+and only a completed proof counts. A row whose test is ``sby`` is settled by
+a SymbiYosys proof on the mutated module, with the row's script
+``dv/mutants/m<id>.sby`` and the property bound in by
+``dv/mutants/m<id>_check.sv``. The property states that the changed line is
+never read in a way that can change the module's state or outputs, so the
+mutant and the design take the same steps from reset. A ``waived`` row runs
+its test and may survive, and ``make mutants`` then reports it as waived.
 
-The eight rows that survived every test tried were settled as follows.
+The nine rows that survived every test tried were settled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -936,6 +941,14 @@ The eight rows that survived every test tried were settled as follows.
        the stores must still be visible after the thread's FENCE. The test
        flips the parity bit in the behavioural tag RAM through
        ``dv/tests/mkl1_tag_flip.sv``
+   * - 36
+     - the wake condition of a parked thread whose reason is none of the
+       five is false instead of true
+     - proved equivalent by SymbiYosys (``dv/mutants/m36.sby``, ``abc pdr``,
+       unbounded): in every reachable state, a thread that is parked and is
+       not parking in that cycle has one of the five reasons. Thread control
+       reads the condition only for such a thread, so the default arm is
+       never read
 
 After main was merged at commit f47bf25 the table was run again. Every row's
 line was still found, so no row was removed and none was drawn. In that run
@@ -974,6 +987,15 @@ Row 31 survived that CI run because a new line with the same text had been
 added nearer to its old line number, so the runner planted the fault there.
 Its line number now names the line it was drawn on, and run on its own it is
 killed by ``removal_refill`` again.
+
+Row 36 is settled by a proof, not by a test. We tried ``eqy`` first. With
+the changed net left unmatched, the partitions of ``wake_d`` took the park
+registers as free inputs and were found not equivalent. With the park
+registers unmatched as well, its induction of depth 5 ended without an
+answer, because the unmatched registers of the two copies start from
+unrelated values. The SymbiYosys proof (``make mutants MUTANT_SELECT=36``)
+passed in 15 s. Its property, run by hand on a copy in which a park with no
+reason also stays parked, fails at step 2, so it can fail.
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
