@@ -138,10 +138,16 @@ Checks that leave gaps
   bytes of one read to one point of the coherence order, but a byte left
   with several candidates still orders no writes, and bytes that the
   reader's own store buffer may have given are exempt from the one point
-  rule. None of the twelve faults planted in copies of the design for
-  ``make checker-bugs`` separates the checker from its earlier form: each
-  either never acts in its test or is stopped by a design assertion or the
-  watchdog. Only the hand-made traces show the new rules refusing reads.
+  rule. Of the faults planted in copies of the design for
+  ``make checker-bugs``, with the design's assertions left out, one
+  separates the checker from its earlier form: a load served from the fill
+  capture that takes half its bytes from the array is refused by the new
+  checker alone (rows 14 and 15). The same fault gave three such mixed
+  responses in ``order_narrow`` with seed 5 that neither checker refused,
+  and we have not found out why. A snoop data pass that ignores the word
+  locks (row 17) acted 21 times in ``order_narrow`` with seed 3 without a
+  checker error, and we have not analysed whether the peer then read a
+  value it may not see (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached

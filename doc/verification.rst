@@ -695,9 +695,15 @@ checker's own error counts.
 
 The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
 planted in a copy of ``rtl/`` by the mutant runner and run against one test.
-These are deliberate test bugs on a copy, never in the design. "Same run"
-means the run took exactly the cycles and counts of the unchanged design, so
-the fault never acted in that test.
+These are deliberate test bugs on a copy, never in the design. Every build of
+this set, the unchanged design included, is made with ``MKL1_NO_SVA``, so
+that the design's assertions and the testbench's port assertions are left
+out and the checker alone judges the run. The watchdog stays. A row may
+carry a probe, an expression that the runner adds to the copy and that
+prints a line in each cycle in which the fault acted. The table's last
+column records which checkers reported errors, and ``make checker-bugs``
+fails when a run differs from it. A test named ``name:seed`` is the test of
+that name run with another seed.
 
 .. list-table::
    :header-rows: 1
@@ -705,73 +711,111 @@ the fault never acted in that test.
    * - row
      - fault
      - test
-     - checker before
-     - checker now
-   * - 1
-     - store buffer drains any ready entry, not the oldest
-     - ``order_narrow``
-     - fails on a store buffer assertion, 0 checker errors
-     - the same
-   * - 2
-     - store buffer drains the youngest ready entry first
-     - ``order_same_word``
-     - passes, same run
-     - passes, same run
-   * - 3
-     - the same fault
-     - ``order_narrow_conflict``
-     - watchdog
-     - watchdog
-   * - 4
-     - same-thread forwarding takes the oldest entry's byte
-     - ``order_narrow``
-     - passes, same run
-     - passes, same run
-   * - 5
-     - a store coalesces into the oldest entry of its word
-     - ``order_same_word``
-     - passes, same run
-     - passes, same run
+     - acted
+     - errors before
+     - errors now
    * - 6
      - every snoop data pass reads a write-back buffer
      - ``order_narrow``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
    * - 7
-     - no replay when a line is removed under a pending access
+     - a CBO invalidate does not report the line as removed
      - ``order_narrow_conflict``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
    * - 8
      - an owned-mark clear names way 7
      - ``order_narrow``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
    * - 9
      - the fill capture register keeps word 0
      - ``order_narrow_conflict``
-     - passes, 0 checker errors
-     - the same
+     - the run changed
+     - 0
+     - 0
    * - 10
      - the MSHR request mask is never registered
      - ``order_narrow_conflict``
-     - passes, 0 checker errors
-     - the same
+     - the run changed
+     - 0
+     - 0
    * - 11
-     - a line-state write of I leaves S
+     - an eviction's line-state write of I leaves S
      - ``order_narrow_conflict``
-     - fails on a line-state assertion and 46,825 checker errors
-     - fails, 47,646 checker errors
+     - the run changed
+     - 31,822
+     - 33,166
    * - 12
-     - another line-state write of I leaves S
+     - a tag parity drop's line-state write of I leaves S
      - ``random_peer_1``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
+   * - 13
+     - the fill capture stays valid after the woken load completes
+     - ``order_narrow``
+     - 157 lookups found a capture of a thread no longer parked
+     - 21
+     - 6
+   * - 14
+     - a load served from the fill capture takes bytes 4 to 7 from the array
+     - ``order_narrow``
+     - 3 responses equal to neither word
+     - 0
+     - 16
+   * - 15
+     - the same fault
+     - ``random_peer_1``
+     - 1 response
+     - 0
+     - 4
+   * - 16
+     - the same fault
+     - ``order_narrow:5``
+     - 3 responses
+     - 0
+     - 0
+   * - 17
+     - a snoop data pass ignores the word locks
+     - ``order_narrow:3``
+     - 21 data passes on a locked set
+     - 0
+     - 0
+   * - 18
+     - an eviction read ignores the word locks
+     - ``order_narrow_conflict``
+     - 85 eviction reads on a locked set
+     - 2
+     - 2
+   * - 19
+     - a snoop lookup reports the WriteClean buffer of a line that also has
+       a WriteBack buffer
+     - ``random_peer_2``
+     - 1 lookup, same run
+     - 0
+     - 0
 
-The traces show that the new rules refuse what the old checker took. None of
-the faults tried on the design separates the two checkers: where a fault acts
-in its test, a design assertion or the watchdog stops the run, or both
-checkers find its data wrong, and most of them never act in these tests.
+Rows 14 and 15 separate the two checkers. The load returns a word made of
+the captured fill word and the array word. The old checker reported nothing
+for these loads, and the new one refused them because no single point of
+the coherence order gives all the bytes. Row 16 is the same fault in another seed, where three such responses
+went unreported by both checkers. We have not found out why. The
+probe of rows 14 to 16 counts completed loads whose response differs from
+both the captured word and the array word. Row 13's probe counts S2 lookups
+of any kind, so it is an upper bound.
+
+Rows 1 to 5, five store buffer faults, left the table when the store buffer
+was rewritten and their lines were gone. We did not plant a store buffer
+drain order swapped between two words, because Marikina-L1D interface
+(Memory ordering) lets stores of one thread to different addresses become
+visible in either order before a FENCE. The runs above are from
+``make checker-bugs`` on the design before the split of the pipeline files
+and the move of the store buffer and the side unit to the common FIFO.
 
 Corner cases
 ------------

@@ -2,13 +2,30 @@
 # Runs the checker's hand-made traces and the deliberate test bugs of
 # dv/ref/checker_bugs.tsv twice: with the reference checker as it was before
 # the order rules (CHECKER_BASE, a commit) and with the present one. Prints
-# one line per trace and per bug, with the checker's own error count.
+# one line per trace and per bug, with the checker's own error count and the
+# number of cycles in which the bug's probe saw it act.
 set -uo pipefail
 
 table=${CHECKER_BUG_TABLE:-dv/ref/checker_bugs.tsv}
 base=${CHECKER_BASE:-941b8ce}
 work=$(realpath -m "${CHECKER_BUG_DIR:-build/checker-bugs}")
+select=${CHECKER_BUG_SELECT:-all}
+tests=${TOP_TESTS:-dv/tests/top.list}
 mkdir -p "$work/old" "$work/new"
+
+# The design's assertions are left out of every build here, so the checker
+# alone judges each run.
+export MUTANT_DEFINES=${CHECKER_BUG_DEFINES-+define+MKL1_NO_SVA}
+
+# A test named NAME:SEED is NAME's line of the test list with another seed.
+{
+  cat "$tests"
+  awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /:[0-9]+$/ { print $8 }' "$table" | sort -u | while IFS=: read -r name seed; do
+    awk -v name="$name" -v seed="$seed" '$1 == name { $1 = name ":" seed; sub(/\+seed=[0-9]+/, "+seed=" seed); print; found = 1 }
+      END { if (!found) print "checker_bugs: no test " name > "/dev/stderr" }' "$tests"
+  done
+} >"$work/tests.list"
+export TOP_TESTS=$work/tests.list
 
 # the old checker, taken from the repository's history
 if ! git show "$base:dv/ref/mkl1_ref_pkg.sv" >"$work/old/mkl1_ref_pkg.sv"; then
@@ -46,22 +63,41 @@ paste -d'|' <(sed -n 's/^case \([a-z_]*\): \([0-9]*\) checker errors, \(.*\) exp
 
 for which in old new; do
   echo "== $which checker"
-  MUTANT_TABLE=$table MUTANT_SELECT=all MUTANT_DIR=$work/$which/runs TB_LIST=$work/$which/tb.f \
+  MUTANT_TABLE=$table MUTANT_SELECT=$select MUTANT_DIR=$work/$which/runs TB_LIST=$work/$which/tb.f \
     bash dv/mutants/run_mutants.sh | tee "$work/$which/summary.log"
   grep -q "baseline .*: passed" "$work/$which/summary.log" || status=1
 done
 
-# one line per bug: old result, new result
+# One line per bug: each checker's result, error count and probe count. A
+# checker catches the bug when it reports an error. The last column of the
+# table records which checkers caught it (both, new, old or neither), and a
+# run that differs from it fails.
 echo "== deliberate test bugs, old checker against new"
-awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1, $2, $8 }' "$table" | while read -r id file test; do
+while read -r id file test probe recorded; do
+  [[ $select == all || " $select " == *" $id "* ]] || continue
   line=""
+  caught=""
   for which in old new; do
     result=$(sed -n "s/^mutant $id (.*): \(killed\|SURVIVED\|no kill\)\(.*\)/\1\2/p" "$work/$which/summary.log" | head -n 1)
     log=$work/$which/runs/m$id/run/log
     errors=$(sed -n 's/^ref: \([0-9]*\) errors$/\1/p' "$log" 2>/dev/null | tail -n 1)
     same=$(cmp -s <(grep '^summary' "$log" 2>/dev/null) <(grep '^summary' "$work/$which/runs/baseline/$test/log" 2>/dev/null) && echo ", run as without it")
-    line+=" | $which: ${result:-not run}, checker errors ${errors:-none printed}$same"
+    acted="no probe"
+    [[ $probe == - ]] || acted="probe $(grep -c "^probe: the fault acted" "$log" 2>/dev/null)"
+    line+=" | $which: ${result:-not run}, checker errors ${errors:-none printed}, $acted$same"
+    [[ -n $errors ]] || { caught+=" unknown"; continue; }
+    ((errors > 0)) && caught+=" $which"
   done
+  case $caught in
+    " old new") caught=both ;;
+    " new" | " old") caught=${caught# } ;;
+    "") caught=neither ;;
+    *) caught="not judged" ;;
+  esac
+  if [[ $caught != "$recorded" ]]; then
+    line+=" | caught by $caught, the table says $recorded"
+    status=1
+  fi
   echo "bug $id $file $test$line"
-done
+done < <(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1, $2, $8, ($10 == "-" ? "-" : "+"), $11 }' "$table")
 exit $status
