@@ -143,8 +143,8 @@ Checks that leave gaps
   separates the checker from its earlier form: a load served from the fill
   capture that takes half its bytes from the array is refused by the new
   checker alone (rows 14 and 15). The same fault gave three such mixed
-  responses in ``order_narrow`` with seed 5 that neither checker refused,
-  and we have not found out why. A snoop data pass that ignores the word
+  responses in ``order_narrow`` with seed 5 that neither checker refused.
+  Such a word can be legal, and we have not checked whether these were. A snoop data pass that ignores the word
   locks (row 17) acted 21 times in ``order_narrow`` with seed 3 without a
   checker error, and we have not analysed whether the peer then read a
   value it may not see (Marikina-L1D verification, Deliberate test bugs).

@@ -804,10 +804,12 @@ Rows 14 and 15 separate the two checkers. The load returns a word made of
 the captured fill word and the array word. The old checker reported nothing
 for these loads, and the new one refused them because no single point of
 the coherence order gives all the bytes. Row 16 is the same fault in another seed, where three such responses
-went unreported by both checkers. We have not found out why. The
-probe of rows 14 to 16 counts completed loads whose response differs from
-both the captured word and the array word. Row 13's probe counts S2 lookups
-of any kind, so it is an upper bound.
+went unreported by both checkers. The probe of rows 14 to 16 counts
+completed loads whose response differs from both the captured word and the
+array word, and such a word is still legal when every write of bytes 0 to 3
+after the capture came after the writes of bytes 4 to 7 that the array
+holds. We have not checked whether that was so for these three. Row 13's
+probe counts S2 lookups of any kind, so it is an upper bound.
 
 Rows 1 to 5, five store buffer faults, left the table when the store buffer
 was rewritten and their lines were gone. We did not plant a store buffer
