@@ -145,9 +145,10 @@ Checks that leave gaps
   checker alone (rows 14 and 15). The same fault gave three such mixed
   responses in ``order_narrow`` with seed 5 that neither checker refused.
   Such a word can be legal, and we have not checked whether these were. A snoop data pass that ignores the word
-  locks (row 17) acted 21 times in ``order_narrow`` with seed 3 without a
-  checker error, and we have not analysed whether the peer then read a
-  value it may not see (Marikina-L1D verification, Deliberate test bugs).
+  locks (row 17) was granted 21 times on a locked set in ``order_narrow``
+  with seed 3 without a checker error. The lock may have been on another
+  line of the set, and we have not analysed whether the peer read a value
+  it may not see (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached

@@ -809,7 +809,9 @@ completed loads whose response differs from both the captured word and the
 array word, and such a word is still legal when every write of bytes 0 to 3
 after the capture came after the writes of bytes 4 to 7 that the array
 holds. We have not checked whether that was so for these three. Row 13's
-probe counts S2 lookups of any kind, so it is an upper bound.
+probe counts S2 lookups of any kind, and the probes of rows 17 and 18 count
+passes granted while any word of the set was locked, which need not be in
+the snooped or evicted line, so these three are upper bounds.
 
 Rows 1 to 5, five store buffer faults, left the table when the store buffer
 was rewritten and their lines were gone. We did not plant a store buffer
