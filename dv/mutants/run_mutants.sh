@@ -182,7 +182,7 @@ for id in "${ids[@]}"; do
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" "${probe:-}" <<'EOF'
+  if ! planted=$(python3 - "$dir/$file" "$line" "$old" "$new" "${probe:-}" <<'EOF'
 import sys
 path, number, old, new, probe = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 lines = open(path).read().split("\n")
@@ -203,12 +203,14 @@ if probe and probe != "-":
                       f"    if (rst_ni && ({probe})) $display(\"probe: the fault acted at %0t\", $time);",
                       "  end", ""]
 open(path, "w").write("\n".join(lines))
+print(number)
 EOF
-  then
+  ); then
     echo "mutant $id ($file:$line): line gone, the row leaves the table"
     unjudged=$((unjudged + 1))
     continue
   fi
+  [[ $planted == "$line" ]] || echo "mutant $id: planted at line $planted of $file, the table names line $line"
   if [[ $test == eqy || $test == sby ]]; then
     if [[ $test == eqy ]]; then
       result=$(equivalent "$dir/equiv" "$dir/rtl" "$file" "$id")
