@@ -813,6 +813,12 @@ probe counts S2 lookups of any kind, and the probes of rows 17 and 18 count
 passes granted while any word of the set was locked, which need not be in
 the snooped or evicted line, so these three are upper bounds.
 
+Row 13 was also run by hand on seeds 2, 3, 4 and 6 of ``order_narrow``. Both
+checkers failed every run, but the new one reported fewer errors in each
+(21 against 32, 15 against 26, 2 against 3, 28 against 54). We have not
+compared the refused reads one by one, so a stale read that only the old
+checker refuses cannot be ruled out.
+
 Rows 1 to 5, five store buffer faults, left the table when the store buffer
 was rewritten and their lines were gone. We did not plant a store buffer
 drain order swapped between two words, because Marikina-L1D interface
