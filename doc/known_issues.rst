@@ -148,7 +148,10 @@ Checks that leave gaps
   locks (row 17) was granted 21 times on a locked set in ``order_narrow``
   with seed 3 without a checker error. The lock may have been on another
   line of the set, and we have not analysed whether the peer read a value
-  it may not see (Marikina-L1D verification, Deliberate test bugs).
+  it may not see. With the fill capture left valid after its load completes
+  (row 13), both checkers fail every seed tried, but the new one reports
+  fewer errors, and the refused reads have not been compared one by one
+  (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached
