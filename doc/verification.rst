@@ -697,8 +697,9 @@ The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
 planted in a copy of ``rtl/`` by the mutant runner and run against one test.
 These are deliberate test bugs on a copy, never in the design. Every build of
 this set, the unchanged design included, is made with ``MKL1_NO_SVA``, so
-that the design's assertions and the testbench's port assertions are left
-out and the checker alone judges the run. The watchdog stays. A row may
+that the design's assertions, the bound block properties and the
+testbench's port assertions are left out and the checker alone judges the
+run. The watchdog stays. A row may
 carry a probe, an expression that the runner adds to the copy and that
 prints a line in each cycle in which the fault acted. The table's last
 column records which checkers reported errors, and ``make checker-bugs``
