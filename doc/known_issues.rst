@@ -142,7 +142,10 @@ Checks that leave gaps
   ``make checker-bugs``, with the design's assertions left out, one
   separates the checker from its earlier form: a load served from the fill
   capture that takes half its bytes from the array is refused by the new
-  checker alone (rows 14 and 15). The same fault gave three such mixed
+  checker alone (rows 14 and 15). One fault goes the other way: a woken
+  load that misses an older store of its own thread, drained after the
+  fill, is reported by the old checker (four errors on later reads) and not
+  by the new one (row 20). The same fault gave three such mixed
   responses in ``order_narrow`` with seed 5 that neither checker refused.
   Such a word can be legal, and we have not checked whether these were. A snoop data pass that ignores the word
   locks (row 17) was granted 21 times on a locked set in ``order_narrow``

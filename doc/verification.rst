@@ -800,6 +800,13 @@ that name run with another seed.
      - 1 lookup, same run
      - 0
      - 0
+   * - 20
+     - the fill capture ignores its own thread's drains, so a woken load
+       misses an older store of its thread that drained after the fill
+     - ``order_narrow:2``
+     - 4 drains into a captured word
+     - 4
+     - 0
 
 Rows 14 and 15 separate the two checkers. The load returns a word made of
 the captured fill word and the array word. The old checker reported nothing
@@ -813,6 +820,12 @@ holds. We have not checked whether that was so for these three. Row 13's
 probe counts S2 lookups of any kind, and the probes of rows 17 and 18 count
 passes granted while any word of the set was locked, which need not be in
 the snooped or evicted line, so these three are upper bounds.
+
+Row 20 goes the other way. The old checker failed the run, although its
+four errors are on later reads of the word by the peer and by two other
+threads, and the new checker reported nothing. The lost store breaks the
+rule that one thread's accesses to one address take effect in program
+order, so this is a gap of the new checker.
 
 Row 13 was also run by hand on seeds 2, 3, 4 and 6 of ``order_narrow``. Both
 checkers failed every run, but the new one reported fewer errors in each
