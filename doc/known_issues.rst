@@ -164,22 +164,23 @@ Checks that leave gaps
   as certain, so a load without the error flag is refused only after a
   poisoned fill, and the error tests check planted errors themselves. A peer
   read of a word whose home copy may hold poison is counted and not checked.
-- Of the faults planted in copies of the design for
-  ``make checker-bugs``, with the design's assertions left out, one
-  separates the checker from its earlier form: a load served from the fill
-  capture that takes half its bytes from the array is refused by the new
-  checker alone (rows 14 and 15). One fault goes the other way: a woken
-  load that misses an older store of its own thread, drained after the
-  fill, is reported by the old checker (four errors on later reads) and not
-  by the new one (row 20). The same fault gave three such mixed
-  responses in ``order_narrow`` with seed 5 that neither checker refused.
-  Such a word can be legal, and we have not checked whether these were. A snoop data pass that ignores the word
-  locks (row 17) was granted 21 times on a locked set in ``order_narrow``
-  with seed 3 without a checker error. The lock may have been on another
-  line of the set, and we have not analysed whether the peer read a value
-  it may not see. With the fill capture left valid after its load completes
-  (row 13), both checkers fail every seed tried, but the new one reports
-  fewer errors, and the refused reads have not been compared one by one
+- Of the faults planted in copies of the design for ``make checker-bugs``,
+  with the design's assertions left out, two separate the checkers. A load
+  served from the fill capture that takes half its bytes from the array
+  (rows 14 and 15) is refused by the checker with the order rules and not
+  by the one before them. A woken load that misses an older store of its
+  own thread (row 20) is caught by the present checker and missed by the
+  one before the program order rule, but every checker reports it only
+  through later reads of the word, never at the load itself. The torn
+  fault gave three mixed responses in ``order_narrow`` with seed 5 that no
+  checker refused. Such a word can be legal, and we have not checked
+  whether these were. A snoop data pass that ignores the word locks (row
+  17) was granted 21 times on a locked set in ``order_narrow`` with seed 3
+  without a checker error. The lock may have been on another line of the
+  set, and we have not analysed whether the peer read a value it may not
+  see. With the fill capture left valid after its load completes (row 13),
+  every checker fails the seeds tried, but the later ones report fewer
+  errors, and the refused reads have not been compared one by one
   (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are

@@ -857,12 +857,14 @@ that name run with another seed.
      - fault
      - test
      - acted
-     - errors before
-     - errors now
+     - 941b8ce
+     - cd04ae4
+     - now
    * - 6
      - every snoop data pass reads a write-back buffer
      - ``order_narrow``
      - no, same run
+     - 0
      - 0
      - 0
    * - 7
@@ -871,10 +873,12 @@ that name run with another seed.
      - no, same run
      - 0
      - 0
+     - 0
    * - 8
      - an owned-mark clear names way 7
      - ``order_narrow``
      - no, same run
+     - 0
      - 0
      - 0
    * - 9
@@ -883,10 +887,12 @@ that name run with another seed.
      - the run changed
      - 0
      - 0
+     - 0
    * - 10
      - the MSHR request mask is never registered
      - ``order_narrow_conflict``
      - the run changed
+     - 0
      - 0
      - 0
    * - 11
@@ -895,10 +901,12 @@ that name run with another seed.
      - the run changed
      - 31,822
      - 33,166
+     - 33,022
    * - 12
      - a tag parity drop's line-state write of I leaves S
      - ``random_peer_1``
      - no, same run
+     - 0
      - 0
      - 0
    * - 13
@@ -907,22 +915,26 @@ that name run with another seed.
      - 157 lookups found a capture of a thread no longer parked
      - 21
      - 6
+     - 6
    * - 14
      - a load served from the fill capture takes bytes 4 to 7 from the array
      - ``order_narrow``
      - 3 responses equal to neither word
      - 0
      - 16
+     - 9
    * - 15
      - the same fault
      - ``random_peer_1``
      - 1 response
      - 0
      - 4
+     - 4
    * - 16
      - the same fault
      - ``order_narrow:5``
      - 3 responses
+     - 0
      - 0
      - 0
    * - 17
@@ -931,17 +943,20 @@ that name run with another seed.
      - 21 data passes on a locked set
      - 0
      - 0
+     - 0
    * - 18
      - an eviction read ignores the word locks
      - ``order_narrow_conflict``
      - 85 eviction reads on a locked set
      - 2
      - 2
+     - 2
    * - 19
-     - a snoop lookup reports the WriteClean buffer of a line that also has
-       a WriteBack buffer
+     - a snoop lookup reports the WriteClean buffer of a line that also has a
+       WriteBack buffer
      - ``random_peer_2``
      - 1 lookup, same run
+     - 0
      - 0
      - 0
    * - 20
@@ -951,39 +966,48 @@ that name run with another seed.
      - 4 drains into a captured word
      - 4
      - 0
+     - 10
 
-Rows 14 and 15 separate the two checkers. The load returns a word made of
-the captured fill word and the array word. The old checker reported nothing
-for these loads, and the new one refused them because no single point of
-the coherence order gives all the bytes. Row 16 is the same fault in another seed, where three such responses
-went unreported by both checkers. The probe of rows 14 to 16 counts
-completed loads whose response differs from both the captured word and the
-array word, and such a word is still legal when every write of bytes 0 to 3
-after the capture came after the writes of bytes 4 to 7 that the array
-holds. We have not checked whether that was so for these three. Row 13's
-probe counts S2 lookups of any kind, and the probes of rows 17 and 18 count
-passes granted while any word of the set was locked, which need not be in
-the snooped or evicted line, so these three are upper bounds.
+The numbers are the checker's own error counts. The column for 941b8ce and
+the present one come from ``make checker-bugs``, and the column for cd04ae4
+from ``make checker-bugs CHECKER_BASE=cd04ae4``, all on the same design.
 
-Row 20 goes the other way. The old checker failed the run, although its
-four errors are on later reads of the word by the peer and by two other
-threads, and the new checker reported nothing. The lost store breaks the
-rule that one thread's accesses to one address take effect in program
-order, so this is a gap of the new checker.
+Rows 14 and 15 separate the checker of 941b8ce from both later ones. The
+load returns a word made of the captured fill word and the array word. The
+first checker reported nothing for these loads, and the later ones refused
+them because no single point of the coherence order gives all the bytes.
+Row 16 is the same fault in another seed, where three such responses went
+unreported by every checker. The probe of rows 14 to 16 counts completed
+loads whose response differs from both the captured word and the array
+word, and such a word is still legal when every write of bytes 0 to 3 after
+the capture came after the writes of bytes 4 to 7 that the array holds. We
+have not checked whether that was so for these three. Row 13's probe counts
+S2 lookups of any kind, and the probes of rows 17 and 18 count passes
+granted while any word of the set was locked, which need not be in the
+snooped or evicted line, so these three are upper bounds.
 
-Row 13 was also run by hand on seeds 2, 3, 4 and 6 of ``order_narrow``. Both
-checkers failed every run, but the new one reported fewer errors in each
-(21 against 32, 15 against 26, 2 against 3, 28 against 54). We have not
-compared the refused reads one by one, so a stale read that only the old
-checker refuses cannot be ruled out.
+Row 20 separates the checker of cd04ae4 from the present one. The lost
+store breaks the rule that one thread's accesses to one address take effect
+in program order. The checker of 941b8ce failed the run with four errors on
+later reads of the word by the peer and by two other threads, the checker of
+cd04ae4 reported nothing, and the present one failed it with ten errors,
+also on later reads of the word (a snoop data beat, a peer read and a load
+of thread 7). None of the three refused the woken load itself.
+
+Row 13 was also run on seeds 2, 3, 4 and 6 of ``order_narrow``, with the
+checker of cd04ae4 as the later one. Both checkers failed every run, but the
+later one reported fewer errors in each (21 against 32, 15 against 26, 2
+against 3, 28 against 54). We have not compared the refused reads one by
+one, so a stale read that only the checker of 941b8ce refuses cannot be
+ruled out.
 
 Rows 1 to 5, five store buffer faults, left the table when the store buffer
 was rewritten and their lines were gone. We did not plant a store buffer
 drain order swapped between two words, because Marikina-L1D interface
 (Memory ordering) lets stores of one thread to different addresses become
-visible in either order before a FENCE. The runs above are from
-``make checker-bugs`` on the design before the split of the pipeline files
-and the move of the store buffer and the side unit to the common FIFO.
+visible in either order before a FENCE. The runs above are on the design
+before the split of the pipeline files and the move of the store buffer and
+the side unit to the common FIFO.
 
 Corner cases
 ------------
