@@ -83,7 +83,11 @@ Checks that leave gaps
   design) and row 36 with a SymbiYosys property on the mutated thread
   control. The requirements name eqy or mcy for such proofs. Row 36 rests
   on a reachable-state invariant, which eqy's matching of registers cuts,
-  and eqy gave no proof of it (Marikina-L1D verification, Mutants).
+  and eqy gave no proof of it (Marikina-L1D verification, Mutants). The
+  split of the pipeline files and the move of the store buffer and the side
+  unit to the common FIFO had not reached main when the table was last run,
+  so the lines of the mutant and checker test bug rows have not been
+  checked against them.
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.

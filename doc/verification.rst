@@ -1002,7 +1002,11 @@ one, so a stale read that only the checker of 941b8ce refuses cannot be
 ruled out.
 
 Rows 1 to 5, five store buffer faults, left the table when the store buffer
-was rewritten and their lines were gone. We did not plant a store buffer
+was rewritten and their lines were gone. Rows 7, 8, 10, 11 and 12 now name
+their present lines. Row 7 had named a line that no longer held its text,
+so the runner planted it on the nearest line with that text, the tag parity
+drop of a snoop lookup, instead of the CBO invalidate it describes. Results
+of row 7 before this table are from that other line. We did not plant a store buffer
 drain order swapped between two words, because Marikina-L1D interface
 (Memory ordering) lets stores of one thread to different addresses become
 visible in either order before a FENCE. The runs above are on the design
@@ -1345,6 +1349,23 @@ answer, because the unmatched registers of the two copies start from
 unrelated values. The SymbiYosys proof (``make mutants MUTANT_SELECT=36``)
 passed in 15 s. Its property, run by hand on a copy in which a park with no
 reason also stays parked, fails at step 2, so it can fail.
+
+Main was merged again with the tightened reference checker and the
+progress tests. No RTL line changed in that merge, but 22 rows named lines
+that earlier merges had moved, and the runner had planted them on the
+nearest line with their text. Every row's text was still found, so no row
+left the table and none was drawn. Each row now names its present line, and
+the runner prints the line it planted on whenever that differs. Rows 32 and
+34 have their text on more than one line. They name the line of the
+operation they were drawn on, the LR's wait for an empty store buffer and
+the tag parity drop of a core access, which the file at the time of the draw
+shows. In the following run (``make mutants``, every row marked ``yes`` or
+``waived``) 26 rows were killed, rows 9 (``eqy``) and 36 (SymbiYosys) were
+proved equivalent, rows 8 and 30 survived as waived, and none survived
+otherwise. Every row was planted on the line it names. The run took 7 min
+44 s under a load average of about 45. The split of the pipeline files and
+the move of the store buffer and the side unit to the common FIFO had not
+reached main when this run was made.
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
