@@ -181,8 +181,9 @@ Checks that leave gaps
 - Of the faults planted in copies of the design for ``make checker-bugs``,
   with the design's assertions left out, two separate the checkers. A load
   served from the fill capture that takes half its bytes from the array
-  (rows 14 and 15) is refused by the checker with the order rules and not
-  by the one before them. A woken load that misses an older store of its
+  (row 14, and row 15 before the testbench change that made it stop
+  acting) is refused by the checker with the order rules and not by the one
+  before them. A woken load that misses an older store of its
   own thread (row 20) is caught by the present checker and missed by the
   one before the program order rule, but every checker reports it only
   through later reads of the word, never at the load itself. The torn

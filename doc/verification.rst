@@ -926,10 +926,10 @@ that name run with another seed.
    * - 15
      - the same fault
      - ``random_peer_1``
-     - 1 response
-     - 0
-     - 4
-     - 4
+     - none (1 response before the last merge)
+     - 0 (0)
+     - 0 (4)
+     - 0 (4)
    * - 16
      - the same fault
      - ``order_narrow:5``
@@ -955,7 +955,7 @@ that name run with another seed.
      - a snoop lookup reports the WriteClean buffer of a line that also has a
        WriteBack buffer
      - ``random_peer_2``
-     - 1 lookup, same run
+     - none (1 lookup, same run, before the last merge)
      - 0
      - 0
      - 0
@@ -972,7 +972,10 @@ The numbers are the checker's own error counts. The column for 941b8ce and
 the present one come from ``make checker-bugs``, and the column for cd04ae4
 from ``make checker-bugs CHECKER_BASE=cd04ae4``, all on the same design.
 
-Rows 14 and 15 separate the checker of 941b8ce from both later ones. The
+Row 14 separates the checker of 941b8ce from both later ones, and row 15 did
+so until the last merge of main. That merge made the testbench's core
+present a woken SC first, and since then the fault of row 15 has not acted
+in ``random_peer_1`` with seeds 1 to 4, so the row now records no catch. The
 load returns a word made of the captured fill word and the array word. The
 first checker reported nothing for these loads, and the later ones refused
 them because no single point of the coherence order gives all the bytes.
