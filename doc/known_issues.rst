@@ -98,11 +98,16 @@ Checks that leave gaps
 ----------------------
 
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
-  order of ready requests on the request link) and one is proved equivalent
-  with eqy (row 9, proved again in a CI run of the integrated design). Of
-  rows 35 and 36, drawn after the restructure removed the lines of rows 6
-  and 18, row 36 survives its test, has no killing test yet and is left out
-  of CI.
+  order of ready requests on the request link) and two are proved
+  equivalent: row 9 with eqy (proved again in a CI run of the integrated
+  design) and row 36 with a SymbiYosys property on the mutated thread
+  control. The requirements name eqy or mcy for such proofs. Row 36 rests
+  on a reachable-state invariant, which eqy's matching of registers cuts,
+  and eqy gave no proof of it (Marikina-L1D verification, Mutants). The
+  split of the pipeline files and the move of the store buffer and the side
+  unit to the common FIFO had not reached main when the table was last run,
+  so the lines of the mutant and checker test bug rows have not been
+  checked against them.
 - A retirement refused because its way is already disabled can only happen
   while that way's own disable is still busy, since a way whose disable has
   finished holds no line in which an error could be found.
@@ -200,14 +205,25 @@ Checks that leave gaps
   as certain, so a load without the error flag is refused only after a
   poisoned fill, and the error tests check planted errors themselves. A peer
   read of a word whose home copy may hold poison is counted and not checked.
-- No fault planted in a copy of the design for ``make checker-bugs`` has
-  separated a checker from its earlier form, so only the hand-made traces
-  show the order rules and the program order, placement and poison rules
-  refusing reads. Run with ``CHECKER_BASE=cd04ae4`` on the present design,
-  rows 1 to 5 did not run because their store buffer lines are gone. Rows 6
-  to 10 and 12 survived with both checkers and no checker error, rows 6, 7,
-  8 and 12 with exactly the run of the unchanged design, and row 11 was
-  killed by both (33,166 checker errors before, 33,022 now).
+- Of the faults planted in copies of the design for ``make checker-bugs``,
+  with the design's assertions left out, two separate the checkers. A load
+  served from the fill capture that takes half its bytes from the array
+  (row 14, and row 15 before the testbench change that made it stop
+  acting) is refused by the checker with the order rules and not by the one
+  before them. A woken load that misses an older store of its
+  own thread (row 20) is caught by the present checker and missed by the
+  one before the program order rule, but every checker reports it only
+  through later reads of the word, never at the load itself. The torn
+  fault gave three mixed responses in ``order_narrow`` with seed 5 that no
+  checker refused. Such a word can be legal, and we have not checked
+  whether these were. A snoop data pass that ignores the word locks (row
+  17) was granted 21 times on a locked set in ``order_narrow`` with seed 3
+  without a checker error. The lock may have been on another line of the
+  set, and we have not analysed whether the peer read a value it may not
+  see. With the fill capture left valid after its load completes (row 13),
+  every checker fails the seeds tried, but the later ones report fewer
+  errors, and the refused reads have not been compared one by one
+  (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``FillHoldTableFull`` is not reached from the

@@ -1048,9 +1048,16 @@ stores once a read in between had several candidates.
 
 The second set is the one-line faults of ``dv/ref/checker_bugs.tsv``, each
 planted in a copy of ``rtl/`` by the mutant runner and run against one test.
-These are deliberate test bugs on a copy, never in the design. "Same run"
-means the run took exactly the cycles and counts of the unchanged design, so
-the fault never acted in that test.
+These are deliberate test bugs on a copy, never in the design. Every build of
+this set, the unchanged design included, is made with ``MKL1_NO_SVA``, so
+that the design's assertions, the bound block properties and the
+testbench's port assertions are left out and the checker alone judges the
+run. The watchdog stays. A row may
+carry a probe, an expression that the runner adds to the copy and that
+prints a line in each cycle in which the fault acted. The table's last
+column records which checkers reported errors, and ``make checker-bugs``
+fails when a run differs from it. A test named ``name:seed`` is the test of
+that name run with another seed.
 
 .. list-table::
    :header-rows: 1
@@ -1058,73 +1065,165 @@ the fault never acted in that test.
    * - row
      - fault
      - test
-     - checker before
-     - checker now
-   * - 1
-     - store buffer drains any ready entry, not the oldest
-     - ``order_narrow``
-     - fails on a store buffer assertion, 0 checker errors
-     - the same
-   * - 2
-     - store buffer drains the youngest ready entry first
-     - ``order_same_word``
-     - passes, same run
-     - passes, same run
-   * - 3
-     - the same fault
-     - ``order_narrow_conflict``
-     - watchdog
-     - watchdog
-   * - 4
-     - same-thread forwarding takes the oldest entry's byte
-     - ``order_narrow``
-     - passes, same run
-     - passes, same run
-   * - 5
-     - a store coalesces into the oldest entry of its word
-     - ``order_same_word``
-     - passes, same run
-     - passes, same run
+     - acted
+     - 941b8ce
+     - cd04ae4
+     - now
    * - 6
      - every snoop data pass reads a write-back buffer
      - ``order_narrow``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
+     - 0
    * - 7
-     - no replay when a line is removed under a pending access
+     - a CBO invalidate does not report the line as removed
      - ``order_narrow_conflict``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
+     - 0
    * - 8
      - an owned-mark clear names way 7
      - ``order_narrow``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
+     - 0
    * - 9
      - the fill capture register keeps word 0
      - ``order_narrow_conflict``
-     - passes, 0 checker errors
-     - the same
+     - the run changed
+     - 0
+     - 0
+     - 0
    * - 10
      - the MSHR request mask is never registered
      - ``order_narrow_conflict``
-     - passes, 0 checker errors
-     - the same
+     - the run changed
+     - 0
+     - 0
+     - 0
    * - 11
-     - a line-state write of I leaves S
+     - an eviction's line-state write of I leaves S
      - ``order_narrow_conflict``
-     - fails on a line-state assertion and 46,825 checker errors
-     - fails, 47,646 checker errors
+     - the run changed
+     - 31,822
+     - 33,166
+     - 33,022
    * - 12
-     - another line-state write of I leaves S
+     - a tag parity drop's line-state write of I leaves S
      - ``random_peer_1``
-     - passes, same run
-     - passes, same run
+     - no, same run
+     - 0
+     - 0
+     - 0
+   * - 13
+     - the fill capture stays valid after the woken load completes
+     - ``order_narrow``
+     - 157 lookups found a capture of a thread no longer parked
+     - 21
+     - 6
+     - 6
+   * - 14
+     - a load served from the fill capture takes bytes 4 to 7 from the array
+     - ``order_narrow``
+     - 3 responses equal to neither word
+     - 0
+     - 16
+     - 9
+   * - 15
+     - the same fault
+     - ``random_peer_1``
+     - none (1 response before the last merge)
+     - 0 (0)
+     - 0 (4)
+     - 0 (4)
+   * - 16
+     - the same fault
+     - ``order_narrow:5``
+     - 3 responses
+     - 0
+     - 0
+     - 0
+   * - 17
+     - a snoop data pass ignores the word locks
+     - ``order_narrow:3``
+     - 21 data passes on a locked set
+     - 0
+     - 0
+     - 0
+   * - 18
+     - an eviction read ignores the word locks
+     - ``order_narrow_conflict``
+     - 85 eviction reads on a locked set
+     - 2
+     - 2
+     - 2
+   * - 19
+     - a snoop lookup reports the WriteClean buffer of a line that also has a
+       WriteBack buffer
+     - ``random_peer_2``
+     - none (1 lookup, same run, before the last merge)
+     - 0
+     - 0
+     - 0
+   * - 20
+     - the fill capture ignores its own thread's drains, so a woken load
+       misses an older store of its thread that drained after the fill
+     - ``order_narrow:2``
+     - 4 drains into a captured word
+     - 4
+     - 0
+     - 10
 
-The traces show that the new rules refuse what the old checker took. None of
-the faults tried on the design separates the two checkers: where a fault acts
-in its test, a design assertion or the watchdog stops the run, or both
-checkers find its data wrong, and most of them never act in these tests.
+The numbers are the checker's own error counts. The column for 941b8ce and
+the present one come from ``make checker-bugs``, and the column for cd04ae4
+from ``make checker-bugs CHECKER_BASE=cd04ae4``, all on the same design.
+
+Row 14 separates the checker of 941b8ce from both later ones, and row 15 did
+so until the last merge of main. That merge made the testbench's core
+present a woken SC first, and since then the fault of row 15 has not acted
+in ``random_peer_1`` with seeds 1 to 4, so the row now records no catch. The
+load returns a word made of the captured fill word and the array word. The
+first checker reported nothing for these loads, and the later ones refused
+them because no single point of the coherence order gives all the bytes.
+Row 16 is the same fault in another seed, where three such responses went
+unreported by every checker. The probe of rows 14 to 16 counts completed
+loads whose response differs from both the captured word and the array
+word, and such a word is still legal when every write of bytes 0 to 3 after
+the capture came after the writes of bytes 4 to 7 that the array holds. We
+have not checked whether that was so for these three. Row 13's probe counts
+S2 lookups of any kind, and the probes of rows 17 and 18 count passes
+granted while any word of the set was locked, which need not be in the
+snooped or evicted line, so these three are upper bounds.
+
+Row 20 separates the checker of cd04ae4 from the present one. The lost
+store breaks the rule that one thread's accesses to one address take effect
+in program order. The checker of 941b8ce failed the run with four errors on
+later reads of the word by the peer and by two other threads, the checker of
+cd04ae4 reported nothing, and the present one failed it with ten errors,
+also on later reads of the word (a snoop data beat, a peer read and a load
+of thread 7). None of the three refused the woken load itself.
+
+Row 13 was also run on seeds 2, 3, 4 and 6 of ``order_narrow``, with the
+checker of cd04ae4 as the later one. Both checkers failed every run, but the
+later one reported fewer errors in each (21 against 32, 15 against 26, 2
+against 3, 28 against 54). We have not compared the refused reads one by
+one, so a stale read that only the checker of 941b8ce refuses cannot be
+ruled out.
+
+Rows 1 to 5, five store buffer faults, left the table when the store buffer
+was rewritten and their lines were gone. Rows 7, 8, 10, 11 and 12 now name
+their present lines. Row 7 had named a line that no longer held its text,
+so the runner planted it on the nearest line with that text, the tag parity
+drop of a snoop lookup, instead of the CBO invalidate it describes. Results
+of row 7 before this table are from that other line. We did not plant a store buffer
+drain order swapped between two words, because Marikina-L1D interface
+(Memory ordering) lets stores of one thread to different addresses become
+visible in either order before a FENCE. The runs above are on the design
+before the split of the pipeline files and the move of the store buffer and
+the side unit to the common FIFO.
 
 Corner cases
 ------------
@@ -1350,10 +1449,15 @@ time-out is no kill. The testbench's cycle watchdog is.
 
 A row whose test is ``eqy`` is not run. Instead, ``eqy`` proves the mutated
 module equal to the design's with the row's script ``dv/mutants/m<id>.eqy``,
-and only a completed proof counts. A ``waived`` row runs its test and may
-survive, and ``make mutants`` then reports it as waived.
+and only a completed proof counts. A row whose test is ``sby`` is settled by
+a SymbiYosys proof on the mutated module, with the row's script
+``dv/mutants/m<id>.sby`` and the property bound in by
+``dv/mutants/m<id>_check.sv``. The property states that the changed line is
+never read in a way that can change the module's state or outputs, so the
+mutant and the design take the same steps from reset. A ``waived`` row runs
+its test and may survive, and ``make mutants`` then reports it as waived.
 
-The eight rows that survived every test tried were settled as follows.
+The nine rows that survived every test tried were settled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1402,6 +1506,14 @@ The eight rows that survived every test tried were settled as follows.
        the stores must still be visible after the thread's FENCE. The test
        flips the parity bit in the behavioural tag RAM through
        ``dv/tests/mkl1_tag_flip.sv``
+   * - 36
+     - the wake condition of a parked thread whose reason is none of the
+       five is false instead of true
+     - proved equivalent by SymbiYosys (``dv/mutants/m36.sby``, ``abc pdr``,
+       unbounded): in every reachable state, a thread that is parked and is
+       not parking in that cycle has one of the five reasons. Thread control
+       reads the condition only for such a thread, so the default arm is
+       never read
 
 After main was merged at commit f47bf25 the table was run again. Every row's
 line was still found, so no row was removed and none was drawn. In that run
@@ -1440,6 +1552,32 @@ Row 31 survived that CI run because a new line with the same text had been
 added nearer to its old line number, so the runner planted the fault there.
 Its line number now names the line it was drawn on, and run on its own it is
 killed by ``removal_refill`` again.
+
+Row 36 is settled by a proof, not by a test. We tried ``eqy`` first. With
+the changed net left unmatched, the partitions of ``wake_d`` took the park
+registers as free inputs and were found not equivalent. With the park
+registers unmatched as well, its induction of depth 5 ended without an
+answer, because the unmatched registers of the two copies start from
+unrelated values. The SymbiYosys proof (``make mutants MUTANT_SELECT=36``)
+passed in 15 s. Its property, run by hand on a copy in which a park with no
+reason also stays parked, fails at step 2, so it can fail.
+
+Main was merged again with the tightened reference checker and the
+progress tests. No RTL line changed in that merge, but 22 rows named lines
+that earlier merges had moved, and the runner had planted them on the
+nearest line with their text. Every row's text was still found, so no row
+left the table and none was drawn. Each row now names its present line, and
+the runner prints the line it planted on whenever that differs. Rows 32 and
+34 have their text on more than one line. They name the line of the
+operation they were drawn on, the LR's wait for an empty store buffer and
+the tag parity drop of a core access, which the file at the time of the draw
+shows. In the following run (``make mutants``, every row marked ``yes`` or
+``waived``) 26 rows were killed, rows 9 (``eqy``) and 36 (SymbiYosys) were
+proved equivalent, rows 8 and 30 survived as waived, and none survived
+otherwise. Every row was planted on the line it names. The run took 7 min
+44 s under a load average of about 45. The split of the pipeline files and
+the move of the store buffer and the side unit to the common FIFO had not
+reached main when this run was made.
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
