@@ -134,7 +134,10 @@ The write half of every read-modify-write takes a free side slot. After it
 has missed two side slots, or one while an eviction read or a snoop data pass
 waits, it is forced into a main slot, so a word lock lasts about five cycles.
 While an eviction read or snoop data pass waits on a lock in its set, the core
-is held off and no new drain or scrub read starts on that set. Any other side operation that
+is held off and no new drain or scrub read starts on that set. A snoop
+lookup that finds a line in E while a word lock is held in its set is
+answered ``SnpActWaitRmw`` and goes again, because the write half of a
+partial drain will make the line M. Any other side operation that
 has waited 16 cycles, or whose thread's store buffer is full or has a FENCE or
 atomic waiting on it, is forced into a main slot. The arbiter issues no side
 operation on a set and way that a main operation in S1 or S2 reads out,

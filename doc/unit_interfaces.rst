@@ -389,6 +389,8 @@ Decisions on the fill and snoop ports:
   WbAck of a WriteClean whose way still holds the line. The pipeline makes the
   line E if it is M with the clean-pending mark, and leaves it alone otherwise.
 - A snoop lookup gives ``SnpActWaitHold`` for a held line,
+  ``SnpActWaitRmw`` for a line in E while a side word lock is held in its
+  set, because a partial drain's write half will make the line M,
   ``SnpActWaitInstall`` for a line whose data is received but not installed,
   ``SnpActNeedData`` for a line in M (owned marks cleared, state kept),
   ``SnpActAnswered`` with the final state applied for E or S,

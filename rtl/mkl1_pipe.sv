@@ -648,6 +648,7 @@ module mkl1_pipe
       .fwd_data_i               (s2_res_q.fwd_data),
       .coalesce_hit_i           (s2_res_q.coalesce_hit),
       .locked_i                 (s2_locked),
+      .set_locked_i             (s2_res_q.set_locked),
       .victim_i                 (s2_res_q.victim),
       .victim_none_i            (s2_res_q.victim_none),
       .victim_state_i           (s2_victim_state),

@@ -239,6 +239,7 @@ module mkl1_pipe_s1
   byte_mask_t fwd_mask;
   word_t      fwd_data;
   logic       locked;
+  logic       set_locked;
 
   always_comb begin
     fwd_mask = sb_fwd_i.mask;
@@ -250,9 +251,11 @@ module mkl1_pipe_s1
     end
 
     locked = 1'b0;
+    set_locked = 1'b0;
     for (int unsigned slot = 0; slot < RmwLocks; slot++) begin
       locked |= rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set
                 && rmw_lock_word_i[slot] == op_i.core.offset[LineOffsetWidth-1:3];
+      set_locked |= rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set;
     end
   end
 
@@ -279,6 +282,7 @@ module mkl1_pipe_s1
     result_o.fwd_data = fwd_data;
     result_o.coalesce_hit = sb_fwd_i.coalesce_hit;
     result_o.locked = locked;
+    result_o.set_locked = set_locked;
     result_o.victim = repl_victim_i;
     result_o.victim_none = repl_none_i;
     result_o.victim_state = state_i[repl_victim_i];

@@ -651,6 +651,7 @@ package mkl1_pkg;
     word_t       fwd_data;
     logic        coalesce_hit;
     logic        locked;
+    logic        set_locked;
     way_idx_t    victim;
     logic        victim_none;
     line_state_t victim_state;
