@@ -80,6 +80,12 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
+- No test of ``make coverage`` reaches the case in ``mkl1_pipe_s2_hazard``
+  where a snoop in S2 takes the state that a fill of its line wrote one cycle
+  ahead, so that file shows 3 of 4 lines covered. Coverage of the design
+  before the split was not looked at line by line, so it is not known
+  whether this case was reached then.
+
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and one is proved equivalent
   with eqy (row 9, proved again in a CI run of the integrated design). Of
