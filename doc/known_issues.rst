@@ -26,15 +26,16 @@ Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -425.9 ps on the full build and -233.0 ps on the minimal build
-  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
+  corner: -421.5 ps on the full build and -233.0 ps on the minimal build
+  (``SYN_BUILD=minimal``, taken before snoop lookups waited for word
+  locks), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
   by fan-out alone, before any repair. It moves by about 100 ps from one
   draw of the tool to the next. The design before the pipeline was split
   into one module per stage gave -314.1 ps, and the same design gave
   -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
   make target). The tool's own estimate with a layout model meets the clock
-  with 34 ps to spare. The layout, which repairs and routes, met it on the
+  with 2 ps to spare. The layout, which repairs and routes, met it on the
   design before the split (``make pnr``, +106.2 ps at WC). The worst families
   left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's

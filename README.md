@@ -90,8 +90,8 @@ The layout, synthesis and coverage figures are of the present design, from `make
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -425.9 ps on the full build, -233.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 55,002 um2, cells and SRAM macros | | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -421.5 ps on the full build, -233.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 55,117 um2, cells and SRAM macros | | `make synth` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +106.2 ps | yes | `make pnr` |
 | layout, worst setup slack after routing, fast corner (BC) | no negative slack | +629.7 ps | yes | `make pnr` |
 | layout, worst hold slack after routing, WC and BC | no negative slack | +60.6 ps (WC), +19.4 ps (BC) | yes | `make pnr` |
