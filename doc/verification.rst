@@ -492,10 +492,21 @@ its value among the ways of its set.
 
 A single-bit error changes nothing that the reference checker expects, so the
 checker is not told of it. A double-bit error is told to it as poison of the
-word, and a tag error on a dirty line as the loss of that line. The tests
-take their expected registers, link words and outcomes from Marikina-L1D
-interface, section Errors, and the backdoor. The scrub is seen in the array:
-the entry must return to its value from before the flip.
+word, and a tag error on a dirty line as the loss of that line. In the
+minimal build a flipped data bit is data, so the checker is told that the
+word now holds an unknown value, as after a reset, and the test itself
+expects the flipped value at the ports. The tests take their expected
+registers, link words and outcomes from Marikina-L1D interface, section
+Errors, and the backdoor. The rule that a snoop data read or an eviction
+read reports only the first bad word of its line, and scrubs only that word
+after SnpShared, is taken from Marikina-L1D architecture, section Errors and
+counters, because the interface does not state it. The scrub is seen in the
+array: the entry must return to its value from before the flip.
+
+Each test counts the case it was written for and fails when the count falls
+short: the retirements that met their refusal, the words left without a
+scrub, the line read-outs seen on the link, the loads of a line between its
+tag error and the rewrite, and the requests taken after the reset.
 
 The tests are in ``dv/tests/mkl1_err_tests.svh`` and run on the full build
 unless the name says minimal. Results are from ``make test-top-poppy`` and
@@ -571,10 +582,83 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
    * - ``err_random_1``, ``err_random_2``, ``err_random_double``
      - random traffic of every kind with the peer, and single-bit errors
        planted blind in the busy sets every 4 to 12 cycles; the last with a
-       fifth of them double-bit and the peer reading only. No bit is planted
-       in a word that is already uncorrectable, which would take it past
-       what the code detects
+       fifth of them double-bit. The peer reads and writes words of the
+       same lines. No bit is planted in a word that is already
+       uncorrectable, which would take it past what the code detects
+     - passes in both simulators; ``err_random_double`` counted 3 peer
+       writes to words that poison had reached in the simulator and 1 in
+       Verilator (seed 3)
+   * - ``err_retire_refused``
+     - way 6 reaches its threshold while a disable of way 1 is busy, while a
+       whole-cache clean is busy, while its own disable is busy, and as the
+       last enabled way, with every other thread running loads and stores.
+       The refused bit is set, ``WAY_ENABLE`` and the disabled ways keep
+       their values, ``ERR_STATUS`` bit 4 stays clear, the counts go on past
+       the threshold, and no way change starts in the 200 cycles after. Each
+       case must see at least one report in way 6 while the other operation
+       is still busy
+     - passes in both simulators; 3, 3, 3 and 2 reports in way 6 while busy
+       (seed 1)
+   * - ``err_scrub_full``
+     - 24 corrected loads of 24 words in a burst from every thread. Every
+       load returns the good word and is reported once, and every word ends
+       either scrubbed or exactly as planted. The run fails unless some word
+       is left without a scrub. Those keep their error for 200 cycles, then
+       a load corrects, reports and scrubs each, or a partial store merges
+       over the corrected word and reports it. A last load of every word
+       finds no error
+     - passes in both simulators; 17 of 24 words left without a scrub, no
+       replays (seed 1)
+   * - ``err_two_words``
+     - errors in two words of a dirty line read out by SnpShared, SnpUnique
+       and an eviction (two single-bit, a single-bit and a double-bit in
+       either order), and a clean line with a single-bit and a double-bit
+       error read by loads. Every word on the link is checked, poison must
+       mark exactly the double-bit words, and only the first bad word is
+       reported and, after SnpShared, scrubbed when single. The other bad
+       word keeps its error until a load finds it, and a load reports only
+       the word it reads
+     - passes in both simulators; 8 of 8 read-outs seen
+   * - ``err_two_words_minimal``
+     - one data bit flipped in two words of a dirty line: a load, SnpShared
+       data and WriteBack data carry the flipped words without poison,
+       nothing is scrubbed, every error register reads zero, a threshold
+       write is ignored and ``WAY_ENABLE`` stays full
      - passes in both simulators
+   * - ``err_tag_busy``, ``err_tag_busy_minimal``
+     - a tag error on a line in SM_A while every other thread streams hits,
+       with loads of the line among them, and a slow L2 (300 cycles). The
+       loads must hit with the right data, the tag is rewritten, the upgrade
+       completes without another read of the line, and the error is
+       reported once. Then a clean and a dirty line in two sets get tag
+       errors found by back-to-back lookups: both lines are read again, the
+       dirty data is lost, kinds 3 and 4 are reported once each and the
+       first is logged. Last, a line in SM_A and a clean line get them the
+       same way: the first is rewritten and kept, the second read again
+     - passes in both simulators. With seed 1 the block took a request in
+       every cycle from the tag error to cycle 1596, and the rewrite came in
+       the next cycle, 208 cycles after the error was found and 81 before
+       the Comp, with 36 loads of the line in between
+   * - ``err_tag_two_upgrades``, ``err_tag_two_upgrades_minimal``
+     - two lines in SM_A in different sets get tag errors found by
+       back-to-back lookups: both tags must be rewritten, neither line read
+       again, both stores kept, and two errors of kind 3 reported
+     - fails, listed as a known issue: the second line is dropped after its
+       Comp, its store is lost, the error is reported as kind 4, and the
+       property ``SideWriteOwnsLine`` of ``mkl1_props`` fails in both
+       simulators
+   * - ``err_reset``, ``err_reset_minimal``
+     - errors found and reported (a single-bit, a double-bit and a tag
+       error, in the minimal build the tag error only), more planted and
+       left unread, then a reset while threads 1 to 7 run loads and stores.
+       An APB read set up in the first cycle after the reset, every error
+       register, ``COUNTER_CTRL`` and the error counter (3 before the reset)
+       read their reset values and ``irq_o`` is low. Thread 0 waits
+       for the reset and then loads every planted word, which must return
+       the home's data without the error flag, and nothing is reported
+       after the reset
+     - passes in both simulators; the first request after the reset was
+       taken 3 cycles after the release (seed 1)
 
 Reference checker
 -----------------
@@ -670,8 +754,9 @@ testbench's random peer (``+peer_pct=10``), which writes whole or partial
 words of the lines this cache has seen while the plants go on. The checker
 counts the peer writes to words that poison had reached and the core reads
 of those words after such a write, and ``+ref_poison_peer_writes=2`` fails
-the run below two of either. ``make test-top-poppy`` at seed 4 counted 7 and
-17, and ``make test-top-verilator`` 6 and 24.
+the run below two of either. With the test's own peer operations writing
+too, ``make test-top-poppy`` at seed 4 counted 13 and 22, and ``make
+test-top-verilator`` 9 and 26.
 
 The ambiguous bytes below come from single runs in the simulator on the same
 design and seeds, with the checker before the present rules (commit cd04ae4)
@@ -1010,6 +1095,119 @@ coverage run of ``hold_table`` on this branch merged with the hold table
 rework, ``LrHoldEveryThread`` was hit 144 times, ``FillHoldsAtLimit`` 16
 times and ``FillHoldTableFull`` never. On the design before that rework its
 one cover point, every hold entry in use, was never hit either.
+
+Progress and holds
+------------------
+
+These tests take the progress bounds of Marikina-L1D interface, section Line
+holds, and the hold tables of Marikina-L1D architecture, section Holds, to
+the ports. Each counts its case from the core and link transfers alone and
+fails below a stated count. The counts are printed at the end of the run as
+``progress:`` or ``review3:`` lines. The figures below are from ``make
+test-top-poppy`` at seed 1, and ``make test-top-verilator`` gave the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is counted
+     - required
+     - counted
+   * - ``hold_table_full``
+     - rounds in which the ports show eight fill holds live at once (a wake
+       less than 12 cycles ago whose woken request has not completed), and
+       woken upgrade SCs that succeeded
+     - 8 and 96
+     - 0 and 96, a known issue
+   * - ``lrsc_peer_loops``
+     - SCs of this cache that failed with a SnpUnique of their line between
+       their LR and their outcome, and peer SCs that went through
+     - 24 and 24
+     - 167 and 193
+   * - ``miss_side_write_stream``
+     - rounds in which the miss was taken while a side write of the stream
+       was in flight on its victim way (an AMO taken up to four cycles
+       before, a store up to twelve)
+     - 18 of 36
+     - 36
+   * - ``r3_01_woken_load_amo_stream``
+     - woken loads, and their re-issues taken one to three cycles, and
+       exactly two cycles, after a completed AMO of the line
+     - 48, 36 and 24
+     - 48, 42 and 27
+
+``hold_table_full`` parks four loads whose threads wait 20 cycles after their
+wake (``wake_delay``) and four SCs on their CleanUnique. The home holds every
+answer of a round until all eight requests are in, sends the four CompData,
+and then the four Comps in consecutive cycles. The wakes of two fills still
+that woke a thread still came at least three cycles apart, and at most four
+fill holds were live at once as the ports show them. Marikina-L1D known
+issues gives the reason.
+
+``lrsc_peer_loops`` gives each thread its own line, because the bound is
+stated for one thread of this cache on a line. The peer visits the eight
+lines in turn. The longest run of failed SCs on a line across both caches
+was one. One thread lost 130 SCs in a row to the peer, whose SCs all went
+through, and finished 62 of its 64 increments in its 200 tries. The bound
+of the interface allows this.
+
+``miss_side_write_stream`` disables ways 1 to 7, so every miss of a set
+evicts way 0, and runs a stream of AMOs or sub-word stores from threads 1
+to 3 to line X in way 0 while thread 0 misses on another line of the set.
+X is clean in two rounds of three. The read of the miss went out at most 47
+cycles after the load was first presented, with up to eight replays while
+an ownership request of the stream for X was out, and every woken load
+completed at most 15 cycles after its fill. The reference checker saw the
+stream's data survive the eviction. The minimal build gives the same
+figures.
+
+SC re-issue
+~~~~~~~~~~~
+
+The bound of three SC failures in a row holds only while the block takes
+every SC woken by its own upgrade within 12 cycles of the wake. The
+testbench core presents a woken SC ahead of its round robin, and a watch in
+the testbench checks the premise in every test. It counts an SC as woken by
+its upgrade when a Comp or CompData for its line arrived between its park
+and its wake, and fails the run when the block has not taken it 12 cycles
+after the wake. A test that throttles the core (``issue_pct`` below 100)
+delays woken requests on purpose. Its core keeps the plain round robin, and
+the watch only counts its late SCs. Each run prints the figures as an
+``sc_reissue:`` line. On a copy of the testbench whose core held every woken
+SC back for 14 cycles, the watch failed ``lrsc_loop`` and
+``lrsc_peer_loops`` at their first such SC with the team simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - SCs woken by their upgrade
+     - latest re-issue after the wake
+     - late, with the core throttled
+   * - ``lrsc_loop``
+     - 159
+     - 10 cycles
+     - none
+   * - ``dr03_chained_holds``
+     - 20
+     - 8 cycles
+     - none
+   * - ``lrsc_peer_loops``
+     - 193
+     - 3 cycles
+     - none
+   * - ``hold_table_full``
+     - 96
+     - 2 cycles
+     - none
+   * - ``hold_table``
+     - 80
+     - 1 cycle
+     - 69, up to 224 cycles
+   * - ``model_sc_reissue_hold``
+     - 28
+     - none unthrottled
+     - 5, up to 22 cycles
 
 Mutants
 -------
