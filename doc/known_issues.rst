@@ -21,18 +21,6 @@ Tests that fail
   way with the reference checker before its program order, placement and
   poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
   on peer writes to poisoned words that it did not keep.
-- ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
-  lines in SM_A in different sets get tag parity errors, found by lookups
-  six cycles apart while both CleanUniques wait. The first tag is rewritten
-  as specified. The second line is taken for an M line with a bad tag once
-  its Comp arrives, so it is dropped, its store is lost, the error is
-  reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
-  The specification (Marikina-L1D interface, section Errors, Tags) asks for
-  both rewrites. The pipeline holds one pending rewrite at a time, and the
-  second error found meanwhile appears to be dropped. In a probe on a copy
-  of the test, not kept, the second error was found 40 cycles after the
-  first, once the first rewrite had been written, and both lines came
-  through intact.
 
 Targets missed
 --------------
