@@ -643,10 +643,10 @@ unless the name says minimal. Results are from ``make test-top-poppy`` and
      - two lines in SM_A in different sets get tag errors found by
        back-to-back lookups: both tags must be rewritten, neither line read
        again, both stores kept, and two errors of kind 3 reported
-     - fails, listed as a known issue: the second line is dropped after its
-       Comp, its store is lost, the error is reported as kind 4, and the
-       property ``SideWriteOwnsLine`` of ``mkl1_props`` fails in both
-       simulators
+     - passes in the simulator with seeds 1 and 2, since the second bad tag
+       is reported at once and written by the fill pass of its Comp. It
+       failed before that change: the second line was dropped after its
+       Comp, its store was lost and the error was reported as kind 4
    * - ``err_reset``, ``err_reset_minimal``
      - errors found and reported (a single-bit, a double-bit and a tag
        error, in the minimal build the tag error only), more planted and
