@@ -40,7 +40,9 @@ Geometry
 Lines are 64 bytes, words 8 bytes. The set index is address bits [11:6],
 inside the 4 KiB page offset, so the virtually indexed lookup needs no alias
 handling. The tag is address bits [47:12]. A build with fewer sets takes fewer
-index bits and a wider tag.
+index bits and a wider tag. The set count of every build must be a power of
+two, because every unit takes the set of a line as its low bits under the
+mask ``NumSets - 1``, from one function of the package.
 
 Tags sit in one array per way of 64 entries of 36 bits and a parity bit. Data
 sits in two word groups, split by address bit 3. Each group has one bank per
@@ -74,6 +76,33 @@ Pipeline
 
 A load accepted at t returns its data from a register at t+3.
 
+``mkl1_pipe`` holds the arrays, the line-state flops, the stage registers and
+the tag rewrite register, and places one module for each stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``mkl1_pipe_s0``
+     - the arbiter (``mkl1_pipe_arb``), the word locks of S1 and S2, the drain
+       offer, the main pass select and the replay of requests taken behind a
+       park or replay of their thread
+   * - ``mkl1_pipe_s1``
+     - tag compare, way select, syndrome, replacement masks, the forwarding
+       merge of the store in S2, and the S1 result and tag error records
+   * - ``mkl1_pipe_s2_hazard``
+     - the registered record of the pass ahead and its application to the S1
+       results of the pass in S2 (see Hazards)
+   * - ``mkl1_pipe_s2``
+     - line read correction, the decisions of every pass other than a core
+       request, the tag parity drop and rewrite, victim reservation, events,
+       the outcome and the fill capture (``mkl1_pipe_capture``)
+   * - ``mkl1_pipe_s2_core``
+     - word correction, AMO operands and the decision of a core request
+   * - ``mkl1_pipe_rmw``
+     - the side operations (see Side operations)
+
 Main operations are core accesses, fills (a whole line, its tag and state),
 eviction reads (a whole line into a write-back buffer), snoop lookups, snoop
 data reads, store buffer ownership lookups, and sweep and maintenance lookups.
@@ -105,7 +134,10 @@ The write half of every read-modify-write takes a free side slot. After it
 has missed two side slots, or one while an eviction read or a snoop data pass
 waits, it is forced into a main slot, so a word lock lasts about five cycles.
 While an eviction read or snoop data pass waits on a lock in its set, the core
-is held off and no new drain or scrub read starts on that set. Any other side operation that
+is held off and no new drain or scrub read starts on that set. A snoop
+lookup that finds a line in E while a word lock is held in its set is
+answered ``SnpActWaitRmw`` and goes again, because the write half of a
+partial drain will make the line M. Any other side operation that
 has waited 16 cycles, or whose thread's store buffer is full or has a FENCE or
 atomic waiting on it, is forced into a main slot. The arbiter issues no side
 operation on a set and way that a main operation in S1 or S2 reads out,
@@ -379,12 +411,16 @@ The rewrite works as follows:
   MSHR's tag rather than the stored one. The two are equal while the MSHR
   waits, so the parity tree stays off the tag select, and a bad tag there
   still hits.
-- The S2 pass that sees such a way fail parity reports it and registers the
-  rewrite. The entry is written in the next cycle whose S0 leaves the tag
-  port free, at the latest by the fill pass of the Comp, which reads no tags.
+- The S2 pass that sees such a way fail parity reports it and, when no other
+  rewrite is pending, registers the rewrite. The entry is written in the
+  next cycle whose S0 leaves the tag port free.
 - Until it is written, S1 also compares that way against the pending tag,
   and passes that read the bad entry before then report nothing, so the
   error is reported once.
+- A bad tag found while another rewrite is pending is reported and marked
+  against its MSHR until the MSHR leaves SM_A, so later lookups report
+  nothing. Every fill pass writes its tag, with data or without, so the fill
+  pass of the Comp writes that entry.
 - A fill that writes the way first cancels the rewrite.
 
 A snoop data read or an eviction read reports the first word of its line that

@@ -21,30 +21,23 @@ Tests that fail
   way with the reference checker before its program order, placement and
   poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
   on peer writes to poisoned words that it did not keep.
-- ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
-  lines in SM_A in different sets get tag parity errors, found by lookups
-  six cycles apart while both CleanUniques wait. The first tag is rewritten
-  as specified. The second line is taken for an M line with a bad tag once
-  its Comp arrives, so it is dropped, its store is lost, the error is
-  reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
-  The specification (Marikina-L1D interface, section Errors, Tags) asks for
-  both rewrites. The pipeline holds one pending rewrite at a time, and the
-  second error found meanwhile appears to be dropped. In a probe on a copy
-  of the test, not kept, the second error was found 40 cycles after the
-  first, once the first rewrite had been written, and both lines came
-  through intact.
 
 Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -314.1 ps on the full build and -211.0 ps on the minimal build
-  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
+  corner: -421.5 ps on the full build and -233.0 ps on the minimal build
+  (``SYN_BUILD=minimal``, taken before snoop lookups waited for word
+  locks), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair. The tool's own estimate with a layout
-  model meets the clock with 64 ps to spare, and the layout, which repairs
-  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst
-  families left run from the store buffer's valid bits through the arbiter into the
+  by fan-out alone, before any repair. It moves by about 100 ps from one
+  draw of the tool to the next. The design before the pipeline was split
+  into one module per stage gave -314.1 ps, and the same design gave
+  -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
+  make target). The tool's own estimate with a layout model meets the clock
+  with 2 ps to spare. The layout, which repairs and routes, met it on the
+  design before the split (``make pnr-signoff``, +104.4 ps at WC). The worst families
+  left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
   register.
@@ -58,10 +51,8 @@ Targets missed
 Not built or not run
 --------------------
 
-- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
-  lines of logic, the store buffer and the side pipeline keep queues of their
-  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
-  bit slice and a mask) that agree only for a power-of-two set count.
+- The store buffer and the side pipeline keep queues of their own instead of
+  ``mkl1_fifo``.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -91,11 +82,20 @@ Not built or not run
   under SM_A waits for a cycle in which S0 leaves the tag port free.
   ``err_tag_busy`` held the port busy with hits so that the rewrite came 208
   cycles after the error was found, and the 36 loads of the line in between
-  hit with the right data. Only one rewrite is pending at a time, and a
-  second error found meanwhile loses its line (see Failing tests).
+  hit with the right data. Only one rewrite is pending at a time. A second
+  bad tag under another SM_A MSHR is reported at once, and its entry is
+  written only by the fill pass of its Comp. A new error in the same tag
+  before that Comp is not reported, because the error is marked against the
+  MSHR until it leaves SM_A.
 
 Checks that leave gaps
 ----------------------
+
+- No test of ``make coverage`` reaches the case in ``mkl1_pipe_s2_hazard``
+  where a snoop in S2 takes the state that a fill of its line wrote one cycle
+  ahead, so that file shows 3 of 4 lines covered. Coverage of the design
+  before the split was not looked at line by line, so it is not known
+  whether this case was reached then.
 
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and two are proved
