@@ -90,7 +90,7 @@ module mkl1_pipe_rmw
 
   `include "mkl1_ecc.svh"
 
-  localparam int unsigned WriteIdxWidth = $clog2(WriteDepth);
+  localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
 
   typedef struct packed {
     logic       drain;
@@ -145,31 +145,45 @@ module mkl1_pipe_rmw
   end
 
   // SCRUB QUEUE
-  logic      scrub_q;
-  set_idx_t  scrub_set_q;
-  way_idx_t  scrub_way_q;
-  word_idx_t scrub_word_q;
+  // A word found while the queue is full is not scrubbed. The next load that
+  // corrects it asks again.
+  typedef struct packed {
+    set_idx_t  set;
+    way_idx_t  way;
+    word_idx_t word;
+  } scrub_rec_t;
 
-  assign scrub_valid_o = scrub_q;
-  assign scrub_set_o   = scrub_set_q;
-  assign scrub_way_o   = scrub_way_q;
-  assign scrub_word_o  = scrub_word_q;
+  scrub_rec_t scrub_request;
+  scrub_rec_t scrub_head;
+  logic       scrub_push;
+  logic       scrub_pop;
+  logic       scrub_empty;
+  logic       scrub_full;
+  logic       scrub_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_q      <= 1'b0;
-      scrub_set_q  <= '0;
-      scrub_way_q  <= '0;
-      scrub_word_q <= '0;
-    end else if (side_op_i == SideScrubRead) begin
-      scrub_q <= 1'b0;
-    end else if (EnableSecded && scrub_req_valid_i && !scrub_q) begin
-      scrub_q      <= 1'b1;
-      scrub_set_q  <= scrub_req_set_i;
-      scrub_way_q  <= scrub_req_way_i;
-      scrub_word_q <= scrub_req_word_i;
-    end
-  end
+  assign scrub_request = '{set: scrub_req_set_i, way: scrub_req_way_i, word: scrub_req_word_i};
+  assign scrub_push    = EnableSecded && scrub_req_valid_i && scrub_empty;
+  assign scrub_pop     = side_op_i == SideScrubRead;
+
+  mkl1_fifo #(
+      .entry_t(scrub_rec_t),
+      .Depth  (1)
+  ) u_scrub_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (scrub_push),
+      .push_data_i(scrub_request),
+      .pop_i      (scrub_pop),
+      .head_o     (scrub_head),
+      .empty_o    (scrub_empty),
+      .full_o     (scrub_full),
+      .count_o    (scrub_count)
+  );
+
+  assign scrub_valid_o = !scrub_empty;
+  assign scrub_set_o   = scrub_head.set;
+  assign scrub_way_o   = scrub_head.way;
+  assign scrub_word_o  = scrub_head.word;
 
   // READ HALVES
   // A read half takes its data in side S1 and merges or corrects in side S2.
@@ -188,9 +202,9 @@ module mkl1_pipe_rmw
     read_rec.cancel = removed_at(removal, drain_rec.set, drain_rec.way);
     if (side_op_i == SideScrubRead) begin
       read_rec = '0;
-      read_rec.set = scrub_set_q;
-      read_rec.way = scrub_way_q;
-      read_rec.word = scrub_word_q;
+      read_rec.set = scrub_head.set;
+      read_rec.way = scrub_head.way;
+      read_rec.word = scrub_head.word;
     end
   end
 
@@ -263,56 +277,58 @@ module mkl1_pipe_rmw
     main_write.code       = encode(main_write_data_i, main_write_poison_i);
   end
 
-  write_rec_t [WriteDepth-1:0] queue_q;
-  logic [WriteDepth-1:0] queue_valid_q;
-  logic [WriteIdxWidth-1:0] head_q;
-  logic [WriteIdxWidth-1:0] tail_q;
-  logic [WriteIdxWidth:0] count_q;
-  logic write_pop;
-  logic [1:0] push_count;
+  // WRITE-HALF QUEUE
+  // The merged read half enters ahead of a main write half of the same
+  // cycle. A queued drain whose line leaves its way is cancelled in place.
+  write_rec_t [     WriteDepth-1:0] queue_slot;
+  logic       [     WriteDepth-1:0] queue_slot_valid;
+  logic       [     WriteDepth-1:0] queue_cancel;
+  write_rec_t [     WriteDepth-1:0] queue_cancelled;
+  write_rec_t                       queue_head;
+  logic                             queue_empty;
+  logic                             queue_full;
+  logic       [WriteCountWidth-1:0] queue_count;
+  logic                             write_pop;
 
-  assign write_pop  = side_op_i == SideRmwWrite;
-  assign push_count = 2'(s2_push) + 2'(main_write_valid_i);
+  assign write_pop = side_op_i == SideRmwWrite;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_q       <= '0;
-      queue_valid_q <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      count_q       <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
-        if (queue_valid_q[slot] && queue_q[slot].rec.drain
-            && removed_at(removal, queue_q[slot].rec.set, queue_q[slot].rec.way)) begin
-          queue_q[slot].rec.cancel <= 1'b1;
-        end
-      end
-      if (write_pop) begin
-        queue_valid_q[head_q] <= 1'b0;
-        head_q <= head_q + 1'b1;
-      end
-      if (s2_push) begin
-        queue_q[tail_q] <= s2_write;
-        queue_valid_q[tail_q] <= 1'b1;
-      end
-      if (main_write_valid_i) begin
-        queue_q[tail_q+WriteIdxWidth'(s2_push)] <= main_write;
-        queue_valid_q[tail_q+WriteIdxWidth'(s2_push)] <= 1'b1;
-      end
-      tail_q  <= tail_q + WriteIdxWidth'(push_count);
-      count_q <= count_q + (WriteIdxWidth + 1)'(push_count) - (WriteIdxWidth + 1)'(write_pop);
+  always_comb begin
+    for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
+      queue_cancel[slot] = queue_slot_valid[slot] && queue_slot[slot].rec.drain
+          && removed_at(removal, queue_slot[slot].rec.set, queue_slot[slot].rec.way);
+      queue_cancelled[slot] = queue_slot[slot];
+      queue_cancelled[slot].rec.cancel = 1'b1;
     end
   end
 
-  assign write_valid_o = count_q != '0;
-  assign write_way_o = queue_q[head_q].rec.way;
-  assign write_word_o = queue_q[head_q].rec.word;
+  mkl1_fifo #(
+      .entry_t  (write_rec_t),
+      .Depth    (WriteDepth),
+      .PushPorts(2)
+  ) u_write_fifo (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        ({main_write_valid_i, s2_push}),
+      .push_data_i   ({main_write, s2_write}),
+      .pop_i         (write_pop),
+      .head_o        (queue_head),
+      .empty_o       (queue_empty),
+      .full_o        (queue_full),
+      .count_o       (queue_count),
+      .slot_valid_o  (queue_slot_valid),
+      .slot_o        (queue_slot),
+      .rewrite_i     (queue_cancel),
+      .rewrite_data_i(queue_cancelled)
+  );
+
+  assign write_valid_o = !queue_empty;
+  assign write_way_o = queue_head.rec.way;
+  assign write_word_o = queue_head.rec.word;
 
   // A new read half needs room for itself, the one ahead of it and up to
   // three AMO or SC write halves already in the main pipeline.
-  assign room_o = (count_q + (WriteIdxWidth + 1)'(s1_valid_q) + (WriteIdxWidth + 1)'(s2_valid_q))
-      <= (WriteIdxWidth + 1)'(WriteDepth - 5);
+  assign room_o = (queue_count + WriteCountWidth'(s1_valid_q) + WriteCountWidth'(s2_valid_q))
+      <= WriteCountWidth'(WriteDepth - 5);
 
   // LOCKS
   always_comb begin
@@ -320,9 +336,9 @@ module mkl1_pipe_rmw
     lock_set_o   = '0;
     lock_word_o  = '0;
     for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
-      lock_valid_o[slot] = queue_valid_q[slot];
-      lock_set_o[slot]   = queue_q[slot].rec.set;
-      lock_word_o[slot]  = queue_q[slot].rec.word;
+      lock_valid_o[slot] = queue_slot_valid[slot];
+      lock_set_o[slot]   = queue_slot[slot].rec.set;
+      lock_word_o[slot]  = queue_slot[slot].rec.word;
     end
     lock_valid_o[WriteDepth]   = s1_valid_q;
     lock_set_o[WriteDepth]     = s1_q.set;
@@ -340,14 +356,14 @@ module mkl1_pipe_rmw
     // A cancelled drain leaves the word alone. Its slot turns into a read.
     side_valid_o = side_op_i != SideNone;
     side_write_o = side_op_i == SideDrainWrite
-        || (side_op_i == SideRmwWrite && !queue_q[head_q].rec.cancel);
+        || (side_op_i == SideRmwWrite && !queue_head.rec.cancel);
     side_set_o = read_rec.set;
     side_way_o = read_rec.way;
     side_word_o = read_rec.word;
     performed.rec = drain_rec;
     performed.code = encode(drain_i.data, 1'b0);
     if (side_op_i == SideRmwWrite) begin
-      performed = queue_q[head_q];
+      performed = queue_head;
     end
     // A cancelled write half still takes the banks the arbiter checked
     if (side_write_o || side_op_i == SideRmwWrite) begin
@@ -366,7 +382,7 @@ module mkl1_pipe_rmw
   logic drain_cancel;
 
   assign drain_end = side_op_i == SideDrainWrite
-      || (side_op_i == SideRmwWrite && queue_q[head_q].rec.drain);
+      || (side_op_i == SideRmwWrite && queue_head.rec.drain);
   assign drain_cancel = performed.rec.cancel || removed_at(removal, performed.rec.set, performed.rec.way);
 
   // The done report leaves a cycle after the write. A full-word drain is
@@ -421,11 +437,13 @@ module mkl1_pipe_rmw
     err_o.line     = s2_q.line;
   end
 
+  // The queues report their levels through the empty flag and the count
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_levels;
+  assign unused_levels = ^{scrub_full, scrub_count, queue_full};
+  // verilator lint_on UNUSEDSIGNAL
+
   // ASSERTIONS
-  `MKL1_ASSERT(
-      RmwQueueNoOverflow,
-      count_q + (WriteIdxWidth + 1)'(push_count) - (WriteIdxWidth + 1)'(write_pop) <= (WriteIdxWidth + 1)'(WriteDepth))
-  `MKL1_ASSERT(RmwPopNonEmpty, write_pop |-> count_q != '0)
   `MKL1_ASSERT(RmwReadNeedsRoom, read_start |-> $past(room_o) || room_o)
 
 endmodule

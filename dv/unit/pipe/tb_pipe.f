@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mkl1_pkg.sv
+rtl/mkl1_fifo.sv
 rtl/mkl1_sram_sp.sv
 rtl/mkl1_tag_array.sv
 rtl/mkl1_data_array.sv
