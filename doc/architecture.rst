@@ -111,6 +111,16 @@ atomic waiting on it, is forced into a main slot. The arbiter issues no side
 operation on a set and way that a main operation in S1 or S2 reads out,
 removes or downgrades.
 
+The side unit keeps two queues, both built from ``mkl1_fifo``:
+
+- The write-half queue holds eight write halves. It takes up to two pushes a
+  cycle, the merged read half ahead of a main write half, and shows every
+  slot to the arbiter as a word lock. A queued drain whose line leaves its
+  way is marked cancelled in place, and its slot still takes the banks but
+  writes nothing.
+- The scrub queue holds one corrected word. A word found while it is full
+  is not queued.
+
 Hazards
 ~~~~~~~
 
@@ -225,6 +235,14 @@ side write with the word locked between. The pass that decides to remove or
 downgrade a line clears the owned marks of every entry on it in its S2. An
 entry that loses its mark asks for ownership again through an ownership
 lookup.
+
+The store buffer is not built from ``mkl1_fifo``. Its entries are allocated
+and freed in order, but every entry is searched by line and word for
+forwarding, coalescing and ownership changes, and a store or an ownership
+event changes an entry in place wherever it sits. The order is kept by a
+head pointer and a count per thread. It carries the same checks as the FIFO
+(no allocation when full, no free when empty, count in range), and the count
+must equal the number of valid entries.
 
 Misses, MSHRs and fills
 -----------------------

@@ -30,9 +30,8 @@ Not built or not run
 --------------------
 
 - ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
-  lines of logic, the store buffer and the side pipeline keep queues of their
-  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
-  bit slice and a mask) that agree only for a power-of-two set count.
+  lines of logic, and the set index is taken in two forms (a bit slice and a
+  mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.

@@ -581,6 +581,7 @@ module mkl1_store_buffer
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(WriteHasRoom,
                sb_write_valid_i |-> write_coalesce || (32'(count_q[write_thread]) < SbDepth))
+  `MKL1_ASSERT(DoneNotEmpty, sb_drain_done_valid_i |-> count_q[done_thread] != '0)
   `MKL1_ASSERT(
       DoneIsDrainingHead,
       sb_drain_done_valid_i |-> (done_entry == head_q[done_thread]) && draining_q[done_thread][done_entry])
@@ -595,6 +596,10 @@ module mkl1_store_buffer
   `MKL1_ASSERT(
       NoWriteToLeavingWord,
       sb_write_valid_i && drain_accept && (drain_thread == write_thread) |-> !write_word_match[drain_entry])
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
+    `MKL1_ASSERT(CountInRange, 32'(count_q[t]) <= SbDepth)
+    `MKL1_ASSERT(CountMatchesEntries, $countones(valid_q[t]) == 32'(count_q[t]))
+  end
   `MKL1_ASSERT_KNOWN(DrainValidKnown, sb_drain_valid_o)
   `MKL1_ASSERT_KNOWN(DrainKnown, sb_drain_valid_o ? sb_drain_o : '0)
   `MKL1_ASSERT_KNOWN(OwnKnown, sb_own_valid_o ? sb_own_o : '0)
