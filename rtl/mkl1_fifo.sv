@@ -83,7 +83,14 @@ module mkl1_fifo #(
     end
   end
 
-  assign head_o       = entry_q[head_q];
+  // A one-entry FIFO reads its only slot, because its one-bit pointer could
+  // address past the end.
+  if (Depth > 1) begin : g_head
+    assign head_o = entry_q[head_q];
+  end else begin : g_head_single
+    assign head_o = entry_q[0];
+  end
+
   assign empty_o      = (count_q == '0);
   assign full_o       = (32'(count_q) == Depth);
   assign count_o      = count_q;
