@@ -145,8 +145,8 @@ module mkl1_pipe_rmw
   end
 
   // SCRUB QUEUE
-  // A word found while the queue is full is not scrubbed. The next load that
-  // corrects it asks again.
+  // A word corrected while the queue is full is not queued. The next read of
+  // the word finds the error again.
   typedef struct packed {
     set_idx_t  set;
     way_idx_t  way;
