@@ -68,6 +68,11 @@ Checks that leave gaps
 - A retirement that meets a busy way change or the last enabled way, and a
   word that the scrub finds with no room in its queue, are specified but not
   tested.
+- No top-level test cancels a drain while its write half waits in the side
+  unit's write-half queue (its line leaving its way meanwhile). A count of
+  the queue's in-place rewrites, run by hand over 62 top-level tests on a
+  copy of the design and not kept, found none, and saw two pushes in one
+  cycle in 10 of those tests.
 - The reference checker stops recording peer writes to a word once poison
   has reached it, but keeps checking core reads of that word, so a run that
   mixes poison and peer writes on one word fails falsely. The random
