@@ -2,8 +2,25 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The two
+failing tests below lose a store, and nothing else here is known to corrupt
+data or hang the block in the tests we run.
+
+Tests that fail
+---------------
+
+- ``random_hot_peer`` and ``random_hot_peer_poison`` (``random_hot`` with the
+  random peer, the second also with poisoned fills, seed 8) fail in the
+  simulator and pass in Verilator, and are listed as known issues. In both, a
+  line has two WriteCleans in flight, a store drains into it between them,
+  and the snoop that follows is answered without data as if the line were
+  clean. In ``random_hot_peer_poison`` the home then drops the second
+  WriteClean as coming from a non-owner, and the next fill lacks the store.
+  In ``random_hot_peer`` the design's ``SideWriteOwnsLine`` property fires
+  and a peer read misses the store. ``random_hot_peer`` fails in the same
+  way with the reference checker before its program order, placement and
+  poison rules. With that checker ``random_hot_peer_poison`` failed earlier,
+  on peer writes to poisoned words that it did not keep.
 
 Targets missed
 --------------
@@ -73,10 +90,6 @@ Checks that leave gaps
   the queue's in-place rewrites, run by hand over 62 top-level tests on a
   copy of the design and not kept, found none, and saw two pushes in one
   cycle in 10 of those tests.
-- The reference checker stops recording peer writes to a word once poison
-  has reached it, but keeps checking core reads of that word, so a run that
-  mixes poison and peer writes on one word fails falsely. The random
-  double-bit error test lets the peer read only for this reason.
 - The formal proofs of the small build are bounded at depths 17 to 30, except
   the two outcome properties, which are proved unbounded. From reset no dirty
   eviction or second fill into a set is reached. The ``evict_*`` tasks reach
@@ -137,14 +150,31 @@ Checks that leave gaps
   ``model_sc_reissue_hold`` checks the block's half: an SC that the core
   re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
   12 cycles after the wake.
-- The reference checker keeps every candidate write of a byte and ties the
-  bytes of one read to one point of the coherence order, but a byte left
-  with several candidates still orders no writes, and bytes that the
-  reader's own store buffer may have given are exempt from the one point
-  rule. None of the twelve faults planted in copies of the design for
-  ``make checker-bugs`` separates the checker from its earlier form: each
-  either never acts in its test or is stopped by a design assertion or the
-  watchdog. Only the hand-made traces show the new rules refusing reads.
+- A byte that the reference checker leaves with several candidate writes
+  places only the writes before all or after all of them. A write that was
+  visible before the read started and is unordered with some candidate
+  stays unordered, and an AMO or SC whose read of a byte was ambiguous gets
+  no atomicity pair for that byte. A byte that a retired write or a reset
+  base may have given places nothing.
+- The checker does not see which bytes a load took from its store buffer.
+  While its thread's youngest store to a byte may still be buffered, that
+  byte is exempt from the one point rule, also when the load in fact read
+  it from the array after the store drained.
+- The checker follows poison in this cache's copy as "may be present". A
+  double-bit error planted in a way that no longer holds its line, or
+  coalesced partial stores that replace a poisoned word together, leave the
+  error flag allowed until the next clean fill. Only a fill's poison is held
+  as certain, so a load without the error flag is refused only after a
+  poisoned fill, and the error tests check planted errors themselves. A peer
+  read of a word whose home copy may hold poison is counted and not checked.
+- No fault planted in a copy of the design for ``make checker-bugs`` has
+  separated a checker from its earlier form, so only the hand-made traces
+  show the order rules and the program order, placement and poison rules
+  refusing reads. Run with ``CHECKER_BASE=cd04ae4`` on the present design,
+  rows 1 to 5 did not run because their store buffer lines are gone. Rows 6
+  to 10 and 12 survived with both checkers and no checker error, rows 6, 7,
+  8 and 12 with exactly the run of the unchanged design, and row 11 was
+  killed by both (33,166 checker errors before, 33,022 now).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``hold_table`` has not reached
