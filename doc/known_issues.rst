@@ -51,8 +51,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- The store buffer and the side pipeline keep queues of their own instead of
-  ``mkl1_fifo``.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -113,6 +111,11 @@ Checks that leave gaps
   finished holds no line in which an error could be found.
   ``err_retire_refused`` therefore covers the already-disabled and the busy
   reasons in one case.
+- No top-level test cancels a drain while its write half waits in the side
+  unit's write-half queue (its line leaving its way meanwhile). A count of
+  the queue's in-place rewrites, run by hand over 62 top-level tests on a
+  copy of the design and not kept, found none, and saw two pushes in one
+  cycle in 10 of those tests.
 - The formal proofs of the small build from reset are bounded at depths 15
   to 18, except the two outcome properties, which are proved unbounded.
   They reach one miss with its fill and the snoops around it, but no dirty
