@@ -101,11 +101,12 @@ Checks that leave gaps
   design) and row 36 with a SymbiYosys property on the mutated thread
   control. The requirements name eqy or mcy for such proofs. Row 36 rests
   on a reachable-state invariant, which eqy's matching of registers cuts,
-  and eqy gave no proof of it (Marikina-L1D verification, Mutants). The
-  split of the pipeline files and the move of the store buffer and the side
-  unit to the common FIFO had not reached main when the table was last run,
-  so the lines of the mutant and checker test bug rows have not been
-  checked against them.
+  and eqy gave no proof of it (Marikina-L1D verification, Mutants). After
+  the split of the pipeline files and the move of the side unit's queues to
+  the common FIFO, every row was set to the present line of its text, row
+  24 left with its line and row 39 was drawn in its place. The rows of the
+  checker's test bugs were moved the same way, but ``make checker-bugs`` has
+  not been run on them since.
 - A retirement refused because its way is already disabled can only happen
   while that way's own disable is still busy, since a way whose disable has
   finished holds no line in which an error could be found.

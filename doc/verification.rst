@@ -1457,7 +1457,8 @@ never read in a way that can change the module's state or outputs, so the
 mutant and the design take the same steps from reset. A ``waived`` row runs
 its test and may survive, and ``make mutants`` then reports it as waived.
 
-The nine rows that survived every test tried were settled as follows.
+The rows still in the table that survived every test tried were settled as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -1488,9 +1489,6 @@ The nine rows that survived every test tried were settled as follows.
        than word 0, the peer writes the line near its fill and the core
        re-issues at half rate against an 80-cycle L2. Every parked load must
        complete within 64 cycles of its line's fill
-   * - 24
-     - the scrub records word 0
-     - ``err_correct_core``, one of the error-path tests
    * - 30
      - the MSHRs' request pick is fixed-priority instead of round robin
      - waived
@@ -1578,6 +1576,14 @@ otherwise. Every row was planted on the line it names. The run took 7 min
 44 s under a load average of about 45. The split of the pipeline files and
 the move of the store buffer and the side unit to the common FIFO had not
 reached main when this run was made.
+
+Main then took the split of the pipeline into one module per stage and the
+side unit's queues in the common FIFO. Every row's line was found again,
+some in the new stage modules, except that of row 24 (the scrub's word),
+whose text the FIFO changed. Row 24 left the table, and
+``dv/mutants/draw.py --count 1 rtl/mkl1_pipe_rmw.sv`` drew row 39 (the side
+unit's write half taken as a read), which ``amo`` kills when run on its own
+(``make mutants MUTANT_SELECT=39``). It runs in CI.
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link: write-back buffers against MSHRs in row 8, and MSHRs
