@@ -134,11 +134,24 @@ The write half of every read-modify-write takes a free side slot. After it
 has missed two side slots, or one while an eviction read or a snoop data pass
 waits, it is forced into a main slot, so a word lock lasts about five cycles.
 While an eviction read or snoop data pass waits on a lock in its set, the core
-is held off and no new drain or scrub read starts on that set. Any other side operation that
+is held off and no new drain or scrub read starts on that set. A snoop
+lookup that finds a line in E while a word lock is held in its set is
+answered ``SnpActWaitRmw`` and goes again, because the write half of a
+partial drain will make the line M. Any other side operation that
 has waited 16 cycles, or whose thread's store buffer is full or has a FENCE or
 atomic waiting on it, is forced into a main slot. The arbiter issues no side
 operation on a set and way that a main operation in S1 or S2 reads out,
 removes or downgrades.
+
+The side unit keeps two queues, both built from ``mkl1_fifo``:
+
+- The write-half queue holds eight write halves. It takes up to two pushes a
+  cycle, the merged read half ahead of a main write half, and shows every
+  slot to the arbiter as a word lock. A queued drain whose line leaves its
+  way is marked cancelled in place, and its slot still takes the banks but
+  writes nothing.
+- The scrub queue holds one corrected word. A word found while it is full
+  is not queued.
 
 Hazards
 ~~~~~~~
@@ -254,6 +267,14 @@ side write with the word locked between. The pass that decides to remove or
 downgrade a line clears the owned marks of every entry on it in its S2. An
 entry that loses its mark asks for ownership again through an ownership
 lookup.
+
+The store buffer is not built from ``mkl1_fifo``. Its entries are allocated
+and freed in order, but every entry is searched by line and word for
+forwarding, coalescing and ownership changes, and a store or an ownership
+event changes an entry in place wherever it sits. The order is kept by a
+head pointer and a count per thread. It carries the same checks as the FIFO
+(no allocation when full, no free when empty, count in range), and the count
+must equal the number of valid entries.
 
 Misses, MSHRs and fills
 -----------------------

@@ -10,30 +10,23 @@ corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-- ``err_tag_two_upgrades`` and ``err_tag_two_upgrades_minimal`` fail. Two
-  lines in SM_A in different sets get tag parity errors, found by lookups
-  six cycles apart while both CleanUniques wait. The first tag is rewritten
-  as specified. The second line is taken for an M line with a bad tag once
-  its Comp arrives, so it is dropped, its store is lost, the error is
-  reported as kind 4 instead of kind 3, and ``SideWriteOwnsLine`` fires.
-  The specification (Marikina-L1D interface, section Errors, Tags) asks for
-  both rewrites. The pipeline holds one pending rewrite at a time, and the
-  second error found meanwhile appears to be dropped. In a probe on a copy
-  of the test, not kept, the second error was found 40 cycles after the
-  first, once the first rewrite had been written, and both lines came
-  through intact.
 
 Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -314.1 ps on the full build and -211.0 ps on the minimal build
-  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
+  corner: -421.5 ps on the full build and -233.0 ps on the minimal build
+  (``SYN_BUILD=minimal``, taken before snoop lookups waited for word
+  locks), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair. The tool's own estimate with a layout
-  model meets the clock with 64 ps to spare, and the layout, which repairs
-  and routes, meets it (``make pnr-signoff``, +104.4 ps at WC). The worst
-  families left run from the store buffer's valid bits through the arbiter into the
+  by fan-out alone, before any repair. It moves by about 100 ps from one
+  draw of the tool to the next. The design before the pipeline was split
+  into one module per stage gave -314.1 ps, and the same design gave
+  -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
+  make target). The tool's own estimate with a layout model meets the clock
+  with 2 ps to spare. The layout, which repairs and routes, met it on the
+  design before the split (``make pnr-signoff``, +104.4 ps at WC). The worst families
+  left run from the store buffer's valid bits through the arbiter into the
   tag RAM's read register and into the fill capture's merge of the thread's
   own store bytes, and from the S1 pass record into the tag RAM's read
   register.
@@ -47,10 +40,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- ``mkl1_pipe.sv`` and ``mkl1_pipe_s2.sv`` are still longer than about 600
-  lines of logic, the store buffer and the side pipeline keep queues of their
-  own instead of ``mkl1_fifo``, and the set index is taken in two forms (a
-  bit slice and a mask) that agree only for a power-of-two set count.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.
@@ -80,37 +69,61 @@ Not built or not run
   under SM_A waits for a cycle in which S0 leaves the tag port free.
   ``err_tag_busy`` held the port busy with hits so that the rewrite came 208
   cycles after the error was found, and the 36 loads of the line in between
-  hit with the right data. Only one rewrite is pending at a time, and a
-  second error found meanwhile loses its line (see Failing tests).
+  hit with the right data. Only one rewrite is pending at a time. A second
+  bad tag under another SM_A MSHR is reported at once, and its entry is
+  written only by the fill pass of its Comp. A new error in the same tag
+  before that Comp is not reported, because the error is marked against the
+  MSHR until it leaves SM_A.
 
 Checks that leave gaps
 ----------------------
 
+- No test of ``make coverage`` reaches the case in ``mkl1_pipe_s2_hazard``
+  where a snoop in S2 takes the state that a fill of its line wrote one cycle
+  ahead, so that file shows 3 of 4 lines covered. Coverage of the design
+  before the split was not looked at line by line, so it is not known
+  whether this case was reached then.
+
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
-  order of ready requests on the request link) and one is proved equivalent
-  with eqy (row 9, proved again in a CI run of the integrated design). Of
-  rows 35 and 36, drawn after the restructure removed the lines of rows 6
-  and 18, row 36 survives its test, has no killing test yet and is left out
-  of CI.
+  order of ready requests on the request link) and two are proved
+  equivalent: row 9 with eqy (proved again in a CI run of the integrated
+  design) and row 36 with a SymbiYosys property on the mutated thread
+  control. The requirements name eqy or mcy for such proofs. Row 36 rests
+  on a reachable-state invariant, which eqy's matching of registers cuts,
+  and eqy gave no proof of it (Marikina-L1D verification, Mutants). After
+  the split of the pipeline files and the move of the side unit's queues to
+  the common FIFO, every row was set to the present line of its text, row
+  24 left with its line and row 39 was drawn in its place. The rows of the
+  checker's test bugs were moved the same way, but ``make checker-bugs`` has
+  not been run on them since.
 - A retirement refused because its way is already disabled can only happen
   while that way's own disable is still busy, since a way whose disable has
   finished holds no line in which an error could be found.
   ``err_retire_refused`` therefore covers the already-disabled and the busy
   reasons in one case.
-- The formal proofs of the small build are bounded at depths 17 to 30, except
-  the two outcome properties, which are proved unbounded. From reset no dirty
-  eviction or second fill into a set is reached. The ``evict_*`` tasks reach
-  them through a narrowed start, but none of the three finished in the runs
-  made when they were added, on a machine loaded by other jobs, so their
-  results and times are open and they are not in CI (``formal/evict.list``,
-  see Marikina-L1D verification, Formal, Results).
-- The ``reach`` cover task left CI (``formal/long.list``). On the design
-  with the new hold tables and the restructured pipeline, a CI run under a
-  load average of about 12 had reached six of its covers by step 11 after
-  seven minutes, and each further step took over a minute, so it could not
-  end within the 900 s limit of a proof. It took 197 s on the design before.
-  Its covers show the traffic the bounded proofs reach, so until it runs
-  again their reach at depth 17 and 18 rests on that earlier run.
+- No top-level test cancels a drain while its write half waits in the side
+  unit's write-half queue (its line leaving its way meanwhile). A count of
+  the queue's in-place rewrites, run by hand over 62 top-level tests on a
+  copy of the design and not kept, found none, and saw two pushes in one
+  cycle in 10 of those tests.
+- The formal proofs of the small build from reset are bounded at depths 15
+  to 18, except the two outcome properties, which are proved unbounded.
+  They reach one miss with its fill and the snoops around it, but no dirty
+  eviction and no second fill into a set. The ``evict_*`` tasks prove the
+  line, credit, single-writer and dirty-data properties for 14 cycles from
+  one reachable state just before a dirty eviction in set 0, so an eviction
+  after other traffic (a way sweep, a CBO, a clean victim) and anything
+  later is not covered (see Marikina-L1D verification, Formal).
+- ``make formal`` allows each task 900 s of wall-clock time. While we
+  measured, other jobs kept the shared machine's load average between 7
+  and 80 on its eight cores, and a task got a fraction of a core. In the
+  last run (commit de3fa52) ``reach_fill``, ``reach_ack`` and
+  ``evict_refill`` stopped at that limit, which counts as a failure. The
+  depths were cut so that each bounded proof needs at most about 110 s of
+  CPU time, but the cover tasks also write a trace for every cover they
+  reach, which took minutes under that load, and ``reach_ack`` has not yet
+  ended within the limit in any run (see Marikina-L1D verification,
+  Formal, Known issues).
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.
@@ -119,9 +132,10 @@ Checks that leave gaps
   ``DataPassUnlocked``. The second takes the words read and not yet written
   back from the side unit's own list, so a word that the design fails to
   list is missed by both the arbiter and the check. Its formal task
-  ``word_lock`` has not been run as a proof, and the earlier task of the
-  replaced rule passed only because no SC or AMO meets an owed data pass
-  within its depth.
+  ``word_lock`` passes at depth 16 (and passed at 18 in an earlier run),
+  but no cover shows an SC or AMO meeting an owed snoop data pass within
+  that depth, so, like the task of the replaced rule before it, it may pass
+  only because the case is not reached.
 - A snoop lookup does not wait for the word lock of a partial store drain
   when it finds the line E or S, although Marikina-L1D protocol, Line events,
   has a snoop to a word-locked line wait. A WbAck can make a line E under an
@@ -200,14 +214,25 @@ Checks that leave gaps
   as certain, so a load without the error flag is refused only after a
   poisoned fill, and the error tests check planted errors themselves. A peer
   read of a word whose home copy may hold poison is counted and not checked.
-- No fault planted in a copy of the design for ``make checker-bugs`` has
-  separated a checker from its earlier form, so only the hand-made traces
-  show the order rules and the program order, placement and poison rules
-  refusing reads. Run with ``CHECKER_BASE=cd04ae4`` on the present design,
-  rows 1 to 5 did not run because their store buffer lines are gone. Rows 6
-  to 10 and 12 survived with both checkers and no checker error, rows 6, 7,
-  8 and 12 with exactly the run of the unchanged design, and row 11 was
-  killed by both (33,166 checker errors before, 33,022 now).
+- Of the faults planted in copies of the design for ``make checker-bugs``,
+  with the design's assertions left out, two separate the checkers. A load
+  served from the fill capture that takes half its bytes from the array
+  (row 14, and row 15 before the testbench change that made it stop
+  acting) is refused by the checker with the order rules and not by the one
+  before them. A woken load that misses an older store of its
+  own thread (row 20) is caught by the present checker and missed by the
+  one before the program order rule, but every checker reports it only
+  through later reads of the word, never at the load itself. The torn
+  fault gave three mixed responses in ``order_narrow`` with seed 5 that no
+  checker refused. Such a word can be legal, and we have not checked
+  whether these were. A snoop data pass that ignores the word locks (row
+  17) was granted 21 times on a locked set in ``order_narrow`` with seed 3
+  without a checker error. The lock may have been on another line of the
+  set, and we have not analysed whether the peer read a value it may not
+  see. With the fill capture left valid after its load completes (row 13),
+  every checker fails the seeds tried, but the later ones report fewer
+  errors, and the refused reads have not been compared one by one
+  (Marikina-L1D verification, Deliberate test bugs).
 - The hold cover points of thread control (``FillHoldsAtLimit``,
   ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
   reached by its unit test. ``FillHoldTableFull`` is not reached from the

@@ -92,8 +92,8 @@ The layout, synthesis and coverage figures are of the present design, from the s
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -314.1 ps on the full build, -211.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 55,124 um2, cells and SRAM macros | | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -421.5 ps on the full build, -233.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 55,117 um2, cells and SRAM macros | | `make synth` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +104.4 ps | yes | `make pnr-signoff` |
 | layout, worst setup slack after routing, fast corner (BC) | no negative slack | +584.7 ps | yes | `make pnr-signoff` |
 | layout, worst hold slack after routing, WC and BC | no negative slack | +60.2 ps (WC), +26.7 ps (BC) | yes | `make pnr-signoff` |
