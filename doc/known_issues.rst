@@ -2,13 +2,16 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The
-failing tests below lose a store, as can the race of a snoop and a partial
-drain under Checks that leave gaps, and nothing else here is known to
-corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. The race
+of a snoop and a partial drain under Checks that leave gaps can lose a
+store, and nothing else here is known to corrupt data or hang the block in
+the tests we run.
 
 Tests that fail
 ---------------
+
+Only ``hold_table_full`` fails, and it is listed as a known issue because it
+does not reach its cover point (see Checks that leave gaps).
 
 
 Targets missed
