@@ -205,15 +205,17 @@ module mkl1_fill_evict
       .entry_t(txn_id_t),
       .Depth  (RspDepth)
   ) u_rsp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (rq_push),
-      .push_data_i(rsp_in_i.txn),
-      .pop_i      (rq_pop),
-      .head_o     (rq_head_txn),
-      .empty_o    (rq_empty),
-      .full_o     (rq_full),
-      .count_o    (rq_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (rq_push),
+      .push_data_i (rsp_in_i.txn),
+      .pop_i       (rq_pop),
+      .head_o      (rq_head_txn),
+      .empty_o     (rq_empty),
+      .full_o      (rq_full),
+      .count_o     (rq_count),
+      .slot_valid_o(),
+      .slot_o      ()
   );
 
   // ---------------------------------------------------------------------------
@@ -390,15 +392,17 @@ module mkl1_fill_evict
       .entry_t(ack_entry_t),
       .Depth  (AckDepth)
   ) u_ack_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (ack_push),
-      .push_data_i(ack_entry),
-      .pop_i      (ack_pop),
-      .head_o     (ack_head),
-      .empty_o    (ack_empty),
-      .full_o     (ack_full),
-      .count_o    (ack_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (ack_push),
+      .push_data_i (ack_entry),
+      .pop_i       (ack_pop),
+      .head_o      (ack_head),
+      .empty_o     (ack_empty),
+      .full_o      (ack_full),
+      .count_o     (ack_count),
+      .slot_valid_o(),
+      .slot_o      ()
   );
 
   always_comb begin

@@ -165,15 +165,17 @@ module mkl1_pipe_rmw
       .entry_t(scrub_rec_t),
       .Depth  (1)
   ) u_scrub_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (scrub_push),
-      .push_data_i(scrub_request),
-      .pop_i      (scrub_pop),
-      .head_o     (scrub_head),
-      .empty_o    (scrub_empty),
-      .full_o     (scrub_full),
-      .count_o    (scrub_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (scrub_push),
+      .push_data_i (scrub_request),
+      .pop_i       (scrub_pop),
+      .head_o      (scrub_head),
+      .empty_o     (scrub_empty),
+      .full_o      (scrub_full),
+      .count_o     (scrub_count),
+      .slot_valid_o(),
+      .slot_o      ()
   );
 
   assign scrub_valid_o = !scrub_empty;

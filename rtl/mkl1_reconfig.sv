@@ -399,15 +399,17 @@ module mkl1_reconfig
       .entry_t(pass_tag_t),
       .Depth  (PassFifoDepth)
   ) u_pass_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (pass_push),
-      .push_data_i(out_tag_q),
-      .pop_i      (pass_pop),
-      .head_o     (result_tag),
-      .empty_o    (pass_empty),
-      .full_o     (pass_full),
-      .count_o    (pass_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (pass_push),
+      .push_data_i (out_tag_q),
+      .pop_i       (pass_pop),
+      .head_o      (result_tag),
+      .empty_o     (pass_empty),
+      .full_o      (pass_full),
+      .count_o     (pass_count),
+      .slot_valid_o(),
+      .slot_o      ()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,15 +493,17 @@ module mkl1_reconfig
       .entry_t(evict_req_t),
       .Depth  (EvictFifoDepth)
   ) u_evict_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (evict_push),
-      .push_data_i(evict_entry),
-      .pop_i      (evict_pop),
-      .head_o     (sweep_evict_req_o),
-      .empty_o    (evict_empty),
-      .full_o     (evict_full),
-      .count_o    (evict_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (evict_push),
+      .push_data_i (evict_entry),
+      .pop_i       (evict_pop),
+      .head_o      (sweep_evict_req_o),
+      .empty_o     (evict_empty),
+      .full_o      (evict_full),
+      .count_o     (evict_count),
+      .slot_valid_o(),
+      .slot_o      ()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

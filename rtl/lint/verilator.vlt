@@ -12,6 +12,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
 // The same holds for the synchronized reset that the top hands to every unit.
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"
 
+
 // Only a queue whose entries are looked up reads the slot outputs of the
-// FIFO, and the other instances leave them open.
-lint_off -rule PINMISSING -file "*rtl/mkl1_*.sv" -match "*missing pin: 'slot_*'"
+// FIFO. The other instances leave them open by name.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mkl1_*.sv" -match "*'slot_*'"
