@@ -2,10 +2,8 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. The race
-of a snoop and a partial drain under Checks that leave gaps can lose a
-store, and nothing else here is known to corrupt data or hang the block in
-the tests we run.
+built, and what our checks leave open. Each line gives its reason. Nothing
+here is known to corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
@@ -60,8 +58,8 @@ Not built or not run
 - ``make pnr`` as one call was not run on this design. Its steps were run
   one at a time, so that the gate-level runs could go beside the layout.
 - A snoop data read or an eviction read that finds errors in more than one
-  word of a line reports only the first of them, and after a SnpShared data
-  read only that word is scrubbed, because a pass has one report and takes
+  word of a line reports only the lowest of them, and after a SnpShared data
+  read only that word is scrubbed (Marikina-L1D interface, Errors), because a pass has one report and takes
   one scrub. The other word keeps its error until a later read finds it.
   ``err_two_words`` checks this with two errors in one line, and the data on
   the link and the poison bits are right in every word.
@@ -86,7 +84,6 @@ Checks that leave gaps
   ahead, so that file shows 3 of 4 lines covered. Coverage of the design
   before the split was not looked at line by line, so it is not known
   whether this case was reached then.
-
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and two are proved
   equivalent: row 9 with eqy (proved again in a CI run of the integrated
@@ -139,18 +136,13 @@ Checks that leave gaps
   but no cover shows an SC or AMO meeting an owed snoop data pass within
   that depth, so, like the task of the replaced rule before it, it may pass
   only because the case is not reached.
-- A snoop lookup does not wait for the word lock of a partial store drain
-  when it finds the line E or S, although Marikina-L1D protocol, Line events,
-  has a snoop to a word-locked line wait. A WbAck can make a line E under an
-  owned store buffer entry, which the protocol allows. When that entry
-  drains as a partial store (side read, word lock, write half), a SnpShared
-  lookup between the read and the write half answers from the E line without
-  data, and the write half lands on the S line, so the store is lost.
-  ``random_hot_peer`` (seed 8) failed this way in the simulator, with
-  ``SideWriteOwnsLine`` firing, until the testbench changes of the main line
-  moved its timing. It now passes in both simulators, and no test is known
-  to reach the race. The same race may follow any other way an owned entry
-  comes to point at an E line, such as a store that joined a miss granted E.
+- A SnpShared lookup that found a line in E between the read and the write
+  half of a partial store drain to that line answered without data, and the
+  write half then landed on an S line, so the store was lost
+  (``random_hot_peer``, seed 8, in the simulator). A snoop lookup that finds
+  a line in E now waits while a side word lock is held in its set. The test
+  passes in both simulators, but the testbench changes merged at the same
+  time moved its timing, so no test is known to reach that window now.
 - ``writeclean_twice`` cleans by address only, so two WriteCleans of one
   line from a set and way clean or the whole-cache clean are not tested,
   although they use the same write-back buffers. The formal build has one
