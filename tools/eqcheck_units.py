@@ -146,6 +146,139 @@ def tie_reference(text, ties):
     return text
 
 
+def inner_lines(body):
+    inner = body[body.index(");") + 2:]
+    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
+    return "\n".join(line for line in inner.splitlines() if not declarations.match(line))
+
+
+def port_ranges(body):
+    ranges = {}
+    for direction, high, low, names in PORT_RE.findall(body):
+        for name in names.split(","):
+            ranges[name.strip()] = (direction, (int(high), int(low)) if high else None)
+    return ranges
+
+
+def open_output_bits(modules, module):
+    # Output bits that nothing in the module's netlist drives. laypnr leaves
+    # them where a net that reaches a port has no load behind that port.
+    inner = inner_lines(modules[module])
+    bits = []
+    for port, (direction, span) in port_ranges(modules[module]).items():
+        if direction != "output":
+            continue
+        whole = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])(?!\s*\[)")
+        if whole.search(inner):
+            continue
+        if span is None:
+            bits.append((port, None))
+            continue
+        for bit in range(min(span), max(span) + 1):
+            if not re.search(rf"(?<![\w$\\.]){re.escape(port)}\s*\[\s*{bit}\s*\]", inner):
+                bits.append((port, bit))
+    return bits
+
+
+def output_bit_read(modules, top, module, port, bit):
+    # Whether any parent reads the output bit, following it up through the
+    # parents' own outputs. A port of the block itself is always read.
+    if module == top:
+        return True
+    for parent, body in modules.items():
+        inner = inner_lines(body)
+        for cell, _instance, connections in BLOCK_RE.findall(inner):
+            if cell != module:
+                continue
+            for pin, signal in PIN_RE.findall(connections):
+                if pin != port:
+                    continue
+                items = [item.replace(" ", "") for item in signal_list(signal)]
+                if bit is None:
+                    net = items[0]
+                elif len(items) == 1:
+                    net = f"{items[0]}[{bit}]"
+                else:
+                    span = port_ranges(modules[module])[port][1]
+                    net = items[max(span) - bit]
+                if net == "" or net.startswith("_NC"):
+                    continue
+                if net_read(modules, top, parent, inner, net, (module, port)):
+                    return True
+    return False
+
+
+def net_read(modules, top, parent, inner, net, source):
+    match = re.fullmatch(r"(\\?[\w$]+)(?:\[(\d+)\])?", net)
+    if match is None:
+        return True
+    name, index = match.group(1), match.group(2)
+    own = port_ranges(modules[parent])
+    if name in own and own[name][0] == "output":
+        return output_bit_read(modules, top, parent, name, int(index) if index else None)
+    token = re.escape(name) + (rf"\s*\[\s*{index}\s*\]" if index else r"(?!\s*\[)")
+    pattern = re.compile(rf"(?<![\w$\\.]){token}(?![\w$])")
+    if re.search(rf"^\s*assign\b.*{token}", inner, re.MULTILINE):
+        return True
+    for cell, _instance, connections in BLOCK_RE.findall(inner):
+        for pin, signal in PIN_RE.findall(connections):
+            items = [item.replace(" ", "") for item in signal_list(signal)]
+            for position, item in enumerate(items):
+                if not pattern.fullmatch(item) and item != net:
+                    continue
+                if (cell, pin) == source:
+                    continue
+                if cell not in modules:
+                    return True
+                direction = ports_of(modules[cell]).get(pin, ("", 0))[0]
+                if direction == "output":
+                    continue
+                if reads_port_bit(modules, cell, pin, len(items) - 1 - position):
+                    return True
+    return False
+
+
+def tie_output_candidate(text, bits):
+    lines = []
+    for port, bit in bits:
+        target = port if bit is None else f"{port}[{bit}]"
+        lines.append(f"  assign {target} = 1'b0;\n")
+    end = text.rindex("endmodule")
+    return text[:end] + "".join(lines) + text[end:]
+
+
+def tie_output_reference(text, module, bits):
+    # The reference's driver of each port goes to an inner wire, and the port
+    # takes that wire with the tied bits at 0.
+    start = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.MULTILINE).start()
+    end = text.index("endmodule", start)
+    body = text[start:end]
+    header_end = body.index(");") + 2
+    ranges = port_ranges(body)
+    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
+    by_port = {}
+    for port, bit in bits:
+        by_port.setdefault(port, []).append(bit)
+    additions = []
+    inner = body[header_end:].splitlines(True)
+    for port, tied_bits in by_port.items():
+        inner_name = f"{port}__driven"
+        pattern = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])")
+        inner = [line if declarations.match(line) else pattern.sub(inner_name, line) for line in inner]
+        span = ranges[port][1]
+        if span is None:
+            additions.append(f"  wire {inner_name};\n  assign {port} = 1'b0;\n")
+            continue
+        high, low = span
+        step = 1 if low <= high else -1
+        items = []
+        for index in range(high, low - step, -step):
+            items.append("1'b0" if index in tied_bits else f"{inner_name}[{index}]")
+        additions.append(f"  wire [{high}:{low}] {inner_name};\n  assign {port} = {{ {', '.join(items)} }};\n")
+    body = body[:header_end] + "".join(inner) + "".join(additions)
+    return text[:start] + body + text[end:]
+
+
 def box_parameters(boxes_text):
     # The reference names each box by a hash of its parameters and lists the
     # values in a comment above it.
@@ -260,6 +393,7 @@ def main():
     order = [args.top]
     failed = []
     tied = {}
+    tied_outputs = {}
     for module in order:
         folder = work / module
         (folder / "in").mkdir(parents=True)
@@ -282,6 +416,17 @@ def main():
             (folder / "in" / "net.v").write_text(tie_candidate(modules[module], ties))
             (folder / "ties.tsv").write_text("".join(f"{i}\t{p}\t{b}\t{n}\n" for i, p, b, n in ties))
             tied[module] = len(ties)
+        open_bits = open_output_bits(modules, module)
+        if open_bits:
+            if any(output_bit_read(modules, args.top, module, port, bit) for port, bit in open_bits):
+                failed.append((module, "an undriven output is read by a parent"))
+                continue
+            reference = (folder / "in" / "ref.v").read_text()
+            (folder / "in" / "ref.v").write_text(tie_output_reference(reference, module, open_bits))
+            candidate = (folder / "in" / "net.v").read_text()
+            (folder / "in" / "net.v").write_text(tie_output_candidate(candidate, open_bits))
+            (folder / "open_outputs.tsv").write_text("".join(f"{p}\t{b}\n" for p, b in open_bits))
+            tied_outputs[module] = len(open_bits)
         write_job(args, module, folder)
         for box in boxes:
             if box in parameters:
@@ -306,15 +451,20 @@ def main():
         for future in concurrent.futures.as_completed(pending):
             module, status, verdict, seconds = future.result()
             results.append((module, status, verdict, seconds))
-            note = f"  ({tied[module]} unread box pins tied)" if module in tied else ""
+            notes = []
+            if module in tied:
+                notes.append(f"{tied[module]} unread box pins tied")
+            if module in tied_outputs:
+                notes.append(f"{tied_outputs[module]} unread output bits tied")
+            note = f"  ({', '.join(notes)})" if notes else ""
             print(f"  {module:<24} {cells[module]:>8} cells  exit {status}  {verdict:<14} {seconds:8.1f} s{note}",
                   flush=True)
 
     summary = work / "summary.tsv"
     with open(summary, "w") as channel:
-        channel.write("module\tcells\texit\tverdict\tseconds\ttied\n")
+        channel.write("module\tcells\texit\tverdict\tseconds\ttied\ttied outputs\n")
         for module, status, verdict, seconds in sorted(results):
-            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{tied.get(module, 0)}\n")
+            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{tied.get(module, 0)}\t{tied_outputs.get(module, 0)}\n")
         for module, reason in failed:
             channel.write(f"{module}\t-\t-\t{reason}\t-\t-\n")
 
