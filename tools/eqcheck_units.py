@@ -164,19 +164,23 @@ def open_output_bits(modules, module):
     # Output bits that nothing in the module's netlist drives. laypnr leaves
     # them where a net that reaches a port has no load behind that port.
     inner = inner_lines(modules[module])
+    outputs = {port: span for port, (direction, span) in port_ranges(modules[module]).items() if direction == "output"}
+    named = set()
+    whole = set()
+    for name, index in re.findall(r"(?<![\w$\\.])([\w$]+)(?:\s*\[\s*(\d+)\s*\])?", inner):
+        if name in outputs:
+            if index:
+                named.add((name, int(index)))
+            else:
+                whole.add(name)
     bits = []
-    for port, (direction, span) in port_ranges(modules[module]).items():
-        if direction != "output":
-            continue
-        whole = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])(?!\s*\[)")
-        if whole.search(inner):
+    for port, span in outputs.items():
+        if port in whole:
             continue
         if span is None:
             bits.append((port, None))
             continue
-        for bit in range(min(span), max(span) + 1):
-            if not re.search(rf"(?<![\w$\\.]){re.escape(port)}\s*\[\s*{bit}\s*\]", inner):
-                bits.append((port, bit))
+        bits += [(port, bit) for bit in range(min(span), max(span) + 1) if (port, bit) not in named]
     return bits
 
 
@@ -260,6 +264,7 @@ def tie_output_reference(text, module, bits):
     for port, bit in bits:
         by_port.setdefault(port, []).append(bit)
     additions = []
+    wires = []
     inner = body[header_end:].splitlines(True)
     for port, tied_bits in by_port.items():
         inner_name = f"{port}__driven"
@@ -267,15 +272,18 @@ def tie_output_reference(text, module, bits):
         inner = [line if declarations.match(line) else pattern.sub(inner_name, line) for line in inner]
         span = ranges[port][1]
         if span is None:
-            additions.append(f"  wire {inner_name};\n  assign {port} = 1'b0;\n")
+            wires.append(f"  wire {inner_name};\n")
+            additions.append(f"  assign {port} = 1'b0;\n")
             continue
         high, low = span
         step = 1 if low <= high else -1
         items = []
         for index in range(high, low - step, -step):
             items.append("1'b0" if index in tied_bits else f"{inner_name}[{index}]")
-        additions.append(f"  wire [{high}:{low}] {inner_name};\n  assign {port} = {{ {', '.join(items)} }};\n")
-    body = body[:header_end] + "".join(inner) + "".join(additions)
+        wires.append(f"  wire [{high}:{low}] {inner_name};\n")
+        additions.append(f"  assign {port} = {{ {', '.join(items)} }};\n")
+    # The inner wires are declared ahead of their first use
+    body = body[:header_end] + "\n" + "".join(wires) + "".join(inner) + "".join(additions)
     return text[:start] + body + text[end:]
 
 
