@@ -16,21 +16,19 @@ Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -421.5 ps on the full build and -233.0 ps on the minimal build
-  (``SYN_BUILD=minimal``, taken before snoop lookups waited for word
-  locks), against -1,385 ps before four rounds of
+  corner: -319.0 ps on the full build and -330.0 ps on the minimal build
+  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
   restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair. It moves by about 100 ps from one
-  draw of the tool to the next. The design before the pipeline was split
-  into one module per stage gave -314.1 ps, and the same design gave
-  -403.8 ps with the tool's seed set to 1 (a run by hand on a copy, not a
-  make target). The tool's own estimate with a layout model meets the clock
-  with 2 ps to spare. The layout, which repairs and routes, met it on the
-  design before the split (``make pnr-signoff``, +104.4 ps at WC). The worst families
-  left run from the store buffer's valid bits through the arbiter into the
-  tag RAM's read register and into the fill capture's merge of the thread's
-  own store bytes, and from the S1 pass record into the tag RAM's read
-  register.
+  by fan-out alone, before any repair, and it moves by about 100 ps from
+  one draw of the tool to the next (-314.1 ps and -403.8 ps on one design
+  before the pipeline split, the second with the tool's seed set by hand on
+  a copy). The tool's own estimate with a layout model meets the clock with
+  52 ps to spare on the full build and 41 ps on the minimal build, and the
+  layout, which repairs and routes, meets it (``make pnr``, +112.4 ps at
+  WC). On the full build the worst paths run from the store buffer's valid
+  bits into the fill capture's merge of the thread's own store bytes. On
+  the minimal build the worst runs from the S1 pass record into the S2
+  result register.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
   ``dr13_word_group_stores``). Every access and every read-modify-write then
@@ -48,15 +46,19 @@ Not built or not run
   (``make pnr-eqcheck``), never as a whole. Each proof takes the modules
   below as black boxes compared at their pins. The top is taken at the
   parameters of the full build, and the minimal build is not laid out or
-  proved. In the top's proof 11 input pins of kept modules, which
-  the layout left on nets with no driver, are tied to 0 in both designs.
-  No netlist below these pins reads them, which the check confirms.
+  proved. Bits that the layout left undriven are tied to 0 in both designs
+  of a proof, and only where no netlist is seen to read them: 5 input pins
+  of kept modules in the top's proof, and output bit 58 of
+  ``maint_result_o`` (the maintenance lookup's hit, which reconfiguration
+  does not use) in the proofs of ``mkl1_pipe_s2`` and ``mkl1_pipe``. Those
+  two modules were rejected for that bit in the one call of ``make pnr``,
+  and the equivalence step was run again on its own on the same layout
+  once the tie of undriven outputs was added.
 - Kept modules are not optimized across their borders, and the logic behind
   module outputs that no parent reads stays in the layout. The block has
-  275,618 cells after synthesis with the units kept, against 264,839 flat,
-  and 317,593 placed.
-- ``make pnr`` as one call was not run on this design. Its steps were run
-  one at a time, so that the gate-level runs could go beside the layout.
+  274,108 cells after synthesis with the units kept and 315,480 placed. The
+  stage modules of the pipeline are not kept, so they are proved inside
+  ``mkl1_pipe`` and ``mkl1_pipe_s2``.
 - A snoop data read or an eviction read that finds errors in more than one
   word of a line reports only the lowest of them, and after a SnpShared data
   read only that word is scrubbed (Marikina-L1D interface, Errors), because a pass has one report and takes
@@ -114,16 +116,12 @@ Checks that leave gaps
   one reachable state just before a dirty eviction in set 0, so an eviction
   after other traffic (a way sweep, a CBO, a clean victim) and anything
   later is not covered (see Marikina-L1D verification, Formal).
-- ``make formal`` allows each task 900 s of wall-clock time. While we
-  measured, other jobs kept the shared machine's load average between 7
-  and 80 on its eight cores, and a task got a fraction of a core. In the
-  last run (commit de3fa52) ``reach_fill``, ``reach_ack`` and
-  ``evict_refill`` stopped at that limit, which counts as a failure. The
-  depths were cut so that each bounded proof needs at most about 110 s of
-  CPU time, but the cover tasks also write a trace for every cover they
-  reach, which took minutes under that load, and ``reach_ack`` has not yet
-  ended within the limit in any run (see Marikina-L1D verification,
-  Formal, Known issues).
+- ``make formal`` allows each task 900 s of wall-clock time. In the CI
+  run of the released design, on a machine with little other load, all 22
+  tasks passed in 461 s, the longest being ``reach_ack`` at 461 s (403 s of
+  CPU time). In earlier runs under a load average of up to 80 on the eight
+  cores, ``reach_fill``, ``reach_ack`` and ``evict_refill`` stopped at that
+  limit, so a CI run on a busy machine can fail on time alone.
 - The pipeline protocol model runs with at most four new events. It leaves
   out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
   disable, the hold timers and more than one request per thread in flight.

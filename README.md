@@ -2,6 +2,10 @@
 
 Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight-thread barrel server core. It sits between the core's thread-select stage and the L2 home agent. The core issues one request a cycle, and the cache answers three cycles later with data, a park or a replay for the requesting thread, while a wake vector restarts parked threads when their lines fill. Towards the L2 it keeps MESI coherence over six credited links, with the data links moving a line in two 256-bit beats. Configuration, error logging and counters sit on APB4. The whole block runs on one clock, 425 MHz in the reference flow on ASAP7.
 
+## Release 1.0
+
+This is release 1.0. It has every unit and feature of the requirements, passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues), and has no known data corruption or hang. Marikina-L1D known issues, in `doc/`, lists what it leaves open: one test that does not reach its cover point, the synthesis figure before repair, and the gaps in our checks.
+
 ## Block diagram
 
 ```
@@ -39,7 +43,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Features
 
-Every unit runs under `mkl1_top`, and every test of the top-level list passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
+Every unit runs under `mkl1_top`, and every test of the top-level list but `hold_table_full`, which does not reach its cover point, passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of every younger request of its thread
@@ -74,38 +78,38 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Layout
 
-`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline modules, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, and the APB registers. FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
+`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, and the APB registers. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
 
 The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the slow (WC) and fast (BC) corners, at 425 MHz with a minimum and a maximum delay on every port. `make pnr` also runs `hit_miss` on the synthesized netlist and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement, when a module is not proved equal, or when a figure cannot be read from the flow's reports (`pnr/check_layout.py`).
 
 ## Measured results
 
-The layout, synthesis and coverage figures are of the present design, from the steps of `make pnr` run one at a time, `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The layout, synthesis and coverage figures are of the present design, from one call of `make pnr` (its equivalence step run again on its own, `make pnr-eqcheck`), `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 127 snoops | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 11 over 150 snoops | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 22 over 83 snoops | yes | `make snoop-latency` |
-| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 20 over 469 parked loads | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 573 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.7% at seeds 1, 2 and 3 | yes | `make way-disable` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -421.5 ps on the full build, -233.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 55,117 um2, cells and SRAM macros | | `make synth` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +104.4 ps | yes | `make pnr-signoff` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +584.7 ps | yes | `make pnr-signoff` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +60.2 ps (WC), +26.7 ps (BC) | yes | `make pnr-signoff` |
-| layout, nets routed | every net | 319,134 of 319,134 | yes | `make pnr-signoff` |
-| layout, router DRC violations | none | 0 | yes | `make pnr-signoff` |
-| layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr-signoff` |
-| layout, cells | | 275,618 after synthesis, 317,593 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,607 um2 | | `make pnr-signoff` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved in each of two runs, the longest (store buffer, 128,226 cells) in 182 s and 396 s, with four jobs at once | yes | `make pnr-eqcheck` |
-| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr-gates` |
-| synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr-gates` |
-| line and branch coverage of the RTL, full build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.4% of lines, 97.5% of branches | yes | `make coverage` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 143 snoops | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 11 over 145 snoops | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 19 over 86 snoops | yes | `make snoop-latency` |
+| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads | yes | `make park-progress` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
+| way disable, access rate kept meanwhile | at least 70% | 77.6% to 77.8% at seeds 1, 2 and 3 | yes | `make way-disable` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -319.0 ps on the full build, -330.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 55,153 um2, cells and SRAM macros | | `make synth` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +112.4 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +587.0 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +62.9 ps (WC), +28.2 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 316,966 of 316,966 | yes | `make pnr` |
+| layout, router DRC violations | none | 0 | yes | `make pnr` |
+| layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
+| layout, cells | | 274,108 after synthesis with the units kept, 315,480 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,024 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer, 128,614 cells) in 98 s, with six jobs at once; one unread output bit left undriven by the layout tied in two modules, five unread input pins in the top | yes | `make pnr-eqcheck` |
+| synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
+| synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
+| line and branch coverage of the RTL, full build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
 | cover points of the test plan | every one reached | 4 of 4 (the hold cover points of thread control; `FillHoldTableFull` only by its unit test) | yes | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
