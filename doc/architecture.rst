@@ -235,11 +235,12 @@ reported after its fix.
 The miss queue grant, the MSHR's new entry, the error and counter events
 and the APB read were registered in the same way, and thread control's late
 S2 outcome now picks between conditions formed a cycle ahead. With every unit
-in, ``make synth`` gives -314.1 ps on the full build. The families left run
-from the store buffer's valid bits through the arbiter into the tag RAM's
-read register and into the fill capture, and they are listed in Marikina-L1D
-known issues. After repair and routing the layout meets the clock, with a
-worst setup slack of +106.2 ps at the slow corner (``make pnr``).
+in, ``make synth`` gave -314.1 ps on the full build, and it gives -319.0 ps
+on the released design, whose pipeline is split into one module per stage.
+The paths left run from the store buffer's valid bits into the fill
+capture, and they are listed in Marikina-L1D known issues. After repair and
+routing the layout meets the clock, with a worst setup slack of +112.4 ps at
+the slow corner (``make pnr``).
 
 Store buffers
 -------------
