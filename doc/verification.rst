@@ -352,7 +352,7 @@ buffer, the data leaving on the link and a second fill into the set, in
 every order the free inputs allow, and four more cycles after the last of
 these covers.
 
-The figures below were measured by ``make formal`` on commit de3fa52,
+The figures below were measured by ``make formal`` on commit b6f7ff7,
 eight tasks at a time, while other jobs on the shared machine kept its load
 average between 7 and 80 on eight cores. Wall-clock times are therefore up
 to several times the CPU times, and a task alone on an idle machine needs
@@ -1522,7 +1522,7 @@ was run on its own (``MUTANT_SELECT=9``): ``eqy`` proved all 2,630
 partitions of ``mkl1_pipe_s2`` equal in 1,050 s under the same load, which
 ``make mutants`` allows 30 minutes (``MUTANT_EQY_TIMEOUT``).
 
-Main was merged again at commit 1e5df7d, with the pipeline restructure and
+Main was merged again at commit 4cc6300, with the pipeline restructure and
 the new hold tables, and the table was run once more (every row, with row
 9's proof cut short). The lines of rows 6 and 18 in ``mkl1_thread_ctrl.sv``
 are gone, so both rows left the table, and ``dv/mutants/draw.py --count 2
