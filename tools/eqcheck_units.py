@@ -16,7 +16,21 @@ PARAM_RE = re.compile(r"\.(\w+)\((\d+)'([bhd])([0-9a-fA-F_]+)\)")
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
 WIRE_RE = re.compile(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
 BLOCK_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+DECLARATION_RE = re.compile(r"\s*(input|output|inout|wire)\b")
 PIN_RE = re.compile(r"\.(\w+)\s*\(\s*(\{.*?\}|[^(){}]*?)\s*\)", re.DOTALL)
+
+
+def inner_lines(body):
+    inner = body[body.index(");") + 2:]
+    return "\n".join(line for line in inner.splitlines() if not DECLARATION_RE.match(line))
+
+
+def port_ranges(body):
+    ranges = {}
+    for direction, high, low, names in PORT_RE.findall(body):
+        for name in names.split(","):
+            ranges[name.strip()] = (direction, (int(high), int(low)) if high else None)
+    return ranges
 
 
 def split_modules(text):
@@ -37,12 +51,8 @@ def children_of(body, names):
 
 
 def ports_of(body):
-    ports = {}
-    for direction, high, low, names in PORT_RE.findall(body):
-        bits = abs(int(high) - int(low)) + 1 if high else 1
-        for name in names.split(","):
-            ports[name.strip()] = (direction, bits)
-    return ports
+    return {name: (direction, abs(span[0] - span[1]) + 1 if span else 1)
+            for name, (direction, span) in port_ranges(body).items()}
 
 
 def signal_list(text):
@@ -55,10 +65,7 @@ def signal_list(text):
 def reads_port_bit(modules, module, port, bit):
     # Whether the module's netlist reads the port bit. A bit that is only
     # handed on to an input of a kept module is read if that module reads it.
-    body = modules[module]
-    inner = body[body.index(");") + 2:]
-    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
-    inner = "\n".join(line for line in inner.splitlines() if not declarations.match(line))
+    inner = inner_lines(modules[module])
     whole = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])(?!\s*\[)")
     if whole.search(inner):
         return True
@@ -144,20 +151,6 @@ def tie_reference(text, ties):
         block = block[:match.start(1)] + "{ " + ", ".join(bits) + " }" + block[match.end(1):]
         text = text[:start] + block + text[end:]
     return text
-
-
-def inner_lines(body):
-    inner = body[body.index(");") + 2:]
-    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
-    return "\n".join(line for line in inner.splitlines() if not declarations.match(line))
-
-
-def port_ranges(body):
-    ranges = {}
-    for direction, high, low, names in PORT_RE.findall(body):
-        for name in names.split(","):
-            ranges[name.strip()] = (direction, (int(high), int(low)) if high else None)
-    return ranges
 
 
 def open_output_bits(modules, module):
@@ -259,7 +252,6 @@ def tie_output_reference(text, module, bits):
     body = text[start:end]
     header_end = body.index(");") + 2
     ranges = port_ranges(body)
-    declarations = re.compile(r"\s*(input|output|inout|wire)\b")
     by_port = {}
     for port, bit in bits:
         by_port.setdefault(port, []).append(bit)
@@ -269,7 +261,7 @@ def tie_output_reference(text, module, bits):
     for port, tied_bits in by_port.items():
         inner_name = f"{port}__driven"
         pattern = re.compile(rf"(?<![\w$\\.]){re.escape(port)}(?![\w$])")
-        inner = [line if declarations.match(line) else pattern.sub(inner_name, line) for line in inner]
+        inner = [line if DECLARATION_RE.match(line) else pattern.sub(inner_name, line) for line in inner]
         span = ranges[port][1]
         if span is None:
             wires.append(f"  wire {inner_name};\n")
