@@ -119,11 +119,14 @@ Main slot priority, highest first:
 #. eviction read
 #. store buffer ownership lookup
 #. core request
+#. hardware prefetch (``MainPrefetch``)
 #. sweep and maintenance
 
 No source starves. Snoops and fills are bounded by their link credits. The
 core request gets at least one slot in four. A sweep or maintenance request
-that has waited four cycles takes the next core slot. ``core_req_ready_o`` is
+that has waited four cycles takes the next core slot, and a hardware prefetch
+that has waited eight cycles takes the next core slot that no sweep or
+maintenance request takes, so it costs the core at most one slot in nine. ``core_req_ready_o`` is
 decided a cycle ahead, so a slot taken from the core is announced by ready
 falling in the cycle before.
 
@@ -413,6 +416,93 @@ quiesced), and clean, invalidate and flush by set and way, by address, and of
 the whole cache use the same sweep and lookup passes. Clean and invalidate by
 address from the core are handed to the same engine, one per thread.
 
+Stride prefetcher
+-----------------
+
+``mkl1_prefetch`` sits beside thread control. It keeps two stream entries
+and one candidate register per thread, trains on the S2 outcomes of the
+thread's demand accesses, and sends each candidate through the pipeline as a
+main pass of its own kind, ``MainPrefetch``. The rules of training and of the
+lines asked for are given in Marikina-L1D interface, Hardware prefetch, and
+the unit's cycle timing in the unit interfaces. The build option
+``EnablePrefetch`` removes the unit, the per-line prefetched bits and every
+prefetch field of the other units.
+
+Training and candidates
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- S2 sends one training event a cycle. The unit registers it and applies it
+  to the thread's entries in the next cycle, so the event's page compare and
+  the entry update sit in a cycle of their own.
+- An entry keeps a running pointer, the page line of its next candidate
+  (``last + (count + 1) * stride``). A stride match leaves the pointer alone
+  when the count falls and moves it by one stride when the count is already
+  zero, a take moves it by one stride, and a new stride sets it to
+  ``last + stride``. No multiplier is needed.
+- One empty candidate register is filled a cycle, by a round robin pointer
+  over the pairs of thread and entry. The candidate registers are offered to
+  the arbiter one at a time, by a second round robin pointer over threads.
+
+The MainPrefetch pass
+~~~~~~~~~~~~~~~~~~~~~
+
+The pass carries its thread, its line and its kind in the pass record. It
+reads the tags and the line state in S0, as a core request does, and its S1
+compares the tags with its own line instead of the core's late page index.
+S2 decides it as a core ``OpPrefetchR`` or ``OpPrefetchW``, with these
+differences:
+
+- A hit, a line already in an MSHR or miss queue entry, an evicting line, a
+  hazard that would replay a core request, a tag parity error, no free
+  victim, ``prefetch_ok`` low or ``hwpf_room`` low for its thread all drop
+  the pass. A dropped pass writes nothing, touches no PLRU bit and reports
+  no error.
+- Thread control never sees the pass. It makes no outcome, so no park,
+  replay, capture, wake or configuration park rule applies to it, and it
+  releases no fill hold.
+- The drop for too few free MSHRs is decided from ``prefetch_ok`` in the
+  pass's own S2, before any way is reserved. The miss queue never drops a
+  hardware prefetch it has taken, so a reserved way is always filled (PF-2).
+- The pass that misses sends a miss with ``hw`` set, which makes its MSHR
+  ``hw_only``.
+
+Miss queue and MSHR rules
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``hwpf_room`` of a thread is high while its queue holds at most one
+  hardware prefetch and has at least two free entries. The pipeline counts
+  its own S2 miss against it, as for ``mq_room``.
+- A queued entry takes the class of the most urgent request that has joined
+  it: a demand miss, then an ownership request, then a prefetch. So a store
+  that joins a queued prefetch, hardware or software, is allocated as an
+  ownership request, and is never left behind other threads' ownership
+  requests for good (PF-1).
+- An entry or MSHR is ``hw_only`` from its creation by a MainPrefetch pass
+  until any other request joins it. A join of a ``hw_only`` entry or MSHR is a
+  late prefetch.
+
+Prefetched bit
+~~~~~~~~~~~~~~
+
+Every line has one prefetched bit in flops beside its state. The fill pass
+sets it when its ``fill_req`` carries ``prefetched`` (the MSHR was
+``hw_only`` when the fill was offered) and no join of that MSHR reached S2
+since, and clears it otherwise, so an SC upgrade, an ownership fill, a
+software prefetch and a demand miss all leave it clear (PF-5). The first
+demand hit on a line with the bit set clears it, trains the thread and counts
+as a useful prefetch. A snoop, an eviction or a sweep leaves the bit as it is,
+since the next fill of the way writes it.
+
+Quiesce
+~~~~~~~
+
+A thread reads as quiesced only when, besides the conditions of release 1.0,
+its candidate register is empty and no MainPrefetch pass of the thread is in
+S0 to S2 (PF-4). The park bit and a clear enable empty the thread's entries
+and candidate register, so the condition is met within three cycles of the
+park unless a pass has just missed, and then its miss queue entry holds the
+thread until the fill.
+
 Errors and counters
 -------------------
 
@@ -458,7 +548,9 @@ Counters
 
 Counters cover accesses, hits, misses, parks, wakes and replays per thread,
 and snoops, snoop data responses, fills, write-backs, MSHR merges, MSHR-full
-cycles, dropped prefetches, hold expiries and errors.
+cycles, dropped prefetches, hold expiries and errors. Builds with the
+prefetcher add its passes, misses sent, drops, useful and late prefetches.
+A MainPrefetch pass counts as exactly one of sent and dropped.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +587,16 @@ cycles, dropped prefetches, hold expiries and errors.
      - holds ended by their time limit
    * - 56
      - errors of every kind
+   * - 57
+     - MainPrefetch passes that reached S2
+   * - 58
+     - MainPrefetch passes that sent a miss
+   * - 59
+     - MainPrefetch passes dropped
+   * - 60
+     - useful prefetches (first demand hit on a prefetched line)
+   * - 61
+     - late prefetches (a request joined a ``hw_only`` miss)
 
 Counters wrap at 32 bits, count only while
 ``COUNTER_CTRL`` enables them, and clear together.

@@ -202,3 +202,68 @@ were worked through the plan only, with no test run.
        miss ahead reserved, so the case takes the same path with and without
        masks.
      - ``r3_02_masks_one_line_two_ways``, ``dr06_one_line_two_ways``
+
+Stride prefetcher
+-----------------
+
+The prefetcher's plan was reviewed by one reviewer who had only the
+requirements, the plan and this project's interface and architecture
+documents. Each finding below was shown with a concrete case, and the plan
+was fixed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PF-1
+     - A thread runs a store stream. Its store joins the thread's queued
+       prefetch entry for line B and completes into the store buffer. The
+       entry keeps the prefetch class, which is allocated last, so with
+       other threads' ownership requests arriving every cycle it never gets
+       an MSHR, the store buffer fills and the thread stays parked. The case
+       exists for a core ``OpPrefetchW`` in release 1.0.
+     - serious
+     - A queued prefetch entry that a demand miss or an ownership request
+       joins takes that request's class in MSHR allocation.
+     - ``pf_join_class``
+   * - PF-2
+     - A prefetch dropped at MSHR allocation after its S2 would keep its
+       reserved way, so a way disable never ends and a one-way partition
+       replays for ever.
+     - serious as written
+     - The drop for too few free MSHRs is decided in the pass's S2 before a
+       way is reserved, as release 1.0 already does for core prefetches, and
+       a queued prefetch is never dropped.
+     - ``pf_mshrs_full``, ``pf_way_disable``
+   * - PF-3
+     - A prefetch pass treated as a request of its thread is replayed while
+       the thread is parked on its demand miss. Every candidate of the
+       target workload is taken in that window and dropped, the count ahead
+       reaches the distance, and nothing is prefetched. Counted as the
+       thread's next request, a pass would also release a woken load's
+       captured word.
+     - serious
+     - Thread control never sees a MainPrefetch pass, and no park, replay,
+       capture or configuration park rule applies to it.
+     - ``pf_parked_stream``, ``perf_stride``
+   * - PF-4
+     - ``THREAD_QUIESCED`` reads one while a pass of the parked thread is
+       still in S0 to S2, and its miss reaches the L2 afterwards.
+     - minor
+     - The park bit and a clear enable empty the thread's entries and
+       candidate register, and quiesced also waits for the candidate
+       register and for the thread's passes in S0 to S2.
+     - ``pf_quiesce``
+   * - PF-5
+     - A prefetched bit set by fills that no prefetch caused (SC upgrade,
+       ownership, software prefetch) makes the useful count, and the 80%
+       usage target measured from it, too high.
+     - minor
+     - Only the fill of an MSHR that a MainPrefetch pass created and that no
+       other request joined sets the bit.
+     - ``pf_useful_count``

@@ -67,6 +67,11 @@ Parameters and builds
      - 0
      - 0
      - performance counters
+   * - ``EnablePrefetch``
+     - 1
+     - 0
+     - 1
+     - per-thread stride prefetcher (see Hardware prefetch)
 
 Lines are 64 bytes and words 8 bytes. Physical addresses are 48 bits. All
 record types named below are packed structs of the package ``mkl1_pkg``.
@@ -291,7 +296,9 @@ thread to another.
   it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
   maintenance, by any write to the line from another thread (store, AMO or
   successful SC), and by the thread's own SC. SnpShared does not clear it.
-- A prefetch completes at once, never parks and may be dropped.
+- A prefetch completes at once, never parks and may be dropped. The
+  hardware prefetches of the stride prefetcher are not requests of any
+  thread and are described under Hardware prefetch.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
@@ -330,6 +337,13 @@ Requests that meet
      - replays until the line has left the array
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
+   * - a demand miss or a store's ownership request to a line that a
+       hardware prefetch has in flight
+     - it joins the prefetch's miss, which from then on is served as that
+       request would be; the line gets no prefetched mark
+   * - a snoop to a line that a hardware prefetch brought in, or whose
+       prefetch is in flight
+     - as for any other line in that state
    * - two LR/SC loops on one line in this cache and the peer
      - an LR miss asks for a shared copy, and an SC upgrades it; the first
        upgrade to reach the home succeeds (see Line holds for the bound on
@@ -369,6 +383,72 @@ core presents every SC that was woken by its own upgrade so that the block
 takes it within 12 cycles after the cycle in which its ``core_wake_o`` bit is
 set. The SC then completes inside its fill hold. An SC taken later may find
 the line snooped away and fail, and the bound on failures no longer holds.
+
+Hardware prefetch
+-----------------
+
+In builds with ``EnablePrefetch``, each thread whose bit is set in
+``PREFETCH_CTRL`` has a stride prefetcher. It watches the thread's demand
+accesses, finds a constant stride in lines within one 4 KiB page, and asks
+the L2 for the lines ahead. A hardware prefetch is a request of the block
+itself. It never produces a core response, a park, a wake or a replay, it
+never changes what any access returns, and it may be dropped at any point
+before its L2 request is sent. Its only effects seen at the ports are its L2
+requests, the later timing of accesses to its lines, and the counters.
+
+We train on events. A training event of thread t is a load, LR, AMO or store
+of t (the store's own pass, not its drain) that either misses, so that it
+sends an L2 request or joins one already in flight, or hits a line that a
+hardware prefetch brought in and no access has used yet. SC, software
+prefetch, clean, invalidate and FENCE never train, and neither do accesses
+that replay or park for any other reason. Loads and LRs train as loads, and
+stores and AMOs as stores. Each thread has two streams, each holding a page,
+the last line offset in the page (0 to 63), a signed stride in lines, a
+confidence from 0 to 3, a count of lines already requested ahead, and a kind.
+
+- An event in the page of one of the thread's streams updates that stream.
+  A line delta of zero changes nothing. A delta equal to the stride raises
+  the confidence by one (it stays at 3) and lowers the count ahead by one (it
+  stays at 0). Any other delta becomes the new stride, and the confidence and
+  the count ahead become 0. The event's line becomes the last line, and its
+  kind the stream's kind.
+- An event in another page takes an empty stream of the thread, or else the
+  one used less recently, with that page, the event's line and kind, stride
+  0, confidence 0 and count 0. Every event in a stream's page, a zero delta
+  included, makes that stream the more recent one.
+- A stream whose confidence is at least 2 asks for the line
+  ``last + (count + 1) * stride`` of its page while its count ahead is below
+  the distance of ``PREFETCH_CTRL`` and that line lies in the page. Each
+  request taken raises the count by one. A stream never asks across its
+  page, and a stream that moves into a new page trains there from the start.
+
+So a thread that touches lines ``a``, ``a+s``, ``a+2s`` and ``a+3s`` of one
+page makes its stream confident at the fourth access, which asks for
+``a+4s`` up to ``a+(3+d)s`` for distance ``d``, one line for each further
+access of the stride.
+
+A load stream asks for a shared copy and a store stream for ownership, each
+exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
+
+- The lookup is dropped when the line is present in a state that the kind
+  needs (any valid state for a load stream, E or M for a store stream), when
+  the line already has a miss in flight, when the line or its set meets a
+  hazard in the pipeline, when no way may take the line, when fewer than four MSHRs are free after the
+  misses already queued, and when its thread already has two hardware
+  prefetches queued or fewer than two free miss queue entries. A store stream
+  that finds its line in S sends CleanUnique.
+- On the request link a load stream's prefetch is a ReadShared and a store
+  stream's is a ReadUnique (or a CleanUnique). Its fill is installed as any
+  other fill, starts no hold and wakes no thread.
+- A prefetch sent to the L2 is never dropped later. A demand access or a
+  store's ownership request that joins it makes it that request's miss in
+  every way, including its place in MSHR allocation, and counts as a late
+  prefetch.
+
+A thread's streams and its waiting request are emptied while its bit in
+``PREFETCH_CTRL`` is clear, while its bit in ``THREAD_PARK`` is set, and by
+reset. Its prefetches already sent complete as usual. A change of the
+distance applies at once to every stream.
 
 L2 links
 --------
@@ -497,7 +577,7 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x008
      - ``BUILD``
      - RO
-     - [0] SECDED, [1] partitioning, [2] counters
+     - [0] SECDED, [1] partitioning, [2] counters, [3] prefetcher
    * - 0x00C
      - ``GEOMETRY``
      - RO
@@ -527,7 +607,8 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - ``THREAD_QUIESCED``
      - RO
      - [7:0] held threads with nothing in their miss queue, store buffer or
-       maintenance slot, from the cycle after the hold
+       maintenance slot and no hardware prefetch waiting or in the
+       pipeline, from the cycle after the hold
    * - 0x040
      - ``MAINT_CMD``
      - WO
@@ -543,6 +624,11 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - ``MAINT_STATUS``
      - RO
      - [0] busy
+   * - 0x050
+     - ``PREFETCH_CTRL``
+     - RW
+     - [7:0] threads whose stride prefetcher is on (reset 0); [10:8]
+       distance in strides, less one (reset 3, so 4 strides ahead)
    * - 0x080 + 4t
      - ``PART_MASK[t]``
      - RW

@@ -33,8 +33,10 @@ line-state flops (``mkl1_line_state``), the tag and data arrays, the
 read-modify-write word locks, the scrub queue and the per-thread fill capture
 registers. Its main slot takes one operation a cycle by the priority snoop
 lookup, snoop data, forced side operation, fill, eviction read, store buffer
-ownership lookup, core request, sweep and maintenance. A sweep or maintenance
-request that has waited four cycles takes the next core slot.
+ownership lookup, core request, hardware prefetch, sweep and maintenance. A
+sweep or maintenance request that has waited four cycles takes the next core
+slot, and a hardware prefetch that has waited eight cycles takes the next
+core slot that no sweep or maintenance request takes.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +225,30 @@ request that has waited four cycles takes the next core slot.
      - out
      - ``err_report_t``
      - S2 event: one error report a cycle
+   * - ``pf_valid_i``, ``pf_i``, ``pf_ready_o``
+     - in, out
+     - ``pf_req_t``
+     - a hardware prefetch candidate, taken as a ``MainPrefetch`` pass
+   * - ``pf_train_valid_o``, ``pf_train_o``
+     - out
+     - ``pf_train_t``
+     - S2 event: a training event (Marikina-L1D interface, Hardware
+       prefetch)
+   * - ``pf_events_o``
+     - out
+     - ``pf_events_t``
+     - S2 event: ``pass``, with exactly one of ``sent`` and ``drop``, for a
+       MainPrefetch pass; ``useful`` for a demand hit that clears a
+       prefetched bit; ``late`` for a join of a ``hw_only`` miss
+   * - ``pf_busy_o``
+     - out
+     - ``thread_mask_t``
+     - threads with a MainPrefetch pass in S0, S1 or S2
+   * - ``hwpf_room_i``
+     - in
+     - ``thread_mask_t``
+     - the thread's miss queue may take a hardware prefetch (register; the
+       pipeline accounts for its own S2 miss)
 
 Thread control (``mkl1_thread_ctrl``)
 -------------------------------------
@@ -267,6 +293,11 @@ Thread control (``mkl1_thread_ctrl``)
      - in, out
      - ``thread_mask_t``
      - park and release from the registers; parked with nothing in flight
+   * - ``pf_idle_i``
+     - in
+     - ``thread_mask_t``
+     - the thread has no prefetch candidate and no MainPrefetch pass in the
+       pipeline (all ones without the prefetcher)
    * - ``miss_idle_i``
      - in
      - ``thread_mask_t``
@@ -355,11 +386,23 @@ Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
      - out
      - ``thread_mask_t``
      - 
+   * - ``hwpf_room_o``
+     - out
+     - ``thread_mask_t``
+     - the thread's queue holds at most one hardware prefetch and has at
+       least two free entries (register)
 
 The miss queue grants an MSHR with the state its entry had at the start of
 the cycle. A store that joins the line, or a removal of the line's copy, in
 the grant cycle is applied by the MSHR to its new entry, as to the entries it
 already holds. This keeps the S2 events off the grant path.
+
+A miss with ``hw`` set makes a ``hw_only`` entry, and its MSHR inherits the
+mark. Any other miss that joins the entry or MSHR clears it, and
+``miss_match_o.hw_only`` shows it to S1. An entry's class in MSHR allocation
+is that of the most urgent request that has joined it (demand, then
+ownership, then prefetch). ``mshr_info_o.hw_only`` goes to the fill path,
+which copies it into ``fill_req.prefetched`` when it offers the fill.
 
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
 -----------------------------------------------------------------
@@ -405,6 +448,73 @@ Decisions on the fill and snoop ports:
 - A snoop waiting for an install raises ``snp_wait`` only from the cycle after
   the line's ``fill_done``.
 
+Prefetcher (``mkl1_prefetch``)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``enable_i``
+     - in
+     - ``thread_mask_t``
+     - ``PREFETCH_CTRL`` enables less ``THREAD_PARK``, from registers
+   * - ``distance_i``
+     - in
+     - ``distance_t``
+     - 1 to 8, from a register
+   * - ``train_valid_i``, ``train_i``
+     - in
+     - ``pf_train_t``
+     - the pipeline's S2 training event
+   * - ``cand_valid_o``, ``cand_o``, ``cand_ready_i``
+     - out, in
+     - ``pf_req_t``
+     - the offered candidate, from registers; taken when both are high
+   * - ``idle_o``
+     - out
+     - ``thread_mask_t``
+     - the thread's candidate register is empty
+
+Each entry holds ``valid``, ``page`` (``ppn_t``), ``last``
+(``page_line_t``), ``stride`` (``stride_t``), ``confidence``, ``count``
+(0 to 8), ``store`` and a running ``pointer`` (``last + (count + 1) *
+stride``, 8 bits signed). Each thread has one ``older`` bit naming the entry
+to replace. The cycle rules:
+
+- An event shown in cycle t is registered at the end of t and applied at the
+  end of t+1 to the entries as they stood in t+1, following Marikina-L1D
+  interface, Hardware prefetch. It is ignored when the thread's
+  ``enable_i`` is low in t+1. An empty entry is taken before the ``older``
+  one, entry 0 before entry 1.
+- A thread's candidate register is filled at the end of a cycle c from one
+  entry as it stood in c. The entry must be valid with confidence at least 2,
+  count below ``distance_i`` and pointer from 0 to 63, its thread enabled,
+  its candidate register empty, and no event of the thread applied in c. Of
+  the eligible pairs of thread and entry, the first at or after the fill
+  pointer (thread-major, entry 0 before 1) is taken, and the pointer moves to
+  the pair after it. One register is filled a cycle. The candidate names its
+  entry, the line ``{page, pointer[5:0]}`` and ``write`` for a store entry.
+- ``cand_valid_o`` is high while any candidate register is full. ``cand_o``
+  is the candidate of the first full register at or after the offer pointer,
+  which moves to the thread after it when it is taken. A take at the end of c
+  empties the register, raises its entry's count by one and moves its pointer
+  by one stride, unless an event applied in c gave the entry a new stride or
+  a new page, which then wins.
+- An event applied in c that gives an entry a new stride or a new page empties
+  the thread's candidate register at the end of c if its candidate came from
+  that entry and is not taken in c. A stride match and a take in one cycle
+  leave the count as it was, and a match with the count at zero leaves it at
+  zero.
+- While ``enable_i`` of a thread is low, its entries and candidate register
+  are emptied at the end of every cycle. A candidate taken in the cycle the
+  enable falls still makes its pass.
+- After reset every entry and candidate register is empty and both pointers
+  are at thread 0, entry 0.
+
 Reconfiguration (``mkl1_reconfig``)
 -----------------------------------
 
@@ -440,6 +550,10 @@ the reconfiguration controller for a way disable through ``retire_*``.
 - ``retire_valid_o`` holds its way until ``retire_ready_i``. A way is due only
   in the cycle its count reaches the threshold, and due ways are asked for in
   way order.
+- The registers drive ``pf_enable_o`` (``thread_mask_t``) and
+  ``pf_distance_o`` (``distance_t``, 1 to 8) from ``PREFETCH_CTRL``. The top
+  masks the enable with ``THREAD_PARK`` for the prefetcher. The counters take
+  the pipeline's ``pf_events_o`` through ``perf_events_t``.
 
 Later decisions
 ---------------

@@ -283,6 +283,7 @@ module mkl1_fill_evict
     fill_o.line      = mshr_info_i[sel_mshr].line;
     fill_o.way       = mshr_info_i[sel_mshr].way;
     fill_o.grant     = sel_comp ? MesiM : fb_grant_q[sel_buf];
+    fill_o.prefetched = 1'b0;
     // E under a waiting store installs M, so its entry is owned at once. A
     // store that joins while the install waits for the pipeline changes
     // nothing, as the request must stay steady; its entry is owned in E.

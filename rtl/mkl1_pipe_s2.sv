@@ -686,6 +686,7 @@ module mkl1_pipe_s2
     miss_o.victim_line  = victim_line_i;
     miss_o.wbb_wait     = wbb_i.hit;
     miss_o.wbb          = wbb_i.wbb;
+    miss_o.hw           = 1'b0;
   end
 
   assign store_fwd_o = kind_i == MainCore && core_i.op == OpStore && !doomed_i;

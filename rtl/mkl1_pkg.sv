@@ -66,6 +66,17 @@ package mkl1_pkg;
   localparam int unsigned SweepAgeCycles = 4;
   localparam int unsigned PrefetchMinFreeMshrs = 4;
 
+  // Stride prefetcher
+  localparam int unsigned PrefetchStreams = 2;  // stream entries per thread
+  localparam int unsigned PrefetchWaitCycles = 8;  // a waiting candidate then takes a core slot
+  localparam int unsigned PrefetchMaxDistance = 8;
+  localparam int unsigned PrefetchResetDistance = 4;
+  localparam int unsigned PageLineWidth = PageOffsetWidth - LineOffsetWidth;
+  localparam int unsigned StrideWidth = PageLineWidth + 1;
+  localparam int unsigned ConfidenceWidth = 2;
+  localparam int unsigned PrefetchConfident = 2;
+  localparam int unsigned DistanceWidth = 4;
+
   typedef logic [ThreadIdWidth-1:0] thread_id_t;
   typedef logic [MaxThreads-1:0] thread_mask_t;
   typedef logic [SetIdxWidth-1:0] set_idx_t;
@@ -88,6 +99,9 @@ package mkl1_pkg;
   typedef logic [WordsPerBeat-1:0] beat_poison_t;
   typedef logic [EccWidth-1:0] ecc_t;
   typedef logic [CodeWidth-1:0] code_word_t;
+  typedef logic [PageLineWidth-1:0] page_line_t;
+  typedef logic signed [StrideWidth-1:0] stride_t;
+  typedef logic [DistanceWidth-1:0] distance_t;
 
   // ---------------------------------------------------------------------------
   // CORE REQUEST AND RESPONSE
@@ -278,7 +292,8 @@ package mkl1_pkg;
     MainSbOwn = 4'd6,
     MainSweep = 4'd7,
     MainMaint = 4'd8,
-    MainSide = 4'd9
+    MainSide = 4'd9,
+    MainPrefetch = 4'd10
   } main_op_e;
 
   typedef enum logic [2:0] {
@@ -325,6 +340,7 @@ package mkl1_pkg;
     line_addr_t victim_line;
     logic wbb_wait;
     wbb_idx_t wbb;
+    logic hw;  // from a MainPrefetch pass
   } miss_t;
 
   // S1 match of the miss queues and MSHRs
@@ -336,6 +352,7 @@ package mkl1_pkg;
     logic data_received;
     logic own;
     way_idx_t way;
+    logic hw_only;  // made by a MainPrefetch pass and joined by nothing since
   } miss_match_t;
 
   // Per-MSHR view for the fill path and the coherence controller
@@ -345,6 +362,7 @@ package mkl1_pkg;
     line_addr_t line;
     way_idx_t way;
     logic own;
+    logic hw_only;
   } mshr_info_t;
 
   // L2 request from an MSHR or a write-back buffer
@@ -385,6 +403,7 @@ package mkl1_pkg;
     line_addr_t line;
     way_idx_t way;
     mesi_e grant;
+    logic prefetched;  // MSHR is hw_only when the fill is offered
   } fill_req_t;
 
   typedef struct packed {
@@ -561,6 +580,29 @@ package mkl1_pkg;
     line_addr_t line;
   } err_report_t;
 
+  // Hardware prefetch candidate and its MainPrefetch pass
+  typedef struct packed {
+    thread_id_t thread;
+    line_addr_t line;
+    logic write;  // store stream: PREFETCH.W
+  } pf_req_t;
+
+  // Training event of a thread's demand access, from S2
+  typedef struct packed {
+    thread_id_t thread;
+    line_addr_t line;
+    logic store;  // store or AMO
+  } pf_train_t;
+
+  // Prefetcher events of one cycle, from S2
+  typedef struct packed {
+    logic pass;
+    logic sent;
+    logic drop;
+    logic useful;
+    logic late;
+  } pf_events_t;
+
   // Performance events of one cycle
   typedef struct packed {
     thread_mask_t access;
@@ -578,10 +620,11 @@ package mkl1_pkg;
     logic prefetch_drop;
     logic hold_expiry;
     logic error;
+    pf_events_t pf;
   } perf_events_t;
 
   localparam int unsigned PerThreadEventKinds = 6;
-  localparam int unsigned GlobalEvents = 9;
+  localparam int unsigned GlobalEvents = 14;
   localparam int unsigned NumCounters = PerThreadEventKinds * MaxThreads + GlobalEvents;
   localparam int unsigned NumErrKinds = 8;
 
@@ -607,6 +650,7 @@ package mkl1_pkg;
   localparam logic [ApbAddrWidth-1:0] RegMaintAddrLo = 12'h044;
   localparam logic [ApbAddrWidth-1:0] RegMaintAddrHi = 12'h048;
   localparam logic [ApbAddrWidth-1:0] RegMaintStatus = 12'h04c;
+  localparam logic [ApbAddrWidth-1:0] RegPrefetchCtrl = 12'h050;
   localparam logic [ApbAddrWidth-1:0] RegPartMaskBase = 12'h080;
   localparam logic [ApbAddrWidth-1:0] RegErrStatus = 12'h100;
   localparam logic [ApbAddrWidth-1:0] RegErrIrqEnable = 12'h104;
@@ -631,6 +675,7 @@ package mkl1_pkg;
     evict_pass_t evict;
     sb_own_t     own;
     maint_req_t  maint;
+    pf_req_t     pf;
     set_idx_t    set;
   } pipe_op_t;
 
@@ -702,7 +747,8 @@ package mkl1_pkg;
 
   // Main passes that read the tags in S0
   function automatic logic reads_tags(main_op_e kind);
-    return kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn, MainSweep};
+    return kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn, MainSweep,
+                        MainPrefetch};
   endfunction
 
   function automatic byte_mask_t size_mask(size_e size, logic [2:0] offset);
