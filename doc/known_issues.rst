@@ -8,8 +8,9 @@ here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` fails, and it is listed as a known issue because it
-does not reach its cover point (see Checks that leave gaps).
+Only ``hold_table_full`` and ``reach_snoop_behind_fill`` fail. Both are
+listed as known issues because they do not reach their cover points (see
+Checks that leave gaps).
 
 
 Targets missed
@@ -81,11 +82,21 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- No test of ``make coverage`` reaches the case in ``mkl1_pipe_s2_hazard``
-  where a snoop in S2 takes the state that a fill of its line wrote one cycle
-  ahead, so that file shows 3 of 4 lines covered. Coverage of the design
-  before the split was not looked at line by line, so it is not known
-  whether this case was reached then.
+- The case in ``mkl1_pipe_s2_hazard`` where a snoop in S2 takes the state
+  that a fill of its line wrote one cycle ahead cannot be reached from the
+  ports, so that file shows 3 of 4 lines covered and its cover point
+  ``SnoopBehindFill`` is listed as a known miss. The home sends no snoop for
+  a line between its CompData or Comp and the CompAck, and the CompAck is
+  queued by the fill pass in its S2, so a snoop of the line reaches S2
+  several cycles after that pass. A snoop waiting for an install looks up
+  again only after the fill pass has left S2, and by our reading of the
+  home's rules it cannot arise, because a snoop sent before the CompData
+  belongs to a transaction that the home finishes first.
+  ``reach_snoop_behind_fill`` tries the case anyway, with the peer writing
+  the line around this cache's read or upgrade, and fails as listed. Its
+  nearest snoop arrived one cycle after the CompAck, and a probe run by hand
+  on the simulator and not kept saw the nearest snoop lookup leave S2 six
+  cycles after the fill pass of its line.
 - Two of the 30 mutants are waived (rows 8 and 30, which change only the
   order of ready requests on the request link) and two are proved
   equivalent: row 9 with eqy (proved again in a CI run of the integrated
@@ -103,11 +114,13 @@ Checks that leave gaps
   finished holds no line in which an error could be found.
   ``err_retire_refused`` therefore covers the already-disabled and the busy
   reasons in one case.
-- No top-level test cancels a drain while its write half waits in the side
-  unit's write-half queue (its line leaving its way meanwhile). A count of
-  the queue's in-place rewrites, run by hand over 62 top-level tests on a
-  copy of the design and not kept, found none, and saw two pushes in one
-  cycle in 10 of those tests.
+- ``reach_drain_cancel`` takes the line from under the queued write half as
+  the clean victim of a miss. A way sweep, a maintenance invalidate or a tag
+  parity drop also remove an E line without waiting for word locks, and no
+  test aims them at that window. A tag parity drop after the write half
+  loses the dirty word, as Marikina-L1D interface, Tags specifies, which the
+  reference checker does not model, so a test of that removal must keep the
+  drop ahead of the write.
 - The formal proofs of the small build from reset are bounded at depths 15
   to 18, except the two outcome properties, which are proved unbounded.
   They reach one miss with its fill and the snoops around it, but no dirty
@@ -134,17 +147,13 @@ Checks that leave gaps
   but no cover shows an SC or AMO meeting an owed snoop data pass within
   that depth, so, like the task of the replaced rule before it, it may pass
   only because the case is not reached.
-- A SnpShared lookup that found a line in E between the read and the write
-  half of a partial store drain to that line answered without data, and the
-  write half then landed on an S line, so the store was lost
-  (``random_hot_peer``, seed 8, in the simulator). A snoop lookup that finds
-  a line in E now waits while a side word lock is held in its set. The test
-  passes in both simulators, but the testbench changes merged at the same
-  time moved its timing, so no test is known to reach that window now.
-- ``writeclean_twice`` cleans by address only, so two WriteCleans of one
-  line from a set and way clean or the whole-cache clean are not tested,
-  although they use the same write-back buffers. The formal build has one
-  write-back buffer, so the proofs never see two WriteCleans of one line.
+- The formal build has one write-back buffer, so the proofs never see two
+  WriteCleans of one line. ``writeclean_twice`` and ``reach_clean_twice``
+  test them in simulation only.
+- ``reach_drain_cancel`` and ``reach_shared_wait_rmw`` reach their windows
+  at two of the twelve release offsets they sweep (three rounds each), so a
+  change of a few cycles in the drain's timing can move the window out of
+  the sweep. The tests then fail on their count rather than pass unchecked.
 - The protocol model cases run as top-level tests (``model_*``), but the
   ports cannot put their events into one cycle. Each test sweeps the offset
   between them and counts the rounds in which the links show the collision.
