@@ -107,8 +107,7 @@ Checks that leave gaps
   the split of the pipeline files and the move of the side unit's queues to
   the common FIFO, every row was set to the present line of its text, row
   24 left with its line and row 39 was drawn in its place. The rows of the
-  checker's test bugs were moved the same way, but ``make checker-bugs`` has
-  not been run on them since.
+  checker's test bugs were moved the same way.
 - A retirement refused because its way is already disabled can only happen
   while that way's own disable is still busy, since a way whose disable has
   finished holds no line in which an error could be found.
@@ -217,7 +216,13 @@ Checks that leave gaps
   poisoned fill, and the error tests check planted errors themselves. A peer
   read of a word whose home copy may hold poison is counted and not checked.
 - Of the faults planted in copies of the design for ``make checker-bugs``,
-  with the design's assertions left out, two separate the checkers. A load
+  with the design's assertions left out, two separate the checkers. Run
+  again with every row at its present line, each row was caught by exactly
+  the checkers that its table records, and the hand-made traces gave the
+  same error counts as before. Of the error counts of the faults, only
+  those of row 11 changed, from 31,822, 33,166 and 33,022 to 54,077 with
+  the checker of 941b8ce, 55,127 with that of cd04ae4 and 55,204 with the
+  present one. A load
   served from the fill capture that takes half its bytes from the array
   (row 14, and row 15 before the testbench change that made it stop
   acting) is refused by the checker with the order rules and not by the one
