@@ -375,7 +375,7 @@
     endfunction
 
     virtual function string extra();
-      return $sformatf("; nearest snoop of a line %0d cycles after its CompAck", nearest);
+      return $sformatf("; shortest gap from a CompAck to the next snoop of its line %0d", nearest);
     endfunction
   endclass
 
