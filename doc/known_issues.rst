@@ -1,272 +1,224 @@
 Marikina-L1D known issues
 =========================
 
-This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+This is the one list of what fails, what misses its target, what is not
+built or not run, and what our checks leave open, each with its reason.
+Nothing here is known to corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` and ``reach_snoop_behind_fill`` fail. Both are
-listed as known issues because they do not reach their cover points (see
-Checks that leave gaps).
-
+- ``hold_table_full`` does not reach ``FillHoldTableFull``, a full fill hold
+  table. The wakes of two fills come at least three cycles apart at the
+  ports, and a hold lasts at most 16 cycles, so no more than six holds can
+  start within one hold's life, and the room register holds new passes back
+  at about five. Neither Marikina-L1D interface nor Marikina-L1D architecture
+  states this spacing, and the architecture's room rule would allow a full
+  table. Fills that wake no thread were not measured. The thread control
+  unit tests reach the point.
+- ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
+  S2 that takes the state a fill of its line wrote one cycle ahead. The home
+  sends no snoop for a line between its CompData or Comp and the CompAck,
+  and the fill pass queues the CompAck in its S2, so the snoop reaches S2
+  several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
+  therefore out of reach of the ports, that file shows 3 of 4 lines
+  covered, and the point is listed as a known miss of ``make coverage``.
 
 Targets missed
 --------------
 
-- ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -319.0 ps on the full build and -330.0 ps on the minimal build
-  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
-  restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair, and it moves by about 100 ps from
-  one draw of the tool to the next (-314.1 ps and -403.8 ps on one design
-  before the pipeline split, the second with the tool's seed set by hand on
-  a copy). The tool's own estimate with a layout model meets the clock with
-  52 ps to spare on the full build and 41 ps on the minimal build, and the
-  layout, which repairs and routes, meets it (``make pnr``, +112.4 ps at
-  WC). On the full build the worst paths run from the store buffer's valid
-  bits into the fill capture's merge of the thread's own store bytes. On
-  the minimal build the worst runs from the S1 pass record into the S2
-  result register.
+- ``make synth`` reports a worst setup slack of -319.0 ps on the full build
+  and -330.0 ps on the minimal build at the ASAP7 slow corner. The figure is
+  taken with ideal clocks and wires estimated by fan-out, before any repair,
+  and it varies by about 100 ps from one run of synthesis to the next. The
+  layout, which repairs and routes, meets the clock (``make pnr``). The worst
+  paths run from the store buffer's valid bits into the fill capture's merge
+  on the full build, and from the S1 pass record into the S2 result register
+  on the minimal build.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
-  0.75 accesses per cycle (800 accesses in 1,064 cycles, test
-  ``dr13_word_group_stores``). Every access and every read-modify-write then
-  needs the same group's banks. The 0.95 target is defined on a stream spread
-  over both word groups, which ``make perf-hit`` measures, so this is a known
-  limit of the bank layout rather than a missed target.
+  0.75 accesses per cycle (``dr13_word_group_stores``), because every access
+  and every read-modify-write needs the same group's banks. The 0.95 target
+  is defined on a stream spread over both word groups, which ``make
+  perf-hit`` measures, so this is a limit of the bank layout.
 
 Not built or not run
 --------------------
 
 - A load whose bytes all come from its own thread's store buffer still misses
-  and parks when its line is absent, instead of completing at once. This
-  costs time, never data.
-- The routed netlist is proved equal to the RTL one kept module at a time
-  (``make pnr-eqcheck``), never as a whole. Each proof takes the modules
-  below as black boxes compared at their pins. The top is taken at the
-  parameters of the full build, and the minimal build is not laid out or
-  proved. Bits that the layout left undriven are tied to 0 in both designs
-  of a proof, and only where no netlist is seen to read them: 5 input pins
-  of kept modules in the top's proof, and output bit 58 of
-  ``maint_result_o`` (the maintenance lookup's hit, which reconfiguration
-  does not use) in the proofs of ``mkl1_pipe_s2`` and ``mkl1_pipe``. Those
-  two modules were rejected for that bit in the one call of ``make pnr``,
-  and the equivalence step was run again on its own on the same layout
-  once the tie of undriven outputs was added.
-- Kept modules are not optimized across their borders, and the logic behind
-  module outputs that no parent reads stays in the layout. The block has
-  274,108 cells after synthesis with the units kept and 315,480 placed. The
-  stage modules of the pipeline are not kept, so they are proved inside
-  ``mkl1_pipe`` and ``mkl1_pipe_s2``.
+  and parks when its line is absent. This costs time, never data.
+- The routed netlist is proved equal to the RTL one kept module at a time,
+  never as a whole, with the modules below each one compared at their pins.
+  The top is proved at the parameters of the full build, and the minimal
+  build is not laid out or proved.
+- Bits that the layout leaves undriven are tied to 0 in both designs of a
+  proof where no netlist reads them: five input pins in the top's proof and
+  bit 58 of ``maint_result_o`` (the maintenance lookup's hit, which
+  reconfiguration does not use) in ``mkl1_pipe_s2`` and ``mkl1_pipe``. The
+  release's equivalence figures come from ``make pnr-eqcheck`` on the layout
+  of its ``make pnr``, because that call ran before the tie was added and
+  rejected those two modules. ``make pnr`` has not been run in one call with
+  the tie.
+- Kept modules are not optimized across their borders, so logic behind
+  outputs that no parent reads stays in the layout. The stage modules of the
+  pipeline are not kept and are proved inside ``mkl1_pipe`` and
+  ``mkl1_pipe_s2``.
 - A snoop data read or an eviction read that finds errors in more than one
-  word of a line reports only the lowest of them, and after a SnpShared data
-  read only that word is scrubbed (Marikina-L1D interface, Errors), because a pass has one report and takes
-  one scrub. The other word keeps its error until a later read finds it.
-  ``err_two_words`` checks this with two errors in one line, and the data on
-  the link and the poison bits are right in every word.
-- A tag parity error is acted on only by a core access and by a snoop
-  lookup that misses. A snoop lookup that hits another way, an ownership
-  lookup and a sweep or maintenance lookup by address leave the bad line to
-  the next core access, because the state has one write port. A rewrite
-  under SM_A waits for a cycle in which S0 leaves the tag port free.
-  ``err_tag_busy`` held the port busy with hits so that the rewrite came 208
-  cycles after the error was found, and the 36 loads of the line in between
-  hit with the right data. Only one rewrite is pending at a time. A second
-  bad tag under another SM_A MSHR is reported at once, and its entry is
-  written only by the fill pass of its Comp. A new error in the same tag
-  before that Comp is not reported, because the error is marked against the
-  MSHR until it leaves SM_A.
+  word of a line reports only the lowest, and after SnpShared scrubs only
+  that word (Marikina-L1D interface, Errors), because a pass has one report
+  and one scrub. The other word keeps its error until a later read finds it.
+- A tag parity error is acted on only by a core access and by a snoop lookup
+  that misses, because the line state has one write port. A snoop lookup
+  that hits another way, an ownership lookup and a sweep or maintenance
+  lookup leave the bad line to the next core access. A tag rewrite under
+  SM_A waits for a cycle in which S0 leaves the tag port free, and only one
+  is pending at a time. A second bad tag under another SM_A MSHR is reported
+  at once and written by the fill pass of its Comp, and a new error in the
+  same tag before that Comp is not reported.
 
 Checks that leave gaps
 ----------------------
 
-- The case in ``mkl1_pipe_s2_hazard`` where a snoop in S2 takes the state
-  that a fill of its line wrote one cycle ahead cannot be reached from the
-  ports, so that file shows 3 of 4 lines covered and its cover point
-  ``SnoopBehindFill`` is listed as a known miss. The home sends no snoop for
-  a line between its CompData or Comp and the CompAck, and the CompAck is
-  queued by the fill pass in its S2, so a snoop of the line reaches S2
-  several cycles after that pass. A snoop waiting for an install looks up
-  again only after the fill pass has left S2, and by our reading of the
-  home's rules it cannot arise, because a snoop sent before the CompData
-  belongs to a transaction that the home finishes first.
-  ``reach_snoop_behind_fill`` tries the case anyway, with the peer writing
-  the line around this cache's read or upgrade, and fails as listed. Its
-  nearest snoop arrived one cycle after the CompAck, and a probe run by hand
-  on the simulator and not kept saw the nearest snoop lookup leave S2 six
-  cycles after the fill pass of its line.
-- Two of the 30 mutants are waived (rows 8 and 30, which change only the
-  order of ready requests on the request link) and two are proved
-  equivalent: row 9 with eqy (proved again in a CI run of the integrated
-  design) and row 36 with a SymbiYosys property on the mutated thread
-  control. The requirements name eqy or mcy for such proofs. Row 36 rests
-  on a reachable-state invariant, which eqy's matching of registers cuts,
-  and eqy gave no proof of it (Marikina-L1D verification, Mutants). After
-  the split of the pipeline files and the move of the side unit's queues to
-  the common FIFO, every row was set to the present line of its text, row
-  24 left with its line and row 39 was drawn in its place. The rows of the
-  checker's test bugs were moved the same way.
-- A retirement refused because its way is already disabled can only happen
-  while that way's own disable is still busy, since a way whose disable has
-  finished holds no line in which an error could be found.
-  ``err_retire_refused`` therefore covers the already-disabled and the busy
-  reasons in one case.
-- ``reach_drain_cancel`` takes the line from under the queued write half as
-  the clean victim of a miss. A way sweep, a maintenance invalidate or a tag
-  parity drop also remove an E line without waiting for word locks, and no
-  test aims them at that window. A tag parity drop after the write half
-  loses the dirty word, as Marikina-L1D interface, Tags specifies, which the
-  reference checker does not model, so a test of that removal must keep the
-  drop ahead of the write.
-- The formal proofs of the small build from reset are bounded at depths 15
-  to 18, except the two outcome properties, which are proved unbounded.
-  They reach one miss with its fill and the snoops around it, but no dirty
-  eviction and no second fill into a set. The ``evict_*`` tasks prove the
-  line, credit, single-writer and dirty-data properties for 14 cycles from
-  one reachable state just before a dirty eviction in set 0, so an eviction
-  after other traffic (a way sweep, a CBO, a clean victim) and anything
-  later is not covered (see Marikina-L1D verification, Formal).
-- ``make formal`` allows each task 900 s of wall-clock time. In the CI
-  run of the released design, on a machine with little other load, all 22
-  tasks passed in 461 s, the longest being ``reach_ack`` at 461 s (403 s of
-  CPU time). In earlier runs under a load average of up to 80 on the eight
-  cores, ``reach_fill``, ``reach_ack`` and ``evict_refill`` stopped at that
-  limit, so a CI run on a busy machine can fail on time alone.
-- The pipeline protocol model runs with at most four new events. It leaves
-  out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
-  disable, the hold timers and more than one request per thread in flight.
-  Link credits and activity are not modelled.
-- The word lock ordering is checked by ``SideWriteOwnsLine`` and
-  ``DataPassUnlocked``. The second takes the words read and not yet written
-  back from the side unit's own list, so a word that the design fails to
-  list is missed by both the arbiter and the check. Its formal task
-  ``word_lock`` passes at depth 16 (and passed at 18 in an earlier run),
-  but no cover shows an SC or AMO meeting an owed snoop data pass within
-  that depth, so, like the task of the replaced rule before it, it may pass
-  only because the case is not reached.
+Mutants and test bugs
+~~~~~~~~~~~~~~~~~~~~~
+
+- Rows 8 and 30 of the mutant table are waived, because they change only the
+  order in which ready requests take the request link, which Marikina-L1D
+  interface leaves free. Rows 9 and 36 are proved equivalent. The
+  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but row
+  36 rests on a reachable-state invariant that eqy's matching of registers
+  cuts, so it is proved by a SymbiYosys property on the mutated thread
+  control (Marikina-L1D verification, Mutants).
+- The mutant table holds 17 rows in control logic and 13 in data logic, not
+  15 of each, because the rows drawn in place of removed ones do not keep the
+  kind of the row they replace, and a draw of one row takes a control line.
+- Of the deliberate test bugs of the reference checker, row 13 fails every
+  checker, but the present checker reports fewer errors than the base one,
+  and the refused reads have not been compared one by one. Row 16 gave three
+  responses that mix captured and array bytes and that no checker refused.
+  Such a word can be legal, and we have not checked whether these were. Row
+  17 granted snoop data passes on a locked set without a checker error. The
+  lock may have been on another line of the set, and we have not analysed
+  whether the peer read a value it may not see (Marikina-L1D verification,
+  Deliberate test bugs).
+- The fault of row 20, a woken load that misses an older store of its own
+  thread, is reported only through later reads of the word, never at the
+  load itself.
+- ``r3_01_woken_load_amo_stream`` has not been run on a design with the fault
+  of R3-1, because the design never had it. ``r3_02_masks_one_line_two_ways``
+  and ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
+  without the join of a miss one cycle behind.
+
+Formal
+~~~~~~
+
+- The proofs from reset are bounded at depths 15 to 18, except the two
+  outcome properties, which are unbounded. They reach one miss with its fill
+  and the snoops around it, but no dirty eviction and no second fill into a
+  set. ABC's ``pdr`` gave no answer on the bounded properties.
+- The ``evict_*`` tasks prove the line, credit, single-writer and dirty-data
+  properties for 14 cycles from one state just before a dirty eviction in
+  set 0. An eviction after other traffic (a way sweep, a CBO, a clean victim,
+  a snoop before the victim is chosen, two write-back buffers) is not
+  covered (Marikina-L1D verification, Formal).
+- The harness's home keeps no directory, and the peer is seen only through
+  one watched line, the first that misses. The home answers a CleanUnique
+  with Comp only while it has sent no SnpUnique, so an upgrade granted by
+  Comp after a snoop of another line is not exercised.
+- A way reserved by a miss that still waits in its miss queue for an MSHR is
+  not covered by ``LinePendingOneWay`` and ``MshrOneLine``.
+- ``ScHoldKept`` runs in simulation only, because a hold expiry needs more
+  than 30 cycles after reset.
 - The formal build has one write-back buffer, so the proofs never see two
   WriteCleans of one line. ``writeclean_twice`` and ``reach_clean_twice``
-  test them in simulation only.
-- ``reach_drain_cancel`` and ``reach_shared_wait_rmw`` reach their windows
-  at two of the twelve release offsets they sweep (three rounds each), so a
-  change of a few cycles in the drain's timing can move the window out of
-  the sweep. The tests then fail on their count rather than pass unchecked.
-- The protocol model cases run as top-level tests (``model_*``), but the
-  ports cannot put their events into one cycle. Each test sweeps the offset
-  between them and counts the rounds in which the links show the collision.
-  ``model_upgrade_loses_copy`` and ``model_snoop_from_array`` reached their
-  cases in one round each (of 16 and 45), and ``model_capture_own_store`` and
-  ``model_stale_writeclean`` in three.
-- Where the colliding event is inside the block, its test infers it from
-  the ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles
-  of the other thread's store as the drain winning the race, and
+  test them in simulation.
+- ``DataPassUnlocked`` takes the words read and not yet written back from the
+  side unit's own list, so a word that the design fails to list is missed by
+  both the arbiter and the check. No cover shows an SC or AMO meeting an owed
+  snoop data pass within the depth of ``word_lock``, so that task may pass
+  only because the case is not reached.
+- ``make formal`` allows each task 900 s of wall-clock time, and
+  ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
+  can fail on time alone.
+- The pipeline protocol model runs with at most four new events. It leaves
+  out AMOs, partial drains, prefetch, FENCE, replacement, partition masks,
+  way disable, the hold timers and more than one request per thread in
+  flight, and it models no link credits or activity.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+- The protocol model tests cannot put their events into one cycle from the
+  ports, so each sweeps the offset between them. ``model_upgrade_loses_copy``
+  and ``model_snoop_from_array`` reach their cases in one round each, and
+  ``model_capture_own_store`` and ``model_stale_writeclean`` in three.
+- ``reach_drain_cancel`` and ``reach_shared_wait_rmw`` reach their windows at
+  two of the twelve release offsets they sweep, so a change of a few cycles
+  in the drain's timing can move the window out of the sweep. The tests then
+  fail on their count.
+- Where the colliding event is inside the block, its test infers it from the
+  ports. ``model_sc_drain_window`` takes an SC that fails within 8 cycles of
+  the other thread's store as the drain winning the race,
   ``model_fill_bypass_data`` counts a load that hits within 4 cycles of the
-  last fill beat. The drain slot and the fill's S0 slot are not seen.
+  last fill beat, and ``evict_snoop_race`` tells its windows apart without
+  seeing the eviction read.
 - With four write-back buffers the eviction read of ``model_buffer_claim``
-  never waits for the WriteClean's buffer, so the test checks that the two
-  read-outs use two buffers. The home model takes no snoop for a line whose
-  own WriteClean is open, so in ``model_evict_before_fill`` cleans of other
-  lines hold every buffer, and ``model_snoop_from_array`` slows the request
-  link to keep the WriteClean in this cache while the peer read goes first.
-- ``model_lrsc_readunique_livelock`` checks the bound of three SC failures in
-  a row against a peer that runs its loop as a read and a write, and takes
-  the peer's SC as failed when this cache sent an upgrade after the peer's
-  read. An LR that joins a miss already in flight, for example an SC's
-  upgrade that lost its copy and went out as ReadUnique, is not held to the
-  ReadShared rule.
-- The bound of three SC failures in a row for LR/SC loops holds only when the
-  core has the block take an SC woken by its upgrade within 12 cycles of the
-  wake (Marikina-L1D interface, section Line holds). The block cannot enforce
-  this. The testbench core presents such an SC ahead of its round robin, and
-  its watch fails any run in which the block takes one later. Tests that
-  throttle the core on purpose (``hold_table``, ``random_mix_2``,
-  ``model_sc_reissue_hold``) give up the premise, and their late SCs are
-  only counted. The watch tells an SC woken by its upgrade from one woken by
-  its store buffer by a Comp or CompData for its line between park and wake,
-  so an SC parked on its store buffer while an unrelated fill of its line
-  arrives is held to the bound too.
-  ``model_sc_reissue_hold`` checks the block's half: an SC that the core
-  re-issues within 12 cycles of its wake succeeds, for re-issues from 0 to
-  12 cycles after the wake.
-- ``lrsc_peer_loops`` runs the LR/SC loops of eight threads on eight lines,
-  one line each, against the peer's loop over the same lines. The bound of
-  the interface is stated for one thread of this cache on a line, so eight
-  threads on one line, whose SCs also fail on each other's writes, are not
-  held to it. The bound counts failures across both caches, so a thread may
-  lose every SC to the peer while the peer's SCs go through. In this test
-  one thread lost 130 SCs in a row that way and finished 62 of its 64
-  increments, and the test passes.
-- A byte that the reference checker leaves with several candidate writes
-  places only the writes before all or after all of them. A write that was
-  visible before the read started and is unordered with some candidate
-  stays unordered, and an AMO or SC whose read of a byte was ambiguous gets
-  no atomicity pair for that byte. A byte that a retired write or a reset
-  base may have given places nothing.
-- The checker does not see which bytes a load took from its store buffer.
-  While its thread's youngest store to a byte may still be buffered, that
-  byte is exempt from the one point rule, also when the load in fact read
-  it from the array after the store drained.
-- The checker follows poison in this cache's copy as "may be present". A
-  double-bit error planted in a way that no longer holds its line, or
-  coalesced partial stores that replace a poisoned word together, leave the
-  error flag allowed until the next clean fill. Only a fill's poison is held
-  as certain, so a load without the error flag is refused only after a
-  poisoned fill, and the error tests check planted errors themselves. A peer
-  read of a word whose home copy may hold poison is counted and not checked.
-- Of the faults planted in copies of the design for ``make checker-bugs``,
-  with the design's assertions left out, two separate the checkers. Run
-  again with every row at its present line, each row was caught by exactly
-  the checkers that its table records, and the hand-made traces gave the
-  same error counts as before. Of the error counts of the faults, only
-  those of row 11 changed, from 31,822, 33,166 and 33,022 to 54,077 with
-  the checker of 941b8ce, 55,127 with that of cd04ae4 and 55,204 with the
-  present one. A load
-  served from the fill capture that takes half its bytes from the array
-  (row 14, and row 15 before the testbench change that made it stop
-  acting) is refused by the checker with the order rules and not by the one
-  before them. A woken load that misses an older store of its
-  own thread (row 20) is caught by the present checker and missed by the
-  one before the program order rule, but every checker reports it only
-  through later reads of the word, never at the load itself. The torn
-  fault gave three mixed responses in ``order_narrow`` with seed 5 that no
-  checker refused. Such a word can be legal, and we have not checked
-  whether these were. A snoop data pass that ignores the word locks (row
-  17) was granted 21 times on a locked set in ``order_narrow`` with seed 3
-  without a checker error. The lock may have been on another line of the
-  set, and we have not analysed whether the peer read a value it may not
-  see. With the fill capture left valid after its load completes (row 13),
-  every checker fails the seeds tried, but the later ones report fewer
-  errors, and the refused reads have not been compared one by one
-  (Marikina-L1D verification, Deliberate test bugs).
-- The hold cover points of thread control (``FillHoldsAtLimit``,
-  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
-  reached by its unit test. ``FillHoldTableFull`` is not reached from the
-  ports, and ``hold_table_full``, which tries, fails and is listed as a known
-  issue. It parks four loads whose threads wait 20 cycles after their wake,
-  and then has the home send four Comps in consecutive cycles, but the wakes
-  of two fills still come at least three cycles apart, so their passes do
-  too. A hold lasts at most 16 cycles, so with that spacing no more than six
-  holds can start within one hold's life, and the room register holds new
-  passes back at about five. Neither Marikina-L1D interface nor
-  Marikina-L1D architecture states this spacing. The architecture's room
-  rule allows up to three passes in flight, so a full table is reachable by
-  the plan but not by this design. Fills that wake no thread (a store's
-  ownership) were not measured. A failing run writes no coverage data, so
-  the cover point was not read for this test. A Verilator coverage run of
-  ``hold_table`` read ``FillHoldsAtLimit`` 16 times and ``FillHoldTableFull``
-  never.
-- Neither case of the third review showed its fault at the ports, on the
-  pipeline before or after its restructure for the clock, because the design
-  already joined a miss one cycle behind in its S2 and never replayed a hit
-  on a side write. ``r3_02_masks_one_line_two_ways`` and
-  ``dr06_one_line_two_ways`` were seen to fail on a copy of the design
-  without that join. ``r3_01_woken_load_amo_stream`` now times its AMOs from
-  the fill-to-re-issue delay of the round before, so most re-issues meet an
-  AMO two cycles ahead, but it has still not been run on a faulty copy.
-  ``miss_side_write_stream`` covers the related case that was fixed, a miss
-  held off by a stream of side writes to the way it would evict. The
-  interface gives no figure for the time a miss may take to be sent, so the
-  test applies the 64-cycle progress bound from the load's first
-  presentation to its read request.
+  never waits for the WriteClean's buffer, so the test checks only that the
+  two read-outs use two buffers. The home model takes no snoop for a line
+  whose own WriteClean is open, so ``model_evict_before_fill`` holds every
+  buffer with cleans of other lines, and ``model_snoop_from_array`` slows
+  the request link instead.
+- ``reach_drain_cancel`` removes the line under the queued write half only as
+  the clean victim of a miss. A way sweep, a maintenance invalidate or a tag
+  parity drop also remove an E line without waiting for word locks, and no
+  test aims them at that window. A tag parity drop after the write half loses
+  the dirty word (Marikina-L1D interface, Tags), which the reference checker
+  does not model.
+- ``err_retire_refused`` covers the already-disabled and the busy reasons of
+  a refused retirement in one case, because a way whose disable has finished
+  holds no line in which an error could be found.
+- ``miss_side_write_stream`` applies the 64-cycle progress bound from the
+  load's first presentation to its read request, because Marikina-L1D
+  interface gives no figure for the time a miss may take to be sent.
+
+Line holds and LR/SC
+~~~~~~~~~~~~~~~~~~~~
+
+- The bound of three SC failures in a row holds only when the core has the
+  block take an SC woken by its upgrade within 12 cycles of the wake
+  (Marikina-L1D interface, Line holds), which the block cannot enforce. The
+  testbench core presents such an SC first, and its watch fails a run in
+  which the block takes one later. Tests that throttle the core
+  (``hold_table``, ``random_mix_2``, ``model_sc_reissue_hold``) give up the
+  premise and only count their late SCs. The watch takes an SC as woken by
+  its upgrade when a Comp or CompData for its line arrived between park and
+  wake, so an SC parked on its store buffer while an unrelated fill of its
+  line arrives is held to the bound too.
+- The bound is stated for one thread of this cache on a line and counts
+  failures across both caches, so a thread may lose every SC to the peer
+  while the peer's SCs go through. In ``lrsc_peer_loops`` at seed 1 one
+  thread lost 130 SCs in a row that way, and the test passes.
+- ``model_lrsc_readunique_livelock`` takes the peer's SC as failed when this
+  cache sent an upgrade after the peer's read. An LR that joins a miss
+  already in flight, such as an SC's upgrade that lost its copy and went out
+  as ReadUnique, is not held to the ReadShared rule.
+
+Reference checker
+~~~~~~~~~~~~~~~~~
+
+- A byte that keeps several candidate writes places only the writes before
+  all or after all of them. A write that was visible before the read started
+  and is unordered with some candidate stays unordered, and an AMO or SC
+  whose read of a byte was ambiguous gets no atomicity pair for that byte. A
+  byte that a retired write or a reset base may have given places nothing.
+- The checker does not see which bytes a load took from its store buffer, so
+  while its thread's youngest store to a byte may still be buffered, that
+  byte is exempt from the one point rule.
+- Poison in this cache's copy is followed as "may be present". A double-bit
+  error planted in a way that no longer holds its line, or coalesced partial
+  stores that replace a poisoned word together, leave the error flag allowed
+  until the next clean fill. Only a fill's poison is held as certain, so the
+  error tests check planted errors themselves. A peer read of a word whose
+  home copy may hold poison is counted and not checked.
+- Tests that run sweeps or maintenance through APB do not hold SC results to
+  success, because those operations clear reservations without a trace at
+  the ports.
