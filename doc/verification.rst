@@ -1546,7 +1546,10 @@ Cover points
 
 The cover points are counted by ``make coverage`` from Verilator's coverage
 data, and a point that no test reaches fails the run unless
-``dv/tests/coverage_known_misses.txt`` lists it with its reason.
+``dv/tests/coverage_known_misses.txt`` lists it with its reason. The tests
+named for the thread control points are those whose own Verilator coverage
+run, alone at its listed seed, reached the point. A ``reach_*`` test fails
+unless its point recorded enough rounds.
 
 .. list-table::
    :header-rows: 1
@@ -1568,7 +1571,8 @@ data, and a point that no test reaches fails the run unless
      - ``OwnershipFillHold``
      - a fill hold is taken by a fill that wakes no thread, such as a store's
        ownership
-     - ``thread_ctrl_seed1``, ``thread_ctrl_seed5``
+     - ``thread_ctrl_seed1``, ``thread_ctrl_seed5``, ``hit_miss``,
+       ``hold_table``
    * - thread control
      - ``LrHoldEveryThread``
      - every thread of the build holds an LR hold
