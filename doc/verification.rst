@@ -1339,117 +1339,57 @@ name at another seed. The last column records which checkers report errors,
 and ``make checker-bugs`` fails when a run differs from it. Every row gives
 its recorded catch.
 
-.. list-table::
-   :header-rows: 1
-
-   * - row
-     - fault, and what the run showed
-     - test
-     - base
-     - present
-     - recorded catch
-   * - 6
-     - every snoop data pass reads a write-back buffer (no probe, the run
-       as without it)
-     - ``order_narrow``
-     - 0
-     - 0
-     - neither
-   * - 7
-     - a CBO invalidate does not report the line as removed (no probe, the
-       run as without it)
-     - ``order_narrow_conflict``
-     - 0
-     - 0
-     - neither
-   * - 8
-     - an owned-mark clear names way 7 (no probe, the run as without it)
-     - ``order_narrow``
-     - 0
-     - 0
-     - neither
-   * - 9
-     - the fill capture register keeps word 0 (no probe, the run changed)
-     - ``order_narrow_conflict``
-     - 0
-     - 0
-     - neither
-   * - 10
-     - the MSHR request mask is never registered (no probe, the run
-       changed)
-     - ``order_narrow_conflict``
-     - 0
-     - 0
-     - neither
-   * - 11
-     - an eviction's line-state write of I leaves S (no probe, the run
-       changed)
-     - ``order_narrow_conflict``
-     - 54,077
-     - 55,204
-     - both
-   * - 12
-     - a tag parity drop's line-state write of I leaves S (no probe, the
-       run as without it)
-     - ``random_peer_1``
-     - 0
-     - 0
-     - neither
-   * - 13
-     - the fill capture stays valid after the woken load completes (probe:
-       157 lookups found a capture of a thread no longer parked)
-     - ``order_narrow``
-     - 21
-     - 6
-     - both
-   * - 14
-     - a load served from the fill capture takes bytes 4 to 7 from the
-       array (probe: 3 responses equal to neither word)
-     - ``order_narrow``
-     - 0
-     - 9
-     - present
-   * - 15
-     - the same fault (probe: none)
-     - ``random_peer_1``
-     - 0
-     - 0
-     - neither
-   * - 16
-     - the same fault (probe: 3 responses)
-     - ``order_narrow:5``
-     - 0
-     - 0
-     - neither
-   * - 17
-     - a snoop data pass ignores the word locks (probe: 21 data passes on a
-       locked set)
-     - ``order_narrow:3``
-     - 0
-     - 0
-     - neither
-   * - 18
-     - an eviction read ignores the word locks (probe: 85 eviction reads on
-       a locked set)
-     - ``order_narrow_conflict``
-     - 2
-     - 2
-     - both
-   * - 19
-     - a snoop lookup reports the WriteClean buffer of a line that also has
-       a WriteBack buffer (probe: none)
-     - ``random_peer_2``
-     - 0
-     - 0
-     - neither
-   * - 20
-     - the fill capture ignores its own thread's drains, so a woken load
-       misses an older store of its thread that drained after the fill
-       (probe: 4 drains into a captured word)
-     - ``order_narrow:2``
-     - 4
-     - 10
-     - both
+===  ======  =======  =======  ==============================================
+row  base    present  catch    fault, test, and what the run showed
+===  ======  =======  =======  ==============================================
+6    0       0        neither  every snoop data pass reads a write-back
+                               buffer, in ``order_narrow`` (no probe, the run
+                               as without it)
+7    0       0        neither  a CBO invalidate does not report the line as
+                               removed, in ``order_narrow_conflict`` (no
+                               probe, the run as without it)
+8    0       0        neither  an owned-mark clear names way 7, in
+                               ``order_narrow`` (no probe, the run as without
+                               it)
+9    0       0        neither  the fill capture register keeps word 0, in
+                               ``order_narrow_conflict`` (no probe, the run
+                               changed)
+10   0       0        neither  the MSHR request mask is never registered, in
+                               ``order_narrow_conflict`` (no probe, the run
+                               changed)
+11   54,077  55,204   both     an eviction's line-state write of I leaves S,
+                               in ``order_narrow_conflict`` (no probe, the
+                               run changed)
+12   0       0        neither  a tag parity drop's line-state write of I
+                               leaves S, in ``random_peer_1`` (no probe, the
+                               run as without it)
+13   21      6        both     the fill capture stays valid after the woken
+                               load completes, in ``order_narrow`` (probe:
+                               157 lookups found a capture of a thread no
+                               longer parked)
+14   0       9        present  a load served from the fill capture takes
+                               bytes 4 to 7 from the array, in
+                               ``order_narrow`` (probe: 3 responses equal to
+                               neither word)
+15   0       0        neither  the same fault, in ``random_peer_1`` (probe:
+                               none)
+16   0       0        neither  the same fault, in ``order_narrow:5`` (probe:
+                               3 responses)
+17   0       0        neither  a snoop data pass ignores the word locks, in
+                               ``order_narrow:3`` (probe: 21 data passes on a
+                               locked set)
+18   2       2        both     an eviction read ignores the word locks, in
+                               ``order_narrow_conflict`` (probe: 85 eviction
+                               reads on a locked set)
+19   0       0        neither  a snoop lookup reports the WriteClean buffer
+                               of a line that also has a WriteBack buffer, in
+                               ``random_peer_2`` (probe: none)
+20   4       10       both     the fill capture ignores its own thread's
+                               drains, so a woken load misses an older store
+                               of its thread that drained after the fill, in
+                               ``order_narrow:2`` (probe: 4 drains into a
+                               captured word)
+===  ======  =======  =======  ==============================================
 
 Row 14 separates the two checkers. Its load returns a word made of the
 captured fill word and the array word, which the present checker refuses
