@@ -57,22 +57,22 @@ Every top-level run carries these checks:
 
 - the coherence-order memory checker on every load, LR, SC and AMO result,
   every peer read, every CompData beat and every word of WriteBack, WriteClean
-  and snoop data, and on the final value of every word;
+  and snoop data, and on the final value of every word
 - the thread pipeline model's own checks: an outcome exactly three cycles
   after each taken request and for its thread, completion in program order,
   a replay for every younger request behind a park or replay, and a wake only
-  for a parked thread;
+  for a parked thread
 - the port assertions of ``dv/tb/mkl1_port_sva.sv``: known values on every
   control output, quiet links and credits while either side is inactive,
   every send on a held credit, credit counts within their limits, the outcome
   timing, wakes only for parked threads, and single writer in the home's
-  directory;
+  directory
 - the block properties of ``formal/mkl1_props.sv`` as concurrent assertions
-  (see Formal) and the design's own assertions;
+  (see Formal) and the design's own assertions
 - the SC re-issue watch, which fails a run in which the block takes an SC
   woken by its own upgrade more than 12 cycles after the wake, unless the
-  test throttles the core;
-- the counts that a directed test requires of its case (see Tests).
+  test throttles the core
+- the counts that a directed test requires of its case (see Tests)
 
 Reference checker
 ~~~~~~~~~~~~~~~~~
@@ -1166,11 +1166,11 @@ free inputs is still a run of the full harness:
 
 - ``MKL1_NARROW_TRAFFIC`` keeps the APB master idle, brings the L2 side up at
   once and sends only doubleword accesses to word 0 of two lines of set 0
-  (``reach_fill``, ``reach_snoop``, ``reach_ack``);
-- ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``);
-- ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``);
+  (``reach_fill``, ``reach_snoop``, ``reach_ack``)
+- ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``)
+- ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``)
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
-  eviction start (``evict_reach``, ``evict_refill``).
+  eviction start (``evict_reach``, ``evict_refill``)
 
 ================  ==============================================================
 task              step at which each cover is reached
