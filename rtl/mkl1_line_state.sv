@@ -44,16 +44,6 @@ module mkl1_line_state
   // still M with the mark set. An S2 write that sets the mark is a new clean
   // copy of the line, which the acknowledgement of an older WriteClean must
   // leave alone.
-  function automatic line_state_t side_written(line_state_t state);
-    line_state_t result;
-    result = state;
-    if (state.mesi inside {MesiE, MesiM}) begin
-      result.mesi = MesiM;
-      result.clean_pending = 1'b0;
-    end
-    return result;
-  endfunction
-
   function automatic line_state_t clean_acked(line_state_t state);
     line_state_t result;
     result = state;

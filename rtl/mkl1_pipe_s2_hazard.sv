@@ -139,20 +139,10 @@ module mkl1_pipe_s2_hazard
   // write of its cycle, so S2 applies it to the hit way and to the victim, as
   // the state flops do, instead of replaying. A stream of drains or AMO write
   // halves to a way can then never hold off the access behind them.
-  function automatic line_state_t side_applied(line_state_t state);
-    line_state_t result;
-    result = state;
-    if (state.mesi inside {MesiE, MesiM}) begin
-      result.mesi = MesiM;
-      result.clean_pending = 1'b0;
-    end
-    return result;
-  endfunction
-
   logic side_on_set;
 
   assign side_on_set = side_written_q && side_written_set_q == s2_op_i.set;
-  assign victim_state_o = side_on_set && side_written_way_q == s2_result_i.victim ? side_applied(
+  assign victim_state_o = side_on_set && side_written_way_q == s2_result_i.victim ? side_written(
       s2_result_i.victim_state
   ) : s2_result_i.victim_state;
 
@@ -172,7 +162,7 @@ module mkl1_pipe_s2_hazard
       end
     end
     if (hit_o && side_on_set && side_written_way_q == way_o) begin
-      state_o = side_applied(state_o);
+      state_o = side_written(state_o);
     end
   end
 

@@ -700,6 +700,17 @@ package mkl1_pkg;
     return state;
   endfunction
 
+  // A side write makes an owned line M and ends its clean-pending mark
+  function automatic line_state_t side_written(line_state_t state);
+    line_state_t result;
+    result = state;
+    if (state.mesi inside {MesiE, MesiM}) begin
+      result.mesi = MesiM;
+      result.clean_pending = 1'b0;
+    end
+    return result;
+  endfunction
+
   // Main passes that read the tags in S0
   function automatic logic reads_tags(main_op_e kind);
     return kind inside {MainCore, MainSnpLookup, MainSnpData, MainEvict, MainSbOwn, MainSweep};
