@@ -87,6 +87,7 @@ module mkl1_store_buffer
   logic [SbDepth-1:0] draining_q[NumThreads];
   logic [SbDepth-1:0] requested_q[NumThreads];  // a miss for ownership is outstanding
   logic [SbDepth-1:0] pending_q[NumThreads];  // ownership lookup accepted, no result yet
+  logic [SbDepth-1:0] lookup_q[NumThreads];  // unowned and idle, so due for an ownership lookup
   slot_t head_q[NumThreads];
   count_t count_q[NumThreads];
   logic [WaitWidth-1:0] wait_q[NumThreads];
@@ -108,6 +109,7 @@ module mkl1_store_buffer
   logic [SbDepth-1:0] draining_d[NumThreads];
   logic [SbDepth-1:0] requested_d[NumThreads];
   logic [SbDepth-1:0] pending_d[NumThreads];
+  logic [SbDepth-1:0] lookup_d[NumThreads];
   slot_t head_d[NumThreads];
   count_t count_d[NumThreads];
   logic [WaitWidth-1:0] wait_d[NumThreads];
@@ -178,11 +180,29 @@ module mkl1_store_buffer
   entry_mask_t head_mask[NumThreads];
   thread_sel_t write_thread;
 
+  // Head entry of each thread, read through its own head pointer
+  logic head_valid[NumThreads];
+  logic head_owned[NumThreads];
+  logic head_draining[NumThreads];
+  line_addr_t head_line[NumThreads];
+  word_idx_t head_word[NumThreads];
+  way_idx_t head_way[NumThreads];
+  word_t head_data[NumThreads];
+  byte_mask_t head_byte_mask[NumThreads];
+
   assign write_thread = thread_sel_t'(sb_write_i.thread);
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       head_mask[t] = entry_mask_t'(1) << head_q[t];
+      head_valid[t] = valid_q[t][head_q[t]];
+      head_owned[t] = owned_q[t][head_q[t]];
+      head_draining[t] = draining_q[t][head_q[t]];
+      head_line[t] = line_q[t][head_q[t]];
+      head_word[t] = word_q[t][head_q[t]];
+      head_way[t] = way_q[t][head_q[t]];
+      head_data[t] = data_q[t][head_q[t]];
+      head_byte_mask[t] = mask_q[t][head_q[t]];
     end
   end
 
@@ -192,10 +212,13 @@ module mkl1_store_buffer
   thread_sel_t fwd_thread;
   entry_mask_t fwd_match;
   entry_mask_t fwd_newer;
-  entry_mask_t fwd_head;
+  byte_mask_t  fwd_newer_bytes;
 
   assign fwd_thread = thread_sel_t'(sb_fwd_thread_i);
 
+  // Bytes of the younger entry win over the head's. An entry gives a byte
+  // only when no younger entry has it, so one OR over the entries makes the
+  // merge.
   always_comb begin
     for (int unsigned e = 0; e < SbDepth; e++) begin
       fwd_match[e] = valid_q[fwd_thread][e]
@@ -203,31 +226,19 @@ module mkl1_store_buffer
           && (word_q[fwd_thread][e] == sb_fwd_word_i);
     end
     fwd_newer = fwd_match & ~head_mask[fwd_thread];
-    fwd_head  = fwd_match & head_mask[fwd_thread];
 
-    // Bytes of the younger entry win over the head's
     sb_fwd_o = '0;
-    for (int unsigned b = 0; b < WordBytes; b++) begin
-      logic [7:0] newer_byte;
-      logic [7:0] head_byte;
-      logic       newer_has;
-      logic       head_has;
-      newer_byte = '0;
-      head_byte  = '0;
-      newer_has  = 1'b0;
-      head_has   = 1'b0;
-      for (int unsigned e = 0; e < SbDepth; e++) begin
-        if (fwd_newer[e] && mask_q[fwd_thread][e][b]) begin
-          newer_byte |= data_q[fwd_thread][e][8*b+:8];
-          newer_has = 1'b1;
-        end
-        if (fwd_head[e] && mask_q[fwd_thread][e][b]) begin
-          head_byte |= data_q[fwd_thread][e][8*b+:8];
-          head_has = 1'b1;
+    fwd_newer_bytes = '0;
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      if (fwd_newer[e]) fwd_newer_bytes |= mask_q[fwd_thread][e];
+    end
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      for (int unsigned b = 0; b < WordBytes; b++) begin
+        if (fwd_match[e] && mask_q[fwd_thread][e][b] && (fwd_newer[e] || !fwd_newer_bytes[b])) begin
+          sb_fwd_o.data[8*b+:8] |= data_q[fwd_thread][e][8*b+:8];
+          sb_fwd_o.mask[b] = 1'b1;
         end
       end
-      sb_fwd_o.mask[b] = newer_has || head_has;
-      sb_fwd_o.data[8*b+:8] = newer_has ? newer_byte : head_byte;
     end
     sb_fwd_o.coalesce_hit = |(fwd_match & ~draining_q[fwd_thread]);
     sb_fwd_o.draining_hit = |(fwd_match & draining_q[fwd_thread]);
@@ -245,7 +256,6 @@ module mkl1_store_buffer
   logic [NumThreads-1:0] drain_forced;
   logic [NumThreads-1:0] drain_request;
   thread_sel_t drain_pick_d;
-  slot_t drain_pick_entry;
   logic offer_copy_q;
   logic offer_copy_d;
   sb_drain_t offer_q;
@@ -259,8 +269,7 @@ module mkl1_store_buffer
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      drain_candidate[t] = valid_q[t][head_q[t]] && owned_q[t][head_q[t]]
-          && !draining_q[t][head_q[t]];
+      drain_candidate[t] = head_valid[t] && head_owned[t] && !head_draining[t];
       drain_forced[t] = drain_urgent_i[t] || full_q[t] || (32'(wait_q[t]) >= SideForceCycles);
     end
     // Forced offers go first so that a waiting FENCE or full buffer is not
@@ -270,24 +279,25 @@ module mkl1_store_buffer
   end
 
   assign drain_thread = thread_sel_t'(offer_q.thread);
-  assign drain_entry  = slot_t'(offer_q.entry);
+  assign drain_entry = slot_t'(offer_q.entry);
   assign drain_accept = sb_drain_valid_o && sb_drain_ready_i;
 
   // Offers rotate every cycle, so an offer that misses its bank does not
   // block the other threads.
-  assign drain_pick_d = (|drain_request) ? rr_pick(drain_request, next_thread(drain_thread))
-                                         : drain_thread;
-  assign drain_pick_entry = head_q[drain_pick_d];
+  assign drain_pick_d = (|drain_request) ? rr_pick(
+      drain_request, next_thread(drain_thread)
+  ) : drain_thread;
 
+  // The late pick selects among the heads only
   always_comb begin
     offer_d = '0;
     offer_d.thread = thread_id_t'(drain_pick_d);
-    offer_d.entry = sb_idx_t'(drain_pick_entry);
-    offer_d.line = line_q[drain_pick_d][drain_pick_entry];
-    offer_d.word = word_q[drain_pick_d][drain_pick_entry];
-    offer_d.way = way_q[drain_pick_d][drain_pick_entry];
-    offer_d.data = data_q[drain_pick_d][drain_pick_entry];
-    offer_d.mask = mask_q[drain_pick_d][drain_pick_entry];
+    offer_d.entry = sb_idx_t'(head_q[drain_pick_d]);
+    offer_d.line = head_line[drain_pick_d];
+    offer_d.word = head_word[drain_pick_d];
+    offer_d.way = head_way[drain_pick_d];
+    offer_d.data = head_data[drain_pick_d];
+    offer_d.mask = head_byte_mask[drain_pick_d];
     offer_copy_d = drain_candidate[drain_pick_d] && !sb_own_set_valid_i
         && !(sb_write_valid_i && write_thread == drain_pick_d);
   end
@@ -302,8 +312,8 @@ module mkl1_store_buffer
   // ---------------------------------------------------------------------------
   // OWNERSHIP LOOKUP OFFER
   // ---------------------------------------------------------------------------
-  entry_mask_t                  own_candidate[NumThreads];
-  slot_t                        own_oldest   [NumThreads];
+  slot_t                        own_oldest  [NumThreads];
+  line_addr_t                   own_line    [NumThreads];
   logic        [NumThreads-1:0] own_request;
   thread_sel_t                  own_thread;
   slot_t                        own_entry;
@@ -311,10 +321,9 @@ module mkl1_store_buffer
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      own_candidate[t] = valid_q[t] & ~owned_q[t] & ~requested_q[t] & ~pending_q[t]
-          & ~draining_q[t];
-      own_oldest[t] = first_from(own_candidate[t], head_q[t]);
-      own_request[t] = |own_candidate[t] && (backoff_q[t] == '0);
+      own_oldest[t] = first_from(lookup_q[t], head_q[t]);
+      own_line[t] = line_q[t][own_oldest[t]];
+      own_request[t] = |lookup_q[t] && (backoff_q[t] == '0);
     end
   end
 
@@ -326,7 +335,7 @@ module mkl1_store_buffer
     sb_own_valid_o  = |own_request;
     sb_own_o.thread = thread_id_t'(own_thread);
     sb_own_o.entry  = sb_idx_t'(own_entry);
-    sb_own_o.line   = line_q[own_thread][own_entry];
+    sb_own_o.line   = own_line[own_thread];
   end
 
   // ---------------------------------------------------------------------------
@@ -357,7 +366,6 @@ module mkl1_store_buffer
   assign abort_thread = thread_sel_t'(sb_drain_abort_thread_i);
   assign abort_entry = slot_t'(sb_drain_abort_entry_i);
 
-
   always_comb begin
     for (int unsigned e = 0; e < SbDepth; e++) begin
       write_line_match[e] = valid_q[write_thread][e]
@@ -376,136 +384,156 @@ module mkl1_store_buffer
   end
 
   // ---------------------------------------------------------------------------
+  // EVENTS BY THREAD AND ENTRY
+  // ---------------------------------------------------------------------------
+  // Each event that names a thread or an entry is decoded once, so the next
+  // state of every entry is formed from its own enables.
+  logic [NumThreads-1:0] write_at;
+  logic [NumThreads-1:0] result_at;
+  logic [NumThreads-1:0] done_at;
+  logic [NumThreads-1:0] own_accept_at;
+  logic [NumThreads-1:0] drain_accept_at;
+  logic [NumThreads-1:0] abort_at;
+  entry_mask_t result_entry_at;
+  entry_mask_t done_entry_at;
+  entry_mask_t own_entry_at;
+  entry_mask_t drain_entry_at;
+  entry_mask_t abort_entry_at;
+  entry_mask_t result_line_match;
+  logic result_backoff;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      write_at[t] = sb_write_valid_i && (32'(write_thread) == t);
+      result_at[t] = sb_own_result_valid_i && (32'(result_thread) == t);
+      done_at[t] = sb_drain_done_valid_i && (32'(done_thread) == t);
+      own_accept_at[t] = own_accept && (32'(own_thread) == t);
+      drain_accept_at[t] = drain_accept && (32'(drain_thread) == t);
+      abort_at[t] = sb_drain_abort_valid_i && (32'(abort_thread) == t);
+    end
+    for (int unsigned e = 0; e < SbDepth; e++) begin
+      result_entry_at[e] = (32'(result_entry) == e);
+      done_entry_at[e] = (32'(done_entry) == e);
+      own_entry_at[e] = (32'(own_entry) == e);
+      drain_entry_at[e] = (32'(drain_entry) == e);
+      abort_entry_at[e] = (32'(abort_entry) == e);
+      result_line_match[e] = valid_q[result_thread][e]
+          && (line_q[result_thread][e] == sb_own_result_i.line);
+    end
+    result_backoff = !sb_own_result_requested_i
+        && !(sb_own_set_valid_i && (sb_own_set_i.line == sb_own_result_i.line));
+  end
+
+  // ---------------------------------------------------------------------------
   // NEXT STATE
   // ---------------------------------------------------------------------------
   always_comb begin
-    valid_d = valid_q;
-    owned_d = owned_q;
-    draining_d = draining_q;
-    requested_d = requested_q;
-    pending_d = pending_q;
-    head_d = head_q;
-    count_d = count_q;
-    backoff_d = backoff_q;
-    line_d = line_q;
-    word_d = word_q;
-    way_d = way_q;
-    data_d = data_q;
-    mask_d = mask_q;
     freed_d = '0;
-
-    // Store write
-    if (sb_write_valid_i) begin
-      for (int unsigned e = 0; e < SbDepth; e++) begin
-        if (write_new[e]) begin
-          valid_d[write_thread][e] = 1'b1;
-          owned_d[write_thread][e] = 1'b0;
-          requested_d[write_thread][e] = 1'b0;
-          pending_d[write_thread][e] = 1'b0;
-          draining_d[write_thread][e] = 1'b0;
-          line_d[write_thread][e] = sb_write_i.line;
-          word_d[write_thread][e] = sb_write_i.word;
-          data_d[write_thread][e] = '0;
-          mask_d[write_thread][e] = '0;
-          way_d[write_thread][e] = sb_write_i.way;
-        end
-        if (write_merge[e]) begin
-          for (int unsigned b = 0; b < WordBytes; b++) begin
-            if (sb_write_i.mask[b]) begin
-              data_d[write_thread][e][8*b+:8] = sb_write_i.data[8*b+:8];
-            end
-          end
-          mask_d[write_thread][e] = mask_d[write_thread][e] | sb_write_i.mask;
-          if (sb_write_i.owned) begin
-            owned_d[write_thread][e] = 1'b1;
-            way_d[write_thread][e]   = sb_write_i.way;
-          end
-        end
-        // The miss sent by this store brings ownership for every entry of
-        // the thread on the line.
-        if ((write_merge[e] || write_line_match[e]) && sb_write_i.own_requested
-            && !owned_d[write_thread][e]) begin
-          requested_d[write_thread][e] = 1'b1;
-        end
-      end
-      if (!write_coalesce) begin
-        count_d[write_thread] = count_d[write_thread] + 1'b1;
-      end
-    end
-
-    // Ownership gained, then lost. A clear wins over a set in the same cycle.
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned e = 0; e < SbDepth; e++) begin
-        if (sb_own_set_valid_i && valid_q[t][e] && (line_q[t][e] == sb_own_set_i.line)) begin
-          owned_d[t][e] = 1'b1;
-          requested_d[t][e] = 1'b0;
-          way_d[t][e] = sb_own_set_i.way;
-        end
-        if (sb_own_clear_valid_i && valid_q[t][e] && owned_q[t][e]
+        logic allocate;
+        logic merge;
+        logic merge_owned;
+        logic set_hit;
+        logic clear_hit;
+        logic owned_written;
+        logic owned_events;
+        logic freed;
+
+        allocate = write_at[t] && write_new[e];
+        merge = write_at[t] && write_merge[e];
+        merge_owned = merge && sb_write_i.owned;
+        set_hit = sb_own_set_valid_i && valid_q[t][e] && (line_q[t][e] == sb_own_set_i.line);
+        clear_hit = sb_own_clear_valid_i && valid_q[t][e] && owned_q[t][e]
             && (line_q[t][e][SetBits-1:0] == sb_own_clear_i.set[SetBits-1:0])
-            && (way_q[t][e] == sb_own_clear_i.way)) begin
-          owned_d[t][e] = 1'b0;
-        end
-      end
-    end
+            && (way_q[t][e] == sb_own_clear_i.way);
+        freed = done_at[t] && done_entry_at[e];
 
-    // Ownership lookup accepted and its result
-    if (own_accept) begin
-      pending_d[own_thread][own_entry] = 1'b1;
-    end
-    for (int unsigned t = 0; t < NumThreads; t++) begin
-      if (backoff_q[t] != '0) begin
-        backoff_d[t] = backoff_q[t] - 1'b1;
-      end
-    end
-    if (sb_own_result_valid_i) begin
-      pending_d[result_thread][result_entry] = 1'b0;
-      if (sb_own_result_requested_i) begin
-        for (int unsigned e = 0; e < SbDepth; e++) begin
-          if (valid_q[result_thread][e] && (line_q[result_thread][e] == sb_own_result_i.line)
-              && !owned_d[result_thread][e]) begin
-            requested_d[result_thread][e] = 1'b1;
+        // Control bits. A clear wins over a set in the same cycle.
+        valid_d[t][e] = (allocate || valid_q[t][e]) && !freed;
+
+        owned_written = merge_owned || (owned_q[t][e] && !allocate);
+        owned_events = !clear_hit && (set_hit || owned_written);
+        owned_d[t][e] = owned_events && !freed;
+
+        // The miss sent by a store brings ownership for every entry of its
+        // thread on the line.
+        requested_d[t][e] = requested_q[t][e] && !allocate;
+        if (write_at[t] && (write_merge[e] || write_line_match[e]) && sb_write_i.own_requested
+            && !owned_written) begin
+          requested_d[t][e] = 1'b1;
+        end
+        if (set_hit) requested_d[t][e] = 1'b0;
+        if (result_at[t] && sb_own_result_requested_i && result_line_match[e] && !owned_events) begin
+          requested_d[t][e] = 1'b1;
+        end
+        if (freed) requested_d[t][e] = 1'b0;
+
+        pending_d[t][e] = pending_q[t][e] && !allocate;
+        if (own_accept_at[t] && own_entry_at[e]) pending_d[t][e] = 1'b1;
+        if ((result_at[t] && result_entry_at[e]) || freed) pending_d[t][e] = 1'b0;
+
+        draining_d[t][e] = draining_q[t][e] && !allocate;
+        if (drain_accept_at[t] && drain_entry_at[e]) draining_d[t][e] = 1'b1;
+        if ((abort_at[t] && abort_entry_at[e]) || freed) draining_d[t][e] = 1'b0;
+
+        // Payload
+        line_d[t][e] = allocate ? sb_write_i.line : line_q[t][e];
+        word_d[t][e] = allocate ? sb_write_i.word : word_q[t][e];
+        if (set_hit) begin
+          way_d[t][e] = sb_own_set_i.way;
+        end else if (allocate || merge_owned) begin
+          way_d[t][e] = sb_write_i.way;
+        end else begin
+          way_d[t][e] = way_q[t][e];
+        end
+        for (int unsigned b = 0; b < WordBytes; b++) begin
+          logic take;
+          take = merge && sb_write_i.mask[b];
+          if (take) begin
+            data_d[t][e][8*b+:8] = sb_write_i.data[8*b+:8];
+          end else if (allocate) begin
+            data_d[t][e][8*b+:8] = '0;
+          end else begin
+            data_d[t][e][8*b+:8] = data_q[t][e][8*b+:8];
           end
+          mask_d[t][e][b] = take || (mask_q[t][e][b] && !allocate);
         end
-      end else if (!(sb_own_set_valid_i && (sb_own_set_i.line == sb_own_result_i.line))) begin
-        backoff_d[result_thread] = BackoffCycles;
       end
-    end
 
-    // Drain accepted, cancelled and performed
-    if (drain_accept) begin
-      draining_d[drain_thread][drain_entry] = 1'b1;
-    end
-    if (sb_drain_abort_valid_i) begin
-      draining_d[abort_thread][abort_entry] = 1'b0;
-    end
-    if (sb_drain_done_valid_i) begin
-      valid_d[done_thread][done_entry] = 1'b0;
-      owned_d[done_thread][done_entry] = 1'b0;
-      draining_d[done_thread][done_entry] = 1'b0;
-      requested_d[done_thread][done_entry] = 1'b0;
-      pending_d[done_thread][done_entry] = 1'b0;
-      head_d[done_thread] = next_entry(head_q[done_thread]);
-      count_d[done_thread] = count_d[done_thread] - 1'b1;
-      freed_d = thread_mask_t'(1'b1) << done_thread;
-    end
+      // Registered on its own, so the ownership lookup offer that the arbiter
+      // takes in the same cycle starts from flops.
+      lookup_d[t] = valid_d[t] & ~owned_d[t] & ~requested_d[t] & ~pending_d[t] & ~draining_d[t];
 
-    full_d  = '0;
-    empty_d = '0;
-    for (int unsigned t = 0; t < NumThreads; t++) begin
+      // Pointers, counts and the lookup backoff
+      head_d[t]   = done_at[t] ? next_entry(head_q[t]) : head_q[t];
+      count_d[t]  = count_q[t] + count_t'(write_at[t] && !write_coalesce) - count_t'(done_at[t]);
+      if (result_at[t] && result_backoff) begin
+        backoff_d[t] = BackoffCycles;
+      end else if (backoff_q[t] != '0) begin
+        backoff_d[t] = backoff_q[t] - 1'b1;
+      end else begin
+        backoff_d[t] = backoff_q[t];
+      end
+      if (done_at[t]) freed_d[t] = 1'b1;
       full_d[t]  = (32'(count_d[t]) == SbDepth);
       empty_d[t] = (count_d[t] == '0);
+    end
+    for (int unsigned t = NumThreads; t < MaxThreads; t++) begin
+      full_d[t]  = 1'b0;
+      empty_d[t] = 1'b0;
     end
   end
 
   // Waiting time of each thread's drainable head
   always_comb begin
-    wait_d = wait_q;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      if (!drain_candidate[t] || (drain_accept && (32'(drain_thread) == t))) begin
+      if (!drain_candidate[t] || drain_accept_at[t]) begin
         wait_d[t] = '0;
       end else if (32'(wait_q[t]) < SideForceCycles) begin
         wait_d[t] = wait_q[t] + 1'b1;
+      end else begin
+        wait_d[t] = wait_q[t];
       end
     end
   end
@@ -523,6 +551,7 @@ module mkl1_store_buffer
         draining_q[t] <= '0;
         requested_q[t] <= '0;
         pending_q[t] <= '0;
+        lookup_q[t] <= '0;
         head_q[t] <= '0;
         count_q[t] <= '0;
         wait_q[t] <= '0;
@@ -540,6 +569,7 @@ module mkl1_store_buffer
       draining_q <= draining_d;
       requested_q <= requested_d;
       pending_q <= pending_d;
+      lookup_q <= lookup_d;
       head_q <= head_d;
       count_q <= count_d;
       wait_q <= wait_d;
@@ -599,6 +629,8 @@ module mkl1_store_buffer
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
     `MKL1_ASSERT(CountInRange, 32'(count_q[t]) <= SbDepth)
     `MKL1_ASSERT(CountMatchesEntries, $countones(valid_q[t]) == 32'(count_q[t]))
+    `MKL1_ASSERT(LookupMatchesEntries,
+                 lookup_q[t] == (valid_q[t] & ~owned_q[t] & ~requested_q[t] & ~pending_q[t] & ~draining_q[t]))
   end
   `MKL1_ASSERT_KNOWN(DrainValidKnown, sb_drain_valid_o)
   `MKL1_ASSERT_KNOWN(DrainKnown, sb_drain_valid_o ? sb_drain_o : '0)
