@@ -11,6 +11,10 @@ import time
 
 MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
 INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?(\S+)\s*\(", re.MULTILINE)
+# A cell for the count: its type and name on one line. The netlists write a
+# pin a line, and the pattern above also takes two such lines for a cell.
+CELL_RE = re.compile(r"^[ \t]*([A-Za-z_][\w$]*)[ \t]+(?:#[ \t]*\(.*?\)[ \t]*)?(\\\S+|[A-Za-z_][\w$]*)[ \t]*\(",
+                     re.MULTILINE)
 PARAMS_RE = re.compile(r"^//\s*(\S+)__[0-9a-f]+:\s*\S+\s*#\((.*)\)\s*$", re.MULTILINE)
 PARAM_RE = re.compile(r"\.(\w+)\((\d+)'([bhd])([0-9a-fA-F_]+)\)")
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
@@ -443,7 +447,7 @@ def main():
     # The largest modules start first, since they take longest.
     ready = [module for module in order if (work / module / "job.yaml").exists()]
     ready.sort(key=lambda module: len(modules[module]), reverse=True)
-    cells = {module: len(INSTANCE_RE.findall(modules[module])) - len(children_of(modules[module], names))
+    cells = {module: len(CELL_RE.findall(inner_lines(modules[module]))) - len(children_of(modules[module], names))
              for module in ready}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

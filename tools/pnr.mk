@@ -69,6 +69,12 @@ pnr-synth:
 	  --stat $(PNR_SYNTH_DIR)/cells.txt -o $(PNR_NETLIST) \
 	  -f $(RTL_LIST) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log
 
+# AREA BY UNIT
+# Cells, flops and area of each kept module, from the cell report of
+# pnr-synth. The script fails on a line it cannot read and on units that do
+# not add up to the whole design.
+unit_area_run = python3 tools/unit_area.py $(PNR_SYNTH_DIR)/cells.txt
+
 # LAYOUT
 # The netlist and constraints go in as the flow's synthesis results, and make
 # is told not to rebuild them. Older results are removed first, because the
