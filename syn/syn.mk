@@ -27,3 +27,12 @@ synth:
 	@test -f rtl/$(TOP).sv || { echo "synth: rtl/$(TOP).sv does not exist yet"; exit 1; }
 	@mkdir -p $(SYN_OUT_DIR)
 	$(synth_run)
+
+# AREA BY UNIT
+# The synthesis step of make pnr keeps every unit as a module, so its cell
+# report gives each unit's own cells, flops and area. SYN_AREA_RST=1 prints
+# the table in the form of the architecture notes.
+.PHONY: synth-area
+
+synth-area: pnr-synth
+	@$(unit_area_run) $(if $(SYN_AREA_RST),--rst)
