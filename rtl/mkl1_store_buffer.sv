@@ -429,6 +429,8 @@ module mkl1_store_buffer
   // ---------------------------------------------------------------------------
   always_comb begin
     freed_d = '0;
+    full_d  = '0;
+    empty_d = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned e = 0; e < SbDepth; e++) begin
         logic allocate;
@@ -518,10 +520,6 @@ module mkl1_store_buffer
       if (done_at[t]) freed_d[t] = 1'b1;
       full_d[t]  = (32'(count_d[t]) == SbDepth);
       empty_d[t] = (count_d[t] == '0);
-    end
-    for (int unsigned t = NumThreads; t < MaxThreads; t++) begin
-      full_d[t]  = 1'b0;
-      empty_d[t] = 1'b0;
     end
   end
 
