@@ -85,7 +85,8 @@ def main():
     if args.rst:
         print(".. list-table::\n   :header-rows: 1\n")
         for cells in [("unit", "cells", "flops", "SRAM macros", "area (um2)")] + [
-                (name, f"{b['cells']:,}", f"{b['flops']:,}", f"{b['macros']}", f"{b['area']:,.0f}")
+                (name if name == "whole block" else f"``{name}``", f"{b['cells']:,}", f"{b['flops']:,}",
+                 f"{b['macros']}", f"{b['area']:,.0f}")
                 for name, b in rows]:
             print("   * - " + "\n     - ".join(cells))
         return
