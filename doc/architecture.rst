@@ -231,16 +231,25 @@ reported after its fix.
      - drain of the cycle and shared fill folded in from registered records
        in S2
      - -286.9 ps
+   * - store buffer entry bits through the ownership lookup offer, arbiter
+       and S0 into the fill capture, the tag read register and the line
+       state
+     - the lookup candidate bit of each entry (valid, and not owned,
+       requested, pending or draining) kept as a register of its own, formed
+       from the next state
+     - -154.8 ps
 
 The miss queue grant, the MSHR's new entry, the error and counter events
 and the APB read were registered in the same way, and thread control's late
 S2 outcome now picks between conditions formed a cycle ahead. With every unit
-in, ``make synth`` gave -314.1 ps on the full build, and it gives -319.0 ps
-on the released design, whose pipeline is split into one module per stage.
-The paths left run from the store buffer's valid bits into the fill
-capture, and they are listed in Marikina-L1D known issues. After repair and
-routing the layout meets the clock, with a worst setup slack of +112.4 ps at
-the slow corner (``make pnr``).
+in, ``make synth`` gave -314.1 ps on the full build, and -319.0 ps on
+release 1.0, whose pipeline is split into one module per stage. Its worst
+paths then ran from the store buffer's valid bits through the ownership
+lookup offer, which the last row of the table fixed. ``make synth`` now gives
+-154.8 ps on the full build and -302.0 ps on the minimal build, and the
+paths left are listed in Marikina-L1D known issues. After repair and routing
+the layout of release 1.0 met the clock, with a worst setup slack of +112.4
+ps at the slow corner (``make pnr``).
 
 Store buffers
 -------------
@@ -498,3 +507,151 @@ cycles, dropped prefetches, hold expiries and errors.
 
 Counters wrap at 32 bits, count only while
 ``COUNTER_CTRL`` enables them, and clear together.
+
+Area
+----
+
+The table gives the cells, flip-flops and area of each kept unit from one
+run of ``make synth-area``, which is the synthesis step of ``make pnr``
+with every unit kept as a module, at the ASAP7 slow corner. A unit counts
+the modules flattened into it (FIFOs, link endpoints, the RAM wrapper) and
+not the kept units below it, so the rows add up to the whole block. Area is
+the cell area of the Liberty files before placement, and the data array's
+is almost all its 32 SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - SRAM macros
+     - area (um2)
+   * - ``mkl1_data_array``
+     - 7,199
+     - 10
+     - 32
+     - 17,460
+   * - ``mkl1_tag_array``
+     - 69,334
+     - 19,240
+     - 0
+     - 10,312
+   * - ``mkl1_store_buffer``
+     - 48,343
+     - 8,338
+     - 0
+     - 6,653
+   * - ``mkl1_miss_queue``
+     - 20,375
+     - 3,313
+     - 0
+     - 3,017
+   * - ``mkl1_pipe``
+     - 19,245
+     - 1,799
+     - 0
+     - 2,686
+   * - ``mkl1_fill_evict``
+     - 14,701
+     - 3,652
+     - 0
+     - 2,165
+   * - ``mkl1_line_state``
+     - 15,159
+     - 2,560
+     - 0
+     - 2,150
+   * - ``mkl1_snoop_table``
+     - 14,171
+     - 2,327
+     - 0
+     - 1,888
+   * - ``mkl1_err_status``
+     - 11,515
+     - 2,543
+     - 0
+     - 1,684
+   * - ``mkl1_mshr``
+     - 10,101
+     - 1,550
+     - 0
+     - 1,436
+   * - ``mkl1_pipe_capture``
+     - 8,077
+     - 904
+     - 0
+     - 1,151
+   * - ``mkl1_pipe_rmw``
+     - 6,887
+     - 1,517
+     - 0
+     - 1,144
+   * - ``mkl1_thread_ctrl``
+     - 7,900
+     - 1,575
+     - 0
+     - 1,083
+   * - ``mkl1_pipe_s2``
+     - 6,286
+     - 71
+     - 0
+     - 701
+   * - ``mkl1_reconfig``
+     - 3,371
+     - 920
+     - 0
+     - 574
+   * - ``mkl1_atomics``
+     - 3,065
+     - 344
+     - 0
+     - 386
+   * - ``mkl1_replace``
+     - 2,139
+     - 448
+     - 0
+     - 326
+   * - ``mkl1_apb_regs``
+     - 2,146
+     - 185
+     - 0
+     - 302
+   * - ``mkl1_coh_links``
+     - 1,767
+     - 444
+     - 0
+     - 275
+   * - ``mkl1_pipe_arb``
+     - 1,263
+     - 9
+     - 0
+     - 129
+   * - ``mkl1_coherence``
+     - 670
+     - 53
+     - 0
+     - 87
+   * - ``mkl1_top``
+     - 301
+     - 2
+     - 0
+     - 19
+   * - whole block
+     - 274,015
+     - 51,804
+     - 32
+     - 55,629
+
+The tag array is the largest unit by cells because the tags sit in flops.
+The store buffer comes next. About half of its area is its 64 entries
+themselves, 7,680 payload flops (line, word, way, data and byte mask) each
+with the multiplexer that loads or holds it. Most of the rest is read and
+compare logic that works every cycle: the forwarding lookup and byte merge
+over the eight entries of the load's thread, the copy of a head entry into
+the drain offer register, the ownership lookup offer, the compare of all 64
+lines against an ownership grant, and the compares of a store and of an
+ownership result against their thread's eight lines. We measured these
+parts by synthesizing the unit alone with each part removed in a copy. The
+forwarding lookup and the offer copy took about 10% of the unit's area
+each, and the three line compares and the lookup offer about 17% together.

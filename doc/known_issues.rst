@@ -16,19 +16,21 @@ Targets missed
 --------------
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
-  corner: -319.0 ps on the full build and -330.0 ps on the minimal build
-  (``SYN_BUILD=minimal``), against -1,385 ps before four rounds of
-  restructuring. That figure is taken with ideal clocks and wires estimated
-  by fan-out alone, before any repair, and it moves by about 100 ps from
-  one draw of the tool to the next (-314.1 ps and -403.8 ps on one design
-  before the pipeline split, the second with the tool's seed set by hand on
-  a copy). The tool's own estimate with a layout model meets the clock with
-  52 ps to spare on the full build and 41 ps on the minimal build, and the
-  layout, which repairs and routes, meets it (``make pnr``, +112.4 ps at
-  WC). On the full build the worst paths run from the store buffer's valid
-  bits into the fill capture's merge of the thread's own store bytes. On
-  the minimal build the worst runs from the S1 pass record into the S2
-  result register.
+  corner: -154.8 ps on the full build and -302.0 ps on the minimal build
+  (``SYN_BUILD=minimal``), against -1,385 ps before five rounds of
+  restructuring and -319.0 ps and -330.0 ps at release 1.0. That figure is
+  taken with ideal clocks and wires estimated by fan-out alone, before any
+  repair, and it moves by about 100 ps from one draw of the tool to the
+  next (-314.1 ps and -403.8 ps on one design before the pipeline split, the
+  second with the tool's seed set by hand on a copy). The tool's own
+  estimate with a layout model meets the clock with 19 ps to spare on the
+  full build and 33 ps on the minimal build (52 ps and 41 ps at release
+  1.0), and the layout of release 1.0, which repairs and routes, met it
+  (``make pnr``, +112.4 ps at WC). On the full build the worst path runs
+  from the APB enable input into the error unit's counters, and the worst
+  in the store buffer (-97.7 ps) from the S2 pass record into the lookup
+  candidate bits. On the minimal build the worst runs from the S1 pass
+  record into the tag read register.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
   ``dr13_word_group_stores``). Every access and every read-modify-write then
@@ -55,8 +57,9 @@ Not built or not run
   and the equivalence step was run again on its own on the same layout
   once the tie of undriven outputs was added.
 - Kept modules are not optimized across their borders, and the logic behind
-  module outputs that no parent reads stays in the layout. The block has
-  274,108 cells after synthesis with the units kept and 315,480 placed. The
+  module outputs that no parent reads stays in the layout. The block had
+  274,108 cells after synthesis with the units kept and 315,480 placed at
+  release 1.0, and has 274,015 after synthesis now (``make synth-area``). The
   stage modules of the pipeline are not kept, so they are proved inside
   ``mkl1_pipe`` and ``mkl1_pipe_s2``.
 - A snoop data read or an eviction read that finds errors in more than one

@@ -69,10 +69,11 @@ SECDED, partitioning and the counters can each be left out at build time (`Enabl
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` that are marked for CI, each run against its test |
 | `make coverage` | the top-level and unit tests in Verilator with line, branch and cover-point counting, reported for the full and the minimal build against the 90% requirement, with the waivers of `dv/tests/coverage_waivers.txt` |
 | `make formal` | the SymbiYosys proofs of `formal/proofs.list` on the two-thread, two-set, two-way, two-MSHR build |
+| `make synth-area` | the synthesis step of `make pnr`, and a table of each kept unit's cells, flops and area |
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make synth` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
@@ -84,7 +85,7 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The layout, synthesis and coverage figures are of the present design, from one call of `make pnr` (its equivalence step run again on its own, `make pnr-eqcheck`), `make synth` and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The synthesis figures are of the present design, from `make synth` and `make synth-area`. The layout, equivalence and coverage figures are of release 1.0, from one call of `make pnr` (its equivalence step run again on its own, `make pnr-eqcheck`) and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -96,8 +97,9 @@ The layout, synthesis and coverage figures are of the present design, from one c
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 576 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
 | way disable, access rate kept meanwhile | at least 70% | 77.6% to 77.8% at seeds 1, 2 and 3 | yes | `make way-disable` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -319.0 ps on the full build, -330.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 55,153 um2, cells and SRAM macros | | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -154.8 ps on the full build, -302.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 55,370 um2, cells and SRAM macros | | `make synth` |
+| area of each kept unit | | 55,629 um2 in all with the units kept, the store buffer 6,653 um2 (48,343 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +112.4 ps | yes | `make pnr` |
 | layout, worst setup slack after routing, fast corner (BC) | no negative slack | +587.0 ps | yes | `make pnr` |
 | layout, worst hold slack after routing, WC and BC | no negative slack | +62.9 ps (WC), +28.2 ps (BC) | yes | `make pnr` |
@@ -105,7 +107,7 @@ The layout, synthesis and coverage figures are of the present design, from one c
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
 | layout, cells | | 274,108 after synthesis with the units kept, 315,480 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,024 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer, 128,614 cells) in 98 s, with six jobs at once; one unread output bit left undriven by the layout tied in two modules, five unread input pins in the top | yes | `make pnr-eqcheck` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer) in 98 s, with six jobs at once; one unread output bit left undriven by the layout tied in two modules, five unread input pins in the top | yes | `make pnr-eqcheck` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
