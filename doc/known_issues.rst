@@ -27,14 +27,14 @@ Tests that fail
 Targets missed
 --------------
 
-- ``make synth`` reports a worst setup slack of -319.0 ps on the full build
-  and -330.0 ps on the minimal build at the ASAP7 slow corner. The figure is
-  taken with ideal clocks and wires estimated by fan-out, before any repair,
-  and it varies by about 100 ps from one run of synthesis to the next. The
-  layout, which repairs and routes, meets the clock (``make pnr``). The worst
-  paths run from the store buffer's valid bits into the fill capture's merge
-  on the full build, and from the S1 pass record into the S2 result register
-  on the minimal build.
+- ``make synth`` reports a worst setup slack of -154.8 ps on the full build
+  and -302.0 ps on the minimal build (``SYN_BUILD=minimal``) at the ASAP7
+  slow corner. The figure is taken with ideal clocks and wires estimated by
+  fan-out, before any repair, and it varies by about 100 ps from one run of
+  synthesis to the next. The layout, which repairs and routes, meets the
+  clock (``make pnr``). The worst path runs from the APB enable input into
+  the error unit's counters on the full build, and from the S1 pass record
+  into the tag read register on the minimal build.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (``dr13_word_group_stores``), because every access
   and every read-modify-write needs the same group's banks. The 0.95 target
@@ -59,7 +59,8 @@ Not built or not run
   rejected those two modules. ``make pnr`` has not been run in one call with
   the tie.
 - Kept modules are not optimized across their borders, so logic behind
-  outputs that no parent reads stays in the layout. The stage modules of the
+  outputs that no parent reads stays in the layout (``make synth-area``
+  gives the cells of each). The stage modules of the
   pipeline are not kept and are proved inside ``mkl1_pipe`` and
   ``mkl1_pipe_s2``.
 - A snoop data read or an eviction read that finds errors in more than one
