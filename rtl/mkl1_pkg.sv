@@ -60,7 +60,11 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
-  localparam int unsigned FillHoldEntries = 8;
+  // One fill install is in the pipeline at a time, and the next one issues
+  // only after its S2, so fill passes are at least this many cycles apart.
+  localparam int unsigned FillPassSpacing = 3;
+  // Fill holds that can be live at once, the starting one included
+  localparam int unsigned FillHoldEntries = (HoldCycles + FillPassSpacing) / FillPassSpacing;
   localparam int unsigned HoldEntries = FillHoldEntries + MaxThreads;  // fill holds, then one LR hold per thread
   localparam int unsigned SideForceCycles = 16;
   localparam int unsigned SweepAgeCycles = 4;

@@ -39,7 +39,6 @@ module mkl1_thread_ctrl
     output thread_mask_t quiesced_o,
 
     // Holds
-    output logic                           fill_hold_room_o,
     input  set_idx_t                       hold_query_set_i,
     output way_mask_t                      hold_query_ways_o,
     output hold_entry_t [ HoldEntries-1:0] hold_o,
@@ -55,13 +54,11 @@ module mkl1_thread_ctrl
   localparam int unsigned AgeWidth = $clog2(HoldCycles);
   localparam int unsigned HistoryDepth = 2;  // cycles a wake event is remembered
   localparam int unsigned ParkedTail = 3;  // cycles a park keeps the thread's requests replaying
-  localparam int unsigned FillPassLead = 3;  // fill passes between the room register and a hold start
   localparam thread_mask_t ThreadsPresent = thread_mask_t'((1 << NumThreads) - 1);
 
   typedef logic [ThreadBits-1:0] thread_sel_t;
   typedef logic [FillBits-1:0] fill_sel_t;
   typedef logic [AgeWidth-1:0] age_t;
-  typedef logic [FillBits:0] fill_count_t;
 
   // ---------------------------------------------------------------------------
   // PARK STATE
@@ -277,7 +274,9 @@ module mkl1_thread_ctrl
   // ---------------------------------------------------------------------------
   // A fill hold waits for the threads whose demand miss or store ownership the
   // fill completes. A line may carry a fill hold and LR holds at once, and
-  // each ends on its own.
+  // each ends on its own. The table has an entry for every hold that can be
+  // live, because fill passes come at least FillPassSpacing cycles apart and
+  // each hold ends within HoldCycles, so a fill never waits for room.
   logic [FillHoldEntries-1:0] fill_valid_q;
   logic [FillHoldEntries-1:0] fill_valid_d;
   line_addr_t fill_line_q[FillHoldEntries];
@@ -290,7 +289,6 @@ module mkl1_thread_ctrl
   age_t fill_age_q[FillHoldEntries];
   logic [FillHoldEntries-1:0] fill_expire;
   logic [FillHoldEntries-1:0] fill_line_done;  // an outcome on the line completes
-  logic fill_room_q;
 
   logic completion;
   thread_mask_t completer;
@@ -299,7 +297,6 @@ module mkl1_thread_ctrl
   logic fill_snoop_waits;
   logic fill_allocate;
   fill_sel_t fill_slot;
-  fill_count_t fill_free_count;
 
   assign completion = outcome_valid_i && (outcome_i.outcome == OutComplete);
   assign fill_start = mshr_wake_valid_i
@@ -319,12 +316,8 @@ module mkl1_thread_ctrl
 
     // The lowest free entry takes the next fill
     fill_slot = '0;
-    fill_free_count = '0;
     for (int f = FillHoldEntries - 1; f >= 0; f--) begin
       if (!fill_valid_q[f]) fill_slot = fill_sel_t'(f);
-    end
-    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      fill_free_count += fill_count_t'(!fill_valid_q[f]);
     end
     fill_allocate = fill_start && !fill_snoop_waits && !fill_valid_q[fill_slot];
   end
@@ -352,22 +345,14 @@ module mkl1_thread_ctrl
     end
   end
 
-  // A fill pass reaches its hold start three cycles after the arbiter issues
-  // it, so up to three fills already in flight may start holds before one
-  // issued on this register's word. The room counts the one starting now.
-  logic fill_room_d;
-  assign fill_room_d = fill_free_count >= fill_count_t'(FillPassLead + 1) + fill_count_t'(fill_start);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= '0;
-      fill_room_q  <= 1'b0;
       for (int unsigned f = 0; f < FillHoldEntries; f++) begin
         fill_age_q[f] <= '0;
       end
     end else begin
       fill_valid_q <= fill_valid_d;
-      fill_room_q  <= fill_room_d;
       for (int unsigned f = 0; f < FillHoldEntries; f++) begin
         fill_age_q[f] <= fill_valid_q[f] ? fill_age_q[f] + 1'b1 : '0;
       end
@@ -386,8 +371,6 @@ module mkl1_thread_ctrl
       end
     end
   end
-
-  assign fill_hold_room_o = fill_room_q;
 
   // ---------------------------------------------------------------------------
   // LR HOLDS
@@ -499,14 +482,15 @@ module mkl1_thread_ctrl
   `MKL1_ASSERT(ParkHasReason, parking |-> (outcome_i.reason != ParkNone))
   `MKL1_ASSERT(NoParkWhileParked, (park_now & park_active_q) == '0)
   `MKL1_ASSERT(WakeOnlyParked, (wake_o & ~ThreadsPresent) == '0)
-  `MKL1_ASSERT_KNOWN(WakeKnown, {wake_o, thread_parked_o, drain_urgent_o, quiesced_o,
-                                 fill_hold_room_o})
+  `MKL1_ASSERT_KNOWN(WakeKnown, {wake_o, thread_parked_o, drain_urgent_o, quiesced_o})
 
-  // A fill that wakes threads always finds a free hold entry, because the
-  // arbiter issues fill passes only while the room register is set.
+  // The table size rests on the spacing of fill completions
+  for (genvar k = 1; k < FillPassSpacing; k++) begin : gen_fill_spacing
+    `MKL1_ASSERT(FillPassesSpaced, mshr_wake_valid_i |-> !$past(mshr_wake_valid_i, k))
+  end
   `MKL1_ASSERT(FillHoldFound, fill_start && !fill_snoop_waits |-> !fill_valid_q[fill_slot])
   `MKL1_ASSERT(LrHoldStarts, lr_start && !lr_snoop_waits |=> lr_valid_q[$past(park_thread)])
-  `MKL1_COVER(FillHoldsAtLimit, !fill_room_d && fill_start)
+  `MKL1_COVER(FillHoldsAtLimit, fill_allocate && $countones(fill_valid_q) == FillHoldEntries - 1)
   `MKL1_COVER(FillHoldTableFull, fill_valid_q == '1)
   `MKL1_COVER(OwnershipFillHold, fill_allocate && (mshr_wake_i.threads == '0))
   `MKL1_COVER(LrHoldEveryThread, lr_valid_q == ThreadsPresent)

@@ -90,7 +90,6 @@ module mkl1_top
   way_mask_t hold_query_ways;
   hold_entry_t [HoldEntries-1:0] hold_table;
   logic hold_expired;
-  logic fill_hold_room;
 
   // Store buffer
   thread_id_t sb_fwd_thread;
@@ -346,7 +345,7 @@ module mkl1_top
     .upgrade_ways_i           (upgrade_ways),
     .wbb_match_line_o         (wbb_match_line),
     .wbb_match_i              (wbb_match),
-    .fill_valid_i             (fill_valid && fill_hold_room),
+    .fill_valid_i             (fill_valid),
     .fill_i                   (fill),
     .fill_data_i              (fill_data),
     .fill_poison_i            (fill_poison),
@@ -441,7 +440,6 @@ module mkl1_top
     .quiesced_o       (quiesced),
     .config_stop_o    (config_stop),
     .miss_idle_i      (miss_idle),
-    .fill_hold_room_o (fill_hold_room),
     .hold_query_set_i (hold_query_set),
     .hold_query_ways_o(hold_query_ways),
     .hold_o           (hold_table),

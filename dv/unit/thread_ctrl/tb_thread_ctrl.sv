@@ -30,7 +30,6 @@ module tb_thread_ctrl;
   way_mask_t query_ways;
   hold_entry_t [HoldEntries-1:0] holds;
   logic hold_expired;
-  logic room;
   logic [SnoopEntries-1:0] snp_valid;
   line_addr_t [SnoopEntries-1:0] snp_line;
 
@@ -53,7 +52,6 @@ module tb_thread_ctrl;
       .miss_idle_i(miss_idle),
       .config_park_i(config_park),
       .quiesced_o(quiesced),
-      .fill_hold_room_o(room),
       .hold_query_set_i(query_set),
       .hold_query_ways_o(query_ways),
       .hold_o(holds),
@@ -175,6 +173,7 @@ module tb_thread_ctrl;
     step();
     clear_pulses();
     expect_eq("fill of another line wakes nothing", 64'(wake), 0);
+    repeat (FillPassSpacing - 1) step();
     drive_mshr_wake(thread_mask_t'(8'h24), x, 3);
     step();
     clear_pulses();
@@ -424,7 +423,8 @@ module tb_thread_ctrl;
     step();
     clear_pulses();
     expect_eq("a fill naming no thread starts no hold", 64'(holds_on(c)), 0);
-    sb_empty[5]  = 1'b1;
+    sb_empty[5] = 1'b1;
+    repeat (FillPassSpacing - 1) step();
 
     // No hold while a snoop waits on the line
     snp_valid[2] = 1'b1;
@@ -563,24 +563,38 @@ module tb_thread_ctrl;
     end
   endtask
 
-  // Fills issued only on the room register, three cycles ahead of their hold
-  // start as in the pipeline, always find an entry. The room falls once four
-  // or fewer fill entries would be left.
-  task automatic directed_fill_room();
+  function automatic logic [63:0] fill_holds_live();
+    logic [63:0] count;
+    count = 0;
+    for (int f = 0; f < int'(FillHoldEntries); f++) count += 64'(holds[f].valid);
+    return count;
+  endfunction
+
+  // Fill completions as close as the pipeline makes them, whose threads never
+  // make progress, fill the table. The next one takes the entry of the first,
+  // which ends one cycle before it.
+  task automatic directed_fill_table();
+    int fills;
+    fills = int'(FillHoldEntries) + 2;
     do_reset();
     sb_empty = '0;
     step();
-    expect_eq("room after reset", 64'(room), 1);
-    for (int k = 0; k < 4; k++) begin
-      drive_mshr_wake(thread_mask_t'(8'h01 << k), line_of('h60 + k, k), 0);
+    for (int k = 0; k < fills; k++) begin
+      int live;
+      live = 0;
+      for (int j = 0; j <= k; j++) begin
+        if ((k - j) * int'(FillPassSpacing) < int'(HoldLength)) live++;
+      end
+      drive_mshr_wake(thread_mask_t'(8'h01 << (k % int'(NumThreads))), line_of('h60 + k, k), 0);
       step();
       clear_pulses();
+      expect_eq($sformatf("fill holds live after fill %0d", k), fill_holds_live(), 64'(live));
+      expect_eq($sformatf("fill %0d holds its line", k), holds_on(line_of('h60 + k, k)), 1);
+      if (k == int'(FillHoldEntries) - 1) begin
+        expect_eq("table full", fill_holds_live(), 64'(FillHoldEntries));
+      end
+      if (k < fills - 1) repeat (FillPassSpacing - 1) step();
     end
-    expect_eq("four fill holds leave room", 64'(room), 1);
-    drive_mshr_wake(thread_mask_t'(8'h10), line_of('h64, 4), 0);
-    step();
-    clear_pulses();
-    expect_eq("five fill holds close the room", 64'(room), 0);
     for (int t = 0; t < int'(NumThreads); t++) begin
       drive_outcome(t, OpLr, OutComplete, ParkNone, line_of('h70 + t, 30 + t), 0);
       step();
@@ -589,8 +603,8 @@ module tb_thread_ctrl;
     for (int t = 0; t < int'(NumThreads); t++) begin
       expect_eq($sformatf("LR hold of thread %0d beside the fill holds", t), lr_holds_of(t), 1);
     end
-    repeat (8) step();
-    expect_eq("room back once the holds time out", 64'(room), 1);
+    repeat (HoldLength) step();
+    expect_eq("fill holds end at their limit", fill_holds_live(), 0);
     sb_empty = '1;
     step();
   endtask
@@ -600,8 +614,8 @@ module tb_thread_ctrl;
   // ---------------------------------------------------------------------------
   // A model of the hold rules as specified: fill holds wait for the threads
   // the fill names, LR holds for the thread's SC, and every hold ends after
-  // 16 cycles. Fills are issued on the room register and reach the unit
-  // three cycles later. Threads are never parked here, so no fill wakes one.
+  // 16 cycles. Fill completions come at least FillPassSpacing cycles apart.
+  // Threads are never parked here, so no fill wakes one.
   typedef struct {
     line_addr_t line;
     thread_mask_t pending;
@@ -613,32 +627,25 @@ module tb_thread_ctrl;
   line_addr_t lr_model_line[NumThreads];
   int lr_model_age[NumThreads];
   int unsigned stat_fill_holds = 0;
-  int unsigned stat_room_low = 0;
+  int unsigned stat_last_entry = 0;  // fills that found one free entry in the model
 
   task automatic random_holds(int cycles);
     line_addr_t pool[10];
-    bit issue_at[int];
-    thread_mask_t issue_threads[int];
-    thread_mask_t issue_own[int];
-    line_addr_t issue_line[int];
-    bit room_model;
+    int last_fill;
     for (int k = 0; k < 10; k++) pool[k] = line_of('h900 + k, k % 6);
     do_reset();
     fill_model.delete();
     for (int t = 0; t < int'(NumThreads); t++) lr_model_valid[t] = 0;
-    room_model = 0;
+    last_fill = -100;
 
     for (int i = 0; i < cycles; i++) begin
       int now;
-      int fill_count;
       bit fill_now;
       bit expiry;
       thread_mask_t progress;
       now = int'(cycle);
 
       // Registered outputs of the last cycle
-      expect_eq("fill room", 64'(room), 64'(room_model));
-      if (!room) stat_room_low++;
       for (int k = 0; k < 10; k++) begin
         bit held;
         held = 0;
@@ -661,17 +668,12 @@ module tb_thread_ctrl;
           snp_line[s]  = pool[$urandom_range(9)];
         end
       end
-      if (room && $urandom_range(99) < 45) begin
-        issue_at[now+3] = 1;
-        issue_threads[now+3] = $urandom_range(99) < 30 ? '0 : thread_mask_t'($urandom_range(255));
-        issue_own[now+3] = $urandom_range(99) < 50 ? '0 : thread_mask_t'($urandom_range(255));
-        issue_line[now+3] = pool[$urandom_range(9)];
-      end
-      fill_now = issue_at.exists(now);
+      fill_now = now - last_fill >= int'(FillPassSpacing) && $urandom_range(99) < 60;
       if (fill_now) begin
-        drive_mshr_wake(issue_threads[now], issue_line[now], 1);
-        mshr_wake.own_threads = issue_own[now];
-        issue_at.delete(now);
+        drive_mshr_wake($urandom_range(99) < 30 ? '0 : thread_mask_t'($urandom_range(255)),
+                        pool[$urandom_range(9)], 1);
+        mshr_wake.own_threads = $urandom_range(99) < 50 ? '0 : thread_mask_t'($urandom_range(255));
+        last_fill = now;
       end
       if ($urandom_range(99) < 50) begin
         int t;
@@ -686,9 +688,7 @@ module tb_thread_ctrl;
       end
       #1;
 
-      // Model, for the edge that ends this cycle. The room counts the
-      // entries busy at the start of the cycle.
-      fill_count = fill_model.size();
+      // Model, for the edge that ends this cycle
       expiry = 0;
       progress = (sb_freed | sb_empty);
       for (int e = fill_model.size() - 1; e >= 0; e--) begin
@@ -724,7 +724,8 @@ module tb_thread_ctrl;
         if (!waits && (mshr_wake.threads | mshr_wake.own_threads) != '0) begin
           hold_model_t h;
           if (fill_model.size() >= int'(FillHoldEntries))
-            fail("a fill issued on the room found no hold entry in the model");
+            fail("a fill found every entry of the model's table live");
+          if (fill_model.size() == int'(FillHoldEntries) - 1) stat_last_entry++;
           h.line = mshr_wake.line;
           h.pending = mshr_wake.threads | mshr_wake.own_threads;
           h.age = 0;
@@ -743,8 +744,6 @@ module tb_thread_ctrl;
           lr_model_age[outcome.thread]   = 0;
         end
       end
-      room_model = int'(FillHoldEntries) - fill_count
-          >= 4 + int'(fill_now && (mshr_wake.threads | mshr_wake.own_threads) != '0);
       step();
     end
   endtask
@@ -773,8 +772,8 @@ module tb_thread_ctrl;
 
   task automatic random_phase(int cycles);
     line_addr_t pool[4];
-    bit [3:0] room_seen;
-    room_seen = '0;
+    int last_fill;
+    last_fill = -100;
     for (int k = 0; k < 4; k++) pool[k] = line_of('h700 + k, k);
     do_reset();
     for (int t = 0; t < int'(NumThreads); t++) begin
@@ -800,12 +799,12 @@ module tb_thread_ctrl;
       end
       clear_pulses();
       for (int t = 0; t < int'(NumThreads); t++) sb_freed[t] = ($urandom_range(99) < 8);
-      // Completions keep to the fill room, three cycles behind it
-      room_seen = {room_seen[2:0], room};
-      if (room_seen[3] && $urandom_range(99) < 20) begin
+      // Completions keep the pipeline's spacing
+      if (now - last_fill >= int'(FillPassSpacing) && $urandom_range(99) < 20) begin
         thread_mask_t threads;
         threads = thread_mask_t'($urandom);
         drive_mshr_wake(threads, pool[$urandom_range(3)], 0);
+        last_fill = now;
       end
 
       // At most one park outcome a cycle, for a thread that is not parked
@@ -889,12 +888,12 @@ module tb_thread_ctrl;
     directed_config();
     directed_holds();
     directed_sc_hold();
-    directed_fill_room();
+    directed_fill_table();
     $display("directed cases done, %0d checks", checks);
     random_holds(cycles / 4);
-    $display("random holds: %0d fill holds, %0d cycles without room", stat_fill_holds,
-             stat_room_low);
-    if (stat_fill_holds < 100 || stat_room_low < 20) fail("random hold phase reached too little");
+    $display("random holds: %0d fill holds, %0d of them into the last free entry", stat_fill_holds,
+             stat_last_entry);
+    if (stat_fill_holds < 100 || stat_last_entry < 3) fail("random hold phase reached too little");
     random_phase(cycles);
     $display("random: %0d wakes", stat_wakes);
     if (stat_wakes < 100) fail("random phase woke too few threads");
