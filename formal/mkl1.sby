@@ -14,6 +14,8 @@ outcome_order reset unbounded
 one_writer reset cut bmc
 side_write reset short bmc
 word_lock reset cut bmc
+fill_spacing reset unbounded
+fill_holds holds induction
 fill_s0 reset short bmc
 evict_reach start start_cover
 evict_refill start start_cover
@@ -29,6 +31,7 @@ start_cover: mode cover
 start_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
+induction: mode prove
 multiclock off
 reach_early: depth 9
 reach_fill: depth 13
@@ -39,12 +42,14 @@ cut: depth 16
 tight: depth 15
 start_cover: depth 12
 start_bmc: depth 14
+induction: depth 20
 
 [engines]
 reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
+induction: smtbmc bitwuzla
 
 [script]
 reach_early: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=8'h00 -D MKL1_REACH=16'h0091 --top mkl1_formal_top -f files.f
@@ -63,6 +68,8 @@ one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h100 --top mkl1
 side_write: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h0800 --top mkl1_formal_top -f files.f
 word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1_formal_top -f files.f
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
+fill_spacing: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=32'h10000 --top mkl1_formal_top -f files.f
+fill_holds: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_holds -f files.f
 evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h1e00 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
 evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h6000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
 evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
@@ -71,6 +78,7 @@ evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=
 evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
 reset: prep -top mkl1_formal_top
 start: prep -top mkl1_formal_evict
+holds: prep -top mkl1_formal_holds
 start: flatten
 start: chformal -lower
 start: select -set rules t:$assume

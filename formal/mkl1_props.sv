@@ -615,18 +615,53 @@ module mkl1_props
   end
 
   // ---------------------------------------------------------------------------
+  // FILL HOLDS
+  // ---------------------------------------------------------------------------
+  // Fill holds live at once, and one starting now, never exceed the table.
+  // The bound rests on fill completions coming FillPassSpacing cycles apart,
+  // which is proved of the whole block. The bound itself is proved on thread
+  // control alone under that spacing (mkl1_formal_holds), and both are
+  // asserted here in simulation.
+  localparam int unsigned FillCountWidth = $clog2(FillHoldEntries + 2);
+
+  logic [FillCountWidth-1:0] fill_holds_live;
+  logic fill_hold_starting;
+  logic [FillPassSpacing-2:0] fill_completed_q;
+  logic fill_completions_close;
+  logic fill_holds_bounded;
+
+  always_comb begin
+    fill_holds_live = '0;
+    for (int unsigned entry = 0; entry < FillHoldEntries; entry++) begin
+      fill_holds_live += FillCountWidth'(u_thread_ctrl.hold_o[entry].valid);
+    end
+    fill_hold_starting = u_thread_ctrl.fill_start && !u_thread_ctrl.fill_snoop_waits;
+    fill_completions_close = u_thread_ctrl.mshr_wake_valid_i && (|fill_completed_q);
+    fill_holds_bounded = fill_holds_live + FillCountWidth'(fill_hold_starting) <=
+        FillCountWidth'(FillHoldEntries);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_completed_q <= '0;
+    end else begin
+      fill_completed_q <= (FillPassSpacing - 1)'({fill_completed_q, u_thread_ctrl.mshr_wake_valid_i});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
   // The proofs take one group at a time, so a failure in one group does not
   // end the search in the others.
 `ifndef MKL1_PROPS
-  `define MKL1_PROPS 16'hffff
+  `define MKL1_PROPS 32'h1ffff
 `endif
 `ifndef MKL1_REACH
   `define MKL1_REACH 16'hffff
 `endif
-  localparam logic [15:0] Groups = `MKL1_PROPS;
+  localparam logic [31:0] Groups = `MKL1_PROPS;
   localparam logic [15:0] ReachCovers = `MKL1_REACH;
 
   always_comb begin
@@ -649,6 +684,7 @@ module mkl1_props
       if (Groups[13]) FillWritesInS0 : assert (!fill_taken || fill_written);
       if (Groups[14]) ScHoldKept : assert (hold_kept);
       if (Groups[15]) DataPassUnlocked : assert (!data_pass_locked);
+      if (Groups[16]) FillCompletionsSpaced : assert (!fill_completions_close);
       if (ReachCovers[7]) OrderReached : cover (order_bound);
       if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
@@ -674,6 +710,8 @@ module mkl1_props
   `MKL1_ASSERT(DataPassUnlocked, !data_pass_locked)
   `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
   `MKL1_ASSERT(ScHoldKept, hold_kept)
+  `MKL1_ASSERT(FillHoldsWithinTable, fill_holds_bounded)
+  `MKL1_ASSERT(FillCompletionsSpaced, !fill_completions_close)
 `endif
 
 endmodule

@@ -53,7 +53,13 @@ for i in "${!tasks[@]}"; do
   [[ -z $result ]] && result="NO RESULT"
   engine=$(grep -oE 'engine_0 \([^)]*\) returned' "$log" 2>/dev/null | tail -n 1 | sed 's/ returned//')
   depth=$(grep -oE '(-t|-F) [0-9]+' "$log" 2>/dev/null | head -n 1 | awk '{print $2}')
-  [[ $engine == *pdr* ]] && depth=unbounded || depth="depth ${depth:-?}"
+  if [[ $engine == *pdr* ]]; then
+    depth=unbounded
+  elif grep -q 'successful proof by k-induction' "$log" 2>/dev/null; then
+    depth="unbounded by induction of depth ${depth:-?}"
+  else
+    depth="depth ${depth:-?}"
+  fi
   detail="${engine:-no engine result}, $depth, ${seconds} s, ${cpu} s CPU"
   if [[ $result == PASS && ${expects[i]} == pass ]]; then
     echo "  pass         $task ($detail)"
