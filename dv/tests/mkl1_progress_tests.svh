@@ -132,24 +132,24 @@
   // ---------------------------------------------------------------------------
   // FULL FILL HOLD TABLE
   // ---------------------------------------------------------------------------
-  // Threads 0 to 3 miss on fresh lines and, once woken, wait 20 cycles
-  // before they re-issue, so their four fill holds run close to their 16
-  // cycles. Threads 4 to 7 hold their own lines shared (the peer reads them
-  // first), take an LR and park their SC on its CleanUnique. The home keeps
-  // every answer of a round until all eight requests have arrived, sends the
-  // four CompData, and sends the four Comps back to back once the last
-  // CompData is in, at an offset swept over the rounds. Four upgrade passes
-  // in consecutive cycles on top of four live load holds would take all
-  // eight entries. The woken SCs re-issue at once and must succeed.
+  // Threads 0 and 1 miss on fresh lines. Threads 2 to 7 hold their own lines
+  // shared (the peer reads them first): threads 2 to 5 take an AMO and park
+  // on its CleanUnique, and threads 6 and 7 take an LR and park their SC on
+  // its CleanUnique. The home keeps every answer of a round until all eight
+  // requests have arrived, then sends the two CompData and the Comps of the
+  // AMOs, and the Comps of the SCs once those have gone. Woken loads and AMOs
+  // wait 20 cycles before they re-issue, so the first six fills, one every
+  // three cycles, give six fill holds of a full 16 cycles, which is the whole
+  // table. The woken SCs follow, must find their entries and must succeed.
   class hold_round_ops;
     mkl1_core_op ops[MaxThreads];
   endclass
 
   class hold_table_full_test extends mkl1_test_base;
     int unsigned rounds = 24;
-    int unsigned hold_window = 12;  // a hold counts as live this long after its wake
+    int unsigned hold_window = HoldCycles;  // a hold counts as live this long from its wake
     progress_watch watch;
-    hold_round_ops parked_ops[$];  // by round: the load or SC of each thread
+    hold_round_ops parked_ops[$];  // by round: the load, AMO or SC of each thread
     int unsigned round_of_phase[$];
     longint unsigned round_start[$];
     bit counted[$];
@@ -162,12 +162,16 @@
       settings.wake_delay = 20;
       watch = new();
       mkl1_test_registry::add_observer(watch);
-      watch.require("eight_fill_holds_live", rounds / 3);
-      watch.require("upgrade_sc_succeeded", rounds * 4);
+      watch.require("fill_hold_table_full", rounds / 2);
+      watch.require("upgrade_sc_succeeded", rounds * 2);
     endfunction
 
     function bit loader(int unsigned t);
-      return t < 4;
+      return t < 2;
+    endfunction
+
+    function bit sc_thread(int unsigned t);
+      return t >= 6;
     endfunction
 
     function paddr_t own(int unsigned t);
@@ -175,14 +179,14 @@
     endfunction
 
     function paddr_t fresh(int unsigned round, int unsigned t);
-      return word_address(9200 + round * 4 + t, 20 + (round * 4 + t) % 40, 2);
+      return word_address(9200 + round * 2 + t, 20 + (round * 2 + t) % 40, 2);
     endfunction
 
     virtual function void build();
       mkl1_phase warm = phase(0);
       void'($value$plusargs("hold_rounds=%d", rounds));
       if (threads < 8) test_error("this test needs eight threads");
-      for (int t = 4; t < threads; t++) void'(store(warm, t, own(t)));
+      for (int t = 2; t < threads; t++) void'(store(warm, t, own(t)));
       fence_all(warm);
       round_of_phase.push_back(rounds);
       for (int round = 0; round < rounds; round++) begin
@@ -197,8 +201,12 @@
             continue;
           end
           peer_op(shared, PeerRead, own(t) | 8);
-          void'(add(p, t, OpLr, own(t)));
-          ops.ops[t] = add(p, t, OpSc, own(t));
+          if (sc_thread(t)) begin
+            void'(add(p, t, OpLr, own(t)));
+            ops.ops[t] = add(p, t, OpSc, own(t));
+          end else begin
+            ops.ops[t] = add(p, t, OpAmo, own(t), SizeDouble, 1'b0, round % 2 ? AmoAdd : AmoXor);
+          end
         end
         parked_ops.push_back(ops);
         round_start.push_back(0);
@@ -211,9 +219,13 @@
       return int'(round_of_phase[current]);
     endfunction
 
-    // Answers wait until the round's eight requests are at the home, or
-    // 200 cycles into the round when one never comes. The data of the loads
-    // goes first, and the Comps follow the last data beat by 0 to 5 cycles.
+    function bit comp_sent(paddr_t addr, int round);
+      return watch.comp_after(line_of(addr), round_start[round]) != NoCycle;
+    endfunction
+
+    // Answers wait until the round's eight requests are at the home, or 200
+    // cycles into the round when one never comes. The SCs' Comps wait for
+    // those of the AMOs.
     virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
       int round;
       int unsigned seen = 0;
@@ -229,21 +241,13 @@
       end
       if (cycle > round_start[round] + 200) return 1'b1;
       if (seen < threads) return 1'b0;
-      if (op != ReqCleanUnique) return 1'b1;
-      begin
-        longint unsigned last = 0;
-        for (int t = 0; t < 4; t++) begin
-          longint unsigned beat = watch.fill_after(line_of(fresh(round, t)), round_start[round]);
-          if (beat == NoCycle) return 1'b0;
-          if (beat > last) last = beat;
-        end
-        return cycle >= last + round % 6;
+      for (int t = 0; t < threads; t++) begin
+        if (!sc_thread(t) || line != line_of(own(t))) continue;
+        for (int amo = 2; amo < 6; amo++) if (!comp_sent(own(amo), round)) return 1'b0;
       end
+      return 1'b1;
     endfunction
 
-    // Each wake may raise the fill holds that the ports show as live: a
-    // wake of the round less than hold_window cycles ago whose woken request
-    // has not completed.
     virtual function void check(mkl1_core_op op);
       int round = current_round();
       if (round < 0) return;
@@ -255,6 +259,8 @@
       count_live(round, now());
     endfunction
 
+    // A fill hold is live as the ports show it from the wake of its parked
+    // request for hold_window cycles, until that request completes.
     function void count_live(int round, longint unsigned cycle);
       int unsigned live = 0;
       for (int t = 0; t < threads; t++) begin
@@ -268,13 +274,14 @@
           last_fill_wake = woke;
         end
         if (woke == NoCycle || woke > cycle || cycle >= woke + hold_window) continue;
-        if (op.completed && op.complete_cycle < cycle) continue;
+        if (op.completed && op.complete_cycle <= cycle) continue;
         live++;
       end
       if (live > most_live) most_live = live;
-      if (live >= 8 && !counted[round]) begin
+      if (live > FillHoldEntries) test_error($sformatf("%0d fill holds live, more than the %0d the table holds", live, FillHoldEntries));
+      if (live >= FillHoldEntries && !counted[round]) begin
         counted[round] = 1'b1;
-        watch.bump("eight_fill_holds_live");
+        watch.bump("fill_hold_table_full");
       end
     endfunction
 
