@@ -306,7 +306,7 @@ its next request completes or parks, so a replay in between does not lose it.
 Holds
 ~~~~~
 
-Thread control keeps two hold tables. Fill holds take one of eight entries,
+Thread control keeps two hold tables. Fill holds take one of six entries,
 and each entry records the line, its set and way, the threads it waits for,
 the woken ones among them, and an age. LR holds take one entry per thread,
 since a thread has one reservation, so an LR never looks for room. Each entry
@@ -315,23 +315,26 @@ line, so a fill on a line that is already held, such as the Comp of an SC
 upgrade under the thread's LR hold, starts a fill hold of its own. The hold
 query of S1 and the snoop table both see the union of the two tables.
 
-A fill pass reaches its hold start three cycles after the arbiter issues it.
-Thread control therefore shows a room register, which is set while at least
-four fill entries are free besides one for a fill naming threads in this
-cycle, and the top level withholds the fill request from the arbiter while it
-is clear.
-Up to three fill passes already issued can start holds before a pass issued on
-the register's word, so that pass always finds an entry.
+The fill table has an entry for every fill hold that can be live, so a fill
+never waits for room and no hold is dropped. Two rules of the design bound
+the live holds:
 
-The wait cannot deadlock. An entry ends at most 16 cycles after it starts,
-counted by its own age register, whatever the threads, snoops or other passes
-do. While fills are withheld no new fill entry starts apart from the three
-already in flight, so the room returns within 19 cycles. A snoop never waits
-for a withheld fill. The home sends no snoop for a line between CompData or
-Comp and CompAck, and CompAck follows the fill pass, so no snoop to the
-withheld line is in the table. A snoop to another held line waits only on
-that hold's age. The waiting fill keeps its MSHR and fill line buffer, which
-delays later CompData, but nothing that a hold waits for depends on them.
+- Fill passes are at least three cycles apart (``FillPassSpacing``). The
+  fill path keeps one install in the pipeline and offers the next one only
+  after the cycle of the last one's S2, and the pipeline never stalls, so
+  the MSHR completions that start fill holds are three cycles apart too.
+  This holds for fills with data and for Comps alike.
+- A fill hold is live for at most 16 cycles (``HoldCycles``), from the cycle
+  after its completion, whatever the threads and snoops do. The releases of
+  its threads only end it sooner.
+
+A completion in cycle c therefore finds live only the holds of completions
+in cycles c-16 to c-1, which are at most five, and takes the sixth entry.
+At most ``(HoldCycles + FillPassSpacing) / FillPassSpacing`` holds, six, are
+live at once, and the table has that many entries (``FillHoldEntries``). Six
+completions three cycles apart whose woken threads do not complete a request
+to their lines within 16 cycles fill it, and the seventh, three cycles
+later, takes the entry that the first left in the cycle before.
 
 When a store joins an MSHR that reads a shared copy, the MSHR upgrades: it
 sends ReadUnique if its request has not left, or else follows the shared fill

@@ -8,8 +8,7 @@ here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` fails, and it is listed as a known issue because it
-does not reach its cover point (see Checks that leave gaps).
+No listed test is known to fail.
 
 
 Targets missed
@@ -226,23 +225,12 @@ Checks that leave gaps
   every checker fails the seeds tried, but the later ones report fewer
   errors, and the refused reads have not been compared one by one
   (Marikina-L1D verification, Deliberate test bugs).
-- The hold cover points of thread control (``FillHoldsAtLimit``,
-  ``FillHoldTableFull``, ``LrHoldEveryThread``, ``OwnershipFillHold``) are
-  reached by its unit test. ``FillHoldTableFull`` is not reached from the
-  ports, and ``hold_table_full``, which tries, fails and is listed as a known
-  issue. It parks four loads whose threads wait 20 cycles after their wake,
-  and then has the home send four Comps in consecutive cycles, but the wakes
-  of two fills still come at least three cycles apart, so their passes do
-  too. A hold lasts at most 16 cycles, so with that spacing no more than six
-  holds can start within one hold's life, and the room register holds new
-  passes back at about five. Neither Marikina-L1D interface nor
-  Marikina-L1D architecture states this spacing. The architecture's room
-  rule allows up to three passes in flight, so a full table is reachable by
-  the plan but not by this design. Fills that wake no thread (a store's
-  ownership) were not measured. A failing run writes no coverage data, so
-  the cover point was not read for this test. A Verilator coverage run of
-  ``hold_table`` read ``FillHoldsAtLimit`` 16 times and ``FillHoldTableFull``
-  never.
+- The fill hold bound of Marikina-L1D architecture, section Holds, rests
+  on fill completions being three cycles apart. That spacing comes from the
+  install path, which keeps one fill in the pipeline, and not from thread
+  control, which only asserts it. A change that lets two fills into the
+  pipeline at once breaks the bound, and ``FillCompletionsSpaced`` and
+  ``FillHoldFound`` then fail in simulation.
 - Neither case of the third review showed its fault at the ports, on the
   pipeline before or after its restructure for the clock, because the design
   already joined a miss one cycle behind in its S2 and never replayed a hit

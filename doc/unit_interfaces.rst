@@ -254,7 +254,8 @@ Thread control (``mkl1_thread_ctrl``)
      - in
      - ``wake_t``
      - an MSHR completed; starts a fill hold on the line, three cycles after
-       the arbiter issued the fill pass
+       the arbiter issued the fill pass. Two completions are at least
+       ``FillPassSpacing`` cycles apart
    * - ``sb_freed_i``, ``sb_empty_i``
      - in
      - ``thread_mask_t``
@@ -271,11 +272,6 @@ Thread control (``mkl1_thread_ctrl``)
      - in
      - ``thread_mask_t``
      - the thread has no miss queue entry
-   * - ``fill_hold_room_o``
-     - out
-     - logic
-     - from a register; a fill pass may be issued in this cycle. The top
-       level withholds ``fill_valid`` from the pipeline while it is low
    * - ``hold_query_set_i``, ``hold_query_ways_o``
      - in, out
      - 

@@ -4,7 +4,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Release 1.0
 
-This is release 1.0. It has every unit and feature of the requirements, passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues), and has no known data corruption or hang. Marikina-L1D known issues, in `doc/`, lists what it leaves open: one test that does not reach its cover point, the synthesis figure before repair, and the gaps in our checks.
+This is release 1.0. It has every unit and feature of the requirements, passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues), and has no known data corruption or hang. Marikina-L1D known issues, in `doc/`, lists what it leaves open: the synthesis figure before repair and the gaps in our checks.
 
 ## Block diagram
 
@@ -43,7 +43,7 @@ This is release 1.0. It has every unit and feature of the requirements, passes t
 
 ## Features
 
-Every unit runs under `mkl1_top`, and every test of the top-level list but `hold_table_full`, which does not reach its cover point, passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
+Every unit runs under `mkl1_top`, and the tests of the top-level list run in both simulators on the full build, with the main tests also run on the minimal build. The block has:
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of every younger request of its thread
