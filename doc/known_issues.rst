@@ -121,10 +121,17 @@ Checks that leave gaps
   CPU time). In earlier runs under a load average of up to 80 on the eight
   cores, ``reach_fill``, ``reach_ack`` and ``evict_refill`` stopped at that
   limit, so a CI run on a busy machine can fail on time alone.
-- The pipeline protocol model runs with at most four new events. It leaves
-  out AMOs, partial drains, prefetch, FENCE, replacement, partition masks, way
-  disable, the hold timers and more than one request per thread in flight.
-  Link credits and activity are not modelled.
+- The pipeline protocol model runs with at most four new events, and with
+  at most one hardware prefetch among them. It leaves out AMOs, partial
+  drains, core prefetches, FENCE, replacement, partition masks, way disable,
+  the hold timers and more than one request per thread in flight, and of the
+  prefetcher its training, candidate aging, queue room rule and the
+  quiesced report. Link credits and activity are not modelled. With its one
+  way, a prefetch never meets a shortage of MSHRs, so the model does not
+  check that a prefetch is dropped before it reserves a way, nor the
+  allocation class of a joined prefetch (Marikina-L1D protocol, Models).
+- The case ``model_prefetch_late_join`` of the pipeline model has no test
+  yet, because the hardware prefetcher is not built.
 - The word lock ordering is checked by ``SideWriteOwnsLine`` and
   ``DataPassUnlocked``. The second takes the words read and not yet written
   back from the side unit's own list, so a word that the design fails to

@@ -30,6 +30,9 @@ States
    * - clean-pending
      - line state flops
      - set by a WriteClean, cleared by every store drain, SC or AMO write
+   * - prefetched
+     - line state flops
+     - set by the fill of a hardware prefetch that no request joined
    * - IS_D, IM_D
      - MSHR
      - ReadShared or ReadUnique sent, waiting for CompData
@@ -191,6 +194,45 @@ set and way, and the whole-cache clean). The way-disable sweep writes lines
 back with WriteBack, and its removal of a line ends the clean of any
 WriteClean of it still open.
 
+Hardware prefetches (``MainPrefetch`` pass in S2, and its fill):
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - condition
+     - next state, action
+   * - any
+     - a way changed since S1, or the word is locked
+     - dropped, where a core access would replay
+   * - S, E, M, evicting
+     - the line is in the array
+     - dropped as a hit, also a PREFETCH.W that finds S
+   * - I
+     - an MSHR, a miss queue entry or the write-back buffer has the line
+     - dropped
+   * - I
+     - the thread already has a hardware prefetch queued, or fewer MSHRs
+       are free than the queued primaries need plus the prefetch reserve
+     - dropped, no way reserved
+   * - I
+     - no way may be chosen as victim
+     - dropped
+   * - I
+     - otherwise
+     - victim reserved as for a miss; queue entry of the prefetch class; the
+       MSHR sends ReadShared (PREFETCH.R) or ReadUnique (PREFETCH.W) with no
+       thread waiting
+   * - reserved, MSHR of a hardware prefetch
+     - CompData, no request merged into the MSHR or queued on the line
+     - as any fill, and the prefetched mark set; no hold
+   * - reserved, MSHR of a hardware prefetch
+     - CompData, a request merged or queued on the line
+     - as any fill, prefetched mark clear (a late prefetch)
+
+Every other fill into the way clears the prefetched mark, and so do a load,
+LR or store pass that finds the line and the line leaving its way.
+
 Home rules
 ----------
 
@@ -244,6 +286,23 @@ the counterexamples listed under Findings.
   it, merged again with its own bytes, if the line has gone.
 - While ``l1_active_o`` or ``l2_active_i`` is low neither side sends, and both
   hold their credit counters at zero.
+- A hardware prefetch pass is never a request of its thread. It has no
+  outcome, it neither parks, replays, wakes nor captures, whatever its thread
+  is doing, and a fill that completes only a prefetch starts no hold.
+- A hardware prefetch is dropped on a hit in any state, so a PREFETCH.W that
+  finds its line in S asks for no upgrade, unlike a core PREFETCH.W. It is
+  also dropped on a line in a write-back buffer, because a prefetch never
+  waits in its queue for a WbAck.
+- A hardware prefetch decides its drop for want of MSHRs in its own S2,
+  before it reserves a way, and once queued it always gets its MSHR. The
+  pipeline model keeps one of its two MSHRs free for this, where the RTL
+  keeps four of sixteen.
+- MSHRs go to demand misses first, then ownership requests, then prefetches.
+  A queued prefetch that a demand or ownership request has joined is
+  allocated in that request's class.
+- The fill of an MSHR that a hardware prefetch created sets the prefetched
+  mark only when no request has joined it. Requests still waiting in a miss
+  queue on the line count as well as those merged into the MSHR.
 
 Findings
 --------
@@ -256,7 +315,8 @@ the collision happened in that round, and fails unless it happened in at
 least one. The test column gives the rounds in which it happened, the same
 in both simulators (``make test-top``, seed 1). The first group confirms a
 decision above by showing the counterexample for the rule it replaced. The
-second group changed a rule.
+second group changed a rule. The last case belongs to the hardware
+prefetcher, and its test will be written with the prefetcher.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +421,13 @@ second group changed a rule.
      - an MSHR sends only while no eviction read is owed on its way
      - ``model_evict_before_fill``, 16 of 16 rounds, with cleans of other
        lines holding every buffer
+   * - ``model_prefetch_late_join``
+     - pipe
+     - a store joined a hardware prefetch's MSHR in S2 one cycle ahead of the
+       fill pass, still waited in its miss queue for the allocation slot,
+       and the fill set the prefetched mark
+     - the fill counts the requests queued on its line as joined
+     - none yet, the prefetcher is not built
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
@@ -408,9 +475,9 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 8 s
+     - 6 s
      - no error
-   * - pipeline (``pipe.m``)
+   * - pipeline (``pipe.m``), run without and with a hardware prefetch
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
        its cycle, a core access behind a changed way replaying and a snoop
        taking the new state in its S2, ownership, maintenance and eviction
@@ -418,26 +485,37 @@ Models
        lines, two threads, two MSHRs, one write-back buffer, one store buffer
        entry per thread, one miss queue entry per kind per thread, SC write
        half with word lock, holds, snoop table of one, fill buffer of one,
-       maintenance (invalidate, clean, tag parity), a home with an abstract
-       peer, at most four new events in a run (core requests from either
-       thread, up to two peer requests, up to two maintenance requests)
+       maintenance (invalidate, clean, tag parity), hardware prefetch passes
+       (PREFETCH.R or PREFETCH.W of either thread for either line) with their
+       queue entries, MSHR classes and prefetched mark, a home with an
+       abstract peer, at most four new events in a run (core requests from
+       either thread, up to two peer requests, up to two maintenance
+       requests, and in the second run one prefetch with at most three of
+       the others)
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
-       loads, and a state that cannot drain (stuttering)
-     - 2,709,339
-     - 185 s
+       loads, the prefetched mark only on a present line and never left by
+       a fill that a request joined, and a state that cannot drain
+       (stuttering)
+     - 2,709,339 and 3,228,903
+     - 113 s and 152 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of 30 to 40, after the hold rules changed
-and the state bypass was removed. At a load of about 12 the same models had
-taken 5 s and 48 s, with 2,129,453 pipeline states before the change, so the
-run time is set by the machine's load far more than by the state count. The
-limit is five minutes per model.
+shared 8-core machine under a load of 7 to 13, after the hardware prefetch
+pass was added. The run without a prefetch has the same states as the
+pipeline model before the prefetch pass, which took 185 s under a load of 30
+to 40, so the run time is set by the machine's load far more than by the
+state count. The limit is five minutes per run.
 
 A new event is a core request that is not a replay, a peer read or
-ownership request, or a maintenance request. Replays, drains, fills, hold
-expiry and the peer's silent eviction are free. With five events (three core
+ownership request, a maintenance request, or a prefetch candidate that the
+arbiter takes. Replays, drains, fills, hold expiry and the peer's silent
+eviction are free. ``make model`` checks the pipeline model twice, with four
+core, peer or maintenance events and no prefetch, and with one prefetch and
+at most three of the others, which together take every run of four events.
+In a single run of both, 5,789,110 states took 270 s under a load of 8 to
+14, too close to the limit. With five events (three core
 requests, one peer request and one maintenance request) the same rules were
 checked by hand outside ``make model``, with no error, in 8,421,343 states and
 215 s, which leaves too little margin for the make target. Runs
@@ -445,9 +523,10 @@ with five or more events are therefore not part of ``make model``.
 
 To see that four events still reach the pipeline findings, we checked copies
 of the model with one rule taken back each (deliberate test bugs, never in
-``model/``). Every copy below stopped with an error. The states are those
-explored when it stopped, which vary a little from run to run with two
-checker threads.
+``model/``). Every copy below but the last stopped with an error. The
+states are those explored when it stopped, which vary a little from run to
+run with two checker threads. The last two copies were run with the budgets
+of the prefetch run and one checker thread.
 
 .. list-table::
    :header-rows: 1
@@ -482,6 +561,13 @@ checker threads.
    * - eviction read requires M (``model_victim_downgraded``)
      - eviction read of a line that is not evicting
      - 605,662
+   * - the prefetched mark counts only requests merged into the MSHR
+       (``model_prefetch_late_join``)
+     - prefetched mark on a line that a request joined
+     - 2,265,599
+   * - a queued prefetch dropped at MSHR allocation, its way left reserved
+     - none, no error found
+     - 3,228,903, as many as the model itself
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
 rechecked this way. The second row was a modelling slip rather than a
@@ -498,11 +584,26 @@ assertion ``CleanCopyCurrentOnce``.
 
 The pipeline model leaves out, to stay within five minutes: runs with more
 than four new events, partial drains and their read-modify-write, AMOs (the
-SC write half stands for them), prefetches, FENCE, the PLRU (the victim is the
-only way), partition masks, way disable (a sweep is the same lookup as
+SC write half stands for them), core prefetches, FENCE, the PLRU (the victim
+is the only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the
 16-cycle timers (holds end at any time), and the round-robin MSHR allocation
-order (threads are offered in a fixed order). Tags change with the line
+order (threads are offered in a fixed order, demand misses first, then
+ownership, then prefetches). Of the hardware prefetcher it leaves out
+training and the candidate register (a candidate is any thread, line and
+kind, taken in a cycle without a core request), the eight-cycle aging of a
+waiting candidate, the rule of two free queue entries (each thread has one
+prefetch entry), configuration park with its quiesced report, and runs with
+two prefetches.
+
+With one way, a prefetch finds a victim only while no MSHR and no queued
+miss holds the way, so both MSHRs are then free and nothing else waits for
+one. The drop for want of MSHRs and the allocation class of a joined
+prefetch therefore never decide anything in the model. The copy above that
+drops a queued prefetch at allocation explored exactly the states of the
+model, which shows this. Both rules are written into the model as the
+decisions above state them, but the model does not check them. A model with
+two ways could, and we have not run one. Tags change with the line
 state in S2, and S1 reads both before that write. A core access replays on
 any change to a way between its S1 and S2, which is wider than the rule of
 the RTL. Side operations never share a slot with a core access because

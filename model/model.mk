@@ -2,7 +2,7 @@
 
 MODEL_DIR := model
 MODEL_BUILD ?= $(BUILD_DIR)/model
-MODEL_NAMES := msg pipe
+MODEL_NAMES := msg pipe pipe_prefetch
 MODEL_TIME_LIMIT ?= 300
 MODEL_THREADS ?= 2
 RUMUR ?= rumur
@@ -13,16 +13,34 @@ MODEL_CFLAGS := -O2 -mcx16
 # model spends budgets and stops, so a state that cannot drain stutters.
 MODEL_DEADLOCK_msg := stuck
 MODEL_DEADLOCK_pipe := stuttering
+MODEL_DEADLOCK_pipe_prefetch := stuttering
+
+# The pipeline model runs twice. The first run has four core, peer or
+# maintenance events and no hardware prefetch, the second one prefetch and
+# three of the others, so together they take every run of four events, and
+# each stays within the time limit. Each run's budgets are set in a copy of
+# the model, and a copy whose budgets did not change is refused.
+MODEL_SOURCE_msg := msg
+MODEL_SOURCE_pipe := pipe
+MODEL_SOURCE_pipe_prefetch := pipe
+MODEL_BUDGETS_pipe := PrefetchBudget=0 OrdinaryBudget=4
+MODEL_BUDGETS_pipe_prefetch := PrefetchBudget=1 OrdinaryBudget=3
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 
 model: $(addprefix model-,$(MODEL_NAMES))
 
-$(addprefix model-,$(MODEL_NAMES)): model-%: $(MODEL_DIR)/%.m
+$(addprefix model-,$(MODEL_NAMES)): model-%: $(MODEL_DIR)/msg.m $(MODEL_DIR)/pipe.m
 	@mkdir -p $(MODEL_BUILD)
 	@command -v $(RUMUR) > /dev/null || { echo "model: $(RUMUR) not found (apt-get install rumur)"; exit 1; }
+	@cp $(MODEL_DIR)/$(MODEL_SOURCE_$*).m $(MODEL_BUILD)/$*.m
+	@for budget in $(MODEL_BUDGETS_$*); do \
+	  name=$${budget%%=*}; value=$${budget#*=}; \
+	  sed -i -E "s/^( +$$name: )[0-9]+;/\1$$value;/" $(MODEL_BUILD)/$*.m; \
+	  grep -qE "^ +$$name: $$value;" $(MODEL_BUILD)/$*.m || { echo "model $*: cannot set $$name"; exit 1; }; \
+	done
 	$(RUMUR) --quiet --deadlock-detection $(MODEL_DEADLOCK_$*) --threads $(MODEL_THREADS) \
-	  --output $(MODEL_BUILD)/$*.c $<
+	  --output $(MODEL_BUILD)/$*.c $(MODEL_BUILD)/$*.m
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
 	timeout $(MODEL_TIME_LIMIT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; \

@@ -10,7 +10,10 @@ const
   OpBudget: 4;                    -- new core requests, shared by the threads
   PeerBudget: 2;                  -- peer reads and ownership requests
   MaintBudget: 2;                 -- maintenance requests
+  PrefetchBudget: 1;              -- hardware prefetch candidates taken
+  OrdinaryBudget: 3;              -- core, peer and maintenance events together
   EventBudget: 4;                 -- all of the above together
+  PrefetchMinFree: 1;             -- free MSHRs, beyond queued primaries, a prefetch needs
 
 type
   Thread: scalarset(2);
@@ -23,8 +26,9 @@ type
   MaintKind: enum { Inval, Clean, Parity };
   MainKind: enum {
     NoMain, CoreAccess, SnoopLookup, SnoopData, SideForced, FillPass, UpgradePass,
-    EvictRead, CleanRead, OwnLookup, MaintLookup
+    EvictRead, CleanRead, OwnLookup, MaintLookup, MainPrefetch
   };
+  MissClass: enum { DemandMiss, OwnMiss, PrefetchMiss };
   SideKind: enum { NoSide, Drain, SCWrite };
   ThreadState: enum { Ready, Retry, InPipe, ParkedFill, ParkedStore };
   MshrState: enum { Pending, IS_D, IM_D, SM_A };
@@ -43,12 +47,14 @@ type
     cleanPending: boolean;
     evicting: boolean;
     reserved: boolean;
+    prefetched: boolean;          -- filled by a hardware prefetch that nobody joined
   end;
 
   Stage: record
     kind: MainKind;
     thread: Thread;
     op: CoreOp;
+    unique: boolean;              -- a hardware prefetch asks for ownership
     line: Line;
     way: Way;
     maint: MaintKind;
@@ -98,6 +104,7 @@ type
     sb: StoreEntry;
     demand: MissEntry;
     own: MissEntry;
+    prefetch: MissEntry;          -- queued hardware prefetch, never a request of the thread
   end;
 
   MshrRec: record
@@ -106,6 +113,7 @@ type
     state: MshrState;
     unique: boolean;
     upgradeAfter: boolean;        -- a store joined after ReadShared left
+    prefetch: boolean;            -- created by a hardware prefetch pass
     way: Way;
     waiter: array [Thread] of boolean;
     ownWaiter: array [Thread] of boolean;
@@ -193,9 +201,11 @@ var
   rspLink: Fifo;
   home: array [Line] of HomeLine;
   latest: array [Line] of Value;  -- ghost, last write in coherence order
+  late: array [Line] of boolean;  -- ghost, a request joined the line's hardware prefetch
   opsLeft: 0..OpBudget;
   peerLeft: 0..PeerBudget;
   maintLeft: 0..MaintBudget;
+  prefetchLeft: 0..PrefetchBudget;
   finished: boolean;              -- toggles once everything has drained
 
 -- HELPERS
@@ -273,8 +283,15 @@ function MissQueued(l: Line): boolean;
 begin
   return exists t: Thread do
     thread[t].demand.valid & thread[t].demand.line = l |
-    thread[t].own.valid & thread[t].own.line = l
+    thread[t].own.valid & thread[t].own.line = l |
+    thread[t].prefetch.valid & thread[t].prefetch.line = l
   endexists;
+end;
+
+function PrefetchOn(l: Line): boolean;
+begin
+  return exists t: Thread do thread[t].prefetch.valid & thread[t].prefetch.line = l endexists |
+    exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].line = l endexists;
 end;
 
 function InBuffer(l: Line): boolean;
@@ -351,6 +368,7 @@ begin
   undefine way[w].val;
   way[w].cleanPending := false;
   way[w].evicting := false;
+  way[w].prefetched := false;
 end;
 
 procedure EndHold(l: Line);
@@ -447,6 +465,9 @@ var found: boolean;
 begin
   ok := true;
   join := MshrOn(l) | MissQueued(l) | InBuffer(l);
+  if join & PrefetchOn(l) then
+    late[l] := true;
+  endif;
   undefine entry;
   entry.valid := true;
   entry.line := l;
@@ -542,6 +563,7 @@ begin
         v := st.data[w];
       endif;
       assert v = st.expect "load returned a stale value";
+      way[w].prefetched := false;
       if st.op = LR then
         thread[t].resValid := true;
         thread[t].resLine := l;
@@ -584,6 +606,9 @@ begin
     if st.hit & way[w].evicting then
       Replay(t);
       return;
+    endif;
+    if st.hit then
+      way[w].prefetched := false;
     endif;
     undefine thread[t].sb;
     thread[t].sb.valid := true;
@@ -773,6 +798,7 @@ var m: MshrId;
     l: Line;
     w: Way;
     grant: LineState;
+    joined: boolean;
 begin
   m := st.mshr;
   l := mshr[m].line;
@@ -801,6 +827,24 @@ begin
   way[w].reserved := false;
   way[w].cleanPending := false;
   Send(upLink, UpDepth, CompAck, l);
+
+  -- Only a hardware prefetch that no request joined marks its line. A request
+  -- that joined in the cycle before may still wait in its miss queue for the
+  -- allocation slot, so the queued entries on the line count too.
+  joined := exists u: Thread do
+    mshr[m].waiter[u] | mshr[m].ownWaiter[u] |
+    thread[u].demand.valid & thread[u].demand.line = l |
+    thread[u].own.valid & thread[u].own.line = l
+  endexists;
+  way[w].prefetched := mshr[m].prefetch & !joined;
+  assert !(way[w].prefetched & late[l]) "prefetched mark on a line that a request joined";
+  late[l] := false;
+  for u: Thread do
+    if thread[u].prefetch.valid & thread[u].prefetch.line = l then
+      undefine thread[u].prefetch;
+      thread[u].prefetch.valid := false;
+    endif;
+  endfor;
 
   -- A fill on a line with a fill hold adds its waiters to it. The RTL gives
   -- it an entry of its own, which the free expiry here covers.
@@ -1050,7 +1094,7 @@ end;
 function SideFits(kind: MainKind; mainWay: Way; w: Way): boolean;
 begin
   switch kind
-  case NoMain, SnoopLookup, OwnLookup, MaintLookup, UpgradePass:
+  case NoMain, SnoopLookup, OwnLookup, MaintLookup, UpgradePass, MainPrefetch:
     return true;
   case FillPass, EvictRead, SnoopData, CleanRead:
     return mainWay != w;
@@ -1088,7 +1132,8 @@ begin
 end;
 
 procedure S0(var st: Stage; coreValid: boolean; t: Thread; o: CoreOp; l: Line;
-             drainValid: boolean; dt: Thread);
+             drainValid: boolean; dt: Thread;
+             prefetchValid: boolean; pt: Thread; pl: Line; pu: boolean);
 var done: boolean;
 begin
   undefine st;
@@ -1168,6 +1213,14 @@ begin
     endif;
     done := true;
   endif;
+  if !done & prefetchValid then
+    prefetchLeft := prefetchLeft - 1;
+    st.kind := MainPrefetch;
+    st.thread := pt;
+    st.line := pl;
+    st.unique := pu;
+    done := true;
+  endif;
   if !done & cleanPendingRead & !maintIssued & !wbValid & !wbTaken & !S1Busy() then
     wbTaken := true;
     st.kind := CleanRead;
@@ -1222,7 +1275,7 @@ procedure S1(var st: Stage);
 var l: Line;
     t: Thread;
 begin
-  if st.kind = CoreAccess | st.kind = SnoopLookup then
+  if st.kind = CoreAccess | st.kind = SnoopLookup | st.kind = MainPrefetch then
     st.seen := way;
     for w: Way do
       undefine st.seen[w].val;
@@ -1232,7 +1285,7 @@ begin
     endfor;
   endif;
   if st.kind = CoreAccess | st.kind = OwnLookup | st.kind = SnoopLookup |
-     st.kind = MaintLookup then
+     st.kind = MaintLookup | st.kind = MainPrefetch then
     l := st.line;
     st.hit := false;
     for w: Way do
@@ -1275,6 +1328,59 @@ begin
          st.seen[w].cleanPending != way[w].cleanPending;
 end;
 
+function FreeMshrs(): 0..MshrCount;
+var n: 0..MshrCount;
+begin
+  n := 0;
+  for m: MshrId do
+    if !mshr[m].valid then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Queued entries that will take an MSHR of their own
+function QueuedPrimaries(): 0..3 * MshrCount;
+var n: 0..3 * MshrCount;
+begin
+  n := 0;
+  for t: Thread do
+    if thread[t].demand.valid & thread[t].demand.hasWay & !MshrOn(thread[t].demand.line) then
+      n := n + 1;
+    endif;
+    if thread[t].own.valid & thread[t].own.hasWay & !MshrOn(thread[t].own.line) then
+      n := n + 1;
+    endif;
+    if thread[t].prefetch.valid & !MshrOn(thread[t].prefetch.line) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- A hardware prefetch is dropped wherever a core access would replay, on a
+-- hit in any state, on a line that a miss or the write-back buffer already
+-- covers, and when MSHRs are short. Its thread never sees it.
+procedure PrefetchS2(var st: Stage);
+var t: Thread;
+    l: Line;
+    ok: boolean;
+begin
+  t := st.thread;
+  l := st.line;
+  if exists v: Way do WayChanged(st, v) endexists | Locked(l) then
+    return;
+  endif;
+  if st.hit | MshrOn(l) | MissQueued(l) | InBuffer(l) | thread[t].prefetch.valid then
+    return;
+  endif;
+  if FreeMshrs() < QueuedPrimaries() + PrefetchMinFree then
+    return;
+  endif;
+  QueueMiss(ok, thread[t].prefetch, l, st.unique, 0, false);
+end;
+
 procedure S2(var st: Stage);
 begin
   if st.kind = CoreAccess & exists w: Way do WayChanged(st, w) endexists then
@@ -1293,6 +1399,7 @@ begin
   endif;
   switch st.kind
   case CoreAccess: CoreS2(st);
+  case MainPrefetch: PrefetchS2(st);
   case OwnLookup: OwnS2(st);
   case SnoopLookup: SnoopLookupS2(st);
   case SnoopData: SnoopDataS2(st);
@@ -1308,42 +1415,54 @@ end;
 
 -- UNITS OUTSIDE THE PIPELINE
 
-function OtherQueued(t: Thread; demand: boolean; l: Line): boolean;
+function Entry(t: Thread; c: MissClass): MissEntry;
+begin
+  switch c
+  case DemandMiss: return thread[t].demand;
+  case OwnMiss: return thread[t].own;
+  else return thread[t].prefetch;
+  endswitch;
+end;
+
+-- An entry of another queue, or of another class, that will take an MSHR for l
+function OtherQueued(t: Thread; c: MissClass; l: Line): boolean;
 begin
   return exists u: Thread do
     (thread[u].demand.valid & thread[u].demand.line = l & thread[u].demand.hasWay &
-      !(u = t & demand)) |
+      !(u = t & c = DemandMiss)) |
     (thread[u].own.valid & thread[u].own.line = l & thread[u].own.hasWay &
-      !(u = t & !demand))
+      !(u = t & c = OwnMiss)) |
+    (thread[u].prefetch.valid & thread[u].prefetch.line = l & !(u = t & c = PrefetchMiss))
   endexists;
 end;
 
-procedure Drop(t: Thread; demand: boolean);
+procedure Drop(t: Thread; c: MissClass);
 begin
-  if demand then
+  switch c
+  case DemandMiss:
     undefine thread[t].demand;
     thread[t].demand.valid := false;
     Wake(t);
-  else
+  case OwnMiss:
     undefine thread[t].own;
     thread[t].own.valid := false;
     thread[t].sb.asked := false;
-  endif;
+  else
+    undefine thread[t].prefetch;
+    thread[t].prefetch.valid := false;
+  endswitch;
 end;
 
-procedure Allocate(t: Thread; demand: boolean);
+procedure Allocate(t: Thread; c: MissClass);
 var entry: MissEntry;
     done: boolean;
 begin
-  if demand then
-    entry := thread[t].demand;
-  else
-    entry := thread[t].own;
-  endif;
+  entry := Entry(t, c);
   done := false;
   for m: MshrId do
     if !done & mshr[m].valid & mshr[m].line = entry.line then
-      if demand then
+      assert c != PrefetchMiss "hardware prefetch joined an MSHR";
+      if c = DemandMiss then
         mshr[m].waiter[t] := true;
       else
         mshr[m].ownWaiter[t] := true;
@@ -1365,9 +1484,9 @@ begin
   -- A joined miss whose older miss has gone, or an upgrade whose shared copy
   -- has gone, is dropped and the access tries again.
   if !entry.hasWay & !InBuffer(entry.line) &
-     !OtherQueued(t, demand, entry.line) |
+     !OtherQueued(t, c, entry.line) |
      entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
-    Drop(t, demand);
+    Drop(t, c);
     return;
   endif;
   if !entry.hasWay then
@@ -1380,15 +1499,16 @@ begin
       mshr[m].line := entry.line;
       mshr[m].unique := entry.unique;
       mshr[m].upgradeAfter := false;
+      mshr[m].prefetch := c = PrefetchMiss;
       mshr[m].way := entry.way;
       mshr[m].state := Pending;
       for u: Thread do
         mshr[m].waiter[u] := false;
         mshr[m].ownWaiter[u] := false;
       endfor;
-      if demand then
+      if c = DemandMiss then
         mshr[m].waiter[t] := true;
-      else
+      elsif c = OwnMiss then
         mshr[m].ownWaiter[t] := true;
       endif;
       if entry.upgrade then
@@ -1400,32 +1520,26 @@ begin
   endfor;
 end;
 
-
-
 -- An entry that waits behind another thread's miss or a write-back buffer is
 -- not offered, so it never takes the allocation slot from one that can move.
-function Offered(t: Thread; demand: boolean): boolean;
+function Offered(t: Thread; c: MissClass): boolean;
 var entry: MissEntry;
 begin
-  if demand then
-    if exists m: MshrId do mshr[m].valid & mshr[m].waiter[t] endexists then
-      return false;
-    endif;
-    entry := thread[t].demand;
-  else
-    if exists m: MshrId do mshr[m].valid & mshr[m].ownWaiter[t] endexists then
-      return false;
-    endif;
-    entry := thread[t].own;
+  if c = DemandMiss &
+     exists m: MshrId do mshr[m].valid & mshr[m].waiter[t] endexists |
+     c = OwnMiss &
+     exists m: MshrId do mshr[m].valid & mshr[m].ownWaiter[t] endexists then
+    return false;
   endif;
+  entry := Entry(t, c);
   if !entry.valid then
     return false;
   endif;
   if MshrOn(entry.line) then
-    return true;
+    return c != PrefetchMiss;
   endif;
   if !entry.hasWay then
-    return !InBuffer(entry.line) & !OtherQueued(t, demand, entry.line);
+    return !InBuffer(entry.line) & !OtherQueued(t, c, entry.line);
   endif;
   if entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
     return true;
@@ -1433,23 +1547,39 @@ begin
   return exists m: MshrId do !mshr[m].valid endexists;
 end;
 
--- Each cycle the miss queues offer one entry to the MSHRs, and an MSHR whose
--- way is free sends its request.
+-- A queued hardware prefetch that a request joined allocates in that
+-- request's class.
+function PrefetchClass(t: Thread): MissClass;
+var l: Line;
+begin
+  l := thread[t].prefetch.line;
+  if exists u: Thread do thread[u].demand.valid & thread[u].demand.line = l endexists then
+    return DemandMiss;
+  endif;
+  if exists u: Thread do thread[u].own.valid & thread[u].own.line = l endexists then
+    return OwnMiss;
+  endif;
+  return PrefetchMiss;
+end;
+
+-- Each cycle the miss queues offer one entry to the MSHRs, demand misses
+-- first, then ownership, then prefetches, and an MSHR whose way is free sends
+-- its request.
 procedure MissUnits();
 var done: boolean;
 begin
   done := false;
-  for t: Thread do
-    if !done & Offered(t, true) then
-      Allocate(t, true);
-      done := true;
-    endif;
-  endfor;
-  for t: Thread do
-    if !done & Offered(t, false) then
-      Allocate(t, false);
-      done := true;
-    endif;
+  for c: MissClass do
+    for t: Thread do
+      if !done & Offered(t, c) & c != PrefetchMiss then
+        Allocate(t, c);
+        done := true;
+      endif;
+      if !done & Offered(t, PrefetchMiss) & PrefetchClass(t) = c then
+        Allocate(t, PrefetchMiss);
+        done := true;
+      endif;
+    endfor;
   endfor;
 
   for m: MshrId do
@@ -1497,11 +1627,12 @@ begin
 end;
 
 procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
-                drainValid: boolean; dt: Thread);
+                drainValid: boolean; dt: Thread;
+                prefetchValid: boolean; pt: Thread; pl: Line; pu: boolean);
 begin
   S1(stage[1]);
   S2(stage[2]);
-  S0(stage[0], coreValid, t, o, l, drainValid, dt);
+  S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
   MissUnits();
   Receive();
   stage[2] := stage[1];
@@ -1512,9 +1643,10 @@ begin
 end;
 
 function EventLeft(): boolean;
+var ordinary: 0..OpBudget + PeerBudget + MaintBudget;
 begin
-  return (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) <
-         EventBudget;
+  ordinary := (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft);
+  return ordinary < OrdinaryBudget & ordinary + (PrefetchBudget - prefetchLeft) < EventBudget;
 end;
 
 function CanRequest(t: Thread; o: CoreOp; l: Line): boolean;
@@ -1536,7 +1668,7 @@ begin
   return
     forall t: Thread do
       thread[t].state = Ready & !thread[t].sb.valid &
-      !thread[t].demand.valid & !thread[t].own.valid
+      !thread[t].demand.valid & !thread[t].own.valid & !thread[t].prefetch.valid
     endforall &
     forall m: MshrId do !mshr[m].valid endforall &
     forall s: 0..2 do stage[s].kind = NoMain & stage[s].side = NoSide endforall &
@@ -1547,12 +1679,23 @@ begin
     reqLink.count = 0 & upLink.count = 0 & rspLink.count = 0;
 end;
 
+function CanPrefetch(): boolean;
+begin
+  return prefetchLeft > 0 &
+         (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) <
+         EventBudget;
+end;
+
 ruleset t: Thread; o: CoreOp; l: Line; dt: Thread do
   rule "cycle with a core request and a drain"
     CanRequest(t, o, l) & DrainReady(dt)
   ==>
+  var pt: Thread;
+      pl: Line;
   begin
-    Cycle(true, t, o, l, true, dt);
+    undefine pt;
+    undefine pl;
+    Cycle(true, t, o, l, true, dt, false, pt, pl, false);
   endrule;
 end;
 
@@ -1561,9 +1704,47 @@ ruleset t: Thread; o: CoreOp; l: Line do
     CanRequest(t, o, l)
   ==>
   var dt: Thread;
+      pt: Thread;
+      pl: Line;
   begin
     undefine dt;
-    Cycle(true, t, o, l, false, dt);
+    undefine pt;
+    undefine pl;
+    Cycle(true, t, o, l, false, dt, false, pt, pl, false);
+  endrule;
+end;
+
+-- A prefetch candidate goes when no core request does, which is how the
+-- arbiter orders them.
+ruleset pt: Thread; pl: Line; pu: boolean; dt: Thread do
+  rule "cycle with a prefetch candidate and a drain"
+    CanPrefetch() & DrainReady(dt)
+  ==>
+  var t: Thread;
+      o: CoreOp;
+      l: Line;
+  begin
+    undefine t;
+    undefine o;
+    undefine l;
+    Cycle(false, t, o, l, true, dt, true, pt, pl, pu);
+  endrule;
+end;
+
+ruleset pt: Thread; pl: Line; pu: boolean do
+  rule "cycle with a prefetch candidate"
+    CanPrefetch()
+  ==>
+  var t: Thread;
+      o: CoreOp;
+      l: Line;
+      dt: Thread;
+  begin
+    undefine t;
+    undefine o;
+    undefine l;
+    undefine dt;
+    Cycle(false, t, o, l, false, dt, true, pt, pl, pu);
   endrule;
 end;
 
@@ -1578,7 +1759,7 @@ ruleset dt: Thread do
     undefine t;
     undefine o;
     undefine l;
-    Cycle(false, t, o, l, true, dt);
+    Cycle(false, t, o, l, true, dt, false, t, l, false);
   endrule;
 end;
 
@@ -1592,7 +1773,7 @@ begin
   undefine t;
   undefine o;
   undefine l;
-  Cycle(false, t, o, l, false, t);
+  Cycle(false, t, o, l, false, t, false, t, l, false);
 endrule;
 
 ruleset t: Thread do
@@ -1785,7 +1966,7 @@ end;
 -- state that cannot drain is left without a move.
 rule "finished"
   Drained() & !(opsLeft > 0 & EventLeft()) & !(maintLeft > 0 & EventLeft()) &
-  !(peerLeft > 0 & EventLeft())
+  !(peerLeft > 0 & EventLeft()) & !CanPrefetch()
 ==>
 begin
   finished := !finished;
@@ -1801,6 +1982,7 @@ begin
     way[w].cleanPending := false;
     way[w].evicting := false;
     way[w].reserved := false;
+    way[w].prefetched := false;
     evictPending[w] := false;
   endfor;
   undefine stage;
@@ -1817,6 +1999,7 @@ begin
     thread[t].sb.valid := false;
     thread[t].demand.valid := false;
     thread[t].own.valid := false;
+    thread[t].prefetch.valid := false;
   endfor;
   undefine mshr;
   for m: MshrId do
@@ -1835,6 +2018,7 @@ begin
     home[l].mem := 0;
     home[l].busy := HomeFree;
     latest[l] := 0;
+    late[l] := false;
   endfor;
   wbValid := false;
   wbTaken := false;
@@ -1852,6 +2036,7 @@ begin
   opsLeft := OpBudget;
   peerLeft := PeerBudget;
   maintLeft := MaintBudget;
+  prefetchLeft := PrefetchBudget;
   finished := false;
   reqLink.count := 0;
   upLink.count := 0;
@@ -1888,3 +2073,5 @@ invariant "an owned entry points at its line in E or M"
 invariant "a reservation is on a line that is here"
   forall t: Thread do !thread[t].resValid | Present(thread[t].resLine) endforall;
 
+invariant "only a present line carries the prefetched mark"
+  forall w: Way do !way[w].prefetched | way[w].state != I endforall;
