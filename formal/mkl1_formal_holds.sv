@@ -7,18 +7,18 @@ module mkl1_formal_holds
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                           outcome_valid_i,
-    input s2_outcome_t                    outcome_i,
-    input logic                           mshr_wake_valid_i,
-    input wake_t                          mshr_wake_i,
-    input thread_mask_t                   sb_freed_i,
-    input thread_mask_t                   sb_empty_i,
-    input thread_mask_t                   maint_idle_i,
-    input thread_mask_t                   miss_idle_i,
-    input thread_mask_t                   config_park_i,
-    input set_idx_t                       hold_query_set_i,
-    input logic        [SnoopEntries-1:0] snp_wait_valid_i,
-    input line_addr_t  [SnoopEntries-1:0] snp_wait_line_i
+    input logic                            outcome_valid_i,
+    input s2_outcome_t                     outcome_i,
+    input logic                            mshr_wake_valid_i,
+    input wake_t                           mshr_wake_i,
+    input thread_mask_t                    sb_freed_i,
+    input thread_mask_t                    sb_empty_i,
+    input thread_mask_t                    maint_idle_i,
+    input thread_mask_t                    miss_idle_i,
+    input thread_mask_t                    config_park_i,
+    input set_idx_t                        hold_query_set_i,
+    input logic         [SnoopEntries-1:0] snp_wait_valid_i,
+    input line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
 
   localparam int unsigned FillCountWidth = $clog2(FillHoldEntries + 2);

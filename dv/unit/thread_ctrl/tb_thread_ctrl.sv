@@ -689,7 +689,7 @@ module tb_thread_ctrl;
       #1;
 
       // Model, for the edge that ends this cycle
-      expiry = 0;
+      expiry   = 0;
       progress = (sb_freed | sb_empty);
       for (int e = fill_model.size() - 1; e >= 0; e--) begin
         if (fill_model[e].age == int'(HoldLength) - 1) begin
