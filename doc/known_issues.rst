@@ -237,7 +237,11 @@ Checks that leave gaps
   install path, which keeps one fill in the pipeline, and not from thread
   control, which only asserts it. A change that lets two fills into the
   pipeline at once breaks the bound, and ``FillCompletionsSpaced`` and
-  ``FillHoldFound`` then fail in simulation.
+  ``FillHoldFound`` then fail in simulation, as does the formal task
+  ``fill_spacing``. The count itself is proved on thread control alone with
+  its other inputs free (``fill_holds``). Whether the formal build, with two
+  MSHRs and four lines, can have six fill holds live at once was not
+  checked.
 - Neither case of the third review showed its fault at the ports, on the
   pipeline before or after its restructure for the clock, because the design
   already joined a miss one cycle behind in its S2 and never replayed a hit
