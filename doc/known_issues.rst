@@ -8,14 +8,6 @@ Nothing here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-- ``hold_table_full`` does not reach ``FillHoldTableFull``, a full fill hold
-  table. The wakes of two fills come at least three cycles apart at the
-  ports, and a hold lasts at most 16 cycles, so no more than six holds can
-  start within one hold's life, and the room register holds new passes back
-  at about five. Neither Marikina-L1D interface nor Marikina-L1D architecture
-  states this spacing, and the architecture's room rule would allow a full
-  table. Fills that wake no thread were not measured. The thread control
-  unit tests reach the point.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -140,10 +132,23 @@ Formal
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
-- The pipeline protocol model runs with at most four new events. It leaves
-  out AMOs, partial drains, prefetch, FENCE, replacement, partition masks,
-  way disable, the hold timers and more than one request per thread in
-  flight, and it models no link credits or activity.
+- The pipeline protocol model runs with at most four new events, at most
+  one of them a hardware prefetch. It leaves out AMOs, partial drains, core
+  prefetches, FENCE, replacement, partition masks, way disable, the hold
+  timers, more than one request per thread in flight, link credits and
+  activity, and of the prefetcher its training, candidate aging, queue room
+  rule and quiesced report. With one way, a prefetch never meets a shortage
+  of MSHRs, so the model checks neither the drop before a way is reserved
+  nor the allocation class of a joined prefetch (Marikina-L1D protocol,
+  Models).
+- The fill hold bound of Marikina-L1D architecture, section Holds, rests on
+  fill completions being three cycles apart. That spacing comes from the
+  install path, which keeps one fill in the pipeline, and thread control
+  only asserts it. A change that lets two fills into the pipeline at once
+  breaks the bound, and ``FillCompletionsSpaced`` and ``FillHoldFound`` then
+  fail in simulation, as does the formal task ``fill_spacing``. The count
+  itself is proved on thread control alone with its other inputs free
+  (``fill_holds``).
 
 Directed tests
 ~~~~~~~~~~~~~~
