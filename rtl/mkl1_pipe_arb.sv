@@ -4,8 +4,9 @@
 module mkl1_pipe_arb
   import mkl1_pkg::*;
 #(
-    parameter int unsigned NumWays   = DefWays,
-    parameter int unsigned LockSlots = 8
+    parameter int unsigned NumWays        = DefWays,
+    parameter int unsigned LockSlots      = 8,
+    parameter bit          EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,6 +40,8 @@ module mkl1_pipe_arb
     input  logic     sweep_valid_i,
     input  logic     sweep_hold_i,
     output logic     sweep_ready_o,
+    input  logic     pf_valid_i,
+    output logic     pf_ready_o,
 
     // Side requesters, in priority order
     input  logic      rmw_write_valid_i,
@@ -182,6 +185,11 @@ module mkl1_pipe_arb
   assign sweep_eligible = sweep_valid_i && !sweep_hold_i;
   assign snp_data_eligible = snp_data_valid_i && !snp_data_locked;
 
+  // Hardware prefetch candidates exist only in builds with the prefetcher
+  logic pf_valid;
+
+  assign pf_valid = EnablePrefetch && pf_valid_i;
+
   // READY AND AGING STATE
   logic       ready_q;
   logic       ready_d;
@@ -193,6 +201,8 @@ module mkl1_pipe_arb
   logic       sweep_turn_d;
   logic [1:0] rmw_write_wait_q;  // side slots the head write half has missed
   logic [1:0] rmw_write_wait_d;
+  logic       pf_turn_q;
+  logic       pf_turn_d;
 
   assign core_ready_o  = ready_q;
   assign core_accept_o = ready_q && core_valid_i;
@@ -200,8 +210,8 @@ module mkl1_pipe_arb
   // MAIN SLOT
   // A core request taken with ready owns the slot. Otherwise the order is
   // snoop lookup, snoop data, forced side, fill, eviction read, ownership
-  // lookup and sweep, except that a sweep whose turn came takes the slot
-  // right after the forced side operations.
+  // lookup, hardware prefetch and sweep, except that a sweep or prefetch
+  // whose turn came takes the slot right after the forced side operations.
   logic       forced_write;
   logic       forced_drain;
   bank_mask_t main_banks;
@@ -234,12 +244,16 @@ module mkl1_pipe_arb
       main_op = MainSide;
     end else if (sweep_turn_q && sweep_eligible) begin
       main_op = MainSweep;
+    end else if (pf_turn_q && pf_valid) begin
+      main_op = MainPrefetch;
     end else if (fill_valid_i) begin
       main_op = MainFill;
     end else if (evict_eligible) begin
       main_op = MainEvict;
     end else if (own_eligible) begin
       main_op = MainSbOwn;
+    end else if (pf_valid) begin
+      main_op = MainPrefetch;
     end else if (sweep_eligible) begin
       main_op = MainSweep;
     end
@@ -300,14 +314,17 @@ module mkl1_pipe_arb
   assign evict_ready_o      = main_op == MainEvict;
   assign own_ready_o        = main_op == MainSbOwn;
   assign sweep_ready_o      = main_op == MainSweep;
+  assign pf_ready_o         = main_op == MainPrefetch;
 
   // NEXT READY
   // Ready for the next cycle goes low while a requester that outranks the
   // core is still waiting after this cycle. Three low cycles in a row force
-  // it high. An aged sweep takes a cycle that would have been the core's.
+  // it high. An aged sweep takes a cycle that would have been the core's,
+  // and so does an aged prefetch when no sweep takes that cycle.
   logic outranks_core;
   logic core_turn;
   logic sweep_aged;
+  logic pf_aged;
 
   assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
       || (snp_data_eligible && !snp_data_ready_o)
@@ -329,8 +346,9 @@ module mkl1_pipe_arb
 
   // The run of low cycles counts the current one
   always_comb begin
-    ready_d = core_turn && !sweep_aged;
+    ready_d = core_turn && !sweep_aged && !pf_aged;
     sweep_turn_d = sweep_aged;
+    pf_turn_d = pf_aged;
     low_run_d = ready_d ? 2'd0 : (low_run_q == 2'd3 ? 2'd3 : low_run_q + 2'd1);
     if (!sweep_valid_i || sweep_ready_o) begin
       sweep_wait_d = '0;
@@ -355,13 +373,51 @@ module mkl1_pipe_arb
       sweep_wait_q     <= '0;
       sweep_turn_q     <= 1'b0;
       rmw_write_wait_q <= '0;
+      pf_turn_q        <= 1'b0;
     end else begin
       ready_q          <= ready_d;
       low_run_q        <= low_run_d;
       sweep_wait_q     <= sweep_wait_d;
       sweep_turn_q     <= sweep_turn_d;
       rmw_write_wait_q <= rmw_write_wait_d;
+      pf_turn_q        <= pf_turn_d;
     end
+  end
+
+  // PREFETCH AGING
+  // The wait counts the cycles in which a candidate is offered and not
+  // taken, whichever thread's candidate it is. A turn ends the wait even
+  // when a snoop or forced side operation takes its slot, so the prefetcher
+  // lowers ready at most once in nine cycles.
+  localparam int unsigned PfWaitWidth = $clog2(PrefetchWaitCycles);
+  localparam logic [PfWaitWidth-1:0] PfWaitLimit = PfWaitWidth'(PrefetchWaitCycles - 1);
+
+  if (EnablePrefetch) begin : g_pf_age
+    logic [PfWaitWidth-1:0] pf_wait_q;
+    logic [PfWaitWidth-1:0] pf_wait_d;
+
+    assign pf_aged = pf_valid && !pf_ready_o && !pf_turn_q && !sweep_aged
+        && pf_wait_q == PfWaitLimit;
+
+    always_comb begin
+      if (!pf_valid || pf_ready_o || pf_turn_q) begin
+        pf_wait_d = '0;
+      end else if (pf_wait_q != PfWaitLimit) begin
+        pf_wait_d = pf_wait_q + 1'b1;
+      end else begin
+        pf_wait_d = pf_wait_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pf_wait_q <= '0;
+      end else begin
+        pf_wait_q <= pf_wait_d;
+      end
+    end
+  end else begin : g_no_pf_age
+    assign pf_aged = 1'b0;
   end
 
   // ASSERTIONS
@@ -370,7 +426,9 @@ module mkl1_pipe_arb
       side_op != SideNone && main_op != MainSide |-> !(|(main_banks & (rmw_write_go ? rmw_write_banks : drain_go ? drain_banks : scrub_banks))))
   `MKL1_ASSERT(ArbOneSideGrant, $onehot0({rmw_write_go, drain_go, scrub_go}))
   `MKL1_ASSERT(ArbCoreTakesSlot, core_ready_o && core_valid_i |-> main_op == MainCore)
-  `MKL1_ASSERT(ArbCoreOneInFive, low_run_q == 2'd3 && !ready_d |-> sweep_turn_d)
+  `MKL1_ASSERT(ArbCoreOneInFive, low_run_q == 2'd3 && !ready_d |-> sweep_turn_d || pf_turn_d)
+  `MKL1_ASSERT(ArbOneAgedTurn, !(sweep_turn_d && pf_turn_d))
+  `MKL1_ASSERT(ArbPrefetchOnlyWhenOffered, pf_ready_o |-> pf_valid)
   `MKL1_ASSERT(
       ArbForcedWriteServed,
       forced_write && main_op != MainSnpLookup && main_op != MainSnpData && !core_accept_o |-> rmw_write_go)

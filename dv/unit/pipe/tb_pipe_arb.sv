@@ -4,7 +4,7 @@ module tb_pipe_arb;
 
   localparam int unsigned Ways = 8;
   localparam int unsigned Locks = 4;
-  localparam int unsigned Watchdog = 40000;
+  localparam int unsigned Watchdog = 70000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,6 +15,7 @@ module tb_pipe_arb;
   logic core_valid, core_reads, core_group;
   logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
   logic sweep_valid;
+  logic pf_valid;
   logic evict_hold, own_hold, sweep_hold;  // the pass in S1 is on the requester's set
   set_idx_t snp_data_set, evict_set;
   way_idx_t snp_data_way, fill_way, evict_way;
@@ -39,6 +40,7 @@ module tb_pipe_arb;
   // DUT OUTPUTS
   logic core_ready, core_accept;
   logic snp_lookup_ready, snp_data_ready, fill_ready, evict_ready, own_ready, sweep_ready;
+  logic pf_ready;
   logic write_go, drain_go, scrub_go;
   main_op_e main_op;
   side_op_e side_op;
@@ -76,6 +78,8 @@ module tb_pipe_arb;
       .sweep_valid_i     (sweep_valid),
       .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready),
+      .pf_valid_i        (pf_valid),
+      .pf_ready_o        (pf_ready),
       .rmw_write_valid_i (write_valid),
       .rmw_write_way_i   (write_way),
       .rmw_write_word_i  (write_word),
@@ -147,6 +151,8 @@ module tb_pipe_arb;
   int model_low = 1;
   int model_sweep_wait = 0;
   logic model_sweep_turn = 1'b0;
+  int model_pf_wait = 0;
+  logic model_pf_turn = 1'b0;
   int model_write_wait = 0;
 
   main_op_e exp_main;
@@ -172,9 +178,11 @@ module tb_pipe_arb;
     else if (snp_data_ok) exp_main = MainSnpData;
     else if (write_forced || (drain_ok && drain_forced)) exp_main = MainSide;
     else if (model_sweep_turn && sweep_valid && !sweep_hold) exp_main = MainSweep;
+    else if (model_pf_turn && pf_valid) exp_main = MainPrefetch;
     else if (fill_valid) exp_main = MainFill;
     else if (evict_ok && !evict_hold) exp_main = MainEvict;
     else if (own_valid && !own_hold) exp_main = MainSbOwn;
+    else if (pf_valid) exp_main = MainPrefetch;
     else if (sweep_valid && !sweep_hold) exp_main = MainSweep;
     else exp_main = MainNone;
 
@@ -201,7 +209,9 @@ module tb_pipe_arb;
   end
 
   // Next ready: low while something that outranks the core still waits,
-  // high after three low cycles, and an aged sweep takes one core cycle.
+  // high after three low cycles, and an aged sweep takes one core cycle. A
+  // prefetch that has waited eight cycles takes the next core cycle that no
+  // aged sweep takes.
   logic exp_outranks;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
@@ -217,6 +227,7 @@ module tb_pipe_arb;
 
   int errors = 0;
   int cycles = 0;
+  int last_pf_aged = -100;
 
   task automatic check(logic ok, string what);
     if (!ok) begin
@@ -227,13 +238,14 @@ module tb_pipe_arb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      logic aged, turn, next_ready;
+      logic aged, pf_aged, turn, next_ready;
       check(core_ready == model_ready, $sformatf(
             "core ready %0b, model %0b", core_ready, model_ready));
       check(main_op == exp_main, $sformatf("main %s, model %s", main_op.name(), exp_main.name()));
       check(side_op == exp_side, $sformatf("side %s, model %s", side_op.name(), exp_side.name()));
       check(core_accept == (core_ready && core_valid), "core accept");
       check(snp_lookup_ready == (main_op == MainSnpLookup), "snoop lookup grant");
+      check(pf_ready == (main_op == MainPrefetch), "prefetch grant");
       check(drain_go == (side_op inside {SideDrainWrite, SideDrainRead}), "drain grant");
       check(write_go == (side_op == SideRmwWrite), "write grant");
       check(scrub_go == (side_op == SideScrubRead), "scrub grant");
@@ -241,9 +253,19 @@ module tb_pipe_arb;
       check(!(drain_go && word_locked(drain_set, drain_word)), "drain on a locked word");
 
       aged = sweep_valid && exp_main != MainSweep && !model_sweep_turn && model_sweep_wait >= 3;
+      pf_aged = pf_valid && exp_main != MainPrefetch && !model_pf_turn && !aged
+          && model_pf_wait >= 7;
       turn = !exp_outranks || model_low >= 3;
-      next_ready = turn && !aged;
+      next_ready = turn && !aged && !pf_aged;
       model_sweep_turn <= aged;
+      model_pf_turn <= pf_aged;
+      if (pf_aged) begin
+        check(cycles - last_pf_aged >= 9, $sformatf(
+              "prefetch took a core slot %0d cycles after the last", cycles - last_pf_aged));
+        last_pf_aged = cycles;
+      end
+      model_pf_wait <= (!pf_valid || exp_main == MainPrefetch || model_pf_turn) ? 0
+          : (model_pf_wait >= 7 ? 7 : model_pf_wait + 1);
       model_low <= next_ready ? 0 : (model_low >= 3 ? 3 : model_low + 1);
       model_sweep_wait <= (!sweep_valid || exp_main == MainSweep) ? 0 : model_sweep_wait + 1;
       model_write_wait <= (write_valid && exp_side != SideRmwWrite)
@@ -257,7 +279,7 @@ module tb_pipe_arb;
   // source must. Rates are percentages a cycle.
   int rate_core = 0, rate_snoop = 0, rate_snp_data = 0, rate_fill = 0, rate_evict = 0;
   int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
-  int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0;
+  int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0, rate_pf = 0;
 
   function automatic logic chance(int percent);
     return ($urandom % 100) < percent;
@@ -266,7 +288,7 @@ module tb_pipe_arb;
   always @(negedge clk) begin
     if (!rst_n) begin
       {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
-      {sweep_valid, write_valid, drain_valid, scrub_valid} <= '0;
+      {sweep_valid, write_valid, drain_valid, scrub_valid, pf_valid} <= '0;
       {evict_hold, own_hold, sweep_hold} <= '0;
     end else begin
       if (core_accept || !core_valid) begin
@@ -292,6 +314,7 @@ module tb_pipe_arb;
       end
       if (own_ready || !own_valid) own_valid <= chance(rate_own);
       if (sweep_ready || !sweep_valid) sweep_valid <= chance(rate_sweep);
+      if (pf_ready || !pf_valid) pf_valid <= chance(rate_pf);
       if (write_go || !write_valid) begin
         write_valid <= chance(rate_write);
         write_way   <= $urandom;
@@ -330,6 +353,7 @@ module tb_pipe_arb;
   // MEASUREMENTS
   int core_slots, core_busy_cycles, sweep_wait_max, sweep_age, low_run, low_run_max;
   int snoop_wait, snoop_wait_max;
+  int pf_age, pf_wait_max, pf_slots;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -342,6 +366,9 @@ module tb_pipe_arb;
       if (low_run > low_run_max) low_run_max = low_run;
       snoop_wait = (snp_lookup_valid && !snp_lookup_ready) ? snoop_wait + 1 : 0;
       if (snoop_wait > snoop_wait_max) snoop_wait_max = snoop_wait;
+      pf_age = (pf_valid && !pf_ready) ? pf_age + 1 : 0;
+      if (pf_age > pf_wait_max) pf_wait_max = pf_age;
+      if (pf_ready) pf_slots <= pf_slots + 1;
     end
   end
 
@@ -354,6 +381,9 @@ module tb_pipe_arb;
     low_run_max = 0;
     snoop_wait = 0;
     snoop_wait_max = 0;
+    pf_age = 0;
+    pf_wait_max = 0;
+    pf_slots = 0;
   endtask
 
   task automatic set_rates(int core, int snoop, int snp_data, int fill, int evict, int own,
@@ -427,6 +457,51 @@ module tb_pipe_arb;
     $display("mixed: core %0d slots, low run %0d, sweep wait %0d", core_slots, low_run_max,
              sweep_wait_max);
     check(low_run_max <= 4, "core starved past four cycles with sweeps");
+
+    // Prefetch under a busy core: free slots first, else an aged candidate
+    // takes one core slot in nine
+    set_rates(100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    rate_hold = 0;
+    rate_pf = 100;
+    clear_stats();
+    repeat (2700) @(posedge clk);
+    $display("prefetch under core: core %0d of 2700, prefetch %0d, longest prefetch wait %0d",
+             core_slots, pf_slots, pf_wait_max);
+    check(pf_wait_max <= 8, "prefetch waited past its aging limit");
+    // The phase may start inside a nine-cycle round
+    check(core_slots >= 2700 - 2700 / 9 - 9, "prefetch took more than one core slot in nine");
+    check(pf_slots >= 290, "aged prefetches not served");
+
+    // Prefetch into idle slots: the core leaves most cycles free
+    set_rates(20, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("prefetch beside a light core: prefetch %0d of 2000, longest wait %0d", pf_slots,
+             pf_wait_max);
+    check(pf_slots >= 1500, "prefetch left idle slots unused");
+
+    // Sweep and prefetch both aging against a busy core
+    set_rates(100, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0);
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("sweep and prefetch under core: core %0d, sweep wait %0d, prefetch wait %0d",
+             core_slots, sweep_wait_max, pf_wait_max);
+    check(sweep_wait_max <= 4, "sweep waited past its aging limit beside prefetches");
+    check(pf_wait_max <= 10, "prefetch starved by sweeps");
+    check(core_slots >= 2000 * 7 / 10, "core lost more than its share to sweeps and prefetches");
+
+    // Everything at once with prefetches
+    set_rates(90, 15, 15, 15, 15, 15, 15, 30, 50, 20, 20, 20, 20);
+    rate_hold = 20;
+    rate_pf = 40;
+    clear_stats();
+    repeat (20000) @(posedge clk);
+    $display("mixed with prefetch: core %0d, prefetch %0d, low run %0d, prefetch wait %0d",
+             core_slots, pf_slots, low_run_max, pf_wait_max);
+    check(low_run_max <= 6, "core starved past six cycles with sweeps and prefetches");
+    // A turn lost to a snoop or forced side operation waits another eight
+    // cycles, so the bound here is loose and only catches starvation.
+    check(pf_wait_max <= 100, "prefetch starved in the mix");
 
     if (errors == 0) $display("PASS tb_pipe_arb");
     else $fatal(1, "FAIL tb_pipe_arb: %0d errors", errors);
