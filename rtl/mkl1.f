@@ -6,6 +6,7 @@ rtl/mkl1_rst_sync.sv
 rtl/mkl1_tag_array.sv
 rtl/mkl1_data_array.sv
 rtl/mkl1_line_state.sv
+rtl/mkl1_line_prefetched.sv
 rtl/mkl1_replace.sv
 rtl/mkl1_store_buffer.sv
 rtl/mkl1_miss_queue.sv
@@ -24,6 +25,7 @@ rtl/mkl1_pipe_arb.sv
 rtl/mkl1_pipe_capture.sv
 rtl/mkl1_pipe_rmw.sv
 rtl/mkl1_pipe_s2_core.sv
+rtl/mkl1_pipe_s2_pf.sv
 rtl/mkl1_pipe_s2.sv
 rtl/mkl1_pipe_s2_hazard.sv
 rtl/mkl1_pipe_s1.sv

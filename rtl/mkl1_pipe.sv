@@ -14,7 +14,8 @@ module mkl1_pipe
     parameter int unsigned MqDepth = DefMqDepth,
     parameter int unsigned NumWbb = DefWbb,
     /* verilator lint_on UNUSEDPARAM */
-    parameter bit EnableSecded = 1'b1
+    parameter bit EnableSecded = 1'b1,
+    parameter bit EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -157,7 +158,17 @@ module mkl1_pipe
 
     // Errors
     output logic        err_valid_o,
-    output err_report_t err_o
+    output err_report_t err_o,
+
+    // Stride prefetcher
+    input  logic         pf_valid_i,
+    input  pf_req_t      pf_i,
+    output logic         pf_ready_o,
+    output logic         pf_train_valid_o,
+    output pf_train_t    pf_train_o,
+    output pf_events_t   pf_events_o,
+    output thread_mask_t pf_busy_o,
+    input  thread_mask_t hwpf_room_i
 );
 
   `include "mkl1_ecc.svh"
@@ -225,9 +236,10 @@ module mkl1_pipe
   // S0
   // ---------------------------------------------------------------------------
   mkl1_pipe_s0 #(
-      .NumSets (NumSets),
-      .NumWays (NumWays),
-      .RmwLocks(RmwLocks)
+      .NumSets       (NumSets),
+      .NumWays       (NumWays),
+      .RmwLocks      (RmwLocks),
+      .EnablePrefetch(EnablePrefetch)
   ) u_s0 (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -252,6 +264,9 @@ module mkl1_pipe
       .sweep_valid_i     (sweep_valid_i),
       .sweep_i           (sweep_i),
       .sweep_ready_o     (sweep_ready_o),
+      .pf_valid_i        (pf_valid_i),
+      .pf_i              (pf_i),
+      .pf_ready_o        (pf_ready_o),
       .sb_drain_valid_i  (sb_drain_valid_i),
       .sb_drain_i        (sb_drain_i),
       .drain_go_o        (drain_go),
@@ -479,7 +494,14 @@ module mkl1_pipe
   assign rsv_query_thread_o = s1_q.core.thread;
   assign rsv_query_line_o   = s1_line;
   assign repl_set_o         = s1_q.set;
-  assign repl_thread_o      = s1_q.kind == MainSbOwn ? s1_q.own.thread : s1_q.core.thread;
+
+  always_comb begin
+    unique case (s1_q.kind)
+      MainSbOwn: repl_thread_o = s1_q.own.thread;
+      MainPrefetch: repl_thread_o = s1_q.pf.thread;
+      default: repl_thread_o = s1_q.core.thread;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // STAGE REGISTERS
@@ -561,6 +583,7 @@ module mkl1_pipe
   miss_match_t s2_miss_match;
   logic        s2_sm_a;
   logic        s2_joined;
+  logic        s2_joined_hw_only;
   logic        s2_conflict;
   logic        s2_locked;
   logic        s2_miss_valid;
@@ -570,6 +593,8 @@ module mkl1_pipe
   logic        s2_rsv_lost;
   logic        s2_rsv_kept;
   logic        s2_sc_live;
+  logic        s2_prefetched;
+  logic        s2_clear_prefetched;
 
   // A completed SC ends its thread's reservation at the end of S2
   assign s2_sc_live = outcome_valid_o && outcome_o.op == OpSc && outcome_o.outcome == OutComplete;
@@ -587,6 +612,7 @@ module mkl1_pipe
       .state_write_i      (state_write),
       .miss_valid_i       (s2_miss_valid),
       .miss_upgrade_i     (miss_o.upgrade),
+      .miss_hw_i          (miss_o.hw),
       .miss_way_i         (miss_o.way),
       .rsv_write_i        (s2_rsv_write),
       .sc_live_i          (s2_sc_live),
@@ -605,6 +631,7 @@ module mkl1_pipe
       .miss_match_o       (s2_miss_match),
       .sm_a_o             (s2_sm_a),
       .joined_o           (s2_joined),
+      .joined_hw_only_o   (s2_joined_hw_only),
       .conflict_o         (s2_conflict),
       .locked_o           (s2_locked),
       .rsv_valid_o        (s2_rsv_valid),
@@ -612,9 +639,10 @@ module mkl1_pipe
   );
 
   mkl1_pipe_s2 #(
-      .NumThreads  (NumThreads),
-      .NumWays     (NumWays),
-      .EnableSecded(EnableSecded)
+      .NumThreads    (NumThreads),
+      .NumWays       (NumWays),
+      .EnableSecded  (EnableSecded),
+      .EnablePrefetch(EnablePrefetch)
   ) u_s2 (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -625,6 +653,7 @@ module mkl1_pipe
       .evict_i                  (s2_q.evict),
       .own_i                    (s2_q.own),
       .maint_i                  (s2_q.maint),
+      .pf_i                     (s2_q.pf),
       .set_i                    (s2_q.set),
       .doomed_i                 (s2_doomed_q),
       .conflict_i               (s2_conflict),
@@ -641,6 +670,7 @@ module mkl1_pipe
       .sm_a_i                   (s2_sm_a),
       .miss_match_i             (s2_miss_match),
       .join_i                   (s2_joined),
+      .joined_hw_only_i         (s2_joined_hw_only),
       .wbb_i                    (s2_res_q.wbb),
       .held_i                   (s2_res_q.held),
       .rsv_valid_i              (s2_rsv_valid),
@@ -658,6 +688,7 @@ module mkl1_pipe
       .line_code_i              (s2_line_code_q),
       .fill_data_i              (fill_data_i),
       .fill_poison_i            (fill_poison_i),
+      .prefetched_i             (s2_prefetched),
       .config_stop_i            (config_stop_i),
       .sb_full_i                (sb_full_i),
       .sb_empty_i               (sb_empty_i),
@@ -665,6 +696,7 @@ module mkl1_pipe
       .prefetch_ok_i            (prefetch_ok_i),
       .mq_demand_free_i         (mq_demand_free_i),
       .cbo_busy_i               (cbo_busy_i),
+      .hwpf_room_i              (hwpf_room_i),
       .amo_op_o                 (amo_op_o),
       .amo_size_o               (amo_size_o),
       .amo_old_o                (amo_old_o),
@@ -725,11 +757,67 @@ module mkl1_pipe
       .scrub_way_o              (scrub_req_way),
       .scrub_word_o             (scrub_req_word),
       .tag_fix_valid_o          (tag_fix_report),
+      .clear_prefetched_o       (s2_clear_prefetched),
+      .pf_train_valid_o         (pf_train_valid_o),
+      .pf_train_o               (pf_train_o),
+      .pf_events_o              (pf_events_o),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );
 
   assign miss_valid_o = s2_miss_valid;
+
+  // ---------------------------------------------------------------------------
+  // PREFETCHED BITS AND PASSES IN FLIGHT
+  // ---------------------------------------------------------------------------
+  logic [MaxMshrs-1:0] mshr_valid;
+
+  always_comb begin
+    for (int unsigned mshr = 0; mshr < MaxMshrs; mshr++) begin
+      mshr_valid[mshr] = mshr_info_i[mshr].valid;
+    end
+  end
+
+  if (EnablePrefetch) begin : g_prefetched
+    mkl1_line_prefetched #(
+        .NumSets (NumSets),
+        .NumWays (NumWays),
+        .NumMshrs(NumMshrs)
+    ) u_prefetched (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .set_i            (s2_q.set),
+        .way_i            (s2_way),
+        .prefetched_o     (s2_prefetched),
+        .fill_valid_i     (s2_q.kind == MainFill),
+        .fill_way_i       (s2_q.fill.way),
+        .fill_mshr_i      (s2_q.fill.mshr),
+        .fill_prefetched_i(s2_q.fill.prefetched),
+        .clear_valid_i    (s2_clear_prefetched),
+        .join_valid_i     (s2_miss_valid && miss_o.merge && s2_miss_match.mshr_hit),
+        .join_mshr_i      (s2_miss_match.mshr),
+        .mshr_valid_i     (mshr_valid)
+    );
+
+    always_comb begin
+      pf_busy_o = '0;
+      if (pf_valid_i && pf_ready_o) begin
+        pf_busy_o[pf_i.thread] = 1'b1;
+      end
+      if (s1_q.kind == MainPrefetch) begin
+        pf_busy_o[s1_q.pf.thread] = 1'b1;
+      end
+      if (s2_q.kind == MainPrefetch) begin
+        pf_busy_o[s2_q.pf.thread] = 1'b1;
+      end
+    end
+  end else begin : g_no_prefetched
+    assign s2_prefetched = 1'b0;
+    assign pf_busy_o     = '0;
+
+    logic unused_prefetched;
+    assign unused_prefetched = ^{s2_clear_prefetched, mshr_valid};
+  end
   assign s2_line = s2_res_q.line;
   assign cbo_thread_o = s2_q.core.thread;
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
@@ -821,5 +909,8 @@ module mkl1_pipe
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PipeRspKnown, !$isunknown(core_rsp_valid_o))
+  `MKL1_ASSERT(PipePrefetchNoOutcome, s2_q.kind == MainPrefetch |-> !outcome_valid_o)
+  `MKL1_ASSERT(PipePrefetchTaken, pf_ready_o |-> pf_valid_i && EnablePrefetch)
+  `MKL1_ASSERT(PipePrefetchEvents, pf_events_o.pass == (s2_q.kind == MainPrefetch))
 
 endmodule

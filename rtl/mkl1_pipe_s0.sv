@@ -4,9 +4,10 @@
 module mkl1_pipe_s0
   import mkl1_pkg::*;
 #(
-    parameter int unsigned NumSets  = DefSets,
-    parameter int unsigned NumWays  = DefWays,
-    parameter int unsigned RmwLocks = 10
+    parameter int unsigned NumSets        = DefSets,
+    parameter int unsigned NumWays        = DefWays,
+    parameter int unsigned RmwLocks       = 10,
+    parameter bit          EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,6 +34,9 @@ module mkl1_pipe_s0
     input  logic        sweep_valid_i,
     input  maint_req_t  sweep_i,
     output logic        sweep_ready_o,
+    input  logic        pf_valid_i,
+    input  pf_req_t     pf_i,
+    output logic        pf_ready_o,
     input  logic        sb_drain_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  sb_drain_t   sb_drain_i,          // data goes to the side unit
@@ -152,8 +156,9 @@ module mkl1_pipe_s0
   // ARBITER
   // ---------------------------------------------------------------------------
   mkl1_pipe_arb #(
-      .NumWays  (NumWays),
-      .LockSlots(ArbLocks)
+      .NumWays       (NumWays),
+      .LockSlots     (ArbLocks),
+      .EnablePrefetch(EnablePrefetch)
   ) u_arb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -183,6 +188,8 @@ module mkl1_pipe_s0
       .sweep_valid_i     (sweep_valid_i),
       .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready_o),
+      .pf_valid_i        (pf_valid_i),
+      .pf_ready_o        (pf_ready_o),
       .rmw_write_valid_i (rmw_write_valid_i),
       .rmw_write_way_i   (rmw_write_way_i),
       .rmw_write_word_i  (rmw_write_word_i),
@@ -247,6 +254,10 @@ module mkl1_pipe_s0
       MainSweep: begin
         s0_op_o.maint = sweep_i;
         s0_op_o.set   = sweep_i.by_addr ? set_of(sweep_i.line, NumSets) : sweep_i.set;
+      end
+      MainPrefetch: begin
+        s0_op_o.pf  = pf_i;
+        s0_op_o.set = set_of(pf_i.line, NumSets);
       end
       default: ;
     endcase

@@ -126,6 +126,7 @@ module mkl1_pipe_s1
       MainSnpLookup, MainSnpData: line_o = op_i.snp.line;
       MainFill: line_o = op_i.fill.line;
       MainSbOwn: line_o = op_i.own.line;
+      MainPrefetch: line_o = op_i.pf.line;
       MainEvict: begin
         given_way = op_i.evict.way;
         line_o = line_from(tag[op_i.evict.way], op_i.set);

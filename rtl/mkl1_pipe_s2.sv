@@ -6,7 +6,8 @@ module mkl1_pipe_s2
 #(
     parameter int unsigned NumThreads = DefThreads,
     parameter int unsigned NumWays = DefWays,
-    parameter bit EnableSecded = 1'b1
+    parameter bit EnableSecded = 1'b1,
+    parameter bit EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,7 @@ module mkl1_pipe_s2
     input evict_pass_t evict_i,
     input sb_own_t     own_i,
     input maint_req_t  maint_i,
+    input pf_req_t     pf_i,
     input set_idx_t    set_i,
     input logic        doomed_i,
     input logic        conflict_i, // the pass before changed what S1 read
@@ -33,14 +35,15 @@ module mkl1_pipe_s2
     input way_idx_t                        way_i,
     input line_state_t                     state_i,
     input way_mask_t                       parity_error_i,
-    input way_mask_t                       fix_ways_i,      // bad tags read through an SM_A MSHR
+    input way_mask_t                       fix_ways_i,        // bad tags read through an SM_A MSHR
     input way_idx_t                        fix_way_i,
-    input logic                            fix_known_i,     // rewrite pending or error reported
-    input line_addr_t                      bad_line_i,      // stored tag of the way reported
+    input logic                            fix_known_i,       // rewrite pending or error reported
+    input line_addr_t                      bad_line_i,        // stored tag of the way reported
     input logic                            bad_dirty_i,
     input logic                            sm_a_i,
     input miss_match_t                     miss_match_i,
     input logic                            join_i,
+    input logic                            joined_hw_only_i,
     input wbb_match_t                      wbb_i,
     input way_mask_t                       held_i,
     input logic                            rsv_valid_i,
@@ -48,7 +51,7 @@ module mkl1_pipe_s2
     input word_t                           fwd_data_i,
     input logic                            coalesce_hit_i,
     input logic                            locked_i,
-    input logic                            set_locked_i,    // a side word lock in the set
+    input logic                            set_locked_i,      // a side word lock in the set
     input way_idx_t                        victim_i,
     input logic                            victim_none_i,
     input line_state_t                     victim_state_i,
@@ -58,6 +61,7 @@ module mkl1_pipe_s2
     input code_word_t   [WordsPerLine-1:0] line_code_i,
     input line_data_t                      fill_data_i,
     input line_poison_t                    fill_poison_i,
+    input logic                            prefetched_i,      // prefetched bit of the hit way
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Unit levels
@@ -68,6 +72,7 @@ module mkl1_pipe_s2
     input logic         prefetch_ok_i,
     input thread_mask_t mq_demand_free_i,
     input thread_mask_t cbo_busy_i,
+    input thread_mask_t hwpf_room_i,
 
     // AMO function
     output amo_e  amo_op_o,
@@ -142,6 +147,12 @@ module mkl1_pipe_s2
 
     // Tag rewrite of a line under an SM_A MSHR
     output logic tag_fix_valid_o,
+
+    // Stride prefetcher
+    output logic       clear_prefetched_o,
+    output logic       pf_train_valid_o,
+    output pf_train_t  pf_train_o,
+    output pf_events_t pf_events_o,
 
     output logic        err_valid_o,
     output err_report_t err_o
@@ -336,6 +347,71 @@ module mkl1_pipe_s2
   );
 
   // ---------------------------------------------------------------------------
+  // HARDWARE PREFETCH
+  // ---------------------------------------------------------------------------
+  logic       pf_miss_go;
+  miss_kind_e pf_miss_kind;
+  logic       pf_victim_go;
+  logic       pf_upgrade_go;
+  logic       demand_hit;
+  logic       demand_miss;
+
+  // Loads, LRs, AMOs and stores train, and their hits in the arrays count
+  // for the prefetched bit. A store that needs ownership is a miss here.
+  assign demand_hit = core_live && core_outcome == OutComplete && core_repl_touch_valid
+      && !core_miss_go && core_i.op inside {OpLoad, OpLr, OpAmo, OpStore};
+  assign demand_miss = kind_i == MainCore && core_miss_go
+      && core_i.op inside {OpLoad, OpLr, OpAmo, OpStore};
+
+  if (EnablePrefetch) begin : g_pf
+    mkl1_pipe_s2_pf u_pf (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .pass_i            (kind_i == MainPrefetch),
+        .thread_i          (pf_i.thread),
+        .write_i           (pf_i.write),
+        .conflict_i        (conflict_i),
+        .hit_i             (hit_i),
+        .mesi_i            (state_i.mesi),
+        .evicting_i        (evicting),
+        .parity_error_i    (parity_error_i),
+        .join_i            (join_i),
+        .victim_none_i     (victim_none_i),
+        .mq_room_i         (mq_room_i),
+        .hwpf_room_i       (hwpf_room_i),
+        .prefetch_ok_i     (prefetch_ok_i),
+        .miss_go_o         (pf_miss_go),
+        .miss_kind_o       (pf_miss_kind),
+        .victim_go_o       (pf_victim_go),
+        .upgrade_go_o      (pf_upgrade_go),
+        .demand_hit_i      (demand_hit),
+        .demand_miss_i     (demand_miss),
+        .demand_thread_i   (thread),
+        .demand_store_i    (core_i.op inside {OpStore, OpAmo}),
+        .line_i            (line_i),
+        .prefetched_i      (prefetched_i),
+        .miss_join_i       (miss_valid_o && join_i),
+        .joined_hw_only_i  (joined_hw_only_i),
+        .clear_prefetched_o(clear_prefetched_o),
+        .train_valid_o     (pf_train_valid_o),
+        .train_o           (pf_train_o),
+        .events_o          (pf_events_o)
+    );
+  end else begin : g_no_pf
+    assign pf_miss_go         = 1'b0;
+    assign pf_miss_kind       = MissPrefetchR;
+    assign pf_victim_go       = 1'b0;
+    assign pf_upgrade_go      = 1'b0;
+    assign clear_prefetched_o = 1'b0;
+    assign pf_train_valid_o   = 1'b0;
+    assign pf_train_o         = '0;
+    assign pf_events_o        = '0;
+
+    logic unused_pf;
+    assign unused_pf = ^{pf_i, hwpf_room_i, joined_hw_only_i, prefetched_i, demand_hit, demand_miss};
+  end
+
+  // ---------------------------------------------------------------------------
   // DECISION
   // ---------------------------------------------------------------------------
   park_reason_e reason;
@@ -442,6 +518,18 @@ module mkl1_pipe_s2
         err_o.kind          = core_err_kind;
         park_valid          = core_live && outcome == OutPark;
         park_load           = core_i.op == OpLoad;
+      end
+
+      // -----------------------------------------------------------------------
+      // HARDWARE PREFETCH
+      // -----------------------------------------------------------------------
+      // A dropped pass changes nothing. One that misses reserves its victim
+      // below, or asks for ownership of its S line.
+      MainPrefetch: begin
+        miss_go    = pf_miss_go;
+        miss_kind  = pf_miss_kind;
+        victim_go  = pf_victim_go;
+        upgrade_go = pf_upgrade_go;
       end
 
       // -----------------------------------------------------------------------
@@ -630,9 +718,11 @@ module mkl1_pipe_s2
     // TAG REWRITE UNDER SM_A
     // The lookup already went through the MSHR's tag, so only the stored
     // entry is put right here. A pass with a report of its own leaves the
-    // rewrite to the next lookup of the set.
+    // rewrite to the next lookup of the set, and so does a MainPrefetch
+    // pass, which reports nothing.
     tag_fix_valid_o = 1'b0;
-    if (fix_ways_i != '0 && parity_error_i == '0 && !fix_known_i && !err_valid_o) begin
+    if (fix_ways_i != '0 && parity_error_i == '0 && !fix_known_i && !err_valid_o
+        && kind_i != MainPrefetch) begin
       tag_fix_valid_o = 1'b1;
       err_valid_o     = 1'b1;
       err_o.kind      = ErrTagParity;
@@ -672,7 +762,13 @@ module mkl1_pipe_s2
   // ---------------------------------------------------------------------------
   thread_id_t miss_thread;
 
-  assign miss_thread = kind_i == MainSbOwn ? own_i.thread : thread;
+  always_comb begin
+    unique case (kind_i)
+      MainSbOwn: miss_thread = own_i.thread;
+      MainPrefetch: miss_thread = pf_i.thread;
+      default: miss_thread = thread;
+    endcase
+  end
 
   always_comb begin
     miss_valid_o        = miss_go;
@@ -686,7 +782,7 @@ module mkl1_pipe_s2
     miss_o.victim_line  = victim_line_i;
     miss_o.wbb_wait     = wbb_i.hit;
     miss_o.wbb          = wbb_i.wbb;
-    miss_o.hw           = 1'b0;
+    miss_o.hw           = kind_i == MainPrefetch;
   end
 
   assign store_fwd_o = kind_i == MainCore && core_i.op == OpStore && !doomed_i;
@@ -770,7 +866,17 @@ module mkl1_pipe_s2
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `MKL1_ASSERT(S2MissOnlyFromLookups, miss_valid_o |-> kind_i inside {MainCore, MainSbOwn})
+  `MKL1_ASSERT(S2MissOnlyFromLookups,
+               miss_valid_o |-> kind_i inside {MainCore, MainSbOwn, MainPrefetch})
+  `MKL1_ASSERT(S2PrefetchNoOutcome,
+               kind_i == MainPrefetch |-> !outcome_valid_o && !doom_valid_o && !park_valid)
+  `MKL1_ASSERT(S2PrefetchMissIsHw, miss_valid_o |-> miss_o.hw == (kind_i == MainPrefetch))
+  `MKL1_ASSERT(S2PrefetchMissRoom, miss_valid_o && miss_o.hw |-> hwpf_room_i[miss_o.thread])
+  `MKL1_ASSERT(
+      S2PrefetchDropWritesNothing,
+      kind_i == MainPrefetch && !miss_valid_o |-> !state_write_valid_o && !repl_touch_valid_o && !sb_own_clear_valid_o && !line_removed_valid_o && !err_valid_o && !tag_fix_valid_o)
+  `MKL1_ASSERT(S2PrefetchOnlyVictimWrite,
+               kind_i == MainPrefetch && state_write_valid_o |-> victim_go)
   `MKL1_ASSERT(S2VictimOnlyOnMiss, victim_go |-> miss_go && !join_i)
   `MKL1_ASSERT(
       S2NoWriteWhileDoomed,

@@ -22,6 +22,7 @@ module mkl1_pipe_s2_hazard
     input line_state_t state_write_i,
     input logic        miss_valid_i,
     input logic        miss_upgrade_i,
+    input logic        miss_hw_i,
     input way_idx_t    miss_way_i,
     input logic        rsv_write_i,
     input logic        sc_live_i,
@@ -44,7 +45,8 @@ module mkl1_pipe_s2_hazard
     output miss_match_t miss_match_o,
     output logic        sm_a_o,
     output logic        joined_o,
-    output logic        conflict_o,      // the pass ahead changed what S1 read
+    output logic        joined_hw_only_o,  // what it joins was made by a MainPrefetch pass alone
+    output logic        conflict_o,        // the pass ahead changed what S1 read
     output logic        locked_o,
     output logic        rsv_valid_o,
     output logic        rsv_lost_o
@@ -63,6 +65,7 @@ module mkl1_pipe_s2_hazard
     line_state_t state;
     logic        miss;
     logic        upgrade;
+    logic        hw;
     way_idx_t    upgrade_way;
     logic        rsv_write;
     logic        sc_live;
@@ -102,6 +105,7 @@ module mkl1_pipe_s2_hazard
       prev_q.state <= state_write_i;
       prev_q.miss <= miss_valid_i;
       prev_q.upgrade <= miss_valid_i && miss_upgrade_i;
+      prev_q.hw <= miss_valid_i && miss_hw_i;
       prev_q.upgrade_way <= miss_way_i;
       prev_q.rsv_write <= rsv_write_i;
       prev_q.sc_live <= sc_live_i;
@@ -190,14 +194,20 @@ module mkl1_pipe_s2_hazard
   assign prev_missed_line = same_line_q && prev_q.miss;
   assign joined_o = (s2_result_i.joined && !prev_filled_line) || prev_missed_line;
 
+  // The miss one cycle ahead on this line is not in the S1 match yet. From a
+  // MainPrefetch pass it made an entry of its own. Any other miss there has
+  // just joined the entry, which is then no longer prefetch-only.
+  assign joined_hw_only_o = prev_missed_line ? prev_q.hw : miss_match_o.hw_only;
+
   // A core access replays when the pass before it changed its hit way, filled
   // its missing line, or took the way it would reserve. A miss that joins the
   // miss ahead reserves nothing, so the way that miss took is no conflict.
+  // A MainPrefetch pass meets the same conflicts and is dropped on them.
   logic core_lookup;
 
-  assign core_lookup = s2_op_i.kind == MainCore && (memory_op(
+  assign core_lookup = (s2_op_i.kind == MainCore && (memory_op(
       s2_op_i.core.op
-  ) || s2_op_i.core.op inside {OpPrefetchR, OpPrefetchW});
+  ) || s2_op_i.core.op inside {OpPrefetchR, OpPrefetchW})) || s2_op_i.kind == MainPrefetch;
   assign conflict_o = core_lookup && (
       (prev_touched && s2_result_i.hit && prev_q.way == s2_result_i.way)
       || (same_line_q && prev_q.fill && !s2_result_i.hit)

@@ -73,6 +73,13 @@ module tb_pipe;
   maint_req_t cbo;
   logic err_valid;
   err_report_t err;
+  logic pf_valid = 1'b0;
+  pf_req_t pf_req = '0;
+  logic pf_ready, pf_train_valid;
+  pf_train_t pf_train;
+  pf_events_t pf_events;
+  thread_mask_t pf_busy;
+  thread_mask_t hwpf_room = '1;
 
   mkl1_pipe #(
       .NumThreads  (Threads),
@@ -195,7 +202,15 @@ module tb_pipe;
       .cbo_o                    (cbo),
       .cbo_busy_i               ('0),
       .err_valid_o              (err_valid),
-      .err_o                    (err)
+      .err_o                    (err),
+      .pf_valid_i               (pf_valid),
+      .pf_i                     (pf_req),
+      .pf_ready_o               (pf_ready),
+      .pf_train_valid_o         (pf_train_valid),
+      .pf_train_o               (pf_train),
+      .pf_events_o              (pf_events),
+      .pf_busy_o                (pf_busy),
+      .hwpf_room_i              (hwpf_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -535,6 +550,118 @@ module tb_pipe;
     check(state_read[0].reserved && state_read[0].mesi == MesiI, "victim way not reserved");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // HARDWARE PREFETCH
+  // ---------------------------------------------------------------------------
+  // Offer one candidate, and record what its pass does from its S0 to three
+  // cycles after it.
+  typedef struct {
+    logic miss;
+    miss_t record;
+    logic sent;
+    logic drop;
+    logic outcome;
+    logic busy;
+  } pf_seen_t;
+
+  task automatic hw_prefetch(thread_id_t thread, line_addr_t line, logic write,
+                             output pf_seen_t seen);
+    seen = '{default: 0};
+    @(negedge clk);
+    pf_req = '{thread: thread, line: line, write: write};
+    pf_valid = 1'b1;
+    #1;
+    while (!pf_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    seen.busy = pf_busy[thread];
+    @(negedge clk);
+    pf_valid = 1'b0;
+    seen.busy &= pf_busy[thread];
+    @(negedge clk);
+    seen.busy &= pf_busy[thread];
+    repeat (3) begin
+      if (miss_valid && miss.hw) begin
+        seen.miss = 1'b1;
+        seen.record = miss;
+      end
+      seen.sent |= pf_events.sent;
+      seen.drop |= pf_events.drop;
+      seen.outcome |= outcome_valid || core_rsp_valid;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic test_hw_prefetch();
+    line_addr_t absent, present;
+    pf_seen_t seen;
+    present = {30'h1234, 6'd0, 6'd5};
+    absent = {30'h0555, 6'd0, 6'd41};
+
+    // A miss reserves its victim and sends a hardware miss
+    hw_prefetch(3'd4, absent, 1'b0, seen);
+    check(seen.busy, "pass not shown busy from S0 to S2");
+    check(seen.miss && seen.sent && !seen.drop, "prefetch of an absent line sent no miss");
+    check(seen.record.kind == MissPrefetchR && seen.record.thread == 3'd4
+          && seen.record.line == absent && !seen.record.merge, "prefetch miss record wrong");
+    check(!seen.outcome, "prefetch pass made a core outcome");
+    state_set = 6'd41;
+    #1;
+    check(state_read[seen.record.way].reserved, "prefetch victim not reserved");
+
+    // A line present in a state that serves the stream drops the pass
+    hw_prefetch(3'd4, present, 1'b0, seen);
+    check(!seen.miss && seen.drop && !seen.sent, "prefetch of a present line not dropped");
+    check(!seen.outcome, "dropped prefetch made a core outcome");
+
+    // No hardware prefetch room for the thread drops it
+    hwpf_room = ~thread_mask_t'(1 << 2);
+    hw_prefetch(3'd2, {30'h0556, 6'd0, 6'd42}, 1'b0, seen);
+    check(!seen.miss && seen.drop, "prefetch sent without room");
+    state_set = 6'd42;
+    #1;
+    check(state_read[0].mesi == MesiI && !state_read[0].reserved, "dropped prefetch reserved a way");
+    hwpf_room = '1;
+
+    // A store stream upgrades a line in S
+    install({30'h0557, 6'd0, 6'd43}, 3'd3, MesiS);
+    hw_prefetch(3'd1, {30'h0557, 6'd0, 6'd43}, 1'b1, seen);
+    check(seen.miss && seen.record.kind == MissPrefetchW && seen.record.upgrade
+          && seen.record.way == 3'd3, "store stream did not upgrade its S line");
+  endtask
+
+  // A prefetched fill marks its line, and only the first demand hit uses it
+  task automatic test_prefetched_bit();
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time, trained, useful;
+    line = {30'h0888, 6'd0, 6'd50};
+    fill.prefetched = 1'b1;
+    install(line, 3'd6, MesiE);
+    for (int round = 0; round < 2; round++) begin
+      trained = 1'b0;
+      useful  = 1'b0;
+      fork
+        access (3'd7, OpLoad, addr_of(line, 2, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+        repeat (5) begin
+          @(negedge clk);
+          if (pf_train_valid) begin
+            trained = 1'b1;
+            check(pf_train.thread == 3'd7 && pf_train.line == line && !pf_train.store,
+                  "training event record wrong");
+          end
+          useful |= pf_events.useful;
+        end
+      join
+      check(on_time && rsp.outcome == OutComplete, "load of a prefetched line did not hit");
+      check(trained == (round == 0) && useful == (round == 0), $sformatf(
+            "demand hit %0d on a prefetched line: trained %0b, useful %0b", round, trained, useful
+            ));
+    end
+    fill.prefetched = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -549,6 +676,8 @@ module tb_pipe;
     test_partial_drain();
     test_amo_and_sc();
     test_miss();
+    test_hw_prefetch();
+    test_prefetched_bit();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
