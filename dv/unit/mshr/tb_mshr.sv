@@ -163,6 +163,7 @@ module tb_mshr
     bit wbb_wait;
     wbb_idx_t wbb;
     bit own;
+    int rank;  // class in allocation: 0 demand, 1 ownership, 2 prefetch
     longint seq;
   } model_entry_t;
 
@@ -333,16 +334,15 @@ module tb_mshr
     return model_mshr[i].valid && model_mshr[i].victim && !model_mshr[i].evict_sent;
   endfunction
 
-  // Demand before ownership before prefetch, round robin over threads after
-  // the last grant, oldest entry first within the thread
+  // Demand before ownership before prefetch, by the most urgent request that
+  // has joined the entry, round robin over threads after the last grant,
+  // oldest entry first within the thread
   function automatic bit model_candidate(output int thread, output int pos);
     int best_class = 3;
     for (int t = 0; t < NumThreads; t++) begin
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && kind_class(e.kind) < best_class) begin
-          best_class = kind_class(e.kind);
-        end
+        if (e.primary_wait && !e.wbb_wait && e.rank < best_class) best_class = e.rank;
       end
     end
     if (best_class == 3) return 0;
@@ -352,7 +352,7 @@ module tb_mshr
       int oldest_pos = -1;
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && kind_class(e.kind) == best_class) begin
+        if (e.primary_wait && !e.wbb_wait && e.rank == best_class) begin
           if (oldest_pos < 0 || e.seq < oldest) begin
             oldest = e.seq;
             oldest_pos = k;
@@ -492,6 +492,10 @@ module tb_mshr
           e.upgrade = 0;
         end
         if (unique_join && e.primary_wait && e.line == in_miss.line) e.own = 1;
+        if (take && follower && e.primary_wait && e.line == in_miss.line
+            && kind_class(in_miss.kind) < e.rank) begin
+          e.rank = kind_class(in_miss.kind);
+        end
         if (alloc_fire && t == cand_thread && k == cand_pos) e.primary_wait = 0;
         kept.push_back(e);
       end
@@ -509,6 +513,7 @@ module tb_mshr
       e.own = 0;
       e.kind = in_miss.kind;
       e.line = in_miss.line;
+      e.rank = kind_class(in_miss.kind);
       e.seq = model_seq++;
       if (!follower) begin
         e.primary_wait = 1;
@@ -1512,6 +1517,91 @@ module tb_mshr
     wait_idle();
   endtask
 
+  // A queued prefetch that a store or a demand miss joins is allocated in
+  // the class of that request. Each prefetch waits for a write-back buffer
+  // while every MSHR fills, so it is still queued when the request joins.
+  task automatic hold_wbb(int wbb);
+    wbb_busy[wbb]  = 1;
+    wbb_since[wbb] = cycle;
+    wbb_until[wbb] = cycle + 1000000;
+    clocks(3);
+  endtask
+
+  task automatic next_alloc(output alloc_record_t record, input int from);
+    int waited = 0;
+    l2_release = 1;
+    while (alloc_log.size() == from) begin
+      clocks(1);
+      if (++waited > 400) $fatal(1, "no allocation after an MSHR was released");
+    end
+    record = alloc_log[from];
+  endtask
+
+  task automatic test_join_class();
+    line_addr_t line_b = 42'h8000;
+    line_addr_t line_c = 42'h8040;
+    int others[7] = '{0, 1, 3, 4, 5, 6, 7};
+    alloc_record_t record;
+    int first;
+    $display("test: class of a joined prefetch entry");
+    quiet_knobs();
+    forget_array();
+
+    // Store of thread 2 joins its own queued PREFETCH.W. Thread 1 has the
+    // last grant, so the round robin comes to thread 2 before the later
+    // ownership requests of threads 3 to 7.
+    hold_wbb(1);
+    inject(2, MissPrefetchW, line_b, 0, 1, 1);
+    clocks(2);
+    expect_true(info_index(line_b) < 0, "prefetch allocated while its write-back buffer is busy");
+    l2_hold = 1;
+    for (int k = 0; k < 14; k++) inject(others[k%7], MissStore, line_addr_t'(42'h8400 + k * 64));
+    inject(0, MissStore, 42'h8800);
+    inject(1, MissStore, 42'h8840);
+    clocks(3);
+    for (int i = 0; i < NumMshrs; i++) expect_true(info[i].valid, "MSHRs not all busy");
+    inject(2, MissStore, line_b);
+    for (int k = 2; k < 7; k++) inject(others[k], MissStore, line_addr_t'(42'h8c00 + k * 64));
+    wbb_until[1] = cycle;
+    clocks(4);
+    expect_true(info_index(line_b) < 0, "joined prefetch allocated with every MSHR busy");
+    first = alloc_log.size();
+    next_alloc(record, first);
+    expect_true(record.line == line_b, $sformatf(
+                "first grant after the join went to %h, expected the joined prefetch %h",
+                record.line, line_b));
+
+    // the later ownership requests keep coming while the rest drain
+    for (int k = 1; k < 6; k++) begin
+      next_alloc(record, first + k);
+      clocks(2);
+    end
+    l2_hold = 0;
+    wait_idle();
+
+    // Load of thread 6 joins a queued PREFETCH.R of thread 4, which then
+    // goes ahead of every queued ownership request
+    forget_array();
+    hold_wbb(2);
+    inject(4, MissPrefetchR, line_c, 0, 1, 2);
+    clocks(2);
+    l2_hold = 1;
+    for (int k = 0; k < 16; k++) inject(others[k%7], MissStore, line_addr_t'(42'h9000 + k * 64));
+    clocks(3);
+    for (int i = 0; i < NumMshrs; i++) expect_true(info[i].valid, "MSHRs not all busy");
+    for (int k = 2; k < 7; k++) inject(others[k], MissStore, line_addr_t'(42'h9800 + k * 64));
+    inject(6, MissLoad, line_c);
+    wbb_until[2] = cycle;
+    clocks(4);
+    first = alloc_log.size();
+    next_alloc(record, first);
+    expect_true(record.line == line_c, $sformatf(
+                "first grant after the load joined went to %h, expected the joined prefetch %h",
+                record.line, line_c));
+    l2_hold = 0;
+    wait_idle();
+  endtask
+
   // Reset both units under traffic. The environment forgets everything in
   // flight, as the rest of the block would after its own reset.
   task automatic mid_reset();
@@ -1601,7 +1691,9 @@ module tb_mshr
   initial begin
     automatic int seed = 1;
     automatic int random_cycles = 20000;
+    automatic string test_name = "";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cycles=%d", random_cycles));
     void'($urandom(seed));
     quiet_knobs();
@@ -1629,7 +1721,13 @@ module tb_mshr
     clocks(2);
 
     // the directed cases count MSHRs, threads and queue entries of the full build
-    if (FullBuild) begin
+    if (test_name != "") begin
+      if (!FullBuild) $fatal(1, "test %s needs the full build", test_name);
+      case (test_name)
+        "pf_join_class": test_join_class();
+        default: $fatal(1, "no test named %s", test_name);
+      endcase
+    end else if (FullBuild) begin
       test_alloc_order();
       test_merge_upgrade();
       test_prefetch();
@@ -1637,7 +1735,7 @@ module tb_mshr
       test_wbb_wait();
       test_sm_a_to_im_d();
     end
-    test_random(random_cycles);
+    if (test_name == "") test_random(random_cycles);
 
     $display("requests %0d, allocations %0d, wakes %0d, dropped prefetches %0d", req_log.size(),
              alloc_log.size(), wake_log.size(), drop_count);
