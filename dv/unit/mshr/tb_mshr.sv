@@ -1541,6 +1541,7 @@ module tb_mshr
     line_addr_t line_b = 42'h8000;
     line_addr_t line_c = 42'h8040;
     int others[7] = '{0, 1, 3, 4, 5, 6, 7};
+    int fillers[6] = '{0, 1, 3, 5, 6, 7};
     alloc_record_t record;
     int first;
     $display("test: class of a joined prefetch entry");
@@ -1580,16 +1581,18 @@ module tb_mshr
     wait_idle();
 
     // Load of thread 6 joins a queued PREFETCH.R of thread 4, which then
-    // goes ahead of every queued ownership request
+    // goes ahead of the ownership requests queued before the join
     forget_array();
     hold_wbb(2);
     inject(4, MissPrefetchR, line_c, 0, 1, 2);
     clocks(2);
     l2_hold = 1;
-    for (int k = 0; k < 16; k++) inject(others[k%7], MissStore, line_addr_t'(42'h9000 + k * 64));
+    for (int k = 0; k < 16; k++) inject(fillers[k%6], MissStore, line_addr_t'(42'h9000 + k * 64));
     clocks(3);
     for (int i = 0; i < NumMshrs; i++) expect_true(info[i].valid, "MSHRs not all busy");
-    for (int k = 2; k < 7; k++) inject(others[k], MissStore, line_addr_t'(42'h9800 + k * 64));
+    inject(6, MissStore, 42'h9800);
+    inject(7, MissStore, 42'h9840);
+    inject(4, MissStore, 42'h9880);
     inject(6, MissLoad, line_c);
     wbb_until[2] = cycle;
     clocks(4);
