@@ -8,14 +8,8 @@ here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-``hold_table_full`` fails, and it is listed as a known issue because it
+Only ``hold_table_full`` fails, and it is listed as a known issue because it
 does not reach its cover point (see Checks that leave gaps).
-
-``pf_join_class`` and ``mshr_full`` fail because a queued prefetch entry that
-a store or a demand miss joins keeps the prefetch class in MSHR allocation
-(design review row PF-1). The directed test sees a later ownership request of
-another thread granted ahead of the joined entry, and the random traffic of
-``mshr_full`` meets the same case against the reference model.
 
 
 Targets missed

@@ -81,10 +81,17 @@ module mkl1_miss_queue
   // A primary entry asks for an MSHR of its own and carries the victim. Every
   // other entry follows the MSHR or primary of its line and is released by
   // line when that line fills.
+  typedef enum logic [1:0] {
+    ClassDemand = 2'd0,
+    ClassOwn = 2'd1,
+    ClassPrefetch = 2'd2
+  } class_e;
+
   typedef struct packed {
     logic       valid;
     logic       pending;       // primary still waiting for an MSHR
     miss_kind_e kind;
+    class_e     alloc_class;   // most urgent request that has joined the primary
     line_addr_t line;
     way_idx_t   way;
     logic       upgrade;
@@ -94,12 +101,6 @@ module mkl1_miss_queue
     wbb_idx_t   wbb;
     logic       own;           // ownership wanted by the primary or a follower
   } entry_t;
-
-  typedef enum logic [1:0] {
-    ClassDemand = 2'd0,
-    ClassOwn = 2'd1,
-    ClassPrefetch = 2'd2
-  } class_e;
 
   entry_t [NumEntries-1:0] entry_q;
   entry_t [NumEntries-1:0] entry_d;
@@ -179,6 +180,7 @@ module mkl1_miss_queue
     new_entry.valid = arrive_take;
     new_entry.pending = !arrive_follower;
     new_entry.kind = miss_i.kind;
+    new_entry.alloc_class = class_of(miss_i.kind);
     new_entry.line = miss_i.line;
     new_entry.way = miss_i.way;
     new_entry.upgrade = miss_i.upgrade;
@@ -195,12 +197,20 @@ module mkl1_miss_queue
   // which keeps the late S2 events off the grant path.
   logic [NumEntries-1:0] upgrade_now;
   logic [NumEntries-1:0] own_now;
+  class_e [NumEntries-1:0] class_now;
 
+  // A primary that a store or a demand miss joins is allocated as that
+  // request would be, or the joiner could wait behind other threads' misses
+  // for good.
   always_comb begin
     for (int unsigned n = 0; n < NumEntries; n++) begin
       upgrade_now[n] = entry_q[n].upgrade && !(line_removed_valid_i && entry_q[n].pending
           && entry_q[n].line == line_removed_i.line);
       own_now[n] = entry_q[n].own || (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind));
+      class_now[n] = entry_q[n].alloc_class;
+      if (miss_valid_i && pending_hit[n] && class_of(miss_i.kind) < entry_q[n].alloc_class) begin
+        class_now[n] = class_of(miss_i.kind);
+      end
     end
   end
 
@@ -230,9 +240,9 @@ module mkl1_miss_queue
         logic eligible;
         eligible = entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
             && !entry_q[t*MqDepth+e].wbb_wait;
-        demand_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassDemand;
-        own_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassOwn;
-        prefetch_cand[t][e] = eligible && class_of(entry_q[t*MqDepth+e].kind) == ClassPrefetch;
+        demand_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassDemand;
+        own_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassOwn;
+        prefetch_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassPrefetch;
       end
       has_demand[t] = |demand_cand[t];
       has_own[t] = |own_cand[t];
@@ -353,6 +363,7 @@ module mkl1_miss_queue
       end
       entry_d[n].upgrade = upgrade_now[n];
       entry_d[n].own = own_now[n];
+      entry_d[n].alloc_class = class_now[n];
       if (pick[n] && alloc_ready_i) begin
         entry_d[n].pending = 1'b0;
       end
@@ -506,6 +517,24 @@ module mkl1_miss_queue
                                   && !(arrive_mshr_hit_i && |pending_hit))
   `MKL1_ASSERT(AllocIsOneEntry, $onehot0(pick))
   `MKL1_ASSERT(FillHasNoPrimary, fill_done_valid_i |-> !fill_pending_hit)
+`ifndef SYNTHESIS
+  logic class_fell;
+  logic class_below_kind;
+
+  always_comb begin
+    class_fell = 1'b0;
+    class_below_kind = 1'b0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      class_fell |= entry_q[n].valid && !slot_write[n]
+          && entry_d[n].alloc_class > entry_q[n].alloc_class;
+      class_below_kind |= entry_q[n].valid
+          && entry_q[n].alloc_class > class_of(entry_q[n].kind);
+    end
+  end
+
+  `MKL1_ASSERT(ClassNeverFalls, !class_fell)
+  `MKL1_ASSERT(ClassAtLeastKind, !class_below_kind)
+`endif
   `MKL1_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `MKL1_ASSERT_KNOWN(WakeValidKnown, mshr_wake_valid_o)
   `MKL1_ASSERT_KNOWN(LevelsKnown, {mq_room_o, mq_demand_free_o, miss_idle_o})
