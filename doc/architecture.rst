@@ -126,9 +126,11 @@ No source starves. Snoops and fills are bounded by their link credits. The
 core request gets at least one slot in four. A sweep or maintenance request
 that has waited four cycles takes the next core slot, and a hardware prefetch
 that has waited eight cycles takes the next core slot that no sweep or
-maintenance request takes, so it costs the core at most one slot in nine. ``core_req_ready_o`` is
-decided a cycle ahead, so a slot taken from the core is announced by ready
-falling in the cycle before.
+maintenance request takes, so it costs the core at most one slot in nine.
+The prefetch's turn ends its wait even when a snoop or a forced side
+operation takes that slot, because a second turn at once would break the
+bound. ``core_req_ready_o`` is decided a cycle ahead, so a slot taken from
+the core is announced by ready falling in the cycle before.
 
 Side operations
 ~~~~~~~~~~~~~~~
@@ -484,11 +486,15 @@ Miss queue and MSHR rules
 Prefetched bit
 ~~~~~~~~~~~~~~
 
-Every line has one prefetched bit in flops beside its state. The fill pass
+Every line has one prefetched bit in flops beside its state. S2 reads the
+bit of the way its pass hit straight from the flops, so a clear by the pass
+one cycle ahead needs no bypass. The fill pass
 sets it when its ``fill_req`` carries ``prefetched`` (the MSHR was
 ``hw_only`` when the fill was offered) and no join of that MSHR reached S2
 since, and clears it otherwise, so an SC upgrade, an ownership fill, a
-software prefetch and a demand miss all leave it clear (PF-5). The first
+software prefetch and a demand miss all leave it clear (PF-5). To see a
+join that came after the offer, the pipeline marks an MSHR when a miss joins
+it in S2 and clears the mark with the MSHR's fill pass. The first
 demand hit on a line with the bit set clears it, trains the thread and counts
 as a useful prefetch. A snoop, an eviction or a sweep leaves the bit as it is,
 since the next fill of the way writes it.

@@ -737,7 +737,9 @@ Every request taken from a thread counts as an access, whatever its op and
 outcome, so a parked or replayed request counts again when it is re-issued.
 A hit is a load, store, LR, SC or AMO that completes without sending a miss.
 A miss is a request that sends a miss to the miss queue, a store's ownership
-request included. A fill is every install of a line or upgrade of its state.
+request included. A hardware prefetch is not a request of its thread, so its
+misses count only as prefetch misses sent. A fill is every install of a line
+or upgrade of its state.
 
 Errors
 ------
