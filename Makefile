@@ -8,7 +8,7 @@ BUILD_DIR ?= build
 # Shipped builds, as parameters of the top
 BUILDS := full minimal
 BUILD_PARAMS_full :=
-BUILD_PARAMS_minimal := EnableSecded=0 EnablePartition=0 EnableCounters=0
+BUILD_PARAMS_minimal := EnableSecded=0 EnablePartition=0 EnableCounters=0 EnablePrefetch=0
 
 VERILATOR ?= verilator
 SLANG ?= slang

@@ -70,7 +70,8 @@ module mkl1_formal_top
       .NumWbb         (NumWbb),
       .EnableSecded   (1'b0),
       .EnablePartition(1'b0),
-      .EnableCounters (1'b0)
+      .EnableCounters (1'b0),
+      .EnablePrefetch (1'b1)
   ) u_top (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

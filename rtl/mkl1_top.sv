@@ -13,7 +13,8 @@ module mkl1_top
   parameter int unsigned NumWbb = DefWbb,
   parameter bit EnableSecded = 1'b1,
   parameter bit EnablePartition = 1'b1,
-  parameter bit EnableCounters = 1'b1
+  parameter bit EnableCounters = 1'b1,
+  parameter bit EnablePrefetch = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -280,6 +281,19 @@ module mkl1_top
   perf_events_t events;
   logic [31:0] counter[NumCounters];
 
+  // Stride prefetcher
+  thread_mask_t pf_enable;
+  distance_t pf_distance;
+  logic pf_valid;
+  pf_req_t pf_req;
+  logic pf_ready;
+  logic pf_train_valid;
+  pf_train_t pf_train;
+  pf_events_t pf_events;
+  thread_mask_t pf_busy;
+  thread_mask_t pf_idle;
+  thread_mask_t hwpf_room;
+
   // ---------------------------------------------------------------------------
   // ACCESS PIPELINE
   // ---------------------------------------------------------------------------
@@ -290,8 +304,9 @@ module mkl1_top
     .NumMshrs    (NumMshrs),
     .SbDepth     (SbDepth),
     .MqDepth     (MqDepth),
-    .NumWbb      (NumWbb),
-    .EnableSecded(EnableSecded)
+    .NumWbb        (NumWbb),
+    .EnableSecded  (EnableSecded),
+    .EnablePrefetch(EnablePrefetch)
   ) u_pipe (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_n),
@@ -410,7 +425,15 @@ module mkl1_top
     .cbo_o                    (cbo),
     .cbo_busy_i               (cbo_busy),
     .err_valid_o              (err_valid),
-    .err_o                    (err)
+    .err_o                    (err),
+    .pf_valid_i               (pf_valid),
+    .pf_i                     (pf_req),
+    .pf_ready_o               (pf_ready),
+    .pf_train_valid_o         (pf_train_valid),
+    .pf_train_o               (pf_train),
+    .pf_events_o              (pf_events),
+    .pf_busy_o                (pf_busy),
+    .hwpf_room_i              (hwpf_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -441,6 +464,7 @@ module mkl1_top
     .quiesced_o       (quiesced),
     .config_stop_o    (config_stop),
     .miss_idle_i      (miss_idle),
+    .pf_idle_i        (pf_idle),
     .fill_hold_room_o (fill_hold_room),
     .hold_query_set_i (hold_query_set),
     .hold_query_ways_o(hold_query_ways),
@@ -451,6 +475,46 @@ module mkl1_top
   );
 
   assign core_wake_o = wake[NumThreads-1:0];
+
+  // ---------------------------------------------------------------------------
+  // STRIDE PREFETCHER
+  // ---------------------------------------------------------------------------
+  // A thread parked through the registers trains nothing and offers nothing,
+  // so it can quiesce. Its passes already in the pipeline still count as busy.
+  if (EnablePrefetch) begin : g_prefetch
+    thread_mask_t pf_cand_idle;
+
+    mkl1_prefetch #(
+      .NumThreads(NumThreads),
+      .NumSets   (NumSets),
+      .NumWays   (NumWays),
+      .NumMshrs  (NumMshrs),
+      .SbDepth   (SbDepth),
+      .MqDepth   (MqDepth),
+      .NumWbb    (NumWbb)
+    ) u_prefetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (pf_enable & ~thread_park),
+      .distance_i   (pf_distance),
+      .train_valid_i(pf_train_valid),
+      .train_i      (pf_train),
+      .cand_valid_o (pf_valid),
+      .cand_o       (pf_req),
+      .cand_ready_i (pf_ready),
+      .idle_o       (pf_cand_idle)
+    );
+
+    assign pf_idle = pf_cand_idle & ~pf_busy;
+  end else begin : g_no_prefetch
+    assign pf_valid = 1'b0;
+    assign pf_req   = '0;
+    assign pf_idle  = '1;
+
+    logic unused_prefetch;
+    assign unused_prefetch = ^{pf_enable, pf_distance, pf_ready, pf_train_valid, pf_train,
+                               pf_busy};
+  end
 
   // ---------------------------------------------------------------------------
   // STORE BUFFERS
@@ -575,6 +639,7 @@ module mkl1_top
     .mq_room_o           (mq_room),
     .mq_demand_free_o    (mq_demand_free),
     .miss_idle_o         (miss_idle),
+    .hwpf_room_o         (hwpf_room),
     .alloc_valid_o       (alloc_valid),
     .alloc_o             (alloc),
     .alloc_own_o         (alloc_own),
@@ -780,7 +845,8 @@ module mkl1_top
         default: ;
       endcase
     end
-    if (miss_valid) begin
+    // A hardware prefetch is no request of its thread and counts apart
+    if (miss_valid && !miss.hw) begin
       events.miss[miss.thread] = 1'b1;
     end
     events.wake = wake;
@@ -793,6 +859,7 @@ module mkl1_top
     events.prefetch_drop = prefetch_drop;
     events.hold_expiry = hold_expired;
     events.error = err_valid;
+    events.pf = pf_events;
   end
 
   mkl1_err_status #(
@@ -831,7 +898,8 @@ module mkl1_top
     .NumMshrs       (NumMshrs),
     .EnableSecded   (EnableSecded),
     .EnablePartition(EnablePartition),
-    .EnableCounters (EnableCounters)
+    .EnableCounters (EnableCounters),
+    .EnablePrefetch (EnablePrefetch)
   ) u_apb_regs (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
@@ -858,6 +926,8 @@ module mkl1_top
     .retire_threshold_o(retire_threshold),
     .counter_enable_o  (counter_enable),
     .counter_clear_o   (counter_clear),
+    .pf_enable_o       (pf_enable),
+    .pf_distance_o     (pf_distance),
     .links_active_i    (links_active),
     .way_busy_i        (way_busy),
     .way_refused_i     (way_refused),

@@ -11,7 +11,8 @@ module mkl1_top
   parameter int unsigned NumWbb = DefWbb,
   parameter bit EnableSecded = 1'b1,
   parameter bit EnablePartition = 1'b1,
-  parameter bit EnableCounters = 1'b1
+  parameter bit EnableCounters = 1'b1,
+  parameter bit EnablePrefetch = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -66,7 +67,7 @@ module mkl1_top
   initial begin
     if (NumThreads != DefThreads || NumSets != DefSets || NumWays != DefWays || NumMshrs != DefMshrs ||
         SbDepth != DefSbDepth || MqDepth != DefMqDepth || NumWbb != DefWbb || !EnableSecded ||
-        !EnablePartition || !EnableCounters)
+        !EnablePartition || !EnableCounters || !EnablePrefetch)
       $fatal(1, "mkl1_top: the netlist holds the full build only");
   end
 

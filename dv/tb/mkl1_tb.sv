@@ -41,7 +41,8 @@ module mkl1_tb
   parameter int unsigned NumWbb = `MKL1_TB_WBB,
   parameter bit EnableSecded = `MKL1_TB_OPTIONS,
   parameter bit EnablePartition = `MKL1_TB_OPTIONS,
-  parameter bit EnableCounters = `MKL1_TB_OPTIONS
+  parameter bit EnableCounters = `MKL1_TB_OPTIONS,
+  parameter bit EnablePrefetch = `MKL1_TB_OPTIONS
 );
 
   // ---------------------------------------------------------------------------
@@ -115,7 +116,8 @@ module mkl1_tb
     .NumWbb(NumWbb),
     .EnableSecded(EnableSecded),
     .EnablePartition(EnablePartition),
-    .EnableCounters(EnableCounters)
+    .EnableCounters(EnableCounters),
+    .EnablePrefetch(EnablePrefetch)
   ) dut (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
