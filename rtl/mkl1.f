@@ -17,6 +17,7 @@ rtl/mkl1_coherence.sv
 rtl/mkl1_fill_evict.sv
 rtl/mkl1_atomics.sv
 rtl/mkl1_thread_ctrl.sv
+rtl/mkl1_prefetch.sv
 rtl/mkl1_reconfig.sv
 rtl/mkl1_err_status.sv
 rtl/mkl1_apb_regs.sv
