@@ -10,7 +10,8 @@ module mkl1_apb_regs
   parameter int unsigned NumMshrs = DefMshrs,
   parameter bit EnableSecded = 1'b1,
   parameter bit EnablePartition = 1'b1,
-  parameter bit EnableCounters = 1'b1
+  parameter bit EnableCounters = 1'b1,
+  parameter bit EnablePrefetch = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -39,6 +40,8 @@ module mkl1_apb_regs
   output logic [15:0] retire_threshold_o,
   output logic counter_enable_o,
   output logic counter_clear_o,
+  output thread_mask_t pf_enable_o,
+  output distance_t pf_distance_o,
 
   input logic links_active_i,
   input logic way_busy_i,
@@ -77,6 +80,7 @@ module mkl1_apb_regs
     logic err_irq_enable;
     logic err_retire;
     logic counter_ctrl;
+    logic prefetch_ctrl;
   } select_t;
 
   // ---------------------------------------------------------------------------
@@ -136,6 +140,7 @@ module mkl1_apb_regs
       RegErrIrqEnable: select.err_irq_enable = 1'b1;
       RegErrRetireThreshold: select.err_retire = 1'b1;
       RegCounterCtrl: select.counter_ctrl = 1'b1;
+      RegPrefetchCtrl: select.prefetch_ctrl = 1'b1;
       default: select.part_mask = in_part_mask;
     endcase
 
@@ -143,7 +148,7 @@ module mkl1_apb_regs
       RegId, RegVersion, RegBuild, RegGeometry,
       RegStatus, RegWayEnable, RegWayCmd, RegWayStatus,
       RegThreadPark, RegThreadQuiesced, RegMaintCmd,
-      RegMaintAddrLo, RegMaintAddrHi, RegMaintStatus,
+      RegMaintAddrLo, RegMaintAddrHi, RegMaintStatus, RegPrefetchCtrl,
       RegErrStatus, RegErrIrqEnable, RegErrLogInfo,
       RegErrLogAddrLo, RegErrLogAddrHi, RegErrRetireThreshold,
       RegCounterCtrl:
@@ -184,6 +189,8 @@ module mkl1_apb_regs
   logic [4:0] err_irq_enable_q;
   logic [15:0] retire_threshold_q;
   logic counter_enable_q;
+  thread_mask_t pf_enable_q;
+  logic [2:0] pf_distance_q;  // distance less one
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,6 +203,8 @@ module mkl1_apb_regs
       err_irq_enable_q <= '0;
       retire_threshold_q <= '0;
       counter_enable_q <= 1'b0;
+      pf_enable_q <= '0;
+      pf_distance_q <= 3'(PrefetchResetDistance - 1);
     end else if (write) begin
       if (select_q.part_mask && EnablePartition) begin
         part_mask_q[part_index_q] <= way_mask_t'(merge(32'(part_mask_q[part_index_q])));
@@ -218,6 +227,10 @@ module mkl1_apb_regs
       if (select_q.counter_ctrl && EnableCounters) begin
         counter_enable_q <= merge(32'(counter_enable_q))[0];
       end
+      if (select_q.prefetch_ctrl && EnablePrefetch) begin
+        pf_enable_q <= thread_mask_t'(merge(32'(pf_enable_q)));
+        pf_distance_q <= merge({21'd0, pf_distance_q, 8'd0})[10:8];
+      end
     end
   end
 
@@ -233,6 +246,8 @@ module mkl1_apb_regs
   assign err_irq_enable_o = EnableSecded ? err_irq_enable_q : '0;
   assign retire_threshold_o = EnableSecded ? retire_threshold_q : '0;
   assign counter_enable_o = EnableCounters && counter_enable_q;
+  assign pf_enable_o = EnablePrefetch ? pf_enable_q & thread_mask_t'((1 << NumThreads) - 1) : '0;
+  assign pf_distance_o = distance_t'(pf_distance_q) + distance_t'(1);
 
   // ---------------------------------------------------------------------------
   // COMMAND PULSES
@@ -316,7 +331,7 @@ module mkl1_apb_regs
     unique case (addr)
       RegId: rdata = BlockId;
       RegVersion: rdata = BlockVersion;
-      RegBuild: rdata = {29'd0, EnableCounters, EnablePartition, EnableSecded};
+      RegBuild: rdata = {28'd0, EnablePrefetch, EnableCounters, EnablePartition, EnableSecded};
       RegGeometry: rdata = {8'(SetBits), 8'(NumMshrs), 8'(NumWays), 8'(NumThreads)};
       RegStatus: rdata = {29'd0, maint_busy_i, way_busy_i, links_active_i};
       RegWayEnable: rdata = 32'(way_enabled_i);
@@ -326,6 +341,7 @@ module mkl1_apb_regs
       RegMaintAddrLo: rdata = maint_addr_lo_q;
       RegMaintAddrHi: rdata = 32'(maint_addr_hi_q);
       RegMaintStatus: rdata = {31'd0, maint_busy_i};
+      RegPrefetchCtrl: rdata = EnablePrefetch ? {21'd0, pf_distance_q, pf_enable_q} : '0;
       RegErrStatus: rdata = EnableSecded ? 32'(err_status_i) : '0;
       RegErrIrqEnable: rdata = 32'(err_irq_enable_o);
       RegErrLogInfo: begin
@@ -377,5 +393,9 @@ module mkl1_apb_regs
   `MKL1_ASSERT(access_after_setup, (psel_i && penable_i) |-> $past(psel_i))
   `MKL1_ASSERT(access_holds_address, (psel_i && penable_i) |-> $stable({paddr_i, pwrite_i}))
   `MKL1_ASSERT(pslverr_only_when_ready, pslverr_o |-> pready_o)
+  `MKL1_ASSERT(pf_distance_in_range, pf_distance_o >= distance_t'(1)
+                                     && pf_distance_o <= distance_t'(PrefetchMaxDistance))
+  `MKL1_ASSERT(pf_enable_only_present,
+               (pf_enable_o & ~thread_mask_t'((1 << NumThreads) - 1)) == '0)
 
 endmodule
