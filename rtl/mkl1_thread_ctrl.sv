@@ -33,6 +33,7 @@ module mkl1_thread_ctrl
     input thread_mask_t sb_empty_i,
     input thread_mask_t maint_idle_i,
     input thread_mask_t miss_idle_i,
+    input thread_mask_t pf_idle_i,
 
     // Configuration park
     input  thread_mask_t config_park_i,
@@ -184,7 +185,7 @@ module mkl1_thread_ctrl
     quiesced_d = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
       quiesced_d[t] = config_park_i[t] && config_stop_q[t] && miss_idle_i[t] && sb_empty_i[t]
-          && maint_idle_i[t] && !(park_active_q[t] && (reason_q[t] != ParkConfig));
+          && maint_idle_i[t] && pf_idle_i[t] && !(park_active_q[t] && (reason_q[t] != ParkConfig));
     end
   end
 

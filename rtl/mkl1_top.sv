@@ -441,6 +441,7 @@ module mkl1_top
     .quiesced_o       (quiesced),
     .config_stop_o    (config_stop),
     .miss_idle_i      (miss_idle),
+    .pf_idle_i        ('1),
     .fill_hold_room_o (fill_hold_room),
     .hold_query_set_i (hold_query_set),
     .hold_query_ways_o(hold_query_ways),

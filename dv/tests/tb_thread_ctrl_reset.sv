@@ -37,6 +37,7 @@ module tb_thread_ctrl_reset
       .sb_empty_i('1),
       .maint_idle_i('1),
       .miss_idle_i('1),
+      .pf_idle_i('1),
       .config_park_i('0),
       .quiesced_o(quiesced),
       .hold_query_set_i('0),

@@ -24,6 +24,7 @@ module tb_thread_ctrl;
   thread_mask_t sb_empty;
   thread_mask_t maint_idle;
   thread_mask_t miss_idle;
+  thread_mask_t pf_idle;
   thread_mask_t config_park;
   thread_mask_t quiesced;
   set_idx_t query_set;
@@ -51,6 +52,7 @@ module tb_thread_ctrl;
       .sb_empty_i(sb_empty),
       .maint_idle_i(maint_idle),
       .miss_idle_i(miss_idle),
+      .pf_idle_i(pf_idle),
       .config_park_i(config_park),
       .quiesced_o(quiesced),
       .fill_hold_room_o(room),
@@ -105,6 +107,7 @@ module tb_thread_ctrl;
     sb_empty = '1;
     maint_idle = '1;
     miss_idle = '1;
+    pf_idle = '1;
     config_park = '0;
     query_set = '0;
     snp_valid = '0;
@@ -309,9 +312,19 @@ module tb_thread_ctrl;
     step();
     expect_eq("not quiesced with a miss", 64'(quiesced), 0);
     miss_idle[6] = 1'b1;
+    step();
+    step();
+    expect_eq("quiesced after the miss", 64'(quiesced), 64'h40);
+    pf_idle[6] = 1'b0;
+    step();
+    step();
+    expect_eq("not quiesced with a prefetch candidate or pass", 64'(quiesced), 0);
+    pf_idle[5] = 1'b0;
+    pf_idle[6] = 1'b1;
     repeat (5) step();
     expect_eq("no wake while held", 64'(wake), 0);
     expect_eq("quiesced again", 64'(quiesced), 64'h40);
+    pf_idle[5] = 1'b1;
     config_park[6] = 1'b0;
     step();
     expect_eq("release wakes", 64'(wake), 64'h40);
