@@ -28,6 +28,7 @@ module mkl1_miss_queue
     output logic       mq_match_own_o,
     output logic       mq_match_upgrade_o,
     output way_idx_t   mq_match_way_o,
+    output logic       mq_match_hw_only_o,
 
     // S1 set query: ways held by queued upgrades, never victims
     input  set_idx_t  upgrade_set_i,
@@ -37,6 +38,7 @@ module mkl1_miss_queue
     output thread_mask_t mq_room_o,
     output thread_mask_t mq_demand_free_o,
     output thread_mask_t miss_idle_o,
+    output thread_mask_t hwpf_room_o,
 
     // MSHR allocation
     output logic                   alloc_valid_o,
@@ -57,6 +59,8 @@ module mkl1_miss_queue
 
   localparam int unsigned NumEntries = NumThreads * MqDepth;
   localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
+  localparam int unsigned HwpfMaxQueued = 1;  // hardware prefetches queued when another may enter
+  localparam int unsigned HwpfMinFree = 2;  // free entries needed for a hardware prefetch
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
 
   // ---------------------------------------------------------------------------
@@ -100,6 +104,7 @@ module mkl1_miss_queue
     logic       wbb_wait;
     wbb_idx_t   wbb;
     logic       own;           // ownership wanted by the primary or a follower
+    logic       hw_only;       // made by a hardware prefetch and joined by nothing since
   } entry_t;
 
   entry_t [NumEntries-1:0] entry_q;
@@ -111,6 +116,8 @@ module mkl1_miss_queue
   logic [MaxWbb-1:0] wbb_free_q;
   logic prefetch_ok_q;
   logic prefetch_ok_d;
+  thread_mask_t hwpf_room_q;
+  thread_mask_t hwpf_room_d;
   logic prefetch_drop_q;
   logic wake_valid_q;
   wake_t wake_q;
@@ -133,6 +140,7 @@ module mkl1_miss_queue
   // ---------------------------------------------------------------------------
   // ARRIVAL
   // ---------------------------------------------------------------------------
+  logic [NumEntries-1:0] line_hit;
   logic [NumEntries-1:0] pending_hit;
   logic arrive_follower;
   logic arrive_prefetch;
@@ -144,7 +152,8 @@ module mkl1_miss_queue
 
   always_comb begin
     for (int unsigned n = 0; n < NumEntries; n++) begin
-      pending_hit[n] = entry_q[n].valid && entry_q[n].pending && entry_q[n].line == miss_i.line;
+      line_hit[n] = entry_q[n].valid && entry_q[n].line == miss_i.line;
+      pending_hit[n] = line_hit[n] && entry_q[n].pending;
     end
   end
 
@@ -153,7 +162,9 @@ module mkl1_miss_queue
 
   // A prefetch that joins a line already on its way needs no entry, and one
   // that finds too few MSHRs is dropped here. The pipeline reads the same
-  // prefetch_ok register and reserves no way for it.
+  // prefetch_ok register and reserves no way for it. A hardware prefetch is
+  // never dropped here: its pass was already dropped in S2 on a match, on
+  // prefetch_ok or on hwpf_room, before it reserved a way.
   assign arrive_take = miss_valid_i && !(arrive_prefetch && (arrive_follower || !prefetch_ok_q));
   assign arrive_drop = miss_valid_i && arrive_prefetch && !arrive_follower && !prefetch_ok_q;
 
@@ -189,14 +200,16 @@ module mkl1_miss_queue
     new_entry.wbb_wait = miss_i.wbb_wait && !wbb_free_i[miss_i.wbb] && !wbb_free_q[miss_i.wbb];
     new_entry.wbb = miss_i.wbb;
     new_entry.own = is_unique_miss(miss_i.kind);
+    new_entry.hw_only = miss_i.hw;
   end
 
   // A removal or a joining store in this cycle is applied to a waiting
   // primary here. An entry granted in the same cycle hands the MSHR its state
   // from before them, and the MSHR applies the same events to its new entry,
   // which keeps the late S2 events off the grant path.
-  logic [NumEntries-1:0] upgrade_now;
-  logic [NumEntries-1:0] own_now;
+  logic   [NumEntries-1:0] upgrade_now;
+  logic   [NumEntries-1:0] own_now;
+  logic   [NumEntries-1:0] hw_only_now;
   class_e [NumEntries-1:0] class_now;
 
   // A primary that a store or a demand miss joins is allocated as that
@@ -207,6 +220,8 @@ module mkl1_miss_queue
       upgrade_now[n] = entry_q[n].upgrade && !(line_removed_valid_i && entry_q[n].pending
           && entry_q[n].line == line_removed_i.line);
       own_now[n] = entry_q[n].own || (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind));
+      hw_only_now[n] = entry_q[n].hw_only &&
+          !(miss_valid_i && line_hit[n] && !is_prefetch(miss_i.kind));
       class_now[n] = entry_q[n].alloc_class;
       if (miss_valid_i && pending_hit[n] && class_of(miss_i.kind) < entry_q[n].alloc_class) begin
         class_now[n] = class_of(miss_i.kind);
@@ -312,6 +327,7 @@ module mkl1_miss_queue
         alloc_o.upgrade |= entry_q[n].upgrade;
         alloc_o.victim_dirty |= entry_q[n].victim_dirty;
         alloc_o.victim_line |= entry_q[n].victim_line;
+        alloc_o.hw |= entry_q[n].hw_only;
         alloc_own_o |= entry_q[n].own;
       end
     end
@@ -364,6 +380,7 @@ module mkl1_miss_queue
       entry_d[n].upgrade = upgrade_now[n];
       entry_d[n].own = own_now[n];
       entry_d[n].alloc_class = class_now[n];
+      entry_d[n].hw_only = hw_only_now[n];
       if (pick[n] && alloc_ready_i) begin
         entry_d[n].pending = 1'b0;
       end
@@ -431,6 +448,40 @@ module mkl1_miss_queue
   assign prefetch_ok_d = (CountWidth + 1)'(mshr_free_count_i)
       >= (CountWidth + 1)'(pending_count) + (CountWidth + 1)'(PrefetchMinFreeMshrs);
 
+  // The hardware prefetch room is registered from the entries at the start of
+  // the cycle and the miss arriving in it, so a pass in S2 sees every earlier
+  // miss of its thread. Releases and joins show a cycle late, which only
+  // holds a prefetch back.
+  thread_mask_t hwpf_room_now;
+
+  always_comb begin
+    hwpf_room_now = '0;
+    hwpf_room_d   = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      logic [MqIdxWidth+1:0] hw_count;
+      logic [MqIdxWidth+1:0] free_count;
+      logic arrive;
+      hw_count   = '0;
+      free_count = '0;
+      for (int unsigned e = 0; e < MqDepth; e++) begin
+        hw_count += (MqIdxWidth + 2)'(entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].hw_only);
+        free_count += (MqIdxWidth + 2)'(!entry_q[t*MqDepth+e].valid);
+      end
+      hwpf_room_now[t] = hw_count <= (MqIdxWidth + 2)'(HwpfMaxQueued)
+          && free_count >= (MqIdxWidth + 2)'(HwpfMinFree);
+      arrive = miss_valid_i && miss_i.thread == thread_id_t'(t);
+      if (arrive && miss_i.hw) begin
+        hwpf_room_d[t] = hw_count < (MqIdxWidth + 2)'(HwpfMaxQueued)
+            && free_count > (MqIdxWidth + 2)'(HwpfMinFree);
+      end else if (arrive) begin
+        hwpf_room_d[t] = hw_count <= (MqIdxWidth + 2)'(HwpfMaxQueued)
+            && free_count > (MqIdxWidth + 2)'(HwpfMinFree);
+      end else begin
+        hwpf_room_d[t] = hwpf_room_now[t];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S1 MATCH
   // ---------------------------------------------------------------------------
@@ -439,6 +490,7 @@ module mkl1_miss_queue
     mq_match_own_o = 1'b0;
     mq_match_upgrade_o = 1'b0;
     mq_match_way_o = '0;
+    mq_match_hw_only_o = 1'b0;
     for (int unsigned n = 0; n < NumEntries; n++) begin
       if (entry_q[n].valid && entry_q[n].line == miss_match_line_i) begin
         mq_match_hit_o = 1'b1;
@@ -446,6 +498,7 @@ module mkl1_miss_queue
         if (entry_q[n].pending) begin
           mq_match_upgrade_o |= entry_q[n].upgrade;
           mq_match_way_o |= entry_q[n].way;
+          mq_match_hw_only_o |= entry_q[n].hw_only;
         end
       end
     end
@@ -473,6 +526,7 @@ module mkl1_miss_queue
       rr_mask_q <= '0;
       wbb_free_q <= '0;
       prefetch_ok_q <= 1'b0;
+      hwpf_room_q <= '0;
       prefetch_drop_q <= 1'b0;
       wake_valid_q <= 1'b0;
       wake_q <= '0;
@@ -482,6 +536,7 @@ module mkl1_miss_queue
       rr_mask_q <= rr_mask_d;
       wbb_free_q <= wbb_free_i;
       prefetch_ok_q <= prefetch_ok_d;
+      hwpf_room_q <= hwpf_room_d;
       prefetch_drop_q <= arrive_drop;
       wake_valid_q <= fill_done_valid_i;
       if (fill_done_valid_i) begin
@@ -491,6 +546,7 @@ module mkl1_miss_queue
   end
 
   assign prefetch_ok_o = prefetch_ok_q;
+  assign hwpf_room_o = hwpf_room_q;
   assign prefetch_drop_o = prefetch_drop_q;
   assign mshr_wake_valid_o = wake_valid_q;
   assign mshr_wake_o = wake_q;
@@ -527,13 +583,36 @@ module mkl1_miss_queue
     for (int unsigned n = 0; n < NumEntries; n++) begin
       class_fell |= entry_q[n].valid && !slot_write[n]
           && entry_d[n].alloc_class > entry_q[n].alloc_class;
-      class_below_kind |= entry_q[n].valid
-          && entry_q[n].alloc_class > class_of(entry_q[n].kind);
+      class_below_kind |= entry_q[n].valid && entry_q[n].alloc_class > class_of(entry_q[n].kind);
     end
   end
 
   `MKL1_ASSERT(ClassNeverFalls, !class_fell)
   `MKL1_ASSERT(ClassAtLeastKind, !class_below_kind)
+
+  logic hw_only_rose;
+  logic hw_only_joined;
+
+  always_comb begin
+    hw_only_rose   = 1'b0;
+    hw_only_joined = 1'b0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      hw_only_rose |= slot_write[n] ? entry_d[n].hw_only && !miss_i.hw
+          : entry_d[n].hw_only && !entry_q[n].hw_only;
+      hw_only_joined |= entry_q[n].valid && entry_q[n].hw_only && (!is_prefetch(
+          entry_q[n].kind
+      ) || entry_q[n].alloc_class != ClassPrefetch);
+    end
+  end
+
+  // Hardware prefetch entries
+  `MKL1_ASSERT(HwOnlyFromHwMiss, !hw_only_rose)
+  `MKL1_ASSERT(HwOnlyUnjoined, !hw_only_joined)
+  `MKL1_ASSERT(HwIsPrefetch, miss_valid_i && miss_i.hw |-> is_prefetch(miss_i.kind))
+  `MKL1_ASSERT(
+      HwHadRoom,
+      miss_valid_i && miss_i.hw |-> hwpf_room_o[miss_i.thread] && hwpf_room_now[miss_i.thread])
+  `MKL1_ASSERT(HwNeverDropped, miss_valid_i && miss_i.hw |-> arrive_take && !arrive_follower)
 `endif
   `MKL1_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `MKL1_ASSERT_KNOWN(WakeValidKnown, mshr_wake_valid_o)

@@ -26,6 +26,7 @@ module mkl1_mshr
     input  logic        mq_match_own_i,
     input  logic        mq_match_upgrade_i,
     input  way_idx_t    mq_match_way_i,
+    input  logic        mq_match_hw_only_i,
     output miss_match_t miss_match_o,
 
     // Allocation from the miss queues
@@ -88,6 +89,7 @@ module mkl1_mshr
     logic       sent;
     logic       sent_unique;
     logic       received;
+    logic       hw_only;      // made by a hardware prefetch and joined by nothing since
   } mshr_t;
 
   mshr_t [NumMshrs-1:0] mshr_q;
@@ -99,6 +101,10 @@ module mkl1_mshr
 
   function automatic logic joins_unique(miss_kind_e kind);
     return kind inside {MissStore, MissAmo, MissSc};
+  endfunction
+
+  function automatic logic is_prefetch(miss_kind_e kind);
+    return kind inside {MissPrefetchR, MissPrefetchW};
   endfunction
 
   function automatic mshr_state_e state_of(logic received, logic present, logic victim, logic sent,
@@ -124,6 +130,7 @@ module mkl1_mshr
   // ---------------------------------------------------------------------------
   logic [NumMshrs-1:0] arrive_hit;
   logic arrive_unique;
+  logic arrive_join;
 
   always_comb begin
     for (int unsigned i = 0; i < NumMshrs; i++) begin
@@ -133,6 +140,9 @@ module mkl1_mshr
 
   assign arrive_mshr_hit_o = |arrive_hit;
   assign arrive_unique = miss_valid_i && joins_unique(miss_i.kind);
+
+  // A prefetch that meets a line in flight is not taken, so only another kind joins
+  assign arrive_join = miss_valid_i && !is_prefetch(miss_i.kind);
 
   // ---------------------------------------------------------------------------
   // ALLOCATION
@@ -160,9 +170,11 @@ module mkl1_mshr
   // cycle. A store joining the line or a removal of its copy in the same
   // cycle is applied here, as it is to the entries already held.
   logic alloc_joined;
+  logic alloc_any_joined;
   logic alloc_removed;
 
   assign alloc_joined = arrive_unique && miss_i.line == alloc_i.line;
+  assign alloc_any_joined = arrive_join && miss_i.line == alloc_i.line;
   assign alloc_removed = line_removed_valid_i && alloc_i.upgrade && line_removed_i.line == alloc_i.line;
 
   always_comb begin
@@ -174,6 +186,7 @@ module mkl1_mshr
     new_mshr.own = alloc_own_i || alloc_i.upgrade || alloc_joined;
     new_mshr.victim = alloc_i.victim_dirty;
     new_mshr.victim_line = alloc_i.victim_line;
+    new_mshr.hw_only = alloc_i.hw && !alloc_any_joined;
   end
 
   // ---------------------------------------------------------------------------
@@ -244,6 +257,9 @@ module mkl1_mshr
       if (arrive_unique && arrive_hit[i]) begin
         mshr_d[i].own = 1'b1;
       end
+      if (arrive_join && arrive_hit[i]) begin
+        mshr_d[i].hw_only = 1'b0;
+      end
       if (req_fire && req_pick[i]) begin
         mshr_d[i].sent = 1'b1;
         mshr_d[i].sent_unique = mshr_q[i].own || mshr_q[i].present;
@@ -310,11 +326,13 @@ module mkl1_mshr
       miss_match_o.data_received = mshr_q[match_index].received;
       miss_match_o.own = mshr_q[match_index].own || mshr_q[match_index].present;
       miss_match_o.way = mshr_q[match_index].way;
+      miss_match_o.hw_only = mshr_q[match_index].hw_only;
     end else if (mq_match_hit_i) begin
-      miss_match_o.hit   = 1'b1;
-      miss_match_o.state = mq_match_upgrade_i ? MshrSmA : MshrIdle;
-      miss_match_o.own   = mq_match_own_i;
-      miss_match_o.way   = mq_match_way_i;
+      miss_match_o.hit     = 1'b1;
+      miss_match_o.state   = mq_match_upgrade_i ? MshrSmA : MshrIdle;
+      miss_match_o.own     = mq_match_own_i;
+      miss_match_o.way     = mq_match_way_i;
+      miss_match_o.hw_only = mq_match_hw_only_i;
     end
   end
 
@@ -334,6 +352,7 @@ module mkl1_mshr
         mshr_info_o[i].line = mshr_q[i].line;
         mshr_info_o[i].way = mshr_q[i].way;
         mshr_info_o[i].own = mshr_q[i].own || mshr_q[i].present;
+        mshr_info_o[i].hw_only = mshr_q[i].hw_only;
       end
     end
   end
@@ -366,6 +385,7 @@ module mkl1_mshr
     miss_i.victim_line,
     miss_i.wbb_wait,
     miss_i.wbb,
+    miss_i.hw,
     alloc_i.thread,
     alloc_i.kind,
     alloc_i.merge,
@@ -415,6 +435,20 @@ module mkl1_mshr
   `MKL1_ASSERT(
       UniqueFillIsOwned,
       fill_done_valid_i && mshr_q[fill_done_i.mshr].sent_unique |-> fill_done_i.grant == MesiM)
+
+  // Hardware prefetch MSHRs
+  logic hw_only_joined;
+
+  always_comb begin
+    hw_only_joined = 1'b0;
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      hw_only_joined |= arrive_join && arrive_hit[i] && mshr_d[i].hw_only;
+    end
+  end
+
+  `MKL1_ASSERT(HwOnlyInherited, alloc_fire |-> !new_mshr.hw_only || alloc_i.hw)
+  `MKL1_ASSERT(HwOnlyClearedByJoin, !hw_only_joined)
+  `MKL1_ASSERT(HwMissIsNew, miss_valid_i && miss_i.hw |-> !arrive_mshr_hit_o)
   `MKL1_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
   `MKL1_ASSERT_KNOWN(EvictValidKnown, evict_req_valid_o)
   `MKL1_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)

@@ -137,6 +137,8 @@ module mkl1_top
   logic mq_match_own;
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
+  logic mq_match_hw_only;
+  thread_mask_t hwpf_room;
   set_idx_t upgrade_set;
   way_mask_t upgrade_ways;
   logic alloc_valid;
@@ -571,11 +573,13 @@ module mkl1_top
     .mq_match_own_o      (mq_match_own),
     .mq_match_upgrade_o  (mq_match_upgrade),
     .mq_match_way_o      (mq_match_way),
+    .mq_match_hw_only_o  (mq_match_hw_only),
     .upgrade_set_i       (upgrade_set),
     .upgrade_ways_o      (upgrade_ways),
     .mq_room_o           (mq_room),
     .mq_demand_free_o    (mq_demand_free),
     .miss_idle_o         (miss_idle),
+    .hwpf_room_o         (hwpf_room),
     .alloc_valid_o       (alloc_valid),
     .alloc_o             (alloc),
     .alloc_own_o         (alloc_own),
@@ -609,6 +613,7 @@ module mkl1_top
     .mq_match_own_i        (mq_match_own),
     .mq_match_upgrade_i    (mq_match_upgrade),
     .mq_match_way_i        (mq_match_way),
+    .mq_match_hw_only_i    (mq_match_hw_only),
     .miss_match_o          (miss_match),
     .alloc_valid_i         (alloc_valid),
     .alloc_i               (alloc),
@@ -875,7 +880,7 @@ module mkl1_top
   );
 
   logic unused_top;
-  assign unused_top = ^{wake, thread_parked};
+  assign unused_top = ^{wake, thread_parked, hwpf_room};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -14,6 +14,8 @@ module tb_mshr
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned PoolLines = NumMshrs * 2 + 8;
   localparam bit FullBuild = NumThreads == 8 && NumMshrs == 16 && MqDepth == 4 && NumWbb == 4;
+  // Too few MSHRs leave prefetch_ok low for good, so no hardware prefetch enters
+  localparam bit HwPrefetchPossible = NumMshrs >= PrefetchMinFreeMshrs;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -55,6 +57,8 @@ module tb_mshr
   logic mq_match_own;
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
+  logic mq_match_hw_only;
+  thread_mask_t hwpf_room;
   set_idx_t upgrade_set;
   way_mask_t upgrade_ways;
   logic alloc_valid;
@@ -86,11 +90,13 @@ module tb_mshr
       .mq_match_own_o(mq_match_own),
       .mq_match_upgrade_o(mq_match_upgrade),
       .mq_match_way_o(mq_match_way),
+      .mq_match_hw_only_o(mq_match_hw_only),
       .upgrade_set_i(upgrade_set),
       .upgrade_ways_o(upgrade_ways),
       .mq_room_o(mq_room),
       .mq_demand_free_o(mq_demand_free),
       .miss_idle_o(miss_idle),
+      .hwpf_room_o(hwpf_room),
       .alloc_valid_o(alloc_valid),
       .alloc_o(alloc),
       .alloc_own_o(alloc_own),
@@ -124,6 +130,7 @@ module tb_mshr
       .mq_match_own_i(mq_match_own),
       .mq_match_upgrade_i(mq_match_upgrade),
       .mq_match_way_i(mq_match_way),
+      .mq_match_hw_only_i(mq_match_hw_only),
       .miss_match_o(match),
       .alloc_valid_i(alloc_valid),
       .alloc_i(alloc),
@@ -164,6 +171,7 @@ module tb_mshr
     wbb_idx_t wbb;
     bit own;
     int rank;  // class in allocation: 0 demand, 1 ownership, 2 prefetch
+    bit hw_only;
     longint seq;
   } model_entry_t;
 
@@ -179,12 +187,14 @@ module tb_mshr
     bit sent;
     bit sent_unique;
     bit received;
+    bit hw_only;
   } model_mshr_t;
 
   model_entry_t model_queue[NumThreads][$];
   model_mshr_t model_mshr[NumMshrs];
   int model_rr_last;
   bit model_pf_ok;
+  thread_mask_t model_hwpf_room;
   bit model_drop;
   bit model_wake_valid;
   wake_t model_wake;
@@ -201,6 +211,10 @@ module tb_mshr
   int stat_victim;
   int stat_clean_unique;
   int stat_grant_event;
+  int stat_hw_sent;
+  int stat_hw_joined;
+  int stat_hw_no_room;
+  int stat_hw_filled;
 
   function automatic bit kind_joins_unique(miss_kind_e kind);
     return kind == MissStore || kind == MissAmo || kind == MissSc;
@@ -229,6 +243,7 @@ module tb_mshr
     for (int i = 0; i < NumMshrs; i++) model_mshr[i] = '{default: 0};
     model_rr_last = NumThreads - 1;
     model_pf_ok = 0;
+    model_hwpf_room = '0;
     model_drop = 0;
     model_wake_valid = 0;
     model_wake = '0;
@@ -279,6 +294,14 @@ module tb_mshr
     return 1;
   endfunction
 
+  // A hardware prefetch may enter while the thread holds at most one other
+  // and has two free entries
+  function automatic bit model_hw_room(int t, int extra_hw, int extra_entries);
+    int hw = extra_hw;
+    foreach (model_queue[t][k]) hw += model_queue[t][k].hw_only;
+    return hw <= 1 && MqDepth - model_queue[t].size() - extra_entries >= 2;
+  endfunction
+
   function automatic miss_match_t model_match(line_addr_t line);
     miss_match_t result = '0;
     int m = model_mshr_of(line);
@@ -290,6 +313,7 @@ module tb_mshr
       result.data_received = model_mshr[m].received;
       result.own = model_mshr[m].own || model_mshr[m].present;
       result.way = model_mshr[m].way;
+      result.hw_only = model_mshr[m].hw_only;
       return result;
     end
     for (int t = 0; t < NumThreads; t++) begin
@@ -300,6 +324,7 @@ module tb_mshr
         result.own |= e.own || kind_joins_unique(e.kind);
         if (e.primary_wait) begin
           result.way = e.way;
+          result.hw_only = e.hw_only;
           if (e.upgrade) result.state = MshrSmA;
         end
       end
@@ -384,6 +409,7 @@ module tb_mshr
     bit follower;
     bit take;
     bit unique_join;
+    bit any_join;
     bit alloc_fire;
     int cand_thread;
     int cand_pos;
@@ -418,6 +444,13 @@ module tb_mshr
     take = in_miss_valid && !(kind_prefetch(in_miss.kind) && (follower || !model_pf_ok));
     model_drop = in_miss_valid && kind_prefetch(in_miss.kind) && !follower && !model_pf_ok;
     unique_join = in_miss_valid && kind_joins_unique(in_miss.kind);
+    any_join = in_miss_valid && !kind_prefetch(in_miss.kind);
+    if (any_join && model_match(in_miss.line).hw_only) stat_hw_joined++;
+    for (int t = 0; t < NumThreads; t++) begin
+      bit arrive = in_miss_valid && int'(in_miss.thread) == t;
+      model_hwpf_room[t] = model_hw_room(t, arrive && in_miss.hw, arrive);
+      if (!model_hwpf_room[t]) stat_hw_no_room++;
+    end
     if (in_miss_valid && !follower && take && in_miss.wbb_wait) stat_wbb_wait++;
     if (in_miss_valid && !follower && take && in_miss.victim_dirty) stat_victim++;
     alloc_fire = model_candidate(cand_thread, cand_pos) && free_count_now > 0;
@@ -430,6 +463,7 @@ module tb_mshr
       next_mshr[i] = m;
       if (!m.valid) continue;
       if (unique_join && m.line == in_miss.line) next_mshr[i].own = 1;
+      if (any_join && m.line == in_miss.line) next_mshr[i].hw_only = 0;
       if (req_index == i) begin
         next_mshr[i].sent = 1;
         next_mshr[i].sent_unique = m.own || m.present;
@@ -445,6 +479,7 @@ module tb_mshr
         next_mshr[i].own = 1;
       end
       if (in_fill_valid && in_fill.mshr == mshr_idx_t'(i)) begin
+        if (m.hw_only) stat_hw_filled++;
         if (m.own && in_fill.grant == MesiS) begin
           stat_continue++;
           next_mshr[i].present = 1;
@@ -470,6 +505,7 @@ module tb_mshr
       m.own = cand.own || cand.upgrade || (unique_join && in_miss.line == cand.line);
       m.victim = cand.victim_dirty && !cand.upgrade;
       m.victim_line = cand.victim_line;
+      m.hw_only = cand.hw_only && !(any_join && in_miss.line == cand.line);
       next_mshr[free_slot] = m;
       model_rr_last = cand_thread;
     end
@@ -492,6 +528,7 @@ module tb_mshr
           e.upgrade = 0;
         end
         if (unique_join && e.primary_wait && e.line == in_miss.line) e.own = 1;
+        if (any_join && e.line == in_miss.line) e.hw_only = 0;
         if (take && follower && e.primary_wait && e.line == in_miss.line
             && kind_class(in_miss.kind) < e.rank) begin
           e.rank = kind_class(in_miss.kind);
@@ -514,6 +551,7 @@ module tb_mshr
       e.kind = in_miss.kind;
       e.line = in_miss.line;
       e.rank = kind_class(in_miss.kind);
+      e.hw_only = 0;
       e.seq = model_seq++;
       if (!follower) begin
         e.primary_wait = 1;
@@ -525,7 +563,9 @@ module tb_mshr
             && !model_wbb_free_prev[in_miss.wbb];
         e.wbb = in_miss.wbb;
         e.own = kind_unique(in_miss.kind);
+        e.hw_only = in_miss.hw;
       end
+      if (in_miss.hw) stat_hw_sent++;
       model_queue[in_miss.thread].push_back(e);
     end
 
@@ -574,6 +614,7 @@ module tb_mshr
     bit wbb_wait;
     int wbb;
     bit issued;
+    bit hw;
   } inject_t;
 
   typedef struct {
@@ -639,6 +680,8 @@ module tb_mshr
   int evict_ready_mode;
   bit evict_done_hold;
   bit shared_grants;
+  bit match_focus_on;
+  line_addr_t match_focus;
 
   function automatic set_idx_t set_of(line_addr_t line);
     return set_idx_t'(line[SetIdxWidth-1:0]) & set_idx_t'(NumSets - 1);
@@ -662,7 +705,8 @@ module tb_mshr
   // Builds the S2 miss as the pipeline would: a hit makes no miss, a line
   // already under a miss joins it, and any other miss reserves a way.
   function automatic bit build_miss(int thread, miss_kind_e kind, line_addr_t line,
-                                    bit victim_dirty, bit wbb_wait, int wbb, output miss_t result);
+                                    bit victim_dirty, bit wbb_wait, int wbb, output miss_t result,
+                                    input bit hw = 0);
     miss_match_t found = model_match(line);
     bit present = array_state.exists(line);
     mesi_e state = present ? array_state[line] : MesiI;
@@ -678,6 +722,10 @@ module tb_mshr
       MissSc: if (!present || owned) return 0;
       default: if (owned) return 0;
     endcase
+    // a hardware prefetch pass is dropped in S2 on a match, on prefetch_ok
+    // and on hwpf_room, so it never reaches the queues then
+    if (hw && (found.hit || !prefetch_ok || !hwpf_room[thread])) return 0;
+    result.hw = hw;
     result.thread = thread_id_t'(thread);
     result.kind = kind;
     result.line = line;
@@ -753,7 +801,14 @@ module tb_mshr
     if (injections.size() > 0) begin
       inject_t item = injections[0];
       if (build_miss(
-              item.thread, item.kind, item.line, item.victim_dirty, item.wbb_wait, item.wbb, built
+              item.thread,
+              item.kind,
+              item.line,
+              item.victim_dirty,
+              item.wbb_wait,
+              item.wbb,
+              built,
+              item.hw
           )) begin
         miss_valid = 1;
         miss = built;
@@ -790,9 +845,10 @@ module tb_mshr
     end
     if (!s2_busy && random_traffic && $urandom_range(99) < 55) begin
       int thread = $urandom_range(NumThreads - 1);
+      miss_kind_e kind = random_kind();
       if (build_miss(
               thread,
-              random_kind(),
+              kind,
               pool_line(
                   $urandom_range(PoolLines - 1)
               ),
@@ -805,7 +861,12 @@ module tb_mshr
               $urandom_range(
                   NumWbb - 1
               ),
-              built
+              built,
+              kind_prefetch(
+                  kind
+              ) && $urandom_range(
+                  1
+              ) == 1
           )) begin
         miss_valid = 1;
         miss = built;
@@ -833,7 +894,9 @@ module tb_mshr
     for (int k = 0; k < NumWbb; k++) wbb_free[k] = wbb_pulses ? wbb_freed[k] : !wbb_busy[k];
 
     // query a line of interest or a random pool line
-    if (miss_valid && $urandom_range(1) == 1) begin
+    if (match_focus_on) begin
+      match_line = match_focus;
+    end else if (miss_valid && $urandom_range(1) == 1) begin
       match_line = miss.line;
     end else begin
       match_line = pool_line($urandom_range(PoolLines - 1));
@@ -866,6 +929,8 @@ module tb_mshr
     end
     if (prefetch_ok !== model_pf_ok)
       fail($sformatf("prefetch_ok %b, model %b", prefetch_ok, model_pf_ok));
+    if (hwpf_room !== model_hwpf_room)
+      fail($sformatf("hwpf_room %b, model %b", hwpf_room, model_hwpf_room));
     if (prefetch_drop !== model_drop)
       fail($sformatf("prefetch_drop %b, model %b", prefetch_drop, model_drop));
     if (wake_valid !== model_wake_valid) begin
@@ -889,21 +954,24 @@ module tb_mshr
         expect_info.line  = model_mshr[i].line;
         expect_info.way   = model_mshr[i].way;
         expect_info.own   = model_mshr[i].own || model_mshr[i].present;
+        expect_info.hw_only = model_mshr[i].hw_only;
       end
       if (info[i] !== expect_info) begin
         fail($sformatf(
-             "MSHR %0d info v%b %s %h w%0d o%b, model v%b %s %h w%0d o%b",
+             "MSHR %0d info v%b %s %h w%0d o%b hw%b, model v%b %s %h w%0d o%b hw%b",
              i,
              info[i].valid,
              info[i].state.name(),
              info[i].line,
              info[i].way,
              info[i].own,
+             info[i].hw_only,
              expect_info.valid,
              expect_info.state.name(),
              expect_info.line,
              expect_info.way,
-             expect_info.own
+             expect_info.own,
+             expect_info.hw_only
              ));
       end
     end
@@ -920,7 +988,7 @@ module tb_mshr
     expect_match = model_match(match_line);
     if (match !== expect_match) begin
       fail($sformatf(
-           "match %h: hit %b mshr %b/%0d %s own %b way %0d, model hit %b mshr %b/%0d %s own %b way %0d",
+           "match %h: hit %b mshr %b/%0d %s own %b way %0d hw %b, model hit %b mshr %b/%0d %s own %b way %0d hw %b",
            match_line,
            match.hit,
            match.mshr_hit,
@@ -928,12 +996,14 @@ module tb_mshr
            match.state.name(),
            match.own,
            match.way,
+           match.hw_only,
            expect_match.hit,
            expect_match.mshr_hit,
            expect_match.mshr,
            expect_match.state.name(),
            expect_match.own,
-           expect_match.way
+           expect_match.way,
+           expect_match.hw_only
            ));
     end
     begin
@@ -1150,9 +1220,9 @@ module tb_mshr
   endtask
 
   task automatic inject(int thread, miss_kind_e kind, line_addr_t line, bit victim_dirty = 0,
-                        bit wbb_wait = 0, int wbb = 0);
+                        bit wbb_wait = 0, int wbb = 0, bit hw = 0);
     int waited = 0;
-    injections.push_back('{thread, kind, line, victim_dirty, wbb_wait, wbb, 0});
+    injections.push_back('{thread, kind, line, victim_dirty, wbb_wait, wbb, 0, hw});
     while (injections.size() > 0) begin
       clocks(1);
       if (++waited > 2000) $fatal(1, "injection of %h for thread %0d never issued", line, thread);
@@ -1216,6 +1286,7 @@ module tb_mshr
     evict_done_hold = 0;
     shared_grants = 0;
     wbb_pulses = 0;
+    match_focus_on = 0;
   endtask
 
   task automatic forget_array();
@@ -1605,6 +1676,74 @@ module tb_mshr
     wait_idle();
   endtask
 
+  // Hardware prefetch entries: the hw_only mark, its clearing by a join
+  // before and after the MSHR is taken, and the room a thread leaves for them
+  task automatic test_hw_prefetch();
+    line_addr_t line_a = 42'ha000;
+    line_addr_t line_b = 42'ha040;
+    line_addr_t line_c = 42'ha080;
+    line_addr_t line_d = 42'ha0c0;
+    int index;
+    $display("test: hardware prefetch entries");
+    quiet_knobs();
+    forget_array();
+    clocks(2);
+    expect_true(hwpf_room == thread_mask_t'((1 << NumThreads) - 1), "idle queues without room");
+
+    // a demand load joins the MSHR of a hardware prefetch
+    match_focus_on = 1;
+    match_focus = line_a;
+    req_ready_mode = 1;
+    inject(3, MissPrefetchR, line_a, 0, 0, 0, 1);
+    clocks(3);
+    index = info_index(line_a);
+    expect_true(index >= 0 && info[index].hw_only, "hardware prefetch MSHR not hw_only");
+    expect_true(match.mshr_hit && match.hw_only, "S1 match does not show hw_only");
+    inject(5, MissLoad, line_a);
+    clocks(2);
+    expect_true(!info[index].hw_only && !match.hw_only, "joined MSHR still hw_only");
+    req_ready_mode = 2;
+    wait_idle();
+
+    // a store joins a hardware prefetch still in the queue
+    match_focus = line_b;
+    hold_wbb(1);
+    inject(2, MissPrefetchW, line_b, 0, 1, 1, 1);
+    clocks(2);
+    expect_true(match.hit && !match.mshr_hit && match.hw_only, "queued prefetch not hw_only");
+    inject(2, MissStore, line_b);
+    clocks(2);
+    expect_true(!match.hw_only, "joined queue entry still hw_only");
+    wbb_until[1] = cycle;
+    clocks(4);
+    index = info_index(line_b);
+    expect_true(index >= 0 && !info[index].hw_only, "MSHR of a joined entry is hw_only");
+    wait_idle();
+
+    // thread 4 takes a second hardware prefetch but no third, and thread 6
+    // keeps room only while two of its entries are free
+    match_focus_on = 0;
+    l2_hold = 1;
+    inject(4, MissPrefetchR, line_c, 0, 0, 0, 1);
+    clocks(2);
+    expect_true(hwpf_room[4], "no room after one hardware prefetch");
+    inject(4, MissPrefetchR, line_d, 0, 0, 0, 1);
+    clocks(2);
+    expect_true(!hwpf_room[4], "room after two hardware prefetches");
+    inject(6, MissStore, 42'ha400);
+    inject(6, MissStore, 42'ha440);
+    clocks(2);
+    expect_true(hwpf_room[6], "no room with two free entries");
+    inject(6, MissStore, 42'ha480);
+    clocks(2);
+    expect_true(!hwpf_room[6], "room with one free entry");
+    clocks(10);
+    expect_true(!hwpf_room[4] && !hwpf_room[6], "room came back with nothing released");
+    l2_hold = 0;
+    wait_idle();
+    expect_true(hwpf_room == thread_mask_t'((1 << NumThreads) - 1), "room not back once idle");
+  endtask
+
   // Reset both units under traffic. The environment forgets everything in
   // flight, as the rest of the block would after its own reset.
   task automatic mid_reset();
@@ -1629,7 +1768,8 @@ module tb_mshr
     for (int i = 0; i < NumMshrs; i++) expect_true(!info[i].valid, "MSHR valid in reset");
     expect_true(!req_valid && !evict_valid && !alloc_valid, "request offered in reset");
     expect_true(!prefetch_ok && !wake_valid, "prefetch_ok or wake in reset");
-    injections.push_back('{0, MissLoad, pool_line(1), 1'b0, 1'b0, 0, 1'b0});
+    expect_true(hwpf_room == '0, "hwpf_room in reset");
+    injections.push_back('{0, MissLoad, pool_line(1), 1'b0, 1'b0, 0, 1'b0, 1'b0});
     @(posedge clk);
     #2 rst_n = 1;
     @(posedge clk);
@@ -1647,6 +1787,10 @@ module tb_mshr
     int victims = stat_victim;
     int cleans = stat_clean_unique;
     int granted = stat_grant_event;
+    int hw_sent = stat_hw_sent;
+    int hw_joined = stat_hw_joined;
+    int hw_no_room = stat_hw_no_room;
+    int hw_filled = stat_hw_filled;
     int drops = drop_count;
     $display("test: random traffic, %0d cycles", cycles);
     quiet_knobs();
@@ -1679,11 +1823,17 @@ module tb_mshr
              stat_lost_upgrade - lost, stat_wbb_wait - waits, stat_victim - victims,
              stat_clean_unique - cleans, drop_count - drops);
     $display("  grants meeting a joining store or a removal %0d", stat_grant_event - granted);
+    $display("  hardware prefetches %0d, joined %0d, filled alone %0d, thread-cycles without room %0d",
+             stat_hw_sent - hw_sent, stat_hw_joined - hw_joined, stat_hw_filled - hw_filled,
+             stat_hw_no_room - hw_no_room);
     expect_true(
         stat_full > full && stat_follow > follow && stat_cross_thread > crossed
                 && stat_continue > continued && stat_lost_upgrade > lost
                 && stat_wbb_wait > waits && stat_victim > victims
                 && stat_clean_unique > cleans && stat_grant_event > granted
+                && stat_hw_no_room > hw_no_room
+                && (!HwPrefetchPossible || (stat_hw_sent > hw_sent && stat_hw_joined > hw_joined
+                                            && stat_hw_filled > hw_filled))
                 && drop_count > drops,
         "random traffic missed a case");
   endtask
@@ -1709,6 +1859,11 @@ module tb_mshr
     stat_wbb_wait = 0;
     stat_victim = 0;
     stat_clean_unique = 0;
+    stat_grant_event = 0;
+    stat_hw_sent = 0;
+    stat_hw_joined = 0;
+    stat_hw_no_room = 0;
+    stat_hw_filled = 0;
     info_prev = '0;
     for (int k = 0; k < NumWbb; k++) begin
       wbb_busy[k]  = 0;
@@ -1728,6 +1883,7 @@ module tb_mshr
       if (!FullBuild) $fatal(1, "test %s needs the full build", test_name);
       case (test_name)
         "pf_join_class": test_join_class();
+        "pf_hw_entries": test_hw_prefetch();
         default: $fatal(1, "no test named %s", test_name);
       endcase
     end else if (FullBuild) begin
@@ -1737,6 +1893,7 @@ module tb_mshr
       test_victim_order();
       test_wbb_wait();
       test_sm_a_to_im_d();
+      test_hw_prefetch();
     end
     if (test_name == "") test_random(random_cycles);
 
