@@ -239,6 +239,7 @@ module mkl1_fill_evict
   fill_buf_idx_t                      data_buf;
   logic                               ack_full;
   mesi_e                              presented_grant_q;
+  logic                               presented_prefetched_q;
 
   always_comb begin
     for (int b = 0; b < FillBuffers; b++) inst_cand[b] = fb_state_q[b] == FbReady;
@@ -277,18 +278,20 @@ module mkl1_fill_evict
   end
 
   always_comb begin
-    fill_o.mshr      = sel_mshr;
-    fill_o.buffer    = sel_buf;
-    fill_o.with_data = !sel_comp;
-    fill_o.line      = mshr_info_i[sel_mshr].line;
-    fill_o.way       = mshr_info_i[sel_mshr].way;
-    fill_o.grant     = sel_comp ? MesiM : fb_grant_q[sel_buf];
-    fill_o.prefetched = 1'b0;
+    fill_o.mshr       = sel_mshr;
+    fill_o.buffer     = sel_buf;
+    fill_o.with_data  = !sel_comp;
+    fill_o.line       = mshr_info_i[sel_mshr].line;
+    fill_o.way        = mshr_info_i[sel_mshr].way;
+    fill_o.grant      = sel_comp ? MesiM : fb_grant_q[sel_buf];
+    fill_o.prefetched = mshr_info_i[sel_mshr].hw_only;
     // E under a waiting store installs M, so its entry is owned at once. A
     // store that joins while the install waits for the pipeline changes
     // nothing, as the request must stay steady; its entry is owned in E.
+    // The pipeline clears the prefetched mark of such a late join itself.
     if (inst_presenting_q) begin
       fill_o.grant = presented_grant_q;
+      fill_o.prefetched = presented_prefetched_q;
     end else if (fill_o.grant == MesiE && mshr_info_i[sel_mshr].own) begin
       fill_o.grant = MesiM;
     end
@@ -300,17 +303,19 @@ module mkl1_fill_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inst_sel_q        <= '0;
-      inst_prio_q       <= InstallSources'(1);
-      inst_presenting_q <= 1'b0;
-      install_busy_q    <= 1'b0;
-      inflight_buf_q    <= '0;
-      inflight_data_q   <= 1'b0;
-      presented_grant_q <= MesiI;
+      inst_sel_q             <= '0;
+      inst_prio_q            <= InstallSources'(1);
+      inst_presenting_q      <= 1'b0;
+      install_busy_q         <= 1'b0;
+      inflight_buf_q         <= '0;
+      inflight_data_q        <= 1'b0;
+      presented_grant_q      <= MesiI;
+      presented_prefetched_q <= 1'b0;
     end else begin
       inst_presenting_q <= fill_valid_o && !fill_ready_i;
       if (fill_valid_o) inst_sel_q <= inst_sel;
       if (fill_valid_o) presented_grant_q <= fill_o.grant;
+      if (fill_valid_o) presented_prefetched_q <= fill_o.prefetched;
       if (install_fire) begin
         inst_prio_q     <= {inst_sel[InstallSources-2:0], inst_sel[InstallSources-1]};
         install_busy_q  <= 1'b1;

@@ -1106,13 +1106,15 @@ module tb_mkl1_coherence;
 
   task automatic test_fill_buffers();
     line_addr_t f0 = 42'h5001, f1 = 42'h5002, f2 = 42'h5003, u = 42'h5004;
+    int marked;
     $display("-- CompData into both fill buffers");
-    mshr_info[3] <= '{1'b1, MshrIsD, f0, 3'd2, 1'b0};
-    mshr_info[5] <= '{1'b1, MshrImD, f1, 3'd6, 1'b1};
-    mshr_info[6] <= '{1'b1, MshrIsD, f2, 3'd1, 1'b0};
-    mshr_info[7] <= '{1'b1, MshrSmA, u, 3'd0, 1'b1};
+    mshr_info[3] <= '{1'b1, MshrIsD, f0, 3'd2, 1'b0, 1'b1};
+    mshr_info[5] <= '{1'b1, MshrImD, f1, 3'd6, 1'b1, 1'b0};
+    mshr_info[6] <= '{1'b1, MshrIsD, f2, 3'd1, 1'b0, 1'b0};
+    mshr_info[7] <= '{1'b1, MshrSmA, u, 3'd0, 1'b1, 1'b1};
     place(u, MesiS, 3'd0);
     fill_on <= 1'b0;
+    marked = prefetched_fills;
     dat_received_count = 0;
     dat_received_seen.delete();
     comp_data(4'd3, MesiE, pattern(f0, 1));
@@ -1135,6 +1137,7 @@ module tb_mkl1_coherence;
       fail("fill 5 installed wrong");
     if (lines[f2].mesi != MesiS || lines[f2].data != pattern(f2, 3)) fail("fill 6 installed wrong");
     if (lines[u].mesi != MesiM) fail("upgrade not installed");
+    if (prefetched_fills != marked + 2) fail("fills 3 and 7 not marked prefetched");
     wait_idle(20);
     if (dat_cred != 4 || dut.u_fill_evict.dat_in_free_o != 4)
       fail("data link credits not all back");
@@ -1145,7 +1148,7 @@ module tb_mkl1_coherence;
     line_addr_t f = 42'h6001;
     int holds;
     $display("-- snoop to a line whose fill data is in but not installed");
-    mshr_info[2] <= '{1'b1, MshrImD, f, 3'd3, 1'b1};
+    mshr_info[2] <= '{1'b1, MshrImD, f, 3'd3, 1'b1, 1'b0};
     fill_on <= 1'b0;
     holds = fill_holds_started;
     comp_data(4'd2, MesiM, pattern(f, 4));
@@ -1261,7 +1264,7 @@ module tb_mkl1_coherence;
     // Response link into the cache: a Comp waiting for its install blocks
     fill_on <= 1'b0;
     for (int k = 0; k < 5; k++) begin
-      mshr_info[8+k] <= '{1'b1, MshrSmA, 42'h7500 + 42'(k), 3'(k), 1'b1};
+      mshr_info[8+k] <= '{1'b1, MshrSmA, 42'h7500 + 42'(k), 3'(k), 1'b1, 1'b0};
       place(42'h7500 + 42'(k), MesiS, 3'(k));
       rsp_out_q.push_back('{RspComp, txn_id_t'(8 + k)});
     end
@@ -1280,7 +1283,7 @@ module tb_mkl1_coherence;
     place(r1, MesiM, 3'd2);
     snoop(r0, SnpUnique);
     victim_evict(r1, 4'd4);
-    mshr_info[4] <= '{1'b1, MshrIsD, 42'h8010, 3'd5, 1'b0};
+    mshr_info[4] <= '{1'b1, MshrIsD, 42'h8010, 3'd5, 1'b0, 1'b0};
     comp_data(4'd4, MesiE, pattern(42'h8010, 5));
     wait_cycles(5);
     @(negedge clk);
@@ -1341,7 +1344,7 @@ module tb_mkl1_coherence;
     expect_write_data("poisoned write-back data", p1, pattern(p1, 7));
     rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
     // CompData poison reaches the install
-    mshr_info[12] <= '{1'b1, MshrIsD, p2, 3'd4, 1'b0};
+    mshr_info[12] <= '{1'b1, MshrIsD, p2, 3'd4, 1'b0, 1'b0};
     wait_cycles(1);
     dat_out_q.push_back('{txn_id_t'(4'd12), MesiE, 1'b0, 4'b0011, pattern(p2, 9) [255:0]});
     dat_out_q.push_back('{txn_id_t'(4'd12), MesiE, 1'b1, 4'b1000, pattern(p2, 9) [511:256]});
@@ -1512,10 +1515,37 @@ module tb_mkl1_coherence;
     if (fill_valid && !fill_ready && fill.with_data && late_join[fill.mshr]) begin
       late_join[fill.mshr] = 1'b0;
       mshr_info[fill.mshr].own <= 1'b1;
+      mshr_info[fill.mshr].hw_only <= 1'b0;
       fill_late_own[fill.line] = fill.grant == MesiE;
     end
   end
   int random_fills;
+
+  // An install carries the MSHR's hw_only as it was when first offered, and
+  // keeps it while it waits, whatever joins meanwhile
+  bit offer_waiting;
+  bit offer_prefetched;
+  int prefetched_fills;
+  int prefetched_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_waiting = 1'b0;
+    end else if (fill_valid) begin
+      bit expect_mark;
+      expect_mark = offer_waiting ? offer_prefetched : mshr_info[fill.mshr].hw_only;
+      if (fill.prefetched !== expect_mark) begin
+        fail($sformatf("install of MSHR %0d prefetched %b, expected %b", fill.mshr,
+                       fill.prefetched, expect_mark));
+      end
+      if (offer_waiting && expect_mark && !mshr_info[fill.mshr].hw_only) prefetched_held++;
+      if (fill_ready && fill.prefetched) prefetched_fills++;
+      offer_waiting = !fill_ready;
+      offer_prefetched = expect_mark;
+    end else begin
+      offer_waiting = 1'b0;
+    end
+  end
 
   function automatic bit snoop_outstanding(line_addr_t line);
     foreach (snp_out_q[k]) if (snp_out_q[k].line == line) return 1'b1;
@@ -1583,7 +1613,8 @@ module tb_mkl1_coherence;
                 fill_upgrade[line] ? MshrSmA : own ? MshrImD : MshrIsD,
                 line,
                 3'(k),
-                own || fill_upgrade[line]
+                own || fill_upgrade[line],
+                1'($urandom_range(1))
             };
             wait_cycles(1);
             if (fill_upgrade[line]) begin
@@ -1634,7 +1665,10 @@ module tb_mkl1_coherence;
     $display(
         "random: %0d snoops, %0d write-backs, %0d fills, %0d buffer answers, %0d raced evictions",
         random_answers, random_write_backs, random_fills, wbb_answers, raced_evictions);
+    $display("random: %0d installs marked prefetched, %0d of them kept through a join",
+             prefetched_fills, prefetched_held);
     if (random_answers < steps / 4) fail("random: too few snoops answered");
+    if (prefetched_held == 0) fail("random: no prefetched install waited through a join");
     clear_seen("random");
   endtask
 
