@@ -389,8 +389,8 @@ Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
    * - ``hwpf_room_o``
      - out
      - ``thread_mask_t``
-     - the thread's queue holds at most one hardware prefetch and has at
-       least two free entries (register)
+     - the thread's queue holds at most one ``hw_only`` entry and has at
+       least two free entries (register, see below)
 
 The miss queue grants an MSHR with the state its entry had at the start of
 the cycle. A store that joins the line, or a removal of the line's copy, in
@@ -402,7 +402,17 @@ mark. Any other miss that joins the entry or MSHR clears it, and
 ``miss_match_o.hw_only`` shows it to S1. An entry's class in MSHR allocation
 is that of the most urgent request that has joined it (demand, then
 ownership, then prefetch). ``mshr_info_o.hw_only`` goes to the fill path,
-which copies it into ``fill_req.prefetched`` when it offers the fill.
+which copies it into ``fill_req.prefetched`` when it offers the fill and
+holds it while the offer waits.
+
+``hwpf_room_o`` is written at the end of a cycle from the entries as they
+stood in that cycle and the miss that arrived in it, which counts as one
+entry taken (and one ``hw_only`` entry if ``hw`` is set). So in S2 it counts
+every earlier miss of the thread, and the pipeline has only its own S2 miss
+to account for. A release or a join shows a cycle later, which can only hold
+a prefetch back. A miss with ``hw`` set arrives only while ``hwpf_room_o``
+and ``prefetch_ok_o`` are high and no entry or MSHR holds its line, and the
+queue never drops it.
 
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
 -----------------------------------------------------------------
