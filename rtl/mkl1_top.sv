@@ -138,6 +138,7 @@ module mkl1_top
   logic mq_match_own;
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
+  logic mq_match_hw_only;
   set_idx_t upgrade_set;
   way_mask_t upgrade_ways;
   logic alloc_valid;
@@ -634,6 +635,7 @@ module mkl1_top
     .mq_match_own_o      (mq_match_own),
     .mq_match_upgrade_o  (mq_match_upgrade),
     .mq_match_way_o      (mq_match_way),
+    .mq_match_hw_only_o  (mq_match_hw_only),
     .upgrade_set_i       (upgrade_set),
     .upgrade_ways_o      (upgrade_ways),
     .mq_room_o           (mq_room),
@@ -673,6 +675,7 @@ module mkl1_top
     .mq_match_own_i        (mq_match_own),
     .mq_match_upgrade_i    (mq_match_upgrade),
     .mq_match_way_i        (mq_match_way),
+    .mq_match_hw_only_i    (mq_match_hw_only),
     .miss_match_o          (miss_match),
     .alloc_valid_i         (alloc_valid),
     .alloc_i               (alloc),
