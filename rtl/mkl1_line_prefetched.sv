@@ -26,9 +26,11 @@ module mkl1_line_prefetched
     input logic clear_valid_i,
 
     // A miss in S2 that joins an MSHR, and the MSHRs in use
-    input logic                     join_valid_i,
-    input mshr_idx_t                join_mshr_i,
-    input logic      [MaxMshrs-1:0] mshr_valid_i
+    input logic                      join_valid_i,
+    input mshr_idx_t                 join_mshr_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_info_t [MaxMshrs-1:0] mshr_info_i    // only valid is read
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---------------------------------------------------------------------------
@@ -43,7 +45,7 @@ module mkl1_line_prefetched
   always_comb begin
     joined_d = '0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
-      joined_d[mshr] = mshr_valid_i[mshr]
+      joined_d[mshr] = mshr_info_i[mshr].valid
           && (joined_q[mshr] || (join_valid_i && join_mshr_i == mshr_idx_t'(mshr)))
           && !(fill_valid_i && fill_mshr_i == mshr_idx_t'(mshr));
     end
@@ -91,6 +93,6 @@ module mkl1_line_prefetched
   `MKL1_ASSERT(PrefetchedOneWriter, !(fill_valid_i && clear_valid_i))
   `MKL1_ASSERT(PrefetchedClearOnSet, clear_valid_i |-> prefetched_o)
   `MKL1_ASSERT(PrefetchedWayInRange, write |-> int'(write_way) < NumWays)
-  `MKL1_ASSERT(PrefetchedJoinLive, join_valid_i |-> mshr_valid_i[join_mshr_i])
+  `MKL1_ASSERT(PrefetchedJoinLive, join_valid_i |-> mshr_info_i[join_mshr_i].valid)
 
 endmodule

@@ -770,14 +770,6 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // PREFETCHED BITS AND PASSES IN FLIGHT
   // ---------------------------------------------------------------------------
-  logic [MaxMshrs-1:0] mshr_valid;
-
-  always_comb begin
-    for (int unsigned mshr = 0; mshr < MaxMshrs; mshr++) begin
-      mshr_valid[mshr] = mshr_info_i[mshr].valid;
-    end
-  end
-
   if (EnablePrefetch) begin : g_prefetched
     mkl1_line_prefetched #(
         .NumSets (NumSets),
@@ -796,7 +788,7 @@ module mkl1_pipe
         .clear_valid_i    (s2_clear_prefetched),
         .join_valid_i     (s2_miss_valid && miss_o.merge && s2_miss_match.mshr_hit),
         .join_mshr_i      (s2_miss_match.mshr),
-        .mshr_valid_i     (mshr_valid)
+        .mshr_info_i      (mshr_info_i)
     );
 
     always_comb begin
@@ -816,7 +808,7 @@ module mkl1_pipe
     assign pf_busy_o     = '0;
 
     logic unused_prefetched;
-    assign unused_prefetched = ^{s2_clear_prefetched, mshr_valid};
+    assign unused_prefetched = s2_clear_prefetched;
   end
   assign s2_line = s2_res_q.line;
   assign cbo_thread_o = s2_q.core.thread;

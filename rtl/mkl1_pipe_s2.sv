@@ -873,6 +873,9 @@ module mkl1_pipe_s2
   `MKL1_ASSERT(S2PrefetchMissIsHw, miss_valid_o |-> miss_o.hw == (kind_i == MainPrefetch))
   `MKL1_ASSERT(S2PrefetchMissRoom, miss_valid_o && miss_o.hw |-> hwpf_room_i[miss_o.thread])
   `MKL1_ASSERT(
+      S2PrefetchMissPrimary,
+      miss_valid_o && miss_o.hw |-> !miss_o.merge && miss_o.kind inside {MissPrefetchR, MissPrefetchW})
+  `MKL1_ASSERT(
       S2PrefetchDropWritesNothing,
       kind_i == MainPrefetch && !miss_valid_o |-> !state_write_valid_o && !repl_touch_valid_o && !sb_own_clear_valid_o && !line_removed_valid_o && !err_valid_o && !tag_fix_valid_o)
   `MKL1_ASSERT(S2PrefetchOnlyVictimWrite,
