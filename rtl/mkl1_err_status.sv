@@ -267,6 +267,11 @@ module mkl1_err_status
       bump[PerThreadEventKinds*MaxThreads+6] = events_i.prefetch_drop;
       bump[PerThreadEventKinds*MaxThreads+7] = events_i.hold_expiry;
       bump[PerThreadEventKinds*MaxThreads+8] = events_i.error;
+      bump[PerThreadEventKinds*MaxThreads+9] = events_i.pf.pass;
+      bump[PerThreadEventKinds*MaxThreads+10] = events_i.pf.sent;
+      bump[PerThreadEventKinds*MaxThreads+11] = events_i.pf.drop;
+      bump[PerThreadEventKinds*MaxThreads+12] = events_i.pf.useful;
+      bump[PerThreadEventKinds*MaxThreads+13] = events_i.pf.late;
     end
 
     // Events come late in their cycle, so they are registered before the
@@ -309,5 +314,8 @@ module mkl1_err_status
   end
 
   `MKL1_ASSERT_KNOWN(irq_known, irq_o)
+  // A MainPrefetch pass is counted as exactly one of sent and dropped
+  `MKL1_ASSERT(pf_pass_sent_or_drop, events_i.pf.pass |-> events_i.pf.sent ^ events_i.pf.drop)
+  `MKL1_ASSERT(pf_outcome_needs_pass, events_i.pf.sent || events_i.pf.drop |-> events_i.pf.pass)
 
 endmodule
