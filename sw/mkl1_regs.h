@@ -16,6 +16,7 @@
 #define MKL1_MAINT_ADDR_LO        0x044u
 #define MKL1_MAINT_ADDR_HI        0x048u
 #define MKL1_MAINT_STATUS         0x04Cu
+#define MKL1_PREFETCH_CTRL        0x050u
 #define MKL1_PART_MASK(t)         (0x080u + 4u * (t))
 #define MKL1_ERR_STATUS           0x100u
 #define MKL1_ERR_IRQ_ENABLE       0x104u
@@ -34,6 +35,7 @@
 #define MKL1_BUILD_SECDED         (1u << 0)
 #define MKL1_BUILD_PARTITION      (1u << 1)
 #define MKL1_BUILD_COUNTERS       (1u << 2)
+#define MKL1_BUILD_PREFETCH       (1u << 3)
 
 /* STATUS */
 #define MKL1_STATUS_LINKS_ACTIVE  (1u << 0)
@@ -55,6 +57,12 @@
 #define MKL1_MAINT_WHOLE          (1u << 3)
 #define MKL1_MAINT_SET(s)         (((s) & 0x3Fu) << 8)
 #define MKL1_MAINT_WAY(w)         (((w) & 0x7u) << 16)
+
+/* PREFETCH_CTRL: thread mask, and distance in strides from 1 to 8 */
+#define MKL1_PREFETCH_ENABLE(mask)     ((mask) & 0xFFu)
+#define MKL1_PREFETCH_DISTANCE(d)      ((((d) - 1u) & 0x7u) << 8)
+#define MKL1_PREFETCH_ENABLED(v)       ((v) & 0xFFu)
+#define MKL1_PREFETCH_DISTANCE_OF(v)   ((((v) >> 8) & 0x7u) + 1u)
 
 /* ERR_STATUS and ERR_IRQ_ENABLE */
 #define MKL1_ERR_CORRECTED        (1u << 0)
@@ -81,5 +89,28 @@
 /* COUNTER_CTRL */
 #define MKL1_COUNTER_ENABLE       (1u << 0)
 #define MKL1_COUNTER_CLEAR        (1u << 1)
+
+/* COUNTER(n): per-thread events of thread t, then global events */
+#define MKL1_CNT_ACCESS(t)        (0u + (t))
+#define MKL1_CNT_HIT(t)           (8u + (t))
+#define MKL1_CNT_MISS(t)          (16u + (t))
+#define MKL1_CNT_PARK(t)          (24u + (t))
+#define MKL1_CNT_WAKE(t)          (32u + (t))
+#define MKL1_CNT_REPLAY(t)        (40u + (t))
+#define MKL1_CNT_SNOOP            48u
+#define MKL1_CNT_SNOOP_DATA       49u
+#define MKL1_CNT_FILL             50u
+#define MKL1_CNT_WRITEBACK        51u
+#define MKL1_CNT_MSHR_MERGE       52u
+#define MKL1_CNT_MSHR_FULL        53u
+#define MKL1_CNT_PREFETCH_DROP    54u
+#define MKL1_CNT_HOLD_EXPIRY      55u
+#define MKL1_CNT_ERROR            56u
+#define MKL1_CNT_PF_PASS          57u
+#define MKL1_CNT_PF_SENT          58u
+#define MKL1_CNT_PF_DROP          59u
+#define MKL1_CNT_PF_USEFUL        60u
+#define MKL1_CNT_PF_LATE          61u
+#define MKL1_NUM_COUNTERS         62u
 
 #endif
