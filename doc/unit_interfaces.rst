@@ -514,6 +514,11 @@ to replace. The cycle rules:
   enable falls still makes its pass.
 - After reset every entry and candidate register is empty and both pointers
   are at thread 0, entry 0.
+- The offer is not held like other requests. ``cand_valid_o`` can fall
+  without a take when the offered register is emptied by its enable or by an
+  event, and ``cand_o`` can change while it waits when a register nearer the
+  offer pointer fills. The pipeline takes what is shown in the cycle of the
+  take.
 
 Reconfiguration (``mkl1_reconfig``)
 -----------------------------------
