@@ -56,8 +56,9 @@ Every unit runs under `mkl1_top`, and every test of the top-level list but `hold
 - tree-PLRU replacement with per-thread way-allocation masks
 - online way disable and enable, thread park through the registers, and clean, invalidate and flush by set and way, by address and of the whole cache
 - SECDED on data with correction, scrub and poison, parity on tags with the tag of a line under an upgrade rewritten, an error log, repeat-error way retirement, and performance counters
+- a per-thread stride prefetcher, enabled per thread in `PREFETCH_CTRL`, whose candidates take free pipeline slots as passes of their own and never reach thread control, with a prefetched bit per line for the useful and late counts
 
-SECDED, partitioning and the counters can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`). The full build has all three and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
+SECDED, partitioning, the counters and the prefetcher can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`, `EnablePrefetch`). The full build has all four and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
 
 ## Running the checks
 
@@ -74,7 +75,7 @@ SECDED, partitioning and the counters can each be left out at build time (`Enabl
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
-Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
+Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+prefetch=on` to turn the prefetcher on for every thread after reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
 ## Layout
 
