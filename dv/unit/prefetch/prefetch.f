@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mkl1_pkg.sv
+rtl/mkl1_prefetch.sv
+dv/unit/prefetch/tb_prefetch.sv

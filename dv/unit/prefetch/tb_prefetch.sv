@@ -1,0 +1,1406 @@
+// Unit testbench of the stride prefetcher against a cycle model of its stream table.
+module tb_prefetch;
+  import mkl1_pkg::*;
+
+  parameter int unsigned NumThreads = DefThreads;
+
+  localparam int unsigned Pairs = NumThreads * PrefetchStreams;
+  localparam int unsigned PageLines = 1 << PageLineWidth;
+  localparam int unsigned MaxConfidence = (1 << ConfidenceWidth) - 1;
+  localparam int unsigned WatchdogCycles = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+  thread_mask_t enable;
+  distance_t distance;
+  logic train_valid;
+  pf_train_t train;
+  logic cand_valid;
+  pf_req_t cand;
+  logic cand_ready;
+  thread_mask_t idle;
+
+  mkl1_prefetch #(
+      .NumThreads(NumThreads)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .enable_i(enable),
+      .distance_i(distance),
+      .train_valid_i(train_valid),
+      .train_i(train),
+      .cand_valid_o(cand_valid),
+      .cand_o(cand),
+      .cand_ready_i(cand_ready),
+      .idle_o(idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned seed = 1;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+  string test_name;
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $error("seed %0d cycle %0d: %s", seed, cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic void expect_eq(string what, logic [63:0] got, logic [63:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    bit   valid;
+    ppn_t page;
+    int   last;
+    int   stride;
+    int   confidence;
+    int   count;
+    bit   store;
+  } stream_t;
+
+  typedef struct packed {
+    bit full;
+    int entry;
+    line_addr_t line;
+    bit write;
+  } candidate_t;
+
+  stream_t streams[MaxThreads][PrefetchStreams];
+  bit older[MaxThreads];
+  candidate_t candidates[MaxThreads];
+  int fill_pointer;
+  int offer_pointer;
+  bit event_valid;
+  pf_train_t event_q;
+
+  // Scenario counts, so that a random run shows what it reached
+  typedef enum int {
+    SeenFill,
+    SeenTake,
+    SeenKillStride,
+    SeenKillPage,
+    SeenTakeMatch,
+    SeenTakeMatchAtZero,
+    SeenTakeNewStride,
+    SeenTakeNewPage,
+    SeenTakeZeroDelta,
+    SeenMatch,
+    SeenMatchAtZero,
+    SeenZeroDelta,
+    SeenNewStride,
+    SeenReplaceOlder,
+    SeenEventIgnored,
+    SeenEnableClear,
+    SeenTakeAtEnableFall,
+    SeenPageEdge,
+    SeenDistanceReached,
+    SeenEventBlocksFill,
+    SeenSeveralEligible,
+    SeenOfferWraps,
+    SeenReset,
+    SeenKinds
+  } seen_e;
+  int unsigned seen[SeenKinds];
+
+  function automatic int pointer_of(stream_t stream);
+    return stream.last + (stream.count + 1) * stream.stride;
+  endfunction
+
+  function automatic void model_reset();
+    for (int t = 0; t < int'(MaxThreads); t++) begin
+      for (int e = 0; e < int'(PrefetchStreams); e++) streams[t][e] = '0;
+      older[t] = 1'b0;
+      candidates[t] = '0;
+    end
+    fill_pointer = 0;
+    offer_pointer = 0;
+    event_valid = 1'b0;
+    event_q = '0;
+  endfunction
+
+  function automatic int offered_thread();
+    for (int k = 0; k < int'(NumThreads); k++) begin
+      int t;
+      t = (offer_pointer + k) % NumThreads;
+      if (candidates[t].full) return t;
+    end
+    return -1;
+  endfunction
+
+  // Every rule but the thread's own event and register
+  function automatic bit stream_ready(int t, int e, int limit);
+    stream_t stream;
+    int pointer;
+    stream  = streams[t][e];
+    pointer = pointer_of(stream);
+    return stream.valid && stream.confidence >= int'(PrefetchConfident) && stream.count < limit &&
+        pointer >= 0 && pointer < int'(PageLines);
+  endfunction
+
+  function automatic void model_step(thread_mask_t enable_now, int limit, bit ready, bit show_valid,
+                                     pf_train_t show);
+    stream_t next_streams[MaxThreads][PrefetchStreams];
+    candidate_t next_candidates[MaxThreads];
+    bit restarted[MaxThreads][PrefetchStreams];
+    bit matched[MaxThreads][PrefetchStreams];
+    int event_thread;
+    int offered;
+    bit take;
+    int chosen;
+    int eligible_count;
+
+    next_streams = streams;
+    next_candidates = candidates;
+    for (int t = 0; t < int'(MaxThreads); t++)
+    for (int e = 0; e < int'(PrefetchStreams); e++) begin
+      restarted[t][e] = 1'b0;
+      matched[t][e]   = 1'b0;
+    end
+    offered = offered_thread();
+    take = offered >= 0 && ready;
+
+    // Registered event, applied to the entries as they stand
+    event_thread = -1;
+    if (event_valid && !enable_now[event_q.thread]) seen[SeenEventIgnored]++;
+    if (event_valid && enable_now[event_q.thread]) begin
+      int   t;
+      int   hit;
+      ppn_t page;
+      int   offset;
+      t = int'(event_q.thread);
+      event_thread = t;
+      page = event_q.line[LineAddrWidth-1:PageLineWidth];
+      offset = int'(event_q.line[PageLineWidth-1:0]);
+      hit = -1;
+      for (int e = 0; e < int'(PrefetchStreams); e++)
+      if (streams[t][e].valid && streams[t][e].page == page) hit = e;
+
+      if (hit >= 0) begin
+        stream_t stream;
+        int delta;
+        stream = streams[t][hit];
+        delta  = offset - stream.last;
+        if (delta == 0) begin
+          seen[SeenZeroDelta]++;
+        end else if (delta == stream.stride) begin
+          seen[SeenMatch]++;
+          if (stream.count == 0) seen[SeenMatchAtZero]++;
+          matched[t][hit] = 1'b1;
+          if (stream.confidence < int'(MaxConfidence)) stream.confidence++;
+          if (stream.count > 0) stream.count--;
+          stream.last  = offset;
+          stream.store = event_q.store;
+        end else begin
+          seen[SeenNewStride]++;
+          restarted[t][hit] = 1'b1;
+          stream.stride = delta;
+          stream.confidence = 0;
+          stream.count = 0;
+          stream.last = offset;
+          stream.store = event_q.store;
+        end
+        next_streams[t][hit] = stream;
+        older[t] = (hit == 0);
+      end else begin
+        int e;
+        if (!streams[t][0].valid) e = 0;
+        else if (!streams[t][1].valid) e = 1;
+        else begin
+          e = int'(older[t]);
+          seen[SeenReplaceOlder]++;
+        end
+        restarted[t][e] = 1'b1;
+        next_streams[t][e].valid = 1'b1;
+        next_streams[t][e].page = page;
+        next_streams[t][e].last = offset;
+        next_streams[t][e].stride = 0;
+        next_streams[t][e].confidence = 0;
+        next_streams[t][e].count = 0;
+        next_streams[t][e].store = event_q.store;
+        older[t] = (e == 0);
+      end
+    end
+
+    // Candidate fill from the entries as they stood
+    chosen = -1;
+    eligible_count = 0;
+    for (int k = 0; k < int'(Pairs); k++) begin
+      int pair;
+      int t;
+      int e;
+      pair = (fill_pointer + k) % Pairs;
+      t = pair / PrefetchStreams;
+      e = pair % PrefetchStreams;
+      if (streams[t][e].valid && streams[t][e].confidence >= int'(PrefetchConfident) &&
+          !candidates[t].full && enable_now[t] && event_thread != t) begin
+        int pointer;
+        pointer = pointer_of(streams[t][e]);
+        if (streams[t][e].count >= limit) seen[SeenDistanceReached]++;
+        else if (pointer < 0 || pointer >= int'(PageLines)) seen[SeenPageEdge]++;
+      end
+      if (stream_ready(t, e, limit) && enable_now[t] && !candidates[t].full) begin
+        if (event_thread == t) begin
+          seen[SeenEventBlocksFill]++;
+        end else begin
+          eligible_count++;
+          if (chosen < 0) chosen = pair;
+        end
+      end
+    end
+    if (eligible_count > 1) seen[SeenSeveralEligible]++;
+
+    // Take
+    if (take) begin
+      int e;
+      e = candidates[offered].entry;
+      seen[SeenTake]++;
+      if (offered < offer_pointer) seen[SeenOfferWraps]++;
+      if (!enable_now[offered]) seen[SeenTakeAtEnableFall]++;
+      if (restarted[offered][e]) begin
+        if (event_q.line[LineAddrWidth-1:PageLineWidth] == streams[offered][e].page)
+          seen[SeenTakeNewStride]++;
+        else seen[SeenTakeNewPage]++;
+      end else if (matched[offered][e]) begin
+        // A match and a take leave the count as it was
+        seen[SeenTakeMatch]++;
+        if (streams[offered][e].count == 0) seen[SeenTakeMatchAtZero]++;
+        next_streams[offered][e].count = streams[offered][e].count;
+      end else begin
+        if (event_thread == offered && streams[offered][e].valid &&
+            event_q.line[LineAddrWidth-1:PageLineWidth] == streams[offered][e].page)
+          seen[SeenTakeZeroDelta]++;
+        next_streams[offered][e].count = streams[offered][e].count + 1;
+      end
+      next_candidates[offered].full = 1'b0;
+      offer_pointer = (offered + 1) % NumThreads;
+    end
+
+    // A new stride or page empties a candidate from that entry
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      if (candidates[t].full && !(take && offered == t) && restarted[t][candidates[t].entry]) begin
+        next_candidates[t].full = 1'b0;
+        if (event_q.line[LineAddrWidth-1:PageLineWidth] == streams[t][candidates[t].entry].page)
+          seen[SeenKillStride]++;
+        else seen[SeenKillPage]++;
+      end
+    end
+
+    if (chosen >= 0) begin
+      int t;
+      int e;
+      t = chosen / PrefetchStreams;
+      e = chosen % PrefetchStreams;
+      seen[SeenFill]++;
+      next_candidates[t].full = 1'b1;
+      next_candidates[t].entry = e;
+      next_candidates[t].line = {streams[t][e].page, page_line_t'(pointer_of(streams[t][e]))};
+      next_candidates[t].write = streams[t][e].store;
+      fill_pointer = (chosen + 1) % Pairs;
+    end
+
+    // A clear enable empties the thread
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      if (!enable_now[t]) begin
+        if (streams[t][0].valid || streams[t][1].valid || candidates[t].full)
+          seen[SeenEnableClear]++;
+        for (int e = 0; e < int'(PrefetchStreams); e++) next_streams[t][e].valid = 1'b0;
+        next_candidates[t].full = 1'b0;
+      end
+    end
+
+    streams = next_streams;
+    candidates = next_candidates;
+    event_valid = show_valid;
+    event_q = show;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COMPARISON AND CLOCKING
+  // ---------------------------------------------------------------------------
+  pf_req_t taken[$];
+  bit check_quiet = 1'b0;  // directed: no offer expected in this stretch
+
+  function automatic void compare_outputs();
+    int offered;
+    offered = offered_thread();
+    expect_eq("cand_valid_o", 64'(cand_valid), 64'(offered >= 0));
+    if (offered >= 0 && cand_valid === 1'b1) begin
+      expect_eq("cand_o.thread", 64'(cand.thread), 64'(offered));
+      expect_eq("cand_o.line", 64'(cand.line), 64'(candidates[offered].line));
+      expect_eq("cand_o.write", 64'(cand.write), 64'(candidates[offered].write));
+    end
+    for (int t = 0; t < int'(NumThreads); t++)
+    expect_eq($sformatf("idle_o[%0d]", t), 64'(idle[t]), 64'(!candidates[t].full));
+    if (check_quiet) expect_eq("no offer in a quiet stretch", 64'(cand_valid), 0);
+  endfunction
+
+  // The model checks and steps in the middle of every cycle, once the inputs
+  // have settled
+  always @(negedge clk) begin
+    if (!rst_n) model_reset();
+    compare_outputs();
+    if (rst_n) begin
+      if (cand_valid === 1'b1 && cand_ready) taken.push_back(cand);
+      model_step(enable, int'(distance), cand_ready, train_valid, train);
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic ticks(int count);
+    repeat (count) tick();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    seen[SeenReset]++;
+    ticks(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic ppn_t random_page();
+    return ppn_t'({$urandom, $urandom});
+  endfunction
+
+  function automatic pf_req_t request(int thread, ppn_t page, int offset, bit write);
+    pf_req_t result;
+    result.thread = thread_id_t'(thread);
+    result.line   = {page, page_line_t'(offset)};
+    result.write  = write;
+    return result;
+  endfunction
+
+  task automatic show_event(int thread, ppn_t page, int offset, bit store = 1'b0);
+    train_valid  = 1'b1;
+    train.thread = thread_id_t'(thread);
+    train.line   = {page, page_line_t'(offset)};
+    train.store  = store;
+    tick();
+    train_valid = 1'b0;
+    train = '0;
+  endtask
+
+  // A stream of four events, confident at the last one
+  task automatic show_stream(int thread, ppn_t page, int first, int stride, bit store = 1'b0);
+    for (int i = 0; i < 4; i++) show_event(thread, page, first + i * stride, store);
+  endtask
+
+  task automatic quiet(int cycles);
+    check_quiet = 1'b1;
+    ticks(cycles);
+    check_quiet = 1'b0;
+  endtask
+
+  // Takes for a number of cycles and checks the lines taken, in order
+  task automatic expect_takes(string what, int cycles, pf_req_t want[$]);
+    taken.delete();
+    cand_ready = 1'b1;
+    ticks(cycles);
+    cand_ready = 1'b0;
+    expect_eq({what, ": candidates taken"}, 64'(taken.size()), 64'(want.size()));
+    for (int i = 0; i < want.size() && i < taken.size(); i++)
+      expect_eq($sformatf("%s: take %0d", what, i), 64'(taken[i]), 64'(want[i]));
+  endtask
+
+  function automatic void expect_offer(string what, pf_req_t want);
+    expect_eq({what, ": offer valid"}, 64'(cand_valid), 1);
+    expect_eq({what, ": offer"}, 64'(cand), 64'(want));
+  endfunction
+
+  // Offsets first, first + stride, ... as requests of one stream
+  function automatic void add_lines(ref pf_req_t list[$], input int thread, input ppn_t page,
+                                    input int first, input int stride, input int lines,
+                                    input bit write = 1'b0);
+    for (int i = 0; i < lines; i++)
+    list.push_back(request(thread, page, first + i * stride, write));
+  endfunction
+
+  // Empties every thread with a cycle of clear enables
+  task automatic clear_all();
+    enable = '0;
+    tick();
+    enable = '1;
+  endtask
+
+  task automatic idle_inputs();
+    enable = '1;
+    distance = distance_t'(PrefetchResetDistance);
+    train_valid = 1'b0;
+    train = '0;
+    cand_ready = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_stride_found();
+    ppn_t page;
+    ppn_t other;
+    pf_req_t want[$];
+    page  = random_page();
+    other = random_page();
+
+    // Two equal deltas are not enough
+    show_event(2, page, 10);
+    show_event(2, page, 13);
+    show_event(2, page, 16);
+    quiet(20);
+
+    // The third equal delta fills the register two cycles after it is applied
+    show_event(2, page, 19);
+    quiet(2);
+    expect_offer("first candidate", request(2, page, 22, 1'b0));
+    add_lines(want, 2, page, 22, 3, 4);
+    expect_takes("distance 4 ahead", 16, want);
+    quiet(10);
+
+    // Each further access of the stride asks for one more line
+    show_event(2, page, 22);
+    want.delete();
+    add_lines(want, 2, page, 34, 3, 1);
+    expect_takes("one more", 6, want);
+    quiet(6);
+
+    // A broken third delta
+    show_event(3, other, 10);
+    show_event(3, other, 13);
+    show_event(3, other, 16);
+    show_event(3, other, 20);
+    quiet(20);
+
+    // A store stream asks for ownership
+    other = random_page();
+    show_stream(5, other, 0, 8, 1'b1);
+    want.delete();
+    add_lines(want, 5, other, 32, 8, 4, 1'b1);
+    expect_takes("store stream", 16, want);
+    quiet(6);
+  endtask
+
+  task automatic test_stride_change();
+    ppn_t page;
+    pf_req_t want[$];
+    page = random_page();
+
+    show_stream(1, page, 5, 2);
+    quiet(2);
+    expect_offer("stride 2", request(1, page, 13, 1'b0));
+
+    // A new stride empties the waiting candidate when it is applied
+    show_event(1, page, 14);
+    expect_offer("still offered while the event is applied", request(1, page, 13, 1'b0));
+    tick();
+    expect_eq("candidate emptied by a new stride", 64'(cand_valid), 0);
+    expect_eq("idle after a new stride", 64'(idle[1]), 1);
+
+    // Two more deltas of 3 make it confident again, now as a store stream
+    show_event(1, page, 17);
+    quiet(6);
+    show_event(1, page, 20, 1'b1);
+    add_lines(want, 1, page, 23, 3, 4, 1'b1);
+    expect_takes("stride 3", 16, want);
+    quiet(6);
+
+    // And a negative one, back to loads
+    show_event(1, page, 19);
+    show_event(1, page, 18);
+    quiet(6);
+    show_event(1, page, 17);
+    want.delete();
+    add_lines(want, 1, page, 16, -1, 4);
+    expect_takes("stride -1", 16, want);
+    quiet(6);
+  endtask
+
+  task automatic test_zero_delta();
+    ppn_t page;
+    pf_req_t want[$];
+    page = random_page();
+    distance = distance_t'(2);
+
+    // Repeated lines neither train nor break the stream
+    show_event(0, page, 30);
+    show_event(0, page, 30);
+    show_event(0, page, 32);
+    show_event(0, page, 32);
+    show_event(0, page, 34);
+    show_event(0, page, 34);
+    quiet(10);
+    show_event(0, page, 36);
+    quiet(2);
+    add_lines(want, 0, page, 38, 2, 2);
+    expect_takes("after repeats", 10, want);
+
+    // A repeat leaves the count ahead as it was
+    show_event(0, page, 36);
+    quiet(8);
+    show_event(0, page, 38);
+    quiet(2);
+    expect_offer("after a match", request(0, page, 42, 1'b0));
+
+    // ... and a waiting candidate in place
+    show_event(0, page, 38);
+    ticks(4);
+    expect_offer("after a repeat", request(0, page, 42, 1'b0));
+    want.delete();
+    add_lines(want, 0, page, 42, 2, 1);
+    expect_takes("after a repeat", 6, want);
+    quiet(6);
+
+    // A repeat of another kind leaves the stream's kind
+    distance = distance_t'(1);
+    page = random_page();
+    show_stream(0, page, 0, 1);
+    want.delete();
+    add_lines(want, 0, page, 4, 1, 1);
+    expect_takes("load stream", 6, want);
+    show_event(0, page, 3, 1'b1);
+    quiet(4);
+    distance = distance_t'(2);
+    want.delete();
+    add_lines(want, 0, page, 5, 1, 1);
+    expect_takes("kind after a store repeat", 6, want);
+    quiet(4);
+  endtask
+
+  task automatic test_page_end();
+    ppn_t page;
+    pf_req_t want[$];
+    distance = distance_t'(PrefetchMaxDistance);
+
+    // Positive stride up to the top of the page
+    page = random_page();
+    show_stream(3, page, 40, 5);
+    add_lines(want, 3, page, 60, 5, 1);
+    expect_takes("+5 at the page end", 16, want);
+    show_event(3, page, 60);
+    quiet(10);
+
+    // The stream trains from the start in the next page
+    show_event(3, page + 1, 1);
+    show_event(3, page + 1, 6);
+    show_event(3, page + 1, 11);
+    quiet(6);
+    show_event(3, page + 1, 16);
+    want.delete();
+    add_lines(want, 3, page + 1, 21, 5, 8);
+    expect_takes("+5 in the next page", 24, want);
+    quiet(6);
+
+    // Negative stride down to line 0
+    page = random_page();
+    show_stream(4, page, 12, -3);
+    want.delete();
+    add_lines(want, 4, page, 0, -3, 1);
+    expect_takes("-3 at the page start", 16, want);
+    quiet(6);
+
+    page = random_page();
+    show_stream(5, page, 56, 1);
+    want.delete();
+    add_lines(want, 5, page, 60, 1, 4);
+    expect_takes("+1 to line 63", 24, want);
+    quiet(6);
+
+    page = random_page();
+    show_stream(6, page, 7, -1);
+    want.delete();
+    add_lines(want, 6, page, 3, -1, 4);
+    expect_takes("-1 to line 0", 24, want);
+    quiet(6);
+
+    page = random_page();
+    show_stream(1, page, 0, 15);
+    want.delete();
+    add_lines(want, 1, page, 60, 15, 1);
+    expect_takes("+15", 16, want);
+    quiet(6);
+
+    // Confident, with the first line already outside
+    page = random_page();
+    show_stream(7, page, 0, 21);
+    quiet(10);
+    page = random_page();
+    show_stream(0, page, 63, -21);
+    quiet(10);
+  endtask
+
+  task automatic test_negative_stride();
+    ppn_t page;
+    pf_req_t want[$];
+    page = random_page();
+
+    show_stream(0, page, 60, -2, 1'b1);
+    quiet(2);
+    expect_offer("first of -2", request(0, page, 52, 1'b1));
+    add_lines(want, 0, page, 52, -2, 4, 1'b1);
+    expect_takes("-2 ahead", 16, want);
+    quiet(4);
+
+    // Steady state: one line for each demand access
+    for (int i = 0; i < 3; i++) begin
+      show_event(0, page, 52 - 2 * i, 1'b1);
+      want.delete();
+      add_lines(want, 0, page, 44 - 2 * i, -2, 1, 1'b1);
+      expect_takes("-2 steady", 6, want);
+    end
+
+    // A steeper negative stride, stopped by the page start
+    show_event(0, page, 41);
+    show_event(0, page, 34);
+    quiet(6);
+    show_event(0, page, 27);
+    want.delete();
+    add_lines(want, 0, page, 20, -7, 3);
+    expect_takes("-7", 16, want);
+    quiet(6);
+  endtask
+
+  task automatic test_two_streams_lru();
+    ppn_t page_a;
+    ppn_t page_b;
+    ppn_t page_c;
+    ppn_t page_d;
+    ppn_t page_e;
+    ppn_t page_f;
+    pf_req_t want[$];
+    int found;
+    page_a   = random_page();
+    page_b   = random_page();
+    page_c   = random_page();
+    distance = distance_t'(2);
+
+    // Two streams of one thread, interleaved
+    for (int i = 0; i < 4; i++) begin
+      show_event(4, page_a, i);
+      show_event(4, page_b, 60 - 2 * i, 1'b1);
+    end
+    taken.delete();
+    cand_ready = 1'b1;
+    ticks(16);
+    cand_ready = 1'b0;
+    add_lines(want, 4, page_a, 4, 1, 2);
+    add_lines(want, 4, page_b, 52, -2, 2, 1'b1);
+    expect_eq("two streams: takes", 64'(taken.size()), 4);
+    foreach (want[i]) begin
+      found = 0;
+      foreach (taken[j]) if (taken[j] == want[i]) found++;
+      expect_eq($sformatf("two streams: line %0d taken once", i), 64'(found), 1);
+    end
+
+    // A is used, so a third page replaces B
+    show_event(4, page_a, 4);
+    want.delete();
+    add_lines(want, 4, page_a, 6, 1, 1);
+    expect_takes("A after its match", 6, want);
+    show_event(4, page_c, 10);
+    quiet(4);
+
+    // B is gone and replaces A, the older; A then replaces C
+    show_event(4, page_b, 52, 1'b1);
+    quiet(10);
+    show_event(4, page_a, 5);
+    quiet(10);
+
+    // A repeat makes its stream the more recent one
+    page_d = random_page();
+    page_e = random_page();
+    page_f = random_page();
+    for (int i = 0; i < 4; i++) begin
+      show_event(5, page_d, i);
+      show_event(5, page_e, 10 + 2 * i);
+    end
+    taken.delete();
+    cand_ready = 1'b1;
+    ticks(16);
+    cand_ready = 1'b0;
+    expect_eq("D and E: takes", 64'(taken.size()), 4);
+    show_event(5, page_d, 3);
+    show_event(5, page_f, 30);
+    show_event(5, page_d, 4);
+    want.delete();
+    add_lines(want, 5, page_d, 6, 1, 1);
+    expect_takes("D kept", 6, want);
+    show_event(5, page_e, 18);
+    quiet(10);
+  endtask
+
+  task automatic test_distance();
+    ppn_t page;
+    pf_req_t want[$];
+
+    // Distance 1: one line ahead
+    distance = distance_t'(1);
+    page = random_page();
+    show_stream(5, page, 0, 2);
+    quiet(2);
+    add_lines(want, 5, page, 8, 2, 1);
+    expect_takes("distance 1", 8, want);
+    quiet(4);
+    for (int i = 0; i < 2; i++) begin
+      show_event(5, page, 8 + 2 * i);
+      want.delete();
+      add_lines(want, 5, page, 10 + 2 * i, 2, 1);
+      expect_takes("distance 1, next", 6, want);
+    end
+    clear_all();
+
+    // Distance 8
+    distance = distance_t'(8);
+    page = random_page();
+    show_stream(6, page, 0, 1);
+    want.delete();
+    add_lines(want, 6, page, 4, 1, 8);
+    expect_takes("distance 8", 30, want);
+    quiet(4);
+    clear_all();
+
+    // Raised and lowered in mid-stream
+    distance = distance_t'(4);
+    page = random_page();
+    show_stream(7, page, 20, 1, 1'b1);
+    want.delete();
+    add_lines(want, 7, page, 24, 1, 4, 1'b1);
+    expect_takes("distance 4", 16, want);
+    distance = distance_t'(8);
+    want.delete();
+    add_lines(want, 7, page, 28, 1, 4, 1'b1);
+    expect_takes("raised to 8", 16, want);
+    distance = distance_t'(2);
+    for (int i = 0; i < 6; i++) begin
+      show_event(7, page, 24 + i, 1'b1);
+      quiet(2);
+    end
+    show_event(7, page, 30, 1'b1);
+    want.delete();
+    add_lines(want, 7, page, 32, 1, 1, 1'b1);
+    expect_takes("lowered to 2", 8, want);
+    quiet(4);
+  endtask
+
+  task automatic test_enable_clear();
+    ppn_t page_0;
+    ppn_t page_6;
+    pf_req_t want[$];
+    page_0 = random_page();
+    page_6 = random_page();
+
+    show_stream(0, page_0, 0, 1);
+    show_stream(6, page_6, 0, 3);
+    ticks(3);
+    expect_eq("thread 0 waiting", 64'(idle[0]), 0);
+    expect_eq("thread 6 waiting", 64'(idle[6]), 0);
+
+    // One cycle of a clear enable empties thread 6 only
+    enable[6] = 1'b0;
+    tick();
+    enable[6] = 1'b1;
+    expect_eq("thread 6 emptied", 64'(idle[6]), 1);
+    expect_offer("thread 0 kept", request(0, page_0, 4, 1'b0));
+
+    // Its stream trains again from the start
+    show_event(6, page_6, 12);
+    show_event(6, page_6, 15);
+    show_event(6, page_6, 18);
+    ticks(6);
+    expect_eq("thread 6 retraining", 64'(idle[6]), 1);
+    show_event(6, page_6, 21);
+    ticks(2);
+    expect_eq("thread 6 confident", 64'(idle[6]), 0);
+
+    // A take in the cycle the enable falls still goes out
+    want.delete();
+    add_lines(want, 0, page_0, 4, 1, 1);
+    expect_takes("thread 0 first", 1, want);
+    expect_offer("thread 6 next", request(6, page_6, 24, 1'b0));
+    enable[6] = 1'b0;
+    want.delete();
+    add_lines(want, 6, page_6, 24, 3, 1);
+    expect_takes("taken as the enable falls", 1, want);
+    enable[6] = 1'b1;
+    expect_eq("thread 6 empty after the take", 64'(idle[6]), 1);
+    show_event(6, page_6, 27);
+    ticks(6);
+    expect_eq("thread 6 emptied by the fall", 64'(idle[6]), 1);
+
+    // An event shown while the enable is low is applied once it is high
+    enable[6] = 1'b0;
+    ticks(3);
+    show_event(6, page_6, 40);
+    enable[6] = 1'b1;
+    show_event(6, page_6, 43);
+    show_event(6, page_6, 46);
+    show_event(6, page_6, 49);
+    ticks(2);
+    expect_eq("event before the enable rose", 64'(idle[6]), 0);
+
+    // Thread 0 is unaffected and still ahead by the distance
+    enable[6] = 1'b0;
+    tick();
+    enable[6] = 1'b1;
+    want.delete();
+    add_lines(want, 0, page_0, 5, 1, 3);
+    expect_takes("thread 0 after thread 6 cleared", 12, want);
+
+    // Every thread cleared
+    clear_all();
+    ticks(2);
+    expect_eq("all idle", 64'(idle[NumThreads-1:0]), 64'({NumThreads{1'b1}}));
+    show_event(0, page_0, 5);
+    quiet(10);
+  endtask
+
+  task automatic test_reset_mid_stream();
+    ppn_t page_a;
+    ppn_t page_b;
+    ppn_t page_c;
+    pf_req_t want[$];
+    page_a = random_page();
+    page_b = random_page();
+    page_c = random_page();
+
+    // Threads 1 and 3 wait, thread 0 has been taken once and waits again,
+    // so both pointers stand past thread 0, entry 0
+    show_stream(1, random_page(), 0, 1);
+    show_stream(3, random_page(), 0, 2);
+    ticks(3);
+    show_stream(0, random_page(), 0, 1);
+    ticks(3);
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    ticks(3);
+    show_event(5, page_c, 0);
+    show_event(5, page_c, 2);
+
+    // Reset falls in mid-cycle and empties everything at once
+    rst_n = 1'b0;
+    train_valid = 1'b1;
+    train.thread = thread_id_t'(5);
+    train.line = {page_c, page_line_t'(4)};
+    #1;
+    expect_eq("no offer in reset", 64'(cand_valid), 0);
+    expect_eq("idle in reset", 64'(idle[NumThreads-1:0]), 64'({NumThreads{1'b1}}));
+    seen[SeenReset]++;
+    tick();
+    train.line = {page_c, page_line_t'(6)};
+    ticks(2);
+
+    // An event in the first cycle after reset is taken, and entry 0 of
+    // thread 0 is filled first when two entries become eligible together
+    rst_n = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      show_event(0, page_a, i);
+      show_event(0, page_b, 40 + 2 * i);
+    end
+    ticks(2);
+    expect_offer("first fill after reset", request(0, page_a, 4, 1'b0));
+
+    // The offer pointer is at thread 0 too
+    show_stream(3, page_c, 0, 5);
+    ticks(3);
+    expect_eq("thread 3 waiting", 64'(idle[3]), 0);
+    expect_offer("first offer after reset", request(0, page_a, 4, 1'b0));
+
+    // Thread 5's events in reset were dropped
+    show_event(5, page_c, 8);
+    show_event(5, page_c, 10);
+    show_event(5, page_c, 12);
+    ticks(4);
+    expect_eq("thread 5 untrained", 64'(idle[5]), 1);
+    show_event(5, page_c, 14);
+    ticks(2);
+    expect_eq("thread 5 trained", 64'(idle[5]), 0);
+    want.delete();
+    add_lines(want, 0, page_a, 4, 1, 1);
+    add_lines(want, 3, page_c, 20, 5, 1);
+    add_lines(want, 5, page_c, 16, 2, 1);
+    expect_takes("after reset", 3, want);
+  endtask
+
+  task automatic test_take_with_event();
+    ppn_t page;
+    ppn_t page_g;
+    ppn_t page_h;
+    pf_req_t want[$];
+
+    // Match and take together: the count stays
+    page = random_page();
+    distance = distance_t'(2);
+    show_stream(2, page, 0, 1);
+    add_lines(want, 2, page, 4, 1, 2);
+    expect_takes("two ahead", 10, want);
+    distance = distance_t'(4);
+    ticks(2);
+    expect_offer("third", request(2, page, 6, 1'b0));
+    show_event(2, page, 4);
+    want.delete();
+    add_lines(want, 2, page, 6, 1, 1);
+    expect_takes("taken with a match", 1, want);
+    want.delete();
+    add_lines(want, 2, page, 7, 1, 2);
+    expect_takes("after match and take", 10, want);
+    quiet(4);
+    clear_all();
+
+    // Match at count zero and take together
+    page = random_page();
+    show_stream(2, page, 0, 2);
+    ticks(2);
+    expect_offer("count zero", request(2, page, 8, 1'b0));
+    show_event(2, page, 8);
+    want.delete();
+    add_lines(want, 2, page, 8, 2, 1);
+    expect_takes("taken with a match at zero", 1, want);
+    want.delete();
+    add_lines(want, 2, page, 10, 2, 4);
+    expect_takes("after match at zero", 16, want);
+    quiet(4);
+    clear_all();
+
+    // New stride and take together: the event wins
+    page = random_page();
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    show_event(2, page, 10);
+    want.delete();
+    add_lines(want, 2, page, 4, 1, 1);
+    expect_takes("taken with a new stride", 1, want);
+    quiet(4);
+    show_event(2, page, 17);
+    show_event(2, page, 24);
+    want.delete();
+    add_lines(want, 2, page, 31, 7, 4);
+    expect_takes("after new stride and take", 16, want);
+    quiet(4);
+    clear_all();
+
+    // New stride without a take empties the register
+    page = random_page();
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    show_event(2, page, 9);
+    expect_offer("before the new stride applies", request(2, page, 4, 1'b0));
+    tick();
+    expect_eq("emptied by the new stride", 64'(cand_valid), 0);
+    want.delete();
+    expect_takes("nothing left", 3, want);
+    show_event(2, page, 15);
+    show_event(2, page, 21);
+    want.delete();
+    add_lines(want, 2, page, 27, 6, 4);
+    expect_takes("after the new stride", 16, want);
+    quiet(4);
+    clear_all();
+
+    // Repeat and take together: the take counts
+    page = random_page();
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    show_event(2, page, 3);
+    want.delete();
+    add_lines(want, 2, page, 4, 1, 1);
+    expect_takes("taken with a repeat", 1, want);
+    want.delete();
+    add_lines(want, 2, page, 5, 1, 3);
+    expect_takes("after repeat and take", 12, want);
+    quiet(4);
+    clear_all();
+
+    // New page over the candidate's entry, taken together
+    page   = random_page();
+    page_g = random_page();
+    page_h = random_page();
+    show_stream(2, page, 0, 1);
+    show_event(2, page_g, 50);
+    ticks(2);
+    expect_offer("before the new page", request(2, page, 4, 1'b0));
+    show_event(2, page_h, 20);
+    want.delete();
+    add_lines(want, 2, page, 4, 1, 1);
+    expect_takes("taken with a new page", 1, want);
+    quiet(4);
+    show_event(2, page, 4);
+    show_event(2, page, 5);
+    show_event(2, page, 6);
+    quiet(6);
+    show_event(2, page, 7);
+    quiet(2);
+    expect_offer("first page trained again", request(2, page, 8, 1'b0));
+    clear_all();
+
+    // New page over the candidate's entry, not taken
+    page = random_page();
+    show_stream(2, page, 0, 1);
+    show_event(2, page_g, 50);
+    ticks(2);
+    show_event(2, page_h, 20);
+    tick();
+    expect_eq("emptied by a new page", 64'(cand_valid), 0);
+    clear_all();
+
+    // New stride of the other entry and take together
+    page = random_page();
+    show_stream(2, page, 0, 1);
+    show_event(2, page_g, 10);
+    ticks(2);
+    show_event(2, page_g, 15);
+    want.delete();
+    add_lines(want, 2, page, 4, 1, 1);
+    expect_takes("taken with the other entry's event", 1, want);
+    want.delete();
+    add_lines(want, 2, page, 5, 1, 3);
+    expect_takes("after the other entry's event", 12, want);
+    quiet(4);
+  endtask
+
+  task automatic test_round_robin();
+    pf_req_t want[$];
+    ppn_t pages[MaxThreads];
+    for (int t = 0; t < int'(NumThreads); t++) pages[t] = random_page();
+
+    // Every thread confident and waiting, then taken in thread order
+    for (int i = 0; i < 4; i++)
+      for (int t = 0; t < int'(NumThreads); t++) show_event(t, pages[t], 2 * i + t, t[0]);
+    ticks(4);
+    expect_eq("every thread waiting", 64'(idle[NumThreads-1:0]), 0);
+    for (int t = 0; t < int'(NumThreads); t++) add_lines(want, t, pages[t], 8 + t, 2, 1, t[0]);
+    expect_takes("one per thread in order", NumThreads, want);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM TRAFFIC
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Generators = 3;
+  localparam int unsigned SharedPages = 4;
+
+  ppn_t generator_page[MaxThreads][Generators];
+  int generator_line[MaxThreads][Generators];
+  int generator_stride[MaxThreads][Generators];
+  bit generator_store[MaxThreads][Generators];
+  ppn_t shared_page[SharedPages];
+
+  function automatic int random_stride();
+    int stride;
+    if ($urandom_range(9) == 0) stride = $urandom_range(2 * (PageLines - 1)) - (PageLines - 1);
+    else stride = $urandom_range(24) - 12;
+    if (stride == 0) stride = 1;
+    return stride;
+  endfunction
+
+  function automatic void new_generator(int t, int g);
+    generator_page[t][g] = ($urandom_range(3) == 0) ? shared_page[$urandom_range(SharedPages-1)] :
+        random_page();
+    generator_line[t][g] = $urandom_range(PageLines - 1);
+    generator_stride[t][g] = random_stride();
+    generator_store[t][g] = 1'($urandom_range(1));
+  endfunction
+
+  // One event of thread t: mostly along a stream, sometimes off it
+  function automatic pf_train_t random_event(int t, bit calm);
+    pf_train_t result;
+    int g;
+    int choice;
+    int line;
+    ppn_t page;
+    choice = $urandom_range(99);
+    g = (choice < 60) ? 0 : (choice < 90 || calm) ? 1 : 2;
+    choice = $urandom_range(99);
+    page = generator_page[t][g];
+    line = generator_line[t][g];
+    if (choice < 70) begin
+      line += generator_stride[t][g];
+      if (line < 0 || line >= int'(PageLines)) begin
+        if ($urandom_range(1) == 0) begin
+          page = (line < 0) ? page - 1 : page + 1;
+          line = (line + int'(PageLines)) % PageLines;
+        end else begin
+          new_generator(t, g);
+          page = generator_page[t][g];
+          line = generator_line[t][g];
+        end
+      end
+    end else if (choice < 80 || (calm && choice >= 88)) begin
+      // repeat
+    end else if (choice < 88) begin
+      line = $urandom_range(PageLines - 1);
+    end else if (choice < 95) begin
+      generator_stride[t][g] = random_stride();
+    end else begin
+      // a stray access that leaves the stream as it was
+      page = ($urandom_range(1) == 0) ? shared_page[$urandom_range(SharedPages-1)] : random_page();
+      result.thread = thread_id_t'(t);
+      result.line = {page, page_line_t'($urandom_range(PageLines - 1))};
+      result.store = 1'($urandom_range(1));
+      return result;
+    end
+    generator_page[t][g] = page;
+    generator_line[t][g] = line;
+    result.thread = thread_id_t'(t);
+    result.line = {page, page_line_t'(line)};
+    result.store = ($urandom_range(9) == 0) ? 1'($urandom_range(1)) : generator_store[t][g];
+    return result;
+  endfunction
+
+  task automatic random_traffic(int cycles);
+    int event_percent;
+    int ready_percent;
+    int focus;
+    bit calm;
+    for (int i = 0; i < int'(SharedPages); i++) shared_page[i] = random_page();
+    for (int t = 0; t < int'(MaxThreads); t++)
+      for (int g = 0; g < int'(Generators); g++) new_generator(t, g);
+
+    for (int i = 0; i < cycles; i++) begin
+      // New rates every 400 cycles
+      if (i % 400 == 0) begin
+        case ($urandom_range(
+            3
+        ))
+          0: event_percent = 20;
+          1: event_percent = 50;
+          2: event_percent = 90;
+          default: event_percent = 100;
+        endcase
+        case ($urandom_range(
+            4
+        ))
+          0: ready_percent = 0;
+          1: ready_percent = 10;
+          2: ready_percent = 50;
+          3: ready_percent = 90;
+          default: ready_percent = 100;
+        endcase
+        focus = ($urandom_range(2) == 0) ? int'($urandom_range(NumThreads - 1)) : -1;
+        calm  = ($urandom_range(1) == 0);
+      end
+
+      train_valid = $urandom_range(99) < event_percent;
+      if (focus >= 0 && $urandom_range(99) < 70) train = random_event(focus, calm);
+      else train = random_event($urandom_range(NumThreads - 1), calm);
+      cand_ready = $urandom_range(99) < ready_percent;
+
+      // Enable bits fall now and then for a few tens of cycles
+      if ($urandom_range(299) == 0) begin
+        int t;
+        t = $urandom_range(NumThreads - 1);
+        // Half the time the thread offered, to meet a take as the enable falls
+        if ($urandom_range(1) == 0 && offered_thread() >= 0) t = offered_thread();
+        enable[t] = 1'b0;
+      end
+      if ($urandom_range(39) == 0) enable = '1;
+      if ($urandom_range(3999) == 0) enable = thread_mask_t'($urandom);
+      if ($urandom_range(399) == 0) distance = distance_t'($urandom_range(PrefetchMaxDistance, 1));
+
+      if (i == cycles / 2 || $urandom_range(9999) == 0) apply_reset($urandom_range(3, 1));
+      else tick();
+    end
+    train_valid = 1'b0;
+    cand_ready  = 1'b0;
+  endtask
+
+  function automatic void require_seen(seen_e kind, int unsigned least);
+    checks++;
+    if (seen[kind] < least)
+      fail($sformatf(
+           "random traffic reached %s %0d times, expected at least %0d",
+           kind.name(),
+           seen[kind],
+           least
+           ));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  // Each test runs in an initial block of its own, because Verilator builds
+  // one C++ coroutine per block and a single block of every test took minutes
+  // to compile. Each block seeds its own process from +seed.
+  bit started = 1'b0;
+  bit finished = 1'b0;
+  int cycles;
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "stride_found") begin
+      test_stride_found();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "stride_change") begin
+      test_stride_change();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "zero_delta") begin
+      test_zero_delta();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "page_end") begin
+      test_page_end();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "negative_stride") begin
+      test_negative_stride();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "two_streams_lru") begin
+      test_two_streams_lru();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "distance") begin
+      test_distance();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "enable_clear") begin
+      test_enable_clear();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "reset_mid_stream") begin
+      test_reset_mid_stream();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "take_with_event") begin
+      test_take_with_event();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "round_robin") begin
+      test_round_robin();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "random") begin
+      random_traffic(cycles);
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    string known[$];
+    string hits [$];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 50000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    for (int k = 0; k < int'(SeenKinds); k++) seen[k] = 0;
+
+    idle_inputs();
+    model_reset();
+    rst_n = 1'b0;
+    ticks(2);
+    rst_n = 1'b1;
+    tick();
+
+    known = '{
+        "stride_found",
+        "stride_change",
+        "zero_delta",
+        "page_end",
+        "negative_stride",
+        "two_streams_lru",
+        "distance",
+        "enable_clear",
+        "reset_mid_stream",
+        "take_with_event",
+        "round_robin",
+        "random"
+    };
+    hits = known.find(name) with (name == test_name);
+    if (hits.size() == 0) $fatal(1, "unknown test %s", test_name);
+    started = 1'b1;
+    wait (finished);
+    if (test_name == "random" && cycles >= 20000) begin
+      for (int k = 0; k < int'(SeenKinds); k++) require_seen(seen_e'(k), 1);
+      require_seen(SeenTake, 1000);
+      require_seen(SeenTakeMatch, 10);
+      require_seen(SeenKillStride, 10);
+      require_seen(SeenReplaceOlder, 100);
+    end
+    ticks(4);
+
+    for (int k = 0; k < int'(SeenKinds); k++) begin
+      seen_e kind;
+      kind = seen_e'(k);
+      $display("  %s %0d", kind.name(), seen[k]);
+    end
+    if (errors != 0) $fatal(1, "FAIL: %s, %0d errors in %0d checks", test_name, errors, checks);
+    $display("PASS: %s, %0d checks over %0d cycles", test_name, checks, cycle);
+    $finish;
+  end
+
+endmodule
