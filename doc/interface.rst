@@ -407,11 +407,12 @@ the last line offset in the page (0 to 63), a signed stride in lines, a
 confidence from 0 to 3, a count of lines already requested ahead, and a kind.
 
 - An event in the page of one of the thread's streams updates that stream.
-  A line delta of zero changes nothing. A delta equal to the stride raises
-  the confidence by one (it stays at 3) and lowers the count ahead by one (it
-  stays at 0). Any other delta becomes the new stride, and the confidence and
-  the count ahead become 0. The event's line becomes the last line, and its
-  kind the stream's kind.
+  A line delta of zero changes nothing, not even the stream's kind. A delta
+  equal to the stride raises the confidence by one (it stays at 3) and lowers
+  the count ahead by one (it stays at 0). Any other delta becomes the new
+  stride, and the confidence and the count ahead become 0. With either of
+  these two, the event's line becomes the last line, and its kind the
+  stream's kind.
 - An event in another page takes an empty stream of the thread, or else the
   one used less recently, with that page, the event's line and kind, stride
   0, confidence 0 and count 0. Every event in a stream's page, a zero delta
