@@ -1,4 +1,5 @@
-# Line and branch coverage of the RTL, and its cover points, in Verilator.
+# Line and branch coverage of the RTL, and its cover points and those bound
+# in from dv/cover/, in Verilator.
 # Every top-level test and every unit test runs with coverage counting and
 # writes its own data file. Each shipped build is reported on its own, over
 # the points that its testbench binary holds, against the requirement. Only
@@ -54,6 +55,6 @@ coverage: coverage-binaries
 	  test -n "$$build_files" || { echo "coverage: no top-level run of the $$build build wrote data"; exit 1; }; \
 	  $(VERILATOR_COVERAGE) --write $(COV_DIR)/$$build.dat $$build_files >>$(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; exit 1; }; \
 	done
-	@python3 dv/tests/coverage_report.py $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_KNOWN_MISSES) $(COV_REQUIRED) \
+	@python3 dv/tests/coverage_report.py --runs $(COV_DIR)/top --table $(COV_DIR)/cover_points.txt $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_KNOWN_MISSES) $(COV_REQUIRED) \
 	  $(foreach build,$(TB_BUILDS),$(build)=$(COV_DIR)/$(build).dat) | tee $(COV_DIR)/report.txt; \
 	exit $${PIPESTATUS[0]}

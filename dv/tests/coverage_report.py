@@ -1,34 +1,63 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point coverage of the RTL, for each shipped build.
 
-Usage: coverage_report.py MERGED WAIVERS KNOWN_MISSES REQUIRED BUILD=DATA...
+Usage: coverage_report.py [--runs DIR] [--table FILE]
+                          MERGED WAIVERS KNOWN_MISSES REQUIRED BUILD=DATA...
 
 MERGED holds the hits of every run. Each BUILD=DATA names a build and the
 merged data of its own top-level runs, which lists every point that the build
 contains, hit or not. A build's figure counts the points of its own data that
 any run hit, so a unit test counts towards every build that holds its lines.
+
+Cover points are those of rtl/ and of the bind files in dv/cover/, named by
+file and label. With --runs, every folder under DIR that holds a
+coverage.dat is one test run, and --table lists each cover point with its
+hits and the runs that reached it.
 """
+import argparse
 import collections
+import os
 import re
 import sys
+
+COVERED_SOURCES = ("rtl/", "dv/cover/")
+
+
+def parse_line(line):
+    match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+    if not match:
+        return None
+    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:] if "\x02" in item)
+    source = fields.get("f", "")
+    if not source.startswith(COVERED_SOURCES):
+        return None
+    page = fields.get("page", "")
+    kind = page.split("/")[0].replace("v_", "") if page else fields.get("t", "")
+    key = (source, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))
+    return key, int(match.group(2))
 
 
 def read_points(path):
     points = collections.defaultdict(int)
     with open(path, encoding="latin-1") as data:
         for line in data:
-            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
-            if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:] if "\x02" in item)
-            source = fields.get("f", "")
-            if not source.startswith("rtl/"):
-                continue
-            page = fields.get("page", "")
-            kind = page.split("/")[0].replace("v_", "") if page else fields.get("t", "")
-            key = (source, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))
-            points[key] += int(match.group(2))
+            parsed = parse_line(line)
+            if parsed:
+                points[parsed[0]] += parsed[1]
     return points
+
+
+def read_cover_hits(path):
+    hits = collections.defaultdict(int)
+    with open(path, encoding="latin-1") as data:
+        for line in data:
+            if "v_user" not in line:
+                continue
+            parsed = parse_line(line)
+            if parsed:
+                source, _, _, _, name = parsed[0]
+                hits[(source, name)] += parsed[1]
+    return hits
 
 
 def read_ranges(path, what):
@@ -77,19 +106,50 @@ def share(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
+def run_hits(folder):
+    runs = {}
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name, "coverage.dat")
+        if os.path.isfile(path):
+            runs[name] = read_cover_hits(path)
+    return runs
+
+
+def write_table(path, covers, totals, runs, known_misses):
+    with open(path, "w") as table:
+        table.write("# cover point, hits over every run, top-level runs that reached it\n")
+        for (source, name), (line, hit) in sorted(covers.items()):
+            reached = [run for run, hits in runs.items() if hits.get((source, name), 0) > 0]
+            if hit:
+                where = " ".join(reached) if reached else "unit tests only"
+            else:
+                where = "never" + (" (known miss)" if (source, name) in known_misses else "")
+            table.write(f"{source}:{line} {name} {totals.get((source, name), 0)} {where}\n")
+
+
 def main():
-    merged_path, waiver_path, known_path, required = sys.argv[1:5]
-    required = float(required)
-    builds = [argument.split("=", 1) for argument in sys.argv[5:]]
-    hits = read_points(merged_path)
-    waivers = read_ranges(waiver_path, "waiver")
-    known_misses = read_known_misses(known_path)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--runs", help="folder of per-test coverage runs")
+    parser.add_argument("--table", help="file for the list of cover points and the runs that reach them")
+    parser.add_argument("merged")
+    parser.add_argument("waivers")
+    parser.add_argument("known")
+    parser.add_argument("required", type=float)
+    parser.add_argument("builds", nargs="+")
+    options = parser.parse_args()
+
+    required = options.required
+    builds = [argument.split("=", 1) for argument in options.builds]
+    hits = read_points(options.merged)
+    waivers = read_ranges(options.waivers, "waiver")
+    known_misses = read_known_misses(options.known)
     if not hits or not builds:
-        sys.exit("coverage: no RTL coverage point in " + merged_path)
+        sys.exit("coverage: no RTL coverage point in " + options.merged)
 
     passed = failed = 0
     problems = []
     covers = {}
+    cover_totals = collections.defaultdict(int)
     waived_points = 0
     for build, data_path in builds:
         universe = read_points(data_path)
@@ -108,7 +168,13 @@ def main():
             group = group_of(kind)
             hit = hits.get(key, 0) > 0
             if group == "cover":
-                covers[(source, line, comment)] = covers.get((source, line, comment), False) or hit
+                # A label is unique in its file, and the same point of both
+                # builds is one point
+                name = (source, comment)
+                covers[name] = (line, covers.get(name, (line, False))[1] or hit)
+                cover_totals[name] = max(cover_totals[name], hits.get(key, 0))
+                continue
+            if not source.startswith("rtl/"):
                 continue
             files[source][group][0] += hit
             files[source][group][1] += 1
@@ -133,23 +199,38 @@ def main():
                 problems.append(f"{plural} of the {build} build at {figure:.1f}%, below {required:.0f}%")
 
     # COVER POINTS
+    # An unreached point fails unless it is a known miss, and a known miss
+    # that is reached, or that names no point, fails too, so the list of
+    # misses cannot go stale.
+    reached = sum(1 for _, hit in covers.values() if hit)
+    print(f"cover points: {reached} of {len(covers)} hit")
     known_failed = []
-    print(f"cover points: {sum(covers.values())} of {len(covers)} hit")
-    for (source, line, comment), hit in sorted(covers.items()):
-        known = known_misses.get((source, comment))
-        if hit:
+    for (source, name), (line, hit) in sorted(covers.items()):
+        known = known_misses.get((source, name))
+        if hit and not known:
             passed += 1
-            if known:
-                print(f"  hit, though listed as a known miss: {source}:{line} {comment}")
-            continue
-        failed += 1
-        if known:
+        elif hit:
+            failed += 1
+            problems.append(f"cover point {source}:{line} {name} is hit but listed as a known miss")
+            print(f"  hit, though listed as a known miss: {source}:{line} {name}")
+        elif known:
+            failed += 1
             known_failed.append(f"{source}:{line}")
-            print(f"  never hit, a known miss: {source}:{line} {comment} ({known})")
+            print(f"  never hit, a known miss: {source}:{line} {name} ({known})")
         else:
-            problems.append(f"cover point {source}:{line} {comment} never hit")
-            print(f"  never hit: {source}:{line} {comment}")
-    print(f"waived points: {waived_points}, in {len(waivers)} waivers of {waiver_path}")
+            failed += 1
+            problems.append(f"cover point {source}:{line} {name} never hit")
+            print(f"  never hit: {source}:{line} {name}")
+    for source, name in sorted(set(known_misses) - set(covers)):
+        failed += 1
+        problems.append(f"known miss {source}:{name} names no cover point")
+        print(f"  listed as a known miss, but no such cover point: {source}:{name}")
+    print(f"waived points: {waived_points}, in {len(waivers)} waivers of {options.waivers}")
+
+    if options.table:
+        runs = run_hits(options.runs) if options.runs else {}
+        write_table(options.table, covers, cover_totals, runs, known_misses)
+        print(f"cover point table: {options.table}")
 
     if problems:
         print("coverage: " + "; ".join(problems))
