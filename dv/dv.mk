@@ -6,7 +6,7 @@ TB_TOP := mkl1_tb
 TB_LIST := dv/tb/mkl1_tb.f
 TOP_TESTS := dv/tests/top.list
 TB_DIR := $(BUILD_DIR)/tb
-TB_SOURCES := $(RTL_LIST) $(TB_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tests/*.f dv/tests/*.sv dv/tests/*.svh dv/ref/*.sv formal/*.sv)
+TB_SOURCES := $(RTL_LIST) $(TB_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tests/*.f dv/tests/*.sv dv/tests/*.svh dv/ref/*.sv formal/*.sv dv/cover/*.sv dv/cover/*.f)
 
 TB_BUILDS := full minimal
 TB_PARAMS_full :=

@@ -8,3 +8,4 @@ dv/tb/mkl1_port_sva.sv
 dv/tb/mkl1_tb.sv
 formal/mkl1_props.sv
 formal/mkl1_props_bind.sv
+-f dv/cover/mkl1_cover.f
