@@ -768,10 +768,10 @@
   // TAG PARITY
   // ---------------------------------------------------------------------------
   // A clean line (a tag bit, then the parity bit), a dirty line, and a clean
-  // line found by a snoop. The lookup of another line of the set finds the
-  // error. A clean line is fetched again, a dirty line is lost and a snoop
-  // to it gets SnpResp I without data. In the minimal build the lines act
-  // the same and nothing is reported.
+  // and a dirty line found by a snoop. The lookup of another line of the set
+  // finds the error. A clean line is fetched again, a dirty line is lost and
+  // a snoop to it gets SnpResp I without data. In the minimal build the lines
+  // act the same and nothing is reported.
   class err_tag_parity_test extends err_test;
     task start_case(output logic [31:0] kinds[8], output logic [31:0] way_counts[8]);
       if (settings.secded) read_counts();
@@ -838,8 +838,8 @@
       finish_case(dirty ? 4 : 3, dirty ? 1 : 2, addr, way, good ^ (entry_t'(1) << bit_index), kinds, way_counts, what);
     endtask
 
-    // a clean line whose error a SnpUnique lookup finds
-    task snoop_case(int unsigned set, int unsigned bit_index);
+    // a clean or dirty line whose error a SnpUnique lookup finds
+    task snoop_case(bit dirty, int unsigned set, int unsigned bit_index, string what);
       logic [31:0] kinds[8], way_counts[8];
       paddr_t addr = fresh_line(set);
       mkl1_phase p;
@@ -847,20 +847,22 @@
       entry_t good;
       longint unsigned from;
       mkl1_link_msg answer;
-      bring_in(4, addr);
+      bring_in(4, addr, dirty);
       start_case(kinds, way_counts);
       flip_tag(addr, bit_index, way, good);
       if (way < 0) return;
+      if (dirty) ref_checker.l1_line_dropped(line_of(addr), MesiM, now());
       from = now();
       p = phase(2);
       peer_op(p, PeerWrite, addr | 8);
       run();
       answer = links.answer_of(addr, from);
-      if (answer == null) test_error("snoop lookup: no snoop answer for the line");
+      if (answer == null) test_error($sformatf("%s: no snoop answer for the line", what));
       else if (answer.l1_rsp.data_follows || answer.l1_rsp.final_state != MesiI)
-        test_error($sformatf("snoop lookup: answer with final state %s and data %0d, expected I without data",
+        test_error($sformatf("%s: answer with final state %s and data %0d, expected I without data", what,
                              answer.l1_rsp.final_state.name(), answer.l1_rsp.data_follows));
-      finish_case(3, 2, addr, way, good ^ (entry_t'(1) << bit_index), kinds, way_counts, "snoop lookup");
+      finish_case(dirty ? 4 : 3, dirty ? 1 : 2, addr, way, good ^ (entry_t'(1) << bit_index), kinds, way_counts,
+                  what);
     endtask
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -874,7 +876,8 @@
       line_case(1'b0, 12, 5, "clean line, tag bit");
       line_case(1'b0, 13, tag_bits, "clean line, parity bit");
       line_case(1'b1, 14, 20, "dirty line");
-      snoop_case(15, 3);
+      snoop_case(1'b0, 15, 3, "snoop lookup");
+      snoop_case(1'b1, 16, 9, "snoop lookup, dirty line");
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h0);
     endtask
   endclass

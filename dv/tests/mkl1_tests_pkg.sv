@@ -2130,6 +2130,7 @@ package mkl1_tests_pkg;
 `include "mkl1_mutant_tests.svh"
 `include "mkl1_model_tests.svh"
 `include "mkl1_coherence_tests.svh"
+`include "mkl1_cover_tests.svh"
 
   // ---------------------------------------------------------------------------
   // REGISTRY
@@ -2148,6 +2149,8 @@ package mkl1_tests_pkg;
       if (error_test != null) return error_test;
       if (model_test != null) return model_test;
       model_test = make_coherence_test(name);
+      if (model_test != null) return model_test;
+      model_test = make_cover_test(name);
       if (model_test != null) return model_test;
       case (name)
         "hit_miss": begin hit_miss_test t = new(); return t; end
@@ -2260,6 +2263,7 @@ package mkl1_tests_pkg;
     add_review3_test_names(names);
     add_model_test_names(names);
     add_coherence_test_names(names);
+    add_cover_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);
     void'($cast(ref_checker, reference));
     ports = new();

@@ -1,0 +1,386 @@
+  // ---------------------------------------------------------------------------
+  // SNOOPS AGAINST AN OPEN MISS
+  // ---------------------------------------------------------------------------
+  // Thread 0 reads X, which the home grants E, and drops it with a CBO
+  // invalidate, which the home does not see, so the home still lists this
+  // cache as the owner. Thread 1 then reads or writes X, and the peer reads
+  // or writes X at the round's offset. When the peer's transaction reaches
+  // the home first, its snoop finds X absent under this cache's own open
+  // miss (IS_D or IM_D), and must be answered I without data. Round kinds:
+  // bit 0 a store of thread 1, else a load; bit 1 a peer write, else a read.
+  class snoop_open_miss_test extends model_case_test;
+    int unsigned per_kind[4];
+    bit counted;
+
+    virtual function void tune();
+      sweep = 64;
+      latency = 30;
+      collision_text = "a snoop of X came while this cache's own miss of X was open";
+    endfunction
+
+    function int unsigned kind_of(model_round r);
+      return r.index % 4;
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase setup_phase = stage(4);
+      model_phase round_phase = stage(0);
+      model_phase check_phase = stage(4);
+      bit own = kind_of(r) % 2 == 1;
+      bit invalidate = kind_of(r) >= 2;
+      r.x = fresh(round_set(r));
+      r.ops["read"] = at_op(setup_phase, 0, 0, OpLoad, r.x);
+      r.ops["drop"] = at_op(setup_phase, 0, 0, OpCboInval, r.x);
+      void'(at_op(setup_phase, 0, 0, OpFence, '0));
+      r.ops["miss"] = at_op(round_phase, 0, 1, own ? OpStore : OpLoad, r.x | paddr_t'(8));
+      r.peers["peer"] = peer(round_phase, invalidate ? PeerWrite : PeerRead, r.x | paddr_t'(16), r.offset / 4);
+      void'(at_op(round_phase, 0, 1, OpFence, '0));
+      r.ops["check"] = at_op(check_phase, 0, 2, OpLoad, r.x | paddr_t'(8));
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      bit own = kind_of(r) % 2 == 1;
+      bit invalidate = kind_of(r) >= 2;
+      mkl1_core_op drop = r.ops["drop"];
+      mkl1_link_msg request = log.request(own ? ReqReadUnique : ReqReadShared, r.x, drop.complete_cycle);
+      mkl1_link_msg granted = log.grant(request);
+      mkl1_link_msg snoop_msg = log.snoop(invalidate ? SnpUnique : SnpShared, r.x, drop.complete_cycle);
+      mkl1_link_msg resp = log.answer(snoop_msg);
+      if (!drop.completed) fail(r, "the CBO invalidate did not complete");
+      if (request == null || snoop_msg == null) return 1'b0;
+
+      // The request has left, so its MSHR holds the line, and the home has
+      // not answered it
+      if (snoop_msg.cycle <= request.cycle || (granted != null && snoop_msg.cycle >= granted.cycle)) return 1'b0;
+      if (resp == null) fail(r, "the snoop was not answered");
+      else if (resp.l1_rsp.data_follows || resp.l1_rsp.final_state != MesiI)
+        fail(r, $sformatf("the snoop was answered %s with data %0d, expected I without data",
+                          resp.l1_rsp.final_state.name(), resp.l1_rsp.data_follows));
+      per_kind[kind_of(r)]++;
+      return 1'b1;
+    endfunction
+
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!counted) begin
+        string names[4] = '{"load and peer read", "store and peer read", "load and peer write",
+                            "store and peer write"};
+        counted = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+          $display("%s: %s: %0d rounds", settings.test_name, names[k], per_kind[k]);
+          if (per_kind[k] == 0) test_error($sformatf("the case did not occur with a %s", names[k]));
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SNOOP OF A LINE UNDER ITS WRITECLEAN
+  // ---------------------------------------------------------------------------
+  // Thread 0 writes X and cleans it, and the peer reads or writes X at the
+  // round's offset. A snoop that arrives after the WriteClean left and
+  // before its WbAck finds X in M with its clean-pending mark, and must be
+  // answered with X's dirty data, leaving S or I.
+  class snoop_clean_pending_test extends model_case_test;
+    int unsigned per_kind[2];
+    bit counted;
+
+    virtual function void tune();
+      sweep = 48;
+      latency = 30;
+      collision_text = "a snoop of X came between its WriteClean and the WbAck";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase setup_phase = stage(4);
+      model_phase round_phase = stage(0);
+      model_phase check_phase = stage(4);
+      bit invalidate = r.index % 2 == 1;
+      r.x = fresh(round_set(r));
+      r.ops["store"] = at_op(setup_phase, 0, 0, OpStore, r.x);
+      void'(at_op(setup_phase, 0, 0, OpFence, '0));
+      r.ops["clean"] = at_op(round_phase, 0, 0, OpCboClean, r.x);
+      void'(at_op(round_phase, 0, 0, OpFence, '0));
+      r.peers["peer"] = peer(round_phase, invalidate ? PeerWrite : PeerRead, r.x | paddr_t'(8), 4 + r.offset / 2);
+      r.ops["check"] = at_op(check_phase, 0, 2, OpLoad, r.x);
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      bit invalidate = r.index % 2 == 1;
+      mkl1_core_op store_op = r.ops["store"];
+      mkl1_link_msg clean = log.request(ReqWriteClean, r.x, store_op.complete_cycle);
+      mkl1_link_msg acked = log.ack(clean);
+      mkl1_link_msg snoop_msg = log.snoop(invalidate ? SnpUnique : SnpShared, r.x, store_op.complete_cycle);
+      mkl1_link_msg resp = log.answer(snoop_msg);
+      mesi_e final_state = invalidate ? MesiI : MesiS;
+      expect_value(r, "the load after the round", r.ops["check"].result, store_op.data);
+      if (clean == null || snoop_msg == null) return 1'b0;
+      if (snoop_msg.cycle <= clean.cycle || (acked != null && snoop_msg.cycle >= acked.cycle)) return 1'b0;
+      if (resp == null) begin
+        fail(r, "the snoop was not answered");
+      end else if (!resp.l1_rsp.data_follows || !resp.l1_rsp.dirty || resp.l1_rsp.final_state != final_state) begin
+        fail(r, $sformatf("the snoop was answered %s with data %0d and dirty %0d, expected %s with dirty data",
+                          resp.l1_rsp.final_state.name(), resp.l1_rsp.data_follows, resp.l1_rsp.dirty,
+                          final_state.name()));
+      end else begin
+        expect_word_sent(r, "word 0 of the snoop answer", resp, store_op.data);
+      end
+      per_kind[invalidate]++;
+      return 1'b1;
+    endfunction
+
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!counted) begin
+        counted = 1'b1;
+        $display("%s: SnpShared in %0d rounds, SnpUnique in %0d rounds", settings.test_name, per_kind[0],
+                 per_kind[1]);
+        if (per_kind[0] == 0) test_error("no SnpShared came between a WriteClean and its WbAck");
+        if (per_kind[1] == 0) test_error("no SnpUnique came between a WriteClean and its WbAck");
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // PREFETCH BEHIND A FULL MISS QUEUE
+  // ---------------------------------------------------------------------------
+  // One thread a round writes three lines that miss, which fill the three
+  // entries of its miss queue that are not for demand misses, and then
+  // prefetches a fourth line. The prefetch must complete at once, without a
+  // park, while the three ownership requests are still open.
+  class prefetch_queue_full_test extends model_case_test;
+    bit seen[MaxThreads];
+    bit counted;
+
+    virtual function void tune();
+      sweep = 16;
+      latency = 80;
+      collision_text = "a prefetch came while its thread had three ownership misses open";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase round_phase = stage(4);
+      model_phase check_phase = stage(4);
+      int unsigned t = r.index % threads;
+      for (int unsigned i = 0; i < 3; i++) begin
+        string name = $sformatf("store%0d", i);
+        r.ops[name] = at_op(round_phase, 0, t, OpStore, fresh(round_set(r) + 16 * i));
+      end
+      r.x = fresh(round_set(r) + 8);
+      r.ops["prefetch"] = at_op(round_phase, 0, t, r.index >= 8 ? OpPrefetchW : OpPrefetchR, r.x);
+      void'(at_op(round_phase, 0, t, OpFence, '0));
+      r.ops["check"] = at_op(check_phase, 0, t, OpLoad, r.x);
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op prefetch_op = r.ops["prefetch"];
+      if (!prefetch_op.completed) begin
+        fail(r, "the prefetch did not complete");
+        return 1'b0;
+      end
+      if (prefetch_op.accepts != 1) fail(r, $sformatf("the prefetch was taken %0d times", prefetch_op.accepts));
+      for (int unsigned i = 0; i < 3; i++) begin
+        mkl1_core_op store_op = r.ops[$sformatf("store%0d", i)];
+        mkl1_link_msg request = log.request(ReqReadUnique, store_op.addr, store_op.accept_cycle);
+        mkl1_link_msg granted = log.grant(request);
+        if (!store_op.completed) return 1'b0;
+        if (granted != null && granted.cycle <= prefetch_op.complete_cycle) return 1'b0;
+      end
+      seen[prefetch_op.thread] = 1'b1;
+      return 1'b1;
+    endfunction
+
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!counted) begin
+        counted = 1'b1;
+        for (int t = 0; t < threads; t++)
+          if (!seen[t]) test_error($sformatf("thread %0d never prefetched with three ownership misses open", t));
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // LR WITH EVERY LR HOLD IN USE
+  // ---------------------------------------------------------------------------
+  // Every thread takes an LR of a line of its own in consecutive cycles, and
+  // one thread takes a second LR of its line while all eight LR holds are
+  // still up. Every thread then stores to its line with an SC, which must
+  // succeed, since no other thread or the peer touched the line.
+  class lr_holds_full_test extends model_case_test;
+    virtual function void tune();
+      sweep = 16;
+      latency = 30;
+      collision_text = "an LR completed while every thread's LR of the last 16 cycles held its line";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase setup_phase = stage(4);
+      model_phase round_phase = stage(0);
+      model_phase sc_phase = stage(0);
+      int unsigned again = r.index % threads;
+      for (int t = 0; t < threads; t++) begin
+        paddr_t line = fresh(round_set(r) + 4 * t);
+        if (t == 0) r.x = line;
+        r.ops[$sformatf("load%0d", t)] = at_op(setup_phase, 0, t, OpLoad, line);
+        r.ops[$sformatf("lr%0d", t)] = at_op(round_phase, 0, t, OpLr, line);
+        if (t == again) r.ops["again"] = at_op(round_phase, 0, t, OpLr, line);
+        r.ops[$sformatf("sc%0d", t)] = at_op(sc_phase, 0, t, OpSc, line);
+      end
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op second = r.ops["again"];
+      bit all_held = second.completed;
+      for (int t = 0; t < threads; t++) begin
+        mkl1_core_op lr = r.ops[$sformatf("lr%0d", t)];
+        mkl1_core_op sc = r.ops[$sformatf("sc%0d", t)];
+        if (!sc.completed || sc.result != '0)
+          fail(r, $sformatf("the SC of thread %0d failed with no other access to its line", t));
+        // Two cycles short of the hold's length, since its start is not
+        // seen at the ports
+        if (!lr.completed || lr.complete_cycle > second.complete_cycle ||
+            second.complete_cycle - lr.complete_cycle >= 64'(HoldCycles) - 64'd2)
+          all_held = 1'b0;
+      end
+      return all_held;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RESETS TIMED ON A FILL, AN EVICTION AND A SNOOP
+  // ---------------------------------------------------------------------------
+  // Random traffic with the peer running. The test resets the block in the
+  // cycle after the first CompData beat it sees, then after a WriteBack
+  // leaves, then after a snoop arrives, each at least 1,500 cycles after the
+  // one before, so each reset lands while that transfer is still open.
+  class reset_timing_watch extends mkl1_observer;
+    mkl1_tb_config settings;
+    int unsigned stage;
+    longint unsigned next_allowed = 600;
+    longint unsigned reset_at[3];
+
+    virtual function void link_message(mkl1_link_msg msg);
+      bit timed;
+      if (stage > 2 || msg.cycle < next_allowed) return;
+      case (stage)
+        0: timed = msg.link == LinkL2Dat && msg.l2_dat.beat == 1'b0;
+        1: timed = msg.link == LinkReq && msg.req.op == ReqWriteBack;
+        default: timed = msg.link == LinkSnp;
+      endcase
+      if (!timed) return;
+      reset_at[stage] = msg.cycle + 1;
+      settings.reset_cycles.push_back(msg.cycle + 1);
+      next_allowed = msg.cycle + 1500;
+      stage++;
+    endfunction
+  endclass
+
+  class reset_timed_test extends random_test;
+    reset_timing_watch watch;
+    bit counted;
+
+    virtual function void configure(mkl1_tb_config settings);
+      lines = 40;
+      spread = 2;
+      length = 480;
+      peer_pct = 30;
+      chunks = 4;
+    endfunction
+
+    virtual function void setup(mkl1_tb_config settings);
+      super.setup(settings);
+      watch = new();
+      watch.settings = settings;
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!counted) begin
+        string names[3] = '{"fill", "eviction", "snoop"};
+        counted = 1'b1;
+        for (int s = 0; s < 3; s++) begin
+          if (s < watch.stage) $display("%s: reset in the middle of a %s at cycle %0d", settings.test_name, names[s],
+                                        watch.reset_at[s]);
+          else test_error($sformatf("no reset was timed on a %s", names[s]));
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // SCRUB BEHIND A FULL WRITE-HALF QUEUE
+  // ---------------------------------------------------------------------------
+  // Threads 1 and up (+amo_threads, 7 by default) run AMO streams on the
+  // even words of lines they own, which keeps the side unit's write-half
+  // queue near its limit, while thread 0 reads a word with a single-bit
+  // error, whose scrub then waits for room. Every read must return the
+  // corrected word without the error flag, the error must be counted as
+  // corrected, and the stored word must be corrected once the round is over.
+  class err_scrub_room_test extends err_test;
+    int unsigned rounds = 12;
+    int unsigned amo_threads = 7;
+
+    virtual task apb_program(mkl1_apb_access apb);
+      paddr_t own_lines[MaxThreads];
+      void'($value$plusargs("amo_threads=%d", amo_threads));
+      if (amo_threads >= threads) amo_threads = threads - 1;
+      if (!settings.secded) begin
+        test_error("this test needs a build with SECDED");
+        return;
+      end
+      if (!backdoor_ready()) return;
+      for (int t = 1; t <= amo_threads; t++) begin
+        own_lines[t] = fresh_line(40 + t);
+        bring_in(t, own_lines[t], 1'b1);
+      end
+      for (int r = 0; r < rounds; r++) begin
+        paddr_t addr = fresh_line(24 + r % 8) | paddr_t'(8 * (1 + r % 7));
+        err_site site;
+        mkl1_phase p;
+        mkl1_core_op reads[$];
+        logic [31:0] corrected;
+        bring_in(0, addr & ~paddr_t'(63));
+        site = locate_word(addr, initial_word(addr));
+        if (site == null) return;
+        read_counts();
+        corrected = kind_count[1];
+        flip_word(site, entry_t'(1) << ((r * 13) % 72));
+        p = phase(0);
+        for (int i = 0; i < 24; i++)
+        for (int t = 1; t <= amo_threads; t++) void'(add(p, t, OpAmo, own_lines[t] | paddr_t'(16 * (i % 4))));
+        for (int i = 0; i < 6; i++) reads.push_back(load(p, 0, addr));
+        run();
+        wait_cycles(20);
+        read_counts();
+        foreach (reads[i]) expect_result(reads[i], initial_word(addr), 1'b0, $sformatf("round %0d, read %0d", r, i));
+        if (kind_count[1] == corrected) test_error($sformatf("round %0d: the single-bit error was not counted", r));
+        if (stored(site) !== site.good)
+          test_error($sformatf("round %0d: word %012h holds %018h after the round, expected the corrected %018h", r,
+                               addr, stored(site), site.good));
+      end
+      reg_write(ErrStatusAddr, 32'h1f);
+    endtask
+  endclass
+
+  function automatic mkl1_program make_cover_test(string name);
+    case (name)
+      "snoop_open_miss": begin snoop_open_miss_test t = new(); return t; end
+      "snoop_clean_pending": begin snoop_clean_pending_test t = new(); return t; end
+      "prefetch_queue_full": begin prefetch_queue_full_test t = new(); return t; end
+      "lr_holds_full": begin lr_holds_full_test t = new(); return t; end
+      "reset_timed": begin reset_timed_test t = new(); return t; end
+      "err_scrub_room": begin err_scrub_room_test t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction
+
+  function automatic void add_cover_test_names(ref string names[$]);
+    names = {names, "snoop_open_miss", "snoop_clean_pending", "prefetch_queue_full", "lr_holds_full", "reset_timed",
+             "err_scrub_room"};
+  endfunction
