@@ -301,12 +301,12 @@
     virtual function bit done();
       if (!super.done()) return 1'b0;
       if (!counted) begin
-        string names[3] = '{"fill", "eviction", "snoop"};
+        string names[3] = '{"a fill", "an eviction", "a snoop"};
         counted = 1'b1;
         for (int s = 0; s < 3; s++) begin
-          if (s < watch.stage) $display("%s: reset in the middle of a %s at cycle %0d", settings.test_name, names[s],
+          if (s < watch.stage) $display("%s: reset in the middle of %s at cycle %0d", settings.test_name, names[s],
                                         watch.reset_at[s]);
-          else test_error($sformatf("no reset was timed on a %s", names[s]));
+          else test_error($sformatf("no reset was timed on %s", names[s]));
         end
       end
       return 1'b1;
