@@ -2,14 +2,30 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, what misses its target, what is not yet
-built, and what our checks leave open. Each line gives its reason. Nothing
-here is known to corrupt data or hang the block in the tests we run.
+built, and what our checks leave open. Each line gives its reason. Apart from
+the overflow of the write-half queue under AMO streams, below, nothing here
+is known to corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` fails, and it is listed as a known issue because it
-does not reach its cover point (see Checks that leave gaps).
+Two tests fail, and both are listed as known issues.
+
+- ``hold_table_full`` does not reach its cover point (see Checks that leave
+  gaps).
+- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
+  unit's write-half queue, in both simulators, about 500 cycles into its run.
+  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
+  so every AMO reads word group 0 and every write half waits for a bank of
+  that group. Write halves of AMOs enter the queue without any room check,
+  and they arrive faster than the forced main slots take them out, so the
+  queue of eight fills and a ninth write half is pushed. The FIFO then
+  writes over its oldest entry, which loses that AMO's store. With the same
+  test and three, four, five or six AMO threads (``+amo_threads``) the
+  assertion also fails in Verilator, and with two it passes in both
+  simulators (``err_scrub_room_two``). The
+  fix belongs to the arbiter or to S2, which must hold AMOs and SCs back, or
+  replay them, before the queue can overflow. It is not made here.
 
 
 Targets missed
@@ -243,6 +259,37 @@ Checks that leave gaps
   the cover point was not read for this test. A Verilator coverage run of
   ``hold_table`` read ``FillHoldsAtLimit`` 16 times and ``FillHoldTableFull``
   never.
+- Eleven cover points of ``make coverage`` are reached by no test and are
+  listed in ``dv/tests/coverage_known_misses.txt``:
+
+  - ``MqDemandBusyThread0`` to ``MqDemandBusyThread7``, a demand miss that
+    finds its thread's demand entry of the miss queue taken. A thread parks
+    on its demand miss, its younger requests replay behind the park, and
+    its wake comes only after the fill has freed the entry. The replay of
+    S2 for a taken demand entry is a safeguard that the ports cannot reach.
+  - ``SnpSharedSmA``, a SnpShared that finds its line under an SM_A
+    upgrade. The home sends SnpShared only to a cache that it lists as the
+    owner (Marikina-L1D protocol, Home rules), and a line under SM_A is
+    held in S, which the home has recorded.
+  - ``SnpUniqueBeforeInstall``, a SnpUnique that finds the fill of its line
+    collected and not yet installed. The home sends no snoop for a line
+    between its CompData and the CompAck, which follows the install.
+  - ``SnoopAfterWbAck``, a snoop that finds its line only in a write-back
+    buffer that can no longer give its data. The home serves one
+    transaction per line, so the WbAck of a WriteBack comes after the answer
+    of a snoop that was sent first, and a snoop sent later finds the buffer
+    already freed. A WriteClean copy answers a snoop only when a tag parity
+    error has dropped its line while the WriteClean is open, and no test
+    plants that.
+
+- A transfer that the home holds back for want of a credit is not seen in
+  the block, so on the three links into the block the credit cover points
+  are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and
+  ``SnoopTableFull``), not a transfer waiting at the home.
+- ``snoop_open_miss`` and ``snoop_clean_pending`` reach their cases in one
+  round of each kind (4 of 64 and 2 of 48 rounds), since the snoop must
+  reach the home just before this cache's request and arrive just after
+  it. Each fails when a kind is never reached.
 - Neither case of the third review showed its fault at the ports, on the
   pipeline before or after its restructure for the clock, because the design
   already joined a miss one cycle behind in its S2 and never replayed a hit
