@@ -1592,3 +1592,647 @@ gives no bound on the time a miss request waits for the link, so no check
 from the specification can fail on either. Both would starve a requester
 only while other requests stay ready in every cycle the link has a credit,
 which the MSHR count and the write-back buffers' own limits end.
+
+Cover points
+------------
+
+``make coverage`` counts the cover points of the RTL and those that the
+files of ``dv/cover/`` bind into the units. Each of those files holds one
+module, ``mkl1_cover_<unit>``, that takes the unit's ports and a few of its
+clearly named signals as inputs, and a ``bind`` statement that places it in
+every instance of the unit. The points are ``MKL1_COVER`` properties, so
+each is named by its label. ``dv/cover/mkl1_cover.f`` lists the files and is
+read by ``dv/tb/mkl1_tb.f``, so both simulators elaborate them in every
+top-level test, while the unit testbenches do not. A new file is one line
+in that list, and a new point is one line in its file.
+
+A few rules shape the points:
+
+- Verilator counts every pass of a generate loop as one point, so the
+  points per thread are written out one line each, with the thread in the
+  name.
+- A point is placed where its collision is decided. A request that finds a
+  queue full is seen in S2, where its outcome is made, and a snoop against a
+  transient state is seen in the S2 of its lookup pass.
+- The three points of a reset in mid-operation look at the reset itself, so
+  they are not disabled by it. They count a reset only once the unit has
+  run out of reset, because the first reset of a run meets flops that start
+  from random values.
+- A transfer that the home holds back for want of a credit is not visible in
+  the block. On the three links into the block the points are the
+  receiver's full queue, which keeps the home's credit count at zero.
+
+``dv/tests/coverage_report.py`` fails the run on a point that no test
+reaches unless ``dv/tests/coverage_known_misses.txt`` lists it with its
+reason, and also on a listed point that a test reaches or that names no
+point, so the list cannot go stale. Every listed miss is also in
+Marikina-L1D known issues. The report writes ``cover_points.txt`` into the
+coverage folder, with each point's hits over all runs and the top-level
+runs that reached it. The tables at the end of this section are taken
+from that list after one call of ``make coverage``, one table a unit, and
+name at most three runs a point, the test aimed at the point first.
+
+In the run of ``make coverage`` that the tables come from, 101 of the 112
+points were reached: every one of the 108 bound points but the 11 known
+misses, and the 4 points of thread control in the RTL. The lines and
+branches of the RTL stood at 98.6% and 97.5% on both builds.
+
+The tests below were written for points that no earlier test reached, and
+the reference checker checks every access in them. The first five count
+their case from the core and link transfers and fail when it does not
+occur. The scrub test checks its reads, the error count and the stored
+word, and the wait of its scrub is seen by the cover point alone, as is
+the order in which the links come up in ``reset_l2_down``. The counts are
+from seed 1 and were the same in both simulators, except the cycles of the
+timed resets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case counted at the ports
+     - counted
+   * - ``snoop_open_miss``
+     - a SnpShared or SnpUnique of a line that this cache dropped without
+       telling the home, arriving after this cache's own ReadShared or
+       ReadUnique of the line left and before its grant, and answered I
+       without data, in each of the four kinds
+     - 4 of 64 rounds, one of each kind
+   * - ``snoop_clean_pending``
+     - a SnpShared or SnpUnique arriving between a WriteClean and its WbAck,
+       answered with the line's dirty data, with each kind of snoop
+     - 2 of 48 rounds, one of each kind
+   * - ``prefetch_queue_full``
+     - a prefetch that completes at once while its thread's three ownership
+       requests are still open, for every thread
+     - 16 of 16 rounds
+   * - ``lr_holds_full``
+     - an LR completing less than 14 cycles after every thread's LR, with
+       every SC after it succeeding
+     - 16 of 16 rounds
+   * - ``reset_timed``
+     - resets in the cycle after a CompData beat, a WriteBack and a snoop
+     - 3 of 3
+   * - ``err_scrub_room_two``
+     - reads of a word with a single-bit error beside the AMO streams of two
+       threads, each returning the corrected word, counted as corrected and
+       scrubbed by the end of its round
+     - 12 rounds
+   * - ``reset_l2_down``
+     - the reset test with the L2 side going down with each reset and coming
+       back 2 to 11 cycles after it (``+l2_reset``)
+     - no count of its own
+   * - ``err_tag_parity``
+     - among its cases, a dirty line whose bad tag a snoop lookup finds,
+       which must be reported as uncorrectable and answered I without data
+     - one case
+
+The same scrub test with seven AMO threads, ``err_scrub_room``, fails on an
+overflow of the write-half queue and is listed in Marikina-L1D known
+issues, section Tests that fail.
+
+S2 decision (``mkl1_pipe_s2``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``SnpSharedIsD``
+     - a SnpShared lookup in S2, and an MSHR of the line waits for its data in
+       IS_D and the array misses
+     - ``snoop_open_miss``, ``order_narrow_conflict``
+   * - ``SnpUniqueIsD``
+     - a SnpUnique lookup in S2, and an MSHR of the line waits for its data in
+       IS_D and the array misses
+     - ``snoop_open_miss``, ``err_random_1``
+   * - ``SnpSharedImD``
+     - a SnpShared lookup in S2, and an MSHR of the line waits for its data in
+       IM_D and the array misses
+     - ``snoop_open_miss``
+   * - ``SnpUniqueImD``
+     - a SnpUnique lookup in S2, and an MSHR of the line waits for its data in
+       IM_D and the array misses
+     - ``snoop_open_miss``, ``random_hot_peer``
+   * - ``SnpSharedSmA``
+     - a SnpShared lookup in S2, and the line is held in S under an upgrade in
+       SM_A
+     - none, a known miss
+   * - ``SnpUniqueSmA``
+     - a SnpUnique lookup in S2, and the line is held in S under an upgrade in
+       SM_A
+     - ``dr08_upgrade_loses_copy``, ``err_random_1``,
+       ``err_random_double_peer`` and 16 more
+   * - ``SnpSharedWbA``
+     - a SnpShared lookup in S2, and a write-back buffer holds the line for its
+       WriteBack (WB_A)
+     - ``evict_snoop_race``, ``err_random_double_peer``,
+       ``model_snoop_data_after_evict`` and 1 more
+   * - ``SnpUniqueWbA``
+     - a SnpUnique lookup in S2, and a write-back buffer holds the line for its
+       WriteBack (WB_A)
+     - ``evict_snoop_race``, ``order_narrow_conflict``, ``random_hot_peer`` and
+       1 more
+   * - ``SnpSharedWcA``
+     - a SnpShared lookup in S2, and a write-back buffer holds a copy of the
+       line for its WriteClean (WC_A)
+     - ``dr09_store_after_writeclean``, ``model_snoop_from_array``,
+       ``model_stale_writeclean`` and 3 more
+   * - ``SnpUniqueWcA``
+     - a SnpUnique lookup in S2, and a write-back buffer holds a copy of the
+       line for its WriteClean (WC_A)
+     - ``err_random_1``, ``random_peer_2``, ``snoop_clean_pending``
+   * - ``SnpSharedReserved``
+     - a SnpShared lookup in S2, and the line is still valid in a way that a
+       fill has reserved, as a dirty victim before its eviction read
+     - ``evict_snoop_race``, ``model_snoop_data_after_evict``,
+       ``model_victim_downgraded`` and 1 more
+   * - ``SnpUniqueReserved``
+     - a SnpUnique lookup in S2, and the line is still valid in a way that a
+       fill has reserved, as a dirty victim before its eviction read
+     - ``evict_snoop_race``, ``model_evict_before_fill``,
+       ``order_narrow_conflict`` and 1 more
+   * - ``SnpSharedEvicting``
+     - a SnpShared lookup in S2, and the line carries the evicting mark
+     - ``evict_snoop_race``, ``cbo``, ``err_retire`` and 4 more
+   * - ``SnpUniqueEvicting``
+     - a SnpUnique lookup in S2, and the line carries the evicting mark
+     - ``evict_snoop_race``, ``model_evict_before_fill``,
+       ``order_narrow_conflict`` and 1 more
+   * - ``SnpSharedCleanPending``
+     - a SnpShared lookup in S2, and the line carries the clean-pending mark
+     - ``snoop_clean_pending``, ``dr09_store_after_writeclean``,
+       ``model_snoop_from_array`` and 3 more
+   * - ``SnpUniqueCleanPending``
+     - a SnpUnique lookup in S2, and the line carries the clean-pending mark
+     - ``snoop_clean_pending``
+   * - ``SnpUniqueBeforeInstall``
+     - a SnpUnique lookup finds both beats of a fill of its line collected and
+       not yet installed
+     - none, a known miss
+   * - ``SnpUniqueOnFillHold``
+     - a SnpUnique lookup finds its line in E or S and held by the threads that
+       its fill woke
+     - ``capture_words``, ``err_random_1``, ``err_random_double`` and 19 more
+   * - ``ParkMissJoin``
+     - a core request parks on a miss that joins the miss of its line
+     - ``amo``, ``capture_words``, ``cbo`` and 75 more
+   * - ``ParkMissUpgrade``
+     - a core request parks on an upgrade of its line from S
+     - ``amo``, ``credit_starve``, ``dr03_chained_holds`` and 36 more
+   * - ``ParkMissNewLine``
+     - a core request parks on a miss that reserves a victim way
+     - ``amo``, ``capture_words``, ``cbo`` and 128 more
+   * - ``ParkStoreBufferFull``
+     - a store parks because its thread's store buffer is full (the store
+       buffer full with a store waiting)
+     - ``err_retire``, ``err_retire_refused``, ``maint_random`` and 11 more
+   * - ``ParkDrainFence``
+     - a FENCE parks until its thread's store buffer drains
+     - ``cbo``, ``credit_starve``, ``dirty_evict`` and 99 more
+   * - ``ParkDrainAtomic``
+     - an LR, SC or AMO parks until its thread's store buffer drains
+     - ``credit_starve``, ``dr05_poison_merge``, ``err_random_1`` and 21 more
+   * - ``ParkDrainCbo``
+     - a CBO operation parks until its thread's store buffer drains
+     - ``credit_starve``, ``dr05_poison_merge``, ``err_random_1`` and 21 more
+   * - ``ParkMaintBusy``
+     - a FENCE or CBO operation parks while its thread's CBO operation is in
+       the maintenance engine
+     - ``cbo``, ``credit_starve``, ``dr05_poison_merge`` and 32 more
+   * - ``ParkConfigStop``
+     - a core request parks because the registers park its thread
+     - ``thread_park``
+   * - ``ReplayDoomed``
+     - a core request replays behind an older request of its thread that parked
+       or replayed
+     - ``amo``, ``cbo``, ``credit_starve`` and 97 more
+   * - ``ReplayConflict``
+     - a core request replays because the pass ahead changed what its S1 read
+     - ``amo``, ``credit_starve``, ``dirty_evict`` and 75 more
+   * - ``ReplayTagParity``
+     - a core request replays after dropping a line whose tag fails parity
+     - ``err_reset``, ``err_tag_busy``, ``err_tag_parity`` and 4 more
+   * - ``ReplayLocked``
+     - a load, LR, SC or AMO replays on a word locked by a read-modify-write
+     - ``amo``, ``credit_starve``, ``dr02_scrub_drain`` and 55 more
+   * - ``ReplayEvictingStore``
+     - a store replays on a line that carries the evicting mark
+     - ``dr05_poison_merge``, ``dr11_empty_partition``, ``err_random_1`` and 22
+       more
+   * - ``ReplayEvictingRmw``
+     - an SC or AMO replays on a line that carries the evicting mark
+     - ``credit_starve``, ``dr05_poison_merge``, ``miss_side_write_stream`` and
+       10 more
+   * - ``ReplayNoVictim``
+     - a demand miss replays because every way it may allocate is excluded
+     - ``err_correct_link``, ``err_retire``, ``err_retire_refused`` and 13 more
+   * - ``WokenLoadLineGone``
+     - a woken load completes from its fill capture after its line has left the
+       array
+     - ``capture_words``, ``err_retire_refused``, ``miss_side_write_stream``
+       and 7 more
+   * - ``MqDemandBusyThread0``
+     - a demand miss of thread 0 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread1``
+     - a demand miss of thread 1 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread2``
+     - a demand miss of thread 2 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread3``
+     - a demand miss of thread 3 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread4``
+     - a demand miss of thread 4 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread5``
+     - a demand miss of thread 5 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread6``
+     - a demand miss of thread 6 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqDemandBusyThread7``
+     - a demand miss of thread 7 finds the thread's demand entry of the miss
+       queue taken
+     - none, a known miss
+   * - ``MqOwnFullThread0``
+     - a store of thread 0 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr05_poison_merge``, ``dr11_empty_partition``
+       and 18 more
+   * - ``MqOwnFullThread1``
+     - a store of thread 1 that needs ownership finds no room in the thread's
+       miss queue
+     - ``credit_starve``, ``dirty_evict``, ``dr01_drain_readout`` and 21 more
+   * - ``MqOwnFullThread2``
+     - a store of thread 2 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``,
+       ``err_retire_refused`` and 13 more
+   * - ``MqOwnFullThread3``
+     - a store of thread 3 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``, ``err_retire`` and 17
+       more
+   * - ``MqOwnFullThread4``
+     - a store of thread 4 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``, ``err_random_double``
+       and 13 more
+   * - ``MqOwnFullThread5``
+     - a store of thread 5 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``, ``err_reset`` and 19
+       more
+   * - ``MqOwnFullThread6``
+     - a store of thread 6 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``,
+       ``err_random_double_peer`` and 18 more
+   * - ``MqOwnFullThread7``
+     - a store of thread 7 that needs ownership finds no room in the thread's
+       miss queue
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``,
+       ``err_random_double_peer`` and 16 more
+   * - ``MqPrefetchFullThread0``
+     - a prefetch of thread 0 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``
+   * - ``MqPrefetchFullThread1``
+     - a prefetch of thread 1 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``, ``random_set_conflict``
+   * - ``MqPrefetchFullThread2``
+     - a prefetch of thread 2 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``
+   * - ``MqPrefetchFullThread3``
+     - a prefetch of thread 3 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``
+   * - ``MqPrefetchFullThread4``
+     - a prefetch of thread 4 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``
+   * - ``MqPrefetchFullThread5``
+     - a prefetch of thread 5 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``, ``random_mix_2``, ``reset_timed``
+   * - ``MqPrefetchFullThread6``
+     - a prefetch of thread 6 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``
+   * - ``MqPrefetchFullThread7``
+     - a prefetch of thread 7 that misses finds no room in the thread's miss
+       queue
+     - ``prefetch_queue_full``, ``err_random_double_peer``, ``reset_timed``
+   * - ``PrefetchFewMshrs``
+     - a prefetch that misses finds fewer free MSHRs than it may take
+     - ``prefetch``
+   * - ``OwnLookupQueueFull``
+     - a store buffer ownership lookup finds no room in its thread's miss queue
+     - ``credit_starve``, ``dr01_drain_readout``, ``dr04_sweep_progress`` and
+       32 more
+   * - ``ErrDataCorrectedCore``
+     - a core read of the data array finds a single-bit error
+     - ``err_code_sweep``, ``err_correct_core``, ``err_random_1`` and 11 more
+   * - ``ErrDataUncorrectableCore``
+     - a core read of the data array finds a double-bit error
+     - ``dr05_poison_merge``, ``err_code_sweep``, ``err_poison_hit`` and 6 more
+   * - ``ErrDataCorrectedSnoop``
+     - a snoop data read of the data array finds a single-bit error
+     - ``err_correct_link``, ``err_random_1``, ``err_random_2`` and 3 more
+   * - ``ErrDataUncorrectableSnoop``
+     - a snoop data read of the data array finds a double-bit error
+     - ``dr05_poison_merge``, ``err_poison_hit``, ``err_random_double`` and 4
+       more
+   * - ``ErrDataCorrectedEvict``
+     - an eviction read of the data array finds a single-bit error
+     - ``err_correct_link``, ``err_random_1``, ``err_random_2`` and 3 more
+   * - ``ErrDataUncorrectableEvict``
+     - an eviction read of the data array finds a double-bit error
+     - ``dr05_poison_merge``, ``err_random_double``, ``err_random_double_peer``
+       and 3 more
+   * - ``ErrTagCleanCore``
+     - a core lookup drops a clean line whose tag fails parity
+     - ``err_reset``, ``err_tag_busy``, ``err_tag_parity``
+   * - ``ErrTagDirtyCore``
+     - a core lookup drops a dirty line whose tag fails parity
+     - ``err_tag_busy``, ``err_tag_parity``, ``parity_owned``
+   * - ``ErrTagCleanSnoop``
+     - a snoop lookup that misses drops a clean line whose tag fails parity
+     - ``err_tag_parity``
+   * - ``ErrTagDirtySnoop``
+     - a snoop lookup that misses drops a dirty line whose tag fails parity
+     - ``err_tag_parity``
+   * - ``ErrTagRewrite``
+     - a tag that fails parity under an SM_A upgrade is reported and its
+       rewrite registered
+     - ``err_tag_busy``, ``err_tag_two_upgrades``, ``err_tag_upgrade``
+   * - ``ErrPoisonInFill``
+     - a fill brings poisoned words from the L2
+     - ``dr05_poison_merge``, ``err_poison``, ``err_poison_hit`` and 3 more
+
+arbiter (``mkl1_pipe_arb``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``WriteQueueFullDrainWaits``
+     - a partial drain waits because the write-half queue has no room for its
+       read half
+     - ``err_random_2``, ``err_retire``, ``err_retire_refused`` and 11 more
+   * - ``WriteQueueFullScrubWaits``
+     - a scrub waits because the write-half queue has no room for its read half
+     - ``err_scrub_room_two``
+
+side unit (``mkl1_pipe_rmw``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``ScrubQueueFullWordDropped``
+     - a corrected word asks for a scrub while the scrub queue is full
+     - ``err_random_1``, ``err_random_2``, ``err_random_double`` and 3 more
+   * - ``ErrDataCorrectedSideRead``
+     - the read half of a partial drain finds a single-bit error
+     - ``err_random_1``, ``err_random_2``, ``err_random_double`` and 3 more
+   * - ``ErrDataUncorrectableSideRead``
+     - the read half of a partial drain finds a double-bit error
+     - ``dr05_poison_merge``, ``err_poison_hit``, ``err_random_double`` and 2
+       more
+
+pipeline (``mkl1_pipe``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``FillIntoDisabledWay``
+     - a fill installs its line in a way whose disable has begun
+     - ``way_disable_fill``, ``way_disable_inflight``, ``way_refuse_last``
+
+thread control (``mkl1_thread_ctrl``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``LrHoldsFullNewLr``
+     - an LR completes while every thread holds an LR hold
+     - ``lr_holds_full``
+
+thread control (``mkl1_thread_ctrl``, in the RTL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``FillHoldsAtLimit``
+     - a fill hold starts while the room register is clear
+     - ``hold_table``, ``err_retire_refused``, ``maint_directed`` and 9 more
+   * - ``FillHoldTableFull``
+     - every fill hold entry is in use
+     - unit test ``thread_ctrl_seed1``, ``thread_ctrl_seed5``
+   * - ``OwnershipFillHold``
+     - a fill hold starts for store ownership alone
+     - ``cbo``, ``credit_starve``, ``dirty_evict`` and 109 more
+   * - ``LrHoldEveryThread``
+     - every thread holds an LR hold
+     - ``hold_table``, ``dr03_chained_holds``, ``lr_holds_full`` and 3 more
+
+miss queues (``mkl1_miss_queue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``LoadStoreOneFill``
+     - one fill wakes a demand miss of one thread and grants a store of another
+       thread ownership
+     - ``cbo``, ``credit_starve``, ``dr02_scrub_drain`` and 51 more
+
+MSHRs (``mkl1_mshr``)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``MshrFullAllocWaits``
+     - every MSHR is valid while a miss queue entry asks for one
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``, ``err_retire`` and 7
+       more
+   * - ``MshrStoreJoinsRead``
+     - a store, SC or AMO miss joins an MSHR that reads a shared copy of its
+       line (IS_D)
+     - ``merge``, ``amo``, ``credit_starve`` and 52 more
+
+fill and eviction (``mkl1_fill_evict``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``FillBuffersFull``
+     - both fill line buffers hold data while a read MSHR waits for its data
+     - ``credit_starve``, ``dirty_evict``, ``dr01_drain_readout`` and 87 more
+   * - ``WbbFullVictimWaits``
+     - every write-back buffer is busy while a dirty victim waits for one
+     - ``dirty_evict``, ``dr04_sweep_progress``, ``dr11_empty_partition`` and
+       10 more
+   * - ``WbbFullSweepWaits``
+     - every write-back buffer is busy while a sweep or maintenance write-back
+       waits for one
+     - ``dr04_sweep_progress``, ``dr11_empty_partition``, ``err_retire`` and 14
+       more
+   * - ``ResetMidFill``
+     - the reset comes while the fill line buffers hold data of a fill
+     - ``reset_timed``, ``reset_mid_traffic``, ``reset_first_access`` and 2
+       more
+   * - ``ResetMidEviction``
+     - the reset comes while a write-back buffer is busy
+     - ``reset_timed``, ``reset_mid_traffic``, ``reset_l2_down`` and 2 more
+
+snoop table (``mkl1_snoop_table``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``SnoopTableFull``
+     - all four snoop entries are busy, so the snoop link has no credit out
+     - ``cbo``, ``credit_starve``, ``dirty_evict`` and 129 more
+   * - ``SnoopTakesWbbData``
+     - a snoop is answered with the data of a write-back buffer
+     - ``evict_snoop_race``, ``err_random_double_peer``,
+       ``model_snoop_data_after_evict`` and 3 more
+   * - ``SnoopAfterWbAck``
+     - a snoop finds its line only in a write-back buffer that can no longer
+       give its data
+     - none, a known miss
+   * - ``ResetMidSnoop``
+     - the reset comes while a snoop entry is busy
+     - ``reset_timed``
+
+L2 links (``mkl1_coh_links``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``ReqCreditsOut``
+     - a request waits on the request link with no credit
+     - ``credit_starve``, ``model_snoop_from_array``, ``reset_l2_down`` and 1
+       more
+   * - ``RspCreditsOut``
+     - a snoop response or CompAck waits on the response link with no credit
+     - ``credit_starve``, ``model_snoop_from_array``,
+       ``rv2_case1_evicting_store``
+   * - ``DatCreditsOut``
+     - a data beat waits on the L1-to-L2 data link with no credit
+     - ``credit_starve``, ``rv2_case1_evicting_store``
+   * - ``RspInNoCredit``
+     - the response queue is full, so the L2's response link has no credit
+     - ``hold_table``
+   * - ``DatInNoCredit``
+     - the fill line buffers are full, so the L2's data link has no credit
+     - ``credit_starve``, ``dirty_evict``, ``dr01_drain_readout`` and 87 more
+   * - ``BlockActiveFirst``
+     - ``l1_active_o`` is high while ``l2_active_i`` is still low
+     - ``reset_l2_down``
+   * - ``L2ActiveFirst``
+     - ``l2_active_i`` is high while ``l1_active_o`` is still low
+     - ``amo``, ``capture_words``, ``cbo`` and 146 more
+   * - ``LinkUpRequestWaits``
+     - the links come up with a request already waiting
+     - ``reset_l2_down``
+
+reconfiguration (``mkl1_reconfig``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``SweepMeetsReservedWay``
+     - the way-disable sweep reads an entry of its way that is reserved for a
+       fill
+     - ``way_disable_fill``, ``way_disable_inflight``, ``way_refuse_last``
+   * - ``RetireRefused``
+     - a way retirement is refused
+     - ``err_retire_refused``
+   * - ``RetireRefusedBusy``
+     - a way retirement is refused while a disable or maintenance operation is
+       busy
+     - ``err_retire_refused``
+   * - ``RetireRefusedWayOff``
+     - a way retirement is refused because its way is disabled
+     - ``err_retire_refused``
+   * - ``RetireRefusedLastWay``
+     - a way retirement is refused because its way is the last one enabled
+     - ``err_retire_refused``
+
+across units (``mkl1_top``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - reached by
+   * - ``FillWithheldForHolds``
+     - a fill waits because the fill hold table has too few free entries
+     - ``hold_table``, ``err_retire_refused``, ``maint_directed`` and 8 more
+   * - ``RsvLostToSnoop``
+     - a SnpUnique removes a line that a thread holds a reservation on
+     - ``lrsc``, ``credit_starve``, ``dr05_poison_merge`` and 20 more
+   * - ``ScAfterRsvLostToSnoop``
+     - an SC completes after a SnpUnique took its thread's reservation and
+       another thread had an access since its LR
+     - ``lrsc``, ``err_random_1``, ``err_random_double_peer`` and 9 more

@@ -4,7 +4,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Release 1.0
 
-This is release 1.0. It has every unit and feature of the requirements, passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues), and has no known data corruption or hang. Marikina-L1D known issues, in `doc/`, lists what it leaves open: one test that does not reach its cover point, the synthesis figure before repair, and the gaps in our checks.
+This is release 1.0. It has every unit and feature of the requirements and passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues). Marikina-L1D known issues, in `doc/`, lists what it leaves open: one test that does not reach its cover point, one test whose AMO streams overflow the side unit's write-half queue, which loses an AMO's store, the cover points that no test can reach from the ports, the synthesis figure before repair, and the gaps in our checks.
 
 ## Block diagram
 
@@ -43,7 +43,7 @@ This is release 1.0. It has every unit and feature of the requirements, passes t
 
 ## Features
 
-Every unit runs under `mkl1_top`, and every test of the top-level list but `hold_table_full`, which does not reach its cover point, passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
+Every unit runs under `mkl1_top`, and every test of the top-level list but `hold_table_full`, which does not reach its cover point, and `err_scrub_room`, which overflows the write-half queue, passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of every younger request of its thread
@@ -110,7 +110,7 @@ The layout, synthesis and coverage figures are of the present design, from one c
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
-| cover points of the test plan | every one reached | 4 of 4 (the hold cover points of thread control; `FillHoldTableFull` only by its unit test) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 101 of 112; the other 11 cannot be reached from the ports and are listed as known misses (`FillHoldTableFull` only by its unit test) | no | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
