@@ -1,4 +1,4 @@
-// Cover points of the L2 links: credits run out with a transfer waiting, and the activity handshake.
+// Cover points of the L2 links: credits out with a transfer waiting, and the activity handshake.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_coh_links

@@ -108,7 +108,9 @@ module mkl1_cover_pipe_s2
   logic       replayed;
   logic       demand_op;
   logic       conflict_replay;
+  logic       replay_tag_clean;  // past the doom, conflict and tag parity causes
   logic       replay_late;  // past every replay cause ahead of the miss checks
+  logic       evicting;
 
   assign thread = outcome_i.thread;
   assign op = outcome_i.op;
@@ -116,9 +118,10 @@ module mkl1_cover_pipe_s2
   assign parked = core_pass && outcome_i.outcome == OutPark;
   assign replayed = core_pass && outcome_i.outcome == OutReplay;
   assign demand_op = op inside {OpLoad, OpLr, OpSc, OpAmo};
+  assign evicting = hit_i && state_i.evicting;
   assign conflict_replay = conflict_i && !(op == OpLoad && capture_hit_i);
-  assign replay_late     = replayed && !doomed_i && !conflict_replay && parity_error_i == '0
-      && !locked_i && !(hit_i && state_i.evicting);
+  assign replay_tag_clean = replayed && !doomed_i && !conflict_replay && parity_error_i == '0;
+  assign replay_late = replay_tag_clean && !locked_i && !evicting;
 
   // Park causes
   `MKL1_COVER(ParkMissJoin, parked && outcome_i.reason == ParkMiss && join_i)
@@ -138,16 +141,10 @@ module mkl1_cover_pipe_s2
   `MKL1_COVER(ReplayDoomed, replayed && doomed_i)
   `MKL1_COVER(ReplayConflict, replayed && !doomed_i && conflict_replay)
   `MKL1_COVER(ReplayTagParity, replayed && !doomed_i && !conflict_replay && parity_error_i != '0)
-  `MKL1_COVER(
-      ReplayLocked,
-      replayed && !doomed_i && !conflict_replay && parity_error_i == '0 && locked_i && reads_word(
-      op))
-  `MKL1_COVER(
-      ReplayEvictingStore,
-      replayed && !doomed_i && !conflict_replay && parity_error_i == '0 && op == OpStore && hit_i && state_i.evicting)
-  `MKL1_COVER(
-      ReplayEvictingRmw,
-      replayed && !doomed_i && !conflict_replay && parity_error_i == '0 && !locked_i && op inside {OpSc, OpAmo} && hit_i && state_i.evicting)
+  `MKL1_COVER(ReplayLocked, replay_tag_clean && locked_i && reads_word(op))
+  `MKL1_COVER(ReplayEvictingStore, replay_tag_clean && op == OpStore && evicting)
+  `MKL1_COVER(ReplayEvictingRmw,
+              replay_tag_clean && !locked_i && op inside {OpSc, OpAmo} && evicting)
   `MKL1_COVER(ReplayNoVictim, replay_late && demand_op && mq_demand_free_i[thread] && victim_none_i)
 
   // A woken load answered from its fill capture after its line has gone
@@ -164,10 +161,13 @@ module mkl1_cover_pipe_s2
   thread_mask_t own_full;
   thread_mask_t prefetch_full;
   logic         prefetch_misses;
+  logic         own_lookup_misses;
 
-  assign prefetch_misses = op inside {OpPrefetchR, OpPrefetchW} && !join_i
-      && !(hit_i && state_i.evicting)
+  assign prefetch_misses = core_pass && outcome_i.outcome == OutComplete
+      && op inside {OpPrefetchR, OpPrefetchW} && !join_i && !evicting
       && (!hit_i || (op == OpPrefetchW && state_i.mesi == MesiS));
+  assign own_lookup_misses = kind_i == MainSbOwn && !evicting
+      && !(hit_i && state_i.mesi inside {MesiE, MesiM});
 
   always_comb begin
     demand_busy   = '0;
@@ -178,7 +178,7 @@ module mkl1_cover_pipe_s2
         demand_busy[index] = replay_late && demand_op && !mq_demand_free_i[index];
         own_full[index] = core_pass && op == OpStore && sb_write_valid_i && !sb_write_i.owned
             && !mq_room_i[index];
-        prefetch_full[index] = core_pass && !doomed_i && prefetch_misses && !mq_room_i[index];
+        prefetch_full[index] = prefetch_misses && !mq_room_i[index];
       end
     end
   end
@@ -212,11 +212,8 @@ module mkl1_cover_pipe_s2
 
   // A prefetch that would take one of the last free MSHRs, and a store
   // buffer's ownership lookup that finds its thread's miss queue full
-  `MKL1_COVER(PrefetchFewMshrs,
-              core_pass && !doomed_i && prefetch_misses && mq_room_i[thread] && !prefetch_ok_i)
-  `MKL1_COVER(
-      OwnLookupQueueFull,
-      kind_i == MainSbOwn && !(hit_i && (state_i.evicting || state_i.mesi inside {MesiE, MesiM})) && !mq_room_i[own_i.thread])
+  `MKL1_COVER(PrefetchFewMshrs, prefetch_misses && mq_room_i[thread] && !prefetch_ok_i)
+  `MKL1_COVER(OwnLookupQueueFull, own_lookup_misses && !mq_room_i[own_i.thread])
 
   // ---------------------------------------------------------------------------
   // ERRORS BY ARRAY AND SOURCE
