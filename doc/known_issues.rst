@@ -3,11 +3,24 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Nothing here is known to corrupt data or hang the block in the tests we run.
+Apart from the overflow of the write-half queue under AMO streams, below,
+nothing here is known to corrupt data or hang the block in the tests we run.
 
 Tests that fail
 ---------------
 
+- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
+  unit's write-half queue, in both simulators, about 500 cycles into its run.
+  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
+  so every AMO reads word group 0 and every write half waits for a bank of
+  that group. Write halves of AMOs enter the queue without a room check and
+  arrive faster than the forced main slots take them out, so a ninth write
+  half is pushed into the full queue of eight, which writes over its oldest
+  entry and loses that AMO's store. With three to six AMO threads
+  (``+amo_threads``) the assertion also fails, and with two it passes
+  (``err_scrub_room_two``). The fix belongs to the arbiter or to S2, which
+  must hold AMOs and SCs back, or replay them, before the queue can
+  overflow. It is not made yet.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -70,6 +83,25 @@ Not built or not run
 
 Checks that leave gaps
 ----------------------
+
+- Eleven cover points are reached by no test and are listed in
+  ``dv/tests/coverage_known_misses.txt``, each with its reason:
+  ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
+  requests replay behind its demand park, and its wake comes only after the
+  fill has freed the demand entry), ``SnpSharedSmA`` (the home sends
+  SnpShared only to the owner it records, and a line under SM_A is held in
+  S), ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
+  CompAck), and ``SnoopAfterWbAck`` (a buffer that can no longer give its
+  data is met only after a tag parity drop under an open WriteClean, which
+  no test plants). ``SnoopBehindFill`` is listed under Tests that fail.
+- A transfer that the home holds back for want of a credit is not seen in
+  the block, so on the three links into the block the credit cover points
+  are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and
+  ``SnoopTableFull``), not a transfer waiting at the home.
+- ``snoop_open_miss`` and ``snoop_clean_pending`` reach their cases in one
+  round of each kind (4 of 64 and 2 of 48 rounds), since the snoop must
+  reach the home just before this cache's request and arrive just after it.
+  Each fails when a kind is never reached.
 
 Mutants and test bugs
 ~~~~~~~~~~~~~~~~~~~~~
