@@ -10,7 +10,7 @@ TB_SOURCES := $(RTL_LIST) $(TB_LIST) $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv
 
 TB_BUILDS := full minimal
 TB_PARAMS_full :=
-TB_PARAMS_minimal := -GEnableSecded=0 -GEnablePartition=0 -GEnableCounters=0
+TB_PARAMS_minimal := -GEnableSecded=0 -GEnablePartition=0 -GEnableCounters=0 -GEnablePrefetch=0
 
 # Verilator starts every flop from a random value, as the simulator's two-state
 # option does for the design.

@@ -2,6 +2,7 @@
 dv/tb/mkl1_tb_api.sv
 dv/tb/mkl1_tb_pkg.sv
 dv/tb/mkl1_tb_backdoor.sv
+dv/tb/mkl1_pf_pkg.sv
 -f dv/tests/tests.f
 dv/tb/mkl1_perf_pkg.sv
 dv/tb/mkl1_port_sva.sv

@@ -41,7 +41,8 @@ module mkl1_tb
   parameter int unsigned NumWbb = `MKL1_TB_WBB,
   parameter bit EnableSecded = `MKL1_TB_OPTIONS,
   parameter bit EnablePartition = `MKL1_TB_OPTIONS,
-  parameter bit EnableCounters = `MKL1_TB_OPTIONS
+  parameter bit EnableCounters = `MKL1_TB_OPTIONS,
+  parameter bit EnablePrefetch = `MKL1_TB_OPTIONS
 );
 
   // ---------------------------------------------------------------------------
@@ -230,6 +231,7 @@ module mkl1_tb
     mkl1_tests_pkg::register_tests();
 `endif
     mkl1_perf_pkg::register_tests();
+    mkl1_pf_pkg::register_monitor();
 
     test_program = mkl1_test_registry::create(test_name);
     if (test_program == null) begin
@@ -245,6 +247,7 @@ module mkl1_tb
     settings.secded = EnableSecded;
     settings.partition = EnablePartition;
     settings.counters = EnableCounters;
+    settings.prefetch = EnablePrefetch;
     settings.test_name = test_name;
     settings.seed = seed;
     test_program.setup(settings);

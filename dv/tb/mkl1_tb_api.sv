@@ -130,6 +130,7 @@ package mkl1_tb_api_pkg;
     bit secded = 1'b1;
     bit partition = 1'b1;
     bit counters = 1'b1;
+    bit prefetch = 1'b1;
     string test_name;
     int unsigned seed;
 
@@ -153,6 +154,25 @@ package mkl1_tb_api_pkg;
     // peer
     int unsigned peer_pct = 0;  // +peer_pct, chance per cycle of a random peer operation
     paddr_t peer_addrs[$];  // lines the random peer picks from, empty: lines seen from this cache
+
+    // stride prefetcher, written to PREFETCH_CTRL after every reset when pf_program is set
+    bit pf_program;  // set by +pf_enable
+    thread_mask_t pf_enable;  // +pf_enable, threads whose prefetcher is turned on
+    int unsigned pf_distance = 4;  // +pf_distance, 1 to 8 strides
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // APB TRANSFER
+  // ---------------------------------------------------------------------------
+  // One completed transfer, reported in the cycle of its access phase. data
+  // is the write data or the read data.
+  class mkl1_apb_rec;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    bit error;
+    longint unsigned cycle;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -241,6 +261,9 @@ package mkl1_tb_api_pkg;
     endfunction
 
     virtual function void link_message(mkl1_link_msg msg);
+    endfunction
+
+    virtual function void apb_access(mkl1_apb_rec rec);
     endfunction
 
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);

@@ -116,6 +116,13 @@ package mkl1_tb_pkg;
       parse_list(text, values);
       settings.reset_cycles = values;
     end
+    if ($value$plusargs("pf_enable=%s", text)) begin
+      settings.pf_program = 1'b1;
+      settings.pf_enable = thread_mask_t'(parse_number(text));
+    end
+    plusarg_uint("pf_distance", settings.pf_distance);
+    if (settings.pf_distance < 1 || settings.pf_distance > PrefetchMaxDistance)
+      $fatal(1, "+pf_distance=%0d is outside 1 to %0d", settings.pf_distance, PrefetchMaxDistance);
     if ($value$plusargs("peer_addrs=%s", text)) begin
       parse_list(text, values);
       settings.peer_addrs.delete();
@@ -1152,6 +1159,7 @@ package mkl1_tb_pkg;
   class mkl1_apb_item;
     bit is_write;
     bit is_wait;
+    bit posted;  // the testbench's own write, with no caller waiting
     logic [11:0] addr;
     logic [31:0] data;
     logic [3:0] strobe = 4'hf;
@@ -1173,9 +1181,40 @@ package mkl1_tb_pkg;
     logic [31:0] pwdata;
     logic [3:0] pstrb = 4'h0;
 
+    mkl1_observer observers[$];
+    longint unsigned cycle;
+
     function new();
       requests = new();
       responses = new();
+    endfunction
+
+    // A write queued behind whatever the test has asked for. Its completion
+    // goes to the observers only, and a PSLVERR on it is an error.
+    function void post_write(logic [11:0] addr, logic [31:0] data);
+      mkl1_apb_item item = new();
+      item.is_write = 1'b1;
+      item.posted = 1'b1;
+      item.addr = addr;
+      item.data = data;
+      void'(requests.try_put(item));
+    endfunction
+
+    function void finish(mkl1_apb_item item);
+      mkl1_apb_rec rec = new();
+      rec.write = item.is_write;
+      rec.addr = item.addr;
+      rec.data = item.data;
+      rec.strobe = item.strobe;
+      rec.error = item.error;
+      rec.cycle = cycle;
+      foreach (observers[i]) observers[i].apb_access(rec);
+      if (!item.posted) begin
+        void'(responses.try_put(item));
+      end else if (item.error) begin
+        mkl1_tb_log::error("apb", $sformatf("the testbench's write of %08h to %03h was answered with PSLVERR",
+                                            item.data, item.addr));
+      end
     endfunction
 
     virtual task write(logic [11:0] addr, logic [31:0] data, output bit error);
@@ -1222,7 +1261,7 @@ package mkl1_tb_pkg;
       penable = 1'b0;
       if (current != null) begin
         current.error = 1'b1;
-        void'(responses.try_put(current));
+        if (!current.posted) void'(responses.try_put(current));
         current = null;
       end
     endfunction
@@ -1235,7 +1274,7 @@ package mkl1_tb_pkg;
       if (phase == 2 && pready) begin
         if (!current.is_write) current.data = prdata;
         current.error = pslverr;
-        void'(responses.try_put(current));
+        finish(current);
         current = null;
         phase = 0;
         psel = 1'b0;
@@ -1474,6 +1513,7 @@ package mkl1_tb_pkg;
       observers.push_back(sc_watch);
       core.observers = observers;
       home.observers = observers;
+      apb.observers = observers;
       rst_n = 1'b0;
       reset_left = 10;
       phase = PhaseRun;
@@ -1510,7 +1550,11 @@ package mkl1_tb_pkg;
         core.reset_asserted(cycle);
         foreach (observers[i]) observers[i].reset(cycle, 1'b1);
       end
-      if (!in_reset && in_reset_q) foreach (observers[i]) observers[i].reset(cycle, 1'b0);
+      if (!in_reset && in_reset_q) begin
+        foreach (observers[i]) observers[i].reset(cycle, 1'b0);
+        if (settings.pf_program)
+          apb.post_write(RegPrefetchCtrl, {21'h0, 3'(settings.pf_distance - 1), settings.pf_enable});
+      end
       in_reset_q = in_reset;
 
       // the block's outputs in this cycle
@@ -1526,6 +1570,7 @@ package mkl1_tb_pkg;
       up = home.link_up(s_l1_active && !in_reset);
       home.advance(cycle, up);
       home.peer_step(cycle, up);
+      apb.cycle = cycle;
       apb.step(in_reset, s_pready, s_prdata, s_pslverr);
       if (!in_reset) sc_watch.tick(cycle, settings.issue_pct);
 

@@ -1,0 +1,823 @@
+// Stride prefetcher in the testbench: reference of the stream table, request monitor and stride streams.
+package mkl1_pf_pkg;
+
+  import mkl1_pkg::*;
+  import mkl1_tb_api_pkg::*;
+  import mkl1_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // RULES
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] PrefetchCtrlMask = 32'h0000_07ff;
+  localparam logic [31:0] PrefetchCtrlReset = 32'h0000_0300;
+  localparam int unsigned PageLines = 1 << PageLineWidth;
+  localparam int unsigned StreamLimit = 2;  // hardware prefetches a thread may have queued
+  localparam int unsigned ConfidenceMax = 3;
+  localparam int unsigned EventsToConfident = 4;
+
+  // An event taken at cycle a is applied at the end of a+3, fills a candidate
+  // at a+4 and passes S2 at a+7 at the earliest, so its first request cannot
+  // reach the link before a+8. One cycle is left as margin.
+  localparam longint unsigned MinLead = 7;
+
+  localparam int unsigned KindLoad = 1;
+  localparam int unsigned KindStore = 2;
+
+  typedef enum int {
+    EventNone,
+    EventCertain,
+    EventUncertain
+  } pf_event_e;
+
+  // What became of a hardware prefetch at its line's first demand access
+  typedef enum int {
+    FateOpen,  // no demand access yet
+    FateLate,  // a demand access joined its miss
+    FateUseful,  // the first demand access hit the prefetched line
+    FateMissed,  // the line left before any demand access used it
+    FateUncertain  // the ports cannot tell a join from a hit
+  } pf_fate_e;
+
+  function automatic ppn_t page_of(line_addr_t line);
+    return line[LineAddrWidth-1:PageLineWidth];
+  endfunction
+
+  function automatic int unsigned page_line(line_addr_t line);
+    return int'(line[PageLineWidth-1:0]);
+  endfunction
+
+  function automatic line_addr_t page_join(ppn_t page, int unsigned offset);
+    return {page, PageLineWidth'(offset)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE STREAM TABLE
+  // ---------------------------------------------------------------------------
+  class pf_stream;
+    bit valid;
+    ppn_t page;
+    int last;
+    int stride;
+    int confidence;
+    bit store;
+  endclass
+
+  // One L2 request of this cache for a line, from the request to its grant
+  class pf_request;
+    line_addr_t line;
+    l2_req_op_e op;
+    longint unsigned cycle;
+    bit hw;
+    bit unclear;  // a demand access may or may not have caused it
+    bit deciding;  // waits for the outcomes of the accesses in flight at the request
+    bit demand_seen;
+    bit unsure_at_request;
+    int unsigned in_flight[$];  // ids of those accesses
+    thread_mask_t threads;  // threads whose streams explain it
+    int owner = -1;  // the one thread that explains it, else -1
+    bit drained;  // explained only by streams of a thread whose prefetcher was turned off
+    bit granted;
+    longint unsigned grant_cycle;
+    bit acked;
+    longint unsigned ack_cycle;
+    bit removed;
+    pf_fate_e fate = FateOpen;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // MONITOR
+  // ---------------------------------------------------------------------------
+  // Classifies every ReadShared, ReadUnique and CleanUnique of this cache as
+  // caused by a demand access or as a hardware prefetch, and checks each
+  // hardware prefetch against the stream tables that the thread's accesses
+  // build under the rules of the interface. A thread's table is exact while
+  // every one of its accesses shows at the ports whether it trains. After
+  // one that does not, only the rules that need no exact table are checked
+  // for the thread until its streams are next emptied.
+  class mkl1_pf_monitor extends mkl1_observer;
+    mkl1_tb_config settings;
+    int unsigned errors;
+    int unsigned shown;
+    bit in_reset = 1'b1;
+
+    // registers as the APB transfers set them
+    logic [31:0] ctrl = PrefetchCtrlReset;
+    thread_mask_t held;
+    bit quiet[MaxThreads];  // THREAD_QUIESCED read one while held
+
+    // stream tables
+    pf_stream streams[MaxThreads][PrefetchStreams];
+    int unsigned older[MaxThreads];
+    bit exact[MaxThreads];
+    longint unsigned legal_since[MaxThreads][line_addr_t];
+    int unsigned legal_kind[MaxThreads][line_addr_t];
+    int unsigned loose_events[MaxThreads][ppn_t];
+    longint unsigned loose_ready[MaxThreads][ppn_t];
+    int unsigned loose_kind[MaxThreads][ppn_t];
+    int unsigned drain_left[MaxThreads];
+    longint unsigned drain_since[MaxThreads][line_addr_t];
+    int unsigned drain_kind[MaxThreads][line_addr_t];
+
+    // demand interest per line
+    int unsigned in_flight[line_addr_t][$];  // accesses taken whose outcome is not yet out
+    line_addr_t parked_line[int unsigned];  // accesses parked on a miss, by id
+    bit parked_sure[int unsigned];  // parked on a miss for certain
+    int unsigned misses_sure[line_addr_t];
+    int unsigned misses_unsure[line_addr_t];
+    line_addr_t store_lines[MaxThreads][$];  // stores that may still be buffered
+    int unsigned buffered[line_addr_t];
+    bit ownership_wait[line_addr_t];  // a buffered store has asked for ownership and not had it
+    longint unsigned sw_prefetch[line_addr_t];
+    pf_request deciding[$];
+
+    // lines of this cache
+    pf_request latest[line_addr_t];
+    mesi_e state[line_addr_t];
+    bit parked[MaxThreads];
+    bit config_parked[MaxThreads];
+
+    // counts, from the start or the last clear_counts()
+    longint unsigned requests;
+    longint unsigned hw_requests;
+    longint unsigned unclear_requests;
+    longint unsigned hw_per_thread[MaxThreads];
+    longint unsigned hw_fills;
+    longint unsigned useful;
+    longint unsigned late;
+    longint unsigned uncertain;
+    longint unsigned missed;
+    longint unsigned exact_checked;
+    longint unsigned loose_checked;
+    longint unsigned sent_while_parked[MaxThreads];
+    longint unsigned after_off[MaxThreads];
+    longint unsigned events[MaxThreads];
+    longint unsigned uncertain_events[MaxThreads];
+    longint unsigned exact_lost[MaxThreads];
+    int unsigned outstanding_peak;
+    int unsigned thread_peak[MaxThreads];
+    longint unsigned quiesce_reads;
+    longint unsigned killed_by_reset;
+
+    function void fail(string message);
+      errors++;
+      if (++shown <= 30) $error("[cycle %0d] pf-monitor: %s", mkl1_tb_log::cycle, message);
+      else if (shown == 31) $display("[cycle %0d] pf-monitor: further errors not shown", mkl1_tb_log::cycle);
+    endfunction
+
+    virtual function int unsigned error_count();
+      return errors;
+    endfunction
+
+    function new();
+      for (int t = 0; t < MaxThreads; t++) for (int s = 0; s < PrefetchStreams; s++) streams[t][s] = new();
+    endfunction
+
+    virtual function void start(mkl1_tb_config settings);
+      this.settings = settings;
+      for (int t = 0; t < MaxThreads; t++) exact[t] = 1'b1;
+    endfunction
+
+    function void clear_counts();
+      requests = 0;
+      hw_requests = 0;
+      unclear_requests = 0;
+      hw_fills = 0;
+      useful = 0;
+      late = 0;
+      uncertain = 0;
+      missed = 0;
+      exact_checked = 0;
+      loose_checked = 0;
+      outstanding_peak = 0;
+      for (int t = 0; t < MaxThreads; t++) begin
+        hw_per_thread[t] = 0;
+        sent_while_parked[t] = 0;
+        events[t] = 0;
+        uncertain_events[t] = 0;
+        thread_peak[t] = 0;
+      end
+    endfunction
+
+    // CONTROL
+    function int unsigned distance();
+      return int'(ctrl[10:8]) + 1;
+    endfunction
+
+    function bit enabled(int unsigned t);
+      return settings != null && settings.prefetch && ctrl[t] && !held[t] && !in_reset;
+    endfunction
+
+    // The thread's streams and candidate are emptied. What it may already
+    // have queued can still be sent, at most StreamLimit requests.
+    function void empty_thread(int unsigned t, bit keep_drain);
+      if (keep_drain) begin
+        foreach (legal_since[t][line]) begin
+          if (!drain_since[t].exists(line) || drain_since[t][line] > legal_since[t][line])
+            drain_since[t][line] = legal_since[t][line];
+          drain_kind[t][line] = (drain_kind[t].exists(line) ? drain_kind[t][line] : 0) | legal_kind[t][line];
+        end
+        drain_left[t] = StreamLimit;
+      end else begin
+        drain_since[t].delete();
+        drain_kind[t].delete();
+        drain_left[t] = 0;
+      end
+      for (int s = 0; s < PrefetchStreams; s++) streams[t][s].valid = 1'b0;
+      older[t] = 0;
+      legal_since[t].delete();
+      legal_kind[t].delete();
+      loose_events[t].delete();
+      loose_ready[t].delete();
+      loose_kind[t].delete();
+      exact[t] = 1'b1;
+    endfunction
+
+    function void set_control(logic [31:0] new_ctrl, thread_mask_t new_held);
+      int unsigned old_distance = distance();
+      bit was[MaxThreads];
+      for (int t = 0; t < MaxThreads; t++) was[t] = enabled(t);
+      ctrl = new_ctrl & PrefetchCtrlMask;
+      held = new_held;
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (!held[t]) quiet[t] = 1'b0;
+        if (was[t] && !enabled(t)) empty_thread(t, 1'b1);
+      end
+      if (distance() > old_distance)
+        for (int t = 0; t < MaxThreads; t++)
+        for (int s = 0; s < PrefetchStreams; s++) add_legal(t, streams[t][s], mkl1_tb_log::cycle);
+    endfunction
+
+    virtual function void apb_access(mkl1_apb_rec rec);
+      logic [31:0] value;
+      if (rec.error) return;
+      if (rec.addr == RegPrefetchCtrl) begin
+        if (!rec.write) begin
+          value = (settings != null && settings.prefetch) ? ctrl : 32'h0;
+          if (rec.data !== value)
+            fail($sformatf("PREFETCH_CTRL reads %08h, expected %08h", rec.data, value));
+          return;
+        end
+        value = ctrl;
+        for (int b = 0; b < 4; b++) if (rec.strobe[b]) value[b*8+:8] = rec.data[b*8+:8];
+        set_control(value, held);
+      end else if (rec.addr == RegThreadPark && rec.write) begin
+        thread_mask_t value_held = held;
+        if (rec.strobe[0]) value_held = rec.data[7:0];
+        set_control(ctrl, value_held);
+      end else if (rec.addr == RegThreadQuiesced && !rec.write) begin
+        for (int t = 0; t < MaxThreads; t++) if (rec.data[t] && held[t]) quiesced(t, rec.cycle);
+      end
+    endfunction
+
+    // A quiesced thread has nothing left in its miss queue, so every
+    // hardware prefetch of its own has had its grant.
+    function void quiesced(int unsigned t, longint unsigned cycle);
+      quiesce_reads++;
+      foreach (latest[line]) begin
+        pf_request r = latest[line];
+        if (r.hw && r.owner == int'(t) && !r.granted && !r.removed)
+          fail($sformatf("THREAD_QUIESCED reads one for thread %0d while its hardware prefetch of line %011h, sent at %0d, has had no grant",
+                         t, line, r.cycle));
+      end
+      quiet[t] = 1'b1;
+      drain_left[t] = 0;
+      drain_since[t].delete();
+      drain_kind[t].delete();
+    endfunction
+
+    // TRAINING
+    function void add_legal(int unsigned t, pf_stream s, longint unsigned since);
+      if (!s.valid || s.confidence < PrefetchConfident || s.stride == 0) return;
+      for (int k = 1; k <= int'(distance()); k++) begin
+        int offset = s.last + k * s.stride;
+        line_addr_t line;
+        if (offset < 0 || offset >= int'(PageLines)) break;
+        line = page_join(s.page, offset);
+        if (!legal_since[t].exists(line)) begin
+          legal_since[t][line] = since;
+          legal_kind[t][line] = 0;
+        end
+        legal_kind[t][line] |= s.store ? KindStore : KindLoad;
+      end
+    endfunction
+
+    // An event of thread t, taken at cycle `accepted`, as the table applies it
+    function void train(int unsigned t, line_addr_t line, bit store, pf_event_e kind, longint unsigned accepted);
+      ppn_t page = page_of(line);
+      int offset = page_line(line);
+      int hit = -1;
+      if (kind == EventNone || !enabled(t)) return;
+
+      // loose view: every access that may train counts in its page
+      if (!loose_events[t].exists(page)) begin
+        loose_events[t][page] = 0;
+        loose_kind[t][page] = 0;
+      end
+      loose_events[t][page]++;
+      loose_kind[t][page] |= store ? KindStore : KindLoad;
+      if (loose_events[t][page] == EventsToConfident) loose_ready[t][page] = accepted;
+
+      if (kind == EventUncertain) begin
+        uncertain_events[t]++;
+        if (exact[t]) exact_lost[t]++;
+        exact[t] = 1'b0;
+        return;
+      end
+      events[t]++;
+      if (!exact[t]) return;
+
+      for (int s = 0; s < PrefetchStreams; s++) if (streams[t][s].valid && streams[t][s].page == page) hit = s;
+      if (hit >= 0) begin
+        pf_stream e = streams[t][hit];
+        int delta = offset - e.last;
+        if (delta != 0) begin
+          if (delta == e.stride) begin
+            if (e.confidence < ConfidenceMax) e.confidence++;
+          end else begin
+            e.stride = delta;
+            e.confidence = 0;
+          end
+          e.last = offset;
+        end
+        e.store = store;
+        older[t] = 1 - hit;
+        add_legal(t, e, accepted);
+        return;
+      end
+      hit = !streams[t][0].valid ? 0 : (!streams[t][1].valid ? 1 : int'(older[t]));
+      streams[t][hit].valid = 1'b1;
+      streams[t][hit].page = page;
+      streams[t][hit].last = offset;
+      streams[t][hit].stride = 0;
+      streams[t][hit].confidence = 0;
+      streams[t][hit].store = store;
+      older[t] = 1 - hit;
+    endfunction
+
+    // DEMAND INTEREST
+    // A request is a demand's when an access parked on a miss of its line
+    // or a store's ownership request waits for it. It may be a demand's when
+    // a store of the line may still be buffered, an LR or AMO parked while
+    // its thread's stores drained, or a core prefetch asked for the line.
+    // An access taken but not yet answered decides by its outcome.
+    function bit sure_interest(line_addr_t line);
+      return (misses_sure.exists(line) && misses_sure[line] > 0) ||
+          (ownership_wait.exists(line) && ownership_wait[line] && buffered.exists(line) && buffered[line] > 0);
+    endfunction
+
+    function bit unsure_interest(line_addr_t line);
+      return (misses_unsure.exists(line) && misses_unsure[line] > 0) || (buffered.exists(line) && buffered[line] > 0) ||
+          sw_prefetch.exists(line);
+    endfunction
+
+    function void buffers_empty(int unsigned t);
+      foreach (store_lines[t][i]) begin
+        line_addr_t line = store_lines[t][i];
+        if (buffered.exists(line) && buffered[line] > 0) buffered[line]--;
+      end
+      store_lines[t].delete();
+    endfunction
+
+    function void unpark(int unsigned id);
+      line_addr_t line;
+      if (!parked_line.exists(id)) return;
+      line = parked_line[id];
+      if (parked_sure[id]) begin
+        if (misses_sure[line] > 0) misses_sure[line]--;
+      end else if (misses_unsure[line] > 0) begin
+        misses_unsure[line]--;
+      end
+      parked_line.delete(id);
+      parked_sure.delete(id);
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      line_addr_t line = line_of(op.addr);
+      if (op.op inside {OpPrefetchR, OpPrefetchW}) begin
+        sw_prefetch[line] = cycle;
+        return;
+      end
+      if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo, OpStore})) return;
+      in_flight[line].push_back(op.id);
+    endfunction
+
+    // The class of a request, once the accesses in flight at it have their outcome
+    function void decide(pf_request r);
+      r.deciding = 1'b0;
+      if (r.demand_seen) return;
+      if (r.unsure_at_request) begin
+        r.unclear = 1'b1;
+        unclear_requests++;
+        return;
+      end
+      r.hw = 1'b1;
+      hardware_request(r);
+    endfunction
+
+    function void settle_in_flight(mkl1_core_op op, outcome_e outcome);
+      line_addr_t line = line_of(op.addr);
+      pf_request keep[$];
+      // a store that enters its buffer or an access that parks on a miss
+      // joins the request; a hit, a replay or a park of another kind does not
+      bit joins = (op.op == OpStore && outcome == OutComplete) ||
+          (op.op != OpStore && outcome == OutPark && !config_parked[op.thread]);
+      if (in_flight.exists(line))
+        foreach (in_flight[line][i])
+          if (in_flight[line][i] == op.id) begin
+            in_flight[line].delete(i);
+            break;
+          end
+      foreach (deciding[i]) begin
+        pf_request r = deciding[i];
+        int found = -1;
+        foreach (r.in_flight[j]) if (r.in_flight[j] == op.id) found = j;
+        if (found >= 0) begin
+          r.in_flight.delete(found);
+          if (joins) r.demand_seen = 1'b1;
+        end
+        if (r.in_flight.size() == 0) decide(r);
+        else keep.push_back(r);
+      end
+      deciding = keep;
+    endfunction
+
+    // TRAINING EVENTS AND FIRST USE
+    // Whether an access with this outcome trains, as far as the ports show
+    function pf_event_e event_of(mkl1_core_op op, outcome_e outcome, pf_request r, bit fresh);
+      line_addr_t line = line_of(op.addr);
+      mesi_e held_state = state.exists(line) ? state[line] : MesiI;
+      case (op.op)
+        OpLoad: begin
+          if (outcome == OutPark) return EventCertain;
+          return fresh ? EventCertain : EventNone;
+        end
+        OpLr, OpAmo: begin
+          if (outcome == OutPark) return store_lines[op.thread].size() == 0 ? EventCertain : EventUncertain;
+          return fresh ? EventCertain : EventNone;
+        end
+        OpStore: begin
+          if (outcome == OutPark) return EventNone;
+          if (fresh) return EventCertain;
+          if (r != null && r.hw && r.fate == FateUncertain) return EventUncertain;
+          case (held_state)
+            MesiM: return EventNone;
+            MesiE: return EventUncertain;
+            default: return EventCertain;
+          endcase
+        end
+        default: return EventNone;
+      endcase
+    endfunction
+
+    // The first demand access to a line that a hardware prefetch asked for
+    function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome);
+      bit load_like = op.op inside {OpLoad, OpLr, OpAmo};
+      bit before_grant = !r.granted || op.accept_cycle <= r.grant_cycle;
+      bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
+      pf_fate_e fate;
+      if (op.op == OpStore && outcome == OutPark) return;
+      if (r.removed) begin
+        fate = FateMissed;
+      end else if (op.op == OpSc) begin
+        fate = FateUncertain;
+      end else if (load_like && outcome == OutPark) begin
+        if (op.op != OpLoad && store_lines[op.thread].size() != 0) fate = FateUncertain;
+        else fate = before_ack ? FateLate : FateMissed;
+      end else if (load_like) begin
+        fate = before_grant ? FateUncertain : FateUseful;
+      end else if (before_grant) begin
+        fate = FateLate;
+      end else if (before_ack) begin
+        fate = FateUncertain;
+      end else begin
+        fate = (state.exists(r.line) && state[r.line] == MesiM) ? FateUseful : FateUncertain;
+      end
+      r.fate = fate;
+      case (fate)
+        FateLate: late++;
+        FateUseful: useful++;
+        FateMissed: missed++;
+        default: uncertain++;
+      endcase
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      line_addr_t line = line_of(op.addr);
+      pf_request r;
+      bit fresh;
+      pf_event_e kind;
+
+      if (outcome == OutPark) begin
+        parked[op.thread] = 1'b1;
+        config_parked[op.thread] = held[op.thread];
+      end
+      if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo, OpStore})) begin
+        if (outcome == OutComplete && op.op inside {OpFence, OpCboClean, OpCboInval}) buffers_empty(op.thread);
+        return;
+      end
+      settle_in_flight(op, outcome);
+      if (outcome == OutReplay) return;
+
+      // a parked load, LR, AMO or SC waits for a miss of its line
+      if (outcome == OutPark && op.op != OpStore && !config_parked[op.thread] && !parked_line.exists(op.id)) begin
+        bit sure = op.op == OpLoad || store_lines[op.thread].size() == 0;
+        parked_line[op.id] = line;
+        parked_sure[op.id] = sure;
+        if (sure) misses_sure[line] = (misses_sure.exists(line) ? misses_sure[line] : 0) + 1;
+        else misses_unsure[line] = (misses_unsure.exists(line) ? misses_unsure[line] : 0) + 1;
+      end
+      r = latest.exists(line) ? latest[line] : null;
+
+      // a prefetched line that no access has used trains the thread that hits it
+      fresh = r != null && r.hw && r.fate == FateOpen && r.granted && !r.removed && outcome == OutComplete &&
+          op.accept_cycle > r.grant_cycle;
+      if (config_parked[op.thread] && outcome == OutPark) kind = EventNone;
+      else kind = event_of(op, outcome, r, fresh);
+      if (r != null && r.unclear && r.fate == FateOpen && op.accept_cycle >= r.cycle && !(op.op == OpStore && outcome == OutPark)) begin
+        // the line may carry a prefetched mark that the ports do not show
+        r.fate = FateUncertain;
+        if (kind == EventNone) kind = EventUncertain;
+      end
+      if (r != null && r.hw && r.fate == FateOpen && op.accept_cycle >= r.cycle) first_use(r, op, outcome);
+      train(op.thread, line, op.op inside {OpStore, OpAmo}, kind, op.accept_cycle);
+
+      if (outcome == OutComplete) begin
+        unpark(op.id);
+        if (op.op == OpStore) begin
+          mesi_e held_state = state.exists(line) ? state[line] : MesiI;
+          store_lines[op.thread].push_back(line);
+          buffered[line] = (buffered.exists(line) ? buffered[line] : 0) + 1;
+          if (!(held_state inside {MesiE, MesiM})) ownership_wait[line] = 1'b1;
+        end
+        if (op.op inside {OpLr, OpSc, OpAmo}) buffers_empty(op.thread);
+      end
+    endfunction
+
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      parked[thread] = 1'b0;
+      config_parked[thread] = 1'b0;
+    endfunction
+
+    // REQUESTS
+    function int unsigned outstanding(int owner);
+      int unsigned count = 0;
+      foreach (latest[line]) begin
+        pf_request r = latest[line];
+        if (r.hw && !r.granted && !r.removed && r.fate == FateOpen && (owner < 0 || r.owner == owner)) count++;
+      end
+      return count;
+    endfunction
+
+    function bit kind_fits(l2_req_op_e op, int unsigned kinds);
+      if (op == ReqReadShared) return (kinds & KindLoad) != 0;
+      return (kinds & KindStore) != 0;
+    endfunction
+
+    function void hardware_request(pf_request r);
+      thread_mask_t exact_fit = '0;
+      thread_mask_t loose_fit = '0;
+      thread_mask_t drain_fit = '0;
+      thread_mask_t quiet_fit = '0;
+      string why = "";
+      ppn_t page = page_of(r.line);
+      hw_requests++;
+
+      if (settings == null || !settings.prefetch) begin
+        fail($sformatf("%s of line %011h with no demand access waiting for it, in a build without the prefetcher",
+                       r.op.name(), r.line));
+        return;
+      end
+
+      for (int t = 0; t < int'(settings.threads); t++) begin
+        if (quiet[t]) begin
+          if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page))
+            quiet_fit[t] = 1'b1;
+          continue;
+        end
+        if (enabled(t) && exact[t] && legal_since[t].exists(r.line)) begin
+          if (r.cycle < legal_since[t][r.line] + MinLead)
+            why = {why, $sformatf(" thread %0d's stream asked for it from an access at %0d, too late for a request at %0d;",
+                                  t, legal_since[t][r.line], r.cycle)};
+          else if (!kind_fits(r.op, legal_kind[t][r.line]))
+            why = {why, $sformatf(" thread %0d's stream is of the other kind;", t)};
+          else exact_fit[t] = 1'b1;
+        end
+        if (enabled(t) && !exact[t] && loose_events[t].exists(page) && loose_events[t][page] >= EventsToConfident &&
+            r.cycle >= loose_ready[t][page] + MinLead && kind_fits(r.op, loose_kind[t][page]))
+          loose_fit[t] = 1'b1;
+        if (drain_left[t] > 0 && drain_since[t].exists(r.line) && r.cycle >= drain_since[t][r.line] + MinLead &&
+            kind_fits(r.op, drain_kind[t][r.line]))
+          drain_fit[t] = 1'b1;
+      end
+
+      if (quiet_fit != '0)
+        why = {why, $sformatf(" threads %02h would explain it but read as quiesced while held;", quiet_fit)};
+      r.threads = exact_fit | loose_fit;
+      if (r.threads == '0) begin
+        r.threads = drain_fit;
+        r.drained = 1'b1;
+      end
+      if (r.threads == '0) begin
+        fail($sformatf("%s of line %011h at %0d is a hardware prefetch that no stream of a prefetching thread explains (distance %0d, enabled %02h, held %02h);%s",
+                       r.op.name(), r.line, r.cycle, distance(), ctrl[7:0], held, why));
+        return;
+      end
+      if (exact_fit != '0) exact_checked++;
+      else loose_checked++;
+      if ($countones(r.threads) == 1) begin
+        for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
+        hw_per_thread[r.owner]++;
+        if (parked[r.owner] && !config_parked[r.owner]) sent_while_parked[r.owner]++;
+        if (r.drained) begin
+          after_off[r.owner]++;
+          drain_left[r.owner]--;
+        end
+      end
+      count_waiting(r);
+    endfunction
+
+    // Hardware prefetches sent and not yet granted: each holds an MSHR and
+    // a miss queue entry of its thread.
+    function void count_waiting(pf_request r);
+      int unsigned count = outstanding(-1);
+      if (count > outstanding_peak) outstanding_peak = count;
+      if (count > settings.mshrs - PrefetchMinFreeMshrs + 1)
+        fail($sformatf("%0d hardware prefetches are waiting for their grant, more than %0d MSHRs less the %0d a prefetch leaves free, plus itself",
+                       count, settings.mshrs, PrefetchMinFreeMshrs));
+      if (r.owner < 0) return;
+      count = outstanding(r.owner);
+      if (count > thread_peak[r.owner]) thread_peak[r.owner] = count;
+      if (count > StreamLimit)
+        fail($sformatf("thread %0d has %0d hardware prefetches waiting for their grant, line %011h the latest, more than the %0d it may queue",
+                       r.owner, count, r.line, StreamLimit));
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      line_addr_t line = msg.line;
+      pf_request r;
+      case (msg.link)
+        LinkReq: begin
+          if (msg.req.op == ReqWriteBack) begin
+            state[line] = MesiI;
+            if (latest.exists(line)) latest[line].removed = 1'b1;
+          end
+          if (msg.req.op == ReqWriteClean) state[line] = MesiE;
+          if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+          requests++;
+          if (latest.exists(line) && latest[line].hw && latest[line].fate == FateOpen) begin
+            latest[line].removed = 1'b1;
+            if (latest[line].granted) begin
+              latest[line].fate = FateMissed;
+              missed++;
+            end
+          end
+          r = new();
+          r.line = line;
+          r.op = msg.req.op;
+          r.cycle = msg.cycle;
+          latest[line] = r;
+          if (sure_interest(line)) return;
+          r.unsure_at_request = unsure_interest(line);
+          if (in_flight.exists(line)) r.in_flight = in_flight[line];
+          if (r.in_flight.size() == 0) begin
+            decide(r);
+          end else begin
+            r.deciding = 1'b1;
+            deciding.push_back(r);
+          end
+        end
+        LinkL2Dat, LinkL2Rsp: begin
+          bit grant = msg.link == LinkL2Dat ? msg.l2_dat.beat == 1'b1 : msg.l2_rsp.op == RspComp;
+          if (!grant) return;
+          state[line] = msg.link == LinkL2Dat ? msg.l2_dat.grant : MesiM;
+          if (state[line] inside {MesiE, MesiM}) ownership_wait.delete(line);
+          if (sw_prefetch.exists(line) && latest.exists(line) && latest[line].cycle >= sw_prefetch[line])
+            sw_prefetch.delete(line);
+          if (!latest.exists(line)) return;
+          r = latest[line];
+          if (r.granted) return;
+          r.granted = 1'b1;
+          r.grant_cycle = msg.cycle;
+          if (r.hw) hw_fills++;
+        end
+        LinkL1Rsp: begin
+          if (msg.l1_rsp.op == L1RspCompAck) begin
+            if (latest.exists(line) && !latest[line].acked) begin
+              latest[line].acked = 1'b1;
+              latest[line].ack_cycle = msg.cycle;
+            end
+          end
+        end
+        LinkSnp: begin
+          if (msg.snp.op == SnpUnique) begin
+            state[line] = MesiI;
+            if (latest.exists(line) && latest[line].granted) latest[line].removed = 1'b1;
+          end else if (state.exists(line) && state[line] != MesiI) begin
+            state[line] = MesiS;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // RESET
+    virtual function void reset(longint unsigned cycle, bit asserted);
+      in_reset = asserted;
+      if (!asserted) return;
+      killed_by_reset += outstanding(-1);
+      ctrl = PrefetchCtrlReset;
+      held = '0;
+      for (int t = 0; t < MaxThreads; t++) begin
+        empty_thread(t, 1'b0);
+        quiet[t] = 1'b0;
+        parked[t] = 1'b0;
+        config_parked[t] = 1'b0;
+        store_lines[t].delete();
+      end
+      in_flight.delete();
+      parked_line.delete();
+      parked_sure.delete();
+      misses_sure.delete();
+      misses_unsure.delete();
+      buffered.delete();
+      ownership_wait.delete();
+      sw_prefetch.delete();
+      deciding.delete();
+      latest.delete();
+      state.delete();
+    endfunction
+
+    // END
+    function void report(string label);
+      string per_thread = "";
+      for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table and %0d by page only; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, %0d errors",
+               label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, hw_fills,
+               useful, late, missed, uncertain, outstanding_peak, errors);
+    endfunction
+
+    virtual function void end_of_test(mkl1_tb_state state_view, longint unsigned cycle);
+      if (outstanding(-1) != 0) fail($sformatf("%0d hardware prefetches never had their grant", outstanding(-1)));
+      if (deciding.size() != 0) fail($sformatf("%0d requests still wait for the outcome of an access", deciding.size()));
+      if (hw_requests != 0 || (settings != null && settings.pf_program)) report("pf-monitor");
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // STRIDE STREAMS
+  // ---------------------------------------------------------------------------
+  // One stream of a thread: loads or full-word stores, one word in each
+  // line, from base on by stride lines. Lines are taken in order, so the
+  // line of access i is base + i * stride, and its word turns with i so that
+  // both word groups are used.
+  class mkl1_stride_stream;
+    int unsigned thread;
+    paddr_t base;
+    int stride;
+    bit store;
+    int unsigned length;
+    int unsigned next;
+    longint unsigned data_seed;
+
+    function new(int unsigned thread, paddr_t base, int stride, bit store, int unsigned length);
+      this.thread = thread;
+      this.base = {base[PaddrWidth-1:LineOffsetWidth], {LineOffsetWidth{1'b0}}};
+      this.stride = stride;
+      this.store = store;
+      this.length = length;
+      data_seed = 64'h5bd1_e995 * (thread + 1);
+    endfunction
+
+    function paddr_t line_address(int unsigned index);
+      return base + paddr_t'(longint'(index) * longint'(stride) * LineBytes);
+    endfunction
+
+    function paddr_t address(int unsigned index);
+      return line_address(index) + paddr_t'((index % WordsPerLine) * WordBytes);
+    endfunction
+
+    function bit finished();
+      return next >= length;
+    endfunction
+
+    function mkl1_core_op take();
+      mkl1_core_op op;
+      if (finished()) return null;
+      if (store) op = new(thread, OpStore, address(next), SizeDouble, word_t'(data_seed * (next + 1) ^ 64'h0f0f_3c3c_a5a5_9696));
+      else op = new(thread, OpLoad, address(next), SizeDouble);
+      next++;
+      return op;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REGISTRY
+  // ---------------------------------------------------------------------------
+  mkl1_pf_monitor monitor;
+
+  function automatic void register_monitor();
+    monitor = new();
+    mkl1_test_registry::add_observer(monitor);
+  endfunction
+
+endpackage
