@@ -8,8 +8,14 @@ here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-Only ``hold_table_full`` fails, and it is listed as a known issue because it
+``hold_table_full`` fails, and it is listed as a known issue because it
 does not reach its cover point (see Checks that leave gaps).
+
+The register tests ``reg_reset``, ``reg_reset_minimal`` and
+``reg_reset_mid`` check the register map with ``PREFETCH_CTRL`` and
+``BUILD`` bit 3. They fail until the stride prefetcher is built (see Not
+built or not run), because ``PREFETCH_CTRL`` answers with ``PSLVERR`` and
+``BUILD`` bit 3 reads zero.
 
 
 Targets missed

@@ -1060,6 +1060,7 @@ package mkl1_tests_pkg;
   localparam logic [11:0] MaintAddrLoAddr = 12'h044;
   localparam logic [11:0] MaintAddrHiAddr = 12'h048;
   localparam logic [11:0] MaintStatusAddr = 12'h04C;
+  localparam logic [11:0] PrefetchCtrlAddr = 12'h050;
   localparam logic [11:0] ErrStatusAddr = 12'h100;
   localparam logic [11:0] ErrIrqEnableAddr = 12'h104;
   localparam logic [11:0] ErrLogInfoAddr = 12'h108;
@@ -1074,7 +1075,7 @@ package mkl1_tests_pkg;
   localparam logic [31:0] IdValue = 32'h4D4B_4C31;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam int unsigned ErrKinds = 5;  // the bits of ERR_STATUS
-  localparam int unsigned Counters = 57;
+  localparam int unsigned Counters = NumCounters;
 
   // Counter numbers
   localparam int unsigned CountAccess = 0;
@@ -1087,6 +1088,11 @@ package mkl1_tests_pkg;
   localparam int unsigned CountFill = 50;
   localparam int unsigned CountPrefetchDrop = 54;
   localparam int unsigned CountError = 56;
+  localparam int unsigned CountPfPass = 57;
+  localparam int unsigned CountPfSent = 58;
+  localparam int unsigned CountPfDrop = 59;
+  localparam int unsigned CountPfUseful = 60;
+  localparam int unsigned CountPfLate = 61;
 
   // MAINT_CMD operations
   localparam logic [1:0] MaintClean = 2'd0;
@@ -1096,7 +1102,7 @@ package mkl1_tests_pkg;
   // Addresses that no register decodes. ERR_COUNT is left out, because the
   // map does not bound its kinds below ERR_WAY_COUNT.
   localparam logic [11:0] Unmapped[19] = '{
-    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
+    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0A0, 12'h0FC,
     12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h4E4, 12'h800, 12'hFFC
   };
 
@@ -1247,7 +1253,7 @@ package mkl1_tests_pkg;
     task check_readonly();
       logic [31:0] geometry;
       logic [31:0] build_value;
-      build_value = {29'h0, settings.counters, settings.partition, settings.secded};
+      build_value = {28'h0, settings.prefetch, settings.counters, settings.partition, settings.secded};
       geometry = {8'($clog2(sets)), 8'(settings.mshrs), 8'(ways), 8'(threads)};
       expect_reg(IdAddr, IdValue, "ID");
       expect_reg(VersionAddr, VersionValue, "VERSION");
@@ -1284,6 +1290,7 @@ package mkl1_tests_pkg;
       expect_reg(MaintAddrLoAddr, 32'h0, "MAINT_ADDR_LO");
       expect_reg(MaintAddrHiAddr, 32'h0, "MAINT_ADDR_HI");
       expect_reg(MaintStatusAddr, 32'h0, "MAINT_STATUS");
+      expect_reg(PrefetchCtrlAddr, settings.prefetch ? 32'h300 : 32'h0, "PREFETCH_CTRL");
       for (int t = 0; t < MaxThreads; t++)
         expect_reg(PartMaskAddr + 12'(4 * t), part ? 32'hff : 32'h0, $sformatf("PART_MASK[%0d]", t));
       expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS");
@@ -1316,6 +1323,7 @@ package mkl1_tests_pkg;
       check_rw(ThreadParkAddr, 32'hff, 1'b1, 32'h0, "THREAD_PARK");
       check_rw(MaintAddrLoAddr, 32'hffff_ffc0, 1'b1, 32'h0, "MAINT_ADDR_LO");
       check_rw(MaintAddrHiAddr, 32'h0000_ffff, 1'b1, 32'h0, "MAINT_ADDR_HI");
+      check_rw(PrefetchCtrlAddr, 32'h0000_07ff, settings.prefetch, 32'h300, "PREFETCH_CTRL");
       for (int t = 0; t < MaxThreads; t++)
         check_rw(PartMaskAddr + 12'(4 * t), 32'hff, part, 32'hff, $sformatf("PART_MASK[%0d]", t));
       check_rw(ErrIrqEnableAddr, 32'h1f, err, 32'h0, "ERR_IRQ_ENABLE");
@@ -1497,6 +1505,7 @@ package mkl1_tests_pkg;
       compare("snoops", CountSnoop, 0, values);
       compare("dropped prefetches", CountPrefetchDrop, 0, values);
       compare("errors", CountError, 0, values);
+      for (int n = CountPfPass; n <= CountPfLate; n++) compare("prefetcher, which is off", n, 0, values);
       $display("test: thread 0 counters: %0d accesses, %0d hits, %0d misses, %0d parks, %0d wakes, %0d replays",
                values[CountAccess], values[CountHit], values[CountMiss], values[CountPark], values[CountWake],
                values[CountReplay]);
