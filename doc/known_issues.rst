@@ -45,6 +45,13 @@ Targets missed
 Not built or not run
 --------------------
 
+- The stride prefetcher of Marikina-L1D interface, section Hardware
+  prefetch, is specified but not built. Its top-level tests in
+  ``dv/tests/top.list`` (``pf_*``, ``perf_stride`` and the ``_pf`` runs of
+  the random tests and of the release 1.0 targets) are listed as known
+  issues until it is, and they fail at their first write of
+  ``PREFETCH_CTRL``.
+
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
   costs time, never data.

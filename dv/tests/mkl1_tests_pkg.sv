@@ -3,6 +3,7 @@ package mkl1_tests_pkg;
 
   import mkl1_pkg::*;
   import mkl1_tb_api_pkg::*;
+  import mkl1_pf_pkg::*;
 
   // ---------------------------------------------------------------------------
   // ADDRESSES AND DATA
@@ -2146,6 +2147,7 @@ package mkl1_tests_pkg;
 `include "mkl1_order_tests.sv"
 `include "mkl1_progress_tests.svh"
 `include "mkl1_review3_tests.svh"
+`include "mkl1_pf_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2154,6 +2156,8 @@ package mkl1_tests_pkg;
       mkl1_program model_test = make_model_test(name);
       if (error_test != null) return error_test;
       error_test = make_review3_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_pf_test(name);
       if (error_test != null) return error_test;
       if (model_test != null) return model_test;
       model_test = make_coherence_test(name);
@@ -2267,6 +2271,7 @@ package mkl1_tests_pkg;
     test_names(names);
     add_err_test_names(names);
     add_review3_test_names(names);
+    add_pf_test_names(names);
     add_model_test_names(names);
     add_coherence_test_names(names);
     foreach (names[i]) mkl1_test_registry::add_test(names[i], maker);

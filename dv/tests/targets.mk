@@ -23,3 +23,9 @@ way-disable: $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full))
 	  else echo "$${figure/#way-disable:/way-disable seed $$seed:}"; fi; \
 	done; \
 	exit $$status
+
+# Stride prefetcher: the access rate of eight stride streams with the
+# prefetcher off and on, and the share of prefetch fills used. The test
+# prints both figures on one line and fails when either misses its target.
+.PHONY: perf-stride
+$(eval $(call tb_target,perf-stride,perf_stride))

@@ -1,0 +1,1122 @@
+  // ---------------------------------------------------------------------------
+  // STRIDE PREFETCHER TESTS
+  // ---------------------------------------------------------------------------
+  // Streams live in a region of their own, 1 MiB a thread, so no two threads
+  // share a page and every line of a stream is new to the cache.
+  localparam paddr_t PfRegion = 48'h0000_8000_0000;
+  localparam paddr_t PfThreadSpan = 48'h0000_0010_0000;
+  localparam int Strides[8] = '{1, 2, -1, 3, 5, -2, 4, -3};
+
+  // Snoop limits of the interface for lines that carry no hold
+  localparam int unsigned PfSnoopCleanLimit = 8;
+  localparam int unsigned PfSnoopDirtyLimit = 12;
+
+  // a string operand keeps a choice of literals from being padded to the longer one
+  function automatic string either(bit pick_first, string first, string second);
+    return pick_first ? first : second;
+  endfunction
+
+  function automatic bit listed_line(line_addr_t lines[$], line_addr_t line);
+    foreach (lines[i]) if (lines[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  virtual class pf_test extends apb_test;
+    mkl1_stride_stream streams[$];
+    int unsigned region_next;
+    bit exact_expected = 1'b1;  // every stream thread keeps an exact stream table
+    thread_mask_t stream_threads;
+
+    function mkl1_pf_monitor mon();
+      return mkl1_pf_pkg::monitor;
+    endfunction
+
+    // A stream of length accesses in a region of its own. A falling stream
+    // starts at the top of its region.
+    function mkl1_stride_stream stream(int unsigned t, int stride, bit store, int unsigned length);
+      paddr_t base = PfRegion + paddr_t'(region_next++) * PfThreadSpan;
+      mkl1_stride_stream s;
+      if (stride < 0) base += paddr_t'(longint'(length) * longint'(-stride) * LineBytes);
+      s = new(t, base, stride, store, length);
+      streams.push_back(s);
+      stream_threads[t] = 1'b1;
+      return s;
+    endfunction
+
+    function void stream_into(mkl1_phase p, mkl1_stride_stream s);
+      mkl1_core_op op;
+      if (s.thread >= threads) return;
+      forever begin
+        op = s.take();
+        if (op == null) break;
+        p.ops[s.thread].push_back(op);
+        p.total++;
+      end
+    endfunction
+
+    // the stream whose region holds a line, or -1
+    function int stream_of(line_addr_t line);
+      paddr_t addr = mkl1_tb_pkg::line_base(line);
+      longint unsigned index;
+      if (addr < PfRegion) return -1;
+      index = longint'((addr - PfRegion) / PfThreadSpan);
+      if (index >= streams.size()) return -1;
+      return int'(index);
+    endfunction
+
+    // REGISTERS
+    task prefetch_on(thread_mask_t mask, int unsigned distance);
+      reg_write(PrefetchCtrlAddr, {21'h0, 3'(distance - 1), mask});
+    endtask
+
+    task counters_start();
+      if (!settings.counters) return;
+      reg_write(CounterCtrlAddr, 32'h3);
+      mon().clear_counts();
+    endtask
+
+    task read_pf_counters(output logic [31:0] values[5]);
+      for (int n = 0; n < 5; n++) reg_read(CounterAddr + 12'(4 * (CountPfPass + n)), values[n]);
+    endtask
+
+    // Counters 57 to 61 against the monitor's counts since counters_start().
+    // A pass whose miss the link shows as a demand's was joined before its
+    // request went out, so it is also a late prefetch.
+    function void check_pf_counters(logic [31:0] values[5]);
+      mkl1_pf_monitor m = mon();
+      longint unsigned passes = values[0];
+      longint unsigned sent = values[1];
+      longint unsigned dropped = values[2];
+      longint unsigned used = values[3];
+      longint unsigned joined = values[4];
+      longint unsigned early = sent >= m.hw_requests ? sent - m.hw_requests : 0;
+      $display("test: counters 57 to 61: %0d passes, %0d sent, %0d dropped, %0d useful, %0d late; at the ports %0d hardware prefetches, %0d of unclear cause, %0d useful, %0d late, %0d with an unclear first use",
+               passes, sent, dropped, used, joined, m.hw_requests, m.unclear_requests, m.useful, m.late, m.uncertain);
+      if (passes != sent + dropped)
+        test_error($sformatf("COUNTER[57] counts %0d passes, but %0d sent and %0d dropped", passes, sent, dropped));
+      if (sent < m.hw_requests)
+        test_error($sformatf("COUNTER[58] counts %0d passes that sent a miss, but the request link showed %0d hardware prefetches",
+                             sent, m.hw_requests));
+      if (joined + m.unclear_requests < early + m.late)
+        test_error($sformatf("COUNTER[61] counts %0d late prefetches, but %0d passes sent a miss that went out as a demand's (%0d of unclear cause) and %0d demand accesses joined a hardware prefetch at the ports",
+                             joined, early, m.unclear_requests, m.late));
+      if (joined > early + m.late + m.uncertain)
+        test_error($sformatf("COUNTER[61] counts %0d late prefetches, more than the %0d joined before their request and the %0d joined after it, with %0d unclear",
+                             joined, early, m.late, m.uncertain));
+      if (used < m.useful || used > m.useful + m.uncertain + m.unclear_requests)
+        test_error($sformatf("COUNTER[60] counts %0d useful prefetches, the ports showed %0d first hits on prefetched lines, with %0d unclear",
+                             used, m.useful, m.uncertain + m.unclear_requests));
+    endfunction
+
+    // CASE COUNTS
+    function void need(string what, longint unsigned seen, longint unsigned least);
+      $display("test: %s: %0d (at least %0d)", what, seen, least);
+      if (seen < least) test_error($sformatf("%s: %0d, expected at least %0d, so the case was not reached", what, seen, least));
+    endfunction
+
+    // Every stream thread prefetched, was checked against an exact table
+    // and kept it.
+    function void check_streams_exact();
+      mkl1_pf_monitor m = mon();
+      for (int t = 0; t < threads; t++) begin
+        if (!stream_threads[t]) continue;
+        if (m.hw_per_thread[t] == 0) test_error($sformatf("thread %0d's stream sent no hardware prefetch", t));
+        if (exact_expected && m.exact_lost[t] != 0)
+          test_error($sformatf("thread %0d had %0d accesses whose training the ports do not show, so its stream table was not checked exactly",
+                               t, m.uncertain_events[t]));
+      end
+      if (exact_expected && m.loose_checked != 0)
+        test_error($sformatf("%0d hardware prefetches were checked by page only", m.loose_checked));
+    endfunction
+
+    // Waits until no read of this cache is open, then a little longer
+    task settle(int unsigned extra = 200);
+      longint unsigned start = now();
+      while (ports.open_read.num() != 0 && now() - start < 20000) bus.wait_cycles(8);
+      bus.wait_cycles(extra);
+    endtask
+  endclass
+
+  // Stride streams of loads (or stores) on every thread, with strides of
+  // 1 to 5 lines both ways, crossing pages. Every hardware prefetch is
+  // checked against the exact stream table of its thread, and the counters
+  // against the ports.
+  class pf_streams_test extends pf_test;
+    bit stores;
+    int unsigned length = 160;
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], stores, length));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5];
+      counters_start();
+      prefetch_on(8'hff, settings.pf_distance);
+      run_phases(1);
+      settle();
+      read_pf_counters(values);
+      check_pf_counters(values);
+      check_streams_exact();
+      need("hardware prefetches", mon().hw_requests, threads * 8);
+      need("first hits on prefetched lines", mon().useful, threads * 4);
+      mon().report("test");
+    endtask
+  endclass
+
+  // The peer reads and writes lines that the streams have just prefetched
+  // or are prefetching. Snoops to lines that only a prefetch brought in meet
+  // no hold, so they are held to the limits for clean and dirty lines.
+  class pf_snoop_watch extends mkl1_observer;
+    pf_test owner;
+    longint unsigned to_prefetched;
+    longint unsigned to_in_flight;
+    longint unsigned after_ack;
+    longint unsigned unique_count;
+    longint unsigned shared_count;
+    longint unsigned open_arrive[line_addr_t];
+    bit open_plain[line_addr_t];
+    int unsigned worst_clean;
+    int unsigned worst_dirty;
+
+    function new(pf_test owner);
+      this.owner = owner;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      mkl1_pf_monitor m = mkl1_pf_pkg::monitor;
+      pf_request r;
+      case (msg.link)
+        LinkSnp: begin
+          if (!m.latest.exists(msg.line) || !m.latest[msg.line].hw) return;
+          r = m.latest[msg.line];
+          if (msg.snp.op == SnpUnique) unique_count++;
+          else shared_count++;
+          if (!r.granted) to_in_flight++;
+          else if (!r.removed) to_prefetched++;
+          if (r.acked && msg.cycle <= r.ack_cycle + 4) after_ack++;
+          open_arrive[msg.line] = msg.cycle;
+          // a line that only a prefetch filled carries no hold
+          open_plain[msg.line] = r.fate inside {FateOpen, FateUseful, FateMissed};
+        end
+        LinkL1Rsp: begin
+          longint unsigned took;
+          if (msg.l1_rsp.op != L1RspSnpResp || !open_arrive.exists(msg.line)) return;
+          took = msg.cycle - open_arrive[msg.line];
+          if (!msg.l1_rsp.data_follows) begin
+            if (took > worst_clean) worst_clean = int'(took);
+            if (open_plain[msg.line] && took > PfSnoopCleanLimit)
+              mkl1_tb_pkg::mkl1_tb_log::error("test", $sformatf(
+                  "snoop to line %011h, which only a prefetch filled, answered after %0d cycles (limit %0d)", msg.line, took,
+                  PfSnoopCleanLimit));
+            open_arrive.delete(msg.line);
+          end
+        end
+        LinkL1Dat: begin
+          longint unsigned took;
+          if (msg.l1_dat.op != L1DatSnoop || msg.l1_dat.beat || !open_arrive.exists(msg.line)) return;
+          took = msg.cycle - open_arrive[msg.line];
+          if (took > worst_dirty) worst_dirty = int'(took);
+          if (open_plain[msg.line] && took > PfSnoopDirtyLimit)
+            mkl1_tb_pkg::mkl1_tb_log::error("test", $sformatf(
+                "snoop data of line %011h, which only a prefetch filled, started after %0d cycles (limit %0d)", msg.line, took,
+                PfSnoopDirtyLimit));
+          open_arrive.delete(msg.line);
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
+  class pf_snoop_test extends pf_test;
+    pf_snoop_watch watch;
+    int unsigned length = 200;
+    mkl1_tb_pkg::mkl1_rng rng;
+    longint unsigned next_peer;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 40;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      rng = new(settings.seed + 101);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, length));
+      watch = new(this);
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    // Aims at a line a few strides ahead of a stream's present access.
+    virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
+      mkl1_stride_stream s;
+      mkl1_peer_op op;
+      int unsigned index;
+      if (current >= phases.size() || !started || cycle < next_peer) return null;
+      next_peer = cycle + 6 + rng.below(12);
+      s = streams[rng.below(streams.size())];
+      index = s.next + rng.below(2 * settings.pf_distance + 2);
+      if (index >= s.length) return null;
+      op = new(rng.below(2) == 0 ? PeerRead : PeerWrite, s.line_address(index) + paddr_t'(8 * rng.below(WordsPerLine)),
+               unique_data(), '1);
+      return op;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      prefetch_on(8'hff, settings.pf_distance);
+      run_phases(1);
+      settle();
+      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat",
+               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty);
+      need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
+      need("snoops to lines whose hardware prefetch had no data yet", watch.to_in_flight, 2);
+      need("SnpShared to hardware-prefetched lines", watch.shared_count, 5);
+      need("SnpUnique to hardware-prefetched lines", watch.unique_count, 5);
+      mon().report("test");
+    endtask
+  endclass
+
+  // A way disabled while prefetch fills are headed for it: threads 0 to 3
+  // stream with only way 5 allowed and a slow L2. The disable is written
+  // while hardware prefetches of theirs are open. It must finish, the lines
+  // those prefetches brought in must leave the way, and the streams must go
+  // on prefetching into the other ways (PF-2).
+  class pf_way_disable_test extends pf_test;
+    int unsigned target_way = 5;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 120;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, t < 4 ? 240 : 120));
+      void'(phase(0));  // reloads of the lines headed for the way, filled in by apb_program
+    endfunction
+
+    function void open_headed(ref line_addr_t headed[$]);
+      mkl1_pf_monitor m = mon();
+      headed.delete();
+      foreach (m.latest[line]) begin
+        pf_request r = m.latest[line];
+        if (r.hw && !r.granted && r.owner >= 0 && r.owner < 4) headed.push_back(line);
+      end
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      logic [7:0] masks[MaxThreads];
+      line_addr_t headed[$];
+      longint unsigned written, done_at;
+      longint unsigned after_before[MaxThreads];
+      int unsigned after_disable = 0;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      foreach (masks[t]) masks[t] = t < 4 ? 8'(1 << target_way) : ~8'(1 << target_way);
+      set_masks(masks);
+      prefetch_on(8'hff, settings.pf_distance);
+      open_phases = 1;
+
+      // wait for open hardware prefetches of the masked threads
+      do begin
+        apb.wait_cycles(1);
+        open_headed(headed);
+      end while (headed.size() < 3 && now() < 20000);
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      written = now();
+      open_headed(headed);
+      for (int t = 0; t < 4; t++) after_before[t] = mon().hw_per_thread[t];
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - written < 20000);
+      done_at = now();
+      $display("test: way %0d disable with %0d hardware prefetches headed for it finished %0d cycles after its command",
+               target_way, headed.size(), done_at - written);
+      need("hardware prefetches of the one-way threads open at the disable", headed.size(), 1);
+      if (status[0]) test_error("the way disable did not finish");
+      if (status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+      run_phases(1);
+      for (int t = 0; t < 4; t++) after_disable += int'(mon().hw_per_thread[t] - after_before[t]);
+      need("hardware prefetches of the one-way threads after the disable", after_disable, 4);
+
+      // the lines those prefetches brought in have left the way
+      foreach (headed[i]) void'(load(phases[1], i % threads, mkl1_tb_pkg::line_base(headed[i]) | 8));
+      settle();
+      run_phases(2);
+      foreach (headed[i])
+      if (ports.reads_of(headed[i], done_at) == 0 && ports.sent(ReqCleanUnique, headed[i], done_at) == 0)
+        test_error($sformatf("line %011h, prefetched into way %0d, was loaded after the disable without a read, so it stayed in the way",
+                             headed[i], target_way));
+      expect_way_change(target_way, 1'b0);
+      all_masks(8'hff);
+      mon().report("test");
+    endtask
+  endclass
+
+  // Store streams with two ways allowed to each thread, thread t in ways t
+  // and t+1. Every line is then cleaned by set and way, and the WriteClean
+  // that a dirty line sends tells its way. Lines that only a prefetch
+  // brought in are in M and show up too.
+  class pf_partition_test extends pf_test;
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      // one page a thread, so no thread has two lines in a set
+      for (int t = 0; t < threads; t++) begin
+        int stride = t % 3 == 0 ? 1 : (t % 3 == 1 ? 2 : -1);
+        int unsigned length = stride == 2 ? 28 : 56;
+        stream_into(p, stream(t, stride, 1'b1, length));
+      end
+      fence_all(p);
+    endfunction
+
+    function logic [7:0] mask_of(int unsigned t);
+      return 8'(1 << t) | 8'(1 << ((t + 1) % ways));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [7:0] masks[MaxThreads];
+      int unsigned checked = 0;
+      int unsigned prefetched = 0;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      foreach (masks[t]) masks[t] = mask_of(t);
+      set_masks(masks);
+      prefetch_on(8'hff, settings.pf_distance);
+      run_phases(1);
+      settle();
+      for (int s = 0; s < sets; s++)
+      for (int w = 0; w < ways; w++) begin
+        int unsigned seen_before = ports.requests.size();
+        maintain({13'h0, 3'(w), 2'b0, 6'(s), 4'b0, 2'(MaintClean)});
+        for (int i = seen_before; i < ports.requests.size(); i++) begin
+          mkl1_link_msg msg = ports.requests[i];
+          int k;
+          logic [7:0] allowed;
+          if (msg.req.op != ReqWriteClean) continue;
+          k = stream_of(msg.line);
+          if (k < 0) continue;
+          checked++;
+          if (mon().latest.exists(msg.line) && mon().latest[msg.line].hw) prefetched++;
+          allowed = mask_of(streams[k].thread);
+          if (!allowed[w])
+            test_error($sformatf("line %011h of thread %0d (allowed ways %02h) was found in set %0d way %0d%s", msg.line,
+                                 streams[k].thread, mask_of(streams[k].thread), s, w,
+                                 either(mon().latest.exists(msg.line) && mon().latest[msg.line].hw, ", filled by a hardware prefetch", "")));
+        end
+      end
+      need("stream lines found by set and way", checked, 100);
+      need("of them filled by a hardware prefetch", prefetched, 40);
+      all_masks(8'hff);
+      mon().report("test");
+    endtask
+  endclass
+
+  // Threads held through THREAD_PARK while their streams have prefetches
+  // in flight. THREAD_QUIESCED may read one only after their last pass and
+  // its miss are done, and no prefetch of theirs may follow until they are
+  // released (PF-4). The monitor checks both at every read.
+  class pf_quiesce_test extends pf_test;
+    int unsigned rounds = 6;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 60;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 3 == 2, 420));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      int unsigned in_flight_rounds = 0;
+      prefetch_on(8'hff, settings.pf_distance);
+      open_phases = 1;
+      apb.wait_cycles(300);
+      for (int r = 0; r < rounds; r++) begin
+        thread_mask_t hold = 8'(8'h21 << (r % 3)) | 8'(1 << ((r + 3) % threads));
+        longint unsigned written, quiesced;
+        longint unsigned sent_before[MaxThreads];
+        bit open_at_write = 1'b0;
+        mkl1_pf_monitor m = mon();
+        hold &= thread_mask_t'((1 << threads) - 1);
+        foreach (m.latest[line]) begin
+          pf_request q = m.latest[line];
+          if (q.hw && !q.granted && q.owner >= 0 && hold[q.owner]) open_at_write = 1'b1;
+        end
+        for (int t = 0; t < threads; t++) sent_before[t] = mon().hw_per_thread[t];
+        reg_write(ThreadParkAddr, 32'(hold));
+        written = now();
+        do reg_read(ThreadQuiescedAddr, status); while (status[7:0] != hold && now() - written < 5000);
+        quiesced = now();
+        if (status[7:0] != hold)
+          test_error($sformatf("THREAD_QUIESCED reads %02h %0d cycles after holding %02h", status[7:0], quiesced - written, hold));
+        for (int t = 0; t < threads; t++) begin
+          if (!hold[t]) continue;
+          ref_checker.all_visible(t, quiesced, "THREAD_QUIESCED");
+          if (mon().hw_per_thread[t] != sent_before[t]) open_at_write = 1'b1;
+        end
+        if (open_at_write) in_flight_rounds++;
+        $display("test: round %0d held %02h, quiesced %0d cycles after the write%s", r, hold, quiesced - written,
+                 either(open_at_write, ", with a prefetch of a held thread in flight", ""));
+        apb.wait_cycles(150);
+        expect_reg(ThreadQuiescedAddr, 32'(hold), "THREAD_QUIESCED while held");
+        reg_write(ThreadParkAddr, 32'h0);
+        apb.wait_cycles(200 + 37 * r);
+      end
+      need("rounds that held a thread with a hardware prefetch in flight", in_flight_rounds, 2);
+      need("reads of THREAD_QUIESCED checked against the prefetches", mon().quiesce_reads, rounds);
+      run_phases(1);
+      settle();
+      check_streams_exact();
+      mon().report("test");
+    endtask
+  endclass
+
+  // Resets in mid-stream. PREFETCH_CTRL is read in the first cycle after
+  // each reset, then turned on again. Until then no hardware prefetch may
+  // go out, and the streams train from the start again. The monitor drops
+  // its tables at the reset, as the block must.
+  class pf_reset_test extends pf_test;
+    virtual function void configure(mkl1_tb_config settings);
+      if (settings.reset_cycles.size() == 0) begin
+        settings.reset_cycles.push_back(2200);
+        settings.reset_cycles.push_back(4700);
+      end
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, 500));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] data;
+      bit error;
+      longint unsigned resets;
+      longint unsigned marks[$];
+      int unsigned seen = 0;
+      prefetch_on(8'hff, settings.pf_distance);
+      open_phases = 1;
+      while (seen < settings.reset_cycles.size()) begin
+        resets = ports.resets;
+        marks.push_back(mon().hw_requests);
+        while (ports.resets == resets) apb.wait_cycles(1);
+        // the driver holds a request queued in reset until the release cycle
+        if (ports.in_reset) apb.wait_cycles(1);
+        bus.read(PrefetchCtrlAddr, data, error);
+        if (error || data !== 32'h300)
+          test_error($sformatf("PREFETCH_CTRL in the first cycle after a reset: %08h error %0d, expected 00000300", data, error));
+        seen++;
+        apb.wait_cycles(20 * seen);
+        prefetch_on(8'hff, settings.pf_distance);
+      end
+      run_phases(1);
+      settle();
+      marks.push_back(mon().hw_requests);
+      for (int i = 0; i + 1 < marks.size(); i++)
+        need($sformatf("hardware prefetches before reset %0d, since the one before", i + 1), marks[i+1] - marks[i], 8);
+      need("hardware prefetches waiting for their grant when a reset came", mon().killed_by_reset, 1);
+      mon().report("test");
+    endtask
+  endclass
+
+  // MSHRs full of prefetches: six threads stream with distance 8 against a
+  // slow L2, while threads 6 and 7 send demand misses and stores to lines
+  // all over the cache. Thread 7 may allocate in one way only, and a way
+  // disable runs meanwhile. Every parked demand must complete within its
+  // bound, the disable must end, and a prefetch that was queued is never
+  // dropped, so each one's request goes out (PF-2).
+  class pf_mshrs_full_watch extends mkl1_observer;
+    longint unsigned parked_at[int unsigned];
+    longint unsigned worst;
+    longint unsigned demands_while_full;
+    int unsigned full_at = 10;
+    int unsigned bound;
+    int unsigned lone[MaxThreads];
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (op.thread < 6 || !(op.op inside {OpLoad, OpStore})) return;
+      if (outcome == OutPark && !parked_at.exists(op.id)) parked_at[op.id] = cycle;
+      if (outcome == OutComplete && parked_at.exists(op.id)) begin
+        longint unsigned took = cycle - parked_at[op.id];
+        parked_at.delete(op.id);
+        if (took > worst) worst = took;
+        if (took > bound)
+          mkl1_tb_pkg::mkl1_tb_log::error("test", $sformatf("%s completed %0d cycles after its park, beyond %0d, with prefetches holding the MSHRs",
+                                               op.image(), took, bound));
+      end
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      mkl1_pf_monitor m = mkl1_pf_pkg::monitor;
+      if (msg.link != LinkReq || !(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+      if (m.latest.exists(msg.line) && !m.latest[msg.line].hw && m.outstanding(-1) >= full_at) demands_while_full++;
+    endfunction
+  endclass
+
+  class pf_mshrs_full_test extends pf_test;
+    pf_mshrs_full_watch watch;
+    int unsigned latency = 200;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = latency;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < 6 && t < threads; t++) stream_into(p, stream(t, Strides[t % 8], 1'b0, 200));
+      for (int t = 6; t < threads; t++)
+      for (int i = 0; i < 60; i++) begin
+        paddr_t addr = word_address(9000 + t * 100 + i, (i * 11 + t) % sets, i % 8);
+        if (i % 3 == 1) void'(store(p, t, addr));
+        else void'(load(p, t, addr));
+      end
+      watch = new();
+      // every MSHR turns over within one round trip, demand misses come
+      // first in allocation, and at least three MSHRs are never held by
+      // prefetches, so a demand waits at most a few round trips
+      watch.bound = 4 * latency + 200;
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5];
+      logic [31:0] status;
+      longint unsigned written;
+      if (!settings.partition) test_error("this test needs a build with partitioning");
+      if (threads > 7) reg_write(PartMaskAddr + 12'(4 * 7), 32'h04);
+      counters_start();
+      prefetch_on(8'h3f, 8);
+      open_phases = 1;
+      apb.wait_cycles(600);
+      reg_write(WayCmdAddr, 32'h100 | 32'd6);
+      written = now();
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - written < 20000);
+      if (status[0] || status[1]) test_error($sformatf("way 6 disable ended with WAY_STATUS %08h after %0d cycles", status, now() - written));
+      else $display("test: way 6 disable finished %0d cycles after its command", now() - written);
+      run_phases(1);
+      settle(2 * latency);
+      read_pf_counters(values);
+      check_pf_counters(values);
+      $display("test: worst demand %0d cycles from park to completion (bound %0d), peak %0d hardware prefetches waiting",
+               watch.worst, watch.bound, mon().outstanding_peak);
+      need("peak hardware prefetches waiting for their grant", mon().outstanding_peak, watch.full_at);
+      need("demand requests sent while the prefetches held most MSHRs", watch.demands_while_full, 5);
+      need("prefetch passes dropped for want of MSHRs or room", values[2], 1);
+      expect_way_change(6, 1'b0);
+      all_masks(8'hff);
+      mon().report("test");
+    endtask
+  endclass
+
+  // One thread streams against a slow L2, so its loads catch up with its
+  // prefetches and park. Its stream must go on sending prefetches while it
+  // is parked (PF-3).
+  class pf_parked_stream_test extends pf_test;
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 80;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      stream_into(p, stream(0, 1, 1'b0, 200));
+      if (threads > 1) stream_into(p, stream(1, -2, 1'b1, 100));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5];
+      counters_start();
+      prefetch_on(8'h03, settings.pf_distance);
+      run_phases(1);
+      settle();
+      read_pf_counters(values);
+      check_pf_counters(values);
+      check_streams_exact();
+      need("hardware prefetches of thread 0 sent while it was parked on a miss", mon().sent_while_parked[0], 20);
+      mon().report("test");
+    endtask
+  endclass
+
+  // Fills that no prefetch caused, an SC upgrade, a store's ownership, core
+  // prefetches and a demand miss, then hits on their lines: the useful count
+  // must not move (PF-5). Then a load stream whose first hits count, a load
+  // of another thread on a prefetched line, and stores that join a
+  // prefetch in flight, which count late and leave no useful hit behind.
+  class pf_useful_count_test extends pf_test;
+    paddr_t sc_line, own_line, read_line, write_line, miss_line;
+    mkl1_stride_stream feed;
+    int unsigned joins_sent;
+    int unsigned reads_sent;
+    line_addr_t joined_lines[$];
+    line_addr_t read_lines[$];
+    bit joining;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 50;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase a = phase(0);
+      mkl1_phase b = phase(20);
+      mkl1_phase c = phase(40);
+      mkl1_phase d = phase(20);
+      sc_line = word_address(9500, 3);
+      own_line = word_address(9501, 4);
+      read_line = word_address(9502, 5);
+      write_line = word_address(9503, 6);
+      miss_line = word_address(9504, 7);
+
+      // the peer holds the SC line, so the LR gets it shared
+      peer_op(a, PeerRead, sc_line, 0);
+      void'(add(b, 0, OpLr, sc_line));
+      void'(add(b, 0, OpSc, sc_line));
+      void'(store(b, 1, own_line));
+      void'(add(b, 1, OpFence, '0));
+      void'(add(b, 2, OpPrefetchR, read_line));
+      void'(add(b, 2, OpPrefetchW, write_line));
+      void'(load(b, 3, miss_line));
+      for (int t = 0; t < 4 && t < threads; t++) begin
+        void'(load(c, t, sc_line | 8));
+        void'(load(c, t, own_line | 8));
+        void'(load(c, t, read_line | 8));
+        void'(load(c, t, write_line | 8));
+        void'(load(c, t, miss_line | 8));
+      end
+      feed = stream(7 % threads, 1, 1'b0, 180);
+      stream_into(d, feed);
+    endfunction
+
+    // Threads 5 and 6 chase the stream's prefetches: a store to a line whose
+    // prefetch has no data yet, and a load of a line that a prefetch filled
+    // and nothing has used.
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      mkl1_pf_monitor m = mon();
+      if (!joining || !(thread inside {5, 6}) || thread >= threads) return super.next_op(thread, cycle);
+      foreach (m.latest[line]) begin
+        pf_request r = m.latest[line];
+        if (!r.hw || r.owner != int'(feed.thread) || r.fate != FateOpen) continue;
+        if (thread == 5 && !r.granted && joins_sent < 6 && !listed_line(joined_lines, line)) begin
+          joined_lines.push_back(line);
+          joins_sent++;
+          op = new(thread, OpStore, mkl1_tb_pkg::line_base(line) | 16, SizeDouble, unique_data());
+          return op;
+        end
+        if (thread == 6 && r.acked && cycle > r.ack_cycle + 4 && reads_sent < 6 && !listed_line(read_lines, line)) begin
+          read_lines.push_back(line);
+          reads_sent++;
+          op = new(thread, OpLoad, mkl1_tb_pkg::line_base(line) | 24, SizeDouble);
+          return op;
+        end
+      end
+      return null;
+    endfunction
+
+    // the chasing threads' requests belong to no phase
+    virtual function void completed(mkl1_core_op op);
+      if (op.thread inside {5, 6}) return;
+      super.completed(op);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5];
+      longint unsigned phase_b;
+      if (!settings.counters) test_error("this test needs a build with counters");
+      counters_start();
+      prefetch_on(8'(1 << feed.thread), settings.pf_distance);
+      phase_b = now();
+      run_phases(3);
+      settle();
+      read_pf_counters(values);
+      for (int n = 0; n < 5; n++)
+      if (values[n] != 0)
+        test_error($sformatf("COUNTER[%0d] reads %0d after fills that no hardware prefetch caused and hits on their lines",
+                             CountPfPass + n, values[n]));
+      need("CleanUnique of the SC's upgrade", ports.sent(ReqCleanUnique, line_of(sc_line), phase_b), 1);
+      need("Comp responses", ports.comps, 1);
+      need("ReadUnique of the store's ownership", ports.sent(ReqReadUnique, line_of(own_line), phase_b), 1);
+      need("reads of the core prefetches", ports.reads_of(line_of(read_line), phase_b) + ports.reads_of(line_of(write_line), phase_b), 2);
+      need("reads of the demand miss", ports.reads_of(line_of(miss_line), phase_b), 1);
+
+      joining = 1'b1;
+      run_phases(4);
+      apb.wait_cycles(400);
+      joining = 1'b0;
+      settle();
+      read_pf_counters(values);
+      check_pf_counters(values);
+      check_streams_exact();
+      if (mon().uncertain != 0 || mon().unclear_requests != 0)
+        test_error($sformatf("%0d first uses and %0d requests the ports leave unclear, so the useful count is not checked exactly",
+                             mon().uncertain, mon().unclear_requests));
+      need("stores of thread 5 that joined a prefetch in flight", joins_sent, 3);
+      need("loads of thread 6 of prefetched lines", reads_sent, 3);
+      need("late prefetches at the ports", mon().late, 3);
+      need("useful prefetches at the ports", mon().useful, 20);
+      mon().report("test");
+    endtask
+  endclass
+
+  // The minimal build has no prefetcher: PREFETCH_CTRL reads zero after a
+  // write, and stride streams of every thread send no hardware prefetch.
+  class pf_minimal_test extends pf_test;
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, 100));
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] data;
+      logic [31:0] build_value;
+      if (settings.prefetch) test_error("this test is meant for a build without the prefetcher");
+      reg_write(PrefetchCtrlAddr, 32'h7ff);
+      reg_read(PrefetchCtrlAddr, data);
+      if (data !== 32'h0) test_error($sformatf("PREFETCH_CTRL reads %08h after a write in a build without the prefetcher", data));
+      reg_read(BuildAddr, build_value);
+      if (build_value[3] !== 1'b0) test_error("BUILD bit 3 is set in a build without the prefetcher");
+      run_phases(1);
+      settle();
+      need("demand requests of the streams", mon().requests, threads * 50);
+      if (mon().hw_requests != 0) test_error($sformatf("%0d hardware prefetches in a build without the prefetcher", mon().hw_requests));
+    endtask
+  endclass
+
+  // Random traffic of every kind on four shared pages, with the threads
+  // walking stride runs through them between random accesses, so that
+  // prefetches meet stores, atomics, CBOs, snoops and the peer.
+  class pf_random_test extends pf_test;
+    int unsigned length = 300;
+    int unsigned peer_share = 0;
+
+    virtual function void configure(mkl1_tb_config settings);
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+      exact_expected = 1'b0;
+    endfunction
+
+    function paddr_t shared(int unsigned line, int unsigned word);
+      return PfRegion + paddr_t'((line % 256) * LineBytes + (word % 8) * WordBytes);
+    endfunction
+
+    virtual function void build();
+      mkl1_phase p = phase(0);
+      paddr_t pool[$];
+      for (int l = 0; l < 256; l += 5) pool.push_back(shared(l, l));
+      for (int t = 0; t < threads; t++) begin
+        int unsigned done_ops = 0;
+        while (done_ops < length) begin
+          int stride = Strides[$urandom_range(7, 0)];
+          int unsigned start = $urandom_range(255, 0);
+          int unsigned run = $urandom_range(12, 4);
+          bit is_store = $urandom_range(3, 0) == 0;
+          for (int i = 0; i < run; i++) begin
+            int line = int'(start) + i * stride;
+            if (line < 0 || line > 255) break;
+            if (is_store) void'(store(p, t, shared(line, i)));
+            else void'(load(p, t, shared(line, i)));
+            done_ops++;
+          end
+          for (int i = $urandom_range(6, 0); i > 0; i--) begin
+            void'(random_access(p, t, pool, 1));
+            done_ops++;
+          end
+        end
+      end
+      for (int i = 0; i < peer_share * length / 100; i++) begin
+        int unsigned pick = $urandom_range(9, 0);
+        peer_op(p, pick < 4 ? PeerRead : (pick < 9 ? PeerWrite : PeerEvict), shared($urandom_range(255, 0), i),
+                $urandom_range(length * 6, 0));
+      end
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      counters_start();
+      prefetch_on(8'hff, settings.pf_distance);
+      run_phases(1);
+      settle();
+      need("hardware prefetches", mon().hw_requests, 20);
+      mon().report("test");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // PF-1: A STORE THAT JOINS A QUEUED PREFETCH
+  // ---------------------------------------------------------------------------
+  // Thread 0 writes line B back with a CBO invalidate and at once sends a
+  // PREFETCH.W of B, which waits in its miss queue for the write-back's
+  // WbAck. Meanwhile the other threads send stores to new lines, one a
+  // cycle, so ownership requests fill every MSHR and queue behind them.
+  // Thread 0's store to B then joins the queued prefetch, and its FENCE
+  // waits for the store. A joined entry is allocated as an ownership
+  // request, so its ReadUnique must go out soon after the WbAck. The
+  // interface gives no figure for that; the test allows JoinBound cycles
+  // from the store, several times what round robin allocation over eight
+  // threads takes with this traffic, and keeps the other threads' stores
+  // coming for Pressure cycles, well past it.
+  class pf_join_round;
+    int unsigned index;
+    int unsigned gap;  // cycles from the CBO to the PREFETCH.W
+    int unsigned delay;  // cycles from the CBO to the other threads' first stores
+    paddr_t line_b;
+    mkl1_core_op ops[$];
+    int unsigned at[$];
+  endclass
+
+  class pf_join_class_test extends pf_test;
+    localparam int unsigned Pressure = 2600;
+    localparam int unsigned JoinBound = 1000;
+    pf_join_round rounds[$];
+    pf_join_round round;
+    bit round_on;
+    longint unsigned round_start;
+    int unsigned next0;
+    int unsigned fresh_next;
+    int unsigned cases;
+    longint unsigned worst_wait;
+    longint unsigned worst_fence;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 40;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      int unsigned gaps[4] = '{0, 1, 3, 6};
+      int unsigned delays[4] = '{0, 4, 12, 24};
+      mkl1_phase warm = phase(0);
+      foreach (gaps[g])
+      foreach (delays[d]) begin
+        pf_join_round r = new();
+        r.index = rounds.size();
+        r.gap = gaps[g];
+        r.delay = delays[d];
+        r.line_b = word_address(9800 + r.index, 2 * r.index % sets);
+        // B starts dirty in this cache
+        void'(store(warm, 0, r.line_b | 8));
+        rounds.push_back(r);
+      end
+      fence_all(warm);
+    endfunction
+
+    function void round_op(pf_join_round r, int unsigned at, op_e kind, paddr_t addr);
+      mkl1_core_op op;
+      word_t data = kind == OpStore ? unique_data() : '0;
+      op = new(0, kind, addr, SizeDouble, data);
+      r.ops.push_back(op);
+      r.at.push_back(at);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      paddr_t addr;
+      mkl1_core_op op;
+      if (!round_on) return super.next_op(thread, cycle);
+      if (thread == 0) begin
+        if (next0 >= round.ops.size() || cycle < round_start + round.at[next0]) return null;
+        return round.ops[next0++];
+      end
+      if (cycle < round_start + round.delay || cycle >= round_start + Pressure) return null;
+      addr = PfRegion + 48'h0100_0000 + paddr_t'(fresh_next++) * LineBytes + paddr_t'(thread * 8);
+      op = new(thread, OpStore, addr, SizeDouble, unique_data());
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!round_on) super.completed(op);
+    endfunction
+
+    function longint unsigned first_request(line_addr_t line, longint unsigned from);
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.cycle >= from && m.line == line && m.req.op inside {ReqReadUnique, ReqCleanUnique, ReqReadShared})
+          return m.cycle;
+      end
+      return 0;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] dropped_before, dropped_after;
+      if (!settings.counters) test_error("this test needs a build with counters");
+      reg_write(CounterCtrlAddr, 32'h3);
+      run_phases(1);
+      settle();
+      foreach (rounds[i]) begin
+        pf_join_round r = rounds[i];
+        mkl1_core_op prefetch_op, store_op, fence_op;
+        longint unsigned request, waited, wback;
+        bit joined;
+        round_op(r, 0, OpCboInval, r.line_b);
+        round_op(r, r.gap, OpPrefetchW, r.line_b);
+        round_op(r, r.gap + 30, OpStore, r.line_b);
+        round_op(r, r.gap + 31, OpFence, '0);
+        round_op(r, r.gap + 32, OpLoad, r.line_b);
+        prefetch_op = r.ops[1];
+        store_op = r.ops[2];
+        fence_op = r.ops[3];
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_before);
+        round = r;
+        next0 = 0;
+        round_start = now() + 1;
+        round_on = 1'b1;
+        while (!(r.ops[4].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
+          apb.wait_cycles(16);
+        if (!r.ops[4].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
+        round_on = 1'b0;
+        settle();
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
+
+        wback = 0;
+        foreach (ports.requests[k])
+        if (ports.requests[k].cycle >= round_start && ports.requests[k].line == line_of(r.line_b) &&
+            ports.requests[k].req.op == ReqWriteBack && wback == 0)
+          wback = ports.requests[k].cycle;
+        request = first_request(line_of(r.line_b), prefetch_op.accept_cycle);
+        joined = dropped_after == dropped_before && wback != 0 && request > store_op.accept_cycle + 2;
+        waited = request > store_op.accept_cycle ? request - store_op.accept_cycle : 0;
+        if (fence_op.complete_cycle - fence_op.issue_cycle > worst_fence) worst_fence = fence_op.complete_cycle - fence_op.issue_cycle;
+        $display("test: round %0d gap %0d delay %0d: prefetch %s, write-back at %0d, store taken at %0d, ownership request at %0d, FENCE done %0d cycles after it was first presented%s",
+                 i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"), wback, store_op.accept_cycle,
+                 request, fence_op.complete_cycle - fence_op.issue_cycle, either(joined, ", store joined the queued prefetch", ""));
+        if (request == 0) test_error($sformatf("round %0d: no ownership request for line %011h", i, line_of(r.line_b)));
+        if (joined) begin
+          cases++;
+          if (waited > worst_wait) worst_wait = waited;
+        end
+        if (waited > JoinBound)
+          test_error($sformatf("round %0d: the store to line %011h, taken at %0d, %s, and its ownership request went out %0d cycles later, beyond %0d, while other threads' ownership requests kept coming",
+                               i, line_of(r.line_b), store_op.accept_cycle,
+                               either(joined, "joined thread 0's queued PREFETCH.W", "waited for ownership"), waited, JoinBound));
+      end
+      $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
+               worst_wait, JoinBound, worst_fence);
+      need("rounds in which the store joined a queued PREFETCH.W", cases, 1);
+    endtask
+
+    virtual function bit done();
+      return apb_done && !round_on;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TARGET: STRIDE STREAMS WITH AND WITHOUT THE PREFETCHER
+  // ---------------------------------------------------------------------------
+  // Eight threads each load one word per line along an array of their own,
+  // with strides of +1, +2, -1 and +3 lines, against a 30-cycle L2. The
+  // access rate is measured over the same window with the prefetcher off
+  // and then on at distance 4, each on new arrays. The share of prefetch
+  // fills used is the monitor's: first demand hits on prefetched lines over
+  // the CompData of hardware prefetches at the ports.
+  localparam real StrideRateGain = 1.5;
+  localparam real StrideUsedShare = 0.80;
+
+  class perf_stride_test extends pf_test;
+    int unsigned window = 3000;
+    int unsigned warm = 300;
+    bit streaming;
+    mkl1_stride_stream gens[MaxThreads];
+    longint unsigned handed;
+    longint unsigned finished;
+    longint unsigned window_start;
+    longint unsigned window_completes;
+    int target_strides[4] = '{1, 2, -1, 3};
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+    endfunction
+
+    virtual function void build();
+    endfunction
+
+    function void new_arrays();
+      streams.delete();
+      for (int t = 0; t < threads; t++) gens[t] = stream(t, target_strides[t % 4], 1'b0, 4000);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      if (!streaming) return null;
+      op = gens[thread].take();
+      if (op != null) handed++;
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      finished++;
+      if (now() >= window_start && now() < window_start + window) window_completes++;
+    endfunction
+
+    task measure(output real rate);
+      new_arrays();
+      window_start = now() + warm;
+      window_completes = 0;
+      streaming = 1'b1;
+      bus.wait_cycles(warm + window);
+      streaming = 1'b0;
+      while (finished != handed) bus.wait_cycles(8);
+      settle();
+      rate = real'(window_completes) / real'(window);
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5] = '{default: 0};
+      real rate_off, rate_on, gain, share, counter_share;
+      bit met;
+      measure(rate_off);
+      if (mon().hw_requests != 0) test_error("hardware prefetches were sent with the prefetcher off");
+      counters_start();
+      prefetch_on(8'hff, 4);
+      measure(rate_on);
+      if (settings.counters) begin
+        read_pf_counters(values);
+        check_pf_counters(values);
+      end
+      check_streams_exact();
+      gain = rate_off > 0.0 ? rate_on / rate_off : 0.0;
+      share = mon().hw_fills > 0 ? real'(mon().useful) / real'(mon().hw_fills) : 0.0;
+      counter_share = values[1] != 0 ? real'(values[3]) / real'(values[1]) : 0.0;
+      met = gain >= StrideRateGain && share >= StrideUsedShare;
+      $display("perf-stride: %0.3f accesses per cycle with the prefetcher on against %0.3f off, %0.2f times (target at least %0.1f); %0.1f%% of prefetch fills used, %0d first hits over %0d prefetch fills at the ports (target at least %0.0f%%); counters 60 over 58: %0d over %0d, %0.1f%%; %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, L2 latency %0d, distance 4, %0d-cycle windows",
+               rate_on, rate_off, gain, StrideRateGain, 100.0 * share, mon().useful, mon().hw_fills, 100.0 * StrideUsedShare,
+               values[3], values[1], 100.0 * counter_share, either(met, "met", "MISSED"), threads, settings.l2_latency, window);
+      if (gain < StrideRateGain) test_error($sformatf("the prefetcher raises the access rate %0.2f times, below %0.1f", gain, StrideRateGain));
+      if (share < StrideUsedShare) test_error($sformatf("%0.1f%% of prefetch fills were used, below %0.0f%%", 100.0 * share, 100.0 * StrideUsedShare));
+    endtask
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REGISTRY
+  // ---------------------------------------------------------------------------
+  function automatic mkl1_program make_pf_test(string name);
+    case (name)
+      "pf_streams_load": begin pf_streams_test t = new(); return t; end
+      "pf_streams_store": begin pf_streams_test t = new(); t.stores = 1'b1; return t; end
+      "pf_snoop": begin pf_snoop_test t = new(); return t; end
+      "pf_way_disable": begin pf_way_disable_test t = new(); return t; end
+      "pf_partition": begin pf_partition_test t = new(); return t; end
+      "pf_quiesce": begin pf_quiesce_test t = new(); return t; end
+      "pf_reset": begin pf_reset_test t = new(); return t; end
+      "pf_mshrs_full": begin pf_mshrs_full_test t = new(); return t; end
+      "pf_parked_stream": begin pf_parked_stream_test t = new(); return t; end
+      "pf_useful_count": begin pf_useful_count_test t = new(); return t; end
+      "pf_minimal": begin pf_minimal_test t = new(); return t; end
+      "pf_random": begin pf_random_test t = new(); return t; end
+      "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
+      "pf_join_class": begin pf_join_class_test t = new(); return t; end
+      "perf_stride": begin perf_stride_test t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction
+
+  function automatic void add_pf_test_names(ref string names[$]);
+    names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
+             "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
+             "pf_random_peer", "pf_join_class", "perf_stride"};
+  endfunction
