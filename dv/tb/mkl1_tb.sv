@@ -264,14 +264,6 @@ module mkl1_tb
 
     wait (rst_ni === 1'b1);
     @(posedge clk_i);
-
-    // +prefetch=on turns the stride prefetcher on for every thread at its
-    // reset distance, before the test's own register accesses
-    if (EnablePrefetch && $test$plusargs("prefetch=on")) begin
-      bit error;
-      env.apb.write(RegPrefetchCtrl, {21'd0, 3'(PrefetchResetDistance - 1), 8'hff}, error);
-      if (error) $fatal(1, "PREFETCH_CTRL write failed");
-    end
     test_program.run_apb(env.apb);
   end
 
