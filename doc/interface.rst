@@ -450,6 +450,14 @@ A thread's streams and its waiting request are emptied while its bit in
 reset. Its prefetches already sent complete as usual. A change of the
 distance applies at once to every stream.
 
+With eight threads each loading one word per line along an array of their
+own, with strides of +1, +2, -1 and +3 lines across the threads, a 30-cycle
+L2 and the distance at 4, the access rate must be at least 1.5 times the
+rate with the prefetcher off. At least 80% of the fills of hardware
+prefetches must then be useful, which means that the line's first demand
+access hits it, as counter 60 counts them. A fill whose miss a demand
+access joined is late and does not count as useful.
+
 L2 links
 --------
 
