@@ -232,6 +232,7 @@ module mkl1_tb
     mkl1_tests_pkg::register_tests();
 `endif
     mkl1_perf_pkg::register_tests();
+    mkl1_pf_pkg::register_monitor();
 
     test_program = mkl1_test_registry::create(test_name);
     if (test_program == null) begin
@@ -247,6 +248,7 @@ module mkl1_tb
     settings.secded = EnableSecded;
     settings.partition = EnablePartition;
     settings.counters = EnableCounters;
+    settings.prefetch = EnablePrefetch;
     settings.test_name = test_name;
     settings.seed = seed;
     test_program.setup(settings);
@@ -262,14 +264,6 @@ module mkl1_tb
 
     wait (rst_ni === 1'b1);
     @(posedge clk_i);
-
-    // +prefetch=on turns the stride prefetcher on for every thread at its
-    // reset distance, before the test's own register accesses
-    if (EnablePrefetch && $test$plusargs("prefetch=on")) begin
-      bit error;
-      env.apb.write(RegPrefetchCtrl, {21'd0, 3'(PrefetchResetDistance - 1), 8'hff}, error);
-      if (error) $fatal(1, "PREFETCH_CTRL write failed");
-    end
     test_program.run_apb(env.apb);
   end
 
