@@ -29,6 +29,20 @@ Targets missed
   bits into the fill capture's merge of the thread's own store bytes. On
   the minimal build the worst runs from the S1 pass record into the S2
   result register.
+- With the stride prefetcher in, ``make synth`` reports -390.5 ps on the
+  full build and -419.9 ps on the minimal build. The worst paths of the
+  full build now run from the store buffer's valid bits, through its
+  ownership lookup and drain offers and the arbiter, into the tag read
+  registers, and those of the minimal build from its draining bits into
+  the tag entries. The figure is far less steady than the 100 ps above
+  suggests. At the tool's default seed and at seeds 1 and 2, set by hand on
+  copies, the design without the prefetcher gave -309.5, -266.2 and
+  -183.1 ps and the design with it -390.5, -334.0 and -325.0 ps. The design
+  without the prefetcher, with one term added to the S2 hazard that can
+  never be true there (a pass kind it never issues), gave -429.1 ps at the
+  default seed, with the same store buffer paths at its top. So the figure
+  can't tell whether a small change helped or hurt the clock. The layout
+  was not run with the prefetcher.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (800 accesses in 1,064 cycles, test
   ``dr13_word_group_stores``). Every access and every read-modify-write then
