@@ -321,7 +321,8 @@ module mkl1_pipe_s1
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // An empty slot reads no tags, so its compare sees the last set read
-  `MKL1_ASSERT(PipeOneHitWay, op_i.kind != MainNone |-> $onehot0(hit_ways_o))
+  // A pass that read no tags (an empty slot, a fill) compares the last set
+  // read against its own set's state, and its hit ways are never used
+  `MKL1_ASSERT(PipeOneHitWay, reads_tags(op_i.kind) |-> $onehot0(hit_ways_o))
 
 endmodule
