@@ -32,14 +32,20 @@ Tests that fail
 Targets missed
 --------------
 
-- ``make synth`` reports a worst setup slack of -154.8 ps on the full build
-  and -302.0 ps on the minimal build (``SYN_BUILD=minimal``) at the ASAP7
-  slow corner. The figure is taken with ideal clocks and wires estimated by
-  fan-out, before any repair, and it varies by about 100 ps from one run of
-  synthesis to the next. The layout, which repairs and routes, meets the
-  clock (``make pnr``). The worst path runs from the APB enable input into
-  the error unit's counters on the full build, and from the S1 pass record
-  into the tag read register on the minimal build.
+- ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
+  figure is taken with ideal clocks and wires estimated by fan-out, before
+  any repair, and it varies by 100 ps or more from one run of synthesis to
+  the next, so it cannot tell whether a small change helped or hurt the
+  clock. With the store buffer restructured and no prefetcher it was
+  -154.8 ps on the full build and -302.0 ps on the minimal build, the worst
+  path running from the APB enable input into the error unit's counters.
+  With the prefetcher and the released store buffer it was -390.5 ps and
+  -419.9 ps, and at the tool's seeds 1 and 2, set by hand on copies,
+  -334.0 and -325.0 ps on the full build, with the worst paths running from
+  the store buffer's valid bits through its ownership lookup and the arbiter
+  into the tag read registers. The merged design, with both, has not been
+  synthesized, and the layout (``make pnr``) has not been run since release
+  1.0, which met the clock.
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (``dr13_word_group_stores``), because every access
   and every read-modify-write needs the same group's banks. The 0.95 target
