@@ -289,7 +289,8 @@ Each thread has a miss queue of four entries: at most one demand miss (load,
 LR, AMO, SC upgrade), store ownership requests and prefetches. An entry lives
 until its MSHR completes. The 16 MSHRs are allocated one a cycle, round robin
 over threads, demand before ownership before prefetch. A prefetch allocates
-only while at least four MSHRs are free, and is dropped otherwise.
+only while at least four MSHRs are free after the queued misses (one in the
+formal build), and is dropped otherwise.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus

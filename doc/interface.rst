@@ -433,10 +433,12 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
 - The lookup is dropped when the line is present in a state that the kind
   needs (any valid state for a load stream, E or M for a store stream), when
   the line already has a miss in flight, when the line or its set meets a
-  hazard in the pipeline, when no way may take the line, when fewer than four MSHRs are free after the
-  misses already queued, and when its thread already has two hardware
-  prefetches queued or fewer than two free miss queue entries. A store stream
-  that finds its line in S sends CleanUnique.
+  hazard in the pipeline, when no way may take the line, when fewer than four
+  MSHRs are free after the misses already queued, and when its thread already
+  has two hardware prefetches queued or fewer than two free miss queue
+  entries. A build of fewer than 16 MSHRs needs a quarter of them free
+  instead of four, and at least one, so the formal build needs one. A store
+  stream that finds its line in S sends CleanUnique.
 - On the request link a load stream's prefetch is a ReadShared and a store
   stream's is a ReadUnique (or a CleanUnique). Its fill is installed as any
   other fill, starts no hold and wakes no thread.
