@@ -61,6 +61,11 @@ module mkl1_miss_queue
   localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
   localparam int unsigned HwpfMaxQueued = 1;  // hardware prefetches queued when another may enter
   localparam int unsigned HwpfMinFree = 2;  // free entries needed for a hardware prefetch
+
+  // Free MSHRs a prefetch needs. Builds of fewer than 16 MSHRs need a quarter
+  // of them, at least one, because four would stop every prefetch there.
+  localparam int unsigned PrefetchReserve = (NumMshrs >= 4 * PrefetchMinFreeMshrs) ?
+      PrefetchMinFreeMshrs : (NumMshrs < 4) ? 1 : NumMshrs / 4;
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
 
   // ---------------------------------------------------------------------------
@@ -446,7 +451,7 @@ module mkl1_miss_queue
 
   // Queued primaries will take MSHRs ahead of a prefetch, so they count as used
   assign prefetch_ok_d = (CountWidth + 1)'(mshr_free_count_i)
-      >= (CountWidth + 1)'(pending_count) + (CountWidth + 1)'(PrefetchMinFreeMshrs);
+      >= (CountWidth + 1)'(pending_count) + (CountWidth + 1)'(PrefetchReserve);
 
   // The hardware prefetch room is registered from the entries at the start of
   // the cycle and the miss arriving in it, so a pass in S2 sees every earlier

@@ -14,8 +14,11 @@ module tb_mshr
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned PoolLines = NumMshrs * 2 + 8;
   localparam bit FullBuild = NumThreads == 8 && NumMshrs == 16 && MqDepth == 4 && NumWbb == 4;
+  // Free MSHRs a prefetch needs: four, or a quarter of a smaller file, at least one
+  localparam int unsigned PrefetchReserve = NumMshrs >= 16 ? PrefetchMinFreeMshrs :
+      NumMshrs / 4 > 0 ? NumMshrs / 4 : 1;
   // Too few MSHRs leave prefetch_ok low for good, so no hardware prefetch enters
-  localparam bit HwPrefetchPossible = NumMshrs >= PrefetchMinFreeMshrs;
+  localparam bit HwPrefetchPossible = NumMshrs >= PrefetchReserve;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -569,7 +572,7 @@ module tb_mshr
       model_queue[in_miss.thread].push_back(e);
     end
 
-    model_pf_ok = free_count_now >= pending_now + PrefetchMinFreeMshrs;
+    model_pf_ok = free_count_now >= pending_now + PrefetchReserve;
     model_wbb_free_prev = in_wbb_free;
     model_wake_valid = in_fill_valid;
     if (in_fill_valid) begin
