@@ -21,12 +21,17 @@ evict_one_writer start start_bmc bmc
 evict_dirty start start_bmc bmc
 evict_lines start start_bmc bmc
 evict_credits start start_bmc bmc
+reach_prefetch_pass pfstart pf_cover
+reach_prefetch_miss pfstart pf_cover
+prefetch_rules pfstart pf_bmc bmc
 
 [options]
 reach: mode cover
 reach: vcd off
 start_cover: mode cover
 start_cover: vcd off
+pf_cover: mode cover
+pf_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 multiclock off
@@ -39,10 +44,13 @@ cut: depth 16
 tight: depth 15
 start_cover: depth 12
 start_bmc: depth 14
+pf_cover: depth 14
+pf_bmc: depth 14
 
 [engines]
 reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
+pf_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 
@@ -69,6 +77,9 @@ evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_R
 evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
 evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
 evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
+reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
+reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
+prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h001f0000 --top mkl1_formal_prefetch -f files.f
 reset: prep -top mkl1_formal_top
 start: prep -top mkl1_formal_evict
 start: flatten
@@ -77,6 +88,13 @@ start: select -set rules t:$assume
 start: chformal -assume2assert @rules
 start: sim -clock clk_i -n 31 -zinit -assert -q -w
 start: chformal -assert2assume @rules
+pfstart: prep -top mkl1_formal_prefetch
+pfstart: flatten
+pfstart: chformal -lower
+pfstart: select -set rules t:$assume
+pfstart: chformal -assume2assert @rules
+pfstart: sim -clock clk_i -n 52 -zinit -assert -q -w
+pfstart: chformal -assert2assume @rules
 
 [files]
 files.f

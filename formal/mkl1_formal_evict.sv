@@ -306,9 +306,9 @@ module mkl1_formal_evict
 
   // The cover tasks take a few of these at a time through MKL1_REACH
 `ifndef MKL1_REACH
-  `define MKL1_REACH 16'hffff
+  `define MKL1_REACH 32'hffffffff
 `endif
-  localparam logic [15:0] ReachCovers = `MKL1_REACH;
+  localparam logic [31:0] ReachCovers = `MKL1_REACH;
 
   always_comb begin
     if (!in_run) begin

@@ -398,9 +398,9 @@ module mkl1_formal_top
   // The cover tasks take a few of these at a time through MKL1_REACH, which
   // also selects the checker's own covers (bits 7 and 8).
 `ifndef MKL1_REACH
-  `define MKL1_REACH 16'hffff
+  `define MKL1_REACH 32'hffffffff
 `endif
-  localparam logic [15:0] ReachCovers = `MKL1_REACH;
+  localparam logic [31:0] ReachCovers = `MKL1_REACH;
 
   logic two_mshrs;
 

@@ -8,6 +8,8 @@ module mkl1_props
     parameter int unsigned NumSets = DefSets,
     parameter int unsigned NumWays = DefWays,
     parameter int unsigned NumMshrs = DefMshrs,
+    parameter int unsigned MqDepth = DefMqDepth,
+    parameter bit EnablePrefetch = 1'b1,
     localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1,
     localparam int unsigned TagWidth = LineAddrWidth - SetBits
 ) (
@@ -615,19 +617,118 @@ module mkl1_props
   end
 
   // ---------------------------------------------------------------------------
+  // STRIDE PREFETCHER
+  // ---------------------------------------------------------------------------
+  // A MainPrefetch pass makes no core outcome, and counts in S2 as exactly
+  // one of sent and dropped, sent exactly when it hands a miss to the queue.
+  // The response port is registered after S2, so it is checked a cycle later.
+  logic pf_in_s2, pf_in_s2_q;
+  logic pf_no_outcome;
+  logic pf_counted;
+
+  assign pf_in_s2 = u_pipe.s2_q.kind == MainPrefetch;
+  assign pf_no_outcome = !(pf_in_s2 && u_pipe.outcome_valid_o) && !(pf_in_s2_q && core_rsp_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_in_s2_q <= 1'b0;
+    end else begin
+      pf_in_s2_q <= pf_in_s2;
+    end
+  end
+  assign pf_counted = u_pipe.pf_events_o.pass == pf_in_s2 &&
+      (u_pipe.pf_events_o.sent || u_pipe.pf_events_o.drop) == pf_in_s2 &&
+      !(u_pipe.pf_events_o.sent && u_pipe.pf_events_o.drop) &&
+      u_pipe.pf_events_o.sent == (u_pipe.miss_valid_o && u_pipe.miss_o.hw);
+
+  // Every reserved way is named by a valid MSHR or by a primary miss queue
+  // entry still waiting for one, so no pass leaves a way reserved for a miss
+  // that was never sent.
+  localparam int unsigned QueueEntries = NumThreads * MqDepth;
+
+  logic [NumSets-1:0][NumWays-1:0] way_named;
+  logic reserved_unnamed;
+
+  always_comb begin
+    way_named = '0;
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_info_i[mshr].valid) begin
+        way_named[set_of(mshr_info_i[mshr].line)][mshr_info_i[mshr].way] = 1'b1;
+      end
+    end
+    for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
+      if (u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending) begin
+        way_named[set_of(u_miss_queue.entry_q[entry].line)][u_miss_queue.entry_q[entry].way] = 1'b1;
+      end
+    end
+    reserved_unnamed = 1'b0;
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        if (line_state_i[set][way].reserved && !way_named[set][way]) reserved_unnamed = 1'b1;
+      end
+    end
+  end
+
+  // A quiesced thread has no candidate waiting and no pass in S0 to S2
+  thread_mask_t pf_candidate;
+  thread_mask_t pf_passing;
+  logic quiesced_busy;
+
+  if (EnablePrefetch) begin : g_pf_candidate
+    assign pf_candidate = g_prefetch.u_prefetch.full_q;
+  end else begin : g_no_pf_candidate
+    assign pf_candidate = '0;
+  end
+
+  always_comb begin
+    pf_passing = '0;
+    if (u_pipe.s0_op.kind == MainPrefetch) pf_passing[u_pipe.s0_op.pf.thread] = 1'b1;
+    if (u_pipe.s1_q.kind == MainPrefetch) pf_passing[u_pipe.s1_q.pf.thread] = 1'b1;
+    if (pf_in_s2) pf_passing[u_pipe.s2_q.pf.thread] = 1'b1;
+    quiesced_busy = |(u_thread_ctrl.quiesced_o & (pf_candidate | pf_passing));
+  end
+
+  // A hardware prefetch miss reaches the queue only while its thread's room
+  // is high, and so while the thread has at least two free entries and at
+  // most one entry made by a hardware prefetch and joined by nothing.
+  logic hw_miss_arrives;
+  logic hw_miss_without_room;
+
+  always_comb begin
+    int unsigned free_entries;
+    int unsigned hw_entries;
+    free_entries = 0;
+    hw_entries   = 0;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      for (int unsigned entry = 0; entry < MqDepth; entry++) begin
+        if (u_miss_queue.miss_i.thread == thread_id_t'(thread)) begin
+          if (!u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
+            free_entries++;
+          end else if (u_miss_queue.entry_q[thread*MqDepth+entry].hw_only) begin
+            hw_entries++;
+          end
+        end
+      end
+    end
+    hw_miss_arrives = u_miss_queue.miss_valid_i && u_miss_queue.miss_i.hw;
+    hw_miss_without_room = hw_miss_arrives &&
+        (!u_miss_queue.hwpf_room_o[u_miss_queue.miss_i.thread] || free_entries < 2 || hw_entries > 1);
+  end
+
+  // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
   // The proofs take one group at a time, so a failure in one group does not
   // end the search in the others.
 `ifndef MKL1_PROPS
-  `define MKL1_PROPS 16'hffff
+  `define MKL1_PROPS 32'hffffffff
 `endif
 `ifndef MKL1_REACH
-  `define MKL1_REACH 16'hffff
+  `define MKL1_REACH 32'hffffffff
 `endif
-  localparam logic [15:0] Groups = `MKL1_PROPS;
-  localparam logic [15:0] ReachCovers = `MKL1_REACH;
+  localparam logic [31:0] Groups = `MKL1_PROPS;
+  localparam logic [31:0] ReachCovers = `MKL1_REACH;
 
   always_comb begin
     if (rst_ni) begin
@@ -649,6 +750,11 @@ module mkl1_props
       if (Groups[13]) FillWritesInS0 : assert (!fill_taken || fill_written);
       if (Groups[14]) ScHoldKept : assert (hold_kept);
       if (Groups[15]) DataPassUnlocked : assert (!data_pass_locked);
+      if (Groups[16]) PrefetchNoOutcome : assert (pf_no_outcome);
+      if (Groups[17]) PrefetchCounted : assert (pf_counted);
+      if (Groups[18]) ReservedWayNamed : assert (!reserved_unnamed);
+      if (Groups[19]) QuiescedPrefetchIdle : assert (!quiesced_busy);
+      if (Groups[20]) HwMissHasRoom : assert (!hw_miss_without_room);
       if (ReachCovers[7]) OrderReached : cover (order_bound);
       if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
@@ -674,6 +780,11 @@ module mkl1_props
   `MKL1_ASSERT(DataPassUnlocked, !data_pass_locked)
   `MKL1_ASSERT(FillWritesInS0, fill_taken |-> fill_written)
   `MKL1_ASSERT(ScHoldKept, hold_kept)
+  `MKL1_ASSERT(PrefetchNoOutcome, pf_in_s2 |-> !u_pipe.outcome_valid_o ##1 !core_rsp_valid_i)
+  `MKL1_ASSERT(PrefetchCounted, pf_counted)
+  `MKL1_ASSERT(ReservedWayNamed, !reserved_unnamed)
+  `MKL1_ASSERT(QuiescedPrefetchIdle, !quiesced_busy)
+  `MKL1_ASSERT(HwMissHasRoom, !hw_miss_without_room)
 `endif
 
 endmodule

@@ -1,9 +1,11 @@
 // Binds the block-level properties into every instance of the top.
 bind mkl1_top mkl1_props #(
-    .NumThreads(NumThreads),
-    .NumSets   (NumSets),
-    .NumWays   (NumWays),
-    .NumMshrs  (NumMshrs)
+    .NumThreads    (NumThreads),
+    .NumSets       (NumSets),
+    .NumWays       (NumWays),
+    .NumMshrs      (NumMshrs),
+    .MqDepth       (MqDepth),
+    .EnablePrefetch(EnablePrefetch)
 ) u_props (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
