@@ -121,6 +121,40 @@ snoop takes line A's data from the write-back buffer), ``EvictDataLeft``
 fill completes, which is the second fill into set 0) and ``EvictRefill`` (a
 fill completes while the write-back buffer still owes line A's data).
 
+Start with a trained stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher needs four training misses of one thread, and the miss
+queue of the formal build takes two, so no MainPrefetch pass is reached
+within the depths the proofs from reset can afford. The prefetch tasks
+therefore start, like the ``evict_*`` tasks, from the end of a fixed run
+simulated with the harness's assumptions checked as assertions.
+``formal/mkl1_formal_prefetch.sv`` wraps the harness and drives its first
+52 cycles:
+
+- ``PREFETCH_CTRL`` is written in cycles 2 and 3 to turn thread 0's
+  prefetcher on at distance 8;
+- thread 0 loads word 0 of lines 0 to 3 of one page, each once the miss
+  before has filled and woken it, so its stream is confident after the
+  fourth load;
+- the home returns every credit its rules allow and answers the lowest
+  pending MSHR with CompData S, and no snoop comes.
+
+The run ends in the cycle after the stream becomes confident, with the first
+candidate taken by the arbiter and the fourth load still waiting for its
+data. ``StartRunDone``, ``StartEnabled`` and ``StartConfident`` assert that
+state at the first step of the proof, and the depths of these tasks count
+steps from cycle 52. The cover tasks keep the core, the APB master and the
+snoop link idle after the start. ``reach_prefetch_pass`` covers a
+MainPrefetch pass in S2 (``PrefetchPass``) and a dropped one
+(``PrefetchDropped``), and ``reach_prefetch_miss`` covers a hardware
+prefetch miss handed to the miss queue (``PrefetchMiss``).
+
+A hardware prefetch needs free MSHRs after the queued misses. A fixed four
+would drop every prefetch of the two-MSHR formal build, so smaller builds
+need a quarter of their MSHRs, at least one (Marikina-L1D interface,
+Hardware prefetch).
+
 Properties
 ~~~~~~~~~~
 
@@ -207,6 +241,28 @@ Properties
      - ``FillWritesInS0``
      - a fill with data that the pipeline takes writes its line into the data
        array, at its set and way, in the same cycle
+   * - ``prefetch_rules``
+     - ``PrefetchNoOutcome``
+     - a MainPrefetch pass in S2 makes no outcome, and the response port
+       shows none in the next cycle
+   * - ``prefetch_rules``
+     - ``PrefetchCounted``
+     - a pass in S2 counts as exactly one of sent and dropped, and as sent
+       exactly when S2 hands a hardware prefetch miss to the miss queue
+   * - ``prefetch_rules``
+     - ``ReservedWayNamed``
+     - every reserved way is named by a valid MSHR or by a primary miss
+       queue entry still waiting for one, so no dropped pass leaves a way
+       reserved
+   * - ``prefetch_rules``
+     - ``QuiescedPrefetchIdle``
+     - a thread reads as quiesced only while its candidate register is empty
+       and no MainPrefetch pass of the thread is in S0 to S2
+   * - ``prefetch_rules``
+     - ``HwMissHasRoom``
+     - a hardware prefetch miss reaches the miss queue only while its
+       thread's ``hwpf_room`` is high, with at least two free entries and at
+       most one entry made by a hardware prefetch and joined by nothing
    * - (simulation only)
      - ``ScHoldKept``
      - a fill hold on the line of an SC parked on its miss or upgrade stays
@@ -550,6 +606,43 @@ link, and a cover of a fill while the buffer still owed the watched line
 could not be reached. The eviction covers now show both, and every
 top-level test passes with the changed checker (see Not done).
 
+The prefetch tasks were run on their own, one at a time beside the other
+tasks of the list, under a load average of 12 to 23 on the eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - wall (s)
+     - CPU (s)
+   * - ``reach_prefetch_pass``
+     - smtbmc, Bitwuzla, cover
+     - 14
+     - ``PrefetchPass`` and ``PrefetchDropped`` reached at step 1
+     - 118
+     - 42
+   * - ``reach_prefetch_miss``
+     - smtbmc, Bitwuzla, cover
+     - 14
+     - ``PrefetchMiss`` reached at step 7
+     - 225
+     - 66
+   * - ``prefetch_rules``
+     - abc bmc3
+     - 14
+     - pass
+     - 562
+     - 315
+
+The first version of ``PrefetchNoOutcome`` compared the pass in S2 with the
+response port in the same cycle. It failed in the top-level test
+``perf_miss`` with ``+prefetch=on``, because the response port is
+registered after S2 and showed the outcome of the core request one cycle
+ahead of the pass. The property now checks the port one cycle later.
+
 Known issues
 ~~~~~~~~~~~~
 
@@ -567,6 +660,16 @@ once it passes, so that the list gets updated.
 
 Not done
 ~~~~~~~~
+
+- The prefetch tasks start from one trained state and look 14 cycles
+  ahead. A stream of thread 1, a store stream, a stream across a page and
+  every state the proofs from reset reach are not covered by them. No
+  deliberate test bug was run against the five prefetch properties. Their
+  concurrent forms ran in the Verilator top-level tests ``prefetch``,
+  ``random_mix``, ``random_peer``, ``hit_miss``, ``maint_random`` and
+  ``way_disable_inflight`` with ``+prefetch=on`` and passed, with the first
+  version of ``PrefetchNoOutcome`` described above. The full top-level list
+  was not run with the present checker in either simulator.
 
 - The line, MSHR, credit and single-writer proofs are bounded. ABC's ``pdr``
   was tried on them outside ``make formal`` on an earlier design:
