@@ -116,6 +116,12 @@ Checks that leave gaps
   one reachable state just before a dirty eviction in set 0, so an eviction
   after other traffic (a way sweep, a CBO, a clean victim) and anything
   later is not covered (see Marikina-L1D verification, Formal).
+- The prefetch proofs (``prefetch_rules``, ``reach_prefetch_pass``,
+  ``reach_prefetch_miss``) start from one state with thread 0's load stream
+  trained and look 14 cycles ahead, because no MainPrefetch pass is reached
+  within the depths of the proofs from reset. They were run on their own,
+  not yet in a full ``make formal`` run, and no deliberate test bug was run
+  against their five properties (see Marikina-L1D verification, Formal).
 - ``make formal`` allows each task 900 s of wall-clock time. In the CI
   run of the released design, on a machine with little other load, all 22
   tasks passed in 461 s, the longest being ``reach_ack`` at 461 s (403 s of
