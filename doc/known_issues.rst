@@ -167,6 +167,11 @@ Formal
   both the arbiter and the check. No cover shows an SC or AMO meeting an owed
   snoop data pass within the depth of ``word_lock``, so that task may pass
   only because the case is not reached.
+- The prefetch proofs (``prefetch_rules``, ``reach_prefetch_pass``,
+  ``reach_prefetch_miss``) start from one state with thread 0's load stream
+  trained and look 14 cycles ahead, because no MainPrefetch pass is reached
+  within the depths of the proofs from reset. No deliberate fault has been
+  run against their five properties.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.

@@ -1041,6 +1041,24 @@ decides when the eviction's data may leave and whether a snoop to A comes
 before, during or after it. Every input is free from there, and the depths of
 these tasks count steps from cycle 31.
 
+Start with a trained stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher needs four training misses of one thread, so no MainPrefetch
+pass is reached within the depths that the proofs from reset can afford.
+The prefetch tasks therefore start, like the ``evict_*`` tasks, from the end
+of a fixed run of 52 cycles (``formal/mkl1_formal_prefetch.sv``).
+``PREFETCH_CTRL`` is written to turn thread 0's prefetcher on at distance 8,
+and thread 0 then loads word 0 of lines 0 to 3 of one page, each once the
+miss before it has filled, so its stream is confident after the fourth load.
+The run ends with the first candidate taken and the fourth load still
+waiting for its data, which ``StartRunDone``, ``StartEnabled`` and
+``StartConfident`` assert at the first step. Every input is free from there,
+and the depths of these tasks count steps from cycle 52. A hardware prefetch
+needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
+the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
+prefetch).
+
 Tasks
 ~~~~~
 
@@ -1050,44 +1068,54 @@ cycles from the first, reset cycle, and a property holds in every cycle below
 it. The cover tasks run Yosys-SMTBMC with Bitwuzla and fail if a cover is not
 reached within the depth.
 
-====================  =========  =============  ========  ==================================
-task                  depth      engine         start     properties or covers
-====================  =========  =============  ========  ==================================
-``line_one_way``      18         bmc3           reset     ``LineOneWay``
-``line_pending``      15         bmc3           reset     ``LinePendingOneWay``
-``mshr_one_line``     16         bmc3           reset     ``MshrOneLine``
-``credits_out``       18         bmc3           reset     ``CreditsOutKept``
-``credits_in``        18         bmc3           reset     ``CreditsInKept``
-``credits_limit``     18         bmc3           reset     ``CreditsInLimit``
-``outcome``           unbounded  pdr            reset     ``OutcomeOnTime``
-``outcome_order``     unbounded  pdr            reset     ``OutcomeOrder``
-``one_writer``        16         bmc3           reset     ``OneWriter``
-``side_write``        18         bmc3           reset     ``SideWriteSparesRmw``
-``word_lock``         16         bmc3           reset     ``SideWriteOwnsLine``,
-                                                          ``DataPassUnlocked``
-``fill_s0``           18         bmc3           reset     ``FillWritesInS0``
-``evict_one_writer``  14         bmc3           eviction  ``OneWriter``
-``evict_lines``       14         bmc3           eviction  ``LineOneWay``,
-                                                          ``LinePendingOneWay``,
-                                                          ``MshrOneLine``
-``evict_credits``     14         bmc3           eviction  ``CreditsOutKept``,
-                                                          ``CreditsInKept``,
-                                                          ``CreditsInLimit``
-``evict_dirty``       14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
-``reach_early``       9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
-                                                          ``ReachWake``
-``reach_fill``        13         smtbmc, cover  reset     ``ReachRequest``,
-                                                          ``ReachTwoMshrs``,
-                                                          ``ReachCompData``,
-                                                          ``WatchExclusive``
-``reach_snoop``       13         smtbmc, cover  reset     ``ReachSnoopAnswer``
-``reach_ack``         17         smtbmc, cover  reset     ``ReachCompAck``
-``evict_reach``       12         smtbmc, cover  eviction  ``EvictWatchedLine``,
-                                                          ``EvictBufferTaken``,
-                                                          ``EvictDataLeft``,
-                                                          ``EvictSnoopAnswer``
-``evict_refill``      12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
-====================  =========  =============  ========  ==================================
+=======================  =========  =============  ========  ==================================
+task                     depth      engine         start     properties or covers
+=======================  =========  =============  ========  ==================================
+``line_one_way``         18         bmc3           reset     ``LineOneWay``
+``line_pending``         15         bmc3           reset     ``LinePendingOneWay``
+``mshr_one_line``        16         bmc3           reset     ``MshrOneLine``
+``credits_out``          18         bmc3           reset     ``CreditsOutKept``
+``credits_in``           18         bmc3           reset     ``CreditsInKept``
+``credits_limit``        18         bmc3           reset     ``CreditsInLimit``
+``outcome``              unbounded  pdr            reset     ``OutcomeOnTime``
+``outcome_order``        unbounded  pdr            reset     ``OutcomeOrder``
+``one_writer``           16         bmc3           reset     ``OneWriter``
+``side_write``           18         bmc3           reset     ``SideWriteSparesRmw``
+``word_lock``            16         bmc3           reset     ``SideWriteOwnsLine``,
+                                                             ``DataPassUnlocked``
+``fill_s0``              18         bmc3           reset     ``FillWritesInS0``
+``evict_one_writer``     14         bmc3           eviction  ``OneWriter``
+``evict_lines``          14         bmc3           eviction  ``LineOneWay``,
+                                                             ``LinePendingOneWay``,
+                                                             ``MshrOneLine``
+``evict_credits``        14         bmc3           eviction  ``CreditsOutKept``,
+                                                             ``CreditsInKept``,
+                                                             ``CreditsInLimit``
+``evict_dirty``          14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
+``reach_early``          9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
+                                                             ``ReachWake``
+``reach_fill``           13         smtbmc, cover  reset     ``ReachRequest``,
+                                                             ``ReachTwoMshrs``,
+                                                             ``ReachCompData``,
+                                                             ``WatchExclusive``
+``reach_snoop``          13         smtbmc, cover  reset     ``ReachSnoopAnswer``
+``reach_ack``            17         smtbmc, cover  reset     ``ReachCompAck``
+``evict_reach``          12         smtbmc, cover  eviction  ``EvictWatchedLine``,
+                                                             ``EvictBufferTaken``,
+                                                             ``EvictDataLeft``,
+                                                             ``EvictSnoopAnswer``
+``evict_refill``         12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
+``fill_spacing``         unbounded  pdr            reset     ``FillCompletionsSpaced``
+``fill_holds``           induction  smtbmc         holds     ``FillHoldsWithinTable``, on thread
+                         depth 20                            control alone
+``prefetch_rules``       14         bmc3           prefetch  ``PrefetchNoOutcome``,
+                                                             ``PrefetchCounted``,
+                                                             ``ReservedWayNamed``,
+                                                             ``QuiescedPrefetchIdle``,
+                                                             ``HwMissHasRoom``
+``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
+``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
+=======================  =========  =============  ========  ==================================
 
 Properties
 ~~~~~~~~~~
