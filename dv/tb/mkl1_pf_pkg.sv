@@ -115,6 +115,7 @@ package mkl1_pf_pkg;
     longint unsigned loose_ready[MaxThreads][ppn_t];
     int unsigned loose_kind[MaxThreads][ppn_t];
     int unsigned drain_left[MaxThreads];
+    string recent[MaxThreads][$];  // the thread's last events and control changes, for messages
     longint unsigned drain_since[MaxThreads][line_addr_t];
     int unsigned drain_kind[MaxThreads][line_addr_t];
 
@@ -198,6 +199,24 @@ package mkl1_pf_pkg;
       end
     endfunction
 
+    function void note(int unsigned t, string text);
+      recent[t].push_back($sformatf("%0d: %s", mkl1_tb_log::cycle, text));
+      if (recent[t].size() > 10) void'(recent[t].pop_front());
+    endfunction
+
+    function string describe(int unsigned t, ppn_t page);
+      string text = $sformatf(" thread %0d: %0s, table %0s", t, enabled(t) ? "on" : "off",
+                              exact[t] ? "exact" : "not exact");
+      for (int s = 0; s < PrefetchStreams; s++)
+      if (streams[t][s].valid)
+        text = {text, $sformatf(", stream %0d page %09h last %0d stride %0d confidence %0d", s, streams[t][s].page,
+                                streams[t][s].last, streams[t][s].stride, streams[t][s].confidence)};
+      if (loose_events[t].exists(page)) text = {text, $sformatf(", %0d events in the page", loose_events[t][page])};
+      text = {text, "; recent:"};
+      foreach (recent[t][i]) text = {text, " [", recent[t][i], "]"};
+      return text;
+    endfunction
+
     // CONTROL
     function int unsigned distance();
       return int'(ctrl[10:8]) + 1;
@@ -240,7 +259,11 @@ package mkl1_pf_pkg;
       held = new_held;
       for (int t = 0; t < MaxThreads; t++) begin
         if (!held[t]) quiet[t] = 1'b0;
-        if (was[t] && !enabled(t)) empty_thread(t, 1'b1);
+        if (was[t] && !enabled(t)) begin
+          empty_thread(t, 1'b1);
+          note(t, "turned off");
+        end
+        if (!was[t] && enabled(t)) note(t, "turned on");
       end
       if (distance() > old_distance)
         for (int t = 0; t < MaxThreads; t++)
@@ -307,6 +330,7 @@ package mkl1_pf_pkg;
       int offset = page_line(line);
       int hit = -1;
       if (kind == EventNone || !enabled(t)) return;
+      note(t, $sformatf("%0s event of line %011h taken at %0d", kind == EventCertain ? "an" : "an unclear", line, accepted));
 
       // loose view: every access that may train counts in its page
       if (!loose_events[t].exists(page)) begin
@@ -442,10 +466,29 @@ package mkl1_pf_pkg;
     endfunction
 
     // TRAINING EVENTS AND FIRST USE
-    // Whether an access with this outcome trains, as far as the ports show
-    function pf_event_e event_of(mkl1_core_op op, outcome_e outcome, pf_request r, bit fresh);
+    // What a store's own pass, in S2 two cycles after it was taken, found
+    // of its line. The grant of a miss is installed some cycles after its
+    // CompData, at the latest by its CompAck.
+    typedef enum int {
+      FoundMiss,  // no line it may write: absent, shared, or its miss still in flight
+      FoundOwned,  // the line in M, or in E and certainly not evicted
+      FoundUnclear
+    } store_found_e;
+
+    function store_found_e store_found(mkl1_core_op op, pf_request r);
       line_addr_t line = line_of(op.addr);
       mesi_e held_state = state.exists(line) ? state[line] : MesiI;
+      longint unsigned taken = op.accept_cycle;
+      bit owned = held_state inside {MesiE, MesiM};
+      if (r != null && (r.cycle > taken + 2 || !r.granted || r.grant_cycle >= taken)) return FoundMiss;
+      if (r != null && !r.removed && (!r.acked || taken <= r.ack_cycle)) return owned ? FoundUnclear : FoundMiss;
+      if (!owned) return FoundMiss;
+      // a clean E line may have left silently
+      return held_state == MesiM ? FoundOwned : FoundUnclear;
+    endfunction
+
+    // Whether an access with this outcome trains, as far as the ports show
+    function pf_event_e event_of(mkl1_core_op op, outcome_e outcome, pf_request r, bit fresh);
       case (op.op)
         OpLoad: begin
           if (outcome == OutPark) return EventCertain;
@@ -458,11 +501,10 @@ package mkl1_pf_pkg;
         OpStore: begin
           if (outcome == OutPark) return EventNone;
           if (fresh) return EventCertain;
-          if (r != null && r.hw && r.fate == FateUncertain) return EventUncertain;
-          case (held_state)
-            MesiM: return EventNone;
-            MesiE: return EventUncertain;
-            default: return EventCertain;
+          case (store_found(op, r))
+            FoundMiss: return EventCertain;
+            FoundOwned: return EventNone;
+            default: return EventUncertain;
           endcase
         end
         default: return EventNone;
@@ -476,7 +518,9 @@ package mkl1_pf_pkg;
       bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
       pf_fate_e fate;
       if (op.op == OpStore && outcome == OutPark) return;
-      if (r.removed) begin
+      if (load_like && outcome == OutComplete) begin
+        fate = before_grant ? FateUncertain : FateUseful;
+      end else if (r.removed) begin
         fate = FateMissed;
       end else if (op.op == OpSc) begin
         fate = FateUncertain;
@@ -505,6 +549,7 @@ package mkl1_pf_pkg;
       line_addr_t line = line_of(op.addr);
       pf_request r;
       bit fresh;
+      bit config_park;
       pf_event_e kind;
 
       if (outcome == OutPark) begin
@@ -527,27 +572,38 @@ package mkl1_pf_pkg;
         else misses_unsure[line] = (misses_unsure.exists(line) ? misses_unsure[line] : 0) + 1;
       end
       r = latest.exists(line) ? latest[line] : null;
+      // a park of a held thread has no effect on the line
+      config_park = config_parked[op.thread] && outcome == OutPark;
 
-      // a prefetched line that no access has used trains the thread that hits it
-      fresh = r != null && r.hw && r.fate == FateOpen && r.granted && !r.removed && outcome == OutComplete &&
-          op.accept_cycle > r.grant_cycle;
-      if (config_parked[op.thread] && outcome == OutPark) kind = EventNone;
+      // A prefetched line that no access has used trains the thread that
+      // hits it. A load that completes hit the copy that the prefetch
+      // brought in, even when a snoop that removes it arrived meanwhile.
+      fresh = r != null && r.hw && r.fate == FateOpen && r.granted && outcome == OutComplete &&
+          op.accept_cycle > r.grant_cycle && (!r.removed || op.op inside {OpLoad, OpLr, OpAmo});
+      if (config_park) kind = EventNone;
       else kind = event_of(op, outcome, r, fresh);
-      if (r != null && r.unclear && r.fate == FateOpen && op.accept_cycle >= r.cycle && !(op.op == OpStore && outcome == OutPark)) begin
+      if (r != null && r.unclear && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park &&
+          !(op.op == OpStore && outcome == OutPark)) begin
         // the line may carry a prefetched mark that the ports do not show
         r.fate = FateUncertain;
         if (kind == EventNone) kind = EventUncertain;
       end
-      if (r != null && r.hw && r.fate == FateOpen && op.accept_cycle >= r.cycle) first_use(r, op, outcome);
+      if (r != null && r.hw && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park) begin
+        first_use(r, op, outcome);
+        // a load that may have hit the prefetched line or joined its miss
+        if (r.fate == FateUncertain && op.op inside {OpLoad, OpLr, OpAmo} && kind == EventNone) kind = EventUncertain;
+      end
       train(op.thread, line, op.op inside {OpStore, OpAmo}, kind, op.accept_cycle);
 
       if (outcome == OutComplete) begin
         unpark(op.id);
         if (op.op == OpStore) begin
-          mesi_e held_state = state.exists(line) ? state[line] : MesiI;
+          // an ownership grant that came after the store's pass already answered it
+          bit answered = r != null && r.granted && r.grant_cycle >= op.accept_cycle && state.exists(line) &&
+              state[line] inside {MesiE, MesiM};
           store_lines[op.thread].push_back(line);
           buffered[line] = (buffered.exists(line) ? buffered[line] : 0) + 1;
-          if (!(held_state inside {MesiE, MesiM})) ownership_wait[line] = 1'b1;
+          if (!answered && !fresh && store_found(op, r) == FoundMiss) ownership_wait[line] = 1'b1;
         end
         if (op.op inside {OpLr, OpSc, OpAmo}) buffers_empty(op.thread);
       end
@@ -565,6 +621,13 @@ package mkl1_pf_pkg;
         pf_request r = latest[line];
         if (r.hw && !r.granted && !r.removed && r.fate == FateOpen && (owner < 0 || r.owner == owner)) count++;
       end
+      return count;
+    endfunction
+
+    // Every read and ownership request sent and not yet granted
+    function int unsigned waiting_requests();
+      int unsigned count = 0;
+      foreach (latest[line]) if (!latest[line].granted && !latest[line].removed) count++;
       return count;
     endfunction
 
@@ -618,6 +681,7 @@ package mkl1_pf_pkg;
         r.drained = 1'b1;
       end
       if (r.threads == '0) begin
+        for (int t = 0; t < int'(settings.threads); t++) why = {why, describe(t, page), ";"};
         fail($sformatf("%s of line %011h at %0d is a hardware prefetch that no stream of a prefetching thread explains (distance %0d, enabled %02h, held %02h);%s",
                        r.op.name(), r.line, r.cycle, distance(), ctrl[7:0], held, why));
         return;
@@ -729,6 +793,7 @@ package mkl1_pf_pkg;
       held = '0;
       for (int t = 0; t < MaxThreads; t++) begin
         empty_thread(t, 1'b0);
+        note(t, "reset");
         quiet[t] = 1'b0;
         parked[t] = 1'b0;
         config_parked[t] = 1'b0;

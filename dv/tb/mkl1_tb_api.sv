@@ -150,6 +150,7 @@ package mkl1_tb_api_pkg;
     int unsigned stall_pct = 0;  // +stall_pct, chance a credit return is held a cycle
     int unsigned poison_pct = 0;  // +poison_pct, chance a CompData beat word is poisoned
     int unsigned link_gap_pct = 0;  // +link_gap_pct, chance the home skips a send slot
+    int unsigned snoop_delay = 0;  // +snoop_delay, cycles the home holds the snoop of a peer request
 
     // peer
     int unsigned peer_pct = 0;  // +peer_pct, chance per cycle of a random peer operation

@@ -109,6 +109,7 @@ package mkl1_tb_pkg;
     plusarg_uint("poison_pct", settings.poison_pct);
     plusarg_uint("link_gap_pct", settings.link_gap_pct);
     plusarg_uint("peer_pct", settings.peer_pct);
+    plusarg_uint("snoop_delay", settings.snoop_delay);
     flag = settings.drain_at_end;
     plusarg_uint("drain_at_end", flag);
     settings.drain_at_end = flag != 0;
@@ -428,6 +429,8 @@ package mkl1_tb_pkg;
     longint unsigned arrive;
     longint unsigned due;
     bit started;
+    bit snoop_held;  // its snoop waits until snoop_at
+    longint unsigned snoop_at;
     bit snoop_sent;
     bit snoop_answered;
     bit snoop_wait_data;
@@ -909,12 +912,18 @@ package mkl1_tb_pkg;
         else if (txn.op == ReqWriteBack) need = 1'b0;
         else need = l1_dir[txn.line] != MesiI;
         if (need) begin
-          l2_snp_t snp;
-          snp.op = (txn.src != SrcDrain && txn.op == ReqReadShared) ? SnpShared : SnpUnique;
-          snp.line = txn.line;
-          snp_queue.push_back(snp);
-          txn.snoop_sent = 1'b1;
+          txn.snoop_held = 1'b1;
+          txn.snoop_at = cycle + (txn.src == SrcPeer ? settings.snoop_delay : 0);
         end
+      end
+      if (txn.snoop_held) begin
+        l2_snp_t snp;
+        if (cycle < txn.snoop_at) return;
+        snp.op = (txn.src != SrcDrain && txn.op == ReqReadShared) ? SnpShared : SnpUnique;
+        snp.line = txn.line;
+        snp_queue.push_back(snp);
+        txn.snoop_held = 1'b0;
+        txn.snoop_sent = 1'b1;
       end
       if (txn.snoop_sent) begin
         if (!txn.snoop_answered) return;
