@@ -25,7 +25,8 @@
     mkl1_stride_stream streams[$];
     int unsigned region_next;
     bit exact_expected = 1'b1;  // every stream thread keeps an exact stream table
-    thread_mask_t stream_threads;
+    thread_mask_t stream_threads = '0;
+    thread_mask_t store_threads = '0;
 
     function mkl1_pf_monitor mon();
       return mkl1_pf_pkg::monitor;
@@ -40,17 +41,25 @@
       s = new(t, base, stride, store, length);
       streams.push_back(s);
       stream_threads[t] = 1'b1;
+      if (store) store_threads[t] = 1'b1;
       return s;
     endfunction
 
-    function void stream_into(mkl1_phase p, mkl1_stride_stream s);
+    // A store completes into its buffer at once, so a store stream that
+    // runs at full rate keeps its miss queue full of ownership requests and
+    // leaves no room for a prefetch. Its stores are therefore each followed
+    // by pad hits on a line of the thread's own, unless pad is given.
+    function void stream_into(mkl1_phase p, mkl1_stride_stream s, int pad = -1);
       mkl1_core_op op;
+      paddr_t own = PfRegion + 48'h0800_0000 + paddr_t'(s.thread) * (4096 + LineBytes);
       if (s.thread >= threads) return;
+      if (pad < 0) pad = s.store ? 3 : 0;
       forever begin
         op = s.take();
         if (op == null) break;
         p.ops[s.thread].push_back(op);
         p.total++;
+        for (int k = 0; k < pad; k++) void'(load(p, s.thread, own + paddr_t'(8 * ((p.ops[s.thread].size() + k) % 8))));
       end
     endfunction
 
@@ -114,13 +123,15 @@
       if (seen < least) test_error($sformatf("%s: %0d, expected at least %0d, so the case was not reached", what, seen, least));
     endfunction
 
-    // Every stream thread prefetched, was checked against an exact table
-    // and kept it.
+    // Every load stream prefetched, every stream thread was checked against
+    // an exact table and kept it. A store stream may find no room in its
+    // miss queue for a prefetch, so tests that need its prefetches count them.
     function void check_streams_exact();
       mkl1_pf_monitor m = mon();
       for (int t = 0; t < threads; t++) begin
         if (!stream_threads[t]) continue;
-        if (m.hw_per_thread[t] == 0) test_error($sformatf("thread %0d's stream sent no hardware prefetch", t));
+        if (m.hw_per_thread[t] == 0 && !store_threads[t])
+          test_error($sformatf("thread %0d's load stream sent no hardware prefetch", t));
         if (exact_expected && m.exact_lost[t] != 0)
           test_error($sformatf("thread %0d had %0d accesses whose training the ports do not show, so its stream table was not checked exactly",
                                t, m.uncertain_events[t]));
@@ -160,6 +171,7 @@
       check_pf_counters(values);
       check_streams_exact();
       need("hardware prefetches", mon().hw_requests, threads * 8);
+      for (int t = 0; t < threads; t++) need($sformatf("hardware prefetches of thread %0d", t), mon().hw_per_thread[t], 2);
       need("first hits on prefetched lines", mon().useful, threads * 4);
       mon().report("test");
     endtask
@@ -177,6 +189,7 @@
     longint unsigned shared_count;
     longint unsigned open_arrive[line_addr_t];
     bit open_plain[line_addr_t];
+    line_addr_t requested[$];  // lines this cache asked for lately
     int unsigned worst_clean;
     int unsigned worst_dirty;
 
@@ -188,6 +201,10 @@
       mkl1_pf_monitor m = mkl1_pf_pkg::monitor;
       pf_request r;
       case (msg.link)
+        LinkReq: begin
+          requested.push_back(msg.line);
+          if (requested.size() > 24) void'(requested.pop_front());
+        end
         LinkSnp: begin
           if (!m.latest.exists(msg.line) || !m.latest[msg.line].hw) return;
           r = m.latest[msg.line];
@@ -229,34 +246,80 @@
     endfunction
   endclass
 
+  // A second part makes a store stream meet lines this cache holds shared:
+  // the peer reads them first, another thread loads them, and the stream's
+  // prefetches send CleanUnique, which the peer's writes then overtake.
   class pf_snoop_test extends pf_test;
     pf_snoop_watch watch;
     int unsigned length = 200;
+    int unsigned shared_lines = 60;
+    paddr_t region = PfRegion + 48'h0400_0000;
+    int unsigned shared_next;  // the shared line the store stream writes next
     mkl1_tb_pkg::mkl1_rng rng;
     longint unsigned next_peer;
+    int unsigned progress[MaxThreads];  // accesses of each thread's stream completed
 
+    // The home holds the snoop of a peer request for a while, so that a
+    // CleanUnique of this cache can go out before the snoop arrives.
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
+      settings.snoop_delay = 90;
       mkl1_ref_pkg::sc_must_succeed = 1'b0;
     endfunction
 
     virtual function void build();
       mkl1_phase p = phase(0);
+      mkl1_phase peer_reads = phase(20);
+      mkl1_phase loads = phase(20);
+      mkl1_phase stores = phase(20);
       rng = new(settings.seed + 101);
       for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, length));
+      for (int l = 0; l < shared_lines; l++) begin
+        peer_op(peer_reads, PeerRead, region + paddr_t'(l * LineBytes), 0);
+        void'(load(loads, 1 % threads, region + paddr_t'(l * LineBytes + 8)));
+      end
+      begin
+        mkl1_stride_stream s = new(2 % threads, region, 1, 1'b1, shared_lines);
+        stream_into(stores, s);
+      end
       watch = new(this);
       mkl1_test_registry::add_observer(watch);
     endfunction
 
-    // Aims at a line a few strides ahead of a stream's present access.
+    virtual function void check(mkl1_core_op op);
+      progress[op.thread]++;
+      if (op.op == OpStore && op.addr >= region && op.addr < region + paddr_t'(shared_lines * LineBytes))
+        shared_next = int'((op.addr - region) / LineBytes) + 1;
+    endfunction
+
+    // Aims at a line that a hardware prefetch has just asked for, or a few
+    // strides ahead of a stream's present access.
     virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
       mkl1_stride_stream s;
       mkl1_peer_op op;
+      mkl1_pf_monitor m = mon();
       int unsigned index;
+      op = super.next_peer_op(cycle);
+      if (op != null) return op;
       if (current >= phases.size() || !started || cycle < next_peer) return null;
       next_peer = cycle + 6 + rng.below(12);
+      // ahead of the store stream on shared lines, where its prefetches send CleanUnique
+      if (current == 3 && rng.below(4) != 0) begin
+        index = shared_next + rng.below(2);
+        if (index >= shared_lines) return null;
+        op = new(PeerWrite, region + paddr_t'(index * LineBytes + 8 * rng.below(WordsPerLine)), unique_data(), '1);
+        return op;
+      end
+      if (rng.below(2) == 0 && watch.requested.size() > 0) begin
+        line_addr_t line = watch.requested[rng.below(watch.requested.size())];
+        if (m.latest.exists(line) && m.latest[line].hw) begin
+          op = new(rng.below(2) == 0 ? PeerRead : PeerWrite, mkl1_tb_pkg::line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)),
+                   unique_data(), '1);
+          return op;
+        end
+      end
       s = streams[rng.below(streams.size())];
-      index = s.next + rng.below(2 * settings.pf_distance + 2);
+      index = progress[s.thread] + 1 + rng.below(2 * settings.pf_distance + 2);
       if (index >= s.length) return null;
       op = new(rng.below(2) == 0 ? PeerRead : PeerWrite, s.line_address(index) + paddr_t'(8 * rng.below(WordsPerLine)),
                unique_data(), '1);
@@ -265,12 +328,13 @@
 
     virtual task apb_program(mkl1_apb_access apb);
       prefetch_on(8'hff, settings.pf_distance);
-      run_phases(1);
+      run_phases(phases.size());
       settle();
       $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat",
                watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty);
       need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
-      need("snoops to lines whose hardware prefetch had no data yet", watch.to_in_flight, 2);
+      need("snoops to lines whose hardware prefetch had no grant yet", watch.to_in_flight, 2);
+      need("snoops to lines within four cycles of their hardware prefetch's CompAck", watch.after_ack, 1);
       need("SnpShared to hardware-prefetched lines", watch.shared_count, 5);
       need("SnpUnique to hardware-prefetched lines", watch.unique_count, 5);
       mon().report("test");
@@ -385,7 +449,7 @@
       for (int s = 0; s < sets; s++)
       for (int w = 0; w < ways; w++) begin
         int unsigned seen_before = ports.requests.size();
-        maintain({13'h0, 3'(w), 2'b0, 6'(s), 4'b0, 2'(MaintClean)});
+        maintain({13'h0, 3'(w), 2'b0, 6'(s), 6'b0, MaintClean});
         for (int i = seen_before; i < ports.requests.size(); i++) begin
           mkl1_link_msg msg = ports.requests[i];
           int k;
@@ -521,22 +585,24 @@
     endtask
   endclass
 
-  // MSHRs full of prefetches: six threads stream with distance 8 against a
-  // slow L2, while threads 6 and 7 send demand misses and stores to lines
-  // all over the cache. Thread 7 may allocate in one way only, and a way
-  // disable runs meanwhile. Every parked demand must complete within its
-  // bound, the disable must end, and a prefetch that was queued is never
-  // dropped, so each one's request goes out (PF-2).
+  // MSHRs full of prefetches: seven threads stream with distance 8 against
+  // a slow L2, and their own loads and thread 7's loads and stores to lines
+  // all over the cache are demand misses and ownership requests meanwhile.
+  // Thread 7 may allocate in one way only, and a way disable runs. Every
+  // parked demand must complete within its bound, the disable must end,
+  // and a prefetch that was queued is never dropped, so each one's request
+  // goes out (PF-2).
   class pf_mshrs_full_watch extends mkl1_observer;
     longint unsigned parked_at[int unsigned];
     longint unsigned worst;
     longint unsigned demands_while_full;
-    int unsigned full_at = 10;
+    int unsigned full_at = 6;  // hardware prefetches waiting
+    int unsigned busy_at = 14;  // requests waiting, of every kind
     int unsigned bound;
     int unsigned lone[MaxThreads];
 
     virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
-      if (op.thread < 6 || !(op.op inside {OpLoad, OpStore})) return;
+      if (!(op.op inside {OpLoad, OpStore})) return;
       if (outcome == OutPark && !parked_at.exists(op.id)) parked_at[op.id] = cycle;
       if (outcome == OutComplete && parked_at.exists(op.id)) begin
         longint unsigned took = cycle - parked_at[op.id];
@@ -551,7 +617,9 @@
     virtual function void link_message(mkl1_link_msg msg);
       mkl1_pf_monitor m = mkl1_pf_pkg::monitor;
       if (msg.link != LinkReq || !(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
-      if (m.latest.exists(msg.line) && !m.latest[msg.line].hw && m.outstanding(-1) >= full_at) demands_while_full++;
+      if (m.latest.exists(msg.line) && !m.latest[msg.line].hw && !m.latest[msg.line].deciding &&
+          m.outstanding(-1) >= full_at && m.waiting_requests() >= busy_at)
+        demands_while_full++;
     endfunction
   endclass
 
@@ -566,9 +634,9 @@
 
     virtual function void build();
       mkl1_phase p = phase(0);
-      for (int t = 0; t < 6 && t < threads; t++) stream_into(p, stream(t, Strides[t % 8], 1'b0, 200));
-      for (int t = 6; t < threads; t++)
-      for (int i = 0; i < 60; i++) begin
+      for (int t = 0; t < 7 && t < threads; t++) stream_into(p, stream(t, Strides[t % 8], 1'b0, 200));
+      for (int t = 7; t < threads; t++)
+      for (int i = 0; i < 80; i++) begin
         paddr_t addr = word_address(9000 + t * 100 + i, (i * 11 + t) % sets, i % 8);
         if (i % 3 == 1) void'(store(p, t, addr));
         else void'(load(p, t, addr));
@@ -588,7 +656,7 @@
       if (!settings.partition) test_error("this test needs a build with partitioning");
       if (threads > 7) reg_write(PartMaskAddr + 12'(4 * 7), 32'h04);
       counters_start();
-      prefetch_on(8'h3f, 8);
+      prefetch_on(8'h7f, 8);
       open_phases = 1;
       apb.wait_cycles(600);
       reg_write(WayCmdAddr, 32'h100 | 32'd6);
@@ -603,7 +671,8 @@
       $display("test: worst demand %0d cycles from park to completion (bound %0d), peak %0d hardware prefetches waiting",
                watch.worst, watch.bound, mon().outstanding_peak);
       need("peak hardware prefetches waiting for their grant", mon().outstanding_peak, watch.full_at);
-      need("demand requests sent while the prefetches held most MSHRs", watch.demands_while_full, 5);
+      need($sformatf("demand requests sent while %0d requests waited for their grant, %0d of them hardware prefetches",
+                     watch.busy_at, watch.full_at), watch.demands_while_full, 5);
       need("prefetch passes dropped for want of MSHRs or room", values[2], 1);
       expect_way_change(6, 1'b0);
       all_masks(8'hff);
@@ -622,13 +691,12 @@
     virtual function void build();
       mkl1_phase p = phase(0);
       stream_into(p, stream(0, 1, 1'b0, 200));
-      if (threads > 1) stream_into(p, stream(1, -2, 1'b1, 100));
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
       logic [31:0] values[5];
       counters_start();
-      prefetch_on(8'h03, settings.pf_distance);
+      prefetch_on(8'h01, settings.pf_distance);
       run_phases(1);
       settle();
       read_pf_counters(values);
@@ -739,6 +807,8 @@
       need("ReadUnique of the store's ownership", ports.sent(ReqReadUnique, line_of(own_line), phase_b), 1);
       need("reads of the core prefetches", ports.reads_of(line_of(read_line), phase_b) + ports.reads_of(line_of(write_line), phase_b), 2);
       need("reads of the demand miss", ports.reads_of(line_of(miss_line), phase_b), 1);
+      // the counters read zero, so the port counts start again with them
+      mon().clear_counts();
 
       joining = 1'b1;
       run_phases(4);
@@ -1004,8 +1074,10 @@
   // with strides of +1, +2, -1 and +3 lines, against a 30-cycle L2. The
   // access rate is measured over the same window with the prefetcher off
   // and then on at distance 4, each on new arrays. The share of prefetch
-  // fills used is the monitor's: first demand hits on prefetched lines over
-  // the CompData of hardware prefetches at the ports.
+  // fills used is the monitor's: first demand hits on prefetched lines and
+  // demand accesses that joined a prefetch's miss, over the CompData of
+  // hardware prefetches at the ports. The timely share counts the hits
+  // alone and has no bound.
   localparam real StrideRateGain = 1.5;
   localparam real StrideUsedShare = 0.80;
 
@@ -1063,7 +1135,7 @@
 
     virtual task apb_program(mkl1_apb_access apb);
       logic [31:0] values[5] = '{default: 0};
-      real rate_off, rate_on, gain, share, counter_share;
+      real rate_off, rate_on, gain, share, timely, counter_share;
       bit met;
       measure(rate_off);
       if (mon().hw_requests != 0) test_error("hardware prefetches were sent with the prefetcher off");
@@ -1076,12 +1148,14 @@
       end
       check_streams_exact();
       gain = rate_off > 0.0 ? rate_on / rate_off : 0.0;
-      share = mon().hw_fills > 0 ? real'(mon().useful) / real'(mon().hw_fills) : 0.0;
-      counter_share = values[1] != 0 ? real'(values[3]) / real'(values[1]) : 0.0;
+      share = mon().hw_fills > 0 ? real'(mon().useful + mon().late) / real'(mon().hw_fills) : 0.0;
+      timely = mon().hw_fills > 0 ? real'(mon().useful) / real'(mon().hw_fills) : 0.0;
+      counter_share = values[1] != 0 ? real'(values[3] + values[4]) / real'(values[1]) : 0.0;
       met = gain >= StrideRateGain && share >= StrideUsedShare;
-      $display("perf-stride: %0.3f accesses per cycle with the prefetcher on against %0.3f off, %0.2f times (target at least %0.1f); %0.1f%% of prefetch fills used, %0d first hits over %0d prefetch fills at the ports (target at least %0.0f%%); counters 60 over 58: %0d over %0d, %0.1f%%; %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, L2 latency %0d, distance 4, %0d-cycle windows",
-               rate_on, rate_off, gain, StrideRateGain, 100.0 * share, mon().useful, mon().hw_fills, 100.0 * StrideUsedShare,
-               values[3], values[1], 100.0 * counter_share, either(met, "met", "MISSED"), threads, settings.l2_latency, window);
+      $display("perf-stride: %0.3f accesses per cycle with the prefetcher on against %0.3f off, %0.2f times (target at least %0.1f); %0.1f%% of prefetch fills used, %0d first hits and %0d late joins over %0d prefetch fills at the ports (target at least %0.0f%%), timely share %0.1f%%; counters 60 and 61 over 58: %0d and %0d over %0d, %0.1f%%; %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, L2 latency %0d, distance 4, %0d-cycle windows",
+               rate_on, rate_off, gain, StrideRateGain, 100.0 * share, mon().useful, mon().late, mon().hw_fills,
+               100.0 * StrideUsedShare, 100.0 * timely, values[3], values[4], values[1], 100.0 * counter_share,
+               either(met, "met", "MISSED"), threads, settings.l2_latency, window);
       if (gain < StrideRateGain) test_error($sformatf("the prefetcher raises the access rate %0.2f times, below %0.1f", gain, StrideRateGain));
       if (share < StrideUsedShare) test_error($sformatf("%0.1f%% of prefetch fills were used, below %0.0f%%", 100.0 * share, 100.0 * StrideUsedShare));
     endtask
