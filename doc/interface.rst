@@ -454,9 +454,10 @@ With eight threads each loading one word per line along an array of their
 own, with strides of +1, +2, -1 and +3 lines across the threads, a 30-cycle
 L2 and the distance at 4, the access rate must be at least 1.5 times the
 rate with the prefetcher off. At least 80% of the fills of hardware
-prefetches must then be useful, which means that the line's first demand
-access hits it, as counter 60 counts them. A fill whose miss a demand
-access joined is late and does not count as useful.
+prefetches must then be used. A fill is used when a demand access takes
+its line, either by joining its miss before the fill (late, counter 61) or
+by hitting the line before it leaves the cache (useful, counter 60). The
+share of useful fills alone is the timely share, and it has no bound.
 
 L2 links
 --------

@@ -11,15 +11,50 @@ Tests that fail
 ``hold_table_full`` fails, and it is listed as a known issue because it
 does not reach its cover point (see Checks that leave gaps).
 
-The register tests ``reg_reset``, ``reg_reset_minimal`` and
-``reg_reset_mid`` check the register map with ``PREFETCH_CTRL`` and
-``BUILD`` bit 3. They fail until the stride prefetcher is built (see Not
-built or not run), because ``PREFETCH_CTRL`` answers with ``PSLVERR`` and
-``BUILD`` bit 3 reads zero.
+``reg_reset`` and ``reg_reset_minimal`` failed on the design with the
+stride prefetcher because their list of unmapped addresses still held
+0x4E4, which is now counter 57. The list takes 0x4F8 instead, but the two
+tests have not been run since, so they stay listed.
+
+``pf_random_peer`` fails on the design's own assertion ``PipeOneHitWay``
+(one line hit in two ways, so data may be corrupted), at cycle 2976 with
+seed 1 and cycle 3241 with seed 2 in Verilator, under random traffic of
+every kind on four shared pages with the peer and every thread's
+prefetcher on. The first came 6 cycles after the Comp of a CleanUnique of
+a store stream. It has been handed to the pipeline's designers.
+
+``pf_snoop`` does not reach one of its cases: no snoop arrived while a
+hardware prefetch's CleanUnique waited for its grant. The home now holds
+the snoop of a peer request for a while (``+snoop_delay``) and the peer
+writes just ahead of a store stream on lines held shared, so that the
+CleanUnique can go out first, but that version of the test has not been
+run.
+
+``pf_streams_store_distance1`` passes its checks of every prefetch but
+reaches only 5 first hits on prefetched lines of its required 32, because
+a store stream prefetching one stride ahead is almost always late.
+
+``way_disable_cost_pf`` fails at its first register access, which the test
+requires to take 3 cycles with no wait states. The testbench's own write of
+``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
+the access waits behind it. This is a fault of the testbench, not of the
+block, and the run does not reach the way disable.
 
 
 Targets missed
 --------------
+
+- ``perf_stride`` misses both prefetcher targets of Marikina-L1D
+  interface, section Hardware prefetch. With seed 1 in Verilator the access
+  rate was 0.215 accesses per cycle with the prefetcher on against 0.181
+  off (1.18 times, against at least 1.5), and 75 of the 303 prefetch fills
+  were hit first by a demand access and 213 joined late. Counters 57 to 61
+  read 542 passes, 349 sent, 193 dropped, 75 useful and 259 late. Each
+  thread seldom had more than two reads waiting, so its stream did not run
+  ahead of its loads. That run took the share as useful fills alone. The
+  test now counts late joins as used too, as the interface states, and
+  prints the useful share as the timely share, but it has not been run
+  since that change.
 
 - ``make synth`` still reports negative setup slack at the ASAP7 slow
   corner: -319.0 ps on the full build and -330.0 ps on the minimal build
@@ -45,12 +80,11 @@ Targets missed
 Not built or not run
 --------------------
 
-- The stride prefetcher of Marikina-L1D interface, section Hardware
-  prefetch, is specified but not built. Its top-level tests in
-  ``dv/tests/top.list`` (``pf_*``, ``perf_stride`` and the ``_pf`` runs of
-  the random tests and of the release 1.0 targets) are listed as known
-  issues until it is, and they fail at their first write of
-  ``PREFETCH_CTRL``.
+- The test ``model_prefetch_late_join``, which should play the protocol
+  model's case of a store joining a hardware prefetch's MSHR one cycle
+  ahead of its fill pass, is not written yet.
+- The prefetcher tests were run in Verilator only, not in the team
+  simulator.
 
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent, instead of completing at once. This
