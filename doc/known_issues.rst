@@ -23,12 +23,13 @@ every kind on four shared pages with the peer and every thread's
 prefetcher on. The first came 6 cycles after the Comp of a CleanUnique of
 a store stream. It has been handed to the pipeline's designers.
 
-``pf_snoop`` does not reach one of its cases: no snoop arrived while a
-hardware prefetch's CleanUnique waited for its grant. The home now holds
-the snoop of a peer request for a while (``+snoop_delay``) and the peer
-writes just ahead of a store stream on lines held shared, so that the
-CleanUnique can go out first, but that version of the test has not been
-run.
+``pf_snoop`` does not reach its cases. In a run with 26 snoops to
+prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
+waited for its grant. The home now holds the snoop of a peer request for 90
+cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
+lines held shared, so that the CleanUnique can go out first. That version
+reached 16 snoops to prefetched lines of the 20 it requires and stopped at
+that count, so its count of snoops to waiting prefetches was not seen.
 
 ``pf_streams_store_distance1`` passes its checks of every prefetch but
 reaches only 5 first hits on prefetched lines of its required 32, because

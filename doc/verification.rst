@@ -1488,8 +1488,8 @@ simulator has not run these tests.
    * - ``pf_snoop``
      - snoops to prefetched lines and to lines whose prefetch waits for its
        grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines; none while a prefetch waited, a known
-       issue
+     - 26 snoops to prefetched lines and none while a prefetch waited, then
+       16 with the home holding peer snoops, a known issue
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 187 later prefetches of those threads
