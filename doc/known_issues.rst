@@ -28,10 +28,40 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
+- ``reg_reset`` and ``reg_reset_minimal`` failed on the design with the
+  stride prefetcher because their list of unmapped addresses still held
+  0x4E4, which is now counter 57. The list takes 0x4F8 instead, but the two
+  tests have not been run since, so they stay listed.
+- ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
+  prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
+  waited for its grant. The home now holds the snoop of a peer request for 90
+  cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
+  lines held shared, so that the CleanUnique can go out first. That version
+  reached 16 snoops to prefetched lines of the 20 it requires and stopped at
+  that count, so its count of snoops to waiting prefetches was not seen.
+- ``pf_streams_store_distance1`` passes its checks of every prefetch but
+  reaches only 5 first hits on prefetched lines of its required 32, because
+  a store stream prefetching one stride ahead is almost always late.
+- ``way_disable_cost_pf`` fails at its first register access, which the test
+  requires to take 3 cycles with no wait states. The testbench's own write of
+  ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
+  the access waits behind it. This is a fault of the testbench, not of the
+  block, and the run does not reach the way disable.
 
 Targets missed
 --------------
 
+- ``perf_stride`` misses both prefetcher targets of Marikina-L1D
+  interface, section Hardware prefetch. With seed 1 in Verilator the access
+  rate was 0.215 accesses per cycle with the prefetcher on against 0.181
+  off (1.18 times, against at least 1.5), and 75 of the 303 prefetch fills
+  were hit first by a demand access and 213 joined late. Counters 57 to 61
+  read 542 passes, 349 sent, 193 dropped, 75 useful and 259 late. Each
+  thread seldom had more than two reads waiting, so its stream did not run
+  ahead of its loads. That run took the share as useful fills alone. The
+  test now counts late joins as used too, as the interface states, and
+  prints the useful share as the timely share, but it has not been run
+  since that change.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
@@ -54,6 +84,12 @@ Targets missed
 
 Not built or not run
 --------------------
+
+- The test ``model_prefetch_late_join``, which should play the protocol
+  model's case of a store joining a hardware prefetch's MSHR one cycle
+  ahead of its fill pass, is not written yet.
+- The prefetcher tests were run in Verilator only, not in the team
+  simulator.
 
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
