@@ -85,12 +85,16 @@ Targets missed
 Not built or not run
 --------------------
 
+- The stride prefetcher is not finished. It has not been laid out or
+  proved equal after layout (``make pnr``), and the merged design with the
+  prefetcher and the restructured store buffer has not been synthesized
+  (``make synth``). No mutant rows have been drawn in its files, and
+  ``make coverage`` has no cover points of its own for the drop reasons,
+  late and useful prefetches, the page end, stream replacement and the
+  class of a joined entry.
 - The test ``model_prefetch_late_join``, which should play the protocol
   model's case of a store joining a hardware prefetch's MSHR one cycle
   ahead of its fill pass, is not written yet.
-- The prefetcher tests were run in Verilator only, not in the team
-  simulator.
-
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -125,6 +129,28 @@ Not built or not run
 
 Checks that leave gaps
 ----------------------
+
+- The removal of the fill hold room register with the hold table sized to
+  its proved bound, and the quarter-of-the-MSHRs reserve of a prefetch in
+  builds under 16 MSHRs, change the architecture and have not had a design
+  review of their own.
+- The pipeline protocol model drops a hardware PREFETCH.W that finds its
+  line in S, and a hardware prefetch of a line held in a write-back buffer,
+  where the RTL sends CleanUnique for the first and queues the second to
+  wait for the buffer's WbAck, as a core prefetch does. The model therefore
+  does not check those two paths.
+- A stream with its count at zero and its candidate for line L still
+  waiting keeps both when a demand access to L arrives. When the candidate
+  is then taken, the count rises, so the line one stride past L is never
+  asked for and misses on demand. This follows the rules of Marikina-L1D
+  interface, Hardware prefetch, and costs time only.
+- ``pf_join_class`` passes on release 1.0 as well, because the store that
+  joins the queued prefetch there got its request out in the one round the
+  test reached. The class rule of a joined entry is shown by the miss queue
+  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
+  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
+  was busy at its pass, which the drop rule of Marikina-L1D architecture
+  should have dropped. That was not followed up.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

@@ -933,8 +933,17 @@ monitor classifies every read and ownership request as a demand's or a
 hardware prefetch's and checks each prefetch against an exact stream table
 of its thread.
 
-- Unit tests: ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads``
-  against a cycle model of the stream table, ``apb_prefetch_ctrl`` and
+- Unit tests: the unit testbench of ``mkl1_prefetch`` (``dv/unit/prefetch``),
+  which compares the unit every cycle with a cycle model of the stream table
+  written from the specification, in ``prefetch_stride_found``,
+  ``prefetch_stride_change``, ``prefetch_zero_delta``, ``prefetch_page_end``,
+  ``prefetch_negative_stride``, ``prefetch_two_streams_lru``,
+  ``prefetch_distance``, ``prefetch_enable_clear``,
+  ``prefetch_reset_mid_stream``, ``prefetch_take_with_event``,
+  ``prefetch_round_robin`` and the 200,000-cycle ``prefetch_random_*`` runs
+  on three seeds and on two threads;
+  ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads`` against the
+  designer's own model, ``apb_prefetch_ctrl`` and
   ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL`` and ``BUILD``,
   ``err_prefetch_counters`` for counters 57 to 61, and ``pf_join_class`` and
   ``pf_hw_entries`` on the MSHR testbench.
@@ -955,6 +964,114 @@ The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
 ``perf_stride`` (PF-3), ``pf_quiesce`` (PF-4) and ``pf_useful_count``
 (PF-5).
+
+Monitor at the ports
+~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher shows at the ports only through its L2 requests, the timing
+of later accesses, ``PREFETCH_CTRL`` and counters 57 to 61, so the
+top-level testbench checks it there with a monitor of its own
+(``dv/tb/mkl1_pf_pkg.sv``) that runs in every top-level test.
+
+- Every ReadShared, ReadUnique and CleanUnique is a demand's when a load,
+  LR, AMO or SC of its line is parked on a miss or a store of the line has
+  asked for ownership and not had it. It is of unclear cause when a store
+  of the line may still be buffered, an LR or AMO parked while its thread's
+  stores drained, or a core prefetch asked for the line. An access of the
+  line that is in the pipeline at the request decides by its outcome.
+  Anything else is a hardware prefetch.
+- The monitor keeps its own stream tables, written from Marikina-L1D
+  interface, section Hardware prefetch, and trains them on what the ports
+  show: a load that parks on a miss, a store whose pass found its line
+  absent, shared or with its miss in flight, and the first hit on a line
+  whose last fill was a hardware prefetch that nothing joined. An access
+  whose training the ports do not show makes the thread's table inexact
+  until its streams are next emptied.
+- Against an exact table a hardware prefetch must be a line its stream may
+  ask for, of the stream's kind, from an access at least 7 cycles before
+  the request. Against an inexact table the thread must have had four
+  accesses in the page. No prefetch may be for a thread that is turned off
+  or held, beyond two it may already have queued, and none after
+  ``THREAD_QUIESCED`` reads one for it until it is released. At that read
+  every prefetch of the thread must have had its grant. At most two of a
+  thread, and at most 13 in all, may wait for their grant.
+- Reads of ``PREFETCH_CTRL`` must return what was written, or zero in a
+  build without the prefetcher. With the prefetcher off, any request the
+  monitor takes for a hardware prefetch fails the run, so every test of
+  release 1.0 also checks that none is sent.
+
+The tests that read the counters check that every pass is sent or dropped,
+that at least as many were sent as the link showed, that the passes whose
+request went out as a demand's were joined and so counted late, and that
+the useful count lies within the first hits the ports show. The figures
+below are from Verilator at the seed of ``dv/tests/top.list``. The team
+simulator has not run these tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks and counts
+     - result
+   * - ``pf_streams_load``, ``pf_streams_store``
+     - a stream on every thread with strides of -3 to +5 lines across pages,
+       every prefetch against an exact table, counters against the ports
+     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
+       61 equal to the ports' 171 useful and 71 plus 436 late
+   * - ``pf_snoop``
+     - snoops to prefetched lines and to lines whose prefetch waits for its
+       grant, 8 and 12 cycles for lines that only a prefetch filled
+     - 26 snoops to prefetched lines and none while a prefetch waited, then
+       16 with the home holding peer snoops, a known issue
+   * - ``pf_way_disable``
+     - a way disabled while prefetches of one-way threads are headed for it
+     - pass; 3 headed for the way, 187 later prefetches of those threads
+   * - ``pf_partition``
+     - the way of every stream line, found by cleaning each set and way
+     - pass
+   * - ``pf_quiesce``
+     - six rounds of held threads, five with a prefetch in flight
+     - pass; 292 reads of ``THREAD_QUIESCED`` checked
+   * - ``pf_reset``
+     - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
+       each
+     - pass
+   * - ``pf_mshrs_full``
+     - seven streams at distance 8 against a 200-cycle L2, demand misses
+       and a way disable meanwhile, every parked demand within 1,000 cycles
+     - pass; worst demand 230 cycles
+   * - ``pf_parked_stream``
+     - prefetches sent while the stream's thread is parked on a miss
+     - pass
+   * - ``pf_useful_count``
+     - fills of an SC upgrade, a store's ownership, core prefetches and a
+       demand miss, then hits: counters 57 to 61 stay zero; then a stream
+       with stores joining its prefetches
+     - pass; 81 useful and 17 late, equal at the ports and in the counters
+   * - ``pf_minimal``
+     - the minimal build: ``PREFETCH_CTRL`` reads zero, streams send no
+       prefetch
+     - pass
+   * - ``pf_random``, ``pf_random_peer``
+     - random traffic of every kind with stride runs on four shared pages
+     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
+       assertion ``PipeOneHitWay``, a known issue
+   * - ``pf_join_class``
+     - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
+       ownership requests, its request within 1,000 cycles
+     - pass, on release 1.0 too
+   * - ``perf_stride``
+     - the access rate off and on and the share of prefetch fills used
+     - 1.18 times, a missed target
+
+``pf_join_class`` was written to fail on release 1.0 and did not. In one of
+its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
+was kept, the thread's store to the line joined it, and the ReadUnique went
+out 35 cycles after the store, 8 after the WbAck. On a copy of the test
+without the store, the queued prefetch waited 2,805 cycles, until the other
+threads stopped, so the pressure of the test would starve an entry left in
+the prefetch class. Release 1.0 kept that prefetch although every MSHR was
+busy at its pass.
 
 Formal
 ------
@@ -1219,114 +1336,6 @@ depth 15 and 16 end before the first CompAck. The ``evict_*`` proofs cover the
 WriteBack of a dirty line, a snoop that takes its data from the write-back
 buffer, the data leaving on the link and a second fill into the set, in every
 order the free inputs allow, and four more cycles after the last of these.
-
-Stride prefetcher
------------------
-
-The prefetcher shows at the ports only through its L2 requests, the timing
-of later accesses, ``PREFETCH_CTRL`` and counters 57 to 61, so the
-top-level testbench checks it there with a monitor of its own
-(``dv/tb/mkl1_pf_pkg.sv``) that runs in every top-level test.
-
-- Every ReadShared, ReadUnique and CleanUnique is a demand's when a load,
-  LR, AMO or SC of its line is parked on a miss or a store of the line has
-  asked for ownership and not had it. It is of unclear cause when a store
-  of the line may still be buffered, an LR or AMO parked while its thread's
-  stores drained, or a core prefetch asked for the line. An access of the
-  line that is in the pipeline at the request decides by its outcome.
-  Anything else is a hardware prefetch.
-- The monitor keeps its own stream tables, written from Marikina-L1D
-  interface, section Hardware prefetch, and trains them on what the ports
-  show: a load that parks on a miss, a store whose pass found its line
-  absent, shared or with its miss in flight, and the first hit on a line
-  whose last fill was a hardware prefetch that nothing joined. An access
-  whose training the ports do not show makes the thread's table inexact
-  until its streams are next emptied.
-- Against an exact table a hardware prefetch must be a line its stream may
-  ask for, of the stream's kind, from an access at least 7 cycles before
-  the request. Against an inexact table the thread must have had four
-  accesses in the page. No prefetch may be for a thread that is turned off
-  or held, beyond two it may already have queued, and none after
-  ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant. At most two of a
-  thread, and at most 13 in all, may wait for their grant.
-- Reads of ``PREFETCH_CTRL`` must return what was written, or zero in a
-  build without the prefetcher. With the prefetcher off, any request the
-  monitor takes for a hardware prefetch fails the run, so every test of
-  release 1.0 also checks that none is sent.
-
-The tests that read the counters check that every pass is sent or dropped,
-that at least as many were sent as the link showed, that the passes whose
-request went out as a demand's were joined and so counted late, and that
-the useful count lies within the first hits the ports show. The figures
-below are from Verilator at the seed of ``dv/tests/top.list``. The team
-simulator has not run these tests.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - what it checks and counts
-     - result
-   * - ``pf_streams_load``, ``pf_streams_store``
-     - a stream on every thread with strides of -3 to +5 lines across pages,
-       every prefetch against an exact table, counters against the ports
-     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
-       61 equal to the ports' 171 useful and 71 plus 436 late
-   * - ``pf_snoop``
-     - snoops to prefetched lines and to lines whose prefetch waits for its
-       grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines and none while a prefetch waited, then
-       16 with the home holding peer snoops, a known issue
-   * - ``pf_way_disable``
-     - a way disabled while prefetches of one-way threads are headed for it
-     - pass; 3 headed for the way, 187 later prefetches of those threads
-   * - ``pf_partition``
-     - the way of every stream line, found by cleaning each set and way
-     - pass
-   * - ``pf_quiesce``
-     - six rounds of held threads, five with a prefetch in flight
-     - pass; 292 reads of ``THREAD_QUIESCED`` checked
-   * - ``pf_reset``
-     - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
-       each
-     - pass
-   * - ``pf_mshrs_full``
-     - seven streams at distance 8 against a 200-cycle L2, demand misses
-       and a way disable meanwhile, every parked demand within 1,000 cycles
-     - pass; worst demand 230 cycles
-   * - ``pf_parked_stream``
-     - prefetches sent while the stream's thread is parked on a miss
-     - pass
-   * - ``pf_useful_count``
-     - fills of an SC upgrade, a store's ownership, core prefetches and a
-       demand miss, then hits: counters 57 to 61 stay zero; then a stream
-       with stores joining its prefetches
-     - pass; 81 useful and 17 late, equal at the ports and in the counters
-   * - ``pf_minimal``
-     - the minimal build: ``PREFETCH_CTRL`` reads zero, streams send no
-       prefetch
-     - pass
-   * - ``pf_random``, ``pf_random_peer``
-     - random traffic of every kind with stride runs on four shared pages
-     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
-       assertion ``PipeOneHitWay``, a known issue
-   * - ``pf_join_class``
-     - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
-       ownership requests, its request within 1,000 cycles
-     - pass, on release 1.0 too
-   * - ``perf_stride``
-     - the access rate off and on and the share of prefetch fills used
-     - 1.18 times, a missed target
-
-``pf_join_class`` was written to fail on release 1.0 and did not. In one of
-its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
-was kept, the thread's store to the line joined it, and the ReadUnique went
-out 35 cycles after the store, 8 after the WbAck. On a copy of the test
-without the store, the queued prefetch waited 2,805 cycles, until the other
-threads stopped, so the pressure of the test would starve an entry left in
-the prefetch class. Release 1.0 kept that prefetch although every MSHR was
-busy at its pass.
 
 Mutants
 -------

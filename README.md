@@ -2,9 +2,11 @@
 
 Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight-thread barrel server core. It sits between the core's thread-select stage and the L2 home agent. The core issues one request a cycle, and the cache answers three cycles later with data, a park or a replay for the requesting thread, while a wake vector restarts parked threads when their lines fill. Towards the L2 it keeps MESI coherence over six credited links, with the data links moving a line in two 256-bit beats. Configuration, error logging and counters sit on APB4. The whole block runs on one clock, 425 MHz in the reference flow on ASAP7.
 
-## Release 1.0
+## Release 1.0 and after
 
-This is release 1.0. It has every unit and feature of the requirements and passes the CI run and `make pnr` (with the equivalence step run again on its own, see the known issues). Marikina-L1D known issues, in `doc/`, lists what it leaves open: one test that does not reach its cover point, one test whose AMO streams overflow the side unit's write-half queue, which loses an AMO's store, the cover points that no test can reach from the ports, the synthesis figure before repair, and the gaps in our checks.
+Release 1.0 had every unit and feature of the requirements, passed its CI run and `make pnr` (with the equivalence step run again on its own), and had no known data corruption or hang. The layout and equivalence figures below are of that release.
+
+Since release 1.0 the block has gained the first item of the requirements' later work, a per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). It is specified in the interface and architecture documents, reviewed (PF-1 to PF-5 in the design review), built, and checked by its own unit testbench, top-level tests, three formal tasks and the pipeline protocol model. It is not finished: it misses its access-rate target, it has not been laid out, and its mutants are not drawn (see Measured results and Marikina-L1D known issues). The findings on release 1.0 were also worked through: the test plan now has cover points bound into every unit and enforced by `make coverage`, three of the four cases no test reached now have directed tests, the fill hold table is sized to a proved bound of six, the store buffer's logic was reduced and the area of every unit is reported, and the verification notes were rewritten as the plan. The new cover points showed one fault that can lose an AMO's store, listed with the others in Marikina-L1D known issues, in `doc/`.
 
 ## Block diagram
 
@@ -18,7 +20,10 @@ This is release 1.0. It has every unit and feature of the requirements and passe
  |  +--------------+   +----------------------+   +---------------+  |
  |  | thread ctrl  |<->| access pipeline      |<->| store buffers |  |
  |  | park, wake,  |   | arbiter, S0, S1, S2  |   | 8 x 8 words   |  |
- |  | replay, hold |   | line state, PLRU     |   +---------------+  |
+ |  | replay, hold |   | line state, PLRU,    |   +---------------+  |
+ |  +--------------+   | prefetched bits      |                      |
+ |  | stride       |<->| MainPrefetch passes, |                      |
+ |  | prefetcher   |   | training events      |                      |
  |  +--------------+   +----------------------+                      |
  |                      |  ^            |  ^      +---------------+  |
  |                      v  |            v  |      | atomics       |  |
