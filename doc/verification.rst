@@ -1608,9 +1608,9 @@ in that list, and a new point is one line in its file.
 
 A few rules shape the points:
 
-- Verilator counts every pass of a generate loop as one point, so the
-  points per thread are written out one line each, with the thread in the
-  name.
+- Verilator merges the points of all passes of a generate loop into one,
+  so the points per thread are written out one line each, with the thread
+  in the name.
 - A point is placed where its collision is decided. A request that finds a
   queue full is seen in S2, where its outcome is made, and a snoop against a
   transient state is seen in the S2 of its lookup pass.
