@@ -32,6 +32,10 @@ Tests that fail
   stride prefetcher because their list of unmapped addresses still held
   0x4E4, which is now counter 57. The list takes 0x4F8 instead, but the two
   tests have not been run since, so they stay listed.
+- ``pf_random`` passes in Verilator but in the team simulator reaches only
+  13 hardware prefetches of the 20 it requires (seed 1), because random
+  traffic of every kind on shared pages seldom trains a stream. Its checks
+  of every prefetch and of every read pass.
 - ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
   prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
   waited for its grant. The home now holds the snoop of a peer request for 90
