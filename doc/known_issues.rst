@@ -55,17 +55,22 @@ Tests that fail
 Targets missed
 --------------
 
-- ``perf_stride`` misses both prefetcher targets of Marikina-L1D
-  interface, section Hardware prefetch. With seed 1 in Verilator the access
-  rate was 0.215 accesses per cycle with the prefetcher on against 0.181
-  off (1.18 times, against at least 1.5), and 75 of the 303 prefetch fills
-  were hit first by a demand access and 213 joined late. Counters 57 to 61
-  read 542 passes, 349 sent, 193 dropped, 75 useful and 259 late. Each
-  thread seldom had more than two reads waiting, so its stream did not run
-  ahead of its loads. That run took the share as useful fills alone. The
-  test now counts late joins as used too, as the interface states, and
-  prints the useful share as the timely share, but it has not been run
-  since that change.
+- ``perf_stride`` misses the prefetcher's access-rate target of
+  Marikina-L1D interface, section Hardware prefetch: 0.215 accesses per
+  cycle with the prefetcher on against 0.181 off, 1.18 times against at
+  least 1.5 (seed 1, in both simulators). Its usage target is met: 95.0% of
+  the 303 prefetch fills were used, 75 by a first hit and 213 by a late
+  join, so only 24.8% came in time. Counters 57 to 61 read 542 passes, 349
+  sent, 193 dropped, 75 useful and 259 late. The streams do not run far
+  enough ahead of their loads. A thread may have at most two hardware
+  prefetches queued, a prefetch needs four MSHRs free after the queued
+  misses, and with eight threads parked on demand misses that leaves about
+  four prefetches in flight for the whole block, against a 30-cycle L2. A
+  second attempt held each candidate back while its thread or the MSHRs had
+  no room, so that a pass dropped for room no longer used up a line of its
+  stream. It gave 1.17 times with 174 of 503 passes dropped, no better, and
+  was not kept. Further gains need a larger budget of prefetches in flight,
+  which the plan's limits fix.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to

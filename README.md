@@ -91,18 +91,20 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The synthesis figures are of the present design, from `make synth` and `make synth-area`. The layout, equivalence and coverage figures are of release 1.0, from one call of `make pnr` (its equivalence step run again on its own, `make pnr-eqcheck`) and `make coverage` in a CI run. The target figures come from the top-level tests of `make test` with seed 1 (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress` and `way_disable_cost`, run in the simulator). Each make target named below runs the same test in Verilator and prints its figure. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first four with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis figures come from `make synth` and `make synth-area` on the design before the prefetcher was merged, and the layout and equivalence figures are of release 1.0, since `make pnr` has not been run since. The coverage figures are from `make coverage` in the same CI run. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
-| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles | yes | `make perf-hit` |
-| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 143 snoops | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 11 over 145 snoops | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 19 over 86 snoops | yes | `make snoop-latency` |
-| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles at seeds 1, 2 and 3 | yes | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 77.6% to 77.8% at seeds 1, 2 and 3 | yes | `make way-disable` |
+| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles, also with the prefetcher on | yes | `make perf-hit` |
+| access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 127 snoops, 6 over 130 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 10 over 139 snoops, 10 over 142 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 22 over 90 snoops, 20 over 95 with the prefetcher on | yes | `make snoop-latency` |
+| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles (not measured with the prefetcher on, see the known issues) | yes | `make way-disable` |
+| way disable, access rate kept meanwhile | at least 70% | 77.8% | yes | `make way-disable` |
+| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.18 times (0.215 against 0.181 accesses per cycle) | no | `make perf-stride` |
+| prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.0% (75 first hits and 213 late joins of 303 fills); 24.8% were hit first | yes | `make perf-stride` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -154.8 ps on the full build, -302.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 55,370 um2, cells and SRAM macros | | `make synth` |
 | area of each kept unit | | 55,629 um2 in all with the units kept, the store buffer 6,653 um2 (48,343 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
