@@ -64,8 +64,9 @@ Targets missed
   sent, 193 dropped, 75 useful and 259 late. The streams do not run far
   enough ahead of their loads. A thread may have at most two hardware
   prefetches queued, a prefetch needs four MSHRs free after the queued
-  misses, and with eight threads parked on demand misses that leaves about
-  four prefetches in flight for the whole block, against a 30-cycle L2. A
+  misses, so with eight threads parked on demand misses only about four
+  prefetches can be in flight for the whole block (worked out from those
+  limits, not measured), against a 30-cycle L2. A
   second attempt held each candidate back while its thread or the MSHRs had
   no room, so that a pass dropped for room no longer used up a line of its
   stream. It gave 1.17 times with 174 of 503 passes dropped, no better, and
