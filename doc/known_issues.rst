@@ -28,10 +28,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``reg_reset`` and ``reg_reset_minimal`` failed on the design with the
-  stride prefetcher because their list of unmapped addresses still held
-  0x4E4, which is now counter 57. The list takes 0x4F8 instead, but the two
-  tests have not been run since, so they stay listed.
 - ``pf_random`` passes in Verilator but in the team simulator reaches only
   13 hardware prefetches of the 20 it requires (seed 1), because random
   traffic of every kind on shared pages seldom trains a stream. Its checks
