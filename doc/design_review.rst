@@ -230,7 +230,8 @@ was fixed before its RTL was written.
      - serious
      - A queued prefetch entry that a demand miss or an ownership request
        joins takes that request's class in MSHR allocation.
-     - ``pf_join_class``
+     - ``pf_join_class`` of the miss queue unit testbench, which failed
+       before the fix, and the top-level ``pf_join_class``
    * - PF-2
      - A prefetch dropped at MSHR allocation after its S2 would keep its
        reserved way, so a way disable never ends and a one-way partition
@@ -239,7 +240,8 @@ was fixed before its RTL was written.
      - The drop for too few free MSHRs is decided in the pass's S2 before a
        way is reserved, as release 1.0 already does for core prefetches, and
        a queued prefetch is never dropped.
-     - ``pf_mshrs_full``, ``pf_way_disable``
+     - ``pf_mshrs_full``, ``pf_way_disable``; ``ReservedWayNamed`` in
+       ``prefetch_rules``
    * - PF-3
      - A prefetch pass treated as a request of its thread is replayed while
        the thread is parked on its demand miss. Every candidate of the
@@ -250,7 +252,8 @@ was fixed before its RTL was written.
      - serious
      - Thread control never sees a MainPrefetch pass, and no park, replay,
        capture or configuration park rule applies to it.
-     - ``pf_parked_stream``, ``perf_stride``
+     - ``pf_parked_stream``; ``perf_stride`` measures the rate, which misses
+       its target (Marikina-L1D known issues)
    * - PF-4
      - ``THREAD_QUIESCED`` reads one while a pass of the parked thread is
        still in S0 to S2, and its miss reaches the L2 afterwards.
