@@ -91,7 +91,7 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first four with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis figures come from `make synth` and `make synth-area` on the design before the prefetcher was merged, and the layout and equivalence figures are of release 1.0, since `make pnr` has not been run since. The coverage figures are from `make coverage` in the same CI run. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first four with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis figures come from `make synth` and `make synth-area` on the design before the prefetcher was merged, and the layout and equivalence figures are of release 1.0, since `make pnr` has not been run since. The coverage and mutant figures are from `make coverage` and `make mutants` in the same CI run, in which the mutant table's 30 rows gave 26 killed, 2 proved equivalent and 2 waived. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -118,9 +118,9 @@ The target figures are of the present design, from the top-level tests of `make 
 | routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer) in 98 s, with six jobs at once; one unread output bit left undriven by the layout tied in two modules, five unread input pins in the top | yes | `make pnr-eqcheck` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines, 97.5% of branches | yes | `make coverage` |
-| cover points of the test plan | every one reached | 101 of 112; the other 11 cannot be reached from the ports and are listed as known misses (`FillHoldTableFull` only by its unit test) | no | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (729 of 738), 97.7% of branches (899 of 920) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (650 of 659), 97.6% of branches (804 of 824) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 108 of 120; the other 12 cannot be reached from the ports and are listed as known misses with their reasons; the prefetcher has no points of its own yet | no | `make coverage` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
