@@ -102,7 +102,12 @@ Not built or not run
   class of a joined entry.
 - The test ``model_prefetch_late_join``, which should play the protocol
   model's case of a store joining a hardware prefetch's MSHR one cycle
-  ahead of its fill pass, is not written yet.
+  ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
+  joins against their MSHR only, so a join that S1 records against a queued
+  miss queue entry rather than an MSHR may still let the fill set the bit.
+  That would count a late prefetch as useful, which changes counters and
+  training, never data. This was found by reading the RTL and has not been
+  run.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
