@@ -179,6 +179,16 @@ knows one cycle ahead whether its request can be taken. The block takes at most
 one request a cycle, from any thread. A thread may have up to three requests
 in flight.
 
+``core_req_ready_o`` is low in a cycle whose slot the block keeps for itself
+(a fill, a snoop, a forced side slot or a hardware prefetch that has waited).
+It also falls while the side unit's queue of write halves is nearly full. The
+write half of an AMO or a successful SC joins that queue in its own pass, so
+the block stops taking requests while the queued write halves and the passes
+in the pipeline that may add one leave too few entries for the requests it
+could still take before they reach the queue. Ready rises again as the queue
+drains. An accepted request is never replayed or parked for want of room in
+this queue.
+
 .. list-table::
    :header-rows: 1
 
@@ -298,7 +308,11 @@ thread to another.
   successful SC), and by the thread's own SC. SnpShared does not clear it.
 - A prefetch completes at once, never parks and may be dropped. The
   hardware prefetches of the stride prefetcher are not requests of any
-  thread and are described under Hardware prefetch.
+  thread and are described under Hardware prefetch. A prefetch that is kept
+  waits in its thread's miss queue for an MSHR behind the demand misses and
+  ownership requests, but for at most 64 cycles. After that it is given an
+  MSHR as an ownership request would be, so it never keeps its way, its
+  queue entry or a thread park waiting for longer.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
@@ -434,12 +448,21 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
 - The lookup is dropped when the line is present in a state that the kind
   needs (any valid state for a load stream, E or M for a store stream), when
   the line already has a miss in flight, when the line or its set meets a
-  hazard in the pipeline, when no way may take the line, when fewer than four
-  MSHRs are free after the misses already queued, and when its thread already
-  has two hardware prefetches queued or fewer than two free miss queue
-  entries. A build of fewer than 16 MSHRs needs a quarter of them free
-  instead of four, and at least one, so the formal build needs one. A store
+  hazard in the pipeline, when no way may take the line, when fewer than two
+  MSHRs are free after the misses already queued (one in builds of fewer than
+  eight MSHRs), and when its thread has fewer than two free miss queue
+  entries, counting the thread's misses still in the pipeline. A store
   stream that finds its line in S sends CleanUnique.
+- A stream's request is offered to the pipeline only while both rooms would
+  still meet these limits after counting every hardware prefetch lookup
+  already in the pipeline. A lookup that is still dropped for MSHR or queue room
+  gives its line back to its stream, whose count ahead falls by one, so the
+  same line is asked for again. A stream that has taken a new stride or page
+  since the request was taken keeps its new state instead.
+- A demand access that matches the stride of a stream whose count ahead is 0
+  lands on the line of that stream's waiting request, if it has one. The
+  access takes the place of the request, which is withdrawn unsent, and the
+  stream asks next for the line one stride past the access.
 - On the request link a load stream's prefetch is a ReadShared and a store
   stream's is a ReadUnique (or a CleanUnique). Its fill is installed as any
   other fill, starts no hold and wakes no thread.

@@ -244,11 +244,16 @@ core slot that no sweep or maintenance request takes.
      - out
      - ``thread_mask_t``
      - threads with a MainPrefetch pass in S0, S1 or S2
-   * - ``hwpf_room_i``
+   * - ``mq_free_i``, ``mshr_spare_i``
      - in
-     - ``thread_mask_t``
-     - the thread's miss queue may take a hardware prefetch (register; the
-       pipeline accounts for its own S2 miss)
+     - ``mq_count_t [MaxThreads]``, ``mshr_count_t``
+     - the rooms of the miss queues (registers; the pipeline accounts for
+       its own S2 miss)
+   * - ``pf_giveback_valid_o``, ``pf_giveback_o``
+     - out
+     - ``pf_req_t``
+     - a MainPrefetch pass that S2 dropped for MSHR or queue room, to the
+       prefetcher
 
 Thread control (``mkl1_thread_ctrl``)
 -------------------------------------
@@ -382,11 +387,14 @@ Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
      - out
      - ``thread_mask_t``
      - 
-   * - ``hwpf_room_o``
+   * - ``mq_free_o``
      - out
-     - ``thread_mask_t``
-     - the thread's queue holds at most one ``hw_only`` entry and has at
-       least two free entries (register, see below)
+     - ``mq_count_t [MaxThreads]``
+     - the thread's free entries (register, see below)
+   * - ``mshr_spare_o``
+     - out
+     - ``mshr_count_t``
+     - MSHRs free after the misses already queued (register)
 
 The miss queue grants an MSHR with the state its entry had at the start of
 the cycle. A store that joins the line, or a removal of the line's copy, in
@@ -401,14 +409,15 @@ ownership, then prefetch). ``mshr_info_o.hw_only`` goes to the fill path,
 which copies it into ``fill_req.prefetched`` when it offers the fill and
 holds it while the offer waits.
 
-``hwpf_room_o`` is written at the end of a cycle from the entries as they
-stood in that cycle and the miss that arrived in it, which counts as one
-entry taken (and one ``hw_only`` entry if ``hw`` is set). So in S2 it counts
-every earlier miss of the thread, and the pipeline has only its own S2 miss
-to account for. A release or a join shows a cycle later, which can only hold
-a prefetch back. A miss with ``hw`` set arrives only while ``hwpf_room_o``
-and ``prefetch_ok_o`` are high and no entry or MSHR holds its line, and the
-queue never drops it.
+``mq_free_o`` and ``mshr_spare_o`` are written at the end of a cycle from
+the entries as they stood in that cycle and the miss that arrived in it,
+which counts as one entry taken. So in S2 they count every earlier miss, and
+the pipeline has only its own S2 miss to account for. A release or a join
+shows a cycle later, which can only hold a prefetch back. A miss with ``hw``
+set, and a store's ownership request, arrive only while their thread has
+``MqMinFreeEntries`` free, and a prefetch of either kind is granted an MSHR
+only while ``mshr_spare_o`` meets ``prefetch_min_free`` or after it has
+waited ``PrefetchAgeCycles``. The queue never drops a miss it has taken.
 
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
 -----------------------------------------------------------------
@@ -484,6 +493,14 @@ Prefetcher (``mkl1_prefetch``)
      - out
      - ``thread_mask_t``
      - the thread's candidate register is empty
+   * - ``mq_free_i``, ``mshr_spare_i``
+     - in
+     - ``mq_count_t [MaxThreads]``, ``mshr_count_t``
+     - the rooms as the miss queues register them
+   * - ``giveback_valid_i``, ``giveback_i``
+     - in
+     - ``pf_req_t``
+     - a MainPrefetch pass that S2 dropped for MSHR or queue room
 
 Each entry holds ``valid``, ``page`` (``ppn_t``), ``last``
 (``page_line_t``), ``stride`` (``stride_t``), ``confidence``, ``count``

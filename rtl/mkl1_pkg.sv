@@ -68,7 +68,14 @@ package mkl1_pkg;
   localparam int unsigned HoldEntries = FillHoldEntries + MaxThreads;  // fill holds, then one LR hold per thread
   localparam int unsigned SideForceCycles = 16;
   localparam int unsigned SweepAgeCycles = 4;
-  localparam int unsigned PrefetchMinFreeMshrs = 4;
+  // Prefetch room: MSHRs free after the queued misses, or one in builds of
+  // fewer than PrefetchSmallMshrs, and a thread's free miss queue entries
+  // for a hardware prefetch or a store's ownership request
+  localparam int unsigned PrefetchMinFreeMshrs = 2;
+  localparam int unsigned PrefetchSmallMshrs = 8;
+  localparam int unsigned MqMinFreeEntries = 2;
+  // A queued prefetch then allocates in the ownership class
+  localparam int unsigned PrefetchAgeCycles = 64;
 
   // Stride prefetcher
   localparam int unsigned PrefetchStreams = 2;  // stream entries per thread
@@ -87,6 +94,8 @@ package mkl1_pkg;
   typedef logic [WayIdxWidth-1:0] way_idx_t;
   typedef logic [MaxWays-1:0] way_mask_t;
   typedef logic [MshrIdxWidth-1:0] mshr_idx_t;
+  typedef logic [$clog2(MaxMqDepth + 1)-1:0] mq_count_t;
+  typedef logic [$clog2(MaxMshrs + 1)-1:0] mshr_count_t;
   typedef logic [SbIdxWidth-1:0] sb_idx_t;
   typedef logic [WbbIdxWidth-1:0] wbb_idx_t;
   typedef logic [TxnIdWidth-1:0] txn_id_t;
@@ -801,6 +810,11 @@ package mkl1_pkg;
 
   function automatic logic memory_op(op_e op);
     return op inside {OpLoad, OpStore, OpLr, OpSc, OpAmo};
+  endfunction
+
+  // MSHRs a prefetch needs free after the queued misses
+  function automatic int unsigned prefetch_min_free(int unsigned num_mshrs);
+    return (num_mshrs < PrefetchSmallMshrs) ? 1 : PrefetchMinFreeMshrs;
   endfunction
 
   // Lane-placed value to bit 0, extended by size
