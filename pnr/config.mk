@@ -22,7 +22,8 @@ export SYNTH_KEEP_MODULES = \
   mkl1_tag_array mkl1_data_array mkl1_line_state \
   mkl1_store_buffer mkl1_miss_queue mkl1_mshr mkl1_thread_ctrl \
   mkl1_coherence mkl1_coh_links mkl1_fill_evict mkl1_snoop_table \
-  mkl1_atomics mkl1_replace mkl1_reconfig mkl1_err_status mkl1_apb_regs
+  mkl1_atomics mkl1_replace mkl1_reconfig mkl1_err_status mkl1_apb_regs \
+  mkl1_prefetch
 
 # SRAM MACROS
 # The data banks are 256 x 64 macros, with a narrower macro for the check
