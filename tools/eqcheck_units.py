@@ -143,16 +143,19 @@ def tie_reference(text, ties):
         start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
         end = text.index(");", start)
         block = text[start:end]
-        match = re.search(rf"\.{pin}\(([\w$\\.]+)\)", block)
+        match = re.search(rf"\.{pin}\(([\w$\\.]+)(?:\[(\d+):(\d+)\])?\)", block)
         if not match or match.group(1) not in ranges:
             return None
         name = match.group(1)
         high, low = ranges[name]
+        part = match.group(2) is not None
+        if part:
+            high, low = int(match.group(2)), int(match.group(3))
         step = 1 if low <= high else -1
-        bits = [f"{name}[{index}]" for index in range(high, low - step, -step)] if high != low else [name]
+        bits = [f"{name}[{index}]" for index in range(high, low - step, -step)] if high != low or part else [name]
         for bit in tied_bits:
             bits[len(bits) - 1 - bit] = "1'b0"
-        block = block[:match.start(1)] + "{ " + ", ".join(bits) + " }" + block[match.end(1):]
+        block = block[:match.start(1)] + "{ " + ", ".join(bits) + " }" + block[match.end() - 1:]
         text = text[:start] + block + text[end:]
     return text
 

@@ -135,7 +135,7 @@ pnr-gates:
 	  echo dv/gates/mkl1_fakeram_models.sv; echo $(PNR_GATES_DIR)/$(TOP)_gates.v; } | tr ' ' '\n' >$(PNR_GATES_DIR)/netlist.f
 	@sed '/^endpackage/q' dv/tb/mkl1_tb_backdoor.sv >$(PNR_GATES_DIR)/mkl1_tb_backdoor_pkg.sv
 	@{ cat $(PNR_GATES_DIR)/netlist.f; echo dv/gates/mkl1_top_gates.sv; \
-	  grep -v -e '^-f rtl/' -e '^formal/' $(TB_LIST) | \
+	  grep -v -e '^-f rtl/' -e '^formal/' -e '^-f dv/cover/' $(TB_LIST) | \
 	  sed 's#^dv/tb/mkl1_tb_backdoor.sv$$#$(PNR_GATES_DIR)/mkl1_tb_backdoor_pkg.sv dv/gates/mkl1_tb_backdoor_gates.sv#'; \
 	} >$(PNR_GATES_DIR)/tb.f
 	@grep -q mkl1_tb_backdoor_gates $(PNR_GATES_DIR)/tb.f || { echo "pnr-gates: the backdoor is not in $(TB_LIST)"; exit 1; }
