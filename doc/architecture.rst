@@ -405,6 +405,189 @@ in its own pass, computes in S2, and writes with a side write in the next slot
 with the word locked between. The AMO function covers swap, add, and, or, xor,
 min, max, minu and maxu on 32- and 64-bit words.
 
+Queue room
+----------
+
+A queue overflows when a push arrives after a room check that did not count
+it. Release 1.0 had one such push: the write half of an AMO or SC entered the
+side unit's write-half queue from its S2 with no check, so seven threads of
+back-to-back AMOs on one word group overwrote a queued write half and lost an
+AMO's store. We checked every queue and table that takes pushes for the same
+fault, working three cases through each: every producer pushing in one
+cycle, pushes already in the pipeline when the check was made, and a reset
+in mid-operation.
+
+Three kinds of argument hold the queues below:
+
+- The check is made in the cycle of the push, against the entries as they
+  stand, and there is one push a cycle. Nothing is in flight between check
+  and push.
+- A credit or grant is given only for an entry that no earlier credit or
+  grant has claimed, so everything between the grant and the push is
+  counted (link credits, the write-back buffer grant, the reconfiguration
+  controller's pass and write-back queues).
+- The queue has an entry for every producer that can hold one at once, so
+  it needs no check (data order queue, fill hold table, LR holds).
+
+The block has one reset, which empties every queue, table and credit counter
+at once, and ``l2_active_i`` may fall only while the block is in reset too
+(Marikina-L1D interface, Link activity). So no queue keeps entries across a
+reset that a credit or grant of the new run does not know of. Every push into
+a full queue is an assertion in every simulation, named in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue or table
+     - depth
+     - producers
+     - room checked
+     - pushes in flight counted
+     - why it cannot overflow (assertion)
+   * - miss queue (``mkl1_miss_queue``)
+     - 4 a thread
+     - the S2 miss of a core request, of a store buffer ownership lookup and
+       of a ``MainPrefetch`` pass; one S2, so one push a cycle in all
+     - in S2, the cycle of the push: the demand entry free for a demand
+       miss, and for every other miss fewer than three other entries
+       (``mq_room``); a hardware prefetch also needs ``hwpf_room``
+     - none needed; the misses of earlier passes are in the entries by the
+       S2 of the next pass, and ``hwpf_room``, registered, adds the miss of
+       the cycle before
+     - at most one demand entry and three others (``DemandSlotFree``,
+       ``RoomForOther``)
+   * - MSHRs (``mkl1_mshr``)
+     - 16
+     - the miss queue's allocation, one a cycle
+     - in the cycle of the allocation (``alloc_ready``, a free MSHR)
+     - none needed; joins add waiters to an MSHR and take none
+     - handshake. The prefetch room (``prefetch_ok``) is a policy, not a
+       capacity check: a prefetch queued against it waits for an MSHR
+   * - snoop table (``mkl1_snoop_table``)
+     - 4
+     - the snoop link
+     - at the credit: a credit goes back only while the idle entries exceed
+       the credits the home holds (``mkl1_link_rx``)
+     - credits returned and not used, which covers the credit pulse on its
+       way and the snoop on the link
+     - the home holds at most as many credits as there are idle entries
+       (``GrantedWithinFree``, ``TakeOnlyWithCredit``, ``SnoopHasEntry``)
+   * - fill line buffers (``mkl1_fill_evict``)
+     - 2 lines, 4 beats of credit
+     - the data link, one beat a cycle
+     - at the credit, counted in beats: a buffer collecting holds its beats,
+       a ready or installing buffer two
+     - beats credited and not received, as for the snoop table
+     - the beats of two messages are never interleaved, so at most one
+       buffer is partly filled. A first beat arrives with at most three
+       beats stored, so either no buffer is partial and one is free, or it
+       is the second beat of the partial one (``BeatHasBuffer``)
+   * - Comp queue (``mkl1_fill_evict``)
+     - 4
+     - the response link (Comp only; a WbAck acts in its cycle)
+     - at the credit, as for the snoop table
+     - credits returned and not used
+     - a WbAck uses a credit and no entry, which only leaves room
+       (``RspQueueNoOverflow``)
+   * - CompAck queue (``mkl1_fill_evict``)
+     - 4
+     - the S2 of a fill or upgrade pass
+     - when the install is offered: the queue not full and no install in
+       the pipeline
+     - the one install in the pipeline
+     - one push per install, and the next install waits for the push
+       (``AckQueueNoOverflow``)
+   * - write-back buffers (``mkl1_fill_evict``)
+     - 4
+     - an MSHR's dirty victim and the reconfiguration controller's
+       write-back queue, one grant a cycle by turns
+     - at the grant: a free buffer, or a WriteBack buffer ending in that
+       cycle
+     - the eviction or clean read that fills a buffer was granted it before
+       it was issued
+     - handshake; a read-out never runs without its buffer
+       (``GrantEndsWriteBack``, ``EvictDoneExpected``)
+   * - data order queue (``mkl1_coherence``)
+     - 8
+     - a WriteBack or WriteClean sent, and a snoop response with data sent,
+       up to two a cycle
+     - none, sized for every producer
+     - every write-back buffer and snoop entry
+     - a buffer and a snoop entry each push once and stay busy until their
+       data has left, so at most four buffers and four snoop entries are
+       queued (``DatOrderNoOverflow``)
+   * - fill hold table (``mkl1_thread_ctrl``)
+     - 6
+     - the wake after a fill or upgrade pass
+     - none, sized for every hold that can be live
+     - every hold of the last 16 cycles
+     - fill passes are at least three cycles apart and a hold lives at most
+       16 cycles, so at most six are live (see Holds; ``FillHoldFound``,
+       ``FillCompletionsSpaced``)
+   * - LR holds (``mkl1_thread_ctrl``)
+     - 1 a thread
+     - a completed LR
+     - none, one entry for each thread
+     - not needed
+     - the thread's next LR replaces its hold
+   * - store buffer (``mkl1_store_buffer``)
+     - 8 a thread
+     - the S2 of a store, one a cycle
+     - in S2, the cycle of the push: full, unless S1 found an entry of the
+       word to coalesce into
+     - none needed; ``sb_full`` is registered from the count after the
+       write of the cycle before
+     - a drain never starts on a word that a store of its thread has in S1
+       or S2, so an entry that S1 found still takes the store in S2
+       (``WriteHasRoom``, ``NoWriteToLeavingWord``)
+   * - core clean or invalidate slot (``mkl1_reconfig``)
+     - 1 a thread
+     - the S2 of a CBO
+     - in S2: the thread's slot and its write-back idle, else the CBO parks
+     - none needed; the slot is set by the edge after the push
+     - the slot is checked in the cycle of the push (``cbo_slot_free``)
+   * - sweep pass queue (``mkl1_reconfig``)
+     - 4
+     - the pass register, when the arbiter takes its pass
+     - when the pass register loads: passes queued plus the register below
+       four
+     - the pass in the register
+     - a pass enters the queue only from the register (``pass_push_has_room``)
+   * - sweep write-back queue (``mkl1_reconfig``)
+     - 4
+     - the S2 result of a sweep, maintenance or CBO pass that needs a
+       write-back
+     - when the pass register loads: write-backs queued, passes queued and
+       the register below four
+     - every pass in the pipeline and in the register, each of which may push
+       one write-back
+     - a pass moves from the pass count to the write-back count at its
+       result (``evict_queue_no_overflow``)
+   * - scrub queue (``mkl1_pipe_rmw``)
+     - 1
+     - the S2 of a load that corrected a single-bit error
+     - in the cycle of the push: the queue empty
+     - none needed
+     - a word found while the queue is full is not queued, and the next read
+       of the word finds the error again (``fifo_no_push_full``)
+   * - write-half queue (``mkl1_pipe_rmw``)
+     - 8
+     - the merged read half of a partial drain or scrub from side S2, and the
+       write half of an AMO or SC from its main pass in S2, up to two a cycle
+     - release 1.0: a read half starts while the queue and the read halves
+       in side S1 and S2 leave five entries; a main write half has no check
+     - release 1.0: the read halves in flight; no AMO or SC
+     - release 1.0 can overflow (``err_scrub_room``). The amended rule,
+       given under Write-half room, lowers ``core_req_ready_o`` a cycle
+       ahead while the queue and every pass in S0 to S2 that may push leave
+       too little room (``fifo_no_push_full``)
+
+Hardware prefetches and a store's ownership request have a second room rule,
+two free miss queue entries counting the thread's misses in S0 to S2, and
+prefetches a rule of MSHRs free after the queued misses. Those rules keep
+entries and MSHRs for demand misses. They are not capacity checks, and a
+prefetch that passes them late only waits.
+
 Reconfiguration
 ---------------
 

@@ -583,6 +583,7 @@ module mkl1_reconfig
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  `MKL1_ASSERT(cbo_slot_free, cbo_valid_i |-> !cbo_valid_q[cbo_thread_i] && !cbo_evict_q[cbo_thread_i])
   `MKL1_ASSERT(result_has_pass, maint_result_valid_i |-> !pass_empty)
   `MKL1_ASSERT(evict_queue_no_overflow, evict_push |-> (!evict_full || evict_pop))
   `MKL1_ASSERT(walk_passes_in_flight, 32'(walk_passes_q) <= 32'(pass_count) + 32'(out_valid_q))
