@@ -270,3 +270,126 @@ was fixed before its RTL was written.
      - Only the fill of an MSHR that a MainPrefetch pass created and that no
        other request joined sets the bit.
      - ``pf_useful_count``
+
+Amendments after the first prefetcher build
+-------------------------------------------
+
+The amended plan (write-half room, prefetch limits, fill hold table) was
+reviewed by one reviewer who had the requirements and the whole plan with
+its amendments, working concrete cases. The fill hold table sized to six
+held. The five faults below were fixed in the plan before the RTL changed.
+A name in the last column that is not yet run says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AM-1
+     - The prefetch room was read a cycle late and counted only the miss in
+       S2, so several candidates were offered on one registered room, taken,
+       and then dropped for room in S2. At every page start the candidate
+       ``a+6s`` is taken, dropped and never asked for again, and becomes a
+       43-cycle demand park. The MSHR room has the same gap across threads.
+     - target missed
+     - The offer counts every MainPrefetch pass in S0 to S2 against both
+       rooms, and a pass that S2 still drops for room gives its line back to
+       its stream.
+     - ``perf_stride``, not yet run on the amended design
+   * - AM-2
+     - With the write-half queue short of room, an AMO or SC is replayed.
+       Threads 1 to 7 run back-to-back AMOs while thread 0's woken SC reaches
+       S2 without room after 15 cycles of its fill hold, replays, and comes
+       back after the hold, when a peer SnpShared has taken the line. It
+       upgrades and parks again for as long as the AMOs last.
+     - serious (hang)
+     - No accepted request is replayed for room. ``core_req_ready_o`` falls
+       a cycle ahead while the queue and the passes in flight leave too
+       little room, and read halves start only with room beyond that
+       reserve.
+     - ``err_scrub_room``, known issue until the amended rule is built; the
+       top-level test of this case and the formal task of the queue are not
+       yet run
+   * - AM-3
+     - A queued prefetch waits for an MSHR without bound while other threads
+       keep demand misses and ownership requests queued, so the MSHR room
+       never holds again. Its reserved way keeps a way disable past 600
+       cycles, and its entry keeps ``THREAD_PARK`` and a cleared prefetch
+       enable from quiescing. Release 1.0 has this for a core prefetch.
+     - serious (hang)
+     - A prefetch queued for 64 cycles is allocated in the ownership class
+       without the room rule.
+     - the top-level test with a way disable and ``THREAD_PARK`` is not yet
+       run; the pipeline model leaves the age out (Marikina-L1D protocol,
+       Models)
+   * - AM-4
+     - The stride budget counted three main slots a line. When the block is
+       short of any resource every thread reaches its prefetch front and
+       joins late, which costs four (the joining pass and the woken load's
+       second pass), and four slots a line cap the workload near 1.4 times
+       the rate with the prefetcher off, whatever the limits.
+     - target missed
+     - None in the plan. The plan states the budget, and ``perf_stride``
+       prints the share of late lines and the slots a cycle, so the bound
+       that holds the figure is measured. A cheaper late join is the route
+       to 1.5 times.
+     - ``perf_stride``, not yet run on the amended design
+   * - AM-5
+     - Three hardware prefetches and one ownership request fill a thread's
+       queue of four, so its load miss replays for up to one fill per waiting
+       store, and the last entry is not left for the demand miss.
+     - minor
+     - Ownership requests, like hardware prefetches, take an entry only
+       while two are free, counting the thread's misses in S0 to S2.
+     - not yet run
+
+Two changes made before the amendments had no review of their own. We
+worked concrete cases through each against the RTL of this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - case worked
+     - severity
+     - result
+     - covered by
+   * - R4-1
+     - The fill hold table lost its room register and has six entries, the
+       bound ``(HoldCycles + FillPassSpacing) / FillPassSpacing``. Six fills
+       three cycles apart (cycles c to c+15) wake threads that do not
+       complete within 16 cycles, so every entry is taken. An entry started
+       by the wake of cycle c is live from c+1 to c+16 and is not offered to
+       a wake of its last cycle, so the seventh wake, at c+18 at the
+       earliest, finds the first entry free. A Comp and a CompData take the
+       same install path, one install in the pipeline at a time, and a fill
+       that completes only a prefetch or whose line a snoop waits on takes
+       no entry. A reset clears the table and the install path together.
+     - none found
+     - No fault. The bound holds while fill passes stay three cycles apart,
+       which the install path gives and thread control asserts.
+     - ``hold_table_full``, ``hold_table``; formal ``fill_spacing`` and
+       ``fill_holds``
+   * - R4-2
+     - A prefetch needed a quarter of the MSHRs free after the queued misses
+       in builds under 16 MSHRs, at least one, and four in the full build.
+       We took builds of 1, 2, 4, 8, 12 and 16 MSHRs. The reserve never
+       exceeds the MSHRs, so an idle block always takes a prefetch, and a
+       prefetch that takes the last MSHR delays a later demand miss by one
+       fill at most. The reserve was read from a register written from the
+       queue as it stood a cycle earlier, without the miss that arrived in
+       that cycle. In a build of eight MSHRs, with two free and no miss
+       queued, a load miss of one thread in S2 and a core prefetch of another
+       thread in S2 in the next cycle both enter the queue, and the prefetch
+       takes the last free MSHR, where the rule keeps two.
+     - minor
+     - The amended MSHR room replaces the reserve (two free, one in builds
+       under eight), and its register counts the miss of the cycle it is
+       written in, so the case above drops the prefetch. A queued prefetch
+       then waits at most 64 cycles (AM-3).
+     - not yet run

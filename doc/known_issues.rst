@@ -143,15 +143,12 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- The removal of the fill hold room register with the hold table sized to
-  its proved bound, and the quarter-of-the-MSHRs reserve of a prefetch in
-  builds under 16 MSHRs, change the architecture and have not had a design
-  review of their own.
-- The pipeline protocol model drops a hardware PREFETCH.W that finds its
-  line in S, and a hardware prefetch of a line held in a write-back buffer,
-  where the RTL sends CleanUnique for the first and queues the second to
-  wait for the buffer's WbAck, as a core prefetch does. The model therefore
-  does not check those two paths.
+- The prefetch room of release 1.0 (``prefetch_ok``) is written from the
+  miss queue as it stood a cycle earlier and misses the miss that arrived in
+  that cycle, so a prefetch one cycle behind another thread's miss can take
+  the MSHR that the rule keeps free (Marikina-L1D design review, R4-2).
+  This was found by reading the RTL and has no test yet. It costs time,
+  never data.
 - A stream with its count at zero and its candidate for line L still
   waiting keeps both when a demand access to L arrives. When the candidate
   is then taken, the count rises, so the line one stride past L is never
@@ -254,11 +251,13 @@ Formal
   one of them a hardware prefetch. It leaves out AMOs, partial drains, core
   prefetches, FENCE, replacement, partition masks, way disable, the hold
   timers, more than one request per thread in flight, link credits and
-  activity, and of the prefetcher its training, candidate aging, queue room
-  rule and quiesced report. With one way, a prefetch never meets a shortage
-  of MSHRs, so the model checks neither the drop before a way is reserved
-  nor the allocation class of a joined prefetch (Marikina-L1D protocol,
-  Models).
+  activity, and of the prefetcher its training, the candidate register with
+  the offer rule and the give-back of a pass dropped for room, the wait of a
+  candidate, the 64-cycle age of a queued prefetch, the queue room rule and
+  the quiesced report. With one way, a
+  prefetch never meets a shortage of MSHRs, so the model checks neither the
+  drop before a way is reserved nor the allocation class of a joined or aged
+  prefetch (Marikina-L1D protocol, Models).
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control
