@@ -575,12 +575,15 @@ a full queue is an assertion in every simulation, named in the last column.
      - the merged read half of a partial drain or scrub from side S2, and the
        write half of an AMO or SC from its main pass in S2, up to two a cycle
      - release 1.0: a read half starts while the queue and the read halves
-       in side S1 and S2 leave five entries; a main write half has no check
-     - release 1.0: the read halves in flight; no AMO or SC
-     - release 1.0 can overflow (``err_scrub_room``). The amended rule,
-       given under Write-half room, lowers ``core_req_ready_o`` a cycle
-       ahead while the queue and every pass in S0 to S2 that may push leave
-       too little room (``fifo_no_push_full``)
+       in side S1 and S2 leave five entries, and a main write half has no
+       check. Amended: ``core_req_ready_o`` and the start of a read half,
+       a cycle ahead (see Write-half room)
+     - release 1.0: the read halves in flight, no AMO or SC. Amended: the
+       queued write halves, the read halves in side S1 and S2, every AMO and
+       SC pass in S1 and S2, and the core pass in S0 through ready
+     - release 1.0 overflows (``err_scrub_room``). The amended rule keeps
+       the taken entries plus ready within the depth in every cycle
+       (``fifo_no_push_full``)
 
 Hardware prefetches and a store's ownership request have a second room rule,
 two free miss queue entries counting the thread's misses in S0 to S2, and
