@@ -311,9 +311,11 @@ A name in the last column that is not yet run says so.
        a cycle ahead while the queue and the passes in flight leave too
        little room, and read halves start only with room beyond that
        reserve.
-     - ``err_scrub_room``, known issue until the amended rule is built; the
-       top-level test of this case and the formal task of the queue are not
-       yet run
+     - ``room_lrsc_amo`` (this case), ``err_scrub_room`` with seven AMO
+       threads, ``err_scrub_room_three`` and ``err_scrub_room_five``, all
+       known issues until the amended rule is built, and
+       ``err_scrub_room_two``, ``err_scrub_room_sc`` and
+       ``err_scrub_room_mixed``; the formal task ``side_room`` is not yet run
    * - AM-3
      - A queued prefetch waits for an MSHR without bound while other threads
        keep demand misses and ownership requests queued, so the MSHR room
@@ -323,9 +325,10 @@ A name in the last column that is not yet run says so.
      - serious (hang)
      - A prefetch queued for 64 cycles is allocated in the ownership class
        without the room rule.
-     - the top-level test with a way disable and ``THREAD_PARK`` is not yet
-       run; the pipeline model leaves the age out (Marikina-L1D protocol,
-       Models)
+     - ``room_aged_prefetch`` (a way disable and ``THREAD_PARK`` behind
+       ownership requests), a known issue until the age is built, and the
+       miss queue unit test ``pf_aged``; the pipeline model leaves the age
+       out (Marikina-L1D protocol, Models)
    * - AM-4
      - The stride budget counted three main slots a line. When the block is
        short of any resource every thread reaches its prefetch front and
@@ -345,7 +348,8 @@ A name in the last column that is not yet run says so.
      - minor
      - Ownership requests, like hardware prefetches, take an entry only
        while two are free, counting the thread's misses in S0 to S2.
-     - not yet run
+     - the assertions ``S2OwnMissRoom`` and ``OwnHadRoom`` in every
+       simulation; no test aims at the case yet
 
 Two changes made before the amendments had no review of their own. We
 worked concrete cases through each against the RTL of this release.
@@ -392,4 +396,5 @@ worked concrete cases through each against the RTL of this release.
        under eight), and its register counts the miss of the cycle it is
        written in, so the case above drops the prefetch. A queued prefetch
        then waits at most 64 cycles (AM-3).
-     - not yet run
+     - ``pf_mshr_room`` of the miss queue unit testbench checks the grant
+       held for room; the case of the miss one cycle ahead has no test

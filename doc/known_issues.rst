@@ -143,12 +143,12 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
-- The prefetch room of release 1.0 (``prefetch_ok``) is written from the
-  miss queue as it stood a cycle earlier and misses the miss that arrived in
-  that cycle, so a prefetch one cycle behind another thread's miss can take
-  the MSHR that the rule keeps free (Marikina-L1D design review, R4-2).
-  This was found by reading the RTL and has no test yet. It costs time,
-  never data.
+- The prefetch room of release 1.0 (``prefetch_ok``) was written from the
+  miss queue as it stood a cycle earlier, without the miss that arrived in
+  that cycle, so a prefetch one cycle behind another thread's miss could
+  take an MSHR that the rule keeps free (Marikina-L1D design review, R4-2).
+  The amended spare count includes that miss. The case was found by
+  reading the RTL, and no test aims at it. It costs time, never data.
 - A stream with its count at zero and its candidate for line L still
   waiting keeps both when a demand access to L arrives. When the candidate
   is then taken, the count rises, so the line one stride past L is never
