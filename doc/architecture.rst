@@ -432,8 +432,9 @@ Three kinds of argument hold the queues below:
 The block has one reset, which empties every queue, table and credit counter
 at once, and ``l2_active_i`` may fall only while the block is in reset too
 (Marikina-L1D interface, Link activity). So no queue keeps entries across a
-reset that a credit or grant of the new run does not know of. Every push into
-a full queue is an assertion in every simulation, named in the last column.
+reset that a credit or grant of the new run does not know of. Where a push
+could meet a full queue, an assertion in every simulation checks it, named
+in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -449,11 +450,12 @@ a full queue is an assertion in every simulation, named in the last column.
      - the S2 miss of a core request, of a store buffer ownership lookup and
        of a ``MainPrefetch`` pass; one S2, so one push a cycle in all
      - in S2, the cycle of the push: the demand entry free for a demand
-       miss, and for every other miss fewer than three other entries
-       (``mq_room``); a hardware prefetch also needs ``hwpf_room``
+       miss, and for a core prefetch fewer than three other entries
+       (``mq_room``). A hardware prefetch and a store's ownership request
+       need two free entries in ``mq_free``
      - none needed; the misses of earlier passes are in the entries by the
-       S2 of the next pass, and ``hwpf_room``, registered, adds the miss of
-       the cycle before
+       S2 of the next pass, and ``mq_free``, registered, counts the miss of
+       the cycle before as taken
      - at most one demand entry and three others (``DemandSlotFree``,
        ``RoomForOther``)
    * - MSHRs (``mkl1_mshr``)
@@ -461,8 +463,8 @@ a full queue is an assertion in every simulation, named in the last column.
      - the miss queue's allocation, one a cycle
      - in the cycle of the allocation (``alloc_ready``, a free MSHR)
      - none needed; joins add waiters to an MSHR and take none
-     - handshake. The prefetch room (``prefetch_ok``) is a policy, not a
-       capacity check: a prefetch queued against it waits for an MSHR
+     - handshake. The prefetch room (``mshr_spare``) is a policy, not a
+       capacity check, and a prefetch held by it waits for an MSHR
    * - snoop table (``mkl1_snoop_table``)
      - 4
      - the snoop link
@@ -585,11 +587,10 @@ a full queue is an assertion in every simulation, named in the last column.
        the taken entries plus ready within the depth in every cycle
        (``fifo_no_push_full``)
 
-Hardware prefetches and a store's ownership request have a second room rule,
-two free miss queue entries counting the thread's misses in S0 to S2, and
-prefetches a rule of MSHRs free after the queued misses. Those rules keep
-entries and MSHRs for demand misses. They are not capacity checks, and a
-prefetch that passes them late only waits.
+The rule of two free entries for a hardware prefetch or an ownership
+request, and the MSHRs kept free after the queued misses for a prefetch,
+keep entries and MSHRs for demand misses. They go beyond the capacity
+checks, and a prefetch that passes them late only waits for its MSHR.
 
 Reconfiguration
 ---------------
