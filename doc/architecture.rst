@@ -587,6 +587,11 @@ in the last column.
        the taken entries plus ready within the depth in every cycle
        (``fifo_no_push_full``)
 
+The three senders toward the L2 count the home's credits in five bits. A
+32nd credit would wrap the count, so Marikina-L1D interface, L2 links, lets
+the home hold at most 31 credits of a link, and ``CreditNoOverflow`` checks
+it in every simulation.
+
 The rule of two free entries for a hardware prefetch or an ownership
 request, and the MSHRs kept free after the queued misses for a prefetch,
 keep entries and MSHRs for demand misses. They go beyond the capacity

@@ -503,7 +503,7 @@ message's beats on the same link, though gaps may separate them.
      - receiver's credits
      - messages
    * - request, L1 to L2
-     - the home's choice
+     - the home's choice, at most 31
      - ReadShared (S or E granted), ReadUnique (M), CleanUnique (S to M),
        WriteBack (M, line given up), WriteClean (M, line kept)
    * - response, L2 to L1
@@ -516,10 +516,10 @@ message's beats on the same link, though gaps may separate them.
      - 4
      - SnpShared (leave at most S), SnpUnique (leave I)
    * - response, L1 to L2
-     - the home's choice
+     - the home's choice, at most 31
      - SnpResp (final state I or S, data follows, was dirty), CompAck
    * - data, L1 to L2
-     - the home's choice
+     - the home's choice, at most 31
      - write-back data (``L1DatWrite``) or snoop data (``L1DatSnoop``), two
        beats, with a poison bit per word
 
