@@ -352,7 +352,9 @@ A name in the last column that is not yet run says so.
        simulation; no test aims at the case yet
 
 Two changes made before the amendments had no review of their own. We
-worked concrete cases through each against the RTL of this release.
+worked concrete cases through each against the RTL of this release, and
+through every queue and table that takes pushes (Marikina-L1D architecture,
+Queue room), which found R4-3.
 
 .. list-table::
    :header-rows: 1
@@ -398,3 +400,14 @@ worked concrete cases through each against the RTL of this release.
        then waits at most 64 cycles (AM-3).
      - ``pf_mshr_room`` of the miss queue unit testbench checks the grant
        held for room; the case of the miss one cycle ahead has no test
+   * - R4-3
+     - The specification let the home choose its credits on the request and
+       both L1-to-L2 links. A home that offers 32 credits on one of them
+       wraps the block's five-bit counter to zero after its 32nd credit
+       pulse, so the block holds no credit while the home waits for
+       messages, and the link stops.
+     - minor
+     - Marikina-L1D interface, L2 links, now lets the home hold at most 31
+       credits of each link, as many as the counter holds.
+     - ``CreditNoOverflow`` in every simulation; the testbench's home
+       counts its credits in five bits too, so no test offers 32
