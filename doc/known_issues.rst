@@ -258,6 +258,11 @@ Formal
   prefetch never meets a shortage of MSHRs, so the model checks neither the
   drop before a way is reserved nor the allocation class of a joined or aged
   prefetch (Marikina-L1D protocol, Models).
+- The last ``make model`` run of the pipeline model's prefetch run took 490 s
+  on the shared machine under a load of 60 to 90, past the five-minute limit
+  of the requirements, and passed only with the limit raised to 900 s. Its
+  states grew by 1.1% with the upgrade of a line in S and the wait for the
+  write-back buffer. It has not been timed at a low load since.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control

@@ -206,11 +206,20 @@ Hardware prefetches (``MainPrefetch`` pass in S2, and its fill):
      - a way changed since S1, or the word is locked
      - dropped, where a core access would replay
    * - S, E, M, evicting
-     - the line is in the array
-     - dropped as a hit, also a PREFETCH.W that finds S
+     - the line is in the array in a state the kind needs (any for
+       PREFETCH.R, E or M for PREFETCH.W), or evicting
+     - dropped as a hit
+   * - S
+     - PREFETCH.W, no MSHR or queued miss on the line, room as below
+     - upgrade queued in the prefetch class, the MSHR sends CleanUnique
+       (SM_A) with no thread waiting, and the Comp installs M
    * - I
-     - an MSHR, a miss queue entry or the write-back buffer has the line
+     - an MSHR or a miss queue entry has the line
      - dropped
+   * - I
+     - the write-back buffer has the line, room as below
+     - victim reserved; the entry waits for the buffer's WbAck before it is
+       offered for an MSHR, as a core prefetch does
    * - I
      - the thread already has a hardware prefetch queued, or fewer MSHRs
        are free than the queued primaries need plus the prefetch reserve
@@ -289,17 +298,21 @@ the counterexamples listed under Findings.
 - A hardware prefetch pass is never a request of its thread. It has no
   outcome, it neither parks, replays, wakes nor captures, whatever its thread
   is doing, and a fill that completes only a prefetch starts no hold.
-- A hardware prefetch is dropped on a hit in any state, so a PREFETCH.W that
-  finds its line in S asks for no upgrade, unlike a core PREFETCH.W. It is
-  also dropped on a line in a write-back buffer, because a prefetch never
-  waits in its queue for a WbAck.
+- A hardware prefetch is dropped on a hit in a state its kind needs. A
+  PREFETCH.W that finds its line in S sends CleanUnique, as a core
+  PREFETCH.W does. A hardware prefetch of a line in a write-back buffer
+  reserves its victim and waits in its queue for the buffer's WbAck, as any
+  miss to such a line does.
 - A hardware prefetch decides its drop for want of MSHRs in its own S2,
   before it reserves a way, and once queued it always gets its MSHR. The
-  pipeline model keeps one of its two MSHRs free for this, where the RTL
-  keeps four of sixteen.
+  rule keeps two MSHRs free after the queued misses, and one in builds of
+  fewer than eight MSHRs, so the pipeline model keeps one of its two.
 - MSHRs go to demand misses first, then ownership requests, then prefetches.
   A queued prefetch that a demand or ownership request has joined is
-  allocated in that request's class.
+  allocated in that request's class, and one queued for 64 cycles in the
+  ownership class, which the pipeline model leaves out.
+- An SC that finds its line in S joins a miss already queued on the line,
+  as a store does, instead of queueing an upgrade of its own.
 - The fill of an MSHR that a hardware prefetch created sets the prefetched
   mark only when no request has joined it. Requests still waiting in a miss
   queue on the line count as well as those merged into the MSHR.
@@ -487,7 +500,9 @@ Models
        half with word lock, holds, snoop table of one, fill buffer of one,
        maintenance (invalidate, clean, tag parity), hardware prefetch passes
        (PREFETCH.R or PREFETCH.W of either thread for either line) with their
-       queue entries, MSHR classes and prefetched mark, a home with an
+       queue entries, MSHR classes and prefetched mark, a PREFETCH.W that
+       upgrades a line in S with CleanUnique, a prefetch that waits for the
+       write-back buffer's WbAck, a home with an
        abstract peer, at most four new events in a run (core requests from
        either thread, up to two peer requests, up to two maintenance
        requests, and in the second run one prefetch with at most three of
@@ -495,18 +510,24 @@ Models
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, the prefetched mark only on a present line and never left by
-       a fill that a request joined, and a state that cannot drain
-       (stuttering)
-     - 2,709,339 and 3,228,903
-     - 113 s and 152 s
+       a fill that a request joined, a state that cannot drain
+       (stuttering), and in the prefetch run that the upgrade and the wait
+       for the buffer are reached (``cover``)
+     - 2,709,574 and 3,265,908
+     - 211 s and 490 s
      - no error
 
 The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine under a load of 7 to 13, after the hardware prefetch
-pass was added. The run without a prefetch has the same states as the
-pipeline model before the prefetch pass, which took 185 s under a load of 30
-to 40, so the run time is set by the machine's load far more than by the
-state count. The limit is five minutes per run.
+shared 8-core machine, after the upgrade of a line in S and the wait for the
+buffer were added. The machine then ran at a load of 40 to 60 for the run
+without a prefetch and 60 to 90 for the prefetch run, which passed the
+five-minute limit per run, so that run was made with the limit raised to
+900 s (``MODEL_TIME_LIMIT=900``). At a load of 30 to 40, the model before
+these changes also stopped at the limit in its prefetch run, after 1,630,000
+of its 3,228,903 states, and at a load of 7 to 13 it took 113 s and 152 s.
+The changes added 235 states to the run without a prefetch and 1.1% to
+the prefetch run, so the run time is set by the machine's load far more than
+by the state count. We have not measured the present model at a low load.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, a maintenance request, or a prefetch candidate that the
@@ -591,18 +612,29 @@ maintenance), more than one request of a thread in the pipeline, the
 order (threads are offered in a fixed order, demand misses first, then
 ownership, then prefetches). Of the hardware prefetcher it leaves out
 training and the candidate register (a candidate is any thread, line and
-kind, taken in a cycle without a core request), the eight-cycle aging of a
-waiting candidate, the rule of two free queue entries (each thread has one
-prefetch entry), configuration park with its quiesced report, and runs with
-two prefetches.
+kind, taken in a cycle without a core request), and with them the offer
+that counts the prefetch passes in S0 to S2 and the give-back of a pass
+dropped for room. It also leaves out the eight-cycle wait of a candidate,
+the rule of two free queue entries (each thread has one prefetch entry),
+configuration park with its quiesced report, and runs with two prefetches.
+The MSHR room is the amended rule at the model's size, one MSHR free after
+the queued misses. The 64-cycle age of a queued prefetch is left out too.
+A copy of the model in which the age could end at any time, as the holds
+do, found no error in 4,335,927 states, a third more than without it, and
+took 498 s under a load of 30 to 40, so it is not part of ``make model``.
+With one way the age decides at most the cycle of an allocation (below).
 
-With one way, a prefetch finds a victim only while no MSHR and no queued
-miss holds the way, so both MSHRs are then free and nothing else waits for
-one. The drop for want of MSHRs and the allocation class of a joined
-prefetch therefore never decide anything in the model. The copy above that
-drops a queued prefetch at allocation explored exactly the states of the
-model, which shows this. Both rules are written into the model as the
-decisions above state them, but the model does not check them. A model with
+With one way, a prefetch finds a victim, or its line in S to upgrade, only
+while no MSHR holds the way for the other line, so both MSHRs are then free.
+A request offered for an MSHR in the same cycle as a queued prefetch has
+taken the prefetch's way or line, and the allocation of one of the two then
+drops it. So the drop for want of MSHRs never decides anything, and the
+allocation class of a joined or aged prefetch decides at most the cycle in
+which a request gets its MSHR. The copy of the model that dropped a queued
+prefetch at allocation, above, was run before the upgrade and the wait for
+the buffer were added, and explored exactly the states of the model. These
+rules are written into the model as the decisions above state them, but the
+model does not check them. A model with
 two ways could, and we have not run one. Tags change with the line
 state in S2, and S1 reads both before that write. A core access replays on
 any change to a way between its S1 and S2, which is wider than the rule of

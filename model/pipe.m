@@ -663,7 +663,7 @@ begin
       Complete(t);
       EndLRHold(t);
     else
-      QueueMiss(ok, thread[t].demand, l, true, w, true);
+      QueueMiss(ok, thread[t].demand, l, true, w, !UpgradeOn(l) & !MissQueued(l));
       if ok then
         thread[t].state := ParkedFill;
       else
@@ -1360,25 +1360,53 @@ begin
 end;
 
 -- A hardware prefetch is dropped wherever a core access would replay, on a
--- hit in any state, on a line that a miss or the write-back buffer already
--- covers, and when MSHRs are short. Its thread never sees it.
+-- line present in a state its kind needs, on a line that a miss already
+-- covers, and when MSHRs are short. A PREFETCH.W that finds its line in S
+-- queues an upgrade (CleanUnique). A line in the write-back buffer gets a
+-- victim and waits in the queue for the buffer's WbAck, as a core prefetch
+-- does. Its thread never sees it.
 procedure PrefetchS2(var st: Stage);
 var t: Thread;
     l: Line;
+    w: Way;
     ok: boolean;
+    found: boolean;
 begin
   t := st.thread;
   l := st.line;
   if exists v: Way do WayChanged(st, v) endexists | Locked(l) then
     return;
   endif;
-  if st.hit | MshrOn(l) | MissQueued(l) | InBuffer(l) | thread[t].prefetch.valid then
+  if st.hit then
+    w := st.hitWay;
+    if !st.unique | way[w].state != S | way[w].evicting then
+      return;
+    endif;
+  endif;
+  if MshrOn(l) | MissQueued(l) | thread[t].prefetch.valid then
     return;
   endif;
   if FreeMshrs() < QueuedPrimaries() + PrefetchMinFree then
     return;
   endif;
-  QueueMiss(ok, thread[t].prefetch, l, st.unique, 0, false);
+  if st.hit then
+    QueueMiss(ok, thread[t].prefetch, l, true, w, true);
+  elsif InBuffer(l) then
+    FindVictim(found, w);
+    if !found then
+      return;
+    endif;
+    TakeVictim(w);
+    undefine thread[t].prefetch;
+    thread[t].prefetch.valid := true;
+    thread[t].prefetch.line := l;
+    thread[t].prefetch.unique := st.unique;
+    thread[t].prefetch.upgrade := false;
+    thread[t].prefetch.hasWay := true;
+    thread[t].prefetch.way := w;
+  else
+    QueueMiss(ok, thread[t].prefetch, l, st.unique, 0, false);
+  endif;
 end;
 
 procedure S2(var st: Stage);
@@ -1543,6 +1571,9 @@ begin
   endif;
   if entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
     return true;
+  endif;
+  if InBuffer(entry.line) then
+    return false;
   endif;
   return exists m: MshrId do !mshr[m].valid endexists;
 end;
@@ -2075,3 +2106,16 @@ invariant "a reservation is on a line that is here"
 
 invariant "only a present line carries the prefetched mark"
   forall w: Way do !way[w].prefetched | way[w].state != I endforall;
+
+-- The prefetch run must reach the paths of a hardware prefetch that upgrades
+-- a line in S and of one that waits for the write-back buffer.
+cover "hardware PREFETCH.W upgrades a line in S"
+  PrefetchBudget = 0 |
+  exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].state = SM_A endexists;
+
+cover "hardware prefetch waits for the write-back buffer"
+  PrefetchBudget = 0 |
+  exists t: Thread do
+    thread[t].prefetch.valid & thread[t].prefetch.hasWay & !thread[t].prefetch.upgrade &
+    InBuffer(thread[t].prefetch.line)
+  endexists;
