@@ -415,7 +415,8 @@ back-to-back AMOs on one word group overwrote a queued write half and lost an
 AMO's store. We checked every queue and table that takes pushes for the same
 fault, working three cases through each: every producer pushing in one
 cycle, pushes already in the pipeline when the check was made, and a reset
-in mid-operation.
+in mid-operation. Apart from the write-half queue of release 1.0, no push
+can find its queue full.
 
 Three kinds of argument hold the queues below:
 
