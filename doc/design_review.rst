@@ -311,11 +311,11 @@ A name in the last column that is not yet run says so.
        a cycle ahead while the queue and the passes in flight leave too
        little room, and read halves start only with room beyond that
        reserve.
-     - ``room_lrsc_amo`` (this case), ``err_scrub_room`` with seven AMO
-       threads, ``err_scrub_room_three`` and ``err_scrub_room_five``, all
-       known issues until the amended rule is built, and
-       ``err_scrub_room_two``, ``err_scrub_room_sc`` and
-       ``err_scrub_room_mixed``; the formal task ``side_room`` is not yet run
+     - ``err_scrub_room`` (seven AMO threads), ``err_scrub_room_two``,
+       ``err_scrub_room_sc``, ``err_scrub_room_mixed``, formal
+       ``side_room`` and ``side_room_full``; ``room_lrsc_amo`` (this case),
+       ``err_scrub_room_three`` and ``err_scrub_room_five`` are known
+       issues
    * - AM-3
      - A queued prefetch waits for an MSHR without bound while other threads
        keep demand misses and ownership requests queued, so the MSHR room
