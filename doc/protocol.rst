@@ -519,12 +519,13 @@ Models
 
 The figures were measured by ``make model`` with two checker threads on the
 shared 8-core machine, after the upgrade of a line in S and the wait for the
-buffer were added. The machine then ran at a load of 40 to 60 for the run
-without a prefetch and 60 to 90 for the prefetch run, which passed the
-five-minute limit per run, so that run was made with the limit raised to
-900 s (``MODEL_TIME_LIMIT=900``). At a load of 30 to 40, the model before
-these changes also stopped at the limit in its prefetch run, after 1,630,000
-of its 3,228,903 states, and at a load of 7 to 13 it took 113 s and 152 s.
+buffer were added. Both runs were made with the time limit raised to 900 s
+(``MODEL_TIME_LIMIT=900``), because the machine then ran at a load of 40 to
+60 for the run without a prefetch and 60 to 90 for the prefetch run, which
+took longer than the five-minute limit per run. At a load of 30 to 45 the
+model before these changes also stopped at the limit in its prefetch run,
+after 1,630,000 of its 3,228,903 states, and at a load of 7 to 13 it took
+113 s and 152 s.
 The changes added 235 states to the run without a prefetch and 1.1% to
 the prefetch run, so the run time is set by the machine's load far more than
 by the state count. We have not measured the present model at a low load.
