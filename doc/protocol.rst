@@ -548,7 +548,9 @@ of the model with one rule taken back each (deliberate test bugs, never in
 ``model/``). Every copy below but the last stopped with an error. The
 states are those explored when it stopped, which vary a little from run to
 run with two checker threads. The last two copies were run with the budgets
-of the prefetch run and one checker thread.
+of the prefetch run and one checker thread. All were made from the model
+before the upgrade of a line in S, the wait for the buffer and the SC that
+joins a queued miss were added, and have not been run again since.
 
 .. list-table::
    :header-rows: 1
