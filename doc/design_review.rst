@@ -398,8 +398,11 @@ Queue room), which found R4-3.
        under eight), and its register counts the miss of the cycle it is
        written in, so the case above drops the prefetch. A queued prefetch
        then waits at most 64 cycles (AM-3).
-     - ``pf_mshr_room`` of the miss queue unit testbench checks the grant
-       held for room; the case of the miss one cycle ahead has no test
+     - ``mshr_full`` and ``mshr_small`` of the miss queue unit testbench,
+       whose model predicts the spare count with the arrival counted in
+       every cycle, and ``pf_mshr_room`` for the grant held for room; at the
+       ports ``room_aged_prefetch`` takes three prefetches back to back
+       behind reads out (a known issue for its count of AM-3's case)
    * - R4-3
      - The specification let the home choose its credits on the request and
        both L1-to-L2 links. A home that offers 32 credits on one of them

@@ -147,8 +147,9 @@ Checks that leave gaps
   miss queue as it stood a cycle earlier, without the miss that arrived in
   that cycle, so a prefetch one cycle behind another thread's miss could
   take an MSHR that the rule keeps free (Marikina-L1D design review, R4-2).
-  The amended spare count includes that miss. The case was found by
-  reading the RTL, and no test aims at it. It costs time, never data.
+  The amended spare count includes that miss, which the miss queue unit
+  tests ``mshr_full`` and ``mshr_small`` check in every cycle. It cost time,
+  never data.
 - A stream with its count at zero and its candidate for line L still
   waiting keeps both when a demand access to L arrives. When the candidate
   is then taken, the count rises, so the line one stride past L is never
