@@ -545,12 +545,14 @@ with five or more events are therefore not part of ``make model``.
 
 To see that four events still reach the pipeline findings, we checked copies
 of the model with one rule taken back each (deliberate test bugs, never in
-``model/``). Every copy below but the last stopped with an error. The
+``model/``). Every copy below but the last two stopped with an error. The
 states are those explored when it stopped, which vary a little from run to
 run with two checker threads. The last two copies were run with the budgets
-of the prefetch run and one checker thread. All were made from the model
-before the upgrade of a line in S, the wait for the buffer and the SC that
-joins a queued miss were added, and have not been run again since.
+of the prefetch run and one checker thread. All but the last were made
+from the model before the upgrade of a line in S, the wait for the buffer
+and the SC that joins a queued miss were added, and have not been run again
+since. The last copy was made from the present model and run with the
+budgets of the prefetch run and two checker threads.
 
 .. list-table::
    :header-rows: 1
@@ -592,9 +594,17 @@ joins a queued miss were added, and have not been run again since.
    * - a queued prefetch dropped at MSHR allocation, its way left reserved
      - none, no error found
      - 3,228,903, as many as the model itself
+   * - a PREFETCH.W upgrades its line in S beside a miss already queued on
+       the line
+     - none, no error found
+     - 3,265,937, 29 more than the model
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
-rechecked this way. The second row was a modelling slip rather than a
+rechecked this way. A miss on a line in S is offered for an MSHR in the
+cycle it is queued unless both MSHRs are busy or a write-back buffer holds
+the line, so within four events a PREFETCH.W seldom finds such a miss still
+queued, and the last copy shows that the model does not check the rule
+that it then joins the miss. The second row was a modelling slip rather than a
 protocol fault. One thread's joined demand miss took the allocation slot
 every cycle, while the ownership miss that it waited for never got an MSHR.
 The miss queue offers only entries that can allocate, and the model now does
