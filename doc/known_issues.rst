@@ -258,7 +258,9 @@ Formal
   the quiesced report. With one way, a
   prefetch never meets a shortage of MSHRs, so the model checks neither the
   drop before a way is reserved nor the allocation class of a joined or aged
-  prefetch (Marikina-L1D protocol, Models).
+  prefetch, and a copy without the rule that a PREFETCH.W joins a miss
+  already queued on its line in S found no error either (Marikina-L1D
+  protocol, Models).
 - The last ``make model`` run of the pipeline model's prefetch run took 490 s
   on the shared machine under a load of 60 to 90, past the five-minute limit
   of the requirements, and passed only with the limit raised to 900 s. Its
