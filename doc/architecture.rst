@@ -449,21 +449,21 @@ in the last column.
    * - miss queue (``mkl1_miss_queue``)
      - 4 a thread
      - the S2 miss of a core request, of a store buffer ownership lookup and
-       of a ``MainPrefetch`` pass; one S2, so one push a cycle in all
+       of a ``MainPrefetch`` pass, one push a cycle in all from the one S2
      - in S2, the cycle of the push: the demand entry free for a demand
        miss, and for a core prefetch fewer than three other entries
        (``mq_room``). A hardware prefetch and a store's ownership request
        need two free entries in ``mq_free``
-     - none needed; the misses of earlier passes are in the entries by the
-       S2 of the next pass, and ``mq_free``, registered, counts the miss of
-       the cycle before as taken
+     - none needed, since the misses of earlier passes are in the entries
+       by the S2 of the next pass, and ``mq_free``, registered, counts the
+       miss of the cycle before as taken
      - at most one demand entry and three others (``DemandSlotFree``,
        ``RoomForOther``)
    * - MSHRs (``mkl1_mshr``)
      - 16
      - the miss queue's allocation, one a cycle
      - in the cycle of the allocation (``alloc_ready``, a free MSHR)
-     - none needed; joins add waiters to an MSHR and take none
+     - none needed, since joins add waiters to an MSHR and take none
      - handshake. The prefetch room (``mshr_spare``) is a policy, not a
        capacity check, and a prefetch held by it waits for an MSHR
    * - snoop table (``mkl1_snoop_table``)
@@ -487,7 +487,7 @@ in the last column.
        is the second beat of the partial one (``BeatHasBuffer``)
    * - Comp queue (``mkl1_fill_evict``)
      - 4
-     - the response link (Comp only; a WbAck acts in its cycle)
+     - the response link (Comp only, a WbAck acts in its cycle)
      - at the credit, as for the snoop table
      - credits returned and not used
      - a WbAck uses a credit and no entry, which only leaves room
@@ -508,7 +508,7 @@ in the last column.
        cycle
      - the eviction or clean read that fills a buffer was granted it before
        it was issued
-     - handshake; a read-out never runs without its buffer
+     - handshake, so a read-out never runs without its buffer
        (``GrantEndsWriteBack``, ``EvictDoneExpected``)
    * - data order queue (``mkl1_coherence``)
      - 8
@@ -525,7 +525,7 @@ in the last column.
      - none, sized for every hold that can be live
      - every hold of the last 16 cycles
      - fill passes are at least three cycles apart and a hold lives at most
-       16 cycles, so at most six are live (see Holds; ``FillHoldFound``,
+       16 cycles, so at most six are live (see Holds, ``FillHoldFound``,
        ``FillCompletionsSpaced``)
    * - LR holds (``mkl1_thread_ctrl``)
      - 1 a thread
@@ -538,7 +538,7 @@ in the last column.
      - the S2 of a store, one a cycle
      - in S2, the cycle of the push: full, unless S1 found an entry of the
        word to coalesce into
-     - none needed; ``sb_full`` is registered from the count after the
+     - none needed, since ``sb_full`` is registered from the count after the
        write of the cycle before
      - a drain never starts on a word that a store of its thread has in S1
        or S2, so an entry that S1 found still takes the store in S2
@@ -547,7 +547,7 @@ in the last column.
      - 1 a thread
      - the S2 of a CBO
      - in S2: the thread's slot and its write-back idle, else the CBO parks
-     - none needed; the slot is set by the edge after the push
+     - none needed, since the slot is set by the edge after the push
      - the slot is checked in the cycle of the push (``cbo_slot_free``)
    * - sweep pass queue (``mkl1_reconfig``)
      - 4
