@@ -483,7 +483,11 @@ rate with the prefetcher off. At least 80% of the fills of hardware
 prefetches must then be used. A fill is used when a demand access takes
 its line, either by joining its miss before the fill (late, counter 61) or
 by hitting the line before it leaves the cache (useful, counter 60). The
-share of useful fills alone is the timely share, and it has no bound.
+share of useful fills alone is the timely share, and it has no bound. A store,
+AMO or SC that finds a prefetched line in S misses and upgrades it. That pass
+is a training event as a miss but does not use the fill, and the Comp of the
+upgrade installs the line without the prefetched mark. A hit in between still
+uses the fill.
 
 L2 links
 --------
