@@ -301,6 +301,16 @@ over threads, demand before ownership before prefetch. A prefetch allocates
 only while at least four MSHRs are free after the queued misses (one in the
 formal build), and is dropped otherwise.
 
+A queued prefetch, core or hardware, ages into the ownership class. Each
+entry counts the cycles it has waited for an MSHR, up to 64
+(``PrefetchAgeCycles``). A prefetch whose miss arrived in cycle c and that
+still waits in cycle c + 65 or later is allocated as an ownership request,
+in the same round robin, and no MSHR room rule applies to it any more.
+Without this, other threads' demand misses and ownership requests could keep
+a prefetch queued for good, and its reserved way and entry would keep a way
+disable, a thread park or a cleared prefetch enable from finishing. Release
+1.0 had this hang for a core PREFETCH.
+
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
 disabled, reserved and held ways and ways under an MSHR). A thread whose mask

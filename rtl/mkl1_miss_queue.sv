@@ -67,6 +67,7 @@ module mkl1_miss_queue
   localparam int unsigned PrefetchReserve = (NumMshrs >= 4 * PrefetchMinFreeMshrs) ?
       PrefetchMinFreeMshrs : (NumMshrs < 4) ? 1 : NumMshrs / 4;
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
+  localparam int unsigned AgeWidth = $clog2(PrefetchAgeCycles + 1);
 
   // ---------------------------------------------------------------------------
   // BUILD CHECKS
@@ -90,6 +91,8 @@ module mkl1_miss_queue
   // A primary entry asks for an MSHR of its own and carries the victim. Every
   // other entry follows the MSHR or primary of its line and is released by
   // line when that line fills.
+  typedef logic [AgeWidth-1:0] age_t;
+
   typedef enum logic [1:0] {
     ClassDemand = 2'd0,
     ClassOwn = 2'd1,
@@ -110,6 +113,7 @@ module mkl1_miss_queue
     wbb_idx_t   wbb;
     logic       own;           // ownership wanted by the primary or a follower
     logic       hw_only;       // made by a hardware prefetch and joined by nothing since
+    age_t       age;           // cycles queued, held at PrefetchAgeCycles
   } entry_t;
 
   entry_t [NumEntries-1:0] entry_q;
@@ -206,6 +210,7 @@ module mkl1_miss_queue
     new_entry.wbb = miss_i.wbb;
     new_entry.own = is_unique_miss(miss_i.kind);
     new_entry.hw_only = miss_i.hw;
+    new_entry.age = '0;
   end
 
   // A removal or a joining store in this cycle is applied to a waiting
@@ -250,7 +255,18 @@ module mkl1_miss_queue
   logic [NumThreads-1:0] thread_masked;
   logic [NumThreads-1:0] thread_grant;
   logic [NumEntries-1:0] pick;
+  logic [NumEntries-1:0] aged;
   logic alloc_fire;
+  logic aged_grant;
+
+  // A prefetch queued for PrefetchAgeCycles competes as an ownership request,
+  // so demand and ownership traffic of other threads cannot hold its way and
+  // entry for good.
+  always_comb begin
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      aged[n] = entry_q[n].alloc_class == ClassPrefetch && entry_q[n].age == age_t'(PrefetchAgeCycles);
+    end
+  end
 
   // The oldest entry of every class in every thread is found in parallel
   // with the class and thread choice, which keeps the grant path short.
@@ -261,8 +277,10 @@ module mkl1_miss_queue
         eligible = entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].pending
             && !entry_q[t*MqDepth+e].wbb_wait;
         demand_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassDemand;
-        own_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassOwn;
-        prefetch_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassPrefetch;
+        own_cand[t][e] = eligible && (entry_q[t*MqDepth+e].alloc_class == ClassOwn
+            || aged[t*MqDepth+e]);
+        prefetch_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassPrefetch
+            && !aged[t*MqDepth+e];
       end
       has_demand[t] = |demand_cand[t];
       has_own[t] = |own_cand[t];
@@ -341,6 +359,7 @@ module mkl1_miss_queue
 
   assign alloc_valid_o = |thread_req;
   assign alloc_fire = alloc_valid_o && alloc_ready_i;
+  assign aged_grant = alloc_fire && |(pick & aged);
 
   assign rr_mask_d = alloc_fire ? ~(thread_grant | (thread_grant - 1'b1)) : rr_mask_q;
 
@@ -386,6 +405,9 @@ module mkl1_miss_queue
       entry_d[n].own = own_now[n];
       entry_d[n].alloc_class = class_now[n];
       entry_d[n].hw_only = hw_only_now[n];
+      if (entry_q[n].valid && entry_q[n].pending && entry_q[n].age != age_t'(PrefetchAgeCycles)) begin
+        entry_d[n].age = entry_q[n].age + 1'b1;
+      end
       if (pick[n] && alloc_ready_i) begin
         entry_d[n].pending = 1'b0;
       end
@@ -577,6 +599,7 @@ module mkl1_miss_queue
   `MKL1_ASSERT(OnePrimaryPerLine, miss_valid_i |-> $onehot0(pending_hit)
                                   && !(arrive_mshr_hit_i && |pending_hit))
   `MKL1_ASSERT(AllocIsOneEntry, $onehot0(pick))
+  `MKL1_ASSERT(AgedAfterDemand, aged_grant |-> !(|has_demand))
   `MKL1_ASSERT(FillHasNoPrimary, fill_done_valid_i |-> !fill_pending_hit)
 `ifndef SYNTHESIS
   logic class_fell;

@@ -1,4 +1,4 @@
-// Cover points of the miss queues: a load and a store of two threads completed by one fill.
+// Cover points of the miss queues: one fill for two threads, and the aged prefetch.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_miss_queue
@@ -9,7 +9,8 @@ module mkl1_cover_miss_queue
     input logic  clk_i,
     input logic  rst_ni,
     input logic  mshr_wake_valid_i,
-    input wake_t mshr_wake_i
+    input wake_t mshr_wake_i,
+    input logic  aged_grant_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -28,11 +29,15 @@ module mkl1_cover_miss_queue
 
   `MKL1_COVER(LoadStoreOneFill, mshr_wake_valid_i && two_threads)
 
+  // A prefetch granted as an ownership request after waiting its full age
+  `MKL1_COVER(PrefetchAgedGrant, aged_grant_i)
+
 endmodule
 
 bind mkl1_miss_queue mkl1_cover_miss_queue u_cover_miss_queue (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .mshr_wake_valid_i(mshr_wake_valid_o),
-    .mshr_wake_i      (mshr_wake_o)
+    .mshr_wake_i      (mshr_wake_o),
+    .aged_grant_i     (aged_grant)
 );

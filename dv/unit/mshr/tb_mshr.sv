@@ -175,6 +175,7 @@ module tb_mshr
     bit own;
     int rank;  // class in allocation: 0 demand, 1 ownership, 2 prefetch
     bit hw_only;
+    int age;  // cycles queued, held at PrefetchAgeCycles
     longint seq;
   } model_entry_t;
 
@@ -218,6 +219,7 @@ module tb_mshr
   int stat_hw_joined;
   int stat_hw_no_room;
   int stat_hw_filled;
+  int stat_aged;
 
   function automatic bit kind_joins_unique(miss_kind_e kind);
     return kind == MissStore || kind == MissAmo || kind == MissSc;
@@ -362,6 +364,12 @@ module tb_mshr
     return model_mshr[i].valid && model_mshr[i].victim && !model_mshr[i].evict_sent;
   endfunction
 
+  // A prefetch queued for PrefetchAgeCycles is allocated as an ownership request
+  function automatic int model_rank(model_entry_t e);
+    if (e.rank == 2 && e.age >= PrefetchAgeCycles) return 1;
+    return e.rank;
+  endfunction
+
   // Demand before ownership before prefetch, by the most urgent request that
   // has joined the entry, round robin over threads after the last grant,
   // oldest entry first within the thread
@@ -370,7 +378,7 @@ module tb_mshr
     for (int t = 0; t < NumThreads; t++) begin
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && e.rank < best_class) best_class = e.rank;
+        if (e.primary_wait && !e.wbb_wait && model_rank(e) < best_class) best_class = model_rank(e);
       end
     end
     if (best_class == 3) return 0;
@@ -380,7 +388,7 @@ module tb_mshr
       int oldest_pos = -1;
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && e.rank == best_class) begin
+        if (e.primary_wait && !e.wbb_wait && model_rank(e) == best_class) begin
           if (oldest_pos < 0 || e.seq < oldest) begin
             oldest = e.seq;
             oldest_pos = k;
@@ -536,7 +544,11 @@ module tb_mshr
             && kind_class(in_miss.kind) < e.rank) begin
           e.rank = kind_class(in_miss.kind);
         end
-        if (alloc_fire && t == cand_thread && k == cand_pos) e.primary_wait = 0;
+        if (e.primary_wait && e.age < PrefetchAgeCycles) e.age++;
+        if (alloc_fire && t == cand_thread && k == cand_pos) begin
+          if (model_rank(cand) != cand.rank) stat_aged++;
+          e.primary_wait = 0;
+        end
         kept.push_back(e);
       end
       model_queue[t] = kept;
@@ -555,6 +567,7 @@ module tb_mshr
       e.line = in_miss.line;
       e.rank = kind_class(in_miss.kind);
       e.hw_only = 0;
+      e.age = 0;
       e.seq = model_seq++;
       if (!follower) begin
         e.primary_wait = 1;
@@ -1449,18 +1462,20 @@ module tb_mshr
     wait_idle();
     forget_array();
 
-    // twelve busy MSHRs leave four free: a prefetch still allocates; with
-    // thirteen busy it is dropped
+    // with the reserve free a prefetch still allocates, and with one MSHR
+    // fewer it is dropped
     l2_hold = 1;
-    for (int k = 0; k < 12; k++) inject(k % 8, MissStore, line_addr_t'(42'h5100 + k * 64));
+    for (int k = 0; k < NumMshrs - PrefetchReserve; k++) begin
+      inject(k % 8, MissStore, line_addr_t'(42'h5100 + k * 64));
+    end
     clocks(3);
     inject(2, MissPrefetchR, 42'h5800);
     clocks(3);
-    expect_true(info_index(42'h5800) >= 0, "prefetch with four free MSHRs not allocated");
-    expect_true(drop_count == drops, "prefetch with four free MSHRs dropped");
+    expect_true(info_index(42'h5800) >= 0, "prefetch with the reserve free not allocated");
+    expect_true(drop_count == drops, "prefetch with the reserve free dropped");
     inject(3, MissPrefetchR, 42'h5840);
     clocks(3);
-    expect_true(drop_count == drops + 1, "prefetch with three free MSHRs not dropped");
+    expect_true(drop_count == drops + 1, "prefetch short of the reserve not dropped");
     expect_true(info_index(42'h5840) < 0, "dropped prefetch holds an MSHR");
     l2_hold = 0;
     wait_idle();
@@ -1747,6 +1762,67 @@ module tb_mshr
     expect_true(hwpf_room == thread_mask_t'((1 << NumThreads) - 1), "room not back once idle");
   endtask
 
+  // Stores of seven threads keep ownership requests queued ahead of thread
+  // 0's prefetch. The prefetch waits for its write-back buffer until the
+  // MSHRs are full, and must then be granted as an ownership request once it
+  // has been queued for PrefetchAgeCycles, while other ownership requests
+  // still wait.
+  task automatic test_aged(bit hw);
+    line_addr_t line_p = hw ? 42'hc040 : 42'hc000;
+    int next_line = 0;
+    int arrival;
+    int granted = -1;
+    int owners_waiting = 0;
+    int aged_before = stat_aged;
+    $display("test: aged %s prefetch", hw ? "hardware" : "core");
+    quiet_knobs();
+    forget_array();
+    hold_wbb(1);
+    inject(0, MissPrefetchR, line_p, 0, 1, 1, hw);
+    arrival = int'(cycle);
+    expect_true(model_queue[0].size() == 1, "prefetch not queued");
+    l2_hold = 1;
+    for (int k = 0; k < 21; k++) begin
+      inject(1 + k % 7, MissStore, line_addr_t'(42'hc400 + 64 * next_line));
+      next_line++;
+    end
+    clocks(3);
+    for (int i = 0; i < NumMshrs; i++) expect_true(info[i].valid, "MSHRs not all busy");
+    wbb_until[1] = cycle;
+
+    // one MSHR completes every four cycles, and each thread refills its queue
+    for (int step = 0; step < 400 && granted < 0; step++) begin
+      if (step % 4 == 0) l2_release = 1;
+      if (injections.size() == 0) begin
+        for (int t = 1; t < NumThreads; t++) begin
+          if (model_room(t)) begin
+            injections.push_back('{t, MissStore, line_addr_t'(42'hc400 + 64 * next_line), 1'b0,
+                                   1'b0, 0, 1'b0, 1'b0});
+            next_line++;
+            break;
+          end
+        end
+      end
+      clocks(1);
+      if (info_index(line_p) >= 0) begin
+        granted = int'(cycle);
+        for (int t = 1; t < NumThreads; t++) begin
+          foreach (model_queue[t][k]) owners_waiting += model_queue[t][k].primary_wait;
+        end
+      end
+    end
+    $display("  prefetch queued at cycle %0d, granted at %0d with %0d ownership requests waiting",
+             arrival, granted, owners_waiting);
+    expect_true(granted >= 0, "aged prefetch never granted while ownership requests kept coming");
+    expect_true(granted - arrival >= int'(PrefetchAgeCycles),
+                "prefetch granted ahead of ownership requests before it aged");
+    expect_true(owners_waiting > 0, "no ownership request waited when the aged prefetch was granted");
+    expect_true(stat_aged > aged_before, "the model saw no aged grant");
+    injections.delete();
+    l2_hold = 0;
+    wait_idle();
+  endtask
+
   // Reset both units under traffic. The environment forgets everything in
   // flight, as the rest of the block would after its own reset.
   task automatic mid_reset();
@@ -1867,6 +1943,7 @@ module tb_mshr
     stat_hw_joined = 0;
     stat_hw_no_room = 0;
     stat_hw_filled = 0;
+    stat_aged = 0;
     info_prev = '0;
     for (int k = 0; k < NumWbb; k++) begin
       wbb_busy[k]  = 0;
@@ -1887,6 +1964,10 @@ module tb_mshr
       case (test_name)
         "pf_join_class": test_join_class();
         "pf_hw_entries": test_hw_prefetch();
+        "pf_aged": begin
+          test_aged(0);
+          test_aged(1);
+        end
         default: $fatal(1, "no test named %s", test_name);
       endcase
     end else if (FullBuild) begin
