@@ -311,6 +311,15 @@ a prefetch queued for good, and its reserved way and entry would keep a way
 disable, a thread park or a cleared prefetch enable from finishing. Release
 1.0 had this hang for a core PREFETCH.
 
+A core prefetch short of room is dropped in its own S2, before it reserves a
+way, and the miss queue reads the same room register, so it never has to drop
+one itself. S2 reports the drop to the counters. A drop is a core PREFETCH.R
+or PREFETCH.W that completes without a miss although its line is absent,
+evicting, or held in S for a PREFETCH.W, and no miss of its line is in
+flight. A pass with every MSHR busy is always dropped. The drop count of
+release 1.0 came from the miss queue alone and stayed at zero, which made a
+dropped PREFETCH.W look kept.
+
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
 disabled, reserved and held ways and ways under an MSHR). A thread whose mask

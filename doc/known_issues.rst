@@ -161,9 +161,17 @@ Checks that leave gaps
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
-  was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  fix. The test takes a prefetch as kept when counter 54 did not rise, and
+  that counter counted no core prefetch dropped in S2 until now. A display
+  of every core prefetch pass, run once on a copy of the design at seed 1,
+  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
+  one round it counted as a store joining a queued prefetch was a store
+  waiting for its write-back buffer. With the count fixed the test prints
+  that round as dropped and fails on its count of joined rounds (0, at least
+  1, seed 1, team simulator). It is not yet marked known-issue in the test
+  list. The drop rule itself
+  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
+  test that checks the drop at the request link is not written yet.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

@@ -117,6 +117,7 @@ module mkl1_pipe_s2
     output logic          sb_own_result_requested_o,
     output logic          miss_valid_o,
     output miss_t         miss_o,
+    output logic          prefetch_drop_o,
     output logic          fill_done_valid_o,
     output fill_done_t    fill_done_o,
     output logic          evict_done_valid_o,
@@ -785,6 +786,11 @@ module mkl1_pipe_s2
     miss_o.hw           = kind_i == MainPrefetch;
   end
 
+  // A core prefetch that needed its line and sent no miss for it
+  assign prefetch_drop_o = core_live && core_i.op inside {OpPrefetchR, OpPrefetchW}
+      && core_outcome == OutComplete && !join_i && !core_miss_go
+      && (!hit_i || evicting || (core_i.op == OpPrefetchW && shared));
+
   assign store_fwd_o = kind_i == MainCore && core_i.op == OpStore && !doomed_i;
   assign store_mask_o = access_mask;
 
@@ -881,6 +887,7 @@ module mkl1_pipe_s2
   `MKL1_ASSERT(S2PrefetchOnlyVictimWrite,
                kind_i == MainPrefetch && state_write_valid_o |-> victim_go)
   `MKL1_ASSERT(S2VictimOnlyOnMiss, victim_go |-> miss_go && !join_i)
+  `MKL1_ASSERT(S2PrefetchDropSendsNothing, prefetch_drop_o |-> !miss_valid_o && !state_write_valid_o)
   `MKL1_ASSERT(
       S2NoWriteWhileDoomed,
       doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)

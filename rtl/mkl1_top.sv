@@ -133,6 +133,7 @@ module mkl1_top
   logic arrive_mshr_hit;
   logic prefetch_ok;
   logic prefetch_drop;
+  logic core_prefetch_drop;
   logic mq_match_hit;
   logic mq_match_own;
   logic mq_match_upgrade;
@@ -356,6 +357,7 @@ module mkl1_top
     .mq_demand_free_i         (mq_demand_free),
     .miss_valid_o             (miss_valid),
     .miss_o                   (miss),
+    .prefetch_drop_o          (core_prefetch_drop),
     .mshr_info_i              (mshr_info),
     .upgrade_set_o            (upgrade_set),
     .upgrade_ways_i           (upgrade_ways),
@@ -857,7 +859,7 @@ module mkl1_top
     events.writeback = l2_req_valid_o && l2_req_o.op inside {ReqWriteBack, ReqWriteClean};
     events.mshr_merge = miss_valid && miss.merge;
     events.mshr_full = (mshr_free_count == '0);
-    events.prefetch_drop = prefetch_drop;
+    events.prefetch_drop = prefetch_drop || core_prefetch_drop;
     events.hold_expiry = hold_expired;
     events.error = err_valid;
     events.pf = pf_events;
