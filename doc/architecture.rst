@@ -297,9 +297,34 @@ Misses, MSHRs and fills
 Each thread has a miss queue of four entries: at most one demand miss (load,
 LR, AMO, SC upgrade), store ownership requests and prefetches. An entry lives
 until its MSHR completes. The 16 MSHRs are allocated one a cycle, round robin
-over threads, demand before ownership before prefetch. A prefetch allocates
-only while at least four MSHRs are free after the queued misses (one in the
-formal build), and is dropped otherwise.
+over threads, demand before ownership before prefetch.
+
+Two rooms limit what may enter and what may be granted, so that the last
+entry of a thread and the last MSHRs are left to demand misses:
+
+- Thread room. A hardware prefetch and a store's ownership request (a store
+  miss in S2 or a store buffer's ownership lookup) enter the miss queue only
+  while their thread has at least two entries free (``MqMinFreeEntries``).
+  With four entries a thread holds at most three of them, and the fourth is
+  always left for its demand miss. A core prefetch needs only a free entry
+  besides the demand entry, as in release 1.0.
+- MSHR room. The spare count is the free MSHRs less the queued misses that
+  wait for one. A prefetch of either kind enters only while the spare count
+  is at least two (``prefetch_min_free``, one in builds of fewer than eight
+  MSHRs), and a queued prefetch is granted only while its grant leaves at
+  least that many free after the other queued misses, that is while the
+  spare count, which includes the prefetch itself, is at least one less.
+  A prefetch short of room at its grant waits, and one short of room in S2
+  is dropped there.
+
+Both rooms are registers (``mq_free`` per thread and ``mshr_spare``),
+written at the end of a cycle from the entries as they stood and the miss
+that arrived in it. A pass in S2 therefore sees every earlier miss, and a
+grant, which takes one MSHR and one queued miss, leaves the spare count
+unchanged. A release shows a cycle late and only holds a request back. The
+prefetcher reads the same two registers. Release 1.0 needed four spare
+MSHRs for a prefetch (a quarter of a smaller file) and let a thread queue
+at most two hardware prefetches, too few in flight for the stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
 entry counts the cycles it has waited for an MSHR, up to 64
@@ -488,24 +513,30 @@ differences:
 
 - A hit, a line already in an MSHR or miss queue entry, an evicting line, a
   hazard that would replay a core request, a tag parity error, no free
-  victim, ``prefetch_ok`` low or ``hwpf_room`` low for its thread all drop
-  the pass. A dropped pass writes nothing, touches no PLRU bit and reports
-  no error.
+  victim, and too little MSHR room or thread room (Misses, MSHRs and fills)
+  all drop the pass. A dropped pass writes nothing, touches no PLRU bit and
+  reports no error.
+- A pass dropped for room alone, which would otherwise have sent its miss,
+  raises ``pf_giveback_valid`` with its record in its S2 cycle, and the
+  prefetcher gives the line back to its stream. A pass dropped for any other
+  reason gives nothing back, since asking for its line again would meet the
+  same reason.
 - Thread control never sees the pass. It makes no outcome, so no park,
   replay, capture, wake or configuration park rule applies to it, and it
   releases no fill hold.
-- The drop for too few free MSHRs is decided from ``prefetch_ok`` in the
-  pass's own S2, before any way is reserved. The miss queue never drops a
-  hardware prefetch it has taken, so a reserved way is always filled (PF-2).
+- The drop for room is decided from the registered rooms in the pass's own
+  S2, before any way is reserved. The miss queue never drops a hardware
+  prefetch it has taken, so a reserved way is always filled (PF-2).
 - The pass that misses sends a miss with ``hw`` set, which makes its MSHR
   ``hw_only``.
 
 Miss queue and MSHR rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``hwpf_room`` of a thread is high while its queue holds at most one
-  hardware prefetch and has at least two free entries. The pipeline counts
-  its own S2 miss against it, as for ``mq_room``.
+- A hardware prefetch needs the thread room and the MSHR room of Misses,
+  MSHRs and fills, which S2 checks for its own pass, and it ages into the
+  ownership class as a core prefetch does. A thread can therefore have three
+  hardware prefetches queued.
 - A queued entry takes the class of the most urgent request that has joined
   it: a demand miss, then an ownership request, then a prefetch. So a store
   that joins a queued prefetch, hardware or software, is allocated as an

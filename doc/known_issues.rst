@@ -42,6 +42,15 @@ Tests that fail
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
+- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
+  the prefetcher port monitor, which still allows a thread two queued
+  hardware prefetches where the thread room now allows three (Marikina-L1D
+  interface, Hardware prefetch). The monitor belongs to the prefetcher's
+  testbench and has not taken the amended limits yet. ``pf_join_class``
+  fails as described under Checks that leave gaps.
+- The pipeline unit test ``tb_pipe`` does not build, because its testbench
+  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
+  ``mshr_spare_i`` replaced.
 - ``way_disable_cost_pf`` fails at its first register access, which the test
   requires to take 3 cycles with no wait states. The testbench's own write of
   ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
@@ -144,9 +153,12 @@ Checks that leave gaps
 ----------------------
 
 - The removal of the fill hold room register with the hold table sized to
-  its proved bound, and the quarter-of-the-MSHRs reserve of a prefetch in
-  builds under 16 MSHRs, change the architecture and have not had a design
-  review of their own.
+  its proved bound changes the architecture and has not had a design review
+  of its own.
+- The thread room of a store's ownership request, two free entries, leaves
+  a formal-build thread (two entries) room for one only while its queue is
+  empty. No proof or test looks for a store that waits longer for ownership
+  because of it.
 - The pipeline protocol model drops a hardware PREFETCH.W that finds its
   line in S, and a hardware prefetch of a line held in a write-back buffer,
   where the RTL sends CleanUnique for the first and queues the second to

@@ -254,6 +254,10 @@ core slot that no sweep or maintenance request takes.
      - ``pf_req_t``
      - a MainPrefetch pass that S2 dropped for MSHR or queue room, to the
        prefetcher
+   * - ``prefetch_drop_o``
+     - out
+     - logic
+     - S2 event: a core prefetch dropped (counter 54)
 
 Thread control (``mkl1_thread_ctrl``)
 -------------------------------------
@@ -411,13 +415,19 @@ holds it while the offer waits.
 
 ``mq_free_o`` and ``mshr_spare_o`` are written at the end of a cycle from
 the entries as they stood in that cycle and the miss that arrived in it,
-which counts as one entry taken. So in S2 they count every earlier miss, and
-the pipeline has only its own S2 miss to account for. A release or a join
-shows a cycle later, which can only hold a prefetch back. A miss with ``hw``
-set, and a store's ownership request, arrive only while their thread has
-``MqMinFreeEntries`` free, and a prefetch of either kind is granted an MSHR
-only while ``mshr_spare_o`` meets ``prefetch_min_free`` or after it has
-waited ``PrefetchAgeCycles``. The queue never drops a miss it has taken.
+which counts as one entry taken (and, unless it joins another, as one queued
+miss). So in S2 they count every earlier miss, and the pipeline has only its
+own S2 miss to account for. A release or a join shows a cycle later, which
+can only hold a prefetch back. ``mshr_spare_o`` is the free MSHRs less the
+queued misses, and reads 0 when the queued misses outnumber the free MSHRs.
+A miss with ``hw`` set, and a store's ownership request, arrive only while
+their thread has ``MqMinFreeEntries`` free, and a prefetch of either kind
+arrives only while ``mshr_spare_o`` is at least ``prefetch_min_free``. A
+queued prefetch counts in the spare itself, so it is granted an MSHR while
+the spare, not limited at 0, is at least ``prefetch_min_free - 1``, or as an
+ownership request once it has waited ``PrefetchAgeCycles``. The queue never
+drops a miss it has taken. ``prefetch_ok_o`` is ``mshr_spare_o`` compared
+with ``prefetch_min_free``, for the core prefetch in S2.
 
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)
 -----------------------------------------------------------------

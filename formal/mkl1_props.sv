@@ -722,31 +722,24 @@ module mkl1_props
     quiesced_busy = |(u_thread_ctrl.quiesced_o & (pf_candidate | pf_passing));
   end
 
-  // A hardware prefetch miss reaches the queue only while its thread's room
-  // is high, and so while the thread has at least two free entries and at
-  // most one entry made by a hardware prefetch and joined by nothing.
+  // A hardware prefetch miss reaches the queue only while its thread has at
+  // least MqMinFreeEntries free entries.
   logic hw_miss_arrives;
   logic hw_miss_without_room;
 
   always_comb begin
     int unsigned free_entries;
-    int unsigned hw_entries;
     free_entries = 0;
-    hw_entries   = 0;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       for (int unsigned entry = 0; entry < MqDepth; entry++) begin
-        if (u_miss_queue.miss_i.thread == thread_id_t'(thread)) begin
-          if (!u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
-            free_entries++;
-          end else if (u_miss_queue.entry_q[thread*MqDepth+entry].hw_only) begin
-            hw_entries++;
-          end
+        if (u_miss_queue.miss_i.thread == thread_id_t'(thread)
+            && !u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
+          free_entries++;
         end
       end
     end
     hw_miss_arrives = u_miss_queue.miss_valid_i && u_miss_queue.miss_i.hw;
-    hw_miss_without_room = hw_miss_arrives &&
-        (!u_miss_queue.hwpf_room_o[u_miss_queue.miss_i.thread] || free_entries < 2 || hw_entries > 1);
+    hw_miss_without_room = hw_miss_arrives && free_entries < MqMinFreeEntries;
   end
 
   // ---------------------------------------------------------------------------

@@ -38,7 +38,10 @@ module mkl1_miss_queue
     output thread_mask_t mq_room_o,
     output thread_mask_t mq_demand_free_o,
     output thread_mask_t miss_idle_o,
-    output thread_mask_t hwpf_room_o,
+
+    // Prefetch and ownership room, registered
+    output mq_count_t   [MaxThreads-1:0] mq_free_o,
+    output mshr_count_t                  mshr_spare_o,
 
     // MSHR allocation
     output logic                   alloc_valid_o,
@@ -59,13 +62,8 @@ module mkl1_miss_queue
 
   localparam int unsigned NumEntries = NumThreads * MqDepth;
   localparam int unsigned CountWidth = $clog2(NumEntries + 1) + 1;
-  localparam int unsigned HwpfMaxQueued = 1;  // hardware prefetches queued when another may enter
-  localparam int unsigned HwpfMinFree = 2;  // free entries needed for a hardware prefetch
-
-  // Free MSHRs a prefetch needs. Builds of fewer than 16 MSHRs need a quarter
-  // of them, at least one, because four would stop every prefetch there.
-  localparam int unsigned PrefetchReserve = (NumMshrs >= 4 * PrefetchMinFreeMshrs) ?
-      PrefetchMinFreeMshrs : (NumMshrs < 4) ? 1 : NumMshrs / 4;
+  localparam int unsigned MinFreeMshrs = prefetch_min_free(NumMshrs);
+  localparam int unsigned SpareWidth = CountWidth + 1;  // signed: queued misses may exceed free MSHRs
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
   localparam int unsigned AgeWidth = $clog2(PrefetchAgeCycles + 1);
 
@@ -123,10 +121,12 @@ module mkl1_miss_queue
   logic [NumThreads-1:0] rr_mask_q;
   logic [NumThreads-1:0] rr_mask_d;
   logic [MaxWbb-1:0] wbb_free_q;
-  logic prefetch_ok_q;
-  logic prefetch_ok_d;
-  thread_mask_t hwpf_room_q;
-  thread_mask_t hwpf_room_d;
+  mq_count_t [MaxThreads-1:0] mq_free_q;
+  mq_count_t [MaxThreads-1:0] mq_free_d;
+  logic signed [SpareWidth-1:0] spare_q;
+  logic signed [SpareWidth-1:0] spare_d;
+  logic prefetch_ok;
+  logic prefetch_grant_ok;
   logic prefetch_drop_q;
   logic wake_valid_q;
   wake_t wake_q;
@@ -170,12 +170,11 @@ module mkl1_miss_queue
   assign arrive_prefetch = is_prefetch(miss_i.kind);
 
   // A prefetch that joins a line already on its way needs no entry, and one
-  // that finds too few MSHRs is dropped here. The pipeline reads the same
-  // prefetch_ok register and reserves no way for it. A hardware prefetch is
-  // never dropped here: its pass was already dropped in S2 on a match, on
-  // prefetch_ok or on hwpf_room, before it reserved a way.
-  assign arrive_take = miss_valid_i && !(arrive_prefetch && (arrive_follower || !prefetch_ok_q));
-  assign arrive_drop = miss_valid_i && arrive_prefetch && !arrive_follower && !prefetch_ok_q;
+  // that finds too few MSHRs is dropped here. S2 reads the same spare count
+  // and drops such a prefetch before it reserves a way, so this drop is a
+  // guard only.
+  assign arrive_take = miss_valid_i && !(arrive_prefetch && (arrive_follower || !prefetch_ok));
+  assign arrive_drop = miss_valid_i && arrive_prefetch && !arrive_follower && !prefetch_ok;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -280,7 +279,7 @@ module mkl1_miss_queue
         own_cand[t][e] = eligible && (entry_q[t*MqDepth+e].alloc_class == ClassOwn
             || aged[t*MqDepth+e]);
         prefetch_cand[t][e] = eligible && entry_q[t*MqDepth+e].alloc_class == ClassPrefetch
-            && !aged[t*MqDepth+e];
+            && !aged[t*MqDepth+e] && prefetch_grant_ok;
       end
       has_demand[t] = |demand_cand[t];
       has_own[t] = |own_cand[t];
@@ -471,43 +470,30 @@ module mkl1_miss_queue
     end
   end
 
-  // Queued primaries will take MSHRs ahead of a prefetch, so they count as used
-  assign prefetch_ok_d = (CountWidth + 1)'(mshr_free_count_i)
-      >= (CountWidth + 1)'(pending_count) + (CountWidth + 1)'(PrefetchReserve);
-
-  // The hardware prefetch room is registered from the entries at the start of
-  // the cycle and the miss arriving in it, so a pass in S2 sees every earlier
-  // miss of its thread. Releases and joins show a cycle late, which only
-  // holds a prefetch back.
-  thread_mask_t hwpf_room_now;
-
+  // The rooms are registered from the entries at the start of the cycle and
+  // the miss arriving in it, so a pass in S2 sees every earlier miss. A grant
+  // takes one MSHR and one queued primary and leaves the spare count as it
+  // was. Releases and joins show a cycle late, which only holds a prefetch
+  // back.
   always_comb begin
-    hwpf_room_now = '0;
-    hwpf_room_d   = '0;
+    mq_free_d = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      logic [MqIdxWidth+1:0] hw_count;
-      logic [MqIdxWidth+1:0] free_count;
-      logic arrive;
-      hw_count   = '0;
-      free_count = '0;
+      logic [MqIdxWidth+1:0] used;
+      used = (MqIdxWidth + 2)'(arrive_take && miss_i.thread == thread_id_t'(t));
       for (int unsigned e = 0; e < MqDepth; e++) begin
-        hw_count += (MqIdxWidth + 2)'(entry_q[t*MqDepth+e].valid && entry_q[t*MqDepth+e].hw_only);
-        free_count += (MqIdxWidth + 2)'(!entry_q[t*MqDepth+e].valid);
+        used += (MqIdxWidth + 2)'(entry_q[t*MqDepth+e].valid);
       end
-      hwpf_room_now[t] = hw_count <= (MqIdxWidth + 2)'(HwpfMaxQueued)
-          && free_count >= (MqIdxWidth + 2)'(HwpfMinFree);
-      arrive = miss_valid_i && miss_i.thread == thread_id_t'(t);
-      if (arrive && miss_i.hw) begin
-        hwpf_room_d[t] = hw_count < (MqIdxWidth + 2)'(HwpfMaxQueued)
-            && free_count > (MqIdxWidth + 2)'(HwpfMinFree);
-      end else if (arrive) begin
-        hwpf_room_d[t] = hw_count <= (MqIdxWidth + 2)'(HwpfMaxQueued)
-            && free_count > (MqIdxWidth + 2)'(HwpfMinFree);
-      end else begin
-        hwpf_room_d[t] = hwpf_room_now[t];
-      end
+      mq_free_d[t] = mq_count_t'((MqIdxWidth + 2)'(MqDepth) - used);
     end
   end
+
+  assign spare_d = SpareWidth'(mshr_free_count_i) - SpareWidth'(pending_count)
+      - SpareWidth'(arrive_take && !arrive_follower);
+
+  // A queued prefetch is counted in spare_q itself, so one more than the
+  // spare is what stays free after the other queued misses
+  assign prefetch_ok = spare_q >= $signed(SpareWidth'(MinFreeMshrs));
+  assign prefetch_grant_ok = spare_q >= $signed(SpareWidth'(MinFreeMshrs - 1));
 
   // ---------------------------------------------------------------------------
   // S1 MATCH
@@ -552,8 +538,8 @@ module mkl1_miss_queue
       older_q <= '0;
       rr_mask_q <= '0;
       wbb_free_q <= '0;
-      prefetch_ok_q <= 1'b0;
-      hwpf_room_q <= '0;
+      mq_free_q <= '0;
+      spare_q <= '0;
       prefetch_drop_q <= 1'b0;
       wake_valid_q <= 1'b0;
       wake_q <= '0;
@@ -562,8 +548,8 @@ module mkl1_miss_queue
       older_q <= older_d;
       rr_mask_q <= rr_mask_d;
       wbb_free_q <= wbb_free_i;
-      prefetch_ok_q <= prefetch_ok_d;
-      hwpf_room_q <= hwpf_room_d;
+      mq_free_q <= mq_free_d;
+      spare_q <= spare_d;
       prefetch_drop_q <= arrive_drop;
       wake_valid_q <= fill_done_valid_i;
       if (fill_done_valid_i) begin
@@ -572,8 +558,9 @@ module mkl1_miss_queue
     end
   end
 
-  assign prefetch_ok_o = prefetch_ok_q;
-  assign hwpf_room_o = hwpf_room_q;
+  assign prefetch_ok_o = prefetch_ok;
+  assign mq_free_o = mq_free_q;
+  assign mshr_spare_o = spare_q[SpareWidth-1] ? '0 : mshr_count_t'(spare_q);
   assign prefetch_drop_o = prefetch_drop_q;
   assign mshr_wake_valid_o = wake_valid_q;
   assign mshr_wake_o = wake_q;
@@ -618,6 +605,37 @@ module mkl1_miss_queue
   `MKL1_ASSERT(ClassNeverFalls, !class_fell)
   `MKL1_ASSERT(ClassAtLeastKind, !class_below_kind)
 
+  // A waiting primary moves to a more urgent class only when a miss joins it
+  logic joined_to_own;
+  logic joined_to_demand;
+
+  always_comb begin
+    joined_to_own = 1'b0;
+    joined_to_demand = 1'b0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      if (entry_q[n].valid && class_now[n] != entry_q[n].alloc_class) begin
+        joined_to_own |= class_now[n] == ClassOwn;
+        joined_to_demand |= class_now[n] == ClassDemand;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(ClassRaisedByJoin, joined_to_own || joined_to_demand |-> miss_valid_i && |pending_hit)
+
+  // A prefetch held for MSHR room while nothing more urgent waits leaves the
+  // MSHRs idle
+  logic prefetch_held;
+
+  always_comb begin
+    prefetch_held = 1'b0;
+    for (int unsigned n = 0; n < NumEntries; n++) begin
+      prefetch_held |= entry_q[n].valid && entry_q[n].pending && !entry_q[n].wbb_wait
+          && entry_q[n].alloc_class == ClassPrefetch && !aged[n] && !prefetch_grant_ok;
+    end
+  end
+
+  `MKL1_ASSERT(HeldPrefetchWaits, prefetch_held && !(|has_demand) && !(|has_own) |-> !alloc_valid_o)
+
   logic hw_only_rose;
   logic hw_only_joined;
 
@@ -637,9 +655,10 @@ module mkl1_miss_queue
   `MKL1_ASSERT(HwOnlyFromHwMiss, !hw_only_rose)
   `MKL1_ASSERT(HwOnlyUnjoined, !hw_only_joined)
   `MKL1_ASSERT(HwIsPrefetch, miss_valid_i && miss_i.hw |-> is_prefetch(miss_i.kind))
-  `MKL1_ASSERT(
-      HwHadRoom,
-      miss_valid_i && miss_i.hw |-> hwpf_room_o[miss_i.thread] && hwpf_room_now[miss_i.thread])
+  `MKL1_ASSERT(HwHadRoom, miss_valid_i && miss_i.hw |-> prefetch_ok
+                         && mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
+  `MKL1_ASSERT(OwnHadRoom, miss_valid_i && miss_i.kind == MissStore
+                          |-> mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
   `MKL1_ASSERT(HwNeverDropped, miss_valid_i && miss_i.hw |-> arrive_take && !arrive_follower)
 `endif
   `MKL1_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)

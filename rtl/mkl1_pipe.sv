@@ -168,8 +168,11 @@ module mkl1_pipe
     output logic         pf_train_valid_o,
     output pf_train_t    pf_train_o,
     output pf_events_t   pf_events_o,
-    output thread_mask_t pf_busy_o,
-    input  thread_mask_t hwpf_room_i
+    output thread_mask_t                  pf_busy_o,
+    input  mq_count_t    [MaxThreads-1:0] mq_free_i,
+    input  mshr_count_t                   mshr_spare_i,
+    output logic                          pf_giveback_valid_o,
+    output pf_req_t                       pf_giveback_o
 );
 
   `include "mkl1_ecc.svh"
@@ -642,6 +645,7 @@ module mkl1_pipe
   mkl1_pipe_s2 #(
       .NumThreads    (NumThreads),
       .NumWays       (NumWays),
+      .NumMshrs      (NumMshrs),
       .EnableSecded  (EnableSecded),
       .EnablePrefetch(EnablePrefetch)
   ) u_s2 (
@@ -697,7 +701,8 @@ module mkl1_pipe
       .prefetch_ok_i            (prefetch_ok_i),
       .mq_demand_free_i         (mq_demand_free_i),
       .cbo_busy_i               (cbo_busy_i),
-      .hwpf_room_i              (hwpf_room_i),
+      .mq_free_i                (mq_free_i),
+      .mshr_spare_i             (mshr_spare_i),
       .amo_op_o                 (amo_op_o),
       .amo_size_o               (amo_size_o),
       .amo_old_o                (amo_old_o),
@@ -763,6 +768,8 @@ module mkl1_pipe
       .pf_train_valid_o         (pf_train_valid_o),
       .pf_train_o               (pf_train_o),
       .pf_events_o              (pf_events_o),
+      .pf_giveback_valid_o      (pf_giveback_valid_o),
+      .pf_giveback_o            (pf_giveback_o),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );

@@ -6,6 +6,7 @@ module mkl1_pipe_s2
 #(
     parameter int unsigned NumThreads = DefThreads,
     parameter int unsigned NumWays = DefWays,
+    parameter int unsigned NumMshrs = DefMshrs,
     parameter bit EnableSecded = 1'b1,
     parameter bit EnablePrefetch = 1'b1
 ) (
@@ -71,8 +72,9 @@ module mkl1_pipe_s2
     input thread_mask_t mq_room_i,
     input logic         prefetch_ok_i,
     input thread_mask_t mq_demand_free_i,
-    input thread_mask_t cbo_busy_i,
-    input thread_mask_t hwpf_room_i,
+    input thread_mask_t                  cbo_busy_i,
+    input mq_count_t    [MaxThreads-1:0] mq_free_i,
+    input mshr_count_t                   mshr_spare_i,
 
     // AMO function
     output amo_e  amo_op_o,
@@ -154,6 +156,8 @@ module mkl1_pipe_s2
     output logic       pf_train_valid_o,
     output pf_train_t  pf_train_o,
     output pf_events_t pf_events_o,
+    output logic       pf_giveback_valid_o,
+    output pf_req_t    pf_giveback_o,
 
     output logic        err_valid_o,
     output err_report_t err_o
@@ -201,6 +205,23 @@ module mkl1_pipe_s2
     line_error = (line_poison | line_single) != '0;
     line_error_syndrome = line_syndrome[line_error_word];
   end
+
+  // ---------------------------------------------------------------------------
+  // ROOM
+  // ---------------------------------------------------------------------------
+  // A hardware prefetch and a store's ownership request leave their thread's
+  // last entries to its demand miss, and a prefetch of either kind keeps
+  // MSHRs spare for the misses already queued.
+  thread_mask_t own_room;
+  logic         mshr_room;
+
+  always_comb begin
+    for (int unsigned t = 0; t < MaxThreads; t++) begin
+      own_room[t] = mq_free_i[t] >= mq_count_t'(MqMinFreeEntries);
+    end
+  end
+
+  assign mshr_room = mshr_spare_i >= mshr_count_t'(prefetch_min_free(NumMshrs));
 
   // ---------------------------------------------------------------------------
   // FILL CAPTURE
@@ -314,6 +335,7 @@ module mkl1_pipe_s2
       .sb_full_i          (sb_full_i),
       .sb_empty_i         (sb_empty_i),
       .mq_room_i          (mq_room_i),
+      .own_room_i         (own_room),
       .prefetch_ok_i      (prefetch_ok_i),
       .mq_demand_free_i   (mq_demand_free_i),
       .cbo_busy_i         (cbo_busy_i),
@@ -354,6 +376,7 @@ module mkl1_pipe_s2
   miss_kind_e pf_miss_kind;
   logic       pf_victim_go;
   logic       pf_upgrade_go;
+  logic       pf_giveback;
   logic       demand_hit;
   logic       demand_miss;
 
@@ -378,13 +401,13 @@ module mkl1_pipe_s2
         .parity_error_i    (parity_error_i),
         .join_i            (join_i),
         .victim_none_i     (victim_none_i),
-        .mq_room_i         (mq_room_i),
-        .hwpf_room_i       (hwpf_room_i),
-        .prefetch_ok_i     (prefetch_ok_i),
+        .thread_room_i     (own_room),
+        .mshr_room_i       (mshr_room),
         .miss_go_o         (pf_miss_go),
         .miss_kind_o       (pf_miss_kind),
         .victim_go_o       (pf_victim_go),
         .upgrade_go_o      (pf_upgrade_go),
+        .giveback_o        (pf_giveback),
         .demand_hit_i      (demand_hit),
         .demand_miss_i     (demand_miss),
         .demand_thread_i   (thread),
@@ -403,13 +426,14 @@ module mkl1_pipe_s2
     assign pf_miss_kind       = MissPrefetchR;
     assign pf_victim_go       = 1'b0;
     assign pf_upgrade_go      = 1'b0;
+    assign pf_giveback        = 1'b0;
     assign clear_prefetched_o = 1'b0;
     assign pf_train_valid_o   = 1'b0;
     assign pf_train_o         = '0;
     assign pf_events_o        = '0;
 
     logic unused_pf;
-    assign unused_pf = ^{pf_i, hwpf_room_i, joined_hw_only_i, prefetched_i, demand_hit, demand_miss};
+    assign unused_pf = ^{joined_hw_only_i, prefetched_i, demand_hit, demand_miss, mshr_room};
   end
 
   // ---------------------------------------------------------------------------
@@ -544,7 +568,7 @@ module mkl1_pipe_s2
             sb_own_set_valid_o  = 1'b1;
             state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
             state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
-          end else if (mq_room_i[own_i.thread]) begin
+          end else if (own_room[own_i.thread]) begin
             if (join_i) begin
               miss_go = 1'b1;
             end else if (shared) begin
@@ -791,6 +815,9 @@ module mkl1_pipe_s2
       && core_outcome == OutComplete && !join_i && !core_miss_go
       && (!hit_i || evicting || (core_i.op == OpPrefetchW && shared));
 
+  assign pf_giveback_valid_o = pf_giveback;
+  assign pf_giveback_o = pf_i;
+
   assign store_fwd_o = kind_i == MainCore && core_i.op == OpStore && !doomed_i;
   assign store_mask_o = access_mask;
 
@@ -877,7 +904,9 @@ module mkl1_pipe_s2
   `MKL1_ASSERT(S2PrefetchNoOutcome,
                kind_i == MainPrefetch |-> !outcome_valid_o && !doom_valid_o && !park_valid)
   `MKL1_ASSERT(S2PrefetchMissIsHw, miss_valid_o |-> miss_o.hw == (kind_i == MainPrefetch))
-  `MKL1_ASSERT(S2PrefetchMissRoom, miss_valid_o && miss_o.hw |-> hwpf_room_i[miss_o.thread])
+  `MKL1_ASSERT(S2PrefetchMissRoom, miss_valid_o && miss_o.hw |-> own_room[miss_o.thread] && mshr_room
+                                   && mq_room_i[miss_o.thread])
+  `MKL1_ASSERT(S2OwnMissRoom, miss_valid_o && miss_o.kind == MissStore |-> own_room[miss_o.thread])
   `MKL1_ASSERT(
       S2PrefetchMissPrimary,
       miss_valid_o && miss_o.hw |-> !miss_o.merge && miss_o.kind inside {MissPrefetchR, MissPrefetchW})

@@ -45,6 +45,7 @@ module mkl1_pipe_s2_core
     input thread_mask_t sb_full_i,
     input thread_mask_t sb_empty_i,
     input thread_mask_t mq_room_i,
+    input thread_mask_t own_room_i,        // room for an ownership request
     input logic         prefetch_ok_i,
     input thread_mask_t mq_demand_free_i,
     input thread_mask_t cbo_busy_i,
@@ -229,7 +230,7 @@ module mkl1_pipe_s2_core
               repl_touch_valid_o  = 1'b1;
               state_write_valid_o = state_i.mesi != MesiM || state_i.clean_pending;
               state_write_o       = make_state(MesiM, 1'b0, 1'b0, 1'b0);
-            end else if (mq_room_i[thread]) begin
+            end else if (own_room_i[thread]) begin
               if (join_i) begin
                 miss_go = 1'b1;
               end else if (shared_i) begin

@@ -18,15 +18,15 @@ module mkl1_pipe_s2_pf
     input way_mask_t    parity_error_i,
     input logic         join_i,
     input logic         victim_none_i,
-    input thread_mask_t mq_room_i,
-    input thread_mask_t hwpf_room_i,
-    input logic         prefetch_ok_i,
+    input thread_mask_t thread_room_i,   // MqMinFreeEntries free in the thread's queue
+    input logic         mshr_room_i,     // prefetch_min_free MSHRs spare
 
     // Decision of the pass
     output logic       miss_go_o,
     output miss_kind_e miss_kind_o,
     output logic       victim_go_o,
     output logic       upgrade_go_o,
+    output logic       giveback_o,       // dropped for room alone
 
     // Demand access of a core request in S2, as its own decision left it
     input logic       demand_hit_i,
@@ -51,21 +51,23 @@ module mkl1_pipe_s2_pf
   // ---------------------------------------------------------------------------
   // The pass is a core PREFETCH.R or PREFETCH.W of its thread, except that
   // every reason to replay or to stop short of a miss drops it, and that it
-  // needs the thread's hardware prefetch room as well.
+  // needs its thread's room as well. A pass that had everything but room
+  // gives its line back to the prefetcher.
   logic present;
   logic room;
   logic drop_hazard;
-  logic go;
+  logic fetchable;
 
   assign present = hit_i && (!write_i || mesi_i inside {MesiE, MesiM});
-  assign room = mq_room_i[thread_i] && hwpf_room_i[thread_i] && prefetch_ok_i;
+  assign room = thread_room_i[thread_i] && mshr_room_i;
   assign drop_hazard = conflict_i || parity_error_i != '0 || join_i || (hit_i && evicting_i);
-  assign go = pass_i && room && !drop_hazard && !present;
+  assign fetchable = pass_i && !drop_hazard && !present && (hit_i || !victim_none_i);
 
-  assign upgrade_go_o = go && hit_i;
-  assign victim_go_o = go && !hit_i && !victim_none_i;
+  assign upgrade_go_o = fetchable && room && hit_i;
+  assign victim_go_o = fetchable && room && !hit_i;
   assign miss_go_o = upgrade_go_o || victim_go_o;
   assign miss_kind_o = write_i ? MissPrefetchW : MissPrefetchR;
+  assign giveback_o = fetchable && !room;
 
   // ---------------------------------------------------------------------------
   // TRAINING AND EVENTS
@@ -90,7 +92,8 @@ module mkl1_pipe_s2_pf
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PfSentOrDropped, events_o.pass |-> events_o.sent ^ events_o.drop)
   `MKL1_ASSERT(PfEventsOnlyOnPass, !events_o.pass |-> !events_o.sent && !events_o.drop)
-  `MKL1_ASSERT(PfMissHasRoom, miss_go_o |-> hwpf_room_i[thread_i] && mq_room_i[thread_i])
+  `MKL1_ASSERT(PfMissHasRoom, miss_go_o |-> thread_room_i[thread_i] && mshr_room_i)
+  `MKL1_ASSERT(PfGivebackIsDrop, giveback_o |-> events_o.drop)
   `MKL1_ASSERT(PfMissNotPresent, miss_go_o |-> !join_i && !(hit_i && mesi_i != MesiS))
   `MKL1_ASSERT(PfNotDemand, pass_i |-> !demand_hit_i && !demand_miss_i && !miss_join_i)
   `MKL1_ASSERT(PfUsefulIsHit, events_o.useful |-> demand_hit_i && !demand_miss_i)

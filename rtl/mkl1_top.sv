@@ -293,7 +293,10 @@ module mkl1_top
   pf_events_t pf_events;
   thread_mask_t pf_busy;
   thread_mask_t pf_idle;
-  thread_mask_t hwpf_room;
+  mq_count_t [MaxThreads-1:0] mq_free;
+  mshr_count_t mshr_spare;
+  logic pf_giveback_valid;
+  pf_req_t pf_giveback;
 
   // ---------------------------------------------------------------------------
   // ACCESS PIPELINE
@@ -435,7 +438,10 @@ module mkl1_top
     .pf_train_o               (pf_train),
     .pf_events_o              (pf_events),
     .pf_busy_o                (pf_busy),
-    .hwpf_room_i              (hwpf_room)
+    .mq_free_i                (mq_free),
+    .mshr_spare_i             (mshr_spare),
+    .pf_giveback_valid_o      (pf_giveback_valid),
+    .pf_giveback_o            (pf_giveback)
   );
 
   // ---------------------------------------------------------------------------
@@ -516,6 +522,11 @@ module mkl1_top
     assign unused_prefetch = ^{pf_enable, pf_distance, pf_ready, pf_train_valid, pf_train,
                                pf_busy};
   end
+
+  // The prefetcher's room and give-back inputs (mq_free_i, mshr_spare_i,
+  // giveback_valid_i, giveback_i) take these once it has them
+  logic unused_pf_room;
+  assign unused_pf_room = ^{mq_free, mshr_spare, pf_giveback_valid, pf_giveback};
 
   // ---------------------------------------------------------------------------
   // STORE BUFFERS
@@ -641,7 +652,8 @@ module mkl1_top
     .mq_room_o           (mq_room),
     .mq_demand_free_o    (mq_demand_free),
     .miss_idle_o         (miss_idle),
-    .hwpf_room_o         (hwpf_room),
+    .mq_free_o           (mq_free),
+    .mshr_spare_o        (mshr_spare),
     .alloc_valid_o       (alloc_valid),
     .alloc_o             (alloc),
     .alloc_own_o         (alloc_own),

@@ -14,9 +14,9 @@ module tb_mshr
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned PoolLines = NumMshrs * 2 + 8;
   localparam bit FullBuild = NumThreads == 8 && NumMshrs == 16 && MqDepth == 4 && NumWbb == 4;
-  // Free MSHRs a prefetch needs: four, or a quarter of a smaller file, at least one
-  localparam int unsigned PrefetchReserve = NumMshrs >= 16 ? PrefetchMinFreeMshrs :
-      NumMshrs / 4 > 0 ? NumMshrs / 4 : 1;
+  // MSHRs a prefetch needs spare after the queued misses: two, or one in a
+  // build of fewer than eight
+  localparam int unsigned PrefetchReserve = NumMshrs < 8 ? 1 : 2;
   // Too few MSHRs leave prefetch_ok low for good, so no hardware prefetch enters
   localparam bit HwPrefetchPossible = NumMshrs >= PrefetchReserve;
 
@@ -61,7 +61,8 @@ module tb_mshr
   logic mq_match_upgrade;
   way_idx_t mq_match_way;
   logic mq_match_hw_only;
-  thread_mask_t hwpf_room;
+  mq_count_t [MaxThreads-1:0] mq_free;
+  mshr_count_t mshr_spare;
   set_idx_t upgrade_set;
   way_mask_t upgrade_ways;
   logic alloc_valid;
@@ -99,7 +100,8 @@ module tb_mshr
       .mq_room_o(mq_room),
       .mq_demand_free_o(mq_demand_free),
       .miss_idle_o(miss_idle),
-      .hwpf_room_o(hwpf_room),
+      .mq_free_o(mq_free),
+      .mshr_spare_o(mshr_spare),
       .alloc_valid_o(alloc_valid),
       .alloc_o(alloc),
       .alloc_own_o(alloc_own),
@@ -197,8 +199,8 @@ module tb_mshr
   model_entry_t model_queue[NumThreads][$];
   model_mshr_t model_mshr[NumMshrs];
   int model_rr_last;
-  bit model_pf_ok;
-  thread_mask_t model_hwpf_room;
+  int model_mq_free[MaxThreads];
+  int model_spare;  // MSHRs free less queued primaries, registered, may be negative
   bit model_drop;
   bit model_wake_valid;
   wake_t model_wake;
@@ -220,6 +222,7 @@ module tb_mshr
   int stat_hw_no_room;
   int stat_hw_filled;
   int stat_aged;
+  int stat_pf_held;
 
   function automatic bit kind_joins_unique(miss_kind_e kind);
     return kind == MissStore || kind == MissAmo || kind == MissSc;
@@ -247,8 +250,8 @@ module tb_mshr
     for (int t = 0; t < NumThreads; t++) model_queue[t].delete();
     for (int i = 0; i < NumMshrs; i++) model_mshr[i] = '{default: 0};
     model_rr_last = NumThreads - 1;
-    model_pf_ok = 0;
-    model_hwpf_room = '0;
+    for (int t = 0; t < MaxThreads; t++) model_mq_free[t] = 0;
+    model_spare = 0;
     model_drop = 0;
     model_wake_valid = 0;
     model_wake = '0;
@@ -299,12 +302,14 @@ module tb_mshr
     return 1;
   endfunction
 
-  // A hardware prefetch may enter while the thread holds at most one other
-  // and has two free entries
-  function automatic bit model_hw_room(int t, int extra_hw, int extra_entries);
-    int hw = extra_hw;
-    foreach (model_queue[t][k]) hw += model_queue[t][k].hw_only;
-    return hw <= 1 && MqDepth - model_queue[t].size() - extra_entries >= 2;
+  // A prefetch arrives while PrefetchReserve MSHRs are spare, and is granted
+  // while that many stay free after the other queued misses
+  function automatic bit model_pf_ok();
+    return model_spare >= int'(PrefetchReserve);
+  endfunction
+
+  function automatic bit model_pf_grant_ok();
+    return model_spare + 1 >= int'(PrefetchReserve);
   endfunction
 
   function automatic miss_match_t model_match(line_addr_t line);
@@ -373,12 +378,19 @@ module tb_mshr
   // Demand before ownership before prefetch, by the most urgent request that
   // has joined the entry, round robin over threads after the last grant,
   // oldest entry first within the thread
+  function automatic bit model_eligible(model_entry_t e);
+    return e.primary_wait && !e.wbb_wait && (model_rank(e) < 2 || model_pf_grant_ok());
+  endfunction
+
   function automatic bit model_candidate(output int thread, output int pos);
     int best_class = 3;
     for (int t = 0; t < NumThreads; t++) begin
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && model_rank(e) < best_class) best_class = model_rank(e);
+        if (model_eligible(e) && model_rank(e) < best_class) best_class = model_rank(e);
+        if (e.primary_wait && !e.wbb_wait && model_rank(e) == 2 && !model_pf_grant_ok()) begin
+          stat_pf_held++;
+        end
       end
     end
     if (best_class == 3) return 0;
@@ -388,7 +400,7 @@ module tb_mshr
       int oldest_pos = -1;
       for (int k = 0; k < model_queue[t].size(); k++) begin
         model_entry_t e = model_queue[t][k];
-        if (e.primary_wait && !e.wbb_wait && model_rank(e) == best_class) begin
+        if (model_eligible(e) && model_rank(e) == best_class) begin
           if (oldest_pos < 0 || e.seq < oldest) begin
             oldest = e.seq;
             oldest_pos = k;
@@ -452,15 +464,15 @@ module tb_mshr
         end
       end
     end
-    take = in_miss_valid && !(kind_prefetch(in_miss.kind) && (follower || !model_pf_ok));
-    model_drop = in_miss_valid && kind_prefetch(in_miss.kind) && !follower && !model_pf_ok;
+    take = in_miss_valid && !(kind_prefetch(in_miss.kind) && (follower || !model_pf_ok()));
+    model_drop = in_miss_valid && kind_prefetch(in_miss.kind) && !follower && !model_pf_ok();
     unique_join = in_miss_valid && kind_joins_unique(in_miss.kind);
     any_join = in_miss_valid && !kind_prefetch(in_miss.kind);
     if (any_join && model_match(in_miss.line).hw_only) stat_hw_joined++;
-    for (int t = 0; t < NumThreads; t++) begin
-      bit arrive = in_miss_valid && int'(in_miss.thread) == t;
-      model_hwpf_room[t] = model_hw_room(t, arrive && in_miss.hw, arrive);
-      if (!model_hwpf_room[t]) stat_hw_no_room++;
+    for (int t = 0; t < MaxThreads; t++) begin
+      bit arrive = take && int'(in_miss.thread) == t;
+      model_mq_free[t] = t < NumThreads ? MqDepth - model_queue[t].size() - arrive : 0;
+      if (t < NumThreads && model_mq_free[t] < MqMinFreeEntries) stat_hw_no_room++;
     end
     if (in_miss_valid && !follower && take && in_miss.wbb_wait) stat_wbb_wait++;
     if (in_miss_valid && !follower && take && in_miss.victim_dirty) stat_victim++;
@@ -585,7 +597,7 @@ module tb_mshr
       model_queue[in_miss.thread].push_back(e);
     end
 
-    model_pf_ok = free_count_now >= pending_now + PrefetchReserve;
+    model_spare = free_count_now - pending_now - (take && !follower);
     model_wbb_free_prev = in_wbb_free;
     model_wake_valid = in_fill_valid;
     if (in_fill_valid) begin
@@ -738,9 +750,11 @@ module tb_mshr
       MissSc: if (!present || owned) return 0;
       default: if (owned) return 0;
     endcase
-    // a hardware prefetch pass is dropped in S2 on a match, on prefetch_ok
-    // and on hwpf_room, so it never reaches the queues then
-    if (hw && (found.hit || !prefetch_ok || !hwpf_room[thread])) return 0;
+    // a hardware prefetch pass is dropped in S2 on a match and for MSHR or
+    // queue room, and a store's ownership request waits for queue room, so
+    // neither reaches the queues then
+    if (hw && (found.hit || !prefetch_ok || mq_free[thread] < MqMinFreeEntries)) return 0;
+    if (kind == MissStore && mq_free[thread] < MqMinFreeEntries) return 0;
     result.hw = hw;
     result.thread = thread_id_t'(thread);
     result.kind = kind;
@@ -943,10 +957,14 @@ module tb_mshr
              ));
       end
     end
-    if (prefetch_ok !== model_pf_ok)
-      fail($sformatf("prefetch_ok %b, model %b", prefetch_ok, model_pf_ok));
-    if (hwpf_room !== model_hwpf_room)
-      fail($sformatf("hwpf_room %b, model %b", hwpf_room, model_hwpf_room));
+    if (prefetch_ok !== model_pf_ok())
+      fail($sformatf("prefetch_ok %b, model %b", prefetch_ok, model_pf_ok()));
+    if (mshr_spare !== mshr_count_t'(model_spare < 0 ? 0 : model_spare))
+      fail($sformatf("mshr_spare %0d, model %0d", mshr_spare, model_spare));
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (mq_free[t] !== mq_count_t'(model_mq_free[t]))
+        fail($sformatf("thread %0d mq_free %0d, model %0d", t, mq_free[t], model_mq_free[t]));
+    end
     if (prefetch_drop !== model_drop)
       fail($sformatf("prefetch_drop %b, model %b", prefetch_drop, model_drop));
     if (wake_valid !== model_wake_valid) begin
@@ -1290,6 +1308,10 @@ module tb_mshr
   task automatic expect_true(bit condition, string message);
     if (!condition) fail(message);
   endtask
+
+  function automatic bit has_room(int thread);
+    return mq_free[thread] >= mq_count_t'(MqMinFreeEntries);
+  endfunction
 
   task automatic quiet_knobs();
     random_traffic = 0;
@@ -1706,7 +1728,7 @@ module tb_mshr
     quiet_knobs();
     forget_array();
     clocks(2);
-    expect_true(hwpf_room == thread_mask_t'((1 << NumThreads) - 1), "idle queues without room");
+    expect_true(has_room(4) && has_room(6), "idle queues without room");
 
     // a demand load joins the MSHR of a hardware prefetch
     match_focus_on = 1;
@@ -1738,28 +1760,31 @@ module tb_mshr
     expect_true(index >= 0 && !info[index].hw_only, "MSHR of a joined entry is hw_only");
     wait_idle();
 
-    // thread 4 takes a second hardware prefetch but no third, and thread 6
-    // keeps room only while two of its entries are free
+    // thread 4 takes three hardware prefetches and then has no room, and
+    // thread 6 takes ownership requests only while two entries are free
     match_focus_on = 0;
     l2_hold = 1;
     inject(4, MissPrefetchR, line_c, 0, 0, 0, 1);
-    clocks(2);
-    expect_true(hwpf_room[4], "no room after one hardware prefetch");
     inject(4, MissPrefetchR, line_d, 0, 0, 0, 1);
     clocks(2);
-    expect_true(!hwpf_room[4], "room after two hardware prefetches");
+    expect_true(has_room(4), "no room after two hardware prefetches");
+    inject(4, MissPrefetchR, 42'ha100, 0, 0, 0, 1);
+    clocks(2);
+    expect_true(!has_room(4), "room after three hardware prefetches");
     inject(6, MissStore, 42'ha400);
     inject(6, MissStore, 42'ha440);
     clocks(2);
-    expect_true(hwpf_room[6], "no room with two free entries");
+    expect_true(has_room(6), "no room with two free entries");
     inject(6, MissStore, 42'ha480);
     clocks(2);
-    expect_true(!hwpf_room[6], "room with one free entry");
+    expect_true(!has_room(6), "room with one free entry");
+    expect_true(mq_demand_free[6] && mq_free[6] == 1, "last entry not left for the demand miss");
+    inject(6, MissLoad, 42'ha4c0);
     clocks(10);
-    expect_true(!hwpf_room[4] && !hwpf_room[6], "room came back with nothing released");
+    expect_true(mq_free[4] == 1 && mq_free[6] == 0, "room came back with nothing released");
     l2_hold = 0;
     wait_idle();
-    expect_true(hwpf_room == thread_mask_t'((1 << NumThreads) - 1), "room not back once idle");
+    expect_true(has_room(4) && has_room(6), "room not back once idle");
   endtask
 
   // Stores of seven threads keep ownership requests queued ahead of thread
@@ -1823,6 +1848,42 @@ module tb_mshr
     wait_idle();
   endtask
 
+  // A queued prefetch with no other miss ahead of it still waits while
+  // fewer than PrefetchReserve MSHRs would stay free after the other queued
+  // misses, and is granted as soon as one more MSHR is free
+  task automatic test_mshr_room();
+    line_addr_t line_p = 42'hd000;
+    int arrival;
+    int released;
+    int held_before = stat_pf_held;
+    $display("test: prefetch held for MSHR room");
+    quiet_knobs();
+    forget_array();
+    hold_wbb(1);
+    inject(0, MissPrefetchR, line_p, 0, 1, 1);
+    arrival = int'(cycle);
+    l2_hold = 1;
+    for (int k = 0; k < NumMshrs - 1; k++) begin
+      inject(1 + k % 7, MissStore, line_addr_t'(42'hd400 + 64 * k));
+    end
+    wbb_until[1] = cycle;
+    clocks(8);
+    expect_true(mshr_spare == 0, $sformatf("spare %0d with one MSHR free and the prefetch queued",
+                                           mshr_spare));
+    expect_true(info_index(line_p) < 0, "prefetch granted the last free MSHR");
+    expect_true(stat_pf_held > held_before, "the model saw no prefetch held for room");
+    l2_release = 1;
+    released = int'(cycle);
+    while (info_index(line_p) < 0 && int'(cycle) < released + 40) clocks(1);
+    $display("  prefetch queued at cycle %0d, an MSHR released at %0d, prefetch granted by %0d",
+             arrival, released, cycle);
+    expect_true(info_index(line_p) >= 0, "prefetch not granted once two MSHRs were free");
+    expect_true(int'(cycle) - arrival < int'(PrefetchAgeCycles),
+                "the test let the prefetch age before the release");
+    l2_hold = 0;
+    wait_idle();
+  endtask
+
   // Reset both units under traffic. The environment forgets everything in
   // flight, as the rest of the block would after its own reset.
   task automatic mid_reset();
@@ -1847,7 +1908,7 @@ module tb_mshr
     for (int i = 0; i < NumMshrs; i++) expect_true(!info[i].valid, "MSHR valid in reset");
     expect_true(!req_valid && !evict_valid && !alloc_valid, "request offered in reset");
     expect_true(!prefetch_ok && !wake_valid, "prefetch_ok or wake in reset");
-    expect_true(hwpf_room == '0, "hwpf_room in reset");
+    expect_true(mq_free == '0 && mshr_spare == '0, "rooms not empty in reset");
     injections.push_back('{0, MissLoad, pool_line(1), 1'b0, 1'b0, 0, 1'b0, 1'b0});
     @(posedge clk);
     #2 rst_n = 1;
@@ -1870,6 +1931,8 @@ module tb_mshr
     int hw_joined = stat_hw_joined;
     int hw_no_room = stat_hw_no_room;
     int hw_filled = stat_hw_filled;
+    int pf_held = stat_pf_held;
+    int aged = stat_aged;
     int drops = drop_count;
     $display("test: random traffic, %0d cycles", cycles);
     quiet_knobs();
@@ -1905,6 +1968,8 @@ module tb_mshr
     $display("  hardware prefetches %0d, joined %0d, filled alone %0d, thread-cycles without room %0d",
              stat_hw_sent - hw_sent, stat_hw_joined - hw_joined, stat_hw_filled - hw_filled,
              stat_hw_no_room - hw_no_room);
+    $display("  prefetch entry-cycles held for MSHR room %0d, aged grants %0d", stat_pf_held - pf_held,
+             stat_aged - aged);
     expect_true(
         stat_full > full && stat_follow > follow && stat_cross_thread > crossed
                 && stat_continue > continued && stat_lost_upgrade > lost
@@ -1944,6 +2009,7 @@ module tb_mshr
     stat_hw_no_room = 0;
     stat_hw_filled = 0;
     stat_aged = 0;
+    stat_pf_held = 0;
     info_prev = '0;
     for (int k = 0; k < NumWbb; k++) begin
       wbb_busy[k]  = 0;
@@ -1964,6 +2030,7 @@ module tb_mshr
       case (test_name)
         "pf_join_class": test_join_class();
         "pf_hw_entries": test_hw_prefetch();
+        "pf_mshr_room": test_mshr_room();
         "pf_aged": begin
           test_aged(0);
           test_aged(1);
