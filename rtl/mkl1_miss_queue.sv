@@ -620,7 +620,8 @@ module mkl1_miss_queue
     end
   end
 
-  `MKL1_ASSERT(ClassRaisedByJoin, joined_to_own || joined_to_demand |-> miss_valid_i && |pending_hit)
+  `MKL1_ASSERT(ClassRaisedByJoin,
+               joined_to_own || joined_to_demand |-> miss_valid_i && |pending_hit)
 
   // A prefetch held for MSHR room while nothing more urgent waits leaves the
   // MSHRs idle
@@ -655,10 +656,12 @@ module mkl1_miss_queue
   `MKL1_ASSERT(HwOnlyFromHwMiss, !hw_only_rose)
   `MKL1_ASSERT(HwOnlyUnjoined, !hw_only_joined)
   `MKL1_ASSERT(HwIsPrefetch, miss_valid_i && miss_i.hw |-> is_prefetch(miss_i.kind))
-  `MKL1_ASSERT(HwHadRoom, miss_valid_i && miss_i.hw |-> prefetch_ok
-                         && mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
-  `MKL1_ASSERT(OwnHadRoom, miss_valid_i && miss_i.kind == MissStore
-                          |-> mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
+  `MKL1_ASSERT(
+      HwHadRoom,
+      miss_valid_i && miss_i.hw |-> prefetch_ok && mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
+  `MKL1_ASSERT(
+      OwnHadRoom,
+      miss_valid_i && miss_i.kind == MissStore |-> mq_free_q[miss_i.thread] >= mq_count_t'(MqMinFreeEntries))
   `MKL1_ASSERT(HwNeverDropped, miss_valid_i && miss_i.hw |-> arrive_take && !arrive_follower)
 `endif
   `MKL1_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)

@@ -168,11 +168,13 @@ module mkl1_pipe
     output logic         pf_train_valid_o,
     output pf_train_t    pf_train_o,
     output pf_events_t   pf_events_o,
-    output thread_mask_t                  pf_busy_o,
-    input  mq_count_t    [MaxThreads-1:0] mq_free_i,
-    input  mshr_count_t                   mshr_spare_i,
-    output logic                          pf_giveback_valid_o,
-    output pf_req_t                       pf_giveback_o
+    output thread_mask_t pf_busy_o,
+
+    // Prefetch room and give-back
+    input  mq_count_t   [MaxThreads-1:0] mq_free_i,
+    input  mshr_count_t                  mshr_spare_i,
+    output logic                         pf_giveback_valid_o,
+    output pf_req_t                      pf_giveback_o
 );
 
   `include "mkl1_ecc.svh"

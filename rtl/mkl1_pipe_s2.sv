@@ -66,12 +66,12 @@ module mkl1_pipe_s2
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Unit levels
-    input thread_mask_t config_stop_i,
-    input thread_mask_t sb_full_i,
-    input thread_mask_t sb_empty_i,
-    input thread_mask_t mq_room_i,
-    input logic         prefetch_ok_i,
-    input thread_mask_t mq_demand_free_i,
+    input thread_mask_t                  config_stop_i,
+    input thread_mask_t                  sb_full_i,
+    input thread_mask_t                  sb_empty_i,
+    input thread_mask_t                  mq_room_i,
+    input logic                          prefetch_ok_i,
+    input thread_mask_t                  mq_demand_free_i,
     input thread_mask_t                  cbo_busy_i,
     input mq_count_t    [MaxThreads-1:0] mq_free_i,
     input mshr_count_t                   mshr_spare_i,
@@ -904,8 +904,9 @@ module mkl1_pipe_s2
   `MKL1_ASSERT(S2PrefetchNoOutcome,
                kind_i == MainPrefetch |-> !outcome_valid_o && !doom_valid_o && !park_valid)
   `MKL1_ASSERT(S2PrefetchMissIsHw, miss_valid_o |-> miss_o.hw == (kind_i == MainPrefetch))
-  `MKL1_ASSERT(S2PrefetchMissRoom, miss_valid_o && miss_o.hw |-> own_room[miss_o.thread] && mshr_room
-                                   && mq_room_i[miss_o.thread])
+  `MKL1_ASSERT(
+      S2PrefetchMissRoom,
+      miss_valid_o && miss_o.hw |-> own_room[miss_o.thread] && mshr_room && mq_room_i[miss_o.thread])
   `MKL1_ASSERT(S2OwnMissRoom, miss_valid_o && miss_o.kind == MissStore |-> own_room[miss_o.thread])
   `MKL1_ASSERT(
       S2PrefetchMissPrimary,
@@ -916,7 +917,8 @@ module mkl1_pipe_s2
   `MKL1_ASSERT(S2PrefetchOnlyVictimWrite,
                kind_i == MainPrefetch && state_write_valid_o |-> victim_go)
   `MKL1_ASSERT(S2VictimOnlyOnMiss, victim_go |-> miss_go && !join_i)
-  `MKL1_ASSERT(S2PrefetchDropSendsNothing, prefetch_drop_o |-> !miss_valid_o && !state_write_valid_o)
+  `MKL1_ASSERT(S2PrefetchDropSendsNothing,
+               prefetch_drop_o |-> !miss_valid_o && !state_write_valid_o)
   `MKL1_ASSERT(
       S2NoWriteWhileDoomed,
       doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)

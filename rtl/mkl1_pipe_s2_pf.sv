@@ -26,7 +26,7 @@ module mkl1_pipe_s2_pf
     output miss_kind_e miss_kind_o,
     output logic       victim_go_o,
     output logic       upgrade_go_o,
-    output logic       giveback_o,       // dropped for room alone
+    output logic       giveback_o,    // dropped for room alone
 
     // Demand access of a core request in S2, as its own decision left it
     input logic       demand_hit_i,
