@@ -322,9 +322,10 @@ written at the end of a cycle from the entries as they stood and the miss
 that arrived in it. A pass in S2 therefore sees every earlier miss, and a
 grant, which takes one MSHR and one queued miss, leaves the spare count
 unchanged. A release shows a cycle late and only holds a request back. The
-prefetcher reads the same two registers. Release 1.0 needed four spare
-MSHRs for a prefetch (a quarter of a smaller file) and let a thread queue
-at most two hardware prefetches, too few in flight for the stride target.
+prefetcher reads the same two registers. The first prefetcher build needed
+four spare MSHRs for a prefetch (a quarter of a smaller file) and let a
+thread queue at most two hardware prefetches, too few in flight for the
+stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
 entry counts the cycles it has waited for an MSHR, up to 64

@@ -42,15 +42,18 @@ Tests that fail
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
-- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
-  the prefetcher port monitor, which still allows a thread two queued
+- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` in the
+  team simulator, and ``pf_random_peer`` in Verilator, stop in the
+  prefetcher port monitor, which still allows a thread two queued
   hardware prefetches where the thread room now allows three (Marikina-L1D
   interface, Hardware prefetch). The monitor belongs to the prefetcher's
   testbench and has not taken the amended limits yet. ``pf_join_class``
   fails as described under Checks that leave gaps.
-- The pipeline unit test ``tb_pipe`` does not build, because its testbench
-  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
-  ``mshr_spare_i`` replaced.
+- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
+  because its testbench here still connects the pipeline's ``hwpf_room_i``,
+  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
+  testbench of the write-half branch takes the new ports, and with it
+  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 - ``way_disable_cost_pf`` fails at its first register access, which the test
   requires to take 3 cycles with no wait states. The testbench's own write of
   ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
@@ -106,9 +109,12 @@ Not built or not run
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
   (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for the drop reasons,
-  late and useful prefetches, the page end, stream replacement and the
-  class of a joined entry.
+  ``make coverage`` has no cover points of its own for late and useful
+  prefetches, the page end and stream replacement.
+- The prefetcher on this branch does not yet take the miss queue's
+  ``mq_free`` and ``mshr_spare`` or the pipeline's give-back. The top ties
+  the four nets off beside the prefetcher, so a pass dropped for room gives
+  nothing back yet and candidates are offered without the room check.
 - The test ``model_prefetch_late_join``, which should play the protocol
   model's case of a store joining a hardware prefetch's MSHR one cycle
   ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
@@ -185,6 +191,13 @@ Checks that leave gaps
   held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
   test that checks the drop at the request link is not written yet.
 
+- The cover points of the room rules and of MainPrefetch drops were checked
+  by Verilator runs of 18 top-level tests and three miss queue unit tests,
+  not by a whole ``make coverage``. ``PfDropTagParity`` and
+  ``PfDropEvicting`` were reached by none of them and are listed in
+  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
+  with the prefetcher on or brings a stream onto an evicting line. Every
+  other new point was reached.
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger

@@ -1,4 +1,4 @@
-// Cover points of the miss queues: one fill for two threads, and the aged prefetch.
+// Cover points of the miss queues: one fill for two threads, class changes and prefetch room.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_miss_queue
@@ -10,7 +10,11 @@ module mkl1_cover_miss_queue
     input logic  rst_ni,
     input logic  mshr_wake_valid_i,
     input wake_t mshr_wake_i,
-    input logic  aged_grant_i
+    input logic  aged_grant_i,
+    input logic  joined_to_own_i,
+    input logic  joined_to_demand_i,
+    input logic  prefetch_held_i,
+    input logic  alloc_valid_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -32,12 +36,24 @@ module mkl1_cover_miss_queue
   // A prefetch granted as an ownership request after waiting its full age
   `MKL1_COVER(PrefetchAgedGrant, aged_grant_i)
 
+  // A waiting primary taken to the class of a store or a demand miss that
+  // joins it
+  `MKL1_COVER(JoinedClassOwn, joined_to_own_i)
+  `MKL1_COVER(JoinedClassDemand, joined_to_demand_i)
+
+  // A prefetch kept waiting for MSHR room with nothing else to grant
+  `MKL1_COVER(PrefetchHeldForMshrRoom, prefetch_held_i && !alloc_valid_i)
+
 endmodule
 
 bind mkl1_miss_queue mkl1_cover_miss_queue u_cover_miss_queue (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .mshr_wake_valid_i(mshr_wake_valid_o),
-    .mshr_wake_i      (mshr_wake_o),
-    .aged_grant_i     (aged_grant)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .mshr_wake_valid_i (mshr_wake_valid_o),
+    .mshr_wake_i       (mshr_wake_o),
+    .aged_grant_i      (aged_grant),
+    .joined_to_own_i   (joined_to_own),
+    .joined_to_demand_i(joined_to_demand),
+    .prefetch_held_i   (prefetch_held),
+    .alloc_valid_i     (alloc_valid_o)
 );

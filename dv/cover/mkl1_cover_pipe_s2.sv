@@ -29,11 +29,14 @@ module mkl1_cover_pipe_s2
     input logic        locked_i,
     input logic        victim_none_i,
     input logic        capture_hit_i,
+    input pf_req_t     pf_i,
 
     // Unit levels
     input thread_mask_t mq_room_i,
     input logic         prefetch_ok_i,
     input thread_mask_t mq_demand_free_i,
+    input thread_mask_t own_room_i,
+    input logic         mshr_room_i,
 
     // Decision
     input logic        outcome_valid_i,
@@ -42,7 +45,9 @@ module mkl1_cover_pipe_s2
     input sb_write_t   sb_write_i,
     input logic        err_valid_i,
     input err_report_t err_i,
-    input logic        tag_fix_valid_i
+    input logic        tag_fix_valid_i,
+    input logic        prefetch_drop_i,
+    input logic        pf_giveback_valid_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -215,6 +220,38 @@ module mkl1_cover_pipe_s2
   `MKL1_COVER(PrefetchFewMshrs, prefetch_misses && mq_room_i[thread] && !prefetch_ok_i)
   `MKL1_COVER(OwnLookupQueueFull, own_lookup_misses && !mq_room_i[own_i.thread])
 
+  // An ownership request held back for the thread's last two entries while
+  // the queue still had room for a prefetch, and a core prefetch dropped
+  `MKL1_COVER(OwnLookupNoThreadRoom,
+              own_lookup_misses && mq_room_i[own_i.thread] && !own_room_i[own_i.thread])
+  `MKL1_COVER(CorePrefetchDropped, prefetch_drop_i)
+
+  // ---------------------------------------------------------------------------
+  // MAINPREFETCH DROPS
+  // ---------------------------------------------------------------------------
+  // Each reason a MainPrefetch pass sends no miss, past the ones ahead of it
+  logic pf_pass;
+  logic pf_present;
+  logic pf_fetchable;
+
+  assign pf_pass = kind_i == MainPrefetch;
+  assign pf_present = hit_i && (!pf_i.write || state_i.mesi inside {MesiE, MesiM});
+  assign pf_fetchable = pf_pass && !pf_present && !join_i && !conflict_i && parity_error_i == '0
+      && !evicting && (hit_i || !victim_none_i);
+
+  `MKL1_COVER(PfDropPresent, pf_pass && pf_present)
+  `MKL1_COVER(PfDropInFlight, pf_pass && !pf_present && join_i)
+  `MKL1_COVER(PfDropConflict, pf_pass && !pf_present && !join_i && conflict_i)
+  `MKL1_COVER(PfDropTagParity,
+              pf_pass && !pf_present && !join_i && !conflict_i && parity_error_i != '0)
+  `MKL1_COVER(PfDropEvicting, pf_pass && !join_i && !conflict_i && parity_error_i == '0 && evicting)
+  `MKL1_COVER(
+      PfDropNoVictim,
+      pf_pass && !pf_present && !join_i && !conflict_i && parity_error_i == '0 && !hit_i && victim_none_i)
+  `MKL1_COVER(PfDropMshrRoom, pf_fetchable && !mshr_room_i)
+  `MKL1_COVER(PfDropThreadRoom, pf_fetchable && mshr_room_i && !own_room_i[pf_i.thread])
+  `MKL1_COVER(PfGiveback, pf_giveback_valid_i)
+
   // ---------------------------------------------------------------------------
   // ERRORS BY ARRAY AND SOURCE
   // ---------------------------------------------------------------------------
@@ -246,33 +283,38 @@ endmodule
 bind mkl1_pipe_s2 mkl1_cover_pipe_s2 #(
     .NumThreads(NumThreads)
 ) u_cover_pipe_s2 (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .kind_i          (kind_i),
-    .snp_i           (snp_i),
-    .own_i           (own_i),
-    .doomed_i        (doomed_i),
-    .conflict_i      (conflict_i),
-    .hit_i           (hit_i),
-    .way_i           (way_i),
-    .state_i         (state_i),
-    .parity_error_i  (parity_error_i),
-    .sm_a_i          (sm_a_i),
-    .miss_match_i    (miss_match_i),
-    .join_i          (join_i),
-    .wbb_i           (wbb_i),
-    .held_i          (held_i),
-    .locked_i        (locked_i),
-    .victim_none_i   (victim_none_i),
-    .capture_hit_i   (capture_hit),
-    .mq_room_i       (mq_room_i),
-    .prefetch_ok_i   (prefetch_ok_i),
-    .mq_demand_free_i(mq_demand_free_i),
-    .outcome_valid_i (outcome_valid_o),
-    .outcome_i       (outcome_o),
-    .sb_write_valid_i(sb_write_valid_o),
-    .sb_write_i      (sb_write_o),
-    .err_valid_i     (err_valid_o),
-    .err_i           (err_o),
-    .tag_fix_valid_i (tag_fix_valid_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .kind_i             (kind_i),
+    .snp_i              (snp_i),
+    .own_i              (own_i),
+    .doomed_i           (doomed_i),
+    .conflict_i         (conflict_i),
+    .hit_i              (hit_i),
+    .way_i              (way_i),
+    .state_i            (state_i),
+    .parity_error_i     (parity_error_i),
+    .sm_a_i             (sm_a_i),
+    .miss_match_i       (miss_match_i),
+    .join_i             (join_i),
+    .wbb_i              (wbb_i),
+    .held_i             (held_i),
+    .locked_i           (locked_i),
+    .victim_none_i      (victim_none_i),
+    .capture_hit_i      (capture_hit),
+    .pf_i               (pf_i),
+    .mq_room_i          (mq_room_i),
+    .prefetch_ok_i      (prefetch_ok_i),
+    .mq_demand_free_i   (mq_demand_free_i),
+    .own_room_i         (own_room),
+    .mshr_room_i        (mshr_room),
+    .outcome_valid_i    (outcome_valid_o),
+    .outcome_i          (outcome_o),
+    .sb_write_valid_i   (sb_write_valid_o),
+    .sb_write_i         (sb_write_o),
+    .err_valid_i        (err_valid_o),
+    .err_i              (err_o),
+    .tag_fix_valid_i    (tag_fix_valid_o),
+    .prefetch_drop_i    (prefetch_drop_o),
+    .pf_giveback_valid_i(pf_giveback_valid_o)
 );
