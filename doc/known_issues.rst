@@ -198,7 +198,7 @@ Checks that leave gaps
   ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
   with the prefetcher on or brings a stream onto an evicting line. Every
   other new point was reached.
-- Eleven cover points are reached by no test and are listed in
+- Eleven other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
