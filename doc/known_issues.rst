@@ -280,6 +280,12 @@ Formal
   trained and look 14 cycles ahead, because no MainPrefetch pass is reached
   within the depths of the proofs from reset. No deliberate fault has been
   run against their five properties.
+- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
+  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
+  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
+  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
+  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
+  run again alone.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
