@@ -42,6 +42,18 @@ Tests that fail
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
+- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` in the
+  team simulator, and ``pf_random_peer`` in Verilator, stop in the
+  prefetcher port monitor, which still allows a thread two queued
+  hardware prefetches where the thread room now allows three (Marikina-L1D
+  interface, Hardware prefetch). The monitor belongs to the prefetcher's
+  testbench and has not taken the amended limits yet. ``pf_join_class``
+  fails as described under Checks that leave gaps.
+- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
+  because its testbench here still connects the pipeline's ``hwpf_room_i``,
+  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
+  testbench of the write-half branch takes the new ports, and with it
+  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 - ``way_disable_cost_pf`` fails at its first register access, which the test
   requires to take 3 cycles with no wait states. The testbench's own write of
   ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
@@ -97,9 +109,12 @@ Not built or not run
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
   (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for the drop reasons,
-  late and useful prefetches, the page end, stream replacement and the
-  class of a joined entry.
+  ``make coverage`` has no cover points of its own for late and useful
+  prefetches, the page end and stream replacement.
+- The prefetcher on this branch does not yet take the miss queue's
+  ``mq_free`` and ``mshr_spare`` or the pipeline's give-back. The top ties
+  the four nets off beside the prefetcher, so a pass dropped for room gives
+  nothing back yet and candidates are offered without the room check.
 - The test ``model_prefetch_late_join``, which should play the protocol
   model's case of a store joining a hardware prefetch's MSHR one cycle
   ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
@@ -150,6 +165,10 @@ Checks that leave gaps
   The amended spare count includes that miss, which the miss queue unit
   tests ``mshr_full`` and ``mshr_small`` check in every cycle. It cost time,
   never data.
+- The thread room of a store's ownership request, two free entries, leaves
+  a formal-build thread (two entries) room for one only while its queue is
+  empty. No proof or test looks for a store that waits longer for ownership
+  because of it.
 - A stream with its count at zero and its candidate for line L still
   waiting keeps both when a demand access to L arrives. When the candidate
   is then taken, the count rises, so the line one stride past L is never
@@ -159,11 +178,26 @@ Checks that leave gaps
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
-  was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  fix. The test takes a prefetch as kept when counter 54 did not rise, and
+  that counter counted no core prefetch dropped in S2 until now. A display
+  of every core prefetch pass, run once on a copy of the design at seed 1,
+  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
+  one round it counted as a store joining a queued prefetch was a store
+  waiting for its write-back buffer. With the count fixed the test prints
+  that round as dropped and fails on its count of joined rounds (0, at least
+  1, seed 1, team simulator). It is not yet marked known-issue in the test
+  list. The drop rule itself
+  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
+  test that checks the drop at the request link is not written yet.
 
-- Eleven cover points are reached by no test and are listed in
+- The cover points of the room rules and of MainPrefetch drops were checked
+  by Verilator runs of 18 top-level tests and three miss queue unit tests,
+  not by a whole ``make coverage``. ``PfDropTagParity`` and
+  ``PfDropEvicting`` were reached by none of them and are listed in
+  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
+  with the prefetcher on or brings a stream onto an evicting line. Every
+  other new point was reached.
+- Eleven other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
@@ -245,6 +279,12 @@ Formal
   trained and look 14 cycles ahead, because no MainPrefetch pass is reached
   within the depths of the proofs from reset. No deliberate fault has been
   run against their five properties.
+- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
+  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
+  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
+  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
+  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
+  run again alone.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
