@@ -314,22 +314,106 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // WRITE HALVES AT THE PORTS
+  // ---------------------------------------------------------------------------
+  // AMOs and successful SCs add a write half to the side unit's queue in
+  // their own pass. They are kept by the cycle of the acceptance that
+  // completed them, so a run can show at the ports how closely they followed
+  // one another.
+  class rmw_stream_watch extends mkl1_observer;
+    int unsigned taken[longint unsigned];  // the thread, by cycle
+    longint unsigned amos;
+    longint unsigned scs;
+    longint unsigned partial_stores;
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (outcome != OutComplete || op.error) return;
+      case (op.op)
+        OpAmo: amos++;
+        OpSc: if (op.result == 0) scs++;
+        OpStore: if (op.mask != '0 && op.mask != '1) partial_stores++;
+        default: ;
+      endcase
+      if (op.op == OpAmo || (op.op == OpSc && op.result == 0)) taken[op.accept_cycle] = op.thread;
+    endfunction
+
+    // taken in the cycle after another one
+    function longint unsigned back_to_back(longint unsigned from = 0);
+      longint unsigned count = 0;
+      foreach (taken[c]) if (c > from && taken.exists(c - 1)) count++;
+      return count;
+    endfunction
+
+    // most taken in any window of the given length
+    function int unsigned densest(int unsigned window);
+      longint unsigned recent[$];
+      int unsigned most = 0;
+      foreach (taken[c]) begin
+        recent.push_back(c);
+        while (recent[0] + window <= c) void'(recent.pop_front());
+        if (recent.size() > most) most = recent.size();
+      end
+      return most;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // SCRUB BEHIND A FULL WRITE-HALF QUEUE
   // ---------------------------------------------------------------------------
-  // Threads 1 and up (+amo_threads, 7 by default) run AMO streams on the
+  // Threads 1 and up (+amo_threads, 7 by default) run streams of AMOs on the
   // even words of lines they own, which keeps the side unit's write-half
   // queue near its limit, while thread 0 reads a word with a single-bit
-  // error, whose scrub then waits for room. Every read must return the
-  // corrected word without the error flag, the error must be counted as
-  // corrected, and the stored word must be corrected once the round is over.
+  // error, whose scrub then waits for room. +room_op=sc runs LR/SC pairs in
+  // place of the AMOs, and +room_op=mixed runs AMOs, LR/SC pairs and partial
+  // stores in turn while the peer reads and writes the same lines. Every read
+  // must return the corrected word without the error flag, the error must be
+  // counted as corrected, and the stored word must be corrected once the
+  // round is over. The reference checker holds every AMO result and the
+  // final memory. The run also fails when fewer AMOs or SCs than its
+  // required count were taken in the cycle after another one.
+  localparam int unsigned RoomPairsAmo = 40;  // per AMO thread
+  localparam int unsigned RoomPairsSc = 12;
+  localparam int unsigned RoomPairsMixed = 8;
+
   class err_scrub_room_test extends err_test;
     int unsigned rounds = 12;
     int unsigned amo_threads = 7;
+    string room_op = "amo";
+    rmw_stream_watch stream;
+
+    virtual function void setup(mkl1_tb_config settings);
+      super.setup(settings);
+      stream = new();
+      mkl1_test_registry::add_observer(stream);
+    endfunction
+
+    // the stream of thread t on its line for one round
+    function void stream_ops(mkl1_phase p, int unsigned t, paddr_t line);
+      for (int i = 0; i < 24; i++) begin
+        paddr_t addr = line | paddr_t'(16 * (i % 4));
+        int unsigned kind = room_op == "sc" ? 1 : (room_op == "mixed" ? (i + t) % 3 : 0);
+        case (kind)
+          0: void'(add(p, t, OpAmo, addr));
+          1: begin
+            void'(add(p, t, OpLr, addr));
+            void'(add(p, t, OpSc, addr));
+          end
+          default: void'(store_mask(p, t, addr, byte_mask_t'(8'h0f << (i % 5))));
+        endcase
+      end
+    endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
       paddr_t own_lines[MaxThreads];
+      longint unsigned pairs;
+      int unsigned needed;
       void'($value$plusargs("amo_threads=%d", amo_threads));
+      void'($value$plusargs("room_op=%s", room_op));
       if (amo_threads >= threads) amo_threads = threads - 1;
+      if (room_op != "amo" && room_op != "sc" && room_op != "mixed") begin
+        test_error($sformatf("+room_op=%s is none of amo, sc and mixed", room_op));
+        return;
+      end
       if (!settings.secded) begin
         test_error("this test needs a build with SECDED");
         return;
@@ -352,8 +436,11 @@
         corrected = kind_count[1];
         flip_word(site, entry_t'(1) << ((r * 13) % 72));
         p = phase(0);
-        for (int i = 0; i < 24; i++)
-        for (int t = 1; t <= amo_threads; t++) void'(add(p, t, OpAmo, own_lines[t] | paddr_t'(16 * (i % 4))));
+        for (int t = 1; t <= amo_threads; t++) stream_ops(p, t, own_lines[t]);
+        if (room_op == "mixed")
+          for (int k = 0; k < 6; k++)
+            peer_op(p, k % 2 ? PeerWrite : PeerRead, own_lines[1 + (r + k) % amo_threads] | paddr_t'(8 + 16 * (k % 4)),
+                    10 + 24 * k);
         for (int i = 0; i < 6; i++) reads.push_back(load(p, 0, addr));
         run();
         wait_cycles(20);
@@ -365,6 +452,14 @@
                                addr, stored(site), site.good));
       end
       reg_write(ErrStatusAddr, 32'h1f);
+
+      pairs = stream.back_to_back();
+      needed = amo_threads * (room_op == "sc" ? RoomPairsSc : (room_op == "mixed" ? RoomPairsMixed : RoomPairsAmo));
+      $display("room: %0d stream threads running %s streams: %0d AMOs, %0d successful SCs and %0d partial stores completed; %0d AMOs or SCs taken in the cycle after another (at least %0d), at most %0d in 16 cycles",
+               amo_threads, room_op, stream.amos, stream.scs, stream.partial_stores, pairs, needed, stream.densest(16));
+      if (pairs < needed)
+        test_error($sformatf("%0d AMOs or SCs were taken in the cycle after another, below the %0d this run must show",
+                             pairs, needed));
     endtask
   endclass
 

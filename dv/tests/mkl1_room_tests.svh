@@ -1,0 +1,500 @@
+  // ---------------------------------------------------------------------------
+  // WRITE-HALF ROOM AND QUEUED PREFETCHES
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned ParkedLoadBound = 64;  // cycles from a fill to the completion of its parked load
+  localparam int unsigned WayDisableBound = 600;
+
+  // The progress watch with the SnpShared of each line
+  class room_watch extends progress_watch;
+    longint unsigned shared_snoops[line_addr_t][$];
+
+    virtual function void link_message(mkl1_link_msg msg);
+      super.link_message(msg);
+      if (msg.link == LinkSnp && msg.snp.op == SnpShared) shared_snoops[msg.line].push_back(msg.cycle);
+    endfunction
+
+    // the first Comp or CompData of a line from a cycle on, NoCycle when none
+    function longint unsigned grant_after(line_addr_t line, longint unsigned from);
+      longint unsigned comp = comp_after(line, from);
+      longint unsigned fill = fill_after(line, from);
+      return comp < fill ? comp : fill;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // LR/SC LOOP BESIDE AMO STREAMS
+  // ---------------------------------------------------------------------------
+  // Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
+  // so their write halves keep the side unit's queue near full, while thread
+  // 0 runs LR/SC increment loops on a line of its own that the peer keeps
+  // reading. A peer read takes the line back to S, so the next SC of thread 0
+  // upgrades it and parks, and the woken SC meets the AMO stream. Every LR or
+  // SC of thread 0 that parked must complete within 64 cycles of the Comp or
+  // CompData of its line that followed its first park, and every SC must
+  // succeed, since no other thread and no peer write touches the line. The
+  // case counts are the woken SCs taken while the AMOs of the 16 cycles
+  // before them filled at least half of the slots, the SnpShared of thread
+  // 0's line and the AMOs taken in the cycle after another.
+  class room_lrsc_amo_test extends mkl1_test_base;
+    int unsigned loops = 48;
+    int unsigned attempt_limit = 200;
+    longint unsigned cycle_limit = 60000;
+    room_watch watch;
+    rmw_stream_watch stream;
+    paddr_t line0;
+    paddr_t amo_lines[MaxThreads];
+    int unsigned amo_count[MaxThreads];
+    int unsigned successes;
+    int unsigned attempts;
+    int unsigned parked_ops;
+    longint unsigned worst;
+    mkl1_core_op open_lr;
+    mkl1_core_op open_sc;
+    int unsigned late_reported[int unsigned];
+    bit finished;
+    bit reported;
+    mkl1_peer_op peer_read;
+    longint unsigned peer_next;
+
+    virtual function void configure(mkl1_tb_config settings);
+      watch = new();
+      stream = new();
+      mkl1_test_registry::add_observer(watch);
+      mkl1_test_registry::add_observer(stream);
+      watch.require("sc_woken_beside_amo_stream", 16);
+      watch.require("snp_shared_of_loop_line", 16);
+      watch.require("amo_back_to_back", 400);
+    endfunction
+
+    virtual function void build();
+      mkl1_phase warm = phase(0);
+      line0 = word_address(9700, 50);
+      for (int t = 1; t < threads; t++) begin
+        amo_lines[t] = word_address(9700 + t, 50 + t);
+        void'(store(warm, t, amo_lines[t]));
+      end
+      fence_all(warm);
+      void'(phase(4));
+    endfunction
+
+    function bit loops_done();
+      return successes >= loops || attempts >= attempt_limit;
+    endfunction
+
+    // The bound of one LR or SC of thread 0, while open and at its completion
+    function void check_bound(mkl1_core_op op, longint unsigned cycle);
+      longint unsigned park = watch.park_accept(op);
+      longint unsigned grant;
+      if (park == NoCycle) return;
+      grant = watch.grant_after(line_of(line0), park);
+      if (grant == NoCycle) begin
+        if (op.completed) test_error($sformatf("%s completed after a park with no Comp or CompData of its line", op.image()));
+        return;
+      end
+      if (op.completed && op.complete_cycle - grant > worst) worst = op.complete_cycle - grant;
+      if (cycle - grant <= ParkedLoadBound || late_reported.exists(op.id)) return;
+      if (op.completed && op.complete_cycle - grant <= ParkedLoadBound) return;
+      late_reported[op.id] = 1;
+      test_error($sformatf("%s parked and did not complete within %0d cycles of its line's grant at %0d", op.image(),
+                           ParkedLoadBound, grant));
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      mkl1_phase p;
+      advance(cycle);
+      if (current >= phases.size() || !started) return null;
+      p = phases[current];
+      if (p.next[thread] < p.ops[thread].size()) return p.ops[thread][p.next[thread]++];
+      if (current == 0) return null;
+      if (open_sc != null && !open_sc.completed) check_bound(open_sc, cycle);
+      if (!finished && cycle > start_cycle + cycle_limit) begin
+        test_error($sformatf("thread 0 finished %0d of %0d loops in %0d cycles", successes, loops, cycle_limit));
+        finished = 1'b1;
+      end
+      if (thread == 0) begin
+        if (open_lr != null || loops_done() || finished) return null;
+        op = new(0, OpLr, line0);
+        attempts++;
+        open_lr = op;
+      end else begin
+        int unsigned n = amo_count[thread]++;
+        amo_e kind = amo_e'(n % 9);
+        word_t data = kind == AmoSwap ? unique_data() : word_t'(n % 200 + 1) * 64'h0101_0101_0101_0101;
+        if (finished) return null;
+        op = new(thread, OpAmo, amo_lines[thread] | paddr_t'(16 * (n % 4)), SizeDouble, data, 1'b0, kind);
+      end
+      p.total++;
+      return op;
+    endfunction
+
+    virtual function void check(mkl1_core_op op);
+      mkl1_core_op sc;
+      if (current == 0 || op.thread != 0) return;
+      check_bound(op, op.complete_cycle);
+      if (watch.park_accept(op) != NoCycle) parked_ops++;
+      if (op.op == OpLr && op == open_lr) begin
+        sc = new(0, OpSc, line0, SizeDouble, op.result + 1);
+        phases[current].total++;
+        phases[current].ops[0].push_back(sc);
+        open_sc = sc;
+        return;
+      end
+      if (op.op != OpSc || op != open_sc) return;
+      if (op.result == 0) successes++;
+      else test_error($sformatf("%s failed, although only the peer's reads touched its line", op.image()));
+      if (watch.park_accept(op) != NoCycle && amos_before(op.accept_cycle) >= 8) watch.bump("sc_woken_beside_amo_stream");
+      open_lr = null;
+      open_sc = null;
+    endfunction
+
+    // AMOs of threads 1 to 7 taken in the 16 cycles before a cycle
+    function int unsigned amos_before(longint unsigned cycle);
+      int unsigned count = 0;
+      for (longint unsigned c = cycle > 16 ? cycle - 16 : 0; c < cycle; c++)
+        if (stream.taken.exists(c) && stream.taken[c] != 0) count++;
+      return count;
+    endfunction
+
+    // The peer reads thread 0's line again 4 to 40 cycles after its last read
+    virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
+      advance(cycle);
+      if (current != 1 || !started || finished || loops_done()) return null;
+      if (peer_read != null && peer_read.cycle == 0) return null;
+      if (peer_read != null && peer_next == 0) peer_next = peer_read.cycle + longint'($urandom_range(40, 4));
+      if (peer_read != null && cycle < peer_next) return null;
+      peer_read = new(PeerRead, line0 | paddr_t'(8));
+      peer_next = 0;
+      return peer_read;
+    endfunction
+
+    virtual function bit phase_finished(mkl1_phase p);
+      if (current == 1) begin
+        if (!loops_done() && !finished) return 1'b0;
+        if (open_lr != null || open_sc != null) return 1'b0;
+        finished = 1'b1;
+        if (peer_read != null && peer_read.cycle == 0) return 1'b0;
+      end
+      return super.phase_finished(p);
+    endfunction
+
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!reported) begin
+        reported = 1'b1;
+        if (watch.shared_snoops.exists(line_of(line0)))
+          watch.bump("snp_shared_of_loop_line", watch.shared_snoops[line_of(line0)].size());
+        watch.bump("amo_back_to_back", stream.back_to_back());
+        watch.figure($sformatf("thread 0: %0d of %0d SCs succeeded, %0d LRs and SCs parked, the latest completed %0d cycles after its line's grant (bound %0d)",
+                               successes, attempts, parked_ops, worst, ParkedLoadBound));
+        if (successes < loops) test_error($sformatf("thread 0 finished %0d of %0d loops", successes, loops));
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // PREFETCH QUEUED BEHIND OWNERSHIP REQUESTS
+  // ---------------------------------------------------------------------------
+  // Thread 0 may allocate only in way 5 and the other threads only in the
+  // other ways. Threads 1 to 7 run store loops on new lines, which keep
+  // ownership requests queued for the MSHRs, and thread 0 takes core
+  // prefetches of new lines, one every two cycles from a few cycles after
+  // the loops start, around the point where the MSHRs run out. A prefetch
+  // kept there reserves its way in way 5 and waits behind the ownership
+  // requests. With the loops still running, the test then
+  // disables way 5 and holds thread 0 through THREAD_PARK. The disable must
+  // finish within 600 cycles, and THREAD_QUIESCED must show thread 0 within
+  // QuiescedBound cycles of the hold. The interface gives no figure for
+  // that, so the test allows several times the 64 cycles a prefetch may
+  // wait, an ownership request's turn among the threads and an L2 round
+  // trip. The loops then stop, and a prefetch still waiting gets its MSHR.
+  // A round reaches the case when the request of one of its prefetches went
+  // out, so it was kept, after at least 8 ownership requests of stores taken
+  // after that prefetch. Rounds alternate PREFETCH.R and PREFETCH.W.
+  localparam int unsigned AgedWay = 5;
+  localparam int unsigned QuiescedBound = 1000;
+  localparam int unsigned AgedBehind = 8;
+
+  class room_aged_prefetch_test extends apb_test;
+    int unsigned rounds = 8;
+    int unsigned first_delay = 6;
+    int unsigned per_round = 8;
+    bit loops_on;
+    longint unsigned prefetch_at;
+    mkl1_core_op prefetch_ops[$];
+    int unsigned prefetch_next;
+    int unsigned fresh_next;
+    mkl1_core_op store_ops[line_addr_t];
+    int unsigned reached;
+    longint unsigned round_start;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+    endfunction
+
+    virtual function void build();
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      paddr_t addr;
+      if (!loops_on) return super.next_op(thread, cycle);
+      if (thread == 0) begin
+        if (prefetch_next >= prefetch_ops.size() || cycle < prefetch_at) return null;
+        prefetch_at = cycle + 2;
+        return prefetch_ops[prefetch_next++];
+      end
+      addr = word_address(20000 + fresh_next, (fresh_next * 5) % sets, fresh_next % 8);
+      fresh_next++;
+      op = new(thread, OpStore, addr, SizeDouble, unique_data());
+      store_ops[line_of(addr)] = op;
+      return op;
+    endfunction
+
+    // the first read or upgrade of a line from a cycle on, 0 when none
+    function longint unsigned request_of(line_addr_t line, longint unsigned from);
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.cycle >= from && m.line == line && m.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+          return m.cycle;
+      end
+      return 0;
+    endfunction
+
+    // ownership requests of stores taken after from, sent in (from, to)
+    function int unsigned behind(longint unsigned from, longint unsigned to);
+      int unsigned count = 0;
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.cycle <= from || m.cycle >= to || !(m.req.op inside {ReqReadUnique, ReqCleanUnique})) continue;
+        if (store_ops.exists(m.line) && store_ops[m.line].accept_cycle > from) count++;
+      end
+      return count;
+    endfunction
+
+    // Each store thread reads back four lines it wrote in the round, so the
+    // checker sees reads as well
+    task read_back();
+      mkl1_phase p = phase(0);
+      int unsigned left[MaxThreads];
+      foreach (left[t]) left[t] = 4;
+      foreach (store_ops[line]) begin
+        mkl1_core_op op = store_ops[line];
+        if (op.accept_cycle < round_start || left[op.thread] == 0) continue;
+        left[op.thread]--;
+        void'(load(p, op.thread, op.addr));
+      end
+      run_phases(phases.size());
+    endtask
+
+    task poll_bit(logic [11:0] addr, int unsigned index, bit value, int unsigned limit, output longint unsigned took);
+      logic [31:0] data;
+      longint unsigned start = now();
+      do reg_read(addr, data); while (data[index] !== value && now() - start < limit);
+      took = now() - start;
+      if (data[index] !== value) took = NoCycle;
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [7:0] masks[MaxThreads];
+      if (!settings.partition) begin
+        test_error("this test needs a build with partitioning");
+        return;
+      end
+      for (int t = 0; t < threads; t++) masks[t] = t == 0 ? 8'(1 << AgedWay) : ~8'(1 << AgedWay);
+      set_masks(masks);
+      for (int r = 0; r < rounds; r++) begin
+        longint unsigned disable_took, quiesce_took, loops_end, waited;
+        int unsigned delay = first_delay + 2 * r;
+        int unsigned kept = 0;
+        int unsigned most_behind = 0;
+        prefetch_ops.delete();
+        prefetch_next = 0;
+        for (int k = 0; k < per_round; k++) begin
+          mkl1_core_op op = new(0, r % 2 ? OpPrefetchW : OpPrefetchR,
+                                word_address(19000 + per_round * r + k, (7 * r + 3 + 8 * k) % sets));
+          prefetch_ops.push_back(op);
+        end
+        round_start = now() + 1;
+        prefetch_at = round_start + delay;
+        loops_on = 1'b1;
+        while (!prefetch_ops[$].completed && now() < prefetch_at + 400) apb.wait_cycles(1);
+        if (!prefetch_ops[$].completed) test_error($sformatf("round %0d: the prefetches did not complete", r));
+        apb.wait_cycles(8);
+
+        // way disable and thread hold under the loops
+        reg_write(WayCmdAddr, 32'h100 | AgedWay);
+        poll_bit(WayStatusAddr, 0, 1'b0, 4 * WayDisableBound, disable_took);
+        reg_write(ThreadParkAddr, 32'h1);
+        poll_bit(ThreadQuiescedAddr, 0, 1'b1, 2 * QuiescedBound, quiesce_took);
+        loops_on = 1'b0;
+        loops_end = now();
+
+        // let everything finish, then undo the round
+        poll_bit(WayStatusAddr, 0, 1'b0, 20000, waited);
+        while (ports.open_read.num() != 0 && now() - loops_end < 20000) apb.wait_cycles(8);
+        apb.wait_cycles(100);
+        reg_write(ThreadParkAddr, 32'h0);
+        expect_way_change(AgedWay, 1'b0);
+        read_back();
+
+        foreach (prefetch_ops[k]) begin
+          mkl1_core_op op = prefetch_ops[k];
+          longint unsigned request = request_of(line_of(op.addr), op.accept_cycle);
+          int unsigned queued_behind = request != 0 ? behind(op.accept_cycle, request) : 0;
+          if (request == 0) continue;
+          kept++;
+          if (queued_behind > most_behind) most_behind = queued_behind;
+          if (request > loops_end)
+            $display("room: round %0d: the %s of line %011h sent its request only after the loops stopped", r,
+                     op.op.name(), line_of(op.addr));
+        end
+        $display("room: round %0d, %0d %ss from %0d cycles after the loops started: %0d kept, at most %0d ownership requests of later stores before one's request; disable done after %0d cycles, quiesced after %0d",
+                 r, per_round, prefetch_ops[0].op.name(), delay, kept, most_behind, disable_took, quiesce_took);
+        if (disable_took == NoCycle || disable_took > WayDisableBound)
+          test_error($sformatf("round %0d: the disable of way %0d took longer than %0d cycles", r, AgedWay, WayDisableBound));
+        if (quiesce_took == NoCycle || quiesce_took > QuiescedBound)
+          test_error($sformatf("round %0d: THREAD_QUIESCED did not show thread 0 within %0d cycles of its hold", r,
+                               QuiescedBound));
+        if (most_behind >= AgedBehind) reached++;
+      end
+      all_masks(8'hff);
+      $display("room: the prefetch was kept behind at least %0d ownership requests of later stores in %0d of %0d rounds (at least 2)",
+               AgedBehind, reached, rounds);
+      if (reached < 2) test_error($sformatf("the prefetch was kept behind ownership requests in %0d rounds, below 2", reached));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // CORE PREFETCH WITH EVERY MSHR BUSY
+  // ---------------------------------------------------------------------------
+  // The home holds back every grant while threads 1 to 7 each store to two
+  // new lines and load a third, 21 misses for the 16 MSHRs. Once 16 reads
+  // are out and unanswered, every MSHR is busy, and thread 0 takes a core
+  // prefetch of a new line. Its pass finds fewer free MSHRs than a prefetch
+  // needs (Marikina-L1D architecture, Misses, MSHRs and fills), so it must be
+  // dropped: COUNTER[54] rises by one and no request for its line goes out,
+  // before or after the home lets the grants go. Rounds alternate
+  // PREFETCH.W and PREFETCH.R, and each counts at the ports that every MSHR
+  // was busy from the prefetch's acceptance to its pass.
+  class room_prefetch_busy_test extends apb_test;
+    int unsigned rounds = 6;
+    bit holding;
+    mkl1_core_op prefetch_op;
+    bit prefetch_go;
+    int unsigned fresh_next;
+    int unsigned all_busy;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 20;
+    endfunction
+
+    virtual function void build();
+    endfunction
+
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      return !holding;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (thread != 0) return super.next_op(thread, cycle);
+      if (!prefetch_go) return null;
+      prefetch_go = 1'b0;
+      return prefetch_op;
+    endfunction
+
+    function paddr_t fresh();
+      fresh_next++;
+      return word_address(21000 + fresh_next, (fresh_next * 3) % sets, fresh_next % 8);
+    endfunction
+
+    // reads and upgrades of this cache sent in [from, to]
+    function int unsigned reads_between(longint unsigned from, longint unsigned to);
+      return ports.sent_any(ReqReadShared, from, to) + ports.sent_any(ReqReadUnique, from, to) +
+          ports.sent_any(ReqCleanUnique, from, to);
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.counters) begin
+        test_error("this test needs a build with counters");
+        return;
+      end
+      reg_write(CounterCtrlAddr, 32'h3);
+      for (int r = 0; r < rounds; r++) begin
+        logic [31:0] dropped_before, dropped_after, accesses_before, accesses_after, quiesced;
+        longint unsigned start, pass_cycle, requested;
+        int unsigned out_at_pass;
+        paddr_t line = fresh();
+        mkl1_phase p = phase(0);
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_before);
+        reg_read(CounterAddr + 12'(4 * CountAccess), accesses_before);
+        for (int t = 1; t < threads; t++) begin
+          void'(store(p, t, fresh()));
+          void'(store(p, t, fresh()));
+          void'(load(p, t, fresh()));
+        end
+        holding = 1'b1;
+        start = now();
+        open_phases = phases.size();
+        while (reads_between(start, now()) < settings.mshrs && now() - start < 400) apb.wait_cycles(1);
+
+        prefetch_op = new(0, r % 2 ? OpPrefetchR : OpPrefetchW, line);
+        prefetch_go = 1'b1;
+        while (!prefetch_op.completed && now() - start < 800) apb.wait_cycles(1);
+        if (!prefetch_op.completed) begin
+          test_error($sformatf("round %0d: the prefetch did not complete", r));
+          holding = 1'b0;
+          return;
+        end
+        pass_cycle = prefetch_op.accept_cycle + 2;
+        out_at_pass = reads_between(start, pass_cycle);
+        apb.wait_cycles(80);
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
+        reg_read(CounterAddr + 12'(4 * CountAccess), accesses_after);
+        holding = 1'b0;
+        run_phases(phases.size());
+        while (ports.open_read.num() != 0 && now() - start < 20000) apb.wait_cycles(8);
+        apb.wait_cycles(100);
+
+        // a prefetch still queued keeps thread 0 from reading quiesced
+        reg_write(ThreadParkAddr, 32'h1);
+        start = now();
+        do reg_read(ThreadQuiescedAddr, quiesced); while (!quiesced[0] && now() - start < 1000);
+        reg_write(ThreadParkAddr, 32'h0);
+        if (!quiesced[0]) test_error($sformatf("round %0d: thread 0 was not quiesced 1000 cycles after its hold", r));
+
+        requested = ports.reads_of(line_of(line), prefetch_op.accept_cycle) +
+            ports.sent(ReqCleanUnique, line_of(line), prefetch_op.accept_cycle);
+        $display("room: round %0d, %s with %0d reads out and unanswered at its pass: COUNTER[54] %0d before and %0d after, %0d requests for its line, thread 0 quiesced %0d",
+                 r, prefetch_op.op.name(), out_at_pass, dropped_before, dropped_after, requested, quiesced[0]);
+        if (out_at_pass >= settings.mshrs) all_busy++;
+        // the prefetch is thread 0's only access, so the counters are on
+        if (accesses_after != accesses_before + 1)
+          test_error($sformatf("round %0d: COUNTER[0] rose by %0d for thread 0's one prefetch", r,
+                               accesses_after - accesses_before));
+        if (requested != 0)
+          test_error($sformatf("round %0d: the %s of line %011h, taken with every MSHR busy, sent %0d requests", r,
+                               prefetch_op.op.name(), line_of(line), requested));
+        if (dropped_after != dropped_before + 1)
+          test_error($sformatf("round %0d: COUNTER[54] rose by %0d for a %s taken with every MSHR busy, expected 1", r,
+                               dropped_after - dropped_before, prefetch_op.op.name()));
+      end
+      $display("room: every MSHR busy at the prefetch's pass in %0d of %0d rounds (all required)", all_busy, rounds);
+      if (all_busy < rounds)
+        test_error($sformatf("every MSHR was busy at the prefetch's pass in %0d of %0d rounds", all_busy, rounds));
+    endtask
+  endclass
+
+  function automatic mkl1_program make_room_test(string name);
+    case (name)
+      "room_lrsc_amo": begin room_lrsc_amo_test t = new(); return t; end
+      "room_aged_prefetch": begin room_aged_prefetch_test t = new(); return t; end
+      "room_prefetch_busy": begin room_prefetch_busy_test t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction
+
+  function automatic void add_room_test_names(ref string names[$]);
+    names = {names, "room_lrsc_amo", "room_aged_prefetch", "room_prefetch_busy"};
+  endfunction
