@@ -9,18 +9,45 @@ nothing here is known to corrupt data or hang the block in the tests we run.
 Tests that fail
 ---------------
 
-- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
-  unit's write-half queue, in both simulators, about 500 cycles into its run.
-  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
-  so every AMO reads word group 0 and every write half waits for a bank of
-  that group. Write halves of AMOs enter the queue without a room check and
-  arrive faster than the forced main slots take them out, so a ninth write
-  half is pushed into the full queue of eight, which writes over its oldest
-  entry and loses that AMO's store. With three to six AMO threads
-  (``+amo_threads``) the assertion also fails, and with two it passes
-  (``err_scrub_room_two``). The fix belongs to the arbiter or to S2, which
-  must hold AMOs and SCs back, or replay them, before the queue can
-  overflow. It is not made yet.
+- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the
+  side unit's write-half queue, in both simulators, about 500 cycles into
+  its run. Threads 1 to 7 run back-to-back AMOs on the even words of lines
+  they own, so every AMO reads word group 0 and every write half waits for a
+  bank of that group. Write halves of AMOs enter the queue without a room
+  check and arrive faster than the forced main slots take them out, so a
+  ninth write half is pushed into the full queue of eight, which writes over
+  its oldest entry and loses that AMO's store. ``err_scrub_room_three`` and
+  ``err_scrub_room_five`` fail the same way with three and five AMO threads
+  (first at cycles 305 and 401 of seed 1 in the simulator), and
+  ``err_scrub_room_two`` passes. The SC and mixed variants
+  (``err_scrub_room_sc``, ``err_scrub_room_mixed``) pass in both simulators,
+  because an LR/SC pair adds one write half in two requests and they took at
+  most 7 AMOs or SCs in 16 cycles. The fix, the core's ready falling for
+  room in the queue, is not made yet.
+- ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
+  first at cycle 118 of seed 1, and the reference checker then finds the
+  lost AMO stores. In the simulator, which runs on past the assertion, its
+  own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
+  SC completed 18 cycles after its line's grant (bound 64), and every count
+  was met.
+- ``room_aged_prefetch`` (AM-3) does not reach its case. In all 8 rounds of
+  seed 1 in the simulator each core prefetch either sent its request 5
+  cycles after it was taken or was dropped, so none waited behind the
+  ownership requests of the store loops, and the run fails on its count of 2
+  rounds. The way disables took 132 to 261 cycles and thread 0 read quiesced
+  6 cycles after its hold. We have not found a sequence at the ports that
+  leaves a kept core prefetch waiting, so the hang of AM-3 has not been
+  shown on this design.
+- ``room_prefetch_busy`` shows that a PREFETCH.W or PREFETCH.R taken while
+  every MSHR was busy is dropped as the drop rule of Marikina-L1D
+  architecture says. In the simulator no request for its line went out in
+  any of its 6 rounds, before or after the grants, and thread 0 read
+  quiesced. It fails, in Verilator at the first round, because
+  ``COUNTER[54]``, dropped prefetches, did not rise for any of these drops,
+  while ``COUNTER[0]`` counted the prefetch as thread 0's access. A test
+  that takes an unchanged ``COUNTER[54]`` as a kept prefetch, as
+  ``pf_join_class`` does, therefore cannot tell a kept prefetch from a
+  dropped one.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -163,7 +190,8 @@ Checks that leave gaps
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
   fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
   was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  should have dropped. That reading rests on ``COUNTER[54]``, which
+  ``room_prefetch_busy`` found not to count such drops (Tests that fail).
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

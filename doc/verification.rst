@@ -876,6 +876,76 @@ or line, and the test fails below its required count.
        (required 1 round). Fails as listed in Marikina-L1D known issues
      - ``SnoopBehindFill``
 
+Write-half room and queued prefetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take two rules of Marikina-L1D interface to the ports: the
+core's ready falls for room in the side unit's queue of write halves, so no
+accepted request is replayed or parked for it (section Core requests), and
+a kept prefetch waits at most 64 cycles for an MSHR (section Memory
+ordering). The reference checker holds every result, AMO results included,
+and the final memory in each of them. Counts are printed as ``room:`` or
+``progress:`` lines, and a run fails below its required count.
+
+The write-half streams run on the even words of lines that their threads
+own, so every AMO or SC reads word group 0 and every write half waits for a
+bank of that group. At the ports we count the AMOs and successful SCs taken
+in the cycle after another one, which is what fills the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - required
+   * - ``err_scrub_room``, ``err_scrub_room_two``, ``err_scrub_room_three``,
+       ``err_scrub_room_five``
+     - AMO streams of 7, 2, 3 and 5 threads, with thread 0 reading a word
+       with a single-bit error beside them. Every read returns the corrected
+       word, the error is counted as corrected and the word is scrubbed by
+       the end of each of 12 rounds
+     - 40 AMOs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_sc``
+     - the same with LR/SC pairs of seven threads in place of the AMOs
+       (``+room_op=sc``), every SC succeeding
+     - 12 SCs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_mixed``
+     - AMOs, LR/SC pairs and partial stores in turn on the same words
+       (``+room_op=mixed``), with six peer reads and writes of the stream
+       lines in every round
+     - 8 AMOs or SCs per stream thread taken in the cycle after another
+   * - ``room_lrsc_amo``
+     - AM-2: threads 1 to 7 run back-to-back AMOs while thread 0 runs 48
+       LR/SC loops on a line of its own that the peer reads again 4 to 40
+       cycles after each read. Every LR or SC of thread 0 that parked
+       completes within 64 cycles of the Comp or CompData of its line after
+       its first park, and every SC succeeds
+     - 16 woken SCs taken while AMOs filled at least 8 of the 16 cycles
+       before them, 16 SnpShared of the loop line, 400 AMOs taken in the
+       cycle after another
+   * - ``room_aged_prefetch``
+     - AM-3: thread 0 may allocate only in way 5 and threads 1 to 7 only in
+       the others. Threads 1 to 7 run store loops on new lines, and thread 0
+       takes eight core prefetches of new lines from a few cycles after the
+       loops start. With the loops running, way 5 is disabled and thread 0
+       held through ``THREAD_PARK``. The disable finishes within 600 cycles
+       and ``THREAD_QUIESCED`` shows thread 0 within 1,000 cycles of the hold.
+       The interface gives no figure for the second, so the test allows
+       several times the 64-cycle wait, a turn among the threads and an L2
+       round trip
+     - 2 of 8 rounds in which a prefetch's request went out after at least
+       8 ownership requests of stores taken after it
+   * - ``room_prefetch_busy``
+     - the home holds every grant while threads 1 to 7 have 21 misses out,
+       and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
+       reads are unanswered. Under the drop rule of Marikina-L1D
+       architecture, section Misses, MSHRs and fills, the prefetch is
+       dropped: no request for its line goes out, before or after the home
+       lets the grants go, thread 0 reads quiesced, and ``COUNTER[54]`` rises
+       by one
+     - 6 of 6 rounds with every MSHR busy from the prefetch's acceptance to
+       its pass
+
 Unit testbenches
 ----------------
 
@@ -1720,9 +1790,8 @@ timed resets.
        which must be reported as uncorrectable and answered I without data
      - one case
 
-The same scrub test with seven AMO threads, ``err_scrub_room``, fails on an
-overflow of the write-half queue and is listed in Marikina-L1D known
-issues, section Tests that fail.
+The same scrub test with more AMO threads and its variants are described
+under Write-half room and queued prefetches.
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
