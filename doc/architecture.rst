@@ -123,8 +123,9 @@ Main slot priority, highest first:
 #. sweep and maintenance
 
 No source starves. Snoops and fills are bounded by their link credits. The
-core request gets at least one slot in four. A sweep or maintenance request
-that has waited four cycles takes the next core slot, and a hardware prefetch
+core request gets at least one slot in four, except while the write-half
+queue has no room for another AMO or SC (see Write-half room). A sweep or
+maintenance request that has waited four cycles takes the next core slot, and a hardware prefetch
 that has waited eight cycles takes the next core slot that no sweep or
 maintenance request takes, so it costs the core at most one slot in nine.
 The prefetch's turn ends its wait even when a snoop or a forced side
@@ -157,6 +158,82 @@ The side unit keeps two queues, both built from ``mkl1_fifo``:
   writes nothing.
 - The scrub queue holds one corrected word. A word found while it is full
   is not queued.
+
+Write-half room
+~~~~~~~~~~~~~~~
+
+The write half of an AMO or a successful SC is pushed by its main pass in
+S2, and S2 cannot wait. So the queue keeps room for every pass that may push,
+and no accepted request is ever replayed or parked for want of room. A replay
+for room has no bound, because a replayed SC or a woken AMO can lose its line
+and its hold on every retry.
+
+In every cycle the side unit counts the entries that are taken, that is, the
+entries the queue will hold if no further request is taken and nothing is
+popped:
+
+- the queued write halves
+- the read halves in side S1 and S2, each of which may push one
+- every AMO and SC pass in S1 and S2, whether or not it completes, because S2
+  decides that too late for the ready register
+
+A core pass in S0 exists only in a cycle whose ready was high, so the
+registered ready stands for it. With ``D`` the queue depth (eight) and ``T``
+the taken entries:
+
+- ``core_req_ready_o`` is high in the next cycle only while
+  ``T + ready <= D - 1``
+- a read half of a partial drain or a scrub starts only while
+  ``T + ready <= D - 2``
+
+Ready is decided three cycles before the push of the pass that it admits,
+because ready is registered and the pass pushes from S2. By then every pass now in S0
+to S2 and every read half now in flight or starting has pushed. The passes in
+S1 and S2 are counted exactly from their stage registers, the pass in S0
+through ready, and the read half starting now only through its own, stricter
+rule, so the one entry left over is kept for the admitted pass. A read half
+starts only with room beyond that reserve. The thresholds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ready in this cycle
+     - ready stays or goes high while
+     - a read half may start while
+   * - high
+     - ``T <= D - 2`` (six)
+     - ``T <= D - 3`` (five), one entry for each of the pass in S0, the read
+       half and the next pass
+   * - low
+     - ``T <= D - 1`` (seven)
+     - ``T <= D - 2`` (six)
+
+The rules keep ``T + ready <= D`` in every cycle. ``T`` grows in a cycle by at
+most the core pass in S0 (at most ready) and the read half that starts.
+When the next ready is high, ``T + ready <= D - 1`` held, so ``T`` reaches at
+most ``D - 1`` with one entry for the new pass. When it is low, either a read
+half started (so ``T + ready <= D - 2`` held) or ``T`` grows by at most the
+old ready. Every push is counted in ``T`` before it lands, so the queue count
+plus the pushes of a cycle never exceed ``D``, even in a cycle without a pop,
+and the queue is never pushed while full. The side unit asserts both the
+invariant and the push rule in every simulation, and the formal task
+``side_room`` proves them on the small build with the queue cut to two
+entries.
+
+The sum is of a registered count and five registered bits, compared with two
+constants, and it feeds only the ready register and the read-half grant, so
+it adds no long path.
+
+While ready is low for room, ``T`` cannot grow, since no core pass enters and
+no read half starts. ``T`` falls below ``D`` with one pop, or with one AMO or
+SC pass that does not push, and ready is high again in the next cycle but
+one. With ready low the main slot holds no core access, so the head write half takes
+the next side slot that no fill, eviction read or snoop data pass blocks, and
+after missing two side slots it is forced into the main slot behind only
+snoop lookups and snoop data passes. So ready stays low for room at most four
+cycles in a row, plus one cycle for each snoop lookup or snoop data pass that
+takes the main slot meanwhile. The arbiter asserts this bound. Room low
+overrides the rule that forces ready high after three low cycles.
 
 Hazards
 ~~~~~~~

@@ -185,9 +185,12 @@ It also falls while the side unit's queue of write halves is nearly full. The
 write half of an AMO or a successful SC joins that queue in its own pass, so
 the block stops taking requests while the queued write halves and the passes
 in the pipeline that may add one leave too few entries for the requests it
-could still take before they reach the queue. Ready rises again as the queue
-drains. An accepted request is never replayed or parked for want of room in
-this queue.
+could still take before they reach the queue. With the queue of eight, ready
+falls for this reason only when the queued write halves and those in flight
+fill seven entries, and stays low only while they fill all eight. It then
+stays low for at most four cycles in a row, plus one cycle for each snoop
+that takes the pipeline meanwhile. An accepted request is never replayed or
+parked for want of room in this queue.
 
 .. list-table::
    :header-rows: 1
