@@ -30,14 +30,21 @@ Tests that fail
   own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
   SC completed 18 cycles after its line's grant (bound 64), and every count
   was met.
-- ``room_aged_prefetch`` (AM-3) does not reach its case. In all 8 rounds of
-  seed 1 in the simulator each core prefetch either sent its request 5
-  cycles after it was taken or was dropped, so none waited behind the
-  ownership requests of the store loops, and the run fails on its count of 2
-  rounds. The way disables took 132 to 261 cycles and thread 0 read quiesced
-  6 cycles after its hold. We have not found a sequence at the ports that
-  leaves a kept core prefetch waiting, so the hang of AM-3 has not been
-  shown on this design.
+- ``room_aged_prefetch`` (AM-3) does not reach its case, and it shows
+  core prefetches kept against the drop rule. In all 10 rounds of seed 1
+  in the simulator each prefetch either sent its request 5 cycles after it
+  was taken or was dropped, so none waited behind the ownership requests of
+  the store loops, and the run fails on its count of 2 rounds. We reason
+  that the ports cannot reach the case while misses reach the miss queue at
+  most one a cycle and MSHRs are granted one a cycle under the same room
+  rule as the pass, because a kept prefetch is then granted in the first
+  cycle in which it can be, so the hang of AM-3 has not been shown at the
+  top level. In rounds 2, 3, 7 and 8 the second or third of three
+  prefetches in a row was kept, and sent its request, with one MSHR free
+  after the reads out and the prefetches kept before it, where Marikina-L1D
+  architecture, section Misses, MSHRs and fills, asks for two. The way
+  disables took 132 to 279 cycles and thread 0 read quiesced 6 cycles after
+  its hold.
 - ``room_prefetch_busy`` shows that a PREFETCH.W or PREFETCH.R taken while
   every MSHR was busy is dropped as the drop rule of Marikina-L1D
   architecture says. In the simulator no request for its line went out in

@@ -925,15 +925,17 @@ in the cycle after another one, which is what fills the queue.
        cycle after another
    * - ``room_aged_prefetch``
      - AM-3: thread 0 may allocate only in way 5 and threads 1 to 7 only in
-       the others. Threads 1 to 7 run store loops on new lines, and thread 0
-       takes eight core prefetches of new lines from a few cycles after the
-       loops start. With the loops running, way 5 is disabled and thread 0
-       held through ``THREAD_PARK``. The disable finishes within 600 cycles
-       and ``THREAD_QUIESCED`` shows thread 0 within 1,000 cycles of the hold.
-       The interface gives no figure for the second, so the test allows
-       several times the 64-cycle wait, a turn among the threads and an L2
-       round trip
-     - 2 of 8 rounds in which a prefetch's request went out after at least
+       the others. With the home holding every grant, threads 1 to 7 put 11
+       to 15 reads out and thread 0 takes three core prefetches of new lines
+       in a row. The home then lets the grants go and threads 1 to 7 run
+       store loops on new lines. With the loops running, way 5 is disabled
+       and thread 0 held through ``THREAD_PARK``. The disable finishes
+       within 600 cycles and ``THREAD_QUIESCED`` shows thread 0 within 1,000
+       cycles of the hold. The interface gives no figure for the second, so
+       the test allows several times the 64-cycle wait, a turn among the
+       threads and an L2 round trip. No prefetch is kept with fewer than two
+       MSHRs free after the reads out and the prefetches kept before it
+     - 2 of 10 rounds in which a prefetch's request went out after at least
        8 ownership requests of stores taken after it
    * - ``room_prefetch_busy``
      - the home holds every grant while threads 1 to 7 have 21 misses out,

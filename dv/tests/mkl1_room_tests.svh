@@ -197,31 +197,44 @@
   // PREFETCH QUEUED BEHIND OWNERSHIP REQUESTS
   // ---------------------------------------------------------------------------
   // Thread 0 may allocate only in way 5 and the other threads only in the
-  // other ways. Threads 1 to 7 run store loops on new lines, which keep
-  // ownership requests queued for the MSHRs, and thread 0 takes core
-  // prefetches of new lines, one every two cycles from a few cycles after
-  // the loops start, around the point where the MSHRs run out. A prefetch
-  // kept there reserves its way in way 5 and waits behind the ownership
-  // requests. With the loops still running, the test then
-  // disables way 5 and holds thread 0 through THREAD_PARK. The disable must
-  // finish within 600 cycles, and THREAD_QUIESCED must show thread 0 within
-  // QuiescedBound cycles of the hold. The interface gives no figure for
-  // that, so the test allows several times the 64 cycles a prefetch may
+  // other ways. Each round sets the MSHRs up with the home holding every
+  // grant: threads 1 to 7 store to a number of new lines, 11 to 15 over the
+  // rounds, and once that many reads are out thread 0 takes three core
+  // prefetches of new lines in a row. The prefetch whose pass finds just
+  // enough MSHRs free is kept and reserves its way in way 5, and the one
+  // behind it finds too few and is dropped. The home then lets the grants go
+  // and threads 1 to 7 run store loops on new lines, whose ownership requests
+  // come ahead of a prefetch in MSHR allocation. With the loops running, the
+  // test disables way 5 and holds thread 0 through THREAD_PARK. The disable
+  // must finish within 600 cycles, and THREAD_QUIESCED must show thread 0
+  // within QuiescedBound cycles of the hold. The interface gives no figure
+  // for that, so the test allows several times the 64 cycles a prefetch may
   // wait, an ownership request's turn among the threads and an L2 round
   // trip. The loops then stop, and a prefetch still waiting gets its MSHR.
   // A round reaches the case when the request of one of its prefetches went
   // out, so it was kept, after at least 8 ownership requests of stores taken
-  // after that prefetch. Rounds alternate PREFETCH.R and PREFETCH.W.
+  // after that prefetch. Rounds alternate PREFETCH.R and PREFETCH.W. Since
+  // the grants are held until the prefetches are done, the MSHRs busy at
+  // each prefetch's pass are the reads out and the prefetches kept before
+  // it, and a prefetch kept with fewer free after them than the drop rule
+  // asks (Marikina-L1D architecture, Misses, MSHRs and fills) fails the run.
   localparam int unsigned AgedWay = 5;
   localparam int unsigned QuiescedBound = 1000;
   localparam int unsigned AgedBehind = 8;
 
+  typedef enum int {
+    LoopsOff,
+    LoopsSetup,  // a given number of stores, then nothing
+    LoopsPrefetch,  // thread 0's prefetches only
+    LoopsOn
+  } loops_e;
+
   class room_aged_prefetch_test extends apb_test;
-    int unsigned rounds = 8;
-    int unsigned first_delay = 6;
-    int unsigned per_round = 8;
-    bit loops_on;
-    longint unsigned prefetch_at;
+    int unsigned rounds = 10;
+    int unsigned per_round = 3;
+    loops_e loops = LoopsOff;
+    int unsigned setup_left;
+    bit holding;
     mkl1_core_op prefetch_ops[$];
     int unsigned prefetch_next;
     int unsigned fresh_next;
@@ -236,15 +249,20 @@
     virtual function void build();
     endfunction
 
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      return !holding;
+    endfunction
+
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       mkl1_core_op op;
       paddr_t addr;
-      if (!loops_on) return super.next_op(thread, cycle);
+      if (loops == LoopsOff) return super.next_op(thread, cycle);
       if (thread == 0) begin
-        if (prefetch_next >= prefetch_ops.size() || cycle < prefetch_at) return null;
-        prefetch_at = cycle + 2;
+        if (loops != LoopsPrefetch || prefetch_next >= prefetch_ops.size()) return null;
         return prefetch_ops[prefetch_next++];
       end
+      if (loops == LoopsPrefetch || (loops == LoopsSetup && setup_left == 0)) return null;
+      if (loops == LoopsSetup) setup_left--;
       addr = word_address(20000 + fresh_next, (fresh_next * 5) % sets, fresh_next % 8);
       fresh_next++;
       op = new(thread, OpStore, addr, SizeDouble, unique_data());
@@ -271,6 +289,12 @@
         if (store_ops.exists(m.line) && store_ops[m.line].accept_cycle > from) count++;
       end
       return count;
+    endfunction
+
+    // reads and upgrades of this cache sent from a cycle on
+    function int unsigned reads_since(longint unsigned from);
+      return ports.sent_any(ReqReadShared, from) + ports.sent_any(ReqReadUnique, from) +
+          ports.sent_any(ReqCleanUnique, from);
     endfunction
 
     // Each store thread reads back four lines it wrote in the round, so the
@@ -306,9 +330,13 @@
       set_masks(masks);
       for (int r = 0; r < rounds; r++) begin
         longint unsigned disable_took, quiesce_took, loops_end, waited;
-        int unsigned delay = first_delay + 2 * r;
+        int unsigned busy = settings.mshrs - 5 + r % 5;
         int unsigned kept = 0;
         int unsigned most_behind = 0;
+        int unsigned out;
+        string fates = "";
+
+        // MSHRs set up under held grants, then the prefetches
         prefetch_ops.delete();
         prefetch_next = 0;
         for (int k = 0; k < per_round; k++) begin
@@ -316,11 +344,18 @@
                                 word_address(19000 + per_round * r + k, (7 * r + 3 + 8 * k) % sets));
           prefetch_ops.push_back(op);
         end
-        round_start = now() + 1;
-        prefetch_at = round_start + delay;
-        loops_on = 1'b1;
-        while (!prefetch_ops[$].completed && now() < prefetch_at + 400) apb.wait_cycles(1);
+        round_start = now();
+        holding = 1'b1;
+        setup_left = busy;
+        loops = LoopsSetup;
+        while (reads_since(round_start) < busy && now() - round_start < 1000) apb.wait_cycles(1);
+        apb.wait_cycles(4);
+        out = reads_since(round_start);
+        loops = LoopsPrefetch;
+        while (!prefetch_ops[$].completed && now() - round_start < 2000) apb.wait_cycles(1);
         if (!prefetch_ops[$].completed) test_error($sformatf("round %0d: the prefetches did not complete", r));
+        holding = 1'b0;
+        loops = LoopsOn;
         apb.wait_cycles(8);
 
         // way disable and thread hold under the loops
@@ -328,7 +363,7 @@
         poll_bit(WayStatusAddr, 0, 1'b0, 4 * WayDisableBound, disable_took);
         reg_write(ThreadParkAddr, 32'h1);
         poll_bit(ThreadQuiescedAddr, 0, 1'b1, 2 * QuiescedBound, quiesce_took);
-        loops_on = 1'b0;
+        loops = LoopsOff;
         loops_end = now();
 
         // let everything finish, then undo the round
@@ -343,15 +378,22 @@
           mkl1_core_op op = prefetch_ops[k];
           longint unsigned request = request_of(line_of(op.addr), op.accept_cycle);
           int unsigned queued_behind = request != 0 ? behind(op.accept_cycle, request) : 0;
-          if (request == 0) continue;
+          int free_after = int'(settings.mshrs) - int'(out) - int'(kept);
+          if (request == 0) begin
+            fates = {fates, " dropped"};
+            continue;
+          end
+          // every MSHR then busy is held by a read out or by a kept prefetch before it
+          if (free_after < int'(prefetch_min_free(settings.mshrs)))
+            test_error($sformatf("round %0d: the %s of line %011h was kept with %0d MSHRs free after the queued misses, fewer than %0d",
+                                 r, op.op.name(), line_of(op.addr), free_after, prefetch_min_free(settings.mshrs)));
           kept++;
+          fates = {fates, $sformatf(" sent after %0d cycles behind %0d%s", request - op.accept_cycle, queued_behind,
+                                    request > loops_end ? " after the loops stopped" : "")};
           if (queued_behind > most_behind) most_behind = queued_behind;
-          if (request > loops_end)
-            $display("room: round %0d: the %s of line %011h sent its request only after the loops stopped", r,
-                     op.op.name(), line_of(op.addr));
         end
-        $display("room: round %0d, %0d %ss from %0d cycles after the loops started: %0d kept, at most %0d ownership requests of later stores before one's request; disable done after %0d cycles, quiesced after %0d",
-                 r, per_round, prefetch_ops[0].op.name(), delay, kept, most_behind, disable_took, quiesce_took);
+        $display("room: round %0d, %0d reads out and unanswered, then %0d %ss:%s; disable done after %0d cycles, quiesced after %0d",
+                 r, out, per_round, prefetch_ops[0].op.name(), fates, disable_took, quiesce_took);
         if (disable_took == NoCycle || disable_took > WayDisableBound)
           test_error($sformatf("round %0d: the disable of way %0d took longer than %0d cycles", r, AgedWay, WayDisableBound));
         if (quiesce_took == NoCycle || quiesce_took > QuiescedBound)
@@ -360,9 +402,9 @@
         if (most_behind >= AgedBehind) reached++;
       end
       all_masks(8'hff);
-      $display("room: the prefetch was kept behind at least %0d ownership requests of later stores in %0d of %0d rounds (at least 2)",
+      $display("room: a prefetch was kept behind at least %0d ownership requests of later stores in %0d of %0d rounds (at least 2)",
                AgedBehind, reached, rounds);
-      if (reached < 2) test_error($sformatf("the prefetch was kept behind ownership requests in %0d rounds, below 2", reached));
+      if (reached < 2) test_error($sformatf("a prefetch was kept behind ownership requests in %0d rounds, below 2", reached));
     endtask
   endclass
 
