@@ -45,16 +45,6 @@ Tests that fail
   architecture, section Misses, MSHRs and fills, asks for two. The way
   disables took 132 to 279 cycles and thread 0 read quiesced 6 cycles after
   its hold.
-- ``room_prefetch_busy`` shows that a PREFETCH.W or PREFETCH.R taken while
-  every MSHR was busy is dropped as the drop rule of Marikina-L1D
-  architecture says. In the simulator no request for its line went out in
-  any of its 6 rounds, before or after the grants, and thread 0 read
-  quiesced. It fails, in Verilator at the first round, because
-  ``COUNTER[54]``, dropped prefetches, did not rise for any of these drops,
-  while ``COUNTER[0]`` counted the prefetch as thread 0's access. A test
-  that takes an unchanged ``COUNTER[54]`` as a kept prefetch, as
-  ``pf_join_class`` does, therefore cannot tell a kept prefetch from a
-  dropped one.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,

@@ -389,7 +389,7 @@
                                  r, op.op.name(), line_of(op.addr), free_after, prefetch_min_free(settings.mshrs)));
           kept++;
           fates = {fates, $sformatf(" sent after %0d cycles behind %0d%s", request - op.accept_cycle, queued_behind,
-                                    request > loops_end ? " after the loops stopped" : "")};
+                                    either(request > loops_end, " after the loops stopped", ""))};
           if (queued_behind > most_behind) most_behind = queued_behind;
         end
         $display("room: round %0d, %0d reads out and unanswered, then %0d %ss:%s; disable done after %0d cycles, quiesced after %0d",
