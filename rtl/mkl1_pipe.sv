@@ -15,7 +15,8 @@ module mkl1_pipe
     parameter int unsigned NumWbb = DefWbb,
     /* verilator lint_on UNUSEDPARAM */
     parameter bit EnableSecded = 1'b1,
-    parameter bit EnablePrefetch = 1'b1
+    parameter bit EnablePrefetch = 1'b1,
+    parameter int unsigned RmwWriteDepth = 8  // write-half queue, cut only in formal builds
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -178,7 +179,6 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
   localparam int unsigned TagWidth = LineAddrWidth - SetBits;
-  localparam int unsigned RmwWriteDepth = 8;
   localparam int unsigned RmwLocks = RmwWriteDepth + 2;
 
   // The set of a line is taken under a mask everywhere
@@ -223,6 +223,7 @@ module mkl1_pipe
   way_idx_t                      rmw_scrub_way;
   word_idx_t                     rmw_scrub_word;
   logic                          rmw_room;
+  logic                          rmw_core_room;
   logic       [    RmwLocks-1:0] rmw_lock_valid;
   set_idx_t   [    RmwLocks-1:0] rmw_lock_set;
   word_idx_t  [    RmwLocks-1:0] rmw_lock_word;
@@ -278,6 +279,7 @@ module mkl1_pipe
       .rmw_scrub_way_i   (rmw_scrub_way),
       .rmw_scrub_word_i  (rmw_scrub_word),
       .rmw_room_i        (rmw_room),
+      .rmw_core_room_i   (rmw_core_room),
       .rmw_lock_valid_i  (rmw_lock_valid),
       .rmw_lock_set_i    (rmw_lock_set),
       .rmw_lock_word_i   (rmw_lock_word),
@@ -830,6 +832,13 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // SIDE OPERATIONS
   // ---------------------------------------------------------------------------
+  // AMO and SC passes that may push a write half
+  logic main_rmw_s1;
+  logic main_rmw_s2;
+
+  assign main_rmw_s1 = s1_q.kind == MainCore && s1_q.core.op inside {OpAmo, OpSc};
+  assign main_rmw_s2 = s2_q.kind == MainCore && s2_q.core.op inside {OpAmo, OpSc};
+
   mkl1_pipe_rmw #(
       .NumSets     (NumSets),
       .EnableSecded(EnableSecded),
@@ -846,7 +855,11 @@ module mkl1_pipe
       .scrub_set_o         (rmw_scrub_set),
       .scrub_way_o         (rmw_scrub_way),
       .scrub_word_o        (rmw_scrub_word),
+      .core_ready_i        (core_req_ready_o),
+      .main_rmw_s1_i       (main_rmw_s1),
+      .main_rmw_s2_i       (main_rmw_s2),
       .room_o              (rmw_room),
+      .core_room_o         (rmw_core_room),
       .lock_valid_o        (rmw_lock_valid),
       .lock_set_o          (rmw_lock_set),
       .lock_word_o         (rmw_lock_word),

@@ -61,8 +61,10 @@ module mkl1_pipe_arb
     input  word_idx_t scrub_word_i,
     output logic      scrub_go_o,
 
-    // A new read-modify-write may start
+    // A new read-modify-write may start, and the core's next request has
+    // room for a write half
     input logic rmw_room_i,
+    input logic rmw_core_room_i,
 
     // Sets that a main operation in S1 or S2 reads out, removes or downgrades
     input logic     s1_remove_valid_i,
@@ -344,9 +346,10 @@ module mkl1_pipe_arb
       && (sweep_wait_q >= 3'(SweepAgeCycles - 1));
   assign core_turn = !outranks_core || (low_run_q == 2'd3);
 
-  // The run of low cycles counts the current one
+  // The run of low cycles counts the current one. Write-half room overrides
+  // the forced turn, since a push into the full queue would lose a store.
   always_comb begin
-    ready_d = core_turn && !sweep_aged && !pf_aged;
+    ready_d = core_turn && !sweep_aged && !pf_aged && rmw_core_room_i;
     sweep_turn_d = sweep_aged;
     pf_turn_d = pf_aged;
     low_run_d = ready_d ? 2'd0 : (low_run_q == 2'd3 ? 2'd3 : low_run_q + 2'd1);
@@ -426,11 +429,39 @@ module mkl1_pipe_arb
       side_op != SideNone && main_op != MainSide |-> !(|(main_banks & (rmw_write_go ? rmw_write_banks : drain_go ? drain_banks : scrub_banks))))
   `MKL1_ASSERT(ArbOneSideGrant, $onehot0({rmw_write_go, drain_go, scrub_go}))
   `MKL1_ASSERT(ArbCoreTakesSlot, core_ready_o && core_valid_i |-> main_op == MainCore)
-  `MKL1_ASSERT(ArbCoreOneInFive, low_run_q == 2'd3 && !ready_d |-> sweep_turn_d || pf_turn_d)
+  `MKL1_ASSERT(ArbCoreOneInFive,
+               low_run_q == 2'd3 && !ready_d |-> sweep_turn_d || pf_turn_d || !rmw_core_room_i)
   `MKL1_ASSERT(ArbOneAgedTurn, !(sweep_turn_d && pf_turn_d))
   `MKL1_ASSERT(ArbPrefetchOnlyWhenOffered, pf_ready_o |-> pf_valid)
   `MKL1_ASSERT(
       ArbForcedWriteServed,
       forced_write && main_op != MainSnpLookup && main_op != MainSnpData && !core_accept_o |-> rmw_write_go)
+
+`ifndef SYNTHESIS
+  // READY LOW FOR ROOM
+  // Cycles with a queued write half and no snoop in the main slot, in a run
+  // of cycles whose ready fell for room
+  localparam int unsigned RoomLowCycles = 32'(WriteGrace) + 2;
+
+  logic       room_low_q;
+  logic [2:0] room_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_low_q <= 1'b0;
+      room_run_q <= '0;
+    end else begin
+      room_low_q <= !rmw_core_room_i;
+      if (!room_low_q) begin
+        room_run_q <= '0;
+      end else if (rmw_write_valid_i && !(main_op inside {MainSnpLookup, MainSnpData})
+                   && room_run_q != '1) begin
+        room_run_q <= room_run_q + 3'd1;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(ArbRoomLowBounded, room_low_q |-> 32'(room_run_q) < RoomLowCycles)
+`endif
 
 endmodule

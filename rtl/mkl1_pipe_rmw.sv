@@ -27,7 +27,13 @@ module mkl1_pipe_rmw
     output set_idx_t  scrub_set_o,
     output way_idx_t  scrub_way_o,
     output word_idx_t scrub_word_o,
-    output logic      room_o,
+
+    // Write-half room for read halves and for the core's next request
+    input  logic core_ready_i,
+    input  logic main_rmw_s1_i,
+    input  logic main_rmw_s2_i,
+    output logic room_o,
+    output logic core_room_o,
 
     // Words read and not yet written back
     output logic      [LockCount-1:0] lock_valid_o,
@@ -91,6 +97,12 @@ module mkl1_pipe_rmw
   `include "mkl1_ecc.svh"
 
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned TakenWidth = $clog2(WriteDepth + 6);
+
+  // One entry for a read half beyond the reserve of the core's pass
+  if (WriteDepth < 2) begin : g_bad_depth
+    $error("WriteDepth must be at least two");
+  end
 
   typedef struct packed {
     logic       drain;
@@ -292,8 +304,8 @@ module mkl1_pipe_rmw
 
   always_comb begin
     for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
-      queue_cancel[slot] = queue_slot_valid[slot] && queue_slot[slot].rec.drain
-          && removed_at(removal, queue_slot[slot].rec.set, queue_slot[slot].rec.way);
+      queue_cancel[slot] = queue_slot_valid[slot] && queue_slot[slot].rec.drain &&
+          removed_at(removal, queue_slot[slot].rec.set, queue_slot[slot].rec.way);
       queue_cancelled[slot] = queue_slot[slot];
       queue_cancelled[slot].rec.cancel = 1'b1;
     end
@@ -320,13 +332,21 @@ module mkl1_pipe_rmw
   );
 
   assign write_valid_o = !queue_empty;
-  assign write_way_o = queue_head.rec.way;
-  assign write_word_o = queue_head.rec.word;
+  assign write_way_o   = queue_head.rec.way;
+  assign write_word_o  = queue_head.rec.word;
 
-  // A new read half needs room for itself, the one ahead of it and up to
-  // three AMO or SC write halves already in the main pipeline.
-  assign room_o = (queue_count + WriteCountWidth'(s1_valid_q) + WriteCountWidth'(s2_valid_q))
-      <= WriteCountWidth'(WriteDepth - 5);
+  // ROOM
+  // Taken entries: queued, and every push in flight from a read half or an
+  // AMO or SC pass in S1 or S2. A core pass in S0 exists only while ready is
+  // high, so ready stands for it.
+  logic [TakenWidth-1:0] write_taken;
+  logic [TakenWidth-1:0] write_held;
+
+  assign write_taken = TakenWidth'(queue_count) + TakenWidth'(s1_valid_q)
+      + TakenWidth'(s2_valid_q) + TakenWidth'(main_rmw_s1_i) + TakenWidth'(main_rmw_s2_i);
+  assign write_held = write_taken + TakenWidth'(core_ready_i);
+  assign core_room_o = write_held <= TakenWidth'(WriteDepth - 1);
+  assign room_o = write_held <= TakenWidth'(WriteDepth - 2);
 
   // LOCKS
   always_comb begin
@@ -381,7 +401,9 @@ module mkl1_pipe_rmw
 
   assign drain_end = side_op_i == SideDrainWrite
       || (side_op_i == SideRmwWrite && queue_head.rec.drain);
-  assign drain_cancel = performed.rec.cancel || removed_at(removal, performed.rec.set, performed.rec.way);
+  assign drain_cancel = performed.rec.cancel || removed_at(
+      removal, performed.rec.set, performed.rec.way
+  );
 
   // The done report leaves a cycle after the write. A full-word drain is
   // written in the cycle it is taken, and the store buffer frees an entry
@@ -414,15 +436,15 @@ module mkl1_pipe_rmw
   assign drain_abort_thread_o = drain_end_thread_q;
   assign drain_abort_entry_o  = drain_end_entry_q;
 
-  assign written_valid_o     = perform;
-  assign written_set_o       = performed.rec.set;
-  assign written_way_o       = performed.rec.way;
-  assign written_word_o      = performed.rec.word;
-  assign written_line_o      = performed.rec.line;
-  assign written_thread_o    = performed.rec.thread;
-  assign written_data_o      = performed.rec.data;
-  assign written_mask_o      = performed.rec.drain ? performed.rec.mask : '1;
-  assign written_by_drain_o  = performed.rec.drain;
+  assign written_valid_o      = perform;
+  assign written_set_o        = performed.rec.set;
+  assign written_way_o        = performed.rec.way;
+  assign written_word_o       = performed.rec.word;
+  assign written_line_o       = performed.rec.line;
+  assign written_thread_o     = performed.rec.thread;
+  assign written_data_o       = performed.rec.data;
+  assign written_mask_o       = performed.rec.drain ? performed.rec.mask : '1;
+  assign written_by_drain_o   = performed.rec.drain;
 
   // SIDE READ ERRORS
   always_comb begin
@@ -442,6 +464,9 @@ module mkl1_pipe_rmw
   // verilator lint_on UNUSEDSIGNAL
 
   // ASSERTIONS
-  `MKL1_ASSERT(RmwReadNeedsRoom, read_start |-> $past(room_o) || room_o)
+  `MKL1_ASSERT(RmwReadNeedsRoom, read_start |-> room_o)
+  `MKL1_ASSERT(RmwMainWriteCounted, main_write_valid_i |-> main_rmw_s2_i)
+  `MKL1_ASSERT(RmwRoomKept, 32'(write_held) <= WriteDepth)
+  `MKL1_ASSERT(RmwNoPushFull, queue_full |-> !main_write_valid_i && !s2_push)
 
 endmodule

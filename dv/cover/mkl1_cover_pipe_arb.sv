@@ -1,4 +1,4 @@
-// Cover points of the arbiter: side reads held off by a full write-half queue.
+// Cover points of the arbiter: side reads held off by a full write-half queue, and the core's ready lowered for its room.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_pipe_arb
@@ -9,19 +9,34 @@ module mkl1_cover_pipe_arb
     input logic drain_valid_i,
     input logic drain_full_i,
     input logic scrub_valid_i,
-    input logic rmw_room_i
+    input logic rmw_room_i,
+    input logic rmw_core_room_i,
+    input logic core_turn_i,
+    input logic sweep_aged_i,
+    input logic pf_aged_i,
+    input logic low_run_full_i
 );
 
   `MKL1_COVER(WriteQueueFullDrainWaits, drain_valid_i && !drain_full_i && !rmw_room_i)
   `MKL1_COVER(WriteQueueFullScrubWaits, scrub_valid_i && !rmw_room_i)
 
+  // Ready falls for write-half room alone, and over the turn that three low
+  // cycles would force
+  `MKL1_COVER(CoreReadyLowForRoom, !rmw_core_room_i && core_turn_i && !sweep_aged_i && !pf_aged_i)
+  `MKL1_COVER(CoreReadyLowForRoomOverTurn, !rmw_core_room_i && low_run_full_i)
+
 endmodule
 
 bind mkl1_pipe_arb mkl1_cover_pipe_arb u_cover_pipe_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .drain_valid_i(drain_valid_i),
-    .drain_full_i (drain_full_i),
-    .scrub_valid_i(scrub_valid_i),
-    .rmw_room_i   (rmw_room_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .drain_valid_i  (drain_valid_i),
+    .drain_full_i   (drain_full_i),
+    .scrub_valid_i  (scrub_valid_i),
+    .rmw_room_i     (rmw_room_i),
+    .rmw_core_room_i(rmw_core_room_i),
+    .core_turn_i    (core_turn),
+    .sweep_aged_i   (sweep_aged),
+    .pf_aged_i      (pf_aged),
+    .low_run_full_i (low_run_q == 2'd3)
 );

@@ -31,6 +31,7 @@ module tb_pipe_arb;
   way_idx_t scrub_way;
   word_idx_t scrub_word;
   logic room;
+  logic core_room;  // write-half room for the core's next request
   logic s1_remove, s2_remove;
   set_idx_t s1_remove_set, s2_remove_set;
   logic [Locks-1:0] lock_valid;
@@ -97,6 +98,7 @@ module tb_pipe_arb;
       .scrub_word_i      (scrub_word),
       .scrub_go_o        (scrub_go),
       .rmw_room_i        (room),
+      .rmw_core_room_i   (core_room),
       .s1_remove_valid_i (s1_remove),
       .s1_remove_set_i   (s1_remove_set),
       .s2_remove_valid_i (s2_remove),
@@ -154,6 +156,8 @@ module tb_pipe_arb;
   int model_pf_wait = 0;
   logic model_pf_turn = 1'b0;
   int model_write_wait = 0;
+  int room_lows = 0;
+  int room_over_turn = 0;
 
   main_op_e exp_main;
   side_op_e exp_side;
@@ -211,7 +215,8 @@ module tb_pipe_arb;
   // Next ready: low while something that outranks the core still waits,
   // high after three low cycles, and an aged sweep takes one core cycle. A
   // prefetch that has waited eight cycles takes the next core cycle that no
-  // aged sweep takes.
+  // aged sweep takes. Ready is low whenever the write-half queue has no room
+  // for the core's next request, even after three low cycles.
   logic exp_outranks;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
@@ -256,7 +261,9 @@ module tb_pipe_arb;
       pf_aged = pf_valid && exp_main != MainPrefetch && !model_pf_turn && !aged
           && model_pf_wait >= 7;
       turn = !exp_outranks || model_low >= 3;
-      next_ready = turn && !aged && !pf_aged;
+      next_ready = turn && !aged && !pf_aged && core_room;
+      if (!core_room && turn && !aged && !pf_aged) room_lows <= room_lows + 1;
+      if (!core_room && model_low >= 3) room_over_turn <= room_over_turn + 1;
       model_sweep_turn <= aged;
       model_pf_turn <= pf_aged;
       if (pf_aged) begin
@@ -280,6 +287,8 @@ module tb_pipe_arb;
   int rate_core = 0, rate_snoop = 0, rate_snp_data = 0, rate_fill = 0, rate_evict = 0;
   int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
   int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0, rate_pf = 0;
+  int rate_room_low = 0;
+  int room_low_run = 0;
 
   function automatic logic chance(int percent);
     return ($urandom % 100) < percent;
@@ -290,6 +299,7 @@ module tb_pipe_arb;
       {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
       {sweep_valid, write_valid, drain_valid, scrub_valid, pf_valid} <= '0;
       {evict_hold, own_hold, sweep_hold} <= '0;
+      core_room <= 1'b1;
     end else begin
       if (core_accept || !core_valid) begin
         core_valid <= chance(rate_core);
@@ -335,6 +345,15 @@ module tb_pipe_arb;
         scrub_word  <= $urandom;
       end
       room <= chance(80);
+      // The queue behind the arbiter ends a run of low room within four
+      // cycles, as it does in the pipeline.
+      if (room_low_run < 3 && chance(rate_room_low)) begin
+        core_room <= 1'b0;
+        room_low_run <= room_low_run + 1;
+      end else begin
+        core_room <= 1'b1;
+        room_low_run <= 0;
+      end
       evict_hold <= chance(rate_hold);
       own_hold <= chance(rate_hold);
       sweep_hold <= chance(rate_hold);
@@ -384,6 +403,8 @@ module tb_pipe_arb;
     pf_age = 0;
     pf_wait_max = 0;
     pf_slots = 0;
+    room_lows = 0;
+    room_over_turn = 0;
   endtask
 
   task automatic set_rates(int core, int snoop, int snp_data, int fill, int evict, int own,
@@ -502,6 +523,20 @@ module tb_pipe_arb;
     // A turn lost to a snoop or forced side operation waits another eight
     // cycles, so the bound here is loose and only catches starvation.
     check(pf_wait_max <= 100, "prefetch starved in the mix");
+
+    // Write-half room: ready falls for room alone, also where three low
+    // cycles would force it high, and the rest of the order is kept
+    set_rates(100, 30, 10, 10, 10, 10, 10, 30, 30, 10, 10, 10, 10);
+    rate_hold = 10;
+    rate_pf = 20;
+    rate_room_low = 40;
+    clear_stats();
+    repeat (10000) @(posedge clk);
+    $display("room low: %0d cycles lowered for room alone, %0d over a forced turn", room_lows,
+             room_over_turn);
+    check(room_lows >= 100, "ready seldom lowered for room alone");
+    check(room_over_turn >= 10, "room low never met a forced turn");
+    rate_room_low = 0;
 
     if (errors == 0) $display("PASS tb_pipe_arb");
     else $fatal(1, "FAIL tb_pipe_arb: %0d errors", errors);
