@@ -26,6 +26,8 @@ evict_credits start start_bmc bmc
 reach_prefetch_pass pfstart pf_cover
 reach_prefetch_miss pfstart pf_cover
 prefetch_rules pfstart pf_bmc bmc
+side_room sidestart side_bmc bmc
+side_room_full sidestart side_cover
 
 [options]
 reach: mode cover
@@ -34,6 +36,8 @@ start_cover: mode cover
 start_cover: vcd off
 pf_cover: mode cover
 pf_cover: vcd off
+side_cover: mode cover
+side_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 induction: mode prove
@@ -50,11 +54,14 @@ start_bmc: depth 14
 induction: depth 20
 pf_cover: depth 14
 pf_bmc: depth 14
+side_cover: depth 12
+side_bmc: depth 14
 
 [engines]
 reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
 pf_cover: smtbmc bitwuzla
+side_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 induction: smtbmc bitwuzla
@@ -87,6 +94,8 @@ evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REAC
 reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
 reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
 prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h003e0000 --top mkl1_formal_prefetch -f files.f
+side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b1 -D MKL1_SIDE_REACH=1'b0 --top mkl1_formal_side -f files.f
+side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b0 -D MKL1_SIDE_REACH=1'b1 --top mkl1_formal_side -f files.f
 reset: prep -top mkl1_formal_top
 start: prep -top mkl1_formal_evict
 holds: prep -top mkl1_formal_holds
@@ -103,6 +112,13 @@ pfstart: select -set rules t:$assume
 pfstart: chformal -assume2assert @rules
 pfstart: sim -clock clk_i -n 52 -zinit -assert -q -w
 pfstart: chformal -assert2assume @rules
+sidestart: prep -top mkl1_formal_side
+sidestart: flatten
+sidestart: chformal -lower
+sidestart: select -set rules t:$assume
+sidestart: chformal -assume2assert @rules
+sidestart: sim -clock clk_i -n 34 -zinit -assert -q -w
+sidestart: chformal -assert2assume @rules
 
 [files]
 files.f
