@@ -3,24 +3,17 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Apart from the overflow of the write-half queue under AMO streams, below,
-nothing here is known to corrupt data or hang the block in the tests we run.
+Nothing here is known to corrupt data or hang the block in the tests we run.
+Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
+one word group, the side unit's write-half queue was pushed while full, which
+wrote over a queued write half. The core's ready now falls a cycle ahead
+while the queue has no room for another AMO or SC (Marikina-L1D
+architecture, Write-half room), and ``err_scrub_room`` passes in both
+simulators.
 
 Tests that fail
 ---------------
 
-- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
-  unit's write-half queue, in both simulators, about 500 cycles into its run.
-  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
-  so every AMO reads word group 0 and every write half waits for a bank of
-  that group. Write halves of AMOs enter the queue without a room check and
-  arrive faster than the forced main slots take them out, so a ninth write
-  half is pushed into the full queue of eight, which writes over its oldest
-  entry and loses that AMO's store. With three to six AMO threads
-  (``+amo_threads``) the assertion also fails, and with two it passes
-  (``err_scrub_room_two``). The fix belongs to the arbiter or to S2, which
-  must hold AMOs and SCs back, or replay them, before the queue can
-  overflow. It is not made yet.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,

@@ -1176,6 +1176,20 @@ needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
 the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
 prefetch).
 
+Start with a dirty line and a short write-half queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The side unit's write-half queue fills only after AMOs or SCs hit, which
+needs a line in E or M, so no proof from reset reaches it. The ``side_room``
+tasks start, like the ``evict_*`` tasks, from the end of a fixed run of 34
+cycles (``formal/mkl1_formal_side.sv``). Thread 0 stores a whole word to line
+A, and once the store has drained into the line in M, thread 1 loads line B
+of the same set, whose ReadShared is left open for the proof. The harness cuts
+the queue to two entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a
+``defparam``), so that two AMOs, or an AMO and a read half, can fill it.
+``StartRunDone`` asserts at the first step that the run has ended. Every input
+is free from there, and the depths count steps from cycle 34.
+
 Tasks
 ~~~~~
 
@@ -1232,6 +1246,11 @@ task                     depth      engine         start     properties or cover
                                                              ``HwMissHasRoom``
 ``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
 ``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
+``side_room``            14         bmc3           side      ``SideNoPushFull``,
+                                                             ``SideRoomKept``,
+                                                             ``SideMainWriteCounted``
+``side_room_full``       12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
+                                                             ``SideQueueFull``
 =======================  =========  =============  ========  ==================================
 
 Properties
@@ -1289,6 +1308,16 @@ Properties
    * - ``FillWritesInS0``
      - a fill with data that the pipeline takes writes its line into the data
        array, at its set and way, in the same cycle
+   * - ``SideNoPushFull``
+     - the write-half queue is never pushed while it is full, even in a cycle
+       that pops it
+   * - ``SideRoomKept``
+     - the queued write halves, the pushes in flight and the registered ready
+       together never exceed the queue's depth (Marikina-L1D architecture,
+       Write-half room)
+   * - ``SideMainWriteCounted``
+     - a write half from S2 comes only from an AMO or SC pass that the room
+       count held
    * - ``ScHoldKept``
      - a fill hold on the line of an SC parked on its miss or upgrade stays
        until that SC is back in S2, it completes, or the hold's 16 cycles are
@@ -1306,7 +1335,7 @@ Covers
 ~~~~~~
 
 The cover tasks show the traffic that the proofs reach. Only ``reach_early``
-runs the full harness. The others narrow it, because a cover found with fewer
+and ``side_room_full`` run the full harness. The others narrow it, because a cover found with fewer
 free inputs is still a run of the full harness:
 
 - ``MKL1_NARROW_TRAFFIC`` keeps the APB master idle, brings the L2 side up at
@@ -1317,18 +1346,19 @@ free inputs is still a run of the full harness:
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
   eviction start (``evict_reach``, ``evict_refill``)
 
-================  ==============================================================
-task              step at which each cover is reached
-================  ==============================================================
-``reach_early``   ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
-``reach_fill``    ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
-                  ``WatchExclusive`` 12
-``reach_snoop``   ``ReachSnoopAnswer`` 12
-``reach_ack``     ``ReachCompAck`` 16
-``evict_reach``   ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
-                  ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
-``evict_refill``  ``EvictFill`` 9, ``EvictRefill`` 9
-================  ==============================================================
+==================  ==============================================================
+task                step at which each cover is reached
+==================  ==============================================================
+``reach_early``     ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+``reach_fill``      ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+                    ``WatchExclusive`` 12
+``reach_snoop``     ``ReachSnoopAnswer`` 12
+``reach_ack``       ``ReachCompAck`` 16
+``evict_reach``     ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
+                    ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
+``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
+``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+==================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
 second busy MSHR, the snoops around them and the first CompAck, and those at
@@ -1720,9 +1750,9 @@ timed resets.
        which must be reported as uncorrectable and answered I without data
      - one case
 
-The same scrub test with seven AMO threads, ``err_scrub_room``, fails on an
-overflow of the write-half queue and is listed in Marikina-L1D known
-issues, section Tests that fail.
+The same scrub test with seven AMO threads, ``err_scrub_room``, overflowed
+the write-half queue of release 1.0. It passes since the core's ready falls
+for write-half room (Marikina-L1D architecture, Write-half room).
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
