@@ -14,6 +14,37 @@ simulators.
 Tests that fail
 ---------------
 
+- ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
+  first at cycle 118 of seed 1, and the reference checker then finds the
+  lost AMO stores. In the simulator, which runs on past the assertion, its
+  own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
+  SC completed 18 cycles after its line's grant (bound 64), and every count
+  was met.
+- ``room_aged_prefetch`` (AM-3) does not reach its case, and it shows
+  core prefetches kept against the drop rule. In all 10 rounds of seed 1
+  in the simulator each prefetch either sent its request 5 cycles after it
+  was taken or was dropped, so none waited behind the ownership requests of
+  the store loops, and the run fails on its count of 2 rounds. We reason
+  that the ports cannot reach the case while misses reach the miss queue at
+  most one a cycle and MSHRs are granted one a cycle under the same room
+  rule as the pass, because a kept prefetch is then granted in the first
+  cycle in which it can be, so the hang of AM-3 has not been shown at the
+  top level. In rounds 2, 3, 7 and 8 the second or third of three
+  prefetches in a row was kept, and sent its request, with one MSHR free
+  after the reads out and the prefetches kept before it, where Marikina-L1D
+  architecture, section Misses, MSHRs and fills, asks for two. The way
+  disables took 132 to 279 cycles and thread 0 read quiesced 6 cycles after
+  its hold.
+- ``room_prefetch_busy`` shows that a PREFETCH.W or PREFETCH.R taken while
+  every MSHR was busy is dropped as the drop rule of Marikina-L1D
+  architecture says. In the simulator no request for its line went out in
+  any of its 6 rounds, before or after the grants, and thread 0 read
+  quiesced. It fails, in Verilator at the first round, because
+  ``COUNTER[54]``, dropped prefetches, did not rise for any of these drops,
+  while ``COUNTER[0]`` counted the prefetch as thread 0's access. A test
+  that takes an unchanged ``COUNTER[54]`` as a kept prefetch, as
+  ``pf_join_class`` does, therefore cannot tell a kept prefetch from a
+  dropped one.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -154,9 +185,17 @@ Checks that leave gaps
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
-  was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  fix. The test takes a prefetch as kept when counter 54 did not rise, and
+  that counter counted no core prefetch dropped in S2 until now. A display
+  of every core prefetch pass, run once on a copy of the design at seed 1,
+  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
+  one round it counted as a store joining a queued prefetch was a store
+  waiting for its write-back buffer. With the count fixed the test prints
+  that round as dropped and fails on its count of joined rounds (0, at least
+  1, seed 1, team simulator). It is not yet marked known-issue in the test
+  list. The drop rule itself
+  held (Marikina-L1D architecture, Misses, MSHRs and fills), and
+  ``room_prefetch_busy`` checks it at the request link.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
