@@ -79,7 +79,17 @@ module tb_pipe;
   pf_train_t pf_train;
   pf_events_t pf_events;
   thread_mask_t pf_busy;
-  thread_mask_t hwpf_room = '1;
+  mq_count_t [MaxThreads-1:0] mq_free;
+  mshr_count_t mshr_spare = mshr_count_t'(DefMshrs);
+  logic prefetch_drop;
+  logic pf_giveback_valid;
+  pf_req_t pf_giveback;
+
+  initial begin
+    for (int thread = 0; thread < MaxThreads; thread++) begin
+      mq_free[thread] = mq_count_t'(DefMqDepth);
+    end
+  end
 
   mkl1_pipe #(
       .NumThreads  (Threads),
@@ -135,6 +145,7 @@ module tb_pipe;
       .mq_demand_free_i         ('1),
       .miss_valid_o             (miss_valid),
       .miss_o                   (miss),
+      .prefetch_drop_o          (prefetch_drop),
       .mshr_info_i              ('0),
       .upgrade_set_o            (),
       .upgrade_ways_i           ('0),
@@ -210,7 +221,10 @@ module tb_pipe;
       .pf_train_o               (pf_train),
       .pf_events_o              (pf_events),
       .pf_busy_o                (pf_busy),
-      .hwpf_room_i              (hwpf_room)
+      .mq_free_i                (mq_free),
+      .mshr_spare_i             (mshr_spare),
+      .pf_giveback_valid_o      (pf_giveback_valid),
+      .pf_giveback_o            (pf_giveback)
   );
 
   // ---------------------------------------------------------------------------
@@ -562,13 +576,15 @@ module tb_pipe;
     logic drop;
     logic outcome;
     logic busy;
+    logic giveback;
+    pf_req_t given;
   } pf_seen_t;
 
   task automatic hw_prefetch(thread_id_t thread, line_addr_t line, logic write,
                              output pf_seen_t seen);
     seen = '{default: 0};
     @(negedge clk);
-    pf_req = '{thread: thread, line: line, write: write};
+    pf_req   = '{thread: thread, line: line, write: write};
     pf_valid = 1'b1;
     #1;
     while (!pf_ready) begin
@@ -583,11 +599,15 @@ module tb_pipe;
     seen.busy &= pf_busy[thread];
     repeat (3) begin
       if (miss_valid && miss.hw) begin
-        seen.miss = 1'b1;
+        seen.miss   = 1'b1;
         seen.record = miss;
       end
       seen.sent |= pf_events.sent;
       seen.drop |= pf_events.drop;
+      if (pf_giveback_valid) begin
+        seen.giveback = 1'b1;
+        seen.given = pf_giveback;
+      end
       seen.outcome |= outcome_valid || core_rsp_valid;
       @(negedge clk);
     end
@@ -597,14 +617,16 @@ module tb_pipe;
     line_addr_t absent, present;
     pf_seen_t seen;
     present = {30'h1234, 6'd0, 6'd5};
-    absent = {30'h0555, 6'd0, 6'd41};
+    absent  = {30'h0555, 6'd0, 6'd41};
 
     // A miss reserves its victim and sends a hardware miss
     hw_prefetch(3'd4, absent, 1'b0, seen);
     check(seen.busy, "pass not shown busy from S0 to S2");
     check(seen.miss && seen.sent && !seen.drop, "prefetch of an absent line sent no miss");
-    check(seen.record.kind == MissPrefetchR && seen.record.thread == 3'd4
-          && seen.record.line == absent && !seen.record.merge, "prefetch miss record wrong");
+    check(
+        seen.record.kind == MissPrefetchR && seen.record.thread == 3'd4
+          && seen.record.line == absent && !seen.record.merge,
+        "prefetch miss record wrong");
     check(!seen.outcome, "prefetch pass made a core outcome");
     state_set = 6'd41;
     #1;
@@ -615,26 +637,34 @@ module tb_pipe;
     check(!seen.miss && seen.drop && !seen.sent, "prefetch of a present line not dropped");
     check(!seen.outcome, "dropped prefetch made a core outcome");
 
-    // No hardware prefetch room for the thread drops it
-    hwpf_room = ~thread_mask_t'(1 << 2);
+    // Too few free miss queue entries for the thread drops it and gives the
+    // line back to its stream
+    mq_free[2] = mq_count_t'(MqMinFreeEntries - 1);
     hw_prefetch(3'd2, {30'h0556, 6'd0, 6'd42}, 1'b0, seen);
     check(!seen.miss && seen.drop, "prefetch sent without room");
+    check(
+        seen.giveback && seen.given.thread == 3'd2 && seen.given.line == {30'h0556, 6'd0, 6'd42}
+          && !seen.given.write,
+        "prefetch dropped for room not given back");
     state_set = 6'd42;
     #1;
-    check(state_read[0].mesi == MesiI && !state_read[0].reserved, "dropped prefetch reserved a way");
-    hwpf_room = '1;
+    check(state_read[0].mesi == MesiI && !state_read[0].reserved,
+          "dropped prefetch reserved a way");
+    mq_free[2] = mq_count_t'(DefMqDepth);
 
     // A store stream upgrades a line in S
     install({30'h0557, 6'd0, 6'd43}, 3'd3, MesiS);
     hw_prefetch(3'd1, {30'h0557, 6'd0, 6'd43}, 1'b1, seen);
-    check(seen.miss && seen.record.kind == MissPrefetchW && seen.record.upgrade
-          && seen.record.way == 3'd3, "store stream did not upgrade its S line");
+    check(
+        seen.miss && seen.record.kind == MissPrefetchW && seen.record.upgrade
+          && seen.record.way == 3'd3,
+        "store stream did not upgrade its S line");
   endtask
 
   // A prefetched fill marks its line, and only the first demand hit uses it
   task automatic test_prefetched_bit();
     line_addr_t line;
-    core_rsp_t rsp;
+    core_rsp_t  rsp;
     logic on_time, trained, useful;
     line = {30'h0888, 6'd0, 6'd50};
     fill.prefetched = 1'b1;
