@@ -3,27 +3,17 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Apart from the overflow of the write-half queue under AMO streams, below,
-nothing here is known to corrupt data or hang the block in the tests we run.
+Nothing here is known to corrupt data or hang the block in the tests we run.
+Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
+one word group, the side unit's write-half queue was pushed while full, which
+wrote over a queued write half. The core's ready now falls a cycle ahead
+while the queue has no room for another AMO or SC (Marikina-L1D
+architecture, Write-half room), and ``err_scrub_room`` passes in both
+simulators.
 
 Tests that fail
 ---------------
 
-- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the
-  side unit's write-half queue, in both simulators, about 500 cycles into
-  its run. Threads 1 to 7 run back-to-back AMOs on the even words of lines
-  they own, so every AMO reads word group 0 and every write half waits for a
-  bank of that group. Write halves of AMOs enter the queue without a room
-  check and arrive faster than the forced main slots take them out, so a
-  ninth write half is pushed into the full queue of eight, which writes over
-  its oldest entry and loses that AMO's store. ``err_scrub_room_three`` and
-  ``err_scrub_room_five`` fail the same way with three and five AMO threads
-  (first at cycles 305 and 401 of seed 1 in the simulator), and
-  ``err_scrub_room_two`` passes. The SC and mixed variants
-  (``err_scrub_room_sc``, ``err_scrub_room_mixed``) pass in both simulators,
-  because an LR/SC pair adds one write half in two requests and they took at
-  most 7 AMOs or SCs in 16 cycles. The fix, the core's ready falling for
-  room in the queue, is not made yet.
 - ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
   first at cycle 118 of seed 1, and the reference checker then finds the
   lost AMO stores. In the simulator, which runs on past the assertion, its
