@@ -14,28 +14,21 @@ simulators.
 Tests that fail
 ---------------
 
-- ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
-  first at cycle 118 of seed 1, and the reference checker then finds the
-  lost AMO stores. In the simulator, which runs on past the assertion, its
-  own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
-  SC completed 18 cycles after its line's grant (bound 64), and every count
-  was met.
-- ``room_aged_prefetch`` (AM-3) does not reach its case. In all 10 rounds
-  of seed 1 in the simulator each core prefetch either sent its request 5
+- ``room_aged_prefetch`` (AM-3) does not reach its case. In all 10 rounds of
+  seed 1, in both simulators, each core prefetch either sent its request 5
   cycles after it was taken or was dropped, so none waited behind the
-  ownership requests of the store loops, and the run fails on its count of
-  2 rounds. We reason that the ports cannot reach the case while misses
-  reach the miss queue at most one a cycle and MSHRs are granted one a
-  cycle under the same room rule as the pass, because a kept prefetch is
-  then granted in the first cycle in which it can be. So the hang of AM-3
-  has not been shown at the top level, and the aging is left to the miss
-  queue unit test ``pf_aged``, which this work did not run. The drop rule
-  held in every round. The
-  design before the room of the miss queues was registered for S2 kept the
-  second or third of three prefetches in a row with one MSHR free after the
-  reads out and the prefetches before it, in rounds 2, 3, 7 and 8. The way
-  disables took 132 to 261 cycles and thread 0 read quiesced 6 cycles after
-  its hold.
+  ownership requests of the store loops, and the run fails on its count of 2
+  rounds. We reason that the ports cannot reach the case while misses reach
+  the miss queue at most one a cycle and MSHRs are granted one a cycle under
+  the same room rule as the pass, because a kept prefetch is then granted in
+  the first cycle in which it can be. So the hang of AM-3 has not been shown
+  at the top level, and the aging is left to the miss queue unit test
+  ``pf_aged``, which this work did not run. The drop rule held in every
+  round. The design before the room of the miss queues was registered for S2
+  kept the second or third of three prefetches in a row with one MSHR free
+  after the reads out and the prefetches before it, in rounds 2, 3, 7 and 8.
+  The way disables took 132 to 261 cycles and thread 0 read quiesced 6
+  cycles after its hold.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,

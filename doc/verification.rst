@@ -948,6 +948,51 @@ in the cycle after another one, which is what fills the queue.
      - 6 of 6 rounds with every MSHR busy from the prefetch's acceptance to
        its pass
 
+We ran each of them at seed 1 in both simulators on the design with the
+write-half room and the aged prefetch, with these counts (the same in
+both):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - counts
+   * - ``err_scrub_room``
+     - passes
+     - 984 AMOs in the cycle after another, at most 11 in 16 cycles
+   * - ``err_scrub_room_two``
+     - passes
+     - 273, at most 10 in 16 cycles
+   * - ``err_scrub_room_three``
+     - passes
+     - 403, at most 11 in 16 cycles
+   * - ``err_scrub_room_five``
+     - passes
+     - 703, at most 10 in 16 cycles
+   * - ``err_scrub_room_sc``
+     - passes
+     - 926 SCs in the cycle after another, at most 7 in 16 cycles
+   * - ``err_scrub_room_mixed``
+     - passes
+     - 221, at most 8 in 16 cycles, 672 partial stores
+   * - ``room_lrsc_amo``
+     - passes
+     - 48 of 48 SCs succeed, latest 18 cycles after its line's grant, 48
+       woken SCs beside the AMOs, 48 SnpShared, 781 AMOs in the cycle after
+       another
+   * - ``room_aged_prefetch``
+     - fails as listed in Marikina-L1D known issues
+     - 0 of 10 rounds
+   * - ``room_prefetch_busy``
+     - passes
+     - 6 of 6 rounds
+
+On the released design the AMO runs with three or more threads and
+``room_lrsc_amo`` stopped on the assertion that the write-half queue is
+never pushed while full, and ``room_prefetch_busy`` found ``COUNTER[54]``
+left unchanged by the drops.
+
 Unit testbenches
 ----------------
 
