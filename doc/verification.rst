@@ -914,7 +914,7 @@ in the cycle after another one, which is what fills the queue.
        (``+room_op=mixed``), with six peer reads and writes of the stream
        lines in every round
      - 8 AMOs or SCs per stream thread taken in the cycle after another
-   * - ``room_lrsc_amo``
+   * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
      - AM-2: threads 1 to 7 run back-to-back AMOs while thread 0 runs 48
        LR/SC loops on a line of its own that the peer reads again 4 to 40
        cycles after each read. Every LR or SC of thread 0 that parked
@@ -976,7 +976,7 @@ both):
    * - ``err_scrub_room_mixed``
      - passes
      - 221, at most 8 in 16 cycles, 672 partial stores
-   * - ``room_lrsc_amo``
+   * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
      - passes
      - 48 of 48 SCs succeed, latest 18 cycles after its line's grant, 48
        woken SCs beside the AMOs, 48 SnpShared, 781 AMOs in the cycle after
