@@ -197,30 +197,36 @@
   // PREFETCH QUEUED BEHIND OWNERSHIP REQUESTS
   // ---------------------------------------------------------------------------
   // Thread 0 may allocate only in way 5 and the other threads only in the
-  // other ways. Each round sets the MSHRs up with the home holding every
-  // grant: threads 1 to 7 store to a number of new lines, 11 to 15 over the
-  // rounds, and once that many reads are out thread 0 takes three core
-  // prefetches of new lines in a row. The prefetch whose pass finds just
-  // enough MSHRs free is kept and reserves its way in way 5, and the one
-  // behind it finds too few and is dropped. The home then lets the grants go
-  // and threads 1 to 7 run store loops on new lines, whose ownership requests
-  // come ahead of a prefetch in MSHR allocation. With the loops running, the
-  // test disables way 5 and holds thread 0 through THREAD_PARK. The disable
-  // must finish within 600 cycles, and THREAD_QUIESCED must show thread 0
-  // within QuiescedBound cycles of the hold. The interface gives no figure
-  // for that, so the test allows several times the 64 cycles a prefetch may
-  // wait, an ownership request's turn among the threads and an L2 round
-  // trip. The loops then stop, and a prefetch still waiting gets its MSHR.
-  // A round reaches the case when the request of one of its prefetches went
-  // out, so it was kept, after at least 8 ownership requests of stores taken
-  // after that prefetch. Rounds alternate PREFETCH.R and PREFETCH.W. Since
-  // the grants are held until the prefetches are done, the MSHRs busy at
-  // each prefetch's pass are the reads out and the prefetches kept before
-  // it, and a prefetch kept with fewer free after them than the drop rule
-  // asks (Marikina-L1D architecture, Misses, MSHRs and fills) fails the run.
+  // other ways. The first rounds set the MSHRs up with the home holding
+  // every grant: threads 1 to 7 store to a number of new lines, 11 to 15
+  // over the rounds, and once that many reads are out thread 0 takes three
+  // core prefetches of new lines in a row, of which those that find enough
+  // MSHRs free are kept. In the last rounds thread 0 invalidates a dirty line
+  // of its own with a CBO, the home answers its WriteBack late, and thread 0
+  // prefetches the line while it waits in the write-back buffer, so the
+  // prefetch is kept and waits for the WbAck while threads 1 to 7 fill the
+  // MSHRs under held grants. In every round the home then lets the grants
+  // go and threads 1 to 7 run store loops on new lines, whose ownership
+  // requests come ahead of a prefetch in MSHR allocation. With the loops
+  // running, the test disables way 5 and holds thread 0 through
+  // THREAD_PARK. The disable must finish within 600 cycles, and
+  // THREAD_QUIESCED must show thread 0 within QuiescedBound cycles of the
+  // hold. The interface gives no figure for that, so the test allows
+  // several times the 64 cycles a prefetch may wait, an ownership request's
+  // turn among the threads and an L2 round trip. The loops then stop, and a
+  // prefetch still waiting gets its MSHR. A round reaches the case when the
+  // request of one of its prefetches went out, so it was kept, after at
+  // least 8 ownership requests of stores taken after that prefetch. Rounds
+  // alternate PREFETCH.R and PREFETCH.W. Since the grants are held until
+  // the prefetches are done, the MSHRs busy at each prefetch's pass are the
+  // reads out and the prefetches kept before it, and a prefetch kept with
+  // fewer free after them than the drop rule asks (Marikina-L1D
+  // architecture, Misses, MSHRs and fills) fails the run.
   localparam int unsigned AgedWay = 5;
   localparam int unsigned QuiescedBound = 1000;
   localparam int unsigned AgedBehind = 8;
+  localparam int unsigned BufferRound = 10;  // later rounds prefetch a line in a write-back buffer
+  localparam int unsigned WbAckHold = 120;  // L2 latency of that WriteBack
 
   typedef enum int {
     LoopsOff,
@@ -230,7 +236,7 @@
   } loops_e;
 
   class room_aged_prefetch_test extends apb_test;
-    int unsigned rounds = 10;
+    int unsigned rounds = BufferRound + 4;
     int unsigned per_round = 3;
     loops_e loops = LoopsOff;
     int unsigned setup_left;
@@ -312,6 +318,17 @@
       run_phases(phases.size());
     endtask
 
+    function string after(longint unsigned took);
+      if (took == NoCycle) return "not within the poll";
+      return $sformatf("after %0d cycles", took);
+    endfunction
+
+    function int unsigned kept_or_dropped();
+      int unsigned count = 0;
+      foreach (prefetch_ops[k]) if (prefetch_ops[k].op inside {OpPrefetchR, OpPrefetchW}) count++;
+      return count;
+    endfunction
+
     task poll_bit(logic [11:0] addr, int unsigned index, bit value, int unsigned limit, output longint unsigned took);
       logic [31:0] data;
       longint unsigned start = now();
@@ -329,40 +346,82 @@
       for (int t = 0; t < threads; t++) masks[t] = t == 0 ? 8'(1 << AgedWay) : ~8'(1 << AgedWay);
       set_masks(masks);
       for (int r = 0; r < rounds; r++) begin
-        longint unsigned disable_took, quiesce_took, loops_end, waited;
+        longint unsigned disable_took, quiesce_took, loops_end, waited, disable_start, park_start;
         int unsigned busy = settings.mshrs - 5 + r % 5;
         int unsigned kept = 0;
         int unsigned most_behind = 0;
         int unsigned out;
         string fates = "";
 
-        // MSHRs set up under held grants, then the prefetches
         prefetch_ops.delete();
         prefetch_next = 0;
-        for (int k = 0; k < per_round; k++) begin
-          mkl1_core_op op = new(0, r % 2 ? OpPrefetchW : OpPrefetchR,
-                                word_address(19000 + per_round * r + k, (7 * r + 3 + 8 * k) % sets));
+        if (r >= BufferRound) begin
+          // the prefetch's line waits in a write-back buffer
+          paddr_t line = word_address(19500 + r, (7 * r + 3) % sets);
+          longint unsigned wback = 0;
+          mkl1_phase p = phase(0);
+          mkl1_core_op op;
+          void'(store(p, 0, line));
+          void'(add(p, 0, OpFence, '0));
+          run_phases(phases.size());
+          op = new(0, OpCboInval, line);
           prefetch_ops.push_back(op);
+          round_start = now();
+          out = 0;
+          holding = 1'b1;
+          settings.l2_latency = WbAckHold;
+          loops = LoopsPrefetch;
+          while (wback == 0 && now() - round_start < 400) begin
+            apb.wait_cycles(1);
+            wback = ports.requests.size() != 0 && ports.requests[$].req.op == ReqWriteBack &&
+                ports.requests[$].line == line_of(line) ? ports.requests[$].cycle : 0;
+          end
+          settings.l2_latency = 30;
+          if (wback == 0) test_error($sformatf("round %0d: no WriteBack of line %011h", r, line_of(line)));
+          // the line has left the array once its WriteBack is out
+          op = new(0, r % 2 ? OpPrefetchW : OpPrefetchR, line);
+          prefetch_ops.push_back(op);
+          while (!prefetch_ops[$].completed && now() - round_start < 400) apb.wait_cycles(1);
+          if (!prefetch_ops[$].completed) test_error($sformatf("round %0d: the prefetch did not complete", r));
+          loops = LoopsOn;
+          while (now() < wback + WbAckHold + 8) apb.wait_cycles(1);
+          holding = 1'b0;
+        end else begin
+          // MSHRs set up under held grants, then the prefetches
+          for (int k = 0; k < per_round; k++) begin
+            mkl1_core_op op = new(0, r % 2 ? OpPrefetchW : OpPrefetchR,
+                                  word_address(19000 + per_round * r + k, (7 * r + 3 + 8 * k) % sets));
+            prefetch_ops.push_back(op);
+          end
+          round_start = now();
+          holding = 1'b1;
+          setup_left = busy;
+          loops = LoopsSetup;
+          while (reads_since(round_start) < busy && now() - round_start < 1000) apb.wait_cycles(1);
+          apb.wait_cycles(4);
+          out = reads_since(round_start);
+          loops = LoopsPrefetch;
+          while (!prefetch_ops[$].completed && now() - round_start < 2000) apb.wait_cycles(1);
+          if (!prefetch_ops[$].completed) test_error($sformatf("round %0d: the prefetches did not complete", r));
+          holding = 1'b0;
+          loops = LoopsOn;
         end
-        round_start = now();
-        holding = 1'b1;
-        setup_left = busy;
-        loops = LoopsSetup;
-        while (reads_since(round_start) < busy && now() - round_start < 1000) apb.wait_cycles(1);
-        apb.wait_cycles(4);
-        out = reads_since(round_start);
-        loops = LoopsPrefetch;
-        while (!prefetch_ops[$].completed && now() - round_start < 2000) apb.wait_cycles(1);
-        if (!prefetch_ops[$].completed) test_error($sformatf("round %0d: the prefetches did not complete", r));
-        holding = 1'b0;
-        loops = LoopsOn;
         apb.wait_cycles(8);
 
         // way disable and thread hold under the loops
         reg_write(WayCmdAddr, 32'h100 | AgedWay);
-        poll_bit(WayStatusAddr, 0, 1'b0, 4 * WayDisableBound, disable_took);
+        disable_start = now();
         reg_write(ThreadParkAddr, 32'h1);
-        poll_bit(ThreadQuiescedAddr, 0, 1'b1, 2 * QuiescedBound, quiesce_took);
+        park_start = now();
+        disable_took = NoCycle;
+        quiesce_took = NoCycle;
+        while ((disable_took == NoCycle || quiesce_took == NoCycle) && now() - disable_start < 2 * QuiescedBound) begin
+          logic [31:0] data;
+          reg_read(WayStatusAddr, data);
+          if (!data[0] && disable_took == NoCycle) disable_took = now() - disable_start;
+          reg_read(ThreadQuiescedAddr, data);
+          if (data[0] && quiesce_took == NoCycle) quiesce_took = now() - park_start;
+        end
         loops = LoopsOff;
         loops_end = now();
 
@@ -376,9 +435,12 @@
 
         foreach (prefetch_ops[k]) begin
           mkl1_core_op op = prefetch_ops[k];
-          longint unsigned request = request_of(line_of(op.addr), op.accept_cycle);
-          int unsigned queued_behind = request != 0 ? behind(op.accept_cycle, request) : 0;
+          longint unsigned request;
+          if (!(op.op inside {OpPrefetchR, OpPrefetchW})) continue;
+          request = request_of(line_of(op.addr), op.accept_cycle);
+          int unsigned queued_behind;
           int free_after = int'(settings.mshrs) - int'(out) - int'(kept);
+          queued_behind = request != 0 ? behind(op.accept_cycle, request) : 0;
           if (request == 0) begin
             fates = {fates, " dropped"};
             continue;
@@ -392,8 +454,10 @@
                                     either(request > loops_end, " after the loops stopped", ""))};
           if (queued_behind > most_behind) most_behind = queued_behind;
         end
-        $display("room: round %0d, %0d reads out and unanswered, then %0d %ss:%s; disable done after %0d cycles, quiesced after %0d",
-                 r, out, per_round, prefetch_ops[0].op.name(), fates, disable_took, quiesce_took);
+        $display("room: round %0d, %0d reads out and unanswered, then %0d %ss%s:%s; disable done %s, quiesced %s",
+                 r, out, kept_or_dropped(), prefetch_ops[$].op.name(),
+                 either(r >= BufferRound, " of a line in a write-back buffer", ""), fates, after(disable_took),
+                 after(quiesce_took));
         if (disable_took == NoCycle || disable_took > WayDisableBound)
           test_error($sformatf("round %0d: the disable of way %0d took longer than %0d cycles", r, AgedWay, WayDisableBound));
         if (quiesce_took == NoCycle || quiesce_took > QuiescedBound)
