@@ -436,10 +436,10 @@
         foreach (prefetch_ops[k]) begin
           mkl1_core_op op = prefetch_ops[k];
           longint unsigned request;
-          if (!(op.op inside {OpPrefetchR, OpPrefetchW})) continue;
-          request = request_of(line_of(op.addr), op.accept_cycle);
           int unsigned queued_behind;
           int free_after = int'(settings.mshrs) - int'(out) - int'(kept);
+          if (!(op.op inside {OpPrefetchR, OpPrefetchW})) continue;
+          request = request_of(line_of(op.addr), op.accept_cycle);
           queued_behind = request != 0 ? behind(op.accept_cycle, request) : 0;
           if (request == 0) begin
             fates = {fates, " dropped"};
