@@ -14,21 +14,6 @@ simulators.
 Tests that fail
 ---------------
 
-- ``room_aged_prefetch`` (AM-3) does not reach its case. In all 10 rounds of
-  seed 1, in both simulators, each core prefetch either sent its request 5
-  cycles after it was taken or was dropped, so none waited behind the
-  ownership requests of the store loops, and the run fails on its count of 2
-  rounds. We reason that the ports cannot reach the case while misses reach
-  the miss queue at most one a cycle and MSHRs are granted one a cycle under
-  the same room rule as the pass, because a kept prefetch is then granted in
-  the first cycle in which it can be. So the hang of AM-3 has not been shown
-  at the top level, and the aging is left to the miss queue unit test
-  ``pf_aged``, which this work did not run. The drop rule held in every
-  round. The design before the room of the miss queues was registered for S2
-  kept the second or third of three prefetches in a row with one MSHR free
-  after the reads out and the prefetches before it, in rounds 2, 3, 7 and 8.
-  The way disables took 132 to 261 cycles and thread 0 read quiesced 6
-  cycles after its hold.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -192,6 +177,15 @@ Checks that leave gaps
   list. The drop rule itself
   held (Marikina-L1D architecture, Misses, MSHRs and fills), and
   ``room_prefetch_busy`` checks it at the request link.
+
+- ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
+  of a line that waits in a write-back buffer. A prefetch kept by the room
+  rule of its pass was granted in the first cycle in which it could be in
+  every other round, and we reason that this holds while misses reach the
+  miss queue at most one a cycle and MSHRs are granted one a cycle under
+  that rule. The aging of such a prefetch is therefore seen at the ports
+  only after a write-back, and otherwise left to the miss queue unit test
+  ``pf_aged``, which this work did not run.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

@@ -925,17 +925,21 @@ in the cycle after another one, which is what fills the queue.
        cycle after another
    * - ``room_aged_prefetch``
      - AM-3: thread 0 may allocate only in way 5 and threads 1 to 7 only in
-       the others. With the home holding every grant, threads 1 to 7 put 11
-       to 15 reads out and thread 0 takes three core prefetches of new lines
-       in a row. The home then lets the grants go and threads 1 to 7 run
-       store loops on new lines. With the loops running, way 5 is disabled
-       and thread 0 held through ``THREAD_PARK``. The disable finishes
-       within 600 cycles and ``THREAD_QUIESCED`` shows thread 0 within 1,000
-       cycles of the hold. The interface gives no figure for the second, so
-       the test allows several times the 64-cycle wait, a turn among the
-       threads and an L2 round trip. No prefetch is kept with fewer than two
-       MSHRs free after the reads out and the prefetches kept before it
-     - 2 of 10 rounds in which a prefetch's request went out after at least
+       the others. In 10 rounds, with the home holding every grant, threads
+       1 to 7 put 11 to 15 reads out and thread 0 takes three core
+       prefetches of new lines in a row. No prefetch may be kept with fewer
+       than two MSHRs free after the reads out and the prefetches kept
+       before it. In 4 more rounds thread 0 invalidates a dirty line of its
+       own with a CBO, the home answers its WriteBack after 120 cycles, and
+       thread 0 prefetches the line while it waits in the write-back
+       buffer. The home then lets the grants go and threads 1 to 7 run store
+       loops on new lines. With the loops running, way 5 is disabled and
+       thread 0 held through ``THREAD_PARK``. The disable finishes within
+       600 cycles and ``THREAD_QUIESCED`` shows thread 0 within 1,000 cycles
+       of the hold. The interface gives no figure for the second, so the
+       test allows several times the 64-cycle wait, a turn among the threads
+       and an L2 round trip
+     - 2 of 14 rounds in which a prefetch's request went out after at least
        8 ownership requests of stores taken after it
    * - ``room_prefetch_busy``
      - the home holds every grant while threads 1 to 7 have 21 misses out,
@@ -982,8 +986,10 @@ both):
        woken SCs beside the AMOs, 48 SnpShared, 781 AMOs in the cycle after
        another
    * - ``room_aged_prefetch``
-     - fails as listed in Marikina-L1D known issues
-     - 0 of 10 rounds
+     - passes
+     - 4 of 14 rounds, each prefetch of a line in a write-back buffer sent
+       154 cycles after it was taken, behind 13 ownership requests; disable
+       within 264 cycles, quiesced within 54
    * - ``room_prefetch_busy``
      - passes
      - 6 of 6 rounds
@@ -991,7 +997,13 @@ both):
 On the released design the AMO runs with three or more threads and
 ``room_lrsc_amo`` stopped on the assertion that the write-half queue is
 never pushed while full, and ``room_prefetch_busy`` found ``COUNTER[54]``
-left unchanged by the drops.
+left unchanged by the drops. ``room_aged_prefetch``, run on a copy of the
+released design in the simulator, kept each prefetch of a line in a
+write-back buffer waiting about 2,500 cycles, until the store loops
+stopped, so neither the disable nor the quiesced report came within its
+limit. Its first 10 rounds never left a kept prefetch waiting, on either
+design, because a prefetch kept by the room rule of its pass is granted in
+the first cycle in which it can be.
 
 Unit testbenches
 ----------------
