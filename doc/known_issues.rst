@@ -126,6 +126,22 @@ Targets missed
 Not built or not run
 --------------------
 
+- ``make coverage`` has not been run since the write-half room was added.
+  The tests that reach ``CoreReadyLowForRoom`` and
+  ``WriteQueueFullMainWriteInFlight`` were found in the team simulator, with
+  the points printed from a copy of their bind files. In that run no test of
+  those we ran (the ``err_scrub_room`` family, ``room_lrsc_amo``,
+  ``err_random_2``, ``err_retire``, ``random_stores``) reached
+  ``WriteQueueFullDrainWaits``, which ``err_random_2``, ``err_retire`` and 12
+  more reached before. A partial drain now waits only when the queue and the
+  pushes in flight fill six entries (seven while ready is low), which AMO
+  streams alone bring about,
+  so the point may be missed by ``make coverage`` until a test runs partial
+  stores beside AMO streams.
+- The write-half room logic (a sum of the queue count and five registered
+  bits, compared with two constants, into the ready register and the
+  read-half grant) has not been through ``make synth``. Its depth is judged
+  from its structure only.
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
@@ -261,6 +277,17 @@ Mutants and test bugs
 Formal
 ~~~~~~
 
+- ``side_room`` proves that the write-half queue is never pushed while
+  full for 14 cycles from one state (line A in M, a load miss to line B of
+  the same set open), on the small build with the queue cut to two entries.
+  The queue of eight is checked only by the same assertions in simulation
+  (``RmwRoomKept``, ``RmwNoPushFull``). On a copy whose arbiter ignores the
+  room, the task found a failure at step 3, but the tool then stopped on its
+  conversion of the trace, so a real failure of this task shows as an error
+  rather than a trace.
+- The bound of four cycles with ready held low for room, plus one for each
+  snoop in the main slot, is derived by reasoning and asserted in simulation
+  (``ArbRoomLowBounded``). No proof covers it.
 - The proofs from reset are bounded at depths 15 to 18, except the two
   outcome properties, which are unbounded. They reach one miss with its fill
   and the snoops around it, but no dirty eviction and no second fill into a

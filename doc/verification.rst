@@ -2134,6 +2134,11 @@ arbiter (``mkl1_pipe_arb``)
    * - ``WriteQueueFullScrubWaits``
      - a scrub waits because the write-half queue has no room for its read half
      - ``err_scrub_room_two``
+   * - ``CoreReadyLowForRoom``
+     - ``core_req_ready_o`` falls only because the write-half queue has no
+       room for the core's next AMO or SC
+     - ``err_scrub_room``, ``err_scrub_room_three``, ``err_scrub_room_mixed``
+       and 3 more
 
 side unit (``mkl1_pipe_rmw``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2153,6 +2158,11 @@ side unit (``mkl1_pipe_rmw``)
    * - ``ErrDataUncorrectableSideRead``
      - the read half of a partial drain finds a double-bit error
      - ``dr05_poison_merge``, ``err_poison_hit``, ``err_random_double`` and 2
+       more
+   * - ``WriteQueueFullMainWriteInFlight``
+     - every entry of the write-half queue is queued or on its way, with an
+       AMO or SC pass in S1 or S2 among the pushes
+     - ``err_scrub_room``, ``err_scrub_room_three``, ``room_lrsc_amo`` and 2
        more
 
 pipeline (``mkl1_pipe``)

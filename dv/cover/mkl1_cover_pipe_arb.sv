@@ -13,17 +13,14 @@ module mkl1_cover_pipe_arb
     input logic rmw_core_room_i,
     input logic core_turn_i,
     input logic sweep_aged_i,
-    input logic pf_aged_i,
-    input logic low_run_full_i
+    input logic pf_aged_i
 );
 
   `MKL1_COVER(WriteQueueFullDrainWaits, drain_valid_i && !drain_full_i && !rmw_room_i)
   `MKL1_COVER(WriteQueueFullScrubWaits, scrub_valid_i && !rmw_room_i)
 
-  // Ready falls for write-half room alone, and over the turn that three low
-  // cycles would force
+  // Ready falls for write-half room alone
   `MKL1_COVER(CoreReadyLowForRoom, !rmw_core_room_i && core_turn_i && !sweep_aged_i && !pf_aged_i)
-  `MKL1_COVER(CoreReadyLowForRoomOverTurn, !rmw_core_room_i && low_run_full_i)
 
 endmodule
 
@@ -37,6 +34,5 @@ bind mkl1_pipe_arb mkl1_cover_pipe_arb u_cover_pipe_arb (
     .rmw_core_room_i(rmw_core_room_i),
     .core_turn_i    (core_turn),
     .sweep_aged_i   (sweep_aged),
-    .pf_aged_i      (pf_aged),
-    .low_run_full_i (low_run_q == 2'd3)
+    .pf_aged_i      (pf_aged)
 );

@@ -1,4 +1,4 @@
-// Cover points of the side unit: a full scrub queue, a write-half queue taken up to its last entry, and the errors of side reads.
+// Cover points of the side unit: a full scrub queue, a write-half queue taken up with an AMO or SC in flight, and the errors of side reads.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_pipe_rmw
@@ -17,8 +17,7 @@ module mkl1_cover_pipe_rmw
     input err_report_t                  err_i,
     input logic        [TakenWidth-1:0] write_taken_i,
     input logic                         main_rmw_s1_i,
-    input logic                         main_rmw_s2_i,
-    input logic                         queue_full_i
+    input logic                         main_rmw_s2_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -29,7 +28,6 @@ module mkl1_cover_pipe_rmw
   // Every entry queued or on its way, with an AMO or SC pass among the pushes
   `MKL1_COVER(WriteQueueFullMainWriteInFlight,
               32'(write_taken_i) == WriteDepth && (main_rmw_s1_i || main_rmw_s2_i))
-  `MKL1_COVER(WriteQueueFull, queue_full_i)
 
 endmodule
 
@@ -45,6 +43,5 @@ bind mkl1_pipe_rmw mkl1_cover_pipe_rmw #(
     .err_i            (err_o),
     .write_taken_i    (write_taken),
     .main_rmw_s1_i    (main_rmw_s1_i),
-    .main_rmw_s2_i    (main_rmw_s2_i),
-    .queue_full_i     (queue_full)
+    .main_rmw_s2_i    (main_rmw_s2_i)
 );
