@@ -218,7 +218,8 @@ plus the pushes of a cycle never exceed ``D``, even in a cycle without a pop,
 and the queue is never pushed while full. The side unit asserts both the
 invariant and the push rule in every simulation, and the formal task
 ``side_room`` proves them on the small build with the queue cut to two
-entries.
+entries, for 14 cycles from one start state (Marikina-L1D verification,
+Formal).
 
 The sum is of a registered count and five registered bits, compared with two
 constants, and it feeds only the ready register and the read-half grant, so
