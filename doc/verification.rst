@@ -914,6 +914,11 @@ in the cycle after another one, which is what fills the queue.
        (``+room_op=mixed``), with six peer reads and writes of the stream
        lines in every round
      - 8 AMOs or SCs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_partial``
+     - thread 1 runs partial stores, each round followed by a FENCE and a
+       read of each word, beside the AMO streams of threads 2 to 7
+       (``+room_op=partial``), so partial drains meet a queue kept near full
+     - 40 AMOs per AMO thread taken in the cycle after another
    * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
      - AM-2: threads 1 to 7 run back-to-back AMOs while thread 0 runs 48
        LR/SC loops on a line of its own that the peer reads again 4 to 40
@@ -980,6 +985,9 @@ both):
    * - ``err_scrub_room_mixed``
      - passes
      - 221, at most 8 in 16 cycles, 672 partial stores
+   * - ``err_scrub_room_partial``
+     - passes
+     - 780 AMOs, at most 11 in 16 cycles, 288 partial stores
    * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
      - passes
      - 48 of 48 SCs succeed, latest 18 cycles after its line's grant, 48

@@ -364,11 +364,13 @@
   // even words of lines they own, which keeps the side unit's write-half
   // queue near its limit, while thread 0 reads a word with a single-bit
   // error, whose scrub then waits for room. +room_op=sc runs LR/SC pairs in
-  // place of the AMOs, and +room_op=mixed runs AMOs, LR/SC pairs and partial
-  // stores in turn while the peer reads and writes the same lines. Every read
-  // must return the corrected word without the error flag, the error must be
-  // counted as corrected, and the stored word must be corrected once the
-  // round is over. The reference checker holds every AMO result and the
+  // place of the AMOs, +room_op=mixed runs AMOs, LR/SC pairs and partial
+  // stores in turn while the peer reads and writes the same lines, and
+  // +room_op=partial has thread 1 run partial stores beside the AMO streams
+  // of the others, so that partial drains meet a queue kept near full. Every
+  // read must return the corrected word without the error flag, the error
+  // must be counted as corrected, and the stored word must be corrected once
+  // the round is over. The reference checker holds every AMO result and the
   // final memory. The run also fails when fewer AMOs or SCs than its
   // required count were taken in the cycle after another one.
   localparam int unsigned RoomPairsAmo = 40;  // per AMO thread
@@ -392,6 +394,7 @@
       for (int i = 0; i < 24; i++) begin
         paddr_t addr = line | paddr_t'(16 * (i % 4));
         int unsigned kind = room_op == "sc" ? 1 : (room_op == "mixed" ? (i + t) % 3 : 0);
+        if (room_op == "partial" && t == 1) kind = 2;
         case (kind)
           0: void'(add(p, t, OpAmo, addr));
           1: begin
@@ -400,6 +403,13 @@
           end
           default: void'(store_mask(p, t, addr, byte_mask_t'(8'h0f << (i % 5))));
         endcase
+      end
+
+      // Reads after the partial stores let the checker retire them, which
+      // it must do to keep up with 24 stores a round on four words
+      if (room_op == "partial" && t == 1) begin
+        void'(add(p, t, OpFence, '0));
+        for (int w = 0; w < 4; w++) void'(load(p, t, line | paddr_t'(16 * w)));
       end
     endfunction
 
@@ -410,8 +420,8 @@
       void'($value$plusargs("amo_threads=%d", amo_threads));
       void'($value$plusargs("room_op=%s", room_op));
       if (amo_threads >= threads) amo_threads = threads - 1;
-      if (room_op != "amo" && room_op != "sc" && room_op != "mixed") begin
-        test_error($sformatf("+room_op=%s is none of amo, sc and mixed", room_op));
+      if (room_op != "amo" && room_op != "sc" && room_op != "mixed" && room_op != "partial") begin
+        test_error($sformatf("+room_op=%s is none of amo, sc, mixed and partial", room_op));
         return;
       end
       if (!settings.secded) begin
@@ -454,7 +464,8 @@
       reg_write(ErrStatusAddr, 32'h1f);
 
       pairs = stream.back_to_back();
-      needed = amo_threads * (room_op == "sc" ? RoomPairsSc : (room_op == "mixed" ? RoomPairsMixed : RoomPairsAmo));
+      needed = room_op == "partial" ? (amo_threads - 1) * RoomPairsAmo :
+          amo_threads * (room_op == "sc" ? RoomPairsSc : (room_op == "mixed" ? RoomPairsMixed : RoomPairsAmo));
       $display("room: %0d stream threads running %s streams: %0d AMOs, %0d successful SCs and %0d partial stores completed; %0d AMOs or SCs taken in the cycle after another (at least %0d), at most %0d in 16 cycles",
                amo_threads, room_op, stream.amos, stream.scs, stream.partial_stores, pairs, needed, stream.densest(16));
       if (pairs < needed)
