@@ -8,18 +8,13 @@ Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
 one word group, the side unit's write-half queue was pushed while full, which
 wrote over a queued write half. The core's ready now falls a cycle ahead
 while the queue has no room for another AMO or SC (Marikina-L1D
-architecture, Write-half room), and ``err_scrub_room`` passes in both
-simulators.
+architecture, Write-half room). ``err_scrub_room`` with three, five and
+seven AMO threads, its SC and mixed variants and ``room_lrsc_amo`` (AM-2)
+pass in both simulators.
 
 Tests that fail
 ---------------
 
-- ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
-  first at cycle 118 of seed 1, and the reference checker then finds the
-  lost AMO stores. In the simulator, which runs on past the assertion, its
-  own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
-  SC completed 18 cycles after its line's grant (bound 64), and every count
-  was met.
 - ``room_aged_prefetch`` (AM-3) does not reach its case, and it shows
   core prefetches kept against the drop rule. In all 10 rounds of seed 1
   in the simulator each prefetch either sent its request 5 cycles after it
