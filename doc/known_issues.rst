@@ -8,8 +8,9 @@ Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
 one word group, the side unit's write-half queue was pushed while full, which
 wrote over a queued write half. The core's ready now falls a cycle ahead
 while the queue has no room for another AMO or SC (Marikina-L1D
-architecture, Write-half room), and ``err_scrub_room`` passes in both
-simulators.
+architecture, Write-half room). ``err_scrub_room`` with three, five and
+seven AMO threads, its SC and mixed variants and ``room_lrsc_amo`` (AM-2)
+pass in both simulators.
 
 Tests that fail
 ---------------
