@@ -100,17 +100,15 @@ Not built or not run
 --------------------
 
 - ``make coverage`` has not been run since the write-half room was added.
-  The tests that reach ``CoreReadyLowForRoom`` and
-  ``WriteQueueFullMainWriteInFlight`` were found in the team simulator, with
-  the points printed from a copy of their bind files. In that run no test of
-  those we ran (the ``err_scrub_room`` family, ``room_lrsc_amo``,
-  ``err_random_2``, ``err_retire``, ``random_stores``) reached
-  ``WriteQueueFullDrainWaits``, which ``err_random_2``, ``err_retire`` and 12
-  more reached before. A partial drain now waits only when the queue and the
-  pushes in flight fill six entries (seven while ready is low), which AMO
-  streams alone bring about,
-  so the point may be missed by ``make coverage`` until a test runs partial
-  stores beside AMO streams.
+  The tests that reach ``CoreReadyLowForRoom``,
+  ``WriteQueueFullMainWriteInFlight`` and ``WriteQueueFullDrainWaits`` were
+  found in the team simulator, with the points printed from a copy of their
+  bind files. A partial drain now waits for room only when the queue and the
+  pushes in flight fill six entries (seven while ready is low), so of the
+  tests we ran only ``err_scrub_room_partial``, with partial stores beside
+  AMO streams, reached ``WriteQueueFullDrainWaits``. ``err_random_2`` and
+  ``err_retire``, which reached it before, no longer do, and the other tests
+  that reached it have not been run with the points printed.
 - The write-half room logic (a sum of the queue count and five registered
   bits, compared with two constants, into the ready register and the
   read-half grant) has not been through ``make synth``. Its depth is judged

@@ -2195,7 +2195,7 @@ arbiter (``mkl1_pipe_arb``)
    * - ``WriteQueueFullDrainWaits``
      - a partial drain waits because the write-half queue has no room for its
        read half
-     - ``err_random_2``, ``err_retire``, ``err_retire_refused`` and 11 more
+     - ``err_scrub_room_partial``
    * - ``WriteQueueFullScrubWaits``
      - a scrub waits because the write-half queue has no room for its read half
      - ``err_scrub_room_two``
@@ -2203,7 +2203,7 @@ arbiter (``mkl1_pipe_arb``)
      - ``core_req_ready_o`` falls only because the write-half queue has no
        room for the core's next AMO or SC
      - ``err_scrub_room``, ``err_scrub_room_three``, ``err_scrub_room_mixed``
-       and 3 more
+       and 4 more
 
 side unit (``mkl1_pipe_rmw``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
