@@ -3,24 +3,18 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Apart from the overflow of the write-half queue under AMO streams, below,
-nothing here is known to corrupt data or hang the block in the tests we run.
+Nothing here is known to corrupt data or hang the block in the tests we run.
+Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
+one word group, the side unit's write-half queue was pushed while full, which
+wrote over a queued write half. The core's ready now falls a cycle ahead
+while the queue has no room for another AMO or SC (Marikina-L1D
+architecture, Write-half room). ``err_scrub_room`` with three, five and
+seven AMO threads, its SC and mixed variants and ``room_lrsc_amo`` (AM-2)
+pass in both simulators.
 
 Tests that fail
 ---------------
 
-- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
-  unit's write-half queue, in both simulators, about 500 cycles into its run.
-  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
-  so every AMO reads word group 0 and every write half waits for a bank of
-  that group. Write halves of AMOs enter the queue without a room check and
-  arrive faster than the forced main slots take them out, so a ninth write
-  half is pushed into the full queue of eight, which writes over its oldest
-  entry and loses that AMO's store. With three to six AMO threads
-  (``+amo_threads``) the assertion also fails, and with two it passes
-  (``err_scrub_room_two``). The fix belongs to the arbiter or to S2, which
-  must hold AMOs and SCs back, or replay them, before the queue can
-  overflow. It is not made yet.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -105,6 +99,20 @@ Targets missed
 Not built or not run
 --------------------
 
+- ``make coverage`` has not been run since the write-half room was added.
+  The tests that reach ``CoreReadyLowForRoom``,
+  ``WriteQueueFullMainWriteInFlight`` and ``WriteQueueFullDrainWaits`` were
+  found in the team simulator, with the points printed from a copy of their
+  bind files. A partial drain now waits for room only when the queue and the
+  pushes in flight fill six entries (seven while ready is low), so of the
+  tests we ran only ``err_scrub_room_partial``, with partial stores beside
+  AMO streams, reached ``WriteQueueFullDrainWaits``. ``err_random_2`` and
+  ``err_retire``, which reached it before, no longer do, and the other tests
+  that reached it have not been run with the points printed.
+- The write-half room logic (a sum of the queue count and five registered
+  bits, compared with two constants, into the ready register and the
+  read-half grant) has not been through ``make synth``. Its depth is judged
+  from its structure only.
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
@@ -187,8 +195,17 @@ Checks that leave gaps
   that round as dropped and fails on its count of joined rounds (0, at least
   1, seed 1, team simulator). It is not yet marked known-issue in the test
   list. The drop rule itself
-  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
-  test that checks the drop at the request link is not written yet.
+  held (Marikina-L1D architecture, Misses, MSHRs and fills), and
+  ``room_prefetch_busy`` checks it at the request link.
+
+- ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
+  of a line that waits in a write-back buffer. A prefetch kept by the room
+  rule of its pass was granted in the first cycle in which it could be in
+  every other round, and we reason that this holds while misses reach the
+  miss queue at most one a cycle and MSHRs are granted one a cycle under
+  that rule. The aging of such a prefetch is therefore seen at the ports
+  only after a write-back, and otherwise left to the miss queue unit test
+  ``pf_aged``, which this work did not run.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,
@@ -249,6 +266,17 @@ Mutants and test bugs
 Formal
 ~~~~~~
 
+- ``side_room`` proves that the write-half queue is never pushed while
+  full for 14 cycles from one state (line A in M, a load miss to line B of
+  the same set open), on the small build with the queue cut to two entries.
+  The queue of eight is checked only by the same assertions in simulation
+  (``RmwRoomKept``, ``RmwNoPushFull``). On a copy whose arbiter ignores the
+  room, the task found a failure at step 3, but the tool then stopped on its
+  conversion of the trace, so a real failure of this task shows as an error
+  rather than a trace.
+- The bound of four cycles with ready held low for room, plus one for each
+  snoop in the main slot, is derived by reasoning and asserted in simulation
+  (``ArbRoomLowBounded``). No proof covers it.
 - The proofs from reset are bounded at depths 15 to 18, except the two
   outcome properties, which are unbounded. They reach one miss with its fill
   and the snoops around it, but no dirty eviction and no second fill into a

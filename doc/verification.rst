@@ -876,6 +876,143 @@ or line, and the test fails below its required count.
        (required 1 round). Fails as listed in Marikina-L1D known issues
      - ``SnoopBehindFill``
 
+Write-half room and queued prefetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take two rules of Marikina-L1D interface to the ports: the
+core's ready falls for room in the side unit's queue of write halves, so no
+accepted request is replayed or parked for it (section Core requests), and
+a kept prefetch waits at most 64 cycles for an MSHR (section Memory
+ordering). The reference checker holds every result, AMO results included,
+and the final memory in each of them. Counts are printed as ``room:`` or
+``progress:`` lines, and a run fails below its required count.
+
+The write-half streams run on the even words of lines that their threads
+own, so every AMO or SC reads word group 0 and every write half waits for a
+bank of that group. At the ports we count the AMOs and successful SCs taken
+in the cycle after another one, which is what fills the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - required
+   * - ``err_scrub_room``, ``err_scrub_room_two``, ``err_scrub_room_three``,
+       ``err_scrub_room_five``
+     - AMO streams of 7, 2, 3 and 5 threads, with thread 0 reading a word
+       with a single-bit error beside them. Every read returns the corrected
+       word, the error is counted as corrected and the word is scrubbed by
+       the end of each of 12 rounds
+     - 40 AMOs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_sc``
+     - the same with LR/SC pairs of seven threads in place of the AMOs
+       (``+room_op=sc``), every SC succeeding
+     - 12 SCs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_mixed``
+     - AMOs, LR/SC pairs and partial stores in turn on the same words
+       (``+room_op=mixed``), with six peer reads and writes of the stream
+       lines in every round
+     - 8 AMOs or SCs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_partial``
+     - thread 1 runs partial stores, each round followed by a FENCE and a
+       read of each word, beside the AMO streams of threads 2 to 7
+       (``+room_op=partial``), so partial drains meet a queue kept near full
+     - 40 AMOs per AMO thread taken in the cycle after another
+   * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
+     - AM-2: threads 1 to 7 run back-to-back AMOs while thread 0 runs 48
+       LR/SC loops on a line of its own that the peer reads again 4 to 40
+       cycles after each read. Every LR or SC of thread 0 that parked
+       completes within 64 cycles of the Comp or CompData of its line after
+       its first park, and every SC succeeds
+     - 16 woken SCs taken while AMOs filled at least 8 of the 16 cycles
+       before them, 16 SnpShared of the loop line, 400 AMOs taken in the
+       cycle after another
+   * - ``room_aged_prefetch``
+     - AM-3: thread 0 may allocate only in way 5 and threads 1 to 7 only in
+       the others. In 10 rounds, with the home holding every grant, threads
+       1 to 7 put 11 to 15 reads out and thread 0 takes three core
+       prefetches of new lines in a row. No prefetch may be kept with fewer
+       than two MSHRs free after the reads out and the prefetches kept
+       before it. In 4 more rounds thread 0 invalidates a dirty line of its
+       own with a CBO, the home answers its WriteBack after 120 cycles, and
+       thread 0 prefetches the line while it waits in the write-back
+       buffer. The home then lets the grants go and threads 1 to 7 run store
+       loops on new lines. With the loops running, way 5 is disabled and
+       thread 0 held through ``THREAD_PARK``. The disable finishes within
+       600 cycles and ``THREAD_QUIESCED`` shows thread 0 within 1,000 cycles
+       of the hold. The interface gives no figure for the second, so the
+       test allows several times the 64-cycle wait, a turn among the threads
+       and an L2 round trip
+     - 2 of 14 rounds in which a prefetch's request went out after at least
+       8 ownership requests of stores taken after it
+   * - ``room_prefetch_busy``
+     - the home holds every grant while threads 1 to 7 have 21 misses out,
+       and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
+       reads are unanswered. Under the drop rule of Marikina-L1D
+       architecture, section Misses, MSHRs and fills, the prefetch is
+       dropped: no request for its line goes out, before or after the home
+       lets the grants go, thread 0 reads quiesced, and ``COUNTER[54]`` rises
+       by one
+     - 6 of 6 rounds with every MSHR busy from the prefetch's acceptance to
+       its pass
+
+We ran each of them at seed 1 in both simulators on the design with the
+write-half room and the aged prefetch, with these counts (the same in
+both):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - counts
+   * - ``err_scrub_room``
+     - passes
+     - 984 AMOs in the cycle after another, at most 11 in 16 cycles
+   * - ``err_scrub_room_two``
+     - passes
+     - 273, at most 10 in 16 cycles
+   * - ``err_scrub_room_three``
+     - passes
+     - 403, at most 11 in 16 cycles
+   * - ``err_scrub_room_five``
+     - passes
+     - 703, at most 10 in 16 cycles
+   * - ``err_scrub_room_sc``
+     - passes
+     - 926 SCs in the cycle after another, at most 7 in 16 cycles
+   * - ``err_scrub_room_mixed``
+     - passes
+     - 221, at most 8 in 16 cycles, 672 partial stores
+   * - ``err_scrub_room_partial``
+     - passes
+     - 780 AMOs, at most 11 in 16 cycles, 288 partial stores
+   * - ``room_lrsc_amo``, ``room_lrsc_amo_minimal``
+     - passes
+     - 48 of 48 SCs succeed, latest 18 cycles after its line's grant, 48
+       woken SCs beside the AMOs, 48 SnpShared, 781 AMOs in the cycle after
+       another
+   * - ``room_aged_prefetch``
+     - passes
+     - 4 of 14 rounds, each prefetch of a line in a write-back buffer sent
+       154 cycles after it was taken, behind 13 ownership requests; disable
+       within 264 cycles, quiesced within 54
+   * - ``room_prefetch_busy``
+     - passes
+     - 6 of 6 rounds
+
+On the released design the AMO runs with three or more threads and
+``room_lrsc_amo`` stopped on the assertion that the write-half queue is
+never pushed while full, and ``room_prefetch_busy`` found ``COUNTER[54]``
+left unchanged by the drops. ``room_aged_prefetch``, run on a copy of the
+released design in the simulator, kept each prefetch of a line in a
+write-back buffer waiting about 2,500 cycles, until the store loops
+stopped, so neither the disable nor the quiesced report came within its
+limit. Its first 10 rounds never left a kept prefetch waiting, on either
+design, because a prefetch kept by the room rule of its pass is granted in
+the first cycle in which it can be.
+
 Unit testbenches
 ----------------
 
@@ -1176,6 +1313,20 @@ needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
 the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
 prefetch).
 
+Start with a dirty line and a short write-half queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The side unit's write-half queue fills only after AMOs or SCs hit, which
+needs a line in E or M, so no proof from reset reaches it. The ``side_room``
+tasks start, like the ``evict_*`` tasks, from the end of a fixed run of 34
+cycles (``formal/mkl1_formal_side.sv``). Thread 0 stores a whole word to line
+A, and once the store has drained into the line in M, thread 1 loads line B
+of the same set, whose ReadShared is left open for the proof. The harness cuts
+the queue to two entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a
+``defparam``), so that two AMOs, or an AMO and a read half, can fill it.
+``StartRunDone`` asserts at the first step that the run has ended. Every input
+is free from there, and the depths count steps from cycle 34.
+
 Tasks
 ~~~~~
 
@@ -1232,6 +1383,11 @@ task                     depth      engine         start     properties or cover
                                                              ``HwMissHasRoom``
 ``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
 ``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
+``side_room``            14         bmc3           side      ``SideNoPushFull``,
+                                                             ``SideRoomKept``,
+                                                             ``SideMainWriteCounted``
+``side_room_full``       12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
+                                                             ``SideQueueFull``
 =======================  =========  =============  ========  ==================================
 
 Properties
@@ -1289,6 +1445,16 @@ Properties
    * - ``FillWritesInS0``
      - a fill with data that the pipeline takes writes its line into the data
        array, at its set and way, in the same cycle
+   * - ``SideNoPushFull``
+     - the write-half queue is never pushed while it is full, even in a cycle
+       that pops it
+   * - ``SideRoomKept``
+     - the queued write halves, the pushes in flight and the registered ready
+       together never exceed the queue's depth (Marikina-L1D architecture,
+       Write-half room)
+   * - ``SideMainWriteCounted``
+     - a write half from S2 comes only from an AMO or SC pass that the room
+       count held
    * - ``ScHoldKept``
      - a fill hold on the line of an SC parked on its miss or upgrade stays
        until that SC is back in S2, it completes, or the hold's 16 cycles are
@@ -1306,7 +1472,7 @@ Covers
 ~~~~~~
 
 The cover tasks show the traffic that the proofs reach. Only ``reach_early``
-runs the full harness. The others narrow it, because a cover found with fewer
+and ``side_room_full`` run the full harness. The others narrow it, because a cover found with fewer
 free inputs is still a run of the full harness:
 
 - ``MKL1_NARROW_TRAFFIC`` keeps the APB master idle, brings the L2 side up at
@@ -1317,18 +1483,19 @@ free inputs is still a run of the full harness:
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
   eviction start (``evict_reach``, ``evict_refill``)
 
-================  ==============================================================
-task              step at which each cover is reached
-================  ==============================================================
-``reach_early``   ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
-``reach_fill``    ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
-                  ``WatchExclusive`` 12
-``reach_snoop``   ``ReachSnoopAnswer`` 12
-``reach_ack``     ``ReachCompAck`` 16
-``evict_reach``   ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
-                  ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
-``evict_refill``  ``EvictFill`` 9, ``EvictRefill`` 9
-================  ==============================================================
+==================  ==============================================================
+task                step at which each cover is reached
+==================  ==============================================================
+``reach_early``     ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+``reach_fill``      ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+                    ``WatchExclusive`` 12
+``reach_snoop``     ``ReachSnoopAnswer`` 12
+``reach_ack``       ``ReachCompAck`` 16
+``evict_reach``     ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
+                    ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
+``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
+``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+==================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
 second busy MSHR, the snoops around them and the first CompAck, and those at
@@ -1720,9 +1887,8 @@ timed resets.
        which must be reported as uncorrectable and answered I without data
      - one case
 
-The same scrub test with seven AMO threads, ``err_scrub_room``, fails on an
-overflow of the write-half queue and is listed in Marikina-L1D known
-issues, section Tests that fail.
+The same scrub test with more AMO threads and its variants are described
+under Write-half room and queued prefetches.
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2029,10 +2195,15 @@ arbiter (``mkl1_pipe_arb``)
    * - ``WriteQueueFullDrainWaits``
      - a partial drain waits because the write-half queue has no room for its
        read half
-     - ``err_random_2``, ``err_retire``, ``err_retire_refused`` and 11 more
+     - ``err_scrub_room_partial``
    * - ``WriteQueueFullScrubWaits``
      - a scrub waits because the write-half queue has no room for its read half
      - ``err_scrub_room_two``
+   * - ``CoreReadyLowForRoom``
+     - ``core_req_ready_o`` falls only because the write-half queue has no
+       room for the core's next AMO or SC
+     - ``err_scrub_room``, ``err_scrub_room_three``, ``err_scrub_room_mixed``
+       and 4 more
 
 side unit (``mkl1_pipe_rmw``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2052,6 +2223,11 @@ side unit (``mkl1_pipe_rmw``)
    * - ``ErrDataUncorrectableSideRead``
      - the read half of a partial drain finds a double-bit error
      - ``dr05_poison_merge``, ``err_poison_hit``, ``err_random_double`` and 2
+       more
+   * - ``WriteQueueFullMainWriteInFlight``
+     - every entry of the write-half queue is queued or on its way, with an
+       AMO or SC pass in S1 or S2 among the pushes
+     - ``err_scrub_room``, ``err_scrub_room_three``, ``room_lrsc_amo`` and 2
        more
 
 pipeline (``mkl1_pipe``)
