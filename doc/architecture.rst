@@ -457,6 +457,39 @@ Training and candidates
 - One empty candidate register is filled a cycle, by a round robin pointer
   over the pairs of thread and entry. The candidate registers are offered to
   the arbiter one at a time, by a second round robin pointer over threads.
+- A demand access that lands on the line of a waiting candidate while its
+  entry's count is zero spends the candidate. The register is emptied and
+  the entry asks for the line one stride further, so no pass is wasted on a
+  line the demand has just sent for.
+
+Room and give-back
+~~~~~~~~~~~~~~~~~~
+
+A candidate is offered only when its pass will still find room in S2. The
+unit keeps a record of its own takes of the last three cycles, which are
+its MainPrefetch passes in S0 to S2, and registers one hold flag per thread
+and one for the MSHRs each cycle:
+
+- A thread is held while its free miss queue entries (``mq_free``) less its
+  passes in flight are below ``MqMinFreeEntries``.
+- Every thread is held while the spare MSHRs (``mshr_spare``) less all
+  passes in flight are below ``prefetch_min_free(NumMshrs)``.
+
+The two rooms come from registers of the miss queues, and the takes counted
+are exactly the passes whose misses those registers do not yet hold. So a
+pass dropped for room in S2 is rare, and happens only when a demand miss or
+an ownership request arrived meanwhile. A held candidate stays in its
+register and is not offered, so the arbiter never ages it into a core slot.
+
+A pass that S2 still drops for room gives its line back in its S2 cycle. The
+unit finds the entry from its take record and lowers the count by one, so
+the pointer moves back a stride and the line is asked for again. The give-back
+is ignored when the entry was renewed or its thread disabled since the take,
+and when the count is already zero, because the thread's demand accesses
+have then reached the line. A waiting candidate of the same entry is taken
+back with it (or, when taken in that cycle, leaves the count alone), so no
+line of a stream is skipped. A thread's takes are at least two cycles apart,
+which keeps these rules to one pass of a thread at a time.
 
 The MainPrefetch pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -469,9 +502,9 @@ differences:
 
 - A hit, a line already in an MSHR or miss queue entry, an evicting line, a
   hazard that would replay a core request, a tag parity error, no free
-  victim, ``prefetch_ok`` low or ``hwpf_room`` low for its thread all drop
+  victim, ``prefetch_ok`` low, or too little thread or MSHR room all drop
   the pass. A dropped pass writes nothing, touches no PLRU bit and reports
-  no error.
+  no error. Only a drop for room gives the line back.
 - Thread control never sees the pass. It makes no outcome, so no park,
   replay, capture, wake or configuration park rule applies to it, and it
   releases no fill hold.
@@ -484,9 +517,10 @@ differences:
 Miss queue and MSHR rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``hwpf_room`` of a thread is high while its queue holds at most one
-  hardware prefetch and has at least two free entries. The pipeline counts
-  its own S2 miss against it, as for ``mq_room``.
+- A thread's hardware prefetch needs ``MqMinFreeEntries`` free entries of
+  its queue, and a prefetch ``prefetch_min_free(NumMshrs)`` spare MSHRs. The
+  queues register both rooms (``mq_free``, ``mshr_spare``) for S2 and for
+  the prefetcher's offer.
 - A queued entry takes the class of the most urgent request that has joined
   it: a demand miss, then an ownership request, then a prefetch. So a store
   that joins a queued prefetch, hardware or software, is allocated as an

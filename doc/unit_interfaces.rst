@@ -253,7 +253,7 @@ core slot that no sweep or maintenance request takes.
      - out
      - ``pf_req_t``
      - a MainPrefetch pass that S2 dropped for MSHR or queue room, to the
-       prefetcher
+       prefetcher in that S2 cycle
 
 Thread control (``mkl1_thread_ctrl``)
 -------------------------------------
@@ -500,48 +500,128 @@ Prefetcher (``mkl1_prefetch``)
    * - ``giveback_valid_i``, ``giveback_i``
      - in
      - ``pf_req_t``
-     - a MainPrefetch pass that S2 dropped for MSHR or queue room
+     - a MainPrefetch pass that S2 dropped for MSHR or queue room, in its S2
+       cycle
 
 Each entry holds ``valid``, ``page`` (``ppn_t``), ``last``
 (``page_line_t``), ``stride`` (``stride_t``), ``confidence``, ``count``
-(0 to 8), ``store`` and a running ``pointer`` (``last + (count + 1) *
-stride``, 8 bits signed). Each thread has one ``older`` bit naming the entry
-to replace. The cycle rules:
+(0 to 8), ``store`` and a running ``pointer``, 8 bits signed. The pointer
+always equals ``last + (count + 1) * stride``, so the rules below give only
+``last`` and ``count``. Each thread has one ``older`` bit naming the entry to
+replace.
+
+We number cycles from the take. A candidate taken in cycle c (``cand_valid_o``
+and ``cand_ready_i`` both high) makes its pass in S0 in c, S1 in c+1 and S2
+in c+2, since the pipeline never stalls. The unit keeps its own record of the
+takes of the last three cycles (thread and entry). These are its passes in
+S0 to S2.
+
+Training and candidates
+~~~~~~~~~~~~~~~~~~~~~~~
 
 - An event shown in cycle t is registered at the end of t and applied at the
   end of t+1 to the entries as they stood in t+1, following Marikina-L1D
   interface, Hardware prefetch. It is ignored when the thread's
   ``enable_i`` is low in t+1. An empty entry is taken before the ``older``
   one, entry 0 before entry 1.
+- An event on an entry is one of three kinds. A zero delta leaves the entry
+  as it is. A stride match (the delta equals the stride) raises the
+  confidence and moves ``last`` to the event's line. Any other delta, and an
+  event that takes an entry for a new page, renews the entry (new stride or
+  page, confidence 0, count 0).
 - A thread's candidate register is filled at the end of a cycle c from one
   entry as it stood in c. The entry must be valid with confidence at least 2,
   count below ``distance_i`` and pointer from 0 to 63, its thread enabled,
-  its candidate register empty, and no event of the thread applied in c. Of
-  the eligible pairs of thread and entry, the first at or after the fill
-  pointer (thread-major, entry 0 before 1) is taken, and the pointer moves to
-  the pair after it. One register is filled a cycle. The candidate names its
+  its candidate register empty, no event of the thread applied in c (whether
+  or not it then changes anything), and no pass of the thread in S2 in c (a
+  take of the thread in c-2), since a give-back may be applied in c. Of the
+  eligible pairs of thread and entry, the first at or after the fill pointer
+  (thread-major, entry 0 before 1) is taken, and the pointer moves to the
+  pair after it. One register is filled a cycle. The candidate names its
   entry, the line ``{page, pointer[5:0]}`` and ``write`` for a store entry.
-- ``cand_valid_o`` is high while any candidate register is full. ``cand_o``
-  is the candidate of the first full register at or after the offer pointer,
-  which moves to the thread after it when it is taken. A take at the end of c
-  empties the register, raises its entry's count by one and moves its pointer
-  by one stride, unless an event applied in c gave the entry a new stride or
-  a new page, which then wins.
-- An event applied in c that gives an entry a new stride or a new page empties
-  the thread's candidate register at the end of c if its candidate came from
-  that entry and is not taken in c. A stride match and a take in one cycle
-  leave the count as it was, and a match with the count at zero leaves it at
-  zero.
 - While ``enable_i`` of a thread is low, its entries and candidate register
   are emptied at the end of every cycle. A candidate taken in the cycle the
   enable falls still makes its pass.
-- After reset every entry and candidate register is empty and both pointers
-  are at thread 0, entry 0.
+- After reset every entry, candidate register, hold flag and take record is
+  empty, and both pointers are at thread 0, entry 0.
+
+Offer against the rooms
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The offer reads registers only. At the end of every cycle c-1 the unit
+registers, for each thread t, whether its candidate is held in cycle c:
+
+- held for thread room when ``mq_free_i[t] < MqMinFreeEntries + P(t)``, where
+  P(t) counts the takes of thread t in cycles c-3, c-2 and c-1;
+- held for MSHR room when ``mshr_spare_i < prefetch_min_free(NumMshrs) + P``,
+  where P counts the takes of every thread in those three cycles.
+
+Both compare the rooms as shown in c-1. The takes of c-3 to c-1 are exactly
+the passes whose misses that view does not yet hold, so a candidate offered
+in c still finds the room in its S2, unless a demand miss or ownership
+request of the thread, or of any thread for the MSHRs, arrives meanwhile. A
+thread's takes are at least two cycles apart, so P(t) is at most 2 and P at
+most 3.
+
+- ``cand_valid_o`` is high in c while any candidate register is full and not
+  held. ``cand_o`` is the candidate of the first such register at or after
+  the offer pointer, which moves to the thread after it when it is taken. A
+  held candidate stays in its register.
+- A take at the end of c empties the register, raises its entry's count by
+  one and records the take, unless an event applied in c renews the entry or
+  a give-back applied in c lowers the entry's count (see below). The pass is
+  made in every case.
 - The offer is not held like other requests. ``cand_valid_o`` can fall
-  without a take when the offered register is emptied by its enable or by an
-  event, and ``cand_o`` can change while it waits when a register nearer the
-  offer pointer fills. The pipeline takes what is shown in the cycle of the
-  take.
+  without a take when the offered register is emptied, or when its thread or
+  the MSHR room becomes held, and ``cand_o`` can change while it waits when a
+  register nearer the offer pointer fills or is released. The pipeline takes
+  what is shown in the cycle of the take.
+
+Give-back
+~~~~~~~~~
+
+``giveback_valid_i`` is high in the S2 cycle of a pass that S2 dropped for
+MSHR or queue room, so a give-back shown in cycle c+2 belongs to the take of
+cycle c. ``giveback_i`` repeats that pass's thread and line. The unit applies
+it at the end of c+2 to the entry its take record names.
+
+- The take is stale, and its give-back is ignored, when the thread's
+  ``enable_i`` was low in any cycle from c to c+2, when an event applied in
+  any cycle from c to c+2 renewed the entry, or when the take itself was
+  cancelled by a give-back (below).
+- Otherwise, if the entry's count in c+2 is at least one, the give-back
+  lowers it by one, so the pointer moves back one stride and the same line is
+  asked for again. With the count at zero, demand accesses have already
+  reached the line, and the give-back changes nothing.
+- An applied give-back that lowers the count also takes back the thread's
+  waiting candidate if it came from the same entry. A register that is not
+  taken in c+2 is emptied. A take of that register in c+2 still makes its
+  pass, but leaves the entry's count alone and is recorded as stale, so its
+  own give-back is ignored. Either way the next candidate of the entry is the
+  line given back, and no line of the stream is skipped. A thread's takes
+  are at least two cycles apart, so no other take of the entry lies between
+  the two.
+
+Count and candidate in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let n be an entry's count in cycle a, T one when a take of the entry in a
+raises the count (as above), and G one when a give-back applied in a lowers
+it. T and G are never both one. At the end of a:
+
+- with no event on the entry, or a zero delta, the count becomes n + T - G;
+- with a stride match it becomes the larger of n + T - G - 1 and 0, and
+  ``last`` moves to the event's line;
+- with a renewing event the entry takes its new value and both the take
+  and the give-back are dropped.
+
+A thread's full candidate register that is not taken in a is emptied at the
+end of a when an event applied in a renews its entry, when a give-back
+applied in a lowers its entry's count, or when an event applied in a is a
+stride match on its entry with n at zero. In the last case the demand access
+has landed on the candidate's own line (the pointer with the count at zero),
+so the candidate is spent and the entry asks next for the line one stride
+past the access.
 
 Reconfiguration (``mkl1_reconfig``)
 -----------------------------------
