@@ -75,6 +75,7 @@ module mkl1_pipe
     input  thread_mask_t                mq_demand_free_i,
     output logic                        miss_valid_o,
     output miss_t                       miss_o,
+    output logic                        prefetch_drop_o,
     input  mshr_info_t   [MaxMshrs-1:0] mshr_info_i,
     output set_idx_t                    upgrade_set_o,
     input  way_mask_t                   upgrade_ways_i,
@@ -167,8 +168,11 @@ module mkl1_pipe
     output logic         pf_train_valid_o,
     output pf_train_t    pf_train_o,
     output pf_events_t   pf_events_o,
-    output thread_mask_t pf_busy_o,
-    input  thread_mask_t hwpf_room_i
+    output thread_mask_t                  pf_busy_o,
+    input  mq_count_t    [MaxThreads-1:0] mq_free_i,
+    input  mshr_count_t                   mshr_spare_i,
+    output logic                          pf_giveback_valid_o,
+    output pf_req_t                       pf_giveback_o
 );
 
   `include "mkl1_ecc.svh"
@@ -641,6 +645,7 @@ module mkl1_pipe
   mkl1_pipe_s2 #(
       .NumThreads    (NumThreads),
       .NumWays       (NumWays),
+      .NumMshrs      (NumMshrs),
       .EnableSecded  (EnableSecded),
       .EnablePrefetch(EnablePrefetch)
   ) u_s2 (
@@ -696,7 +701,8 @@ module mkl1_pipe
       .prefetch_ok_i            (prefetch_ok_i),
       .mq_demand_free_i         (mq_demand_free_i),
       .cbo_busy_i               (cbo_busy_i),
-      .hwpf_room_i              (hwpf_room_i),
+      .mq_free_i                (mq_free_i),
+      .mshr_spare_i             (mshr_spare_i),
       .amo_op_o                 (amo_op_o),
       .amo_size_o               (amo_size_o),
       .amo_old_o                (amo_old_o),
@@ -756,11 +762,14 @@ module mkl1_pipe
       .scrub_valid_o            (scrub_req_valid),
       .scrub_way_o              (scrub_req_way),
       .scrub_word_o             (scrub_req_word),
+      .prefetch_drop_o          (prefetch_drop_o),
       .tag_fix_valid_o          (tag_fix_report),
       .clear_prefetched_o       (s2_clear_prefetched),
       .pf_train_valid_o         (pf_train_valid_o),
       .pf_train_o               (pf_train_o),
       .pf_events_o              (pf_events_o),
+      .pf_giveback_valid_o      (pf_giveback_valid_o),
+      .pf_giveback_o            (pf_giveback_o),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );
