@@ -52,24 +52,28 @@ Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.215 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.18 times against at
-  least 1.5 (seed 1, in both simulators). Its usage target is met: 95.0% of
-  the 303 prefetch fills were used, 75 by a first hit and 213 by a late
-  join, so only 24.8% came in time. Counters 57 to 61 read 542 passes, 349
-  sent, 193 dropped, 75 useful and 259 late. The streams do not run far
-  enough ahead of their loads. A probe of the drops on a copy of the design,
-  not kept, found 141 of the 193 on lines whose demand miss was already in
-  flight, 39 for too few free MSHRs and 12 for a full miss queue. A thread may have at most two hardware
-  prefetches queued, a prefetch needs four MSHRs free after the queued
-  misses, so with eight threads parked on demand misses only about four
-  prefetches can be in flight for the whole block (worked out from those
-  limits, not measured), against a 30-cycle L2. A
-  second attempt held each candidate back while its thread or the MSHRs had
-  no room, so that a pass dropped for room no longer used up a line of its
-  stream. It gave 1.17 times with 174 of 503 passes dropped, no better, and
-  was not kept. Further gains need a larger budget of prefetches in flight,
-  which the plan's limits fix.
+  Marikina-L1D interface, section Hardware prefetch: 0.216 accesses per
+  cycle with the prefetcher on against 0.181 off, 1.19 times against at
+  least 1.5 (seed 1, the same in both simulators). Its usage target is met:
+  96.5% of the 367 prefetch fills were used, 88 by a first hit and 266 by a
+  late join. Counters 57 to 61 read 568 passes, 420 sent, 148 dropped, 88
+  useful and 319 late. Of the 649 lines that demands took in the measured
+  window, 13.3% were found filled, 37.0% joined a prefetch late and 49.8%
+  missed. The probes inside the block show what holds the rate. With the
+  prefetcher on, a main pass is in S2 in every cycle of the window (0.613
+  core passes, 0.216 fill passes and 0.171 MainPrefetch passes a cycle),
+  against 0.748 a cycle with it off, while 9.5 of the 16 MSHRs are busy on
+  average against 6.7. So the main slot is the bound. Core passes are 2.8
+  for every access that completes, because a load that misses or joins
+  late parks and goes through again after its wake, and a replayed access
+  goes through again too. These figures are of the design before the
+  amended prefetch limits (``make perf-stride`` prints them all).
+  Earlier, a probe of the drops on a copy of the design, not kept, found 141
+  of 193 dropped passes on lines whose demand miss was already in flight,
+  39 for too few free MSHRs and 12 for a full miss queue. A second attempt
+  held each candidate back while its thread or the MSHRs had no room. It
+  gave 1.17 times with 174 of 503 passes dropped, no better, and was not
+  kept.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to

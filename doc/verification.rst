@@ -958,7 +958,13 @@ of its thread.
   ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``.
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
-  prefetch fills used.
+  prefetch fills used. It also prints, for each 3,000-cycle window, the
+  lines that demands found filled, joined late or missed (from the monitor)
+  and the average of busy MSHRs, fill passes and main slots a cycle. The
+  last three cannot be seen at the ports, so probes bound to the MSHR file
+  and to the pipeline's S2 register sum them while the window is open.
+  They are printed to show which bound holds the rate and are never
+  checked.
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1061,8 +1067,11 @@ simulator has not run these tests.
        ownership requests, its request within 1,000 cycles
      - pass, on release 1.0 too
    * - ``perf_stride``
-     - the access rate off and on and the share of prefetch fills used
-     - 1.18 times, a missed target
+     - the access rate off and on and the share of prefetch fills used, and
+       the lines found filled, joined late and missed, the busy MSHRs, and
+       fill passes and main slots a cycle
+     - 1.19 times, a missed target, with every main slot taken while the
+       prefetcher is on (see Marikina-L1D known issues)
 
 ``pf_join_class`` was written to fail on release 1.0 and did not. In one of
 its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer

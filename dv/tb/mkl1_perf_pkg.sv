@@ -21,6 +21,37 @@ package mkl1_perf_pkg;
   // A snoop this soon after the line's CompAck or LR may meet its hold.
   localparam int unsigned HeldWindow = HoldCycles + 4;
 
+  // INSIDE THE BLOCK
+  // Busy MSHRs and the main passes in S2, which the ports do not show,
+  // summed by the bound probes at the end of this file while a measuring
+  // test holds probe_open. They are printed, never checked.
+  bit probe_open;
+  longint unsigned probe_cycles;
+  longint unsigned probe_mshr_busy;  // MSHR cycles
+  longint unsigned probe_passes[16];  // S2 cycles by main_op_e
+
+  function automatic void probe_start();
+    probe_cycles = 0;
+    probe_mshr_busy = 0;
+    foreach (probe_passes[k]) probe_passes[k] = 0;
+    probe_open = 1'b1;
+  endfunction
+
+  function automatic void probe_stop();
+    probe_open = 1'b0;
+  endfunction
+
+  function automatic real probe_rate(longint unsigned count);
+    return probe_cycles == 0 ? 0.0 : real'(count) / real'(probe_cycles);
+  endfunction
+
+  // main passes in S2 a cycle, of every kind but those listed
+  function automatic real probe_main_rate(main_op_e except[$] = {});
+    longint unsigned total = 0;
+    for (int k = 1; k < 16; k++) if (!(main_op_e'(k) inside {except})) total += probe_passes[k];
+    return probe_rate(total);
+  endfunction
+
   typedef enum int {
     MeterHit,
     MeterMiss,
@@ -494,3 +525,58 @@ package mkl1_perf_pkg;
   endfunction
 
 endpackage
+
+// ---------------------------------------------------------------------------
+// PROBES
+// ---------------------------------------------------------------------------
+// Bound by module name. They read the S2 register of the pipeline and the
+// MSHR view for the fill path, and only add up.
+module mkl1_perf_pipe_probe
+  import mkl1_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input main_op_e s2_kind_i
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni && mkl1_perf_pkg::probe_open) begin
+      mkl1_perf_pkg::probe_cycles++;
+      mkl1_perf_pkg::probe_passes[int'(s2_kind_i)]++;
+    end
+  end
+
+endmodule
+
+module mkl1_perf_mshr_probe
+  import mkl1_pkg::*;
+(
+    // only the valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input mshr_info_t [MaxMshrs-1:0] mshr_info_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni && mkl1_perf_pkg::probe_open) begin
+      for (int unsigned index = 0; index < MaxMshrs; index++) begin
+        if (mshr_info_i[index].valid) mkl1_perf_pkg::probe_mshr_busy++;
+      end
+    end
+  end
+
+endmodule
+
+bind mkl1_pipe mkl1_perf_pipe_probe u_perf_pipe_probe (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .s2_kind_i(s2_q.kind)
+);
+
+bind mkl1_mshr mkl1_perf_mshr_probe u_perf_mshr_probe (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .mshr_info_i(mshr_info_o)
+);

@@ -1078,8 +1078,47 @@
   // demand accesses that joined a prefetch's miss, over the CompData of
   // hardware prefetches at the ports. The timely share counts the hits
   // alone and has no bound.
+  //
+  // The printout also splits the lines that demands took in the window into
+  // those found filled, joined late and missed, from the monitor, and gives
+  // the busy MSHRs and the main passes a cycle from probes inside the block,
+  // so that the bound that holds the rate can be read off. Those figures
+  // are never checked.
   localparam real StrideRateGain = 1.5;
   localparam real StrideUsedShare = 0.80;
+
+  class stride_window;
+    real rate;
+    longint unsigned completes;
+    longint unsigned filled;
+    longint unsigned joined;
+    longint unsigned missed;
+    longint unsigned cycles;
+    real mshrs;
+    real main_slots;
+    real core_passes;
+    real fill_passes;
+    real prefetch_passes;
+    real other_passes;
+
+    function longint unsigned lines();
+      return filled + joined + missed;
+    endfunction
+
+    function real share(longint unsigned count);
+      return lines() == 0 ? 0.0 : 100.0 * real'(count) / real'(lines());
+    endfunction
+
+    function string lines_image();
+      return $sformatf("%0d lines taken by demands, %0.1f%% found filled, %0.1f%% joined late, %0.1f%% missed", lines(),
+                       share(filled), share(joined), share(missed));
+    endfunction
+
+    function string inside_image();
+      return $sformatf("%0.2f MSHRs busy on average, %0.3f fill passes, %0.3f main slots a cycle (core %0.3f, fill %0.3f, prefetch %0.3f, other %0.3f) over %0d cycles",
+                       mshrs, fill_passes, main_slots, core_passes, fill_passes, prefetch_passes, other_passes, cycles);
+    endfunction
+  endclass
 
   class perf_stride_test extends pf_test;
     int unsigned window = 3000;
@@ -1121,41 +1160,71 @@
       if (now() >= window_start && now() < window_start + window) window_completes++;
     endfunction
 
-    task measure(output real rate);
+    function longint unsigned demand_requests();
+      return mon().requests - mon().hw_requests;
+    endfunction
+
+    task measure(stride_window w);
+      longint unsigned filled, joined, missed;
       new_arrays();
       window_start = now() + warm;
       window_completes = 0;
       streaming = 1'b1;
-      bus.wait_cycles(warm + window);
+      bus.wait_cycles(warm);
+
+      // window
+      filled = mon().useful;
+      joined = mon().late;
+      missed = demand_requests();
+      mkl1_perf_pkg::probe_start();
+      bus.wait_cycles(window);
+      mkl1_perf_pkg::probe_stop();
+      w.filled = mon().useful - filled;
+      w.joined = mon().late - joined;
+      w.missed = demand_requests() - missed;
+      w.cycles = mkl1_perf_pkg::probe_cycles;
+      w.mshrs = mkl1_perf_pkg::probe_rate(mkl1_perf_pkg::probe_mshr_busy);
+      w.main_slots = mkl1_perf_pkg::probe_main_rate();
+      w.core_passes = mkl1_perf_pkg::probe_rate(mkl1_perf_pkg::probe_passes[MainCore]);
+      w.fill_passes = mkl1_perf_pkg::probe_rate(mkl1_perf_pkg::probe_passes[MainFill]);
+      w.prefetch_passes = mkl1_perf_pkg::probe_rate(mkl1_perf_pkg::probe_passes[MainPrefetch]);
+      w.other_passes = mkl1_perf_pkg::probe_main_rate('{MainCore, MainFill, MainPrefetch});
+
       streaming = 1'b0;
       while (finished != handed) bus.wait_cycles(8);
       settle();
-      rate = real'(window_completes) / real'(window);
+      w.completes = window_completes;
+      w.rate = real'(window_completes) / real'(window);
     endtask
 
     virtual task apb_program(mkl1_apb_access apb);
       logic [31:0] values[5] = '{default: 0};
-      real rate_off, rate_on, gain, share, timely, counter_share;
+      stride_window off = new();
+      stride_window on = new();
+      real gain, share, timely, counter_share;
       bit met;
-      measure(rate_off);
+      measure(off);
       if (mon().hw_requests != 0) test_error("hardware prefetches were sent with the prefetcher off");
       counters_start();
       prefetch_on(8'hff, 4);
-      measure(rate_on);
+      measure(on);
       if (settings.counters) begin
         read_pf_counters(values);
         check_pf_counters(values);
       end
       check_streams_exact();
-      gain = rate_off > 0.0 ? rate_on / rate_off : 0.0;
+      gain = off.rate > 0.0 ? on.rate / off.rate : 0.0;
       share = mon().hw_fills > 0 ? real'(mon().useful + mon().late) / real'(mon().hw_fills) : 0.0;
       timely = mon().hw_fills > 0 ? real'(mon().useful) / real'(mon().hw_fills) : 0.0;
       counter_share = values[1] != 0 ? real'(values[3] + values[4]) / real'(values[1]) : 0.0;
       met = gain >= StrideRateGain && share >= StrideUsedShare;
       $display("perf-stride: %0.3f accesses per cycle with the prefetcher on against %0.3f off, %0.2f times (target at least %0.1f); %0.1f%% of prefetch fills used, %0d first hits and %0d late joins over %0d prefetch fills at the ports (target at least %0.0f%%), timely share %0.1f%%; counters 60 and 61 over 58: %0d and %0d over %0d, %0.1f%%; %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, L2 latency %0d, distance 4, %0d-cycle windows",
-               rate_on, rate_off, gain, StrideRateGain, 100.0 * share, mon().useful, mon().late, mon().hw_fills,
+               on.rate, off.rate, gain, StrideRateGain, 100.0 * share, mon().useful, mon().late, mon().hw_fills,
                100.0 * StrideUsedShare, 100.0 * timely, values[3], values[4], values[1], 100.0 * counter_share,
                either(met, "met", "MISSED"), threads, settings.l2_latency, window);
+      $display("perf-stride: lines in the window, from the port monitor: off %s; on %s", off.lines_image(), on.lines_image());
+      $display("perf-stride: inside the block, read through hierarchical probes and not checked: off %s; on %s",
+               off.inside_image(), on.inside_image());
       if (gain < StrideRateGain) test_error($sformatf("the prefetcher raises the access rate %0.2f times, below %0.1f", gain, StrideRateGain));
       if (share < StrideUsedShare) test_error($sformatf("%0.1f%% of prefetch fills were used, below %0.0f%%", 100.0 * share, 100.0 * StrideUsedShare));
     endtask

@@ -25,7 +25,9 @@ way-disable: $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full))
 	exit $$status
 
 # Stride prefetcher: the access rate of eight stride streams with the
-# prefetcher off and on, and the share of prefetch fills used. The test
-# prints both figures on one line and fails when either misses its target.
+# prefetcher off and on, and the share of prefetch fills used, which fail
+# the test when they miss their targets. Further lines give the lines that
+# demands found filled, joined late or missed, and the busy MSHRs, fill
+# passes and main slots a cycle read inside the block.
 .PHONY: perf-stride
 $(eval $(call tb_target,perf-stride,perf_stride))
