@@ -168,11 +168,6 @@ Checks that leave gaps
   where the RTL sends CleanUnique for the first and queues the second to
   wait for the buffer's WbAck, as a core prefetch does. The model therefore
   does not check those two paths.
-- A stream with its count at zero and its candidate for line L still
-  waiting keeps both when a demand access to L arrives. When the candidate
-  is then taken, the count rises, so the line one stride past L is never
-  asked for and misses on demand. This follows the rules of Marikina-L1D
-  interface, Hardware prefetch, and costs time only.
 - ``pf_join_class`` passes on release 1.0 as well, because the store that
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue

@@ -1,7 +1,7 @@
 // Per-thread stride prefetcher with two stream entries and one candidate register a thread.
 module mkl1_prefetch
   import mkl1_pkg::*;
-// Every unit takes the same count parameters, and this one needs only one.
+// Every unit takes the same count parameters, and this one needs only two.
 // verilator lint_off UNUSEDPARAM
 #(
     parameter int unsigned NumThreads = DefThreads,
@@ -29,7 +29,15 @@ module mkl1_prefetch
     output pf_req_t cand_o,
     input  logic    cand_ready_i,
 
-    output thread_mask_t idle_o
+    output thread_mask_t idle_o,
+
+    // Rooms as the miss queues register them
+    input mq_count_t [MaxThreads-1:0] mq_free_i,
+    input mshr_count_t mshr_spare_i,
+
+    // Pass dropped for room in its S2
+    input logic    giveback_valid_i,
+    input pf_req_t giveback_i
 );
 
   `include "mkl1_assert.svh"
@@ -40,6 +48,7 @@ module mkl1_prefetch
   localparam int unsigned PairBits = ThreadIdWidth + StreamBits;
   localparam int unsigned CountWidth = $clog2(PrefetchMaxDistance + 1);
   localparam int unsigned PointerWidth = StrideWidth + 1;
+  localparam int unsigned MinFreeMshrs = prefetch_min_free(NumMshrs);
 
   typedef logic [PairBits-1:0] pair_idx_t;
   typedef logic [StreamBits-1:0] stream_idx_t;
@@ -68,6 +77,14 @@ module mkl1_prefetch
     pf_req_t     request;
   } candidate_t;
 
+  // A take whose pass is in S1 or S2
+  typedef struct packed {
+    logic        valid;
+    logic        live;    // a give-back may still apply
+    thread_id_t  thread;
+    stream_idx_t stream;
+  } take_record_t;
+
   localparam confidence_t ConfidenceMax = '1;
 
   stream_t stream_q[MaxThreads][Streams];
@@ -76,6 +93,10 @@ module mkl1_prefetch
   candidate_t candidate_q[MaxThreads];
   pair_idx_t fill_pointer_q;
   thread_id_t offer_pointer_q;
+  take_record_t s1_take_q;
+  take_record_t s2_take_q;
+  thread_mask_t thread_held_q;  // too little queue room for another pass
+  logic mshr_held_q;  // too few spare MSHRs for another pass
 
   function automatic pointer_t widen(page_line_t line);
     return pointer_t'({2'b00, line});
@@ -107,22 +128,27 @@ module mkl1_prefetch
   // ---------------------------------------------------------------------------
   // OFFER
   // ---------------------------------------------------------------------------
+  // A held register keeps its candidate and is passed over.
+  logic [MaxThreads-1:0] offerable;
   logic offer_any;
   thread_id_t offer_thread;
   logic take;
+  stream_idx_t take_stream;
+
+  assign offerable = full_q & ~thread_held_q & {MaxThreads{!mshr_held_q}};
 
   always_comb begin
-    // Lowest full register at or after the pointer, else the lowest
+    // Lowest offerable register at or after the pointer, else the lowest
     offer_any = 1'b0;
     offer_thread = '0;
     for (int t = NumThreads - 1; t >= 0; t--) begin
-      if (full_q[t]) begin
+      if (offerable[t]) begin
         offer_any = 1'b1;
         offer_thread = thread_id_t'(t);
       end
     end
     for (int t = NumThreads - 1; t >= 0; t--) begin
-      if (full_q[t] && thread_id_t'(t) >= offer_pointer_q) begin
+      if (offerable[t] && thread_id_t'(t) >= offer_pointer_q) begin
         offer_thread = thread_id_t'(t);
       end
     end
@@ -131,29 +157,14 @@ module mkl1_prefetch
   assign cand_valid_o = offer_any;
   assign cand_o = candidate_q[offer_thread].request;
   assign take = offer_any && cand_ready_i;
-
-  // The entry of the offered candidate after a take
-  stream_idx_t take_stream;
-  count_t offered_count;
-  pointer_t offered_pointer;
-  stride_t offered_stride;
-  count_t taken_count;
-  pointer_t taken_pointer;
-
   assign take_stream = candidate_q[offer_thread].stream;
-  assign offered_count = stream_q[offer_thread][take_stream].count;
-  assign offered_pointer = stream_q[offer_thread][take_stream].pointer;
-  assign offered_stride = stream_q[offer_thread][take_stream].stride;
-  assign taken_count = offered_count + count_t'(1);
-  assign taken_pointer = offered_pointer + pointer_t'(offered_stride);
 
   // ---------------------------------------------------------------------------
   // TRAINING
   // ---------------------------------------------------------------------------
-  // The registered event is compared with every entry at once, and each
-  // entry of its thread forms its own new value, so the hit only steers the
-  // write enables. A take of the same entry in the same cycle is folded into
-  // the new value.
+  // The registered event is compared with every entry at once, and the
+  // entries of its thread form their trained values here. Counts and
+  // pointers are settled per entry below, where takes and give-backs meet.
   ppn_t train_page;
   page_line_t train_line;
   logic train_apply;
@@ -165,10 +176,9 @@ module mkl1_prefetch
   stream_idx_t train_target;
   stride_t delta[Streams];
   logic [Streams-1:0] delta_same;
-  logic [Streams-1:0] take_same;
   stream_t trained[Streams];
-  logic [Streams-1:0] train_write;  // the entry takes its trained value
-  logic [Streams-1:0] train_renew;  // with a new stride or a new page
+  logic [Streams-1:0] train_renew;  // new stride or new page
+  logic [Streams-1:0] train_match;  // delta equal to the stride
 
   assign train_page  = train_line_q[LineAddrWidth-1:PageLineWidth];
   assign train_line  = train_line_q[PageLineWidth-1:0];
@@ -205,14 +215,13 @@ module mkl1_prefetch
     for (int unsigned s = 0; s < Streams; s++) begin
       delta[s] = stride_t'($signed({1'b0, train_line}) - $signed({1'b0, selected[s].last}));
       delta_same[s] = delta[s] == selected[s].stride;
-      take_same[s] = take && train_select_q[offer_thread] && take_stream == stream_idx_t'(s);
 
       if (train_hit[s]) begin
-        train_write[s] = train_apply && delta[s] != '0;
-        train_renew[s] = train_write[s] && !delta_same[s];
+        train_renew[s] = train_apply && delta[s] != '0 && !delta_same[s];
+        train_match[s] = train_apply && delta[s] != '0 && delta_same[s];
       end else begin
-        train_write[s] = train_apply && !train_hit_any && train_victim == stream_idx_t'(s);
-        train_renew[s] = train_write[s];
+        train_renew[s] = train_apply && !train_hit_any && train_victim == stream_idx_t'(s);
+        train_match[s] = 1'b0;
       end
 
       trained[s] = selected[s];
@@ -230,41 +239,55 @@ module mkl1_prefetch
         trained[s].confidence = '0;
         trained[s].count = '0;
         trained[s].pointer = widen(train_line) + pointer_t'(delta[s]);
-      end else begin
-        if (selected[s].confidence != ConfidenceMax) begin
-          trained[s].confidence = selected[s].confidence + confidence_t'(1);
-        end
-        // A take in the same cycle cancels the count's fall. With the
-        // count at zero the pointer moves past the line just trained on.
-        if (!take_same[s] && selected[s].count != '0) begin
-          trained[s].count = selected[s].count - count_t'(1);
-        end
-        if (take_same[s] || selected[s].count == '0) begin
-          trained[s].pointer = selected[s].pointer + pointer_t'(selected[s].stride);
-        end
+      end else if (selected[s].confidence != ConfidenceMax) begin
+        trained[s].confidence = selected[s].confidence + confidence_t'(1);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // GIVE-BACK
+  // ---------------------------------------------------------------------------
+  // The pass in S2 is the take of two cycles ago, so the record names its
+  // entry. The give-back lowers the count only while the record is live, the
+  // entry is not renewed in this cycle and its count is above zero. The
+  // pass's own thread and line are checked against the record only.
+  logic giveback_apply;
+  logic unused_giveback;
+
+  assign giveback_apply = giveback_valid_i && s2_take_q.valid && s2_take_q.live
+      && enable_i[s2_take_q.thread]
+      && !(train_select_q[s2_take_q.thread] && train_renew[s2_take_q.stream])
+      && stream_q[s2_take_q.thread][s2_take_q.stream].valid
+      && stream_q[s2_take_q.thread][s2_take_q.stream].count != '0;
+  assign unused_giveback = ^giveback_i;
+
+  // ---------------------------------------------------------------------------
   // CANDIDATE FILL
   // ---------------------------------------------------------------------------
-  // Eligibility reads registers only, and an event of the thread held in the
-  // training register blocks its fill for the cycle it is applied.
+  // Eligibility reads registers only. An event of the thread held in the
+  // training register, or a pass of the thread in S2 that may give its line
+  // back, blocks the thread's fill for that cycle.
   logic [NumPairs-1:0] eligible;
+  thread_mask_t s2_thread;
   logic fill_any;
   pair_idx_t fill_pair;
   thread_id_t fill_thread;
   stream_idx_t fill_stream;
 
   always_comb begin
+    s2_thread = '0;
+    if (s2_take_q.valid) begin
+      s2_thread[s2_take_q.thread] = 1'b1;
+    end
+
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned s = 0; s < Streams; s++) begin
         eligible[t*Streams+s] = stream_q[t][s].valid
             && stream_q[t][s].confidence >= confidence_t'(PrefetchConfident)
             && stream_q[t][s].count < count_t'(distance_i)
             && stream_q[t][s].pointer[PointerWidth-1:PageLineWidth] == '0
-            && enable_i[t] && !full_q[t] && !train_select_q[t];
+            && enable_i[t] && !full_q[t] && !train_select_q[t] && !s2_thread[t];
       end
     end
 
@@ -289,35 +312,79 @@ module mkl1_prefetch
   // ---------------------------------------------------------------------------
   // STREAM AND CANDIDATE REGISTERS
   // ---------------------------------------------------------------------------
+  // Per entry the count moves by the take, the give-back and a stride match
+  // together, and the pointer by at most one stride either way.
   logic [MaxThreads-1:0] filled;
+  logic [MaxThreads-1:0][Streams-1:0] renewed;  // an applied event renews the entry
+  logic [MaxThreads-1:0][Streams-1:0] given_back;  // the give-back lowers the count
+  logic [MaxThreads-1:0] spent;  // a demand landed on the waiting candidate's line
 
   for (genvar t = 0; t < MaxThreads; t++) begin : gen_thread
     if (t < NumThreads) begin : gen_on
-      logic event_here;
       logic take_here;
       logic fill_here;
       logic cancel;
+      logic [Streams-1:0] matched;
+      logic [Streams-1:0] counted;  // a take that raises the count
+      logic [Streams-1:0] step_up;
+      logic [Streams-1:0] step_down;
+      stream_idx_t waiting;
       stream_t stream_d[Streams];
+      count_t base[Streams];
       logic full_d;
 
-      assign event_here = train_select_q[t] && enable_i[t];
       assign take_here = take && offer_thread == thread_id_t'(t);
       assign fill_here = fill_any && fill_thread == thread_id_t'(t);
-      assign cancel = event_here && train_renew[candidate_q[t].stream];
+      assign waiting   = candidate_q[t].stream;
 
       always_comb begin
         for (int unsigned s = 0; s < Streams; s++) begin
-          stream_d[s] = stream_q[t][s];
+          renewed[t][s] = train_select_q[t] && train_renew[s];
+          matched[s] = train_select_q[t] && train_match[s];
+          given_back[t][s] = giveback_apply && s2_take_q.thread == thread_id_t'(t)
+              && s2_take_q.stream == stream_idx_t'(s);
+          counted[s] = take_here && take_stream == stream_idx_t'(s) && !given_back[t][s];
+
+          // n + T - G, never below zero since G needs n above zero
+          base[s] = stream_q[t][s].count;
+          if (counted[s]) begin
+            base[s] = base[s] + count_t'(1);
+          end
+          if (given_back[t][s]) begin
+            base[s] = base[s] - count_t'(1);
+          end
+
+          // A match with nothing left ahead moves the pointer past the line
+          step_up[s]   = counted[s] || (matched[s] && base[s] == '0 && !given_back[t][s]);
+          step_down[s] = given_back[t][s] && !(matched[s] && base[s] == '0);
+
+          stream_d[s]  = stream_q[t][s];
           if (!enable_i[t]) begin
             stream_d[s].valid = 1'b0;
-          end else if (train_select_q[t] && train_write[s]) begin
+          end else if (renewed[t][s]) begin
             stream_d[s] = trained[s];
-          end else if (take_here && take_stream == stream_idx_t'(s)) begin
-            stream_d[s].count   = taken_count;
-            stream_d[s].pointer = taken_pointer;
+          end else begin
+            if (matched[s]) begin
+              stream_d[s].last = trained[s].last;
+              stream_d[s].store = trained[s].store;
+              stream_d[s].confidence = trained[s].confidence;
+              stream_d[s].count = base[s] == '0 ? '0 : base[s] - count_t'(1);
+            end else begin
+              stream_d[s].count = base[s];
+            end
+            if (step_up[s]) begin
+              stream_d[s].pointer = stream_q[t][s].pointer + pointer_t'(stream_q[t][s].stride);
+            end else if (step_down[s]) begin
+              stream_d[s].pointer = stream_q[t][s].pointer - pointer_t'(stream_q[t][s].stride);
+            end
           end
         end
       end
+
+      // Renewed, given back, or spent by a demand on its own line
+      assign spent[t] = full_q[t] && !take_here && matched[waiting]
+          && stream_q[t][waiting].count == '0;
+      assign cancel = renewed[t][waiting] || given_back[t][waiting] || spent[t];
 
       assign full_d = enable_i[t] && !take_here && ((full_q[t] && !cancel) || fill_here);
 
@@ -333,7 +400,7 @@ module mkl1_prefetch
           for (int unsigned s = 0; s < Streams; s++) begin
             stream_q[t][s] <= stream_d[s];
           end
-          if (event_here) begin
+          if (train_select_q[t] && enable_i[t]) begin
             older_q[t] <= !train_target[0];
           end
           full_q[t] <= full_d;
@@ -359,6 +426,61 @@ module mkl1_prefetch
       assign candidate_q[t] = '0;
       assign idle_o[t] = 1'b0;
       assign filled[t] = 1'b0;
+      assign renewed[t] = '0;
+      assign given_back[t] = '0;
+      assign spent[t] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAKE RECORD AND ROOM HOLDS
+  // ---------------------------------------------------------------------------
+  // The takes of this cycle and the two before are the passes in S0 to S2,
+  // whose misses the registered rooms do not hold yet. The holds for the next
+  // cycle count them against the rooms as shown now.
+  take_record_t s1_take_d;
+  take_record_t s2_take_d;
+  thread_mask_t thread_held_d;
+  logic mshr_held_d;
+
+  always_comb begin
+    s1_take_d.valid = take;
+    s1_take_d.thread = offer_thread;
+    s1_take_d.stream = take_stream;
+    s1_take_d.live = take && enable_i[offer_thread] && !renewed[offer_thread][take_stream]
+        && !given_back[offer_thread][take_stream];
+
+    s2_take_d = s1_take_q;
+    s2_take_d.live = s1_take_q.valid && s1_take_q.live && enable_i[s1_take_q.thread]
+        && !renewed[s1_take_q.thread][s1_take_q.stream];
+  end
+
+  always_comb begin
+    int unsigned passes;
+    passes = 32'(s1_take_q.valid) + 32'(s2_take_q.valid) + 32'(take);
+    mshr_held_d = 32'(mshr_spare_i) < MinFreeMshrs + passes;
+
+    thread_held_d = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      int unsigned thread_passes;
+      thread_passes = 32'(s1_take_q.valid && 32'(s1_take_q.thread) == t)
+          + 32'(s2_take_q.valid && 32'(s2_take_q.thread) == t)
+          + 32'(take && 32'(offer_thread) == t);
+      thread_held_d[t] = 32'(mq_free_i[t]) < MqMinFreeEntries + thread_passes;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_take_q     <= '0;
+      s2_take_q     <= '0;
+      thread_held_q <= '0;
+      mshr_held_q   <= 1'b0;
+    end else begin
+      s1_take_q     <= s1_take_d;
+      s2_take_q     <= s2_take_d;
+      thread_held_q <= thread_held_d;
+      mshr_held_q   <= mshr_held_d;
     end
   end
 
@@ -395,6 +517,8 @@ module mkl1_prefetch
   logic offer_kept_q;
   int unsigned offer_next_q;
   int unsigned fill_next_q;
+  line_addr_t s1_line_q;  // lines of the recorded takes
+  line_addr_t s2_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,6 +535,8 @@ module mkl1_prefetch
       offer_kept_q <= 1'b0;
       offer_next_q <= 0;
       fill_next_q <= 0;
+      s1_line_q <= '0;
+      s2_line_q <= '0;
     end else begin
       if (fill_any) begin
         fill_distance_q[fill_thread][fill_stream] <= distance_i;
@@ -425,11 +551,14 @@ module mkl1_prefetch
       offer_kept_q <= cand_valid_o && !cand_ready_i && kept == full_q;
       offer_next_q <= (32'(offer_thread) + 1) % NumThreads;
       fill_next_q <= (32'(fill_pair) + 1) % NumPairs;
+      s1_line_q <= cand_o.line;
+      s2_line_q <= s1_line_q;
     end
   end
 
   logic [MaxThreads-1:0] page_twice;
   logic [MaxThreads-1:0] candidate_bad;
+  logic [MaxThreads-1:0] candidate_moved;
   logic [MaxThreads-1:0] pointer_bad;
   logic [MaxThreads-1:0] count_bad;
   logic [MaxThreads-1:0] stride_bad;
@@ -439,6 +568,7 @@ module mkl1_prefetch
   always_comb begin
     page_twice = '0;
     candidate_bad = '0;
+    candidate_moved = '0;
     pointer_bad = '0;
     count_bad = '0;
     stride_bad = '0;
@@ -457,9 +587,16 @@ module mkl1_prefetch
               || stream_q[t][candidate_q[t].stream].confidence < confidence_t'(PrefetchConfident)
               || 32'(candidate_q[t].request.thread) != t);
 
-      // Full registers that no take, disable or renewing event empties
+      // A waiting candidate is always its entry's next line, so a give-back
+      // or a spend that moves the pointer also takes the candidate back
+      candidate_moved[t] = full_q[t]
+          && candidate_q[t].request.line[PageLineWidth-1:0]
+             != stream_q[t][candidate_q[t].stream].pointer[PageLineWidth-1:0];
+
+      // Full registers that no take, disable or cancel empties
       kept[t] = full_q[t] && !(take && 32'(offer_thread) == t) && enable_i[t]
-          && !(train_select_q[t] && train_renew[candidate_q[t].stream]);
+          && !renewed[t][candidate_q[t].stream] && !given_back[t][candidate_q[t].stream]
+          && !spent[t];
       not_kept[t] = kept_q[t] && (!full_q[t] || candidate_q[t] != candidate_was_q[t]);
       disabled_left[t] = disabled_q[t]
           && (full_q[t] || stream_q[t][0].valid || stream_q[t][1].valid);
@@ -487,14 +624,19 @@ module mkl1_prefetch
   `MKL1_ASSERT_ONEHOT0(TrainSelectOneHot, train_select_q)
   `MKL1_ASSERT(DistanceInRange,
                distance_i >= distance_t'(1) && distance_i <= distance_t'(PrefetchMaxDistance))
+  `MKL1_ASSERT(
+      GivebackOfRecordedTake,
+      giveback_valid_i |-> s2_take_q.valid && giveback_i.thread == s2_take_q.thread && giveback_i.line == s2_line_q)
 
   // Offer handshake
   `MKL1_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
   `MKL1_ASSERT_KNOWN(CandKnown, cand_valid_o ? cand_o : '0)
   `MKL1_ASSERT(CandThreadInRange, cand_valid_o |-> 32'(cand_o.thread) < NumThreads)
   `MKL1_ASSERT(CandidateHeld, not_kept == '0)
-  `MKL1_ASSERT(OfferHeld, offer_kept_q |-> cand_valid_o)
+  `MKL1_ASSERT(OfferHeld, offer_kept_q |-> cand_valid_o || mshr_held_q || |(full_q & thread_held_q))
   `MKL1_ASSERT(OfferPointerMoves, take_q |-> 32'(offer_pointer_q) == offer_next_q)
+  `MKL1_ASSERT(OfferHasRoom, cand_valid_o |-> !mshr_held_q && !thread_held_q[cand_o.thread])
+  `MKL1_ASSERT(TakesTwoCyclesApart, take && s1_take_q.valid |-> s1_take_q.thread != offer_thread)
 
   // Candidate fill
   `MKL1_ASSERT_ONEHOT0(OneFillACycle, filled)
@@ -509,14 +651,16 @@ module mkl1_prefetch
   // Entries and registers
   `MKL1_ASSERT(OneEntryPerPage, page_twice == '0)
   `MKL1_ASSERT(CandidateMatchesEntry, candidate_bad == '0)
+  `MKL1_ASSERT(CandidateAtPointer, candidate_moved == '0)
   `MKL1_ASSERT(DisabledEmpty, disabled_left == '0)
   `MKL1_ASSERT(RunningPointer, pointer_bad == '0)
   `MKL1_ASSERT(CountWithinDistance, count_bad == '0)
   `MKL1_ASSERT(ConfidentStrideNonzero, stride_bad == '0)
   `MKL1_ASSERT(TakeOfValidEntry,
                take && enable_i[offer_thread] |-> stream_q[offer_thread][take_stream].valid)
-  `MKL1_ASSERT(TakeBelowFillDistance,
-               take |-> offered_count < count_t'(fill_distance_q[offer_thread][take_stream]))
+  `MKL1_ASSERT(
+      TakeBelowFillDistance,
+      take |-> stream_q[offer_thread][take_stream].count < count_t'(fill_distance_q[offer_thread][take_stream]))
   `MKL1_ASSERT(IdleIsEmpty, idle_o == (~full_q & thread_mask_t'((1 << NumThreads) - 1)))
 `endif
 

@@ -500,16 +500,20 @@ module mkl1_top
       .MqDepth   (MqDepth),
       .NumWbb    (NumWbb)
     ) u_prefetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .enable_i     (pf_enable & ~thread_park),
-      .distance_i   (pf_distance),
-      .train_valid_i(pf_train_valid),
-      .train_i      (pf_train),
-      .cand_valid_o (pf_valid),
-      .cand_o       (pf_req),
-      .cand_ready_i (pf_ready),
-      .idle_o       (pf_cand_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .enable_i        (pf_enable & ~thread_park),
+      .distance_i      (pf_distance),
+      .train_valid_i   (pf_train_valid),
+      .train_i         (pf_train),
+      .cand_valid_o    (pf_valid),
+      .cand_o          (pf_req),
+      .cand_ready_i    (pf_ready),
+      .idle_o          (pf_cand_idle),
+      .mq_free_i       (mq_free),
+      .mshr_spare_i    (mshr_spare),
+      .giveback_valid_i(pf_giveback_valid),
+      .giveback_i      (pf_giveback)
     );
 
     assign pf_idle = pf_cand_idle & ~pf_busy;
@@ -520,13 +524,8 @@ module mkl1_top
 
     logic unused_prefetch;
     assign unused_prefetch = ^{pf_enable, pf_distance, pf_ready, pf_train_valid, pf_train,
-                               pf_busy};
+                               pf_busy, mq_free, mshr_spare, pf_giveback_valid, pf_giveback};
   end
-
-  // The prefetcher's room and give-back inputs (mq_free_i, mshr_spare_i,
-  // giveback_valid_i, giveback_i) take these once it has them
-  logic unused_pf_room;
-  assign unused_pf_room = ^{mq_free, mshr_spare, pf_giveback_valid, pf_giveback};
 
   // ---------------------------------------------------------------------------
   // STORE BUFFERS
