@@ -42,11 +42,6 @@ Tests that fail
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
-- ``way_disable_cost_pf`` fails at its first register access, which the test
-  requires to take 3 cycles with no wait states. The testbench's own write of
-  ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
-  the access waits behind it. This is a fault of the testbench, not of the
-  block, and the run does not reach the way disable.
 
 Targets missed
 --------------
@@ -168,6 +163,16 @@ Checks that leave gaps
   fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
   was busy at its pass, which the drop rule of Marikina-L1D architecture
   should have dropped. That was not followed up.
+
+- ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
+  target with the prefetcher on for every thread and meets it: the disable
+  ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
+  both simulators, and 77.8% and 77.6% at seeds 2 and 3 in the team
+  simulator. Its all-hit stream trains no stream,
+  though, so no hardware prefetch is sent while the way is disabled, and
+  the run shows only that an idle prefetcher costs the disable nothing.
+  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
+  check only that the disable ends.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

@@ -632,7 +632,8 @@ prints the figure.
      - the disable of a fully dirty way under an all-hit stream of every
        thread, its duration and the access rate kept against the 600 cycles
        before it
-     - ``make way-disable`` (seeds 1, 2 and 3)
+     - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
+       with the prefetcher on
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
@@ -928,7 +929,9 @@ Stride prefetcher
 
 The stride prefetcher is verified by its own unit testbench and by top-level
 tests that run with ``+pf_enable``, which writes ``PREFETCH_CTRL`` after every
-reset for the threads of its mask, at the distance of ``+pf_distance``. A
+reset for the threads of its mask, at the distance of ``+pf_distance``. The
+test's own register accesses start once that write after the first reset is
+done, so that a test that times its accesses does not see it. A
 monitor classifies every read and ownership request as a demand's or a
 hardware prefetch's and checks each prefetch against an exact stream table
 of its thread.
@@ -955,7 +958,8 @@ of its thread.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
-  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``.
+  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
+  (also ``make way-disable-pf`` on three seeds).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
   prefetch fills used. It also prints, for each 3,000-cycle window, the

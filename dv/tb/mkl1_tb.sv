@@ -264,6 +264,13 @@ module mkl1_tb
 
     wait (rst_ni === 1'b1);
     @(posedge clk_i);
+    // With +pf_enable the program starts once the testbench's own write
+    // after the first reset is done, so that its first access is not timed
+    // behind it.
+    if (settings.pf_program) begin
+      @(negedge clk_i);
+      while (env.apb.posted_done == 0 || env.apb.posted_open != 0) @(negedge clk_i);
+    end
     test_program.run_apb(env.apb);
   end
 

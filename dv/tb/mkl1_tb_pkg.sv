@@ -1192,6 +1192,8 @@ package mkl1_tb_pkg;
 
     mkl1_observer observers[$];
     longint unsigned cycle;
+    int unsigned posted_open;  // the testbench's own writes not yet done
+    int unsigned posted_done;
 
     function new();
       requests = new();
@@ -1206,6 +1208,7 @@ package mkl1_tb_pkg;
       item.posted = 1'b1;
       item.addr = addr;
       item.data = data;
+      posted_open++;
       void'(requests.try_put(item));
     endfunction
 
@@ -1218,6 +1221,10 @@ package mkl1_tb_pkg;
       rec.error = item.error;
       rec.cycle = cycle;
       foreach (observers[i]) observers[i].apb_access(rec);
+      if (item.posted) begin
+        posted_open--;
+        posted_done++;
+      end
       if (!item.posted) begin
         void'(responses.try_put(item));
       end else if (item.error) begin
@@ -1271,6 +1278,7 @@ package mkl1_tb_pkg;
       if (current != null) begin
         current.error = 1'b1;
         if (!current.posted) void'(responses.try_put(current));
+        else posted_open--;
         current = null;
       end
     endfunction
