@@ -32,13 +32,6 @@ Tests that fail
   13 hardware prefetches of the 20 it requires (seed 1), because random
   traffic of every kind on shared pages seldom trains a stream. Its checks
   of every prefetch and of every read pass.
-- ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
-  prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
-  waited for its grant. The home now holds the snoop of a peer request for 90
-  cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
-  lines held shared, so that the CleanUnique can go out first. That version
-  reached 16 snoops to prefetched lines of the 20 it requires and stopped at
-  that count, so its count of snoops to waiting prefetches was not seen.
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
@@ -164,6 +157,12 @@ Checks that leave gaps
   was busy at its pass, which the drop rule of Marikina-L1D architecture
   should have dropped. That was not followed up.
 
+- ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
+  ReadUnique waits for its CompData only through a home that orders a peer
+  request ahead of the prefetch and snoops this cache for it although its
+  directory holds no copy here. The interface allows a snoop to a line this
+  cache does not hold, but a home that tracks this cache exactly would
+  never send one while it holds the cache's own read of the line.
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in

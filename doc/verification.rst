@@ -1014,8 +1014,8 @@ The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
 request went out as a demand's were joined and so counted late, and that
 the useful count lies within the first hits the ports show. The figures
-below are from Verilator at the seed of ``dv/tests/top.list``. The team
-simulator has not run these tests.
+below are from Verilator at the seed of ``dv/tests/top.list``, and the
+rows that say so were also run in the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1029,10 +1029,17 @@ simulator has not run these tests.
      - pass; 619 prefetches of loads, all checked exactly, counters 60 and
        61 equal to the ports' 171 useful and 71 plus 436 late
    * - ``pf_snoop``
-     - snoops to prefetched lines and to lines whose prefetch waits for its
-       grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines and none while a prefetch waited, then
-       16 with the home holding peer snoops, a known issue
+     - SnpShared and SnpUnique to lines a prefetch filled and to lines
+       whose ReadShared or ReadUnique prefetch waits for its CompData,
+       snoops while a prefetch's CleanUnique waits for its Comp, and snoops
+       within four cycles of a prefetch's CompAck, answered within 8 and 12
+       cycles where only a prefetch filled the line. The home orders a peer
+       read or write ahead of 40% of the prefetches, or just behind them,
+       and snoops this cache for it at once, and a store stream on lines
+       held shared has every prefetch CleanUnique overtaken by a peer write.
+     - pass in both simulators; 25 SnpShared and 42 SnpUnique to filled
+       lines, 7 and 9 while a prefetch waited for its CompData, 12 while a
+       CleanUnique waited, 14 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 187 later prefetches of those threads

@@ -228,6 +228,17 @@ package mkl1_tb_api_pkg;
       return 1'b1;
     endfunction
 
+    // asked when a read or upgrade of this cache reaches the home while the
+    // peer is idle. A peer operation of the same line returned here is
+    // ordered ahead of the request, so that the request's answer waits for
+    // it, or with behind set just after the request's CompAck. Its snoop goes
+    // to this cache as soon as its turn comes, whatever the home's directory
+    // holds.
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      behind = 1'b0;
+      return null;
+    endfunction
+
     // started at the first cycle after the first reset
     virtual task run_apb(mkl1_apb_access apb);
     endtask

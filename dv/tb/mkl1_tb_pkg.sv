@@ -430,6 +430,7 @@ package mkl1_tb_pkg;
     longint unsigned due;
     bit started;
     bit snoop_held;  // its snoop waits until snoop_at
+    bit snoop_always;  // a peer request put ahead of this cache's request
     longint unsigned snoop_at;
     bit snoop_sent;
     bit snoop_answered;
@@ -521,6 +522,7 @@ package mkl1_tb_pkg;
     longint unsigned last_l1_activity;
     longint unsigned snoops_sent;
     longint unsigned fills_sent;
+    longint unsigned peers_beside;
 
     function new(mkl1_tb_config settings, mkl1_rng rng);
       this.settings = settings;
@@ -695,12 +697,12 @@ package mkl1_tb_pkg;
           txn.line = req.line;
           txn.txn = req.txn;
           txn.arrive = cycle;
-          waiting.push_back(txn);
           touched[req.line] = 1'b1;
           ensure_line(req.line);
           l1_lines_seen.push_back(req.line);
           if (l1_lines_seen.size() > 256) void'(l1_lines_seen.pop_front());
           if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line, cycle);
+          if (!put_peer_beside(req, txn, cycle)) waiting.push_back(txn);
         end
       end
 
@@ -816,6 +818,31 @@ package mkl1_tb_pkg;
       txn.snoop_wait_data = rsp.data_follows;
     endfunction
 
+    // A peer operation that the program orders just ahead of or just behind
+    // this cache's request, when the peer needs a transaction for it. The
+    // request is then queued here too, so that the order is kept, and the
+    // function returns 1.
+    function bit put_peer_beside(l2_req_t req, mkl1_home_txn txn, longint unsigned cycle);
+      mkl1_peer_op op;
+      l2_req_op_e peer_req;
+      bit behind;
+      if (test_program == null || peer_op != null || peer_txn_open || !peer_enable) return 1'b0;
+      op = test_program.peer_at_request(req, cycle, behind);
+      if (op == null || line_of(op.addr) != req.line) return 1'b0;
+      if (op.kind == PeerRead && peer_state[req.line] == MesiI) peer_req = ReqReadShared;
+      else if (op.kind == PeerWrite && !(peer_state[req.line] inside {MesiE, MesiM})) peer_req = ReqReadUnique;
+      else return 1'b0;
+      peer_op = op;
+      peer_ops++;
+      peers_beside++;
+      if (behind) waiting.push_back(txn);
+      add_home_txn(SrcPeer, peer_req, req.line, cycle);
+      waiting[$].snoop_always = 1'b1;
+      if (!behind) waiting.push_back(txn);
+      peer_txn_open = 1'b1;
+      return 1'b1;
+    endfunction
+
     // TRANSACTIONS
     function void peer_snoop(line_addr_t line, bit invalidate);
       if (peer_state[line] == MesiM) begin
@@ -911,9 +938,10 @@ package mkl1_tb_pkg;
         else if (txn.op == ReqReadShared) need = l1_dir[txn.line] inside {MesiE, MesiM};
         else if (txn.op == ReqWriteBack) need = 1'b0;
         else need = l1_dir[txn.line] != MesiI;
+        if (txn.snoop_always) need = 1'b1;
         if (need) begin
           txn.snoop_held = 1'b1;
-          txn.snoop_at = cycle + (txn.src == SrcPeer ? settings.snoop_delay : 0);
+          txn.snoop_at = cycle + (txn.src == SrcPeer && !txn.snoop_always ? settings.snoop_delay : 0);
         end
       end
       if (txn.snoop_held) begin

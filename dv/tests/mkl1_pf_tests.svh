@@ -184,6 +184,8 @@
     pf_test owner;
     longint unsigned to_prefetched;
     longint unsigned to_in_flight;
+    longint unsigned by_case[l2_snp_op_e][3];  // filled, waiting for CompData, CleanUnique waiting for Comp
+    bit gone[line_addr_t];  // taken by a SnpUnique or written back since its grant
     longint unsigned after_ack;
     longint unsigned unique_count;
     longint unsigned shared_count;
@@ -202,16 +204,28 @@
       pf_request r;
       case (msg.link)
         LinkReq: begin
+          if (msg.req.op == ReqWriteBack) gone[msg.line] = 1'b1;
+          if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+          gone.delete(msg.line);
           requested.push_back(msg.line);
           if (requested.size() > 24) void'(requested.pop_front());
         end
         LinkSnp: begin
+          bit filled;
           if (!m.latest.exists(msg.line) || !m.latest[msg.line].hw) return;
           r = m.latest[msg.line];
-          if (msg.snp.op == SnpUnique) unique_count++;
-          else shared_count++;
+          // the monitor may already have marked the line removed by this snoop
+          filled = r.granted && !gone.exists(msg.line);
+          if (msg.snp.op == SnpUnique) begin
+            unique_count++;
+            gone[msg.line] = 1'b1;
+          end else begin
+            shared_count++;
+          end
           if (!r.granted) to_in_flight++;
-          else if (!r.removed) to_prefetched++;
+          else if (filled) to_prefetched++;
+          if (filled) by_case[msg.snp.op][0]++;
+          else if (!r.granted) by_case[msg.snp.op][r.op == ReqCleanUnique ? 2 : 1]++;
           if (r.acked && msg.cycle <= r.ack_cycle + 4) after_ack++;
           open_arrive[msg.line] = msg.cycle;
           // a line that only a prefetch filled carries no hold
@@ -249,7 +263,14 @@
   // A second part makes a store stream meet lines this cache holds shared:
   // the peer reads them first, another thread loads them, and the stream's
   // prefetches send CleanUnique, which the peer's writes then overtake.
+  // Throughout, the home orders a peer read or write ahead of some of the
+  // hardware prefetches that reach it, and snoops this cache for it while
+  // the prefetch waits for its answer.
   class pf_snoop_test extends pf_test;
+    int unsigned ahead_pct = 40;  // hardware prefetches that get a peer request beside them
+    bit [1:0] beside_turn;  // read or write, ahead or behind
+    int unsigned beside_offered;
+    int unsigned cleanunique_seen;
     pf_snoop_watch watch;
     int unsigned length = 200;
     int unsigned shared_lines = 60;
@@ -278,9 +299,12 @@
         peer_op(peer_reads, PeerRead, region + paddr_t'(l * LineBytes), 0);
         void'(load(loads, 1 % threads, region + paddr_t'(l * LineBytes + 8)));
       end
+      // Each store waits out most of an ownership request's round trip
+      // behind hits, so that the thread's miss queue keeps room for the
+      // stream's prefetches.
       begin
         mkl1_stride_stream s = new(2 % threads, region, 1, 1'b1, shared_lines);
-        stream_into(stores, s);
+        stream_into(stores, s, int'(settings.l2_latency) / 2 + 10);
       end
       watch = new(this);
       mkl1_test_registry::add_observer(watch);
@@ -303,6 +327,8 @@
       if (op != null) return op;
       if (current >= phases.size() || !started || cycle < next_peer) return null;
       next_peer = cycle + 6 + rng.below(12);
+      // the store stream on shared lines leaves the peer to its prefetches
+      if (current == 3) return null;
       // ahead of the store stream on shared lines, where its prefetches send CleanUnique
       if (current == 3 && rng.below(4) != 0) begin
         index = shared_next + rng.below(2);
@@ -326,17 +352,58 @@
       return op;
     endfunction
 
+    // A peer read or write of the line, in turn, ahead of a hardware
+    // prefetch, or behind it so that its snoop follows the CompAck. A
+    // CleanUnique always gets a write ahead, since on a line held shared
+    // only a write needs a transaction.
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      mkl1_pf_monitor m = mon();
+      mkl1_peer_op op;
+      peer_kind_e kind;
+      behind = 1'b0;
+      if (current >= phases.size() || !started) return null;
+      // The monitor may not have decided a CleanUnique yet. One beyond the
+      // next store of the shared store stream can only be a prefetch.
+      if (req.op == ReqCleanUnique && req.line > line_of(region) + line_addr_t'(shared_next) &&
+          req.line < line_of(region) + line_addr_t'(shared_lines)) begin
+        cleanunique_seen++;
+        kind = PeerWrite;
+        op = new(kind, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)), unique_data(), '1);
+        beside_offered++;
+        return op;
+      end
+      if (!m.latest.exists(req.line) || !m.latest[req.line].hw) return null;
+      if (req.op == ReqCleanUnique) begin
+        cleanunique_seen++;
+        kind = PeerWrite;
+      end else begin
+        if (rng.below(100) >= ahead_pct) return null;
+        kind = beside_turn[0] ? PeerWrite : PeerRead;
+        behind = beside_turn[1];
+        beside_turn++;
+      end
+      op = new(kind, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)), unique_data(), '1);
+      beside_offered++;
+      return op;
+    endfunction
+
     virtual task apb_program(mkl1_apb_access apb);
       prefetch_on(8'hff, settings.pf_distance);
       run_phases(phases.size());
       settle();
-      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat",
-               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty);
+      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique",
+               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen);
       need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
       need("snoops to lines whose hardware prefetch had no grant yet", watch.to_in_flight, 2);
       need("snoops to lines within four cycles of their hardware prefetch's CompAck", watch.after_ack, 1);
       need("SnpShared to hardware-prefetched lines", watch.shared_count, 5);
       need("SnpUnique to hardware-prefetched lines", watch.unique_count, 5);
+      need("SnpShared to lines a hardware prefetch had filled", watch.by_case[SnpShared][0], 3);
+      need("SnpUnique to lines a hardware prefetch had filled", watch.by_case[SnpUnique][0], 3);
+      need("SnpShared to lines whose hardware prefetch waited for its CompData", watch.by_case[SnpShared][1], 2);
+      need("SnpUnique to lines whose hardware prefetch waited for its CompData", watch.by_case[SnpUnique][1], 2);
+      need("snoops to lines whose hardware prefetch's CleanUnique waited for its Comp",
+           watch.by_case[SnpShared][2] + watch.by_case[SnpUnique][2], 2);
       mon().report("test");
     endtask
   endclass
