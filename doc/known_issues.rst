@@ -28,13 +28,17 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` passes in Verilator but in the team simulator reaches only
-  13 hardware prefetches of the 20 it requires (seed 1), because random
-  traffic of every kind on shared pages seldom trains a stream. Its checks
-  of every prefetch and of every read pass.
-- ``pf_streams_store_distance1`` passes its checks of every prefetch but
-  reaches only 5 first hits on prefetched lines of its required 32, because
-  a store stream prefetching one stride ahead is almost always late.
+- ``pf_random`` reaches its count of hardware prefetches (203 of at least
+  20 in the team simulator, where it passes), but in Verilator at seed 1
+  the port monitor refuses the ReadShared of line ``0000200025c`` at cycle
+  535 as a prefetch that no stream explains. Thread 0's stream with stride
+  2 would ask for it if its load hit of line ``00002000254`` at cycle 511
+  trained it. That line's ReadShared at cycle 397 followed a load miss of
+  thread 2 at 388, and a store's CleanUnique for it went out at 494, so by
+  the interface the hit at 511 is no training event. Either the design
+  kept the line's prefetched mark after a join or a store pass, which is
+  the fault that ``model_prefetch_late_join`` looks for, or the monitor
+  missed a training event. It is not settled yet.
 
 Targets missed
 --------------

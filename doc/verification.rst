@@ -1025,9 +1025,15 @@ rows that say so were also run in the team simulator.
      - result
    * - ``pf_streams_load``, ``pf_streams_store``
      - a stream on every thread with strides of -3 to +5 lines across pages,
-       every prefetch against an exact table, counters against the ports
-     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
-       61 equal to the ports' 171 useful and 71 plus 436 late
+       every prefetch against an exact table, counters against the ports,
+       at least 32 first hits on prefetched lines
+     - pass in both simulators; 637 prefetches of loads, all checked
+       exactly, 145 first hits and 480 late joins at the ports
+   * - ``pf_streams_store_distance1``
+     - the store streams at distance 1, each store followed by pad hits
+       enough for the next line's prefetch to arrive first (six at a
+       30-cycle L2, against three at distance 4)
+     - pass in both simulators; 930 first hits of 1,064 prefetches
    * - ``pf_snoop``
      - SnpShared and SnpUnique to lines a prefetch filled and to lines
        whose ReadShared or ReadUnique prefetch waits for its CompData,
@@ -1070,9 +1076,13 @@ rows that say so were also run in the team simulator.
        prefetch
      - pass
    * - ``pf_random``, ``pf_random_peer``
-     - random traffic of every kind with stride runs on four shared pages
-     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
-       assertion ``PipeOneHitWay``, a known issue
+     - random traffic of every kind on sixteen shared pages, the random
+       accesses mostly on four of them, with stride runs between, and on the
+       even threads long stride runs within a page over all sixteen (twice
+       the cache), at least 20 hardware prefetches
+     - ``pf_random_peer`` passes in both simulators with 209 prefetches.
+       ``pf_random`` reaches 203 in the team simulator and passes, and in
+       Verilator the monitor refuses a prefetch, a known issue
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles

@@ -156,9 +156,21 @@
     bit stores;
     int unsigned length = 160;
 
+    // A thread's stores are spread so that a round trip to the L2 fits
+    // within the stores its prefetches run ahead, with the threads taking
+    // turns at the core port. At distance 4 that is the usual three pad hits
+    // a store, and at distance 1 more.
     virtual function void build();
       mkl1_phase p = phase(0);
-      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], stores, length));
+      int unsigned distance = settings.pf_distance;
+      int pad = -1;
+      // the plusargs are applied after the build
+      mkl1_tb_pkg::plusarg_uint("pf_distance", distance);
+      if (stores) begin
+        pad = int'(settings.l2_latency + 24) / int'(threads * distance);
+        if (pad < 3) pad = 3;
+      end
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], stores, length), pad);
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -920,10 +932,16 @@
     endtask
   endclass
 
-  // Random traffic of every kind on four shared pages, with the threads
-  // walking stride runs through them between random accesses, so that
-  // prefetches meet stores, atomics, CBOs, snoops and the peer.
+  // Random traffic of every kind on sixteen shared pages, so that
+  // prefetches meet stores, atomics, CBOs, snoops and the peer. The random
+  // accesses go mostly to the first four pages, which stay in the cache.
+  // Odd threads walk short stride runs between random accesses. Even
+  // threads are stream-shaped: long stride runs within one page across all
+  // sixteen, which are twice the cache, so their lines mostly miss and
+  // train, with few random accesses between runs.
   class pf_random_test extends pf_test;
+    localparam int unsigned SharedLines = 16 * 64;
+    localparam int unsigned HotLines = 4 * 64;
     int unsigned length = 300;
     int unsigned peer_share = 0;
 
@@ -933,28 +951,37 @@
     endfunction
 
     function paddr_t shared(int unsigned line, int unsigned word);
-      return PfRegion + paddr_t'((line % 256) * LineBytes + (word % 8) * WordBytes);
+      return PfRegion + paddr_t'((line % SharedLines) * LineBytes + (word % 8) * WordBytes);
+    endfunction
+
+    // One stride run of up to run accesses that stays in one page
+    function int unsigned stride_run(mkl1_phase p, int unsigned t, int unsigned run);
+      int stride = Strides[$urandom_range(7, 0)];
+      int unsigned page = $urandom_range(SharedLines / 64 - 1, 0);
+      int unsigned start = $urandom_range(63, 0);
+      bit is_store = $urandom_range(3, 0) == 0;
+      int unsigned taken = 0;
+      for (int i = 0; i < int'(run); i++) begin
+        int offset = int'(start) + i * stride;
+        if (offset < 0 || offset > 63) break;
+        if (is_store) void'(store(p, t, shared(page * 64 + offset, i)));
+        else void'(load(p, t, shared(page * 64 + offset, i)));
+        taken++;
+      end
+      return taken;
     endfunction
 
     virtual function void build();
       mkl1_phase p = phase(0);
       paddr_t pool[$];
-      for (int l = 0; l < 256; l += 5) pool.push_back(shared(l, l));
+      for (int l = 0; l < HotLines; l += 5) pool.push_back(shared(l, l));
+      for (int l = HotLines; l < SharedLines; l += 16) pool.push_back(shared(l, l));
       for (int t = 0; t < threads; t++) begin
+        bit streaming = t % 2 == 0;
         int unsigned done_ops = 0;
         while (done_ops < length) begin
-          int stride = Strides[$urandom_range(7, 0)];
-          int unsigned start = $urandom_range(255, 0);
-          int unsigned run = $urandom_range(12, 4);
-          bit is_store = $urandom_range(3, 0) == 0;
-          for (int i = 0; i < run; i++) begin
-            int line = int'(start) + i * stride;
-            if (line < 0 || line > 255) break;
-            if (is_store) void'(store(p, t, shared(line, i)));
-            else void'(load(p, t, shared(line, i)));
-            done_ops++;
-          end
-          for (int i = $urandom_range(6, 0); i > 0; i--) begin
+          done_ops += stride_run(p, t, streaming ? $urandom_range(24, 8) : $urandom_range(12, 4));
+          for (int i = $urandom_range(streaming ? 2 : 6, 0); i > 0; i--) begin
             void'(random_access(p, t, pool, 1));
             done_ops++;
           end
@@ -962,8 +989,8 @@
       end
       for (int i = 0; i < peer_share * length / 100; i++) begin
         int unsigned pick = $urandom_range(9, 0);
-        peer_op(p, pick < 4 ? PeerRead : (pick < 9 ? PeerWrite : PeerEvict), shared($urandom_range(255, 0), i),
-                $urandom_range(length * 6, 0));
+        int unsigned line = $urandom_range(3, 0) == 0 ? $urandom_range(SharedLines - 1, 0) : $urandom_range(HotLines - 1, 0);
+        peer_op(p, pick < 4 ? PeerRead : (pick < 9 ? PeerWrite : PeerEvict), shared(line, i), $urandom_range(length * 6, 0));
       end
     endfunction
 
