@@ -96,14 +96,17 @@ Not built or not run
   ``make coverage`` has no cover points of its own for the drop reasons,
   late and useful prefetches, the page end, stream replacement and the
   class of a joined entry.
-- The test ``model_prefetch_late_join``, which should play the protocol
-  model's case of a store joining a hardware prefetch's MSHR one cycle
-  ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
-  joins against their MSHR only, so a join that S1 records against a queued
-  miss queue entry rather than an MSHR may still let the fill set the bit.
-  That would count a late prefetch as useful, which changes counters and
-  training, never data. This was found by reading the RTL and has not been
-  run.
+- ``model_prefetch_late_join`` passes on the present design, so the fault
+  found by reading ``mkl1_line_prefetched`` has not been shown at the ports.
+  That file marks joins against their MSHR only, so a join that S1 records
+  against a queued miss queue entry rather than an MSHR may still let the
+  fill set the prefetched bit, which would count a late prefetch as useful
+  (counters and training only, never data). In the test's 192 rounds, 34
+  stores joined a prefetch between 8 cycles before and 1 cycle after its
+  last CompData beat, and 27 before its request went out, and no prefetch
+  counted late was then counted useful. The ports do not show in which
+  cycle a join was recorded, so the test cannot tell whether the window of
+  the fault was reached.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,

@@ -954,7 +954,8 @@ of its thread.
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer`` and ``pf_join_class``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
@@ -1087,6 +1088,17 @@ rows that say so were also run in the team simulator.
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles
      - pass, on release 1.0 too
+   * - ``model_prefetch_late_join``
+     - a store of another thread to the line of a prefetch at distance 1,
+       swept in 1-cycle steps across the last CompData beat and across the
+       prefetch's pass and request, with and without demand misses of five
+       threads competing for the MSHRs, then a load of the line: no
+       prefetch is counted both late and useful (counters 58, 60 and 61 per
+       round), at least 4 joins near the fill and 2 before the request
+     - pass in both simulators; of 192 rounds 126 sent the prefetch, 34
+       stores joined it between 8 cycles before and 1 after the last
+       CompData beat, 27 before its request, and none was counted useful
+       after a join
    * - ``perf_stride``
      - the access rate off and on and the share of prefetch fills used, and
        the lines found filled, joined late and missed, the busy MSHRs, and

@@ -1162,6 +1162,239 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // PROTOCOL MODEL CASE: A STORE JOINS A PREFETCH AHEAD OF ITS FILL
+  // ---------------------------------------------------------------------------
+  // Thread 0 trains a stream at distance 1 on four lines of a new page, so
+  // that it asks for the fifth, X, as a load stream (ReadShared) or a store
+  // stream (ReadUnique). The home holds X's CompData until Hold cycles after
+  // the request. Thread 1 stores to X at an offset swept either across the
+  // fill (from the release of the CompData) or across the prefetch's pass
+  // and MSHR allocation (from thread 0's fourth access), in rounds with and
+  // without demand misses of threads 3 to 7 competing for the MSHRs.
+  // Thread 2 then loads X.
+  //
+  // A prefetch whose miss a request joined is late, and its fill must not
+  // set the prefetched mark, so a later hit on X is not useful. Counters 58,
+  // 60 and 61 are read around each round: a round in which the one prefetch
+  // counts both late and useful has the fault.
+  typedef enum int {
+    JoinNearFill,
+    JoinNearPass
+  } join_aim_e;
+
+  class pf_late_join_round;
+    int unsigned index;
+    join_aim_e aim;
+    int offset;  // store presented this many cycles after the aim's event
+    bit write_stream;
+    bit pressure;
+    paddr_t first;  // the stream's first line
+    line_addr_t target;
+    longint unsigned trained_cycle;  // fourth access first taken
+    longint unsigned request_cycle;
+    longint unsigned data_cycle;  // last CompData beat of X at the ports
+    mkl1_core_op store_op;
+    mkl1_core_op fence_op;
+    mkl1_core_op load_op;
+    mkl1_core_op training[$];
+    logic [31:0] counts_before[5];
+    logic [31:0] counts_after[5];
+  endclass
+
+  class pf_late_join_watch extends mkl1_observer;
+    pf_late_join_round round;
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (round == null || msg.line != round.target) return;
+      if (msg.link == LinkReq && round.request_cycle == 0 &&
+          msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+        round.request_cycle = msg.cycle;
+      if (msg.link == LinkL2Dat && msg.l2_dat.beat && round.data_cycle == 0) round.data_cycle = msg.cycle;
+    endfunction
+  endclass
+
+  class pf_late_join_test extends pf_test;
+    localparam int unsigned Hold = 40;
+    // The prefetch of X was seen to go out 95 to 105 cycles after the
+    // fourth access was first taken.
+    localparam int FirstOffset[2] = '{-6, 76};  // by aim, and Steps offsets from there
+    localparam int unsigned Steps = 24;
+    pf_late_join_watch watch;
+    pf_late_join_round rounds[$];
+    pf_late_join_round round;
+    bit round_on;
+    mkl1_core_op queued[MaxThreads][$];
+    longint unsigned due[MaxThreads][$];
+    int unsigned fresh_next;
+    int unsigned sent_rounds;
+    int unsigned joined_rounds[2];
+    int unsigned close_joins[2];
+    int unsigned faults;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      int unsigned index = 0;
+      for (int aim = 0; aim < 2; aim++)
+      for (int kind = 0; kind < 2; kind++)
+      for (int busy = 0; busy < 2; busy++)
+      for (int step = 0; step < Steps; step++) begin
+        pf_late_join_round r = new();
+        r.index = index;
+        r.aim = join_aim_e'(aim);
+        r.offset = FirstOffset[aim] + step;
+        r.write_stream = kind == 1;
+        r.pressure = busy == 1;
+        r.first = PfRegion + 48'h0200_0000 + paddr_t'(index) * 2 * 4096 + 8 * LineBytes;
+        r.target = line_of(r.first) + line_addr_t'(4);
+        rounds.push_back(r);
+        index++;
+      end
+      watch = new();
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    function mkl1_core_op queue_op(int unsigned t, op_e kind, paddr_t addr, longint at = 0);
+      mkl1_core_op op;
+      if (t >= threads) return null;
+      op = new(t, kind, addr, SizeDouble, kind == OpStore ? unique_data() : '0);
+      queued[t].push_back(op);
+      due[t].push_back(at < 0 ? 64'd0 : 64'(at));
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (!round_on) return super.next_op(thread, cycle);
+      if (queued[thread].size() == 0 || cycle + 1 < due[thread][0]) return null;
+      void'(due[thread].pop_front());
+      return queued[thread].pop_front();
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!round_on) super.completed(op);
+    endfunction
+
+    // X's CompData waits for the release
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      if (round_on && round != null && line == round.target)
+        return round.request_cycle != 0 && cycle >= round.request_cycle + Hold;
+      return 1'b1;
+    endfunction
+
+    function bit all_done(mkl1_core_op ops[$]);
+      foreach (ops[i]) if (ops[i] != null && !ops[i].completed) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    task wait_done(mkl1_core_op ops[$], int unsigned limit = 5000);
+      longint unsigned start = now();
+      while (!all_done(ops) && now() - start < limit) bus.wait_cycles(4);
+    endtask
+
+    // The store, its FENCE and the competing misses, from the aim's cycle
+    function void queue_store(pf_late_join_round r, longint unsigned from, ref mkl1_core_op busy[$]);
+      r.store_op = queue_op(1, OpStore, mkl1_tb_pkg::line_base(r.target) | 16, longint'(from) + r.offset);
+      r.fence_op = queue_op(1, OpFence, '0);
+      if (r.pressure)
+        for (int t = 3; t < threads; t++)
+          busy.push_back(queue_op(t, OpLoad, PfRegion + 48'h0300_0000 + paddr_t'(fresh_next++) * LineBytes,
+                                  longint'(from) + r.offset - 2));
+    endfunction
+
+    task play(pf_late_join_round r);
+      mkl1_core_op busy[$];
+      longint unsigned start;
+      read_pf_counters(r.counts_before);
+      round = r;
+      watch.round = r;
+      round_on = 1'b1;
+
+      // train on four lines, the last a store for a store stream
+      for (int i = 0; i < 4; i++)
+        r.training.push_back(queue_op(0, r.write_stream && i == 3 ? OpStore : OpLoad, r.first + paddr_t'(i * LineBytes)));
+      start = now();
+      while (r.training[3].accepts == 0 && now() - start < 2000) bus.wait_cycles(1);
+      r.trained_cycle = r.training[3].accept_cycle;
+      if (r.aim == JoinNearPass && r.training[3].accepts != 0) queue_store(r, r.trained_cycle, busy);
+      while (r.request_cycle == 0 && now() - start < 2000) bus.wait_cycles(1);
+      if (r.aim == JoinNearFill && r.request_cycle != 0) queue_store(r, r.request_cycle + Hold, busy);
+      if (r.store_op != null) begin
+        wait_done('{r.store_op, r.fence_op});
+        r.load_op = queue_op(2, OpLoad, mkl1_tb_pkg::line_base(r.target) | 40);
+      end
+      wait_done(r.training);
+      wait_done(busy);
+      wait_done('{r.load_op});
+      settle(40);
+      round_on = 1'b0;
+      watch.round = null;
+      read_pf_counters(r.counts_after);
+    endtask
+
+    function void evaluate(pf_late_join_round r);
+      longint unsigned sent = r.counts_after[1] - r.counts_before[1];
+      longint unsigned useful = r.counts_after[3] - r.counts_before[3];
+      longint unsigned late = r.counts_after[4] - r.counts_before[4];
+      longint unsigned taken = r.store_op == null ? 0 : r.store_op.accept_cycle;
+      longint from_data = longint'(taken) - longint'(r.data_cycle);
+      longint from_request = longint'(taken) - longint'(r.request_cycle);
+      $display("test: round %0d, %s stream, %s, store offset %0d from the %s: X %011h, fourth access at %0d, request at %0d, CompData done at %0d, store taken at %0d (%0d from the request, %0d from the data); counters 58, 60, 61 moved by %0d, %0d, %0d",
+               r.index, either(r.write_stream, "store", "load"), either(r.pressure, "misses competing", "no other misses"), r.offset,
+               either(r.aim == JoinNearFill, "release", "fourth access"), r.target, r.trained_cycle, r.request_cycle,
+               r.data_cycle, taken, from_request, from_data, sent, useful, late);
+      if (r.store_op == null || r.request_cycle == 0) return;
+      if (!r.store_op.completed) test_error($sformatf("round %0d: thread 1's store did not complete", r.index));
+      if (r.load_op != null && !r.load_op.completed) test_error($sformatf("round %0d: thread 2's load did not complete", r.index));
+      if (sent == 0) return;
+      sent_rounds++;
+      if (late != 0) begin
+        joined_rounds[r.aim]++;
+        if (r.aim == JoinNearFill && from_data >= -12 && from_data <= 4) close_joins[r.aim]++;
+        if (r.aim == JoinNearPass && from_request <= 0) close_joins[r.aim]++;
+      end
+      if (late != 0 && useful != 0) begin
+        faults++;
+        test_error($sformatf("round %0d, cycle %0d: the prefetch of line %011h was counted late (COUNTER[61] +%0d) and its line then useful (COUNTER[60] +%0d), but a joined prefetch's fill must not set the prefetched mark (fourth access at %0d, request at %0d, store taken at %0d, last CompData beat at %0d)",
+                             r.index, r.load_op == null ? 0 : r.load_op.complete_cycle, r.target, late, useful,
+                             r.trained_cycle, r.request_cycle, taken, r.data_cycle));
+      end else if (useful + late > sent) begin
+        test_error($sformatf("round %0d: %0d prefetch sent, but %0d useful and %0d late counted", r.index, sent, useful, late));
+      end
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.counters || !settings.prefetch) begin
+        test_error("this test needs a build with the counters and the prefetcher");
+        return;
+      end
+      counters_start();
+      prefetch_on(8'h01, 1);
+      foreach (rounds[i]) begin
+        play(rounds[i]);
+        evaluate(rounds[i]);
+      end
+      $display("test: %0d of %0d rounds sent the prefetch of X; near the fill %0d counted it late, %0d with the store taken 12 cycles before to 4 after the last CompData beat; near the pass %0d counted it late, %0d with the store taken before the request; %0d counted it late and useful",
+               sent_rounds, rounds.size(), joined_rounds[JoinNearFill], close_joins[JoinNearFill], joined_rounds[JoinNearPass],
+               close_joins[JoinNearPass], faults);
+      need("rounds that sent the prefetch of X", sent_rounds, rounds.size() / 2);
+      need("joins with the store taken 12 cycles before to 4 after the last CompData beat", close_joins[JoinNearFill], 4);
+      need("joins with the store taken before the prefetch's request went out", close_joins[JoinNearPass], 2);
+      mon().report("test");
+    endtask
+
+    virtual function bit done();
+      return apb_done && !round_on;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // TARGET: STRIDE STREAMS WITH AND WITHOUT THE PREFETCHER
   // ---------------------------------------------------------------------------
   // Eight threads each load one word per line along an array of their own,
@@ -1348,6 +1581,7 @@
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
+      "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
@@ -1355,5 +1589,5 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "perf_stride"};
+             "pf_random_peer", "pf_join_class", "perf_stride", "model_prefetch_late_join"};
   endfunction
