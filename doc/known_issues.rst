@@ -39,6 +39,13 @@ Tests that fail
   kept the line's prefetched mark after a join or a store pass, which is
   the fault that ``model_prefetch_late_join`` looks for, or the monitor
   missed a training event. It is not settled yet.
+- ``pf_quiesce`` fails in both simulators at seed 1 because 1 of its 1,171
+  hardware prefetches was checked against the stream table by page only,
+  where the test requires every one checked exactly. An earlier state of
+  the testbench, without the changes that reached ``pf_snoop`` and
+  ``pf_random``, fails the same way in the team simulator, and no thread
+  reported an access whose training the ports do not show. Which prefetch
+  it was and why its table was not exact has not been looked into.
 
 Targets missed
 --------------

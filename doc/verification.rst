@@ -1055,7 +1055,8 @@ rows that say so were also run in the team simulator.
      - pass
    * - ``pf_quiesce``
      - six rounds of held threads, five with a prefetch in flight
-     - pass; 292 reads of ``THREAD_QUIESCED`` checked
+     - fails in both simulators, one prefetch of 1,171 checked by page
+       only, a known issue; 283 reads of ``THREAD_QUIESCED`` checked
    * - ``pf_reset``
      - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
        each
