@@ -28,20 +28,24 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` passes in Verilator but in the team simulator reaches only
-  13 hardware prefetches of the 20 it requires (seed 1), because random
-  traffic of every kind on shared pages seldom trains a stream. Its checks
-  of every prefetch and of every read pass.
-- ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
-  prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
-  waited for its grant. The home now holds the snoop of a peer request for 90
-  cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
-  lines held shared, so that the CleanUnique can go out first. That version
-  reached 16 snoops to prefetched lines of the 20 it requires and stopped at
-  that count, so its count of snoops to waiting prefetches was not seen.
-- ``pf_streams_store_distance1`` passes its checks of every prefetch but
-  reaches only 5 first hits on prefetched lines of its required 32, because
-  a store stream prefetching one stride ahead is almost always late.
+- ``pf_random`` reaches its count of hardware prefetches (203 of at least
+  20 in the team simulator, where it passes), but in Verilator at seed 1
+  the port monitor refuses the ReadShared of line ``0000200025c`` at cycle
+  535 as a prefetch that no stream explains. Thread 0's stream with stride
+  2 would ask for it if its load hit of line ``00002000254`` at cycle 511
+  trained it. That line's ReadShared at cycle 397 followed a load miss of
+  thread 2 at 388, and a store's CleanUnique for it went out at 494, so by
+  the interface the hit at 511 is no training event. Either the design
+  kept the line's prefetched mark after a join or a store pass, which is
+  the fault that ``model_prefetch_late_join`` looks for, or the monitor
+  missed a training event. It is not settled yet.
+- ``pf_quiesce`` fails in both simulators at seed 1 because 1 of its 1,171
+  hardware prefetches was checked against the stream table by page only,
+  where the test requires every one checked exactly. An earlier state of
+  the testbench, without the changes that reached ``pf_snoop`` and
+  ``pf_random``, fails the same way in the team simulator, and no thread
+  reported an access whose training the ports do not show. Which prefetch
+  it was and why its table was not exact has not been looked into.
 - ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
   the prefetcher port monitor, which still allows a thread two queued
   hardware prefetches where the thread room now allows three (Marikina-L1D
@@ -51,11 +55,6 @@ Tests that fail
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
-- ``way_disable_cost_pf`` fails at its first register access, which the test
-  requires to take 3 cycles with no wait states. The testbench's own write of
-  ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
-  the access waits behind it. This is a fault of the testbench, not of the
-  block, and the run does not reach the way disable.
 
 Targets missed
 --------------
@@ -113,14 +112,17 @@ Not built or not run
   ``make coverage`` has no cover points of its own for the drop reasons,
   late and useful prefetches, the page end, stream replacement and the
   class of a joined entry.
-- The test ``model_prefetch_late_join``, which should play the protocol
-  model's case of a store joining a hardware prefetch's MSHR one cycle
-  ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
-  joins against their MSHR only, so a join that S1 records against a queued
-  miss queue entry rather than an MSHR may still let the fill set the bit.
-  That would count a late prefetch as useful, which changes counters and
-  training, never data. This was found by reading the RTL and has not been
-  run.
+- ``model_prefetch_late_join`` passes on the present design, so the fault
+  found by reading ``mkl1_line_prefetched`` has not been shown at the ports.
+  That file marks joins against their MSHR only, so a join that S1 records
+  against a queued miss queue entry rather than an MSHR may still let the
+  fill set the prefetched bit, which would count a late prefetch as useful
+  (counters and training only, never data). In the test's 192 rounds, 34
+  stores joined a prefetch between 8 cycles before and 1 cycle after its
+  last CompData beat, and 27 before its request went out, and no prefetch
+  counted late was then counted useful. The ports do not show in which
+  cycle a join was recorded, so the test cannot tell whether the window of
+  the fault was reached.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -183,6 +185,22 @@ Checks that leave gaps
   list. The drop rule itself
   held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
   test that checks the drop at the request link is not written yet.
+
+- ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
+  ReadUnique waits for its CompData only through a home that orders a peer
+  request ahead of the prefetch and snoops this cache for it although its
+  directory holds no copy here. The interface allows a snoop to a line this
+  cache does not hold, but a home that tracks this cache exactly would
+  never send one while it holds the cache's own read of the line.
+- ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
+  target with the prefetcher on for every thread and meets it: the disable
+  ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
+  both simulators, and 77.8% and 77.6% at seeds 2 and 3 in the team
+  simulator. Its all-hit stream trains no stream,
+  though, so no hardware prefetch is sent while the way is disabled, and
+  the run shows only that an idle prefetcher costs the disable nothing.
+  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
+  check only that the disable ends.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

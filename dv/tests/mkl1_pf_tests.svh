@@ -156,9 +156,21 @@
     bit stores;
     int unsigned length = 160;
 
+    // A thread's stores are spread so that a round trip to the L2 fits
+    // within the stores its prefetches run ahead, with the threads taking
+    // turns at the core port. At distance 4 that is the usual three pad hits
+    // a store, and at distance 1 more.
     virtual function void build();
       mkl1_phase p = phase(0);
-      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], stores, length));
+      int unsigned distance = settings.pf_distance;
+      int pad = -1;
+      // the plusargs are applied after the build
+      mkl1_tb_pkg::plusarg_uint("pf_distance", distance);
+      if (stores) begin
+        pad = int'(settings.l2_latency + 24) / int'(threads * distance);
+        if (pad < 3) pad = 3;
+      end
+      for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], stores, length), pad);
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -184,6 +196,8 @@
     pf_test owner;
     longint unsigned to_prefetched;
     longint unsigned to_in_flight;
+    longint unsigned by_case[l2_snp_op_e][3];  // filled, waiting for CompData, CleanUnique waiting for Comp
+    bit gone[line_addr_t];  // taken by a SnpUnique or written back since its grant
     longint unsigned after_ack;
     longint unsigned unique_count;
     longint unsigned shared_count;
@@ -202,16 +216,28 @@
       pf_request r;
       case (msg.link)
         LinkReq: begin
+          if (msg.req.op == ReqWriteBack) gone[msg.line] = 1'b1;
+          if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+          gone.delete(msg.line);
           requested.push_back(msg.line);
           if (requested.size() > 24) void'(requested.pop_front());
         end
         LinkSnp: begin
+          bit filled;
           if (!m.latest.exists(msg.line) || !m.latest[msg.line].hw) return;
           r = m.latest[msg.line];
-          if (msg.snp.op == SnpUnique) unique_count++;
-          else shared_count++;
+          // the monitor may already have marked the line removed by this snoop
+          filled = r.granted && !gone.exists(msg.line);
+          if (msg.snp.op == SnpUnique) begin
+            unique_count++;
+            gone[msg.line] = 1'b1;
+          end else begin
+            shared_count++;
+          end
           if (!r.granted) to_in_flight++;
-          else if (!r.removed) to_prefetched++;
+          else if (filled) to_prefetched++;
+          if (filled) by_case[msg.snp.op][0]++;
+          else if (!r.granted) by_case[msg.snp.op][r.op == ReqCleanUnique ? 2 : 1]++;
           if (r.acked && msg.cycle <= r.ack_cycle + 4) after_ack++;
           open_arrive[msg.line] = msg.cycle;
           // a line that only a prefetch filled carries no hold
@@ -249,7 +275,14 @@
   // A second part makes a store stream meet lines this cache holds shared:
   // the peer reads them first, another thread loads them, and the stream's
   // prefetches send CleanUnique, which the peer's writes then overtake.
+  // Throughout, the home orders a peer read or write ahead of some of the
+  // hardware prefetches that reach it, and snoops this cache for it while
+  // the prefetch waits for its answer.
   class pf_snoop_test extends pf_test;
+    int unsigned ahead_pct = 40;  // hardware prefetches that get a peer request beside them
+    bit [1:0] beside_turn;  // read or write, ahead or behind
+    int unsigned beside_offered;
+    int unsigned cleanunique_seen;
     pf_snoop_watch watch;
     int unsigned length = 200;
     int unsigned shared_lines = 60;
@@ -278,9 +311,12 @@
         peer_op(peer_reads, PeerRead, region + paddr_t'(l * LineBytes), 0);
         void'(load(loads, 1 % threads, region + paddr_t'(l * LineBytes + 8)));
       end
+      // Each store waits out most of an ownership request's round trip
+      // behind hits, so that the thread's miss queue keeps room for the
+      // stream's prefetches.
       begin
         mkl1_stride_stream s = new(2 % threads, region, 1, 1'b1, shared_lines);
-        stream_into(stores, s);
+        stream_into(stores, s, int'(settings.l2_latency) / 2 + 10);
       end
       watch = new(this);
       mkl1_test_registry::add_observer(watch);
@@ -303,6 +339,8 @@
       if (op != null) return op;
       if (current >= phases.size() || !started || cycle < next_peer) return null;
       next_peer = cycle + 6 + rng.below(12);
+      // the store stream on shared lines leaves the peer to its prefetches
+      if (current == 3) return null;
       // ahead of the store stream on shared lines, where its prefetches send CleanUnique
       if (current == 3 && rng.below(4) != 0) begin
         index = shared_next + rng.below(2);
@@ -326,17 +364,58 @@
       return op;
     endfunction
 
+    // A peer read or write of the line, in turn, ahead of a hardware
+    // prefetch, or behind it so that its snoop follows the CompAck. A
+    // CleanUnique always gets a write ahead, since on a line held shared
+    // only a write needs a transaction.
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      mkl1_pf_monitor m = mon();
+      mkl1_peer_op op;
+      peer_kind_e kind;
+      behind = 1'b0;
+      if (current >= phases.size() || !started) return null;
+      // The monitor may not have decided a CleanUnique yet. One beyond the
+      // next store of the shared store stream can only be a prefetch.
+      if (req.op == ReqCleanUnique && req.line > line_of(region) + line_addr_t'(shared_next) &&
+          req.line < line_of(region) + line_addr_t'(shared_lines)) begin
+        cleanunique_seen++;
+        kind = PeerWrite;
+        op = new(kind, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)), unique_data(), '1);
+        beside_offered++;
+        return op;
+      end
+      if (!m.latest.exists(req.line) || !m.latest[req.line].hw) return null;
+      if (req.op == ReqCleanUnique) begin
+        cleanunique_seen++;
+        kind = PeerWrite;
+      end else begin
+        if (rng.below(100) >= ahead_pct) return null;
+        kind = beside_turn[0] ? PeerWrite : PeerRead;
+        behind = beside_turn[1];
+        beside_turn++;
+      end
+      op = new(kind, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)), unique_data(), '1);
+      beside_offered++;
+      return op;
+    endfunction
+
     virtual task apb_program(mkl1_apb_access apb);
       prefetch_on(8'hff, settings.pf_distance);
       run_phases(phases.size());
       settle();
-      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat",
-               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty);
+      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique",
+               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen);
       need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
       need("snoops to lines whose hardware prefetch had no grant yet", watch.to_in_flight, 2);
       need("snoops to lines within four cycles of their hardware prefetch's CompAck", watch.after_ack, 1);
       need("SnpShared to hardware-prefetched lines", watch.shared_count, 5);
       need("SnpUnique to hardware-prefetched lines", watch.unique_count, 5);
+      need("SnpShared to lines a hardware prefetch had filled", watch.by_case[SnpShared][0], 3);
+      need("SnpUnique to lines a hardware prefetch had filled", watch.by_case[SnpUnique][0], 3);
+      need("SnpShared to lines whose hardware prefetch waited for its CompData", watch.by_case[SnpShared][1], 2);
+      need("SnpUnique to lines whose hardware prefetch waited for its CompData", watch.by_case[SnpUnique][1], 2);
+      need("snoops to lines whose hardware prefetch's CleanUnique waited for its Comp",
+           watch.by_case[SnpShared][2] + watch.by_case[SnpUnique][2], 2);
       mon().report("test");
     endtask
   endclass
@@ -853,10 +932,16 @@
     endtask
   endclass
 
-  // Random traffic of every kind on four shared pages, with the threads
-  // walking stride runs through them between random accesses, so that
-  // prefetches meet stores, atomics, CBOs, snoops and the peer.
+  // Random traffic of every kind on sixteen shared pages, so that
+  // prefetches meet stores, atomics, CBOs, snoops and the peer. The random
+  // accesses go mostly to the first four pages, which stay in the cache.
+  // Odd threads walk short stride runs between random accesses. Even
+  // threads are stream-shaped: long stride runs within one page across all
+  // sixteen, which are twice the cache, so their lines mostly miss and
+  // train, with few random accesses between runs.
   class pf_random_test extends pf_test;
+    localparam int unsigned SharedLines = 16 * 64;
+    localparam int unsigned HotLines = 4 * 64;
     int unsigned length = 300;
     int unsigned peer_share = 0;
 
@@ -866,28 +951,37 @@
     endfunction
 
     function paddr_t shared(int unsigned line, int unsigned word);
-      return PfRegion + paddr_t'((line % 256) * LineBytes + (word % 8) * WordBytes);
+      return PfRegion + paddr_t'((line % SharedLines) * LineBytes + (word % 8) * WordBytes);
+    endfunction
+
+    // One stride run of up to run accesses that stays in one page
+    function int unsigned stride_run(mkl1_phase p, int unsigned t, int unsigned run);
+      int stride = Strides[$urandom_range(7, 0)];
+      int unsigned page = $urandom_range(SharedLines / 64 - 1, 0);
+      int unsigned start = $urandom_range(63, 0);
+      bit is_store = $urandom_range(3, 0) == 0;
+      int unsigned taken = 0;
+      for (int i = 0; i < int'(run); i++) begin
+        int offset = int'(start) + i * stride;
+        if (offset < 0 || offset > 63) break;
+        if (is_store) void'(store(p, t, shared(page * 64 + offset, i)));
+        else void'(load(p, t, shared(page * 64 + offset, i)));
+        taken++;
+      end
+      return taken;
     endfunction
 
     virtual function void build();
       mkl1_phase p = phase(0);
       paddr_t pool[$];
-      for (int l = 0; l < 256; l += 5) pool.push_back(shared(l, l));
+      for (int l = 0; l < HotLines; l += 5) pool.push_back(shared(l, l));
+      for (int l = HotLines; l < SharedLines; l += 16) pool.push_back(shared(l, l));
       for (int t = 0; t < threads; t++) begin
+        bit streaming = t % 2 == 0;
         int unsigned done_ops = 0;
         while (done_ops < length) begin
-          int stride = Strides[$urandom_range(7, 0)];
-          int unsigned start = $urandom_range(255, 0);
-          int unsigned run = $urandom_range(12, 4);
-          bit is_store = $urandom_range(3, 0) == 0;
-          for (int i = 0; i < run; i++) begin
-            int line = int'(start) + i * stride;
-            if (line < 0 || line > 255) break;
-            if (is_store) void'(store(p, t, shared(line, i)));
-            else void'(load(p, t, shared(line, i)));
-            done_ops++;
-          end
-          for (int i = $urandom_range(6, 0); i > 0; i--) begin
+          done_ops += stride_run(p, t, streaming ? $urandom_range(24, 8) : $urandom_range(12, 4));
+          for (int i = $urandom_range(streaming ? 2 : 6, 0); i > 0; i--) begin
             void'(random_access(p, t, pool, 1));
             done_ops++;
           end
@@ -895,8 +989,8 @@
       end
       for (int i = 0; i < peer_share * length / 100; i++) begin
         int unsigned pick = $urandom_range(9, 0);
-        peer_op(p, pick < 4 ? PeerRead : (pick < 9 ? PeerWrite : PeerEvict), shared($urandom_range(255, 0), i),
-                $urandom_range(length * 6, 0));
+        int unsigned line = $urandom_range(3, 0) == 0 ? $urandom_range(SharedLines - 1, 0) : $urandom_range(HotLines - 1, 0);
+        peer_op(p, pick < 4 ? PeerRead : (pick < 9 ? PeerWrite : PeerEvict), shared(line, i), $urandom_range(length * 6, 0));
       end
     endfunction
 
@@ -1060,6 +1154,239 @@
       $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
                worst_wait, JoinBound, worst_fence);
       need("rounds in which the store joined a queued PREFETCH.W", cases, 1);
+    endtask
+
+    virtual function bit done();
+      return apb_done && !round_on;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // PROTOCOL MODEL CASE: A STORE JOINS A PREFETCH AHEAD OF ITS FILL
+  // ---------------------------------------------------------------------------
+  // Thread 0 trains a stream at distance 1 on four lines of a new page, so
+  // that it asks for the fifth, X, as a load stream (ReadShared) or a store
+  // stream (ReadUnique). The home holds X's CompData until Hold cycles after
+  // the request. Thread 1 stores to X at an offset swept either across the
+  // fill (from the release of the CompData) or across the prefetch's pass
+  // and MSHR allocation (from thread 0's fourth access), in rounds with and
+  // without demand misses of threads 3 to 7 competing for the MSHRs.
+  // Thread 2 then loads X.
+  //
+  // A prefetch whose miss a request joined is late, and its fill must not
+  // set the prefetched mark, so a later hit on X is not useful. Counters 58,
+  // 60 and 61 are read around each round: a round in which the one prefetch
+  // counts both late and useful has the fault.
+  typedef enum int {
+    JoinNearFill,
+    JoinNearPass
+  } join_aim_e;
+
+  class pf_late_join_round;
+    int unsigned index;
+    join_aim_e aim;
+    int offset;  // store presented this many cycles after the aim's event
+    bit write_stream;
+    bit pressure;
+    paddr_t first;  // the stream's first line
+    line_addr_t target;
+    longint unsigned trained_cycle;  // fourth access first taken
+    longint unsigned request_cycle;
+    longint unsigned data_cycle;  // last CompData beat of X at the ports
+    mkl1_core_op store_op;
+    mkl1_core_op fence_op;
+    mkl1_core_op load_op;
+    mkl1_core_op training[$];
+    logic [31:0] counts_before[5];
+    logic [31:0] counts_after[5];
+  endclass
+
+  class pf_late_join_watch extends mkl1_observer;
+    pf_late_join_round round;
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (round == null || msg.line != round.target) return;
+      if (msg.link == LinkReq && round.request_cycle == 0 &&
+          msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+        round.request_cycle = msg.cycle;
+      if (msg.link == LinkL2Dat && msg.l2_dat.beat && round.data_cycle == 0) round.data_cycle = msg.cycle;
+    endfunction
+  endclass
+
+  class pf_late_join_test extends pf_test;
+    localparam int unsigned Hold = 40;
+    // The prefetch of X was seen to go out 95 to 105 cycles after the
+    // fourth access was first taken.
+    localparam int FirstOffset[2] = '{-6, 76};  // by aim, and Steps offsets from there
+    localparam int unsigned Steps = 24;
+    pf_late_join_watch watch;
+    pf_late_join_round rounds[$];
+    pf_late_join_round round;
+    bit round_on;
+    mkl1_core_op queued[MaxThreads][$];
+    longint unsigned due[MaxThreads][$];
+    int unsigned fresh_next;
+    int unsigned sent_rounds;
+    int unsigned joined_rounds[2];
+    int unsigned close_joins[2];
+    int unsigned faults;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+      mkl1_ref_pkg::sc_must_succeed = 1'b0;
+    endfunction
+
+    virtual function void build();
+      int unsigned index = 0;
+      for (int aim = 0; aim < 2; aim++)
+      for (int kind = 0; kind < 2; kind++)
+      for (int busy = 0; busy < 2; busy++)
+      for (int step = 0; step < Steps; step++) begin
+        pf_late_join_round r = new();
+        r.index = index;
+        r.aim = join_aim_e'(aim);
+        r.offset = FirstOffset[aim] + step;
+        r.write_stream = kind == 1;
+        r.pressure = busy == 1;
+        r.first = PfRegion + 48'h0200_0000 + paddr_t'(index) * 2 * 4096 + 8 * LineBytes;
+        r.target = line_of(r.first) + line_addr_t'(4);
+        rounds.push_back(r);
+        index++;
+      end
+      watch = new();
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    function mkl1_core_op queue_op(int unsigned t, op_e kind, paddr_t addr, longint at = 0);
+      mkl1_core_op op;
+      if (t >= threads) return null;
+      op = new(t, kind, addr, SizeDouble, kind == OpStore ? unique_data() : '0);
+      queued[t].push_back(op);
+      due[t].push_back(at < 0 ? 64'd0 : 64'(at));
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (!round_on) return super.next_op(thread, cycle);
+      if (queued[thread].size() == 0 || cycle + 1 < due[thread][0]) return null;
+      void'(due[thread].pop_front());
+      return queued[thread].pop_front();
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!round_on) super.completed(op);
+    endfunction
+
+    // X's CompData waits for the release
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      if (round_on && round != null && line == round.target)
+        return round.request_cycle != 0 && cycle >= round.request_cycle + Hold;
+      return 1'b1;
+    endfunction
+
+    function bit all_done(mkl1_core_op ops[$]);
+      foreach (ops[i]) if (ops[i] != null && !ops[i].completed) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    task wait_done(mkl1_core_op ops[$], int unsigned limit = 5000);
+      longint unsigned start = now();
+      while (!all_done(ops) && now() - start < limit) bus.wait_cycles(4);
+    endtask
+
+    // The store, its FENCE and the competing misses, from the aim's cycle
+    function void queue_store(pf_late_join_round r, longint unsigned from, ref mkl1_core_op busy[$]);
+      r.store_op = queue_op(1, OpStore, mkl1_tb_pkg::line_base(r.target) | 16, longint'(from) + r.offset);
+      r.fence_op = queue_op(1, OpFence, '0);
+      if (r.pressure)
+        for (int t = 3; t < threads; t++)
+          busy.push_back(queue_op(t, OpLoad, PfRegion + 48'h0300_0000 + paddr_t'(fresh_next++) * LineBytes,
+                                  longint'(from) + r.offset - 2));
+    endfunction
+
+    task play(pf_late_join_round r);
+      mkl1_core_op busy[$];
+      longint unsigned start;
+      read_pf_counters(r.counts_before);
+      round = r;
+      watch.round = r;
+      round_on = 1'b1;
+
+      // train on four lines, the last a store for a store stream
+      for (int i = 0; i < 4; i++)
+        r.training.push_back(queue_op(0, r.write_stream && i == 3 ? OpStore : OpLoad, r.first + paddr_t'(i * LineBytes)));
+      start = now();
+      while (r.training[3].accepts == 0 && now() - start < 2000) bus.wait_cycles(1);
+      r.trained_cycle = r.training[3].accept_cycle;
+      if (r.aim == JoinNearPass && r.training[3].accepts != 0) queue_store(r, r.trained_cycle, busy);
+      while (r.request_cycle == 0 && now() - start < 2000) bus.wait_cycles(1);
+      if (r.aim == JoinNearFill && r.request_cycle != 0) queue_store(r, r.request_cycle + Hold, busy);
+      if (r.store_op != null) begin
+        wait_done('{r.store_op, r.fence_op});
+        r.load_op = queue_op(2, OpLoad, mkl1_tb_pkg::line_base(r.target) | 40);
+      end
+      wait_done(r.training);
+      wait_done(busy);
+      wait_done('{r.load_op});
+      settle(40);
+      round_on = 1'b0;
+      watch.round = null;
+      read_pf_counters(r.counts_after);
+    endtask
+
+    function void evaluate(pf_late_join_round r);
+      longint unsigned sent = r.counts_after[1] - r.counts_before[1];
+      longint unsigned useful = r.counts_after[3] - r.counts_before[3];
+      longint unsigned late = r.counts_after[4] - r.counts_before[4];
+      longint unsigned taken = r.store_op == null ? 0 : r.store_op.accept_cycle;
+      longint from_data = longint'(taken) - longint'(r.data_cycle);
+      longint from_request = longint'(taken) - longint'(r.request_cycle);
+      $display("test: round %0d, %s stream, %s, store offset %0d from the %s: X %011h, fourth access at %0d, request at %0d, CompData done at %0d, store taken at %0d (%0d from the request, %0d from the data); counters 58, 60, 61 moved by %0d, %0d, %0d",
+               r.index, either(r.write_stream, "store", "load"), either(r.pressure, "misses competing", "no other misses"), r.offset,
+               either(r.aim == JoinNearFill, "release", "fourth access"), r.target, r.trained_cycle, r.request_cycle,
+               r.data_cycle, taken, from_request, from_data, sent, useful, late);
+      if (r.store_op == null || r.request_cycle == 0) return;
+      if (!r.store_op.completed) test_error($sformatf("round %0d: thread 1's store did not complete", r.index));
+      if (r.load_op != null && !r.load_op.completed) test_error($sformatf("round %0d: thread 2's load did not complete", r.index));
+      if (sent == 0) return;
+      sent_rounds++;
+      if (late != 0) begin
+        joined_rounds[r.aim]++;
+        if (r.aim == JoinNearFill && from_data >= -12 && from_data <= 4) close_joins[r.aim]++;
+        if (r.aim == JoinNearPass && from_request <= 0) close_joins[r.aim]++;
+      end
+      if (late != 0 && useful != 0) begin
+        faults++;
+        test_error($sformatf("round %0d, cycle %0d: the prefetch of line %011h was counted late (COUNTER[61] +%0d) and its line then useful (COUNTER[60] +%0d), but a joined prefetch's fill must not set the prefetched mark (fourth access at %0d, request at %0d, store taken at %0d, last CompData beat at %0d)",
+                             r.index, r.load_op == null ? 0 : r.load_op.complete_cycle, r.target, late, useful,
+                             r.trained_cycle, r.request_cycle, taken, r.data_cycle));
+      end else if (useful + late > sent) begin
+        test_error($sformatf("round %0d: %0d prefetch sent, but %0d useful and %0d late counted", r.index, sent, useful, late));
+      end
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.counters || !settings.prefetch) begin
+        test_error("this test needs a build with the counters and the prefetcher");
+        return;
+      end
+      counters_start();
+      prefetch_on(8'h01, 1);
+      foreach (rounds[i]) begin
+        play(rounds[i]);
+        evaluate(rounds[i]);
+      end
+      $display("test: %0d of %0d rounds sent the prefetch of X; near the fill %0d counted it late, %0d with the store taken 12 cycles before to 4 after the last CompData beat; near the pass %0d counted it late, %0d with the store taken before the request; %0d counted it late and useful",
+               sent_rounds, rounds.size(), joined_rounds[JoinNearFill], close_joins[JoinNearFill], joined_rounds[JoinNearPass],
+               close_joins[JoinNearPass], faults);
+      need("rounds that sent the prefetch of X", sent_rounds, rounds.size() / 2);
+      need("joins with the store taken 12 cycles before to 4 after the last CompData beat", close_joins[JoinNearFill], 4);
+      need("joins with the store taken before the prefetch's request went out", close_joins[JoinNearPass], 2);
+      mon().report("test");
     endtask
 
     virtual function bit done();
@@ -1254,6 +1581,7 @@
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
+      "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
@@ -1261,5 +1589,5 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "perf_stride"};
+             "pf_random_peer", "pf_join_class", "perf_stride", "model_prefetch_late_join"};
   endfunction
