@@ -52,6 +52,11 @@ Tests that fail
   interface, Hardware prefetch). The monitor belongs to the prefetcher's
   testbench and has not taken the amended limits yet. ``pf_join_class``
   fails as described under Checks that leave gaps.
+- The 17 tests of the prefetcher's unit testbench (``dv/unit/prefetch``)
+  fail, because the testbench does not yet drive the prefetcher's room and
+  give-back inputs and its model follows the rules before the amended
+  limits. The prefetcher's cycle rules are in Marikina-L1D unit interfaces,
+  section Prefetcher, and the testbench is being brought to them.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
@@ -60,28 +65,63 @@ Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.216 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.19 times against at
-  least 1.5 (seed 1, the same in both simulators). Its usage target is met:
-  96.5% of the 367 prefetch fills were used, 88 by a first hit and 266 by a
-  late join. Counters 57 to 61 read 568 passes, 420 sent, 148 dropped, 88
-  useful and 319 late. Of the 649 lines that demands took in the measured
-  window, 13.3% were found filled, 37.0% joined a prefetch late and 49.8%
-  missed. The probes inside the block show what holds the rate. With the
-  prefetcher on, a main pass is in S2 in every cycle of the window (0.613
-  core passes, 0.216 fill passes and 0.171 MainPrefetch passes a cycle),
-  against 0.748 a cycle with it off, while 9.5 of the 16 MSHRs are busy on
-  average against 6.7. So the main slot is the bound. Core passes are 2.8
-  for every access that completes, because a load that misses or joins
-  late parks and goes through again after its wake, and a replayed access
-  goes through again too. These figures are of the design before the
-  amended prefetch limits (``make perf-stride`` prints them all).
-  Earlier, a probe of the drops on a copy of the design, not kept, found 141
-  of 193 dropped passes on lines whose demand miss was already in flight,
-  39 for too few free MSHRs and 12 for a full miss queue. A second attempt
-  held each candidate back while its thread or the MSHRs had no room. It
-  gave 1.17 times with 174 of 503 passes dropped, no better, and was not
-  kept.
+  Marikina-L1D interface, section Hardware prefetch, after two attempts.
+  Its usage target is met in every run below (93% to 97% of prefetch fills
+  used). All figures are seed 1 in the team simulator, which gave the same
+  figures as Verilator where both were run.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - on / off (accesses a cycle)
+       - gain
+       - lines found filled, joined late, missed
+       - main slots a cycle (core, fill, prefetch)
+     * - before the amended limits
+       - 0.216 / 0.181
+       - 1.19
+       - 13.3%, 37.0%, 49.8%
+       - 1.000 (0.613, 0.216, 0.171)
+     * - first attempt: amended limits, offer held for room, give-back
+       - 0.213 / 0.181
+       - 1.17
+       - 0.9%, 46.7%, 52.3%
+       - 0.993 (0.646, 0.213, 0.133)
+     * - second attempt, on a copy: prefetch wait of 2 cycles in the arbiter
+       - 0.248 / 0.181
+       - 1.37
+       - 1.9%, 87.1%, 11.0%
+       - 1.000 (0.525, 0.248, 0.227)
+
+  The first attempt is held by the main slot. The core
+  takes every slot it is ready for, and a waiting candidate gets a slot
+  only when the arbiter ages it, once in nine cycles, so MainPrefetch passes
+  stay near 0.13 a cycle while the streams need about one a line. The
+  streams never get ahead, and most lines are missed. A held candidate is
+  not offered, which restarts the arbiter's wait, so the attempt gives
+  slightly fewer passes than the design before it. The second attempt
+  attacked that bound on a copy, since the arbiter and its wait
+  (``PrefetchWaitCycles``) belong to other units: a wait of 2 cycles gave
+  1.37 times, and so did a copy in which a waiting candidate outranks the
+  core outright, and one with a wait of 2 and one spare MSHR instead of
+  two. The prefetcher then keeps up, but almost every line is joined late,
+  and a late line costs four main slots (prefetch pass, fill pass, the
+  joining pass that parks and the woken load's pass), which caps the
+  workload near 0.25 lines a cycle, the bound of review finding AM-4. With
+  the wait of 2, ``perf_hit_pf`` (0.983), ``perf_miss_pf`` (0.808),
+  ``snoop_latency_pf`` (6, 11 and 19 cycles) and ``park_progress_pf`` (22
+  cycles) still met their targets. The route past this bound is a cheaper
+  late join, in which the fill pass completes the parked load, so its
+  thread does not issue it again. That changes the core interface and
+  thread control's park and wake rules and has not been designed. It would
+  also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
+  0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
+  prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
+  The figures of the first attempt and the copies were taken with the
+  prefetcher port monitor's limit of queued prefetches raised to three on
+  the copy, because the monitor on this branch still stops the test at the
+  old limit of two.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
@@ -108,21 +148,13 @@ Not built or not run
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
-  (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for the drop reasons,
-  late and useful prefetches, the page end, stream replacement and the
-  class of a joined entry.
-- ``model_prefetch_late_join`` passes on the present design, so the fault
-  found by reading ``mkl1_line_prefetched`` has not been shown at the ports.
-  That file marks joins against their MSHR only, so a join that S1 records
-  against a queued miss queue entry rather than an MSHR may still let the
-  fill set the prefetched bit, which would count a late prefetch as useful
-  (counters and training only, never data). In the test's 192 rounds, 34
-  stores joined a prefetch between 8 cycles before and 1 cycle after its
-  last CompData beat, and 27 before its request went out, and no prefetch
-  counted late was then counted useful. The ports do not show in which
-  cycle a join was recorded, so the test cannot tell whether the window of
-  the fault was reached.
+  (``make synth``). No mutant rows have been drawn in its files. Its cover
+  points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
+  prefetches, a candidate at the page end, stream replacement, a candidate
+  spent by a demand, candidates held for thread room and for MSHR room, and
+  a give-back applied) build in both simulators but have not been run in
+  ``make coverage``, and ``make coverage`` has no cover points yet for the
+  drop reasons of a MainPrefetch pass and the class of a joined entry.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -158,6 +190,26 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
+- ``mkl1_line_prefetched`` marks joins against their MSHR only. Reading the
+  RTL had suggested that a join that S1 records against a queued miss queue
+  entry could then let the fill set the prefetched bit. By the
+  specification it cannot. An entry or MSHR stops being ``hw_only`` when
+  any other request joins it (Marikina-L1D architecture, Stride
+  prefetcher), and a join in the cycle its entry is granted an MSHR is
+  applied by the MSHR to its new entry (Marikina-L1D unit interfaces, Miss
+  queues and MSHRs), so the MSHR is not ``hw_only`` either. S1's record
+  is one cycle old in S2, while the fill of that MSHR is offered only after
+  its request and the CompData, so the fill path copies a ``hw_only`` that
+  already holds the join. The mark is needed only for a join that reaches S2
+  after the fill was offered, and S1 records such a join against the MSHR.
+  ``model_prefetch_late_join`` passes on this branch in the team simulator
+  (64 of 192 rounds counted late, none late and useful), but the ports do
+  not show in
+  which cycle a join was recorded, so the test cannot show that the window
+  was reached. The file is unchanged. Its set-index helper is kept rather
+  than replaced by the package's ``set_of``, which takes a line and returns
+  a set index of full width, because indexing the array of a small build with
+  that width draws lint warnings that the helper's integer result avoids.
 - The removal of the fill hold room register with the hold table sized to
   its proved bound changes the architecture and has not had a design review
   of its own.
