@@ -577,10 +577,10 @@ most 3.
   held. ``cand_o`` is the candidate of the first such register at or after
   the offer pointer, which moves to the thread after it when it is taken. A
   held candidate stays in its register.
-- A take at the end of c empties the register, raises its entry's count by
-  one and records the take, unless an event applied in c renews the entry or
-  a give-back applied in c lowers the entry's count (see below). The pass is
-  made in every case.
+- A take at the end of c empties the register and raises its entry's count
+  by one, unless an event applied in c renews the entry or a give-back
+  applied in c lowers the entry's count (see below). Every take makes its
+  pass, is recorded and counts in P(t) and P.
 - The offer is not held like other requests. ``cand_valid_o`` can fall
   without a take when the offered register is emptied, or when its thread or
   the MSHR room becomes held, and ``cand_o`` can change while it waits when a
