@@ -42,12 +42,7 @@ Tests that fail
 - ``pf_streams_store_distance1`` passes its checks of every prefetch but
   reaches only 5 first hits on prefetched lines of its required 32, because
   a store stream prefetching one stride ahead is almost always late.
-- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
-  the prefetcher port monitor, which still allows a thread two queued
-  hardware prefetches where the thread room now allows three (Marikina-L1D
-  interface, Hardware prefetch). The monitor belongs to the prefetcher's
-  testbench and has not taken the amended limits yet. ``pf_join_class``
-  fails as described under Checks that leave gaps.
+- ``pf_join_class`` fails as described under Checks that leave gaps.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
@@ -184,6 +179,19 @@ Checks that leave gaps
   list. The drop rule itself
   held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
   test that checks the drop at the request link is not written yet.
+- The prefetcher port monitor checks the MSHR room of hardware prefetches
+  only while none of those waiting for their grant can have aged, which it
+  reckons from the first cycle a stream could ask for the line, so in the
+  stride tests most requests go unchecked (585 of 653 in
+  ``pf_streams_load``, team simulator). It counts only prefetches already
+  sent, so a thread's demand misses and ownership requests are not held
+  against the thread room, and a prefetch still queued is not seen.
+- The monitor checks the age rule only for prefetches that a thread sends
+  after it is turned off or held, since only then do the ports show when
+  the last one was queued. Its bound adds three times the home's latency
+  and 16 cycles for the ownership request's turn, a margin of the
+  testbench that the specification does not give. The stride tests time
+  two such prefetches in all (``pf_quiesce``).
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

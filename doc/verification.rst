@@ -991,10 +991,21 @@ top-level testbench checks it there with a monitor of its own
   ask for, of the stream's kind, from an access at least 7 cycles before
   the request. Against an inexact table the thread must have had four
   accesses in the page. No prefetch may be for a thread that is turned off
-  or held, beyond two it may already have queued, and none after
+  or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant. At most two of a
-  thread, and at most 13 in all, may wait for their grant.
+  every prefetch of the thread must have had its grant.
+- At most three hardware prefetches of a thread may wait for their grant,
+  since one enters the miss queue only with two entries free. At most 15
+  may wait in all, the 16 MSHRs less the two a prefetch must find free plus
+  the one it takes (every MSHR in builds under eight, where one must be
+  free). This is checked at every request while none of those waiting can
+  have been queued for 64 cycles, counted from the first cycle its stream
+  could ask for it, because an aged prefetch is allocated without the room
+  rule.
+- The prefetches a thread may still send after it is turned off or held
+  must reach the link within 64 cycles plus 8 for the passes in flight and
+  an ownership request's turn, which the monitor bounds by three times the
+  home's latency plus 16 cycles.
 - Reads of ``PREFETCH_CTRL`` must return what was written, or zero in a
   build without the prefetcher. With the prefetcher off, any request the
   monitor takes for a hardware prefetch fails the run, so every test of

@@ -11,7 +11,8 @@ package mkl1_pf_pkg;
   localparam logic [31:0] PrefetchCtrlMask = 32'h0000_07ff;
   localparam logic [31:0] PrefetchCtrlReset = 32'h0000_0300;
   localparam int unsigned PageLines = 1 << PageLineWidth;
-  localparam int unsigned StreamLimit = 2;  // hardware prefetches a thread may have queued
+  // A hardware prefetch enters the queue only with MqMinFreeEntries free
+  localparam int unsigned ThreadPrefetchLimit = DefMqDepth - MqMinFreeEntries + 1;
   localparam int unsigned ConfidenceMax = 3;
   localparam int unsigned EventsToConfident = 4;
 
@@ -19,6 +20,16 @@ package mkl1_pf_pkg;
   // at a+4 and passes S2 at a+7 at the earliest, so its first request cannot
   // reach the link before a+8. One cycle is left as margin.
   localparam longint unsigned MinLead = 7;
+
+  // A pass in S0 to S2, or taken as the enable falls, may still be queued
+  // this long after a thread is turned off or held.
+  localparam longint unsigned DrainPassCycles = 8;
+
+  // Testbench margins, not rules of the block. A queued prefetch aged into
+  // the ownership class still waits behind demand misses for an MSHR, which
+  // we bound by rounds of the home's latency.
+  localparam int unsigned ServeRounds = 3;
+  localparam longint unsigned ServeSlack = 16;
 
   localparam int unsigned KindLoad = 1;
   localparam int unsigned KindStore = 2;
@@ -81,6 +92,7 @@ package mkl1_pf_pkg;
     bit acked;
     longint unsigned ack_cycle;
     bit removed;
+    longint unsigned since;  // earliest cycle a stream may have asked for it
     pf_fate_e fate = FateOpen;
   endclass
 
@@ -118,6 +130,7 @@ package mkl1_pf_pkg;
     string recent[MaxThreads][$];  // the thread's last events and control changes, for messages
     longint unsigned drain_since[MaxThreads][line_addr_t];
     int unsigned drain_kind[MaxThreads][line_addr_t];
+    longint unsigned off_cycle[MaxThreads];  // last turn-off or hold
 
     // demand interest per line
     int unsigned in_flight[line_addr_t][$];  // accesses taken whose outcome is not yet out
@@ -149,6 +162,7 @@ package mkl1_pf_pkg;
     longint unsigned missed;
     longint unsigned exact_checked;
     longint unsigned loose_checked;
+    longint unsigned drain_checked;  // against the lines its streams held when it was turned off
     longint unsigned sent_while_parked[MaxThreads];
     longint unsigned after_off[MaxThreads];
     longint unsigned events[MaxThreads];
@@ -158,6 +172,9 @@ package mkl1_pf_pkg;
     int unsigned thread_peak[MaxThreads];
     longint unsigned quiesce_reads;
     longint unsigned killed_by_reset;
+    longint unsigned room_checked;  // MSHR room checked at a request
+    longint unsigned room_unchecked;  // a prefetch waiting may have aged
+    longint unsigned served_checked;  // drained prefetches timed against the age rule
 
     function void fail(string message);
       errors++;
@@ -189,7 +206,11 @@ package mkl1_pf_pkg;
       missed = 0;
       exact_checked = 0;
       loose_checked = 0;
+      drain_checked = 0;
       outstanding_peak = 0;
+      room_checked = 0;
+      room_unchecked = 0;
+      served_checked = 0;
       for (int t = 0; t < MaxThreads; t++) begin
         hw_per_thread[t] = 0;
         sent_while_parked[t] = 0;
@@ -227,15 +248,16 @@ package mkl1_pf_pkg;
     endfunction
 
     // The thread's streams and candidate are emptied. What it may already
-    // have queued can still be sent, at most StreamLimit requests.
+    // have queued can still be sent, at most ThreadPrefetchLimit requests.
     function void empty_thread(int unsigned t, bit keep_drain);
       if (keep_drain) begin
+        off_cycle[t] = mkl1_tb_log::cycle;
         foreach (legal_since[t][line]) begin
           if (!drain_since[t].exists(line) || drain_since[t][line] > legal_since[t][line])
             drain_since[t][line] = legal_since[t][line];
           drain_kind[t][line] = (drain_kind[t].exists(line) ? drain_kind[t][line] : 0) | legal_kind[t][line];
         end
-        drain_left[t] = StreamLimit;
+        drain_left[t] = ThreadPrefetchLimit;
       end else begin
         drain_since[t].delete();
         drain_kind[t].delete();
@@ -651,6 +673,7 @@ package mkl1_pf_pkg;
         return;
       end
 
+      r.since = r.cycle;
       for (int t = 0; t < int'(settings.threads); t++) begin
         if (quiet[t]) begin
           if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page))
@@ -663,14 +686,21 @@ package mkl1_pf_pkg;
                                   t, legal_since[t][r.line], r.cycle)};
           else if (!kind_fits(r.op, legal_kind[t][r.line]))
             why = {why, $sformatf(" thread %0d's stream is of the other kind;", t)};
-          else exact_fit[t] = 1'b1;
+          else begin
+            exact_fit[t] = 1'b1;
+            if (legal_since[t][r.line] < r.since) r.since = legal_since[t][r.line];
+          end
         end
         if (enabled(t) && !exact[t] && loose_events[t].exists(page) && loose_events[t][page] >= EventsToConfident &&
-            r.cycle >= loose_ready[t][page] + MinLead && kind_fits(r.op, loose_kind[t][page]))
+            r.cycle >= loose_ready[t][page] + MinLead && kind_fits(r.op, loose_kind[t][page])) begin
           loose_fit[t] = 1'b1;
+          if (loose_ready[t][page] < r.since) r.since = loose_ready[t][page];
+        end
         if (drain_left[t] > 0 && drain_since[t].exists(r.line) && r.cycle >= drain_since[t][r.line] + MinLead &&
-            kind_fits(r.op, drain_kind[t][r.line]))
+            kind_fits(r.op, drain_kind[t][r.line])) begin
           drain_fit[t] = 1'b1;
+          if (exact_fit == '0 && loose_fit == '0 && drain_since[t][r.line] < r.since) r.since = drain_since[t][r.line];
+        end
       end
 
       if (quiet_fit != '0)
@@ -687,7 +717,8 @@ package mkl1_pf_pkg;
         return;
       end
       if (exact_fit != '0) exact_checked++;
-      else loose_checked++;
+      else if (loose_fit != '0) loose_checked++;
+      else drain_checked++;
       if ($countones(r.threads) == 1) begin
         for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
         hw_per_thread[r.owner]++;
@@ -695,25 +726,57 @@ package mkl1_pf_pkg;
         if (r.drained) begin
           after_off[r.owner]++;
           drain_left[r.owner]--;
+          check_served(r);
         end
       end
       count_waiting(r);
     endfunction
 
+    // A prefetch that has waited PrefetchAgeCycles is allocated as an
+    // ownership request, so the last prefetches of a thread turned off or
+    // held must not wait longer than that and an ownership request's turn.
+    function void check_served(pf_request r);
+      longint unsigned bound = off_cycle[r.owner] + DrainPassCycles + PrefetchAgeCycles +
+          ServeRounds * settings.l2_latency + ServeSlack;
+      served_checked++;
+      if (r.cycle > bound)
+        fail($sformatf("thread %0d's hardware prefetch of line %011h reached the link at %0d, %0d cycles after the thread was turned off or held at %0d, later than the %0d of the age rule and an ownership request's turn",
+                       r.owner, r.line, r.cycle, r.cycle - off_cycle[r.owner], off_cycle[r.owner],
+                       bound - off_cycle[r.owner]));
+    endfunction
+
+    // A prefetch that was queued less than PrefetchAgeCycles
+    function bit surely_young(pf_request r);
+      return r.cycle < r.since + MinLead + PrefetchAgeCycles;
+    endfunction
+
     // Hardware prefetches sent and not yet granted: each holds an MSHR and
-    // a miss queue entry of its thread.
+    // a miss queue entry of its thread. The last one allocated found
+    // prefetch_min_free MSHRs free besides the others, unless it had aged,
+    // so the rule is checked only while none of them may have.
     function void count_waiting(pf_request r);
       int unsigned count = outstanding(-1);
+      int unsigned room = settings.mshrs - prefetch_min_free(settings.mshrs) + 1;
+      bit young = 1'b1;
+      foreach (latest[line]) begin
+        pf_request q = latest[line];
+        if (q.hw && !q.granted && !q.removed && q.fate == FateOpen && !surely_young(q)) young = 1'b0;
+      end
       if (count > outstanding_peak) outstanding_peak = count;
-      if (count > settings.mshrs - PrefetchMinFreeMshrs + 1)
-        fail($sformatf("%0d hardware prefetches are waiting for their grant, more than %0d MSHRs less the %0d a prefetch leaves free, plus itself",
-                       count, settings.mshrs, PrefetchMinFreeMshrs));
+      if (!young) begin
+        room_unchecked++;
+      end else begin
+        room_checked++;
+        if (count > room)
+          fail($sformatf("%0d hardware prefetches are waiting for their grant, line %011h the latest, more than %0d MSHRs less the %0d a prefetch leaves free, plus itself",
+                         count, r.line, settings.mshrs, prefetch_min_free(settings.mshrs)));
+      end
       if (r.owner < 0) return;
       count = outstanding(r.owner);
       if (count > thread_peak[r.owner]) thread_peak[r.owner] = count;
-      if (count > StreamLimit)
-        fail($sformatf("thread %0d has %0d hardware prefetches waiting for their grant, line %011h the latest, more than the %0d it may queue",
-                       r.owner, count, r.line, StreamLimit));
+      if (count > ThreadPrefetchLimit)
+        fail($sformatf("thread %0d has %0d hardware prefetches waiting for their grant, line %011h the latest, more than the %0d a thread may have in flight",
+                       r.owner, count, r.line, ThreadPrefetchLimit));
     endfunction
 
     virtual function void link_message(mkl1_link_msg msg);
@@ -816,9 +879,10 @@ package mkl1_pf_pkg;
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table and %0d by page only; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, %0d errors",
-               label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, hw_fills,
-               useful, late, missed, uncertain, outstanding_peak, errors);
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, %0d drained prefetches timed; %0d errors",
+               label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, drain_checked, hw_fills,
+               useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, served_checked,
+               errors);
     endfunction
 
     virtual function void end_of_test(mkl1_tb_state state_view, longint unsigned cycle);
