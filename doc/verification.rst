@@ -632,7 +632,8 @@ prints the figure.
      - the disable of a fully dirty way under an all-hit stream of every
        thread, its duration and the access rate kept against the 600 cycles
        before it
-     - ``make way-disable`` (seeds 1, 2 and 3)
+     - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
+       with the prefetcher on
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
@@ -928,7 +929,9 @@ Stride prefetcher
 
 The stride prefetcher is verified by its own unit testbench and by top-level
 tests that run with ``+pf_enable``, which writes ``PREFETCH_CTRL`` after every
-reset for the threads of its mask, at the distance of ``+pf_distance``. A
+reset for the threads of its mask, at the distance of ``+pf_distance``. The
+test's own register accesses start once that write after the first reset is
+done, so that a test that times its accesses does not see it. A
 monitor classifies every read and ownership request as a demand's or a
 hardware prefetch's and checks each prefetch against an exact stream table
 of its thread.
@@ -951,14 +954,22 @@ of its thread.
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer`` and ``pf_join_class``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
-  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``.
+  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
+  (also ``make way-disable-pf`` on three seeds).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
-  prefetch fills used.
+  prefetch fills used. It also prints, for each 3,000-cycle window, the
+  lines that demands found filled, joined late or missed (from the monitor)
+  and the average of busy MSHRs, fill passes and main slots a cycle. The
+  last three cannot be seen at the ports, so probes bound to the MSHR file
+  and to the pipeline's S2 register sum them while the window is open.
+  They are printed to show which bound holds the rate and are never
+  checked.
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1015,8 +1026,8 @@ The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
 request went out as a demand's were joined and so counted late, and that
 the useful count lies within the first hits the ports show. The figures
-below are from Verilator at the seed of ``dv/tests/top.list``. The team
-simulator has not run these tests.
+below are from Verilator at the seed of ``dv/tests/top.list``, and the
+rows that say so were also run in the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1026,14 +1037,27 @@ simulator has not run these tests.
      - result
    * - ``pf_streams_load``, ``pf_streams_store``
      - a stream on every thread with strides of -3 to +5 lines across pages,
-       every prefetch against an exact table, counters against the ports
-     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
-       61 equal to the ports' 171 useful and 71 plus 436 late
+       every prefetch against an exact table, counters against the ports,
+       at least 32 first hits on prefetched lines
+     - pass in both simulators; 637 prefetches of loads, all checked
+       exactly, 145 first hits and 480 late joins at the ports
+   * - ``pf_streams_store_distance1``
+     - the store streams at distance 1, each store followed by pad hits
+       enough for the next line's prefetch to arrive first (six at a
+       30-cycle L2, against three at distance 4)
+     - pass in both simulators; 930 first hits of 1,064 prefetches
    * - ``pf_snoop``
-     - snoops to prefetched lines and to lines whose prefetch waits for its
-       grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines and none while a prefetch waited, then
-       16 with the home holding peer snoops, a known issue
+     - SnpShared and SnpUnique to lines a prefetch filled and to lines
+       whose ReadShared or ReadUnique prefetch waits for its CompData,
+       snoops while a prefetch's CleanUnique waits for its Comp, and snoops
+       within four cycles of a prefetch's CompAck, answered within 8 and 12
+       cycles where only a prefetch filled the line. The home orders a peer
+       read or write ahead of 40% of the prefetches, or just behind them,
+       and snoops this cache for it at once, and a store stream on lines
+       held shared has every prefetch CleanUnique overtaken by a peer write.
+     - pass in both simulators; 25 SnpShared and 42 SnpUnique to filled
+       lines, 7 and 9 while a prefetch waited for its CompData, 12 while a
+       CleanUnique waited, 14 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 187 later prefetches of those threads
@@ -1042,7 +1066,8 @@ simulator has not run these tests.
      - pass
    * - ``pf_quiesce``
      - six rounds of held threads, five with a prefetch in flight
-     - pass; 292 reads of ``THREAD_QUIESCED`` checked
+     - fails in both simulators, one prefetch of 1,171 checked by page
+       only, a known issue; 283 reads of ``THREAD_QUIESCED`` checked
    * - ``pf_reset``
      - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
        each
@@ -1064,16 +1089,34 @@ simulator has not run these tests.
        prefetch
      - pass
    * - ``pf_random``, ``pf_random_peer``
-     - random traffic of every kind with stride runs on four shared pages
-     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
-       assertion ``PipeOneHitWay``, a known issue
+     - random traffic of every kind on sixteen shared pages, the random
+       accesses mostly on four of them, with stride runs between, and on the
+       even threads long stride runs within a page over all sixteen (twice
+       the cache), at least 20 hardware prefetches
+     - ``pf_random_peer`` passes in both simulators with 209 prefetches.
+       ``pf_random`` reaches 203 in the team simulator and passes, and in
+       Verilator the monitor refuses a prefetch, a known issue
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles
      - pass, on release 1.0 too
+   * - ``model_prefetch_late_join``
+     - a store of another thread to the line of a prefetch at distance 1,
+       swept in 1-cycle steps across the last CompData beat and across the
+       prefetch's pass and request, with and without demand misses of five
+       threads competing for the MSHRs, then a load of the line: no
+       prefetch is counted both late and useful (counters 58, 60 and 61 per
+       round), at least 4 joins near the fill and 2 before the request
+     - pass in both simulators; of 192 rounds 126 sent the prefetch, 34
+       stores joined it between 8 cycles before and 1 after the last
+       CompData beat, 27 before its request, and none was counted useful
+       after a join
    * - ``perf_stride``
-     - the access rate off and on and the share of prefetch fills used
-     - 1.18 times, a missed target
+     - the access rate off and on and the share of prefetch fills used, and
+       the lines found filled, joined late and missed, the busy MSHRs, and
+       fill passes and main slots a cycle
+     - 1.19 times, a missed target, with every main slot taken while the
+       prefetcher is on (see Marikina-L1D known issues)
 
 ``pf_join_class`` was written to fail on release 1.0 and did not. In one of
 its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
