@@ -47,11 +47,6 @@ Tests that fail
   reported an access whose training the ports do not show. Which prefetch
   it was and why its table was not exact has not been looked into.
 - ``pf_join_class`` fails as described under Checks that leave gaps.
-- The 17 tests of the prefetcher's unit testbench (``dv/unit/prefetch``)
-  fail, because the testbench does not yet drive the prefetcher's room and
-  give-back inputs and its model follows the rules before the amended
-  limits. The prefetcher's cycle rules are in Marikina-L1D unit interfaces,
-  section Prefetcher, and the testbench is being brought to them.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
@@ -239,6 +234,13 @@ Checks that leave gaps
   ``pf_streams_load``, team simulator). It counts only prefetches already
   sent, so a thread's demand misses and ownership requests are not held
   against the thread room, and a prefetch still queued is not seen.
+- The prefetcher's unit testbench gives back the pass in S2 at random, not
+  when the rooms it shows would have dropped it, and moves both rooms at
+  random rather than from the takes and misses they would count. A
+  give-back of a take whose thread was disabled since then cannot be told
+  from one at count zero, because the clear enable empties the thread's
+  entries, so that rule is run but its effect is not observed. The smoke
+  testbench runs with the rooms open and no give-back.
 - The monitor checks the age rule only for prefetches that a thread sends
   after it is turned off or held, since only then do the ports show when
   the last one was queued. Its bound adds three times the home's latency

@@ -943,11 +943,15 @@ of its thread.
   ``prefetch_negative_stride``, ``prefetch_two_streams_lru``,
   ``prefetch_distance``, ``prefetch_enable_clear``,
   ``prefetch_reset_mid_stream``, ``prefetch_take_with_event``,
-  ``prefetch_round_robin`` and the 200,000-cycle ``prefetch_random_*`` runs
-  on three seeds and on two threads;
+  ``prefetch_round_robin``, ``prefetch_hold_thread_room``,
+  ``prefetch_hold_mshr_room`` (also with four MSHRs),
+  ``prefetch_giveback``, ``prefetch_giveback_refused``,
+  ``prefetch_spent_candidate`` and the 200,000-cycle ``prefetch_random_*``
+  runs on three seeds, on two threads and with four MSHRs;
   ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads`` against the
-  designer's own model, ``apb_prefetch_ctrl`` and
-  ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL`` and ``BUILD``,
+  designer's own model, with the rooms open and no give-back,
+  ``apb_prefetch_ctrl`` and ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL``
+  and ``BUILD``,
   ``err_prefetch_counters`` for counters 57 to 61, and ``pf_join_class`` and
   ``pf_hw_entries`` on the MSHR testbench.
 - Top-level tests: ``pf_streams_load``, ``pf_streams_load_distance8``,
@@ -970,6 +974,33 @@ of its thread.
   and to the pipeline's S2 register sum them while the window is open.
   They are printed to show which bound holds the rate and are never
   checked.
+
+Unit model
+~~~~~~~~~~
+
+The model follows the cycle rules of Marikina-L1D unit interfaces, section
+Prefetcher. Besides training, the candidate fill and the offer order, it
+keeps the unit's takes of the last three cycles and checks every cycle:
+
+- the hold of a thread's offer while its registered free miss queue entries,
+  less its takes in flight, are below two, and of every offer while the
+  spare MSHRs, less all takes in flight, are below what a prefetch needs;
+- a give-back in the S2 cycle of its take, which lowers the count and takes
+  back a waiting candidate of the entry, and is ignored when the entry was
+  renewed or its thread disabled since the take, when the count is already
+  zero, or when the take met an earlier give-back;
+- a stride match at count zero, which spends the waiting candidate so the
+  entry asks next for the line one stride past the access;
+- no fill of a thread's register while its pass is in S2.
+
+The directed tests check the spacing of takes under each hold (four cycles
+apart at the bare room, two cycles with one entry more), a give-back with
+and without a waiting candidate, with a take or a stride match in its cycle,
+at count zero, after a new stride, after a new page and after a clear
+enable, and the spend of a load and a store candidate. The random runs give
+back the pass in S2 at rates from none to nine in ten, and move both rooms
+around their limits, and each must reach every case of the model at least
+once (a hundred give-backs applied and a hundred holds of each kind).
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and

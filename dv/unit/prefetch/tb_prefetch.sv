@@ -3,11 +3,14 @@ module tb_prefetch;
   import mkl1_pkg::*;
 
   parameter int unsigned NumThreads = DefThreads;
+  parameter int unsigned NumMshrs = DefMshrs;
 
   localparam int unsigned Pairs = NumThreads * PrefetchStreams;
   localparam int unsigned PageLines = 1 << PageLineWidth;
   localparam int unsigned MaxConfidence = (1 << ConfidenceWidth) - 1;
   localparam int unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned PassStages = 3;  // S0 to S2
+  localparam int unsigned MshrNeed = prefetch_min_free(NumMshrs);
 
   logic clk;
   logic rst_n;
@@ -19,9 +22,14 @@ module tb_prefetch;
   pf_req_t cand;
   logic cand_ready;
   thread_mask_t idle;
+  mq_count_t [MaxThreads-1:0] mq_free;
+  mshr_count_t mshr_spare;
+  logic giveback_valid;
+  pf_req_t giveback;
 
   mkl1_prefetch #(
-      .NumThreads(NumThreads)
+      .NumThreads(NumThreads),
+      .NumMshrs  (NumMshrs)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -32,7 +40,11 @@ module tb_prefetch;
       .cand_valid_o(cand_valid),
       .cand_o(cand),
       .cand_ready_i(cand_ready),
-      .idle_o(idle)
+      .idle_o(idle),
+      .mq_free_i(mq_free),
+      .mshr_spare_i(mshr_spare),
+      .giveback_valid_i(giveback_valid),
+      .giveback_i(giveback)
   );
 
   initial clk = 1'b0;
@@ -79,6 +91,15 @@ module tb_prefetch;
     bit write;
   } candidate_t;
 
+  // A take of the last cycles, which is a pass in S0 to S2
+  typedef struct packed {
+    bit valid;
+    int thread;
+    int entry;
+    bit stale;  // its give-back is ignored
+    pf_req_t request;
+  } take_t;
+
   stream_t streams[MaxThreads][PrefetchStreams];
   bit older[MaxThreads];
   candidate_t candidates[MaxThreads];
@@ -86,8 +107,11 @@ module tb_prefetch;
   int offer_pointer;
   bit event_valid;
   pf_train_t event_q;
+  take_t takes[PassStages];  // takes of the cycles before this one, latest first
+  bit held_thread[MaxThreads];
+  bit held_mshr;
 
-  // Scenario counts, so that a random run shows what it reached
+  // Scenario counts, so that a run shows what it reached
   typedef enum int {
     SeenFill,
     SeenTake,
@@ -109,8 +133,21 @@ module tb_prefetch;
     SeenPageEdge,
     SeenDistanceReached,
     SeenEventBlocksFill,
+    SeenPassBlocksFill,
     SeenSeveralEligible,
     SeenOfferWraps,
+    SeenHeldThread,
+    SeenHeldMshr,
+    SeenHeldOfferFalls,
+    SeenSpent,
+    SeenGivebackApplied,
+    SeenGivebackTakesBack,
+    SeenGivebackWithTake,
+    SeenGivebackWithMatch,
+    SeenGivebackAtZero,
+    SeenGivebackRenewed,
+    SeenGivebackDisabled,
+    SeenGivebackOfStaleTake,
     SeenReset,
     SeenKinds
   } seen_e;
@@ -125,23 +162,30 @@ module tb_prefetch;
       for (int e = 0; e < int'(PrefetchStreams); e++) streams[t][e] = '0;
       older[t] = 1'b0;
       candidates[t] = '0;
+      held_thread[t] = 1'b0;
     end
+    for (int k = 0; k < int'(PassStages); k++) takes[k] = '0;
+    held_mshr = 1'b0;
     fill_pointer = 0;
     offer_pointer = 0;
     event_valid = 1'b0;
     event_q = '0;
   endfunction
 
+  function automatic bit offerable(int t);
+    return candidates[t].full && !held_thread[t] && !held_mshr;
+  endfunction
+
   function automatic int offered_thread();
     for (int k = 0; k < int'(NumThreads); k++) begin
       int t;
       t = (offer_pointer + k) % NumThreads;
-      if (candidates[t].full) return t;
+      if (offerable(t)) return t;
     end
     return -1;
   endfunction
 
-  // Every rule but the thread's own event and register
+  // Every rule but the thread's own event, pass and register
   function automatic bit stream_ready(int t, int e, int limit);
     stream_t stream;
     int pointer;
@@ -152,16 +196,23 @@ module tb_prefetch;
   endfunction
 
   function automatic void model_step(thread_mask_t enable_now, int limit, bit ready, bit show_valid,
-                                     pf_train_t show);
+                                     pf_train_t show, mq_count_t [MaxThreads-1:0] free_now,
+                                     int spare_now, bit back_valid);
     stream_t next_streams[MaxThreads][PrefetchStreams];
     candidate_t next_candidates[MaxThreads];
     bit restarted[MaxThreads][PrefetchStreams];
     bit matched[MaxThreads][PrefetchStreams];
+    bit raised[MaxThreads][PrefetchStreams];
+    bit lowered[MaxThreads][PrefetchStreams];
+    take_t now;
+    bit was_offerable[MaxThreads];
     int event_thread;
     int offered;
     bit take;
     int chosen;
     int eligible_count;
+    int passes;
+    int thread_passes;
 
     next_streams = streams;
     next_candidates = candidates;
@@ -169,9 +220,15 @@ module tb_prefetch;
     for (int e = 0; e < int'(PrefetchStreams); e++) begin
       restarted[t][e] = 1'b0;
       matched[t][e]   = 1'b0;
+      raised[t][e]    = 1'b0;
+      lowered[t][e]   = 1'b0;
     end
     offered = offered_thread();
     take = offered >= 0 && ready;
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      if (candidates[t].full && held_thread[t]) seen[SeenHeldThread]++;
+      if (candidates[t].full && held_mshr) seen[SeenHeldMshr]++;
+    end
 
     // Registered event, applied to the entries as they stand
     event_thread = -1;
@@ -201,7 +258,6 @@ module tb_prefetch;
           if (stream.count == 0) seen[SeenMatchAtZero]++;
           matched[t][hit] = 1'b1;
           if (stream.confidence < int'(MaxConfidence)) stream.confidence++;
-          if (stream.count > 0) stream.count--;
           stream.last  = offset;
           stream.store = event_q.store;
         end else begin
@@ -235,6 +291,27 @@ module tb_prefetch;
       end
     end
 
+    // Give-back of the take two cycles ago, in that pass's S2
+    if (back_valid) begin
+      take_t back;
+      back = takes[1];
+      if (!back.valid) begin
+        fail("testbench: a give-back without a take two cycles before");
+      end else if (back.stale) begin
+        seen[SeenGivebackOfStaleTake]++;
+      end else if (!enable_now[back.thread]) begin
+        seen[SeenGivebackDisabled]++;
+      end else if (restarted[back.thread][back.entry]) begin
+        seen[SeenGivebackRenewed]++;
+      end else if (streams[back.thread][back.entry].count == 0) begin
+        seen[SeenGivebackAtZero]++;
+      end else begin
+        seen[SeenGivebackApplied]++;
+        if (matched[back.thread][back.entry]) seen[SeenGivebackWithMatch]++;
+        lowered[back.thread][back.entry] = 1'b1;
+      end
+    end
+
     // Candidate fill from the entries as they stood
     chosen = -1;
     eligible_count = 0;
@@ -255,6 +332,8 @@ module tb_prefetch;
       if (stream_ready(t, e, limit) && enable_now[t] && !candidates[t].full) begin
         if (event_thread == t) begin
           seen[SeenEventBlocksFill]++;
+        end else if (takes[1].valid && takes[1].thread == t) begin
+          seen[SeenPassBlocksFill]++;
         end else begin
           eligible_count++;
           if (chosen < 0) chosen = pair;
@@ -264,38 +343,67 @@ module tb_prefetch;
     if (eligible_count > 1) seen[SeenSeveralEligible]++;
 
     // Take
+    now = '0;
     if (take) begin
       int e;
       e = candidates[offered].entry;
       seen[SeenTake]++;
       if (offered < offer_pointer) seen[SeenOfferWraps]++;
       if (!enable_now[offered]) seen[SeenTakeAtEnableFall]++;
+      now.valid = 1'b1;
+      now.thread = offered;
+      now.entry = e;
+      now.request.thread = thread_id_t'(offered);
+      now.request.line = candidates[offered].line;
+      now.request.write = candidates[offered].write;
+      now.stale = !enable_now[offered] || restarted[offered][e] || lowered[offered][e];
       if (restarted[offered][e]) begin
         if (event_q.line[LineAddrWidth-1:PageLineWidth] == streams[offered][e].page)
           seen[SeenTakeNewStride]++;
         else seen[SeenTakeNewPage]++;
-      end else if (matched[offered][e]) begin
-        // A match and a take leave the count as it was
-        seen[SeenTakeMatch]++;
-        if (streams[offered][e].count == 0) seen[SeenTakeMatchAtZero]++;
-        next_streams[offered][e].count = streams[offered][e].count;
+      end else if (lowered[offered][e]) begin
+        seen[SeenGivebackWithTake]++;
       end else begin
-        if (event_thread == offered && streams[offered][e].valid &&
-            event_q.line[LineAddrWidth-1:PageLineWidth] == streams[offered][e].page)
+        raised[offered][e] = 1'b1;
+        if (matched[offered][e]) begin
+          seen[SeenTakeMatch]++;
+          if (streams[offered][e].count == 0) seen[SeenTakeMatchAtZero]++;
+        end else if (event_thread == offered && streams[offered][e].valid &&
+                     event_q.line[LineAddrWidth-1:PageLineWidth] == streams[offered][e].page) begin
           seen[SeenTakeZeroDelta]++;
-        next_streams[offered][e].count = streams[offered][e].count + 1;
+        end
       end
       next_candidates[offered].full = 1'b0;
       offer_pointer = (offered + 1) % NumThreads;
     end
 
-    // A new stride or page empties a candidate from that entry
+    // Counts of the entries that were not renewed
+    for (int t = 0; t < int'(NumThreads); t++)
+    for (int e = 0; e < int'(PrefetchStreams); e++) begin
+      if (!restarted[t][e] && streams[t][e].valid) begin
+        int count;
+        count = streams[t][e].count + int'(raised[t][e]) - int'(lowered[t][e]);
+        if (matched[t][e]) count = (count > 0) ? count - 1 : 0;
+        next_streams[t][e].count = count;
+      end
+    end
+
+    // A register not taken is emptied by a renewal, a give-back or a spend
     for (int t = 0; t < int'(NumThreads); t++) begin
-      if (candidates[t].full && !(take && offered == t) && restarted[t][candidates[t].entry]) begin
-        next_candidates[t].full = 1'b0;
-        if (event_q.line[LineAddrWidth-1:PageLineWidth] == streams[t][candidates[t].entry].page)
-          seen[SeenKillStride]++;
-        else seen[SeenKillPage]++;
+      int e;
+      e = candidates[t].entry;
+      if (candidates[t].full && !(take && offered == t)) begin
+        if (restarted[t][e]) begin
+          next_candidates[t].full = 1'b0;
+          if (event_q.line[LineAddrWidth-1:PageLineWidth] == streams[t][e].page) seen[SeenKillStride]++;
+          else seen[SeenKillPage]++;
+        end else if (lowered[t][e]) begin
+          next_candidates[t].full = 1'b0;
+          seen[SeenGivebackTakesBack]++;
+        end else if (matched[t][e] && streams[t][e].count == 0) begin
+          next_candidates[t].full = 1'b0;
+          seen[SeenSpent]++;
+        end
       end
     end
 
@@ -322,8 +430,30 @@ module tb_prefetch;
       end
     end
 
+    // Takes already recorded turn stale on a clear enable or a renewal
+    for (int k = 0; k < int'(PassStages); k++) begin
+      if (takes[k].valid && (!enable_now[takes[k].thread] || restarted[takes[k].thread][takes[k].entry]))
+        takes[k].stale = 1'b1;
+    end
+
+    // Hold flags of the next cycle, against the passes in S0 to S2 then
+    passes = int'(now.valid);
+    for (int k = 0; k < int'(PassStages) - 1; k++) passes += int'(takes[k].valid);
+    for (int t = 0; t < int'(NumThreads); t++) begin
+      was_offerable[t] = offerable(t) && !(take && offered == t);
+      thread_passes = int'(now.valid && now.thread == t);
+      for (int k = 0; k < int'(PassStages) - 1; k++)
+      thread_passes += int'(takes[k].valid && takes[k].thread == t);
+      held_thread[t] = int'(free_now[t]) < int'(MqMinFreeEntries) + thread_passes;
+    end
+    held_mshr = spare_now < int'(MshrNeed) + passes;
+
+    for (int k = int'(PassStages) - 1; k > 0; k--) takes[k] = takes[k-1];
+    takes[0] = now;
     streams = next_streams;
     candidates = next_candidates;
+    for (int t = 0; t < int'(NumThreads); t++)
+    if (was_offerable[t] && candidates[t].full && !offerable(t)) seen[SeenHeldOfferFalls]++;
     event_valid = show_valid;
     event_q = show;
   endfunction
@@ -355,7 +485,10 @@ module tb_prefetch;
     compare_outputs();
     if (rst_n) begin
       if (cand_valid === 1'b1 && cand_ready) taken.push_back(cand);
-      model_step(enable, int'(distance), cand_ready, train_valid, train);
+      if (giveback_valid && takes[1].valid && giveback !== takes[1].request)
+        fail("testbench: a give-back that does not repeat its take");
+      model_step(enable, int'(distance), cand_ready, train_valid, train, mq_free, int'(mshr_spare),
+                 giveback_valid);
     end
   end
 
@@ -372,6 +505,7 @@ module tb_prefetch;
 
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
+    giveback_valid = 1'b0;
     seen[SeenReset]++;
     ticks(cycles);
     rst_n = 1'b1;
@@ -444,11 +578,59 @@ module tb_prefetch;
     enable = '1;
   endtask
 
+  task automatic open_rooms();
+    for (int t = 0; t < int'(MaxThreads); t++) mq_free[t] = mq_count_t'(MaxMqDepth);
+    mshr_spare = mshr_count_t'(NumMshrs);
+  endtask
+
   task automatic idle_inputs();
     enable = '1;
     distance = distance_t'(PrefetchResetDistance);
     train_valid = 1'b0;
     train = '0;
+    cand_ready = 1'b0;
+    giveback_valid = 1'b0;
+    giveback = '0;
+    open_rooms();
+  endtask
+
+  // Takes the offer of this cycle, which must be want, and gives it back in
+  // its S2 cycle, two cycles later. An event may be shown with the take
+  // (event_cycle 0) or in the cycle after it (event_cycle 1).
+  task automatic take_then_give_back(string what, pf_req_t want, int event_cycle = -1,
+                                     pf_train_t show = '0);
+    expect_offer({what, ": offer to take"}, want);
+    cand_ready = 1'b1;
+    if (event_cycle == 0) begin
+      train_valid = 1'b1;
+      train = show;
+    end
+    tick();
+    cand_ready = 1'b0;
+    train_valid = 1'b0;
+    train = '0;
+    if (event_cycle == 1) begin
+      train_valid = 1'b1;
+      train = show;
+    end
+    tick();
+    train_valid = 1'b0;
+    train = '0;
+    giveback_valid = 1'b1;
+    giveback = want;
+    tick();
+    giveback_valid = 1'b0;
+    giveback = '0;
+  endtask
+
+  // Takes in every cycle for a stretch and returns the cycles of the takes
+  task automatic take_cycles(int cycles, ref int unsigned when[$]);
+    when.delete();
+    cand_ready = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      if (cand_valid === 1'b1) when.push_back(cycle);
+      tick();
+    end
     cand_ready = 1'b0;
   endtask
 
@@ -1090,6 +1272,373 @@ module tb_prefetch;
     expect_takes("one per thread in order", NumThreads, want);
   endtask
 
+  task automatic test_hold_thread_room();
+    ppn_t page;
+    ppn_t other;
+    ppn_t page_six;
+    int unsigned when[$];
+    pf_req_t want[$];
+    page  = random_page();
+    other = random_page();
+    page_six = random_page();
+    distance = distance_t'(PrefetchMaxDistance);
+
+    // With no free entry, or one, the candidate waits in its register
+    mq_free[3] = mq_count_t'(1);
+    show_stream(3, page, 0, 1);
+    quiet(6);
+    expect_eq("held for thread room: register full", 64'(idle[3]), 0);
+    mq_free[3] = mq_count_t'(0);
+    quiet(4);
+
+    // Another thread is not held by it
+    show_stream(5, other, 10, 2);
+    want.delete();
+    add_lines(want, 5, other, 18, 2, 3);
+    expect_takes("thread 5 beside a held thread 3", 8, want);
+    clear_all();
+
+    // Two free entries: every pass of the thread holds the next offer until
+    // it leaves S2, so takes come four cycles apart
+    mq_free[3] = mq_count_t'(MqMinFreeEntries);
+    show_stream(3, page, 0, 1);
+    ticks(2);
+    take_cycles(21, when);
+    expect_eq("two free: takes", 64'(when.size()), 6);
+    for (int i = 1; i < when.size(); i++)
+      expect_eq($sformatf("two free: take %0d four cycles after the one before", i),
+                64'(when[i] - when[i-1]), 4);
+    clear_all();
+
+    // Three free: two passes in flight hold the third, so takes come two
+    // cycles apart
+    mq_free[3] = mq_count_t'(MqMinFreeEntries + 1);
+    show_stream(3, page, 0, 1);
+    ticks(2);
+    take_cycles(11, when);
+    expect_eq("three free: takes", 64'(when.size()), 6);
+    for (int i = 1; i < when.size(); i++)
+      expect_eq($sformatf("three free: take %0d two cycles after the one before", i),
+                64'(when[i] - when[i-1]), 2);
+    clear_all();
+
+    // The room shown in one cycle holds the offer of the next
+    mq_free[3] = mq_count_t'(MaxMqDepth);
+    show_stream(3, page, 0, 1);
+    ticks(2);
+    expect_offer("room open", request(3, page, 4, 1'b0));
+    mq_free[3] = mq_count_t'(MqMinFreeEntries - 1);
+    tick();
+    expect_eq("held a cycle after the room fell", 64'(cand_valid), 0);
+    expect_eq("still waiting", 64'(idle[3]), 0);
+    mq_free[3] = mq_count_t'(MqMinFreeEntries);
+    tick();
+    expect_offer("offered again", request(3, page, 4, 1'b0));
+    want.delete();
+    add_lines(want, 3, page, 4, 1, 1);
+    expect_takes("thread 3 taken", 1, want);
+
+    // A held thread is passed over, although the offer pointer is at it
+    mq_free[4] = mq_count_t'(0);
+    show_stream(4, other, 0, 1);
+    show_stream(6, page_six, 0, 3);
+    ticks(2);
+    expect_eq("thread 4 waiting", 64'(idle[4]), 0);
+    want.delete();
+    add_lines(want, 6, page_six, 12, 3, 1);
+    expect_takes("thread 6 ahead of a held thread 4", 1, want);
+    open_rooms();
+    clear_all();
+  endtask
+
+  task automatic test_hold_mshr_room();
+    ppn_t pages[MaxThreads];
+    int unsigned when[$];
+    pf_req_t want[$];
+    for (int t = 0; t < int'(NumThreads); t++) pages[t] = random_page();
+    distance = distance_t'(PrefetchMaxDistance);
+
+    // Below the MSHRs a prefetch needs, every thread waits
+    mshr_spare = mshr_count_t'(MshrNeed - 1);
+    for (int i = 0; i < 4; i++)
+      for (int t = 0; t < int'(NumThreads); t++) show_event(t, pages[t], 3 * i, 1'b0);
+    quiet(8);
+    expect_eq("every thread waiting", 64'(idle[NumThreads-1:0]), 0);
+
+    // With exactly the need, one pass holds every thread until it leaves S2
+    mshr_spare = mshr_count_t'(MshrNeed);
+    tick();
+    take_cycles(20, when);
+    expect_eq("need only: takes", 64'(when.size()), 5);
+    for (int i = 1; i < when.size(); i++)
+      expect_eq($sformatf("need only: take %0d four cycles after the one before", i),
+                64'(when[i] - when[i-1]), 4);
+
+    // Two more than the need: passes of any threads count, so three fit in
+    // four cycles and the fourth waits
+    mshr_spare = mshr_count_t'(MshrNeed + 2);
+    ticks(4);
+    take_cycles(16, when);
+    expect_eq("need plus two: takes", 64'(when.size()), 12);
+    for (int i = 3; i < when.size(); i++)
+      expect_eq($sformatf("need plus two: take %0d four cycles after take %0d", i, i - 3),
+                64'(when[i] - when[i-3]), 4);
+
+    // The room falls while thread room is plentiful
+    mshr_spare = mshr_count_t'(0);
+    tick();
+    tick();
+    quiet(4);
+    open_rooms();
+    ticks(2);
+    expect_eq("offered once the room is back", 64'(cand_valid), 1);
+    clear_all();
+    want.delete();
+  endtask
+
+  task automatic test_giveback();
+    ppn_t page;
+    ppn_t page_g;
+    pf_req_t want[$];
+    pf_train_t between;
+    page   = random_page();
+    page_g = random_page();
+    distance = distance_t'(4);
+
+    // Applied: the count falls and the same line is offered again
+    show_stream(1, page, 0, 2);
+    ticks(2);
+    take_then_give_back("first line", request(1, page, 8, 1'b0));
+    ticks(2);
+    expect_offer("given back", request(1, page, 8, 1'b0));
+    want.delete();
+    add_lines(want, 1, page, 8, 2, 4);
+    expect_takes("whole distance after a give-back", 16, want);
+    quiet(4);
+
+    // A line given back while the next candidate waits takes that
+    // candidate back, and the line given back comes next
+    show_event(1, page, 8);
+    show_event(1, page, 10);
+    ticks(2);
+    expect_offer("two more", request(1, page, 16, 1'b0));
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    ticks(1);
+    expect_offer("next one waits", request(1, page, 18, 1'b0));
+    giveback_valid = 1'b1;
+    giveback = request(1, page, 16, 1'b0);
+    tick();
+    giveback_valid = 1'b0;
+    expect_eq("waiting candidate taken back", 64'(idle[1]), 1);
+    ticks(1);
+    want.delete();
+    add_lines(want, 1, page, 16, 2, 2);
+    expect_takes("given back, then the next", 8, want);
+    quiet(4);
+    clear_all();
+
+    // A take of the waiting candidate in the give-back's cycle still makes
+    // its pass but leaves the count, and its own give-back is ignored. The
+    // line given back comes next, then the line of that pass again.
+    show_stream(1, page, 0, 2);
+    ticks(2);
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    ticks(1);
+    expect_offer("second waits", request(1, page, 10, 1'b0));
+    giveback_valid = 1'b1;
+    giveback = request(1, page, 8, 1'b0);
+    taken.delete();
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    giveback_valid = 1'b0;
+    expect_eq("taken with the give-back", 64'(taken.size()), 1);
+    tick();
+    giveback_valid = 1'b1;
+    giveback = request(1, page, 10, 1'b0);
+    tick();
+    giveback_valid = 1'b0;
+    want.delete();
+    add_lines(want, 1, page, 8, 2, 4);
+    expect_takes("count kept by the take, give-back of the stale take ignored", 16, want);
+    quiet(4);
+    clear_all();
+
+    // Refused at count zero: a demand access with the take has reached the
+    // line before the give-back
+    show_stream(1, page, 0, 2);
+    ticks(2);
+    between.thread = thread_id_t'(1);
+    between.line = {page, page_line_t'(8)};
+    between.store = 1'b0;
+    take_then_give_back("reached by a demand", request(1, page, 8, 1'b0), 0, between);
+    ticks(2);
+    expect_offer("past the demand's line", request(1, page, 10, 1'b0));
+    want.delete();
+    add_lines(want, 1, page, 10, 2, 4);
+    expect_takes("count zero kept", 16, want);
+    quiet(4);
+    clear_all();
+
+    // Applied with a stride match in the same cycle
+    show_stream(1, page, 0, 2);
+    ticks(2);
+    take_then_give_back("match with the give-back", request(1, page, 8, 1'b0), 1, between);
+    ticks(2);
+    want.delete();
+    add_lines(want, 1, page, 10, 2, 4);
+    expect_takes("match and give-back", 16, want);
+    quiet(4);
+    clear_all();
+  endtask
+
+  task automatic test_giveback_refused();
+    ppn_t page;
+    ppn_t page_g;
+    ppn_t page_h;
+    pf_req_t want[$];
+    pf_train_t between;
+    page   = random_page();
+    page_g = random_page();
+    page_h = random_page();
+    distance = distance_t'(4);
+
+    // The entry took a new stride between the take and the give-back
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    between.thread = thread_id_t'(2);
+    between.line = {page, page_line_t'(20)};
+    between.store = 1'b0;
+    take_then_give_back("new stride between", request(2, page, 4, 1'b0), 1, between);
+    quiet(4);
+    show_event(2, page, 22);
+    show_event(2, page, 24);
+    show_event(2, page, 26);
+    want.delete();
+    add_lines(want, 2, page, 28, 2, 4);
+    expect_takes("new stride kept", 16, want);
+    quiet(4);
+    clear_all();
+
+    // The entry was taken for a new page between the take and the give-back
+    show_stream(2, page, 0, 1);
+    show_event(2, page_g, 30);
+    ticks(2);
+    between.line = {page_h, page_line_t'(40)};
+    take_then_give_back("new page between", request(2, page, 4, 1'b0), 1, between);
+    quiet(4);
+    show_event(2, page_g, 31);
+    show_event(2, page_g, 32);
+    quiet(4);
+    show_event(2, page_g, 33);
+    want.delete();
+    add_lines(want, 2, page_g, 34, 1, 4);
+    expect_takes("other entry untouched", 16, want);
+    quiet(4);
+    clear_all();
+
+    // The thread's enable was low between the take and the give-back. The
+    // give-back comes with the first event of a new stream.
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    expect_offer("before the enable falls", request(2, page, 4, 1'b0));
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    enable[2] = 1'b0;
+    tick();
+    enable[2] = 1'b1;
+    giveback_valid = 1'b1;
+    giveback = request(2, page, 4, 1'b0);
+    show_event(2, page, 10);
+    giveback_valid = 1'b0;
+    giveback = '0;
+    show_event(2, page, 11);
+    show_event(2, page, 12);
+    show_event(2, page, 13);
+    ticks(2);
+    want.delete();
+    add_lines(want, 2, page, 14, 1, 2);
+    expect_takes("retrained after the enable", 3, want);
+    tick();
+    giveback_valid = 1'b1;
+    giveback = want[1];
+    tick();
+    giveback_valid = 1'b0;
+    giveback = '0;
+    ticks(2);
+    expect_offer("a give-back of a take after the enable applies", request(2, page, 15, 1'b0));
+    clear_all();
+
+    // A give-back of a take made in the cycle the enable falls is ignored
+    show_stream(2, page, 0, 1);
+    ticks(2);
+    enable[2] = 1'b0;
+    cand_ready = 1'b1;
+    tick();
+    cand_ready = 1'b0;
+    enable[2] = 1'b1;
+    tick();
+    giveback_valid = 1'b1;
+    giveback = request(2, page, 4, 1'b0);
+    tick();
+    giveback_valid = 1'b0;
+    giveback = '0;
+    quiet(6);
+    expect_eq("nothing left of the thread", 64'(idle[2]), 1);
+    clear_all();
+  endtask
+
+  task automatic test_spent_candidate();
+    ppn_t page;
+    pf_req_t want[$];
+    page = random_page();
+    distance = distance_t'(2);
+
+    // Count at zero, candidate for line 8 waiting: a demand on 8 spends it
+    show_stream(4, page, 0, 2);
+    ticks(2);
+    expect_offer("waiting at count zero", request(4, page, 8, 1'b0));
+    show_event(4, page, 8);
+    expect_offer("still offered while the event is applied", request(4, page, 8, 1'b0));
+    tick();
+    expect_eq("spent", 64'(idle[4]), 1);
+    tick();
+    expect_offer("one stride past the demand", request(4, page, 10, 1'b0));
+    want.delete();
+    add_lines(want, 4, page, 10, 2, 2);
+    expect_takes("after the spend", 8, want);
+    quiet(4);
+
+    // Count above zero: the demand leaves the candidate
+    show_event(4, page, 10);
+    ticks(2);
+    expect_offer("count one", request(4, page, 14, 1'b0));
+    show_event(4, page, 12);
+    tick();
+    expect_offer("kept at count one", request(4, page, 14, 1'b0));
+    want.delete();
+    add_lines(want, 4, page, 14, 2, 2);
+    expect_takes("kept candidate", 4, want);
+    quiet(4);
+
+    // A store stream spends the same way
+    clear_all();
+    page = random_page();
+    show_stream(4, page, 40, -3, 1'b1);
+    ticks(2);
+    expect_offer("store stream waiting", request(4, page, 28, 1'b1));
+    show_event(4, page, 28, 1'b1);
+    tick();
+    tick();
+    expect_offer("store stream after the spend", request(4, page, 25, 1'b1));
+    clear_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // RANDOM TRAFFIC
   // ---------------------------------------------------------------------------
@@ -1164,11 +1713,40 @@ module tb_prefetch;
     return result;
   endfunction
 
+  // Rooms shown to the unit: open, near the limits of both, or moving
+  // freely, so that holds start and end with passes in flight
+  typedef enum int {
+    RoomOpen,
+    RoomThreadTight,
+    RoomMshrTight,
+    RoomBoth
+  } room_mode_e;
+
+  function automatic void random_rooms(room_mode_e mode);
+    for (int t = 0; t < int'(MaxThreads); t++) begin
+      if (mode inside {RoomThreadTight, RoomBoth}) begin
+        if ($urandom_range(3) == 0)
+          mq_free[t] = mq_count_t'($urandom_range(MqMinFreeEntries + 2, MqMinFreeEntries - 1));
+        if (mq_free[t] > MaxMqDepth) mq_free[t] = mq_count_t'(MaxMqDepth);
+      end else begin
+        mq_free[t] = mq_count_t'(MaxMqDepth);
+      end
+    end
+    if (mode inside {RoomMshrTight, RoomBoth}) begin
+      if ($urandom_range(3) == 0) mshr_spare = mshr_count_t'($urandom_range(MshrNeed + 3, 0));
+      if (mshr_spare > NumMshrs) mshr_spare = mshr_count_t'(NumMshrs);
+    end else begin
+      mshr_spare = mshr_count_t'(NumMshrs);
+    end
+  endfunction
+
   task automatic random_traffic(int cycles);
     int event_percent;
     int ready_percent;
+    int giveback_percent;
     int focus;
     bit calm;
+    room_mode_e room_mode;
     for (int i = 0; i < int'(SharedPages); i++) shared_page[i] = random_page();
     for (int t = 0; t < int'(MaxThreads); t++)
       for (int g = 0; g < int'(Generators); g++) new_generator(t, g);
@@ -1195,7 +1773,22 @@ module tb_prefetch;
         endcase
         focus = ($urandom_range(2) == 0) ? int'($urandom_range(NumThreads - 1)) : -1;
         calm  = ($urandom_range(1) == 0);
+        room_mode = room_mode_e'($urandom_range(3));
+        case ($urandom_range(
+            3
+        ))
+          0: giveback_percent = 0;
+          1: giveback_percent = 10;
+          2: giveback_percent = 50;
+          default: giveback_percent = 90;
+        endcase
       end
+      random_rooms(room_mode);
+
+      // The pass of the take two cycles ago is in S2 and may be dropped for
+      // room, which gives it back
+      giveback_valid = takes[1].valid && $urandom_range(99) < giveback_percent;
+      giveback = giveback_valid ? takes[1].request : '0;
 
       train_valid = $urandom_range(99) < event_percent;
       if (focus >= 0 && $urandom_range(99) < 70) train = random_event(focus, calm);
@@ -1219,6 +1812,8 @@ module tb_prefetch;
     end
     train_valid = 1'b0;
     cand_ready  = 1'b0;
+    giveback_valid = 1'b0;
+    open_rooms();
   endtask
 
   function automatic void require_seen(seen_e kind, int unsigned least);
@@ -1344,6 +1939,51 @@ module tb_prefetch;
   initial begin
     wait (started);
     void'($urandom(seed));
+    if (test_name == "hold_thread_room") begin
+      test_hold_thread_room();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "hold_mshr_room") begin
+      test_hold_mshr_room();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "giveback") begin
+      test_giveback();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "giveback_refused") begin
+      test_giveback_refused();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
+    if (test_name == "spent_candidate") begin
+      test_spent_candidate();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
     if (test_name == "random") begin
       random_traffic(cycles);
       finished = 1'b1;
@@ -1378,6 +2018,11 @@ module tb_prefetch;
         "reset_mid_stream",
         "take_with_event",
         "round_robin",
+        "hold_thread_room",
+        "hold_mshr_room",
+        "giveback",
+        "giveback_refused",
+        "spent_candidate",
         "random"
     };
     hits = known.find(name) with (name == test_name);
@@ -1390,6 +2035,12 @@ module tb_prefetch;
       require_seen(SeenTakeMatch, 10);
       require_seen(SeenKillStride, 10);
       require_seen(SeenReplaceOlder, 100);
+      require_seen(SeenGivebackApplied, 100);
+      require_seen(SeenGivebackTakesBack, 10);
+      require_seen(SeenGivebackRenewed, 10);
+      require_seen(SeenSpent, 10);
+      require_seen(SeenHeldThread, 100);
+      require_seen(SeenHeldMshr, 100);
     end
     ticks(4);
 

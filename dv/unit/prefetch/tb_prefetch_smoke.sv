@@ -18,6 +18,14 @@ module tb_prefetch_smoke;
   pf_req_t cand;
   logic cand_ready;
   thread_mask_t idle;
+  mq_count_t [MaxThreads-1:0] mq_free;
+  mshr_count_t mshr_spare;
+
+  // Rooms stay open and no pass is given back, so no candidate is held
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) mq_free[t] = mq_count_t'(MaxMqDepth);
+    mshr_spare = mshr_count_t'(DefMshrs);
+  end
 
   mkl1_prefetch #(
       .NumThreads(NumThreads)
@@ -31,7 +39,11 @@ module tb_prefetch_smoke;
       .cand_valid_o(cand_valid),
       .cand_o(cand),
       .cand_ready_i(cand_ready),
-      .idle_o(idle)
+      .idle_o(idle),
+      .mq_free_i(mq_free),
+      .mshr_spare_i(mshr_spare),
+      .giveback_valid_i(1'b0),
+      .giveback_i('0)
   );
 
   initial clk = 1'b0;
@@ -91,11 +103,13 @@ module tb_prefetch_smoke;
   int offer_pointer;
   bit event_valid;
   pf_train_t event_held;
+  int take_thread_q[2];  // threads of the takes one and two cycles ago, -1 for none
 
   // Counts that show the checks were reached
   int unsigned takes[MaxThreads];
   int unsigned fills;
   int unsigned renew_cancels;
+  int unsigned spends;
   int unsigned stride_matches;
   int unsigned match_takes;
   int unsigned disable_drops;
@@ -110,6 +124,7 @@ module tb_prefetch_smoke;
     offer_pointer = 0;
     event_valid = 1'b0;
     event_held = '0;
+    take_thread_q = '{-1, -1};
   endfunction
 
   function automatic int next_line(model_stream_t e);
@@ -181,7 +196,7 @@ module tb_prefetch_smoke;
       int ahead = next_line(e);
       if (e.valid && e.confidence >= PrefetchConfident && e.count < int'(distance)
           && ahead >= 0 && ahead < PageLines && enable[t] && !held[t].full
-          && !(event_valid && int'(event_held.thread) == t)) begin
+          && !(event_valid && int'(event_held.thread) == t) && take_thread_q[1] != t) begin
         fill_pair = p;
       end
     end
@@ -238,6 +253,12 @@ module tb_prefetch_smoke;
       candidates[event_thread].full = 1'b0;
       renew_cancels++;
     end
+    // A stride match on the candidate's own line spends it
+    if (apply && action == ActMatch && held[event_thread].full && held[event_thread].stream == target
+        && prior[event_thread][target].count == 0 && !(take && take_thread == event_thread)) begin
+      candidates[event_thread].full = 1'b0;
+      spends++;
+    end
     if (fill_pair >= 0) begin
       int t = fill_pair / Streams;
       int s = fill_pair % Streams;
@@ -261,6 +282,8 @@ module tb_prefetch_smoke;
       end
     end
 
+    take_thread_q[1] = take_thread_q[0];
+    take_thread_q[0] = take ? take_thread : -1;
     event_valid = train_valid;
     event_held  = train;
   endfunction
@@ -446,8 +469,8 @@ module tb_prefetch_smoke;
     random_traffic(10000, 30, 70);
 
     $display(
-        "checks %0d, fills %0d, stride_matches %0d, match and take %0d, renewals %0d, disable drops %0d",
-        checks, fills, stride_matches, match_takes, renew_cancels, disable_drops);
+        "checks %0d, fills %0d, stride_matches %0d, match and take %0d, renewals %0d, spends %0d, disable drops %0d",
+        checks, fills, stride_matches, match_takes, renew_cancels, spends, disable_drops);
     for (int t = 0; t < NumThreads; t++) begin
       if (takes[t] == 0) begin
         errors++;
