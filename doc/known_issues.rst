@@ -46,17 +46,7 @@ Tests that fail
   ``pf_random``, fails the same way in the team simulator, and no thread
   reported an access whose training the ports do not show. Which prefetch
   it was and why its table was not exact has not been looked into.
-- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
-  the prefetcher port monitor, which still allows a thread two queued
-  hardware prefetches where the thread room now allows three (Marikina-L1D
-  interface, Hardware prefetch). The monitor belongs to the prefetcher's
-  testbench and has not taken the amended limits yet. ``pf_join_class``
-  fails as described under Checks that leave gaps.
-- The 17 tests of the prefetcher's unit testbench (``dv/unit/prefetch``)
-  fail, because the testbench does not yet drive the prefetcher's room and
-  give-back inputs and its model follows the rules before the amended
-  limits. The prefetcher's cycle rules are in Marikina-L1D unit interfaces,
-  section Prefetcher, and the testbench is being brought to them.
+- ``pf_join_class`` fails as described under Checks that leave gaps.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
@@ -237,6 +227,26 @@ Checks that leave gaps
   list. The drop rule itself
   held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
   test that checks the drop at the request link is not written yet.
+- The prefetcher port monitor checks the MSHR room of hardware prefetches
+  only while none of those waiting for their grant can have aged, which it
+  reckons from the first cycle a stream could ask for the line, so in the
+  stride tests most requests go unchecked (585 of 653 in
+  ``pf_streams_load``, team simulator). It counts only prefetches already
+  sent, so a thread's demand misses and ownership requests are not held
+  against the thread room, and a prefetch still queued is not seen.
+- The prefetcher's unit testbench gives back the pass in S2 at random, not
+  when the rooms it shows would have dropped it, and moves both rooms at
+  random rather than from the takes and misses they would count. A
+  give-back of a take whose thread was disabled since then cannot be told
+  from one at count zero, because the clear enable empties the thread's
+  entries, so that rule is run but its effect is not observed. The smoke
+  testbench runs with the rooms open and no give-back.
+- The monitor checks the age rule only for prefetches that a thread sends
+  after it is turned off or held, since only then do the ports show when
+  the last one was queued. Its bound adds three times the home's latency
+  and 16 cycles for the ownership request's turn, a margin of the
+  testbench that the specification does not give. The stride tests time
+  two such prefetches in all (``pf_quiesce``).
 
 - ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
   ReadUnique waits for its CompData only through a home that orders a peer
