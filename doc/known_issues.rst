@@ -108,10 +108,10 @@ Targets missed
   also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
   0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
   prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
-  The figures of the first attempt and the copies were taken with the
-  prefetcher port monitor's limit of queued prefetches raised to three on
-  the copy, because the monitor on this branch still stops the test at the
-  old limit of two.
+  The first attempt's figures are from this branch with the port monitor
+  at the amended limits. The copies of the second attempt were taken before
+  that monitor landed, with their own monitor's limit of queued prefetches
+  raised from two to three.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
