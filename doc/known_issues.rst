@@ -47,6 +47,16 @@ Tests that fail
   reported an access whose training the ports do not show. Which prefetch
   it was and why its table was not exact has not been looked into.
 - ``pf_join_class`` fails as described under Checks that leave gaps.
+- The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
+  but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
+  run of the three prefetch tasks on this branch. The prefetcher now holds
+  a candidate back while its thread or the MSHRs lack room, where the pass
+  used to be offered and dropped for room, and a demand that lands on a
+  waiting candidate's line spends the candidate, where its pass used to be
+  dropped on the miss in flight. Those were the cheapest drops from the
+  task's trained start, and the drops that remain take a longer run. The
+  task is marked known-issue in ``formal/proofs.list``, and its harness and
+  depth are unchanged.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
