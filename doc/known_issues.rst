@@ -152,8 +152,12 @@ Not built or not run
   points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
   prefetches, a candidate at the page end, stream replacement, a candidate
   spent by a demand, candidates held for thread room and for MSHR room, and
-  a give-back applied) build in both simulators but have not been run in
-  ``make coverage``, and ``make coverage`` has no cover points yet for the
+  a give-back applied) have not been run in ``make coverage``. Each was hit
+  in the team simulator by ``perf_stride``, ``pf_streams_load``,
+  ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
+  ``pf_random``, counted on a copy of the design whose cover macro printed
+  every hit (the fewest, 34, for a give-back applied). ``make coverage`` has
+  no cover points yet for the
   drop reasons of a MainPrefetch pass and the class of a joined entry.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
