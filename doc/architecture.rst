@@ -533,7 +533,7 @@ and when the count is already zero, because the thread's demand accesses
 have then reached the line. A waiting candidate of the same entry is taken
 back with it (or, when taken in that cycle, leaves the count alone), so no
 line of a stream is skipped. A thread's takes are at least two cycles apart,
-which keeps these rules to one pass of a thread at a time.
+so no other take of the entry lies between a take and its give-back.
 
 The MainPrefetch pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -590,7 +590,10 @@ sets it when its ``fill_req`` carries ``prefetched`` (the MSHR was
 since, and clears it otherwise, so an SC upgrade, an ownership fill, a
 software prefetch and a demand miss all leave it clear (PF-5). To see a
 join that came after the offer, the pipeline marks an MSHR when a miss joins
-it in S2 and clears the mark with the MSHR's fill pass. The first
+it in S2 and clears the mark with the MSHR's fill pass. A join that S1
+recorded against a queued entry needs no mark, because it clears
+``hw_only`` in the entry, or in the MSHR granted in that cycle, long before
+the MSHR's fill can be offered. The first
 demand hit on a line with the bit set clears it, trains the thread and counts
 as a useful prefetch. A snoop, an eviction or a sweep leaves the bit as it is,
 since the next fill of the way writes it.
