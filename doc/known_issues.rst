@@ -88,7 +88,7 @@ Targets missed
        - 1.17
        - 0.9%, 46.7%, 52.3%
        - 0.993 (0.646, 0.213, 0.133)
-     * - second attempt, on a copy: prefetch wait of 2 cycles in the arbiter
+     * - second attempt, not kept: prefetch wait of 2 cycles in the arbiter
        - 0.248 / 0.181
        - 1.37
        - 1.9%, 87.1%, 11.0%
@@ -101,27 +101,35 @@ Targets missed
   streams never get ahead, and most lines are missed. A held candidate is
   not offered, which restarts the arbiter's wait, so the attempt gives
   slightly fewer passes than the design before it. The second attempt
-  attacked that bound on a copy, since the arbiter and its wait
-  (``PrefetchWaitCycles``) belong to other units: a wait of 2 cycles gave
-  1.37 times, and so did a copy in which a waiting candidate outranks the
-  core outright, and one with a wait of 2 and one spare MSHR instead of
-  two. The prefetcher then keeps up, but almost every line is joined late,
+  attacked that bound by shortening the arbiter's wait
+  (``PrefetchWaitCycles``) from 8 cycles to 2, which gave 1.37 times on
+  this branch and on a copy before the amended port monitor. Copies in
+  which a waiting candidate outranks the core outright, and with a wait of
+  2 and one spare MSHR instead of two, gave 1.37 times as well. The prefetcher then keeps up, but almost every line is joined late,
   and a late line costs four main slots (prefetch pass, fill pass, the
   joining pass that parks and the woken load's pass), which caps the
   workload near 0.25 lines a cycle, the bound of review finding AM-4. With
   the wait of 2, ``perf_hit_pf`` (0.983), ``perf_miss_pf`` (0.808),
   ``snoop_latency_pf`` (6, 11 and 19 cycles) and ``park_progress_pf`` (22
-  cycles) still met their targets. The route past this bound is a cheaper
+  cycles) still met their targets, as did ``way_disable_cost_pf`` and, with
+  the prefetcher off, ``perf_hit`` and ``perf_miss``. The same change on
+  this branch fails three tests that pass without it, so it is not kept:
+  the arbiter's unit test ``tb_pipe_arb``, whose model holds the wait of
+  eight cycles, ``pf_streams_store``, whose check that counter 61 agrees
+  with the joins seen at the ports fails (68 late against 52 and 34), and
+  ``pf_useful_count``, which reaches 7 useful prefetches of the 20 it
+  requires because nearly every line is now joined late. The route past
+  this bound is a cheaper
   late join, in which the fill pass completes the parked load, so its
   thread does not issue it again. That changes the core interface and
   thread control's park and wake rules and has not been designed. It would
   also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
   0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
   prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
-  The first attempt's figures are from this branch with the port monitor
-  at the amended limits. The copies of the second attempt were taken before
-  that monitor landed, with their own monitor's limit of queued prefetches
-  raised from two to three.
+  The figures of both attempts are from this branch with the port monitor
+  at the amended limits. The other copies were taken before that monitor
+  landed, with their own monitor's limit of queued prefetches raised from
+  two to three.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
