@@ -230,10 +230,23 @@ Checks that leave gaps
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
-  stride tests most requests go unchecked (585 of 653 in
-  ``pf_streams_load``, team simulator). It counts only prefetches already
+  stride tests most requests go unchecked (649 of 679 in
+  ``pf_streams_load``, team simulator). A held candidate waits before its
+  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
   sent, so a thread's demand misses and ownership requests are not held
   against the thread room, and a prefetch still queued is not seen.
+- The monitor sees a skipped stream line only when it costs a demand miss
+  behind a prefetch two or more strides further along that went out at
+  least 32 cycles earlier. Any link message of the line's set, or core
+  access of the line, since its stream could first ask for it excuses the
+  gap, because a hazard drop or a full set cannot be ruled out at the
+  ports. With the amended prefetcher the prefetch front seldom runs that far
+  ahead, so in the top-level prefetch tests the check met two such misses,
+  both excused (``pf_quiesce``, ``pf_snoop``, team simulator, seed 1). On
+  the prefetcher before the amendment, with the amended miss queue, it
+  failed nine of those tests, by the stream states it printed on lines
+  dropped for room and never asked for again, and on the line past a demand
+  that met its candidate at count zero.
 - The prefetcher's unit testbench gives back the pass in S2 at random, not
   when the rooms it shows would have dropped it, and moves both rooms at
   random rather than from the takes and misses they would count. A

@@ -1048,6 +1048,15 @@ top-level testbench checks it there with a monitor of its own
   must reach the link within 64 cycles plus 8 for the passes in flight and
   an ownership request's turn, which the monitor bounds by three times the
   home's latency plus 16 cycles.
+- A demand access that misses on the next line of a confident stream fails
+  the run when a prefetch of a line two or more strides further along went
+  out at least 32 cycles before it and the line itself had no request and no
+  copy since the stream could first ask for it. The line one stride further
+  is left out, because a take in the cycle of a give-back still makes its
+  pass ahead of the line given back. A give-back and a spent
+  candidate leave no such gap. A link message of the line's set, or a core
+  access of the line, since then excuses the gap, since a hazard drop or a
+  set with no free way is then possible.
 - Reads of ``PREFETCH_CTRL`` must return what was written, or zero in a
   build without the prefetcher. With the prefetcher off, any request the
   monitor takes for a hardware prefetch fails the run, so every test of

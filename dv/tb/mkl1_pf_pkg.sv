@@ -27,9 +27,13 @@ package mkl1_pf_pkg;
 
   // Testbench margins, not rules of the block. A queued prefetch aged into
   // the ownership class still waits behind demand misses for an MSHR, which
-  // we bound by rounds of the home's latency.
+  // we bound by rounds of the home's latency. A stream line whose request
+  // trails a further line of its stream by more than SkipSlack counts as
+  // skipped, which leaves room for an eviction read owed on its way.
   localparam int unsigned ServeRounds = 3;
   localparam longint unsigned ServeSlack = 16;
+  localparam longint unsigned SkipSlack = 32;
+  localparam longint unsigned HazardCycles = 4;
 
   localparam int unsigned KindLoad = 1;
   localparam int unsigned KindStore = 2;
@@ -92,8 +96,15 @@ package mkl1_pf_pkg;
     bit acked;
     longint unsigned ack_cycle;
     bit removed;
+    longint unsigned removed_cycle;
     longint unsigned since;  // earliest cycle a stream may have asked for it
     pf_fate_e fate = FateOpen;
+
+    function void remove(longint unsigned cycle);
+      if (removed) return;
+      removed = 1'b1;
+      removed_cycle = cycle;
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -131,6 +142,9 @@ package mkl1_pf_pkg;
     longint unsigned drain_since[MaxThreads][line_addr_t];
     int unsigned drain_kind[MaxThreads][line_addr_t];
     longint unsigned off_cycle[MaxThreads];  // last turn-off or hold
+    longint unsigned hw_sent[MaxThreads][line_addr_t];  // exactly checked prefetches, by line
+    longint unsigned set_activity[set_idx_t];  // last link message of a line in the set
+    longint unsigned last_access[line_addr_t];  // last core access taken
 
     // demand interest per line
     int unsigned in_flight[line_addr_t][$];  // accesses taken whose outcome is not yet out
@@ -175,6 +189,8 @@ package mkl1_pf_pkg;
     longint unsigned room_checked;  // MSHR room checked at a request
     longint unsigned room_unchecked;  // a prefetch waiting may have aged
     longint unsigned served_checked;  // drained prefetches timed against the age rule
+    longint unsigned skip_checked;  // demand misses on a stream line behind a sent prefetch
+    longint unsigned skip_excused;  // of those, a hazard or a copy may explain
 
     function void fail(string message);
       errors++;
@@ -211,6 +227,8 @@ package mkl1_pf_pkg;
       room_checked = 0;
       room_unchecked = 0;
       served_checked = 0;
+      skip_checked = 0;
+      skip_excused = 0;
       for (int t = 0; t < MaxThreads; t++) begin
         hw_per_thread[t] = 0;
         sent_while_parked[t] = 0;
@@ -250,6 +268,7 @@ package mkl1_pf_pkg;
     // The thread's streams and candidate are emptied. What it may already
     // have queued can still be sent, at most ThreadPrefetchLimit requests.
     function void empty_thread(int unsigned t, bit keep_drain);
+      hw_sent[t].delete();
       if (keep_drain) begin
         off_cycle[t] = mkl1_tb_log::cycle;
         foreach (legal_since[t][line]) begin
@@ -400,6 +419,60 @@ package mkl1_pf_pkg;
       older[t] = 1 - hit;
     endfunction
 
+    // SKIPPED LINES
+    // A demand miss on the next line of a confident stream whose prefetch
+    // of a line two or more strides further went out well before it. A
+    // drop for room gives the line back and a spent candidate moves the
+    // stream past its line, so the line must have had a request, or been
+    // held, since its stream could first ask for it. The line one stride
+    // further is left out, because a take in the cycle of a give-back still
+    // makes its pass ahead of the line given back. A drop for a hazard, a
+    // copy we cannot see leave, or a set with no way to take it also
+    // explain a gap, so any link message of the set or core access of the
+    // line since then excuses it.
+    function void check_skip(int unsigned t, line_addr_t line, longint unsigned accepted);
+      ppn_t page = page_of(line);
+      int offset = page_line(line);
+      longint unsigned since;
+      longint unsigned further = 0;
+      line_addr_t further_line;
+      bit found = 1'b0;
+      int hit = -1;
+      pf_request r;
+      if (!enabled(t) || !exact[t] || !legal_since[t].exists(line)) return;
+      since = legal_since[t][line];
+      for (int s = 0; s < PrefetchStreams; s++) if (streams[t][s].valid && streams[t][s].page == page) hit = s;
+      if (hit < 0) return;
+      if (streams[t][hit].confidence < PrefetchConfident || streams[t][hit].stride == 0 ||
+          offset - streams[t][hit].last != streams[t][hit].stride)
+        return;
+      for (int k = 2; k <= int'(PrefetchMaxDistance); k++) begin
+        int ahead = offset + k * streams[t][hit].stride;
+        line_addr_t candidate;
+        if (ahead < 0 || ahead >= int'(PageLines)) break;
+        candidate = page_join(page, ahead);
+        if (hw_sent[t].exists(candidate) && hw_sent[t][candidate] >= since &&
+            hw_sent[t][candidate] + SkipSlack <= accepted) begin
+          found = 1'b1;
+          further = hw_sent[t][candidate];
+          further_line = candidate;
+          break;
+        end
+      end
+      if (!found) return;
+      skip_checked++;
+      r = latest.exists(line) ? latest[line] : null;
+      if ((r != null && (!r.removed || r.removed_cycle >= since || r.cycle >= since)) ||
+          (last_access.exists(line) && last_access[line] >= since && last_access[line] < accepted) ||
+          (set_activity.exists(set_of(line, settings.sets)) &&
+           set_activity[set_of(line, settings.sets)] + HazardCycles >= since)) begin
+        skip_excused++;
+        return;
+      end
+      fail($sformatf("thread %0d's demand access of line %011h at %0d misses a line its stream could ask for from %0d and skipped: the prefetch of line %011h further along went out at %0d;%s",
+                     t, line, accepted, since, further_line, further, describe(t, page)));
+    endfunction
+
     // DEMAND INTEREST
     // A request is a demand's when an access parked on a miss of its line
     // or a store's ownership request waits for it. It may be a demand's when
@@ -445,6 +518,7 @@ package mkl1_pf_pkg;
       end
       if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo, OpStore})) return;
       in_flight[line].push_back(op.id);
+      last_access[line] = cycle;
     endfunction
 
     // The class of a request, once the accesses in flight at it have their outcome
@@ -615,6 +689,7 @@ package mkl1_pf_pkg;
         // a load that may have hit the prefetched line or joined its miss
         if (r.fate == FateUncertain && op.op inside {OpLoad, OpLr, OpAmo} && kind == EventNone) kind = EventUncertain;
       end
+      if (kind == EventCertain && !fresh) check_skip(op.thread, line, op.accept_cycle);
       train(op.thread, line, op.op inside {OpStore, OpAmo}, kind, op.accept_cycle);
 
       if (outcome == OutComplete) begin
@@ -723,6 +798,7 @@ package mkl1_pf_pkg;
         for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
         hw_per_thread[r.owner]++;
         if (parked[r.owner] && !config_parked[r.owner]) sent_while_parked[r.owner]++;
+        if (exact_fit[r.owner]) hw_sent[r.owner][r.line] = r.cycle;
         if (r.drained) begin
           after_off[r.owner]++;
           drain_left[r.owner]--;
@@ -782,17 +858,18 @@ package mkl1_pf_pkg;
     virtual function void link_message(mkl1_link_msg msg);
       line_addr_t line = msg.line;
       pf_request r;
+      if (settings != null) set_activity[set_of(line, settings.sets)] = msg.cycle;
       case (msg.link)
         LinkReq: begin
           if (msg.req.op == ReqWriteBack) begin
             state[line] = MesiI;
-            if (latest.exists(line)) latest[line].removed = 1'b1;
+            if (latest.exists(line)) latest[line].remove(msg.cycle);
           end
           if (msg.req.op == ReqWriteClean) state[line] = MesiE;
           if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
           requests++;
           if (latest.exists(line) && latest[line].hw && latest[line].fate == FateOpen) begin
-            latest[line].removed = 1'b1;
+            latest[line].remove(msg.cycle);
             if (latest[line].granted) begin
               latest[line].fate = FateMissed;
               missed++;
@@ -838,7 +915,7 @@ package mkl1_pf_pkg;
         LinkSnp: begin
           if (msg.snp.op == SnpUnique) begin
             state[line] = MesiI;
-            if (latest.exists(line) && latest[line].granted) latest[line].removed = 1'b1;
+            if (latest.exists(line) && latest[line].granted) latest[line].remove(msg.cycle);
           end else if (state.exists(line) && state[line] != MesiI) begin
             state[line] = MesiS;
           end
@@ -873,16 +950,18 @@ package mkl1_pf_pkg;
       deciding.delete();
       latest.delete();
       state.delete();
+      set_activity.delete();
+      last_access.delete();
     endfunction
 
     // END
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, %0d drained prefetches timed; %0d errors",
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
                label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, drain_checked, hw_fills,
                useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, served_checked,
-               errors);
+               skip_checked, skip_excused, errors);
     endfunction
 
     virtual function void end_of_test(mkl1_tb_state state_view, longint unsigned cycle);
