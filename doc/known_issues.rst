@@ -46,6 +46,15 @@ Tests that fail
   ``pf_random``, fails the same way in the team simulator, and no thread
   reported an access whose training the ports do not show. Which prefetch
   it was and why its table was not exact has not been looked into.
+- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
+  the prefetcher port monitor, which still allows a thread two queued
+  hardware prefetches where the thread room now allows three (Marikina-L1D
+  interface, Hardware prefetch). The monitor belongs to the prefetcher's
+  testbench and has not taken the amended limits yet. ``pf_join_class``
+  fails as described under Checks that leave gaps.
+- The pipeline unit test ``tb_pipe`` does not build, because its testbench
+  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
+  ``mshr_spare_i`` replaced.
 
 Targets missed
 --------------
@@ -150,9 +159,12 @@ Checks that leave gaps
 ----------------------
 
 - The removal of the fill hold room register with the hold table sized to
-  its proved bound, and the quarter-of-the-MSHRs reserve of a prefetch in
-  builds under 16 MSHRs, change the architecture and have not had a design
-  review of their own.
+  its proved bound changes the architecture and has not had a design review
+  of its own.
+- The thread room of a store's ownership request, two free entries, leaves
+  a formal-build thread (two entries) room for one only while its queue is
+  empty. No proof or test looks for a store that waits longer for ownership
+  because of it.
 - The pipeline protocol model drops a hardware PREFETCH.W that finds its
   line in S, and a hardware prefetch of a line held in a write-back buffer,
   where the RTL sends CleanUnique for the first and queues the second to
@@ -167,9 +179,17 @@ Checks that leave gaps
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
-  was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  fix. The test takes a prefetch as kept when counter 54 did not rise, and
+  that counter counted no core prefetch dropped in S2 until now. A display
+  of every core prefetch pass, run once on a copy of the design at seed 1,
+  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
+  one round it counted as a store joining a queued prefetch was a store
+  waiting for its write-back buffer. With the count fixed the test prints
+  that round as dropped and fails on its count of joined rounds (0, at least
+  1, seed 1, team simulator). It is not yet marked known-issue in the test
+  list. The drop rule itself
+  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
+  test that checks the drop at the request link is not written yet.
 
 - ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
   ReadUnique waits for its CompData only through a home that orders a peer
