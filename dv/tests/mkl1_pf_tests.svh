@@ -1007,8 +1007,9 @@
   // ---------------------------------------------------------------------------
   // PF-1: A STORE THAT JOINS A QUEUED PREFETCH
   // ---------------------------------------------------------------------------
-  // Thread 0 writes line B back with a CBO invalidate and at once sends a
-  // PREFETCH.W of B, which waits in its miss queue for the write-back's
+  // Thread 0 stores to line B, so that it is dirty whatever the earlier
+  // rounds' stores evicted, then writes B back with a CBO invalidate and at
+  // once sends a PREFETCH.W of B, which waits in its miss queue for the write-back's
   // WbAck. Meanwhile the other threads send stores to new lines, one a
   // cycle, so ownership requests fill every MSHR and queue behind them.
   // Thread 0's store to B then joins the queued prefetch, and its FENCE
@@ -1039,6 +1040,8 @@
     int unsigned cases;
     longint unsigned worst_wait;
     longint unsigned worst_fence;
+    mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
+    mkl1_core_op prep_sent[$];
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
@@ -1074,6 +1077,10 @@
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       paddr_t addr;
       mkl1_core_op op;
+      if (!round_on && thread == 0 && prep.size() > 0) begin
+        prep_sent.push_back(prep[0]);
+        return prep.pop_front();
+      end
       if (!round_on) return super.next_op(thread, cycle);
       if (thread == 0) begin
         if (next0 >= round.ops.size() || cycle < round_start + round.at[next0]) return null;
@@ -1086,6 +1093,7 @@
     endfunction
 
     virtual function void completed(mkl1_core_op op);
+      foreach (prep_sent[i]) if (prep_sent[i] == op) return;
       if (!round_on) super.completed(op);
     endfunction
 
@@ -1117,6 +1125,14 @@
         prefetch_op = r.ops[1];
         store_op = r.ops[2];
         fence_op = r.ops[3];
+        begin
+          mkl1_core_op dirty = new(0, OpStore, r.line_b | 8, SizeDouble, unique_data());
+          mkl1_core_op drained = new(0, OpFence, '0);
+          longint unsigned start = now();
+          prep = '{dirty, drained};
+          while (!drained.completed && now() - start < 5000) apb.wait_cycles(4);
+          if (!drained.completed) test_error($sformatf("round %0d: thread 0's store to line B did not drain", i));
+        end
         reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_before);
         round = r;
         next0 = 0;
