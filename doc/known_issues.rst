@@ -28,25 +28,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` reaches its count of hardware prefetches (203 of at least
-  20 in the team simulator, where it passes), but in Verilator at seed 1
-  the port monitor refuses the ReadShared of line ``0000200025c`` at cycle
-  535 as a prefetch that no stream explains. Thread 0's stream with stride
-  2 would ask for it if its load hit of line ``00002000254`` at cycle 511
-  trained it. That line's ReadShared at cycle 397 followed a load miss of
-  thread 2 at 388, and a store's CleanUnique for it went out at 494, so by
-  the interface the hit at 511 is no training event. Either the design
-  kept the line's prefetched mark after a join or a store pass, which is
-  the fault that ``model_prefetch_late_join`` looks for, or the monitor
-  missed a training event. It is not settled yet.
-- ``pf_quiesce`` fails in both simulators at seed 1 because 1 of its 1,171
-  hardware prefetches was checked against the stream table by page only,
-  where the test requires every one checked exactly. An earlier state of
-  the testbench, without the changes that reached ``pf_snoop`` and
-  ``pf_random``, fails the same way in the team simulator, and no thread
-  reported an access whose training the ports do not show. Which prefetch
-  it was and why its table was not exact has not been looked into.
-- ``pf_join_class`` fails as described under Checks that leave gaps.
 - The pipeline unit test ``tb_pipe`` does not build, because its testbench
   still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
   ``mshr_spare_i`` replaced.
@@ -55,22 +36,24 @@ Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.216 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.19 times against at
-  least 1.5 (seed 1, the same in both simulators). Its usage target is met:
-  96.5% of the 367 prefetch fills were used, 88 by a first hit and 266 by a
-  late join. Counters 57 to 61 read 568 passes, 420 sent, 148 dropped, 88
-  useful and 319 late. Of the 649 lines that demands took in the measured
-  window, 13.3% were found filled, 37.0% joined a prefetch late and 49.8%
-  missed. The probes inside the block show what holds the rate. With the
-  prefetcher on, a main pass is in S2 in every cycle of the window (0.613
-  core passes, 0.216 fill passes and 0.171 MainPrefetch passes a cycle),
-  against 0.748 a cycle with it off, while 9.5 of the 16 MSHRs are busy on
-  average against 6.7. So the main slot is the bound. Core passes are 2.8
+  Marikina-L1D interface, section Hardware prefetch: 0.213 accesses per
+  cycle with the prefetcher on against 0.181 off, 1.17 times against at
+  least 1.5 (seed 1, the same in both simulators, with the amended room
+  rules of the miss queue and the prefetcher). Its usage target is met:
+  93.1% of the 349 prefetch fills were used, but only 8 by a first hit and
+  317 by a late join. Counters 58, 60 and 61 read 425 sent, 8 useful and 393 late. Of the
+  640 lines that demands took in the measured window, 0.9% were found
+  filled, 46.7% joined a prefetch late and 52.3% missed. The probes inside
+  the block show a main pass in S2 in 0.993 of the cycles (0.646 core
+  passes, 0.213 fill passes and 0.133 MainPrefetch passes a cycle), against
+  0.748 with the prefetcher off, while 9.1 of the 16 MSHRs are busy on
+  average against 6.7. So the main slot is the bound. Core passes are 3.0
   for every access that completes, because a load that misses or joins
   late parks and goes through again after its wake, and a replayed access
-  goes through again too. These figures are of the design before the
-  amended prefetch limits (``make perf-stride`` prints them all).
+  goes through again too. Before the amended rules the same run gave 1.19
+  times, with 13.3% of the lines found filled, 37.0% joined late and 49.8%
+  missed, and 1.000 main passes a cycle (both simulators). ``make
+  perf-stride`` prints all of these figures.
   Earlier, a probe of the drops on a copy of the design, not kept, found 141
   of 193 dropped passes on lines whose demand miss was already in flight,
   39 for too few free MSHRs and 12 for a full miss queue. A second attempt
@@ -115,9 +98,16 @@ Not built or not run
   (counters and training only, never data). In the test's 192 rounds, 34
   stores joined a prefetch between 8 cycles before and 1 cycle after its
   last CompData beat, and 27 before its request went out, and no prefetch
-  counted late was then counted useful. The ports do not show in which
-  cycle a join was recorded, so the test cannot tell whether the window of
-  the fault was reached.
+  counted late was then counted useful, before and after the amended room
+  rules, in both simulators. The ports do not show in which cycle a join
+  was recorded, so the test cannot tell whether the window of the fault was
+  reached. Before the amended rules, ``pf_random`` at seed 1 in Verilator
+  stopped on the monitor's refusal of a prefetch (line ``0000200025c`` at
+  cycle 535) that thread 0's stream asks for only if a load hit at cycle
+  511 trained it, on a line that a demand had missed on and a store had
+  upgraded. That would be this fault seen through training. With the
+  amended rules the run no longer meets the case and passes, and it was
+  not followed up.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -165,21 +155,23 @@ Checks that leave gaps
   where the RTL sends CleanUnique for the first and queues the second to
   wait for the buffer's WbAck, as a core prefetch does. The model therefore
   does not check those two paths.
-- ``pf_join_class`` passes on release 1.0 as well, because the store that
-  joins the queued prefetch there got its request out in the one round the
+- ``pf_join_class`` passed on release 1.0 as well, because the store that
+  joined the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
-  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The test takes a prefetch as kept when counter 54 did not rise, and
-  that counter counted no core prefetch dropped in S2 until now. A display
-  of every core prefetch pass, run once on a copy of the design at seed 1,
-  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
-  one round it counted as a store joining a queued prefetch was a store
-  waiting for its write-back buffer. With the count fixed the test prints
-  that round as dropped and fails on its count of joined rounds (0, at least
-  1, seed 1, team simulator). It is not yet marked known-issue in the test
-  list. The drop rule itself
-  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
-  test that checks the drop at the request link is not written yet.
+  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as
+  failing until the fix. The test takes a prefetch as kept when counter 54
+  did not rise, and that counter counts a core prefetch dropped in S2 only
+  since the amended room rules. Its line B is made dirty again before each
+  round, because the other threads' stores of the earlier rounds had
+  evicted it, so that the CBO found nothing to write back and the
+  PREFETCH.W went out at once. At seed 1 in the team simulator 9 of the 16
+  rounds kept the PREFETCH.W and had the store join it while it waited for
+  the WbAck, and the ReadUnique went out at most 215 cycles after the store
+  (bound 1,000), the same in Verilator. The rounds whose other threads
+  start their stores at once,
+  and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
+  for MSHR room. A top-level test that checks the drop at the request link
+  is not written yet.
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
@@ -203,7 +195,7 @@ Checks that leave gaps
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
-  both simulators, and 77.8% and 77.6% at seeds 2 and 3 in the team
+  Verilator, and 77.4%, 77.8% and 77.8% at seeds 1 to 3 in the team
   simulator. Its all-hit stream trains no stream,
   though, so no hardware prefetch is sent while the way is disabled, and
   the run shows only that an idle prefetcher costs the disable nothing.

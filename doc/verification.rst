@@ -1039,8 +1039,8 @@ rows that say so were also run in the team simulator.
      - a stream on every thread with strides of -3 to +5 lines across pages,
        every prefetch against an exact table, counters against the ports,
        at least 32 first hits on prefetched lines
-     - pass in both simulators; 637 prefetches of loads, all checked
-       exactly, 145 first hits and 480 late joins at the ports
+     - pass in both simulators; 679 prefetches of loads, all checked
+       exactly, 32 first hits (the least the test takes)
    * - ``pf_streams_store_distance1``
      - the store streams at distance 1, each store followed by pad hits
        enough for the next line's prefetch to arrive first (six at a
@@ -1055,9 +1055,9 @@ rows that say so were also run in the team simulator.
        read or write ahead of 40% of the prefetches, or just behind them,
        and snoops this cache for it at once, and a store stream on lines
        held shared has every prefetch CleanUnique overtaken by a peer write.
-     - pass in both simulators; 25 SnpShared and 42 SnpUnique to filled
-       lines, 7 and 9 while a prefetch waited for its CompData, 12 while a
-       CleanUnique waited, 14 within four cycles of the CompAck
+     - pass in both simulators; 28 SnpShared and 37 SnpUnique to filled
+       lines, 9 and 10 while a prefetch waited for its CompData, 25 while a
+       CleanUnique waited, 12 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 187 later prefetches of those threads
@@ -1066,8 +1066,7 @@ rows that say so were also run in the team simulator.
      - pass
    * - ``pf_quiesce``
      - six rounds of held threads, five with a prefetch in flight
-     - fails in both simulators, one prefetch of 1,171 checked by page
-       only, a known issue; 283 reads of ``THREAD_QUIESCED`` checked
+     - pass in both simulators; 245 reads of ``THREAD_QUIESCED`` checked
    * - ``pf_reset``
      - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
        each
@@ -1093,13 +1092,13 @@ rows that say so were also run in the team simulator.
        accesses mostly on four of them, with stride runs between, and on the
        even threads long stride runs within a page over all sixteen (twice
        the cache), at least 20 hardware prefetches
-     - ``pf_random_peer`` passes in both simulators with 209 prefetches.
-       ``pf_random`` reaches 203 in the team simulator and passes, and in
-       Verilator the monitor refuses a prefetch, a known issue
+     - pass in both simulators; 219 and 244 prefetches
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles
-     - pass, on release 1.0 too
+     - pass in both simulators; 9 of 16 rounds joined, the ownership
+       request at most 215 cycles after the store (see Marikina-L1D known
+       issues)
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the
@@ -1115,17 +1114,17 @@ rows that say so were also run in the team simulator.
      - the access rate off and on and the share of prefetch fills used, and
        the lines found filled, joined late and missed, the busy MSHRs, and
        fill passes and main slots a cycle
-     - 1.19 times, a missed target, with every main slot taken while the
-       prefetcher is on (see Marikina-L1D known issues)
+     - 1.17 times, a missed target, with the main slot taken in 0.993 of
+       the cycles while the prefetcher is on (see Marikina-L1D known
+       issues)
 
-``pf_join_class`` was written to fail on release 1.0 and did not. In one of
-its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
-was kept, the thread's store to the line joined it, and the ReadUnique went
-out 35 cycles after the store, 8 after the WbAck. On a copy of the test
-without the store, the queued prefetch waited 2,805 cycles, until the other
-threads stopped, so the pressure of the test would starve an entry left in
-the prefetch class. Release 1.0 kept that prefetch although every MSHR was
-busy at its pass.
+``pf_join_class`` was written to fail on release 1.0 and did not. A later
+display of every core prefetch pass showed that its one joined round there
+was a dropped PREFETCH.W, which counter 54 did not count then, and that line
+B had been evicted before the later rounds, so their CBO wrote nothing back.
+With the drop counted and B made dirty before each round, 9 of the 16
+rounds have the store join a queued PREFETCH.W. The test has not been run
+on release 1.0 since.
 
 Formal
 ------
