@@ -1060,7 +1060,7 @@ rows that say so were also run in the team simulator.
        CleanUnique waited, 12 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
-     - pass; 3 headed for the way, 187 later prefetches of those threads
+     - pass; 3 headed for the way, 302 later prefetches of those threads
    * - ``pf_partition``
      - the way of every stream line, found by cleaning each set and way
      - pass
@@ -1082,7 +1082,9 @@ rows that say so were also run in the team simulator.
      - fills of an SC upgrade, a store's ownership, core prefetches and a
        demand miss, then hits: counters 57 to 61 stay zero; then a stream
        with stores joining its prefetches
-     - pass; 81 useful and 17 late, equal at the ports and in the counters
+     - pass; 76 useful at the ports and in the counters, 18 late at the
+       ports and 66 in the counters, which also count passes whose miss
+       went out as a demand's
    * - ``pf_minimal``
      - the minimal build: ``PREFETCH_CTRL`` reads zero, streams send no
        prefetch
