@@ -28,25 +28,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` reaches its count of hardware prefetches (203 of at least
-  20 in the team simulator, where it passes), but in Verilator at seed 1
-  the port monitor refuses the ReadShared of line ``0000200025c`` at cycle
-  535 as a prefetch that no stream explains. Thread 0's stream with stride
-  2 would ask for it if its load hit of line ``00002000254`` at cycle 511
-  trained it. That line's ReadShared at cycle 397 followed a load miss of
-  thread 2 at 388, and a store's CleanUnique for it went out at 494, so by
-  the interface the hit at 511 is no training event. Either the design
-  kept the line's prefetched mark after a join or a store pass, which is
-  the fault that ``model_prefetch_late_join`` looks for, or the monitor
-  missed a training event. It is not settled yet.
-- ``pf_quiesce`` fails in both simulators at seed 1 because 1 of its 1,171
-  hardware prefetches was checked against the stream table by page only,
-  where the test requires every one checked exactly. An earlier state of
-  the testbench, without the changes that reached ``pf_snoop`` and
-  ``pf_random``, fails the same way in the team simulator, and no thread
-  reported an access whose training the ports do not show. Which prefetch
-  it was and why its table was not exact has not been looked into.
-- ``pf_join_class`` fails as described under Checks that leave gaps.
 - The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
   but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
   run of the three prefetch tasks on this branch. The prefetcher now holds
@@ -234,21 +215,23 @@ Checks that leave gaps
   where the RTL sends CleanUnique for the first and queues the second to
   wait for the buffer's WbAck, as a core prefetch does. The model therefore
   does not check those two paths.
-- ``pf_join_class`` passes on release 1.0 as well, because the store that
-  joins the queued prefetch there got its request out in the one round the
+- ``pf_join_class`` passed on release 1.0 as well, because the store that
+  joined the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
-  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The test takes a prefetch as kept when counter 54 did not rise, and
-  that counter counted no core prefetch dropped in S2 until now. A display
-  of every core prefetch pass, run once on a copy of the design at seed 1,
-  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
-  one round it counted as a store joining a queued prefetch was a store
-  waiting for its write-back buffer. With the count fixed the test prints
-  that round as dropped and fails on its count of joined rounds (0, at least
-  1, seed 1, team simulator). It is not yet marked known-issue in the test
-  list. The drop rule itself
-  held (Marikina-L1D architecture, Misses, MSHRs and fills). A top-level
-  test that checks the drop at the request link is not written yet.
+  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as
+  failing until the fix. The test takes a prefetch as kept when counter 54
+  did not rise, and that counter counts a core prefetch dropped in S2 only
+  since the amended room rules. Its line B is made dirty again before each
+  round, because the other threads' stores of the earlier rounds had
+  evicted it, so that the CBO found nothing to write back and the
+  PREFETCH.W went out at once. At seed 1 in the team simulator 9 of the 16
+  rounds kept the PREFETCH.W and had the store join it while it waited for
+  the WbAck, and the ReadUnique went out at most 215 cycles after the store
+  (bound 1,000), the same in Verilator. The rounds whose other threads
+  start their stores at once,
+  and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
+  for MSHR room. A top-level test that checks the drop at the request link
+  is not written yet.
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
@@ -292,7 +275,7 @@ Checks that leave gaps
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
-  both simulators, and 77.8% and 77.6% at seeds 2 and 3 in the team
+  Verilator, and 77.4%, 77.8% and 77.8% at seeds 1 to 3 in the team
   simulator. Its all-hit stream trains no stream,
   though, so no hardware prefetch is sent while the way is disabled, and
   the run shows only that an idle prefetcher costs the disable nothing.
