@@ -38,9 +38,11 @@ Tests that fail
   task's trained start, and the drops that remain take a longer run. The
   task is marked known-issue in ``formal/proofs.list``, and its harness and
   depth are unchanged.
-- The pipeline unit test ``tb_pipe`` does not build, because its testbench
-  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
-  ``mshr_spare_i`` replaced.
+- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
+  because its testbench here still connects the pipeline's ``hwpf_room_i``,
+  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
+  testbench of the write-half branch takes the new ports, and with it
+  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 
 Targets missed
 --------------
@@ -145,9 +147,7 @@ Not built or not run
   in the team simulator by ``perf_stride``, ``pf_streams_load``,
   ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
   ``pf_random``, counted on a copy of the design whose cover macro printed
-  every hit (the fewest, 34, for a give-back applied). ``make coverage`` has
-  no cover points yet for the
-  drop reasons of a MainPrefetch pass and the class of a joined entry.
+  every hit (the fewest, 34, for a give-back applied).
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -282,7 +282,14 @@ Checks that leave gaps
   ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
   check only that the disable ends.
 
-- Eleven cover points are reached by no test and are listed in
+- The cover points of the room rules and of MainPrefetch drops were checked
+  by Verilator runs of 18 top-level tests and three miss queue unit tests,
+  not by a whole ``make coverage``. ``PfDropTagParity`` and
+  ``PfDropEvicting`` were reached by none of them and are listed in
+  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
+  with the prefetcher on or brings a stream onto an evicting line. Every
+  other new point was reached.
+- Eleven other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
@@ -364,6 +371,12 @@ Formal
   trained and look 14 cycles ahead, because no MainPrefetch pass is reached
   within the depths of the proofs from reset. No deliberate fault has been
   run against their five properties.
+- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
+  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
+  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
+  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
+  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
+  run again alone.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
