@@ -50,6 +50,9 @@ UNIT_TESTS = {
     "mkl1_atomics": "lrsc",
     "mkl1_replace": "dirty_evict",
     "mkl1_top": "random_mix_1",
+    "mkl1_prefetch": "prefetch_random_seed1",
+    "mkl1_pipe_s2_pf": "pf_streams_load",
+    "mkl1_line_prefetched": "pf_streams_load",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|"
@@ -184,6 +187,17 @@ def read_table():
     return rows
 
 
+def changed_lines(path, revision):
+    """Line numbers of path that differ from its text at revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def shuffled(items, count):
     if not items or count <= 0:
         return []
@@ -196,6 +210,9 @@ def shuffled(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines that differ from this git revision")
+    parser.add_argument("--test", help="test for every added row, instead of the unit's own")
     parser.add_argument("units", nargs="+", help="RTL files to draw from")
     args = parser.parse_args()
 
@@ -203,9 +220,12 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {"control": [], "data": []}
     for path in args.units:
+        changed = changed_lines(path, args.changed_since) if args.changed_since else None
         with open(path) as source:
             for number, text in enumerate(source, 1):
                 kind = candidate(text)
+                if changed is not None and number not in changed:
+                    continue
                 if kind and (path, str(number)) not in taken:
                     pools[kind].append(f"{path}:{number}")
 
@@ -233,7 +253,7 @@ def main():
                 continue
             unit = os.path.splitext(os.path.basename(path))[0]
             row = {"id": str(next_id), "file": path, "line": number, "kind": kind, "operator": name,
-                   "old": old.strip(), "new": new.strip(), "test": UNIT_TESTS.get(unit, "random_mix_1"),
+                   "old": old.strip(), "new": new.strip(), "test": args.test or UNIT_TESTS.get(unit, "random_mix_1"),
                    "ci": "no"}
             added.append(row)
             next_id += 1
