@@ -338,9 +338,18 @@ Mutants and test bugs
   36 rests on a reachable-state invariant that eqy's matching of registers
   cuts, so it is proved by a SymbiYosys property on the mutated thread
   control (Marikina-L1D verification, Mutants).
-- The mutant table holds 17 rows in control logic and 13 in data logic, not
-  15 of each, because the rows drawn in place of removed ones do not keep the
-  kind of the row they replace, and a draw of one row takes a control line.
+- The mutant table holds 23 rows in control logic and 19 in data logic, not
+  21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
+  place of removed ones do not keep the kind of the row they replace, and a
+  draw of one row takes a control line. Rows 40 to 52 hold six of each.
+- The rows drawn after the prefetcher cover the prefetcher, its S2 pass,
+  the prefetched bits and the changed lines of the miss queue and arbiter.
+  The other files that the amended room rules changed (the side unit, the
+  S2 stage, its hazard and core parts, and the MSHRs) got no new rows, and
+  their existing rows were only moved to their present lines.
+- The 13 rows whose lines did not move were not run again on the design
+  with the prefetcher merged. The new and moved rows were run in the team
+  simulator only (Marikina-L1D verification, Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,
   and the refused reads have not been compared one by one. Row 16 gave three
