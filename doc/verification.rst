@@ -1602,21 +1602,66 @@ order the free inputs allow, and four more cycles after the last of these.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, each planted as a
+``dv/mutants/mutants.tsv`` holds 42 one-line faults, each planted as a
 deliberate test bug in a copy of ``rtl/`` and never in the design. A row gives
-its file and line, whether the line is control or data (17 and 13), the
+its file and line, whether the line is control or data (23 and 19), the
 operator, the old and new text, the test that must catch it and its CI mark.
-``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a fixed random
-source across the units and picked each fault from a fixed list of operators.
-A row leaves the table only when its mutant does not build or its line is
-gone, and a later draw only adds rows in its place.
+``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
+and picks each fault from a fixed list of operators. A row leaves the table
+only when its mutant does not build or its line is gone, and a later draw
+only adds rows.
+
+Rows 1 to 39 were drawn across the units before the prefetcher. Rows 40 to 52
+were drawn afterwards, one draw per unit, in the prefetcher, its S2 pass, the
+prefetched bits, and the lines of the miss queue and the arbiter that the
+amended room rules changed. For the last two, ``draw.py --changed-since
+e711998`` keeps only lines that differ from the design before the amended miss
+queue and write-half room were merged. Row 44 (the S2 pass's miss kind stuck
+at zero) left the table because an enum output set to ``'0`` does not build,
+and row 52 was drawn in the same unit in its place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - control
+     - data
+   * - 40 to 43
+     - ``mkl1_prefetch``
+     - 40, 41
+     - 42, 43
+   * - 45, 52
+     - ``mkl1_pipe_s2_pf``
+     - 52
+     - 45
+   * - 46, 47
+     - ``mkl1_line_prefetched``
+     - 46
+     - 47
+   * - 48, 49
+     - ``mkl1_miss_queue`` (changed lines)
+     - 48
+     - 49
+   * - 50, 51
+     - ``mkl1_pipe_arb`` (changed lines)
+     - 50
+     - 51
+
+An edit above a row's line moves it. The row is then moved to the nearest
+line with its old text, which the runner also does when it plants a row
+whose line has moved, and prints. The miss queue, write-half room and
+prefetcher changes moved 16 rows in this way (2, 3, 7, 9, 10, 12, 16, 21,
+23, 31, 32, 34, 35, 36, 38 and 39). The formatter realigned the line of row
+1 (``written_valid_o`` of the side unit), so the row takes its present
+spacing in its old and new text with the same statement and fault.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` with
 ``dv/mutants/run_mutants.sh``. It runs each row's test on the unchanged design
 first, applies the row to its own copy, runs the test again, and prints one
 line per row and a summary. A build error or a wall-clock time-out is no kill,
-while the testbench's cycle watchdog is. The runner prints the line it
-planted on whenever that differs from the line the row names.
+while the testbench's cycle watchdog is. ``MUTANT_SELECT`` takes a list of
+row ids instead.
 
 A row whose test is ``eqy`` is settled by an eqy proof that the mutated module
 equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
@@ -1624,6 +1669,74 @@ equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
 with its property bound in by ``dv/mutants/m<id>_check.sv``). Only a
 completed proof counts. A ``waived`` row runs its test and is reported as
 waived if it survives.
+
+The new rows and their tests are listed below. Each was run with
+``make mutants MUTANT_SELECT=<ids>`` in the team simulator on the design
+with the prefetcher merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - test
+     - result
+   * - 40
+     - the offer picks among the registers that are not offerable
+     - ``prefetch_random_seed1``
+     - killed (candidate valid against the unit model)
+   * - 41
+     - a new stream replaces entry 0 only while that entry is valid
+     - ``prefetch_random_seed1``
+     - killed (candidate and idle against the unit model)
+   * - 42
+     - the line of the take in S2 is all ones
+     - ``prefetch_random_seed1``
+     - killed (``GivebackOfRecordedTake``)
+   * - 43
+     - the training store flag resets to one
+     - eqy
+     - proved equivalent (``dv/mutants/m43.eqy``)
+   * - 45
+     - the useful event never rises
+     - ``pf_useful_count``
+     - killed (counter 60 against the first hits seen at the ports)
+   * - 46
+     - the prefetched bits are written only by a fill and a clear together
+     - ``pf_useful_count``
+     - killed (counter 60)
+   * - 47
+     - the prefetched bit reads zero
+     - ``pf_useful_count``
+     - killed (counter 60)
+   * - 48
+     - a thread's queue room counts the miss of every other thread that
+       arrives
+     - ``mshr_full``
+     - killed (``mq_free`` against the unit model)
+   * - 49
+     - a prefetch is always taken as held for MSHR room
+     - ``pf_mshr_room``
+     - killed (``HeldPrefetchWaits``)
+   * - 50
+     - the core's ready is raised in its turn without the aging and
+       write-half room terms
+     - ``tb_pipe_arb``
+     - killed (ready and main slot against the arbiter model)
+   * - 51
+     - the count of cycles with ready low for room saturates at once
+     - ``tb_pipe_arb``
+     - killed (``ArbRoomLowBounded``)
+   * - 52
+     - a pass dropped for room never gives its line back
+     - ``pf_mshrs_full``
+     - killed (the prefetcher monitor's skipped stream line)
+
+Each moved row was run again against its test on its present line. Rows 1,
+2, 3, 7, 10, 12, 16, 21, 23, 31, 32, 34, 35, 38 and 39 were killed, row 21 by
+the cycle watchdog and the rest by a check. Row 9 was proved equivalent
+again by eqy and row 36 by its SymbiYosys property. The rows whose lines did not move (5, 8,
+13, 15, 19, 22, 25, 27, 28, 29, 30, 33 and 37) were not run again.
 
 The rows below survived the tests first written for them and are settled as
 shown. Every other row is killed by the test it names.
@@ -1669,6 +1782,11 @@ shown. Every other row is killed by the test it names.
        unbounded): in every reachable state a parked thread that is not
        parking in that cycle has one of the five reasons, so the default arm
        is never read
+   * - 43
+     - the prefetcher's training store flag resets to one
+     - proved equivalent by eqy (``dv/mutants/m43.eqy``): the flag is read
+       only through a set bit of the thread select, which is set only after a
+       cycle that loads the flag, so its reset value is never read
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link. Marikina-L1D interface leaves that order free and gives
@@ -1682,6 +1800,11 @@ two designs and cuts that invariant, and with the park registers unmatched its
 induction gives no answer, so the proof is a SymbiYosys property instead. The
 property fails at step 2 on a copy in which a park with no reason also stays
 parked, so it can fail.
+
+Row 43 survived ``prefetch_random_seed1`` as expected of a reset value that
+is never read. Its eqy script keeps the flag and the thread select out of the
+register matching, so that the induction (``sat``, depth 5) holds both of
+them in each design.
 
 Deliberate test bugs
 --------------------
@@ -1872,8 +1995,10 @@ under way will change is kept in the README with its make target.
      - ``make formal``
    * - mutants
      - every row killed or proved equivalent, at most two waived
-     - 26 killed, 2 proved equivalent (rows 9 and 36), 2 waived (rows 8
-       and 30)
+     - of the 29 new and moved rows run on the design with the prefetcher,
+       26 killed and 3 proved equivalent (rows 9, 36 and 43). The 13 rows
+       whose lines did not move were not run again, and gave 11 killed and
+       2 waived (rows 8 and 30) in the last whole run
      - ``make mutants``
    * - deliberate test bugs of the reference checker
      - every row caught by exactly the checkers recorded

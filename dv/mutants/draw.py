@@ -212,7 +212,6 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines that differ from this git revision")
-    parser.add_argument("--test", help="test for every added row, instead of the unit's own")
     parser.add_argument("units", nargs="+", help="RTL files to draw from")
     args = parser.parse_args()
 
@@ -253,7 +252,7 @@ def main():
                 continue
             unit = os.path.splitext(os.path.basename(path))[0]
             row = {"id": str(next_id), "file": path, "line": number, "kind": kind, "operator": name,
-                   "old": old.strip(), "new": new.strip(), "test": args.test or UNIT_TESTS.get(unit, "random_mix_1"),
+                   "old": old.strip(), "new": new.strip(), "test": UNIT_TESTS.get(unit, "random_mix_1"),
                    "ci": "no"}
             added.append(row)
             next_id += 1
