@@ -333,11 +333,17 @@ Mutants and test bugs
 
 - Rows 8 and 30 of the mutant table are waived, because they change only the
   order in which ready requests take the request link, which Marikina-L1D
-  interface leaves free. Rows 9 and 36 are proved equivalent. The
-  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but row
-  36 rests on a reachable-state invariant that eqy's matching of registers
-  cuts, so it is proved by a SymbiYosys property on the mutated thread
-  control (Marikina-L1D verification, Mutants).
+  interface leaves free. Rows 9, 36 and 43 are proved equivalent. The
+  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but rows
+  36 and 43 rest on reachable-state invariants that eqy's matching of
+  registers cuts, so they are proved by SymbiYosys properties on the
+  mutated thread control and prefetcher (Marikina-L1D verification,
+  Mutants).
+- An eqy script for row 43 that kept two registers out of the matching, as
+  row 9's script keeps three, reported equivalent a copy of the prefetcher
+  that is not equivalent (its training store flag loaded with one). That
+  script was dropped. Row 9's script has not been run on a copy that is
+  known to differ, so its proof has not been shown able to fail.
 - The mutant table holds 23 rows in control logic and 19 in data logic, not
   21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
   place of removed ones do not keep the kind of the row they replace, and a

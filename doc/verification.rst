@@ -1695,8 +1695,8 @@ with the prefetcher merged.
      - killed (``GivebackOfRecordedTake``)
    * - 43
      - the training store flag resets to one
-     - eqy
-     - proved equivalent (``dv/mutants/m43.eqy``)
+     - sby
+     - proved equivalent (``dv/mutants/m43.sby``)
    * - 45
      - the useful event never rises
      - ``pf_useful_count``
@@ -1784,9 +1784,10 @@ shown. Every other row is killed by the test it names.
        is never read
    * - 43
      - the prefetcher's training store flag resets to one
-     - proved equivalent by eqy (``dv/mutants/m43.eqy``): the flag is read
-       only through a set bit of the thread select, which is set only after a
-       cycle that loads the flag, so its reset value is never read
+     - proved equivalent by SymbiYosys (``dv/mutants/m43.sby``, ``abc pdr``,
+       unbounded): every read of the flag is qualified by a set bit of the
+       thread select, and whenever a bit is set the flag holds the store of
+       the event of the cycle before, so its reset value is never read
 
 Rows 8 and 30 only change the order in which requests that are ready at once
 take the request link. Marikina-L1D interface leaves that order free and gives
@@ -1801,10 +1802,13 @@ induction gives no answer, so the proof is a SymbiYosys property instead. The
 property fails at step 2 on a copy in which a park with no reason also stays
 parked, so it can fail.
 
-Row 43 survived ``prefetch_random_seed1`` as expected of a reset value that
-is never read. Its eqy script keeps the flag and the thread select out of the
-register matching, so that the induction (``sat``, depth 5) holds both of
-them in each design.
+Row 43 survived ``prefetch_random_seed1``, as a reset value that is never
+read must. An eqy script that kept the flag and the thread select out of the
+register matching reported it equivalent, but the same script also reported
+equivalent a copy whose flag is loaded with one on every event, which changes
+the prefetch kind, so we do not count that result. The proof is a SymbiYosys
+property instead (``dv/mutants/m43_check.sv``). It fails at step 2 on that
+second copy, so it can fail.
 
 Deliberate test bugs
 --------------------
