@@ -342,8 +342,10 @@ Mutants and test bugs
 - An eqy script for row 43 that kept two registers out of the matching, as
   row 9's script keeps three, reported equivalent a copy of the prefetcher
   that is not equivalent (its training store flag loaded with one). That
-  script was dropped. Row 9's script has not been run on a copy that is
-  known to differ, so its proof has not been shown able to fail.
+  script was dropped. Row 9's script, run once on a copy of S2 with the
+  fault of row 16 (the miss's upgrade flag stuck at zero), reported it
+  different, but that is one copy only and its fault is not in the
+  partitions that the script leaves unmatched.
 - The mutant table holds 23 rows in control logic and 19 in data logic, not
   21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
   place of removed ones do not keep the kind of the row they replace, and a
