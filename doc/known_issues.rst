@@ -199,7 +199,17 @@ Checks that leave gaps
   (64 of 192 rounds counted late, none late and useful), but the ports do
   not show in
   which cycle a join was recorded, so the test cannot show that the window
-  was reached. The file is unchanged. Its set-index helper is kept rather
+  was reached. ``pf_random`` at seed 1 in Verilator, which stopped in the
+  port monitor on a design before the amended room rules, was rerun there
+  with the prefetched mark and the MSHR arrivals of its line printed. The
+  line was thread 0's own hardware prefetch, granted ``hw_only`` with no
+  join, and no request joined it before its fill set the mark. A store of
+  another thread then sent CleanUnique for the line, which as an upgrade
+  miss leaves the mark alone, and thread 0's next load hit cleared it and
+  trained, as the interface's rule for a first hit reads. So that stop is
+  not this case. Whether a store's upgrade of a prefetched line should
+  count as using it is not said by the interface. The file is unchanged.
+  Its set-index helper is kept rather
   than replaced by the package's ``set_of``, which takes a line and returns
   a set index of full width, because indexing the array of a small build with
   that width draws lint warnings that the helper's integer result avoids.
