@@ -773,6 +773,39 @@ Training and candidates
 - One empty candidate register is filled a cycle, by a round robin pointer
   over the pairs of thread and entry. The candidate registers are offered to
   the arbiter one at a time, by a second round robin pointer over threads.
+- A demand access that lands on the line of a waiting candidate while its
+  entry's count is zero spends the candidate. The register is emptied and
+  the entry asks for the line one stride further, so no pass is wasted on a
+  line the demand has just sent for.
+
+Room and give-back
+~~~~~~~~~~~~~~~~~~
+
+A candidate is offered only when its pass will still find room in S2. The
+unit keeps a record of its own takes of the last three cycles, which are
+its MainPrefetch passes in S0 to S2, and registers one hold flag per thread
+and one for the MSHRs each cycle:
+
+- A thread is held while its free miss queue entries (``mq_free``) less its
+  passes in flight are below ``MqMinFreeEntries``.
+- Every thread is held while the spare MSHRs (``mshr_spare``) less all
+  passes in flight are below ``prefetch_min_free(NumMshrs)``.
+
+The two rooms come from registers of the miss queues, and the takes counted
+are exactly the passes whose misses those registers do not yet hold. So a
+pass dropped for room in S2 is rare, and happens only when a demand miss or
+an ownership request arrived meanwhile. A held candidate stays in its
+register and is not offered, so the arbiter never ages it into a core slot.
+
+A pass that S2 still drops for room gives its line back in its S2 cycle. The
+unit finds the entry from its take record and lowers the count by one, so
+the pointer moves back a stride and the line is asked for again. The give-back
+is ignored when the entry was renewed or its thread disabled since the take,
+and when the count is already zero, because the thread's demand accesses
+have then reached the line. A waiting candidate of the same entry is taken
+back with it (or, when taken in that cycle, leaves the count alone), so no
+line of a stream is skipped. A thread's takes are at least two cycles apart,
+so no other take of the entry lies between a take and its give-back.
 
 The MainPrefetch pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -829,7 +862,10 @@ sets it when its ``fill_req`` carries ``prefetched`` (the MSHR was
 since, and clears it otherwise, so an SC upgrade, an ownership fill, a
 software prefetch and a demand miss all leave it clear (PF-5). To see a
 join that came after the offer, the pipeline marks an MSHR when a miss joins
-it in S2 and clears the mark with the MSHR's fill pass. The first
+it in S2 and clears the mark with the MSHR's fill pass. A join that S1
+recorded against a queued entry needs no mark, because it clears
+``hw_only`` in the entry, or in the MSHR granted in that cycle, long before
+the MSHR's fill can be offered. The first
 demand hit on a line with the bit set clears it, trains the thread and counts
 as a useful prefetch. A snoop, an eviction or a sweep leaves the bit as it is,
 since the next fill of the way writes it.

@@ -22,60 +22,91 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` passes in Verilator but in the team simulator reaches only
-  13 hardware prefetches of the 20 it requires (seed 1), because random
-  traffic of every kind on shared pages seldom trains a stream. Its checks
-  of every prefetch and of every read pass.
-- ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
-  prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
-  waited for its grant. The home now holds the snoop of a peer request for 90
-  cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
-  lines held shared, so that the CleanUnique can go out first. That version
-  reached 16 snoops to prefetched lines of the 20 it requires and stopped at
-  that count, so its count of snoops to waiting prefetches was not seen.
-- ``pf_streams_store_distance1`` passes its checks of every prefetch but
-  reaches only 5 first hits on prefetched lines of its required 32, because
-  a store stream prefetching one stride ahead is almost always late.
-- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` in the
-  team simulator, and ``pf_random_peer`` in Verilator, stop in the
-  prefetcher port monitor, which still allows a thread two queued
-  hardware prefetches where the thread room now allows three (Marikina-L1D
-  interface, Hardware prefetch). The monitor belongs to the prefetcher's
-  testbench and has not taken the amended limits yet. ``pf_join_class``
-  fails as described under Checks that leave gaps.
+- The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
+  but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
+  run of the three prefetch tasks on this branch. The prefetcher now holds
+  a candidate back while its thread or the MSHRs lack room, where the pass
+  used to be offered and dropped for room, and a demand that lands on a
+  waiting candidate's line spends the candidate, where its pass used to be
+  dropped on the miss in flight. Those were the cheapest drops from the
+  task's trained start, and the drops that remain take a longer run. The
+  task is marked known-issue in ``formal/proofs.list``, and its harness and
+  depth are unchanged.
 - The pipeline unit test ``tb_pipe`` does not build on this branch alone,
   because its testbench here still connects the pipeline's ``hwpf_room_i``,
   which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
   testbench of the write-half branch takes the new ports, and with it
   ``tb_pipe`` passes on this branch's RTL in the team simulator.
-- ``way_disable_cost_pf`` fails at its first register access, which the test
-  requires to take 3 cycles with no wait states. The testbench's own write of
-  ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
-  the access waits behind it. This is a fault of the testbench, not of the
-  block, and the run does not reach the way disable.
 
 Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.215 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.18 times against at
-  least 1.5 (seed 1, in both simulators). Its usage target is met: 95.0% of
-  the 303 prefetch fills were used, 75 by a first hit and 213 by a late
-  join, so only 24.8% came in time. Counters 57 to 61 read 542 passes, 349
-  sent, 193 dropped, 75 useful and 259 late. The streams do not run far
-  enough ahead of their loads. A probe of the drops on a copy of the design,
-  not kept, found 141 of the 193 on lines whose demand miss was already in
-  flight, 39 for too few free MSHRs and 12 for a full miss queue. A thread may have at most two hardware
-  prefetches queued, a prefetch needs four MSHRs free after the queued
-  misses, so with eight threads parked on demand misses only about four
-  prefetches can be in flight for the whole block (worked out from those
-  limits, not measured), against a 30-cycle L2. A
-  second attempt held each candidate back while its thread or the MSHRs had
-  no room, so that a pass dropped for room no longer used up a line of its
-  stream. It gave 1.17 times with 174 of 503 passes dropped, no better, and
-  was not kept. Further gains need a larger budget of prefetches in flight,
-  which the plan's limits fix.
+  Marikina-L1D interface, section Hardware prefetch, after two attempts.
+  Its usage target is met in every run below (93% to 97% of prefetch fills
+  used). All figures are seed 1 in the team simulator, which gave the same
+  figures as Verilator where both were run.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - on / off (accesses a cycle)
+       - gain
+       - lines found filled, joined late, missed
+       - main slots a cycle (core, fill, prefetch)
+     * - before the amended limits
+       - 0.216 / 0.181
+       - 1.19
+       - 13.3%, 37.0%, 49.8%
+       - 1.000 (0.613, 0.216, 0.171)
+     * - first attempt: amended limits, offer held for room, give-back
+       - 0.213 / 0.181
+       - 1.17
+       - 0.9%, 46.7%, 52.3%
+       - 0.993 (0.646, 0.213, 0.133)
+     * - second attempt, not kept: prefetch wait of 2 cycles in the arbiter
+       - 0.248 / 0.181
+       - 1.37
+       - 1.9%, 87.1%, 11.0%
+       - 1.000 (0.525, 0.248, 0.227)
+
+  The first attempt is held by the main slot. The core
+  takes every slot it is ready for, and a waiting candidate gets a slot
+  only when the arbiter ages it, once in nine cycles, so MainPrefetch passes
+  stay near 0.13 a cycle while the streams need about one a line. The
+  streams never get ahead, and most lines are missed. A held candidate is
+  not offered, which restarts the arbiter's wait, so the attempt gives
+  slightly fewer passes than the design before it. The second attempt
+  attacked that bound by shortening the arbiter's wait
+  (``PrefetchWaitCycles``) from 8 cycles to 2, which gave 1.37 times on
+  this branch and on a copy before the amended port monitor. Copies in
+  which a waiting candidate outranks the core outright, and with a wait of
+  2 and one spare MSHR instead of two, gave 1.37 times as well. The prefetcher then keeps up, but almost every line is joined late,
+  and a late line costs four main slots (prefetch pass, fill pass, the
+  joining pass that parks and the woken load's pass), which caps the
+  workload near 0.25 lines a cycle, the bound of review finding AM-4. With
+  the wait of 2, ``perf_hit_pf`` (0.983), ``perf_miss_pf`` (0.808),
+  ``snoop_latency_pf`` (6, 11 and 19 cycles) and ``park_progress_pf`` (22
+  cycles) still met their targets, as did ``way_disable_cost_pf`` and, with
+  the prefetcher off, ``perf_hit`` and ``perf_miss``. The same change on
+  this branch fails three tests that pass without it, so it is not kept:
+  the arbiter's unit test ``tb_pipe_arb``, whose model holds the wait of
+  eight cycles, ``pf_streams_store``, whose check that counter 61 agrees
+  with the joins seen at the ports fails (68 late against 52 and 34), and
+  ``pf_useful_count``, which reaches 7 useful prefetches of the 20 it
+  requires because nearly every line is now joined late. The route past
+  this bound is a cheaper
+  late join, in which the fill pass completes the parked load, so its
+  thread does not issue it again. That changes the core interface and
+  thread control's park and wake rules and has not been designed. It would
+  also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
+  0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
+  prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
+  The figures of both attempts are from this branch with the port monitor
+  at the amended limits. The other copies were taken before that monitor
+  landed, with their own monitor's limit of queued prefetches raised from
+  two to three.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
@@ -116,21 +147,15 @@ Not built or not run
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
-  (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for late and useful
-  prefetches, the page end and stream replacement.
-- The prefetcher on this branch does not yet take the miss queue's
-  ``mq_free`` and ``mshr_spare`` or the pipeline's give-back. The top ties
-  the four nets off beside the prefetcher, so a pass dropped for room gives
-  nothing back yet and candidates are offered without the room check.
-- The test ``model_prefetch_late_join``, which should play the protocol
-  model's case of a store joining a hardware prefetch's MSHR one cycle
-  ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
-  joins against their MSHR only, so a join that S1 records against a queued
-  miss queue entry rather than an MSHR may still let the fill set the bit.
-  That would count a late prefetch as useful, which changes counters and
-  training, never data. This was found by reading the RTL and has not been
-  run.
+  (``make synth``). No mutant rows have been drawn in its files. Its cover
+  points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
+  prefetches, a candidate at the page end, stream replacement, a candidate
+  spent by a demand, candidates held for thread room and for MSHR room, and
+  a give-back applied) have not been run in ``make coverage``. Each was hit
+  in the team simulator by ``perf_stride``, ``pf_streams_load``,
+  ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
+  ``pf_random``, counted on a copy of the design whose cover macro printed
+  every hit (the fewest, 34, for a give-back applied).
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -173,30 +198,107 @@ Checks that leave gaps
   The amended spare count includes that miss, which the miss queue unit
   tests ``mshr_full`` and ``mshr_small`` check in every cycle. It cost time,
   never data.
+- ``mkl1_line_prefetched`` marks joins against their MSHR only. Reading the
+  RTL had suggested that a join that S1 records against a queued miss queue
+  entry could then let the fill set the prefetched bit. By the
+  specification it cannot. An entry or MSHR stops being ``hw_only`` when
+  any other request joins it (Marikina-L1D architecture, Stride
+  prefetcher), and a join in the cycle its entry is granted an MSHR is
+  applied by the MSHR to its new entry (Marikina-L1D unit interfaces, Miss
+  queues and MSHRs), so the MSHR is not ``hw_only`` either. S1's record
+  is one cycle old in S2, while the fill of that MSHR is offered only after
+  its request and the CompData, so the fill path copies a ``hw_only`` that
+  already holds the join. The mark is needed only for a join that reaches S2
+  after the fill was offered, and S1 records such a join against the MSHR.
+  ``model_prefetch_late_join`` passes on this branch in the team simulator
+  (64 of 192 rounds counted late, none late and useful), but the ports do
+  not show in
+  which cycle a join was recorded, so the test cannot show that the window
+  was reached. ``pf_random`` at seed 1 in Verilator, which stopped in the
+  port monitor on a design before the amended room rules, was rerun there
+  with the prefetched mark and the MSHR arrivals of its line printed. The
+  line was thread 0's own hardware prefetch, granted ``hw_only`` with no
+  join, and no request joined it before its fill set the mark. A store of
+  another thread then sent CleanUnique for the line, which as an upgrade
+  miss leaves the mark alone, and thread 0's next load hit cleared it and
+  trained, as the interface's rule for a first hit reads. So that stop is
+  not this case. Marikina-L1D interface, Hardware prefetch, now says that a
+  store's upgrade does not use the fill, so that hit is a first hit and the
+  port monitor follows the same rule. The file is unchanged.
+  Its set-index helper is kept rather
+  than replaced by the package's ``set_of``, which takes a line and returns
+  a set index of full width, because indexing the array of a small build with
+  that width draws lint warnings that the helper's integer result avoids.
 - The thread room of a store's ownership request, two free entries, leaves
   a formal-build thread (two entries) room for one only while its queue is
   empty. No proof or test looks for a store that waits longer for ownership
   because of it.
-- A stream with its count at zero and its candidate for line L still
-  waiting keeps both when a demand access to L arrives. When the candidate
-  is then taken, the count rises, so the line one stride past L is never
-  asked for and misses on demand. This follows the rules of Marikina-L1D
-  interface, Hardware prefetch, and costs time only.
-- ``pf_join_class`` passes on release 1.0 as well, because the store that
-  joins the queued prefetch there got its request out in the one round the
+- ``pf_join_class`` passed on release 1.0 as well, because the store that
+  joined the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
-  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The test takes a prefetch as kept when counter 54 did not rise, and
-  that counter counted no core prefetch dropped in S2 until now. A display
-  of every core prefetch pass, run once on a copy of the design at seed 1,
-  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
-  one round it counted as a store joining a queued prefetch was a store
-  waiting for its write-back buffer. With the count fixed the test prints
-  that round as dropped and fails on its count of joined rounds (0, at least
-  1, seed 1, team simulator). It is not yet marked known-issue in the test
-  list. The drop rule itself
-  held (Marikina-L1D architecture, Misses, MSHRs and fills), and
-  ``room_prefetch_busy`` checks it at the request link.
+  unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as
+  failing until the fix. The test takes a prefetch as kept when counter 54
+  did not rise, and that counter counts a core prefetch dropped in S2 only
+  since the amended room rules. Its line B is made dirty again before each
+  round, because the other threads' stores of the earlier rounds had
+  evicted it, so that the CBO found nothing to write back and the
+  PREFETCH.W went out at once. At seed 1 in the team simulator 9 of the 16
+  rounds kept the PREFETCH.W and had the store join it while it waited for
+  the WbAck, and the ReadUnique went out at most 215 cycles after the store
+  (bound 1,000), the same in Verilator. The rounds whose other threads
+  start their stores at once,
+  and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
+  for MSHR room. A top-level test that checks the drop at the request link
+  is not written yet.
+- The prefetcher port monitor checks the MSHR room of hardware prefetches
+  only while none of those waiting for their grant can have aged, which it
+  reckons from the first cycle a stream could ask for the line, so in the
+  stride tests most requests go unchecked (649 of 679 in
+  ``pf_streams_load``, team simulator). A held candidate waits before its
+  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
+  sent, so a thread's demand misses and ownership requests are not held
+  against the thread room, and a prefetch still queued is not seen.
+- The monitor sees a skipped stream line only when it costs a demand miss
+  behind a prefetch two or more strides further along that went out at
+  least 32 cycles earlier. Any link message of the line's set, or core
+  access of the line, since its stream could first ask for it excuses the
+  gap, because a hazard drop or a full set cannot be ruled out at the
+  ports. With the amended prefetcher the prefetch front seldom runs that far
+  ahead, so in the top-level prefetch tests the check met two such misses,
+  both excused (``pf_quiesce``, ``pf_snoop``, team simulator, seed 1). On
+  the prefetcher before the amendment, with the amended miss queue, it
+  failed nine of those tests, by the stream states it printed on lines
+  dropped for room and never asked for again, and on the line past a demand
+  that met its candidate at count zero.
+- The prefetcher's unit testbench gives back the pass in S2 at random, not
+  when the rooms it shows would have dropped it, and moves both rooms at
+  random rather than from the takes and misses they would count. A
+  give-back of a take whose thread was disabled since then cannot be told
+  from one at count zero, because the clear enable empties the thread's
+  entries, so that rule is run but its effect is not observed. The smoke
+  testbench runs with the rooms open and no give-back.
+- The monitor checks the age rule only for prefetches that a thread sends
+  after it is turned off or held, since only then do the ports show when
+  the last one was queued. Its bound adds three times the home's latency
+  and 16 cycles for the ownership request's turn, a margin of the
+  testbench that the specification does not give. The stride tests time
+  two such prefetches in all (``pf_quiesce``).
+
+- ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
+  ReadUnique waits for its CompData only through a home that orders a peer
+  request ahead of the prefetch and snoops this cache for it although its
+  directory holds no copy here. The interface allows a snoop to a line this
+  cache does not hold, but a home that tracks this cache exactly would
+  never send one while it holds the cache's own read of the line.
+- ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
+  target with the prefetcher on for every thread and meets it: the disable
+  ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
+  Verilator, and 77.4%, 77.8% and 77.8% at seeds 1 to 3 in the team
+  simulator. Its all-hit stream trains no stream,
+  though, so no hardware prefetch is sent while the way is disabled, and
+  the run shows only that an idle prefetcher costs the disable nothing.
+  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
+  check only that the disable ends.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room
@@ -205,7 +307,7 @@ Checks that leave gaps
   miss queue at most one a cycle and MSHRs are granted one a cycle under
   that rule. The aging of such a prefetch is therefore seen at the ports
   only after a write-back, and otherwise left to the miss queue unit test
-  ``pf_aged``, which this work did not run.
+  ``pf_aged``.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,

@@ -632,7 +632,8 @@ prints the figure.
      - the disable of a fully dirty way under an all-hit stream of every
        thread, its duration and the access rate kept against the 600 cycles
        before it
-     - ``make way-disable`` (seeds 1, 2 and 3)
+     - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
+       with the prefetcher on
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
@@ -1065,7 +1066,9 @@ Stride prefetcher
 
 The stride prefetcher is verified by its own unit testbench and by top-level
 tests that run with ``+pf_enable``, which writes ``PREFETCH_CTRL`` after every
-reset for the threads of its mask, at the distance of ``+pf_distance``. A
+reset for the threads of its mask, at the distance of ``+pf_distance``. The
+test's own register accesses start once that write after the first reset is
+done, so that a test that times its accesses does not see it. A
 monitor classifies every read and ownership request as a demand's or a
 hardware prefetch's and checks each prefetch against an exact stream table
 of its thread.
@@ -1077,25 +1080,64 @@ of its thread.
   ``prefetch_negative_stride``, ``prefetch_two_streams_lru``,
   ``prefetch_distance``, ``prefetch_enable_clear``,
   ``prefetch_reset_mid_stream``, ``prefetch_take_with_event``,
-  ``prefetch_round_robin`` and the 200,000-cycle ``prefetch_random_*`` runs
-  on three seeds and on two threads;
+  ``prefetch_round_robin``, ``prefetch_hold_thread_room``,
+  ``prefetch_hold_mshr_room`` (also with four MSHRs),
+  ``prefetch_giveback``, ``prefetch_giveback_refused``,
+  ``prefetch_spent_candidate`` and the 200,000-cycle ``prefetch_random_*``
+  runs on three seeds, on two threads and with four MSHRs;
   ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads`` against the
-  designer's own model, ``apb_prefetch_ctrl`` and
-  ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL`` and ``BUILD``,
+  designer's own model, with the rooms open and no give-back,
+  ``apb_prefetch_ctrl`` and ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL``
+  and ``BUILD``,
   ``err_prefetch_counters`` for counters 57 to 61, and ``pf_join_class`` and
   ``pf_hw_entries`` on the MSHR testbench.
 - Top-level tests: ``pf_streams_load``, ``pf_streams_load_distance8``,
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer`` and ``pf_join_class``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
-  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``.
+  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
+  (also ``make way-disable-pf`` on three seeds).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
-  prefetch fills used.
+  prefetch fills used. It also prints, for each 3,000-cycle window, the
+  lines that demands found filled, joined late or missed (from the monitor)
+  and the average of busy MSHRs, fill passes and main slots a cycle. The
+  last three cannot be seen at the ports, so probes bound to the MSHR file
+  and to the pipeline's S2 register sum them while the window is open.
+  They are printed to show which bound holds the rate and are never
+  checked.
+
+Unit model
+~~~~~~~~~~
+
+The model follows the cycle rules of Marikina-L1D unit interfaces, section
+Prefetcher. Besides training, the candidate fill and the offer order, it
+keeps the unit's takes of the last three cycles and checks every cycle:
+
+- the hold of a thread's offer while its registered free miss queue entries,
+  less its takes in flight, are below two, and of every offer while the
+  spare MSHRs, less all takes in flight, are below what a prefetch needs;
+- a give-back in the S2 cycle of its take, which lowers the count and takes
+  back a waiting candidate of the entry, and is ignored when the entry was
+  renewed or its thread disabled since the take, when the count is already
+  zero, or when the take met an earlier give-back;
+- a stride match at count zero, which spends the waiting candidate so the
+  entry asks next for the line one stride past the access;
+- no fill of a thread's register while its pass is in S2.
+
+The directed tests check the spacing of takes under each hold (four cycles
+apart at the bare room, two cycles with one entry more), a give-back with
+and without a waiting candidate, with a take or a stride match in its cycle,
+at count zero, after a new stride, after a new page and after a clear
+enable, and the spend of a load and a store candidate. The random runs give
+back the pass in S2 at rates from none to nine in ten, and move both rooms
+around their limits, and each must reach every case of the model at least
+once (a hundred give-backs applied and a hundred holds of each kind).
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1128,10 +1170,30 @@ top-level testbench checks it there with a monitor of its own
   ask for, of the stream's kind, from an access at least 7 cycles before
   the request. Against an inexact table the thread must have had four
   accesses in the page. No prefetch may be for a thread that is turned off
-  or held, beyond two it may already have queued, and none after
+  or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant. At most two of a
-  thread, and at most 13 in all, may wait for their grant.
+  every prefetch of the thread must have had its grant.
+- At most three hardware prefetches of a thread may wait for their grant,
+  since one enters the miss queue only with two entries free. At most 15
+  may wait in all, the 16 MSHRs less the two a prefetch must find free plus
+  the one it takes (every MSHR in builds under eight, where one must be
+  free). This is checked at every request while none of those waiting can
+  have been queued for 64 cycles, counted from the first cycle its stream
+  could ask for it, because an aged prefetch is allocated without the room
+  rule.
+- The prefetches a thread may still send after it is turned off or held
+  must reach the link within 64 cycles plus 8 for the passes in flight and
+  an ownership request's turn, which the monitor bounds by three times the
+  home's latency plus 16 cycles.
+- A demand access that misses on the next line of a confident stream fails
+  the run when a prefetch of a line two or more strides further along went
+  out at least 32 cycles before it and the line itself had no request and no
+  copy since the stream could first ask for it. The line one stride further
+  is left out, because a take in the cycle of a give-back still makes its
+  pass ahead of the line given back. A give-back and a spent
+  candidate leave no such gap. A link message of the line's set, or a core
+  access of the line, since then excuses the gap, since a hazard drop or a
+  set with no free way is then possible.
 - Reads of ``PREFETCH_CTRL`` must return what was written, or zero in a
   build without the prefetcher. With the prefetcher off, any request the
   monitor takes for a hardware prefetch fails the run, so every test of
@@ -1141,8 +1203,8 @@ The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
 request went out as a demand's were joined and so counted late, and that
 the useful count lies within the first hits the ports show. The figures
-below are from Verilator at the seed of ``dv/tests/top.list``. The team
-simulator has not run these tests.
+below are from Verilator at the seed of ``dv/tests/top.list``, and the
+rows that say so were also run in the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1152,23 +1214,36 @@ simulator has not run these tests.
      - result
    * - ``pf_streams_load``, ``pf_streams_store``
      - a stream on every thread with strides of -3 to +5 lines across pages,
-       every prefetch against an exact table, counters against the ports
-     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
-       61 equal to the ports' 171 useful and 71 plus 436 late
+       every prefetch against an exact table, counters against the ports,
+       at least 32 first hits on prefetched lines
+     - pass in both simulators; 679 prefetches of loads, all checked
+       exactly, 32 first hits (the least the test takes)
+   * - ``pf_streams_store_distance1``
+     - the store streams at distance 1, each store followed by pad hits
+       enough for the next line's prefetch to arrive first (six at a
+       30-cycle L2, against three at distance 4)
+     - pass in both simulators; 930 first hits of 1,064 prefetches
    * - ``pf_snoop``
-     - snoops to prefetched lines and to lines whose prefetch waits for its
-       grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines and none while a prefetch waited, then
-       16 with the home holding peer snoops, a known issue
+     - SnpShared and SnpUnique to lines a prefetch filled and to lines
+       whose ReadShared or ReadUnique prefetch waits for its CompData,
+       snoops while a prefetch's CleanUnique waits for its Comp, and snoops
+       within four cycles of a prefetch's CompAck, answered within 8 and 12
+       cycles where only a prefetch filled the line. The home orders a peer
+       read or write ahead of 40% of the prefetches, or just behind them,
+       and snoops this cache for it at once, and a store stream on lines
+       held shared has every prefetch CleanUnique overtaken by a peer write.
+     - pass in both simulators; 28 SnpShared and 37 SnpUnique to filled
+       lines, 9 and 10 while a prefetch waited for its CompData, 25 while a
+       CleanUnique waited, 12 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
-     - pass; 3 headed for the way, 187 later prefetches of those threads
+     - pass; 3 headed for the way, 302 later prefetches of those threads
    * - ``pf_partition``
      - the way of every stream line, found by cleaning each set and way
      - pass
    * - ``pf_quiesce``
      - six rounds of held threads, five with a prefetch in flight
-     - pass; 292 reads of ``THREAD_QUIESCED`` checked
+     - pass in both simulators; 245 reads of ``THREAD_QUIESCED`` checked
    * - ``pf_reset``
      - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
        each
@@ -1184,31 +1259,51 @@ simulator has not run these tests.
      - fills of an SC upgrade, a store's ownership, core prefetches and a
        demand miss, then hits: counters 57 to 61 stay zero; then a stream
        with stores joining its prefetches
-     - pass; 81 useful and 17 late, equal at the ports and in the counters
+     - pass; 76 useful at the ports and in the counters, 18 late at the
+       ports and 66 in the counters, which also count passes whose miss
+       went out as a demand's
    * - ``pf_minimal``
      - the minimal build: ``PREFETCH_CTRL`` reads zero, streams send no
        prefetch
      - pass
    * - ``pf_random``, ``pf_random_peer``
-     - random traffic of every kind with stride runs on four shared pages
-     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
-       assertion ``PipeOneHitWay``, a known issue
+     - random traffic of every kind on sixteen shared pages, the random
+       accesses mostly on four of them, with stride runs between, and on the
+       even threads long stride runs within a page over all sixteen (twice
+       the cache), at least 20 hardware prefetches
+     - pass in both simulators; 219 and 244 prefetches
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles
-     - pass, on release 1.0 too
+     - pass in both simulators; 9 of 16 rounds joined, the ownership
+       request at most 215 cycles after the store (see Marikina-L1D known
+       issues)
+   * - ``model_prefetch_late_join``
+     - a store of another thread to the line of a prefetch at distance 1,
+       swept in 1-cycle steps across the last CompData beat and across the
+       prefetch's pass and request, with and without demand misses of five
+       threads competing for the MSHRs, then a load of the line: no
+       prefetch is counted both late and useful (counters 58, 60 and 61 per
+       round), at least 4 joins near the fill and 2 before the request
+     - pass in both simulators; of 192 rounds 126 sent the prefetch, 34
+       stores joined it between 8 cycles before and 1 after the last
+       CompData beat, 27 before its request, and none was counted useful
+       after a join
    * - ``perf_stride``
-     - the access rate off and on and the share of prefetch fills used
-     - 1.18 times, a missed target
+     - the access rate off and on and the share of prefetch fills used, and
+       the lines found filled, joined late and missed, the busy MSHRs, and
+       fill passes and main slots a cycle
+     - 1.17 times, a missed target, with the main slot taken in 0.993 of
+       the cycles while the prefetcher is on (see Marikina-L1D known
+       issues)
 
-``pf_join_class`` was written to fail on release 1.0 and did not. In one of
-its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
-was kept, the thread's store to the line joined it, and the ReadUnique went
-out 35 cycles after the store, 8 after the WbAck. On a copy of the test
-without the store, the queued prefetch waited 2,805 cycles, until the other
-threads stopped, so the pressure of the test would starve an entry left in
-the prefetch class. Release 1.0 kept that prefetch although every MSHR was
-busy at its pass.
+``pf_join_class`` was written to fail on release 1.0 and did not. A later
+display of every core prefetch pass showed that its one joined round there
+was a dropped PREFETCH.W, which counter 54 did not count then, and that line
+B had been evicted before the later rounds, so their CBO wrote nothing back.
+With the drop counted and B made dirty before each round, 9 of the 16
+rounds have the store join a queued PREFETCH.W. The test has not been run
+on release 1.0 since.
 
 Formal
 ------
