@@ -1009,9 +1009,10 @@
   // ---------------------------------------------------------------------------
   // Thread 0 stores to line B, so that it is dirty whatever the earlier
   // rounds' stores evicted, then writes B back with a CBO invalidate and at
-  // once sends a PREFETCH.W of B, which waits in its miss queue for the write-back's
-  // WbAck. Meanwhile the other threads send stores to new lines, one a
-  // cycle, so ownership requests fill every MSHR and queue behind them.
+  // once sends a PREFETCH.W of B, which waits in its miss queue for the
+  // write-back's WbAck. Meanwhile the other threads send stores to new
+  // lines, one a cycle, so ownership requests fill every MSHR and queue
+  // behind them.
   // Thread 0's store to B then joins the queued prefetch, and its FENCE
   // waits for the store. A joined entry is allocated as an ownership
   // request, so its ReadUnique must go out soon after the WbAck. The
