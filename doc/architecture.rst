@@ -322,9 +322,10 @@ written at the end of a cycle from the entries as they stood and the miss
 that arrived in it. A pass in S2 therefore sees every earlier miss, and a
 grant, which takes one MSHR and one queued miss, leaves the spare count
 unchanged. A release shows a cycle late and only holds a request back. The
-prefetcher reads the same two registers. Release 1.0 needed four spare
-MSHRs for a prefetch (a quarter of a smaller file) and let a thread queue
-at most two hardware prefetches, too few in flight for the stride target.
+prefetcher reads the same two registers. The first prefetcher build needed
+four spare MSHRs for a prefetch (a quarter of a smaller file) and let a
+thread queue at most two hardware prefetches, too few in flight for the
+stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
 entry counts the cycles it has waited for an MSHR, up to 64
@@ -533,7 +534,7 @@ and when the count is already zero, because the thread's demand accesses
 have then reached the line. A waiting candidate of the same entry is taken
 back with it (or, when taken in that cycle, leaves the count alone), so no
 line of a stream is skipped. A thread's takes are at least two cycles apart,
-which keeps these rules to one pass of a thread at a time.
+so no other take of the entry lies between a take and its give-back.
 
 The MainPrefetch pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -590,7 +591,10 @@ sets it when its ``fill_req`` carries ``prefetched`` (the MSHR was
 since, and clears it otherwise, so an SC upgrade, an ownership fill, a
 software prefetch and a demand miss all leave it clear (PF-5). To see a
 join that came after the offer, the pipeline marks an MSHR when a miss joins
-it in S2 and clears the mark with the MSHR's fill pass. The first
+it in S2 and clears the mark with the MSHR's fill pass. A join that S1
+recorded against a queued entry needs no mark, because it clears
+``hw_only`` in the entry, or in the MSHR granted in that cycle, long before
+the MSHR's fill can be offered. The first
 demand hit on a line with the bit set clears it, trains the thread and counts
 as a useful prefetch. A snoop, an eviction or a sweep leaves the bit as it is,
 since the next fill of the way writes it.

@@ -28,38 +28,91 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- The pipeline unit test ``tb_pipe`` does not build, because its testbench
-  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
-  ``mshr_spare_i`` replaced.
+- The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
+  but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
+  run of the three prefetch tasks on this branch. The prefetcher now holds
+  a candidate back while its thread or the MSHRs lack room, where the pass
+  used to be offered and dropped for room, and a demand that lands on a
+  waiting candidate's line spends the candidate, where its pass used to be
+  dropped on the miss in flight. Those were the cheapest drops from the
+  task's trained start, and the drops that remain take a longer run. The
+  task is marked known-issue in ``formal/proofs.list``, and its harness and
+  depth are unchanged.
+- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
+  because its testbench here still connects the pipeline's ``hwpf_room_i``,
+  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
+  testbench of the write-half branch takes the new ports, and with it
+  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 
 Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.213 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.17 times against at
-  least 1.5 (seed 1, the same in both simulators, with the amended room
-  rules of the miss queue and the prefetcher). Its usage target is met:
-  93.1% of the 349 prefetch fills were used, but only 8 by a first hit and
-  317 by a late join. Counters 58, 60 and 61 read 425 sent, 8 useful and 393 late. Of the
-  640 lines that demands took in the measured window, 0.9% were found
-  filled, 46.7% joined a prefetch late and 52.3% missed. The probes inside
-  the block show a main pass in S2 in 0.993 of the cycles (0.646 core
-  passes, 0.213 fill passes and 0.133 MainPrefetch passes a cycle), against
-  0.748 with the prefetcher off, while 9.1 of the 16 MSHRs are busy on
-  average against 6.7. So the main slot is the bound. Core passes are 3.0
-  for every access that completes, because a load that misses or joins
-  late parks and goes through again after its wake, and a replayed access
-  goes through again too. Before the amended rules the same run gave 1.19
-  times, with 13.3% of the lines found filled, 37.0% joined late and 49.8%
-  missed, and 1.000 main passes a cycle (both simulators). ``make
-  perf-stride`` prints all of these figures.
-  Earlier, a probe of the drops on a copy of the design, not kept, found 141
-  of 193 dropped passes on lines whose demand miss was already in flight,
-  39 for too few free MSHRs and 12 for a full miss queue. A second attempt
-  held each candidate back while its thread or the MSHRs had no room. It
-  gave 1.17 times with 174 of 503 passes dropped, no better, and was not
-  kept.
+  Marikina-L1D interface, section Hardware prefetch, after two attempts.
+  Its usage target is met in every run below (93% to 97% of prefetch fills
+  used). All figures are seed 1 in the team simulator, which gave the same
+  figures as Verilator where both were run.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - on / off (accesses a cycle)
+       - gain
+       - lines found filled, joined late, missed
+       - main slots a cycle (core, fill, prefetch)
+     * - before the amended limits
+       - 0.216 / 0.181
+       - 1.19
+       - 13.3%, 37.0%, 49.8%
+       - 1.000 (0.613, 0.216, 0.171)
+     * - first attempt: amended limits, offer held for room, give-back
+       - 0.213 / 0.181
+       - 1.17
+       - 0.9%, 46.7%, 52.3%
+       - 0.993 (0.646, 0.213, 0.133)
+     * - second attempt, not kept: prefetch wait of 2 cycles in the arbiter
+       - 0.248 / 0.181
+       - 1.37
+       - 1.9%, 87.1%, 11.0%
+       - 1.000 (0.525, 0.248, 0.227)
+
+  The first attempt is held by the main slot. The core
+  takes every slot it is ready for, and a waiting candidate gets a slot
+  only when the arbiter ages it, once in nine cycles, so MainPrefetch passes
+  stay near 0.13 a cycle while the streams need about one a line. The
+  streams never get ahead, and most lines are missed. A held candidate is
+  not offered, which restarts the arbiter's wait, so the attempt gives
+  slightly fewer passes than the design before it. The second attempt
+  attacked that bound by shortening the arbiter's wait
+  (``PrefetchWaitCycles``) from 8 cycles to 2, which gave 1.37 times on
+  this branch and on a copy before the amended port monitor. Copies in
+  which a waiting candidate outranks the core outright, and with a wait of
+  2 and one spare MSHR instead of two, gave 1.37 times as well. The prefetcher then keeps up, but almost every line is joined late,
+  and a late line costs four main slots (prefetch pass, fill pass, the
+  joining pass that parks and the woken load's pass), which caps the
+  workload near 0.25 lines a cycle, the bound of review finding AM-4. With
+  the wait of 2, ``perf_hit_pf`` (0.983), ``perf_miss_pf`` (0.808),
+  ``snoop_latency_pf`` (6, 11 and 19 cycles) and ``park_progress_pf`` (22
+  cycles) still met their targets, as did ``way_disable_cost_pf`` and, with
+  the prefetcher off, ``perf_hit`` and ``perf_miss``. The same change on
+  this branch fails three tests that pass without it, so it is not kept:
+  the arbiter's unit test ``tb_pipe_arb``, whose model holds the wait of
+  eight cycles, ``pf_streams_store``, whose check that counter 61 agrees
+  with the joins seen at the ports fails (68 late against 52 and 34), and
+  ``pf_useful_count``, which reaches 7 useful prefetches of the 20 it
+  requires because nearly every line is now joined late. The route past
+  this bound is a cheaper
+  late join, in which the fill pass completes the parked load, so its
+  thread does not issue it again. That changes the core interface and
+  thread control's park and wake rules and has not been designed. It would
+  also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
+  0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
+  prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
+  The figures of both attempts are from this branch with the port monitor
+  at the amended limits. The other copies were taken before that monitor
+  landed, with their own monitor's limit of queued prefetches raised from
+  two to three.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
@@ -86,28 +139,15 @@ Not built or not run
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
-  (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for the drop reasons,
-  late and useful prefetches, the page end, stream replacement and the
-  class of a joined entry.
-- ``model_prefetch_late_join`` passes on the present design, so the fault
-  found by reading ``mkl1_line_prefetched`` has not been shown at the ports.
-  That file marks joins against their MSHR only, so a join that S1 records
-  against a queued miss queue entry rather than an MSHR may still let the
-  fill set the prefetched bit, which would count a late prefetch as useful
-  (counters and training only, never data). In the test's 192 rounds, 34
-  stores joined a prefetch between 8 cycles before and 1 cycle after its
-  last CompData beat, and 27 before its request went out, and no prefetch
-  counted late was then counted useful, before and after the amended room
-  rules, in both simulators. The ports do not show in which cycle a join
-  was recorded, so the test cannot tell whether the window of the fault was
-  reached. Before the amended rules, ``pf_random`` at seed 1 in Verilator
-  stopped on the monitor's refusal of a prefetch (line ``0000200025c`` at
-  cycle 535) that thread 0's stream asks for only if a load hit at cycle
-  511 trained it, on a line that a demand had missed on and a store had
-  upgraded. That would be this fault seen through training. With the
-  amended rules the run no longer meets the case and passes, and it was
-  not followed up.
+  (``make synth``). No mutant rows have been drawn in its files. Its cover
+  points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
+  prefetches, a candidate at the page end, stream replacement, a candidate
+  spent by a demand, candidates held for thread room and for MSHR room, and
+  a give-back applied) have not been run in ``make coverage``. Each was hit
+  in the team simulator by ``perf_stride``, ``pf_streams_load``,
+  ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
+  ``pf_random``, counted on a copy of the design whose cover macro printed
+  every hit (the fewest, 34, for a give-back applied).
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -143,6 +183,26 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
+- ``mkl1_line_prefetched`` marks joins against their MSHR only. Reading the
+  RTL had suggested that a join that S1 records against a queued miss queue
+  entry could then let the fill set the prefetched bit. By the
+  specification it cannot. An entry or MSHR stops being ``hw_only`` when
+  any other request joins it (Marikina-L1D architecture, Stride
+  prefetcher), and a join in the cycle its entry is granted an MSHR is
+  applied by the MSHR to its new entry (Marikina-L1D unit interfaces, Miss
+  queues and MSHRs), so the MSHR is not ``hw_only`` either. S1's record
+  is one cycle old in S2, while the fill of that MSHR is offered only after
+  its request and the CompData, so the fill path copies a ``hw_only`` that
+  already holds the join. The mark is needed only for a join that reaches S2
+  after the fill was offered, and S1 records such a join against the MSHR.
+  ``model_prefetch_late_join`` passes on this branch in the team simulator
+  (64 of 192 rounds counted late, none late and useful), but the ports do
+  not show in
+  which cycle a join was recorded, so the test cannot show that the window
+  was reached. The file is unchanged. Its set-index helper is kept rather
+  than replaced by the package's ``set_of``, which takes a line and returns
+  a set index of full width, because indexing the array of a small build with
+  that width draws lint warnings that the helper's integer result avoids.
 - The removal of the fill hold room register with the hold table sized to
   its proved bound changes the architecture and has not had a design review
   of its own.
@@ -175,10 +235,30 @@ Checks that leave gaps
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
-  stride tests most requests go unchecked (585 of 653 in
-  ``pf_streams_load``, team simulator). It counts only prefetches already
+  stride tests most requests go unchecked (649 of 679 in
+  ``pf_streams_load``, team simulator). A held candidate waits before its
+  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
   sent, so a thread's demand misses and ownership requests are not held
   against the thread room, and a prefetch still queued is not seen.
+- The monitor sees a skipped stream line only when it costs a demand miss
+  behind a prefetch two or more strides further along that went out at
+  least 32 cycles earlier. Any link message of the line's set, or core
+  access of the line, since its stream could first ask for it excuses the
+  gap, because a hazard drop or a full set cannot be ruled out at the
+  ports. With the amended prefetcher the prefetch front seldom runs that far
+  ahead, so in the top-level prefetch tests the check met two such misses,
+  both excused (``pf_quiesce``, ``pf_snoop``, team simulator, seed 1). On
+  the prefetcher before the amendment, with the amended miss queue, it
+  failed nine of those tests, by the stream states it printed on lines
+  dropped for room and never asked for again, and on the line past a demand
+  that met its candidate at count zero.
+- The prefetcher's unit testbench gives back the pass in S2 at random, not
+  when the rooms it shows would have dropped it, and moves both rooms at
+  random rather than from the takes and misses they would count. A
+  give-back of a take whose thread was disabled since then cannot be told
+  from one at count zero, because the clear enable empties the thread's
+  entries, so that rule is run but its effect is not observed. The smoke
+  testbench runs with the rooms open and no give-back.
 - The monitor checks the age rule only for prefetches that a thread sends
   after it is turned off or held, since only then do the ports show when
   the last one was queued. Its bound adds three times the home's latency
@@ -202,7 +282,14 @@ Checks that leave gaps
   ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
   check only that the disable ends.
 
-- Eleven cover points are reached by no test and are listed in
+- The cover points of the room rules and of MainPrefetch drops were checked
+  by Verilator runs of 18 top-level tests and three miss queue unit tests,
+  not by a whole ``make coverage``. ``PfDropTagParity`` and
+  ``PfDropEvicting`` were reached by none of them and are listed in
+  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
+  with the prefetcher on or brings a stream onto an evicting line. Every
+  other new point was reached.
+- Eleven other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
@@ -284,6 +371,12 @@ Formal
   trained and look 14 cycles ahead, because no MainPrefetch pass is reached
   within the depths of the proofs from reset. No deliberate fault has been
   run against their five properties.
+- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
+  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
+  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
+  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
+  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
+  run again alone.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
