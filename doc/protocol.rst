@@ -440,7 +440,8 @@ prefetcher, and its test will be written with the prefetcher.
        fill pass, still waited in its miss queue for the allocation slot,
        and the fill set the prefetched mark
      - the fill counts the requests queued on its line as joined
-     - none yet, the prefetcher is not built
+     - ``model_prefetch_late_join``, 64 of 192 rounds joined late and none
+       also counted useful
 
 A fill with E granted while a store waits on the MSHR installs M, so the
 entry is owned at once. We found this while writing the pipeline model.
