@@ -1000,7 +1000,10 @@ at count zero, after a new stride, after a new page and after a clear
 enable, and the spend of a load and a store candidate. The random runs give
 back the pass in S2 at rates from none to nine in ten, and move both rooms
 around their limits, and each must reach every case of the model at least
-once (a hundred give-backs applied and a hundred holds of each kind).
+once (a hundred give-backs applied and a hundred holds of each kind). All 24
+tests of the list pass in the team simulator and in Verilator (``make test
+TEST_FILTER='^prefetch_'``, with and without ``SIM=verilator``). The unit
+showed no difference from the model.
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1061,6 +1064,12 @@ top-level testbench checks it there with a monitor of its own
   build without the prefetcher. With the prefetcher off, any request the
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
+
+With the monitor as it stands, the top-level prefetch tests (``make
+test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
+in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
+known issues). The skip check met two demand misses behind a prefetch two
+strides ahead in those runs, both excused.
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
