@@ -1069,7 +1069,11 @@ With the monitor as it stands, the top-level prefetch tests (``make
 test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
 in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
 known issues). The skip check met two demand misses behind a prefetch two
-strides ahead in those runs, both excused.
+strides ahead in those runs, both excused. In Verilator (``make
+test-top-verilator`` with the same filter) the same tests give 17 passed
+and 2 failed, ``pf_join_class`` and ``pf_minimal``, which did not run
+because its minimal-build binary was not built for want of time. The skip
+check met six such misses there, all excused.
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
