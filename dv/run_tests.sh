@@ -10,6 +10,7 @@ work=$(realpath -m "${TEST_DIR:-build/tests}")
 jobs=${TEST_JOBS:-2}
 limit=${TEST_TIMEOUT:-600}
 filter=${TEST_FILTER:-}
+times=${TEST_TIMES:-}  # "name seconds" lines of an earlier run
 
 if [[ -z $template ]]; then
   echo "run_tests: no simulator command given (SIM_CMD)" >&2
@@ -52,7 +53,9 @@ read_list() {
     fi
     name=${fields[0]}
     expect=${fields[count - 1]}
-    if [[ ! $name =~ ^[A-Za-z0-9_.-]+$ || -n ${seen[$name]:-} ]]; then
+    # A name may hold one folder, as in top/hit_miss, to keep two kinds of
+    # run apart under one TEST_DIR.
+    if [[ ! $name =~ ^[A-Za-z0-9_][A-Za-z0-9_.-]*(/[A-Za-z0-9_][A-Za-z0-9_.-]*)?$ || -n ${seen[$name]:-} ]]; then
       bad_lines+=("$list line $line_number: test name '$name' is malformed or repeated")
       continue
     fi
@@ -121,7 +124,8 @@ run_one() {
     echo "file list ${flists[index]} is missing" >"$dir/log"
     status=2
   else
-    timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1
+    local TIMEFORMAT='%R %U %S'
+    { time timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1; } 2>"$dir/time"
     status=$?
   fi
   echo "$status" >"$dir/status.tmp"
@@ -138,9 +142,12 @@ report() {
   local index=$1
   local name=${names[index]}
   local dir=$work/$name
-  local status
+  local status wall user system took=""
   local reason=""
   status=$(<"$dir/status")
+  if read -r wall user system 2>/dev/null <"$dir/time"; then
+    took=$(awk -v w="$wall" -v u="$user" -v s="$system" 'BEGIN { printf " (%.0f s, %.0f s CPU)", w, u + s }')
+  fi
 
   if ((status == 124 || status == 137)); then
     reason="timed out after ${limit} s"
@@ -153,9 +160,9 @@ report() {
   if [[ -z $reason ]]; then
     passed=$((passed + 1))
     if [[ ${expects[index]} == known-issue ]]; then
-      echo "PASS   $name (listed as a known issue, now passes)"
+      echo "PASS   $name$took (listed as a known issue, now passes)"
     else
-      echo "PASS   $name"
+      echo "PASS   $name$took"
     fi
     return
   fi
@@ -163,10 +170,10 @@ report() {
   failed=$((failed + 1))
   if [[ ${expects[index]} == known-issue ]]; then
     known_failures+=("$name")
-    echo "KNOWN  $name fails as listed: $reason"
+    echo "KNOWN  $name fails as listed: $reason$took"
   else
     unexpected=$((unexpected + 1))
-    echo "FAIL   $name: $reason, log $dir/log"
+    echo "FAIL   $name: $reason$took, log $dir/log"
     local first_error=""
     [[ -n $fail_pattern ]] && first_error=$(grep -Em1 "$fail_pattern" "$dir/log")
     [[ -z $first_error ]] && first_error=$(tail -n 1 "$dir/log")
@@ -174,7 +181,10 @@ report() {
   fi
 }
 
-# RUN IN LIST ORDER, TEST_JOBS AT A TIME
+# RUN TEST_JOBS AT A TIME
+# The tests that TEST_TIMES names start first, longest first, so that a
+# long test does not start last and set the time alone. The rest follow in
+# list order. Results are reported in list order.
 for message in "${bad_lines[@]}"; do
   echo "FAIL   $message"
   failed=$((failed + 1))
@@ -190,10 +200,24 @@ report_finished() {
   done
 }
 
+order=()
+declare -A started position
 for ((index = 0; index < total; index++)); do
+  position[${names[index]}]=$index
+done
+if [[ -n $times && -r $times ]]; then
+  while read -r name _; do
+    index=${position[$name]:-}
+    [[ -n $index && -z ${started[$index]:-} ]] || continue
+    order+=("$index")
+    started[$index]=1
+  done < <(sort -k2,2gr "$times")
+fi
+for ((index = 0; index < total; index++)); do
+  [[ -n ${started[$index]:-} ]] || order+=("$index")
   rm -f "$work/${names[index]}/status"
 done
-for ((index = 0; index < total; index++)); do
+for index in "${order[@]}"; do
   while (($(jobs -rp | wc -l) >= jobs)); do
     wait -n
     report_finished
