@@ -21,13 +21,14 @@ TB_RUN_$(TEAM_SIM) = $(SIM_CMD_$(TEAM_SIM)) $(TB_RANDOM_STATE_$(TEAM_SIM))
 TB_FAIL_verilator := %Error|%Fatal
 TB_FAIL_$(TEAM_SIM) = $(SIM_FAIL_$(TEAM_SIM))
 
-# One Verilator binary per build
+# One Verilator binary per build. Its build runs with MAKEFLAGS cleared, so
+# that Verilator passes its own -j to make under a parallel make as well.
 tb_binary = $(TB_DIR)/verilator-$(1)/obj/sim
 
 $(TB_DIR)/verilator-%/obj/sim: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	@echo "  build  testbench, $* build, Verilator"
-	@$(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $(TB_TOP) -f $(TB_LIST) \
+	@MAKEFLAGS= $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(@D) -o sim --top-module $(TB_TOP) -f $(TB_LIST) \
 	  $(TB_PARAMS_$*) >$(@D)/../build.log 2>&1 || { tail -n 40 $(@D)/../build.log; exit 1; }
 
 # TEST LISTS

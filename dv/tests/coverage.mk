@@ -12,39 +12,82 @@ COV_WAIVERS := dv/tests/coverage_waivers.txt
 COV_KNOWN_MISSES := dv/tests/coverage_known_misses.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Parallel runs. A unit test builds before it runs, with two build jobs, so
-# its time limit covers the build too.
+# Parallel runs. COV_BUILD_JOBS is the build jobs of each top-level
+# testbench, and COV_JOBS the unit builds and the runs at a time.
 COV_BUILD_JOBS ?= 2
 COV_JOBS ?= 2
-COV_UNIT_JOBS ?= 1
-COV_UNIT_TIMEOUT ?= 1800
+COV_TIMEOUT ?= 1800
+
+# The runs start longest first, ordered by the times of the same tests in
+# the team simulator when the test step has run before.
+COV_TIMES_FROM := $(TB_DIR)/top-$(TEAM_SIM) $(BUILD_DIR)/tests/$(TEAM_SIM)/lists
 
 cov_binary = $(COV_DIR)/tb-$(1)/obj/sim
 
+# Verilator leaves -j off its own make call when it finds a jobserver in
+# MAKEFLAGS, and then compiles one file at a time under make -j2, so the
+# build runs with MAKEFLAGS cleared.
 $(COV_DIR)/tb-%/obj/sim: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	@echo "  build  testbench with coverage, $* build, Verilator"
-	@$(VERILATOR) $(TB_VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) $(COV_FLAGS) -Mdir $(@D) -o sim \
+	@MAKEFLAGS= $(VERILATOR) $(TB_VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) $(COV_FLAGS) -Mdir $(@D) -o sim \
 	  --top-module $(TB_TOP) -f $(TB_LIST) $(TB_PARAMS_$*) >$(@D)/../build.log 2>&1 || { tail -n 40 $(@D)/../build.log; exit 1; }
 
-COV_RUN_TOP := {flist} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+{dir}/coverage.dat {plusargs}
-COV_RUN_UNIT := $(VERILATOR) --binary --timing --assert -Wno-fatal $(COV_FLAGS) --build-jobs 2 -Mdir {dir}/obj -o sim \
-  --top-module {top} -f {flist} {params} && {dir}/obj/sim +verilator+seed+{seed} +verilator+coverage+file+{dir}/coverage.dat {plusargs}
+# UNIT BUILDS
+# Unit tests of one top, file list and parameters share one binary, so a
+# unit testbench builds once however many tests it runs. The awk script
+# writes the list of unit builds, in the test runner's form, and the list
+# of unit runs, whose file list is the binary and whose parameters are
+# built in.
+COV_UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
+COV_UNIT_BUILD := MAKEFLAGS= $(VERILATOR) --binary --timing --assert -Wno-fatal $(COV_FLAGS) --build-jobs 2 -Mdir {dir}/obj -o sim \
+  --top-module {top} -f {flist} {params}
+COV_RUN := {flist} +verilator+seed+{seed} +verilator+coverage+file+{dir}/coverage.dat {plusargs}
+
+define cov_unit_awk
+{ sub(/#.*/, ""); if (NF == 0) next;
+  if (NF < 4) { print "unit/" $$0 >runs; next }
+  params = ""; args = "";
+  for (i = 4; i < NF; i++) {
+    if ($$i ~ /^-G/) params = params " " $$i;
+    else if ($$i != "-") args = args " " $$i;
+  }
+  tag = params; gsub(/ -G/, ".", tag); gsub(/[^A-Za-z0-9_.-]/, "-", tag);
+  key = $$2 tag;
+  if ((key in flists) && flists[key] != $$3) { print "coverage: " key " has two file lists" >"/dev/stderr"; exit 1 }
+  if (!(key in flists)) print key, $$2, $$3, (params == "" ? "-" : params), "pass" >builds;
+  flists[key] = $$3;
+  print "unit/" $$1, $$2, bindir "/" key "/obj/sim", (args == "" ? "-" : args), $$NF >runs }
+endef
+export cov_unit_awk
 
 .PHONY: coverage coverage-binaries
 
 coverage-binaries: $(foreach build,$(TB_BUILDS),$(call cov_binary,$(build)))
 
-coverage: coverage-binaries
+# The two top-level testbenches build while the unit testbenches do, then
+# every top-level and unit test runs in one pool, COV_JOBS at a time. A
+# top-level run gets the random start of the test step's Verilator runs.
+coverage:
 	@echo "== coverage: $(TOP_TESTS) and the unit test lists, lines, branches and cover points"
-	@rm -rf $(COV_DIR)/top $(COV_DIR)/unit $(COV_DIR)/*.dat
-	@mkdir -p $(COV_DIR)/top
-	@$(call tb_make_list,$(TOP_TESTS),verilator) | sed 's#$(TB_DIR)/verilator-#$(COV_DIR)/tb-#' >$(COV_DIR)/top/list
-	@SIM_CMD='$(COV_RUN_TOP)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR)/top TEST_JOBS=$(COV_JOBS) \
-	  bash $(TEST_RUNNER) $(COV_DIR)/top/list | tail -n 2 || true
-	@SIM_CMD='$(COV_RUN_UNIT)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit TEST_JOBS=$(COV_UNIT_JOBS) \
-	  TEST_TIMEOUT=$(COV_UNIT_TIMEOUT) \
-	  bash $(TEST_RUNNER) $(sort $(wildcard dv/unit/*/tests.list)) | tail -n 2 || true
+	@rm -rf $(COV_DIR)/top $(COV_DIR)/unit $(COV_DIR)/unit-builds $(COV_DIR)/*.dat $(COV_DIR)/*.list
+	@mkdir -p $(COV_DIR)/unit-builds
+	@$(call tb_make_list,$(TOP_TESTS),verilator) | sed 's#$(TB_DIR)/verilator-#$(COV_DIR)/tb-#' | \
+	  awk '{ $$1 = "top/" $$1; $$4 = "+verilator+rand+reset+2 " $$4; print }' >$(COV_DIR)/top.list
+	@: >$(COV_DIR)/unit-builds.list; : >$(COV_DIR)/unit.list
+	@for file in $(addsuffix /*/time,$(COV_TIMES_FROM)); do \
+	  [ -r $$file ] || continue; \
+	  case $$file in $(TB_DIR)/*) kind=top ;; *) kind=unit ;; esac; \
+	  read -r seconds _ <$$file && echo "$$kind/$$(basename $$(dirname $$file)) $$seconds"; \
+	done >$(COV_DIR)/times
+	@awk -v builds=$(COV_DIR)/unit-builds.list -v runs=$(COV_DIR)/unit.list -v bindir=$(COV_DIR)/unit-builds \
+	  "$$cov_unit_awk" /dev/null $(COV_UNIT_LISTS)
+	@$(MAKE) --no-print-directory -j2 coverage-binaries & top_builds=$$!; \
+	SIM_CMD='$(COV_UNIT_BUILD)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit-builds TEST_JOBS=$(COV_JOBS) \
+	  TEST_TIMEOUT=$(COV_TIMEOUT) bash $(TEST_RUNNER) $(COV_DIR)/unit-builds.list | sed -n '/^PASS/!s/^/  unit build: /p'; \
+	wait $$top_builds
+	@SIM_CMD='$(COV_RUN)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR) TEST_JOBS=$(COV_JOBS) TEST_TIMEOUT=$(COV_TIMEOUT) \
+	  TEST_TIMES=$(COV_DIR)/times bash $(TEST_RUNNER) $(COV_DIR)/top.list $(COV_DIR)/unit.list | tail -n 2 || true
 	@files=$$(find $(COV_DIR)/top $(COV_DIR)/unit -name coverage.dat); \
 	test -n "$$files" || { echo "coverage: no run wrote coverage data"; exit 1; }; \
 	echo "  merge  $$(echo $$files | wc -w) data files"; \
