@@ -15,7 +15,8 @@ fail_pattern=${SIM_FAIL:-}
 work=$(realpath -m "${MUTANT_DIR:-build/mutants}")
 limit=${MUTANT_TIMEOUT:-900}
 select=${MUTANT_SELECT:-ci}  # ci: rows marked yes or waived, all: every row, or a list of ids
-equiv_jobs=${MUTANT_EQY_JOBS:-8}
+jobs=${MUTANT_JOBS:-2}
+equiv_jobs=${MUTANT_EQY_JOBS:-$(nproc)}
 equiv_limit=${MUTANT_EQY_TIMEOUT:-1800}
 defines=${MUTANT_DEFINES:-}  # +define+ words for the copy's builds only
 
@@ -63,7 +64,8 @@ run_unit() {
   command=${command//\{plusargs\}/$args}
   command=${command//\{dir\}/$dir}
   echo "$command" >"$dir/command"
-  timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1
+  local TIMEFORMAT='%R %U %S'
+  { time timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1; } 2>"$dir/time"
   local status=$?
   if ((status == 124 || status == 137)); then echo "time-out"
   elif grep -Eq ":[0-9]+:[0-9]*:? ?(error|%Error)|^%Error: .*\.sv:[0-9]+:[0-9]+:" "$dir/log"; then echo "build-error"
@@ -135,7 +137,8 @@ run() {
   command=${command//\{plusargs\}/$args}
   command=${command//\{dir\}/$dir}
   echo "$command" >"$dir/command"
-  timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1
+  local TIMEFORMAT='%R %U %S'
+  { time timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$dir/log" 2>&1; } 2>"$dir/time"
   local status=$?
   if ((status == 124 || status == 137)); then echo "time-out"
   elif ! grep -q "^test [A-Za-z0-9_]* seed" "$dir/log"; then echo "build-error"
@@ -161,23 +164,35 @@ if ((${#ids[@]} == 0)); then
   exit 0
 fi
 
-# BASELINE: each test on the unchanged design
-declare -A baseline
-for id in "${ids[@]}"; do
-  test=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
-  [[ $test == eqy || $test == sby || -n ${baseline[$test]:-} ]] && continue
-  baseline[$test]=$(run "$work/baseline/$test" rtl "$test")
-  echo "baseline $test: ${baseline[$test]}"
-done
+# JOB POOL
+# Every baseline, mutant run and equivalence proof is one job, MUTANT_JOBS
+# at a time. A job writes its verdict to a file, and the verdicts are read
+# in table order once every job has ended.
+start_job() {
+  local out=$1
+  shift
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n
+  done
+  mkdir -p "$(dirname "$out")"
+  rm -f "$out"
+  { "$@" >"$out.tmp"; mv "$out.tmp" "$out"; } &
+}
 
-# MUTANTS
-killed=0
-survived=0
-unjudged=0
-proved=0
-waived=0
+# verdict FILE: a job's verdict, or no-result if it left none
+verdict() {
+  if [[ -s $1 ]]; then cat "$1"; else echo "no-result"; fi
+}
+
+# row ID: the row's fields, tab-separated
+row() {
+  awk -F'\t' -v id="$1" '$1 == id' "$table"
+}
+
+# PLANT EACH MUTANT
+declare -A planted_at gone
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ file line kind operator old new test ci probe _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line kind operator old new test ci probe _ < <(row "$id")
   dir=$work/m$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -206,17 +221,63 @@ open(path, "w").write("\n".join(lines))
 print(number)
 EOF
   ); then
+    gone[$id]=1
+    continue
+  fi
+  planted_at[$id]=$planted
+done
+
+# START THE JOBS
+# The equivalence proofs run longest, so they start first, then the
+# baselines and the mutants' runs.
+for id in "${ids[@]}"; do
+  [[ -z ${gone[$id]:-} ]] || continue
+  IFS=$'\t' read -r _ file _ _ _ _ _ test _ < <(row "$id")
+  case $test in
+    eqy) start_job "$work/m$id/verdict" equivalent "$work/m$id/equiv" "$work/m$id/rtl" "$file" "$id" ;;
+    sby) start_job "$work/m$id/verdict" prove "$work/m$id/equiv" "$work/m$id/rtl" "$file" "$id" ;;
+  esac
+done
+baselines=()
+declare -A baseline_started
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ _ _ _ _ _ _ test _ < <(row "$id")
+  [[ $test == eqy || $test == sby || -n ${baseline_started[$test]:-} ]] && continue
+  baseline_started[$test]=1
+  baselines+=("$test")
+  start_job "$work/baseline/$test.verdict" run "$work/baseline/$test" rtl "$test"
+done
+for id in "${ids[@]}"; do
+  [[ -z ${gone[$id]:-} ]] || continue
+  IFS=$'\t' read -r _ file _ _ _ _ _ test _ < <(row "$id")
+  [[ $test == eqy || $test == sby ]] && continue
+  start_job "$work/m$id/verdict" run "$work/m$id/run" "$work/m$id/rtl" "$test"
+done
+wait
+
+# REPORT IN TABLE ORDER
+declare -A baseline
+for test in "${baselines[@]}"; do
+  baseline[$test]=$(verdict "$work/baseline/$test.verdict")
+  echo "baseline $test: ${baseline[$test]}"
+done
+
+killed=0
+survived=0
+unjudged=0
+proved=0
+waived=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ file line kind operator old new test ci _ < <(row "$id")
+  dir=$work/m$id
+  if [[ -n ${gone[$id]:-} ]]; then
     echo "mutant $id ($file:$line): line gone, the row leaves the table"
     unjudged=$((unjudged + 1))
     continue
   fi
-  [[ $planted == "$line" ]] || echo "mutant $id: planted at line $planted of $file, the table names line $line"
+  [[ ${planted_at[$id]} == "$line" ]] || echo "mutant $id: planted at line ${planted_at[$id]} of $file, the table names line $line"
+  result=$(verdict "$dir/verdict")
   if [[ $test == eqy || $test == sby ]]; then
-    if [[ $test == eqy ]]; then
-      result=$(equivalent "$dir/equiv" "$dir/rtl" "$file" "$id")
-    else
-      result=$(prove "$dir/equiv" "$dir/rtl" "$file" "$id")
-    fi
     if [[ $result == equivalent ]]; then
       proved=$((proved + 1))
       echo "mutant $id ($file:$line, $operator): proved equivalent by $test"
@@ -231,7 +292,6 @@ EOF
     unjudged=$((unjudged + 1))
     continue
   fi
-  result=$(run "$dir/run" "$dir/rtl" "$test")
   case $result in
     failed | watchdog)
       killed=$((killed + 1))
