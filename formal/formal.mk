@@ -7,7 +7,10 @@ FORMAL_LIST ?= formal/proofs.list
 FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv formal/mkl1_formal_evict.sv \
   formal/mkl1_formal_holds.sv formal/mkl1_formal_prefetch.sv
 FORMAL_TIMEOUT ?= 900
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(shell nproc)
+
+# The longest tasks, started ahead of the list order
+FORMAL_FIRST ?= reach_ack
 
 # Each task of the list runs in its own folder under FORMAL_DIR. The tool
 # reads the design through an absolute file list, so no sources are copied.
@@ -19,4 +22,4 @@ formal:
 	@{ echo "+incdir+$(CURDIR)/rtl"; grep '\.sv$$' $(RTL_LIST) | sed 's#^#$(CURDIR)/#'; \
 	  printf '$(CURDIR)/%s\n' $(FORMAL_SOURCES); } >$(FORMAL_DIR)/files.f
 	@cp formal/mkl1.sby $(FORMAL_DIR)/mkl1.sby
-	@bash formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_LIST) $(FORMAL_TIMEOUT) $(FORMAL_JOBS)
+	@FORMAL_FIRST='$(FORMAL_FIRST)' bash formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_LIST) $(FORMAL_TIMEOUT) $(FORMAL_JOBS)

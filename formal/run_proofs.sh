@@ -4,7 +4,8 @@ set -uo pipefail
 dir=$1
 list=$2
 limit=$3
-jobs=${4:-8}
+jobs=${4:-$(nproc)}
+first=${FORMAL_FIRST:-}  # the longest tasks, started ahead of the list order
 
 tasks=()
 expects=()
@@ -33,7 +34,17 @@ run_task() {
 }
 export -f run_task
 export dir limit
-printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_task {}'
+
+# The tasks of FORMAL_FIRST start first, in the order given, so that the
+# longest proof does not start last and set the time alone.
+{
+  for task in $first; do
+    [[ " ${tasks[*]} " == *" $task "* ]] && echo "$task"
+  done
+  for task in "${tasks[@]}"; do
+    [[ " $first " == *" $task "* ]] || echo "$task"
+  done
+} | xargs -P "$jobs" -I{} bash -c 'run_task {}'
 
 # REPORT
 # Only a DONE (PASS) line passes. A time-out, an undecided proof or a missing
