@@ -55,11 +55,18 @@ export tb_list_awk
 tb_make_list = awk -v sim=$(2) -v teamsim=$(TEAM_SIM) -v top=$(TB_TOP) -v tblist=$(TB_LIST) -v bindir=$(TB_DIR) \
   -v minparams="$(TB_PARAMS_minimal)" "$$tb_list_awk" $(1)
 
+# The top-level tests that took longest in the team simulator in CI, from
+# about 20 to 55 s of CPU time against a median of 7 s. They start first,
+# longest first, so that none of them starts near the end of the list.
+TB_FIRST ?= pf_join_class pf_reset pf_quiesce pf_snoop pf_way_disable pf_mshrs_full \
+  pf_streams_store_distance1 pf_streams_store perf_stride pf_streams_load_distance8 pf_streams_load \
+  order_narrow_conflict perf_miss_pf err_retire_refused reset_timed
+
 # run_tb_list LIST SIM DIR: every test of LIST in one simulator
 define run_tb_list
 	@mkdir -p $(3)
 	@$(call tb_make_list,$(1),$(2)) >$(3)/list
-	@SIM_CMD='$(TB_RUN_$(2))' SIM_FAIL='$(TB_FAIL_$(2))' TEST_DIR=$(3) bash $(TEST_RUNNER) $(3)/list
+	@SIM_CMD='$(TB_RUN_$(2))' SIM_FAIL='$(TB_FAIL_$(2))' TEST_DIR=$(3) TEST_FIRST='$(TB_FIRST)' bash $(TEST_RUNNER) $(3)/list
 endef
 
 .PHONY: test-top test-top-$(TEAM_SIM) test-top-verilator tb-binaries perf-hit perf-miss snoop-latency park-progress targets

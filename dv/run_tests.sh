@@ -10,6 +10,7 @@ work=$(realpath -m "${TEST_DIR:-build/tests}")
 jobs=${TEST_JOBS:-2}
 limit=${TEST_TIMEOUT:-600}
 filter=${TEST_FILTER:-}
+first=${TEST_FIRST:-}  # names of long tests, started first in this order
 times=${TEST_TIMES:-}  # "name seconds" lines of an earlier run
 
 if [[ -z $template ]]; then
@@ -182,9 +183,9 @@ report() {
 }
 
 # RUN TEST_JOBS AT A TIME
-# The tests that TEST_TIMES names start first, longest first, so that a
-# long test does not start last and set the time alone. The rest follow in
-# list order. Results are reported in list order.
+# The tests of TEST_FIRST start first, then those that TEST_TIMES names,
+# longest first, so that a long test does not start last and set the time
+# alone. The rest follow in list order. Results are reported in list order.
 for message in "${bad_lines[@]}"; do
   echo "FAIL   $message"
   failed=$((failed + 1))
@@ -205,13 +206,19 @@ declare -A started position
 for ((index = 0; index < total; index++)); do
   position[${names[index]}]=$index
 done
-if [[ -n $times && -r $times ]]; then
-  while read -r name _; do
+start_first() {
+  local name index
+  for name in "$@"; do
     index=${position[$name]:-}
     [[ -n $index && -z ${started[$index]:-} ]] || continue
     order+=("$index")
     started[$index]=1
-  done < <(sort -k2,2gr "$times")
+  done
+}
+# shellcheck disable=SC2086
+start_first $first
+if [[ -n $times && -r $times ]]; then
+  start_first $(sort -k2,2gr "$times" | cut -d' ' -f1)
 fi
 for ((index = 0; index < total; index++)); do
   [[ -n ${started[$index]:-} ]] || order+=("$index")
