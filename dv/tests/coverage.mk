@@ -13,10 +13,13 @@ COV_KNOWN_MISSES := dv/tests/coverage_known_misses.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Parallel runs. COV_BUILD_JOBS is the build jobs of each top-level
-# testbench, and COV_JOBS the unit builds and the runs at a time.
+# testbench, and COV_JOBS the unit builds and the runs at a time. On a busy
+# machine a unit build has taken over 1800 s, so builds get a limit of their
+# own.
 COV_BUILD_JOBS ?= 2
 COV_JOBS ?= 2
 COV_TIMEOUT ?= 1800
+COV_BUILD_TIMEOUT ?= 3600
 
 # The runs start longest first, ordered by the times of the same tests in
 # the team simulator when the test step has run before.
@@ -84,7 +87,7 @@ coverage:
 	  "$$cov_unit_awk" /dev/null $(COV_UNIT_LISTS)
 	@$(MAKE) --no-print-directory -j2 coverage-binaries & top_builds=$$!; \
 	SIM_CMD='$(COV_UNIT_BUILD)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit-builds TEST_JOBS=$(COV_JOBS) \
-	  TEST_TIMEOUT=$(COV_TIMEOUT) bash $(TEST_RUNNER) $(COV_DIR)/unit-builds.list | sed -n '/^PASS/!s/^/  unit build: /p'; \
+	  TEST_TIMEOUT=$(COV_BUILD_TIMEOUT) bash $(TEST_RUNNER) $(COV_DIR)/unit-builds.list | sed -n '/^PASS/!s/^/  unit build: /p'; \
 	wait $$top_builds
 	@SIM_CMD='$(COV_RUN)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR) TEST_JOBS=$(COV_JOBS) TEST_TIMEOUT=$(COV_TIMEOUT) \
 	  TEST_TIMES=$(COV_DIR)/times bash $(TEST_RUNNER) $(COV_DIR)/top.list $(COV_DIR)/unit.list | tail -n 2 || true
