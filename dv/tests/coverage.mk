@@ -33,8 +33,11 @@ cov_binary = $(COV_DIR)/tb-$(1)/obj/sim
 $(COV_DIR)/tb-%/obj/sim: $(TB_SOURCES)
 	@mkdir -p $(@D)
 	@echo "  build  testbench with coverage, $* build, Verilator"
-	@MAKEFLAGS= $(VERILATOR) $(TB_VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) $(COV_FLAGS) -Mdir $(@D) -o sim \
-	  --top-module $(TB_TOP) -f $(TB_LIST) $(TB_PARAMS_$*) >$(@D)/../build.log 2>&1 || { tail -n 40 $(@D)/../build.log; exit 1; }
+	@TIMEFORMAT='%R %U %S'; { time MAKEFLAGS= $(VERILATOR) $(TB_VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) $(COV_FLAGS) \
+	  -Mdir $(@D) -o sim --top-module $(TB_TOP) -f $(TB_LIST) $(TB_PARAMS_$*) >$(@D)/../build.log 2>&1; } 2>$(@D)/../build.time \
+	  || { tail -n 40 $(@D)/../build.log; exit 1; }
+	@read -r wall user system <$(@D)/../build.time; \
+	awk -v w=$$wall -v u=$$user -v s=$$system 'BEGIN { printf "  built  testbench with coverage, $* build, %.0f s, %.0f s CPU\n", w, u + s }'
 
 # UNIT BUILDS
 # Unit tests of one top, file list and parameters share one binary, so a
