@@ -9,8 +9,9 @@ FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_for
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(shell nproc)
 
-# The longest tasks, started ahead of the list order
-FORMAL_FIRST ?= reach_ack
+# The longest tasks, started ahead of the list order. In CI prefetch_rules
+# took 306 s of CPU time, and the other three ran into the time limit.
+FORMAL_FIRST ?= reach_ack prefetch_rules reach_fill evict_refill
 
 # Each task of the list runs in its own folder under FORMAL_DIR. The tool
 # reads the design through an absolute file list, so no sources are copied.
