@@ -108,6 +108,20 @@ Not built or not run
   That would count a late prefetch as useful, which changes counters and
   training, never data. This was found by reading the RTL and has not been
   run.
+- CI is aimed at half an hour, and this is not shown for the present
+  scripts. Their one CI run shared its machine with other builds (load
+  average 15 to 80 on 8 cores) and took 6,650 s. Its longest jobs were the
+  two coverage testbench builds (2,227 s side by side), the prefetcher tests
+  in the simulator (``pf_join_class`` 414 s), the eqy proof of mutant row 9
+  (524 s) and the proofs, of which ``reach_ack``, ``reach_fill`` and
+  ``evict_refill`` ran into their 900 s limit and failed on time alone
+  (Marikina-L1D verification, CI). In the same run the coverage build of
+  ``tb_mshr`` ran into its 1800 s limit, so
+  the unit tests ``mshr_full``, ``pf_join_class`` and ``pf_hw_entries``
+  added no coverage. Unit builds now have a limit of their own (3600 s).
+  That limit, the early start of the longest top-level tests in ``make
+  test`` and of three more proofs, and the timing of the coverage builds
+  came after the run and have not been through CI.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,

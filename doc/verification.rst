@@ -1350,9 +1350,11 @@ A row leaves the table only when its mutant does not build or its line is
 gone, and a later draw only adds rows in its place.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` with
-``dv/mutants/run_mutants.sh``. It runs each row's test on the unchanged design
-first, applies the row to its own copy, runs the test again, and prints one
-line per row and a summary. A build error or a wall-clock time-out is no kill,
+``dv/mutants/run_mutants.sh``. It applies each row to its own copy, runs each
+row's test on the unchanged design and on the copy, ``MUTANT_JOBS`` runs at a
+time with the equivalence proofs started first, and then prints one line per
+row in table order and a summary. A row is judged only when its test passes
+on the unchanged design. A build error or a wall-clock time-out is no kill,
 while the testbench's cycle watchdog is. The runner prints the line it
 planted on whenever that differs from the line the row names.
 
@@ -1544,6 +1546,78 @@ through later reads of the word, never at the woken load itself. The probes
 of rows 13, 17 and 18 count passes that may concern another line of the set,
 so their counts are upper bounds. Rows 13, 16 and 17, whose faults act
 with few or no checker errors, are listed in Marikina-L1D known issues.
+
+CI
+--
+
+``.ci/run`` runs ``make lint elab test coverage mutants formal`` on a clean
+clone with an empty ``HOME`` and ends with one line ``N passed, N failed``,
+the sum of the summary lines of ``make test``, ``make coverage`` and ``make
+formal``. Every step runs as many jobs at a time as ``nproc`` reports, and
+the runners print each job's wall-clock and CPU time next to its result.
+
+- ``make test`` runs the unit lists and then the top-level list in the team
+  simulator. The top-level tests of ``TB_FIRST`` in ``dv/dv.mk``, the
+  prefetcher tests among them, take three to eight times the median CPU time,
+  so they start first.
+- ``make coverage`` builds the full and minimal testbenches side by side,
+  with half the cores each, while the unit testbenches build. Unit tests that
+  share a top, file list and parameters share one binary, so the 38 unit
+  tests take 21 builds. Then the 183 top-level runs and the 38 unit runs
+  share one pool, longest first by the times of the same tests in the test
+  step.
+- ``make mutants`` runs the baselines, the mutants' runs and the two
+  equivalence proofs in one pool, the proofs first.
+- ``make formal`` starts the tasks of ``FORMAL_FIRST`` (``reach_ack``,
+  ``prefetch_rules``, ``reach_fill`` and ``evict_refill``) first.
+
+Verilator leaves ``-j`` off its own make call when it finds a jobserver in
+``MAKEFLAGS``. Under the ``make -j2`` that builds the two coverage
+testbenches, each therefore compiled one file at a time. Every Verilator
+build now runs with ``MAKEFLAGS`` cleared.
+
+One CI run (``.ci/run`` on a clean clone, 8 cores) gave the times below. It
+ran the scripts as they were before ``TB_FIRST``, the separate limit of the
+unit builds (``COV_BUILD_TIMEOUT``), the timing of the coverage testbench
+builds and the last three tasks of ``FORMAL_FIRST`` were added. The run took
+6,650 s and ended with ``344 passed, 24 failed``. Other builds and simulations shared the machine, with a
+load average between 15 and 80, so each job's wall-clock time was several
+times its CPU time. The CPU column adds up the CPU time of the step's jobs as
+the runners report it. The coverage testbench builds and the two equivalence
+proofs of ``make mutants`` were not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time
+     - CPU time of its jobs
+     - longest job
+   * - ``make lint``
+     - 18 s
+     - not counted
+     - not counted
+   * - ``make elab``
+     - 1 s
+     - not counted
+     - not counted
+   * - ``make test``
+     - 1,257 s
+     - 1,782 s in 221 tests
+     - ``pf_join_class``, 414 s (55 s CPU)
+   * - ``make coverage``
+     - 2,754 s
+     - 1,426 s in 20 of the 21 unit builds, 517 s in 218 runs
+     - the two testbench builds, side by side, 2,227 s
+   * - ``make mutants``
+     - 540 s
+     - 261 s in 47 simulations
+     - the eqy proof of row 9, 524 s
+   * - ``make formal``
+     - 2,080 s
+     - 2,003 s in 27 tasks
+     - ``reach_ack``, ``reach_fill`` and ``evict_refill``, stopped at their
+       900 s limit, and ``prefetch_rules``, 480 s (306 s CPU)
 
 Results
 -------
