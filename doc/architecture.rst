@@ -123,8 +123,9 @@ Main slot priority, highest first:
 #. sweep and maintenance
 
 No source starves. Snoops and fills are bounded by their link credits. The
-core request gets at least one slot in four. A sweep or maintenance request
-that has waited four cycles takes the next core slot, and a hardware prefetch
+core request gets at least one slot in four, except while the write-half
+queue has no room for another AMO or SC (see Write-half room). A sweep or
+maintenance request that has waited four cycles takes the next core slot, and a hardware prefetch
 that has waited eight cycles takes the next core slot that no sweep or
 maintenance request takes, so it costs the core at most one slot in nine.
 The prefetch's turn ends its wait even when a snoop or a forced side
@@ -157,6 +158,82 @@ The side unit keeps two queues, both built from ``mkl1_fifo``:
   writes nothing.
 - The scrub queue holds one corrected word. A word found while it is full
   is not queued.
+
+Write-half room
+~~~~~~~~~~~~~~~
+
+The write half of an AMO or a successful SC is pushed by its main pass in
+S2, and S2 cannot wait. So the queue keeps room for every pass that may push,
+and no accepted request is ever replayed or parked for want of room. A replay
+for room has no bound, because a replayed SC or a woken AMO can lose its line
+and its hold on every retry.
+
+In every cycle the side unit counts the entries that are taken, that is, the
+entries the queue will hold if no further request is taken and nothing is
+popped:
+
+- the queued write halves
+- the read halves in side S1 and S2, each of which may push one
+- every AMO and SC pass in S1 and S2, whether or not it completes, because S2
+  decides that too late for the ready register
+
+A core pass in S0 exists only in a cycle whose ready was high, so the
+registered ready stands for it. With ``D`` the queue depth (eight) and ``T``
+the taken entries:
+
+- ``core_req_ready_o`` is high in the next cycle only while
+  ``T + ready <= D - 1``
+- a read half of a partial drain or a scrub starts only while
+  ``T + ready <= D - 2``
+
+Ready is decided three cycles before the push of the pass that it admits,
+because ready is registered and the pass pushes from S2. By then every pass now in S0
+to S2 and every read half now in flight or starting has pushed. The passes in
+S1 and S2 are counted exactly from their stage registers, the pass in S0
+through ready, and the read half starting now only through its own, stricter
+rule, so the one entry left over is kept for the admitted pass. A read half
+starts only with room beyond that reserve. The thresholds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ready in this cycle
+     - ready stays or goes high while
+     - a read half may start while
+   * - high
+     - ``T <= D - 2`` (six)
+     - ``T <= D - 3`` (five), one entry for each of the pass in S0, the read
+       half and the next pass
+   * - low
+     - ``T <= D - 1`` (seven)
+     - ``T <= D - 2`` (six)
+
+The rules keep ``T + ready <= D`` in every cycle. ``T`` grows in a cycle by at
+most the core pass in S0 (at most ready) and the read half that starts.
+When the next ready is high, ``T + ready <= D - 1`` held, so ``T`` reaches at
+most ``D - 1`` with one entry for the new pass. When it is low, either a read
+half started (so ``T + ready <= D - 2`` held) or ``T`` grows by at most the
+old ready. Every push is counted in ``T`` before it lands, so the queue count
+plus the pushes of a cycle never exceed ``D``, even in a cycle without a pop,
+and the queue is never pushed while full. The side unit asserts both the
+invariant and the push rule in every simulation, and the formal task
+``side_room`` proves them on the small build with the queue cut to two
+entries.
+
+The sum is of a registered count and five registered bits, compared with two
+constants, and it feeds only the ready register and the read-half grant, so
+it adds no long path.
+
+While ready is low for room, ``T`` cannot grow, since no core pass enters and
+no read half starts. ``T`` falls below ``D`` with one pop, or with one AMO or
+SC pass that does not push, and ready is high again in the next cycle but
+one. With ready low the main slot holds no core access, so the head write half takes
+the next side slot that no fill, eviction read or snoop data pass blocks, and
+after missing two side slots it is forced into the main slot behind only
+snoop lookups and snoop data passes. So ready stays low for room at most four
+cycles in a row, plus one cycle for each snoop lookup or snoop data pass that
+takes the main slot meanwhile. The arbiter asserts this bound. Room low
+overrides the rule that forces ready high after three low cycles.
 
 Hazards
 ~~~~~~~
@@ -297,9 +374,53 @@ Misses, MSHRs and fills
 Each thread has a miss queue of four entries: at most one demand miss (load,
 LR, AMO, SC upgrade), store ownership requests and prefetches. An entry lives
 until its MSHR completes. The 16 MSHRs are allocated one a cycle, round robin
-over threads, demand before ownership before prefetch. A prefetch allocates
-only while at least four MSHRs are free after the queued misses (one in the
-formal build), and is dropped otherwise.
+over threads, demand before ownership before prefetch.
+
+Two rooms limit what may enter and what may be granted, so that the last
+entry of a thread and the last MSHRs are left to demand misses:
+
+- Thread room. A hardware prefetch and a store's ownership request (a store
+  miss in S2 or a store buffer's ownership lookup) enter the miss queue only
+  while their thread has at least two entries free (``MqMinFreeEntries``).
+  With four entries a thread holds at most three of them, and the fourth is
+  always left for its demand miss. A core prefetch needs only a free entry
+  besides the demand entry, as in release 1.0.
+- MSHR room. The spare count is the free MSHRs less the queued misses that
+  wait for one. A prefetch of either kind enters only while the spare count
+  is at least two (``prefetch_min_free``, one in builds of fewer than eight
+  MSHRs), and a queued prefetch is granted only while its grant leaves at
+  least that many free after the other queued misses, that is while the
+  spare count, which includes the prefetch itself, is at least one less.
+  A prefetch short of room at its grant waits, and one short of room in S2
+  is dropped there.
+
+Both rooms are registers (``mq_free`` per thread and ``mshr_spare``),
+written at the end of a cycle from the entries as they stood and the miss
+that arrived in it. A pass in S2 therefore sees every earlier miss, and a
+grant, which takes one MSHR and one queued miss, leaves the spare count
+unchanged. A release shows a cycle late and only holds a request back. The
+prefetcher reads the same two registers. Release 1.0 needed four spare
+MSHRs for a prefetch (a quarter of a smaller file) and let a thread queue
+at most two hardware prefetches, too few in flight for the stride target.
+
+A queued prefetch, core or hardware, ages into the ownership class. Each
+entry counts the cycles it has waited for an MSHR, up to 64
+(``PrefetchAgeCycles``). A prefetch whose miss arrived in cycle c and that
+still waits in cycle c + 65 or later is allocated as an ownership request,
+in the same round robin, and no MSHR room rule applies to it any more.
+Without this, other threads' demand misses and ownership requests could keep
+a prefetch queued for good, and its reserved way and entry would keep a way
+disable, a thread park or a cleared prefetch enable from finishing. Release
+1.0 had this hang for a core PREFETCH.
+
+A core prefetch short of room is dropped in its own S2, before it reserves a
+way, and the miss queue reads the same room register, so it never has to drop
+one itself. S2 reports the drop to the counters. A drop is a core PREFETCH.R
+or PREFETCH.W that completes without a miss although its line is absent,
+evicting, or held in S for a PREFETCH.W, and no miss of its line is in
+flight. A pass with every MSHR busy is always dropped. The drop count of
+release 1.0 came from the miss queue alone and stayed at zero, which made a
+dropped PREFETCH.W look kept.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
@@ -457,6 +578,39 @@ Training and candidates
 - One empty candidate register is filled a cycle, by a round robin pointer
   over the pairs of thread and entry. The candidate registers are offered to
   the arbiter one at a time, by a second round robin pointer over threads.
+- A demand access that lands on the line of a waiting candidate while its
+  entry's count is zero spends the candidate. The register is emptied and
+  the entry asks for the line one stride further, so no pass is wasted on a
+  line the demand has just sent for.
+
+Room and give-back
+~~~~~~~~~~~~~~~~~~
+
+A candidate is offered only when its pass will still find room in S2. The
+unit keeps a record of its own takes of the last three cycles, which are
+its MainPrefetch passes in S0 to S2, and registers one hold flag per thread
+and one for the MSHRs each cycle:
+
+- A thread is held while its free miss queue entries (``mq_free``) less its
+  passes in flight are below ``MqMinFreeEntries``.
+- Every thread is held while the spare MSHRs (``mshr_spare``) less all
+  passes in flight are below ``prefetch_min_free(NumMshrs)``.
+
+The two rooms come from registers of the miss queues, and the takes counted
+are exactly the passes whose misses those registers do not yet hold. So a
+pass dropped for room in S2 is rare, and happens only when a demand miss or
+an ownership request arrived meanwhile. A held candidate stays in its
+register and is not offered, so the arbiter never ages it into a core slot.
+
+A pass that S2 still drops for room gives its line back in its S2 cycle. The
+unit finds the entry from its take record and lowers the count by one, so
+the pointer moves back a stride and the line is asked for again. The give-back
+is ignored when the entry was renewed or its thread disabled since the take,
+and when the count is already zero, because the thread's demand accesses
+have then reached the line. A waiting candidate of the same entry is taken
+back with it (or, when taken in that cycle, leaves the count alone), so no
+line of a stream is skipped. A thread's takes are at least two cycles apart,
+which keeps these rules to one pass of a thread at a time.
 
 The MainPrefetch pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -469,24 +623,30 @@ differences:
 
 - A hit, a line already in an MSHR or miss queue entry, an evicting line, a
   hazard that would replay a core request, a tag parity error, no free
-  victim, ``prefetch_ok`` low or ``hwpf_room`` low for its thread all drop
-  the pass. A dropped pass writes nothing, touches no PLRU bit and reports
-  no error.
+  victim, and too little MSHR room or thread room (Misses, MSHRs and fills)
+  all drop the pass. A dropped pass writes nothing, touches no PLRU bit and
+  reports no error.
+- A pass dropped for room alone, which would otherwise have sent its miss,
+  raises ``pf_giveback_valid`` with its record in its S2 cycle, and the
+  prefetcher gives the line back to its stream. A pass dropped for any other
+  reason gives nothing back, since asking for its line again would meet the
+  same reason.
 - Thread control never sees the pass. It makes no outcome, so no park,
   replay, capture, wake or configuration park rule applies to it, and it
   releases no fill hold.
-- The drop for too few free MSHRs is decided from ``prefetch_ok`` in the
-  pass's own S2, before any way is reserved. The miss queue never drops a
-  hardware prefetch it has taken, so a reserved way is always filled (PF-2).
+- The drop for room is decided from the registered rooms in the pass's own
+  S2, before any way is reserved. The miss queue never drops a hardware
+  prefetch it has taken, so a reserved way is always filled (PF-2).
 - The pass that misses sends a miss with ``hw`` set, which makes its MSHR
   ``hw_only``.
 
 Miss queue and MSHR rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``hwpf_room`` of a thread is high while its queue holds at most one
-  hardware prefetch and has at least two free entries. The pipeline counts
-  its own S2 miss against it, as for ``mq_room``.
+- A hardware prefetch needs the thread room and the MSHR room of Misses,
+  MSHRs and fills, which S2 checks for its own pass, and it ages into the
+  ownership class as a core prefetch does. A thread can therefore have three
+  hardware prefetches queued.
 - A queued entry takes the class of the most urgent request that has joined
   it: a demand miss, then an ownership request, then a prefetch. So a store
   that joins a queued prefetch, hardware or software, is allocated as an

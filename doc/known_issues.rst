@@ -3,24 +3,48 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Apart from the overflow of the write-half queue under AMO streams, below,
-nothing here is known to corrupt data or hang the block in the tests we run.
+Nothing here is known to corrupt data or hang the block in the tests we run.
+Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
+one word group, the side unit's write-half queue was pushed while full, which
+wrote over a queued write half. The core's ready now falls a cycle ahead
+while the queue has no room for another AMO or SC (Marikina-L1D
+architecture, Write-half room), and ``err_scrub_room`` passes in both
+simulators.
 
 Tests that fail
 ---------------
 
-- ``err_scrub_room`` stops on the assertion ``fifo_no_push_full`` of the side
-  unit's write-half queue, in both simulators, about 500 cycles into its run.
-  Threads 1 to 7 run back-to-back AMOs on the even words of lines they own,
-  so every AMO reads word group 0 and every write half waits for a bank of
-  that group. Write halves of AMOs enter the queue without a room check and
-  arrive faster than the forced main slots take them out, so a ninth write
-  half is pushed into the full queue of eight, which writes over its oldest
-  entry and loses that AMO's store. With three to six AMO threads
-  (``+amo_threads``) the assertion also fails, and with two it passes
-  (``err_scrub_room_two``). The fix belongs to the arbiter or to S2, which
-  must hold AMOs and SCs back, or replay them, before the queue can
-  overflow. It is not made yet.
+- ``room_lrsc_amo`` (AM-2) fails on the same assertion in both simulators,
+  first at cycle 118 of seed 1, and the reference checker then finds the
+  lost AMO stores. In the simulator, which runs on past the assertion, its
+  own checks pass: thread 0's 48 SCs all succeeded, the latest parked LR or
+  SC completed 18 cycles after its line's grant (bound 64), and every count
+  was met.
+- ``room_aged_prefetch`` (AM-3) does not reach its case, and it shows
+  core prefetches kept against the drop rule. In all 10 rounds of seed 1
+  in the simulator each prefetch either sent its request 5 cycles after it
+  was taken or was dropped, so none waited behind the ownership requests of
+  the store loops, and the run fails on its count of 2 rounds. We reason
+  that the ports cannot reach the case while misses reach the miss queue at
+  most one a cycle and MSHRs are granted one a cycle under the same room
+  rule as the pass, because a kept prefetch is then granted in the first
+  cycle in which it can be, so the hang of AM-3 has not been shown at the
+  top level. In rounds 2, 3, 7 and 8 the second or third of three
+  prefetches in a row was kept, and sent its request, with one MSHR free
+  after the reads out and the prefetches kept before it, where Marikina-L1D
+  architecture, section Misses, MSHRs and fills, asks for two. The way
+  disables took 132 to 279 cycles and thread 0 read quiesced 6 cycles after
+  its hold.
+- ``room_prefetch_busy`` shows that a PREFETCH.W or PREFETCH.R taken while
+  every MSHR was busy is dropped as the drop rule of Marikina-L1D
+  architecture says. In the simulator no request for its line went out in
+  any of its 6 rounds, before or after the grants, and thread 0 read
+  quiesced. It fails, in Verilator at the first round, because
+  ``COUNTER[54]``, dropped prefetches, did not rise for any of these drops,
+  while ``COUNTER[0]`` counted the prefetch as thread 0's access. A test
+  that takes an unchanged ``COUNTER[54]`` as a kept prefetch, as
+  ``pf_join_class`` does, therefore cannot tell a kept prefetch from a
+  dropped one.
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
@@ -28,48 +52,100 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_random`` passes in Verilator but in the team simulator reaches only
-  13 hardware prefetches of the 20 it requires (seed 1), because random
-  traffic of every kind on shared pages seldom trains a stream. Its checks
-  of every prefetch and of every read pass.
-- ``pf_snoop`` does not reach its cases. In a run with 26 snoops to
-  prefetched lines, no snoop arrived while a hardware prefetch's CleanUnique
-  waited for its grant. The home now holds the snoop of a peer request for 90
-  cycles (``+snoop_delay``) and the peer writes just ahead of a store stream on
-  lines held shared, so that the CleanUnique can go out first. That version
-  reached 16 snoops to prefetched lines of the 20 it requires and stopped at
-  that count, so its count of snoops to waiting prefetches was not seen.
-- ``pf_streams_store_distance1`` passes its checks of every prefetch but
-  reaches only 5 first hits on prefetched lines of its required 32, because
-  a store stream prefetching one stride ahead is almost always late.
-- ``way_disable_cost_pf`` fails at its first register access, which the test
-  requires to take 3 cycles with no wait states. The testbench's own write of
-  ``PREFETCH_CTRL`` after reset (``+pf_enable``) is still on the bus then, so
-  the access waits behind it. This is a fault of the testbench, not of the
-  block, and the run does not reach the way disable.
+- ``pf_random`` reaches its count of hardware prefetches (203 of at least
+  20 in the team simulator, where it passes), but in Verilator at seed 1
+  the port monitor refuses the ReadShared of line ``0000200025c`` at cycle
+  535 as a prefetch that no stream explains. Thread 0's stream with stride
+  2 would ask for it if its load hit of line ``00002000254`` at cycle 511
+  trained it. That line's ReadShared at cycle 397 followed a load miss of
+  thread 2 at 388, and a store's CleanUnique for it went out at 494, so by
+  the interface the hit at 511 is no training event. Either the design
+  kept the line's prefetched mark after a join or a store pass, which is
+  the fault that ``model_prefetch_late_join`` looks for, or the monitor
+  missed a training event. It is not settled yet.
+- ``pf_quiesce`` fails in both simulators at seed 1 because 1 of its 1,171
+  hardware prefetches was checked against the stream table by page only,
+  where the test requires every one checked exactly. An earlier state of
+  the testbench, without the changes that reached ``pf_snoop`` and
+  ``pf_random``, fails the same way in the team simulator, and no thread
+  reported an access whose training the ports do not show. Which prefetch
+  it was and why its table was not exact has not been looked into.
+- ``pf_streams_load_distance8``, ``pf_partition`` and ``pf_quiesce`` stop in
+  the prefetcher port monitor, which still allows a thread two queued
+  hardware prefetches where the thread room now allows three (Marikina-L1D
+  interface, Hardware prefetch). The monitor belongs to the prefetcher's
+  testbench and has not taken the amended limits yet. ``pf_join_class``
+  fails as described under Checks that leave gaps.
+- The 17 tests of the prefetcher's unit testbench (``dv/unit/prefetch``)
+  fail, because the testbench does not yet drive the prefetcher's room and
+  give-back inputs and its model follows the rules before the amended
+  limits. The prefetcher's cycle rules are in Marikina-L1D unit interfaces,
+  section Prefetcher, and the testbench is being brought to them.
+- The pipeline unit test ``tb_pipe`` does not build, because its testbench
+  still connects the pipeline's ``hwpf_room_i``, which ``mq_free_i`` and
+  ``mshr_spare_i`` replaced.
 
 Targets missed
 --------------
 
 - ``perf_stride`` misses the prefetcher's access-rate target of
-  Marikina-L1D interface, section Hardware prefetch: 0.215 accesses per
-  cycle with the prefetcher on against 0.181 off, 1.18 times against at
-  least 1.5 (seed 1, in both simulators). Its usage target is met: 95.0% of
-  the 303 prefetch fills were used, 75 by a first hit and 213 by a late
-  join, so only 24.8% came in time. Counters 57 to 61 read 542 passes, 349
-  sent, 193 dropped, 75 useful and 259 late. The streams do not run far
-  enough ahead of their loads. A probe of the drops on a copy of the design,
-  not kept, found 141 of the 193 on lines whose demand miss was already in
-  flight, 39 for too few free MSHRs and 12 for a full miss queue. A thread may have at most two hardware
-  prefetches queued, a prefetch needs four MSHRs free after the queued
-  misses, so with eight threads parked on demand misses only about four
-  prefetches can be in flight for the whole block (worked out from those
-  limits, not measured), against a 30-cycle L2. A
-  second attempt held each candidate back while its thread or the MSHRs had
-  no room, so that a pass dropped for room no longer used up a line of its
-  stream. It gave 1.17 times with 174 of 503 passes dropped, no better, and
-  was not kept. Further gains need a larger budget of prefetches in flight,
-  which the plan's limits fix.
+  Marikina-L1D interface, section Hardware prefetch, after two attempts.
+  Its usage target is met in every run below (93% to 97% of prefetch fills
+  used). All figures are seed 1 in the team simulator, which gave the same
+  figures as Verilator where both were run.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - on / off (accesses a cycle)
+       - gain
+       - lines found filled, joined late, missed
+       - main slots a cycle (core, fill, prefetch)
+     * - before the amended limits
+       - 0.216 / 0.181
+       - 1.19
+       - 13.3%, 37.0%, 49.8%
+       - 1.000 (0.613, 0.216, 0.171)
+     * - first attempt: amended limits, offer held for room, give-back
+       - 0.213 / 0.181
+       - 1.17
+       - 0.9%, 46.7%, 52.3%
+       - 0.993 (0.646, 0.213, 0.133)
+     * - second attempt, on a copy: prefetch wait of 2 cycles in the arbiter
+       - 0.248 / 0.181
+       - 1.37
+       - 1.9%, 87.1%, 11.0%
+       - 1.000 (0.525, 0.248, 0.227)
+
+  The first attempt is held by the main slot. The core
+  takes every slot it is ready for, and a waiting candidate gets a slot
+  only when the arbiter ages it, once in nine cycles, so MainPrefetch passes
+  stay near 0.13 a cycle while the streams need about one a line. The
+  streams never get ahead, and most lines are missed. A held candidate is
+  not offered, which restarts the arbiter's wait, so the attempt gives
+  slightly fewer passes than the design before it. The second attempt
+  attacked that bound on a copy, since the arbiter and its wait
+  (``PrefetchWaitCycles``) belong to other units: a wait of 2 cycles gave
+  1.37 times, and so did a copy in which a waiting candidate outranks the
+  core outright, and one with a wait of 2 and one spare MSHR instead of
+  two. The prefetcher then keeps up, but almost every line is joined late,
+  and a late line costs four main slots (prefetch pass, fill pass, the
+  joining pass that parks and the woken load's pass), which caps the
+  workload near 0.25 lines a cycle, the bound of review finding AM-4. With
+  the wait of 2, ``perf_hit_pf`` (0.983), ``perf_miss_pf`` (0.808),
+  ``snoop_latency_pf`` (6, 11 and 19 cycles) and ``park_progress_pf`` (22
+  cycles) still met their targets. The route past this bound is a cheaper
+  late join, in which the fill pass completes the parked load, so its
+  thread does not issue it again. That changes the core interface and
+  thread control's park and wake rules and has not been designed. It would
+  also meet the MSHR budget: in the second attempt 12.4 MSHRs were busy for
+  0.248 lines a cycle, about 50 cycles a line, so the 14 MSHRs that
+  prefetches may fill carry at most about 0.28 lines a cycle, 1.55 times.
+  The figures of the first attempt and the copies were taken with the
+  prefetcher port monitor's limit of queued prefetches raised to three on
+  the copy, because the monitor on this branch still stops the test at the
+  old limit of two.
 - ``make synth`` reports negative setup slack at the ASAP7 slow corner. The
   figure is taken with ideal clocks and wires estimated by fan-out, before
   any repair, and it varies by 100 ps or more from one run of synthesis to
@@ -96,18 +172,13 @@ Not built or not run
 - The stride prefetcher is not finished. It has not been laid out or
   proved equal after layout (``make pnr``), and the merged design with the
   prefetcher and the restructured store buffer has not been synthesized
-  (``make synth``). No mutant rows have been drawn in its files, and
-  ``make coverage`` has no cover points of its own for the drop reasons,
-  late and useful prefetches, the page end, stream replacement and the
-  class of a joined entry.
-- The test ``model_prefetch_late_join``, which should play the protocol
-  model's case of a store joining a hardware prefetch's MSHR one cycle
-  ahead of its fill pass, is not written yet. ``mkl1_line_prefetched`` marks
-  joins against their MSHR only, so a join that S1 records against a queued
-  miss queue entry rather than an MSHR may still let the fill set the bit.
-  That would count a late prefetch as useful, which changes counters and
-  training, never data. This was found by reading the RTL and has not been
-  run.
+  (``make synth``). No mutant rows have been drawn in its files. Its cover
+  points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
+  prefetches, a candidate at the page end, stream replacement, a candidate
+  spent by a demand, candidates held for thread room and for MSHR room, and
+  a give-back applied) build in both simulators but have not been run in
+  ``make coverage``, and ``make coverage`` has no cover points yet for the
+  drop reasons of a MainPrefetch pass and the class of a joined entry.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -143,27 +214,69 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
+- ``mkl1_line_prefetched`` marks joins against their MSHR only. Reading the
+  RTL had suggested that a join that S1 records against a queued miss queue
+  entry could then let the fill set the prefetched bit. By the
+  specification it cannot. An entry or MSHR stops being ``hw_only`` when
+  any other request joins it (Marikina-L1D architecture, Stride
+  prefetcher), and a join in the cycle its entry is granted an MSHR is
+  applied by the MSHR to its new entry (Marikina-L1D unit interfaces, Miss
+  queues and MSHRs), so the MSHR is not ``hw_only`` either. S1's record
+  is one cycle old in S2, while the fill of that MSHR is offered only after
+  its request and the CompData, so the fill path copies a ``hw_only`` that
+  already holds the join. The mark is needed only for a join that reaches S2
+  after the fill was offered, and S1 records such a join against the MSHR.
+  ``model_prefetch_late_join`` passes on this branch in the team simulator
+  (64 of 192 rounds counted late, none late and useful), but the ports do
+  not show in
+  which cycle a join was recorded, so the test cannot show that the window
+  was reached. The file is unchanged. Its set-index helper is kept rather
+  than replaced by the package's ``set_of``, which takes a line and returns
+  a set index of full width, because indexing the array of a small build with
+  that width draws lint warnings that the helper's integer result avoids.
 - The removal of the fill hold room register with the hold table sized to
-  its proved bound, and the quarter-of-the-MSHRs reserve of a prefetch in
-  builds under 16 MSHRs, change the architecture and have not had a design
-  review of their own.
+  its proved bound changes the architecture and has not had a design review
+  of its own.
+- The thread room of a store's ownership request, two free entries, leaves
+  a formal-build thread (two entries) room for one only while its queue is
+  empty. No proof or test looks for a store that waits longer for ownership
+  because of it.
 - The pipeline protocol model drops a hardware PREFETCH.W that finds its
   line in S, and a hardware prefetch of a line held in a write-back buffer,
   where the RTL sends CleanUnique for the first and queues the second to
   wait for the buffer's WbAck, as a core prefetch does. The model therefore
   does not check those two paths.
-- A stream with its count at zero and its candidate for line L still
-  waiting keeps both when a demand access to L arrives. When the candidate
-  is then taken, the count rises, so the line one stride past L is never
-  asked for and misses on demand. This follows the rules of Marikina-L1D
-  interface, Hardware prefetch, and costs time only.
 - ``pf_join_class`` passes on release 1.0 as well, because the store that
   joins the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
   unit test ``pf_join_class`` of ``dv/unit/mshr``, which was listed as failing until the
-  fix. The same top-level run showed a core PREFETCH.W kept while every MSHR
-  was busy at its pass, which the drop rule of Marikina-L1D architecture
-  should have dropped. That was not followed up.
+  fix. The test takes a prefetch as kept when counter 54 did not rise, and
+  that counter counted no core prefetch dropped in S2 until now. A display
+  of every core prefetch pass, run once on a copy of the design at seed 1,
+  showed that its PREFETCH.W of round 0 was dropped for MSHR room, so the
+  one round it counted as a store joining a queued prefetch was a store
+  waiting for its write-back buffer. With the count fixed the test prints
+  that round as dropped and fails on its count of joined rounds (0, at least
+  1, seed 1, team simulator). It is not yet marked known-issue in the test
+  list. The drop rule itself
+  held (Marikina-L1D architecture, Misses, MSHRs and fills), and
+  ``room_prefetch_busy`` checks it at the request link.
+
+- ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
+  ReadUnique waits for its CompData only through a home that orders a peer
+  request ahead of the prefetch and snoops this cache for it although its
+  directory holds no copy here. The interface allows a snoop to a line this
+  cache does not hold, but a home that tracks this cache exactly would
+  never send one while it holds the cache's own read of the line.
+- ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
+  target with the prefetcher on for every thread and meets it: the disable
+  ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
+  both simulators, and 77.8% and 77.6% at seeds 2 and 3 in the team
+  simulator. Its all-hit stream trains no stream,
+  though, so no hardware prefetch is sent while the way is disabled, and
+  the run shows only that an idle prefetcher costs the disable nothing.
+  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
+  check only that the disable ends.
 
 - Eleven cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:

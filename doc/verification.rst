@@ -632,7 +632,8 @@ prints the figure.
      - the disable of a fully dirty way under an all-hit stream of every
        thread, its duration and the access rate kept against the 600 cycles
        before it
-     - ``make way-disable`` (seeds 1, 2 and 3)
+     - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
+       with the prefetcher on
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
@@ -876,6 +877,78 @@ or line, and the test fails below its required count.
        (required 1 round). Fails as listed in Marikina-L1D known issues
      - ``SnoopBehindFill``
 
+Write-half room and queued prefetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take two rules of Marikina-L1D interface to the ports: the
+core's ready falls for room in the side unit's queue of write halves, so no
+accepted request is replayed or parked for it (section Core requests), and
+a kept prefetch waits at most 64 cycles for an MSHR (section Memory
+ordering). The reference checker holds every result, AMO results included,
+and the final memory in each of them. Counts are printed as ``room:`` or
+``progress:`` lines, and a run fails below its required count.
+
+The write-half streams run on the even words of lines that their threads
+own, so every AMO or SC reads word group 0 and every write half waits for a
+bank of that group. At the ports we count the AMOs and successful SCs taken
+in the cycle after another one, which is what fills the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - required
+   * - ``err_scrub_room``, ``err_scrub_room_two``, ``err_scrub_room_three``,
+       ``err_scrub_room_five``
+     - AMO streams of 7, 2, 3 and 5 threads, with thread 0 reading a word
+       with a single-bit error beside them. Every read returns the corrected
+       word, the error is counted as corrected and the word is scrubbed by
+       the end of each of 12 rounds
+     - 40 AMOs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_sc``
+     - the same with LR/SC pairs of seven threads in place of the AMOs
+       (``+room_op=sc``), every SC succeeding
+     - 12 SCs per stream thread taken in the cycle after another
+   * - ``err_scrub_room_mixed``
+     - AMOs, LR/SC pairs and partial stores in turn on the same words
+       (``+room_op=mixed``), with six peer reads and writes of the stream
+       lines in every round
+     - 8 AMOs or SCs per stream thread taken in the cycle after another
+   * - ``room_lrsc_amo``
+     - AM-2: threads 1 to 7 run back-to-back AMOs while thread 0 runs 48
+       LR/SC loops on a line of its own that the peer reads again 4 to 40
+       cycles after each read. Every LR or SC of thread 0 that parked
+       completes within 64 cycles of the Comp or CompData of its line after
+       its first park, and every SC succeeds
+     - 16 woken SCs taken while AMOs filled at least 8 of the 16 cycles
+       before them, 16 SnpShared of the loop line, 400 AMOs taken in the
+       cycle after another
+   * - ``room_aged_prefetch``
+     - AM-3: thread 0 may allocate only in way 5 and threads 1 to 7 only in
+       the others. With the home holding every grant, threads 1 to 7 put 11
+       to 15 reads out and thread 0 takes three core prefetches of new lines
+       in a row. The home then lets the grants go and threads 1 to 7 run
+       store loops on new lines. With the loops running, way 5 is disabled
+       and thread 0 held through ``THREAD_PARK``. The disable finishes
+       within 600 cycles and ``THREAD_QUIESCED`` shows thread 0 within 1,000
+       cycles of the hold. The interface gives no figure for the second, so
+       the test allows several times the 64-cycle wait, a turn among the
+       threads and an L2 round trip. No prefetch is kept with fewer than two
+       MSHRs free after the reads out and the prefetches kept before it
+     - 2 of 10 rounds in which a prefetch's request went out after at least
+       8 ownership requests of stores taken after it
+   * - ``room_prefetch_busy``
+     - the home holds every grant while threads 1 to 7 have 21 misses out,
+       and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
+       reads are unanswered. Under the drop rule of Marikina-L1D
+       architecture, section Misses, MSHRs and fills, the prefetch is
+       dropped: no request for its line goes out, before or after the home
+       lets the grants go, thread 0 reads quiesced, and ``COUNTER[54]`` rises
+       by one
+     - 6 of 6 rounds with every MSHR busy from the prefetch's acceptance to
+       its pass
+
 Unit testbenches
 ----------------
 
@@ -928,7 +1001,9 @@ Stride prefetcher
 
 The stride prefetcher is verified by its own unit testbench and by top-level
 tests that run with ``+pf_enable``, which writes ``PREFETCH_CTRL`` after every
-reset for the threads of its mask, at the distance of ``+pf_distance``. A
+reset for the threads of its mask, at the distance of ``+pf_distance``. The
+test's own register accesses start once that write after the first reset is
+done, so that a test that times its accesses does not see it. A
 monitor classifies every read and ownership request as a demand's or a
 hardware prefetch's and checks each prefetch against an exact stream table
 of its thread.
@@ -951,14 +1026,22 @@ of its thread.
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer`` and ``pf_join_class``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
-  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``.
+  ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
+  (also ``make way-disable-pf`` on three seeds).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
-  prefetch fills used.
+  prefetch fills used. It also prints, for each 3,000-cycle window, the
+  lines that demands found filled, joined late or missed (from the monitor)
+  and the average of busy MSHRs, fill passes and main slots a cycle. The
+  last three cannot be seen at the ports, so probes bound to the MSHR file
+  and to the pipeline's S2 register sum them while the window is open.
+  They are printed to show which bound holds the rate and are never
+  checked.
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1004,8 +1087,8 @@ The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
 request went out as a demand's were joined and so counted late, and that
 the useful count lies within the first hits the ports show. The figures
-below are from Verilator at the seed of ``dv/tests/top.list``. The team
-simulator has not run these tests.
+below are from Verilator at the seed of ``dv/tests/top.list``, and the
+rows that say so were also run in the team simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1015,14 +1098,27 @@ simulator has not run these tests.
      - result
    * - ``pf_streams_load``, ``pf_streams_store``
      - a stream on every thread with strides of -3 to +5 lines across pages,
-       every prefetch against an exact table, counters against the ports
-     - pass; 619 prefetches of loads, all checked exactly, counters 60 and
-       61 equal to the ports' 171 useful and 71 plus 436 late
+       every prefetch against an exact table, counters against the ports,
+       at least 32 first hits on prefetched lines
+     - pass in both simulators; 637 prefetches of loads, all checked
+       exactly, 145 first hits and 480 late joins at the ports
+   * - ``pf_streams_store_distance1``
+     - the store streams at distance 1, each store followed by pad hits
+       enough for the next line's prefetch to arrive first (six at a
+       30-cycle L2, against three at distance 4)
+     - pass in both simulators; 930 first hits of 1,064 prefetches
    * - ``pf_snoop``
-     - snoops to prefetched lines and to lines whose prefetch waits for its
-       grant, 8 and 12 cycles for lines that only a prefetch filled
-     - 26 snoops to prefetched lines and none while a prefetch waited, then
-       16 with the home holding peer snoops, a known issue
+     - SnpShared and SnpUnique to lines a prefetch filled and to lines
+       whose ReadShared or ReadUnique prefetch waits for its CompData,
+       snoops while a prefetch's CleanUnique waits for its Comp, and snoops
+       within four cycles of a prefetch's CompAck, answered within 8 and 12
+       cycles where only a prefetch filled the line. The home orders a peer
+       read or write ahead of 40% of the prefetches, or just behind them,
+       and snoops this cache for it at once, and a store stream on lines
+       held shared has every prefetch CleanUnique overtaken by a peer write.
+     - pass in both simulators; 25 SnpShared and 42 SnpUnique to filled
+       lines, 7 and 9 while a prefetch waited for its CompData, 12 while a
+       CleanUnique waited, 14 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 187 later prefetches of those threads
@@ -1031,7 +1127,8 @@ simulator has not run these tests.
      - pass
    * - ``pf_quiesce``
      - six rounds of held threads, five with a prefetch in flight
-     - pass; 292 reads of ``THREAD_QUIESCED`` checked
+     - fails in both simulators, one prefetch of 1,171 checked by page
+       only, a known issue; 283 reads of ``THREAD_QUIESCED`` checked
    * - ``pf_reset``
      - two resets in mid-stream, ``PREFETCH_CTRL`` in the first cycle after
        each
@@ -1053,16 +1150,34 @@ simulator has not run these tests.
        prefetch
      - pass
    * - ``pf_random``, ``pf_random_peer``
-     - random traffic of every kind with stride runs on four shared pages
-     - ``pf_random`` passes; ``pf_random_peer`` fails on the design's
-       assertion ``PipeOneHitWay``, a known issue
+     - random traffic of every kind on sixteen shared pages, the random
+       accesses mostly on four of them, with stride runs between, and on the
+       even threads long stride runs within a page over all sixteen (twice
+       the cache), at least 20 hardware prefetches
+     - ``pf_random_peer`` passes in both simulators with 209 prefetches.
+       ``pf_random`` reaches 203 in the team simulator and passes, and in
+       Verilator the monitor refuses a prefetch, a known issue
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
        ownership requests, its request within 1,000 cycles
      - pass, on release 1.0 too
+   * - ``model_prefetch_late_join``
+     - a store of another thread to the line of a prefetch at distance 1,
+       swept in 1-cycle steps across the last CompData beat and across the
+       prefetch's pass and request, with and without demand misses of five
+       threads competing for the MSHRs, then a load of the line: no
+       prefetch is counted both late and useful (counters 58, 60 and 61 per
+       round), at least 4 joins near the fill and 2 before the request
+     - pass in both simulators; of 192 rounds 126 sent the prefetch, 34
+       stores joined it between 8 cycles before and 1 after the last
+       CompData beat, 27 before its request, and none was counted useful
+       after a join
    * - ``perf_stride``
-     - the access rate off and on and the share of prefetch fills used
-     - 1.18 times, a missed target
+     - the access rate off and on and the share of prefetch fills used, and
+       the lines found filled, joined late and missed, the busy MSHRs, and
+       fill passes and main slots a cycle
+     - 1.19 times, a missed target, with every main slot taken while the
+       prefetcher is on (see Marikina-L1D known issues)
 
 ``pf_join_class`` was written to fail on release 1.0 and did not. In one of
 its 16 rounds a core ``PREFETCH.W`` of a line held by a write-back buffer
@@ -1176,6 +1291,20 @@ needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
 the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
 prefetch).
 
+Start with a dirty line and a short write-half queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The side unit's write-half queue fills only after AMOs or SCs hit, which
+needs a line in E or M, so no proof from reset reaches it. The ``side_room``
+tasks start, like the ``evict_*`` tasks, from the end of a fixed run of 34
+cycles (``formal/mkl1_formal_side.sv``). Thread 0 stores a whole word to line
+A, and once the store has drained into the line in M, thread 1 loads line B
+of the same set, whose ReadShared is left open for the proof. The harness cuts
+the queue to two entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a
+``defparam``), so that two AMOs, or an AMO and a read half, can fill it.
+``StartRunDone`` asserts at the first step that the run has ended. Every input
+is free from there, and the depths count steps from cycle 34.
+
 Tasks
 ~~~~~
 
@@ -1232,6 +1361,11 @@ task                     depth      engine         start     properties or cover
                                                              ``HwMissHasRoom``
 ``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
 ``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
+``side_room``            14         bmc3           side      ``SideNoPushFull``,
+                                                             ``SideRoomKept``,
+                                                             ``SideMainWriteCounted``
+``side_room_full``       12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
+                                                             ``SideQueueFull``
 =======================  =========  =============  ========  ==================================
 
 Properties
@@ -1289,6 +1423,16 @@ Properties
    * - ``FillWritesInS0``
      - a fill with data that the pipeline takes writes its line into the data
        array, at its set and way, in the same cycle
+   * - ``SideNoPushFull``
+     - the write-half queue is never pushed while it is full, even in a cycle
+       that pops it
+   * - ``SideRoomKept``
+     - the queued write halves, the pushes in flight and the registered ready
+       together never exceed the queue's depth (Marikina-L1D architecture,
+       Write-half room)
+   * - ``SideMainWriteCounted``
+     - a write half from S2 comes only from an AMO or SC pass that the room
+       count held
    * - ``ScHoldKept``
      - a fill hold on the line of an SC parked on its miss or upgrade stays
        until that SC is back in S2, it completes, or the hold's 16 cycles are
@@ -1306,7 +1450,7 @@ Covers
 ~~~~~~
 
 The cover tasks show the traffic that the proofs reach. Only ``reach_early``
-runs the full harness. The others narrow it, because a cover found with fewer
+and ``side_room_full`` run the full harness. The others narrow it, because a cover found with fewer
 free inputs is still a run of the full harness:
 
 - ``MKL1_NARROW_TRAFFIC`` keeps the APB master idle, brings the L2 side up at
@@ -1317,18 +1461,19 @@ free inputs is still a run of the full harness:
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
   eviction start (``evict_reach``, ``evict_refill``)
 
-================  ==============================================================
-task              step at which each cover is reached
-================  ==============================================================
-``reach_early``   ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
-``reach_fill``    ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
-                  ``WatchExclusive`` 12
-``reach_snoop``   ``ReachSnoopAnswer`` 12
-``reach_ack``     ``ReachCompAck`` 16
-``evict_reach``   ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
-                  ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
-``evict_refill``  ``EvictFill`` 9, ``EvictRefill`` 9
-================  ==============================================================
+==================  ==============================================================
+task                step at which each cover is reached
+==================  ==============================================================
+``reach_early``     ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+``reach_fill``      ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+                    ``WatchExclusive`` 12
+``reach_snoop``     ``ReachSnoopAnswer`` 12
+``reach_ack``       ``ReachCompAck`` 16
+``evict_reach``     ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
+                    ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
+``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
+``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+==================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
 second busy MSHR, the snoops around them and the first CompAck, and those at
@@ -1720,9 +1865,8 @@ timed resets.
        which must be reported as uncorrectable and answered I without data
      - one case
 
-The same scrub test with seven AMO threads, ``err_scrub_room``, fails on an
-overflow of the write-half queue and is listed in Marikina-L1D known
-issues, section Tests that fail.
+The same scrub test with more AMO threads and its variants are described
+under Write-half room and queued prefetches.
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,7 +15,8 @@ module mkl1_pipe
     parameter int unsigned NumWbb = DefWbb,
     /* verilator lint_on UNUSEDPARAM */
     parameter bit EnableSecded = 1'b1,
-    parameter bit EnablePrefetch = 1'b1
+    parameter bit EnablePrefetch = 1'b1,
+    parameter int unsigned RmwWriteDepth = 8  // write-half queue, cut only in formal builds
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -75,6 +76,7 @@ module mkl1_pipe
     input  thread_mask_t                mq_demand_free_i,
     output logic                        miss_valid_o,
     output miss_t                       miss_o,
+    output logic                        prefetch_drop_o,
     input  mshr_info_t   [MaxMshrs-1:0] mshr_info_i,
     output set_idx_t                    upgrade_set_o,
     input  way_mask_t                   upgrade_ways_i,
@@ -168,7 +170,12 @@ module mkl1_pipe
     output pf_train_t    pf_train_o,
     output pf_events_t   pf_events_o,
     output thread_mask_t pf_busy_o,
-    input  thread_mask_t hwpf_room_i
+
+    // Prefetch room and give-back
+    input  mq_count_t   [MaxThreads-1:0] mq_free_i,
+    input  mshr_count_t                  mshr_spare_i,
+    output logic                         pf_giveback_valid_o,
+    output pf_req_t                      pf_giveback_o
 );
 
   `include "mkl1_ecc.svh"
@@ -178,7 +185,6 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
   localparam int unsigned TagWidth = LineAddrWidth - SetBits;
-  localparam int unsigned RmwWriteDepth = 8;
   localparam int unsigned RmwLocks = RmwWriteDepth + 2;
 
   // The set of a line is taken under a mask everywhere
@@ -223,6 +229,7 @@ module mkl1_pipe
   way_idx_t                      rmw_scrub_way;
   word_idx_t                     rmw_scrub_word;
   logic                          rmw_room;
+  logic                          rmw_core_room;
   logic       [    RmwLocks-1:0] rmw_lock_valid;
   set_idx_t   [    RmwLocks-1:0] rmw_lock_set;
   word_idx_t  [    RmwLocks-1:0] rmw_lock_word;
@@ -278,6 +285,7 @@ module mkl1_pipe
       .rmw_scrub_way_i   (rmw_scrub_way),
       .rmw_scrub_word_i  (rmw_scrub_word),
       .rmw_room_i        (rmw_room),
+      .rmw_core_room_i   (rmw_core_room),
       .rmw_lock_valid_i  (rmw_lock_valid),
       .rmw_lock_set_i    (rmw_lock_set),
       .rmw_lock_word_i   (rmw_lock_word),
@@ -641,6 +649,7 @@ module mkl1_pipe
   mkl1_pipe_s2 #(
       .NumThreads    (NumThreads),
       .NumWays       (NumWays),
+      .NumMshrs      (NumMshrs),
       .EnableSecded  (EnableSecded),
       .EnablePrefetch(EnablePrefetch)
   ) u_s2 (
@@ -696,7 +705,8 @@ module mkl1_pipe
       .prefetch_ok_i            (prefetch_ok_i),
       .mq_demand_free_i         (mq_demand_free_i),
       .cbo_busy_i               (cbo_busy_i),
-      .hwpf_room_i              (hwpf_room_i),
+      .mq_free_i                (mq_free_i),
+      .mshr_spare_i             (mshr_spare_i),
       .amo_op_o                 (amo_op_o),
       .amo_size_o               (amo_size_o),
       .amo_old_o                (amo_old_o),
@@ -756,11 +766,14 @@ module mkl1_pipe
       .scrub_valid_o            (scrub_req_valid),
       .scrub_way_o              (scrub_req_way),
       .scrub_word_o             (scrub_req_word),
+      .prefetch_drop_o          (prefetch_drop_o),
       .tag_fix_valid_o          (tag_fix_report),
       .clear_prefetched_o       (s2_clear_prefetched),
       .pf_train_valid_o         (pf_train_valid_o),
       .pf_train_o               (pf_train_o),
       .pf_events_o              (pf_events_o),
+      .pf_giveback_valid_o      (pf_giveback_valid_o),
+      .pf_giveback_o            (pf_giveback_o),
       .err_valid_o              (s2_err_valid),
       .err_o                    (s2_err)
   );
@@ -830,6 +843,13 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // SIDE OPERATIONS
   // ---------------------------------------------------------------------------
+  // AMO and SC passes that may push a write half
+  logic main_rmw_s1;
+  logic main_rmw_s2;
+
+  assign main_rmw_s1 = s1_q.kind == MainCore && s1_q.core.op inside {OpAmo, OpSc};
+  assign main_rmw_s2 = s2_q.kind == MainCore && s2_q.core.op inside {OpAmo, OpSc};
+
   mkl1_pipe_rmw #(
       .NumSets     (NumSets),
       .EnableSecded(EnableSecded),
@@ -846,7 +866,11 @@ module mkl1_pipe
       .scrub_set_o         (rmw_scrub_set),
       .scrub_way_o         (rmw_scrub_way),
       .scrub_word_o        (rmw_scrub_word),
+      .core_ready_i        (core_req_ready_o),
+      .main_rmw_s1_i       (main_rmw_s1),
+      .main_rmw_s2_i       (main_rmw_s2),
       .room_o              (rmw_room),
+      .core_room_o         (rmw_core_room),
       .lock_valid_o        (rmw_lock_valid),
       .lock_set_o          (rmw_lock_set),
       .lock_word_o         (rmw_lock_word),
