@@ -25,6 +25,7 @@ evict_lines start start_bmc bmc
 evict_credits start start_bmc bmc
 reach_prefetch_pass pfstart pf_cover
 reach_prefetch_miss pfstart pf_cover
+reach_prefetch_giveback pfstart pf_cover
 prefetch_rules pfstart pf_bmc bmc
 side_room sidestart side_bmc bmc
 side_room_full sidestart side_cover
@@ -91,9 +92,10 @@ evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_R
 evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
 evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
 evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
-reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
+reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
 reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h003e0000 --top mkl1_formal_prefetch -f files.f
+reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
+prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 --top mkl1_formal_prefetch -f files.f
 side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b1 -D MKL1_SIDE_REACH=1'b0 --top mkl1_formal_side -f files.f
 side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b0 -D MKL1_SIDE_REACH=1'b1 --top mkl1_formal_side -f files.f
 reset: prep -top mkl1_formal_top

@@ -276,18 +276,21 @@ module mkl1_formal_prefetch
   // ---------------------------------------------------------------------------
   // REACH
   // ---------------------------------------------------------------------------
-  logic pf_pass, pf_dropped, pf_miss;
+  logic pf_pass, pf_dropped, pf_miss, pf_given_back;
 
   assign pf_pass = u_harness.u_top.u_pipe.s2_q.kind == MainPrefetch;
   assign pf_dropped = pf_pass && u_harness.u_top.u_pipe.pf_events_o.drop;
   assign pf_miss = u_harness.u_top.u_miss_queue.miss_valid_i &&
       u_harness.u_top.u_miss_queue.miss_i.hw;
+  assign pf_given_back = u_harness.u_top.u_pipe.pf_giveback_valid_o;
 
 `ifdef MKL1_QUIET_AFTER_START
   // A cover found with fewer free inputs is still a run of the full harness
   always_comb begin
     if (!in_run) begin
+`ifndef MKL1_CORE_AFTER_START
       assume (!core_req_valid_i);
+`endif
       assume (!psel_i);
       assume (!l2_snp_valid_i);
     end
@@ -304,6 +307,7 @@ module mkl1_formal_prefetch
       if (ReachCovers[16]) PrefetchPass : cover (pf_pass);
       if (ReachCovers[17]) PrefetchDropped : cover (pf_dropped);
       if (ReachCovers[18]) PrefetchMiss : cover (pf_miss);
+      if (ReachCovers[19]) PrefetchGivenBack : cover (pf_given_back);
     end
   end
 

@@ -722,24 +722,168 @@ module mkl1_props
     quiesced_busy = |(u_thread_ctrl.quiesced_o & (pf_candidate | pf_passing));
   end
 
-  // A hardware prefetch miss reaches the queue only while its thread has at
-  // least MqMinFreeEntries free entries.
-  logic hw_miss_arrives;
-  logic hw_miss_without_room;
+  // ---------------------------------------------------------------------------
+  // PREFETCH AND OWNERSHIP ROOM
+  // ---------------------------------------------------------------------------
+  // The rooms that S2 and the prefetcher must read, rebuilt from the entries.
+  // A thread's used entries are those valid in the cycle before or in this
+  // one, so a release counts a cycle late and an arrival at once. The spare
+  // MSHRs are those free in the cycle before, less the primaries queued then
+  // and the primary that arrived then.
+  localparam int unsigned MinFreeMshrs = prefetch_min_free(NumMshrs);
+
+  typedef logic [7:0] room_t;
+  typedef logic signed [8:0] spare_t;
+
+  logic [QueueEntries-1:0] entry_valid_q;
+  logic [QueueEntries-1:0] entry_pending_q;
+  logic [NumMshrs-1:0] mshr_valid_q;
+  room_t [NumThreads-1:0] thread_free;
+  room_t [NumThreads-1:0] thread_free_now;
+  spare_t mshr_spare_seen;
 
   always_comb begin
-    int unsigned free_entries;
-    free_entries = 0;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      thread_free[thread] = room_t'(MqDepth);
+      thread_free_now[thread] = room_t'(MqDepth);
       for (int unsigned entry = 0; entry < MqDepth; entry++) begin
-        if (u_miss_queue.miss_i.thread == thread_id_t'(thread)
-            && !u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
-          free_entries++;
+        if (entry_valid_q[thread*MqDepth+entry] || u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
+          thread_free[thread] = thread_free[thread] - 1'b1;
+        end
+        if (u_miss_queue.entry_q[thread*MqDepth+entry].valid) begin
+          thread_free_now[thread] = thread_free_now[thread] - 1'b1;
         end
       end
     end
-    hw_miss_arrives = u_miss_queue.miss_valid_i && u_miss_queue.miss_i.hw;
-    hw_miss_without_room = hw_miss_arrives && free_entries < MqMinFreeEntries;
+    mshr_spare_seen = spare_t'(NumMshrs);
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_valid_q[mshr]) mshr_spare_seen = mshr_spare_seen - 1'b1;
+    end
+    for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
+      if (entry_pending_q[entry]) mshr_spare_seen = mshr_spare_seen - 1'b1;
+      if (!entry_valid_q[entry] && u_miss_queue.entry_q[entry].valid &&
+          u_miss_queue.entry_q[entry].pending) begin
+        mshr_spare_seen = mshr_spare_seen - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q   <= '0;
+      entry_pending_q <= '0;
+      mshr_valid_q    <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
+        entry_valid_q[entry]   <= u_miss_queue.entry_q[entry].valid;
+        entry_pending_q[entry] <= u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending;
+      end
+      for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+        mshr_valid_q[mshr] <= mshr_info_i[mshr].valid;
+      end
+    end
+  end
+
+  // A hardware prefetch miss arrives only with its thread's room and the
+  // MSHR room, and neither it nor a store's ownership request takes one of
+  // the thread's last MqMinFreeEntries - 1 entries.
+  logic hw_miss_arrives;
+  logic own_miss_arrives;
+  logic hw_miss_without_room;
+  logic last_entry_taken;
+  thread_id_t miss_thread;
+
+  assign miss_thread = u_miss_queue.miss_i.thread;
+  assign hw_miss_arrives = u_miss_queue.miss_valid_i && u_miss_queue.miss_i.hw;
+  assign own_miss_arrives = u_miss_queue.miss_valid_i && u_miss_queue.miss_i.kind == MissStore;
+  assign hw_miss_without_room = hw_miss_arrives &&
+      (thread_free[miss_thread] < room_t'(MqMinFreeEntries) ||
+       mshr_spare_seen < spare_t'(MinFreeMshrs));
+  assign last_entry_taken = (hw_miss_arrives || own_miss_arrives) &&
+      (thread_free[miss_thread] < room_t'(MqMinFreeEntries) ||
+       thread_free_now[miss_thread] < room_t'(MqMinFreeEntries));
+
+  // Give-back. A MainPrefetch pass in S2 that S2 drops for room alone gives
+  // back the thread and line that the pipeline took two cycles before, and
+  // no other pass gives anything back.
+  logic [1:0] pf_take_q;
+  pf_req_t [1:0] pf_take_req_q;
+  logic pf_fetchable;
+  logic pf_room_short;
+  logic giveback_owed;
+  logic giveback_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_take_q     <= '0;
+      pf_take_req_q <= '0;
+    end else begin
+      pf_take_q     <= {pf_take_q[0], u_pipe.pf_valid_i && u_pipe.pf_ready_o};
+      pf_take_req_q <= {pf_take_req_q[0], u_pipe.pf_i};
+    end
+  end
+
+  if (EnablePrefetch) begin : g_pf_lookup
+    logic present;
+    logic hazard;
+
+    assign present = u_pipe.u_s2.g_pf.u_pf.hit_i && (!u_pipe.u_s2.g_pf.u_pf.write_i ||
+        u_pipe.u_s2.g_pf.u_pf.mesi_i inside {MesiE, MesiM});
+    assign hazard = u_pipe.u_s2.g_pf.u_pf.conflict_i || u_pipe.u_s2.g_pf.u_pf.parity_error_i != '0 ||
+        u_pipe.u_s2.g_pf.u_pf.join_i || (u_pipe.u_s2.g_pf.u_pf.hit_i && u_pipe.u_s2.g_pf.u_pf.evicting_i);
+    assign pf_fetchable = pf_in_s2 && !present && !hazard &&
+        (u_pipe.u_s2.g_pf.u_pf.hit_i || !u_pipe.u_s2.g_pf.u_pf.victim_none_i);
+  end else begin : g_no_pf_lookup
+    assign pf_fetchable = 1'b0;
+  end
+
+  assign pf_room_short = thread_free[pf_take_req_q[1].thread] < room_t'(MqMinFreeEntries) ||
+      mshr_spare_seen < spare_t'(MinFreeMshrs);
+  assign giveback_owed = pf_fetchable && pf_room_short;
+  assign giveback_wrong = u_pipe.pf_giveback_valid_o != giveback_owed ||
+      (u_pipe.pf_giveback_valid_o && !(pf_take_q[1] && u_pipe.pf_events_o.drop &&
+       u_pipe.pf_giveback_o.thread == pf_take_req_q[1].thread &&
+       u_pipe.pf_giveback_o.line == pf_take_req_q[1].line));
+
+  // Aging. A prefetch whose miss arrived in cycle c and still waits for an
+  // MSHR in cycle c + PrefetchAgeCycles + 1 is no longer held by the MSHR
+  // room, so while an MSHR is free and no demand miss or ownership request
+  // waits, the queue asks for a grant.
+  localparam int unsigned WaitWidth = $clog2(PrefetchAgeCycles + 1);
+
+  logic [QueueEntries-1:0][WaitWidth-1:0] queued_q;
+  logic aged_waiting;
+  logic other_waiting;
+  logic mshr_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
+        if (!(u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending)) begin
+          queued_q[entry] <= '0;
+        end else if (int'(queued_q[entry]) != PrefetchAgeCycles) begin
+          queued_q[entry] <= queued_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    aged_waiting  = 1'b0;
+    other_waiting = 1'b0;
+    mshr_idle     = 1'b0;
+    for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
+      if (u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending &&
+          !u_miss_queue.entry_q[entry].wbb_wait) begin
+        if (!(u_miss_queue.entry_q[entry].kind inside {MissPrefetchR, MissPrefetchW})) other_waiting = 1'b1;
+        else if (int'(queued_q[entry]) == PrefetchAgeCycles) aged_waiting = 1'b1;
+      end
+    end
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (!mshr_info_i[mshr].valid) mshr_idle = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -783,6 +927,8 @@ module mkl1_props
       if (Groups[19]) ReservedWayNamed : assert (!reserved_unnamed);
       if (Groups[20]) QuiescedPrefetchIdle : assert (!quiesced_busy);
       if (Groups[21]) HwMissHasRoom : assert (!hw_miss_without_room);
+      if (Groups[22]) LastEntryLeft : assert (!last_entry_taken);
+      if (Groups[23]) PrefetchGivenBack : assert (!giveback_wrong);
       if (ReachCovers[7]) OrderReached : cover (order_bound);
       if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
     end
@@ -815,6 +961,18 @@ module mkl1_props
   `MKL1_ASSERT(ReservedWayNamed, !reserved_unnamed)
   `MKL1_ASSERT(QuiescedPrefetchIdle, !quiesced_busy)
   `MKL1_ASSERT(HwMissHasRoom, !hw_miss_without_room)
+  `MKL1_ASSERT(LastEntryLeft, !last_entry_taken)
+  `MKL1_ASSERT(PrefetchGivenBack, giveback_owed |-> u_pipe.pf_giveback_valid_o)
+  `MKL1_ASSERT(
+      GivebackOwnPass,
+      u_pipe.pf_giveback_valid_o |-> giveback_owed && u_pipe.pf_events_o.drop && $past(
+          u_pipe.pf_valid_i && u_pipe.pf_ready_o, 2
+      ) && u_pipe.pf_giveback_o.thread == $past(
+          u_pipe.pf_i.thread, 2
+      ) && u_pipe.pf_giveback_o.line == $past(
+          u_pipe.pf_i.line, 2
+      ))
+  `MKL1_ASSERT(AgedPrefetchAsksGrant, aged_waiting && !other_waiting && mshr_idle |-> u_miss_queue.alloc_valid_o)
 `endif
 
 endmodule
