@@ -355,11 +355,25 @@ Formal
   both the arbiter and the check. No cover shows an SC or AMO meeting an owed
   snoop data pass within the depth of ``word_lock``, so that task may pass
   only because the case is not reached.
-- The prefetch proofs (``prefetch_rules``, ``reach_prefetch_pass``,
-  ``reach_prefetch_miss``) start from one state with thread 0's load stream
-  trained and look 14 cycles ahead, because no MainPrefetch pass is reached
-  within the depths of the proofs from reset. No deliberate fault has been
-  run against their five properties.
+- The prefetch proofs (``prefetch_rules`` and the three ``reach_prefetch_*``
+  covers) start from one state with thread 0's load stream trained and look
+  14 cycles ahead, because no MainPrefetch pass is reached within the depths
+  of the proofs from reset. Within 14 cycles no prefetch waits
+  ``PrefetchAgeCycles`` (64) for an MSHR, so the aging rule is checked only
+  by ``AgedPrefetchAsksGrant`` in simulation, and none of the tests we ran
+  reaches an aged prefetch (``room_aged_prefetch`` fails for not reaching
+  it). The aging rule therefore has no block-level check that has been seen
+  to act.
+- No deliberate fault has been run against ``PrefetchNoOutcome``,
+  ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
+- When ABC's ``bmc3`` finds a counterexample from the trained start,
+  SymbiYosys stops with an internal error while it writes the trace, so the
+  task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
+  of Marikina-L1D verification, Formal, we read the failing property from
+  the engine's output number and the model's witness map.
+- ``PrefetchGivenBack`` takes the drop reasons other than room from the
+  lookup results that S2 hands its prefetch decision, so a fault in the
+  lookup itself is left to the other properties and the tests.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.

@@ -1286,10 +1286,11 @@ miss before it has filled, so its stream is confident after the fourth load.
 The run ends with the first candidate taken and the fourth load still
 waiting for its data, which ``StartRunDone``, ``StartEnabled`` and
 ``StartConfident`` assert at the first step. Every input is free from there,
-and the depths of these tasks count steps from cycle 52. A hardware prefetch
-needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
-the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
-prefetch).
+and the depths of these tasks count steps from cycle 52. In the formal build
+a hardware prefetch needs one spare MSHR (``prefetch_min_free`` of a build
+under eight MSHRs) and two free entries of its thread's queue, which has two,
+so thread 0 sends its first prefetch only after the fourth load has filled
+(Marikina-L1D interface, Hardware prefetch).
 
 Start with a dirty line and a short write-half queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1314,59 +1315,62 @@ cycles from the first, reset cycle, and a property holds in every cycle below
 it. The cover tasks run Yosys-SMTBMC with Bitwuzla and fail if a cover is not
 reached within the depth.
 
-=======================  =========  =============  ========  ==================================
-task                     depth      engine         start     properties or covers
-=======================  =========  =============  ========  ==================================
-``line_one_way``         18         bmc3           reset     ``LineOneWay``
-``line_pending``         15         bmc3           reset     ``LinePendingOneWay``
-``mshr_one_line``        16         bmc3           reset     ``MshrOneLine``
-``credits_out``          18         bmc3           reset     ``CreditsOutKept``
-``credits_in``           18         bmc3           reset     ``CreditsInKept``
-``credits_limit``        18         bmc3           reset     ``CreditsInLimit``
-``outcome``              unbounded  pdr            reset     ``OutcomeOnTime``
-``outcome_order``        unbounded  pdr            reset     ``OutcomeOrder``
-``one_writer``           16         bmc3           reset     ``OneWriter``
-``side_write``           18         bmc3           reset     ``SideWriteSparesRmw``
-``word_lock``            16         bmc3           reset     ``SideWriteOwnsLine``,
-                                                             ``DataPassUnlocked``
-``fill_s0``              18         bmc3           reset     ``FillWritesInS0``
-``evict_one_writer``     14         bmc3           eviction  ``OneWriter``
-``evict_lines``          14         bmc3           eviction  ``LineOneWay``,
-                                                             ``LinePendingOneWay``,
-                                                             ``MshrOneLine``
-``evict_credits``        14         bmc3           eviction  ``CreditsOutKept``,
-                                                             ``CreditsInKept``,
-                                                             ``CreditsInLimit``
-``evict_dirty``          14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
-``reach_early``          9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
-                                                             ``ReachWake``
-``reach_fill``           13         smtbmc, cover  reset     ``ReachRequest``,
-                                                             ``ReachTwoMshrs``,
-                                                             ``ReachCompData``,
-                                                             ``WatchExclusive``
-``reach_snoop``          13         smtbmc, cover  reset     ``ReachSnoopAnswer``
-``reach_ack``            17         smtbmc, cover  reset     ``ReachCompAck``
-``evict_reach``          12         smtbmc, cover  eviction  ``EvictWatchedLine``,
-                                                             ``EvictBufferTaken``,
-                                                             ``EvictDataLeft``,
-                                                             ``EvictSnoopAnswer``
-``evict_refill``         12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
-``fill_spacing``         unbounded  pdr            reset     ``FillCompletionsSpaced``
-``fill_holds``           induction  smtbmc         holds     ``FillHoldsWithinTable``, on thread
-                         depth 20                            control alone
-``prefetch_rules``       14         bmc3           prefetch  ``PrefetchNoOutcome``,
-                                                             ``PrefetchCounted``,
-                                                             ``ReservedWayNamed``,
-                                                             ``QuiescedPrefetchIdle``,
-                                                             ``HwMissHasRoom``
-``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
-``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
-``side_room``            14         bmc3           side      ``SideNoPushFull``,
-                                                             ``SideRoomKept``,
-                                                             ``SideMainWriteCounted``
-``side_room_full``       12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
-                                                             ``SideQueueFull``
-=======================  =========  =============  ========  ==================================
+===========================  =========  =============  ========  ==================================
+task                         depth      engine         start     properties or covers
+===========================  =========  =============  ========  ==================================
+``line_one_way``             18         bmc3           reset     ``LineOneWay``
+``line_pending``             15         bmc3           reset     ``LinePendingOneWay``
+``mshr_one_line``            16         bmc3           reset     ``MshrOneLine``
+``credits_out``              18         bmc3           reset     ``CreditsOutKept``
+``credits_in``               18         bmc3           reset     ``CreditsInKept``
+``credits_limit``            18         bmc3           reset     ``CreditsInLimit``
+``outcome``                  unbounded  pdr            reset     ``OutcomeOnTime``
+``outcome_order``            unbounded  pdr            reset     ``OutcomeOrder``
+``one_writer``               16         bmc3           reset     ``OneWriter``
+``side_write``               18         bmc3           reset     ``SideWriteSparesRmw``
+``word_lock``                16         bmc3           reset     ``SideWriteOwnsLine``,
+                                                                 ``DataPassUnlocked``
+``fill_s0``                  18         bmc3           reset     ``FillWritesInS0``
+``evict_one_writer``         14         bmc3           eviction  ``OneWriter``
+``evict_lines``              14         bmc3           eviction  ``LineOneWay``,
+                                                                 ``LinePendingOneWay``,
+                                                                 ``MshrOneLine``
+``evict_credits``            14         bmc3           eviction  ``CreditsOutKept``,
+                                                                 ``CreditsInKept``,
+                                                                 ``CreditsInLimit``
+``evict_dirty``              14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
+``reach_early``              9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
+                                                                 ``ReachWake``
+``reach_fill``               13         smtbmc, cover  reset     ``ReachRequest``,
+                                                                 ``ReachTwoMshrs``,
+                                                                 ``ReachCompData``,
+                                                                 ``WatchExclusive``
+``reach_snoop``              13         smtbmc, cover  reset     ``ReachSnoopAnswer``
+``reach_ack``                17         smtbmc, cover  reset     ``ReachCompAck``
+``evict_reach``              12         smtbmc, cover  eviction  ``EvictWatchedLine``,
+                                                                 ``EvictBufferTaken``,
+                                                                 ``EvictDataLeft``,
+                                                                 ``EvictSnoopAnswer``
+``evict_refill``             12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
+``fill_spacing``             unbounded  pdr            reset     ``FillCompletionsSpaced``
+``fill_holds``               induction  smtbmc         holds     ``FillHoldsWithinTable``, on thread
+                             depth 20                            control alone
+``prefetch_rules``           14         bmc3           prefetch  ``PrefetchNoOutcome``,
+                                                                 ``PrefetchCounted``,
+                                                                 ``ReservedWayNamed``,
+                                                                 ``QuiescedPrefetchIdle``,
+                                                                 ``HwMissHasRoom``,
+                                                                 ``LastEntryLeft``,
+                                                                 ``PrefetchGivenBack``
+``reach_prefetch_pass``      14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
+``reach_prefetch_miss``      14         smtbmc, cover  prefetch  ``PrefetchMiss``
+``reach_prefetch_giveback``  14         smtbmc, cover  prefetch  ``PrefetchGivenBack``
+``side_room``                14         bmc3           side      ``SideNoPushFull``,
+                                                                 ``SideRoomKept``,
+                                                                 ``SideMainWriteCounted``
+``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
+                                                                 ``SideQueueFull``
+===========================  =========  =============  ========  ==================================
 
 Properties
 ~~~~~~~~~~
@@ -1437,6 +1441,33 @@ Properties
      - a fill hold on the line of an SC parked on its miss or upgrade stays
        until that SC is back in S2, it completes, or the hold's 16 cycles are
        up (simulation only)
+   * - ``HwMissHasRoom``
+     - a hardware prefetch miss reaches the miss queue only while its thread
+       has ``MqMinFreeEntries`` free entries and ``prefetch_min_free`` MSHRs
+       are spare, both as registered at the end of the cycle before
+   * - ``LastEntryLeft``
+     - a hardware prefetch miss or a store's ownership request reaches the
+       miss queue only under the same thread room, so it never takes one of
+       the thread's last ``MqMinFreeEntries - 1`` entries
+   * - ``PrefetchGivenBack``
+     - S2 raises the give-back exactly for a MainPrefetch pass that it drops
+       for room alone, and the give-back carries the thread and line that
+       the pipeline took two cycles before
+   * - ``AgedPrefetchAsksGrant``
+     - once a prefetch has waited ``PrefetchAgeCycles`` cycles for an MSHR,
+       the miss queue asks for a grant in every cycle in which an MSHR is
+       free and no demand miss or ownership request waits (simulation only)
+
+The room properties rebuild the rooms from the miss queue's entries and the
+MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
+the registers: a thread's entries valid in the cycle before or in this one,
+and the MSHRs free in the cycle before less the primaries queued then and the
+primary that arrived then. They do not read ``mq_free`` or ``mshr_spare``.
+``PrefetchGivenBack`` takes the drop reasons other than room from the lookup
+results that S2 hands its prefetch decision (hit, state, conflict, parity
+error, join, evicting line and victim), so it checks the room and the record
+of the pass, not the lookup. In simulation it is written as two concurrent
+assertions, one with the take two cycles back through ``$past``.
 
 The four rules that the pipeline model of Marikina-L1D protocol needed are
 ``ScHoldKept``, ``SideWriteSparesRmw``, ``SideWriteOwnsLine`` with
@@ -1459,7 +1490,16 @@ free inputs is still a run of the full harness:
 - ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``)
 - ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``)
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
-  eviction start (``evict_reach``, ``evict_refill``)
+  eviction start (``evict_reach``, ``evict_refill``) or the trained start
+  (``reach_prefetch_miss``), and with ``MKL1_CORE_AFTER_START`` only the APB
+  master and the snoop link (``reach_prefetch_pass``,
+  ``reach_prefetch_giveback``)
+
+The prefetcher now offers a candidate only while both rooms hold after the
+passes already in the pipeline, so a pass is dropped only for something the
+offer could not see, such as a demand miss that arrives meanwhile. With the
+core idle after the trained start, ``PrefetchDropped`` was not reached
+within 14 steps on the merged design, so the drop covers let the core run.
 
 ==================  ==============================================================
 task                step at which each cover is reached
@@ -1473,6 +1513,9 @@ task                step at which each cover is reached
                     ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
 ``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
 ``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+``reach_prefetch``  ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
+                    ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
+                    (``_giveback``)
 ==================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
@@ -1481,6 +1524,83 @@ depth 15 and 16 end before the first CompAck. The ``evict_*`` proofs cover the
 WriteBack of a dirty line, a snoop that takes its data from the write-back
 buffer, the data leaving on the link and a second fill into the set, in every
 order the free inputs allow, and four more cycles after the last of these.
+The prefetch proofs cover the first MainPrefetch pass, its miss, and a pass
+dropped for room with its give-back, each in S2 at step 9, and five cycles
+after them.
+
+Prefetch rules on the merged design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the tasks below with ``make formal FORMAL_LIST=...`` on the merged
+design of the amended room, give-back and aging rules, at most two at a time
+on a shared machine, so the wall-clock time is two to three times the CPU
+time. The first run of ``reach_prefetch_pass``, with the core idle after the
+start, did not reach ``PrefetchDropped`` (smtbmc, depth 14, 265 s) and
+failed. The task now lets the core run, as the Covers section says.
+``reach_prefetch_miss`` ran on the merged design before the property and
+harness changes of these rules, none of which its covers or its idle core
+use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth
+     - wall-clock
+     - CPU
+   * - ``prefetch_rules``
+     - pass
+     - bmc3, 14 from the trained start
+     - 446 s
+     - 225 s
+   * - ``reach_prefetch_pass``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 320 s
+     - 178 s
+   * - ``reach_prefetch_miss``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 232 s
+     - 115 s
+   * - ``reach_prefetch_giveback``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 358 s
+     - 143 s
+   * - ``mshr_one_line``
+     - pass
+     - bmc3, 16 from reset
+     - 248 s
+     - 92 s
+
+Each new property fails on a copy of ``rtl/`` with one line changed, in
+``prefetch_rules`` at depth 14. The design itself was not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - property that failed
+     - step
+   * - ``mkl1_pipe_s2_pf``: ``giveback_o = fetchable && !room`` becomes
+       ``1'b0``
+     - ``PrefetchGivenBack``
+     - 9
+   * - ``mkl1_pipe_s2_core``: a missing store's ownership request no longer
+       waits for ``own_room_i``
+     - ``LastEntryLeft``
+     - 4
+   * - ``mkl1_pipe_s2_pf``: the pass's room no longer needs its thread's
+       room (``room = mshr_room_i``)
+     - ``HwMissHasRoom``
+     - 10
+
+In every faulty run ABC's ``bmc3`` reported the failing output, and
+SymbiYosys then stopped with an error while writing the trace (see Marikina-L1D
+known issues, Formal). We named the property from the output number and the
+model's witness map.
 
 Mutants
 -------
