@@ -1579,9 +1579,6 @@ on a shared machine, so the wall-clock time is two to three times the CPU
 time. The first run of ``reach_prefetch_pass``, with the core idle after the
 start, did not reach ``PrefetchDropped`` (smtbmc, depth 14, 265 s) and
 failed. The task now lets the core run, as the Covers section says.
-``reach_prefetch_miss`` ran on the merged design before the property and
-harness changes of these rules, none of which its covers or its idle core
-use.
 
 .. list-table::
    :header-rows: 1
@@ -1604,8 +1601,8 @@ use.
    * - ``reach_prefetch_miss``
      - pass
      - smtbmc, 14 from the trained start
-     - 232 s
-     - 115 s
+     - 146 s
+     - 101 s
    * - ``reach_prefetch_giveback``
      - pass
      - smtbmc, 14 from the trained start
@@ -1616,6 +1613,11 @@ use.
      - bmc3, 16 from reset
      - 248 s
      - 92 s
+   * - ``line_pending``
+     - pass
+     - bmc3, 15 from reset
+     - 232 s
+     - 78 s
 
 Each new property fails on a copy of ``rtl/`` with one line changed, in
 ``prefetch_rules`` at depth 14. The design itself was not changed.
@@ -1638,6 +1640,10 @@ Each new property fails on a copy of ``rtl/`` with one line changed, in
        room (``room = mshr_room_i``)
      - ``HwMissHasRoom``
      - 10
+   * - ``mkl1_pipe_s2_pf``: the pass's room no longer needs the MSHR room
+       (``room = thread_room_i[thread_i]``)
+     - ``HwMissHasRoom``
+     - 9
 
 In every faulty run ABC's ``bmc3`` reported the failing output, and
 SymbiYosys then stopped with an error while writing the trace (see Marikina-L1D
