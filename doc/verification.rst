@@ -1618,6 +1618,31 @@ failed. The task now lets the core run, as the Covers section says.
      - bmc3, 15 from reset
      - 232 s
      - 78 s
+   * - ``one_writer``
+     - pass
+     - bmc3, 16 from reset
+     - 170 s
+     - 99 s
+   * - ``outcome_order``
+     - pass
+     - pdr, unbounded from reset
+     - 138 s
+     - 75 s
+   * - ``evict_lines``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 117 s
+     - 81 s
+   * - ``outcome``
+     - pass
+     - pdr, unbounded from reset
+     - 116 s
+     - 62 s
+   * - ``evict_credits``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 138 s
+     - 81 s
 
 Each new property fails on a copy of ``rtl/`` with one line changed, in
 ``prefetch_rules`` at depth 14. The design itself was not changed.
