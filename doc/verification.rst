@@ -1578,7 +1578,9 @@ design of the amended room, give-back and aging rules, at most two at a time
 on a shared machine, so the wall-clock time is two to three times the CPU
 time. The first run of ``reach_prefetch_pass``, with the core idle after the
 start, did not reach ``PrefetchDropped`` (smtbmc, depth 14, 265 s) and
-failed. The task now lets the core run, as the Covers section says.
+failed. The task now lets the core run, as the Covers section says. Every
+task of ``formal/proofs.list`` but the write-half room tasks (``side_room``,
+``side_room_full``) was run, and every one passed.
 
 .. list-table::
    :header-rows: 1
@@ -1643,9 +1645,98 @@ failed. The task now lets the core run, as the Covers section says.
      - bmc3, 14 from the eviction start
      - 138 s
      - 81 s
+   * - ``evict_dirty``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 229 s
+     - 109 s
+   * - ``evict_one_writer``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 228 s
+     - 107 s
+   * - ``fill_s0``
+     - pass
+     - bmc3, 18 from reset
+     - 135 s
+     - 64 s
+   * - ``credits_out``
+     - pass
+     - bmc3, 18 from reset
+     - 152 s
+     - 71 s
+   * - ``credits_in``
+     - pass
+     - bmc3, 18 from reset
+     - 152 s
+     - 76 s
+   * - ``credits_limit``
+     - pass
+     - bmc3, 18 from reset
+     - 157 s
+     - 78 s
+   * - ``line_one_way``
+     - pass
+     - bmc3, 18 from reset
+     - 125 s
+     - 79 s
+   * - ``word_lock``
+     - pass
+     - bmc3, 16 from reset
+     - 125 s
+     - 82 s
+   * - ``side_write``
+     - pass
+     - bmc3, 18 from reset
+     - 85 s
+     - 78 s
+   * - ``fill_spacing``
+     - pass
+     - pdr, unbounded from reset
+     - 77 s
+     - 75 s
+   * - ``fill_holds``
+     - pass
+     - smtbmc, induction of depth 20
+     - 14 s
+     - 18 s
+   * - ``reach_early``
+     - pass
+     - smtbmc, 9 from reset
+     - 64 s
+     - 63 s
+   * - ``reach_fill``
+     - pass
+     - smtbmc, 13 from reset
+     - 200 s
+     - 197 s
+   * - ``reach_snoop``
+     - pass
+     - smtbmc, 13 from reset
+     - 61 s
+     - 62 s
+   * - ``reach_ack``
+     - pass
+     - smtbmc, 17 from reset
+     - 329 s
+     - 330 s
+   * - ``evict_reach``
+     - pass
+     - smtbmc, 12 from the eviction start
+     - 93 s
+     - 96 s
+   * - ``evict_refill``
+     - pass
+     - smtbmc, 12 from the eviction start
+     - 140 s
+     - 140 s
 
-Each new property fails on a copy of ``rtl/`` with one line changed, in
-``prefetch_rules`` at depth 14. The design itself was not changed.
+
+Each new property of ``prefetch_rules`` fails on a copy of ``rtl/`` with one
+line changed, in that task at depth 14, and each faulty run took two to four
+minutes. The design itself was not changed. No fault has been run against
+``AgedPrefetchAsksGrant``, because no test we ran reaches an aged prefetch
+(Marikina-L1D known issues, Formal).
 
 .. list-table::
    :header-rows: 1
@@ -1671,7 +1762,7 @@ Each new property fails on a copy of ``rtl/`` with one line changed, in
      - 9
 
 In every faulty run ABC's ``bmc3`` reported the failing output, and
-SymbiYosys then stopped with an error while writing the trace (see Marikina-L1D
+SymbiYosys then stopped with an error while writing the trace (Marikina-L1D
 known issues, Formal). We named the property from the output number and the
 model's witness map.
 
