@@ -22,21 +22,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
-  but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
-  run of the three prefetch tasks on this branch. The prefetcher now holds
-  a candidate back while its thread or the MSHRs lack room, where the pass
-  used to be offered and dropped for room, and a demand that lands on a
-  waiting candidate's line spends the candidate, where its pass used to be
-  dropped on the miss in flight. Those were the cheapest drops from the
-  task's trained start, and the drops that remain take a longer run. The
-  task is marked known-issue in ``formal/proofs.list``, and its harness and
-  depth are unchanged.
-- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
-  because its testbench here still connects the pipeline's ``hwpf_room_i``,
-  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
-  testbench of the write-half branch takes the new ports, and with it
-  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 
 Targets missed
 --------------
@@ -425,17 +410,25 @@ Formal
   both the arbiter and the check. No cover shows an SC or AMO meeting an owed
   snoop data pass within the depth of ``word_lock``, so that task may pass
   only because the case is not reached.
-- The prefetch proofs (``prefetch_rules``, ``reach_prefetch_pass``,
-  ``reach_prefetch_miss``) start from one state with thread 0's load stream
-  trained and look 14 cycles ahead, because no MainPrefetch pass is reached
-  within the depths of the proofs from reset. No deliberate fault has been
-  run against their five properties.
-- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
-  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
-  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
-  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
-  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
-  run again alone.
+- The prefetch proofs (``prefetch_rules`` and the three ``reach_prefetch_*``
+  covers) start from one state with thread 0's load stream trained and look
+  14 cycles ahead, because no MainPrefetch pass is reached within the depths
+  of the proofs from reset. Within 14 cycles no prefetch waits
+  ``PrefetchAgeCycles`` (64) for an MSHR, so the aging rule is checked only
+  by ``AgedPrefetchAsksGrant`` in simulation, which no run has been seen
+  to fail. The top-level test ``room_aged_prefetch`` reaches the case of
+  AM-3 only through a prefetch that waits behind a write-back buffer, and
+  the aging itself is tested by the miss queue unit test ``pf_aged``.
+- No deliberate fault has been run against ``PrefetchNoOutcome``,
+  ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
+- When ABC's ``bmc3`` finds a counterexample from the trained start,
+  SymbiYosys stops with an internal error while it writes the trace, so the
+  task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
+  of Marikina-L1D verification, Formal, we read the failing property from
+  the engine's output number and the model's witness map.
+- ``PrefetchGivenBack`` takes the drop reasons other than room from the
+  lookup results that S2 hands its prefetch decision, so a fault in the
+  lookup itself is left to the other properties and the tests.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
