@@ -515,21 +515,15 @@ Models
        (stuttering), and in the prefetch run that the upgrade and the wait
        for the buffer are reached (``cover``)
      - 2,709,574 and 3,265,908
-     - 211 s and 490 s
+     - 46 s and 58 s
      - no error
 
-The figures were measured by ``make model`` with two checker threads on the
-shared 8-core machine, after the upgrade of a line in S and the wait for the
-buffer were added. Both runs were made with the time limit raised to 900 s
-(``MODEL_TIME_LIMIT=900``), because the machine then ran at a load of 40 to
-60 for the run without a prefetch and 60 to 90 for the prefetch run, which
-took longer than the five-minute limit per run. At a load of 30 to 45 the
-model before these changes also stopped at the limit in its prefetch run,
-after 1,630,000 of its 3,228,903 states, and at a load of 7 to 13 it took
-113 s and 152 s.
-The changes added 235 states to the run without a prefetch and 1.1% to
-the prefetch run, so the run time is set by the machine's load far more than
-by the state count. We have not measured the present model at a low load.
+The figures were measured by ``make model``, which runs the checker with one
+thread for each core of the machine, on the 8-core machine at a load of about
+10 (all three models in 255 s, compile included). With two checker threads
+under a load of 40 to 90 the two pipeline runs had taken 211 s and 490 s,
+and a run under load can still pass the five-minute limit of each run, so
+the run time is set by the machine far more than by the state count.
 
 A new event is a core request that is not a replay, a peer read or
 ownership request, a maintenance request, or a prefetch candidate that the
