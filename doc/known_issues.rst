@@ -445,11 +445,11 @@ Formal
   prefetch, and a copy without the rule that a PREFETCH.W joins a miss
   already queued on its line in S found no error either (Marikina-L1D
   protocol, Models).
-- The last ``make model`` run of the pipeline model's prefetch run took 490 s
-  on the shared machine under a load of 60 to 90, past the five-minute limit
-  of the requirements, and passed only with the limit raised to 900 s. Its
-  states grew by 1.1% with the upgrade of a line in S and the wait for the
-  write-back buffer. It has not been timed at a low load since.
+- ``make model`` passes within the five-minute limit of each run on a
+  quiet machine (58 s for the prefetch run with a checker thread a core), but
+  with two checker threads under a load of 60 to 90 the prefetch run took
+  490 s. A run on a busy or two-core machine can therefore still stop at the
+  limit.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control
