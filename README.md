@@ -90,13 +90,13 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
 ## Layout
 
-`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, and the APB registers. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
+`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, the APB registers and the stride prefetcher. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
 
 The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the slow (WC) and fast (BC) corners, at 425 MHz with a minimum and a maximum delay on every port. `make pnr` also runs `hit_miss` on the synthesized netlist and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement, when a module is not proved equal, or when a figure cannot be read from the flow's reports (`pnr/check_layout.py`).
 
