@@ -22,21 +22,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- The formal task ``reach_prefetch_pass`` reaches ``PrefetchPass`` (step 9)
-  but no longer reaches ``PrefetchDropped`` within its depth of 14, in a
-  run of the three prefetch tasks on this branch. The prefetcher now holds
-  a candidate back while its thread or the MSHRs lack room, where the pass
-  used to be offered and dropped for room, and a demand that lands on a
-  waiting candidate's line spends the candidate, where its pass used to be
-  dropped on the miss in flight. Those were the cheapest drops from the
-  task's trained start, and the drops that remain take a longer run. The
-  task is marked known-issue in ``formal/proofs.list``, and its harness and
-  depth are unchanged.
-- The pipeline unit test ``tb_pipe`` does not build on this branch alone,
-  because its testbench here still connects the pipeline's ``hwpf_room_i``,
-  which ``mq_free_i`` and ``mshr_spare_i`` replaced. The pipeline
-  testbench of the write-half branch takes the new ports, and with it
-  ``tb_pipe`` passes on this branch's RTL in the team simulator.
 
 Targets missed
 --------------
@@ -156,6 +141,20 @@ Not built or not run
   ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
   ``pf_random``, counted on a copy of the design whose cover macro printed
   every hit (the fewest, 34, for a give-back applied).
+- CI is aimed at half an hour, and this is not shown for the present
+  scripts. Their one CI run shared its machine with other builds (load
+  average 15 to 80 on 8 cores) and took 6,650 s. Its longest jobs were the
+  two coverage testbench builds (2,227 s side by side), the prefetcher tests
+  in the simulator (``pf_join_class`` 414 s), the eqy proof of mutant row 9
+  (524 s) and the proofs, of which ``reach_ack``, ``reach_fill`` and
+  ``evict_refill`` ran into their 900 s limit and failed on time alone
+  (Marikina-L1D verification, CI). In the same run the coverage build of
+  ``tb_mshr`` ran into its 1800 s limit, so
+  the unit tests ``mshr_full``, ``pf_join_class`` and ``pf_hw_entries``
+  added no coverage. Unit builds now have a limit of their own (3600 s).
+  That limit, the early start of the longest top-level tests in ``make
+  test`` and of three more proofs, and the timing of the coverage builds
+  came after the run and have not been through CI.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -222,8 +221,9 @@ Checks that leave gaps
   another thread then sent CleanUnique for the line, which as an upgrade
   miss leaves the mark alone, and thread 0's next load hit cleared it and
   trained, as the interface's rule for a first hit reads. So that stop is
-  not this case. Whether a store's upgrade of a prefetched line should
-  count as using it is not said by the interface. The file is unchanged.
+  not this case. Marikina-L1D interface, Hardware prefetch, now says that a
+  store's upgrade does not use the fill, so that hit is a first hit and the
+  port monitor follows the same rule. The file is unchanged.
   Its set-index helper is kept rather
   than replaced by the package's ``set_of``, which takes a line and returns
   a set index of full width, because indexing the array of a small build with
@@ -232,11 +232,6 @@ Checks that leave gaps
   a formal-build thread (two entries) room for one only while its queue is
   empty. No proof or test looks for a store that waits longer for ownership
   because of it.
-- The pipeline protocol model drops a hardware PREFETCH.W that finds its
-  line in S, and a hardware prefetch of a line held in a write-back buffer,
-  where the RTL sends CleanUnique for the first and queues the second to
-  wait for the buffer's WbAck, as a core prefetch does. The model therefore
-  does not check those two paths.
 - ``pf_join_class`` passed on release 1.0 as well, because the store that
   joined the queued prefetch there got its request out in the one round the
   test reached. The class rule of a joined entry is shown by the miss queue
@@ -254,14 +249,6 @@ Checks that leave gaps
   and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
   for MSHR room. A top-level test that checks the drop at the request link
   is not written yet.
-- ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
-  of a line that waits in a write-back buffer. A prefetch kept by the room
-  rule of its pass was granted in the first cycle in which it could be in
-  every other round, and we reason that this holds while misses reach the
-  miss queue at most one a cycle and MSHRs are granted one a cycle under
-  that rule. The aging of such a prefetch is therefore seen at the ports
-  only after a write-back, and otherwise left to the miss queue unit test
-  ``pf_aged``, which this work did not run.
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
@@ -282,6 +269,13 @@ Checks that leave gaps
   failed nine of those tests, by the stream states it printed on lines
   dropped for room and never asked for again, and on the line past a demand
   that met its candidate at count zero.
+- The monitor takes a store's pass on a prefetched line it holds in S as
+  the prefetch's first use, and the store's CleanUnique as the end of the
+  prefetch's fill. By Marikina-L1D interface, Hardware prefetch, that pass
+  only trains as a miss, and a load hit before the upgrade's Comp is still
+  the first use and a training event. The monitor then misses that event
+  and keeps the thread's table exact, so a prefetch that only the event
+  explains would fail as unexplained. No test has shown it yet.
 - The prefetcher's unit testbench gives back the pass in S2 at random, not
   when the rooms it shows would have dropped it, and moves both rooms at
   random rather than from the takes and misses they would count. A
@@ -311,6 +305,15 @@ Checks that leave gaps
   the run shows only that an idle prefetcher costs the disable nothing.
   ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
   check only that the disable ends.
+
+- ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
+  of a line that waits in a write-back buffer. A prefetch kept by the room
+  rule of its pass was granted in the first cycle in which it could be in
+  every other round, and we reason that this holds while misses reach the
+  miss queue at most one a cycle and MSHRs are granted one a cycle under
+  that rule. The aging of such a prefetch is therefore seen at the ports
+  only after a write-back, and otherwise left to the miss queue unit test
+  ``pf_aged``.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,
@@ -424,17 +427,25 @@ Formal
   both the arbiter and the check. No cover shows an SC or AMO meeting an owed
   snoop data pass within the depth of ``word_lock``, so that task may pass
   only because the case is not reached.
-- The prefetch proofs (``prefetch_rules``, ``reach_prefetch_pass``,
-  ``reach_prefetch_miss``) start from one state with thread 0's load stream
-  trained and look 14 cycles ahead, because no MainPrefetch pass is reached
-  within the depths of the proofs from reset. No deliberate fault has been
-  run against their five properties.
-- With the room rules, only ``reach_prefetch_pass``, ``reach_prefetch_miss``,
-  ``prefetch_rules`` and ``mshr_one_line`` were rerun, not the whole of
-  ``make formal``. All four pass at their depths. ``prefetch_rules``, whose
-  ``HwMissHasRoom`` now checks the thread room of two free entries, ran out
-  of its 900 s on a busy machine at step 11 of 14 and passed in 476 s when
-  run again alone.
+- The prefetch proofs (``prefetch_rules`` and the three ``reach_prefetch_*``
+  covers) start from one state with thread 0's load stream trained and look
+  14 cycles ahead, because no MainPrefetch pass is reached within the depths
+  of the proofs from reset. Within 14 cycles no prefetch waits
+  ``PrefetchAgeCycles`` (64) for an MSHR, so the aging rule is checked only
+  by ``AgedPrefetchAsksGrant`` in simulation, which no run has been seen
+  to fail. The top-level test ``room_aged_prefetch`` reaches the case of
+  AM-3 only through a prefetch that waits behind a write-back buffer, and
+  the aging itself is tested by the miss queue unit test ``pf_aged``.
+- No deliberate fault has been run against ``PrefetchNoOutcome``,
+  ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
+- When ABC's ``bmc3`` finds a counterexample from the trained start,
+  SymbiYosys stops with an internal error while it writes the trace, so the
+  task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
+  of Marikina-L1D verification, Formal, we read the failing property from
+  the engine's output number and the model's witness map.
+- ``PrefetchGivenBack`` takes the drop reasons other than room from the
+  lookup results that S2 hands its prefetch decision, so a fault in the
+  lookup itself is left to the other properties and the tests.
 - ``make formal`` allows each task 900 s of wall-clock time, and
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
@@ -451,11 +462,11 @@ Formal
   prefetch, and a copy without the rule that a PREFETCH.W joins a miss
   already queued on its line in S found no error either (Marikina-L1D
   protocol, Models).
-- The last ``make model`` run of the pipeline model's prefetch run took 490 s
-  on the shared machine under a load of 60 to 90, past the five-minute limit
-  of the requirements, and passed only with the limit raised to 900 s. Its
-  states grew by 1.1% with the upgrade of a line in S and the wait for the
-  write-back buffer. It has not been timed at a low load since.
+- ``make model`` passes within the five-minute limit of each run on a
+  quiet machine (58 s for the prefetch run with a checker thread a core), but
+  with two checker threads under a load of 60 to 90 the prefetch run took
+  490 s. A run on a busy or two-core machine can therefore still stop at the
+  limit.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control

@@ -1137,7 +1137,10 @@ at count zero, after a new stride, after a new page and after a clear
 enable, and the spend of a load and a store candidate. The random runs give
 back the pass in S2 at rates from none to nine in ten, and move both rooms
 around their limits, and each must reach every case of the model at least
-once (a hundred give-backs applied and a hundred holds of each kind).
+once (a hundred give-backs applied and a hundred holds of each kind). All 24
+tests of the list pass in the team simulator and in Verilator (``make test
+TEST_FILTER='^prefetch_'``, with and without ``SIM=verilator``). The unit
+showed no difference from the model.
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1198,6 +1201,16 @@ top-level testbench checks it there with a monitor of its own
   build without the prefetcher. With the prefetcher off, any request the
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
+
+With the monitor as it stands, the top-level prefetch tests (``make
+test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
+in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
+known issues). The skip check met two demand misses behind a prefetch two
+strides ahead in those runs, both excused. In Verilator (``make
+test-top-verilator`` with the same filter) the same tests give 17 passed
+and 2 failed, ``pf_join_class`` and ``pf_minimal``, which did not run
+because its minimal-build binary was not built for want of time. The skip
+check met six such misses there, all excused.
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
@@ -1403,10 +1416,11 @@ miss before it has filled, so its stream is confident after the fourth load.
 The run ends with the first candidate taken and the fourth load still
 waiting for its data, which ``StartRunDone``, ``StartEnabled`` and
 ``StartConfident`` assert at the first step. Every input is free from there,
-and the depths of these tasks count steps from cycle 52. A hardware prefetch
-needs a quarter of the MSHRs of a build under 16 MSHRs free, at least one, so
-the two-MSHR formal build can send one (Marikina-L1D interface, Hardware
-prefetch).
+and the depths of these tasks count steps from cycle 52. In the formal build
+a hardware prefetch needs one spare MSHR (``prefetch_min_free`` of a build
+under eight MSHRs) and two free entries of its thread's queue, which has two,
+so thread 0 sends its first prefetch only after the fourth load has filled
+(Marikina-L1D interface, Hardware prefetch).
 
 Start with a dirty line and a short write-half queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1431,59 +1445,62 @@ cycles from the first, reset cycle, and a property holds in every cycle below
 it. The cover tasks run Yosys-SMTBMC with Bitwuzla and fail if a cover is not
 reached within the depth.
 
-=======================  =========  =============  ========  ==================================
-task                     depth      engine         start     properties or covers
-=======================  =========  =============  ========  ==================================
-``line_one_way``         18         bmc3           reset     ``LineOneWay``
-``line_pending``         15         bmc3           reset     ``LinePendingOneWay``
-``mshr_one_line``        16         bmc3           reset     ``MshrOneLine``
-``credits_out``          18         bmc3           reset     ``CreditsOutKept``
-``credits_in``           18         bmc3           reset     ``CreditsInKept``
-``credits_limit``        18         bmc3           reset     ``CreditsInLimit``
-``outcome``              unbounded  pdr            reset     ``OutcomeOnTime``
-``outcome_order``        unbounded  pdr            reset     ``OutcomeOrder``
-``one_writer``           16         bmc3           reset     ``OneWriter``
-``side_write``           18         bmc3           reset     ``SideWriteSparesRmw``
-``word_lock``            16         bmc3           reset     ``SideWriteOwnsLine``,
-                                                             ``DataPassUnlocked``
-``fill_s0``              18         bmc3           reset     ``FillWritesInS0``
-``evict_one_writer``     14         bmc3           eviction  ``OneWriter``
-``evict_lines``          14         bmc3           eviction  ``LineOneWay``,
-                                                             ``LinePendingOneWay``,
-                                                             ``MshrOneLine``
-``evict_credits``        14         bmc3           eviction  ``CreditsOutKept``,
-                                                             ``CreditsInKept``,
-                                                             ``CreditsInLimit``
-``evict_dirty``          14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
-``reach_early``          9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
-                                                             ``ReachWake``
-``reach_fill``           13         smtbmc, cover  reset     ``ReachRequest``,
-                                                             ``ReachTwoMshrs``,
-                                                             ``ReachCompData``,
-                                                             ``WatchExclusive``
-``reach_snoop``          13         smtbmc, cover  reset     ``ReachSnoopAnswer``
-``reach_ack``            17         smtbmc, cover  reset     ``ReachCompAck``
-``evict_reach``          12         smtbmc, cover  eviction  ``EvictWatchedLine``,
-                                                             ``EvictBufferTaken``,
-                                                             ``EvictDataLeft``,
-                                                             ``EvictSnoopAnswer``
-``evict_refill``         12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
-``fill_spacing``         unbounded  pdr            reset     ``FillCompletionsSpaced``
-``fill_holds``           induction  smtbmc         holds     ``FillHoldsWithinTable``, on thread
-                         depth 20                            control alone
-``prefetch_rules``       14         bmc3           prefetch  ``PrefetchNoOutcome``,
-                                                             ``PrefetchCounted``,
-                                                             ``ReservedWayNamed``,
-                                                             ``QuiescedPrefetchIdle``,
-                                                             ``HwMissHasRoom``
-``reach_prefetch_pass``  14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
-``reach_prefetch_miss``  14         smtbmc, cover  prefetch  ``PrefetchMiss``
-``side_room``            14         bmc3           side      ``SideNoPushFull``,
-                                                             ``SideRoomKept``,
-                                                             ``SideMainWriteCounted``
-``side_room_full``       12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
-                                                             ``SideQueueFull``
-=======================  =========  =============  ========  ==================================
+===========================  =========  =============  ========  ==================================
+task                         depth      engine         start     properties or covers
+===========================  =========  =============  ========  ==================================
+``line_one_way``             18         bmc3           reset     ``LineOneWay``
+``line_pending``             15         bmc3           reset     ``LinePendingOneWay``
+``mshr_one_line``            16         bmc3           reset     ``MshrOneLine``
+``credits_out``              18         bmc3           reset     ``CreditsOutKept``
+``credits_in``               18         bmc3           reset     ``CreditsInKept``
+``credits_limit``            18         bmc3           reset     ``CreditsInLimit``
+``outcome``                  unbounded  pdr            reset     ``OutcomeOnTime``
+``outcome_order``            unbounded  pdr            reset     ``OutcomeOrder``
+``one_writer``               16         bmc3           reset     ``OneWriter``
+``side_write``               18         bmc3           reset     ``SideWriteSparesRmw``
+``word_lock``                16         bmc3           reset     ``SideWriteOwnsLine``,
+                                                                 ``DataPassUnlocked``
+``fill_s0``                  18         bmc3           reset     ``FillWritesInS0``
+``evict_one_writer``         14         bmc3           eviction  ``OneWriter``
+``evict_lines``              14         bmc3           eviction  ``LineOneWay``,
+                                                                 ``LinePendingOneWay``,
+                                                                 ``MshrOneLine``
+``evict_credits``            14         bmc3           eviction  ``CreditsOutKept``,
+                                                                 ``CreditsInKept``,
+                                                                 ``CreditsInLimit``
+``evict_dirty``              14         bmc3           eviction  ``DirtyKept``, ``DirtyOnce``
+``reach_early``              9          smtbmc, cover  reset     ``ReachTaken``, ``OrderReached``,
+                                                                 ``ReachWake``
+``reach_fill``               13         smtbmc, cover  reset     ``ReachRequest``,
+                                                                 ``ReachTwoMshrs``,
+                                                                 ``ReachCompData``,
+                                                                 ``WatchExclusive``
+``reach_snoop``              13         smtbmc, cover  reset     ``ReachSnoopAnswer``
+``reach_ack``                17         smtbmc, cover  reset     ``ReachCompAck``
+``evict_reach``              12         smtbmc, cover  eviction  ``EvictWatchedLine``,
+                                                                 ``EvictBufferTaken``,
+                                                                 ``EvictDataLeft``,
+                                                                 ``EvictSnoopAnswer``
+``evict_refill``             12         smtbmc, cover  eviction  ``EvictFill``, ``EvictRefill``
+``fill_spacing``             unbounded  pdr            reset     ``FillCompletionsSpaced``
+``fill_holds``               induction  smtbmc         holds     ``FillHoldsWithinTable``, on thread
+                             depth 20                            control alone
+``prefetch_rules``           14         bmc3           prefetch  ``PrefetchNoOutcome``,
+                                                                 ``PrefetchCounted``,
+                                                                 ``ReservedWayNamed``,
+                                                                 ``QuiescedPrefetchIdle``,
+                                                                 ``HwMissHasRoom``,
+                                                                 ``LastEntryLeft``,
+                                                                 ``PrefetchGivenBack``
+``reach_prefetch_pass``      14         smtbmc, cover  prefetch  ``PrefetchPass``, ``PrefetchDropped``
+``reach_prefetch_miss``      14         smtbmc, cover  prefetch  ``PrefetchMiss``
+``reach_prefetch_giveback``  14         smtbmc, cover  prefetch  ``PrefetchGivenBack``
+``side_room``                14         bmc3           side      ``SideNoPushFull``,
+                                                                 ``SideRoomKept``,
+                                                                 ``SideMainWriteCounted``
+``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
+                                                                 ``SideQueueFull``
+===========================  =========  =============  ========  ==================================
 
 Properties
 ~~~~~~~~~~
@@ -1554,6 +1571,33 @@ Properties
      - a fill hold on the line of an SC parked on its miss or upgrade stays
        until that SC is back in S2, it completes, or the hold's 16 cycles are
        up (simulation only)
+   * - ``HwMissHasRoom``
+     - a hardware prefetch miss reaches the miss queue only while its thread
+       has ``MqMinFreeEntries`` free entries and ``prefetch_min_free`` MSHRs
+       are spare, both as registered at the end of the cycle before
+   * - ``LastEntryLeft``
+     - a hardware prefetch miss or a store's ownership request reaches the
+       miss queue only under the same thread room, so it never takes one of
+       the thread's last ``MqMinFreeEntries - 1`` entries
+   * - ``PrefetchGivenBack``
+     - S2 raises the give-back exactly for a MainPrefetch pass that it drops
+       for room alone, and the give-back carries the thread and line that
+       the pipeline took two cycles before
+   * - ``AgedPrefetchAsksGrant``
+     - once a prefetch has waited ``PrefetchAgeCycles`` cycles for an MSHR,
+       the miss queue asks for a grant in every cycle in which an MSHR is
+       free and no demand miss or ownership request waits (simulation only)
+
+The room properties rebuild the rooms from the miss queue's entries and the
+MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
+the registers: a thread's entries valid in the cycle before or in this one,
+and the MSHRs free in the cycle before less the primaries queued then and the
+primary that arrived then. They do not read ``mq_free`` or ``mshr_spare``.
+``PrefetchGivenBack`` takes the drop reasons other than room from the lookup
+results that S2 hands its prefetch decision (hit, state, conflict, parity
+error, join, evicting line and victim), so it checks the room and the record
+of the pass, not the lookup. In simulation it is written as two concurrent
+assertions, one with the take two cycles back through ``$past``.
 
 The four rules that the pipeline model of Marikina-L1D protocol needed are
 ``ScHoldKept``, ``SideWriteSparesRmw``, ``SideWriteOwnsLine`` with
@@ -1576,7 +1620,16 @@ free inputs is still a run of the full harness:
 - ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``)
 - ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``)
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
-  eviction start (``evict_reach``, ``evict_refill``)
+  eviction start (``evict_reach``, ``evict_refill``) or the trained start
+  (``reach_prefetch_miss``), and with ``MKL1_CORE_AFTER_START`` only the APB
+  master and the snoop link (``reach_prefetch_pass``,
+  ``reach_prefetch_giveback``)
+
+The prefetcher now offers a candidate only while both rooms hold after the
+passes already in the pipeline, so a pass is dropped only for something the
+offer could not see, such as a demand miss that arrives meanwhile. With the
+core idle after the trained start, ``PrefetchDropped`` was not reached
+within 14 steps on the merged design, so the drop covers let the core run.
 
 ==================  ==============================================================
 task                step at which each cover is reached
@@ -1590,6 +1643,9 @@ task                step at which each cover is reached
                     ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
 ``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
 ``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+``reach_prefetch``  ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
+                    ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
+                    (``_giveback``)
 ==================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
@@ -1598,6 +1654,205 @@ depth 15 and 16 end before the first CompAck. The ``evict_*`` proofs cover the
 WriteBack of a dirty line, a snoop that takes its data from the write-back
 buffer, the data leaving on the link and a second fill into the set, in every
 order the free inputs allow, and four more cycles after the last of these.
+The prefetch proofs cover the first MainPrefetch pass, its miss, and a pass
+dropped for room with its give-back, each in S2 at step 9, and five cycles
+after them.
+
+Prefetch rules on the merged design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the tasks below with ``make formal FORMAL_LIST=...`` on the merged
+design of the amended room, give-back and aging rules, at most two at a time
+on a shared machine, so the wall-clock time is two to three times the CPU
+time. The first run of ``reach_prefetch_pass``, with the core idle after the
+start, did not reach ``PrefetchDropped`` (smtbmc, depth 14, 265 s) and
+failed. The task now lets the core run, as the Covers section says. Every
+task of ``formal/proofs.list`` but the write-half room tasks (``side_room``,
+``side_room_full``) was run, and every one passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth
+     - wall-clock
+     - CPU
+   * - ``prefetch_rules``
+     - pass
+     - bmc3, 14 from the trained start
+     - 446 s
+     - 225 s
+   * - ``reach_prefetch_pass``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 320 s
+     - 178 s
+   * - ``reach_prefetch_miss``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 146 s
+     - 101 s
+   * - ``reach_prefetch_giveback``
+     - pass
+     - smtbmc, 14 from the trained start
+     - 358 s
+     - 143 s
+   * - ``mshr_one_line``
+     - pass
+     - bmc3, 16 from reset
+     - 248 s
+     - 92 s
+   * - ``line_pending``
+     - pass
+     - bmc3, 15 from reset
+     - 232 s
+     - 78 s
+   * - ``one_writer``
+     - pass
+     - bmc3, 16 from reset
+     - 170 s
+     - 99 s
+   * - ``outcome_order``
+     - pass
+     - pdr, unbounded from reset
+     - 138 s
+     - 75 s
+   * - ``evict_lines``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 117 s
+     - 81 s
+   * - ``outcome``
+     - pass
+     - pdr, unbounded from reset
+     - 116 s
+     - 62 s
+   * - ``evict_credits``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 138 s
+     - 81 s
+   * - ``evict_dirty``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 229 s
+     - 109 s
+   * - ``evict_one_writer``
+     - pass
+     - bmc3, 14 from the eviction start
+     - 228 s
+     - 107 s
+   * - ``fill_s0``
+     - pass
+     - bmc3, 18 from reset
+     - 135 s
+     - 64 s
+   * - ``credits_out``
+     - pass
+     - bmc3, 18 from reset
+     - 152 s
+     - 71 s
+   * - ``credits_in``
+     - pass
+     - bmc3, 18 from reset
+     - 152 s
+     - 76 s
+   * - ``credits_limit``
+     - pass
+     - bmc3, 18 from reset
+     - 157 s
+     - 78 s
+   * - ``line_one_way``
+     - pass
+     - bmc3, 18 from reset
+     - 125 s
+     - 79 s
+   * - ``word_lock``
+     - pass
+     - bmc3, 16 from reset
+     - 125 s
+     - 82 s
+   * - ``side_write``
+     - pass
+     - bmc3, 18 from reset
+     - 85 s
+     - 78 s
+   * - ``fill_spacing``
+     - pass
+     - pdr, unbounded from reset
+     - 77 s
+     - 75 s
+   * - ``fill_holds``
+     - pass
+     - smtbmc, induction of depth 20
+     - 14 s
+     - 18 s
+   * - ``reach_early``
+     - pass
+     - smtbmc, 9 from reset
+     - 64 s
+     - 63 s
+   * - ``reach_fill``
+     - pass
+     - smtbmc, 13 from reset
+     - 200 s
+     - 197 s
+   * - ``reach_snoop``
+     - pass
+     - smtbmc, 13 from reset
+     - 61 s
+     - 62 s
+   * - ``reach_ack``
+     - pass
+     - smtbmc, 17 from reset
+     - 329 s
+     - 330 s
+   * - ``evict_reach``
+     - pass
+     - smtbmc, 12 from the eviction start
+     - 93 s
+     - 96 s
+   * - ``evict_refill``
+     - pass
+     - smtbmc, 12 from the eviction start
+     - 140 s
+     - 140 s
+
+
+Each new property of ``prefetch_rules`` fails on a copy of ``rtl/`` with one
+line changed, in that task at depth 14, and each faulty run took two to four
+minutes. The design itself was not changed. No fault has been run against
+``AgedPrefetchAsksGrant``, because no test we ran reaches an aged prefetch
+(Marikina-L1D known issues, Formal).
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - property that failed
+     - step
+   * - ``mkl1_pipe_s2_pf``: ``giveback_o = fetchable && !room`` becomes
+       ``1'b0``
+     - ``PrefetchGivenBack``
+     - 9
+   * - ``mkl1_pipe_s2_core``: a missing store's ownership request no longer
+       waits for ``own_room_i``
+     - ``LastEntryLeft``
+     - 4
+   * - ``mkl1_pipe_s2_pf``: the pass's room no longer needs its thread's
+       room (``room = mshr_room_i``)
+     - ``HwMissHasRoom``
+     - 10
+   * - ``mkl1_pipe_s2_pf``: the pass's room no longer needs the MSHR room
+       (``room = thread_room_i[thread_i]``)
+     - ``HwMissHasRoom``
+     - 9
+
+In every faulty run ABC's ``bmc3`` reported the failing output, and
+SymbiYosys then stopped with an error while writing the trace (Marikina-L1D
+known issues, Formal). We named the property from the output number and the
+model's witness map.
 
 Mutants
 -------
@@ -1657,11 +1912,14 @@ prefetcher changes moved 16 rows in this way (2, 3, 7, 9, 10, 12, 16, 21,
 spacing in its old and new text with the same statement and fault.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` with
-``dv/mutants/run_mutants.sh``. It runs each row's test on the unchanged design
-first, applies the row to its own copy, runs the test again, and prints one
-line per row and a summary. A build error or a wall-clock time-out is no kill,
-while the testbench's cycle watchdog is. ``MUTANT_SELECT`` takes a list of
-row ids instead.
+``dv/mutants/run_mutants.sh``. It applies each row to its own copy, runs each
+row's test on the unchanged design and on the copy, ``MUTANT_JOBS`` runs at a
+time with the equivalence proofs started first, and then prints one line per
+row in table order and a summary. A row is judged only when its test passes
+on the unchanged design. A build error or a wall-clock time-out is no kill,
+while the testbench's cycle watchdog is. The runner prints the line it
+planted on whenever that differs from the line the row names. ``MUTANT_SELECT``
+takes a list of row ids instead of the rows marked for CI.
 
 A row whose test is ``eqy`` is settled by an eqy proof that the mutated module
 equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
@@ -1933,6 +2191,78 @@ through later reads of the word, never at the woken load itself. The probes
 of rows 13, 17 and 18 count passes that may concern another line of the set,
 so their counts are upper bounds. Rows 13, 16 and 17, whose faults act
 with few or no checker errors, are listed in Marikina-L1D known issues.
+
+CI
+--
+
+``.ci/run`` runs ``make lint elab test coverage mutants formal`` on a clean
+clone with an empty ``HOME`` and ends with one line ``N passed, N failed``,
+the sum of the summary lines of ``make test``, ``make coverage`` and ``make
+formal``. Every step runs as many jobs at a time as ``nproc`` reports, and
+the runners print each job's wall-clock and CPU time next to its result.
+
+- ``make test`` runs the unit lists and then the top-level list in the team
+  simulator. The top-level tests of ``TB_FIRST`` in ``dv/dv.mk``, the
+  prefetcher tests among them, take three to eight times the median CPU time,
+  so they start first.
+- ``make coverage`` builds the full and minimal testbenches side by side,
+  with half the cores each, while the unit testbenches build. Unit tests that
+  share a top, file list and parameters share one binary, so the 38 unit
+  tests take 21 builds. Then the 183 top-level runs and the 38 unit runs
+  share one pool, longest first by the times of the same tests in the test
+  step.
+- ``make mutants`` runs the baselines, the mutants' runs and the two
+  equivalence proofs in one pool, the proofs first.
+- ``make formal`` starts the tasks of ``FORMAL_FIRST`` (``reach_ack``,
+  ``prefetch_rules``, ``reach_fill`` and ``evict_refill``) first.
+
+Verilator leaves ``-j`` off its own make call when it finds a jobserver in
+``MAKEFLAGS``. Under the ``make -j2`` that builds the two coverage
+testbenches, each therefore compiled one file at a time. Every Verilator
+build now runs with ``MAKEFLAGS`` cleared.
+
+One CI run (``.ci/run`` on a clean clone, 8 cores) gave the times below. It
+ran the scripts as they were before ``TB_FIRST``, the separate limit of the
+unit builds (``COV_BUILD_TIMEOUT``), the timing of the coverage testbench
+builds and the last three tasks of ``FORMAL_FIRST`` were added. The run took
+6,650 s and ended with ``344 passed, 24 failed``. Other builds and simulations shared the machine, with a
+load average between 15 and 80, so each job's wall-clock time was several
+times its CPU time. The CPU column adds up the CPU time of the step's jobs as
+the runners report it. The coverage testbench builds and the two equivalence
+proofs of ``make mutants`` were not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time
+     - CPU time of its jobs
+     - longest job
+   * - ``make lint``
+     - 18 s
+     - not counted
+     - not counted
+   * - ``make elab``
+     - 1 s
+     - not counted
+     - not counted
+   * - ``make test``
+     - 1,257 s
+     - 1,782 s in 221 tests
+     - ``pf_join_class``, 414 s (55 s CPU)
+   * - ``make coverage``
+     - 2,754 s
+     - 1,426 s in 20 of the 21 unit builds, 517 s in 218 runs
+     - the two testbench builds, side by side, 2,227 s
+   * - ``make mutants``
+     - 540 s
+     - 261 s in 47 simulations
+     - the eqy proof of row 9, 524 s
+   * - ``make formal``
+     - 2,080 s
+     - 2,003 s in 27 tasks
+     - ``reach_ack``, ``reach_fill`` and ``evict_refill``, stopped at their
+       900 s limit, and ``prefetch_rules``, 480 s (306 s CPU)
 
 Results
 -------

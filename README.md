@@ -4,9 +4,19 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Release 1.0 and after
 
-Release 1.0 had every unit and feature of the requirements, passed its CI run and `make pnr` (with the equivalence step run again on its own), and had no known data corruption or hang. The layout and equivalence figures below are of that release.
+Release 1.0 had every unit and feature of the requirements and passed its CI run and `make pnr`. Since then the block has gained the first item of the requirements' later work, a per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). It is specified in the interface and architecture documents, reviewed (PF-1 to PF-5 and AM-1 to AM-5 in the design review), and checked by its own unit testbench with a model of the stream table, top-level tests with a port monitor of every hardware prefetch, formal tasks and the pipeline protocol model. A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. The prefetcher misses its access-rate target after two attempts (1.17 times the rate with it off, against 1.5), because the main pipeline slot is full and most lines are joined late (Measured results, and Marikina-L1D known issues). The test plan also gained cover points bound into every unit, enforced by `make coverage`, and an area table per unit (`make synth-area`).
 
-Since release 1.0 the block has gained the first item of the requirements' later work, a per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). It is specified in the interface and architecture documents, reviewed (PF-1 to PF-5 in the design review), built, and checked by its own unit testbench, top-level tests, three formal tasks and the pipeline protocol model. It is not finished: it misses its access-rate target, it has not been laid out, and its mutants are not drawn (see Measured results and Marikina-L1D known issues). The findings on release 1.0 were also worked through: the test plan now has cover points bound into every unit and enforced by `make coverage`, three of the four cases no test reached now have directed tests, the fill hold table is sized to a proved bound of six, the store buffer's logic was reduced and the area of every unit is reported, and the verification notes were rewritten as the plan. The new cover points showed one fault that can lose an AMO's store, listed with the others in Marikina-L1D known issues, in `doc/`.
+We have since found these faults of release 1.0, and each is fixed:
+
+| fault | effect | found by | fix and test |
+|---|---|---|---|
+| the write half of an AMO or SC entered the side unit's write-half queue without a room check, so seven threads of back-to-back AMOs on one word group overflowed it | an AMO's store was lost (data corruption) | a cover-point test, `err_scrub_room` | the core's ready falls a cycle ahead while the queue and the passes in flight leave no room, and read halves start only beyond that reserve; `err_scrub_room` with 2 to 7 AMO threads, SC, mixed and partial-store runs, `room_lrsc_amo`, and the proof `side_room` |
+| a queued prefetch waited for an MSHR for as long as other threads kept demand misses and ownership requests queued | its reserved way kept a way disable from ending and its entry kept `THREAD_PARK` from reading quiesced (a hang) | design review (AM-3) | a prefetch queued for 64 cycles is served as an ownership request; `room_aged_prefetch` and the unit test `pf_aged` |
+| the prefetch room was written from the miss queue a cycle late, without the miss that arrived in that cycle | a prefetch could take an MSHR that the rule keeps free (time only) | design review (R4-2) | the room counts that miss; unit tests `mshr_full` and `mshr_small` |
+| a core prefetch dropped in S2 was not counted | counter 54 stayed at zero, so a dropped PREFETCH.W looked kept | following up a PREFETCH.W that seemed kept while every MSHR was busy | the drop is counted; `room_prefetch_busy` |
+| the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
+
+Every queue and table that takes pushes was also checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
 ## Block diagram
 
@@ -62,6 +72,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list but those
 - online way disable and enable, thread park through the registers, and clean, invalidate and flush by set and way, by address and of the whole cache
 - SECDED on data with correction, scrub and poison, parity on tags with the tag of a line under an upgrade rewritten, an error log, repeat-error way retirement, and performance counters
 - a per-thread stride prefetcher, enabled per thread in `PREFETCH_CTRL`, whose candidates take free pipeline slots as passes of their own and never reach thread control, with a prefetched bit per line for the useful and late counts
+- a reserve in the side unit's write-half queue for every AMO and SC already accepted, kept by lowering the core's ready, so no accepted request is replayed for room
 
 SECDED, partitioning, the counters and the prefetcher can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`, `EnablePrefetch`). The full build has all four and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
 
@@ -79,13 +90,13 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
 ## Layout
 
-`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, and the APB registers. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
+`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, the APB registers and the stride prefetcher. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
 
 The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the slow (WC) and fast (BC) corners, at 425 MHz with a minimum and a maximum delay on every port. `make pnr` also runs `hit_miss` on the synthesized netlist and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement, when a module is not proved equal, or when a figure cannot be read from the flow's reports (`pnr/check_layout.py`).
 
