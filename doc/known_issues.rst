@@ -346,14 +346,31 @@ Mutants and test bugs
 
 - Rows 8 and 30 of the mutant table are waived, because they change only the
   order in which ready requests take the request link, which Marikina-L1D
-  interface leaves free. Rows 9 and 36 are proved equivalent. The
-  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but row
-  36 rests on a reachable-state invariant that eqy's matching of registers
-  cuts, so it is proved by a SymbiYosys property on the mutated thread
-  control (Marikina-L1D verification, Mutants).
-- The mutant table holds 17 rows in control logic and 13 in data logic, not
-  15 of each, because the rows drawn in place of removed ones do not keep the
-  kind of the row they replace, and a draw of one row takes a control line.
+  interface leaves free. Rows 9, 36 and 43 are proved equivalent. The
+  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but rows
+  36 and 43 rest on reachable-state invariants that eqy's matching of
+  registers cuts, so they are proved by SymbiYosys properties on the
+  mutated thread control and prefetcher (Marikina-L1D verification,
+  Mutants).
+- An eqy script for row 43 that kept two registers out of the matching, as
+  row 9's script keeps three, reported equivalent a copy of the prefetcher
+  that is not equivalent (its training store flag loaded with one). That
+  script was dropped. Row 9's script, run once on a copy of S2 with the
+  fault of row 16 (the miss's upgrade flag stuck at zero), reported it
+  different, but that is one copy only and its fault is not in the
+  partitions that the script leaves unmatched.
+- The mutant table holds 23 rows in control logic and 19 in data logic, not
+  21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
+  place of removed ones do not keep the kind of the row they replace, and a
+  draw of one row takes a control line. Rows 40 to 52 hold six of each.
+- The rows drawn after the prefetcher cover the prefetcher, its S2 pass,
+  the prefetched bits and the changed lines of the miss queue and arbiter.
+  The other files that the amended room rules changed (the side unit, the
+  S2 stage, its hazard and core parts, and the MSHRs) got no new rows, and
+  their existing rows were only moved to their present lines.
+- The 13 rows whose lines did not move were not run again on the design
+  with the prefetcher merged. The new and moved rows were run in the team
+  simulator only (Marikina-L1D verification, Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,
   and the refused reads have not been compared one by one. Row 16 gave three
