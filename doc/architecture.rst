@@ -998,120 +998,125 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,199
+     - 7,300
      - 10
      - 32
-     - 17,460
+     - 17,485
    * - ``mkl1_tag_array``
-     - 69,334
+     - 69,701
      - 19,240
      - 0
-     - 10,312
+     - 10,460
    * - ``mkl1_store_buffer``
-     - 48,343
+     - 48,485
      - 8,338
      - 0
-     - 6,653
+     - 6,681
    * - ``mkl1_miss_queue``
-     - 20,375
-     - 3,313
+     - 21,945
+     - 3,663
      - 0
-     - 3,017
+     - 3,271
    * - ``mkl1_pipe``
-     - 19,245
-     - 1,799
+     - 22,889
+     - 2,423
      - 0
-     - 2,686
+     - 3,193
    * - ``mkl1_fill_evict``
-     - 14,701
-     - 3,652
+     - 14,736
+     - 3,653
      - 0
-     - 2,165
+     - 2,169
    * - ``mkl1_line_state``
-     - 15,159
+     - 14,955
      - 2,560
      - 0
-     - 2,150
+     - 2,145
+   * - ``mkl1_err_status``
+     - 12,403
+     - 2,708
+     - 0
+     - 1,797
    * - ``mkl1_snoop_table``
-     - 14,171
+     - 12,908
      - 2,327
      - 0
-     - 1,888
-   * - ``mkl1_err_status``
-     - 11,515
-     - 2,543
-     - 0
-     - 1,684
+     - 1,774
    * - ``mkl1_mshr``
-     - 10,101
-     - 1,550
+     - 10,196
+     - 1,566
      - 0
-     - 1,436
-   * - ``mkl1_pipe_capture``
-     - 8,077
-     - 904
+     - 1,450
+   * - ``mkl1_prefetch``
+     - 7,662
+     - 1,494
      - 0
-     - 1,151
+     - 1,209
    * - ``mkl1_pipe_rmw``
-     - 6,887
+     - 6,849
      - 1,517
      - 0
-     - 1,144
-   * - ``mkl1_thread_ctrl``
-     - 7,900
-     - 1,575
+     - 1,138
+   * - ``mkl1_pipe_capture``
+     - 7,873
+     - 904
      - 0
-     - 1,083
+     - 1,125
+   * - ``mkl1_thread_ctrl``
+     - 7,223
+     - 1,430
+     - 0
+     - 999
    * - ``mkl1_pipe_s2``
-     - 6,286
+     - 6,178
      - 71
      - 0
-     - 701
+     - 695
    * - ``mkl1_reconfig``
-     - 3,371
+     - 3,408
      - 920
      - 0
-     - 574
+     - 579
    * - ``mkl1_atomics``
-     - 3,065
+     - 3,062
      - 344
      - 0
-     - 386
+     - 389
    * - ``mkl1_replace``
-     - 2,139
+     - 2,101
      - 448
      - 0
-     - 326
+     - 324
    * - ``mkl1_apb_regs``
-     - 2,146
-     - 185
+     - 2,219
+     - 197
      - 0
-     - 302
+     - 318
    * - ``mkl1_coh_links``
-     - 1,767
+     - 1,765
      - 444
      - 0
      - 275
    * - ``mkl1_pipe_arb``
-     - 1,263
-     - 9
+     - 1,133
+     - 13
      - 0
-     - 129
+     - 122
    * - ``mkl1_coherence``
-     - 670
+     - 675
      - 53
      - 0
-     - 87
+     - 88
    * - ``mkl1_top``
-     - 301
+     - 287
      - 2
      - 0
      - 19
    * - whole block
-     - 274,015
-     - 51,804
+     - 285,953
+     - 54,325
      - 32
-     - 55,629
+     - 57,704
 
 The tag array is the largest unit by cells because the tags sit in flops.
 The store buffer comes next. About half of its area is its 64 entries
