@@ -4,13 +4,18 @@ Marikina-L1D known issues
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
 Nothing here is known to corrupt data or hang the block in the tests we run.
-Release 1.0 could lose an AMO's store. With AMOs of three or more threads on
-one word group, the side unit's write-half queue was pushed while full, which
-wrote over a queued write half. The core's ready now falls a cycle ahead
-while the queue has no room for another AMO or SC (Marikina-L1D
-architecture, Write-half room). ``err_scrub_room`` with three, five and
-seven AMO threads, its SC and mixed variants and ``room_lrsc_amo`` (AM-2)
-pass in both simulators.
+Release 1.0 had one fault of each kind, both fixed now (Marikina-L1D
+architecture, Write-half room and Misses, MSHRs and fills). With AMOs of
+three or more threads on one word group, the side unit's write-half queue
+was pushed while full, which wrote over a queued write half and lost an
+AMO's store. The core's ready now falls a cycle ahead while the queue has no
+room for another AMO or SC, and ``err_scrub_room`` with two to seven AMO
+threads, its SC, mixed and partial-store runs and ``room_lrsc_amo`` (AM-2)
+pass in both simulators. A queued prefetch could wait for an MSHR for as
+long as other threads kept demand misses and ownership requests queued, and
+its reserved way then kept a way disable from ending (AM-3). A prefetch
+queued for 64 cycles is now served as an ownership request, and
+``room_aged_prefetch`` and ``pf_aged`` pass.
 
 Tests that fail
 ---------------
@@ -103,9 +108,10 @@ Targets missed
   -419.9 ps, and at the tool's seeds 1 and 2, set by hand on copies,
   -334.0 and -325.0 ps on the full build, with the worst paths running from
   the store buffer's valid bits through its ownership lookup and the arbiter
-  into the tag read registers. The merged design, with both, has not been
-  synthesized, and the layout (``make pnr``) has not been run since release
-  1.0, which met the clock.
+  into the tag read registers. The present design gives -341.2 ps on the
+  full build and -217.1 ps on the minimal build, the worst path running from
+  S1 into the fill capture register. Its layout meets the clock at both
+  corners (``make pnr``, +145.4 ps at the slow corner after routing).
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (``dr13_word_group_stores``), because every access
   and every read-modify-write needs the same group's banks. The 0.95 target
@@ -125,50 +131,22 @@ Not built or not run
   AMO streams, reached ``WriteQueueFullDrainWaits``. ``err_random_2`` and
   ``err_retire``, which reached it before, no longer do, and the other tests
   that reached it have not been run with the points printed.
-- The write-half room logic (a sum of the queue count and five registered
-  bits, compared with two constants, into the ready register and the
-  read-half grant) has not been through ``make synth``. Its depth is judged
-  from its structure only.
-- The stride prefetcher is not finished. It has not been laid out or
-  proved equal after layout (``make pnr``), and the merged design with the
-  prefetcher and the restructured store buffer has not been synthesized
-  (``make synth``). No mutant rows have been drawn in its files. Its cover
-  points in ``dv/cover/mkl1_cover_prefetch.sv`` (useful and late
-  prefetches, a candidate at the page end, stream replacement, a candidate
-  spent by a demand, candidates held for thread room and for MSHR room, and
-  a give-back applied) have not been run in ``make coverage``. Each was hit
-  in the team simulator by ``perf_stride``, ``pf_streams_load``,
-  ``pf_streams_store``, ``pf_partition``, ``pf_mshrs_full`` and
-  ``pf_random``, counted on a copy of the design whose cover macro printed
-  every hit (the fewest, 34, for a give-back applied).
-- CI is aimed at half an hour, and this is not shown for the present
-  scripts. Their one CI run shared its machine with other builds (load
-  average 15 to 80 on 8 cores) and took 6,650 s. Its longest jobs were the
-  two coverage testbench builds (2,227 s side by side), the prefetcher tests
-  in the simulator (``pf_join_class`` 414 s), the eqy proof of mutant row 9
-  (524 s) and the proofs, of which ``reach_ack``, ``reach_fill`` and
-  ``evict_refill`` ran into their 900 s limit and failed on time alone
-  (Marikina-L1D verification, CI). In the same run the coverage build of
-  ``tb_mshr`` ran into its 1800 s limit, so
-  the unit tests ``mshr_full``, ``pf_join_class`` and ``pf_hw_entries``
-  added no coverage. Unit builds now have a limit of their own (3600 s).
-  That limit, the early start of the longest top-level tests in ``make
-  test`` and of three more proofs, and the timing of the coverage builds
-  came after the run and have not been through CI.
+- The stride prefetcher misses its access-rate target (Targets missed). It
+  has been synthesized and laid out with the rest of the block, and its
+  cover points are counted by ``make coverage``.
+- CI is aimed at half an hour. Its last run took 1,684 s on the 8-core
+  machine while a layout ran beside it (Marikina-L1D verification, CI), and
+  a machine of two cores, which later sessions may get, would take longer.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
   never as a whole, with the modules below each one compared at their pins.
   The top is proved at the parameters of the full build, and the minimal
   build is not laid out or proved.
-- Bits that the layout leaves undriven are tied to 0 in both designs of a
-  proof where no netlist reads them: five input pins in the top's proof and
-  bit 58 of ``maint_result_o`` (the maintenance lookup's hit, which
-  reconfiguration does not use) in ``mkl1_pipe_s2`` and ``mkl1_pipe``. The
-  release's equivalence figures come from ``make pnr-eqcheck`` on the layout
-  of its ``make pnr``, because that call ran before the tie was added and
-  rejected those two modules. ``make pnr`` has not been run in one call with
-  the tie.
+- Input pins of kept modules that the layout leaves undriven are tied to 0
+  in both designs of a proof where no netlist reads them, 14 in the top's
+  proof of the present layout. A pin that the reference connects through a
+  part-select of a wider signal is tied bit by bit.
 - Kept modules are not optimized across their borders, so logic behind
   outputs that no parent reads stays in the layout (``make synth-area``
   gives the cells of each). The stage modules of the

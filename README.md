@@ -90,6 +90,8 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine while a layout ran beside it, took 1,684 s: lint 14 s, elab 1 s, test 266 s, coverage 669 s, mutants 200 s and formal 534 s. Its mutants step ran the table as it stood before the rows were moved to their present lines and failed on that, and `make mutants` on the present table then passed alone in 370 s. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
@@ -102,36 +104,37 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first four with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis figures come from `make synth` and `make synth-area` on the design before the prefetcher was merged, and the layout and equivalence figures are of release 1.0, since `make pnr` has not been run since. The coverage and mutant figures are from `make coverage` and `make mutants` in the same CI run, in which the mutant table's 30 rows gave 26 killed, 2 proved equivalent and 2 waived. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles, also with the prefetcher on | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 127 snoops, 6 over 130 with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 10 over 139 snoops, 10 over 142 with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 22 over 90 snoops, 20 over 95 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 125 snoops, also with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 11 over 159 snoops, also with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 19 over 85 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles (not measured with the prefetcher on, see the known issues) | yes | `make way-disable` |
-| way disable, access rate kept meanwhile | at least 70% | 77.8% | yes | `make way-disable` |
-| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.18 times (0.215 against 0.181 accesses per cycle) | no | `make perf-stride` |
-| prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.0% (75 first hits and 213 late joins of 303 fills); 24.8% were hit first | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -154.8 ps on the full build, -302.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 55,370 um2, cells and SRAM macros | | `make synth` |
-| area of each kept unit | | 55,629 um2 in all with the units kept, the store buffer 6,653 um2 (48,343 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +112.4 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +587.0 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +62.9 ps (WC), +28.2 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 316,966 of 316,966 | yes | `make pnr` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on | yes | `make way-disable`, `make way-disable-pf` |
+| way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on | yes | `make way-disable`, `make way-disable-pf` |
+| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.17 times (0.213 against 0.181 accesses per cycle); of the lines demands took, 0.9% were found filled, 46.7% joined late and 52.3% missed, with the main slot busy in 0.993 of cycles | no | `make perf-stride` |
+| prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 93.1% (8 first hits and 317 late joins of 349 fills) | yes | `make perf-stride` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -341.2 ps on the full build, -217.1 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 56,800 um2, cells and SRAM macros | | `make synth` |
+| area of each kept unit | | 57,704 um2 in all with the units kept, the prefetcher 1,209 um2 (7,662 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +145.4 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +786.9 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +64.5 ps (WC), +29.5 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 332,281 of 332,281 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 274,108 after synthesis with the units kept, 315,480 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 143,024 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 22 of 22 modules proved, the longest (store buffer) in 98 s, with six jobs at once; one unread output bit left undriven by the layout tied in two modules, five unread input pins in the top | yes | `make pnr-eqcheck` |
+| layout, cells | | 285,953 after synthesis with the units kept, 330,608 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 148,180 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 635 s, with six jobs at once; 14 unread input pins of kept modules tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (729 of 738), 97.7% of branches (899 of 920) | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (650 of 659), 97.6% of branches (804 of 824) | yes | `make coverage` |
-| cover points of the test plan | every one reached | 108 of 120; the other 12 cannot be reached from the ports and are listed as known misses with their reasons; the prefetcher has no points of its own yet | no | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (741 of 750), 97.9% of branches (918 of 938) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (657 of 666), 97.7% of branches (815 of 834) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 127 of 141; the other 14 are listed as known misses with their reasons | no | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 42 rows: 37 killed, 3 proved equivalent (rows 9, 36 and 43), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
