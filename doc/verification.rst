@@ -2221,6 +2221,15 @@ Verilator leaves ``-j`` off its own make call when it finds a jobserver in
 testbenches, each therefore compiled one file at a time. Every Verilator
 build now runs with ``MAKEFLAGS`` cleared.
 
+A later run of the present scripts (``.ci/run`` on a clean clone with an
+empty HOME, 8 cores, while a layout of the block ran beside it) took
+1,684 s: lint 14 s, elab 1 s, test 266 s, coverage 669 s, mutants 200 s and
+formal 534 s, with 30 of 30 formal tasks passed. Its mutants step ran the
+table before the rows were moved to their present lines and failed on that.
+``make mutants`` on the present table then passed alone in 370 s. The
+earlier run below shows where the time went on a machine shared with other
+builds.
+
 One CI run (``.ci/run`` on a clean clone, 8 cores) gave the times below. It
 ran the scripts as they were before ``TB_FIRST``, the separate limit of the
 unit builds (``COV_BUILD_TIMEOUT``), the timing of the coverage testbench
@@ -2329,10 +2338,8 @@ under way will change is kept in the README with its make target.
      - ``make formal``
    * - mutants
      - every row killed or proved equivalent, at most two waived
-     - of the 29 new and moved rows run on the design with the prefetcher,
-       26 killed and 3 proved equivalent (rows 9, 36 and 43). The 13 rows
-       whose lines did not move were not run again, and gave 11 killed and
-       2 waived (rows 8 and 30) in the last whole run
+     - 42 rows in one run of the present table: 37 killed, 3 proved
+       equivalent (rows 9, 36 and 43) and 2 waived (rows 8 and 30)
      - ``make mutants``
    * - deliberate test bugs of the reference checker
      - every row caught by exactly the checkers recorded
