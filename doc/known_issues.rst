@@ -200,8 +200,8 @@ Checks that leave gaps
   miss leaves the mark alone, and thread 0's next load hit cleared it and
   trained, as the interface's rule for a first hit reads. So that stop is
   not this case. Marikina-L1D interface, Hardware prefetch, now says that a
-  store's upgrade does not use the fill, so that hit is a first hit and the
-  port monitor follows the same rule. The file is unchanged.
+  store's upgrade does not use the fill, so that hit is a first hit. The
+  port monitor does not follow that rule yet (below). The file is unchanged.
   Its set-index helper is kept rather
   than replaced by the package's ``set_of``, which takes a line and returns
   a set index of full width, because indexing the array of a small build with
