@@ -28,6 +28,18 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
+- ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
+  one to three cycles after the same thread's ``OpCboInval`` of the line,
+  while MSHRs are free, is neither counted by counter 54 nor sent: no
+  request for the line follows the WbAck of the CBO's WriteBack in the
+  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator). By
+  Marikina-L1D interface, Memory ordering, a kept prefetch waits at most 64
+  cycles for an MSHR, and by Marikina-L1D architecture, Misses, MSHRs and
+  fills, a core prefetch of an absent or evicting line that completes
+  without a miss is a drop that counter 54 counts. The case is with the
+  designer. ``pf_join_class`` passes on the same rounds because the store
+  that follows the prefetch sends its own ReadUnique.
+
 Targets missed
 --------------
 
@@ -225,8 +237,11 @@ Checks that leave gaps
   (bound 1,000), the same in Verilator. The rounds whose other threads
   start their stores at once,
   and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
-  for MSHR room. A top-level test that checks the drop at the request link
-  is not written yet.
+  for MSHR room. Each round now also checks the PREFETCH.W at the request
+  link against counter 54, but a kept prefetch that is lost cannot be told
+  from one that the store joined, since the store then sends the same
+  ReadUnique. ``pf_join_class_alone`` leaves the store out and fails
+  (Tests that fail).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the

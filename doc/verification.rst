@@ -1095,8 +1095,8 @@ of its thread.
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
-  ``model_prefetch_late_join``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
+  ``pf_join_class_alone`` (a known issue) and ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
@@ -1287,10 +1287,22 @@ rows that say so were also run in the team simulator.
      - pass in both simulators; 219 and 244 prefetches
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
-       ownership requests, its request within 1,000 cycles
+       ownership requests, its request within 1,000 cycles. In every round
+       a ``PREFETCH.W`` that counter 54 reports dropped must send no
+       request for its line before the store is taken, and one kept must
+       have a ReadUnique or CleanUnique as the line's first request
      - pass in both simulators; 9 of 16 rounds joined, the ownership
        request at most 215 cycles after the store (see Marikina-L1D known
        issues)
+   * - ``pf_join_class_alone``
+     - the rounds of ``pf_join_class`` at gaps of 0, 3 and 6 cycles and
+       delays of 0 and 12, without the store, FENCE and load, so that
+       nothing else asks for line B: a ``PREFETCH.W`` that counter 54
+       reports dropped sends no request for B, and one kept sends exactly
+       one ReadUnique or CleanUnique and no ReadShared
+     - fails in the team simulator: the rounds at gaps 0 and 3 with delay
+       12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
+       known issue); the other four rounds count the drop and send nothing
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the

@@ -1020,6 +1020,14 @@
   // from the store, several times what round robin allocation over eight
   // threads takes with this traffic, and keeps the other threads' stores
   // coming for Pressure cycles, well past it.
+  //
+  // Each round also checks the PREFETCH.W at the request link against
+  // COUNTER[54]. One that the counter reports dropped sends no request for B
+  // before the store is taken, and one that is kept sends a ReadUnique or
+  // CleanUnique first. Since the store's own request cannot be told from a
+  // joined one, pf_join_class_alone runs rounds without the store, FENCE and
+  // load: a dropped PREFETCH.W then sends nothing for B, and a kept one
+  // exactly one ReadUnique or CleanUnique.
   class pf_join_round;
     int unsigned index;
     int unsigned gap;  // cycles from the CBO to the PREFETCH.W
@@ -1043,6 +1051,9 @@
     longint unsigned worst_fence;
     mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
     mkl1_core_op prep_sent[$];
+    bit alone;  // rounds without the store, FENCE and load
+    int unsigned kept_rounds;
+    int unsigned dropped_rounds;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
@@ -1055,7 +1066,9 @@
       mkl1_phase warm = phase(0);
       foreach (gaps[g])
       foreach (delays[d]) begin
-        pf_join_round r = new();
+        pf_join_round r;
+        if (alone && (gaps[g] == 1 || !(delays[d] inside {0, 12}))) continue;
+        r = new();
         r.index = rounds.size();
         r.gap = gaps[g];
         r.delay = delays[d];
@@ -1107,6 +1120,48 @@
       return 0;
     endfunction
 
+    // The PREFETCH.W at the request link, against COUNTER[54]: reads and
+    // upgrades of B from the prefetch's acceptance up to store_cycle (no
+    // store taken yet) and up to end_cycle (the end of the round).
+    function void check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
+                             longint unsigned end_cycle);
+      line_addr_t line = line_of(prefetch_op.addr);
+      int unsigned early = 0;
+      int unsigned ownership = 0;
+      int unsigned shared = 0;
+      l2_req_op_e first_op = ReqReadShared;
+      bit first_seen = 1'b0;
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.line != line || m.cycle < prefetch_op.accept_cycle || m.cycle > end_cycle) continue;
+        if (!(m.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) continue;
+        if (!first_seen) first_op = m.req.op;
+        first_seen = 1'b1;
+        if (m.cycle <= store_cycle) early++;
+        if (m.req.op == ReqReadShared) shared++;
+        else ownership++;
+      end
+      if (rose > 1) begin
+        test_error($sformatf("round %0d: COUNTER[54] rose by %0d for thread 0's one PREFETCH.W", index, rose));
+      end else if (rose == 1) begin
+        dropped_rounds++;
+        if (early != 0)
+          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h dropped, but %0d requests for the line went out before %s",
+                               index, line, early, either(alone, "the end of the round", "the store was taken")));
+      end else begin
+        kept_rounds++;
+        if (!first_seen)
+          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out",
+                               index, line));
+        else if (first_op == ReqReadShared)
+          test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
+                               index, line));
+        else if (alone && (ownership != 1 || shared != 0))
+          test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
+                               index, line, ownership, shared));
+      end
+    endfunction
+
     virtual task apb_program(mkl1_apb_access apb);
       logic [31:0] dropped_before, dropped_after;
       if (!settings.counters) test_error("this test needs a build with counters");
@@ -1120,12 +1175,14 @@
         bit joined;
         round_op(r, 0, OpCboInval, r.line_b);
         round_op(r, r.gap, OpPrefetchW, r.line_b);
-        round_op(r, r.gap + 30, OpStore, r.line_b);
-        round_op(r, r.gap + 31, OpFence, '0);
-        round_op(r, r.gap + 32, OpLoad, r.line_b);
         prefetch_op = r.ops[1];
-        store_op = r.ops[2];
-        fence_op = r.ops[3];
+        if (!alone) begin
+          round_op(r, r.gap + 30, OpStore, r.line_b);
+          round_op(r, r.gap + 31, OpFence, '0);
+          round_op(r, r.gap + 32, OpLoad, r.line_b);
+          store_op = r.ops[2];
+          fence_op = r.ops[3];
+        end
         begin
           mkl1_core_op dirty = new(0, OpStore, r.line_b | 8, SizeDouble, unique_data());
           mkl1_core_op drained = new(0, OpFence, '0);
@@ -1139,12 +1196,22 @@
         next0 = 0;
         round_start = now() + 1;
         round_on = 1'b1;
-        while (!(r.ops[4].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
+        while (!(r.ops[$].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
           apb.wait_cycles(16);
-        if (!r.ops[4].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
+        if (!r.ops[$].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
         round_on = 1'b0;
         settle();
         reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
+        if (alone) begin
+          check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now());
+          $display("test: round %0d gap %0d delay %0d: PREFETCH.W %s, reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
+                   i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"),
+                   ports.reads_of(line_of(r.line_b), prefetch_op.accept_cycle),
+                   ports.sent(ReqReadUnique, line_of(r.line_b), prefetch_op.accept_cycle),
+                   ports.sent(ReqCleanUnique, line_of(r.line_b), prefetch_op.accept_cycle));
+          continue;
+        end
+        check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle);
 
         wback = 0;
         foreach (ports.requests[k])
@@ -1167,6 +1234,12 @@
           test_error($sformatf("round %0d: the store to line %011h, taken at %0d, %s, and its ownership request went out %0d cycles later, beyond %0d, while other threads' ownership requests kept coming",
                                i, line_of(r.line_b), store_op.accept_cycle,
                                either(joined, "joined thread 0's queued PREFETCH.W", "waited for ownership"), waited, JoinBound));
+      end
+      $display("test: PREFETCH.W kept in %0d rounds and dropped in %0d by COUNTER[54]", kept_rounds, dropped_rounds);
+      if (alone) begin
+        need("rounds that kept the PREFETCH.W", kept_rounds, 1);
+        need("rounds that dropped the PREFETCH.W", dropped_rounds, 1);
+        return;
       end
       $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
                worst_wait, JoinBound, worst_fence);
@@ -1597,6 +1670,7 @@
       "pf_random": begin pf_random_test t = new(); return t; end
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
+      "pf_join_class_alone": begin pf_join_class_test t = new(); t.alone = 1'b1; return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
       "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
       default: return null;
@@ -1606,5 +1680,5 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "perf_stride", "model_prefetch_late_join"};
+             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "perf_stride", "model_prefetch_late_join"};
   endfunction
