@@ -293,11 +293,16 @@ Checks that leave gaps
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
   Verilator, and 77.4%, 77.8% and 77.8% at seeds 1 to 3 in the team
-  simulator. Its all-hit stream trains no stream,
-  though, so no hardware prefetch is sent while the way is disabled, and
-  the run shows only that an idle prefetcher costs the disable nothing.
-  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
-  check only that the disable ends.
+  simulator. Its all-hit stream trains no stream, so no hardware prefetch
+  is sent while the way is disabled. ``pf_way_disable_cost`` (``make
+  way-disable-stride``) disables the same way while every thread runs a
+  stride stream with the prefetcher on, and meets the target by a narrow
+  margin on the duration: the disable ends within 597 cycles (limit 600)
+  and keeps 93.4% of the access rate (0.198 against 0.212 accesses a
+  cycle), with 46 hardware prefetches sent during it, the same at seeds 1
+  to 3 in the team simulator. The streams train the same way whatever the
+  seed, so the three seeds give one figure. The test has not run in
+  Verilator yet, so it stays marked known-issue in the test list.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room

@@ -635,6 +635,13 @@ prints the figure.
      - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
        with the prefetcher on
      - –
+   * - ``pf_way_disable_cost``
+     - the same disable while every thread loads one word a line along an
+       array of its own (strides of +1, +2, -1 and +3 lines) with the
+       prefetcher on at distance 4 and allocating in the other ways; at
+       least one hardware prefetch a thread must go out during the disable
+     - ``make way-disable-stride`` (seeds 1, 2 and 3)
+     - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
        sub-word stores, a listed limit that the test prints and does not hold
@@ -1101,7 +1108,9 @@ of its thread.
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
   ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
-  (also ``make way-disable-pf`` on three seeds).
+  (also ``make way-disable-pf`` on three seeds), and the way-disable target
+  under stride streams, ``pf_way_disable_cost`` (``make
+  way-disable-stride``).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
   prefetch fills used. It also prints, for each 3,000-cycle window, the

@@ -1652,6 +1652,107 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // WAY-DISABLE COST UNDER STRIDE STREAMS
+  // ---------------------------------------------------------------------------
+  // The way-disable target with the prefetcher at work. Way 3 holds a dirty
+  // line in every set, and every thread then loads one word a line along
+  // an array of its own, with strides of +1, +2, -1 and +3 lines and the
+  // prefetcher on at distance 4, allocating in the other ways. The access
+  // rate over 600 cycles before the disable is the reference. The disable
+  // must finish within 600 cycles and keep at least 70% of that rate, and
+  // hardware prefetches must go out while it runs.
+  class pf_way_disable_cost_test extends pf_test;
+    int unsigned target_way = 3;
+    int unsigned warm = 300;
+    bit streaming;
+    mkl1_stride_stream gens[MaxThreads];
+    int target_strides[4] = '{1, 2, -1, 3};
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase fill_way = phase(0);
+      for (int s = 0; s < sets; s++) void'(store(fill_way, s % threads, word_address(6800 + s, s, s % 8)));
+      fence_all(fill_way);
+      for (int t = 0; t < threads; t++) gens[t] = stream(t, target_strides[t % 4], 1'b0, 4000);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (!streaming) return super.next_op(thread, cycle);
+      return gens[thread].take();
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!streaming) super.completed(op);
+    endfunction
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned base_start, base_end, base_count, base_prefetches;
+      longint unsigned disable_start, disable_end, disable_count, disable_prefetches;
+      int unsigned written_back = 0;
+      real base_rate, disable_rate;
+      bit met;
+      if (!settings.partition || !settings.prefetch) begin
+        test_error("this test needs a build with partitioning and the prefetcher");
+        return;
+      end
+      all_masks(8'(1 << target_way));
+      run_phases(1);
+      all_masks(~8'(1 << target_way));
+      prefetch_on(8'hff, 4);
+      streaming = 1'b1;
+      apb.wait_cycles(warm);
+
+      base_start = now();
+      base_count = ports.total_completes;
+      base_prefetches = mon().hw_requests;
+      apb.wait_cycles(WayDisableLimit);
+      base_end = now();
+      base_count = ports.total_completes - base_count;
+      base_prefetches = mon().hw_requests - base_prefetches;
+
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      disable_start = now();
+      disable_count = ports.total_completes;
+      disable_prefetches = mon().hw_requests;
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - disable_start < 20 * WayDisableLimit);
+      disable_end = now();
+      disable_count = ports.total_completes - disable_count;
+      disable_prefetches = mon().hw_requests - disable_prefetches;
+      streaming = 1'b0;
+      settle();
+
+      for (int s = 0; s < sets; s++) written_back += ports.sent(ReqWriteBack, line_of(word_address(6800 + s, s)), disable_start);
+      base_rate = real'(base_count) / real'(base_end - base_start);
+      disable_rate = real'(disable_count) / real'(disable_end - disable_start);
+      met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
+          !status[0] && !status[1];
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
+               written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads,
+               base_prefetches, disable_prefetches);
+      if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
+      if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+      need("hardware prefetches sent while the way was being disabled", disable_prefetches, threads);
+      check_streams_exact();
+      if (!met) test_error("the way-disable target was missed");
+      all_masks(8'hff);
+      mon().report("test");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
   function automatic mkl1_program make_pf_test(string name);
@@ -1671,6 +1772,7 @@
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
       "pf_join_class_alone": begin pf_join_class_test t = new(); t.alone = 1'b1; return t; end
+      "pf_way_disable_cost": begin pf_way_disable_cost_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
       "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
       default: return null;
@@ -1680,5 +1782,5 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "perf_stride", "model_prefetch_late_join"};
+             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
