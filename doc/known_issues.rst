@@ -284,11 +284,15 @@ Checks that leave gaps
   two such prefetches in all (``pf_quiesce``).
 
 - ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
-  ReadUnique waits for its CompData only through a home that orders a peer
+  ReadUnique waits for its CompData through a home that orders a peer
   request ahead of the prefetch and snoops this cache for it although its
-  directory holds no copy here. The interface allows a snoop to a line this
-  cache does not hold, but a home that tracks this cache exactly would
-  never send one while it holds the cache's own read of the line.
+  directory holds no copy here. ``pf_snoop_exact`` reaches the same cases
+  with a home that snoops only as its directory requires, on lines that
+  this cache loaded and then dropped with a clean CBO invalidate before the
+  stream prefetched them. A copy dropped by a clean victim choice would
+  serve as well, but no test aims one at a stream's lines.
+  ``pf_snoop_exact`` has not run in Verilator yet, so it stays marked
+  known-issue in the test list.
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in

@@ -42,7 +42,11 @@ Models
 - The peer L1 reads, writes whole or partial words, and evicts. Its requests
   go through the home, which snoops this cache for them. A test schedules
   peer operations itself, and ``+peer_pct`` adds random ones on the lines this
-  cache has used.
+  cache has used. A test may also have the home order a peer request just
+  ahead of one of this cache's reads or upgrades of the same line. The home
+  then snoops this cache for it even when its directory holds no copy here,
+  unless ``+home_exact`` is given or the test sets it, in which case it
+  snoops only as the directory requires.
 - The APB driver runs each test's register program alongside the traffic.
 
 At the end of a run every thread issues a FENCE, the links are left to settle
@@ -1100,6 +1104,7 @@ of its thread.
   ``pf_hw_entries`` on the MSHR testbench.
 - Top-level tests: ``pf_streams_load``, ``pf_streams_load_distance8``,
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
+  ``pf_snoop_exact``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
   ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
@@ -1252,11 +1257,25 @@ rows that say so were also run in the team simulator.
        within four cycles of a prefetch's CompAck, answered within 8 and 12
        cycles where only a prefetch filled the line. The home orders a peer
        read or write ahead of 40% of the prefetches, or just behind them,
-       and snoops this cache for it at once, and a store stream on lines
-       held shared has every prefetch CleanUnique overtaken by a peer write.
+       and snoops this cache for it at once, even when its directory holds
+       no copy here, and a store stream on lines held shared has every
+       prefetch CleanUnique overtaken by a peer write.
      - pass in both simulators; 28 SnpShared and 37 SnpUnique to filled
        lines, 9 and 10 while a prefetch waited for its CompData, 25 while a
        CleanUnique waited, 12 within four cycles of the CompAck
+   * - ``pf_snoop_exact``
+     - the cases of ``pf_snoop`` with a home that snoops only as its
+       directory requires. Before the prefetcher is turned on, other
+       threads load lines 4 to 43 of each stream and invalidate them with a
+       CBO. Clean evictions are silent, so the directory still lists an S
+       or E copy here when the stream prefetches the line, and a peer read
+       or write put ahead of that prefetch snoops this cache while the
+       prefetch waits for its CompData. The streams are 120 accesses long.
+       At least one such snoop must meet a ReadShared and one a ReadUnique
+     - pass in the team simulator; 18 SnpShared and 29 SnpUnique to filled
+       lines, 11 and 12 while a prefetch waited for its CompData (14 of
+       them to a ReadShared, 9 to a ReadUnique), 25 while a CleanUnique
+       waited, 8 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 302 later prefetches of those threads

@@ -151,6 +151,7 @@ package mkl1_tb_api_pkg;
     int unsigned poison_pct = 0;  // +poison_pct, chance a CompData beat word is poisoned
     int unsigned link_gap_pct = 0;  // +link_gap_pct, chance the home skips a send slot
     int unsigned snoop_delay = 0;  // +snoop_delay, cycles the home holds the snoop of a peer request
+    bit home_exact;  // +home_exact, a peer request put beside this cache's own snoops it only as the directory asks
 
     // peer
     int unsigned peer_pct = 0;  // +peer_pct, chance per cycle of a random peer operation
@@ -233,7 +234,7 @@ package mkl1_tb_api_pkg;
     // ordered ahead of the request, so that the request's answer waits for
     // it, or with behind set just after the request's CompAck. Its snoop goes
     // to this cache as soon as its turn comes, whatever the home's directory
-    // holds.
+    // holds, unless home_exact is set.
     virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
       behind = 1'b0;
       return null;

@@ -110,6 +110,7 @@ package mkl1_tb_pkg;
     plusarg_uint("link_gap_pct", settings.link_gap_pct);
     plusarg_uint("peer_pct", settings.peer_pct);
     plusarg_uint("snoop_delay", settings.snoop_delay);
+    if ($test$plusargs("home_exact")) settings.home_exact = 1'b1;
     flag = settings.drain_at_end;
     plusarg_uint("drain_at_end", flag);
     settings.drain_at_end = flag != 0;
@@ -431,6 +432,7 @@ package mkl1_tb_pkg;
     bit started;
     bit snoop_held;  // its snoop waits until snoop_at
     bit snoop_always;  // a peer request put ahead of this cache's request
+    bit beside;  // a peer request put beside one of this cache's requests
     longint unsigned snoop_at;
     bit snoop_sent;
     bit snoop_answered;
@@ -821,7 +823,9 @@ package mkl1_tb_pkg;
     // A peer operation that the program orders just ahead of or just behind
     // this cache's request, when the peer needs a transaction for it. The
     // request is then queued here too, so that the order is kept, and the
-    // function returns 1.
+    // function returns 1. Unless home_exact is set, a peer request put
+    // ahead snoops this cache even when the directory holds no copy here,
+    // so that the snoop meets this cache's own request in flight.
     function bit put_peer_beside(l2_req_t req, mkl1_home_txn txn, longint unsigned cycle);
       mkl1_peer_op op;
       l2_req_op_e peer_req;
@@ -837,7 +841,8 @@ package mkl1_tb_pkg;
       peers_beside++;
       if (behind) waiting.push_back(txn);
       add_home_txn(SrcPeer, peer_req, req.line, cycle);
-      waiting[$].snoop_always = 1'b1;
+      waiting[$].beside = 1'b1;
+      waiting[$].snoop_always = !settings.home_exact;
       if (!behind) waiting.push_back(txn);
       peer_txn_open = 1'b1;
       return 1'b1;
@@ -941,7 +946,7 @@ package mkl1_tb_pkg;
         if (txn.snoop_always) need = 1'b1;
         if (need) begin
           txn.snoop_held = 1'b1;
-          txn.snoop_at = cycle + (txn.src == SrcPeer && !txn.snoop_always ? settings.snoop_delay : 0);
+          txn.snoop_at = cycle + (txn.src == SrcPeer && !txn.beside ? settings.snoop_delay : 0);
         end
       end
       if (txn.snoop_held) begin

@@ -197,6 +197,7 @@
     longint unsigned to_prefetched;
     longint unsigned to_in_flight;
     longint unsigned by_case[l2_snp_op_e][3];  // filled, waiting for CompData, CleanUnique waiting for Comp
+    longint unsigned by_read[l2_req_op_e];  // waiting for CompData, by the prefetch's request
     bit gone[line_addr_t];  // taken by a SnpUnique or written back since its grant
     longint unsigned after_ack;
     longint unsigned unique_count;
@@ -238,6 +239,7 @@
           else if (filled) to_prefetched++;
           if (filled) by_case[msg.snp.op][0]++;
           else if (!r.granted) by_case[msg.snp.op][r.op == ReqCleanUnique ? 2 : 1]++;
+          if (!r.granted && r.op != ReqCleanUnique) by_read[r.op]++;
           if (r.acked && msg.cycle <= r.ack_cycle + 4) after_ack++;
           open_arrive[msg.line] = msg.cycle;
           // a line that only a prefetch filled carries no hold
@@ -278,6 +280,14 @@
   // Throughout, the home orders a peer read or write ahead of some of the
   // hardware prefetches that reach it, and snoops this cache for it while
   // the prefetch waits for its answer.
+  //
+  // pf_snoop snoops this cache for such a peer request even when the home's
+  // directory holds no copy here. pf_snoop_exact runs with a home that
+  // snoops only as its directory asks. Before the prefetcher is turned on,
+  // other threads load the lines that each stream will prefetch and
+  // invalidate them with a CBO. Clean evictions are silent, so the directory
+  // still records an S or E copy here when the stream's prefetch of the
+  // line reaches the home behind the peer's request.
   class pf_snoop_test extends pf_test;
     int unsigned ahead_pct = 40;  // hardware prefetches that get a peer request beside them
     bit [1:0] beside_turn;  // read or write, ahead or behind
@@ -291,22 +301,48 @@
     mkl1_tb_pkg::mkl1_rng rng;
     longint unsigned next_peer;
     int unsigned progress[MaxThreads];  // accesses of each thread's stream completed
+    bit exact;  // the home snoops only as its directory asks
+    int unsigned prep_lines = 40;  // lines of each stream loaded and invalidated first
+    bit prepped[line_addr_t];
+    bit prepped_turn;
+    int unsigned stream_phase;
+    int unsigned store_phase;
 
     // The home holds the snoop of a peer request for a while, so that a
     // CleanUnique of this cache can go out before the snoop arrives.
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
       settings.snoop_delay = 90;
+      settings.home_exact = exact;
       mkl1_ref_pkg::sc_must_succeed = 1'b0;
     endfunction
 
+    // Lines 4 on of each stream, the first it prefetches, are loaded by
+    // the other threads in turn and then invalidated.
+    function void prep_into(mkl1_phase prep);
+      foreach (streams[k]) begin
+        mkl1_stride_stream s = streams[k];
+        for (int unsigned i = 4; i < 4 + prep_lines && i < s.length; i++) begin
+          int unsigned other = (s.thread + 1 + i % (threads - 1)) % threads;
+          void'(load(prep, other, s.line_address(i) + paddr_t'(8 * (i % WordsPerLine))));
+          void'(add(prep, other, OpCboInval, s.line_address(i)));
+          prepped[line_of(s.line_address(i))] = 1'b1;
+        end
+      end
+    endfunction
+
     virtual function void build();
-      mkl1_phase p = phase(0);
+      mkl1_phase prep = exact ? phase(0) : null;
+      mkl1_phase p = phase(exact ? 20 : 0);
       mkl1_phase peer_reads = phase(20);
       mkl1_phase loads = phase(20);
       mkl1_phase stores = phase(20);
+      stream_phase = exact ? 1 : 0;
+      store_phase = stream_phase + 3;
+      if (exact) length = 120;
       rng = new(settings.seed + 101);
       for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, length));
+      if (exact) prep_into(prep);
       for (int l = 0; l < shared_lines; l++) begin
         peer_op(peer_reads, PeerRead, region + paddr_t'(l * LineBytes), 0);
         void'(load(loads, 1 % threads, region + paddr_t'(l * LineBytes + 8)));
@@ -337,17 +373,10 @@
       int unsigned index;
       op = super.next_peer_op(cycle);
       if (op != null) return op;
-      if (current >= phases.size() || !started || cycle < next_peer) return null;
+      if (current >= phases.size() || current < stream_phase || !started || cycle < next_peer) return null;
       next_peer = cycle + 6 + rng.below(12);
       // the store stream on shared lines leaves the peer to its prefetches
-      if (current == 3) return null;
-      // ahead of the store stream on shared lines, where its prefetches send CleanUnique
-      if (current == 3 && rng.below(4) != 0) begin
-        index = shared_next + rng.below(2);
-        if (index >= shared_lines) return null;
-        op = new(PeerWrite, region + paddr_t'(index * LineBytes + 8 * rng.below(WordsPerLine)), unique_data(), '1);
-        return op;
-      end
+      if (current == store_phase) return null;
       if (rng.below(2) == 0 && watch.requested.size() > 0) begin
         line_addr_t line = watch.requested[rng.below(watch.requested.size())];
         if (m.latest.exists(line) && m.latest[line].hw) begin
@@ -373,7 +402,7 @@
       mkl1_peer_op op;
       peer_kind_e kind;
       behind = 1'b0;
-      if (current >= phases.size() || !started) return null;
+      if (current >= phases.size() || current < stream_phase || !started) return null;
       // The monitor may not have decided a CleanUnique yet. One beyond the
       // next store of the shared store stream can only be a prefetch.
       if (req.op == ReqCleanUnique && req.line > line_of(region) + line_addr_t'(shared_next) &&
@@ -388,6 +417,10 @@
       if (req.op == ReqCleanUnique) begin
         cleanunique_seen++;
         kind = PeerWrite;
+      end else if (exact && prepped.exists(req.line)) begin
+        // the directory still lists a copy here, so a request put ahead snoops
+        kind = prepped_turn ? PeerWrite : PeerRead;
+        prepped_turn = !prepped_turn;
       end else begin
         if (rng.below(100) >= ahead_pct) return null;
         kind = beside_turn[0] ? PeerWrite : PeerRead;
@@ -400,11 +433,23 @@
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
+      if (exact) begin
+        run_phases(1);
+        settle();
+      end
       prefetch_on(8'hff, settings.pf_distance);
       run_phases(phases.size());
       settle();
-      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique",
-               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen);
+      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique; home %s",
+               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen,
+               either(exact, "snooping as its directory asks", "snooping for every peer request put ahead"));
+      $display("test: snoops while a hardware prefetch waited for its CompData: %0d SnpShared, %0d SnpUnique; %0d to a ReadShared, %0d to a ReadUnique",
+               watch.by_case[SnpShared][1], watch.by_case[SnpUnique][1], watch.by_read[ReqReadShared],
+               watch.by_read[ReqReadUnique]);
+      if (exact) begin
+        need("snoops to lines whose hardware ReadShared waited for its CompData", watch.by_read[ReqReadShared], 1);
+        need("snoops to lines whose hardware ReadUnique waited for its CompData", watch.by_read[ReqReadUnique], 1);
+      end
       need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
       need("snoops to lines whose hardware prefetch had no grant yet", watch.to_in_flight, 2);
       need("snoops to lines within four cycles of their hardware prefetch's CompAck", watch.after_ack, 1);
@@ -1760,6 +1805,7 @@
       "pf_streams_load": begin pf_streams_test t = new(); return t; end
       "pf_streams_store": begin pf_streams_test t = new(); t.stores = 1'b1; return t; end
       "pf_snoop": begin pf_snoop_test t = new(); return t; end
+      "pf_snoop_exact": begin pf_snoop_test t = new(); t.exact = 1'b1; return t; end
       "pf_way_disable": begin pf_way_disable_test t = new(); return t; end
       "pf_partition": begin pf_partition_test t = new(); return t; end
       "pf_quiesce": begin pf_quiesce_test t = new(); return t; end
@@ -1780,7 +1826,7 @@
   endfunction
 
   function automatic void add_pf_test_names(ref string names[$]);
-    names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
+    names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_snoop_exact", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
              "pf_random_peer", "pf_join_class", "pf_join_class_alone", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
