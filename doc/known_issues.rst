@@ -311,11 +311,20 @@ Checks that leave gaps
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room
   rule of its pass was granted in the first cycle in which it could be in
-  every other round, and we reason that this holds while misses reach the
-  miss queue at most one a cycle and MSHRs are granted one a cycle under
-  that rule. The aging of such a prefetch is therefore seen at the ports
-  only after a write-back, and otherwise left to the miss queue unit test
-  ``pf_aged``.
+  every other round. With one miss arriving a cycle and one grant a cycle,
+  no demand miss or ownership request is ready ahead of such a prefetch
+  unless one is released in that cycle. ``room_aged_busy`` releases a load
+  miss queued behind a write-back buffer with the WbAck, swept around the
+  prefetch's turn. In rounds where the WbAck comes one or two cycles after
+  the prefetch's turn, the kept prefetch's request goes out about 180
+  cycles after it was taken, about 20 cycles after the home lets the held
+  grants go and while the store loops still run. The ports show that wait
+  but not the miss queue, so that the prefetch was allocated in the
+  ownership class rather than after the queued ownership requests is
+  inferred from the timing, not seen. The reach rests on a one- or
+  two-cycle window that a change in the miss queue's timing would move.
+  The test has not run in Verilator yet, so it stays marked known-issue in
+  the test list.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,

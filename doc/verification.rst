@@ -46,7 +46,8 @@ Models
   ahead of one of this cache's reads or upgrades of the same line. The home
   then snoops this cache for it even when its directory holds no copy here,
   unless ``+home_exact`` is given or the test sets it, in which case it
-  snoops only as the directory requires.
+  snoops only as the directory requires. A test can also hold back the
+  home's grants and the WbAck of a chosen line.
 - The APB driver runs each test's register program alongside the traffic.
 
 At the end of a run every thread issues a FENCE, the links are left to settle
@@ -958,6 +959,19 @@ in the cycle after another one, which is what fills the queue.
        and an L2 round trip
      - 2 of 14 rounds in which a prefetch's request went out after at least
        8 ownership requests of stores taken after it
+   * - ``room_aged_busy``
+     - AM-3 with no write-back on the prefetch's line. Thread 1 writes back a
+       dirty line with a CBO and loads it, and the home holds the WbAck, so
+       the load's miss waits in its queue. With the home holding every
+       grant, threads 2 to 7 store to new lines until 4 or 5 MSHRs are free.
+       Thread 0 takes a core prefetch of a new line, thread 2 a load of a
+       new line in the next cycle, and threads 3 to 7 run store loops, while
+       the home lets the WbAck go from 1 cycle before to 4 cycles after the
+       prefetch's turn. The grants stay held for 160 cycles and the loops
+       run 200 cycles more. A prefetch that ``COUNTER[54]`` reports dropped
+       sends nothing, and one kept has its request out before the loops stop
+     - 1 of 12 rounds in which a kept prefetch's request went out at least
+       65 cycles after it was taken and before the loops stopped
    * - ``room_prefetch_busy``
      - the home holds every grant while threads 1 to 7 have 21 misses out,
        and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
@@ -1013,6 +1027,12 @@ both):
    * - ``room_prefetch_busy``
      - passes
      - 6 of 6 rounds
+   * - ``room_aged_busy``
+     - passes in the team simulator
+     - 3 of 12 rounds (the WbAck 1 and 2 cycles after the prefetch's turn),
+       each prefetch sent 177 to 182 cycles after it was taken, about 20
+       cycles after the grants were let go, behind 5 ownership requests of
+       later stores; the other 9 sent their prefetch within 12 cycles
 
 On the released design the AMO runs with three or more threads and
 ``room_lrsc_amo`` stopped on the assertion that the write-half queue is
@@ -1023,7 +1043,11 @@ write-back buffer waiting about 2,500 cycles, until the store loops
 stopped, so neither the disable nor the quiesced report came within its
 limit. Its first 10 rounds never left a kept prefetch waiting, on either
 design, because a prefetch kept by the room rule of its pass is granted in
-the first cycle in which it can be.
+the first cycle in which it can be. ``room_aged_busy`` therefore has a
+WbAck make a queued load miss ready in the cycles after the prefetch's
+pass, so that the miss and the load behind the prefetch take the grants
+ahead of it and the spare count falls below what the prefetch's grant
+needs.
 
 Unit testbenches
 ----------------

@@ -229,6 +229,12 @@ package mkl1_tb_api_pkg;
       return 1'b1;
     endfunction
 
+    // asked every cycle in which the home could send the WbAck of a
+    // WriteBack or WriteClean; the WbAck waits while it returns 0
+    virtual function bit wback_now(line_addr_t line, longint unsigned cycle);
+      return 1'b1;
+    endfunction
+
     // asked when a read or upgrade of this cache reaches the home while the
     // peer is idle. A peer operation of the same line returned here is
     // ordered ahead of the request, so that the request's answer waits for

@@ -910,6 +910,7 @@ package mkl1_tb_pkg;
       if (txn.op inside {ReqWriteBack, ReqWriteClean}) begin
         l2_rsp_t rsp;
         if (!write_beats.exists(txn.line) || write_beats[txn.line].size() < BeatsPerLine) return;
+        if (test_program != null && !test_program.wback_now(txn.line, cycle)) return;
         for (int b = 0; b < BeatsPerLine; b++) begin
           l1_dat_t beat = write_beats[txn.line].pop_front();
           if (beat.beat != b[0])

@@ -473,6 +473,194 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // PREFETCH AGED BEHIND DEMAND MISSES
+  // ---------------------------------------------------------------------------
+  // AM-3 without a write-back on the prefetch's own line. A kept prefetch is
+  // granted in the cycle after its pass unless a demand miss or ownership
+  // request is then ready ahead of it, and one miss arrives a cycle, so the
+  // test makes one ready by a WbAck. Thread 1 writes back a dirty line of
+  // its own with a CBO and loads it, so its miss waits in its queue for the
+  // WbAck, which the home holds. With the home holding every grant, threads
+  // 2 to 7 store to new lines until all but Free MSHRs are busy. Thread 0
+  // then takes a core prefetch of a new line, thread 2 a load of a new line
+  // in the next cycle, and threads 3 to 7 store loops on new lines from the
+  // cycle after, while the home lets the WbAck go at an offset swept around
+  // the prefetch. The grants stay held for BusyHoldCycles, then the home lets
+  // them go and the loops run BusyLoopCycles more. Each round reads counter 54
+  // around the prefetch: one it reports dropped must send nothing, and one
+  // kept must have its request out before the loops stop, since after 64
+  // cycles it is allocated as an ownership request would be. A round
+  // reaches the case when its prefetch was kept and its request went out at
+  // least 65 cycles after it was taken and before the loops stopped.
+  localparam int unsigned BusyHoldCycles = 160;
+  localparam int unsigned BusyLoopCycles = 200;
+  localparam int unsigned BusyAgeCycles = 65;
+
+  class room_aged_busy_test extends room_aged_prefetch_test;
+    int unsigned free_counts[2] = '{4, 5};
+    int offsets[$];
+    bit setup_on;
+    bit busy_loops;
+    mkl1_core_op own_ops[$];  // thread 1's CBO and load
+    bit own_go;
+    mkl1_core_op prefetch_op;
+    bit prefetch_given;
+    longint unsigned fire_at;
+    mkl1_core_op demand_op;
+    bit demand_given;
+    line_addr_t held_line;
+    longint unsigned release_at;
+    bit release_set;
+    int unsigned busy_reached;
+    int unsigned busy_kept;
+    int unsigned busy_dropped;
+
+    virtual function void build();
+      for (int d = -1; d <= 4; d++) offsets.push_back(d);
+    endfunction
+
+    virtual function bit wback_now(line_addr_t line, longint unsigned cycle);
+      return line != held_line || (release_set && cycle >= release_at);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      paddr_t addr;
+      if (!setup_on && !busy_loops && !own_go && fire_at == 0) return super.next_op(thread, cycle);
+      case (thread)
+        0: begin
+          if (fire_at == 0 || cycle < fire_at || prefetch_op == null || prefetch_given) return null;
+          prefetch_given = 1'b1;
+          return prefetch_op;
+        end
+        1: begin
+          if (!own_go || own_ops.size() == 0) return null;
+          return own_ops.pop_front();
+        end
+        default: begin
+          if (thread == 2 && demand_op != null && prefetch_op != null && prefetch_op.accept_cycle != 0 &&
+              !demand_given && cycle > prefetch_op.accept_cycle) begin
+            demand_given = 1'b1;
+            return demand_op;
+          end
+          if (setup_on) begin
+            if (setup_left == 0) return null;
+            setup_left--;
+          end else if (!busy_loops || thread == 2) begin
+            return null;
+          end
+        end
+      endcase
+      addr = word_address(23000 + fresh_next, (fresh_next * 5 + 1) % sets, fresh_next % 8);
+      fresh_next++;
+      op = new(thread, OpStore, addr, SizeDouble, unique_data());
+      store_ops[line_of(addr)] = op;
+      return op;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      int unsigned round = 0;
+      if (!settings.counters) begin
+        test_error("this test needs a build with counters");
+        return;
+      end
+      reg_write(CounterCtrlAddr, 32'h3);
+      foreach (free_counts[f])
+      foreach (offsets[k]) begin
+        logic [31:0] dropped_before, dropped_after;
+        paddr_t own_line = word_address(22000 + round, (3 * round + 2) % sets);
+        paddr_t target = word_address(22500 + round, (5 * round + 7) % sets);
+        longint unsigned start, wback, request, hold_end, loops_end;
+        int unsigned busy = settings.mshrs - free_counts[f];
+        int unsigned later_sent;
+        bit kept;
+        mkl1_phase p = phase(0);
+
+        // thread 1's line dirty, then written back and loaded behind its WbAck
+        void'(store(p, 1, own_line));
+        void'(add(p, 1, OpFence, '0));
+        run_phases(phases.size());
+        held_line = line_of(own_line);
+        release_set = 1'b0;
+        holding = 1'b1;
+        start = now();
+        own_ops.delete();
+        own_ops.push_back(new(1, OpCboInval, own_line));
+        own_go = 1'b1;
+        wback = 0;
+        while (wback == 0 && now() - start < 400) begin
+          apb.wait_cycles(1);
+          if (ports.sent(ReqWriteBack, held_line, start) != 0) wback = now();
+        end
+        if (wback == 0) test_error($sformatf("round %0d: no WriteBack of line %011h", round, held_line));
+        own_ops.push_back(new(1, OpLoad, own_line | 8, SizeDouble));
+
+        // all but the chosen number of MSHRs busy under held grants
+        setup_left = busy;
+        setup_on = 1'b1;
+        while (reads_since(start) < busy && now() - start < 1000) apb.wait_cycles(1);
+        apb.wait_cycles(12);
+        setup_on = 1'b0;
+
+        // the prefetch, the demand behind it, the WbAck around it
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_before);
+        prefetch_op = new(0, round % 2 ? OpPrefetchR : OpPrefetchW, target);
+        demand_op = new(2, OpLoad, word_address(22800 + round, (7 * round + 11) % sets, 3), SizeDouble);
+        prefetch_given = 1'b0;
+        demand_given = 1'b0;
+        fire_at = now() + 2;
+        release_at = fire_at + longint'(offsets[k]);
+        release_set = 1'b1;
+        while (prefetch_op.accept_cycle == 0 && now() - fire_at < 200) apb.wait_cycles(1);
+        apb.wait_cycles(1);
+        busy_loops = 1'b1;
+        apb.wait_cycles(BusyHoldCycles);
+        hold_end = now();
+        holding = 1'b0;
+        apb.wait_cycles(BusyLoopCycles);
+        busy_loops = 1'b0;
+        loops_end = now();
+        while (!demand_op.completed && now() - loops_end < 2000) apb.wait_cycles(4);
+        while (ports.open_read.num() != 0 && now() - loops_end < 20000) apb.wait_cycles(8);
+        apb.wait_cycles(100);
+        reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
+        own_go = 1'b0;
+        fire_at = 0;
+
+        request = request_of(line_of(target), prefetch_op.accept_cycle);
+        kept = dropped_after == dropped_before;
+        later_sent = request != 0 ? behind(prefetch_op.accept_cycle, request) : 0;
+        if (kept) busy_kept++;
+        else busy_dropped++;
+        $display("room: busy round %0d, %0d MSHRs free, WbAck let go %0d cycles from the prefetch's turn: %s taken at %0d, %s; held grants let go at %0d, loops stopped at %0d%s",
+                 round, free_counts[f], offsets[k], prefetch_op.op.name(), prefetch_op.accept_cycle,
+                 either(kept, request != 0 ? $sformatf("kept, request after %0d cycles behind %0d later stores' ownership requests",
+                                                      request - prefetch_op.accept_cycle, later_sent) : "kept, no request",
+                        "dropped"), hold_end, loops_end,
+                 either(request != 0 && request > loops_end, ", request after the loops stopped", ""));
+        if (dropped_after > dropped_before + 1)
+          test_error($sformatf("round %0d: COUNTER[54] rose by %0d for one core prefetch", round, dropped_after - dropped_before));
+        if (!kept && request != 0)
+          test_error($sformatf("round %0d: COUNTER[54] reports the %s of line %011h dropped, but its line was requested at %0d",
+                               round, prefetch_op.op.name(), line_of(target), request));
+        if (kept && (request == 0 || request > loops_end))
+          test_error($sformatf("round %0d: COUNTER[54] reports the %s of line %011h kept, but its request %s",
+                               round, prefetch_op.op.name(), line_of(target),
+                               request == 0 ? "never went out" : "went out only after the other threads' loops stopped"));
+        if (kept && request != 0 && request <= loops_end && request - prefetch_op.accept_cycle >= BusyAgeCycles) busy_reached++;
+        prefetch_op = null;
+        demand_op = null;
+        round++;
+      end
+      $display("room: %0d prefetches kept and %0d dropped; %0d kept prefetches sent at least %0d cycles after they were taken, while the loops ran (at least 1)",
+               busy_kept, busy_dropped, busy_reached, BusyAgeCycles);
+      if (busy_reached < 1)
+        test_error($sformatf("no kept prefetch waited %0d cycles for its MSHR behind demand misses and ownership requests, so the aging was not reached",
+                             BusyAgeCycles));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // CORE PREFETCH WITH EVERY MSHR BUSY
   // ---------------------------------------------------------------------------
   // The home holds back every grant while threads 1 to 7 each store to two
@@ -597,10 +785,11 @@
       "room_lrsc_amo": begin room_lrsc_amo_test t = new(); return t; end
       "room_aged_prefetch": begin room_aged_prefetch_test t = new(); return t; end
       "room_prefetch_busy": begin room_prefetch_busy_test t = new(); return t; end
+      "room_aged_busy": begin room_aged_busy_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_room_test_names(ref string names[$]);
-    names = {names, "room_lrsc_amo", "room_aged_prefetch", "room_prefetch_busy"};
+    names = {names, "room_lrsc_amo", "room_aged_prefetch", "room_prefetch_busy", "room_aged_busy"};
   endfunction
