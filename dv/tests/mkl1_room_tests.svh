@@ -574,6 +574,7 @@
         int unsigned busy = settings.mshrs - free_counts[f];
         int unsigned later_sent;
         bit kept;
+        mkl1_core_op own_op;
         mkl1_phase p = phase(0);
 
         // thread 1's line dirty, then written back and loaded behind its WbAck
@@ -585,7 +586,8 @@
         holding = 1'b1;
         start = now();
         own_ops.delete();
-        own_ops.push_back(new(1, OpCboInval, own_line));
+        own_op = new(1, OpCboInval, own_line);
+        own_ops.push_back(own_op);
         own_go = 1'b1;
         wback = 0;
         while (wback == 0 && now() - start < 400) begin
@@ -593,7 +595,8 @@
           if (ports.sent(ReqWriteBack, held_line, start) != 0) wback = now();
         end
         if (wback == 0) test_error($sformatf("round %0d: no WriteBack of line %011h", round, held_line));
-        own_ops.push_back(new(1, OpLoad, own_line | 8, SizeDouble));
+        own_op = new(1, OpLoad, own_line | 8, SizeDouble);
+        own_ops.push_back(own_op);
 
         // all but the chosen number of MSHRs busy under held grants
         setup_left = busy;
