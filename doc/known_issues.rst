@@ -32,7 +32,8 @@ Tests that fail
   one to three cycles after the same thread's ``OpCboInval`` of the line,
   while MSHRs are free, is neither counted by counter 54 nor sent: no
   request for the line follows the WbAck of the CBO's WriteBack in the
-  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator). By
+  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator, and
+  round 1 in Verilator, which stops at the first error). By
   Marikina-L1D interface, Memory ordering, a kept prefetch waits at most 64
   cycles for an MSHR, and by Marikina-L1D architecture, Misses, MSHRs and
   fills, a core prefetch of an absent or evicting line that completes
@@ -291,8 +292,6 @@ Checks that leave gaps
   this cache loaded and then dropped with a clean CBO invalidate before the
   stream prefetched them. A copy dropped by a clean victim choice would
   serve as well, but no test aims one at a stream's lines.
-  ``pf_snoop_exact`` has not run in Verilator yet, so it stays marked
-  known-issue in the test list.
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
@@ -304,9 +303,8 @@ Checks that leave gaps
   margin on the duration: the disable ends within 597 cycles (limit 600)
   and keeps 93.4% of the access rate (0.198 against 0.212 accesses a
   cycle), with 46 hardware prefetches sent during it, the same at seeds 1
-  to 3 in the team simulator. The streams train the same way whatever the
-  seed, so the three seeds give one figure. The test has not run in
-  Verilator yet, so it stays marked known-issue in the test list.
+  to 3 in the team simulator and in Verilator. The streams train the same
+  way whatever the seed, so the three seeds give one figure.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room
@@ -323,8 +321,6 @@ Checks that leave gaps
   ownership class rather than after the queued ownership requests is
   inferred from the timing, not seen. The reach rests on a one- or
   two-cycle window that a change in the miss queue's timing would move.
-  The test has not run in Verilator yet, so it stays marked known-issue in
-  the test list.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,

@@ -1028,7 +1028,7 @@ both):
      - passes
      - 6 of 6 rounds
    * - ``room_aged_busy``
-     - passes in the team simulator
+     - passes
      - 3 of 12 rounds (the WbAck 1 and 2 cycles after the prefetch's turn),
        each prefetch sent 177 to 182 cycles after it was taken, about 20
        cycles after the grants were let go, behind 5 ownership requests of
@@ -1296,7 +1296,7 @@ rows that say so were also run in the team simulator.
        or write put ahead of that prefetch snoops this cache while the
        prefetch waits for its CompData. The streams are 120 accesses long.
        At least one such snoop must meet a ReadShared and one a ReadUnique
-     - pass in the team simulator; 18 SnpShared and 29 SnpUnique to filled
+     - pass in both simulators; 18 SnpShared and 29 SnpUnique to filled
        lines, 11 and 12 while a prefetch waited for its CompData (14 of
        them to a ReadShared, 9 to a ReadUnique), 25 while a CleanUnique
        waited, 8 within four cycles of the CompAck
@@ -1352,7 +1352,7 @@ rows that say so were also run in the team simulator.
        nothing else asks for line B: a ``PREFETCH.W`` that counter 54
        reports dropped sends no request for B, and one kept sends exactly
        one ReadUnique or CleanUnique and no ReadShared
-     - fails in the team simulator: the rounds at gaps 0 and 3 with delay
+     - fails in both simulators: the rounds at gaps 0 and 3 with delay
        12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
        known issue); the other four rounds count the drop and send nothing
    * - ``model_prefetch_late_join``

@@ -1785,7 +1785,7 @@
           !status[0] && !status[1];
       $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
                written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
-               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, either(met, "met", "MISSED"), threads,
                base_prefetches, disable_prefetches);
       if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
       if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
