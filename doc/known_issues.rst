@@ -316,11 +316,14 @@ Checks that leave gaps
   prefetch's turn. In rounds where the WbAck comes one or two cycles after
   the prefetch's turn, the kept prefetch's request goes out about 180
   cycles after it was taken, about 20 cycles after the home lets the held
-  grants go and while the store loops still run. The ports show that wait
-  but not the miss queue, so that the prefetch was allocated in the
-  ownership class rather than after the queued ownership requests is
-  inferred from the timing, not seen. The reach rests on a one- or
-  two-cycle window that a change in the miss queue's timing would move.
+  grants go and while the store loops still run. Only 3 requests went out
+  between that release and the prefetch's, and 8 to 23 ownership requests
+  of stores taken before the release went out after it. The ports do not
+  show which of those stores had their request queued rather than still in
+  the store buffer, so that the prefetch was allocated in the ownership
+  class ahead of queued ownership requests is inferred, not seen. The reach
+  rests on a one- or two-cycle window that a change in the miss queue's
+  timing would move.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,

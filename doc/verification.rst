@@ -1031,8 +1031,10 @@ both):
      - passes
      - 3 of 12 rounds (the WbAck 1 and 2 cycles after the prefetch's turn),
        each prefetch sent 177 to 182 cycles after it was taken, about 20
-       cycles after the grants were let go, behind 5 ownership requests of
-       later stores; the other 9 sent their prefetch within 12 cycles
+       cycles after the grants were let go, with 3 reads and upgrades sent
+       between that release and the prefetch's request and 8 to 23
+       ownership requests of stores taken before the release sent after
+       it; the other 9 sent their prefetch within 12 cycles
 
 On the released design the AMO runs with three or more threads and
 ``room_lrsc_amo`` stopped on the assertion that the write-half queue is

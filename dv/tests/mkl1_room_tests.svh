@@ -519,6 +519,18 @@
       for (int d = -1; d <= 4; d++) offsets.push_back(d);
     endfunction
 
+    // ownership requests sent in (after, to] for stores taken before taken_before
+    function int unsigned overtaken(longint unsigned taken_before, longint unsigned after, longint unsigned to);
+      int unsigned count = 0;
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.cycle <= after || m.cycle > to || !(m.req.op inside {ReqReadUnique, ReqCleanUnique})) continue;
+        if (store_ops.exists(m.line) && store_ops[m.line].accept_cycle != 0 && store_ops[m.line].accept_cycle < taken_before)
+          count++;
+      end
+      return count;
+    endfunction
+
     virtual function bit wback_now(line_addr_t line, longint unsigned cycle);
       return line != held_line || (release_set && cycle >= release_at);
     endfunction
@@ -650,7 +662,12 @@
           test_error($sformatf("round %0d: COUNTER[54] reports the %s of line %011h kept, but its request %s",
                                round, prefetch_op.op.name(), line_of(target),
                                request == 0 ? "never went out" : "went out only after the other threads' loops stopped"));
-        if (kept && request != 0 && request <= loops_end && request - prefetch_op.accept_cycle >= BusyAgeCycles) busy_reached++;
+        if (kept && request != 0 && request <= loops_end && request - prefetch_op.accept_cycle >= BusyAgeCycles) begin
+          busy_reached++;
+          $display("room: busy round %0d: %0d reads and upgrades went out from the release of the grants to the prefetch's request, and %0d ownership requests of stores taken before that release went out after it",
+                   round, ports.sent_any(ReqReadShared, hold_end, request - 1) + ports.sent_any(ReqReadUnique, hold_end, request - 1) +
+                   ports.sent_any(ReqCleanUnique, hold_end, request - 1), overtaken(hold_end, request, loops_end));
+        end
         prefetch_op = null;
         demand_op = null;
         round++;
