@@ -406,10 +406,13 @@ thread queue at most two hardware prefetches, too few in flight for the
 stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
-entry counts the cycles it has waited for an MSHR, up to 64
-(``PrefetchAgeCycles``). A prefetch whose miss arrived in cycle c and that
-still waits in cycle c + 65 or later is allocated as an ownership request,
-in the same round robin, and no MSHR room rule applies to it any more.
+entry counts the cycles it has waited for an MSHR, up to the top parameter
+``PrefetchAge`` (``PrefetchAgeCycles``, 64, in every shipped build). A
+prefetch whose miss arrived in cycle c and that still waits in cycle
+c + ``PrefetchAge`` + 1 or later is allocated as an ownership request, in the same round
+robin, and no MSHR room rule applies to it any more. Only a formal task
+sets the age lower, so that its proof reaches an aged prefetch within its
+depth.
 Without this, other threads' demand misses and ownership requests could keep
 a prefetch queued for good, and its reserved way and entry would keep a way
 disable, a thread park or a cleared prefetch enable from finishing. Release

@@ -72,6 +72,12 @@ Parameters and builds
      - 0
      - 1
      - per-thread stride prefetcher (see Hardware prefetch)
+   * - ``PrefetchAge``
+     - 64
+     - 64
+     - 64
+     - cycles a kept prefetch may wait for an MSHR behind other requests
+       (see Core requests). A formal task may set it lower.
 
 Lines are 64 bytes and words 8 bytes. Physical addresses are 48 bits. All
 record types named below are packed structs of the package ``mkl1_pkg``.
@@ -313,9 +319,9 @@ thread to another.
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
   waits in its thread's miss queue for an MSHR behind the demand misses and
-  ownership requests, but for at most 64 cycles. After that it is given an
-  MSHR as an ownership request would be, so it never keeps its way, its
-  queue entry or a thread park waiting for longer.
+  ownership requests, but for at most ``PrefetchAge`` cycles. After that it
+  is given an MSHR as an ownership request would be, so it never keeps its
+  way, its queue entry or a thread park waiting for longer.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits

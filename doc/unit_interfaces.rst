@@ -425,8 +425,9 @@ their thread has ``MqMinFreeEntries`` free, and a prefetch of either kind
 arrives only while ``mshr_spare_o`` is at least ``prefetch_min_free``. A
 queued prefetch counts in the spare itself, so it is granted an MSHR while
 the spare, not limited at 0, is at least ``prefetch_min_free - 1``, or as an
-ownership request once it has waited ``PrefetchAgeCycles``. The queue never
-drops a miss it has taken. ``prefetch_ok_o`` is ``mshr_spare_o`` compared
+ownership request once it has waited ``PrefetchAge`` cycles, a parameter of
+the queue and the top (``PrefetchAgeCycles``, 64, by default). The queue
+never drops a miss it has taken. ``prefetch_ok_o`` is ``mshr_spare_o`` compared
 with ``prefetch_min_free``, for the core prefetch in S2.
 
 Coherence and fill path (``mkl1_coherence``, ``mkl1_fill_evict``)

@@ -10,7 +10,8 @@ module mkl1_miss_queue
     parameter int unsigned NumMshrs = DefMshrs,
     parameter int unsigned SbDepth = DefSbDepth,
     parameter int unsigned MqDepth = DefMqDepth,
-    parameter int unsigned NumWbb = DefWbb
+    parameter int unsigned NumWbb = DefWbb,
+    parameter int unsigned PrefetchAge = PrefetchAgeCycles
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -65,7 +66,7 @@ module mkl1_miss_queue
   localparam int unsigned MinFreeMshrs = prefetch_min_free(NumMshrs);
   localparam int unsigned SpareWidth = CountWidth + 1;  // signed: queued misses may exceed free MSHRs
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
-  localparam int unsigned AgeWidth = $clog2(PrefetchAgeCycles + 1);
+  localparam int unsigned AgeWidth = $clog2(PrefetchAge + 1);
 
   // ---------------------------------------------------------------------------
   // BUILD CHECKS
@@ -81,6 +82,9 @@ module mkl1_miss_queue
   end
   if (NumSets > MaxSets || SbDepth > MaxSbDepth) begin : g_bad_sizes
     $error("set or store buffer count out of range");
+  end
+  if (PrefetchAge < 1) begin : g_bad_age
+    $error("PrefetchAge must be at least one cycle");
   end
 
   // ---------------------------------------------------------------------------
@@ -111,7 +115,7 @@ module mkl1_miss_queue
     wbb_idx_t   wbb;
     logic       own;           // ownership wanted by the primary or a follower
     logic       hw_only;       // made by a hardware prefetch and joined by nothing since
-    age_t       age;           // cycles queued, held at PrefetchAgeCycles
+    age_t       age;           // cycles queued, held at PrefetchAge
   } entry_t;
 
   entry_t [NumEntries-1:0] entry_q;
@@ -258,12 +262,12 @@ module mkl1_miss_queue
   logic alloc_fire;
   logic aged_grant;
 
-  // A prefetch queued for PrefetchAgeCycles competes as an ownership request,
+  // A prefetch queued for PrefetchAge cycles competes as an ownership request,
   // so demand and ownership traffic of other threads cannot hold its way and
   // entry for good.
   always_comb begin
     for (int unsigned n = 0; n < NumEntries; n++) begin
-      aged[n] = entry_q[n].alloc_class == ClassPrefetch && entry_q[n].age == age_t'(PrefetchAgeCycles);
+      aged[n] = entry_q[n].alloc_class == ClassPrefetch && entry_q[n].age == age_t'(PrefetchAge);
     end
   end
 
@@ -404,7 +408,7 @@ module mkl1_miss_queue
       entry_d[n].own = own_now[n];
       entry_d[n].alloc_class = class_now[n];
       entry_d[n].hw_only = hw_only_now[n];
-      if (entry_q[n].valid && entry_q[n].pending && entry_q[n].age != age_t'(PrefetchAgeCycles)) begin
+      if (entry_q[n].valid && entry_q[n].pending && entry_q[n].age != age_t'(PrefetchAge)) begin
         entry_d[n].age = entry_q[n].age + 1'b1;
       end
       if (pick[n] && alloc_ready_i) begin

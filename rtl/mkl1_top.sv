@@ -14,7 +14,8 @@ module mkl1_top
   parameter bit EnableSecded = 1'b1,
   parameter bit EnablePartition = 1'b1,
   parameter bit EnableCounters = 1'b1,
-  parameter bit EnablePrefetch = 1'b1
+  parameter bit EnablePrefetch = 1'b1,
+  parameter int unsigned PrefetchAge = PrefetchAgeCycles  // shortened only by proofs
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -625,13 +626,14 @@ module mkl1_top
   // MISS QUEUES AND MSHRS
   // ---------------------------------------------------------------------------
   mkl1_miss_queue #(
-    .NumThreads(NumThreads),
-    .NumSets   (NumSets),
-    .NumWays   (NumWays),
-    .NumMshrs  (NumMshrs),
-    .SbDepth   (SbDepth),
-    .MqDepth   (MqDepth),
-    .NumWbb    (NumWbb)
+    .NumThreads (NumThreads),
+    .NumSets    (NumSets),
+    .NumWays    (NumWays),
+    .NumMshrs   (NumMshrs),
+    .SbDepth    (SbDepth),
+    .MqDepth    (MqDepth),
+    .NumWbb     (NumWbb),
+    .PrefetchAge(PrefetchAge)
   ) u_miss_queue (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
