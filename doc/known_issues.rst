@@ -28,6 +28,18 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
+- ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
+  one to three cycles after the same thread's ``OpCboInval`` of the line,
+  while MSHRs are free, is neither counted by counter 54 nor sent: no
+  request for the line follows the WbAck of the CBO's WriteBack in the
+  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator). By
+  Marikina-L1D interface, Memory ordering, a kept prefetch waits at most 64
+  cycles for an MSHR, and by Marikina-L1D architecture, Misses, MSHRs and
+  fills, a core prefetch of an absent or evicting line that completes
+  without a miss is a drop that counter 54 counts. The case is with the
+  designer. ``pf_join_class`` passes on the same rounds because the store
+  that follows the prefetch sends its own ReadUnique.
+
 Targets missed
 --------------
 
@@ -225,8 +237,11 @@ Checks that leave gaps
   (bound 1,000), the same in Verilator. The rounds whose other threads
   start their stores at once,
   and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
-  for MSHR room. A top-level test that checks the drop at the request link
-  is not written yet.
+  for MSHR room. Each round now also checks the PREFETCH.W at the request
+  link against counter 54, but a kept prefetch that is lost cannot be told
+  from one that the store joined, since the store then sends the same
+  ReadUnique. ``pf_join_class_alone`` leaves the store out and fails
+  (Tests that fail).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
@@ -269,29 +284,47 @@ Checks that leave gaps
   two such prefetches in all (``pf_quiesce``).
 
 - ``pf_snoop`` reaches snoops to a line whose hardware ReadShared or
-  ReadUnique waits for its CompData only through a home that orders a peer
+  ReadUnique waits for its CompData through a home that orders a peer
   request ahead of the prefetch and snoops this cache for it although its
-  directory holds no copy here. The interface allows a snoop to a line this
-  cache does not hold, but a home that tracks this cache exactly would
-  never send one while it holds the cache's own read of the line.
+  directory holds no copy here. ``pf_snoop_exact`` reaches the same cases
+  with a home that snoops only as its directory requires, on lines that
+  this cache loaded and then dropped with a clean CBO invalidate before the
+  stream prefetched them. A copy dropped by a clean victim choice would
+  serve as well, but no test aims one at a stream's lines.
+  ``pf_snoop_exact`` has not run in Verilator yet, so it stays marked
+  known-issue in the test list.
 - ``way_disable_cost_pf`` (``make way-disable-pf``) runs the way-disable
   target with the prefetcher on for every thread and meets it: the disable
   ends within 576 cycles and keeps 77.8% of the access rate at seed 1 in
   Verilator, and 77.4%, 77.8% and 77.8% at seeds 1 to 3 in the team
-  simulator. Its all-hit stream trains no stream,
-  though, so no hardware prefetch is sent while the way is disabled, and
-  the run shows only that an idle prefetcher costs the disable nothing.
-  ``pf_way_disable`` and ``pf_mshrs_full`` disable a way under streams and
-  check only that the disable ends.
+  simulator. Its all-hit stream trains no stream, so no hardware prefetch
+  is sent while the way is disabled. ``pf_way_disable_cost`` (``make
+  way-disable-stride``) disables the same way while every thread runs a
+  stride stream with the prefetcher on, and meets the target by a narrow
+  margin on the duration: the disable ends within 597 cycles (limit 600)
+  and keeps 93.4% of the access rate (0.198 against 0.212 accesses a
+  cycle), with 46 hardware prefetches sent during it, the same at seeds 1
+  to 3 in the team simulator. The streams train the same way whatever the
+  seed, so the three seeds give one figure. The test has not run in
+  Verilator yet, so it stays marked known-issue in the test list.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room
   rule of its pass was granted in the first cycle in which it could be in
-  every other round, and we reason that this holds while misses reach the
-  miss queue at most one a cycle and MSHRs are granted one a cycle under
-  that rule. The aging of such a prefetch is therefore seen at the ports
-  only after a write-back, and otherwise left to the miss queue unit test
-  ``pf_aged``.
+  every other round. With one miss arriving a cycle and one grant a cycle,
+  no demand miss or ownership request is ready ahead of such a prefetch
+  unless one is released in that cycle. ``room_aged_busy`` releases a load
+  miss queued behind a write-back buffer with the WbAck, swept around the
+  prefetch's turn. In rounds where the WbAck comes one or two cycles after
+  the prefetch's turn, the kept prefetch's request goes out about 180
+  cycles after it was taken, about 20 cycles after the home lets the held
+  grants go and while the store loops still run. The ports show that wait
+  but not the miss queue, so that the prefetch was allocated in the
+  ownership class rather than after the queued ownership requests is
+  inferred from the timing, not seen. The reach rests on a one- or
+  two-cycle window that a change in the miss queue's timing would move.
+  The test has not run in Verilator yet, so it stays marked known-issue in
+  the test list.
 
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,

@@ -42,7 +42,12 @@ Models
 - The peer L1 reads, writes whole or partial words, and evicts. Its requests
   go through the home, which snoops this cache for them. A test schedules
   peer operations itself, and ``+peer_pct`` adds random ones on the lines this
-  cache has used.
+  cache has used. A test may also have the home order a peer request just
+  ahead of one of this cache's reads or upgrades of the same line. The home
+  then snoops this cache for it even when its directory holds no copy here,
+  unless ``+home_exact`` is given or the test sets it, in which case it
+  snoops only as the directory requires. A test can also hold back the
+  home's grants and the WbAck of a chosen line.
 - The APB driver runs each test's register program alongside the traffic.
 
 At the end of a run every thread issues a FENCE, the links are left to settle
@@ -635,6 +640,13 @@ prints the figure.
      - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
        with the prefetcher on
      - –
+   * - ``pf_way_disable_cost``
+     - the same disable while every thread loads one word a line along an
+       array of its own (strides of +1, +2, -1 and +3 lines) with the
+       prefetcher on at distance 4 and allocating in the other ways; at
+       least one hardware prefetch a thread must go out during the disable
+     - ``make way-disable-stride`` (seeds 1, 2 and 3)
+     - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
        sub-word stores, a listed limit that the test prints and does not hold
@@ -947,6 +959,19 @@ in the cycle after another one, which is what fills the queue.
        and an L2 round trip
      - 2 of 14 rounds in which a prefetch's request went out after at least
        8 ownership requests of stores taken after it
+   * - ``room_aged_busy``
+     - AM-3 with no write-back on the prefetch's line. Thread 1 writes back a
+       dirty line with a CBO and loads it, and the home holds the WbAck, so
+       the load's miss waits in its queue. With the home holding every
+       grant, threads 2 to 7 store to new lines until 4 or 5 MSHRs are free.
+       Thread 0 takes a core prefetch of a new line, thread 2 a load of a
+       new line in the next cycle, and threads 3 to 7 run store loops, while
+       the home lets the WbAck go from 1 cycle before to 4 cycles after the
+       prefetch's turn. The grants stay held for 160 cycles and the loops
+       run 200 cycles more. A prefetch that ``COUNTER[54]`` reports dropped
+       sends nothing, and one kept has its request out before the loops stop
+     - 1 of 12 rounds in which a kept prefetch's request went out at least
+       65 cycles after it was taken and before the loops stopped
    * - ``room_prefetch_busy``
      - the home holds every grant while threads 1 to 7 have 21 misses out,
        and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
@@ -1002,6 +1027,12 @@ both):
    * - ``room_prefetch_busy``
      - passes
      - 6 of 6 rounds
+   * - ``room_aged_busy``
+     - passes in the team simulator
+     - 3 of 12 rounds (the WbAck 1 and 2 cycles after the prefetch's turn),
+       each prefetch sent 177 to 182 cycles after it was taken, about 20
+       cycles after the grants were let go, behind 5 ownership requests of
+       later stores; the other 9 sent their prefetch within 12 cycles
 
 On the released design the AMO runs with three or more threads and
 ``room_lrsc_amo`` stopped on the assertion that the write-half queue is
@@ -1012,7 +1043,11 @@ write-back buffer waiting about 2,500 cycles, until the store loops
 stopped, so neither the disable nor the quiesced report came within its
 limit. Its first 10 rounds never left a kept prefetch waiting, on either
 design, because a prefetch kept by the room rule of its pass is granted in
-the first cycle in which it can be.
+the first cycle in which it can be. ``room_aged_busy`` therefore has a
+WbAck make a queued load miss ready in the cycles after the prefetch's
+pass, so that the miss and the load behind the prefetch take the grants
+ahead of it and the spare count falls below what the prefetch's grant
+needs.
 
 Unit testbenches
 ----------------
@@ -1093,15 +1128,18 @@ of its thread.
   ``pf_hw_entries`` on the MSHR testbench.
 - Top-level tests: ``pf_streams_load``, ``pf_streams_load_distance8``,
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
+  ``pf_snoop_exact``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
-  ``model_prefetch_late_join``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
+  ``pf_join_class_alone`` (a known issue) and ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
   ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
-  (also ``make way-disable-pf`` on three seeds).
+  (also ``make way-disable-pf`` on three seeds), and the way-disable target
+  under stride streams, ``pf_way_disable_cost`` (``make
+  way-disable-stride``).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
   prefetch fills used. It also prints, for each 3,000-cycle window, the
@@ -1243,11 +1281,25 @@ rows that say so were also run in the team simulator.
        within four cycles of a prefetch's CompAck, answered within 8 and 12
        cycles where only a prefetch filled the line. The home orders a peer
        read or write ahead of 40% of the prefetches, or just behind them,
-       and snoops this cache for it at once, and a store stream on lines
-       held shared has every prefetch CleanUnique overtaken by a peer write.
+       and snoops this cache for it at once, even when its directory holds
+       no copy here, and a store stream on lines held shared has every
+       prefetch CleanUnique overtaken by a peer write.
      - pass in both simulators; 28 SnpShared and 37 SnpUnique to filled
        lines, 9 and 10 while a prefetch waited for its CompData, 25 while a
        CleanUnique waited, 12 within four cycles of the CompAck
+   * - ``pf_snoop_exact``
+     - the cases of ``pf_snoop`` with a home that snoops only as its
+       directory requires. Before the prefetcher is turned on, other
+       threads load lines 4 to 43 of each stream and invalidate them with a
+       CBO. Clean evictions are silent, so the directory still lists an S
+       or E copy here when the stream prefetches the line, and a peer read
+       or write put ahead of that prefetch snoops this cache while the
+       prefetch waits for its CompData. The streams are 120 accesses long.
+       At least one such snoop must meet a ReadShared and one a ReadUnique
+     - pass in the team simulator; 18 SnpShared and 29 SnpUnique to filled
+       lines, 11 and 12 while a prefetch waited for its CompData (14 of
+       them to a ReadShared, 9 to a ReadUnique), 25 while a CleanUnique
+       waited, 8 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 302 later prefetches of those threads
@@ -1287,10 +1339,22 @@ rows that say so were also run in the team simulator.
      - pass in both simulators; 219 and 244 prefetches
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
-       ownership requests, its request within 1,000 cycles
+       ownership requests, its request within 1,000 cycles. In every round
+       a ``PREFETCH.W`` that counter 54 reports dropped must send no
+       request for its line before the store is taken, and one kept must
+       have a ReadUnique or CleanUnique as the line's first request
      - pass in both simulators; 9 of 16 rounds joined, the ownership
        request at most 215 cycles after the store (see Marikina-L1D known
        issues)
+   * - ``pf_join_class_alone``
+     - the rounds of ``pf_join_class`` at gaps of 0, 3 and 6 cycles and
+       delays of 0 and 12, without the store, FENCE and load, so that
+       nothing else asks for line B: a ``PREFETCH.W`` that counter 54
+       reports dropped sends no request for B, and one kept sends exactly
+       one ReadUnique or CleanUnique and no ReadShared
+     - fails in the team simulator: the rounds at gaps 0 and 3 with delay
+       12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
+       known issue); the other four rounds count the drop and send nothing
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the
