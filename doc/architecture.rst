@@ -962,7 +962,7 @@ A MainPrefetch pass counts as exactly one of sent and dropped.
    * - 53
      - cycles with every MSHR busy
    * - 54
-     - dropped prefetches
+     - core prefetches dropped in their S2 (Misses, MSHRs and fills)
    * - 55
      - holds ended by their time limit
    * - 56

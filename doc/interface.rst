@@ -360,6 +360,11 @@ Requests that meet
      - replays until the line has left the array
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
+   * - a core prefetch behind a CBO of the same line from the same thread
+     - the CBO acts on the line after it completes, so the prefetch may find
+       the line still present, sends nothing and is not counted as dropped
+       (counter 54); a prefetch taken after a FENCE that follows the CBO, or
+       after the CBO's WriteBack was sent, finds the line evicting or absent
    * - a demand miss or a store's ownership request to a line that a
        hardware prefetch has in flight
      - it joins the prefetch's miss, which from then on is served as that
