@@ -84,6 +84,16 @@ module tb_pipe;
   logic prefetch_drop;
   logic pf_giveback_valid;
   pf_req_t pf_giveback;
+  logic rsv_query_valid = 1'b0;
+  mshr_info_t [MaxMshrs-1:0] mshr_info = '0;
+
+  // S1 match of the miss queues and MSHRs: one line in flight at a time
+  logic match_on = 1'b0;
+  line_addr_t match_line = '0;
+  miss_match_t match_value = '0;
+  miss_match_t miss_match;
+
+  assign miss_match = match_on && miss_line == match_line ? match_value : '0;
 
   initial begin
     for (int thread = 0; thread < MaxThreads; thread++) begin
@@ -139,14 +149,14 @@ module tb_pipe;
       .sb_own_result_o          (own_result),
       .sb_own_result_requested_o(own_result_requested),
       .miss_match_line_o        (miss_line),
-      .miss_match_i             ('0),
+      .miss_match_i             (miss_match),
       .mq_room_i                ('1),
       .prefetch_ok_i            (1'b1),
       .mq_demand_free_i         ('1),
       .miss_valid_o             (miss_valid),
       .miss_o                   (miss),
       .prefetch_drop_o          (prefetch_drop),
-      .mshr_info_i              ('0),
+      .mshr_info_i              (mshr_info),
       .upgrade_set_o            (),
       .upgrade_ways_i           ('0),
       .wbb_match_line_o         (wbb_line),
@@ -185,7 +195,7 @@ module tb_pipe;
       .rsv_write_line_o         (rsv_write_line),
       .rsv_query_thread_o       (rsv_query_thread),
       .rsv_query_line_o         (rsv_query_line),
-      .rsv_query_valid_i        (1'b0),
+      .rsv_query_valid_i        (rsv_query_valid),
       .amo_op_o                 (amo_op),
       .amo_size_o               (amo_size),
       .amo_old_o                (amo_old),
@@ -302,16 +312,23 @@ module tb_pipe;
     return {line, 6'(word * 8 + offset)};
   endfunction
 
-  // Install a line through the fill port
-  task automatic install(line_addr_t line, way_idx_t way, mesi_e grant);
-    for (int word = 0; word < 8; word++) begin
-      memory[line][word] = {$urandom, $urandom};
-      fill_data[word*64+:64] = memory[line][word];
+  // Offer one fill pass and wait until it has left S2. A fill without data is
+  // the Comp of an upgrade.
+  task automatic fill_pass(line_addr_t line, way_idx_t way, mesi_e grant, logic with_data,
+                           logic prefetched, mshr_idx_t mshr);
+    if (with_data) begin
+      for (int word = 0; word < 8; word++) begin
+        memory[line][word] = {$urandom, $urandom};
+        fill_data[word*64+:64] = memory[line][word];
+      end
     end
+    fill = '0;
+    fill.mshr = mshr;
     fill.line = line;
     fill.way = way;
     fill.grant = grant;
-    fill.with_data = 1'b1;
+    fill.with_data = with_data;
+    fill.prefetched = prefetched;
     @(negedge clk);
     fill_valid = 1'b1;
     #1;
@@ -322,6 +339,11 @@ module tb_pipe;
     @(negedge clk);
     fill_valid = 1'b0;
     repeat (3) @(posedge clk);
+  endtask
+
+  // Install a line through the fill port
+  task automatic install(line_addr_t line, way_idx_t way, mesi_e grant, logic prefetched = 1'b0);
+    fill_pass(line, way, grant, 1'b1, prefetched, '0);
   endtask
 
   // Issue one request, wait for its acceptance, and return the response
@@ -578,19 +600,13 @@ module tb_pipe;
     logic busy;
     logic giveback;
     pf_req_t given;
+    logic touch;
+    logic error;
+    logic conflict;
+    way_mask_t reserved;  // reserved ways of the line's set before the pass
   } pf_seen_t;
 
-  task automatic hw_prefetch(thread_id_t thread, line_addr_t line, logic write,
-                             output pf_seen_t seen);
-    seen = '{default: 0};
-    @(negedge clk);
-    pf_req   = '{thread: thread, line: line, write: write};
-    pf_valid = 1'b1;
-    #1;
-    while (!pf_ready) begin
-      @(negedge clk);
-      #1;
-    end
+  task automatic watch_pass(thread_id_t thread, inout pf_seen_t seen);
     seen.busy = pf_busy[thread];
     @(negedge clk);
     pf_valid = 1'b0;
@@ -604,13 +620,51 @@ module tb_pipe;
       end
       seen.sent |= pf_events.sent;
       seen.drop |= pf_events.drop;
+      if (pf_events.pass) seen.conflict = dut.u_s2.conflict_i;
       if (pf_giveback_valid) begin
         seen.giveback = 1'b1;
         seen.given = pf_giveback;
       end
       seen.outcome |= outcome_valid || core_rsp_valid;
+      seen.touch |= touch_valid;
+      seen.error |= err_valid;
       @(negedge clk);
     end
+  endtask
+
+  task automatic hw_prefetch(thread_id_t thread, line_addr_t line, logic write,
+                             output pf_seen_t seen);
+    seen = '{default: 0};
+    @(negedge clk);
+    reserved_ways(line, seen.reserved);
+    pf_req   = '{thread: thread, line: line, write: write};
+    pf_valid = 1'b1;
+    #1;
+    while (!pf_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    watch_pass(thread, seen);
+  endtask
+
+  task automatic reserved_ways(line_addr_t line, output way_mask_t ways);
+    state_set = line[5:0];
+    #1;
+    ways = '0;
+    for (int way = 0; way < Ways; way++) ways[way] = state_read[way].reserved;
+  endtask
+
+  // A pass dropped for any reason but room leaves no trace: no miss, no
+  // give-back, no reserved way, no PLRU touch, no error and no core outcome.
+  task automatic check_quiet_drop(pf_seen_t seen, line_addr_t line, string what);
+    way_mask_t after;
+    check(seen.drop && !seen.sent && !seen.miss, {what, ": pass not dropped"});
+    check(!seen.giveback, {what, ": line given back"});
+    check(!seen.touch, {what, ": replacement touched"});
+    check(!seen.error, {what, ": error reported"});
+    check(!seen.outcome, {what, ": core outcome"});
+    reserved_ways(line, after);
+    check(after == seen.reserved, {what, ": way reserved"});
   endtask
 
   task automatic test_hw_prefetch();
@@ -661,35 +715,362 @@ module tb_pipe;
         "store stream did not upgrade its S line");
   endtask
 
+  // Every drop reason of a MainPrefetch pass, and the give-back of a pass
+  // that had everything but room
+  task automatic test_hw_prefetch_drops();
+    line_addr_t shared_line, owned_line, flight_line, parity_line, filled_line;
+    pf_seen_t seen;
+    core_rsp_t rsp;
+    logic on_time;
+    shared_line = {30'h0600, 6'd0, 6'd44};
+    owned_line  = {30'h0601, 6'd0, 6'd44};
+    flight_line = {30'h0602, 6'd0, 6'd47};
+    parity_line = {30'h0603, 6'd0, 6'd44};
+    filled_line = {30'h0604, 6'd0, 6'd46};
+
+    // Present: any valid state for a load stream, E or M for a store stream
+    install(shared_line, 3'd0, MesiS);
+    install(owned_line, 3'd1, MesiE);
+    hw_prefetch(3'd0, shared_line, 1'b0, seen);
+    check_quiet_drop(seen, shared_line, "load stream on an S line");
+    hw_prefetch(3'd0, owned_line, 1'b1, seen);
+    check_quiet_drop(seen, owned_line, "store stream on an E line");
+    install({30'h0605, 6'd0, 6'd44}, 3'd2, MesiM);
+    hw_prefetch(3'd0, {30'h0605, 6'd0, 6'd44}, 1'b1, seen);
+    check_quiet_drop(seen, {30'h0605, 6'd0, 6'd44}, "store stream on an M line");
+
+    // A present line gives nothing back even when room is short too
+    mq_free[0] = '0;
+    mshr_spare = '0;
+    hw_prefetch(3'd0, shared_line, 1'b0, seen);
+    check_quiet_drop(seen, shared_line, "present line without room");
+    mq_free[0] = mq_count_t'(DefMqDepth);
+    mshr_spare = mshr_count_t'(DefMshrs);
+
+    // A line that already has a miss in flight
+    match_line = flight_line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.mshr_hit = 1'b1;
+    match_value.mshr = mshr_idx_t'(3);
+    match_value.state = MshrIsD;
+    match_on = 1'b1;
+    mq_free[1] = '0;
+    hw_prefetch(3'd1, flight_line, 1'b0, seen);
+    check_quiet_drop(seen, flight_line, "line in an MSHR");
+    mq_free[1] = mq_count_t'(DefMqDepth);
+    match_value.mshr_hit = 1'b0;
+    hw_prefetch(3'd1, flight_line, 1'b1, seen);
+    check_quiet_drop(seen, flight_line, "line in a miss queue entry");
+    match_on = 1'b0;
+
+    // A tag parity error in the set drops the pass without a report
+    dut.u_tags.g_way[1].g_used.u_ram.g_flops.mem_q[44][0] ^= 1'b1;
+    hw_prefetch(3'd2, parity_line, 1'b0, seen);
+    check_quiet_drop(seen, parity_line, "tag parity error");
+    dut.u_tags.g_way[1].g_used.u_ram.g_flops.mem_q[44][0] ^= 1'b1;
+    hw_prefetch(3'd2, parity_line, 1'b0, seen);
+    check(seen.sent && seen.miss, "prefetch not sent once the tag was mended");
+
+    // No free victim: eight parked misses hold every way of set 45
+    for (int thread = 0; thread < Threads; thread++) begin
+      access (thread_id_t'(thread), OpLoad, addr_of({30'h0700 + 30'(thread), 6'd0, 6'd45}, 0, 0),
+              SizeDouble, 1'b0, '0, rsp, on_time);
+      check(on_time && rsp.outcome == OutPark, "miss filling set 45 did not park");
+    end
+    state_set = 6'd45;
+    #1;
+    for (int way = 0; way < Ways; way++) begin
+      check(state_read[way].reserved, "set 45 not fully reserved");
+    end
+    mshr_spare = '0;
+    hw_prefetch(3'd3, {30'h0708, 6'd0, 6'd45}, 1'b0, seen);
+    check_quiet_drop(seen, {30'h0708, 6'd0, 6'd45}, "no victim without room");
+    mshr_spare = mshr_count_t'(DefMshrs);
+    hw_prefetch(3'd3, {30'h0708, 6'd0, 6'd45}, 1'b0, seen);
+    check_quiet_drop(seen, {30'h0708, 6'd0, 6'd45}, "no victim");
+
+    // The fill of its line one pass ahead: the pass read the line as absent
+    // and meets the conflict in S2
+    for (int word = 0; word < 8; word++) begin
+      memory[filled_line][word] = {$urandom, $urandom};
+      fill_data[word*64+:64] = memory[filled_line][word];
+    end
+    fill = '0;
+    fill.line = filled_line;
+    fill.way = 3'd2;
+    fill.grant = MesiE;
+    fill.with_data = 1'b1;
+    seen = '{default: 0};
+    @(negedge clk);
+    reserved_ways(filled_line, seen.reserved);
+    fill_valid = 1'b1;
+    pf_req = '{thread: 3'd5, line: filled_line, write: 1'b0};
+    pf_valid = 1'b1;
+    #1;
+    check(fill_ready && !pf_ready, "fill did not go ahead of the prefetch");
+    @(negedge clk);
+    fill_valid = 1'b0;
+    #1;
+    check(pf_ready, "prefetch did not follow the fill");
+    watch_pass(3'd5, seen);
+    check(seen.conflict, "prefetch one pass behind its line's fill met no conflict");
+    check_quiet_drop(seen, filled_line, "fill one pass ahead");
+
+    // MSHR room: the pass needs prefetch_min_free spare MSHRs, and one
+    // short of them gives its line back
+    mshr_spare = mshr_count_t'(prefetch_min_free(DefMshrs) - 1);
+    hw_prefetch(3'd6, {30'h0606, 6'd0, 6'd48}, 1'b1, seen);
+    check(seen.drop && !seen.miss && !seen.touch, "prefetch sent without MSHR room");
+    check(
+        seen.giveback && seen.given.thread == 3'd6 && seen.given.line == {30'h0606, 6'd0, 6'd48}
+          && seen.given.write,
+        "prefetch short of MSHRs not given back");
+    mshr_spare = mshr_count_t'(prefetch_min_free(DefMshrs));
+    mq_free[6] = mq_count_t'(MqMinFreeEntries);
+    hw_prefetch(3'd6, {30'h0606, 6'd0, 6'd48}, 1'b1, seen);
+    check(seen.sent && seen.miss && !seen.giveback, "prefetch at both room limits not sent");
+    mq_free[6] = mq_count_t'(DefMqDepth);
+    mshr_spare = mshr_count_t'(DefMshrs);
+
+    // An upgrade short of room is given back as well
+    mq_free[7] = mq_count_t'(MqMinFreeEntries - 1);
+    hw_prefetch(3'd7, shared_line, 1'b1, seen);
+    check(seen.drop && !seen.miss && seen.giveback && seen.given.write,
+          "upgrade short of thread room not given back");
+    mq_free[7] = mq_count_t'(DefMqDepth);
+  endtask
+
+  // What a demand access shows the prefetcher: its training event and the
+  // useful and late events, from its acceptance to three cycles after S2
+  typedef struct {
+    logic      trained;
+    pf_train_t train;
+    logic      useful;
+    logic      late;
+    logic      miss;
+    miss_t     record;
+  } demand_seen_t;
+
+  task automatic demand(thread_id_t thread, op_e op, paddr_t addr, word_t data,
+                        output core_rsp_t rsp, output demand_seen_t seen);
+    logic on_time;
+    seen = '{default: 0};
+    fork
+      access (thread, op, addr, SizeDouble, 1'b0, data, rsp, on_time);
+      repeat (6) begin
+        @(negedge clk);
+        if (pf_train_valid) begin
+          seen.trained = 1'b1;
+          seen.train   = pf_train;
+        end
+        seen.useful |= pf_events.useful;
+        seen.late |= pf_events.late;
+        if (miss_valid) begin
+          seen.miss   = 1'b1;
+          seen.record = miss;
+        end
+      end
+    join
+    check(on_time, $sformatf("%s response not at t+3", op.name()));
+  endtask
+
+  task automatic check_trained(demand_seen_t seen, thread_id_t thread, line_addr_t line,
+                               logic store, string what);
+    check(seen.trained, {what, ": no training event"});
+    check(seen.train.thread == thread && seen.train.line == line && seen.train.store == store, {
+          what, ": training event record wrong"});
+  endtask
+
+  // Loads, LRs, AMOs and stores that miss or join train, as loads or stores.
+  // SC, software prefetch, CBO, FENCE and plain hits do not.
+  task automatic test_training();
+    demand_seen_t seen;
+    core_rsp_t rsp;
+    line_addr_t line;
+
+    line = {30'h0800, 6'd0, 6'd51};
+    demand(3'd0, OpLoad, addr_of(line, 0, 0), '0, rsp, seen);
+    check(rsp.outcome == OutPark && seen.miss, "load miss did not park");
+    check_trained(seen, 3'd0, line, 1'b0, "load miss");
+
+    line = {30'h0801, 6'd0, 6'd51};
+    demand(3'd1, OpStore, addr_of(line, 1, 0), 64'h11, rsp, seen);
+    check(rsp.outcome == OutComplete && seen.miss && seen.record.kind == MissStore,
+          "store miss sent no ownership request");
+    check_trained(seen, 3'd1, line, 1'b1, "store miss");
+
+    line = {30'h0802, 6'd0, 6'd51};
+    demand(3'd2, OpAmo, addr_of(line, 2, 0), 64'h22, rsp, seen);
+    check(rsp.outcome == OutPark && seen.miss, "AMO miss did not park");
+    check_trained(seen, 3'd2, line, 1'b1, "AMO miss");
+
+    line = {30'h0803, 6'd0, 6'd51};
+    demand(3'd4, OpLr, addr_of(line, 3, 0), '0, rsp, seen);
+    check(rsp.outcome == OutPark && seen.miss, "LR miss did not park");
+    check_trained(seen, 3'd4, line, 1'b0, "LR miss");
+
+    // A store that finds its line in S trains as a miss
+    line = {30'h0804, 6'd0, 6'd52};
+    install(line, 3'd0, MesiS);
+    demand(3'd5, OpStore, addr_of(line, 0, 0), 64'h33, rsp, seen);
+    check(seen.miss && seen.record.upgrade, "store on an S line did not upgrade");
+    check_trained(seen, 3'd5, line, 1'b1, "store upgrade");
+
+    // A load that joins a miss in flight trains, and is late only on a
+    // hardware prefetch's miss
+    line = {30'h0805, 6'd0, 6'd52};
+    mshr_info[4].valid = 1'b1;
+    mshr_info[4].line = line;
+    mshr_info[4].state = MshrIsD;
+    match_line = line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.mshr_hit = 1'b1;
+    match_value.mshr = mshr_idx_t'(4);
+    match_value.state = MshrIsD;
+    match_on = 1'b1;
+    demand(3'd6, OpLoad, addr_of(line, 0, 0), '0, rsp, seen);
+    check(rsp.outcome == OutPark && seen.miss && seen.record.merge, "load did not join");
+    check_trained(seen, 3'd6, line, 1'b0, "load join");
+    check(!seen.late, "join of a demand miss counted late");
+    match_on = 1'b0;
+    mshr_info[4] = '0;
+
+    // SC upgrade miss, software prefetch miss, CBO, FENCE and a plain hit
+    line = {30'h0806, 6'd0, 6'd52};
+    install(line, 3'd2, MesiS);
+    rsv_query_valid = 1'b1;
+    demand(3'd7, OpSc, addr_of(line, 0, 0), 64'h44, rsp, seen);
+    rsv_query_valid = 1'b0;
+    check(seen.miss && seen.record.kind == MissSc, "SC on an S line did not upgrade");
+    check(!seen.trained, "SC trained");
+
+    demand(3'd7, OpPrefetchR, addr_of({30'h0807, 6'd0, 6'd53}, 0, 0), '0, rsp, seen);
+    check(seen.miss && seen.record.kind == MissPrefetchR && !seen.record.hw,
+          "software prefetch sent no miss");
+    check(!seen.trained, "software prefetch trained");
+
+    demand(3'd7, OpCboClean, addr_of(line, 0, 0), '0, rsp, seen);
+    check(!seen.trained, "CBO trained");
+    demand(3'd7, OpFence, '0, '0, rsp, seen);
+    check(!seen.trained, "FENCE trained");
+    demand(3'd7, OpLoad, addr_of(line, 1, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && !seen.trained && !seen.useful,
+          "hit on a line no prefetch brought trained");
+  endtask
+
   // A prefetched fill marks its line, and only the first demand hit uses it
   task automatic test_prefetched_bit();
     line_addr_t line;
-    core_rsp_t  rsp;
-    logic on_time, trained, useful;
+    demand_seen_t seen;
+    core_rsp_t rsp;
     line = {30'h0888, 6'd0, 6'd50};
-    fill.prefetched = 1'b1;
-    install(line, 3'd6, MesiE);
+    install(line, 3'd6, MesiE, 1'b1);
     for (int round = 0; round < 2; round++) begin
-      trained = 1'b0;
-      useful  = 1'b0;
-      fork
-        access (3'd7, OpLoad, addr_of(line, 2, 0), SizeDouble, 1'b0, '0, rsp, on_time);
-        repeat (5) begin
-          @(negedge clk);
-          if (pf_train_valid) begin
-            trained = 1'b1;
-            check(pf_train.thread == 3'd7 && pf_train.line == line && !pf_train.store,
-                  "training event record wrong");
-          end
-          useful |= pf_events.useful;
-        end
-      join
-      check(on_time && rsp.outcome == OutComplete, "load of a prefetched line did not hit");
-      check(trained == (round == 0) && useful == (round == 0), $sformatf(
-            "demand hit %0d on a prefetched line: trained %0b, useful %0b", round, trained, useful
-            ));
+      demand(3'd7, OpLoad, addr_of(line, 2, 0), '0, rsp, seen);
+      check(rsp.outcome == OutComplete, "load of a prefetched line did not hit");
+      check(seen.trained == (round == 0) && seen.useful == (round == 0), $sformatf(
+            "demand hit %0d on a prefetched line: trained %0b, useful %0b", round, seen.trained,
+            seen.useful));
+      if (round == 0) check_trained(seen, 3'd7, line, 1'b0, "first hit");
     end
-    fill.prefetched = 1'b0;
+
+    // A fill without the mark clears the way's bit
+    install({30'h0889, 6'd0, 6'd50}, 3'd7, MesiE, 1'b1);
+    line = {30'h088a, 6'd0, 6'd50};
+    install(line, 3'd7, MesiE, 1'b0);
+    demand(3'd7, OpLoad, addr_of(line, 2, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && !seen.useful && !seen.trained,
+          "fill without the mark left its way prefetched");
+
+    // A store hit on a prefetched E line uses it
+    line = {30'h088b, 6'd0, 6'd56};
+    install(line, 3'd6, MesiE, 1'b1);
+    demand(3'd3, OpStore, addr_of(line, 4, 0), 64'h55, rsp, seen);
+    check(rsp.outcome == OutComplete && !seen.miss, "store on a prefetched E line missed");
+    check(seen.useful, "store hit on a prefetched line not useful");
+    check_trained(seen, 3'd3, line, 1'b1, "store hit");
+  endtask
+
+  // A store that finds a prefetched line in S misses and upgrades it. Its
+  // pass trains as a miss but does not use the fill, a hit before the Comp
+  // still uses it, and the Comp installs the line without the mark.
+  task automatic test_prefetched_upgrade();
+    line_addr_t line;
+    demand_seen_t seen;
+    core_rsp_t rsp;
+
+    line = {30'h0890, 6'd0, 6'd54};
+    install(line, 3'd5, MesiS, 1'b1);
+    demand(3'd3, OpStore, addr_of(line, 0, 0), 64'h66, rsp, seen);
+    check(seen.miss && seen.record.upgrade && seen.record.kind == MissStore,
+          "store on a prefetched S line did not upgrade");
+    check(!seen.useful, "store upgrade used the prefetched fill");
+    check_trained(seen, 3'd3, line, 1'b1, "store upgrade of a prefetched line");
+    demand(3'd5, OpLoad, addr_of(line, 1, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && rsp.data == memory[line][1],
+          "load before the Comp did not hit");
+    check(seen.useful, "hit between the upgrade and its Comp not useful");
+    check_trained(seen, 3'd5, line, 1'b0, "hit before the Comp");
+    fill_pass(line, 3'd5, MesiM, 1'b0, 1'b0, mshr_idx_t'(7));
+    state_set = 6'd54;
+    #1;
+    check(state_read[5].mesi == MesiM, "Comp did not install M");
+    demand(3'd6, OpLoad, addr_of(line, 1, 0), '0, rsp, seen);
+    check(!seen.useful && !seen.trained, "hit after the Comp used the fill again");
+
+    // With no hit in between, the Comp leaves the line unmarked
+    line = {30'h0891, 6'd0, 6'd54};
+    install(line, 3'd6, MesiS, 1'b1);
+    demand(3'd4, OpStore, addr_of(line, 0, 0), 64'h77, rsp, seen);
+    check(seen.miss && seen.record.upgrade && !seen.useful, "second store upgrade wrong");
+    fill_pass(line, 3'd6, MesiM, 1'b0, 1'b0, mshr_idx_t'(8));
+    demand(3'd6, OpLoad, addr_of(line, 2, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && !seen.useful && !seen.trained,
+          "Comp of an upgrade installed the prefetched mark");
+  endtask
+
+  // A demand access that joins a hardware prefetch's MSHR is late, and the
+  // fill that the fill path offered as prefetched leaves the line unmarked
+  task automatic test_late_join();
+    line_addr_t joined_line, alone_line;
+    demand_seen_t seen;
+    core_rsp_t rsp;
+    joined_line = {30'h0900, 6'd0, 6'd55};
+    alone_line  = {30'h0901, 6'd0, 6'd55};
+    for (int mshr = 5; mshr <= 6; mshr++) begin
+      mshr_info[mshr].valid = 1'b1;
+      mshr_info[mshr].state = MshrIsD;
+      mshr_info[mshr].hw_only = 1'b1;
+    end
+    mshr_info[5].line = joined_line;
+    mshr_info[6].line = alone_line;
+
+    match_line = joined_line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.mshr_hit = 1'b1;
+    match_value.mshr = mshr_idx_t'(5);
+    match_value.state = MshrIsD;
+    match_value.hw_only = 1'b1;
+    match_on = 1'b1;
+    demand(3'd2, OpLoad, addr_of(joined_line, 0, 0), '0, rsp, seen);
+    match_on = 1'b0;
+    check(rsp.outcome == OutPark && seen.miss && seen.record.merge, "load did not join");
+    check(seen.late, "join of a hardware prefetch's MSHR not late");
+    check_trained(seen, 3'd2, joined_line, 1'b0, "late join");
+
+    // Both fills are offered as prefetched; only the unjoined one keeps it
+    fill_pass(joined_line, 3'd1, MesiE, 1'b1, 1'b1, mshr_idx_t'(5));
+    mshr_info[5] = '0;
+    fill_pass(alone_line, 3'd2, MesiE, 1'b1, 1'b1, mshr_idx_t'(6));
+    mshr_info[6] = '0;
+    demand(3'd3, OpLoad, addr_of(joined_line, 0, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && !seen.useful && !seen.trained,
+          "fill of a joined MSHR marked its line prefetched");
+    demand(3'd3, OpLoad, addr_of(alone_line, 0, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && seen.useful, "fill of an unjoined MSHR not marked");
   endtask
 
   initial begin
@@ -707,7 +1088,11 @@ module tb_pipe;
     test_amo_and_sc();
     test_miss();
     test_hw_prefetch();
+    test_hw_prefetch_drops();
+    test_training();
     test_prefetched_bit();
+    test_prefetched_upgrade();
+    test_late_join();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
