@@ -1067,10 +1067,12 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
        random hold and park phases, and a reset that falls while a wake event
        is on the inputs
    * - miss queues and MSHRs
-     - ``mshr_full``, ``mshr_small``
+     - ``mshr_full``, ``mshr_small``, ``pf_join_class``, ``pf_hw_entries``,
+       ``pf_aged``, ``pf_mshr_room``
      - allocation order, merges and upgrades, prefetches, victim order, the
        wait for a write-back buffer and SM_A to IM_D, then random traffic
-       against a reference model, on the full and the formal sizes
+       against a reference model, on the full and the formal sizes, and the
+       prefetch rules below
    * - store buffer
      - ``store_buffer_full``, ``store_buffer_full_seed7``,
        ``store_buffer_small``
@@ -1078,7 +1080,8 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
    * - pipeline
      - ``tb_pipe``, ``tb_pipe_arb``
      - hits, misaligned accesses, stores and forwarding, drains, partial
-       drains, AMOs and SCs and misses with behavioural neighbours, and the
+       drains, AMOs and SCs and misses with behavioural neighbours, the
+       MainPrefetch pass, training and prefetched bits below, and the
        arbiter against a cycle model
    * - coherence and fill path
      - ``coherence_links``
@@ -1095,6 +1098,69 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
      - ``ref_checker``
      - hand-made traces that the checker must refuse or take (see Deliberate
        test bugs)
+
+The prefetch rules of the pipeline and the miss queues (Marikina-L1D
+interface, Hardware prefetch, and architecture, Stride prefetcher and
+Misses, MSHRs and fills) are each shown by a unit test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - unit test
+   * - a MainPrefetch pass is dropped on a present line (any state for a load
+       stream, E or M for a store stream), a miss in flight in an MSHR or
+       queue entry, a tag parity error, no free victim and a fill of its
+       line one pass ahead, with no miss, give-back, reserved way, PLRU touch,
+       error or core outcome
+     - ``tb_pipe``
+   * - a pass short of thread room or MSHR room alone, a store stream's
+       upgrade included, gives its line back; one that is present or has
+       another drop reason gives nothing back even without room; a pass at
+       exactly both limits is sent
+     - ``tb_pipe``
+   * - a store stream upgrades its S line
+     - ``tb_pipe``
+   * - load, LR, AMO and store misses and joins train as loads or stores, a
+       store that finds its line in S trains as a miss; SC, software
+       prefetch, CBO, FENCE and hits on unmarked lines do not train
+     - ``tb_pipe``
+   * - the first demand hit on a marked line (load or store) clears the bit,
+       trains and counts useful; a fill without the mark clears the way's
+       bit
+     - ``tb_pipe``
+   * - a store upgrade of a marked S line does not use it, a hit before the
+       Comp does, and the Comp installs the line unmarked
+     - ``tb_pipe``
+   * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
+       and a fill offered as prefetched after a join leaves the line unmarked
+     - ``tb_pipe``
+   * - ``hw_only`` is set by a hardware miss and cleared by a join of the
+       entry or of its MSHR
+     - ``pf_hw_entries``
+   * - a thread takes three hardware prefetches and no fourth, and a store's
+       ownership request only while two entries are free, which leaves the
+       last entry to the demand miss
+     - ``pf_hw_entries``, and ``mshr_full`` in every cycle
+   * - a prefetch enters only with ``prefetch_min_free`` spare MSHRs and is
+       granted while one fewer stays free
+     - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
+   * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
+       granted as an ownership request while ownership requests still wait
+     - ``pf_aged``
+   * - a queued entry takes the class of a joining store or demand miss
+     - ``pf_join_class``
+
+The tests of ``tb_pipe`` were each seen to fail on a copy of the RTL with one
+rule broken: the in-flight, parity and conflict drops removed, the joined
+mark ignored, the give-back on every short pass, the MSHR room ignored,
+stores or SCs trained wrongly, a store upgrade counted as a use, E taken as
+absent for a store stream, late joins counted always or never, and a fill
+marking every line. A line is marked evicting only in M, or in S after a
+SnpShared, so only a store stream that finds its line evicting in S tells
+that drop reason from a present line. No unit test makes that case, because
+the pipeline testbench sends no snoops. The rules of the stream table itself
+are shown by the prefetcher's own unit testbench (below).
 
 Stride prefetcher
 -----------------
