@@ -1109,10 +1109,10 @@ Misses, MSHRs and fills) are each shown by a unit test:
    * - rule
      - unit test
    * - a MainPrefetch pass is dropped on a present line (any state for a load
-       stream, E or M for a store stream), a miss in flight in an MSHR or
-       queue entry, a tag parity error, no free victim and a fill of its
-       line one pass ahead, with no miss, give-back, reserved way, PLRU touch,
-       error or core outcome
+       stream, E or M for a store stream), an evicting line, a miss in flight
+       in an MSHR or queue entry, a tag parity error, no free victim and a
+       fill of its line one pass ahead, with no miss, give-back, reserved
+       way, PLRU touch, error or core outcome
      - ``tb_pipe``
    * - a pass short of thread room or MSHR room alone, a store stream's
        upgrade included, gives its line back; one that is present or has
@@ -1151,16 +1151,17 @@ Misses, MSHRs and fills) are each shown by a unit test:
    * - a queued entry takes the class of a joining store or demand miss
      - ``pf_join_class``
 
-The tests of ``tb_pipe`` were each seen to fail on a copy of the RTL with one
-rule broken: the in-flight, parity and conflict drops removed, the joined
-mark ignored, the give-back on every short pass, the MSHR room ignored,
-stores or SCs trained wrongly, a store upgrade counted as a use, E taken as
-absent for a store stream, late joins counted always or never, and a fill
-marking every line. A line is marked evicting only in M, or in S after a
-SnpShared, so only a store stream that finds its line evicting in S tells
-that drop reason from a present line. No unit test makes that case, because
-the pipeline testbench sends no snoops. The rules of the stream table itself
-are shown by the prefetcher's own unit testbench (below).
+The tests of ``tb_pipe`` were each seen to fail on a copy of the RTL with
+one rule broken: the in-flight, parity, conflict and evicting drops removed,
+the joined mark ignored, the give-back on every short pass, the MSHR room
+ignored, stores or SCs trained wrongly, a store upgrade counted as a use, E
+taken as absent for a store stream, late joins counted always or never, and
+a fill marking every line. A line is marked evicting only in M, or in S
+after a SnpShared, so only a store stream that finds its line evicting in S
+tells that drop reason from a present line, and ``tb_pipe`` makes that case
+with a dirty victim and a SnpShared lookup and data pass. The rules of the
+stream table itself are shown by the prefetcher's own unit testbench
+(below).
 
 Stride prefetcher
 -----------------

@@ -85,6 +85,9 @@ module tb_pipe;
   logic pf_giveback_valid;
   pf_req_t pf_giveback;
   logic rsv_query_valid = 1'b0;
+  logic snp_lookup_valid = 1'b0;
+  logic snp_data_valid = 1'b0;
+  snp_req_t snp_req = '0;
   mshr_info_t [MaxMshrs-1:0] mshr_info = '0;
 
   // S1 match of the miss queues and MSHRs: one line in flight at a time
@@ -175,11 +178,11 @@ module tb_pipe;
       .evict_done_o             (evict_done),
       .clean_ack_valid_i        (1'b0),
       .clean_ack_i              ('0),
-      .snp_lookup_valid_i       (1'b0),
-      .snp_lookup_i             ('0),
+      .snp_lookup_valid_i       (snp_lookup_valid),
+      .snp_lookup_i             (snp_req),
       .snp_lookup_ready_o       (snp_lookup_ready),
-      .snp_data_valid_i         (1'b0),
-      .snp_data_i               ('0),
+      .snp_data_valid_i         (snp_data_valid),
+      .snp_data_i               (snp_req),
       .snp_data_ready_o         (snp_data_ready),
       .snp_result_valid_o       (snp_result_valid),
       .snp_result_o             (snp_result),
@@ -344,6 +347,23 @@ module tb_pipe;
   // Install a line through the fill port
   task automatic install(line_addr_t line, way_idx_t way, mesi_e grant, logic prefetched = 1'b0);
     fill_pass(line, way, grant, 1'b1, prefetched, '0);
+  endtask
+
+  // One snoop lookup or data pass of a line
+  task automatic snoop_pass(logic data_pass, l2_snp_op_e op, line_addr_t line, way_idx_t way);
+    snp_req = '{entry: '0, op: op, line: line, way: way};
+    @(negedge clk);
+    if (data_pass) snp_data_valid = 1'b1;
+    else snp_lookup_valid = 1'b1;
+    #1;
+    while (!(data_pass ? snp_data_ready : snp_lookup_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    snp_lookup_valid = 1'b0;
+    snp_data_valid = 1'b0;
+    repeat (3) @(posedge clk);
   endtask
 
   // Issue one request, wait for its acceptance, and return the response
@@ -789,6 +809,25 @@ module tb_pipe;
     mshr_spare = mshr_count_t'(DefMshrs);
     hw_prefetch(3'd3, {30'h0708, 6'd0, 6'd45}, 1'b0, seen);
     check_quiet_drop(seen, {30'h0708, 6'd0, 6'd45}, "no victim");
+
+    // An evicting line, left in S by a SnpShared: a load stream finds it
+    // present, and a store stream must not upgrade it
+    for (int way = 0; way < Ways; way++) begin
+      install({30'h0710 + 30'(way), 6'd0, 6'd57}, way_idx_t'(way), way == 0 ? MesiM : MesiE);
+    end
+    access (3'd0, OpLoad, addr_of({30'h0718, 6'd0, 6'd57}, 0, 0), SizeDouble, 1'b0, '0, rsp,
+            on_time);
+    check(on_time && rsp.outcome == OutPark, "miss that evicts way 0 did not park");
+    snoop_pass(1'b0, SnpShared, {30'h0710, 6'd0, 6'd57}, '0);
+    snoop_pass(1'b1, SnpShared, {30'h0710, 6'd0, 6'd57}, '0);
+    state_set = 6'd57;
+    #1;
+    check(state_read[0].mesi == MesiS && state_read[0].evicting,
+          "dirty victim not left evicting in S by the snoop");
+    hw_prefetch(3'd1, {30'h0710, 6'd0, 6'd57}, 1'b1, seen);
+    check_quiet_drop(seen, {30'h0710, 6'd0, 6'd57}, "store stream on an evicting S line");
+    hw_prefetch(3'd1, {30'h0710, 6'd0, 6'd57}, 1'b0, seen);
+    check_quiet_drop(seen, {30'h0710, 6'd0, 6'd57}, "load stream on an evicting S line");
 
     // The fill of its line one pass ahead: the pass read the line as absent
     // and meets the conflict in S2
