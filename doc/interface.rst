@@ -488,7 +488,9 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
 A thread's streams and its waiting request are emptied while its bit in
 ``PREFETCH_CTRL`` is clear, while its bit in ``THREAD_PARK`` is set, and by
 reset. Its prefetches already sent complete as usual. A change of the
-distance applies at once to every stream.
+distance applies at once to every stream. A thread's waiting request, asked
+for under the old distance, is still sent when the distance falls, so each
+thread can send one request beyond a lowered distance.
 
 With eight threads each loading one word per line along an array of their
 own, with strides of +1, +2, -1 and +3 lines across the threads, a 30-cycle
