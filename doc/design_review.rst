@@ -299,7 +299,11 @@ A name in the last column that is not yet run says so.
      - The offer counts every MainPrefetch pass in S0 to S2 against both
        rooms, and a pass that S2 still drops for room gives its line back to
        its stream.
-     - ``perf_stride``, not yet run on the amended design
+     - prefetcher unit tests ``prefetch_hold_thread_room``,
+       ``prefetch_hold_mshr_room``, ``prefetch_giveback`` and
+       ``prefetch_giveback_refused``, the pipeline unit test ``tb_pipe``
+       (give-back of a pass short of room), and ``perf_stride`` (``make
+       perf-stride``), whose rate is a missed target in the known issues
    * - AM-2
      - With the write-half queue short of room, an AMO or SC is replayed.
        Threads 1 to 7 run back-to-back AMOs while thread 0's woken SC reaches
@@ -326,9 +330,9 @@ A name in the last column that is not yet run says so.
      - A prefetch queued for 64 cycles is allocated in the ownership class
        without the room rule.
      - ``room_aged_prefetch`` (a way disable and ``THREAD_PARK`` behind
-       ownership requests), a known issue until the age is built, and the
-       miss queue unit test ``pf_aged``; the pipeline model leaves the age
-       out (Marikina-L1D protocol, Models)
+       ownership requests) and the miss queue unit test ``pf_aged``, for a
+       core and a hardware prefetch; the pipeline model leaves the age out
+       (Marikina-L1D protocol, Models)
    * - AM-4
      - The stride budget counted three main slots a line. When the block is
        short of any resource every thread reaches its prefetch front and
@@ -340,7 +344,8 @@ A name in the last column that is not yet run says so.
        prints the share of late lines and the slots a cycle, so the bound
        that holds the figure is measured. A cheaper late join is the route
        to 1.5 times.
-     - ``perf_stride``, not yet run on the amended design
+     - ``perf_stride`` (``make perf-stride``), whose rate is a missed target
+       in the known issues
    * - AM-5
      - Three hardware prefetches and one ownership request fill a thread's
        queue of four, so its load miss replays for up to one fill per waiting
@@ -348,8 +353,9 @@ A name in the last column that is not yet run says so.
      - minor
      - Ownership requests, like hardware prefetches, take an entry only
        while two are free, counting the thread's misses in S0 to S2.
-     - the assertions ``S2OwnMissRoom`` and ``OwnHadRoom`` in every
-       simulation; no test aims at the case yet
+     - the miss queue unit test ``pf_hw_entries`` (three ownership requests
+       leave the last entry free for the load miss) and the assertions
+       ``S2OwnMissRoom`` and ``OwnHadRoom`` in every simulation
 
 Two changes made before the amendments had no review of their own. We
 worked concrete cases through each against the RTL of this release, and
