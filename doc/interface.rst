@@ -484,6 +484,13 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
   store's ownership request that joins it makes it that request's miss in
   every way, including its place in MSHR allocation, and counts as a late
   prefetch.
+- A store whose thread had too little queue room for its ownership request
+  waits in its store buffer, and a hardware prefetch of its line can be sent
+  meanwhile. The store joins that prefetch only if one of its ownership
+  lookups finds room before the fill. Otherwise the fill gives the store
+  ownership, the prefetch is not counted late, and the line keeps its
+  prefetched mark until a demand hit uses it. The ports do not show which
+  of the two happened.
 
 A thread's streams and its waiting request are emptied while its bit in
 ``PREFETCH_CTRL`` is clear, while its bit in ``THREAD_PARK`` is set, and by
