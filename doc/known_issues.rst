@@ -199,6 +199,11 @@ Checks that leave gaps
   its request and the CompData, so the fill path copies a ``hw_only`` that
   already holds the join. The mark is needed only for a join that reaches S2
   after the fill was offered, and S1 records such a join against the MSHR.
+  The pipeline unit test ``tb_pipe`` shows that window: a load joins an
+  MSHR whose fill is then offered as prefetched, and the fill leaves the
+  line unmarked, while the fill of an unjoined MSHR marks it. The join
+  against a queued entry needs the miss queue, the MSHRs and the fill path
+  together, and no unit test has them.
   ``model_prefetch_late_join`` passes on this branch in the team simulator
   (64 of 192 rounds counted late, none late and useful), but the ports do
   not show in
