@@ -319,9 +319,14 @@ thread to another.
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
   waits in its thread's miss queue for an MSHR behind the demand misses and
-  ownership requests, but for at most ``PrefetchAge`` cycles. After that it
-  is given an MSHR as an ownership request would be, so it never keeps its
-  way, its queue entry or a thread park waiting for longer.
+  ownership requests, but for at most ``PrefetchAge`` cycles. Until then it
+  is given an MSHR only while at least one MSHR stays free after it and the
+  other queued misses (none in builds of fewer than eight MSHRs), so it can
+  wait with an MSHR free and nothing else queued. After ``PrefetchAge``
+  cycles it is given an MSHR as an ownership request would be, so it never
+  keeps its way, its queue entry or a thread park waiting for longer. A
+  prefetch that a demand miss or a store's ownership request has joined is
+  allocated as that request and has no such wait.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
