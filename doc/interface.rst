@@ -314,7 +314,10 @@ thread to another.
 - An SC succeeds only if the thread holds a reservation on the line. An LR sets
   it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
   maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC. SnpShared does not clear it.
+  successful SC), and by the thread's own SC. SnpShared does not clear it. An
+  LR that completes with the error flag (misaligned, or a double-bit error)
+  sets no reservation and leaves the thread's reservation on another line as
+  it was, so a later SC to that line can still succeed.
 - A prefetch completes at once, never parks and may be dropped. The
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
@@ -835,7 +838,7 @@ checked nor reported.
    * - load, LR
      - completes with the corrected data and no error flag
      - completes with the error flag and undefined data; an LR sets no
-       reservation
+       reservation and keeps the thread's earlier one (Memory ordering)
    * - AMO
      - returns the corrected old value and writes its result
      - completes with the error flag and writes nothing
