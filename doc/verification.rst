@@ -1067,12 +1067,14 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
        random hold and park phases, and a reset that falls while a wake event
        is on the inputs
    * - miss queues and MSHRs
-     - ``mshr_full``, ``mshr_small``, ``pf_join_class``, ``pf_hw_entries``,
+     - ``mshr_full``, ``mshr_small``, ``mshr_full_short_age``,
+       ``mshr_small_short_age``, ``pf_join_class``, ``pf_hw_entries``,
        ``pf_aged``, ``pf_mshr_room``
      - allocation order, merges and upgrades, prefetches, victim order, the
        wait for a write-back buffer and SM_A to IM_D, then random traffic
-       against a reference model, on the full and the formal sizes, and the
-       prefetch rules below
+       against a reference model, on the full and the formal sizes (the
+       ``_short_age`` runs with ``PrefetchAge`` at 4, so that queued
+       prefetches age often), and the prefetch rules below
    * - store buffer
      - ``store_buffer_full``, ``store_buffer_full_seed7``,
        ``store_buffer_small``
@@ -1147,7 +1149,8 @@ Misses, MSHRs and fills) are each shown by a unit test:
      - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
    * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
        granted as an ownership request while ownership requests still wait
-     - ``pf_aged``
+     - ``pf_aged``, and ``mshr_full_short_age`` (32 aged grants) and
+       ``mshr_small_short_age`` (11) in every cycle
    * - a queued entry takes the class of a joining store or demand miss
      - ``pf_join_class``
 

@@ -8,7 +8,8 @@ module tb_mshr
     parameter int unsigned NumMshrs = DefMshrs,
     parameter int unsigned SbDepth = DefSbDepth,
     parameter int unsigned MqDepth = DefMqDepth,
-    parameter int unsigned NumWbb = DefWbb
+    parameter int unsigned NumWbb = DefWbb,
+    parameter int unsigned PrefetchAge = PrefetchAgeCycles
 );
 
   localparam int unsigned WatchdogCycles = 400000;
@@ -80,7 +81,8 @@ module tb_mshr
       .NumMshrs(NumMshrs),
       .SbDepth(SbDepth),
       .MqDepth(MqDepth),
-      .NumWbb(NumWbb)
+      .NumWbb(NumWbb),
+      .PrefetchAge(PrefetchAge)
   ) u_miss_queue (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -177,7 +179,7 @@ module tb_mshr
     bit own;
     int rank;  // class in allocation: 0 demand, 1 ownership, 2 prefetch
     bit hw_only;
-    int age;  // cycles queued, held at PrefetchAgeCycles
+    int age;  // cycles queued, held at PrefetchAge
     longint seq;
   } model_entry_t;
 
@@ -369,9 +371,9 @@ module tb_mshr
     return model_mshr[i].valid && model_mshr[i].victim && !model_mshr[i].evict_sent;
   endfunction
 
-  // A prefetch queued for PrefetchAgeCycles is allocated as an ownership request
+  // A prefetch queued for PrefetchAge cycles is allocated as an ownership request
   function automatic int model_rank(model_entry_t e);
-    if (e.rank == 2 && e.age >= PrefetchAgeCycles) return 1;
+    if (e.rank == 2 && e.age >= PrefetchAge) return 1;
     return e.rank;
   endfunction
 
@@ -556,7 +558,7 @@ module tb_mshr
             && kind_class(in_miss.kind) < e.rank) begin
           e.rank = kind_class(in_miss.kind);
         end
-        if (e.primary_wait && e.age < PrefetchAgeCycles) e.age++;
+        if (e.primary_wait && e.age < PrefetchAge) e.age++;
         if (alloc_fire && t == cand_thread && k == cand_pos) begin
           if (model_rank(cand) != cand.rank) stat_aged++;
           e.primary_wait = 0;
@@ -1790,7 +1792,7 @@ module tb_mshr
   // Stores of seven threads keep ownership requests queued ahead of thread
   // 0's prefetch. The prefetch waits for its write-back buffer until the
   // MSHRs are full, and must then be granted as an ownership request once it
-  // has been queued for PrefetchAgeCycles, while other ownership requests
+  // has been queued for PrefetchAge cycles, while other ownership requests
   // still wait.
   task automatic test_aged(bit hw);
     line_addr_t line_p = hw ? 42'hc040 : 42'hc000;
@@ -1839,7 +1841,7 @@ module tb_mshr
     $display("  prefetch queued at cycle %0d, granted at %0d with %0d ownership requests waiting",
              arrival, granted, owners_waiting);
     expect_true(granted >= 0, "aged prefetch never granted while ownership requests kept coming");
-    expect_true(granted - arrival >= int'(PrefetchAgeCycles),
+    expect_true(granted - arrival >= int'(PrefetchAge),
                 "prefetch granted ahead of ownership requests before it aged");
     expect_true(owners_waiting > 0, "no ownership request waited when the aged prefetch was granted");
     expect_true(stat_aged > aged_before, "the model saw no aged grant");
@@ -1878,7 +1880,7 @@ module tb_mshr
     $display("  prefetch queued at cycle %0d, an MSHR released at %0d, prefetch granted by %0d",
              arrival, released, cycle);
     expect_true(info_index(line_p) >= 0, "prefetch not granted once two MSHRs were free");
-    expect_true(int'(cycle) - arrival < int'(PrefetchAgeCycles),
+    expect_true(int'(cycle) - arrival < int'(PrefetchAge),
                 "the test let the prefetch age before the release");
     l2_hold = 0;
     wait_idle();
