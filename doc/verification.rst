@@ -1149,8 +1149,9 @@ Misses, MSHRs and fills) are each shown by a unit test:
      - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
    * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
        granted as an ownership request while ownership requests still wait
-     - ``pf_aged``, and ``mshr_full_short_age`` (32 aged grants) and
-       ``mshr_small_short_age`` (11) in every cycle
+     - ``pf_aged``, and ``mshr_full_short_age`` and
+       ``mshr_small_short_age`` in every cycle (32 and 11 aged grants in the
+       team simulator, 37 and 10 in Verilator)
    * - a queued entry takes the class of a joining store or demand miss
      - ``pf_join_class``
 
