@@ -72,6 +72,12 @@ Parameters and builds
      - 0
      - 1
      - per-thread stride prefetcher (see Hardware prefetch)
+   * - ``PrefetchAge``
+     - 64
+     - 64
+     - 64
+     - cycles a kept prefetch may wait for an MSHR behind other requests
+       (see Core requests). A formal task may set it lower.
 
 Lines are 64 bytes and words 8 bytes. Physical addresses are 48 bits. All
 record types named below are packed structs of the package ``mkl1_pkg``.
@@ -308,14 +314,22 @@ thread to another.
 - An SC succeeds only if the thread holds a reservation on the line. An LR sets
   it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
   maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC. SnpShared does not clear it.
+  successful SC), and by the thread's own SC. SnpShared does not clear it. An
+  LR that completes with the error flag (misaligned, or a double-bit error)
+  sets no reservation and leaves the thread's reservation on another line as
+  it was, so a later SC to that line can still succeed.
 - A prefetch completes at once, never parks and may be dropped. The
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
   waits in its thread's miss queue for an MSHR behind the demand misses and
-  ownership requests, but for at most 64 cycles. After that it is given an
-  MSHR as an ownership request would be, so it never keeps its way, its
-  queue entry or a thread park waiting for longer.
+  ownership requests, but for at most ``PrefetchAge`` cycles. Until then it
+  is given an MSHR only while at least one MSHR stays free after it and the
+  other queued misses (none in builds of fewer than eight MSHRs), so it can
+  wait with an MSHR free and nothing else queued. After ``PrefetchAge``
+  cycles it is given an MSHR as an ownership request would be, so it never
+  keeps its way, its queue entry or a thread park waiting for longer. A
+  prefetch that a demand miss or a store's ownership request has joined is
+  allocated as that request and has no such wait.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
@@ -354,6 +368,11 @@ Requests that meet
      - replays until the line has left the array
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
+   * - a core prefetch behind a CBO of the same line from the same thread
+     - the CBO acts on the line after it completes, so the prefetch may find
+       the line still present, sends nothing and is not counted as dropped
+       (counter 54); a prefetch taken after a FENCE that follows the CBO, or
+       after the CBO's WriteBack was sent, finds the line evicting or absent
    * - a demand miss or a store's ownership request to a line that a
        hardware prefetch has in flight
      - it joins the prefetch's miss, which from then on is served as that
@@ -473,11 +492,20 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
   store's ownership request that joins it makes it that request's miss in
   every way, including its place in MSHR allocation, and counts as a late
   prefetch.
+- A store whose thread had too little queue room for its ownership request
+  waits in its store buffer, and a hardware prefetch of its line can be sent
+  meanwhile. The store joins that prefetch only if one of its ownership
+  lookups finds room before the fill. Otherwise the fill gives the store
+  ownership, the prefetch is not counted late, and the line keeps its
+  prefetched mark until a demand hit uses it. The ports do not show which
+  of the two happened.
 
 A thread's streams and its waiting request are emptied while its bit in
 ``PREFETCH_CTRL`` is clear, while its bit in ``THREAD_PARK`` is set, and by
 reset. Its prefetches already sent complete as usual. A change of the
-distance applies at once to every stream.
+distance applies at once to every stream. A thread's waiting request, asked
+for under the old distance, is still sent when the distance falls, so each
+thread can send one request beyond a lowered distance.
 
 With eight threads each loading one word per line along an array of their
 own, with strides of +1, +2, -1 and +3 lines across the threads, a 30-cycle
@@ -810,7 +838,7 @@ checked nor reported.
    * - load, LR
      - completes with the corrected data and no error flag
      - completes with the error flag and undefined data; an LR sets no
-       reservation
+       reservation and keeps the thread's earlier one (Memory ordering)
    * - AMO
      - returns the corrected old value and writes its result
      - completes with the error flag and writes nothing
