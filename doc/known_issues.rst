@@ -28,19 +28,6 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
-- ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
-  one to three cycles after the same thread's ``OpCboInval`` of the line,
-  while MSHRs are free, is neither counted by counter 54 nor sent: no
-  request for the line follows the WbAck of the CBO's WriteBack in the
-  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator, and
-  round 1 in Verilator, which stops at the first error). By
-  Marikina-L1D interface, Memory ordering, a kept prefetch waits at most 64
-  cycles for an MSHR, and by Marikina-L1D architecture, Misses, MSHRs and
-  fills, a core prefetch of an absent or evicting line that completes
-  without a miss is a drop that counter 54 counts. The case is with the
-  designer. ``pf_join_class`` passes on the same rounds because the store
-  that follows the prefetch sends its own ReadUnique.
-
 Targets missed
 --------------
 
@@ -237,17 +224,19 @@ Checks that leave gaps
   since the amended room rules. Its line B is made dirty again before each
   round, because the other threads' stores of the earlier rounds had
   evicted it, so that the CBO found nothing to write back and the
-  PREFETCH.W went out at once. At seed 1 in the team simulator 9 of the 16
-  rounds kept the PREFETCH.W and had the store join it while it waited for
-  the WbAck, and the ReadUnique went out at most 215 cycles after the store
-  (bound 1,000), the same in Verilator. The rounds whose other threads
-  start their stores at once,
-  and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
-  for MSHR room. Each round now also checks the PREFETCH.W at the request
-  link against counter 54, but a kept prefetch that is lost cannot be told
-  from one that the store joined, since the store then sends the same
-  ReadUnique. ``pf_join_class_alone`` leaves the store out and fails
-  (Tests that fail).
+  PREFETCH.W went out at once. At seed 1, in both simulators, 9 of the 16
+  rounds counted no drop, and the store's ReadUnique went out after the
+  WbAck, at most 215 cycles after the store (bound 1,000). The test counts
+  these 9 rounds as stores that joined a queued PREFETCH.W, but in each of
+  them the PREFETCH.W was taken 9 to 19 cycles before the CBO's WriteBack
+  with no FENCE between. By Marikina-L1D interface, Requests that meet, such
+  a prefetch may find B still in M and send nothing, and the rounds of
+  ``pf_join_class_alone`` at gaps 0 and 3 with delay 12 show that it does. So
+  the store may well have missed on its own, and ``pf_join_class`` does not
+  show a store joining a queued PREFETCH.W. It now prints how many of its
+  joins had the PREFETCH.W taken after the WriteBack (none at seed 1). The
+  rounds whose other threads start their stores at once, and every round
+  with the PREFETCH.W 6 cycles after the CBO, dropped it for MSHR room.
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the

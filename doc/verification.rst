@@ -1205,7 +1205,7 @@ of its thread.
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
   ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
-  ``pf_join_class_alone`` (a known issue) and ``model_prefetch_late_join``.
+  ``pf_join_class_alone`` and ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
@@ -1416,18 +1416,26 @@ rows that say so were also run in the team simulator.
        a ``PREFETCH.W`` that counter 54 reports dropped must send no
        request for its line before the store is taken, and one kept must
        have a ReadUnique or CleanUnique as the line's first request
-     - pass in both simulators; 9 of 16 rounds joined, the ownership
-       request at most 215 cycles after the store (see Marikina-L1D known
-       issues)
+     - pass in both simulators; 9 of 16 rounds counted as joined, the
+       ownership request at most 215 cycles after the store, but none of
+       them took its ``PREFETCH.W`` after the WriteBack, so a join is not
+       shown (see Marikina-L1D known issues)
    * - ``pf_join_class_alone``
      - the rounds of ``pf_join_class`` at gaps of 0, 3 and 6 cycles and
        delays of 0 and 12, without the store, FENCE and load, so that
-       nothing else asks for line B: a ``PREFETCH.W`` that counter 54
-       reports dropped sends no request for B, and one kept sends exactly
-       one ReadUnique or CleanUnique and no ReadShared
-     - fails in both simulators: the rounds at gaps 0 and 3 with delay
-       12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
-       known issue); the other four rounds count the drop and send nothing
+       nothing else asks for line B, and eight rounds whose ``PREFETCH.W``
+       is taken after a FENCE that follows the CBO, or 0 or 3 cycles after
+       the CBO's WriteBack, with the other threads' stores starting with
+       the CBO or 12 cycles after the ``PREFETCH.W``. A ``PREFETCH.W`` that
+       counter 54 reports dropped sends no request for B, and one kept
+       sends exactly one ReadUnique or CleanUnique and no ReadShared. A
+       ``PREFETCH.W`` taken after the FENCE or the WriteBack must be one of
+       the two. One taken before the WriteBack with no FENCE may instead
+       find B still in M, send nothing and count no drop. Each of the four
+       outcomes must be seen at least once
+     - pass in both simulators; at seed 1, 4 rounds kept and 7 dropped
+       the ``PREFETCH.W`` under the kept-or-dropped rule, and of the three
+       taken before the WriteBack, 2 found B present and 1 was dropped
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the
@@ -1452,8 +1460,10 @@ display of every core prefetch pass showed that its one joined round there
 was a dropped PREFETCH.W, which counter 54 did not count then, and that line
 B had been evicted before the later rounds, so their CBO wrote nothing back.
 With the drop counted and B made dirty before each round, 9 of the 16
-rounds have the store join a queued PREFETCH.W. The test has not been run
-on release 1.0 since.
+rounds count no drop and have the store's request go out after the WbAck.
+Their PREFETCH.W is taken before the CBO's WriteBack, though, and may find
+B still present, so these rounds do not show that the store joined it. The
+test has not been run on release 1.0 since.
 
 Formal
 ------

@@ -1071,27 +1071,50 @@
   // before the store is taken, and one that is kept sends a ReadUnique or
   // CleanUnique first. Since the store's own request cannot be told from a
   // joined one, pf_join_class_alone runs rounds without the store, FENCE and
-  // load: a dropped PREFETCH.W then sends nothing for B, and a kept one
-  // exactly one ReadUnique or CleanUnique.
+  // load, so that nothing else asks for B.
+  //
+  // The CBO acts on B only after it completes, so a PREFETCH.W taken before
+  // the CBO's WriteBack, with no FENCE between them, may still find B in M.
+  // It then sends nothing and counts no drop. pf_join_class_alone adds
+  // rounds with a FENCE between the CBO and the PREFETCH.W, and rounds whose
+  // PREFETCH.W is taken after the WriteBack. Those find B evicting or absent,
+  // so the PREFETCH.W is either dropped and sends nothing for B, or kept and
+  // sends exactly one ReadUnique or CleanUnique and no ReadShared. Their
+  // other threads start either with the CBO, to fill the MSHRs before the
+  // PREFETCH.W, or 12 cycles after the PREFETCH.W is taken.
+  typedef enum int {
+    JoinPlain,  // PREFETCH.W gap cycles after the CBO
+    JoinFenced,  // FENCE gap cycles after the CBO, then the PREFETCH.W
+    JoinAfterWriteBack  // PREFETCH.W gap cycles after the CBO's WriteBack
+  } join_kind_e;
+
   class pf_join_round;
     int unsigned index;
-    int unsigned gap;  // cycles from the CBO to the PREFETCH.W
-    int unsigned delay;  // cycles from the CBO to the other threads' first stores
+    join_kind_e kind;
+    int unsigned gap;
+    int unsigned delay;  // cycles to the other threads' first stores
+    bit delay_from_prefetch;  // delay counts from the PREFETCH.W, not the CBO
     paddr_t line_b;
     mkl1_core_op ops[$];
     int unsigned at[$];
+    mkl1_core_op prefetch;
+    longint unsigned wback;  // the CBO's WriteBack at the request link
   endclass
 
   class pf_join_class_test extends pf_test;
     localparam int unsigned Pressure = 2600;
+    localparam int unsigned AlonePressure = 300;  // no store waits on the prefetch
     localparam int unsigned JoinBound = 1000;
     pf_join_round rounds[$];
     pf_join_round round;
     bit round_on;
     longint unsigned round_start;
+    int unsigned pressure;
     int unsigned next0;
     int unsigned fresh_next;
+    int unsigned scan_next;
     int unsigned cases;
+    int unsigned ruled_joins;
     longint unsigned worst_wait;
     longint unsigned worst_fence;
     mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
@@ -1099,28 +1122,49 @@
     bit alone;  // rounds without the store, FENCE and load
     int unsigned kept_rounds;
     int unsigned dropped_rounds;
+    int unsigned present_rounds;
+    int unsigned ruled_kept;
+    int unsigned ruled_dropped;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
       mkl1_ref_pkg::sc_must_succeed = 1'b0;
     endfunction
 
+    function void add_round(join_kind_e kind, int unsigned gap, int unsigned delay, bit delay_from_prefetch);
+      pf_join_round r = new();
+      r.index = rounds.size();
+      r.kind = kind;
+      r.gap = gap;
+      r.delay = delay;
+      r.delay_from_prefetch = delay_from_prefetch;
+      r.line_b = word_address(9800 + r.index, 2 * r.index % sets);
+      rounds.push_back(r);
+    endfunction
+
     virtual function void build();
       int unsigned gaps[4] = '{0, 1, 3, 6};
       int unsigned delays[4] = '{0, 4, 12, 24};
+      int unsigned ruled_gaps[2] = '{0, 3};
       mkl1_phase warm = phase(0);
+      pressure = alone ? AlonePressure : Pressure;
       foreach (gaps[g])
       foreach (delays[d]) begin
-        pf_join_round r;
         if (alone && (gaps[g] == 1 || !(delays[d] inside {0, 12}))) continue;
-        r = new();
-        r.index = rounds.size();
-        r.gap = gaps[g];
-        r.delay = delays[d];
-        r.line_b = word_address(9800 + r.index, 2 * r.index % sets);
-        // B starts dirty in this cache
-        void'(store(warm, 0, r.line_b | 8));
-        rounds.push_back(r);
+        add_round(JoinPlain, gaps[g], delays[d], 1'b0);
+      end
+      if (alone)
+      foreach (ruled_gaps[g]) begin
+        add_round(JoinFenced, ruled_gaps[g], 0, 1'b0);
+        add_round(JoinFenced, ruled_gaps[g], 12, 1'b1);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 0, 1'b0);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 12, 1'b1);
+      end
+
+      // B starts dirty in this cache
+      foreach (rounds[i]) begin
+        void'(store(warm, 0, rounds[i].line_b | 8));
+        if (alone) void'(load(warm, 0, rounds[i].line_b | 8));
       end
       fence_all(warm);
     endfunction
@@ -1133,6 +1177,16 @@
       r.at.push_back(at);
     endfunction
 
+    // the first WriteBack of B at the request link since the round began
+    function void find_writeback();
+      mkl1_link_msg m;
+      while (round.wback == 0 && scan_next < ports.requests.size()) begin
+        m = ports.requests[scan_next];
+        scan_next++;
+        if (m.cycle >= round_start && m.line == line_of(round.line_b) && m.req.op == ReqWriteBack) round.wback = m.cycle;
+      end
+    endfunction
+
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       paddr_t addr;
       mkl1_core_op op;
@@ -1142,10 +1196,21 @@
       end
       if (!round_on) return super.next_op(thread, cycle);
       if (thread == 0) begin
-        if (next0 >= round.ops.size() || cycle < round_start + round.at[next0]) return null;
+        if (next0 >= round.ops.size()) return null;
+        if (round.kind == JoinAfterWriteBack && round.ops[next0] == round.prefetch) begin
+          find_writeback();
+          if (round.wback == 0 || cycle < round.wback + round.at[next0]) return null;
+        end else if (cycle < round_start + round.at[next0]) begin
+          return null;
+        end
         return round.ops[next0++];
       end
-      if (cycle < round_start + round.delay || cycle >= round_start + Pressure) return null;
+      if (round.delay_from_prefetch) begin
+        if (round.prefetch.accept_cycle < round_start || cycle < round.prefetch.accept_cycle + round.delay) return null;
+      end else if (cycle < round_start + round.delay) begin
+        return null;
+      end
+      if (cycle >= round_start + pressure) return null;
       addr = PfRegion + 48'h0100_0000 + paddr_t'(fresh_next++) * LineBytes + paddr_t'(thread * 8);
       op = new(thread, OpStore, addr, SizeDouble, unique_data());
       return op;
@@ -1167,9 +1232,11 @@
 
     // The PREFETCH.W at the request link, against COUNTER[54]: reads and
     // upgrades of B from the prefetch's acceptance up to store_cycle (no
-    // store taken yet) and up to end_cycle (the end of the round).
-    function void check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
-                             longint unsigned end_cycle);
+    // store taken yet) and up to end_cycle (the end of the round). Under the
+    // kept-or-dropped rule (ruled) a PREFETCH.W that counts no drop must send
+    // a request. Otherwise it may also have found B present and sent nothing.
+    function string check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
+                               longint unsigned end_cycle, bit ruled);
       line_addr_t line = line_of(prefetch_op.addr);
       int unsigned early = 0;
       int unsigned ownership = 0;
@@ -1188,23 +1255,54 @@
       end
       if (rose > 1) begin
         test_error($sformatf("round %0d: COUNTER[54] rose by %0d for thread 0's one PREFETCH.W", index, rose));
-      end else if (rose == 1) begin
+        return "dropped more than once";
+      end
+      if (rose == 1) begin
         dropped_rounds++;
+        if (ruled) ruled_dropped++;
         if (early != 0)
           test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h dropped, but %0d requests for the line went out before %s",
                                index, line, early, either(alone, "the end of the round", "the store was taken")));
-      end else begin
-        kept_rounds++;
-        if (!first_seen)
-          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out",
-                               index, line));
-        else if (first_op == ReqReadShared)
-          test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
-                               index, line));
-        else if (alone && (ownership != 1 || shared != 0))
-          test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
-                               index, line, ownership, shared));
+        return "dropped";
       end
+      if (!first_seen && !ruled) begin
+        present_rounds++;
+        return "found its line present";
+      end
+      kept_rounds++;
+      if (ruled) ruled_kept++;
+      if (!first_seen)
+        test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out%s",
+                             index, line, either(alone, ", although it was taken after a FENCE or the WriteBack that followed the CBO", "")));
+      else if (first_op == ReqReadShared)
+        test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
+                             index, line));
+      else if (alone && (ownership != 1 || shared != 0))
+        test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
+                             index, line, ownership, shared));
+      return "kept";
+    endfunction
+
+    // Checks that each round of pf_join_class_alone took its PREFETCH.W
+    // where its kind says, and whether the kept-or-dropped rule applies.
+    function bit ruled_round(pf_join_round r);
+      mkl1_core_op prefetch_op = r.prefetch;
+      case (r.kind)
+        JoinFenced: begin
+          mkl1_core_op fence_op = r.ops[1];
+          if (!fence_op.completed || prefetch_op.accept_cycle <= fence_op.complete_cycle)
+            test_error($sformatf("round %0d: the PREFETCH.W was taken at %0d, not after its FENCE (completed %0d at %0d)",
+                                 r.index, prefetch_op.accept_cycle, fence_op.completed, fence_op.complete_cycle));
+          return 1'b1;
+        end
+        JoinAfterWriteBack: begin
+          if (r.wback == 0 || prefetch_op.accept_cycle <= r.wback)
+            test_error($sformatf("round %0d: the PREFETCH.W was taken at %0d, not after the CBO's WriteBack (at %0d)",
+                                 r.index, prefetch_op.accept_cycle, r.wback));
+          return 1'b1;
+        end
+        default: return r.wback != 0 && prefetch_op.accept_cycle > r.wback;
+      endcase
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -1219,8 +1317,10 @@
         longint unsigned request, waited, wback;
         bit joined;
         round_op(r, 0, OpCboInval, r.line_b);
-        round_op(r, r.gap, OpPrefetchW, r.line_b);
-        prefetch_op = r.ops[1];
+        if (r.kind == JoinFenced) round_op(r, r.gap, OpFence, '0);
+        round_op(r, r.kind == JoinFenced ? r.gap + 1 : r.gap, OpPrefetchW, r.line_b);
+        r.prefetch = r.ops[$];
+        prefetch_op = r.prefetch;
         if (!alone) begin
           round_op(r, r.gap + 30, OpStore, r.line_b);
           round_op(r, r.gap + 31, OpFence, '0);
@@ -1240,23 +1340,29 @@
         round = r;
         next0 = 0;
         round_start = now() + 1;
+        scan_next = ports.requests.size();
         round_on = 1'b1;
-        while (!(r.ops[$].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
+        while (!(r.ops[$].completed && now() >= round_start + pressure) && now() < round_start + 20 * pressure)
           apb.wait_cycles(16);
         if (!r.ops[$].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
         round_on = 1'b0;
         settle();
         reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
         if (alone) begin
-          check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now());
-          $display("test: round %0d gap %0d delay %0d: PREFETCH.W %s, reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
-                   i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"),
+          bit ruled;
+          string fate;
+          find_writeback();
+          ruled = ruled_round(r);
+          fate = check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now(), ruled);
+          $display("test: round %0d %s gap %0d delay %0d%s: write-back at %0d, PREFETCH.W taken at %0d %s the rule, %s; reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
+                   i, r.kind.name(), r.gap, r.delay, either(r.delay_from_prefetch, " from the PREFETCH.W", ""), r.wback,
+                   prefetch_op.accept_cycle, either(ruled, "under", "outside"), fate,
                    ports.reads_of(line_of(r.line_b), prefetch_op.accept_cycle),
                    ports.sent(ReqReadUnique, line_of(r.line_b), prefetch_op.accept_cycle),
                    ports.sent(ReqCleanUnique, line_of(r.line_b), prefetch_op.accept_cycle));
           continue;
         end
-        check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle);
+        void'(check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle, 1'b1));
 
         wback = 0;
         foreach (ports.requests[k])
@@ -1267,12 +1373,15 @@
         joined = dropped_after == dropped_before && wback != 0 && request > store_op.accept_cycle + 2;
         waited = request > store_op.accept_cycle ? request - store_op.accept_cycle : 0;
         if (fence_op.complete_cycle - fence_op.issue_cycle > worst_fence) worst_fence = fence_op.complete_cycle - fence_op.issue_cycle;
-        $display("test: round %0d gap %0d delay %0d: prefetch %s, write-back at %0d, store taken at %0d, ownership request at %0d, FENCE done %0d cycles after it was first presented%s",
-                 i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"), wback, store_op.accept_cycle,
-                 request, fence_op.complete_cycle - fence_op.issue_cycle, either(joined, ", store joined the queued prefetch", ""));
+        $display("test: round %0d gap %0d delay %0d: prefetch %s, taken at %0d, write-back at %0d, store taken at %0d, ownership request at %0d, FENCE done %0d cycles after it was first presented%s",
+                 i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"), prefetch_op.accept_cycle, wback,
+                 store_op.accept_cycle, request, fence_op.complete_cycle - fence_op.issue_cycle,
+                 either(joined, either(prefetch_op.accept_cycle > wback, ", store joined the queued prefetch",
+                                       ", store joined the queued prefetch or missed after it found the line present"), ""));
         if (request == 0) test_error($sformatf("round %0d: no ownership request for line %011h", i, line_of(r.line_b)));
         if (joined) begin
           cases++;
+          if (prefetch_op.accept_cycle > wback) ruled_joins++;
           if (waited > worst_wait) worst_wait = waited;
         end
         if (waited > JoinBound)
@@ -1282,12 +1391,19 @@
       end
       $display("test: PREFETCH.W kept in %0d rounds and dropped in %0d by COUNTER[54]", kept_rounds, dropped_rounds);
       if (alone) begin
+        $display("test: under the kept-or-dropped rule %0d kept and %0d dropped; outside it %0d found the line present",
+                 ruled_kept, ruled_dropped, present_rounds);
         need("rounds that kept the PREFETCH.W", kept_rounds, 1);
         need("rounds that dropped the PREFETCH.W", dropped_rounds, 1);
+        need("rounds under the kept-or-dropped rule that kept the PREFETCH.W", ruled_kept, 1);
+        need("rounds under the kept-or-dropped rule that dropped the PREFETCH.W", ruled_dropped, 1);
+        need("rounds whose PREFETCH.W, taken before the WriteBack with no FENCE, found its line present", present_rounds, 1);
         return;
       end
       $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
                worst_wait, JoinBound, worst_fence);
+      $display("test: %0d of the %0d rounds counted as joins took the PREFETCH.W after the WriteBack, where it could not find the line present",
+               ruled_joins, cases);
       need("rounds in which the store joined a queued PREFETCH.W", cases, 1);
     endtask
 
