@@ -121,16 +121,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- ``make coverage`` has not been run since the write-half room was added.
-  The tests that reach ``CoreReadyLowForRoom``,
-  ``WriteQueueFullMainWriteInFlight`` and ``WriteQueueFullDrainWaits`` were
-  found in the team simulator, with the points printed from a copy of their
-  bind files. A partial drain now waits for room only when the queue and the
-  pushes in flight fill six entries (seven while ready is low), so of the
-  tests we ran only ``err_scrub_room_partial``, with partial stores beside
-  AMO streams, reached ``WriteQueueFullDrainWaits``. ``err_random_2`` and
-  ``err_retire``, which reached it before, no longer do, and the other tests
-  that reached it have not been run with the points printed.
 - The stride prefetcher misses its access-rate target (Targets missed). It
   has been synthesized and laid out with the rest of the block, and its
   cover points are counted by ``make coverage``.
