@@ -1,0 +1,410 @@
+  // ---------------------------------------------------------------------------
+  // MAINPREFETCH DROPS AT THE TOP LEVEL
+  // ---------------------------------------------------------------------------
+  // A load stream of thread 0 with stride +1 is trained over fresh lines, and
+  // a line of another thread is arranged in the set of the line that the
+  // stream asks for K accesses in. The stream cannot ask for line K + d (d the
+  // distance) before its access K has trained it, so what the arranged line
+  // looks like from then on decides the MainPrefetch pass of that line. Each
+  // round moves the arrangement by a few cycles against the stream, and the
+  // ports tell which rounds sent the prefetch.
+  localparam paddr_t ReachStreams = PfRegion + 48'h0a00_0000;
+  localparam paddr_t ReachOthers = PfRegion + 48'h0b00_0000;
+  localparam int unsigned ReachAsking = 5;  // the access K that lets the stream ask for the target
+  localparam int unsigned ReachTail = 3;  // accesses from the target on
+  localparam int unsigned ReachWait = 5000;
+
+  class pf_reach_round;
+    int unsigned index;
+    int unsigned trigger;  // stream access whose first acceptance, or completion, starts the delay
+    bit from_completion;
+    int unsigned delay;
+    paddr_t first;  // the stream's first line
+    line_addr_t target;  // the line that access K lets the stream ask for
+    mkl1_core_op stream_ops[$];
+    longint unsigned start_cycle;
+    longint unsigned acted_cycle;  // the arrangement, planted or issued
+    bit early;  // acted before access K was first taken
+    longint unsigned asking_cycle;  // access K first taken without a replay
+    longint unsigned demand_cycle;  // the target's own access first taken
+    longint unsigned read_cycle;  // first read of the target at the ports, 0 when none before its access
+    logic [31:0] counters_before[4];
+    logic [31:0] counters_after[4];
+  endclass
+
+  // The acceptance of each access whose outcome was not a replay, which is
+  // the earliest pass that can train its thread's stream. An outcome comes
+  // three cycles after its acceptance.
+  class pf_reach_watch extends mkl1_observer;
+    longint unsigned kept[int unsigned];
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (outcome != OutReplay && !kept.exists(op.id)) kept[op.id] = cycle - 3;
+    endfunction
+
+    function longint unsigned first_kept(mkl1_core_op op);
+      return kept.exists(op.id) ? kept[op.id] : 0;
+    endfunction
+  endclass
+
+  virtual class pf_reach_test extends err_test;
+    mkl1_core_op queued[MaxThreads][$];
+    longint unsigned due[MaxThreads][$];
+    mkl1_peer_op peer_queue[$];
+    pf_reach_round rounds[$];
+    int unsigned distance;
+    int unsigned target_index;
+    int unsigned stream_length;
+    bit excusing;
+    pf_reach_watch watch;
+
+    virtual function void build();
+      watch = new();
+      mkl1_test_registry::add_observer(watch);
+    endfunction
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+    endfunction
+
+    // OPERATIONS
+    // Requests are queued per thread and offered from their due cycle on.
+    function mkl1_core_op queue_op(int unsigned t, op_e kind, paddr_t addr, longint unsigned at = 0);
+      mkl1_core_op op;
+      if (t >= threads) return null;
+      op = new(t, kind, addr, SizeDouble, kind == OpStore ? unique_data() : '0);
+      queued[t].push_back(op);
+      due[t].push_back(at);
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (queued[thread].size() == 0 || cycle + 1 < due[thread][0]) return null;
+      void'(due[thread].pop_front());
+      return queued[thread].pop_front();
+    endfunction
+
+    virtual function mkl1_peer_op next_peer_op(longint unsigned cycle);
+      if (peer_queue.size() == 0) return null;
+      return peer_queue.pop_front();
+    endfunction
+
+    function bit all_done(mkl1_core_op ops[$]);
+      foreach (ops[i]) if (ops[i] != null && !ops[i].completed) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Waits by clock edge rather than through the register bus, whose
+    // driver would queue the waits of parallel tasks one behind the other.
+    task ticks(int unsigned count);
+      repeat (count) mkl1_tb_backdoor_pkg::settle();
+    endtask
+
+    task wait_done(mkl1_core_op ops[$], string what);
+      longint unsigned start = now();
+      while (!all_done(ops) && now() - start < ReachWait) ticks(1);
+      if (!all_done(ops)) test_error($sformatf("%s: requests still open after %0d cycles", what, ReachWait));
+    endtask
+
+    task wait_completed(mkl1_core_op op, string what);
+      longint unsigned start = now();
+      while (!op.completed && now() - start < ReachWait) ticks(1);
+      if (!op.completed) test_error($sformatf("%s: %s not completed after %0d cycles", what, op.image(), ReachWait));
+    endtask
+
+    // Waits for the round's trigger access and its delay.
+    task wait_trigger(pf_reach_round r);
+      mkl1_core_op op = r.stream_ops[r.trigger];
+      string what = $sformatf("round %0d", r.index);
+      if (r.from_completion) wait_completed(op, what);
+      else wait_taken(op, what);
+      ticks(r.delay);
+    endtask
+
+    task wait_taken(mkl1_core_op op, string what);
+      longint unsigned start = now();
+      while (op.accepts == 0 && now() - start < ReachWait) ticks(1);
+      if (op.accepts == 0) test_error($sformatf("%s: %s not taken after %0d cycles", what, op.image(), ReachWait));
+    endtask
+
+    // Thread t writes a line and drains it, or reads it, so that the line
+    // is held in M or in a clean state.
+    task hold_line(int unsigned t, paddr_t addr, bit dirty, string what);
+      mkl1_core_op ops[$];
+      ops.push_back(queue_op(t, dirty ? OpStore : OpLoad, addr));
+      ops.push_back(queue_op(t, OpFence, '0));
+      wait_done(ops, what);
+    endtask
+
+    // STREAM
+    function paddr_t stream_address(pf_reach_round r, int unsigned index);
+      return r.first + paddr_t'(index * LineBytes + (index % WordsPerLine) * WordBytes);
+    endfunction
+
+    function void queue_stream(pf_reach_round r, int unsigned from, int unsigned to);
+      for (int unsigned i = from; i < to; i++) r.stream_ops.push_back(queue_op(0, OpLoad, stream_address(r, i)));
+    endfunction
+
+    function void place_round(pf_reach_round r, int unsigned index);
+      int unsigned offset = 8 + (index % 4) * 8;
+      r.index = index;
+      r.first = ReachStreams + paddr_t'(index) * 2 * 4096 + paddr_t'(offset) * LineBytes;
+      r.target = line_of(r.first) + line_addr_t'(target_index);
+    endfunction
+
+    // The first read of the target sent before its own access was taken
+    function void find_read(pf_reach_round r);
+      longint unsigned last = r.demand_cycle == 0 ? now() : r.demand_cycle;
+      r.read_cycle = 0;
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg msg = ports.requests[i];
+        if (msg.cycle < r.start_cycle || msg.cycle > last || msg.line != r.target) continue;
+        if (msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
+          r.read_cycle = msg.cycle;
+          return;
+        end
+      end
+    endfunction
+
+    // Waits until no read of this cache is open, so that no pass is left
+    // between the reads of the pass counters.
+    task wait_quiet(string what);
+      longint unsigned start = now();
+      while (ports.open_read.num() != 0 && now() - start < ReachWait) ticks(8);
+      if (ports.open_read.num() != 0) test_error($sformatf("%s: reads still open after %0d cycles", what, ReachWait));
+      ticks(2 * settings.l2_latency + 40);
+    endtask
+
+    // COUNTERS
+    // 56 errors, 57 MainPrefetch passes, 58 of them sent, 59 dropped
+    task read_reach_counters(output logic [31:0] values[4]);
+      for (int n = 0; n < 4; n++) reg_read(CounterAddr + 12'(4 * (CountError + n)), values[n]);
+    endtask
+
+    function void check_pass_counts(pf_reach_round r);
+      longint unsigned passes = r.counters_after[1] - r.counters_before[1];
+      longint unsigned sent = r.counters_after[2] - r.counters_before[2];
+      longint unsigned dropped = r.counters_after[3] - r.counters_before[3];
+      if (passes != sent + dropped)
+        test_error($sformatf("round %0d: COUNTER[57] moved by %0d passes, but COUNTER[58] by %0d sent and COUNTER[59] by %0d dropped",
+                             r.index, passes, sent, dropped));
+      if (r.read_cycle == 0 && dropped == 0)
+        test_error($sformatf("round %0d: no prefetch of line %011h went out, yet COUNTER[59] counts no dropped pass",
+                             r.index, r.target));
+    endfunction
+
+    // The monitor counts a line of a confident stream that was neither
+    // asked for nor excused by activity in its set as skipped. A planted
+    // tag error is not seen at the ports, so its set is marked busy in
+    // the monitor while the bad tag stands.
+    task excuse_set(int unsigned set);
+      excusing = 1'b1;
+      fork
+        begin
+          while (excusing) begin
+            mon().set_activity[set_idx_t'(set)] = now();
+            ticks(1);
+          end
+        end
+      join_none
+    endtask
+
+    function mkl1_pf_monitor mon();
+      return mkl1_pf_pkg::monitor;
+    endfunction
+
+    function void need(string what, longint unsigned seen, longint unsigned least);
+      $display("test: %s: %0d (at least %0d)", what, seen, least);
+      if (seen < least) test_error($sformatf("%s: %0d, expected at least %0d, so the case was not reached", what, seen, least));
+    endfunction
+
+    // Thread 0's stream must be on at the distance the run was given.
+    task expect_prefetch_on();
+      logic [31:0] value;
+      reg_read(PrefetchCtrlAddr, value);
+      if (!value[0]) test_error($sformatf("PREFETCH_CTRL reads %08h, thread 0's prefetcher is off (+pf_enable)", value));
+      distance = int'(value[10:8]) + 1;
+      target_index = ReachAsking + distance;
+      stream_length = target_index + ReachTail;
+    endtask
+
+    function bit build_fits();
+      if (!settings.prefetch || !settings.counters || !settings.secded) begin
+        test_error("this test needs the full build");
+        return 1'b0;
+      end
+      if (!settings.pf_program || !settings.pf_enable[0]) begin
+        test_error("this test needs thread 0's prefetcher on (+pf_enable)");
+        return 1'b0;
+      end
+      return backdoor_ready();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TAG PARITY ERROR UNDER A STREAM
+  // ---------------------------------------------------------------------------
+  // Thread 1 holds line X, clean or dirty, in the set of the stream's target,
+  // and X's tag is flipped while the stream runs. A pass that reads the bad
+  // tag drops its prefetch and reports nothing, so the error is reported
+  // only by the target's own access, once, and every round ends with one
+  // report whether or not the prefetch went out. A plant made before access
+  // K was taken comes before any pass of the target, so that round must
+  // send no prefetch of it.
+  class pf_reach_tag_parity_test extends pf_reach_test;
+    // Three rounds plant before access K is first taken, even though it may
+    // replay, and the rest from its completion on. The pass of the target
+    // was seen about 50 cycles after that completion.
+    localparam int unsigned Rounds = 16;
+    localparam int unsigned EarlyRounds = 3;
+    localparam int unsigned DelayStep = 6;
+    int unsigned early_dropped;
+    int unsigned late_dropped;
+    int unsigned sent_rounds;
+
+    function paddr_t other_line(pf_reach_round r);
+      return ReachOthers + paddr_t'(r.index) * 4096 + paddr_t'(set_of(mkl1_tb_pkg::line_base(r.target))) * LineBytes;
+    endfunction
+
+    // Flips the tag of X once the trigger access has been taken and the
+    // delay has passed.
+    task plant(pf_reach_round r, paddr_t other, int unsigned bit_index, bit dirty, output int way, output entry_t good);
+      wait_trigger(r);
+      flip_tag(other, bit_index, way, good);
+      r.early = r.stream_ops[ReachAsking].accepts == 0;
+      r.acted_cycle = now();
+      if (way >= 0) excuse_set(set_of(other));
+      if (dirty && way >= 0) ref_checker.l1_line_dropped(line_of(other), MesiM, now());
+    endtask
+
+    task play(pf_reach_round r);
+      string what = $sformatf("round %0d", r.index);
+      paddr_t other = other_line(r);
+      bit dirty = r.index % 2 == 1;
+      int unsigned bit_index = (r.index / 2) % 2 == 0 ? tag_bits : 2 + r.index % 7;
+      int unsigned kind = dirty ? 4 : 3;
+      logic [31:0] kinds[8], way_counts[8];
+      mkl1_core_op tail[$];
+      mkl1_core_op again;
+      mkl1_peer_op peer;
+      mkl1_link_msg answer;
+      longint unsigned from;
+      int way;
+      entry_t good;
+
+      hold_line(1, other | 8, dirty, what);
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      read_reach_counters(r.counters_before);
+      r.start_cycle = now();
+
+      // the stream up to the access before the target, with the plant beside it
+      queue_stream(r, 0, target_index);
+      fork
+        wait_done(r.stream_ops, what);
+        plant(r, other, bit_index, dirty, way, good);
+      join
+      if (way < 0) return;
+      r.asking_cycle = watch.first_kept(r.stream_ops[ReachAsking]);
+
+      // Every pass of the target is over by now. Only a core access may
+      // report the error.
+      bus.wait_cycles(4 * settings.l2_latency + 40);
+      expect_counted(kind, way, kinds, way_counts, {what, ", before the target's access"}, 0);
+
+      // the target and the accesses behind it
+      queue_stream(r, target_index, stream_length);
+      tail = r.stream_ops[target_index:$];
+      wait_taken(tail[0], what);
+      r.demand_cycle = tail[0].accept_cycle;
+      wait_done(tail, what);
+      excusing = 1'b0;
+      find_read(r);
+      bus.wait_cycles(8);
+      expect_counted(kind, way, kinds, way_counts, what);
+      expect_status_bit(dirty ? 1 : 2, what);
+      expect_log(kind, set_of(other), way, 0, tag_line(good ^ (entry_t'(1) << bit_index), set_of(other)), 1'b0, what);
+
+      // X is gone: a clean X is read again, and a snoop of a dirty X gets
+      // no data.
+      from = now();
+      if (dirty) begin
+        peer = new(PeerRead, other | 16);
+        peer_queue.push_back(peer);
+        while (peer.cycle == 0 && now() - from < ReachWait) ticks(1);
+        answer = links.answer_of(other, from);
+        if (answer == null) test_error($sformatf("%s: no snoop answer for the lost line %011h", what, line_of(other)));
+        else if (answer.l1_rsp.data_follows || answer.l1_rsp.final_state != MesiI)
+          test_error($sformatf("%s: the snoop of the lost line got final state %s with data %0d, expected I without data",
+                               what, answer.l1_rsp.final_state.name(), answer.l1_rsp.data_follows));
+      end
+      again = queue_op(1, OpLoad, other | 24);
+      wait_done('{again}, what);
+      if (ports.reads_of(line_of(other), from) == 0)
+        test_error($sformatf("%s: line %011h was not read again after its tag error", what, line_of(other)));
+
+      wait_quiet(what);
+      read_reach_counters(r.counters_after);
+      if (r.counters_after[0] - r.counters_before[0] != 1)
+        test_error($sformatf("%s: COUNTER[56] moved by %0d errors, expected 1", what,
+                             r.counters_after[0] - r.counters_before[0]));
+      check_pass_counts(r);
+      clear_status(what);
+
+      // an empty cache for the next round
+      maintain(32'h8 | 32'(MaintFlush));
+    endtask
+
+    function void evaluate(pf_reach_round r);
+      bit dropped = r.read_cycle == 0;
+      $display("test: round %0d, tag of the line beside %011h flipped at %0d, %0d cycles after access %0d was %s; access %0d taken without a replay at %0d; %s; the target's own access taken at %0d; counters 57 to 59 moved by %0d, %0d, %0d",
+               r.index, r.target, r.acted_cycle, r.delay, r.trigger, either(r.from_completion, "completed", "first taken"),
+               ReachAsking, r.asking_cycle,
+               dropped ? "no prefetch of the target went out" : $sformatf("its prefetch went out at %0d", r.read_cycle),
+               r.demand_cycle, r.counters_after[1] - r.counters_before[1], r.counters_after[2] - r.counters_before[2],
+               r.counters_after[3] - r.counters_before[3]);
+      if (r.early && !dropped)
+        test_error($sformatf("round %0d: the tag in the set of line %011h was bad from %0d, before access %0d was taken at %0d, yet the line's prefetch went out at %0d",
+                             r.index, r.target, r.acted_cycle, ReachAsking, r.asking_cycle, r.read_cycle));
+      if (dropped && r.early) early_dropped++;
+      if (dropped && !r.early) late_dropped++;
+      if (!dropped) sent_rounds++;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!build_fits()) return;
+      expect_prefetch_on();
+      reg_write(ErrIrqEnableAddr, 32'h1f);
+      reg_write(CounterCtrlAddr, 32'h3);
+      for (int unsigned i = 0; i < Rounds; i++) begin
+        pf_reach_round r = new();
+        place_round(r, i);
+        r.trigger = i < EarlyRounds ? ReachAsking - EarlyRounds + i : ReachAsking;
+        r.from_completion = i >= EarlyRounds;
+        r.delay = i < EarlyRounds ? 0 : (i - EarlyRounds) * DelayStep;
+        rounds.push_back(r);
+        play(r);
+        evaluate(r);
+      end
+      reg_write(ErrIrqEnableAddr, 32'h0);
+      need("rounds planted before access K was first taken, each without a prefetch of the target", early_dropped, 1);
+      need("rounds planted after access K completed whose prefetch of the target still did not go out", late_dropped, 1);
+      need("rounds whose prefetch of the target went out, its pass ahead of the plant", sent_rounds, 1);
+      mon().report("test");
+    endtask
+  endclass
+
+  function automatic mkl1_program make_pf_reach_test(string name);
+    case (name)
+      "pf_reach_tag_parity": begin pf_reach_tag_parity_test t = new(); return t; end
+      default: return null;
+    endcase
+  endfunction
+
+  function automatic void add_pf_reach_test_names(ref string names[$]);
+    names = {names, "pf_reach_tag_parity"};
+  endfunction
