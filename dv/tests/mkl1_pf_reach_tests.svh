@@ -26,6 +26,7 @@
     longint unsigned acted_cycle;  // the arrangement, planted or issued
     bit early;  // acted before access K was first taken
     longint unsigned asking_cycle;  // access K first taken without a replay
+    longint unsigned writeback_cycle;  // the target's WriteBack
     longint unsigned demand_cycle;  // the target's own access first taken
     longint unsigned read_cycle;  // first read of the target at the ports, 0 when none before its access
     logic [31:0] counters_before[4];
@@ -167,6 +168,13 @@
           return;
         end
       end
+    endfunction
+
+    function longint unsigned request_cycle(l2_req_op_e op, line_addr_t line, longint unsigned from);
+      foreach (ports.requests[i])
+      if (ports.requests[i].cycle >= from && ports.requests[i].line == line && ports.requests[i].req.op == op)
+        return ports.requests[i].cycle;
+      return 0;
     endfunction
 
     // Waits until no read of this cache is open, so that no pass is left
@@ -398,13 +406,159 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // EVICTING LINE UNDER A STREAM
+  // ---------------------------------------------------------------------------
+  // Thread 1 holds the stream's target in M and invalidates it by address
+  // (OpCboInval), whose own pass marks the line evicting until an eviction
+  // read moves it to a write-back buffer. A clean by address leaves the line
+  // without the mark, so it is not used for the target. Four other threads
+  // first clean a dirty line each by address, and a WriteClean buffer stays
+  // busy until its WbAck, so the target stays marked for about one L2 round
+  // trip. The run uses distance 1, so the stream asks for the target within
+  // a few cycles of access K and waits for no room.
+  //
+  // A pass of the target finds it present in M (before the CBO), evicting,
+  // or gone to its buffer, where the prefetch's miss waits for the WbAck. No
+  // read of the target may leave before its WriteBack, and the target's own
+  // access must return thread 1's data. A round whose CBO pass came before
+  // the first pass that access K could have trained, whose WriteBack came
+  // after it, and that sent no prefetch of the target before its own access,
+  // had the target's pass while the line was marked evicting.
+  class pf_reach_evicting_test extends pf_reach_test;
+    // Access K was seen to train about 330 cycles after access K - 1 was
+    // first taken, two round trips of the L2, and the target stays marked
+    // for about 160 cycles, so the CBO is swept from 160 to 336 cycles
+    // after that acceptance.
+    localparam int unsigned Rounds = 12;
+    localparam int unsigned Blockers = 4;
+    localparam int unsigned FirstDelay = 160;
+    localparam int unsigned DelayStep = 16;
+    // The CBO hands its line to the maintenance engine in its S2, and the
+    // engine's lookup pass marks it. That pass takes the next core slot
+    // after waiting four cycles, so 16 cycles from the CBO's acceptance is
+    // a testbench margin, not a figure of the specification.
+    localparam longint unsigned MarkCycles = 16;
+    localparam longint unsigned MinLead = 7;  // an event's earliest pass in S2, from the monitor
+    int unsigned marked_rounds;
+    int unsigned after_rounds;
+    int unsigned other_rounds;
+
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      settings.l2_latency = 150;
+    endfunction
+
+    function paddr_t blocker_line(pf_reach_round r, int unsigned b);
+      return ReachOthers + 48'h0010_0000 + paddr_t'(r.index) * 4096 + paddr_t'(56 + b) * LineBytes;
+    endfunction
+
+    task play(pf_reach_round r);
+      string what = $sformatf("round %0d", r.index);
+      paddr_t target_addr = mkl1_tb_pkg::line_base(r.target) | 16;
+      mkl1_core_op holds[$];
+      mkl1_core_op cbos[$];
+      mkl1_core_op cbo;
+      mkl1_core_op tail[$];
+      longint unsigned start;
+
+      // the target and the blockers in M
+      holds.push_back(queue_op(1, OpStore, target_addr));
+      holds.push_back(queue_op(1, OpFence, '0));
+      for (int unsigned b = 0; b < Blockers; b++) begin
+        holds.push_back(queue_op(2 + b, OpStore, blocker_line(r, b) | 8));
+        holds.push_back(queue_op(2 + b, OpFence, '0));
+      end
+      wait_done(holds, what);
+      read_reach_counters(r.counters_before);
+      r.start_cycle = now();
+
+      // the stream up to the access before the target, and the CBOs beside it
+      queue_stream(r, 0, target_index);
+      fork
+        wait_done(r.stream_ops, what);
+        begin
+          wait_trigger(r);
+          for (int unsigned b = 0; b < Blockers; b++) cbos.push_back(queue_op(2 + b, OpCboClean, blocker_line(r, b)));
+          wait_done(cbos, what);
+          cbo = queue_op(1, OpCboInval, target_addr);
+          wait_done('{cbo}, what);
+          r.acted_cycle = cbo.accept_cycle;
+        end
+      join
+      r.asking_cycle = watch.first_kept(r.stream_ops[ReachAsking]);
+
+      // the target's write-back and its WbAck
+      start = now();
+      while (request_cycle(ReqWriteBack, r.target, r.start_cycle) == 0 && now() - start < ReachWait) ticks(1);
+      r.writeback_cycle = request_cycle(ReqWriteBack, r.target, r.start_cycle);
+      if (r.writeback_cycle == 0) test_error($sformatf("%s: line %011h was not written back after its CBO", what, r.target));
+      ticks(settings.l2_latency + 40);
+
+      // the target and the accesses behind it
+      queue_stream(r, target_index, stream_length);
+      tail = r.stream_ops[target_index:$];
+      wait_taken(tail[0], what);
+      r.demand_cycle = tail[0].accept_cycle;
+      wait_done(tail, what);
+      find_read(r);
+      if (r.read_cycle != 0 && r.writeback_cycle != 0 && r.read_cycle < r.writeback_cycle)
+        test_error($sformatf("%s: line %011h was read at %0d while this cache held it in M, before its WriteBack at %0d",
+                             what, r.target, r.read_cycle, r.writeback_cycle));
+
+      wait_quiet(what);
+      read_reach_counters(r.counters_after);
+      check_pass_counts(r);
+      maintain(32'h8 | 32'(MaintFlush));
+    endtask
+
+    function void evaluate(pf_reach_round r);
+      longint unsigned earliest = r.asking_cycle + MinLead;
+      bit marked = r.read_cycle == 0 && r.asking_cycle != 0 && r.acted_cycle + MarkCycles <= earliest &&
+          r.writeback_cycle > earliest;
+      $display("test: round %0d, CBO of %011h taken at %0d, %0d cycles after access %0d was first taken; access %0d taken without a replay at %0d; WriteBack at %0d; %s; the target's own access taken at %0d; counters 57 to 59 moved by %0d, %0d, %0d%s",
+               r.index, r.target, r.acted_cycle, r.delay, r.trigger, ReachAsking, r.asking_cycle, r.writeback_cycle,
+               r.read_cycle == 0 ? "no prefetch of the target went out" : $sformatf("its prefetch went out at %0d", r.read_cycle),
+               r.demand_cycle, r.counters_after[1] - r.counters_before[1], r.counters_after[2] - r.counters_before[2],
+               r.counters_after[3] - r.counters_before[3], marked ? "; the pass met the line marked evicting" : "");
+      if (marked) marked_rounds++;
+      else if (r.read_cycle != 0) after_rounds++;
+      else other_rounds++;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!build_fits()) return;
+      if (threads < 2 + Blockers) begin
+        test_error($sformatf("this test needs %0d threads", 2 + Blockers));
+        return;
+      end
+      expect_prefetch_on();
+      reg_write(CounterCtrlAddr, 32'h3);
+      for (int unsigned i = 0; i < Rounds; i++) begin
+        pf_reach_round r = new();
+        place_round(r, i);
+        r.trigger = ReachAsking - 1;
+        r.delay = FirstDelay + i * DelayStep;
+        rounds.push_back(r);
+        play(r);
+        evaluate(r);
+      end
+      $display("test: %0d rounds whose pass met the target marked evicting, %0d whose prefetch went out after the write-back, %0d others",
+               marked_rounds, after_rounds, other_rounds);
+      need("rounds whose pass met the target marked evicting", marked_rounds, 1);
+      need("rounds whose prefetch of the target went out after its write-back", after_rounds, 1);
+      mon().report("test");
+    endtask
+  endclass
+
   function automatic mkl1_program make_pf_reach_test(string name);
     case (name)
       "pf_reach_tag_parity": begin pf_reach_tag_parity_test t = new(); return t; end
+      "pf_reach_evicting": begin pf_reach_evicting_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_pf_reach_test_names(ref string names[$]);
-    names = {names, "pf_reach_tag_parity"};
+    names = {names, "pf_reach_tag_parity", "pf_reach_evicting"};
   endfunction
