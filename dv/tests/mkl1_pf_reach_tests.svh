@@ -38,9 +38,28 @@
   // three cycles after its acceptance.
   class pf_reach_watch extends mkl1_observer;
     longint unsigned kept[int unsigned];
+    mkl1_link_msg from_home[$];  // snoops and responses toward this cache
 
     virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
       if (outcome != OutReplay && !kept.exists(op.id)) kept[op.id] = cycle - 3;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (msg.link inside {LinkSnp, LinkL2Rsp}) from_home.push_back(msg);
+    endfunction
+
+    function mkl1_link_msg first_snoop(line_addr_t line, longint unsigned from);
+      foreach (from_home[i])
+      if (from_home[i].link == LinkSnp && from_home[i].line == line && from_home[i].cycle >= from) return from_home[i];
+      return null;
+    endfunction
+
+    function mkl1_link_msg first_wback(line_addr_t line, longint unsigned from);
+      foreach (from_home[i])
+      if (from_home[i].link == LinkL2Rsp && from_home[i].l2_rsp.op == RspWbAck && from_home[i].line == line &&
+          from_home[i].cycle >= from)
+        return from_home[i];
+      return null;
     endfunction
 
     function longint unsigned first_kept(mkl1_core_op op);
@@ -551,14 +570,145 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // SNOOP OF A LINE LOST UNDER ITS WRITECLEAN
+  // ---------------------------------------------------------------------------
+  // Thread 0 holds line Y in M, the peer writes Y, and thread 0 then cleans
+  // Y by address. The home takes the peer's request first and holds its
+  // snoop, so Y's WriteClean leaves and waits for its WbAck behind it. Y's
+  // tag is flipped between the WriteClean and the snoop. In even rounds the
+  // snoop lookup itself finds the bad tag, and in odd rounds a load of
+  // thread 2 in Y's set finds it first. Either way Y leaves the array with
+  // its data lost, and the snoop meets only the WriteClean copy, which
+  // cannot give data. The snoop must be answered I without data, the error
+  // reported once as a tag error on a dirty line, the WriteClean
+  // acknowledged, and a later load of Y must read the line again.
+  class snoop_lost_writeclean_test extends pf_reach_test;
+    localparam int unsigned Rounds = 8;
+    localparam int unsigned SnoopHold = 60;
+    localparam int unsigned DelayStep = 6;
+    int unsigned reached;
+
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      settings.l2_latency = 30;
+      settings.snoop_delay = SnoopHold;
+    endfunction
+
+    task play(int unsigned index);
+      string what = $sformatf("round %0d", index);
+      paddr_t line_y = ReachOthers + 48'h0020_0000 + paddr_t'(index) * 4096 + paddr_t'(20 + index) * LineBytes;
+      paddr_t line_z = line_y + 48'h0008_0000;
+      bit by_core = index % 2 == 1;
+      int unsigned delay = (index / 2) * DelayStep;
+      logic [31:0] kinds[8], way_counts[8];
+      mkl1_core_op ops[$];
+      mkl1_core_op clean;
+      mkl1_core_op again;
+      mkl1_peer_op peer;
+      mkl1_link_msg snoop;
+      mkl1_link_msg wback;
+      mkl1_link_msg answer;
+      longint unsigned start;
+      longint unsigned writeclean;
+      longint unsigned flipped;
+      int way;
+      entry_t good;
+
+      // Y dirty, and Z of the same set present
+      hold_line(0, line_y | 8, 1'b1, what);
+      hold_line(2, line_z, 1'b0, what);
+      read_counts();
+      kinds = kind_count;
+      way_counts = way_count;
+      start = now();
+
+      // the peer's write first, then the clean
+      peer = new(PeerWrite, line_y | 24, unique_data());
+      peer_queue.push_back(peer);
+      ticks(4);
+      clean = queue_op(0, OpCboClean, line_y);
+      wait_done('{clean}, what);
+      while (request_cycle(ReqWriteClean, line_of(line_y), start) == 0 && now() - start < ReachWait) ticks(1);
+      writeclean = request_cycle(ReqWriteClean, line_of(line_y), start);
+      if (writeclean == 0) begin
+        test_error($sformatf("%s: no WriteClean of line %011h after its clean", what, line_of(line_y)));
+        return;
+      end
+
+      // the bad tag, found by the snoop or by a load of Z
+      ticks(delay);
+      flip_tag(line_y, tag_bits, way, good);
+      if (way < 0) return;
+      flipped = now();
+      ref_checker.l1_line_dropped(line_of(line_y), MesiM, now());
+      if (by_core) begin
+        again = queue_op(2, OpLoad, line_z | 16);
+        wait_done('{again}, what);
+      end
+
+      // the snoop, the peer's write and the WbAck
+      while (peer.cycle == 0 && now() - start < ReachWait) ticks(1);
+      if (peer.cycle == 0) test_error($sformatf("%s: the peer's write of line %011h did not finish", what, line_of(line_y)));
+      snoop = watch.first_snoop(line_of(line_y), start);
+      answer = links.answer_of(line_y, start);
+      wait_quiet(what);
+      wback = watch.first_wback(line_of(line_y), writeclean);
+      if (snoop == null || answer == null) begin
+        test_error($sformatf("%s: no snoop of line %011h, or no answer", what, line_of(line_y)));
+      end else begin
+        $display("test: round %0d, %s: WriteClean at %0d, tag flipped at %0d, %s at %0d, answered at %0d %s %s data, WbAck at %0d",
+                 index, either(by_core, "found by a load", "found by the snoop"), writeclean, flipped,
+                 snoop.snp.op.name(), snoop.cycle, answer.cycle, answer.l1_rsp.final_state.name(),
+                 answer.l1_rsp.data_follows ? "with" : "without", wback == null ? 0 : wback.cycle);
+        if (snoop.cycle <= flipped || (by_core && snoop.cycle <= again.accept_cycle + 3))
+          test_error($sformatf("%s: the snoop came at %0d, before the bad tag was in place or found", what, snoop.cycle));
+        else if (wback != null && wback.cycle < snoop.cycle)
+          test_error($sformatf("%s: the WriteClean was acknowledged at %0d, before the snoop at %0d", what, wback.cycle,
+                               snoop.cycle));
+        else if (answer.l1_rsp.data_follows || answer.l1_rsp.final_state != MesiI)
+          test_error($sformatf("%s: the snoop of the lost line got %s with data %0d, expected I without data", what,
+                               answer.l1_rsp.final_state.name(), answer.l1_rsp.data_follows));
+        else reached++;
+      end
+      if (wback == null) test_error($sformatf("%s: the WriteClean of line %011h was not acknowledged", what, line_of(line_y)));
+
+      // one report of a dirty line's tag error
+      expect_counted(4, way, kinds, way_counts, what);
+      expect_status_bit(1, what);
+      expect_log(4, set_of(line_y), way, 0, tag_line(good ^ (entry_t'(1) << tag_bits), set_of(line_y)), 1'b0, what);
+      clear_status(what);
+
+      // Y is read again
+      start = now();
+      again = queue_op(0, OpLoad, line_y | 8);
+      wait_done('{again}, what);
+      if (ports.reads_of(line_of(line_y), start) == 0)
+        test_error($sformatf("%s: line %011h was not read again after its tag error", what, line_of(line_y)));
+      maintain(32'h8 | 32'(MaintFlush));
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      if (!settings.secded || !backdoor_ready()) begin
+        test_error("this test needs the full build");
+        return;
+      end
+      reg_write(ErrIrqEnableAddr, 32'h1f);
+      for (int unsigned i = 0; i < Rounds; i++) play(i);
+      reg_write(ErrIrqEnableAddr, 32'h0);
+      need("rounds whose snoop met the lost line's WriteClean and was answered I without data", reached, Rounds);
+    endtask
+  endclass
+
   function automatic mkl1_program make_pf_reach_test(string name);
     case (name)
       "pf_reach_tag_parity": begin pf_reach_tag_parity_test t = new(); return t; end
       "pf_reach_evicting": begin pf_reach_evicting_test t = new(); return t; end
+      "snoop_lost_writeclean": begin snoop_lost_writeclean_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_pf_reach_test_names(ref string names[$]);
-    names = {names, "pf_reach_tag_parity", "pf_reach_evicting"};
+    names = {names, "pf_reach_tag_parity", "pf_reach_evicting", "snoop_lost_writeclean"};
   endfunction
