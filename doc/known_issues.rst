@@ -296,20 +296,19 @@ Checks that leave gaps
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,
   not by a whole ``make coverage``. ``PfDropTagParity`` and
-  ``PfDropEvicting`` were reached by none of them and are listed in
-  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
-  with the prefetcher on or brings a stream onto an evicting line. Every
-  other new point was reached.
-- Eleven other cover points are reached by no test and are listed in
+  ``PfDropEvicting``, which none of them reached, and ``SnoopAfterWbAck``
+  are reached by ``pf_reach_tag_parity``, ``pf_reach_evicting`` and
+  ``snoop_lost_writeclean``, as a coverage run of those three tests alone
+  showed, and have left ``dv/tests/coverage_known_misses.txt``. A whole
+  ``make coverage`` has not been run with them.
+- Ten other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
   fill has freed the demand entry), ``SnpSharedSmA`` (the home sends
   SnpShared only to the owner it records, and a line under SM_A is held in
-  S), ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
-  CompAck), and ``SnoopAfterWbAck`` (a buffer that can no longer give its
-  data is met only after a tag parity drop under an open WriteClean, which
-  no test plants). ``SnoopBehindFill`` is listed under Tests that fail.
+  S) and ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
+  CompAck). ``SnoopBehindFill`` is listed under Tests that fail.
 - A transfer that the home holds back for want of a credit is not seen in
   the block, so on the three links into the block the credit cover points
   are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and
@@ -489,6 +488,22 @@ Directed tests
 - ``miss_side_write_stream`` applies the 64-cycle progress bound from the
   load's first presentation to its read request, because Marikina-L1D
   interface gives no figure for the time a miss may take to be sent.
+- ``pf_reach_tag_parity`` and ``pf_reach_evicting`` cannot see the
+  MainPrefetch pass at the ports and place it from the stream's accesses,
+  its request and the line's WriteBack. Their sweeps were set from the
+  timing seen on the present design (the pass about 50 cycles after
+  access 5 completes, and access 5 trained about 330 cycles after access 4
+  was first taken), so a change in that timing can move the window out of
+  the sweep, and the tests then fail on their counts. The count of
+  ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles for
+  the maintenance lookup that marks the line, which the specification does
+  not bound.
+- The planted tag error of ``pf_reach_tag_parity`` is not seen at the
+  ports, so the test marks its set busy in the port monitor while the bad
+  tag stands, and the monitor's skip check does not look at that set
+  meanwhile.
+- ``pf_reach_tag_parity``, ``pf_reach_evicting`` and
+  ``snoop_lost_writeclean`` run in the full build only, at seed 1.
 
 Line holds and LR/SC
 ~~~~~~~~~~~~~~~~~~~~

@@ -1318,6 +1318,94 @@ With the drop counted and B made dirty before each round, 9 of the 16
 rounds have the store join a queued PREFETCH.W. The test has not been run
 on release 1.0 since.
 
+Prefetch drops and a lost WriteClean line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three top-level tests reach cases that only a planted tag error or a
+line on its way out of the array brings about. Two of them aim at a drop
+reason of a MainPrefetch pass. A load stream of thread 0 with stride +1
+cannot ask for line ``k + d`` (``d`` the distance) before its access ``k``
+has trained it. The event aimed at that line's pass (a planted error or an
+invalidate) is moved across the access round by round, and the ports show
+which rounds sent the prefetch. The reference checker checks every access, and each round ends
+with a flush of the whole cache.
+
+- ``pf_reach_tag_parity`` plants a tag parity error, through the array
+  backdoor, in a line of thread 1 that sits in the set of line ``k + d``
+  (``k`` = 5, ``d`` = 4). The line is clean in even rounds and dirty in odd
+  ones, and the parity bit or a tag bit is flipped. Three rounds plant
+  before access ``k`` is first taken and 13 from its completion on, in
+  steps of 6 cycles. A pass that reads a bad tag drops its prefetch and
+  reports nothing (Marikina-L1D architecture, The MainPrefetch pass), so
+  the error counts must not move before the line's own demand access, and
+  must then show exactly one error of kind 3 or 4 in its way, with its
+  status bit, log entry and ``COUNTER[56]``. A round planted before access
+  ``k`` was taken must send no prefetch of the line. A clean line is read
+  again on its next load, and a dirty one is answered I without data on a
+  peer read.
+- ``pf_reach_evicting`` has thread 1 hold line ``k + 1`` in M and
+  invalidate it by address (``OpCboInval``), which marks the line evicting
+  until its eviction read. Four other threads first clean a dirty line each
+  by address, so every write-back buffer holds a WriteClean until its WbAck
+  and the mark lasts about one round trip of a 150-cycle L2. A clean by
+  address leaves no mark (Marikina-L1D unit interfaces, Reconfiguration),
+  so it serves only for these. The run uses distance 1, so the stream asks
+  for the line within a few cycles of the access that trains it. No read
+  of the line may go out before its WriteBack. The earliest pass of the
+  line is the acceptance of that training access plus the monitor's lead
+  of 7 cycles. A round counts as a pass on the marked line when the CBO was
+  taken at least 16 cycles before the earliest pass, the WriteBack came
+  after it, and no prefetch of the line went out before the line's own
+  access. The 16 cycles are a testbench margin for the maintenance lookup
+  that sets the mark.
+- ``snoop_lost_writeclean`` has thread 0 hold a line in M while the peer
+  writes it, and then clean it by address. The home takes the peer's
+  request first and holds its snoop for 60 cycles (``+snoop_delay``), so
+  the WriteClean waits for its WbAck behind it. The line's tag is flipped
+  between the WriteClean and the snoop, 0 to 18 cycles after the
+  WriteClean, and the snoop lookup (even rounds) or a load in the same set
+  (odd rounds) finds it. The snoop then meets only the WriteClean copy,
+  which cannot give data. Every round must answer the snoop I without data,
+  report one tag error on a dirty line, acknowledge the WriteClean and read
+  the line again on its next load.
+
+The tag error is not seen at the ports, so ``pf_reach_tag_parity`` marks
+the planted set busy in the port monitor while the bad tag stands, which
+the monitor takes as an excuse for a skipped stream line. Without it the
+skip check fails the first round.
+
+We ran the three at seed 1 with ``make test-top-poppy
+TEST_FILTER='^pf_reach_|^snoop_lost'``, and in Verilator with the
+full-build binary of ``make test-top-verilator`` and the same arguments
+(the minimal build's binary was not built). The counts were the same in
+both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - required at the ports
+     - result
+   * - ``pf_reach_tag_parity``
+     - one round planted before access ``k`` without a prefetch of the
+       line, one planted after access ``k`` completed that still sent none,
+       and one that sent it
+     - pass; 3, 7 and 6 of 16 rounds
+   * - ``pf_reach_evicting``
+     - one round with the pass on the marked line, and one whose prefetch
+       went out after the WriteBack
+     - pass; 9 and 1 of 12 rounds, the other 2 with the CBO too close to
+       the pass to tell
+   * - ``snoop_lost_writeclean``
+     - every round answered I without data with the WriteClean still open
+     - pass; 8 of 8 rounds
+
+A coverage run of these three tests alone, with the full-build coverage
+binary of ``make coverage`` and ``dv/tests/coverage_report.py`` over
+their data, gave ``PfDropTagParity`` 10 hits, ``PfDropEvicting`` 9 and
+``SnoopAfterWbAck`` 8, the same numbers as the rounds the ports counted.
+A whole ``make coverage`` has not been run with them.
+
 Formal
 ------
 
@@ -2397,6 +2485,10 @@ In the run of ``make coverage`` that the tables come from, 101 of the 112
 points were reached: every one of the 108 bound points but the 11 known
 misses, and the 4 points of thread control in the RTL. The lines and
 branches of the RTL stood at 98.6% and 97.5% on both builds.
+The rows of ``PfDropTagParity``, ``PfDropEvicting`` and ``SnoopAfterWbAck``
+come instead from a coverage run of the three tests that reach them
+(Stride prefetcher, Prefetch drops and a lost WriteClean line), and the
+tables hold no other point of the MainPrefetch drops.
 
 The tests below were written for points that no earlier test reached, and
 the reference checker checks every access in them. The first five count
@@ -2743,6 +2835,14 @@ S2 decision (``mkl1_pipe_s2``)
    * - ``ErrPoisonInFill``
      - a fill brings poisoned words from the L2
      - ``dr05_poison_merge``, ``err_poison``, ``err_poison_hit`` and 3 more
+   * - ``PfDropTagParity``
+     - a MainPrefetch pass that nothing ahead of it drops reads a tag that
+       fails parity
+     - ``pf_reach_tag_parity``
+   * - ``PfDropEvicting``
+     - a MainPrefetch pass that no miss in flight, hazard or tag error
+       drops finds its line marked evicting
+     - ``pf_reach_evicting``
 
 arbiter (``mkl1_pipe_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2919,7 +3019,7 @@ snoop table (``mkl1_snoop_table``)
    * - ``SnoopAfterWbAck``
      - a snoop finds its line only in a write-back buffer that can no longer
        give its data
-     - none, a known miss
+     - ``snoop_lost_writeclean``
    * - ``ResetMidSnoop``
      - the reset comes while a snoop entry is busy
      - ``reset_timed``
