@@ -149,6 +149,10 @@ module tb_prefetch;
     SeenGivebackDisabled,
     SeenGivebackOfStaleTake,
     SeenReset,
+    SeenMissSent,
+    SeenDropOther,
+    SeenDropThreadRoom,
+    SeenDropMshrRoom,
     SeenKinds
   } seen_e;
   int unsigned seen[SeenKinds];
@@ -456,6 +460,193 @@ module tb_prefetch;
     if (was_offerable[t] && candidates[t].full && !offerable(t)) seen[SeenHeldOfferFalls]++;
     event_valid = show_valid;
     event_q = show;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MISS QUEUE AND MSHR MODEL
+  // ---------------------------------------------------------------------------
+  // The S2 slot holds either the pass of a take or a miss of core traffic.
+  // The rooms shown to the unit are registered from the entries as they
+  // stood and the miss that arrived, so a release shows a cycle late.
+  typedef enum int {
+    MissDemand,
+    MissOwnership,
+    MissCorePrefetch,
+    MissHardware
+  } miss_kind_e;
+
+  typedef struct {
+    int thread;
+    miss_kind_e kind;
+    int waited;
+  } queued_miss_t;
+
+  typedef struct {
+    int thread;
+    bit demand;
+    int remaining;
+  } busy_mshr_t;
+
+  queued_miss_t queued_misses[$];
+  busy_mshr_t busy_mshrs[$];
+  int queue_entries[MaxThreads];
+  bit demand_entry[MaxThreads];
+  int core_misses[PassStages];  // thread of the core miss in S2 of the last cycles, latest first
+  mq_count_t [MaxThreads-1:0] free_next;
+  mshr_count_t spare_next;
+
+  // Traffic beside the passes
+  int miss_percent;
+  int latency_low;
+  int latency_high;
+  int other_drop_percent;
+
+  function automatic void rooms_reset();
+    queued_misses.delete();
+    busy_mshrs.delete();
+    for (int t = 0; t < int'(MaxThreads); t++) begin
+      queue_entries[t] = 0;
+      demand_entry[t] = 1'b0;
+      free_next[t] = mq_count_t'(MaxMqDepth);
+    end
+    for (int k = 0; k < int'(PassStages); k++) core_misses[k] = -1;
+    spare_next = mshr_count_t'(NumMshrs);
+  endfunction
+
+  // Free MSHRs less the queued misses, not limited at zero
+  function automatic int spare_now();
+    return int'(NumMshrs) - busy_mshrs.size() - queued_misses.size();
+  endfunction
+
+  function automatic bit prefetch_class(miss_kind_e kind);
+    return kind inside {MissCorePrefetch, MissHardware};
+  endfunction
+
+  // One grant a cycle: demand, then ownership and aged prefetches, then
+  // prefetches while the spare, which counts them, leaves the room
+  function automatic int grant_choice();
+    foreach (queued_misses[i])
+    if (queued_misses[i].kind == MissDemand) return i;
+    foreach (queued_misses[i])
+    if (queued_misses[i].kind == MissOwnership ||
+        queued_misses[i].waited >= int'(PrefetchAgeCycles))
+      return i;
+    if (spare_now() >= int'(MshrNeed) - 1) begin
+      foreach (queued_misses[i])
+      if (prefetch_class(queued_misses[i].kind)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit room_for(miss_kind_e kind, int t);
+    int others;
+    others = queue_entries[t] - int'(demand_entry[t]);
+    case (kind)
+      MissDemand: return !demand_entry[t];
+      MissOwnership: return int'(mq_free[t]) >= int'(MqMinFreeEntries);
+      MissCorePrefetch: return others < int'(MaxMqDepth) - 1 && int'(mshr_spare) >= int'(MshrNeed);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // S2 of this cycle against the rooms shown in it. Returns whether the pass
+  // in S2 is dropped for room, which gives its line back.
+  function automatic bit rooms_step();
+    int arrival;
+    int core_thread;
+    bit back;
+    miss_kind_e kind;
+    int grant;
+    int spare;
+    arrival = -1;
+    core_thread = -1;
+    back = 1'b0;
+    kind = MissDemand;
+
+    // The pass of the take two cycles ago, or a core miss
+    if (takes[1].valid) begin
+      int t;
+      bit thread_short;
+      bit mshr_short;
+      t = takes[1].thread;
+      thread_short = int'(mq_free[t]) < int'(MqMinFreeEntries);
+      mshr_short = int'(mshr_spare) < int'(MshrNeed);
+      if ($urandom_range(99) < other_drop_percent) begin
+        seen[SeenDropOther]++;
+      end else if (thread_short || mshr_short) begin
+        bit thread_missed;
+        bit any_missed;
+        back = 1'b1;
+        thread_missed = 1'b0;
+        any_missed = 1'b0;
+        if (thread_short) seen[SeenDropThreadRoom]++;
+        if (mshr_short) seen[SeenDropMshrRoom]++;
+        for (int k = 0; k < int'(PassStages); k++) begin
+          thread_missed |= core_misses[k] == t;
+          any_missed |= core_misses[k] >= 0;
+        end
+        if ((thread_short && !thread_missed) || (mshr_short && !any_missed))
+          fail($sformatf(
+               "thread %0d pass dropped for room with no core miss since its offer", t));
+      end else begin
+        arrival = t;
+        kind = MissHardware;
+        seen[SeenMissSent]++;
+      end
+    end else if ($urandom_range(99) < miss_percent) begin
+      int t;
+      int choice;
+      t = $urandom_range(NumThreads - 1);
+      choice = $urandom_range(99);
+      kind = (choice < 45) ? MissDemand : (choice < 85) ? MissOwnership : MissCorePrefetch;
+      if (room_for(kind, t)) begin
+        arrival = t;
+        core_thread = t;
+      end
+    end
+
+    // Rooms of the next cycle, from the entries as they stand and the arrival
+    for (int t = 0; t < int'(MaxThreads); t++)
+    free_next[t] = mq_count_t'(int'(MaxMqDepth) - queue_entries[t] - int'(arrival == t));
+    spare = spare_now() - int'(arrival >= 0);
+    spare_next = mshr_count_t'((spare < 0) ? 0 : spare);
+
+    // Grant, from the state at the start of the cycle
+    grant = (busy_mshrs.size() < int'(NumMshrs)) ? grant_choice() : -1;
+    foreach (queued_misses[i]) queued_misses[i].waited++;
+    if (grant >= 0) begin
+      busy_mshr_t mshr;
+      mshr.thread = queued_misses[grant].thread;
+      mshr.demand = queued_misses[grant].kind == MissDemand;
+      mshr.remaining = $urandom_range(latency_high, latency_low);
+      queued_misses.delete(grant);
+      busy_mshrs.push_back(mshr);
+    end
+
+    // Fills that complete release their MSHR and entry
+    for (int i = busy_mshrs.size() - 1; i >= 0; i--) begin
+      busy_mshrs[i].remaining--;
+      if (busy_mshrs[i].remaining <= 0) begin
+        queue_entries[busy_mshrs[i].thread]--;
+        if (busy_mshrs[i].demand) demand_entry[busy_mshrs[i].thread] = 1'b0;
+        busy_mshrs.delete(i);
+      end
+    end
+
+    if (arrival >= 0) begin
+      queued_miss_t miss;
+      miss.thread = arrival;
+      miss.kind = kind;
+      miss.waited = 0;
+      queued_misses.push_back(miss);
+      queue_entries[arrival]++;
+      if (kind == MissDemand) demand_entry[arrival] = 1'b1;
+      if (queue_entries[arrival] > int'(MaxMqDepth))
+        fail($sformatf("thread %0d has %0d misses queued", arrival, queue_entries[arrival]));
+    end
+    for (int k = int'(PassStages) - 1; k > 0; k--) core_misses[k] = core_misses[k-1];
+    core_misses[0] = core_thread;
+    return back;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1713,6 +1904,29 @@ module tb_prefetch;
     return result;
   endfunction
 
+  // An event in the page of a take's entry with a delta other than its
+  // stride, applied in the S2 cycle of the take's pass
+  localparam int RenewingSteps[4] = '{1, -1, 2, -2};
+
+  function automatic pf_train_t renewing_event(take_t take);
+    pf_train_t result;
+    stream_t stream;
+    int line;
+    stream = streams[take.thread][take.entry];
+    line = stream.last;
+    foreach (RenewingSteps[i]) begin
+      int delta;
+      delta = stream.stride + RenewingSteps[i];
+      if (line == stream.last && delta != 0 && stream.last + delta >= 0 &&
+          stream.last + delta < int'(PageLines))
+        line = stream.last + delta;
+    end
+    result.thread = thread_id_t'(take.thread);
+    result.line = {stream.page, page_line_t'(line)};
+    result.store = stream.store;
+    return result;
+  endfunction
+
   // Rooms shown to the unit: open, near the limits of both, or moving
   // freely, so that holds start and end with passes in flight
   typedef enum int {
@@ -1740,6 +1954,8 @@ module tb_prefetch;
     end
   endfunction
 
+  bit rooms_from_model = 1'b1;
+
   task automatic random_traffic(int cycles);
     int event_percent;
     int ready_percent;
@@ -1747,6 +1963,7 @@ module tb_prefetch;
     int focus;
     bit calm;
     room_mode_e room_mode;
+    rooms_reset();
     for (int i = 0; i < int'(SharedPages); i++) shared_page[i] = random_page();
     for (int t = 0; t < int'(MaxThreads); t++)
       for (int g = 0; g < int'(Generators); g++) new_generator(t, g);
@@ -1782,18 +1999,65 @@ module tb_prefetch;
           2: giveback_percent = 50;
           default: giveback_percent = 90;
         endcase
+        case ($urandom_range(
+            4
+        ))
+          0: miss_percent = 0;
+          1: miss_percent = 10;
+          2: miss_percent = 30;
+          3: miss_percent = 60;
+          default: miss_percent = 90;
+        endcase
+        case ($urandom_range(
+            2
+        ))
+          0: begin
+            latency_low  = 8;
+            latency_high = 24;
+          end
+          1: begin
+            latency_low  = 30;
+            latency_high = 40;
+          end
+          default: begin
+            latency_low  = 40;
+            latency_high = 120;
+          end
+        endcase
+        case ($urandom_range(
+            2
+        ))
+          0: other_drop_percent = 0;
+          1: other_drop_percent = 10;
+          default: other_drop_percent = 40;
+        endcase
       end
-      random_rooms(room_mode);
 
-      // The pass of the take two cycles ago is in S2 and may be dropped for
-      // room, which gives it back
-      giveback_valid = takes[1].valid && $urandom_range(99) < giveback_percent;
+      // The pass of the take two cycles ago is in S2, and a pass dropped for
+      // room gives its line back
+      if (rooms_from_model) begin
+        mq_free = free_next;
+        mshr_spare = spare_next;
+        giveback_valid = rooms_step();
+      end else begin
+        random_rooms(room_mode);
+        giveback_valid = takes[1].valid && $urandom_range(99) < giveback_percent;
+      end
       giveback = giveback_valid ? takes[1].request : '0;
 
       train_valid = $urandom_range(99) < event_percent;
       if (focus >= 0 && $urandom_range(99) < 70) train = random_event(focus, calm);
       else train = random_event($urandom_range(NumThreads - 1), calm);
+      if (rooms_from_model && takes[0].valid && $urandom_range(7) == 0) begin
+        train_valid = 1'b1;
+        train = renewing_event(takes[0]);
+      end
       cand_ready = $urandom_range(99) < ready_percent;
+
+      // A thread whose pass is given back now is sometimes disabled in the
+      // same cycle, which makes its take stale
+      if (rooms_from_model && giveback_valid && $urandom_range(3) == 0)
+        enable[takes[1].thread] = 1'b0;
 
       // Enable bits fall now and then for a few tens of cycles
       if ($urandom_range(299) == 0) begin
@@ -1801,20 +2065,38 @@ module tb_prefetch;
         t = $urandom_range(NumThreads - 1);
         // Half the time the thread offered, to meet a take as the enable falls
         if ($urandom_range(1) == 0 && offered_thread() >= 0) t = offered_thread();
+        // With rooms from the model, often the thread of a pass in flight,
+        // to meet a give-back of a take whose thread was disabled since
+        else if (rooms_from_model && $urandom_range(1) == 0 && takes[0].valid) t = takes[0].thread;
         enable[t] = 1'b0;
       end
       if ($urandom_range(39) == 0) enable = '1;
       if ($urandom_range(3999) == 0) enable = thread_mask_t'($urandom);
       if ($urandom_range(399) == 0) distance = distance_t'($urandom_range(PrefetchMaxDistance, 1));
 
-      if (i == cycles / 2 || $urandom_range(9999) == 0) apply_reset($urandom_range(3, 1));
-      else tick();
+      if (i == cycles / 2 || $urandom_range(9999) == 0) begin
+        apply_reset($urandom_range(3, 1));
+        rooms_reset();
+      end else begin
+        tick();
+      end
     end
     train_valid = 1'b0;
     cand_ready  = 1'b0;
     giveback_valid = 1'b0;
     open_rooms();
   endtask
+
+  // Cases that rooms from the model can reach in this build. The queues of
+  // few threads cannot fill enough MSHRs to leave less than the prefetch
+  // room, and a pass given back never meets a take of its thread (above).
+  function automatic bit room_case_reachable(seen_e kind);
+    bit mshr_short;
+    mshr_short = NumThreads * MaxMqDepth + MshrNeed > NumMshrs;
+    if (kind == SeenGivebackWithTake) return 1'b0;
+    if (kind inside {SeenHeldMshr, SeenDropMshrRoom}) return mshr_short;
+    return 1'b1;
+  endfunction
 
   function automatic void require_seen(seen_e kind, int unsigned least);
     checks++;
@@ -1993,10 +2275,15 @@ module tb_prefetch;
   initial begin
     string known[$];
     string hits [$];
+    string rooms;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 50000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($value$plusargs("rooms=%s", rooms)) begin
+      if (rooms == "random") rooms_from_model = 1'b0;
+      else if (rooms != "model") $fatal(1, "unknown room source %s", rooms);
+    end
     for (int k = 0; k < int'(SeenKinds); k++) seen[k] = 0;
 
     idle_inputs();
@@ -2030,17 +2317,29 @@ module tb_prefetch;
     started = 1'b1;
     wait (finished);
     if (test_name == "random" && cycles >= 20000) begin
-      for (int k = 0; k < int'(SeenKinds); k++) require_seen(seen_e'(k), 1);
+      // Rooms from the model never give back a pass of a thread whose
+      // candidate is taken in the same cycle, because the room that dropped
+      // the pass also holds the thread's offer. Only random rooms reach it.
+      for (int k = 0; k < int'(SeenKinds); k++) begin
+        if (rooms_from_model ? room_case_reachable(seen_e'(k)) : k < int'(SeenMissSent))
+          require_seen(seen_e'(k), 1);
+      end
       require_seen(SeenTake, 1000);
       require_seen(SeenTakeMatch, 10);
       require_seen(SeenKillStride, 10);
       require_seen(SeenReplaceOlder, 100);
       require_seen(SeenGivebackApplied, 100);
       require_seen(SeenGivebackTakesBack, 10);
-      require_seen(SeenGivebackRenewed, 10);
       require_seen(SeenSpent, 10);
       require_seen(SeenHeldThread, 100);
-      require_seen(SeenHeldMshr, 100);
+      if (!rooms_from_model || room_case_reachable(SeenHeldMshr)) require_seen(SeenHeldMshr, 100);
+      if (rooms_from_model) begin
+        require_seen(SeenDropThreadRoom, 1);
+        require_seen(SeenGivebackRenewed, 10);
+        require_seen(SeenGivebackDisabled, 10);
+      end else begin
+        require_seen(SeenGivebackRenewed, 10);
+      end
     end
     ticks(4);
 
