@@ -1784,6 +1784,141 @@ module tb_prefetch;
     clear_all();
   endtask
 
+  // Takes the offer of this cycle, which must be want, and gives it back in
+  // its S2 cycle. An event may be shown in cycle show_cycle of the take
+  // (-1 for the cycle before, 0 for the take's own cycle, 1 for the next),
+  // so that it is applied one cycle later, and the thread's enable may be
+  // low in cycle low_cycle (0 to 2).
+  task automatic give_back_around(string what, pf_req_t want, int show_cycle, pf_train_t show,
+                                  int low_cycle);
+    int thread;
+    thread = int'(want.thread);
+    if (show_cycle == -1) begin
+      train_valid = 1'b1;
+      train = show;
+      tick();
+      train_valid = 1'b0;
+      train = '0;
+    end
+    expect_offer({what, ": offer to take"}, want);
+    for (int k = 0; k < int'(PassStages); k++) begin
+      cand_ready = (k == 0);
+      train_valid = (k == show_cycle);
+      train = (k == show_cycle) ? show : '0;
+      giveback_valid = (k == PassStages - 1);
+      giveback = (k == PassStages - 1) ? want : '0;
+      enable[thread] = (k != low_cycle);
+      tick();
+    end
+    cand_ready = 1'b0;
+    train_valid = 1'b0;
+    train = '0;
+    giveback_valid = 1'b0;
+    giveback = '0;
+    enable[thread] = 1'b1;
+  endtask
+
+  task automatic test_giveback_stale();
+    ppn_t page;
+    ppn_t other;
+    pf_req_t want[$];
+    pf_train_t show;
+    distance = distance_t'(4);
+
+    // Each stale take below meets a count of one in the give-back cycle had
+    // it stayed fresh, so the give-back would have asked for line 4 again
+
+    // Enable low in the take's cycle, the next or the give-back's: the
+    // thread is empty afterwards and trains again from the start
+    for (int low = 0; low < int'(PassStages); low++) begin
+      page = random_page();
+      show_stream(2, page, 0, 1);
+      ticks(2);
+      give_back_around($sformatf("enable low in cycle %0d of the take", low),
+                       request(2, page, 4, 1'b0), 0, '0, low);
+      expect_eq("thread empty after the stale give-back", 64'(idle[2]), 1);
+      quiet(6);
+      show_event(2, page, 4);
+      show_event(2, page, 5);
+      show_event(2, page, 6);
+      quiet(6);
+      show_event(2, page, 7);
+      want.delete();
+      add_lines(want, 2, page, 8, 1, 4);
+      expect_takes("trained again after the stale give-back", 16, want);
+      quiet(4);
+      clear_all();
+    end
+
+    // New stride applied in the take's cycle, the next or the give-back's:
+    // the entry keeps the new stride of 2 from line 5
+    for (int when = -1; when < int'(PassStages) - 1; when++) begin
+      page = random_page();
+      show_stream(2, page, 0, 1);
+      ticks(2);
+      show.thread = thread_id_t'(2);
+      show.line = {page, page_line_t'(5)};
+      show.store = 1'b0;
+      give_back_around($sformatf("new stride shown in cycle %0d of the take", when),
+                       request(2, page, 4, 1'b0), when, show, -1);
+      quiet(4);
+      show_event(2, page, 7);
+      quiet(6);
+      show_event(2, page, 9);
+      want.delete();
+      add_lines(want, 2, page, 11, 2, 4);
+      expect_takes("new stride kept over the stale give-back", 16, want);
+      quiet(4);
+      clear_all();
+    end
+
+    // New page over the entry, shown in the take's cycle: the page and its
+    // stream are gone, and the other page trains from its first line
+    page  = random_page();
+    other = random_page();
+    show_stream(2, page, 0, 1);
+    show_event(2, other, 30);
+    ticks(2);
+    show.thread = thread_id_t'(2);
+    show.line = {random_page(), page_line_t'(40)};
+    show.store = 1'b0;
+    give_back_around("new page", request(2, page, 4, 1'b0), 0, show, -1);
+    quiet(4);
+    show_event(2, page, 5);
+    show_event(2, page, 6);
+    show_event(2, page, 7);
+    quiet(6);
+    show_event(2, page, 8);
+    want.delete();
+    add_lines(want, 2, page, 9, 1, 4);
+    expect_takes("old page trained from the start", 16, want);
+    quiet(4);
+    clear_all();
+
+    // Not stale: a repeat of the last line, or a new stride of the other
+    // entry, between take and give-back. The count falls to zero and line 4
+    // is asked for again.
+    for (int variant = 0; variant < 2; variant++) begin
+      page  = random_page();
+      other = random_page();
+      show_stream(2, page, 0, 1);
+      show_event(2, other, 30);
+      show_event(2, other, 31);
+      ticks(2);
+      show.thread = thread_id_t'(2);
+      show.line = (variant == 0) ? {page, page_line_t'(3)} : {other, page_line_t'(40)};
+      show.store = 1'b0;
+      give_back_around(variant == 0 ? "repeat between" : "other entry renewed between",
+                       request(2, page, 4, 1'b0), 0, show, -1);
+      ticks(1);
+      want.delete();
+      add_lines(want, 2, page, 4, 1, 4);
+      expect_takes("line given back asked again", 16, want);
+      quiet(4);
+      clear_all();
+    end
+  endtask
+
   task automatic test_spent_candidate();
     ppn_t page;
     pf_req_t want[$];
@@ -2257,6 +2392,15 @@ module tb_prefetch;
   initial begin
     wait (started);
     void'($urandom(seed));
+    if (test_name == "giveback_stale") begin
+      test_giveback_stale();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    void'($urandom(seed));
     if (test_name == "spent_candidate") begin
       test_spent_candidate();
       finished = 1'b1;
@@ -2309,6 +2453,7 @@ module tb_prefetch;
         "hold_mshr_room",
         "giveback",
         "giveback_refused",
+        "giveback_stale",
         "spent_candidate",
         "random"
     };
