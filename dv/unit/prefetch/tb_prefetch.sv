@@ -738,6 +738,14 @@ module tb_prefetch;
     check_quiet = 1'b0;
   endtask
 
+  // Offsets first, first + stride, ... as requests of one stream
+  function automatic void add_lines(ref pf_req_t list[$], input int thread, input ppn_t page,
+                                    input int first, input int stride, input int lines,
+                                    input bit write = 1'b0);
+    for (int i = 0; i < lines; i++)
+    list.push_back(request(thread, page, first + i * stride, write));
+  endfunction
+
   // Takes for a number of cycles and checks the lines taken, in order
   task automatic expect_takes(string what, int cycles, pf_req_t want[$]);
     taken.delete();
@@ -749,17 +757,18 @@ module tb_prefetch;
       expect_eq($sformatf("%s: take %0d", what, i), 64'(taken[i]), 64'(want[i]));
   endtask
 
+  // Takes for a number of cycles and checks that exactly the lines first,
+  // first + stride, ... of one stream were taken, in order
+  task automatic expect_stream(string what, int cycles, int thread, ppn_t page, int first,
+                               int stride, int lines, bit write = 1'b0);
+    pf_req_t want[$];
+    add_lines(want, thread, page, first, stride, lines, write);
+    expect_takes(what, cycles, want);
+  endtask
+
   function automatic void expect_offer(string what, pf_req_t want);
     expect_eq({what, ": offer valid"}, 64'(cand_valid), 1);
     expect_eq({what, ": offer"}, 64'(cand), 64'(want));
-  endfunction
-
-  // Offsets first, first + stride, ... as requests of one stream
-  function automatic void add_lines(ref pf_req_t list[$], input int thread, input ppn_t page,
-                                    input int first, input int stride, input int lines,
-                                    input bit write = 1'b0);
-    for (int i = 0; i < lines; i++)
-    list.push_back(request(thread, page, first + i * stride, write));
   endfunction
 
   // Empties every thread with a cycle of clear enables
@@ -785,33 +794,40 @@ module tb_prefetch;
     open_rooms();
   endtask
 
+  localparam int NoCycle = -9;  // no event, or no low enable, around the take
+
   // Takes the offer of this cycle, which must be want, and gives it back in
-  // its S2 cycle, two cycles later. An event may be shown with the take
-  // (event_cycle 0) or in the cycle after it (event_cycle 1).
-  task automatic take_then_give_back(string what, pf_req_t want, int event_cycle = -1,
-                                     pf_train_t show = '0);
-    expect_offer({what, ": offer to take"}, want);
-    cand_ready = 1'b1;
-    if (event_cycle == 0) begin
+  // its S2 cycle. An event may be shown in cycle show_cycle of the take
+  // (-1 for the cycle before, 0 for the take's own cycle, 1 for the next),
+  // so that it is applied one cycle later, and the thread's enable may be
+  // low in cycle low_cycle (0 to 2).
+  task automatic take_then_give_back(string what, pf_req_t want, int show_cycle = NoCycle,
+                                     pf_train_t show = '0, int low_cycle = NoCycle);
+    int thread;
+    thread = int'(want.thread);
+    if (show_cycle == -1) begin
       train_valid = 1'b1;
       train = show;
+      tick();
+      train_valid = 1'b0;
+      train = '0;
     end
-    tick();
+    expect_offer({what, ": offer to take"}, want);
+    for (int k = 0; k < int'(PassStages); k++) begin
+      cand_ready = (k == 0);
+      train_valid = (k == show_cycle);
+      train = (k == show_cycle) ? show : '0;
+      giveback_valid = (k == PassStages - 1);
+      giveback = (k == PassStages - 1) ? want : '0;
+      if (low_cycle != NoCycle) enable[thread] = (k != low_cycle);
+      tick();
+    end
     cand_ready = 1'b0;
     train_valid = 1'b0;
     train = '0;
-    if (event_cycle == 1) begin
-      train_valid = 1'b1;
-      train = show;
-    end
-    tick();
-    train_valid = 1'b0;
-    train = '0;
-    giveback_valid = 1'b1;
-    giveback = want;
-    tick();
     giveback_valid = 1'b0;
     giveback = '0;
+    if (low_cycle != NoCycle) enable[thread] = 1'b1;
   endtask
 
   // Takes in every cycle for a stretch and returns the cycles of the takes
@@ -831,7 +847,6 @@ module tb_prefetch;
   task automatic test_stride_found();
     ppn_t page;
     ppn_t other;
-    pf_req_t want[$];
     page  = random_page();
     other = random_page();
 
@@ -845,15 +860,12 @@ module tb_prefetch;
     show_event(2, page, 19);
     quiet(2);
     expect_offer("first candidate", request(2, page, 22, 1'b0));
-    add_lines(want, 2, page, 22, 3, 4);
-    expect_takes("distance 4 ahead", 16, want);
+    expect_stream("distance 4 ahead", 16, 2, page, 22, 3, 4);
     quiet(10);
 
     // Each further access of the stride asks for one more line
     show_event(2, page, 22);
-    want.delete();
-    add_lines(want, 2, page, 34, 3, 1);
-    expect_takes("one more", 6, want);
+    expect_stream("one more", 6, 2, page, 34, 3, 1);
     quiet(6);
 
     // A broken third delta
@@ -866,15 +878,12 @@ module tb_prefetch;
     // A store stream asks for ownership
     other = random_page();
     show_stream(5, other, 0, 8, 1'b1);
-    want.delete();
-    add_lines(want, 5, other, 32, 8, 4, 1'b1);
-    expect_takes("store stream", 16, want);
+    expect_stream("store stream", 16, 5, other, 32, 8, 4, 1'b1);
     quiet(6);
   endtask
 
   task automatic test_stride_change();
     ppn_t page;
-    pf_req_t want[$];
     page = random_page();
 
     show_stream(1, page, 5, 2);
@@ -892,8 +901,7 @@ module tb_prefetch;
     show_event(1, page, 17);
     quiet(6);
     show_event(1, page, 20, 1'b1);
-    add_lines(want, 1, page, 23, 3, 4, 1'b1);
-    expect_takes("stride 3", 16, want);
+    expect_stream("stride 3", 16, 1, page, 23, 3, 4, 1'b1);
     quiet(6);
 
     // And a negative one, back to loads
@@ -901,15 +909,12 @@ module tb_prefetch;
     show_event(1, page, 18);
     quiet(6);
     show_event(1, page, 17);
-    want.delete();
-    add_lines(want, 1, page, 16, -1, 4);
-    expect_takes("stride -1", 16, want);
+    expect_stream("stride -1", 16, 1, page, 16, -1, 4);
     quiet(6);
   endtask
 
   task automatic test_zero_delta();
     ppn_t page;
-    pf_req_t want[$];
     page = random_page();
     distance = distance_t'(2);
 
@@ -923,8 +928,7 @@ module tb_prefetch;
     quiet(10);
     show_event(0, page, 36);
     quiet(2);
-    add_lines(want, 0, page, 38, 2, 2);
-    expect_takes("after repeats", 10, want);
+    expect_stream("after repeats", 10, 0, page, 38, 2, 2);
 
     // A repeat leaves the count ahead as it was
     show_event(0, page, 36);
@@ -937,37 +941,29 @@ module tb_prefetch;
     show_event(0, page, 38);
     ticks(4);
     expect_offer("after a repeat", request(0, page, 42, 1'b0));
-    want.delete();
-    add_lines(want, 0, page, 42, 2, 1);
-    expect_takes("after a repeat", 6, want);
+    expect_stream("after a repeat", 6, 0, page, 42, 2, 1);
     quiet(6);
 
     // A repeat of another kind leaves the stream's kind
     distance = distance_t'(1);
     page = random_page();
     show_stream(0, page, 0, 1);
-    want.delete();
-    add_lines(want, 0, page, 4, 1, 1);
-    expect_takes("load stream", 6, want);
+    expect_stream("load stream", 6, 0, page, 4, 1, 1);
     show_event(0, page, 3, 1'b1);
     quiet(4);
     distance = distance_t'(2);
-    want.delete();
-    add_lines(want, 0, page, 5, 1, 1);
-    expect_takes("kind after a store repeat", 6, want);
+    expect_stream("kind after a store repeat", 6, 0, page, 5, 1, 1);
     quiet(4);
   endtask
 
   task automatic test_page_end();
     ppn_t page;
-    pf_req_t want[$];
     distance = distance_t'(PrefetchMaxDistance);
 
     // Positive stride up to the top of the page
     page = random_page();
     show_stream(3, page, 40, 5);
-    add_lines(want, 3, page, 60, 5, 1);
-    expect_takes("+5 at the page end", 16, want);
+    expect_stream("+5 at the page end", 16, 3, page, 60, 5, 1);
     show_event(3, page, 60);
     quiet(10);
 
@@ -977,38 +973,28 @@ module tb_prefetch;
     show_event(3, page + 1, 11);
     quiet(6);
     show_event(3, page + 1, 16);
-    want.delete();
-    add_lines(want, 3, page + 1, 21, 5, 8);
-    expect_takes("+5 in the next page", 24, want);
+    expect_stream("+5 in the next page", 24, 3, page + 1, 21, 5, 8);
     quiet(6);
 
     // Negative stride down to line 0
     page = random_page();
     show_stream(4, page, 12, -3);
-    want.delete();
-    add_lines(want, 4, page, 0, -3, 1);
-    expect_takes("-3 at the page start", 16, want);
+    expect_stream("-3 at the page start", 16, 4, page, 0, -3, 1);
     quiet(6);
 
     page = random_page();
     show_stream(5, page, 56, 1);
-    want.delete();
-    add_lines(want, 5, page, 60, 1, 4);
-    expect_takes("+1 to line 63", 24, want);
+    expect_stream("+1 to line 63", 24, 5, page, 60, 1, 4);
     quiet(6);
 
     page = random_page();
     show_stream(6, page, 7, -1);
-    want.delete();
-    add_lines(want, 6, page, 3, -1, 4);
-    expect_takes("-1 to line 0", 24, want);
+    expect_stream("-1 to line 0", 24, 6, page, 3, -1, 4);
     quiet(6);
 
     page = random_page();
     show_stream(1, page, 0, 15);
-    want.delete();
-    add_lines(want, 1, page, 60, 15, 1);
-    expect_takes("+15", 16, want);
+    expect_stream("+15", 16, 1, page, 60, 15, 1);
     quiet(6);
 
     // Confident, with the first line already outside
@@ -1022,22 +1008,18 @@ module tb_prefetch;
 
   task automatic test_negative_stride();
     ppn_t page;
-    pf_req_t want[$];
     page = random_page();
 
     show_stream(0, page, 60, -2, 1'b1);
     quiet(2);
     expect_offer("first of -2", request(0, page, 52, 1'b1));
-    add_lines(want, 0, page, 52, -2, 4, 1'b1);
-    expect_takes("-2 ahead", 16, want);
+    expect_stream("-2 ahead", 16, 0, page, 52, -2, 4, 1'b1);
     quiet(4);
 
     // Steady state: one line for each demand access
     for (int i = 0; i < 3; i++) begin
       show_event(0, page, 52 - 2 * i, 1'b1);
-      want.delete();
-      add_lines(want, 0, page, 44 - 2 * i, -2, 1, 1'b1);
-      expect_takes("-2 steady", 6, want);
+      expect_stream("-2 steady", 6, 0, page, 44 - 2 * i, -2, 1, 1'b1);
     end
 
     // A steeper negative stride, stopped by the page start
@@ -1045,9 +1027,7 @@ module tb_prefetch;
     show_event(0, page, 34);
     quiet(6);
     show_event(0, page, 27);
-    want.delete();
-    add_lines(want, 0, page, 20, -7, 3);
-    expect_takes("-7", 16, want);
+    expect_stream("-7", 16, 0, page, 20, -7, 3);
     quiet(6);
   endtask
 
@@ -1085,9 +1065,7 @@ module tb_prefetch;
 
     // A is used, so a third page replaces B
     show_event(4, page_a, 4);
-    want.delete();
-    add_lines(want, 4, page_a, 6, 1, 1);
-    expect_takes("A after its match", 6, want);
+    expect_stream("A after its match", 6, 4, page_a, 6, 1, 1);
     show_event(4, page_c, 10);
     quiet(4);
 
@@ -1113,30 +1091,24 @@ module tb_prefetch;
     show_event(5, page_d, 3);
     show_event(5, page_f, 30);
     show_event(5, page_d, 4);
-    want.delete();
-    add_lines(want, 5, page_d, 6, 1, 1);
-    expect_takes("D kept", 6, want);
+    expect_stream("D kept", 6, 5, page_d, 6, 1, 1);
     show_event(5, page_e, 18);
     quiet(10);
   endtask
 
   task automatic test_distance();
     ppn_t page;
-    pf_req_t want[$];
 
     // Distance 1: one line ahead
     distance = distance_t'(1);
     page = random_page();
     show_stream(5, page, 0, 2);
     quiet(2);
-    add_lines(want, 5, page, 8, 2, 1);
-    expect_takes("distance 1", 8, want);
+    expect_stream("distance 1", 8, 5, page, 8, 2, 1);
     quiet(4);
     for (int i = 0; i < 2; i++) begin
       show_event(5, page, 8 + 2 * i);
-      want.delete();
-      add_lines(want, 5, page, 10 + 2 * i, 2, 1);
-      expect_takes("distance 1, next", 6, want);
+      expect_stream("distance 1, next", 6, 5, page, 10 + 2 * i, 2, 1);
     end
     clear_all();
 
@@ -1144,9 +1116,7 @@ module tb_prefetch;
     distance = distance_t'(8);
     page = random_page();
     show_stream(6, page, 0, 1);
-    want.delete();
-    add_lines(want, 6, page, 4, 1, 8);
-    expect_takes("distance 8", 30, want);
+    expect_stream("distance 8", 30, 6, page, 4, 1, 8);
     quiet(4);
     clear_all();
 
@@ -1154,29 +1124,22 @@ module tb_prefetch;
     distance = distance_t'(4);
     page = random_page();
     show_stream(7, page, 20, 1, 1'b1);
-    want.delete();
-    add_lines(want, 7, page, 24, 1, 4, 1'b1);
-    expect_takes("distance 4", 16, want);
+    expect_stream("distance 4", 16, 7, page, 24, 1, 4, 1'b1);
     distance = distance_t'(8);
-    want.delete();
-    add_lines(want, 7, page, 28, 1, 4, 1'b1);
-    expect_takes("raised to 8", 16, want);
+    expect_stream("raised to 8", 16, 7, page, 28, 1, 4, 1'b1);
     distance = distance_t'(2);
     for (int i = 0; i < 6; i++) begin
       show_event(7, page, 24 + i, 1'b1);
       quiet(2);
     end
     show_event(7, page, 30, 1'b1);
-    want.delete();
-    add_lines(want, 7, page, 32, 1, 1, 1'b1);
-    expect_takes("lowered to 2", 8, want);
+    expect_stream("lowered to 2", 8, 7, page, 32, 1, 1, 1'b1);
     quiet(4);
   endtask
 
   task automatic test_enable_clear();
     ppn_t page_0;
     ppn_t page_6;
-    pf_req_t want[$];
     page_0 = random_page();
     page_6 = random_page();
 
@@ -1204,14 +1167,10 @@ module tb_prefetch;
     expect_eq("thread 6 confident", 64'(idle[6]), 0);
 
     // A take in the cycle the enable falls still goes out
-    want.delete();
-    add_lines(want, 0, page_0, 4, 1, 1);
-    expect_takes("thread 0 first", 1, want);
+    expect_stream("thread 0 first", 1, 0, page_0, 4, 1, 1);
     expect_offer("thread 6 next", request(6, page_6, 24, 1'b0));
     enable[6] = 1'b0;
-    want.delete();
-    add_lines(want, 6, page_6, 24, 3, 1);
-    expect_takes("taken as the enable falls", 1, want);
+    expect_stream("taken as the enable falls", 1, 6, page_6, 24, 3, 1);
     enable[6] = 1'b1;
     expect_eq("thread 6 empty after the take", 64'(idle[6]), 1);
     show_event(6, page_6, 27);
@@ -1233,9 +1192,7 @@ module tb_prefetch;
     enable[6] = 1'b0;
     tick();
     enable[6] = 1'b1;
-    want.delete();
-    add_lines(want, 0, page_0, 5, 1, 3);
-    expect_takes("thread 0 after thread 6 cleared", 12, want);
+    expect_stream("thread 0 after thread 6 cleared", 12, 0, page_0, 5, 1, 3);
 
     // Every thread cleared
     clear_all();
@@ -1323,18 +1280,13 @@ module tb_prefetch;
     page = random_page();
     distance = distance_t'(2);
     show_stream(2, page, 0, 1);
-    add_lines(want, 2, page, 4, 1, 2);
-    expect_takes("two ahead", 10, want);
+    expect_stream("two ahead", 10, 2, page, 4, 1, 2);
     distance = distance_t'(4);
     ticks(2);
     expect_offer("third", request(2, page, 6, 1'b0));
     show_event(2, page, 4);
-    want.delete();
-    add_lines(want, 2, page, 6, 1, 1);
-    expect_takes("taken with a match", 1, want);
-    want.delete();
-    add_lines(want, 2, page, 7, 1, 2);
-    expect_takes("after match and take", 10, want);
+    expect_stream("taken with a match", 1, 2, page, 6, 1, 1);
+    expect_stream("after match and take", 10, 2, page, 7, 1, 2);
     quiet(4);
     clear_all();
 
@@ -1344,12 +1296,8 @@ module tb_prefetch;
     ticks(2);
     expect_offer("count zero", request(2, page, 8, 1'b0));
     show_event(2, page, 8);
-    want.delete();
-    add_lines(want, 2, page, 8, 2, 1);
-    expect_takes("taken with a match at zero", 1, want);
-    want.delete();
-    add_lines(want, 2, page, 10, 2, 4);
-    expect_takes("after match at zero", 16, want);
+    expect_stream("taken with a match at zero", 1, 2, page, 8, 2, 1);
+    expect_stream("after match at zero", 16, 2, page, 10, 2, 4);
     quiet(4);
     clear_all();
 
@@ -1358,15 +1306,11 @@ module tb_prefetch;
     show_stream(2, page, 0, 1);
     ticks(2);
     show_event(2, page, 10);
-    want.delete();
-    add_lines(want, 2, page, 4, 1, 1);
-    expect_takes("taken with a new stride", 1, want);
+    expect_stream("taken with a new stride", 1, 2, page, 4, 1, 1);
     quiet(4);
     show_event(2, page, 17);
     show_event(2, page, 24);
-    want.delete();
-    add_lines(want, 2, page, 31, 7, 4);
-    expect_takes("after new stride and take", 16, want);
+    expect_stream("after new stride and take", 16, 2, page, 31, 7, 4);
     quiet(4);
     clear_all();
 
@@ -1382,9 +1326,7 @@ module tb_prefetch;
     expect_takes("nothing left", 3, want);
     show_event(2, page, 15);
     show_event(2, page, 21);
-    want.delete();
-    add_lines(want, 2, page, 27, 6, 4);
-    expect_takes("after the new stride", 16, want);
+    expect_stream("after the new stride", 16, 2, page, 27, 6, 4);
     quiet(4);
     clear_all();
 
@@ -1393,12 +1335,8 @@ module tb_prefetch;
     show_stream(2, page, 0, 1);
     ticks(2);
     show_event(2, page, 3);
-    want.delete();
-    add_lines(want, 2, page, 4, 1, 1);
-    expect_takes("taken with a repeat", 1, want);
-    want.delete();
-    add_lines(want, 2, page, 5, 1, 3);
-    expect_takes("after repeat and take", 12, want);
+    expect_stream("taken with a repeat", 1, 2, page, 4, 1, 1);
+    expect_stream("after repeat and take", 12, 2, page, 5, 1, 3);
     quiet(4);
     clear_all();
 
@@ -1411,9 +1349,7 @@ module tb_prefetch;
     ticks(2);
     expect_offer("before the new page", request(2, page, 4, 1'b0));
     show_event(2, page_h, 20);
-    want.delete();
-    add_lines(want, 2, page, 4, 1, 1);
-    expect_takes("taken with a new page", 1, want);
+    expect_stream("taken with a new page", 1, 2, page, 4, 1, 1);
     quiet(4);
     show_event(2, page, 4);
     show_event(2, page, 5);
@@ -1440,12 +1376,8 @@ module tb_prefetch;
     show_event(2, page_g, 10);
     ticks(2);
     show_event(2, page_g, 15);
-    want.delete();
-    add_lines(want, 2, page, 4, 1, 1);
-    expect_takes("taken with the other entry's event", 1, want);
-    want.delete();
-    add_lines(want, 2, page, 5, 1, 3);
-    expect_takes("after the other entry's event", 12, want);
+    expect_stream("taken with the other entry's event", 1, 2, page, 4, 1, 1);
+    expect_stream("after the other entry's event", 12, 2, page, 5, 1, 3);
     quiet(4);
   endtask
 
@@ -1468,7 +1400,6 @@ module tb_prefetch;
     ppn_t other;
     ppn_t page_six;
     int unsigned when[$];
-    pf_req_t want[$];
     page  = random_page();
     other = random_page();
     page_six = random_page();
@@ -1484,9 +1415,7 @@ module tb_prefetch;
 
     // Another thread is not held by it
     show_stream(5, other, 10, 2);
-    want.delete();
-    add_lines(want, 5, other, 18, 2, 3);
-    expect_takes("thread 5 beside a held thread 3", 8, want);
+    expect_stream("thread 5 beside a held thread 3", 8, 5, other, 18, 2, 3);
     clear_all();
 
     // Two free entries: every pass of the thread holds the next offer until
@@ -1525,9 +1454,7 @@ module tb_prefetch;
     mq_free[3] = mq_count_t'(MqMinFreeEntries);
     tick();
     expect_offer("offered again", request(3, page, 4, 1'b0));
-    want.delete();
-    add_lines(want, 3, page, 4, 1, 1);
-    expect_takes("thread 3 taken", 1, want);
+    expect_stream("thread 3 taken", 1, 3, page, 4, 1, 1);
 
     // A held thread is passed over, although the offer pointer is at it
     mq_free[4] = mq_count_t'(0);
@@ -1535,9 +1462,7 @@ module tb_prefetch;
     show_stream(6, page_six, 0, 3);
     ticks(2);
     expect_eq("thread 4 waiting", 64'(idle[4]), 0);
-    want.delete();
-    add_lines(want, 6, page_six, 12, 3, 1);
-    expect_takes("thread 6 ahead of a held thread 4", 1, want);
+    expect_stream("thread 6 ahead of a held thread 4", 1, 6, page_six, 12, 3, 1);
     open_rooms();
     clear_all();
   endtask
@@ -1545,7 +1470,6 @@ module tb_prefetch;
   task automatic test_hold_mshr_room();
     ppn_t pages[MaxThreads];
     int unsigned when[$];
-    pf_req_t want[$];
     for (int t = 0; t < int'(NumThreads); t++) pages[t] = random_page();
     distance = distance_t'(PrefetchMaxDistance);
 
@@ -1584,13 +1508,11 @@ module tb_prefetch;
     ticks(2);
     expect_eq("offered once the room is back", 64'(cand_valid), 1);
     clear_all();
-    want.delete();
   endtask
 
   task automatic test_giveback();
     ppn_t page;
     ppn_t page_g;
-    pf_req_t want[$];
     pf_train_t between;
     page   = random_page();
     page_g = random_page();
@@ -1602,9 +1524,7 @@ module tb_prefetch;
     take_then_give_back("first line", request(1, page, 8, 1'b0));
     ticks(2);
     expect_offer("given back", request(1, page, 8, 1'b0));
-    want.delete();
-    add_lines(want, 1, page, 8, 2, 4);
-    expect_takes("whole distance after a give-back", 16, want);
+    expect_stream("whole distance after a give-back", 16, 1, page, 8, 2, 4);
     quiet(4);
 
     // A line given back while the next candidate waits takes that
@@ -1624,9 +1544,7 @@ module tb_prefetch;
     giveback_valid = 1'b0;
     expect_eq("waiting candidate taken back", 64'(idle[1]), 1);
     ticks(1);
-    want.delete();
-    add_lines(want, 1, page, 16, 2, 2);
-    expect_takes("given back, then the next", 8, want);
+    expect_stream("given back, then the next", 8, 1, page, 16, 2, 2);
     quiet(4);
     clear_all();
 
@@ -1653,9 +1571,7 @@ module tb_prefetch;
     giveback = request(1, page, 10, 1'b0);
     tick();
     giveback_valid = 1'b0;
-    want.delete();
-    add_lines(want, 1, page, 8, 2, 4);
-    expect_takes("count kept by the take, give-back of the stale take ignored", 16, want);
+    expect_stream("count kept by the take, give-back of the stale take ignored", 16, 1, page, 8, 2, 4);
     quiet(4);
     clear_all();
 
@@ -1669,9 +1585,7 @@ module tb_prefetch;
     take_then_give_back("reached by a demand", request(1, page, 8, 1'b0), 0, between);
     ticks(2);
     expect_offer("past the demand's line", request(1, page, 10, 1'b0));
-    want.delete();
-    add_lines(want, 1, page, 10, 2, 4);
-    expect_takes("count zero kept", 16, want);
+    expect_stream("count zero kept", 16, 1, page, 10, 2, 4);
     quiet(4);
     clear_all();
 
@@ -1680,9 +1594,7 @@ module tb_prefetch;
     ticks(2);
     take_then_give_back("match with the give-back", request(1, page, 8, 1'b0), 1, between);
     ticks(2);
-    want.delete();
-    add_lines(want, 1, page, 10, 2, 4);
-    expect_takes("match and give-back", 16, want);
+    expect_stream("match and give-back", 16, 1, page, 10, 2, 4);
     quiet(4);
     clear_all();
   endtask
@@ -1691,7 +1603,6 @@ module tb_prefetch;
     ppn_t page;
     ppn_t page_g;
     ppn_t page_h;
-    pf_req_t want[$];
     pf_train_t between;
     page   = random_page();
     page_g = random_page();
@@ -1709,9 +1620,7 @@ module tb_prefetch;
     show_event(2, page, 22);
     show_event(2, page, 24);
     show_event(2, page, 26);
-    want.delete();
-    add_lines(want, 2, page, 28, 2, 4);
-    expect_takes("new stride kept", 16, want);
+    expect_stream("new stride kept", 16, 2, page, 28, 2, 4);
     quiet(4);
     clear_all();
 
@@ -1726,9 +1635,7 @@ module tb_prefetch;
     show_event(2, page_g, 32);
     quiet(4);
     show_event(2, page_g, 33);
-    want.delete();
-    add_lines(want, 2, page_g, 34, 1, 4);
-    expect_takes("other entry untouched", 16, want);
+    expect_stream("other entry untouched", 16, 2, page_g, 34, 1, 4);
     quiet(4);
     clear_all();
 
@@ -1752,12 +1659,10 @@ module tb_prefetch;
     show_event(2, page, 12);
     show_event(2, page, 13);
     ticks(2);
-    want.delete();
-    add_lines(want, 2, page, 14, 1, 2);
-    expect_takes("retrained after the enable", 3, want);
+    expect_stream("retrained after the enable", 3, 2, page, 14, 1, 2);
     tick();
     giveback_valid = 1'b1;
-    giveback = want[1];
+    giveback = request(2, page, 15, 1'b0);
     tick();
     giveback_valid = 1'b0;
     giveback = '0;
@@ -1784,44 +1689,9 @@ module tb_prefetch;
     clear_all();
   endtask
 
-  // Takes the offer of this cycle, which must be want, and gives it back in
-  // its S2 cycle. An event may be shown in cycle show_cycle of the take
-  // (-1 for the cycle before, 0 for the take's own cycle, 1 for the next),
-  // so that it is applied one cycle later, and the thread's enable may be
-  // low in cycle low_cycle (0 to 2).
-  task automatic give_back_around(string what, pf_req_t want, int show_cycle, pf_train_t show,
-                                  int low_cycle);
-    int thread;
-    thread = int'(want.thread);
-    if (show_cycle == -1) begin
-      train_valid = 1'b1;
-      train = show;
-      tick();
-      train_valid = 1'b0;
-      train = '0;
-    end
-    expect_offer({what, ": offer to take"}, want);
-    for (int k = 0; k < int'(PassStages); k++) begin
-      cand_ready = (k == 0);
-      train_valid = (k == show_cycle);
-      train = (k == show_cycle) ? show : '0;
-      giveback_valid = (k == PassStages - 1);
-      giveback = (k == PassStages - 1) ? want : '0;
-      enable[thread] = (k != low_cycle);
-      tick();
-    end
-    cand_ready = 1'b0;
-    train_valid = 1'b0;
-    train = '0;
-    giveback_valid = 1'b0;
-    giveback = '0;
-    enable[thread] = 1'b1;
-  endtask
-
   task automatic test_giveback_stale();
     ppn_t page;
     ppn_t other;
-    pf_req_t want[$];
     pf_train_t show;
     distance = distance_t'(4);
 
@@ -1834,8 +1704,8 @@ module tb_prefetch;
       page = random_page();
       show_stream(2, page, 0, 1);
       ticks(2);
-      give_back_around($sformatf("enable low in cycle %0d of the take", low),
-                       request(2, page, 4, 1'b0), 0, '0, low);
+      take_then_give_back($sformatf("enable low in cycle %0d of the take", low),
+                          request(2, page, 4, 1'b0), NoCycle, '0, low);
       expect_eq("thread empty after the stale give-back", 64'(idle[2]), 1);
       quiet(6);
       show_event(2, page, 4);
@@ -1843,9 +1713,7 @@ module tb_prefetch;
       show_event(2, page, 6);
       quiet(6);
       show_event(2, page, 7);
-      want.delete();
-      add_lines(want, 2, page, 8, 1, 4);
-      expect_takes("trained again after the stale give-back", 16, want);
+      expect_stream("trained again after the stale give-back", 16, 2, page, 8, 1, 4);
       quiet(4);
       clear_all();
     end
@@ -1859,15 +1727,13 @@ module tb_prefetch;
       show.thread = thread_id_t'(2);
       show.line = {page, page_line_t'(5)};
       show.store = 1'b0;
-      give_back_around($sformatf("new stride shown in cycle %0d of the take", when),
-                       request(2, page, 4, 1'b0), when, show, -1);
+      take_then_give_back($sformatf("new stride shown in cycle %0d of the take", when),
+                          request(2, page, 4, 1'b0), when, show);
       quiet(4);
       show_event(2, page, 7);
       quiet(6);
       show_event(2, page, 9);
-      want.delete();
-      add_lines(want, 2, page, 11, 2, 4);
-      expect_takes("new stride kept over the stale give-back", 16, want);
+      expect_stream("new stride kept over the stale give-back", 16, 2, page, 11, 2, 4);
       quiet(4);
       clear_all();
     end
@@ -1882,16 +1748,14 @@ module tb_prefetch;
     show.thread = thread_id_t'(2);
     show.line = {random_page(), page_line_t'(40)};
     show.store = 1'b0;
-    give_back_around("new page", request(2, page, 4, 1'b0), 0, show, -1);
+    take_then_give_back("new page", request(2, page, 4, 1'b0), 0, show);
     quiet(4);
     show_event(2, page, 5);
     show_event(2, page, 6);
     show_event(2, page, 7);
     quiet(6);
     show_event(2, page, 8);
-    want.delete();
-    add_lines(want, 2, page, 9, 1, 4);
-    expect_takes("old page trained from the start", 16, want);
+    expect_stream("old page trained from the start", 16, 2, page, 9, 1, 4);
     quiet(4);
     clear_all();
 
@@ -1908,12 +1772,10 @@ module tb_prefetch;
       show.thread = thread_id_t'(2);
       show.line = (variant == 0) ? {page, page_line_t'(3)} : {other, page_line_t'(40)};
       show.store = 1'b0;
-      give_back_around(variant == 0 ? "repeat between" : "other entry renewed between",
-                       request(2, page, 4, 1'b0), 0, show, -1);
+      take_then_give_back(variant == 0 ? "repeat between" : "other entry renewed between",
+                          request(2, page, 4, 1'b0), 0, show);
       ticks(1);
-      want.delete();
-      add_lines(want, 2, page, 4, 1, 4);
-      expect_takes("line given back asked again", 16, want);
+      expect_stream("line given back asked again", 16, 2, page, 4, 1, 4);
       quiet(4);
       clear_all();
     end
@@ -1921,7 +1783,6 @@ module tb_prefetch;
 
   task automatic test_spent_candidate();
     ppn_t page;
-    pf_req_t want[$];
     page = random_page();
     distance = distance_t'(2);
 
@@ -1935,9 +1796,7 @@ module tb_prefetch;
     expect_eq("spent", 64'(idle[4]), 1);
     tick();
     expect_offer("one stride past the demand", request(4, page, 10, 1'b0));
-    want.delete();
-    add_lines(want, 4, page, 10, 2, 2);
-    expect_takes("after the spend", 8, want);
+    expect_stream("after the spend", 8, 4, page, 10, 2, 2);
     quiet(4);
 
     // Count above zero: the demand leaves the candidate
@@ -1947,9 +1806,7 @@ module tb_prefetch;
     show_event(4, page, 12);
     tick();
     expect_offer("kept at count one", request(4, page, 14, 1'b0));
-    want.delete();
-    add_lines(want, 4, page, 14, 2, 2);
-    expect_takes("kept candidate", 4, want);
+    expect_stream("kept candidate", 4, 4, page, 14, 2, 2);
     quiet(4);
 
     // A store stream spends the same way
@@ -2254,163 +2111,171 @@ module tb_prefetch;
   bit finished = 1'b0;
   int cycles;
 
-  initial begin
+  // Waits for the start, seeds the block's own process and tells whether
+  // the block's test was chosen
+  task automatic start_block(string name, output bit chosen);
     wait (started);
     void'($urandom(seed));
-    if (test_name == "stride_found") begin
+    chosen = test_name == name;
+  endtask
+
+  initial begin
+    bit chosen;
+    start_block("stride_found", chosen);
+    if (chosen) begin
       test_stride_found();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "stride_change") begin
+    bit chosen;
+    start_block("stride_change", chosen);
+    if (chosen) begin
       test_stride_change();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "zero_delta") begin
+    bit chosen;
+    start_block("zero_delta", chosen);
+    if (chosen) begin
       test_zero_delta();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "page_end") begin
+    bit chosen;
+    start_block("page_end", chosen);
+    if (chosen) begin
       test_page_end();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "negative_stride") begin
+    bit chosen;
+    start_block("negative_stride", chosen);
+    if (chosen) begin
       test_negative_stride();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "two_streams_lru") begin
+    bit chosen;
+    start_block("two_streams_lru", chosen);
+    if (chosen) begin
       test_two_streams_lru();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "distance") begin
+    bit chosen;
+    start_block("distance", chosen);
+    if (chosen) begin
       test_distance();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "enable_clear") begin
+    bit chosen;
+    start_block("enable_clear", chosen);
+    if (chosen) begin
       test_enable_clear();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "reset_mid_stream") begin
+    bit chosen;
+    start_block("reset_mid_stream", chosen);
+    if (chosen) begin
       test_reset_mid_stream();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "take_with_event") begin
+    bit chosen;
+    start_block("take_with_event", chosen);
+    if (chosen) begin
       test_take_with_event();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "round_robin") begin
+    bit chosen;
+    start_block("round_robin", chosen);
+    if (chosen) begin
       test_round_robin();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "hold_thread_room") begin
+    bit chosen;
+    start_block("hold_thread_room", chosen);
+    if (chosen) begin
       test_hold_thread_room();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "hold_mshr_room") begin
+    bit chosen;
+    start_block("hold_mshr_room", chosen);
+    if (chosen) begin
       test_hold_mshr_room();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "giveback") begin
+    bit chosen;
+    start_block("giveback", chosen);
+    if (chosen) begin
       test_giveback();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "giveback_refused") begin
+    bit chosen;
+    start_block("giveback_refused", chosen);
+    if (chosen) begin
       test_giveback_refused();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "giveback_stale") begin
+    bit chosen;
+    start_block("giveback_stale", chosen);
+    if (chosen) begin
       test_giveback_stale();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "spent_candidate") begin
+    bit chosen;
+    start_block("spent_candidate", chosen);
+    if (chosen) begin
       test_spent_candidate();
       finished = 1'b1;
     end
   end
 
   initial begin
-    wait (started);
-    void'($urandom(seed));
-    if (test_name == "random") begin
+    bit chosen;
+    start_block("random", chosen);
+    if (chosen) begin
       random_traffic(cycles);
       finished = 1'b1;
     end
