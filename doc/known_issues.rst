@@ -244,12 +244,24 @@ Checks that leave gaps
   the first use and a training event. The monitor then misses that event
   and keeps the thread's table exact, so a prefetch that only the event
   explains would fail as unexplained. No test has shown it yet.
-- The prefetcher's unit testbench gives back the pass in S2 at random, not
-  when the rooms it shows would have dropped it, and moves both rooms at
-  random rather than from the takes and misses they would count. A
-  give-back of a take whose thread was disabled since then cannot be told
-  from one at count zero, because the clear enable empties the thread's
-  entries, so that rule is run but its effect is not observed. The smoke
+- The prefetcher's unit testbench cannot observe the give-back rule for a
+  take whose thread was disabled or parked, or whose entry was renewed,
+  since the take. An emptied or renewed entry keeps a count of zero until it
+  is confident again and one of its candidates is taken, at least two events
+  and a take later, which is after the give-back, and a renewal in the
+  give-back's own cycle overwrites the count. Such a give-back therefore
+  always meets a count of zero or a renewal, and a unit without that part of
+  the rule looks the same at its ports.
+  ``prefetch_giveback_stale`` runs each case (the enable low, a new stride
+  and a new page in each cycle from the take to the give-back) and checks
+  the state that follows, but it cannot fail on that rule alone. A copy of
+  the testbench whose model left the rule out still matched the unit in that
+  test and in 200,000-cycle random runs on seeds 1, 2 (random rooms) and 4
+  (two threads). The rule for a take cancelled by an earlier give-back is
+  observed (``prefetch_giveback``).
+- The unit testbench's model of the miss queues and MSHRs leaves out joins,
+  the wait for a write-back buffer and every hold of an MSHR after its fill,
+  so its rooms fall only by new misses and rise only at fills. The smoke
   testbench runs with the rooms open and no give-back.
 - The monitor checks the age rule only for prefetches that a thread sends
   after it is turned off or held, since only then do the ports show when

@@ -1083,8 +1083,8 @@ of its thread.
   ``prefetch_round_robin``, ``prefetch_hold_thread_room``,
   ``prefetch_hold_mshr_room`` (also with four MSHRs),
   ``prefetch_giveback``, ``prefetch_giveback_refused``,
-  ``prefetch_spent_candidate`` and the 200,000-cycle ``prefetch_random_*``
-  runs on three seeds, on two threads and with four MSHRs;
+  ``prefetch_giveback_stale``, ``prefetch_spent_candidate`` and the
+  ``prefetch_random_*`` runs (below);
   ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads`` against the
   designer's own model, with the rooms open and no give-back,
   ``apb_prefetch_ctrl`` and ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL``
@@ -1134,13 +1134,67 @@ The directed tests check the spacing of takes under each hold (four cycles
 apart at the bare room, two cycles with one entry more), a give-back with
 and without a waiting candidate, with a take or a stride match in its cycle,
 at count zero, after a new stride, after a new page and after a clear
-enable, and the spend of a load and a store candidate. The random runs give
-back the pass in S2 at rates from none to nine in ten, and move both rooms
-around their limits, and each must reach every case of the model at least
-once (a hundred give-backs applied and a hundred holds of each kind). All 24
-tests of the list pass in the team simulator and in Verilator (``make test
-TEST_FILTER='^prefetch_'``, with and without ``SIM=verilator``). The unit
-showed no difference from the model.
+enable, and the spend of a load and a store candidate.
+``prefetch_giveback_stale`` gives back takes whose thread's enable was low,
+or whose entry took a new stride, in each cycle from the take to the
+give-back, and one whose entry took a new page. It also shows that a repeat
+of the last line, or a new stride of the other entry, leaves the take fresh.
+
+The random runs play the pipeline's S2 slot. A take's pass reaches S2 two
+cycles after the take, and in a cycle without a pass a demand miss, an
+ownership request or a core prefetch of a random thread may arrive, each
+only while its own room allows it. A model of the miss queues and MSHRs
+queues these misses, grants one MSHR a cycle (demand, then ownership and
+aged prefetches, then prefetches while the spare allows), releases each MSHR
+and its entry 8 to 120 cycles after the grant, and registers the thread
+rooms and the spare MSHRs as the miss queues do. A pass in S2 is dropped for
+another reason at random, and otherwise given back exactly when the rooms
+shown in its S2 are below the prefetch limits. Every such drop must follow a
+core miss of the thread (or of any thread, for the MSHR room) since the
+view of the rooms that let the offer through, which the testbench checks.
+The stimulus also drops the enable of a thread whose pass is given back,
+and renews the entry of a pass in flight, so that stale give-backs occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - rooms
+     - build, cycles
+   * - ``prefetch_random_seed1``, ``_seed2``, ``_seed3``
+     - model
+     - full, 200,000
+   * - ``prefetch_random_two_threads``
+     - model
+     - two threads, 200,000
+   * - ``prefetch_random_small_mshrs``
+     - model
+     - four MSHRs, 800,000
+   * - ``prefetch_random_rooms_seed1``, ``_seed3``
+     - random
+     - full, 200,000
+   * - ``prefetch_random_rooms_two_threads``
+     - random
+     - two threads, 200,000
+   * - ``prefetch_random_rooms_small_mshrs``
+     - random
+     - four MSHRs, 200,000
+
+With rooms from the model, no pass is given back in the cycle its thread's
+candidate is taken, because the room that drops the pass also holds that
+thread's offer, and two threads cannot queue enough misses to hold for MSHR
+room. The runs with random rooms therefore stay: they move both rooms around
+their limits and give back the pass in S2 at rates from none to nine in ten.
+Each random run must reach every case of the model that its rooms can reach
+at least once, and a hundred give-backs applied and a hundred holds of each
+kind it can reach. Every run must see ten give-backs of a renewed entry,
+and a run with rooms from the model also ten of a disabled thread.
+
+All 29 tests of ``dv/unit/prefetch/tests.list`` pass in the team simulator
+(``make test``) and in Verilator, each run with the simulator commands of
+``make test``. The unit showed no difference from the model. Mutant rows 40
+to 42 are still killed by ``prefetch_random_seed1`` with rooms from the
+model (``make mutants MUTANT_SELECT='40 41 42'`` in the team simulator).
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
