@@ -121,16 +121,6 @@ Targets missed
 Not built or not run
 --------------------
 
-- ``make coverage`` has not been run since the write-half room was added.
-  The tests that reach ``CoreReadyLowForRoom``,
-  ``WriteQueueFullMainWriteInFlight`` and ``WriteQueueFullDrainWaits`` were
-  found in the team simulator, with the points printed from a copy of their
-  bind files. A partial drain now waits for room only when the queue and the
-  pushes in flight fill six entries (seven while ready is low), so of the
-  tests we ran only ``err_scrub_room_partial``, with partial stores beside
-  AMO streams, reached ``WriteQueueFullDrainWaits``. ``err_random_2`` and
-  ``err_retire``, which reached it before, no longer do, and the other tests
-  that reached it have not been run with the points printed.
 - The stride prefetcher misses its access-rate target (Targets missed). It
   has been synthesized and laid out with the rest of the block, and its
   cover points are counted by ``make coverage``.
@@ -264,12 +254,24 @@ Checks that leave gaps
   the first use and a training event. The monitor then misses that event
   and keeps the thread's table exact, so a prefetch that only the event
   explains would fail as unexplained. No test has shown it yet.
-- The prefetcher's unit testbench gives back the pass in S2 at random, not
-  when the rooms it shows would have dropped it, and moves both rooms at
-  random rather than from the takes and misses they would count. A
-  give-back of a take whose thread was disabled since then cannot be told
-  from one at count zero, because the clear enable empties the thread's
-  entries, so that rule is run but its effect is not observed. The smoke
+- The prefetcher's unit testbench cannot observe the give-back rule for a
+  take whose thread was disabled or parked, or whose entry was renewed,
+  since the take. An emptied or renewed entry keeps a count of zero until it
+  is confident again and one of its candidates is taken, at least two events
+  and a take later, which is after the give-back, and a renewal in the
+  give-back's own cycle overwrites the count. Such a give-back therefore
+  always meets a count of zero or a renewal, and a unit without that part of
+  the rule looks the same at its ports.
+  ``prefetch_giveback_stale`` runs each case (the enable low, a new stride
+  and a new page in each cycle from the take to the give-back) and checks
+  the state that follows, but it cannot fail on that rule alone. A copy of
+  the testbench whose model left the rule out still matched the unit in that
+  test and in 200,000-cycle random runs on seeds 1, 2 (random rooms) and 4
+  (two threads). The rule for a take cancelled by an earlier give-back is
+  observed (``prefetch_giveback``).
+- The unit testbench's model of the miss queues and MSHRs leaves out joins,
+  the wait for a write-back buffer and every hold of an MSHR after its fill,
+  so its rooms fall only by new misses and rise only at fills. The smoke
   testbench runs with the rooms open and no give-back.
 - The monitor checks the age rule only for prefetches that a thread sends
   after it is turned off or held, since only then do the ports show when
@@ -322,20 +324,19 @@ Checks that leave gaps
 - The cover points of the room rules and of MainPrefetch drops were checked
   by Verilator runs of 18 top-level tests and three miss queue unit tests,
   not by a whole ``make coverage``. ``PfDropTagParity`` and
-  ``PfDropEvicting`` were reached by none of them and are listed in
-  ``dv/tests/coverage_known_misses.txt``, since no test plants a tag error
-  with the prefetcher on or brings a stream onto an evicting line. Every
-  other new point was reached.
-- Eleven other cover points are reached by no test and are listed in
+  ``PfDropEvicting``, which none of them reached, and ``SnoopAfterWbAck``
+  are reached by ``pf_reach_tag_parity``, ``pf_reach_evicting`` and
+  ``snoop_lost_writeclean``, as a coverage run of those three tests alone
+  showed, and have left ``dv/tests/coverage_known_misses.txt``. A whole
+  ``make coverage`` has not been run with them.
+- Ten other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
   fill has freed the demand entry), ``SnpSharedSmA`` (the home sends
   SnpShared only to the owner it records, and a line under SM_A is held in
-  S), ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
-  CompAck), and ``SnoopAfterWbAck`` (a buffer that can no longer give its
-  data is met only after a tag parity drop under an open WriteClean, which
-  no test plants). ``SnoopBehindFill`` is listed under Tests that fail.
+  S) and ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
+  CompAck). ``SnoopBehindFill`` is listed under Tests that fail.
 - A transfer that the home holds back for want of a credit is not seen in
   the block, so on the three links into the block the credit cover points
   are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and
@@ -515,6 +516,22 @@ Directed tests
 - ``miss_side_write_stream`` applies the 64-cycle progress bound from the
   load's first presentation to its read request, because Marikina-L1D
   interface gives no figure for the time a miss may take to be sent.
+- ``pf_reach_tag_parity`` and ``pf_reach_evicting`` cannot see the
+  MainPrefetch pass at the ports and place it from the stream's accesses,
+  its request and the line's WriteBack. Their sweeps were set from the
+  timing seen on the present design (the pass about 50 cycles after
+  access 5 completes, and access 5 trained about 330 cycles after access 4
+  was first taken), so a change in that timing can move the window out of
+  the sweep, and the tests then fail on their counts. The count of
+  ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles for
+  the maintenance lookup that marks the line, which the specification does
+  not bound.
+- The planted tag error of ``pf_reach_tag_parity`` is not seen at the
+  ports, so the test marks its set busy in the port monitor while the bad
+  tag stands, and the monitor's skip check does not look at that set
+  meanwhile.
+- ``pf_reach_tag_parity``, ``pf_reach_evicting`` and
+  ``snoop_lost_writeclean`` run in the full build only, at seed 1.
 
 Line holds and LR/SC
 ~~~~~~~~~~~~~~~~~~~~

@@ -1191,8 +1191,8 @@ of its thread.
   ``prefetch_round_robin``, ``prefetch_hold_thread_room``,
   ``prefetch_hold_mshr_room`` (also with four MSHRs),
   ``prefetch_giveback``, ``prefetch_giveback_refused``,
-  ``prefetch_spent_candidate`` and the 200,000-cycle ``prefetch_random_*``
-  runs on three seeds, on two threads and with four MSHRs;
+  ``prefetch_giveback_stale``, ``prefetch_spent_candidate`` and the
+  ``prefetch_random_*`` runs (below);
   ``prefetch_smoke_seed1`` and ``prefetch_smoke_two_threads`` against the
   designer's own model, with the rooms open and no give-back,
   ``apb_prefetch_ctrl`` and ``apb_prefetch_ctrl_off`` for ``PREFETCH_CTRL``
@@ -1245,13 +1245,67 @@ The directed tests check the spacing of takes under each hold (four cycles
 apart at the bare room, two cycles with one entry more), a give-back with
 and without a waiting candidate, with a take or a stride match in its cycle,
 at count zero, after a new stride, after a new page and after a clear
-enable, and the spend of a load and a store candidate. The random runs give
-back the pass in S2 at rates from none to nine in ten, and move both rooms
-around their limits, and each must reach every case of the model at least
-once (a hundred give-backs applied and a hundred holds of each kind). All 24
-tests of the list pass in the team simulator and in Verilator (``make test
-TEST_FILTER='^prefetch_'``, with and without ``SIM=verilator``). The unit
-showed no difference from the model.
+enable, and the spend of a load and a store candidate.
+``prefetch_giveback_stale`` gives back takes whose thread's enable was low,
+or whose entry took a new stride, in each cycle from the take to the
+give-back, and one whose entry took a new page. It also shows that a repeat
+of the last line, or a new stride of the other entry, leaves the take fresh.
+
+The random runs play the pipeline's S2 slot. A take's pass reaches S2 two
+cycles after the take, and in a cycle without a pass a demand miss, an
+ownership request or a core prefetch of a random thread may arrive, each
+only while its own room allows it. A model of the miss queues and MSHRs
+queues these misses, grants one MSHR a cycle (demand, then ownership and
+aged prefetches, then prefetches while the spare allows), releases each MSHR
+and its entry 8 to 120 cycles after the grant, and registers the thread
+rooms and the spare MSHRs as the miss queues do. A pass in S2 is dropped for
+another reason at random, and otherwise given back exactly when the rooms
+shown in its S2 are below the prefetch limits. Every such drop must follow a
+core miss of the thread (or of any thread, for the MSHR room) since the
+view of the rooms that let the offer through, which the testbench checks.
+The stimulus also drops the enable of a thread whose pass is given back,
+and renews the entry of a pass in flight, so that stale give-backs occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - rooms
+     - build, cycles
+   * - ``prefetch_random_seed1``, ``_seed2``, ``_seed3``
+     - model
+     - full, 200,000
+   * - ``prefetch_random_two_threads``
+     - model
+     - two threads, 200,000
+   * - ``prefetch_random_small_mshrs``
+     - model
+     - four MSHRs, 800,000
+   * - ``prefetch_random_rooms_seed1``, ``_seed3``
+     - random
+     - full, 200,000
+   * - ``prefetch_random_rooms_two_threads``
+     - random
+     - two threads, 200,000
+   * - ``prefetch_random_rooms_small_mshrs``
+     - random
+     - four MSHRs, 200,000
+
+With rooms from the model, no pass is given back in the cycle its thread's
+candidate is taken, because the room that drops the pass also holds that
+thread's offer, and two threads cannot queue enough misses to hold for MSHR
+room. The runs with random rooms therefore stay: they move both rooms around
+their limits and give back the pass in S2 at rates from none to nine in ten.
+Each random run must reach every case of the model that its rooms can reach
+at least once, and a hundred give-backs applied and a hundred holds of each
+kind it can reach. Every run must see ten give-backs of a renewed entry,
+and a run with rooms from the model also ten of a disabled thread.
+
+All 29 tests of ``dv/unit/prefetch/tests.list`` pass in the team simulator
+(``make test``) and in Verilator, each run with the simulator commands of
+``make test``. The unit showed no difference from the model. Mutant rows 40
+to 42 are still killed by ``prefetch_random_seed1`` with rooms from the
+model (``make mutants MUTANT_SELECT='40 41 42'`` in the team simulator).
 
 The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
@@ -1464,6 +1518,94 @@ rounds count no drop and have the store's request go out after the WbAck.
 Their PREFETCH.W is taken before the CBO's WriteBack, though, and may find
 B still present, so these rounds do not show that the store joined it. The
 test has not been run on release 1.0 since.
+
+Prefetch drops and a lost WriteClean line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three top-level tests reach cases that only a planted tag error or a
+line on its way out of the array brings about. Two of them aim at a drop
+reason of a MainPrefetch pass. A load stream of thread 0 with stride +1
+cannot ask for line ``k + d`` (``d`` the distance) before its access ``k``
+has trained it. The event aimed at that line's pass (a planted error or an
+invalidate) is moved across the access round by round, and the ports show
+which rounds sent the prefetch. The reference checker checks every access, and each round ends
+with a flush of the whole cache.
+
+- ``pf_reach_tag_parity`` plants a tag parity error, through the array
+  backdoor, in a line of thread 1 that sits in the set of line ``k + d``
+  (``k`` = 5, ``d`` = 4). The line is clean in even rounds and dirty in odd
+  ones, and the parity bit or a tag bit is flipped. Three rounds plant
+  before access ``k`` is first taken and 13 from its completion on, in
+  steps of 6 cycles. A pass that reads a bad tag drops its prefetch and
+  reports nothing (Marikina-L1D architecture, The MainPrefetch pass), so
+  the error counts must not move before the line's own demand access, and
+  must then show exactly one error of kind 3 or 4 in its way, with its
+  status bit, log entry and ``COUNTER[56]``. A round planted before access
+  ``k`` was taken must send no prefetch of the line. A clean line is read
+  again on its next load, and a dirty one is answered I without data on a
+  peer read.
+- ``pf_reach_evicting`` has thread 1 hold line ``k + 1`` in M and
+  invalidate it by address (``OpCboInval``), which marks the line evicting
+  until its eviction read. Four other threads first clean a dirty line each
+  by address, so every write-back buffer holds a WriteClean until its WbAck
+  and the mark lasts about one round trip of a 150-cycle L2. A clean by
+  address leaves no mark (Marikina-L1D unit interfaces, Reconfiguration),
+  so it serves only for these. The run uses distance 1, so the stream asks
+  for the line within a few cycles of the access that trains it. No read
+  of the line may go out before its WriteBack. The earliest pass of the
+  line is the acceptance of that training access plus the monitor's lead
+  of 7 cycles. A round counts as a pass on the marked line when the CBO was
+  taken at least 16 cycles before the earliest pass, the WriteBack came
+  after it, and no prefetch of the line went out before the line's own
+  access. The 16 cycles are a testbench margin for the maintenance lookup
+  that sets the mark.
+- ``snoop_lost_writeclean`` has thread 0 hold a line in M while the peer
+  writes it, and then clean it by address. The home takes the peer's
+  request first and holds its snoop for 60 cycles (``+snoop_delay``), so
+  the WriteClean waits for its WbAck behind it. The line's tag is flipped
+  between the WriteClean and the snoop, 0 to 18 cycles after the
+  WriteClean, and the snoop lookup (even rounds) or a load in the same set
+  (odd rounds) finds it. The snoop then meets only the WriteClean copy,
+  which cannot give data. Every round must answer the snoop I without data,
+  report one tag error on a dirty line, acknowledge the WriteClean and read
+  the line again on its next load.
+
+The tag error is not seen at the ports, so ``pf_reach_tag_parity`` marks
+the planted set busy in the port monitor while the bad tag stands, which
+the monitor takes as an excuse for a skipped stream line. Without it the
+skip check fails the first round.
+
+We ran the three at seed 1 with ``make test-top-poppy
+TEST_FILTER='^pf_reach_|^snoop_lost'``, and in Verilator with the
+full-build binary of ``make test-top-verilator`` and the same arguments
+(the minimal build's binary was not built). The counts were the same in
+both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - required at the ports
+     - result
+   * - ``pf_reach_tag_parity``
+     - one round planted before access ``k`` without a prefetch of the
+       line, one planted after access ``k`` completed that still sent none,
+       and one that sent it
+     - pass; 3, 7 and 6 of 16 rounds
+   * - ``pf_reach_evicting``
+     - one round with the pass on the marked line, and one whose prefetch
+       went out after the WriteBack
+     - pass; 9 and 1 of 12 rounds, the other 2 with the CBO too close to
+       the pass to tell
+   * - ``snoop_lost_writeclean``
+     - every round answered I without data with the WriteClean still open
+     - pass; 8 of 8 rounds
+
+A coverage run of these three tests alone, with the full-build coverage
+binary of ``make coverage`` and ``dv/tests/coverage_report.py`` over
+their data, gave ``PfDropTagParity`` 10 hits, ``PfDropEvicting`` 9 and
+``SnoopAfterWbAck`` 8, the same numbers as the rounds the ports counted.
+A whole ``make coverage`` has not been run with them.
 
 Formal
 ------
@@ -2544,6 +2686,10 @@ In the run of ``make coverage`` that the tables come from, 101 of the 112
 points were reached: every one of the 108 bound points but the 11 known
 misses, and the 4 points of thread control in the RTL. The lines and
 branches of the RTL stood at 98.6% and 97.5% on both builds.
+The rows of ``PfDropTagParity``, ``PfDropEvicting`` and ``SnoopAfterWbAck``
+come instead from a coverage run of the three tests that reach them
+(Stride prefetcher, Prefetch drops and a lost WriteClean line), and the
+tables hold no other point of the MainPrefetch drops.
 
 The tests below were written for points that no earlier test reached, and
 the reference checker checks every access in them. The first five count
@@ -2890,6 +3036,14 @@ S2 decision (``mkl1_pipe_s2``)
    * - ``ErrPoisonInFill``
      - a fill brings poisoned words from the L2
      - ``dr05_poison_merge``, ``err_poison``, ``err_poison_hit`` and 3 more
+   * - ``PfDropTagParity``
+     - a MainPrefetch pass that nothing ahead of it drops reads a tag that
+       fails parity
+     - ``pf_reach_tag_parity``
+   * - ``PfDropEvicting``
+     - a MainPrefetch pass that no miss in flight, hazard or tag error
+       drops finds its line marked evicting
+     - ``pf_reach_evicting``
 
 arbiter (``mkl1_pipe_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3066,7 +3220,7 @@ snoop table (``mkl1_snoop_table``)
    * - ``SnoopAfterWbAck``
      - a snoop finds its line only in a write-back buffer that can no longer
        give its data
-     - none, a known miss
+     - ``snoop_lost_writeclean``
    * - ``ResetMidSnoop``
      - the reset comes while a snoop entry is busy
      - ``reset_timed``
