@@ -224,9 +224,20 @@ Checks that leave gaps
   ``pf_join_class_alone`` at gaps 0 and 3 with delay 12 show that it does. So
   the store may well have missed on its own, and ``pf_join_class`` does not
   show a store joining a queued PREFETCH.W. It now prints how many of its
-  joins had the PREFETCH.W taken after the WriteBack (none at seed 1). The
-  rounds whose other threads start their stores at once, and every round
-  with the PREFETCH.W 6 cycles after the CBO, dropped it for MSHR room.
+  joins had the PREFETCH.W taken after the WriteBack (none at seed 1).
+  ``pf_join_class_after_writeback`` takes the PREFETCH.W after the
+  WriteBack and shows the join in its 4 rounds. The rounds of
+  ``pf_join_class`` whose other threads start their stores at once, and
+  every round with the PREFETCH.W 6 cycles after the CBO, dropped it for
+  MSHR room.
+- ``pf_join_class_alone`` accepts a ``PREFETCH.W`` that sends nothing and
+  counts no drop when it was taken before the CBO's WriteBack with no FENCE
+  between, as Marikina-L1D interface, Requests that meet, allows. There it
+  cannot tell a prefetch that found B present from one that was lost. Its
+  rounds with a FENCE after the CBO, and those that take the
+  ``PREFETCH.W`` after the WriteBack, hold each ``PREFETCH.W`` to being
+  dropped or sending exactly one ownership request (4 kept and 7 dropped at
+  seed 1).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the

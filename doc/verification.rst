@@ -1205,7 +1205,8 @@ of its thread.
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
   ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
-  ``pf_join_class_alone`` and ``model_prefetch_late_join``.
+  ``pf_join_class_alone``, ``pf_join_class_after_writeback`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
@@ -1307,7 +1308,8 @@ All 29 tests of ``dv/unit/prefetch/tests.list`` pass in the team simulator
 to 42 are still killed by ``prefetch_random_seed1`` with rooms from the
 model (``make mutants MUTANT_SELECT='40 41 42'`` in the team simulator).
 
-The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
+The review cases of the prefetcher are covered by ``pf_join_class`` and
+``pf_join_class_after_writeback`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
 ``perf_stride`` (PF-3), ``pf_quiesce`` (PF-4) and ``pf_useful_count``
 (PF-5).
@@ -1490,6 +1492,17 @@ rows that say so were also run in the team simulator.
      - pass in both simulators; at seed 1, 4 rounds kept and 7 dropped
        the ``PREFETCH.W`` under the kept-or-dropped rule, and of the three
        taken before the WriteBack, 2 found B present and 1 was dropped
+   * - ``pf_join_class_after_writeback``
+     - PF-1 with the ``PREFETCH.W`` taken 0 or 3 cycles after the CBO's
+       WriteBack, so that it finds B evicting, and the store, FENCE and load
+       10 cycles after it, while a kept ``PREFETCH.W`` still waits for the
+       WbAck. The other threads' stores start 4 or 12 cycles after the
+       ``PREFETCH.W`` and run for 1,400 cycles. The checks of
+       ``pf_join_class``, and at least one round in which the store joined
+       a ``PREFETCH.W`` taken after the WriteBack
+     - pass in both simulators; at seed 1 all 4 rounds kept the
+       ``PREFETCH.W`` and had the store join it, the ownership request at
+       most 112 cycles after the store
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the

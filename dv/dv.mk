@@ -56,12 +56,13 @@ tb_make_list = awk -v sim=$(2) -v teamsim=$(TEAM_SIM) -v top=$(TB_TOP) -v tblist
   -v minparams="$(TB_PARAMS_minimal)" "$$tb_list_awk" $(1)
 
 # The top-level tests that took longest in the team simulator, from about
-# 17 to 55 s of CPU time against a median of 7 s. They start first, longest
+# 16 to 55 s of CPU time against a median of 7 s. They start first, longest
 # first, so that none of them starts near the end of the list.
 TB_FIRST ?= pf_join_class pf_reset pf_quiesce pf_snoop pf_way_disable pf_mshrs_full \
   model_prefetch_late_join room_aged_prefetch room_aged_busy pf_snoop_exact \
   pf_streams_store_distance1 pf_streams_store perf_stride pf_streams_load_distance8 pf_streams_load \
-  pf_join_class_alone order_narrow_conflict perf_miss_pf err_retire_refused reset_timed
+  pf_join_class_alone pf_join_class_after_writeback order_narrow_conflict perf_miss_pf err_retire_refused \
+  reset_timed
 
 # run_tb_list LIST SIM DIR: every test of LIST in one simulator
 define run_tb_list

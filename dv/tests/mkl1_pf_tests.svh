@@ -1082,6 +1082,12 @@
   // sends exactly one ReadUnique or CleanUnique and no ReadShared. Their
   // other threads start either with the CBO, to fill the MSHRs before the
   // PREFETCH.W, or 12 cycles after the PREFETCH.W is taken.
+  //
+  // Every PREFETCH.W that pf_join_class keeps is taken before the
+  // WriteBack, so it may have found B present, and its store then missed
+  // alone. pf_join_class_after_writeback takes the PREFETCH.W after the
+  // WriteBack and the store StoreLead cycles later, while the kept
+  // PREFETCH.W still waits for the WbAck, so that the store joins it.
   typedef enum int {
     JoinPlain,  // PREFETCH.W gap cycles after the CBO
     JoinFenced,  // FENCE gap cycles after the CBO, then the PREFETCH.W
@@ -1098,12 +1104,15 @@
     mkl1_core_op ops[$];
     int unsigned at[$];
     mkl1_core_op prefetch;
+    int unsigned prefetch_index;
     longint unsigned wback;  // the CBO's WriteBack at the request link
   endclass
 
   class pf_join_class_test extends pf_test;
     localparam int unsigned Pressure = 2600;
     localparam int unsigned AlonePressure = 300;  // no store waits on the prefetch
+    localparam int unsigned AfterWriteBackPressure = 1400;
+    localparam int unsigned StoreLead = 10;  // from the PREFETCH.W, well before the WbAck
     localparam int unsigned JoinBound = 1000;
     pf_join_round rounds[$];
     pf_join_round round;
@@ -1120,6 +1129,7 @@
     mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
     mkl1_core_op prep_sent[$];
     bit alone;  // rounds without the store, FENCE and load
+    bit after_writeback;  // PREFETCH.W after the WriteBack, then the store
     int unsigned kept_rounds;
     int unsigned dropped_rounds;
     int unsigned present_rounds;
@@ -1147,7 +1157,13 @@
       int unsigned delays[4] = '{0, 4, 12, 24};
       int unsigned ruled_gaps[2] = '{0, 3};
       mkl1_phase warm = phase(0);
-      pressure = alone ? AlonePressure : Pressure;
+      pressure = alone ? AlonePressure : after_writeback ? AfterWriteBackPressure : Pressure;
+      if (after_writeback)
+      foreach (ruled_gaps[g]) begin
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 4, 1'b1);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 12, 1'b1);
+      end
+      if (!after_writeback)
       foreach (gaps[g])
       foreach (delays[d]) begin
         if (alone && (gaps[g] == 1 || !(delays[d] inside {0, 12}))) continue;
@@ -1200,6 +1216,8 @@
         if (round.kind == JoinAfterWriteBack && round.ops[next0] == round.prefetch) begin
           find_writeback();
           if (round.wback == 0 || cycle < round.wback + round.at[next0]) return null;
+        end else if (round.kind == JoinAfterWriteBack && next0 > round.prefetch_index) begin
+          if (round.prefetch.accept_cycle < round_start || cycle < round.prefetch.accept_cycle + round.at[next0]) return null;
         end else if (cycle < round_start + round.at[next0]) begin
           return null;
         end
@@ -1320,11 +1338,13 @@
         if (r.kind == JoinFenced) round_op(r, r.gap, OpFence, '0);
         round_op(r, r.kind == JoinFenced ? r.gap + 1 : r.gap, OpPrefetchW, r.line_b);
         r.prefetch = r.ops[$];
+        r.prefetch_index = r.ops.size() - 1;
         prefetch_op = r.prefetch;
         if (!alone) begin
-          round_op(r, r.gap + 30, OpStore, r.line_b);
-          round_op(r, r.gap + 31, OpFence, '0);
-          round_op(r, r.gap + 32, OpLoad, r.line_b);
+          int unsigned lead = r.kind == JoinAfterWriteBack ? StoreLead : r.gap + 30;
+          round_op(r, lead, OpStore, r.line_b);
+          round_op(r, lead + 1, OpFence, '0);
+          round_op(r, lead + 2, OpLoad, r.line_b);
           store_op = r.ops[2];
           fence_op = r.ops[3];
         end
@@ -1361,6 +1381,10 @@
                    ports.sent(ReqReadUnique, line_of(r.line_b), prefetch_op.accept_cycle),
                    ports.sent(ReqCleanUnique, line_of(r.line_b), prefetch_op.accept_cycle));
           continue;
+        end
+        if (after_writeback) begin
+          find_writeback();
+          void'(ruled_round(r));
         end
         void'(check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle, 1'b1));
 
@@ -1405,6 +1429,7 @@
       $display("test: %0d of the %0d rounds counted as joins took the PREFETCH.W after the WriteBack, where it could not find the line present",
                ruled_joins, cases);
       need("rounds in which the store joined a queued PREFETCH.W", cases, 1);
+      if (after_writeback) need("rounds in which the store joined a queued PREFETCH.W taken after the WriteBack", ruled_joins, 1);
     endtask
 
     virtual function bit done();
@@ -1934,6 +1959,7 @@
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
       "pf_join_class_alone": begin pf_join_class_test t = new(); t.alone = 1'b1; return t; end
+      "pf_join_class_after_writeback": begin pf_join_class_test t = new(); t.after_writeback = 1'b1; return t; end
       "pf_way_disable_cost": begin pf_way_disable_cost_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
       "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
@@ -1944,5 +1970,6 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_snoop_exact", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
+             "pf_random_peer", "pf_join_class", "pf_join_class_alone",
+             "pf_join_class_after_writeback", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
