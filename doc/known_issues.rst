@@ -307,11 +307,17 @@ Checks that leave gaps
   is sent while the way is disabled. ``pf_way_disable_cost`` (``make
   way-disable-stride``) disables the same way while every thread runs a
   stride stream with the prefetcher on, and meets the target by a narrow
-  margin on the duration: the disable ends within 597 cycles (limit 600)
-  and keeps 93.4% of the access rate (0.198 against 0.212 accesses a
-  cycle), with 46 hardware prefetches sent during it, the same at seeds 1
-  to 3 in the team simulator and in Verilator. The streams train the same
-  way whatever the seed, so the three seeds give one figure.
+  margin on the duration. In the test list (seed 1, strides +1, +2, -1 and
+  +3 by thread, fixed start lines) the disable ends within 597 cycles
+  (limit 600) and keeps 93.4% of the access rate (0.198 against 0.212
+  accesses a cycle), with 46 hardware prefetches sent during it. The make
+  target runs it with ``+moved_streams``, where the seed deals the four
+  strides to the threads, two threads each, and moves each stream's start
+  line by up to 511 lines. At seeds 1 to 5 the disable ended within 588 to
+  597 cycles and kept 89.0% to 105.4% of the access rate, with 44 to 62
+  hardware prefetches during it, the same figures in the team simulator
+  and in Verilator. The worst duration, 597 cycles at seed 5, leaves 3
+  cycles of margin, so another seed may miss the target.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room

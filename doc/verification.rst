@@ -644,8 +644,11 @@ prints the figure.
      - the same disable while every thread loads one word a line along an
        array of its own (strides of +1, +2, -1 and +3 lines) with the
        prefetcher on at distance 4 and allocating in the other ways; at
-       least one hardware prefetch a thread must go out during the disable
-     - ``make way-disable-stride`` (seeds 1, 2 and 3)
+       least one hardware prefetch a thread must go out during the disable.
+       With ``+moved_streams`` the seed deals the strides to the threads
+       and moves each stream's start line
+     - ``make way-disable-stride`` (seeds 1 to 5, with
+       ``+moved_streams``)
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with

@@ -1853,6 +1853,9 @@
     bit streaming;
     mkl1_stride_stream gens[MaxThreads];
     int target_strides[4] = '{1, 2, -1, 3};
+    bit moved;  // the seed deals the strides and moves the start lines
+    int unsigned start_shift[MaxThreads];  // lines
+    longint unsigned mix;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 30;
@@ -1862,11 +1865,46 @@
       settings.peer_pct = 0;
     endfunction
 
+    // A generator of its own rather than $urandom, so that a seed gives the
+    // same streams in both simulators.
+    function int unsigned draw(int unsigned range);
+      mix = mix * 64'd6364136223846793005 + 64'd1442695040888963407;
+      return int'((mix >> 33) % range);
+    endfunction
+
     virtual function void build();
+      int strides[MaxThreads];
+      int swap;
+      int unsigned other;
       mkl1_phase fill_way = phase(0);
       for (int s = 0; s < sets; s++) void'(store(fill_way, s % threads, word_address(6800 + s, s, s % 8)));
       fence_all(fill_way);
-      for (int t = 0; t < threads; t++) gens[t] = stream(t, target_strides[t % 4], 1'b0, 4000);
+      moved = $test$plusargs("moved_streams");
+      mix = 64'h2545_f491_4f6c_dd1d ^ longint'(mkl1_tb_pkg::mkl1_tb_log::seed);
+      for (int t = 0; t < threads; t++) strides[t] = target_strides[t % 4];
+
+      // shuffle the strides, each still taken by threads / 4 threads
+      if (moved)
+      for (int t = threads - 1; t > 0; t--) begin
+        other = draw(t + 1);
+        swap = strides[t];
+        strides[t] = strides[other];
+        strides[other] = swap;
+      end
+
+      for (int t = 0; t < threads; t++) begin
+        gens[t] = stream(t, strides[t], 1'b0, 4000);
+        start_shift[t] = moved ? draw(512) : 0;
+        gens[t].base += paddr_t'(start_shift[t]) * LineBytes;
+      end
+    endfunction
+
+    function string stream_list();
+      string text = "";
+      for (int t = 0; t < threads; t++)
+        text = {text, $sformatf("%s%0d from line %0d of its region", either(t == 0, "", ", "), gens[t].stride,
+                                int'((gens[t].base - PfRegion) % PfThreadSpan / LineBytes))};
+      return text;
     endfunction
 
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
@@ -1924,10 +1962,11 @@
       disable_rate = real'(disable_count) / real'(disable_end - disable_start);
       met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
           !status[0] && !status[1];
-      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, %s, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
                written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
                100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, either(met, "met", "MISSED"), threads,
-               base_prefetches, disable_prefetches);
+               either(moved, "strides moved by the seed", "strides +1, +2, -1, +3 lines"), base_prefetches, disable_prefetches);
+      if (moved) $display("test: strides in lines by thread: %s", stream_list());
       if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
       if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
       need("hardware prefetches sent while the way was being disabled", disable_prefetches, threads);

@@ -2,25 +2,28 @@
 # every thread, once per seed of WAY_DISABLE_SEEDS. The test prints the
 # figures and fails when one misses the requirement. way-disable-pf runs it
 # with the prefetcher on for every thread, and way-disable-stride replaces
-# the all-hit stream with stride streams that the prefetcher follows.
+# the all-hit stream with stride streams that the prefetcher follows. There
+# the seed deals the four strides to the threads and moves each stream's
+# start line.
 # Included by dv/dv.mk, which gives the list maker, the runner and the
 # simulator templates.
 WAY_DISABLE_SEEDS ?= 1 2 3
+WAY_DISABLE_STRIDE_SEEDS ?= 1 2 3 4 5
 
-# $(call way_disable_rule,TARGET,TEST,PLUSARGS)
+# $(call way_disable_rule,TARGET,TEST,PLUSARGS,SEEDS)
 define way_disable_rule
 .PHONY: $(1)
 
 $(1): $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full))
 	@rm -rf $(TB_DIR)/$(1) && mkdir -p $(TB_DIR)/$(1)
-	@for seed in $(WAY_DISABLE_SEEDS); do \
+	@for seed in $(4); do \
 	  echo "$(2)_seed$$$$seed +test=$(2) $(3) +seed=$$$$seed"; \
 	done >$(TB_DIR)/$(1)/top.list
 	@$$(call tb_make_list,$(TB_DIR)/$(1)/top.list,$(TB_TARGET_SIM)) >$(TB_DIR)/$(1)/list
 	@status=0; \
 	SIM_CMD='$$(TB_RUN_$(TB_TARGET_SIM))' SIM_FAIL='$$(TB_FAIL_$(TB_TARGET_SIM))' TEST_DIR=$(TB_DIR)/$(1) \
 	  bash $(TEST_RUNNER) $(TB_DIR)/$(1)/list || status=1; \
-	for seed in $(WAY_DISABLE_SEEDS); do \
+	for seed in $(4); do \
 	  log=$(TB_DIR)/$(1)/$(2)_seed$$$$seed/log; \
 	  figure=$$$$(grep -h '^way-disable:' $$$$log 2>/dev/null); \
 	  if [ -z "$$$$figure" ]; then echo "$(1) seed $$$$seed: no figure in $$$$log"; status=1; \
@@ -30,9 +33,9 @@ $(1): $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full))
 
 endef
 
-$(eval $(call way_disable_rule,way-disable,way_disable_cost,))
-$(eval $(call way_disable_rule,way-disable-pf,way_disable_cost,+pf_enable=0xff))
-$(eval $(call way_disable_rule,way-disable-stride,pf_way_disable_cost,))
+$(eval $(call way_disable_rule,way-disable,way_disable_cost,,$(WAY_DISABLE_SEEDS)))
+$(eval $(call way_disable_rule,way-disable-pf,way_disable_cost,+pf_enable=0xff,$(WAY_DISABLE_SEEDS)))
+$(eval $(call way_disable_rule,way-disable-stride,pf_way_disable_cost,+moved_streams,$(WAY_DISABLE_STRIDE_SEEDS)))
 
 # Stride prefetcher: the access rate of eight stride streams with the
 # prefetcher off and on, and the share of prefetch fills used, which fail
