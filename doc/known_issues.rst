@@ -346,14 +346,20 @@ Checks that leave gaps
   ``snoop_lost_writeclean``, as a coverage run of those three tests alone
   showed, and have left ``dv/tests/coverage_known_misses.txt``. A whole
   ``make coverage`` has not been run with them.
-- Ten other cover points are reached by no test and are listed in
+- Nine other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
-  fill has freed the demand entry), ``SnpSharedSmA`` (the home sends
-  SnpShared only to the owner it records, and a line under SM_A is held in
-  S) and ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
-  CompAck). ``SnoopBehindFill`` is listed under Tests that fail.
+  fill has freed the demand entry) and ``SnpUniqueBeforeInstall`` (no snoop
+  comes between CompData and CompAck). ``SnoopBehindFill`` is listed under
+  Tests that fail.
+- ``SnpSharedSmA`` was listed because the home snoops for a peer read only
+  an owner that its directory records, and a line under SM_A is held in S.
+  The home's obligations in Marikina-L1D interface do not require that, and
+  ``snoop_shared_upgrade`` reaches the point with a peer read that the home
+  puts ahead of this cache's CleanUnique and snoops this cache for. A
+  coverage run of that test alone showed the point reached, and it has left
+  the list. A whole ``make coverage`` has not been run with it.
 - A transfer that the home holds back for want of a credit is not seen in
   the block, so on the three links into the block the credit cover points
   are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and

@@ -2705,10 +2705,12 @@ branches of the RTL stood at 98.6% and 97.5% on both builds.
 The rows of ``PfDropTagParity``, ``PfDropEvicting`` and ``SnoopAfterWbAck``
 come instead from a coverage run of the three tests that reach them
 (Stride prefetcher, Prefetch drops and a lost WriteClean line), and the
-tables hold no other point of the MainPrefetch drops.
+tables hold no other point of the MainPrefetch drops. The row of
+``SnpSharedSmA`` comes from a coverage run of ``snoop_shared_upgrade``
+alone.
 
 The tests below were written for points that no earlier test reached, and
-the reference checker checks every access in them. The first five count
+the reference checker checks every access in them. The first six count
 their case from the core and link transfers and fail when it does not
 occur. The scrub test checks its reads, the error count and the stored
 word, and the wait of its scrub is seen by the cover point alone, as is
@@ -2732,6 +2734,12 @@ timed resets.
      - a SnpShared or SnpUnique arriving between a WriteClean and its WbAck,
        answered with the line's dirty data, with each kind of snoop
      - 2 of 48 rounds, one of each kind
+   * - ``snoop_shared_upgrade``
+     - a SnpShared of a line held in S, arriving after this cache's
+       CleanUnique of the line left and before its Comp, for a peer read
+       that the home put ahead of the CleanUnique, answered without data,
+       with the CleanUnique then granted and the store seen by a later load
+     - 8 of 8 rounds, each answered S
    * - ``prefetch_queue_full``
      - a prefetch that completes at once while its thread's three ownership
        requests are still open, for every thread
@@ -2788,7 +2796,7 @@ S2 decision (``mkl1_pipe_s2``)
    * - ``SnpSharedSmA``
      - a SnpShared lookup in S2, and the line is held in S under an upgrade in
        SM_A
-     - none, a known miss
+     - ``snoop_shared_upgrade``
    * - ``SnpUniqueSmA``
      - a SnpUnique lookup in S2, and the line is held in S under an upgrade in
        SM_A

@@ -474,6 +474,82 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // SNPSHARED OF A LINE UNDER ITS UPGRADE
+  // ---------------------------------------------------------------------------
+  // The peer reads X first, so the home grants the reader here X in S, and
+  // the peer then drops its clean copy. Another thread stores to X, which
+  // sends a CleanUnique, and the home puts a peer read of X ahead of it.
+  // The interface does not confine SnpShared to an owner, and the home of
+  // the testbench snoops this cache for a peer request that it puts ahead
+  // of one of this cache's own, so the SnpShared meets X in S under its
+  // upgrade (SM_A). It must be answered without data, the upgrade must
+  // still be granted, and a later load must see the store.
+  class snoop_shared_upgrade_test extends model_case_test;
+    bit round_line[line_addr_t];
+    bit offered[line_addr_t];
+    int unsigned kept_shared;
+
+    virtual function void tune();
+      sweep = 8;
+      latency = 30;
+      collision_text = "a SnpShared of X came between its CleanUnique and the grant";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase peer_phase = stage(4);
+      model_phase read_phase = stage(4);
+      model_phase drop_phase = stage(4);
+      model_phase round_phase = stage(4);
+      model_phase check_phase = stage(4);
+      int unsigned writer = (r.index + 1) % threads;
+      r.x = fresh(round_set(r));
+      round_line[line_of(r.x)] = 1'b1;
+      r.peers["read"] = peer(peer_phase, PeerRead, r.x, 0);
+      r.ops["read"] = at_op(read_phase, 0, r.index % threads, OpLoad, r.x);
+      r.peers["drop"] = peer(drop_phase, PeerEvict, r.x, 0);
+      r.ops["store"] = at_op(round_phase, 0, writer, OpStore, r.x | paddr_t'(8));
+      void'(at_op(round_phase, 0, writer, OpFence, '0));
+      r.ops["check"] = at_op(check_phase, 0, (r.index + 2) % threads, OpLoad, r.x | paddr_t'(8));
+    endfunction
+
+    // a peer read ahead of each round line's first CleanUnique
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      mkl1_peer_op op;
+      behind = 1'b0;
+      if (req.op != ReqCleanUnique || !round_line.exists(req.line) || offered.exists(req.line)) return null;
+      offered[req.line] = 1'b1;
+      op = new(PeerRead, mkl1_tb_pkg::line_base(req.line) + paddr_t'(16), '0, '1);
+      return op;
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op read_op = r.ops["read"];
+      mkl1_core_op store_op = r.ops["store"];
+      mkl1_link_msg read_req = log.request(ReqReadShared, r.x, read_op.issue_cycle);
+      mkl1_link_msg read_grant = log.grant(read_req);
+      mkl1_link_msg upgrade = log.request(ReqCleanUnique, r.x, store_op.issue_cycle);
+      mkl1_link_msg granted = log.grant(upgrade);
+      mkl1_link_msg snoop_msg = log.snoop(SnpShared, r.x, store_op.issue_cycle);
+      mkl1_link_msg resp = log.answer(snoop_msg);
+      expect_value(r, "the load after the store", r.ops["check"].result, store_op.data);
+      if (read_grant == null || read_grant.link != LinkL2Dat || read_grant.l2_dat.grant != MesiS) return 1'b0;
+      if (upgrade == null || snoop_msg == null) return 1'b0;
+      if (snoop_msg.cycle <= upgrade.cycle || (granted != null && snoop_msg.cycle >= granted.cycle)) return 1'b0;
+      if (resp == null) begin
+        fail(r, "the SnpShared was not answered");
+      end else if (resp.l1_rsp.data_follows || resp.l1_rsp.dirty) begin
+        fail(r, $sformatf("the SnpShared of a line held in S was answered %s with data %0d and dirty %0d",
+                          resp.l1_rsp.final_state.name(), resp.l1_rsp.data_follows, resp.l1_rsp.dirty));
+      end else if (resp.l1_rsp.final_state == MesiS) begin
+        kept_shared++;
+      end
+      if (granted == null) fail(r, "the CleanUnique was never granted");
+      details = $sformatf(", %0d of them answered S", kept_shared);
+      return 1'b1;
+    endfunction
+  endclass
+
   function automatic mkl1_program make_cover_test(string name);
     case (name)
       "snoop_open_miss": begin snoop_open_miss_test t = new(); return t; end
@@ -482,11 +558,12 @@
       "lr_holds_full": begin lr_holds_full_test t = new(); return t; end
       "reset_timed": begin reset_timed_test t = new(); return t; end
       "err_scrub_room": begin err_scrub_room_test t = new(); return t; end
+      "snoop_shared_upgrade": begin snoop_shared_upgrade_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_cover_test_names(ref string names[$]);
     names = {names, "snoop_open_miss", "snoop_clean_pending", "prefetch_queue_full", "lr_holds_full", "reset_timed",
-             "err_scrub_room"};
+             "err_scrub_room", "snoop_shared_upgrade"};
   endfunction
