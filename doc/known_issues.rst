@@ -353,6 +353,14 @@ Checks that leave gaps
   fill has freed the demand entry) and ``SnpUniqueBeforeInstall`` (no snoop
   comes between CompData and CompAck). ``SnoopBehindFill`` is listed under
   Tests that fail.
+- ``demand_behind_joined_prefetch`` tries the only other route to the
+  ``MqDemandBusyThread`` points that we found. Another thread's load joins
+  a thread's core prefetch while it waits in the miss queue behind a
+  write-back buffer, so the entry is served as a demand miss, and the
+  thread then loads a line of another set. In a coverage run of that test
+  alone the loads joined (``ParkMissJoin``), but no ``MqDemandBusyThread``
+  point was reached and the thread's own load never replayed, so such a
+  join does not take the thread's demand entry.
 - ``SnpSharedSmA`` was listed because the home snoops for a peer read only
   an owner that its directory records, and a line under SM_A is held in S.
   The home's obligations in Marikina-L1D interface do not require that, and

@@ -2766,7 +2766,14 @@ timed resets.
      - one case
 
 The same scrub test with more AMO threads and its variants are described
-under Write-half room and queued prefetches.
+under Write-half room and queued prefetches. ``demand_behind_joined_prefetch``
+was written for the ``MqDemandBusyThread`` points and reaches none of them
+(Marikina-L1D known issues). It counts the rounds in which another
+thread's load of line B and the thread's own load of line C were both
+taken while the thread's core prefetch of B waited for the WbAck of B's
+WriteBack (24 of 32 at seed 1), and checks that B is read once, after the
+WbAck, that both loads of B return the thread's store and that the load of
+C completes.
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

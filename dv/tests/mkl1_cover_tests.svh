@@ -550,6 +550,90 @@
     endfunction
   endclass
 
+  // ---------------------------------------------------------------------------
+  // DEMAND MISS BEHIND A JOINED PREFETCH
+  // ---------------------------------------------------------------------------
+  // Thread T writes back its dirty line B with a CBO invalidate and then
+  // prefetches B, which waits in T's miss queue for the WbAck. Thread U
+  // loads B, which joins T's queued prefetch, so that the entry is now
+  // served as a demand miss although T is not parked. T then loads C, a
+  // line of another set. The round counts when U's load and T's load of C
+  // were taken while the prefetch waited, and checks that B is read once,
+  // after the WbAck, that U's load returns T's store and that T's load of C
+  // completes. T's load of C may replay while B's entry waits, and the test
+  // prints how often it did.
+  class demand_behind_joined_prefetch_test extends model_case_test;
+    localparam int unsigned PrefetchAt = 10;
+    localparam int unsigned JoinLead = 3;
+    localparam int unsigned DemandLead = 6;
+    int unsigned replayed_rounds;
+    int unsigned worst_replays;
+
+    virtual function void tune();
+      sweep = 32;
+      latency = 60;
+      collision_text = "thread U's load of B and thread T's load of C were taken while T's prefetch of B waited for the WbAck";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase setup_phase = stage(4);
+      model_phase round_phase = stage(0);
+      model_phase check_phase = stage(4);
+      int unsigned owner = r.index % threads;
+      int unsigned joiner = (r.index + 1) % threads;
+      int unsigned prefetch_at = PrefetchAt + 2 * (r.index / threads);
+      r.x = fresh(round_set(r));
+      r.y = fresh(round_set(r) + 24);
+      r.ops["dirty"] = at_op(setup_phase, 0, owner, OpStore, r.x);
+      void'(at_op(setup_phase, 0, owner, OpFence, '0));
+      r.ops["clean"] = at_op(round_phase, 0, owner, OpCboInval, r.x);
+      r.ops["prefetch"] = at_op(round_phase, prefetch_at, owner, OpPrefetchR, r.x);
+      r.ops["demand"] = at_op(round_phase, prefetch_at + DemandLead, owner, OpLoad, r.y);
+      r.ops["join"] = at_op(round_phase, prefetch_at + JoinLead, joiner, OpLoad, r.x);
+      r.ops["check"] = at_op(check_phase, 0, (r.index + 2) % threads, OpLoad, r.x);
+    endfunction
+
+    function int unsigned parks_of(mkl1_core_op op);
+      int unsigned found = 0;
+      foreach (log.parked[i]) if (log.parked[i] == op) found++;
+      return found;
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op clean = r.ops["clean"];
+      mkl1_core_op prefetch_op = r.ops["prefetch"];
+      mkl1_core_op join_op = r.ops["join"];
+      mkl1_core_op demand = r.ops["demand"];
+      mkl1_link_msg wback = log.request(ReqWriteBack, r.x, clean.issue_cycle);
+      mkl1_link_msg acked = log.ack(wback);
+      int unsigned replays;
+      expect_value(r, "thread U's load of B", join_op.result, r.ops["dirty"].data);
+      expect_value(r, "the load of B after the round", r.ops["check"].result, r.ops["dirty"].data);
+      if (!demand.completed) fail(r, "thread T's load of C did not complete");
+      if (wback == null) begin
+        fail(r, "the CBO invalidate sent no WriteBack");
+        return 1'b0;
+      end
+      if (acked == null) begin
+        fail(r, "the WriteBack got no WbAck");
+        return 1'b0;
+      end
+      if (log.reads(r.x, clean.issue_cycle, acked.cycle) != 0)
+        fail(r, "B was read before the WbAck of its WriteBack");
+      if (log.reads(r.x, acked.cycle) != 1)
+        fail(r, $sformatf("B was read %0d times after the WbAck, expected once", log.reads(r.x, acked.cycle)));
+      if (prefetch_op.accept_cycle <= wback.cycle || join_op.issue_cycle >= acked.cycle ||
+          demand.issue_cycle >= acked.cycle)
+        return 1'b0;
+      replays = demand.accepts - 1 - parks_of(demand);
+      if (replays > 0) replayed_rounds++;
+      if (replays > worst_replays) worst_replays = replays;
+      details = $sformatf("; thread T's load of C replayed in %0d of them, at most %0d times", replayed_rounds,
+                          worst_replays);
+      return 1'b1;
+    endfunction
+  endclass
+
   function automatic mkl1_program make_cover_test(string name);
     case (name)
       "snoop_open_miss": begin snoop_open_miss_test t = new(); return t; end
@@ -559,11 +643,12 @@
       "reset_timed": begin reset_timed_test t = new(); return t; end
       "err_scrub_room": begin err_scrub_room_test t = new(); return t; end
       "snoop_shared_upgrade": begin snoop_shared_upgrade_test t = new(); return t; end
+      "demand_behind_joined_prefetch": begin demand_behind_joined_prefetch_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_cover_test_names(ref string names[$]);
     names = {names, "snoop_open_miss", "snoop_clean_pending", "prefetch_queue_full", "lr_holds_full", "reset_timed",
-             "err_scrub_room", "snoop_shared_upgrade"};
+             "err_scrub_room", "snoop_shared_upgrade", "demand_behind_joined_prefetch"};
   endfunction
