@@ -351,8 +351,11 @@ Checks that leave gaps
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
   fill has freed the demand entry) and ``SnpUniqueBeforeInstall`` (no snoop
-  comes between CompData and CompAck). ``SnoopBehindFill`` is listed under
-  Tests that fail.
+  comes between CompData and CompAck). A snoop that the home sent before
+  the CompData belongs to another transaction of the line, which the home
+  ends only after this cache's SnpResp, so that snoop's lookup is over
+  before the CompData is sent. ``SnoopBehindFill`` is listed under Tests
+  that fail.
 - ``demand_behind_joined_prefetch`` tries the only other route to the
   ``MqDemandBusyThread`` points that we found. Another thread's load joins
   a thread's core prefetch while it waits in the miss queue behind a
