@@ -28,19 +28,6 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
-- ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
-  one to three cycles after the same thread's ``OpCboInval`` of the line,
-  while MSHRs are free, is neither counted by counter 54 nor sent: no
-  request for the line follows the WbAck of the CBO's WriteBack in the
-  3,500 cycles of the round (rounds 1 and 3, seed 1, team simulator, and
-  round 1 in Verilator, which stops at the first error). By
-  Marikina-L1D interface, Memory ordering, a kept prefetch waits at most 64
-  cycles for an MSHR, and by Marikina-L1D architecture, Misses, MSHRs and
-  fills, a core prefetch of an absent or evicting line that completes
-  without a miss is a drop that counter 54 counts. The case is with the
-  designer. ``pf_join_class`` passes on the same rounds because the store
-  that follows the prefetch sends its own ReadUnique.
-
 Targets missed
 --------------
 
@@ -190,6 +177,11 @@ Checks that leave gaps
   its request and the CompData, so the fill path copies a ``hw_only`` that
   already holds the join. The mark is needed only for a join that reaches S2
   after the fill was offered, and S1 records such a join against the MSHR.
+  The pipeline unit test ``tb_pipe`` shows that window: a load joins an
+  MSHR whose fill is then offered as prefetched, and the fill leaves the
+  line unmarked, while the fill of an unjoined MSHR marks it. The join
+  against a queued entry needs the miss queue, the MSHRs and the fill path
+  together, and no unit test has them.
   ``model_prefetch_late_join`` passes on this branch in the team simulator
   (64 of 192 rounds counted late, none late and useful), but the ports do
   not show in
@@ -222,17 +214,30 @@ Checks that leave gaps
   since the amended room rules. Its line B is made dirty again before each
   round, because the other threads' stores of the earlier rounds had
   evicted it, so that the CBO found nothing to write back and the
-  PREFETCH.W went out at once. At seed 1 in the team simulator 9 of the 16
-  rounds kept the PREFETCH.W and had the store join it while it waited for
-  the WbAck, and the ReadUnique went out at most 215 cycles after the store
-  (bound 1,000), the same in Verilator. The rounds whose other threads
-  start their stores at once,
-  and every round with the PREFETCH.W 6 cycles after the CBO, dropped it
-  for MSHR room. Each round now also checks the PREFETCH.W at the request
-  link against counter 54, but a kept prefetch that is lost cannot be told
-  from one that the store joined, since the store then sends the same
-  ReadUnique. ``pf_join_class_alone`` leaves the store out and fails
-  (Tests that fail).
+  PREFETCH.W went out at once. At seed 1, in both simulators, 9 of the 16
+  rounds counted no drop, and the store's ReadUnique went out after the
+  WbAck, at most 215 cycles after the store (bound 1,000). The test counts
+  these 9 rounds as stores that joined a queued PREFETCH.W, but in each of
+  them the PREFETCH.W was taken 9 to 19 cycles before the CBO's WriteBack
+  with no FENCE between. By Marikina-L1D interface, Requests that meet, such
+  a prefetch may find B still in M and send nothing, and the rounds of
+  ``pf_join_class_alone`` at gaps 0 and 3 with delay 12 show that it does. So
+  the store may well have missed on its own, and ``pf_join_class`` does not
+  show a store joining a queued PREFETCH.W. It now prints how many of its
+  joins had the PREFETCH.W taken after the WriteBack (none at seed 1).
+  ``pf_join_class_after_writeback`` takes the PREFETCH.W after the
+  WriteBack and shows the join in its 4 rounds. The rounds of
+  ``pf_join_class`` whose other threads start their stores at once, and
+  every round with the PREFETCH.W 6 cycles after the CBO, dropped it for
+  MSHR room.
+- ``pf_join_class_alone`` accepts a ``PREFETCH.W`` that sends nothing and
+  counts no drop when it was taken before the CBO's WriteBack with no FENCE
+  between, as Marikina-L1D interface, Requests that meet, allows. There it
+  cannot tell a prefetch that found B present from one that was lost. Its
+  rounds with a FENCE after the CBO, and those that take the
+  ``PREFETCH.W`` after the WriteBack, hold each ``PREFETCH.W`` to being
+  dropped or sending exactly one ownership request (4 kept and 7 dropped at
+  seed 1).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
   only while none of those waiting for their grant can have aged, which it
   reckons from the first cycle a stream could ask for the line, so in the
@@ -302,11 +307,17 @@ Checks that leave gaps
   is sent while the way is disabled. ``pf_way_disable_cost`` (``make
   way-disable-stride``) disables the same way while every thread runs a
   stride stream with the prefetcher on, and meets the target by a narrow
-  margin on the duration: the disable ends within 597 cycles (limit 600)
-  and keeps 93.4% of the access rate (0.198 against 0.212 accesses a
-  cycle), with 46 hardware prefetches sent during it, the same at seeds 1
-  to 3 in the team simulator and in Verilator. The streams train the same
-  way whatever the seed, so the three seeds give one figure.
+  margin on the duration. In the test list (seed 1, strides +1, +2, -1 and
+  +3 by thread, fixed start lines) the disable ends within 597 cycles
+  (limit 600) and keeps 93.4% of the access rate (0.198 against 0.212
+  accesses a cycle), with 46 hardware prefetches sent during it. The make
+  target runs it with ``+moved_streams``, where the seed deals the four
+  strides to the threads, two threads each, and moves each stream's start
+  line by up to 511 lines. At seeds 1 to 5 the disable ended within 588 to
+  597 cycles and kept 89.0% to 105.4% of the access rate, with 44 to 62
+  hardware prefetches during it, the same figures in the team simulator
+  and in Verilator. The worst duration, 597 cycles at seed 5, leaves 3
+  cycles of margin, so another seed may miss the target.
 
 - ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   of a line that waits in a write-back buffer. A prefetch kept by the room
@@ -335,14 +346,31 @@ Checks that leave gaps
   ``snoop_lost_writeclean``, as a coverage run of those three tests alone
   showed, and have left ``dv/tests/coverage_known_misses.txt``. A whole
   ``make coverage`` has not been run with them.
-- Ten other cover points are reached by no test and are listed in
+- Nine other cover points are reached by no test and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
-  fill has freed the demand entry), ``SnpSharedSmA`` (the home sends
-  SnpShared only to the owner it records, and a line under SM_A is held in
-  S) and ``SnpUniqueBeforeInstall`` (no snoop comes between CompData and
-  CompAck). ``SnoopBehindFill`` is listed under Tests that fail.
+  fill has freed the demand entry) and ``SnpUniqueBeforeInstall`` (no snoop
+  comes between CompData and CompAck). A snoop that the home sent before
+  the CompData belongs to another transaction of the line, which the home
+  ends only after this cache's SnpResp, so that snoop's lookup is over
+  before the CompData is sent. ``SnoopBehindFill`` is listed under Tests
+  that fail.
+- ``demand_behind_joined_prefetch`` tries the only other route to the
+  ``MqDemandBusyThread`` points that we found. Another thread's load joins
+  a thread's core prefetch while it waits in the miss queue behind a
+  write-back buffer, so the entry is served as a demand miss, and the
+  thread then loads a line of another set. In a coverage run of that test
+  alone the loads joined (``ParkMissJoin``), but no ``MqDemandBusyThread``
+  point was reached and the thread's own load never replayed, so such a
+  join does not take the thread's demand entry.
+- ``SnpSharedSmA`` was listed because the home snoops for a peer read only
+  an owner that its directory records, and a line under SM_A is held in S.
+  The home's obligations in Marikina-L1D interface do not require that, and
+  ``snoop_shared_upgrade`` reaches the point with a peer read that the home
+  puts ahead of this cache's CleanUnique and snoops this cache for. A
+  coverage run of that test alone showed the point reached, and it has left
+  the list. A whole ``make coverage`` has not been run with it.
 - A transfer that the home holds back for want of a credit is not seen in
   the block, so on the three links into the block the credit cover points
   are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and

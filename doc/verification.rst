@@ -644,8 +644,11 @@ prints the figure.
      - the same disable while every thread loads one word a line along an
        array of its own (strides of +1, +2, -1 and +3 lines) with the
        prefetcher on at distance 4 and allocating in the other ways; at
-       least one hardware prefetch a thread must go out during the disable
-     - ``make way-disable-stride`` (seeds 1, 2 and 3)
+       least one hardware prefetch a thread must go out during the disable.
+       With ``+moved_streams`` the seed deals the strides to the threads
+       and moves each stream's start line
+     - ``make way-disable-stride`` (seeds 1 to 5, with
+       ``+moved_streams``)
      - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
@@ -1069,10 +1072,14 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
        random hold and park phases, and a reset that falls while a wake event
        is on the inputs
    * - miss queues and MSHRs
-     - ``mshr_full``, ``mshr_small``
+     - ``mshr_full``, ``mshr_small``, ``mshr_full_short_age``,
+       ``mshr_small_short_age``, ``pf_join_class``, ``pf_hw_entries``,
+       ``pf_aged``, ``pf_mshr_room``
      - allocation order, merges and upgrades, prefetches, victim order, the
        wait for a write-back buffer and SM_A to IM_D, then random traffic
-       against a reference model, on the full and the formal sizes
+       against a reference model, on the full and the formal sizes (the
+       ``_short_age`` runs with ``PrefetchAge`` at 4, so that queued
+       prefetches age often), and the prefetch rules below
    * - store buffer
      - ``store_buffer_full``, ``store_buffer_full_seed7``,
        ``store_buffer_small``
@@ -1080,7 +1087,8 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
    * - pipeline
      - ``tb_pipe``, ``tb_pipe_arb``
      - hits, misaligned accesses, stores and forwarding, drains, partial
-       drains, AMOs and SCs and misses with behavioural neighbours, and the
+       drains, AMOs and SCs and misses with behavioural neighbours, the
+       MainPrefetch pass, training and prefetched bits below, and the
        arbiter against a cycle model
    * - coherence and fill path
      - ``coherence_links``
@@ -1097,6 +1105,72 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
      - ``ref_checker``
      - hand-made traces that the checker must refuse or take (see Deliberate
        test bugs)
+
+The prefetch rules of the pipeline and the miss queues (Marikina-L1D
+interface, Hardware prefetch, and architecture, Stride prefetcher and
+Misses, MSHRs and fills) are each shown by a unit test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - unit test
+   * - a MainPrefetch pass is dropped on a present line (any state for a load
+       stream, E or M for a store stream), an evicting line, a miss in flight
+       in an MSHR or queue entry, a tag parity error, no free victim and a
+       fill of its line one pass ahead, with no miss, give-back, reserved
+       way, PLRU touch, error or core outcome
+     - ``tb_pipe``
+   * - a pass short of thread room or MSHR room alone, a store stream's
+       upgrade included, gives its line back; one that is present or has
+       another drop reason gives nothing back even without room; a pass at
+       exactly both limits is sent
+     - ``tb_pipe``
+   * - a store stream upgrades its S line
+     - ``tb_pipe``
+   * - load, LR, AMO and store misses and joins train as loads or stores, a
+       store that finds its line in S trains as a miss; SC, software
+       prefetch, CBO, FENCE and hits on unmarked lines do not train
+     - ``tb_pipe``
+   * - the first demand hit on a marked line (load or store) clears the bit,
+       trains and counts useful; a fill without the mark clears the way's
+       bit
+     - ``tb_pipe``
+   * - a store upgrade of a marked S line does not use it, a hit before the
+       Comp does, and the Comp installs the line unmarked
+     - ``tb_pipe``
+   * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
+       and a fill offered as prefetched after a join leaves the line unmarked
+     - ``tb_pipe``
+   * - ``hw_only`` is set by a hardware miss and cleared by a join of the
+       entry or of its MSHR
+     - ``pf_hw_entries``
+   * - a thread takes three hardware prefetches and no fourth, and a store's
+       ownership request only while two entries are free, which leaves the
+       last entry to the demand miss
+     - ``pf_hw_entries``, and ``mshr_full`` in every cycle
+   * - a prefetch enters only with ``prefetch_min_free`` spare MSHRs and is
+       granted while one fewer stays free
+     - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
+   * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
+       granted as an ownership request while ownership requests still wait
+     - ``pf_aged``, and ``mshr_full_short_age`` and
+       ``mshr_small_short_age`` in every cycle (32 and 11 aged grants in the
+       team simulator, 37 and 10 in Verilator)
+   * - a queued entry takes the class of a joining store or demand miss
+     - ``pf_join_class``
+
+The tests of ``tb_pipe`` were each seen to fail on a copy of the RTL with
+one rule broken: the in-flight, parity, conflict and evicting drops removed,
+the joined mark ignored, the give-back on every short pass, the MSHR room
+ignored, stores or SCs trained wrongly, a store upgrade counted as a use, E
+taken as absent for a store stream, late joins counted always or never, and
+a fill marking every line. A line is marked evicting only in M, or in S
+after a SnpShared, so only a store stream that finds its line evicting in S
+tells that drop reason from a present line, and ``tb_pipe`` makes that case
+with a dirty victim and a SnpShared lookup and data pass. The rules of the
+stream table itself are shown by the prefetcher's own unit testbench
+(below).
 
 Stride prefetcher
 -----------------
@@ -1134,7 +1208,8 @@ of its thread.
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
   ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
-  ``pf_join_class_alone`` (a known issue) and ``model_prefetch_late_join``.
+  ``pf_join_class_alone``, ``pf_join_class_after_writeback`` and
+  ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
@@ -1236,7 +1311,8 @@ All 29 tests of ``dv/unit/prefetch/tests.list`` pass in the team simulator
 to 42 are still killed by ``prefetch_random_seed1`` with rooms from the
 model (``make mutants MUTANT_SELECT='40 41 42'`` in the team simulator).
 
-The review cases of the prefetcher are covered by ``pf_join_class`` (PF-1),
+The review cases of the prefetcher are covered by ``pf_join_class`` and
+``pf_join_class_after_writeback`` (PF-1),
 ``pf_mshrs_full`` and ``pf_way_disable`` (PF-2), ``pf_parked_stream`` and
 ``perf_stride`` (PF-3), ``pf_quiesce`` (PF-4) and ``pf_useful_count``
 (PF-5).
@@ -1399,18 +1475,37 @@ rows that say so were also run in the team simulator.
        a ``PREFETCH.W`` that counter 54 reports dropped must send no
        request for its line before the store is taken, and one kept must
        have a ReadUnique or CleanUnique as the line's first request
-     - pass in both simulators; 9 of 16 rounds joined, the ownership
-       request at most 215 cycles after the store (see Marikina-L1D known
-       issues)
+     - pass in both simulators; 9 of 16 rounds counted as joined, the
+       ownership request at most 215 cycles after the store, but none of
+       them took its ``PREFETCH.W`` after the WriteBack, so a join is not
+       shown (see Marikina-L1D known issues)
    * - ``pf_join_class_alone``
      - the rounds of ``pf_join_class`` at gaps of 0, 3 and 6 cycles and
        delays of 0 and 12, without the store, FENCE and load, so that
-       nothing else asks for line B: a ``PREFETCH.W`` that counter 54
-       reports dropped sends no request for B, and one kept sends exactly
-       one ReadUnique or CleanUnique and no ReadShared
-     - fails in both simulators: the rounds at gaps 0 and 3 with delay
-       12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
-       known issue); the other four rounds count the drop and send nothing
+       nothing else asks for line B, and eight rounds whose ``PREFETCH.W``
+       is taken after a FENCE that follows the CBO, or 0 or 3 cycles after
+       the CBO's WriteBack, with the other threads' stores starting with
+       the CBO or 12 cycles after the ``PREFETCH.W``. A ``PREFETCH.W`` that
+       counter 54 reports dropped sends no request for B, and one kept
+       sends exactly one ReadUnique or CleanUnique and no ReadShared. A
+       ``PREFETCH.W`` taken after the FENCE or the WriteBack must be one of
+       the two. One taken before the WriteBack with no FENCE may instead
+       find B still in M, send nothing and count no drop. Each of the four
+       outcomes must be seen at least once
+     - pass in both simulators; at seed 1, 4 rounds kept and 7 dropped
+       the ``PREFETCH.W`` under the kept-or-dropped rule, and of the three
+       taken before the WriteBack, 2 found B present and 1 was dropped
+   * - ``pf_join_class_after_writeback``
+     - PF-1 with the ``PREFETCH.W`` taken 0 or 3 cycles after the CBO's
+       WriteBack, so that it finds B evicting, and the store, FENCE and load
+       10 cycles after it, while a kept ``PREFETCH.W`` still waits for the
+       WbAck. The other threads' stores start 4 or 12 cycles after the
+       ``PREFETCH.W`` and run for 1,400 cycles. The checks of
+       ``pf_join_class``, and at least one round in which the store joined
+       a ``PREFETCH.W`` taken after the WriteBack
+     - pass in both simulators; at seed 1 all 4 rounds kept the
+       ``PREFETCH.W`` and had the store join it, the ownership request at
+       most 112 cycles after the store
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the
@@ -1435,8 +1530,10 @@ display of every core prefetch pass showed that its one joined round there
 was a dropped PREFETCH.W, which counter 54 did not count then, and that line
 B had been evicted before the later rounds, so their CBO wrote nothing back.
 With the drop counted and B made dirty before each round, 9 of the 16
-rounds have the store join a queued PREFETCH.W. The test has not been run
-on release 1.0 since.
+rounds count no drop and have the store's request go out after the WbAck.
+Their PREFETCH.W is taken before the CBO's WriteBack, though, and may find
+B still present, so these rounds do not show that the store joined it. The
+test has not been run on release 1.0 since.
 
 Prefetch drops and a lost WriteClean line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2608,10 +2705,12 @@ branches of the RTL stood at 98.6% and 97.5% on both builds.
 The rows of ``PfDropTagParity``, ``PfDropEvicting`` and ``SnoopAfterWbAck``
 come instead from a coverage run of the three tests that reach them
 (Stride prefetcher, Prefetch drops and a lost WriteClean line), and the
-tables hold no other point of the MainPrefetch drops.
+tables hold no other point of the MainPrefetch drops. The row of
+``SnpSharedSmA`` comes from a coverage run of ``snoop_shared_upgrade``
+alone.
 
 The tests below were written for points that no earlier test reached, and
-the reference checker checks every access in them. The first five count
+the reference checker checks every access in them. The first six count
 their case from the core and link transfers and fail when it does not
 occur. The scrub test checks its reads, the error count and the stored
 word, and the wait of its scrub is seen by the cover point alone, as is
@@ -2635,6 +2734,12 @@ timed resets.
      - a SnpShared or SnpUnique arriving between a WriteClean and its WbAck,
        answered with the line's dirty data, with each kind of snoop
      - 2 of 48 rounds, one of each kind
+   * - ``snoop_shared_upgrade``
+     - a SnpShared of a line held in S, arriving after this cache's
+       CleanUnique of the line left and before its Comp, for a peer read
+       that the home put ahead of the CleanUnique, answered without data,
+       with the CleanUnique then granted and the store seen by a later load
+     - 8 of 8 rounds, each answered S
    * - ``prefetch_queue_full``
      - a prefetch that completes at once while its thread's three ownership
        requests are still open, for every thread
@@ -2661,7 +2766,14 @@ timed resets.
      - one case
 
 The same scrub test with more AMO threads and its variants are described
-under Write-half room and queued prefetches.
+under Write-half room and queued prefetches. ``demand_behind_joined_prefetch``
+was written for the ``MqDemandBusyThread`` points and reaches none of them
+(Marikina-L1D known issues). It counts the rounds in which another
+thread's load of line B and the thread's own load of line C were both
+taken while the thread's core prefetch of B waited for the WbAck of B's
+WriteBack (24 of 32 at seed 1), and checks that B is read once, after the
+WbAck, that both loads of B return the thread's store and that the load of
+C completes.
 
 S2 decision (``mkl1_pipe_s2``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2691,7 +2803,7 @@ S2 decision (``mkl1_pipe_s2``)
    * - ``SnpSharedSmA``
      - a SnpShared lookup in S2, and the line is held in S under an upgrade in
        SM_A
-     - none, a known miss
+     - ``snoop_shared_upgrade``
    * - ``SnpUniqueSmA``
      - a SnpUnique lookup in S2, and the line is held in S under an upgrade in
        SM_A

@@ -474,6 +474,166 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // SNPSHARED OF A LINE UNDER ITS UPGRADE
+  // ---------------------------------------------------------------------------
+  // The peer reads X first, so the home grants the reader here X in S, and
+  // the peer then drops its clean copy. Another thread stores to X, which
+  // sends a CleanUnique, and the home puts a peer read of X ahead of it.
+  // The interface does not confine SnpShared to an owner, and the home of
+  // the testbench snoops this cache for a peer request that it puts ahead
+  // of one of this cache's own, so the SnpShared meets X in S under its
+  // upgrade (SM_A). It must be answered without data, the upgrade must
+  // still be granted, and a later load must see the store.
+  class snoop_shared_upgrade_test extends model_case_test;
+    bit round_line[line_addr_t];
+    bit offered[line_addr_t];
+    int unsigned kept_shared;
+
+    virtual function void tune();
+      sweep = 8;
+      latency = 30;
+      collision_text = "a SnpShared of X came between its CleanUnique and the grant";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase peer_phase = stage(4);
+      model_phase read_phase = stage(4);
+      model_phase drop_phase = stage(4);
+      model_phase round_phase = stage(4);
+      model_phase check_phase = stage(4);
+      int unsigned writer = (r.index + 1) % threads;
+      r.x = fresh(round_set(r));
+      round_line[line_of(r.x)] = 1'b1;
+      r.peers["read"] = peer(peer_phase, PeerRead, r.x, 0);
+      r.ops["read"] = at_op(read_phase, 0, r.index % threads, OpLoad, r.x);
+      r.peers["drop"] = peer(drop_phase, PeerEvict, r.x, 0);
+      r.ops["store"] = at_op(round_phase, 0, writer, OpStore, r.x | paddr_t'(8));
+      void'(at_op(round_phase, 0, writer, OpFence, '0));
+      r.ops["check"] = at_op(check_phase, 0, (r.index + 2) % threads, OpLoad, r.x | paddr_t'(8));
+    endfunction
+
+    // a peer read ahead of each round line's first CleanUnique
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      mkl1_peer_op op;
+      behind = 1'b0;
+      if (req.op != ReqCleanUnique || !round_line.exists(req.line) || offered.exists(req.line)) return null;
+      offered[req.line] = 1'b1;
+      op = new(PeerRead, mkl1_tb_pkg::line_base(req.line) + paddr_t'(16), '0, '1);
+      return op;
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op read_op = r.ops["read"];
+      mkl1_core_op store_op = r.ops["store"];
+      mkl1_link_msg read_req = log.request(ReqReadShared, r.x, read_op.issue_cycle);
+      mkl1_link_msg read_grant = log.grant(read_req);
+      mkl1_link_msg upgrade = log.request(ReqCleanUnique, r.x, store_op.issue_cycle);
+      mkl1_link_msg granted = log.grant(upgrade);
+      mkl1_link_msg snoop_msg = log.snoop(SnpShared, r.x, store_op.issue_cycle);
+      mkl1_link_msg resp = log.answer(snoop_msg);
+      expect_value(r, "the load after the store", r.ops["check"].result, store_op.data);
+      if (read_grant == null || read_grant.link != LinkL2Dat || read_grant.l2_dat.grant != MesiS) return 1'b0;
+      if (upgrade == null || snoop_msg == null) return 1'b0;
+      if (snoop_msg.cycle <= upgrade.cycle || (granted != null && snoop_msg.cycle >= granted.cycle)) return 1'b0;
+      if (resp == null) begin
+        fail(r, "the SnpShared was not answered");
+      end else if (resp.l1_rsp.data_follows || resp.l1_rsp.dirty) begin
+        fail(r, $sformatf("the SnpShared of a line held in S was answered %s with data %0d and dirty %0d",
+                          resp.l1_rsp.final_state.name(), resp.l1_rsp.data_follows, resp.l1_rsp.dirty));
+      end else if (resp.l1_rsp.final_state == MesiS) begin
+        kept_shared++;
+      end
+      if (granted == null) fail(r, "the CleanUnique was never granted");
+      details = $sformatf(", %0d of them answered S", kept_shared);
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // DEMAND MISS BEHIND A JOINED PREFETCH
+  // ---------------------------------------------------------------------------
+  // Thread T writes back its dirty line B with a CBO invalidate and then
+  // prefetches B, which waits in T's miss queue for the WbAck. Thread U
+  // loads B, which joins T's queued prefetch, so that the entry is now
+  // served as a demand miss although T is not parked. T then loads C, a
+  // line of another set. The round counts when U's load and T's load of C
+  // were taken while the prefetch waited, and checks that B is read once,
+  // after the WbAck, that U's load returns T's store and that T's load of C
+  // completes. T's load of C may replay while B's entry waits, and the test
+  // prints how often it did.
+  class demand_behind_joined_prefetch_test extends model_case_test;
+    localparam int unsigned PrefetchAt = 10;
+    localparam int unsigned JoinLead = 3;
+    localparam int unsigned DemandLead = 6;
+    int unsigned replayed_rounds;
+    int unsigned worst_replays;
+
+    virtual function void tune();
+      sweep = 32;
+      latency = 60;
+      collision_text = "thread U's load of B and thread T's load of C were taken while T's prefetch of B waited for the WbAck";
+    endfunction
+
+    virtual function void build_round(model_round r);
+      model_phase setup_phase = stage(4);
+      model_phase round_phase = stage(0);
+      model_phase check_phase = stage(4);
+      int unsigned owner = r.index % threads;
+      int unsigned joiner = (r.index + 1) % threads;
+      int unsigned prefetch_at = PrefetchAt + 2 * (r.index / threads);
+      r.x = fresh(round_set(r));
+      r.y = fresh(round_set(r) + 24);
+      r.ops["dirty"] = at_op(setup_phase, 0, owner, OpStore, r.x);
+      void'(at_op(setup_phase, 0, owner, OpFence, '0));
+      r.ops["clean"] = at_op(round_phase, 0, owner, OpCboInval, r.x);
+      r.ops["prefetch"] = at_op(round_phase, prefetch_at, owner, OpPrefetchR, r.x);
+      r.ops["demand"] = at_op(round_phase, prefetch_at + DemandLead, owner, OpLoad, r.y);
+      r.ops["join"] = at_op(round_phase, prefetch_at + JoinLead, joiner, OpLoad, r.x);
+      r.ops["check"] = at_op(check_phase, 0, (r.index + 2) % threads, OpLoad, r.x);
+    endfunction
+
+    function int unsigned parks_of(mkl1_core_op op);
+      int unsigned found = 0;
+      foreach (log.parked[i]) if (log.parked[i] == op) found++;
+      return found;
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op clean = r.ops["clean"];
+      mkl1_core_op prefetch_op = r.ops["prefetch"];
+      mkl1_core_op join_op = r.ops["join"];
+      mkl1_core_op demand = r.ops["demand"];
+      mkl1_link_msg wback = log.request(ReqWriteBack, r.x, clean.issue_cycle);
+      mkl1_link_msg acked = log.ack(wback);
+      int unsigned replays;
+      expect_value(r, "thread U's load of B", join_op.result, r.ops["dirty"].data);
+      expect_value(r, "the load of B after the round", r.ops["check"].result, r.ops["dirty"].data);
+      if (!demand.completed) fail(r, "thread T's load of C did not complete");
+      if (wback == null) begin
+        fail(r, "the CBO invalidate sent no WriteBack");
+        return 1'b0;
+      end
+      if (acked == null) begin
+        fail(r, "the WriteBack got no WbAck");
+        return 1'b0;
+      end
+      if (log.reads(r.x, clean.issue_cycle, acked.cycle) != 0)
+        fail(r, "B was read before the WbAck of its WriteBack");
+      if (log.reads(r.x, acked.cycle) != 1)
+        fail(r, $sformatf("B was read %0d times after the WbAck, expected once", log.reads(r.x, acked.cycle)));
+      if (prefetch_op.accept_cycle <= wback.cycle || join_op.issue_cycle >= acked.cycle ||
+          demand.issue_cycle >= acked.cycle)
+        return 1'b0;
+      replays = demand.accepts - 1 - parks_of(demand);
+      if (replays > 0) replayed_rounds++;
+      if (replays > worst_replays) worst_replays = replays;
+      details = $sformatf("; thread T's load of C replayed in %0d of them, at most %0d times", replayed_rounds,
+                          worst_replays);
+      return 1'b1;
+    endfunction
+  endclass
+
   function automatic mkl1_program make_cover_test(string name);
     case (name)
       "snoop_open_miss": begin snoop_open_miss_test t = new(); return t; end
@@ -482,11 +642,13 @@
       "lr_holds_full": begin lr_holds_full_test t = new(); return t; end
       "reset_timed": begin reset_timed_test t = new(); return t; end
       "err_scrub_room": begin err_scrub_room_test t = new(); return t; end
+      "snoop_shared_upgrade": begin snoop_shared_upgrade_test t = new(); return t; end
+      "demand_behind_joined_prefetch": begin demand_behind_joined_prefetch_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_cover_test_names(ref string names[$]);
     names = {names, "snoop_open_miss", "snoop_clean_pending", "prefetch_queue_full", "lr_holds_full", "reset_timed",
-             "err_scrub_room"};
+             "err_scrub_room", "snoop_shared_upgrade", "demand_behind_joined_prefetch"};
   endfunction

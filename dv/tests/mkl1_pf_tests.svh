@@ -1071,56 +1071,116 @@
   // before the store is taken, and one that is kept sends a ReadUnique or
   // CleanUnique first. Since the store's own request cannot be told from a
   // joined one, pf_join_class_alone runs rounds without the store, FENCE and
-  // load: a dropped PREFETCH.W then sends nothing for B, and a kept one
-  // exactly one ReadUnique or CleanUnique.
+  // load, so that nothing else asks for B.
+  //
+  // The CBO acts on B only after it completes, so a PREFETCH.W taken before
+  // the CBO's WriteBack, with no FENCE between them, may still find B in M.
+  // It then sends nothing and counts no drop. pf_join_class_alone adds
+  // rounds with a FENCE between the CBO and the PREFETCH.W, and rounds whose
+  // PREFETCH.W is taken after the WriteBack. Those find B evicting or absent,
+  // so the PREFETCH.W is either dropped and sends nothing for B, or kept and
+  // sends exactly one ReadUnique or CleanUnique and no ReadShared. Their
+  // other threads start either with the CBO, to fill the MSHRs before the
+  // PREFETCH.W, or 12 cycles after the PREFETCH.W is taken.
+  //
+  // Every PREFETCH.W that pf_join_class keeps is taken before the
+  // WriteBack, so it may have found B present, and its store then missed
+  // alone. pf_join_class_after_writeback takes the PREFETCH.W after the
+  // WriteBack and the store StoreLead cycles later, while the kept
+  // PREFETCH.W still waits for the WbAck, so that the store joins it.
+  typedef enum int {
+    JoinPlain,  // PREFETCH.W gap cycles after the CBO
+    JoinFenced,  // FENCE gap cycles after the CBO, then the PREFETCH.W
+    JoinAfterWriteBack  // PREFETCH.W gap cycles after the CBO's WriteBack
+  } join_kind_e;
+
   class pf_join_round;
     int unsigned index;
-    int unsigned gap;  // cycles from the CBO to the PREFETCH.W
-    int unsigned delay;  // cycles from the CBO to the other threads' first stores
+    join_kind_e kind;
+    int unsigned gap;
+    int unsigned delay;  // cycles to the other threads' first stores
+    bit delay_from_prefetch;  // delay counts from the PREFETCH.W, not the CBO
     paddr_t line_b;
     mkl1_core_op ops[$];
     int unsigned at[$];
+    mkl1_core_op prefetch;
+    int unsigned prefetch_index;
+    longint unsigned wback;  // the CBO's WriteBack at the request link
   endclass
 
   class pf_join_class_test extends pf_test;
     localparam int unsigned Pressure = 2600;
+    localparam int unsigned AlonePressure = 300;  // no store waits on the prefetch
+    localparam int unsigned AfterWriteBackPressure = 1400;
+    localparam int unsigned StoreLead = 10;  // from the PREFETCH.W, well before the WbAck
     localparam int unsigned JoinBound = 1000;
     pf_join_round rounds[$];
     pf_join_round round;
     bit round_on;
     longint unsigned round_start;
+    int unsigned pressure;
     int unsigned next0;
     int unsigned fresh_next;
+    int unsigned scan_next;
     int unsigned cases;
+    int unsigned ruled_joins;
     longint unsigned worst_wait;
     longint unsigned worst_fence;
     mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
     mkl1_core_op prep_sent[$];
     bit alone;  // rounds without the store, FENCE and load
+    bit after_writeback;  // PREFETCH.W after the WriteBack, then the store
     int unsigned kept_rounds;
     int unsigned dropped_rounds;
+    int unsigned present_rounds;
+    int unsigned ruled_kept;
+    int unsigned ruled_dropped;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
       mkl1_ref_pkg::sc_must_succeed = 1'b0;
     endfunction
 
+    function void add_round(join_kind_e kind, int unsigned gap, int unsigned delay, bit delay_from_prefetch);
+      pf_join_round r = new();
+      r.index = rounds.size();
+      r.kind = kind;
+      r.gap = gap;
+      r.delay = delay;
+      r.delay_from_prefetch = delay_from_prefetch;
+      r.line_b = word_address(9800 + r.index, 2 * r.index % sets);
+      rounds.push_back(r);
+    endfunction
+
     virtual function void build();
       int unsigned gaps[4] = '{0, 1, 3, 6};
       int unsigned delays[4] = '{0, 4, 12, 24};
+      int unsigned ruled_gaps[2] = '{0, 3};
       mkl1_phase warm = phase(0);
+      pressure = alone ? AlonePressure : after_writeback ? AfterWriteBackPressure : Pressure;
+      if (after_writeback)
+      foreach (ruled_gaps[g]) begin
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 4, 1'b1);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 12, 1'b1);
+      end
+      if (!after_writeback)
       foreach (gaps[g])
       foreach (delays[d]) begin
-        pf_join_round r;
         if (alone && (gaps[g] == 1 || !(delays[d] inside {0, 12}))) continue;
-        r = new();
-        r.index = rounds.size();
-        r.gap = gaps[g];
-        r.delay = delays[d];
-        r.line_b = word_address(9800 + r.index, 2 * r.index % sets);
-        // B starts dirty in this cache
-        void'(store(warm, 0, r.line_b | 8));
-        rounds.push_back(r);
+        add_round(JoinPlain, gaps[g], delays[d], 1'b0);
+      end
+      if (alone)
+      foreach (ruled_gaps[g]) begin
+        add_round(JoinFenced, ruled_gaps[g], 0, 1'b0);
+        add_round(JoinFenced, ruled_gaps[g], 12, 1'b1);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 0, 1'b0);
+        add_round(JoinAfterWriteBack, ruled_gaps[g], 12, 1'b1);
+      end
+
+      // B starts dirty in this cache
+      foreach (rounds[i]) begin
+        void'(store(warm, 0, rounds[i].line_b | 8));
+        if (alone) void'(load(warm, 0, rounds[i].line_b | 8));
       end
       fence_all(warm);
     endfunction
@@ -1133,6 +1193,16 @@
       r.at.push_back(at);
     endfunction
 
+    // the first WriteBack of B at the request link since the round began
+    function void find_writeback();
+      mkl1_link_msg m;
+      while (round.wback == 0 && scan_next < ports.requests.size()) begin
+        m = ports.requests[scan_next];
+        scan_next++;
+        if (m.cycle >= round_start && m.line == line_of(round.line_b) && m.req.op == ReqWriteBack) round.wback = m.cycle;
+      end
+    endfunction
+
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       paddr_t addr;
       mkl1_core_op op;
@@ -1142,10 +1212,23 @@
       end
       if (!round_on) return super.next_op(thread, cycle);
       if (thread == 0) begin
-        if (next0 >= round.ops.size() || cycle < round_start + round.at[next0]) return null;
+        if (next0 >= round.ops.size()) return null;
+        if (round.kind == JoinAfterWriteBack && round.ops[next0] == round.prefetch) begin
+          find_writeback();
+          if (round.wback == 0 || cycle < round.wback + round.at[next0]) return null;
+        end else if (round.kind == JoinAfterWriteBack && next0 > round.prefetch_index) begin
+          if (round.prefetch.accept_cycle < round_start || cycle < round.prefetch.accept_cycle + round.at[next0]) return null;
+        end else if (cycle < round_start + round.at[next0]) begin
+          return null;
+        end
         return round.ops[next0++];
       end
-      if (cycle < round_start + round.delay || cycle >= round_start + Pressure) return null;
+      if (round.delay_from_prefetch) begin
+        if (round.prefetch.accept_cycle < round_start || cycle < round.prefetch.accept_cycle + round.delay) return null;
+      end else if (cycle < round_start + round.delay) begin
+        return null;
+      end
+      if (cycle >= round_start + pressure) return null;
       addr = PfRegion + 48'h0100_0000 + paddr_t'(fresh_next++) * LineBytes + paddr_t'(thread * 8);
       op = new(thread, OpStore, addr, SizeDouble, unique_data());
       return op;
@@ -1167,9 +1250,11 @@
 
     // The PREFETCH.W at the request link, against COUNTER[54]: reads and
     // upgrades of B from the prefetch's acceptance up to store_cycle (no
-    // store taken yet) and up to end_cycle (the end of the round).
-    function void check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
-                             longint unsigned end_cycle);
+    // store taken yet) and up to end_cycle (the end of the round). Under the
+    // kept-or-dropped rule (ruled) a PREFETCH.W that counts no drop must send
+    // a request. Otherwise it may also have found B present and sent nothing.
+    function string check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
+                               longint unsigned end_cycle, bit ruled);
       line_addr_t line = line_of(prefetch_op.addr);
       int unsigned early = 0;
       int unsigned ownership = 0;
@@ -1188,23 +1273,54 @@
       end
       if (rose > 1) begin
         test_error($sformatf("round %0d: COUNTER[54] rose by %0d for thread 0's one PREFETCH.W", index, rose));
-      end else if (rose == 1) begin
+        return "dropped more than once";
+      end
+      if (rose == 1) begin
         dropped_rounds++;
+        if (ruled) ruled_dropped++;
         if (early != 0)
           test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h dropped, but %0d requests for the line went out before %s",
                                index, line, early, either(alone, "the end of the round", "the store was taken")));
-      end else begin
-        kept_rounds++;
-        if (!first_seen)
-          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out",
-                               index, line));
-        else if (first_op == ReqReadShared)
-          test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
-                               index, line));
-        else if (alone && (ownership != 1 || shared != 0))
-          test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
-                               index, line, ownership, shared));
+        return "dropped";
       end
+      if (!first_seen && !ruled) begin
+        present_rounds++;
+        return "found its line present";
+      end
+      kept_rounds++;
+      if (ruled) ruled_kept++;
+      if (!first_seen)
+        test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out%s",
+                             index, line, either(alone, ", although it was taken after a FENCE or the WriteBack that followed the CBO", "")));
+      else if (first_op == ReqReadShared)
+        test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
+                             index, line));
+      else if (alone && (ownership != 1 || shared != 0))
+        test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
+                             index, line, ownership, shared));
+      return "kept";
+    endfunction
+
+    // Checks that each round of pf_join_class_alone took its PREFETCH.W
+    // where its kind says, and whether the kept-or-dropped rule applies.
+    function bit ruled_round(pf_join_round r);
+      mkl1_core_op prefetch_op = r.prefetch;
+      case (r.kind)
+        JoinFenced: begin
+          mkl1_core_op fence_op = r.ops[1];
+          if (!fence_op.completed || prefetch_op.accept_cycle <= fence_op.complete_cycle)
+            test_error($sformatf("round %0d: the PREFETCH.W was taken at %0d, not after its FENCE (completed %0d at %0d)",
+                                 r.index, prefetch_op.accept_cycle, fence_op.completed, fence_op.complete_cycle));
+          return 1'b1;
+        end
+        JoinAfterWriteBack: begin
+          if (r.wback == 0 || prefetch_op.accept_cycle <= r.wback)
+            test_error($sformatf("round %0d: the PREFETCH.W was taken at %0d, not after the CBO's WriteBack (at %0d)",
+                                 r.index, prefetch_op.accept_cycle, r.wback));
+          return 1'b1;
+        end
+        default: return r.wback != 0 && prefetch_op.accept_cycle > r.wback;
+      endcase
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -1219,12 +1335,16 @@
         longint unsigned request, waited, wback;
         bit joined;
         round_op(r, 0, OpCboInval, r.line_b);
-        round_op(r, r.gap, OpPrefetchW, r.line_b);
-        prefetch_op = r.ops[1];
+        if (r.kind == JoinFenced) round_op(r, r.gap, OpFence, '0);
+        round_op(r, r.kind == JoinFenced ? r.gap + 1 : r.gap, OpPrefetchW, r.line_b);
+        r.prefetch = r.ops[$];
+        r.prefetch_index = r.ops.size() - 1;
+        prefetch_op = r.prefetch;
         if (!alone) begin
-          round_op(r, r.gap + 30, OpStore, r.line_b);
-          round_op(r, r.gap + 31, OpFence, '0);
-          round_op(r, r.gap + 32, OpLoad, r.line_b);
+          int unsigned lead = r.kind == JoinAfterWriteBack ? StoreLead : r.gap + 30;
+          round_op(r, lead, OpStore, r.line_b);
+          round_op(r, lead + 1, OpFence, '0);
+          round_op(r, lead + 2, OpLoad, r.line_b);
           store_op = r.ops[2];
           fence_op = r.ops[3];
         end
@@ -1240,23 +1360,33 @@
         round = r;
         next0 = 0;
         round_start = now() + 1;
+        scan_next = ports.requests.size();
         round_on = 1'b1;
-        while (!(r.ops[$].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
+        while (!(r.ops[$].completed && now() >= round_start + pressure) && now() < round_start + 20 * pressure)
           apb.wait_cycles(16);
         if (!r.ops[$].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
         round_on = 1'b0;
         settle();
         reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
         if (alone) begin
-          check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now());
-          $display("test: round %0d gap %0d delay %0d: PREFETCH.W %s, reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
-                   i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"),
+          bit ruled;
+          string fate;
+          find_writeback();
+          ruled = ruled_round(r);
+          fate = check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now(), ruled);
+          $display("test: round %0d %s gap %0d delay %0d%s: write-back at %0d, PREFETCH.W taken at %0d %s the rule, %s; reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
+                   i, r.kind.name(), r.gap, r.delay, either(r.delay_from_prefetch, " from the PREFETCH.W", ""), r.wback,
+                   prefetch_op.accept_cycle, either(ruled, "under", "outside"), fate,
                    ports.reads_of(line_of(r.line_b), prefetch_op.accept_cycle),
                    ports.sent(ReqReadUnique, line_of(r.line_b), prefetch_op.accept_cycle),
                    ports.sent(ReqCleanUnique, line_of(r.line_b), prefetch_op.accept_cycle));
           continue;
         end
-        check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle);
+        if (after_writeback) begin
+          find_writeback();
+          void'(ruled_round(r));
+        end
+        void'(check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle, 1'b1));
 
         wback = 0;
         foreach (ports.requests[k])
@@ -1267,12 +1397,15 @@
         joined = dropped_after == dropped_before && wback != 0 && request > store_op.accept_cycle + 2;
         waited = request > store_op.accept_cycle ? request - store_op.accept_cycle : 0;
         if (fence_op.complete_cycle - fence_op.issue_cycle > worst_fence) worst_fence = fence_op.complete_cycle - fence_op.issue_cycle;
-        $display("test: round %0d gap %0d delay %0d: prefetch %s, write-back at %0d, store taken at %0d, ownership request at %0d, FENCE done %0d cycles after it was first presented%s",
-                 i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"), wback, store_op.accept_cycle,
-                 request, fence_op.complete_cycle - fence_op.issue_cycle, either(joined, ", store joined the queued prefetch", ""));
+        $display("test: round %0d gap %0d delay %0d: prefetch %s, taken at %0d, write-back at %0d, store taken at %0d, ownership request at %0d, FENCE done %0d cycles after it was first presented%s",
+                 i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"), prefetch_op.accept_cycle, wback,
+                 store_op.accept_cycle, request, fence_op.complete_cycle - fence_op.issue_cycle,
+                 either(joined, either(prefetch_op.accept_cycle > wback, ", store joined the queued prefetch",
+                                       ", store joined the queued prefetch or missed after it found the line present"), ""));
         if (request == 0) test_error($sformatf("round %0d: no ownership request for line %011h", i, line_of(r.line_b)));
         if (joined) begin
           cases++;
+          if (prefetch_op.accept_cycle > wback) ruled_joins++;
           if (waited > worst_wait) worst_wait = waited;
         end
         if (waited > JoinBound)
@@ -1282,13 +1415,21 @@
       end
       $display("test: PREFETCH.W kept in %0d rounds and dropped in %0d by COUNTER[54]", kept_rounds, dropped_rounds);
       if (alone) begin
+        $display("test: under the kept-or-dropped rule %0d kept and %0d dropped; outside it %0d found the line present",
+                 ruled_kept, ruled_dropped, present_rounds);
         need("rounds that kept the PREFETCH.W", kept_rounds, 1);
         need("rounds that dropped the PREFETCH.W", dropped_rounds, 1);
+        need("rounds under the kept-or-dropped rule that kept the PREFETCH.W", ruled_kept, 1);
+        need("rounds under the kept-or-dropped rule that dropped the PREFETCH.W", ruled_dropped, 1);
+        need("rounds whose PREFETCH.W, taken before the WriteBack with no FENCE, found its line present", present_rounds, 1);
         return;
       end
       $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
                worst_wait, JoinBound, worst_fence);
+      $display("test: %0d of the %0d rounds counted as joins took the PREFETCH.W after the WriteBack, where it could not find the line present",
+               ruled_joins, cases);
       need("rounds in which the store joined a queued PREFETCH.W", cases, 1);
+      if (after_writeback) need("rounds in which the store joined a queued PREFETCH.W taken after the WriteBack", ruled_joins, 1);
     endtask
 
     virtual function bit done();
@@ -1712,6 +1853,9 @@
     bit streaming;
     mkl1_stride_stream gens[MaxThreads];
     int target_strides[4] = '{1, 2, -1, 3};
+    bit moved;  // the seed deals the strides and moves the start lines
+    int unsigned start_shift[MaxThreads];  // lines
+    longint unsigned mix;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 30;
@@ -1721,11 +1865,46 @@
       settings.peer_pct = 0;
     endfunction
 
+    // A generator of its own rather than $urandom, so that a seed gives the
+    // same streams in both simulators.
+    function int unsigned draw(int unsigned range);
+      mix = mix * 64'd6364136223846793005 + 64'd1442695040888963407;
+      return int'((mix >> 33) % range);
+    endfunction
+
     virtual function void build();
+      int strides[MaxThreads];
+      int swap;
+      int unsigned other;
       mkl1_phase fill_way = phase(0);
       for (int s = 0; s < sets; s++) void'(store(fill_way, s % threads, word_address(6800 + s, s, s % 8)));
       fence_all(fill_way);
-      for (int t = 0; t < threads; t++) gens[t] = stream(t, target_strides[t % 4], 1'b0, 4000);
+      moved = $test$plusargs("moved_streams");
+      mix = 64'h2545_f491_4f6c_dd1d ^ longint'(mkl1_tb_pkg::mkl1_tb_log::seed);
+      for (int t = 0; t < threads; t++) strides[t] = target_strides[t % 4];
+
+      // shuffle the strides, each still taken by threads / 4 threads
+      if (moved)
+      for (int t = threads - 1; t > 0; t--) begin
+        other = draw(t + 1);
+        swap = strides[t];
+        strides[t] = strides[other];
+        strides[other] = swap;
+      end
+
+      for (int t = 0; t < threads; t++) begin
+        gens[t] = stream(t, strides[t], 1'b0, 4000);
+        start_shift[t] = moved ? draw(512) : 0;
+        gens[t].base += paddr_t'(start_shift[t]) * LineBytes;
+      end
+    endfunction
+
+    function string stream_list();
+      string text = "";
+      for (int t = 0; t < threads; t++)
+        text = {text, $sformatf("%s%0d from line %0d of its region", either(t == 0, "", ", "), gens[t].stride,
+                                int'((gens[t].base - PfRegion) % PfThreadSpan / LineBytes))};
+      return text;
     endfunction
 
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
@@ -1783,10 +1962,11 @@
       disable_rate = real'(disable_count) / real'(disable_end - disable_start);
       met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
           !status[0] && !status[1];
-      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, %s, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
                written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
                100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, either(met, "met", "MISSED"), threads,
-               base_prefetches, disable_prefetches);
+               either(moved, "strides moved by the seed", "strides +1, +2, -1, +3 lines"), base_prefetches, disable_prefetches);
+      if (moved) $display("test: strides in lines by thread: %s", stream_list());
       if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
       if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
       need("hardware prefetches sent while the way was being disabled", disable_prefetches, threads);
@@ -1818,6 +1998,7 @@
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
       "pf_join_class_alone": begin pf_join_class_test t = new(); t.alone = 1'b1; return t; end
+      "pf_join_class_after_writeback": begin pf_join_class_test t = new(); t.after_writeback = 1'b1; return t; end
       "pf_way_disable_cost": begin pf_way_disable_cost_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
       "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
@@ -1828,5 +2009,6 @@
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_snoop_exact", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
+             "pf_random_peer", "pf_join_class", "pf_join_class_alone",
+             "pf_join_class_after_writeback", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
