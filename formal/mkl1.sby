@@ -29,6 +29,8 @@ reach_prefetch_giveback pfstart pf_cover
 prefetch_rules pfstart pf_bmc bmc
 side_room sidestart side_bmc bmc
 side_room_full sidestart side_cover
+prefetch_unit pfunit pfunit_prove
+reach_prefetch_unit pfunit pfunit_cover
 
 [options]
 reach: mode cover
@@ -39,6 +41,9 @@ pf_cover: mode cover
 pf_cover: vcd off
 side_cover: mode cover
 side_cover: vcd off
+pfunit_cover: mode cover
+pfunit_cover: vcd off
+pfunit_prove: mode prove
 bmc: mode bmc
 unbounded: mode prove
 induction: mode prove
@@ -57,12 +62,16 @@ pf_cover: depth 14
 pf_bmc: depth 14
 side_cover: depth 12
 side_bmc: depth 14
+pfunit_cover: depth 13
+pfunit_prove: depth 4
 
 [engines]
 reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
 pf_cover: smtbmc bitwuzla
 side_cover: smtbmc bitwuzla
+pfunit_cover: smtbmc bitwuzla
+pfunit_prove: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 induction: smtbmc bitwuzla
@@ -97,6 +106,8 @@ reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_STA
 reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
 prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 --top mkl1_formal_prefetch -f files.f
 side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b1 -D MKL1_SIDE_REACH=1'b0 --top mkl1_formal_side -f files.f
+prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h03ff -D MKL1_UNIT_REACH=16'h0000 --top mkl1_formal_prefetch_unit -f files.f
+reach_prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h0000 -D MKL1_UNIT_REACH=16'h0fff --top mkl1_formal_prefetch_unit -f files.f
 side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b0 -D MKL1_SIDE_REACH=1'b1 --top mkl1_formal_side -f files.f
 reset: prep -top mkl1_formal_top
 start: prep -top mkl1_formal_evict
@@ -121,6 +132,7 @@ sidestart: select -set rules t:$assume
 sidestart: chformal -assume2assert @rules
 sidestart: sim -clock clk_i -n 34 -zinit -assert -q -w
 sidestart: chformal -assert2assume @rules
+pfunit: prep -top mkl1_formal_prefetch_unit
 
 [files]
 files.f
