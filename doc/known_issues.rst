@@ -447,6 +447,18 @@ Formal
   to fail. The top-level test ``room_aged_prefetch`` reaches the case of
   AM-3 only through a prefetch that waits behind a write-back buffer, and
   the aging itself is tested by the miss queue unit test ``pf_aged``.
+- ``prefetch_unit`` proves the prefetcher's give-back and offer rules on
+  the unit alone, with two threads and two MSHRs. The stale rule for a
+  disabled thread cannot be seen at the unit's ports, for the reason given
+  above for the unit testbench, and the rule for a renewed entry is seen
+  only together with the count test. So no fault in the give-back logic
+  alone can fail ``DisabledGivebackIgnored``. It was seen to fail on a fault
+  that keeps a disabled thread's entries (Marikina-L1D verification,
+  Prefetcher unit alone).
+- The properties of ``prefetch_unit`` are also written as concurrent
+  assertions, and the harness elaborates without its formal define in
+  Verilator and slang. No testbench instantiates it, so they have not run in
+  either simulator.
 - No deliberate fault has been run against ``PrefetchNoOutcome``,
   ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
 - When ABC's ``bmc3`` finds a counterexample from the trained start,

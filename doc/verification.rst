@@ -1708,6 +1708,11 @@ task                         depth      engine         start     properties or c
                                                                  ``SideMainWriteCounted``
 ``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
                                                                  ``SideQueueFull``
+``prefetch_unit``            induction  smtbmc         unit      ``OfferHasRoom``,
+                             depth 4                             ``UnitMatchesModel``, the
+                                                                 give-back properties and two
+                                                                 lemmas, on the prefetcher alone
+``reach_prefetch_unit``      13         smtbmc, cover  unit      the give-back and hold cases
 ===========================  =========  =============  ========  ==================================
 
 Properties
@@ -1795,6 +1800,26 @@ Properties
      - once a prefetch has waited ``PrefetchAgeCycles`` cycles for an MSHR,
        the miss queue asks for a grant in every cycle in which an MSHR is
        free and no demand miss or ownership request waits (simulation only)
+   * - ``OfferHasRoom``
+     - the prefetcher offers a thread's candidate only while the rooms shown
+       in the cycle before, less the takes of the three cycles before (of
+       the thread, and of every thread for the MSHRs), meet both limits
+   * - ``UnitMatchesModel``
+     - the prefetcher's offer, its candidate and its idle threads equal those
+       of the stream table model in every cycle
+   * - ``GivebackLineKept``
+     - after a give-back that lowers its entry's count, every offer of that
+       thread in the entry's page is the line given back, until that line is
+       taken or an event of the thread or a clear enable ends the watch
+   * - ``GivebackLineOffered``
+     - while that watch is open, the prefetcher offers the line given back
+       in every cycle in which the model offers it
+   * - ``DisabledGivebackIgnored``, ``RenewedGivebackIgnored``,
+       ``CancelledGivebackIgnored``, ``ZeroCountGivebackIgnored``
+     - once a give-back of a thread has been ignored for that reason (its
+       thread disabled, its entry renewed, its take cancelled by an earlier
+       give-back, or a count of zero), the thread's offers and idle flag
+       equal the model's in every later cycle
 
 The room properties rebuild the rooms from the miss queue's entries and the
 MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
@@ -2061,6 +2086,119 @@ In every faulty run ABC's ``bmc3`` reported the failing output, and
 SymbiYosys then stopped with an error while writing the trace (Marikina-L1D
 known issues, Formal). We named the property from the output number and the
 model's witness map.
+
+Prefetcher unit alone
+~~~~~~~~~~~~~~~~~~~~~
+
+The give-back and offer rules of ``mkl1_prefetch`` are proved on the unit
+alone (``formal/mkl1_formal_prefetch_unit.sv``), with two threads, two MSHRs
+and queues of four entries, so that a thread's room can sit below, at and
+above its limit with passes in flight. Every input is free within the port
+rules of Marikina-L1D unit interfaces, section Prefetcher: one reset in the
+first cycle, enables of the two threads only, a distance of 1 to 8, rooms
+within the queue depth and the MSHR count, and a give-back only in the S2
+cycle of a take, carrying that take's thread and line.
+
+The harness holds a model of the stream table written from that section,
+with its entries, older bits, candidate registers, both round robin
+pointers, take records and room holds. A take record keeps what has made
+the take stale so far (a clear enable, a new stride, a new page, or a
+give-back that met the take). The properties compare the unit's ports
+(``cand_valid_o``, ``cand_o``, ``idle_o``) with the model, with the port
+history, or with the line of the give-back itself.
+
+``prefetch_unit`` proves every property unbounded by k-induction of depth 4.
+Two lemmas make the properties inductive. ``ModelTracksUnit`` states that the
+unit's registers hold the model's state, and it is the only check that reads
+the unit's registers. ``ModelConsistent`` states the model's own invariants
+(the pointer at ``last + (count + 1) * stride``, a waiting candidate at its
+entry's next line and in its page, different pages in a thread's entries, an
+open watch at its entry's next line) and that the port history agrees with
+the model's take records. ``ModelTracksUnit`` names the unit's registers, so
+a change of them needs the lemma changed with it. A bounded run of
+``UnitMatchesModel`` alone took 44 s for step 8 with ``bmc3`` and longer for
+each step after, so we chose induction.
+
+A give-back of a take whose entry was renewed since the take always meets a
+count of zero, because a renewed entry is offered again only after two more
+stride matches. Its stale test therefore shows at the ports only when the
+count test is also missing. A give-back of a disabled thread's take meets an
+empty entry, or a new entry whose next event with a nonzero delta renews it
+and clears any count the give-back left, so no fault in the give-back logic
+alone shows at the ports. A copy whose give-back skips the enable and
+entry-valid tests passed ``DisabledGivebackIgnored`` to depth 16 (narrowed,
+as below). A copy without the renewal tests alone showed no failure of
+``RenewedGivebackIgnored`` up to step 13 and ran out of its 900 s on step 14.
+``DisabledGivebackIgnored`` fails on a fault that keeps a disabled thread's
+entries.
+
+Each fault below was planted as a deliberate test bug in a copy of
+``rtl/mkl1_prefetch.sv``, never in the design, and run as a bounded check of
+the one property, 16 deep, without the lemmas. The runs marked narrowed let
+only thread 0 train, on two pages, which keeps every trace a run of the full
+harness (``MKL1_UNIT_NARROW``). The full harness on the cancelled-take fault
+had passed step 12 and was still on step 13 when we stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - property that failed
+     - step
+   * - the MSHR hold counts the takes of the last two cycles only
+       (``s2_take_q`` left out of ``passes``)
+     - ``OfferHasRoom``
+     - 10
+   * - a candidate is filled at confidence 1
+     - ``UnitMatchesModel``
+     - 6
+   * - a give-back no longer empties its entry's waiting candidate register
+       (``given_back`` left out of ``cancel``)
+     - ``GivebackLineKept``
+     - 10
+   * - a give-back moves the pointer back but leaves the count
+     - ``GivebackLineOffered``
+     - 11
+   * - a take that met a give-back of its entry stays live
+     - ``CancelledGivebackIgnored``
+     - 14, narrowed
+   * - the give-back ignores a renewal and a count of zero
+     - ``RenewedGivebackIgnored``
+     - 11, narrowed
+   * - the give-back ignores a count of zero
+     - ``ZeroCountGivebackIgnored``
+     - 10
+   * - a clear enable no longer empties the thread's entries
+     - ``DisabledGivebackIgnored``
+     - 10, narrowed
+
+We ran both tasks with ``make formal FORMAL_LIST=...`` on one job, on a
+machine shared with other runs. Every cover of ``reach_prefetch_unit`` was
+reached: ``ReachThreadHeld`` and
+``ReachMshrHeld`` at step 7, the applied give-back (alone, with a take of its
+entry, with a stride match, and with the waiting candidate taken back), the
+give-back at a count of zero and the three stale give-backs of a new stride,
+a new page and a clear enable at step 9, and ``ReachStaleCancelled`` and
+``ReachLineTakenAgain`` at step 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth
+     - wall-clock
+     - CPU
+   * - ``prefetch_unit``
+     - pass
+     - smtbmc, induction of depth 4
+     - 117 s
+     - 78 s
+   * - ``reach_prefetch_unit``
+     - pass
+     - smtbmc, 13 from reset
+     - 26 s
+     - 16 s
 
 Mutants
 -------
