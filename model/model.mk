@@ -2,7 +2,7 @@
 
 MODEL_DIR := model
 MODEL_BUILD ?= $(BUILD_DIR)/model
-MODEL_NAMES := msg pipe pipe_prefetch
+MODEL_NAMES := msg pipe pipe_prefetch pipe_shortage
 MODEL_TIME_LIMIT ?= 300
 MODEL_THREADS ?= $(shell nproc)
 RUMUR ?= rumur
@@ -14,17 +14,21 @@ MODEL_CFLAGS := -O2 -mcx16
 MODEL_DEADLOCK_msg := stuck
 MODEL_DEADLOCK_pipe := stuttering
 MODEL_DEADLOCK_pipe_prefetch := stuttering
+MODEL_DEADLOCK_pipe_shortage := stuttering
 
-# The pipeline model runs twice. The first run has four core, peer or
+# The pipeline model runs three times. The first run has four core, peer or
 # maintenance events and no hardware prefetch, the second one prefetch and
-# three of the others, so together they take every run of four events, and
-# each stays within the time limit. Each run's budgets are set in a copy of
-# the model, and a copy whose budgets did not change is refused.
+# three of the others, so together they take every run of four events. The
+# third has one prefetch, one burst of misses of other sets and two of the
+# others, so that MSHRs run short. Each run's budgets are set in a copy of
+# the model, and a budget that cannot be set stops the run.
 MODEL_SOURCE_msg := msg
 MODEL_SOURCE_pipe := pipe
 MODEL_SOURCE_pipe_prefetch := pipe
-MODEL_BUDGETS_pipe := PrefetchBudget=0 OrdinaryBudget=4
-MODEL_BUDGETS_pipe_prefetch := PrefetchBudget=1 OrdinaryBudget=3
+MODEL_SOURCE_pipe_shortage := pipe
+MODEL_BUDGETS_pipe := PrefetchBudget=0 OtherBudget=0 OrdinaryBudget=4
+MODEL_BUDGETS_pipe_prefetch := PrefetchBudget=1 OtherBudget=0 OrdinaryBudget=3
+MODEL_BUDGETS_pipe_shortage := PrefetchBudget=1 OtherBudget=1 OrdinaryBudget=2
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 

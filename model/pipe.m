@@ -11,9 +11,11 @@ const
   PeerBudget: 2;                  -- peer reads and ownership requests
   MaintBudget: 2;                 -- maintenance requests
   PrefetchBudget: 1;              -- hardware prefetch candidates taken
-  OrdinaryBudget: 3;              -- core, peer and maintenance events together
+  OtherBudget: 1;                 -- misses of other sets
+  OrdinaryBudget: 2;              -- core, peer and maintenance events together
   EventBudget: 4;                 -- all of the above together
   PrefetchMinFree: 1;             -- free MSHRs, beyond queued primaries, a prefetch needs
+  MaxPrimaries: 7;                -- three entries a thread and one of another set
 
 type
   Thread: scalarset(2);
@@ -89,6 +91,7 @@ type
     hasWay: boolean;
     way: Way;
     upgrade: boolean;             -- the line is here in S, send CleanUnique
+    aged: boolean;                -- a prefetch queued too long, allocated as ownership
   end;
 
   ThreadRec: record
@@ -207,6 +210,15 @@ var
   maintLeft: 0..MaintBudget;
   prefetchLeft: 0..PrefetchBudget;
   finished: boolean;              -- toggles once everything has drained
+
+  otherHeld: 0..MshrCount;        -- MSHRs held by misses of other sets
+  otherQueued: boolean;           -- a demand miss of another set waits for an MSHR
+  otherWaits: boolean;            -- it waits for a write-back buffer of its set
+  otherLeft: 0..OtherBudget;
+  prefetchQueuedNow: boolean;     -- false again at the end of every cycle
+  roomDropSeen: boolean;          -- ghosts, set in one cycle for the covers
+  joinedOverRoom: boolean;
+  agedOverRoom: boolean;
 
 -- HELPERS
 
@@ -473,6 +485,7 @@ begin
   entry.line := l;
   entry.unique := unique;
   entry.upgrade := upgrade;
+  entry.aged := false;
   entry.hasWay := false;
   if upgrade then
     entry.hasWay := true;
@@ -1328,6 +1341,7 @@ begin
          st.seen[w].cleanPending != way[w].cleanPending;
 end;
 
+-- Misses of other sets share the MSHRs
 function FreeMshrs(): 0..MshrCount;
 var n: 0..MshrCount;
 begin
@@ -1337,14 +1351,18 @@ begin
       n := n + 1;
     endif;
   endfor;
-  return n;
+  assert n >= otherHeld "more MSHRs busy than there are";
+  return n - otherHeld;
 end;
 
 -- Queued entries that will take an MSHR of their own
-function QueuedPrimaries(): 0..3 * MshrCount;
-var n: 0..3 * MshrCount;
+function QueuedPrimaries(): 0..MaxPrimaries;
+var n: 0..MaxPrimaries;
 begin
   n := 0;
+  if otherQueued then
+    n := 1;
+  endif;
   for t: Thread do
     if thread[t].demand.valid & thread[t].demand.hasWay & !MshrOn(thread[t].demand.line) then
       n := n + 1;
@@ -1387,8 +1405,10 @@ begin
     return;
   endif;
   if FreeMshrs() < QueuedPrimaries() + PrefetchMinFree then
+    roomDropSeen := true;
     return;
   endif;
+  prefetchQueuedNow := true;
   if st.hit then
     QueueMiss(ok, thread[t].prefetch, l, true, w, true);
   elsif InBuffer(l) then
@@ -1402,6 +1422,7 @@ begin
     thread[t].prefetch.line := l;
     thread[t].prefetch.unique := st.unique;
     thread[t].prefetch.upgrade := false;
+    thread[t].prefetch.aged := false;
     thread[t].prefetch.hasWay := true;
     thread[t].prefetch.way := w;
   else
@@ -1548,6 +1569,36 @@ begin
   endfor;
 end;
 
+-- A prefetch queued by this cycle's S2 is offered from the next cycle, as
+-- every entry is in the RTL, so misses of other sets can come between.
+function QueuedNow(t: Thread): boolean;
+begin
+  return prefetchQueuedNow & stage[2].kind = MainPrefetch & stage[2].thread = t;
+end;
+
+-- A queued hardware prefetch that a request joined allocates in that
+-- request's class, and one queued too long in the ownership class.
+function PrefetchClass(t: Thread): MissClass;
+var l: Line;
+begin
+  l := thread[t].prefetch.line;
+  if exists u: Thread do thread[u].demand.valid & thread[u].demand.line = l endexists then
+    return DemandMiss;
+  endif;
+  if exists u: Thread do thread[u].own.valid & thread[u].own.line = l endexists |
+     thread[t].prefetch.aged then
+    return OwnMiss;
+  endif;
+  return PrefetchMiss;
+end;
+
+-- The prefetch class allocates while the queued primaries, itself included,
+-- leave PrefetchMinFree - 1 MSHRs free.
+function PrefetchGrantRoom(): boolean;
+begin
+  return FreeMshrs() + 1 >= QueuedPrimaries() + PrefetchMinFree;
+end;
+
 -- An entry that waits behind another thread's miss or a write-back buffer is
 -- not offered, so it never takes the allocation slot from one that can move.
 function Offered(t: Thread; c: MissClass): boolean;
@@ -1575,22 +1626,36 @@ begin
   if InBuffer(entry.line) then
     return false;
   endif;
-  return exists m: MshrId do !mshr[m].valid endexists;
+  if c = PrefetchMiss & QueuedNow(t) then
+    return false;
+  endif;
+  if c = PrefetchMiss & PrefetchClass(t) = PrefetchMiss & !PrefetchGrantRoom() then
+    return false;
+  endif;
+  return FreeMshrs() > 0;
 end;
 
--- A queued hardware prefetch that a request joined allocates in that
--- request's class.
-function PrefetchClass(t: Thread): MissClass;
+-- A request has joined the queued prefetch of thread t
+function PrefetchJoined(t: Thread): boolean;
 var l: Line;
 begin
   l := thread[t].prefetch.line;
-  if exists u: Thread do thread[u].demand.valid & thread[u].demand.line = l endexists then
-    return DemandMiss;
+  return exists u: Thread do
+    thread[u].demand.valid & thread[u].demand.line = l |
+    thread[u].own.valid & thread[u].own.line = l
+  endexists;
+end;
+
+-- A joined or aged prefetch needs only a free MSHR, whatever the room
+function UrgentPrefetch(t: Thread): boolean;
+var l: Line;
+begin
+  if !thread[t].prefetch.valid then
+    return false;
   endif;
-  if exists u: Thread do thread[u].own.valid & thread[u].own.line = l endexists then
-    return OwnMiss;
-  endif;
-  return PrefetchMiss;
+  l := thread[t].prefetch.line;
+  return !MshrOn(l) & !InBuffer(l) & !QueuedNow(t) &
+         (thread[t].prefetch.aged | PrefetchJoined(t));
 end;
 
 -- Each cycle the miss queues offer one entry to the MSHRs, demand misses
@@ -1598,8 +1663,13 @@ end;
 -- its request.
 procedure MissUnits();
 var done: boolean;
+    room: boolean;
+    urgent: boolean;
 begin
   done := false;
+  room := PrefetchGrantRoom();
+  urgent := FreeMshrs() > 0 &
+    exists t: Thread do UrgentPrefetch(t) endexists;
   for c: MissClass do
     for t: Thread do
       if !done & Offered(t, c) & c != PrefetchMiss then
@@ -1607,11 +1677,24 @@ begin
         done := true;
       endif;
       if !done & Offered(t, PrefetchMiss) & PrefetchClass(t) = c then
+        if !room & PrefetchJoined(t) then
+          joinedOverRoom := true;
+        elsif !room & thread[t].prefetch.aged then
+          agedOverRoom := true;
+        endif;
         Allocate(t, PrefetchMiss);
         done := true;
       endif;
     endfor;
+
+    -- the other sets' miss comes after this set's demand misses
+    if !done & otherQueued & !otherWaits & c = DemandMiss & FreeMshrs() > 0 then
+      otherHeld := otherHeld + 1;
+      otherQueued := false;
+      done := true;
+    endif;
   endfor;
+  assert !urgent | done "a joined or aged prefetch waited with an MSHR free";
 
   for m: MshrId do
     if mshr[m].valid & mshr[m].state = Pending & way[mshr[m].way].state = I &
@@ -1661,10 +1744,14 @@ procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
                 drainValid: boolean; dt: Thread;
                 prefetchValid: boolean; pt: Thread; pl: Line; pu: boolean);
 begin
+  roomDropSeen := false;
+  joinedOverRoom := false;
+  agedOverRoom := false;
   S1(stage[1]);
   S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
   MissUnits();
+  prefetchQueuedNow := false;
   Receive();
   stage[2] := stage[1];
   stage[1] := stage[0];
@@ -1673,11 +1760,17 @@ begin
   stage[0].side := NoSide;
 end;
 
+function EventsSpent(): 0..OpBudget + PeerBudget + MaintBudget + PrefetchBudget + OtherBudget;
+begin
+  return (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) +
+         (PrefetchBudget - prefetchLeft) + (OtherBudget - otherLeft);
+end;
+
 function EventLeft(): boolean;
 var ordinary: 0..OpBudget + PeerBudget + MaintBudget;
 begin
   ordinary := (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft);
-  return ordinary < OrdinaryBudget & ordinary + (PrefetchBudget - prefetchLeft) < EventBudget;
+  return ordinary < OrdinaryBudget & EventsSpent() < EventBudget;
 end;
 
 function CanRequest(t: Thread; o: CoreOp; l: Line): boolean;
@@ -1707,14 +1800,18 @@ begin
     forall t: Thread do !lrHold[t].valid endforall &
     forall w: Way do !evictPending[w] & !way[w].reserved endforall &
     !wbValid & !wbTaken & !scValid & !snpValid & !fillValid & !compValid & !maintValid &
+    otherHeld = 0 & !otherQueued &
     reqLink.count = 0 & upLink.count = 0 & rspLink.count = 0;
 end;
 
 function CanPrefetch(): boolean;
 begin
-  return prefetchLeft > 0 &
-         (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) <
-         EventBudget;
+  return prefetchLeft > 0 & EventsSpent() < EventBudget;
+end;
+
+function CanMissElsewhere(): boolean;
+begin
+  return otherLeft > 0 & !otherQueued & EventsSpent() < EventBudget;
 end;
 
 ruleset t: Thread; o: CoreOp; l: Line; dt: Thread do
@@ -1814,7 +1911,51 @@ ruleset t: Thread do
   begin
     EndLRHold(t);
   endrule;
+
+  -- The 64-cycle age of a queued prefetch may come at any time. Without
+  -- misses of other sets the room rule never holds a queued prefetch back and
+  -- no entry of the ownership class competes with it, so the age is left out.
+  rule "queued prefetch ages"
+    OtherBudget > 0 & thread[t].prefetch.valid & !thread[t].prefetch.aged &
+    !MshrOn(thread[t].prefetch.line)
+  ==>
+  begin
+    thread[t].prefetch.aged := true;
+  endrule;
 end;
+
+-- OTHER SETS
+
+-- Misses of other sets take MSHRs at once, or take fewer and queue one
+-- demand miss, which may first wait for a write-back buffer of its set.
+ruleset held: 0..MshrCount; queue: boolean; waits: boolean do
+  rule "misses of other sets"
+    CanMissElsewhere() & held <= FreeMshrs() &
+    (queue & held < MshrCount | !queue & held > 0 & !waits)
+  ==>
+  begin
+    otherLeft := otherLeft - 1;
+    otherHeld := otherHeld + held;
+    if queue then
+      otherQueued := true;
+      otherWaits := waits;
+    endif;
+  endrule;
+end;
+
+rule "miss of another set completes"
+  otherHeld > 0
+==>
+begin
+  otherHeld := otherHeld - 1;
+endrule;
+
+rule "write-back buffer of another set acknowledged"
+  otherQueued & otherWaits
+==>
+begin
+  otherWaits := false;
+endrule;
 
 ruleset l: Line do
   rule "fill hold expires"
@@ -1997,7 +2138,7 @@ end;
 -- state that cannot drain is left without a move.
 rule "finished"
   Drained() & !(opsLeft > 0 & EventLeft()) & !(maintLeft > 0 & EventLeft()) &
-  !(peerLeft > 0 & EventLeft()) & !CanPrefetch()
+  !(peerLeft > 0 & EventLeft()) & !CanPrefetch() & !CanMissElsewhere()
 ==>
 begin
   finished := !finished;
@@ -2069,6 +2210,14 @@ begin
   maintLeft := MaintBudget;
   prefetchLeft := PrefetchBudget;
   finished := false;
+  otherHeld := 0;
+  otherQueued := false;
+  otherWaits := false;
+  otherLeft := OtherBudget;
+  prefetchQueuedNow := false;
+  roomDropSeen := false;
+  joinedOverRoom := false;
+  agedOverRoom := false;
   reqLink.count := 0;
   upLink.count := 0;
   rspLink.count := 0;
@@ -2107,8 +2256,19 @@ invariant "a reservation is on a line that is here"
 invariant "only a present line carries the prefetched mark"
   forall w: Way do !way[w].prefetched | way[w].state != I endforall;
 
--- The prefetch run must reach the paths of a hardware prefetch that upgrades
--- a line in S and of one that waits for the write-back buffer.
+invariant "a reserved way has its miss"
+  forall w: Way do
+    !way[w].reserved |
+    exists m: MshrId do mshr[m].valid & mshr[m].way = w endexists |
+    exists t: Thread do
+      thread[t].demand.valid & thread[t].demand.hasWay & thread[t].demand.way = w |
+      thread[t].own.valid & thread[t].own.hasWay & thread[t].own.way = w |
+      thread[t].prefetch.valid & thread[t].prefetch.hasWay & thread[t].prefetch.way = w
+    endexists
+  endforall;
+
+-- The runs with a prefetch must reach the paths of a hardware prefetch that
+-- upgrades a line in S and of one that waits for the write-back buffer.
 cover "hardware PREFETCH.W upgrades a line in S"
   PrefetchBudget = 0 |
   exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].state = SM_A endexists;
@@ -2119,3 +2279,14 @@ cover "hardware prefetch waits for the write-back buffer"
     thread[t].prefetch.valid & thread[t].prefetch.hasWay & !thread[t].prefetch.upgrade &
     InBuffer(thread[t].prefetch.line)
   endexists;
+
+-- The shortage run must reach the drop for want of MSHRs and the allocation
+-- of a joined and of an aged prefetch that the room rule would hold back.
+cover "hardware prefetch dropped for want of MSHRs"
+  PrefetchBudget = 0 | OtherBudget = 0 | roomDropSeen;
+
+cover "joined prefetch allocated over the room rule"
+  PrefetchBudget = 0 | OtherBudget = 0 | joinedOverRoom;
+
+cover "aged prefetch allocated over the room rule"
+  PrefetchBudget = 0 | OtherBudget = 0 | agedOverRoom;
