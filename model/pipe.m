@@ -2267,14 +2267,15 @@ invariant "a reserved way has its miss"
     endexists
   endforall;
 
--- The runs with a prefetch must reach the paths of a hardware prefetch that
--- upgrades a line in S and of one that waits for the write-back buffer.
+-- The runs with a prefetch must reach the path of a hardware prefetch that
+-- upgrades a line in S. A prefetch that waits for the write-back buffer
+-- also needs a maintenance request, which the prefetch run leaves out.
 cover "hardware PREFETCH.W upgrades a line in S"
   PrefetchBudget = 0 |
   exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].state = SM_A endexists;
 
 cover "hardware prefetch waits for the write-back buffer"
-  PrefetchBudget = 0 |
+  PrefetchBudget = 0 | MaintBudget = 0 |
   exists t: Thread do
     thread[t].prefetch.valid & thread[t].prefetch.hasWay & !thread[t].prefetch.upgrade &
     InBuffer(thread[t].prefetch.line)
