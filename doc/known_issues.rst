@@ -428,23 +428,24 @@ Formal
   ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
   can fail on time alone.
 - The pipeline protocol model runs with at most four new events, at most
-  one of them a hardware prefetch. It leaves out AMOs, partial drains, core
-  prefetches, FENCE, replacement, partition masks, way disable, the hold
-  timers, more than one request per thread in flight, link credits and
-  activity, and of the prefetcher its training, the candidate register with
-  the offer rule and the give-back of a pass dropped for room, the wait of a
-  candidate, the 64-cycle age of a queued prefetch, the queue room rule and
-  the quiesced report. With one way, a
-  prefetch never meets a shortage of MSHRs, so the model checks neither the
-  drop before a way is reserved nor the allocation class of a joined or aged
-  prefetch, and a copy without the rule that a PREFETCH.W joins a miss
-  already queued on its line in S found no error either (Marikina-L1D
-  protocol, Models).
-- ``make model`` passes within the five-minute limit of each run on a
-  quiet machine (58 s for the prefetch run with a checker thread a core), but
-  with two checker threads under a load of 60 to 90 the prefetch run took
-  490 s. A run on a busy or two-core machine can therefore still stop at the
-  limit.
+  one of them a hardware prefetch, and its run with a prefetch and no misses
+  of other sets has no maintenance request. It leaves out AMOs, partial
+  drains, core prefetches, FENCE, replacement, partition masks, way disable,
+  the hold timers, more than one request per thread in flight, link credits
+  and activity, and of the prefetcher its training, the candidate register
+  with the offer rule and the give-back of a pass dropped for room, the wait
+  of a candidate, the count of the 64-cycle age (a queued prefetch may age
+  at any time), the queue room rule, ownership requests of other sets and
+  the quiesced report. MSHRs run short only through abstract misses of other
+  sets. The rule that a PREFETCH.W is dropped beside a miss already queued on
+  its line in S is not checked, because the case needs five events and the
+  model could not tell it apart (Marikina-L1D protocol, Models).
+- ``make model`` with two checker threads passed each run within the
+  five-minute limit of a run at a load of about 15 to 22 (the longest, the
+  prefetch run, in 194 s), but the run time follows the machine's load far
+  more than the state count. Before its cut the prefetch run passed the
+  limit at a load of 20 to 29, so a run on a busier machine can still stop
+  at the limit.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control

@@ -308,9 +308,12 @@ the counterexamples listed under Findings.
   rule keeps two MSHRs free after the queued misses, and one in builds of
   fewer than eight MSHRs, so the pipeline model keeps one of its two.
 - MSHRs go to demand misses first, then ownership requests, then prefetches.
-  A queued prefetch that a demand or ownership request has joined is
-  allocated in that request's class, and one queued for 64 cycles in the
-  ownership class, which the pipeline model leaves out.
+  A queued prefetch of the prefetch class is given its MSHR only while every
+  queued primary, itself included, can still take one and one more stays
+  free (none more in builds of fewer than eight MSHRs). A queued prefetch
+  that a demand or ownership request has joined is allocated in that
+  request's class, and one queued for 64 cycles in the ownership class, both
+  without the room rule. The pipeline model lets the age come at any time.
 - An SC that finds its line in S joins a miss already queued on the line,
   as a store does, instead of queueing an upgrade of its own.
 - The fill of an MSHR that a hardware prefetch created sets the prefetched
@@ -329,7 +332,7 @@ least one. The test column gives the rounds in which it happened, the same
 in both simulators (``make test-top``, seed 1). The first group confirms a
 decision above by showing the counterexample for the rule it replaced. The
 second group changed a rule. The last case belongs to the hardware
-prefetcher, and its test will be written with the prefetcher.
+prefetcher.
 
 .. list-table::
    :header-rows: 1
@@ -491,7 +494,7 @@ Models
      - 172,538
      - 6 s
      - no error
-   * - pipeline (``pipe.m``), run without and with a hardware prefetch
+   * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
        its cycle, a core access behind a changed way replaying and a snoop
        taking the new state in its S2, ownership, maintenance and eviction
@@ -501,53 +504,97 @@ Models
        half with word lock, holds, snoop table of one, fill buffer of one,
        maintenance (invalidate, clean, tag parity), hardware prefetch passes
        (PREFETCH.R or PREFETCH.W of either thread for either line) with their
-       queue entries, MSHR classes and prefetched mark, a PREFETCH.W that
-       upgrades a line in S with CleanUnique, a prefetch that waits for the
-       write-back buffer's WbAck, a home with an
-       abstract peer, at most four new events in a run (core requests from
-       either thread, up to two peer requests, up to two maintenance
-       requests, and in the second run one prefetch with at most three of
-       the others)
+       queue entries, MSHR classes, room rules and prefetched mark, a
+       PREFETCH.W that upgrades a line in S with CleanUnique, a prefetch that
+       waits for the write-back buffer's WbAck, misses of other sets that
+       hold MSHRs or queue a demand miss, the 64-cycle age of a queued
+       prefetch, a home with an abstract peer, at most four new events in a
+       run (below)
      - as the message model, plus one way per line, owned entries point at
        their line in E or M, reservations only on present lines, captured
        loads, the prefetched mark only on a present line and never left by
-       a fill that a request joined, a state that cannot drain
-       (stuttering), and in the prefetch run that the upgrade and the wait
-       for the buffer are reached (``cover``)
-     - 2,709,574 and 3,265,908
-     - 46 s and 58 s
+       a fill that a request joined, every reserved way has a queued miss or
+       an MSHR, a joined or aged prefetch never waits while an MSHR is free,
+       a state that cannot drain (stuttering), and that the runs with a
+       prefetch reach the upgrade, and the third run the wait for the
+       buffer, the drop for want of MSHRs and the allocation of a joined and
+       of an aged prefetch that the room rule would hold back (``cover``)
+     - 2,709,574, 2,098,865 and 1,646,363
+     - 175 s, 194 s and 129 s
      - no error
 
-The figures were measured by ``make model``, which runs the checker with one
-thread for each core of the machine, on the 8-core machine at a load of about
-10 (all three models in 255 s, compile included). With two checker threads
-under a load of 40 to 90 the two pipeline runs had taken 211 s and 490 s,
-and a run under load can still pass the five-minute limit of each run, so
-the run time is set by the machine far more than by the state count.
+The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
+machine, which other jobs shared at a load of about 15 to 22 (all four runs in
+793 s, compile included). The checker keeps its states unpacked, which
+took a run of 149,445 states on one thread from 14 to 16 s down to 12 s. The
+run time is set by the machine far more than by the state count, so a run on
+a busier machine can still stop at the limit.
+
+The second and third runs were cut to stay within the five-minute limit of
+a run. With packed states and two checker threads, under a load of 20 to 29,
+the first run took 225 s, and the second, with up to two maintenance
+requests, passed the limit
+with packed and with unpacked states (2.9 million of its 3.3 million states
+in 271 s). With one maintenance request it still passed the limit (2.0
+million states in 287 s at a load of about 22, beside a run of a deliberate
+fault), so the second run has none. A prefetch with a maintenance request
+and one other event is still in the third run, whose budgets also take runs
+without a burst. Without a maintenance request no prefetch finds its line in
+the write-back buffer within four events. The home answers the WriteBack of
+a victim before the miss that evicted it, and the prefetch finds no way
+until that miss has filled, so only the third run reaches the case. A first
+form of the third run, with more kinds of burst and packed states, took
+466 s for 3,157,187 states at a load of about 29, and its bursts were cut to
+those below.
 
 A new event is a core request that is not a replay, a peer read or
-ownership request, a maintenance request, or a prefetch candidate that the
-arbiter takes. Replays, drains, fills, hold expiry and the peer's silent
-eviction are free. ``make model`` checks the pipeline model twice, with four
-core, peer or maintenance events and no prefetch, and with one prefetch and
-at most three of the others, which together take every run of four events.
-In a single run of both, 5,789,110 states took 270 s under a load of 8 to
-14, too close to the limit. With five events (three core
-requests, one peer request and one maintenance request) the same rules were
-checked by hand outside ``make model``, with no error, in 8,421,343 states and
-215 s, which leaves too little margin for the make target. Runs
+ownership request, a maintenance request, a prefetch candidate that the
+arbiter takes, or a burst of misses of other sets. Replays, drains, fills,
+hold expiry, the peer's silent eviction, the age of a queued prefetch, the
+completion of another set's miss and the WbAck that its queued miss waits
+for are free. ``make model`` checks the pipeline model three times:
+
+- with four core, peer or maintenance events and no prefetch;
+- with one prefetch and at most three core or peer events, and no
+  maintenance request;
+- with one prefetch, one burst of misses of other sets and at most two of
+  the others.
+
+In a single run of the first two, 5,789,110 states took 270 s under a load
+of 8 to 14, too close to the limit. With five events (three core requests,
+one peer request and one maintenance request) the rules of the first run
+were checked by hand outside ``make model``, with no error, in 8,421,343
+states and 215 s, which leaves too little margin for the make target. Runs
 with five or more events are therefore not part of ``make model``.
 
-To see that four events still reach the pipeline findings, we checked copies
+With one way, the misses of the set alone never run the MSHRs short. A
+prefetch finds a victim, or its line in S to upgrade, only while no MSHR
+holds the way for the other line, so no other primary miss of the set is
+queued beside it. A burst of misses of other sets stands for the traffic of
+the other sets. It takes one or both MSHRs at once, or takes at most one and
+queues one demand miss of another set, which may first wait for a
+write-back buffer of its own set. The queued miss counts among the queued
+primaries in both room rules and is allocated after the demand misses of
+the set, where the round robin of the RTL could also put it first. A
+hardware prefetch is offered for an MSHR from the cycle after its S2, as
+every queue entry is in the RTL, so that a burst can come between the two.
+The other misses of the model are offered in the cycle of their S2, as
+before. The age of a queued prefetch may come at any time in the third run.
+The other runs leave it out, because there the room rule never holds a
+queued prefetch back and no ownership request competes with it, so the age
+could change no allocation.
+
+To see that the runs still reach the pipeline findings, we checked copies
 of the model with one rule taken back each (deliberate test bugs, never in
-``model/``). Every copy below but the last two stopped with an error. The
+``model/``). Every copy below but the last stopped with an error. The
 states are those explored when it stopped, which vary a little from run to
-run with two checker threads. The last two copies were run with the budgets
-of the prefetch run and one checker thread. All but the last were made
-from the model before the upgrade of a line in S, the wait for the buffer
-and the SC that joins a queued miss were added, and have not been run again
-since. The last copy was made from the present model and run with the
-budgets of the prefetch run and two checker threads.
+run with two checker threads. The first ten copies were made from the
+model before the upgrade of a line in S, the wait for the buffer and the SC
+that joins a queued miss were added, and have not been run again since. The
+tenth, for ``model_prefetch_late_join``, was run with the budgets that the
+prefetch run had then and one checker thread. The last five were made from
+the model with misses of other sets and run with the budgets of the third
+run and two checker threads.
 
 .. list-table::
    :header-rows: 1
@@ -586,24 +633,39 @@ budgets of the prefetch run and two checker threads.
        (``model_prefetch_late_join``)
      - prefetched mark on a line that a request joined
      - 2,265,599
-   * - a queued prefetch dropped at MSHR allocation, its way left reserved
-     - none, no error found
-     - 3,228,903, as many as the model itself
+   * - an aged prefetch stays in the prefetch class and waits for room
+     - a joined or aged prefetch waited with an MSHR free
+     - 125,671
+   * - a joined prefetch stays in the prefetch class and waits for room
+     - a joined or aged prefetch waited with an MSHR free
+     - 28,703
+   * - a queued prefetch is dropped at MSHR allocation for want of room,
+       its way left reserved
+     - a reserved way has no queued miss or MSHR
+     - 47,676
+   * - the drop for want of MSHRs is decided after the victim is reserved
+     - a reserved way has no queued miss or MSHR
+     - 4,779
    * - a PREFETCH.W upgrades its line in S beside a miss already queued on
        the line
      - none, no error found
-     - 3,265,937, 29 more than the model
+     - 1,646,377, 14 more than the model
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
-rechecked this way. A miss on a line in S is offered for an MSHR in the
-cycle it is queued unless both MSHRs are busy or a write-back buffer holds
-the line, so within four events a PREFETCH.W seldom finds such a miss still
-queued, and the last copy shows that the model does not check the rule
-that it then joins the miss. The second row was a modelling slip rather than a
-protocol fault. One thread's joined demand miss took the allocation slot
-every cycle, while the ownership miss that it waited for never got an MSHR.
-The miss queue offers only entries that can allocate, and the model now does
-the same.
+rechecked this way. Copies of the model from before the misses of other
+sets, with a queued prefetch dropped at allocation or with the PREFETCH.W
+beside a queued miss, had found no error, because no queued prefetch then
+met a shortage of MSHRs. The PREFETCH.W beside a queued miss still finds no
+error. It needs a line in S (a peer read and a load), a store whose upgrade
+waits for an MSHR (the store and a burst) and the prefetch, which are five
+events. By our reasoning the model could not tell the rule apart even with
+five events, because an entry of a line that already has an MSHR is never
+offered and the upgrade's own pass clears it, where the RTL's miss queue
+would offer it for an MSHR of its own. The model therefore leaves that rule unchecked. The second row
+was a modelling slip rather than a protocol fault. One thread's joined
+demand miss took the allocation slot every cycle, while the ownership miss
+that it waited for never got an MSHR. The miss queue offers only entries
+that can allocate, and the model now does the same.
 
 Neither model lets a line have two WriteCleans in flight. The message model
 starts a clean only when no buffer holds the line, and the pipeline model has
@@ -618,36 +680,23 @@ is the only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the
 16-cycle timers (holds end at any time), and the round-robin MSHR allocation
 order (threads are offered in a fixed order, demand misses first, then
-ownership, then prefetches). Of the hardware prefetcher it leaves out
-training and the candidate register (a candidate is any thread, line and
-kind, taken in a cycle without a core request), and with them the offer
-that counts the prefetch passes in S0 to S2 and the give-back of a pass
-dropped for room. It also leaves out the eight-cycle wait of a candidate,
-the rule of two free queue entries (each thread has one prefetch entry),
-configuration park with its quiesced report, and runs with two prefetches.
-The MSHR room is the amended rule at the model's size, one MSHR free after
-the queued misses. The 64-cycle age of a queued prefetch is left out too.
-A copy of the model in which the age could end at any time, as the holds
-do, found no error in 4,335,927 states, a third more than without it, and
-took 498 s under a load of 30 to 40, so it is not part of ``make model``.
-With one way the age decides at most the cycle of an allocation (below).
+ownership, then prefetches, with the other sets' miss after the demand
+misses of the set). Of the hardware prefetcher it leaves out training and
+the candidate register (a candidate is any thread, line and kind, taken in
+a cycle without a core request), and with them the offer that counts the
+prefetch passes in S0 to S2 and the give-back of a pass dropped for room. It
+also leaves out the eight-cycle wait of a candidate, the rule of two free
+queue entries (each thread has one prefetch entry), configuration park with
+its quiesced report, runs with two prefetches, runs with a prefetch, a
+maintenance request and two other events, ownership requests of other sets,
+and the count of the age (a queued prefetch may age at once). The MSHR room
+is the amended rule at the model's size, one MSHR free after the queued
+misses.
 
-With one way, a prefetch finds a victim, or its line in S to upgrade, only
-while no MSHR holds the way for the other line, so both MSHRs are then free.
-A request offered for an MSHR in the same cycle as a queued prefetch has
-taken the prefetch's way or line, and the allocation of one of the two then
-drops it. So the drop for want of MSHRs never decides anything, and the
-allocation class of a joined or aged prefetch decides at most the cycle in
-which a request gets its MSHR. The copy of the model that dropped a queued
-prefetch at allocation, above, was run before the upgrade and the wait for
-the buffer were added, and explored exactly the states of the model. These
-rules are written into the model as the decisions above state them, but the
-model does not check them. A model with
-two ways could, and we have not run one. Tags change with the line
-state in S2, and S1 reads both before that write. A core access replays on
-any change to a way between its S1 and S2, which is wider than the rule of
-the RTL. Side operations never share a slot with a core access because
-lines have one word. The 2-way case of DR-6 (one line in two ways) needs
-three lines to keep evictions and is not in the run that ``make model``
-makes. The link credits and the activity signals are not modelled, and the
-reset is modelled in the message model only.
+Tags change with the line state in S2, and S1 reads both before that write.
+A core access replays on any change to a way between its S1 and S2, which is
+wider than the rule of the RTL. Side operations never share a slot with a
+core access because lines have one word. The 2-way case of DR-6 (one line in
+two ways) needs three lines to keep evictions and is not in the run that
+``make model`` makes. The link credits and the activity signals are not
+modelled, and the reset is modelled in the message model only.
