@@ -433,8 +433,19 @@ end;
 
 -- VICTIM
 
+-- A queued upgrade keeps the way of its line in S until it has an MSHR
+function UpgradeQueued(w: Way): boolean;
+begin
+  return exists t: Thread do
+    thread[t].demand.valid & thread[t].demand.upgrade & thread[t].demand.way = w |
+    thread[t].own.valid & thread[t].own.upgrade & thread[t].own.way = w |
+    thread[t].prefetch.valid & thread[t].prefetch.upgrade & thread[t].prefetch.way = w
+  endexists;
+end;
+
 -- An invalid way first, else a way that is neither reserved, evicting, under
--- an MSHR nor held. A clean victim is dropped, a dirty one is marked evicting.
+-- an MSHR or a queued upgrade, nor held. A clean victim is dropped, a dirty
+-- one is marked evicting.
 procedure FindVictim(var found: boolean; var pick: Way);
 begin
   found := false;
@@ -447,7 +458,7 @@ begin
   endfor;
   for w: Way do
     if !found & way[w].state != I & !way[w].reserved & !way[w].evicting &
-       !MshrOn(way[w].tag) & !Held(way[w].tag) & !Locked(way[w].tag) then
+       !MshrOn(way[w].tag) & !UpgradeQueued(w) & !Held(way[w].tag) & !Locked(way[w].tag) then
       found := true;
       pick := w;
     endif;
