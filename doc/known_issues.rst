@@ -441,11 +441,11 @@ Formal
   its line in S is not checked, because the case needs five events and the
   model could not tell it apart (Marikina-L1D protocol, Models).
 - ``make model`` with two checker threads passed each run within the
-  five-minute limit of a run at a load of about 15 to 22 (the longest, the
-  prefetch run, in 194 s), but the run time follows the machine's load far
-  more than the state count. Before its cut the prefetch run passed the
-  limit at a load of 20 to 29, so a run on a busier machine can still stop
-  at the limit.
+  five-minute limit of a run, but the prefetch run took 261 s at a load of
+  22 to 29, close to the limit. The run time follows the machine's load far
+  more than the state count, and before its cut the prefetch run passed the
+  limit at a similar load, so a run on a busier machine can stop at the
+  limit.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on
   fill completions being three cycles apart. That spacing comes from the
   install path, which keeps one fill in the pipeline, and thread control

@@ -313,9 +313,13 @@ the counterexamples listed under Findings.
   free (none more in builds of fewer than eight MSHRs). A queued prefetch
   that a demand or ownership request has joined is allocated in that
   request's class, and one queued for 64 cycles in the ownership class, both
-  without the room rule. The pipeline model lets the age come at any time.
+  without the room rule. The pipeline model lets the age come at any time
+  in its run with misses of other sets.
 - An SC that finds its line in S joins a miss already queued on the line,
   as a store does, instead of queueing an upgrade of its own.
+- A queued upgrade keeps the way of its line in S until it has its MSHR. A
+  miss does not take that way as its victim, and replays if it finds no
+  other.
 - The fill of an MSHR that a hardware prefetch created sets the prefetched
   mark only when no request has joined it. Requests still waiting in a miss
   queue on the line count as well as those merged into the MSHR.
@@ -492,7 +496,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 6 s
+     - 4 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -519,16 +523,18 @@ Models
        prefetch reach the upgrade, and the third run the wait for the
        buffer, the drop for want of MSHRs and the allocation of a joined and
        of an aged prefetch that the room rule would hold back (``cover``)
-     - 2,709,574, 2,098,865 and 1,646,363
-     - 175 s, 194 s and 129 s
+     - 2,709,490, 2,098,083 and 1,646,339
+     - 149 s, 261 s and 134 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
-machine, which other jobs shared at a load of about 15 to 22 (all four runs in
-793 s, compile included). The checker keeps its states unpacked, which
-took a run of 149,445 states on one thread from 14 to 16 s down to 12 s. The
-run time is set by the machine far more than by the state count, so a run on
-a busier machine can still stop at the limit.
+machine, which other jobs shared. The one-minute load average that uptime
+gave was about 4 during the message model and rose from 8 to 30 during the
+first pipeline run, and it stayed between 22 and 31 during the other two.
+All four runs took 836 s, compile included. The checker keeps its states
+unpacked, which took a run of 149,445 states on one thread from 14 to 16 s
+down to 12 s. The run time is set by the machine far more than by the state
+count, so a run on a busier machine can still stop at the limit.
 
 The second and third runs were cut to stay within the five-minute limit of
 a run. With packed states and two checker threads, under a load of 20 to 29,
