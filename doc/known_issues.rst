@@ -440,10 +440,18 @@ Formal
   sets. The rule that a PREFETCH.W is dropped beside a miss already queued on
   its line in S is not checked, because the case needs five events and the
   model could not tell it apart (Marikina-L1D protocol, Models).
+- Marikina-L1D architecture and unit interfaces do not say what a queued
+  upgrade does when its line in S is removed before it has its MSHR. The
+  protocol's rule (Marikina-L1D protocol, Decisions) keeps the way reserved
+  and sends the entry as ReadUnique, and the pipeline model checks it for
+  stores, SCs and hardware PREFETCH.W, but it has not been compared with the
+  RTL, and none of the tests that Marikina-L1D verification lists aims at
+  that window.
 - ``make model`` with two checker threads passed each run within the
-  five-minute limit of a run, but the prefetch run took 261 s at a load of
-  22 to 29, close to the limit. The run time follows the machine's load far
-  more than the state count, and before its cut the prefetch run passed the
+  five-minute limit of a run, the longest in 187 s at a load of 19 to 27.
+  The run time follows the machine's load far more than the state count. A
+  run of the model before its last change took 261 s for the prefetch run
+  at a load of 22 to 29, and before its cut the prefetch run passed the
   limit at a similar load, so a run on a busier machine can stop at the
   limit.
 - The fill hold bound of Marikina-L1D architecture, section Holds, rests on

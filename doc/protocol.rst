@@ -140,6 +140,10 @@ Snoops (lookup pass in S2, and for a dirty line a data pass):
    * - S under SM_A
      - SnpResp S
      - SnpResp I; way stays reserved; MSHR continues as IM_D
+   * - S with an upgrade queued
+     - SnpResp S
+     - SnpResp I; way reserved for the queued entry, which is sent as
+       ReadUnique
    * - I, line in WB_A with data
      - SnpResp I with the buffer's data, dirty
      - the same
@@ -179,6 +183,9 @@ Evictions, sweeps and maintenance:
    * - S under SM_A
      - sweep, maintenance
      - skipped and retried once the MSHR completes
+   * - S with an upgrade queued
+     - swept, invalidated, tag parity error
+     - I; way reserved for the queued entry, which is sent as ReadUnique
    * - S under SM_A
      - tag parity error
      - tag rewritten from the MSHR's address, line kept
@@ -319,7 +326,11 @@ the counterexamples listed under Findings.
   as a store does, instead of queueing an upgrade of its own.
 - A queued upgrade keeps the way of its line in S until it has its MSHR. A
   miss does not take that way as its victim, and replays if it finds no
-  other.
+  other. A snoop or maintenance that removes the line first leaves the way
+  reserved, and the entry is sent as ReadUnique into it, as an MSHR in SM_A
+  continues as IM_D. The queue never drops a miss it has taken, so a
+  hardware PREFETCH.W queued on a line in S is sent even when it loses the
+  line.
 - The fill of an MSHR that a hardware prefetch created sets the prefetched
   mark only when no request has joined it. Requests still waiting in a miss
   queue on the line count as well as those merged into the MSHR.
@@ -496,7 +507,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 4 s
+     - 8 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -509,7 +520,8 @@ Models
        maintenance (invalidate, clean, tag parity), hardware prefetch passes
        (PREFETCH.R or PREFETCH.W of either thread for either line) with their
        queue entries, MSHR classes, room rules and prefetched mark, a
-       PREFETCH.W that upgrades a line in S with CleanUnique, a prefetch that
+       PREFETCH.W that upgrades a line in S with CleanUnique and is sent as
+       ReadUnique when it loses the line while queued, a prefetch that
        waits for the write-back buffer's WbAck, misses of other sets that
        hold MSHRs or queue a demand miss, the 64-cycle age of a queued
        prefetch, a home with an abstract peer, at most four new events in a
@@ -519,22 +531,24 @@ Models
        loads, the prefetched mark only on a present line and never left by
        a fill that a request joined, every reserved way has a queued miss or
        an MSHR, a joined or aged prefetch never waits while an MSHR is free,
-       a state that cannot drain (stuttering), and that the runs with a
-       prefetch reach the upgrade, and the third run the wait for the
-       buffer, the drop for want of MSHRs and the allocation of a joined and
-       of an aged prefetch that the room rule would hold back (``cover``)
-     - 2,709,490, 2,098,083 and 1,646,339
-     - 149 s, 261 s and 134 s
+       a queued hardware prefetch is never dropped, a state that cannot
+       drain (stuttering), and that the first run reaches a queued store or
+       SC upgrade that loses its line, the runs with a prefetch the upgrade,
+       the second run a queued upgrade of a prefetch that loses its line,
+       and the third run the wait for the buffer, the drop for want of MSHRs
+       and the allocation of a joined and of an aged prefetch that the room
+       rule would hold back (``cover``)
+     - 2,709,603, 2,098,213 and 1,646,339
+     - 187 s, 159 s and 102 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
 machine, which other jobs shared. The one-minute load average that uptime
-gave was about 4 during the message model and rose from 8 to 30 during the
-first pipeline run, and it stayed between 22 and 31 during the other two.
-All four runs took 836 s, compile included. The checker keeps its states
-unpacked, which took a run of 149,445 states on one thread from 14 to 16 s
-down to 12 s. The run time is set by the machine far more than by the state
-count, so a run on a busier machine can still stop at the limit.
+gave was about 11 during the message model and between 19 and 28 during the
+pipeline runs. All four runs took 802 s, compile included. The checker keeps
+its states unpacked, which took a run of 149,445 states on one thread from
+14 to 16 s down to 12 s. The run time is set by the machine far more than by
+the state count, so a run on a busier machine can still stop at the limit.
 
 The second and third runs were cut to stay within the five-minute limit of
 a run. With packed states and two checker threads, under a load of 20 to 29,
@@ -590,17 +604,20 @@ The other runs leave it out, because there the room rule never holds a
 queued prefetch back and no ownership request competes with it, so the age
 could change no allocation.
 
-To see that the runs still reach the pipeline findings, we checked copies
-of the model with one rule taken back each (deliberate test bugs, never in
-``model/``). Every copy below but the last stopped with an error. The
-states are those explored when it stopped, which vary a little from run to
-run with two checker threads. The first ten copies were made from the
-model before the upgrade of a line in S, the wait for the buffer and the SC
-that joins a queued miss were added, and have not been run again since. The
-tenth, for ``model_prefetch_late_join``, was run with the budgets that the
-prefetch run had then and one checker thread. The last five were made from
-the model with misses of other sets and run with the budgets of the third
-run and two checker threads.
+To see that the runs still reach the pipeline findings, we checked copies of
+the model with one rule taken back each (deliberate test bugs, never in
+``model/``). Every copy below stopped with an error, except the one with a
+PREFETCH.W beside a queued miss. The states are those explored when it
+stopped, which vary a little from run to run with two checker threads. The
+first ten copies were made from the model before the upgrade of a line in S,
+the wait for the buffer and the SC that joins a queued miss were added, and
+have not been run again since. The tenth, for ``model_prefetch_late_join``,
+was run with the budgets that the prefetch run had then and one checker
+thread. The next five were made from the model with misses of other sets and
+run with the budgets of the third run and two checker threads. The copy for
+a queued upgrade that loses its line was made from the present model before
+its cover of a store or SC upgrade was added, and run with the budgets of
+the second run and two checker threads.
 
 .. list-table::
    :header-rows: 1
@@ -656,6 +673,10 @@ run and two checker threads.
        the line
      - none, no error found
      - 1,646,377, 14 more than the model
+   * - a queued upgrade that loses its line stays out of victim choice, but
+       its way is not reserved
+     - fill into a way that is not reserved
+     - 1,470,394
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
 rechecked this way. Copies of the model from before the misses of other

@@ -219,6 +219,8 @@ var
   roomDropSeen: boolean;          -- ghosts, set in one cycle for the covers
   joinedOverRoom: boolean;
   agedOverRoom: boolean;
+  coreUpgradeKept: boolean;       -- a queued store or SC upgrade lost its copy this cycle
+  prefetchUpgradeKept: boolean;   -- the same for a hardware PREFETCH.W
 
 -- HELPERS
 
@@ -477,6 +479,30 @@ begin
     ClearReservations(way[w].tag);
     Invalidate(w);
   endif;
+end;
+
+-- The queue never drops a miss it has taken. A queued upgrade whose line in
+-- S is removed keeps its way reserved and is sent as ReadUnique, as an MSHR
+-- in SM_A goes on as IM_D.
+procedure KeepUpgradeWay(w: Way; l: Line);
+begin
+  for t: Thread do
+    if thread[t].demand.valid & thread[t].demand.upgrade & thread[t].demand.line = l then
+      thread[t].demand.upgrade := false;
+      way[w].reserved := true;
+      coreUpgradeKept := true;
+    endif;
+    if thread[t].own.valid & thread[t].own.upgrade & thread[t].own.line = l then
+      thread[t].own.upgrade := false;
+      way[w].reserved := true;
+      coreUpgradeKept := true;
+    endif;
+    if thread[t].prefetch.valid & thread[t].prefetch.upgrade & thread[t].prefetch.line = l then
+      thread[t].prefetch.upgrade := false;
+      way[w].reserved := true;
+      prefetchUpgradeKept := true;
+    endif;
+  endfor;
 end;
 
 -- Queue a miss for line l. Returns false when the access must replay.
@@ -777,6 +803,7 @@ begin
       way[w].reserved := true;
     endif;
     Invalidate(w);
+    KeepUpgradeWay(w, l);
   else
     way[w].state := S;
   endif;
@@ -1029,6 +1056,7 @@ begin
       ClearOwned(l);
       ClearReservations(l);
       Invalidate(w);
+      KeepUpgradeWay(w, l);
     endif;
   case Clean:
     if way[w].state = M then
@@ -1508,8 +1536,7 @@ begin
     thread[t].own.valid := false;
     thread[t].sb.asked := false;
   else
-    undefine thread[t].prefetch;
-    thread[t].prefetch.valid := false;
+    error "queued hardware prefetch dropped";
   endswitch;
 end;
 
@@ -1541,14 +1568,14 @@ begin
     return;
   endif;
 
-  -- A joined miss whose older miss has gone, or an upgrade whose shared copy
-  -- has gone, is dropped and the access tries again.
-  if !entry.hasWay & !InBuffer(entry.line) &
-     !OtherQueued(t, c, entry.line) |
-     entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
+  -- A joined miss whose older miss has gone is dropped and the access tries
+  -- again.
+  if !entry.hasWay & !InBuffer(entry.line) & !OtherQueued(t, c, entry.line) then
     Drop(t, c);
     return;
   endif;
+  assert !entry.upgrade | Holds(entry.way, entry.line) & way[entry.way].state = S
+    "queued upgrade without its shared line";
   if !entry.hasWay then
     return;
   endif;
@@ -1630,9 +1657,6 @@ begin
   endif;
   if !entry.hasWay then
     return !InBuffer(entry.line) & !OtherQueued(t, c, entry.line);
-  endif;
-  if entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
-    return true;
   endif;
   if InBuffer(entry.line) then
     return false;
@@ -1758,6 +1782,8 @@ begin
   roomDropSeen := false;
   joinedOverRoom := false;
   agedOverRoom := false;
+  coreUpgradeKept := false;
+  prefetchUpgradeKept := false;
   S1(stage[1]);
   S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
@@ -2229,6 +2255,8 @@ begin
   roomDropSeen := false;
   joinedOverRoom := false;
   agedOverRoom := false;
+  coreUpgradeKept := false;
+  prefetchUpgradeKept := false;
   reqLink.count := 0;
   upLink.count := 0;
   rspLink.count := 0;
@@ -2278,12 +2306,22 @@ invariant "a reserved way has its miss"
     endexists
   endforall;
 
+-- A line in S taken from under a queued store or SC upgrade needs four core
+-- or peer events, which only the first run has.
+cover "queued store or SC upgrade keeps its way after losing its line"
+  OrdinaryBudget < 4 | coreUpgradeKept;
+
 -- The runs with a prefetch must reach the path of a hardware prefetch that
--- upgrades a line in S. A prefetch that waits for the write-back buffer
--- also needs a maintenance request, which the prefetch run leaves out.
+-- upgrades a line in S. Its line can be taken while the upgrade is queued
+-- only with three core or peer events. A prefetch that waits for the
+-- write-back buffer also needs a maintenance request, which the prefetch run
+-- leaves out.
 cover "hardware PREFETCH.W upgrades a line in S"
   PrefetchBudget = 0 |
   exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].state = SM_A endexists;
+
+cover "queued hardware PREFETCH.W keeps its way after losing its line"
+  PrefetchBudget = 0 | OrdinaryBudget < 3 | prefetchUpgradeKept;
 
 cover "hardware prefetch waits for the write-back buffer"
   PrefetchBudget = 0 | MaintBudget = 0 |
