@@ -11,9 +11,11 @@ const
   PeerBudget: 2;                  -- peer reads and ownership requests
   MaintBudget: 2;                 -- maintenance requests
   PrefetchBudget: 1;              -- hardware prefetch candidates taken
-  OrdinaryBudget: 3;              -- core, peer and maintenance events together
+  OtherBudget: 1;                 -- misses of other sets
+  OrdinaryBudget: 2;              -- core, peer and maintenance events together
   EventBudget: 4;                 -- all of the above together
   PrefetchMinFree: 1;             -- free MSHRs, beyond queued primaries, a prefetch needs
+  MaxPrimaries: 7;                -- three entries a thread and one of another set
 
 type
   Thread: scalarset(2);
@@ -89,6 +91,7 @@ type
     hasWay: boolean;
     way: Way;
     upgrade: boolean;             -- the line is here in S, send CleanUnique
+    aged: boolean;                -- a prefetch queued too long, allocated as ownership
   end;
 
   ThreadRec: record
@@ -207,6 +210,17 @@ var
   maintLeft: 0..MaintBudget;
   prefetchLeft: 0..PrefetchBudget;
   finished: boolean;              -- toggles once everything has drained
+
+  otherHeld: 0..MshrCount;        -- MSHRs held by misses of other sets
+  otherQueued: boolean;           -- a demand miss of another set waits for an MSHR
+  otherWaits: boolean;            -- it waits for a write-back buffer of its set
+  otherLeft: 0..OtherBudget;
+  prefetchQueuedNow: boolean;     -- false again at the end of every cycle
+  roomDropSeen: boolean;          -- ghosts, set in one cycle for the covers
+  joinedOverRoom: boolean;
+  agedOverRoom: boolean;
+  coreUpgradeKept: boolean;       -- a queued store or SC upgrade lost its copy this cycle
+  prefetchUpgradeKept: boolean;   -- the same for a hardware PREFETCH.W
 
 -- HELPERS
 
@@ -421,8 +435,19 @@ end;
 
 -- VICTIM
 
+-- A queued upgrade keeps the way of its line in S until it has an MSHR
+function UpgradeQueued(w: Way): boolean;
+begin
+  return exists t: Thread do
+    thread[t].demand.valid & thread[t].demand.upgrade & thread[t].demand.way = w |
+    thread[t].own.valid & thread[t].own.upgrade & thread[t].own.way = w |
+    thread[t].prefetch.valid & thread[t].prefetch.upgrade & thread[t].prefetch.way = w
+  endexists;
+end;
+
 -- An invalid way first, else a way that is neither reserved, evicting, under
--- an MSHR nor held. A clean victim is dropped, a dirty one is marked evicting.
+-- an MSHR or a queued upgrade, nor held. A clean victim is dropped, a dirty
+-- one is marked evicting.
 procedure FindVictim(var found: boolean; var pick: Way);
 begin
   found := false;
@@ -435,7 +460,7 @@ begin
   endfor;
   for w: Way do
     if !found & way[w].state != I & !way[w].reserved & !way[w].evicting &
-       !MshrOn(way[w].tag) & !Held(way[w].tag) & !Locked(way[w].tag) then
+       !MshrOn(way[w].tag) & !UpgradeQueued(w) & !Held(way[w].tag) & !Locked(way[w].tag) then
       found := true;
       pick := w;
     endif;
@@ -456,6 +481,30 @@ begin
   endif;
 end;
 
+-- The queue never drops a miss it has taken. A queued upgrade whose line in
+-- S is removed keeps its way reserved and is sent as ReadUnique, as an MSHR
+-- in SM_A goes on as IM_D.
+procedure KeepUpgradeWay(w: Way; l: Line);
+begin
+  for t: Thread do
+    if thread[t].demand.valid & thread[t].demand.upgrade & thread[t].demand.line = l then
+      thread[t].demand.upgrade := false;
+      way[w].reserved := true;
+      coreUpgradeKept := true;
+    endif;
+    if thread[t].own.valid & thread[t].own.upgrade & thread[t].own.line = l then
+      thread[t].own.upgrade := false;
+      way[w].reserved := true;
+      coreUpgradeKept := true;
+    endif;
+    if thread[t].prefetch.valid & thread[t].prefetch.upgrade & thread[t].prefetch.line = l then
+      thread[t].prefetch.upgrade := false;
+      way[w].reserved := true;
+      prefetchUpgradeKept := true;
+    endif;
+  endfor;
+end;
+
 -- Queue a miss for line l. Returns false when the access must replay.
 procedure QueueMiss(var ok: boolean; var entry: MissEntry; l: Line; unique: boolean;
                     upgradeWay: Way; upgrade: boolean);
@@ -473,6 +522,7 @@ begin
   entry.line := l;
   entry.unique := unique;
   entry.upgrade := upgrade;
+  entry.aged := false;
   entry.hasWay := false;
   if upgrade then
     entry.hasWay := true;
@@ -753,6 +803,7 @@ begin
       way[w].reserved := true;
     endif;
     Invalidate(w);
+    KeepUpgradeWay(w, l);
   else
     way[w].state := S;
   endif;
@@ -1005,6 +1056,7 @@ begin
       ClearOwned(l);
       ClearReservations(l);
       Invalidate(w);
+      KeepUpgradeWay(w, l);
     endif;
   case Clean:
     if way[w].state = M then
@@ -1328,6 +1380,7 @@ begin
          st.seen[w].cleanPending != way[w].cleanPending;
 end;
 
+-- Misses of other sets share the MSHRs
 function FreeMshrs(): 0..MshrCount;
 var n: 0..MshrCount;
 begin
@@ -1337,14 +1390,18 @@ begin
       n := n + 1;
     endif;
   endfor;
-  return n;
+  assert n >= otherHeld "more MSHRs busy than there are";
+  return n - otherHeld;
 end;
 
 -- Queued entries that will take an MSHR of their own
-function QueuedPrimaries(): 0..3 * MshrCount;
-var n: 0..3 * MshrCount;
+function QueuedPrimaries(): 0..MaxPrimaries;
+var n: 0..MaxPrimaries;
 begin
   n := 0;
+  if otherQueued then
+    n := 1;
+  endif;
   for t: Thread do
     if thread[t].demand.valid & thread[t].demand.hasWay & !MshrOn(thread[t].demand.line) then
       n := n + 1;
@@ -1387,8 +1444,10 @@ begin
     return;
   endif;
   if FreeMshrs() < QueuedPrimaries() + PrefetchMinFree then
+    roomDropSeen := true;
     return;
   endif;
+  prefetchQueuedNow := true;
   if st.hit then
     QueueMiss(ok, thread[t].prefetch, l, true, w, true);
   elsif InBuffer(l) then
@@ -1402,6 +1461,7 @@ begin
     thread[t].prefetch.line := l;
     thread[t].prefetch.unique := st.unique;
     thread[t].prefetch.upgrade := false;
+    thread[t].prefetch.aged := false;
     thread[t].prefetch.hasWay := true;
     thread[t].prefetch.way := w;
   else
@@ -1476,8 +1536,7 @@ begin
     thread[t].own.valid := false;
     thread[t].sb.asked := false;
   else
-    undefine thread[t].prefetch;
-    thread[t].prefetch.valid := false;
+    error "queued hardware prefetch dropped";
   endswitch;
 end;
 
@@ -1509,14 +1568,14 @@ begin
     return;
   endif;
 
-  -- A joined miss whose older miss has gone, or an upgrade whose shared copy
-  -- has gone, is dropped and the access tries again.
-  if !entry.hasWay & !InBuffer(entry.line) &
-     !OtherQueued(t, c, entry.line) |
-     entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
+  -- A joined miss whose older miss has gone is dropped and the access tries
+  -- again.
+  if !entry.hasWay & !InBuffer(entry.line) & !OtherQueued(t, c, entry.line) then
     Drop(t, c);
     return;
   endif;
+  assert !entry.upgrade | Holds(entry.way, entry.line) & way[entry.way].state = S
+    "queued upgrade without its shared line";
   if !entry.hasWay then
     return;
   endif;
@@ -1548,6 +1607,36 @@ begin
   endfor;
 end;
 
+-- A prefetch queued by this cycle's S2 is offered from the next cycle, as
+-- every entry is in the RTL, so misses of other sets can come between.
+function QueuedNow(t: Thread): boolean;
+begin
+  return prefetchQueuedNow & stage[2].kind = MainPrefetch & stage[2].thread = t;
+end;
+
+-- A queued hardware prefetch that a request joined allocates in that
+-- request's class, and one queued too long in the ownership class.
+function PrefetchClass(t: Thread): MissClass;
+var l: Line;
+begin
+  l := thread[t].prefetch.line;
+  if exists u: Thread do thread[u].demand.valid & thread[u].demand.line = l endexists then
+    return DemandMiss;
+  endif;
+  if exists u: Thread do thread[u].own.valid & thread[u].own.line = l endexists |
+     thread[t].prefetch.aged then
+    return OwnMiss;
+  endif;
+  return PrefetchMiss;
+end;
+
+-- The prefetch class allocates while the queued primaries, itself included,
+-- leave PrefetchMinFree - 1 MSHRs free.
+function PrefetchGrantRoom(): boolean;
+begin
+  return FreeMshrs() + 1 >= QueuedPrimaries() + PrefetchMinFree;
+end;
+
 -- An entry that waits behind another thread's miss or a write-back buffer is
 -- not offered, so it never takes the allocation slot from one that can move.
 function Offered(t: Thread; c: MissClass): boolean;
@@ -1569,28 +1658,39 @@ begin
   if !entry.hasWay then
     return !InBuffer(entry.line) & !OtherQueued(t, c, entry.line);
   endif;
-  if entry.upgrade & !(Holds(entry.way, entry.line) & way[entry.way].state = S) then
-    return true;
-  endif;
   if InBuffer(entry.line) then
     return false;
   endif;
-  return exists m: MshrId do !mshr[m].valid endexists;
+  if c = PrefetchMiss & QueuedNow(t) then
+    return false;
+  endif;
+  if c = PrefetchMiss & PrefetchClass(t) = PrefetchMiss & !PrefetchGrantRoom() then
+    return false;
+  endif;
+  return FreeMshrs() > 0;
 end;
 
--- A queued hardware prefetch that a request joined allocates in that
--- request's class.
-function PrefetchClass(t: Thread): MissClass;
+-- A request has joined the queued prefetch of thread t
+function PrefetchJoined(t: Thread): boolean;
 var l: Line;
 begin
   l := thread[t].prefetch.line;
-  if exists u: Thread do thread[u].demand.valid & thread[u].demand.line = l endexists then
-    return DemandMiss;
+  return exists u: Thread do
+    thread[u].demand.valid & thread[u].demand.line = l |
+    thread[u].own.valid & thread[u].own.line = l
+  endexists;
+end;
+
+-- A joined or aged prefetch needs only a free MSHR, whatever the room
+function UrgentPrefetch(t: Thread): boolean;
+var l: Line;
+begin
+  if !thread[t].prefetch.valid then
+    return false;
   endif;
-  if exists u: Thread do thread[u].own.valid & thread[u].own.line = l endexists then
-    return OwnMiss;
-  endif;
-  return PrefetchMiss;
+  l := thread[t].prefetch.line;
+  return !MshrOn(l) & !InBuffer(l) & !QueuedNow(t) &
+         (thread[t].prefetch.aged | PrefetchJoined(t));
 end;
 
 -- Each cycle the miss queues offer one entry to the MSHRs, demand misses
@@ -1598,8 +1698,13 @@ end;
 -- its request.
 procedure MissUnits();
 var done: boolean;
+    room: boolean;
+    urgent: boolean;
 begin
   done := false;
+  room := PrefetchGrantRoom();
+  urgent := FreeMshrs() > 0 &
+    exists t: Thread do UrgentPrefetch(t) endexists;
   for c: MissClass do
     for t: Thread do
       if !done & Offered(t, c) & c != PrefetchMiss then
@@ -1607,11 +1712,24 @@ begin
         done := true;
       endif;
       if !done & Offered(t, PrefetchMiss) & PrefetchClass(t) = c then
+        if !room & PrefetchJoined(t) then
+          joinedOverRoom := true;
+        elsif !room & thread[t].prefetch.aged then
+          agedOverRoom := true;
+        endif;
         Allocate(t, PrefetchMiss);
         done := true;
       endif;
     endfor;
+
+    -- the other sets' miss comes after this set's demand misses
+    if !done & otherQueued & !otherWaits & c = DemandMiss & FreeMshrs() > 0 then
+      otherHeld := otherHeld + 1;
+      otherQueued := false;
+      done := true;
+    endif;
   endfor;
+  assert !urgent | done "a joined or aged prefetch waited with an MSHR free";
 
   for m: MshrId do
     if mshr[m].valid & mshr[m].state = Pending & way[mshr[m].way].state = I &
@@ -1661,10 +1779,16 @@ procedure Cycle(coreValid: boolean; t: Thread; o: CoreOp; l: Line;
                 drainValid: boolean; dt: Thread;
                 prefetchValid: boolean; pt: Thread; pl: Line; pu: boolean);
 begin
+  roomDropSeen := false;
+  joinedOverRoom := false;
+  agedOverRoom := false;
+  coreUpgradeKept := false;
+  prefetchUpgradeKept := false;
   S1(stage[1]);
   S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
   MissUnits();
+  prefetchQueuedNow := false;
   Receive();
   stage[2] := stage[1];
   stage[1] := stage[0];
@@ -1673,11 +1797,17 @@ begin
   stage[0].side := NoSide;
 end;
 
+function EventsSpent(): 0..OpBudget + PeerBudget + MaintBudget + PrefetchBudget + OtherBudget;
+begin
+  return (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) +
+         (PrefetchBudget - prefetchLeft) + (OtherBudget - otherLeft);
+end;
+
 function EventLeft(): boolean;
 var ordinary: 0..OpBudget + PeerBudget + MaintBudget;
 begin
   ordinary := (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft);
-  return ordinary < OrdinaryBudget & ordinary + (PrefetchBudget - prefetchLeft) < EventBudget;
+  return ordinary < OrdinaryBudget & EventsSpent() < EventBudget;
 end;
 
 function CanRequest(t: Thread; o: CoreOp; l: Line): boolean;
@@ -1707,14 +1837,18 @@ begin
     forall t: Thread do !lrHold[t].valid endforall &
     forall w: Way do !evictPending[w] & !way[w].reserved endforall &
     !wbValid & !wbTaken & !scValid & !snpValid & !fillValid & !compValid & !maintValid &
+    otherHeld = 0 & !otherQueued &
     reqLink.count = 0 & upLink.count = 0 & rspLink.count = 0;
 end;
 
 function CanPrefetch(): boolean;
 begin
-  return prefetchLeft > 0 &
-         (OpBudget - opsLeft) + (PeerBudget - peerLeft) + (MaintBudget - maintLeft) <
-         EventBudget;
+  return prefetchLeft > 0 & EventsSpent() < EventBudget;
+end;
+
+function CanMissElsewhere(): boolean;
+begin
+  return otherLeft > 0 & !otherQueued & EventsSpent() < EventBudget;
 end;
 
 ruleset t: Thread; o: CoreOp; l: Line; dt: Thread do
@@ -1814,7 +1948,51 @@ ruleset t: Thread do
   begin
     EndLRHold(t);
   endrule;
+
+  -- The 64-cycle age of a queued prefetch may come at any time. Without
+  -- misses of other sets the room rule never holds a queued prefetch back and
+  -- no entry of the ownership class competes with it, so the age is left out.
+  rule "queued prefetch ages"
+    OtherBudget > 0 & thread[t].prefetch.valid & !thread[t].prefetch.aged &
+    !MshrOn(thread[t].prefetch.line)
+  ==>
+  begin
+    thread[t].prefetch.aged := true;
+  endrule;
 end;
+
+-- OTHER SETS
+
+-- Misses of other sets take MSHRs at once, or take fewer and queue one
+-- demand miss, which may first wait for a write-back buffer of its set.
+ruleset held: 0..MshrCount; queue: boolean; waits: boolean do
+  rule "misses of other sets"
+    CanMissElsewhere() & held <= FreeMshrs() &
+    (queue & held < MshrCount | !queue & held > 0 & !waits)
+  ==>
+  begin
+    otherLeft := otherLeft - 1;
+    otherHeld := otherHeld + held;
+    if queue then
+      otherQueued := true;
+      otherWaits := waits;
+    endif;
+  endrule;
+end;
+
+rule "miss of another set completes"
+  otherHeld > 0
+==>
+begin
+  otherHeld := otherHeld - 1;
+endrule;
+
+rule "write-back buffer of another set acknowledged"
+  otherQueued & otherWaits
+==>
+begin
+  otherWaits := false;
+endrule;
 
 ruleset l: Line do
   rule "fill hold expires"
@@ -1997,7 +2175,7 @@ end;
 -- state that cannot drain is left without a move.
 rule "finished"
   Drained() & !(opsLeft > 0 & EventLeft()) & !(maintLeft > 0 & EventLeft()) &
-  !(peerLeft > 0 & EventLeft()) & !CanPrefetch()
+  !(peerLeft > 0 & EventLeft()) & !CanPrefetch() & !CanMissElsewhere()
 ==>
 begin
   finished := !finished;
@@ -2069,6 +2247,16 @@ begin
   maintLeft := MaintBudget;
   prefetchLeft := PrefetchBudget;
   finished := false;
+  otherHeld := 0;
+  otherQueued := false;
+  otherWaits := false;
+  otherLeft := OtherBudget;
+  prefetchQueuedNow := false;
+  roomDropSeen := false;
+  joinedOverRoom := false;
+  agedOverRoom := false;
+  coreUpgradeKept := false;
+  prefetchUpgradeKept := false;
   reqLink.count := 0;
   upLink.count := 0;
   rspLink.count := 0;
@@ -2107,15 +2295,48 @@ invariant "a reservation is on a line that is here"
 invariant "only a present line carries the prefetched mark"
   forall w: Way do !way[w].prefetched | way[w].state != I endforall;
 
--- The prefetch run must reach the paths of a hardware prefetch that upgrades
--- a line in S and of one that waits for the write-back buffer.
+invariant "a reserved way has its miss"
+  forall w: Way do
+    !way[w].reserved |
+    exists m: MshrId do mshr[m].valid & mshr[m].way = w endexists |
+    exists t: Thread do
+      thread[t].demand.valid & thread[t].demand.hasWay & thread[t].demand.way = w |
+      thread[t].own.valid & thread[t].own.hasWay & thread[t].own.way = w |
+      thread[t].prefetch.valid & thread[t].prefetch.hasWay & thread[t].prefetch.way = w
+    endexists
+  endforall;
+
+-- A line in S taken from under a queued store or SC upgrade needs four core
+-- or peer events, which only the first run has.
+cover "queued store or SC upgrade keeps its way after losing its line"
+  OrdinaryBudget < 4 | coreUpgradeKept;
+
+-- The runs with a prefetch must reach the path of a hardware prefetch that
+-- upgrades a line in S. Its line can be taken while the upgrade is queued
+-- only with three core or peer events. A prefetch that waits for the
+-- write-back buffer also needs a maintenance request, which the prefetch run
+-- leaves out.
 cover "hardware PREFETCH.W upgrades a line in S"
   PrefetchBudget = 0 |
   exists m: MshrId do mshr[m].valid & mshr[m].prefetch & mshr[m].state = SM_A endexists;
 
+cover "queued hardware PREFETCH.W keeps its way after losing its line"
+  PrefetchBudget = 0 | OrdinaryBudget < 3 | prefetchUpgradeKept;
+
 cover "hardware prefetch waits for the write-back buffer"
-  PrefetchBudget = 0 |
+  PrefetchBudget = 0 | MaintBudget = 0 |
   exists t: Thread do
     thread[t].prefetch.valid & thread[t].prefetch.hasWay & !thread[t].prefetch.upgrade &
     InBuffer(thread[t].prefetch.line)
   endexists;
+
+-- The shortage run must reach the drop for want of MSHRs and the allocation
+-- of a joined and of an aged prefetch that the room rule would hold back.
+cover "hardware prefetch dropped for want of MSHRs"
+  PrefetchBudget = 0 | OtherBudget = 0 | roomDropSeen;
+
+cover "joined prefetch allocated over the room rule"
+  PrefetchBudget = 0 | OtherBudget = 0 | joinedOverRoom;
+
+cover "aged prefetch allocated over the room rule"
+  PrefetchBudget = 0 | OtherBudget = 0 | agedOverRoom;
