@@ -1380,61 +1380,71 @@ the line of the next ReadShared or ReadUnique while no line is watched, and
 ends once the grant is back to I with no request open and no dirty copy of the
 line held.
 
-Start at an eviction
-~~~~~~~~~~~~~~~~~~~~
+Scripted starts
+~~~~~~~~~~~~~~~
 
-The proofs from reset reach no dirty eviction within the depth they can
-afford, so the ``evict_*`` tasks start from a state just before one.
-``formal/mkl1_formal_evict.sv`` drives a fixed run for the first 31 cycles,
-all in set 0. Thread 0 stores to line A, and once A is dirty thread 1 loads
-line B and then line C, which must evict A. The home answers at once, returns
-no credit on the L1-to-L2 data link, and sends no snoop. The proof script
-simulates these cycles with the harness's assumptions as assertions, so a run
-that breaks a rule stops the task, and keeps the final state as the initial
-state of the proof. The RAMs and the flops without reset start at zero, which
-is one legal choice of their free contents, so the start state is reachable
-and a failure from it is real. ``StartWatched``, ``StartDirty`` and
-``StartRunDone`` assert at the first step that line A is watched and dirty
-and that the run has ended.
+Some cases lie deeper than the proofs from reset can reach: a dirty
+eviction, a trained prefetch stream and a full write-half queue. The tasks for
+them start from the end of a fixed run instead.
+``formal/mkl1_formal_start.sv`` wraps the harness above and drives the core,
+the APB master and the home for the first cycles of the run. Its parameter
+``Start`` picks the run (``StartEviction``, ``StartStream`` or ``StartSide``,
+from ``formal/mkl1_formal_pkg.sv``), and the task sets it with read_slang's
+``-G``. During the run the home returns every request and response credit
+that the rules allow (and data credits in the stream run only), answers the lowest pending MSHR with CompData (S for
+ReadShared, M otherwise) as soon as it holds a data credit, acknowledges a
+WriteBack at once and sends no snoop.
 
-The start state holds A dirty and marked for eviction, B clean in the other
-way, thread 1 parked on the miss of C, and no data credit, so the proof
-decides when the eviction's data may leave and whether a snoop to A comes
-before, during or after it. Every input is free from there, and the depths of
-these tasks count steps from cycle 31.
+The proof script simulates the run with the harness's assumptions as
+assertions, so a run that breaks a rule stops the task, and keeps the final
+state as the initial state of the proof. The RAMs and the flops without reset
+start at zero, which is one legal choice of their free contents, so the start
+state is reachable and a failure from it is real. ``StartRunDone`` asserts at
+the first step that the run has ended. Every input is free from there, and
+the depths of these tasks count steps from the end of the run.
 
-Start with a trained stream
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+
+   * - ``Start``
+     - cycles
+     - run
+     - start state
+   * - ``StartEviction``
+     - 31
+     - Thread 0 stores to line A. Once A is dirty, thread 1 loads line B and
+       then line C, all in set 0.
+     - A dirty and marked for eviction, B clean in the other way, thread 1
+       parked on the miss of C, and no data credit, so the proof decides when
+       the eviction's data may leave and whether a snoop to A comes before,
+       during or after it. ``StartWatched`` and ``StartDirty`` assert that A
+       is watched and dirty.
+   * - ``StartStream``
+     - 52
+     - ``PREFETCH_CTRL`` turns thread 0's prefetcher on at distance 8, and
+       thread 0 loads word 0 of lines 0 to 3 of one page, each once the miss
+       before it has filled.
+     - Thread 0's stream confident, with the fourth load still waiting for
+       its data (``StartEnabled``, ``StartConfident``).
+   * - ``StartSide``
+     - 34
+     - Thread 0 stores a whole word to line A, and once the store has drained
+       into the line in M, thread 1 loads line B of the same set. The home
+       answers only the store's miss.
+     - A in M and the ReadShared of B open.
 
 The prefetcher needs four training misses of one thread, so no MainPrefetch
-pass is reached within the depths that the proofs from reset can afford.
-The prefetch tasks therefore start, like the ``evict_*`` tasks, from the end
-of a fixed run of 52 cycles (``formal/mkl1_formal_prefetch.sv``).
-``PREFETCH_CTRL`` is written to turn thread 0's prefetcher on at distance 8,
-and thread 0 then loads word 0 of lines 0 to 3 of one page, each once the
-miss before it has filled, so its stream is confident after the fourth load.
-The run ends with the first candidate taken and the fourth load still
-waiting for its data, which ``StartRunDone``, ``StartEnabled`` and
-``StartConfident`` assert at the first step. Every input is free from there,
-and the depths of these tasks count steps from cycle 52. In the formal build
-a hardware prefetch needs one spare MSHR (``prefetch_min_free`` of a build
-under eight MSHRs) and two free entries of its thread's queue, which has two,
-so thread 0 sends its first prefetch only after the fourth load has filled
-(Marikina-L1D interface, Hardware prefetch).
-
-Start with a dirty line and a short write-half queue
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+pass is reached within the depths that the proofs from reset can afford. In
+the formal build a hardware prefetch needs one spare MSHR
+(``prefetch_min_free`` of a build under eight MSHRs) and two free entries of
+its thread's queue, which has two, so thread 0 sends its first prefetch only
+after the fourth load has filled (Marikina-L1D interface, Hardware prefetch).
 
 The side unit's write-half queue fills only after AMOs or SCs hit, which
-needs a line in E or M, so no proof from reset reaches it. The ``side_room``
-tasks start, like the ``evict_*`` tasks, from the end of a fixed run of 34
-cycles (``formal/mkl1_formal_side.sv``). Thread 0 stores a whole word to line
-A, and once the store has drained into the line in M, thread 1 loads line B
-of the same set, whose ReadShared is left open for the proof. The harness cuts
-the queue to two entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a
-``defparam``), so that two AMOs, or an AMO and a read half, can fill it.
-``StartRunDone`` asserts at the first step that the run has ended. Every input
-is free from there, and the depths count steps from cycle 34.
+needs a line in E or M. In the side run the harness cuts the queue to two
+entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a ``defparam``), so that
+two AMOs, or an AMO and a read half, can fill it. The other runs keep the
+pipeline's eight entries.
 
 Tasks
 ~~~~~
@@ -1619,11 +1629,12 @@ free inputs is still a run of the full harness:
   (``reach_fill``, ``reach_snoop``, ``reach_ack``)
 - ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``)
 - ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``)
-- ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
-  eviction start (``evict_reach``, ``evict_refill``) or the trained start
-  (``reach_prefetch_miss``), and with ``MKL1_CORE_AFTER_START`` only the APB
-  master and the snoop link (``reach_prefetch_pass``,
-  ``reach_prefetch_giveback``)
+- ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after a
+  scripted start (``evict_reach``, ``evict_refill``, ``reach_prefetch_miss``),
+  and with ``MKL1_CORE_AFTER_START`` only the APB master
+  (``reach_prefetch_pass``, ``reach_prefetch_giveback``)
+- ``MKL1_NO_SNOOP_AFTER_START`` keeps the snoop link idle after the start
+  (the three ``reach_prefetch_*`` tasks)
 
 The prefetcher now offers a candidate only while both rooms hold after the
 passes already in the pipeline, so a pass is dropped only for something the
@@ -1853,6 +1864,86 @@ In every faulty run ABC's ``bmc3`` reported the failing output, and
 SymbiYosys then stopped with an error while writing the trace (Marikina-L1D
 known issues, Formal). We named the property from the output number and the
 model's witness map.
+
+Scripted starts on one harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran every task from a scripted start on the one start harness,
+``formal/mkl1_formal_start.sv``, with ``make formal FORMAL_LIST=...
+FORMAL_JOBS=2``, at the depths of the Tasks table, while the
+machine had a load average of about 30. Every one passed, and every cover
+was reached at the same step as before (Covers table). The CPU times lie
+between 5 percent below and 30 percent above those of the merged-design run,
+on a busier machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth from the start
+     - wall-clock
+     - CPU
+   * - ``prefetch_rules``
+     - pass
+     - bmc3, 14
+     - 509 s
+     - 247 s
+   * - ``reach_prefetch_pass``
+     - pass
+     - smtbmc, 14
+     - 472 s
+     - 232 s
+   * - ``reach_prefetch_giveback``
+     - pass
+     - smtbmc, 14
+     - 315 s
+     - 145 s
+   * - ``reach_prefetch_miss``
+     - pass
+     - smtbmc, 14
+     - 211 s
+     - 111 s
+   * - ``evict_refill``
+     - pass
+     - smtbmc, 12
+     - 341 s
+     - 175 s
+   * - ``evict_dirty``
+     - pass
+     - bmc3, 14
+     - 240 s
+     - 124 s
+   * - ``evict_one_writer``
+     - pass
+     - bmc3, 14
+     - 208 s
+     - 109 s
+   * - ``evict_credits``
+     - pass
+     - bmc3, 14
+     - 168 s
+     - 92 s
+   * - ``evict_lines``
+     - pass
+     - bmc3, 14
+     - 166 s
+     - 96 s
+   * - ``evict_reach``
+     - pass
+     - smtbmc, 12
+     - 161 s
+     - 91 s
+   * - ``side_room``
+     - pass
+     - bmc3, 14
+     - 121 s
+     - 71 s
+   * - ``side_room_full``
+     - pass
+     - smtbmc, 12
+     - 57 s
+     - 47 s
 
 Mutants
 -------

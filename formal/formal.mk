@@ -4,8 +4,8 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_LIST ?= formal/proofs.list
-FORMAL_SOURCES := formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv formal/mkl1_formal_evict.sv \
-  formal/mkl1_formal_holds.sv formal/mkl1_formal_prefetch.sv formal/mkl1_formal_side.sv
+FORMAL_SOURCES := formal/mkl1_formal_pkg.sv formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv \
+  formal/mkl1_formal_start.sv formal/mkl1_formal_holds.sv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(shell nproc)
 

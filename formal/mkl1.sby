@@ -17,18 +17,18 @@ word_lock reset cut bmc
 fill_spacing reset unbounded
 fill_holds holds induction
 fill_s0 reset short bmc
-evict_reach start start_cover
-evict_refill start start_cover
-evict_one_writer start start_bmc bmc
-evict_dirty start start_bmc bmc
-evict_lines start start_bmc bmc
-evict_credits start start_bmc bmc
-reach_prefetch_pass pfstart pf_cover
-reach_prefetch_miss pfstart pf_cover
-reach_prefetch_giveback pfstart pf_cover
-prefetch_rules pfstart pf_bmc bmc
-side_room sidestart side_bmc bmc
-side_room_full sidestart side_cover
+evict_reach start evstart start_cover
+evict_refill start evstart start_cover
+evict_one_writer start evstart start_bmc bmc
+evict_dirty start evstart start_bmc bmc
+evict_lines start evstart start_bmc bmc
+evict_credits start evstart start_bmc bmc
+reach_prefetch_pass start pfstart pf_cover
+reach_prefetch_miss start pfstart pf_cover
+reach_prefetch_giveback start pfstart pf_cover
+prefetch_rules start pfstart pf_bmc bmc
+side_room start sidestart side_bmc bmc
+side_room_full start sidestart side_cover
 
 [options]
 reach: mode cover
@@ -86,41 +86,30 @@ word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
 fill_spacing: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=32'h10000 --top mkl1_formal_top -f files.f
 fill_holds: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_holds -f files.f
-evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h1e00 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
-evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h6000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
-evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
-evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
-evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
-evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
-reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 --top mkl1_formal_prefetch -f files.f
-side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b1 -D MKL1_SIDE_REACH=1'b0 --top mkl1_formal_side -f files.f
-side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b0 -D MKL1_SIDE_REACH=1'b1 --top mkl1_formal_side -f files.f
+evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_REACH=32'h00001e00 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_REACH=32'h00006000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000100 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000600 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000007 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000038 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h02000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
+side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00300000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
 reset: prep -top mkl1_formal_top
-start: prep -top mkl1_formal_evict
 holds: prep -top mkl1_formal_holds
+start: prep -top mkl1_formal_start
 start: flatten
 start: chformal -lower
 start: select -set rules t:$assume
 start: chformal -assume2assert @rules
-start: sim -clock clk_i -n 31 -zinit -assert -q -w
-start: chformal -assert2assume @rules
-pfstart: prep -top mkl1_formal_prefetch
-pfstart: flatten
-pfstart: chformal -lower
-pfstart: select -set rules t:$assume
-pfstart: chformal -assume2assert @rules
+# Each start simulates exactly the StartCycle of its scenario in the harness
+evstart: sim -clock clk_i -n 31 -zinit -assert -q -w
 pfstart: sim -clock clk_i -n 52 -zinit -assert -q -w
-pfstart: chformal -assert2assume @rules
-sidestart: prep -top mkl1_formal_side
-sidestart: flatten
-sidestart: chformal -lower
-sidestart: select -set rules t:$assume
-sidestart: chformal -assume2assert @rules
 sidestart: sim -clock clk_i -n 34 -zinit -assert -q -w
-sidestart: chformal -assert2assume @rules
+start: chformal -assert2assume @rules
 
 [files]
 files.f
