@@ -452,8 +452,6 @@ Formal
   to fail. The top-level test ``room_aged_prefetch`` reaches the case of
   AM-3 only through a prefetch that waits behind a write-back buffer, and
   the aging itself is tested by the miss queue unit test ``pf_aged``.
-- No deliberate fault has been run against ``PrefetchNoOutcome``,
-  ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
 - When ABC's ``bmc3`` finds a counterexample from the trained start,
   SymbiYosys stops with an internal error while it writes the trace, so the
   task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults

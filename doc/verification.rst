@@ -2076,6 +2076,43 @@ on a busier machine.
      - 57 s
      - 47 s
 
+Faults against the other prefetch properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below was planted in a copy of ``rtl/`` and run as
+``prefetch_rules`` on the one start harness, at depth 14 from the trained
+start, with only the group of its property selected (``MKL1_PROPS``). Every
+run failed on its property, and each took about two minutes. As with the
+faults above, ABC's ``bmc3`` reported the failing output and SymbiYosys then
+stopped with an error while writing the trace, so we named the property from
+the output number and the model's witness map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - property that failed
+     - step
+   * - ``mkl1_pipe_s2``: ``outcome_valid_o = kind_i == MainCore`` becomes
+       ``kind_i inside {MainCore, MainPrefetch}``, so a MainPrefetch pass
+       gives a core outcome
+     - ``PrefetchNoOutcome``
+     - 9
+   * - ``mkl1_pipe_s2_pf``: ``events_o.drop = pass_i && !miss_go_o`` gains
+       ``&& !giveback_o``, so a pass dropped for room is counted as neither
+       sent nor dropped
+     - ``PrefetchCounted``
+     - 9
+   * - ``mkl1_pipe_s2``: a MainPrefetch pass reserves its victim when it
+       gives its line back (``victim_go = pf_victim_go || pf_giveback``),
+       with no miss sent
+     - ``ReservedWayNamed``
+     - 10
+   * - ``mkl1_top``: ``pf_idle = pf_cand_idle & ~pf_busy`` loses
+       ``& ~pf_busy``, so a thread counts as quiesced with a pass in S0 to S2
+     - ``QuiescedPrefetchIdle``
+     - 9
+
 Mutants
 -------
 
