@@ -446,13 +446,19 @@ Formal
 - The prefetch proofs (``prefetch_rules`` and the three ``reach_prefetch_*``
   covers) start from one state with thread 0's load stream trained and look
   14 cycles ahead, because no MainPrefetch pass is reached within the depths
-  of the proofs from reset. Within 14 cycles no prefetch waits
-  ``PrefetchAgeCycles`` (64) for an MSHR, so the aging rule is checked only
-  by ``AgedPrefetchAsksGrant`` in simulation, which no run has been seen
-  to fail. The top-level test ``room_aged_prefetch`` reaches the case of
-  AM-3 only through a prefetch that waits behind a write-back buffer, and
-  the aging itself is tested by the miss queue unit test ``pf_aged``.
-- When ABC's ``bmc3`` finds a counterexample from the trained start,
+  of the proofs from reset.
+- The aging rule is proved only with ``PrefetchAge`` cut to 2
+  (``evict_aged``), for 16 cycles from the eviction start. The first aged
+  prefetch is reached at step 15, so the proof checks only its first aged
+  cycle. The prefetch that the cover reaches is a core prefetch waiting
+  behind the write-back buffer of the evicted line. The miss queue ages core
+  and hardware prefetches alike, but no proof reaches an aged hardware
+  prefetch. The age of 64 is checked only by ``AgedPrefetchAsksGrant`` in
+  simulation, which no run has been seen to fail. The top-level test
+  ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
+  that waits behind a write-back buffer, and the aging itself is tested by
+  the miss queue unit test ``pf_aged``.
+- When ABC's ``bmc3`` finds a counterexample from a scripted start,
   SymbiYosys stops with an internal error while it writes the trace, so the
   task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
   of Marikina-L1D verification, Formal, we read the failing property from

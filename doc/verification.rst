@@ -1584,7 +1584,9 @@ Proofs from reset are bounded model checks with ABC's ``bmc3``, except the two
 outcome properties, which ABC's ``pdr`` proves unbounded. A depth counts
 cycles from the first, reset cycle, and a property holds in every cycle below
 it. The cover tasks run Yosys-SMTBMC with Bitwuzla and fail if a cover is not
-reached within the depth.
+reached within the depth. ``evict_aged_reach`` runs Boolector instead,
+because with Bitwuzla it reached its cover at step 15 in two minutes but
+then spent the rest of the 900 s limit writing the trace.
 
 ===========================  =========  =============  ========  ==================================
 task                         depth      engine         start     properties or covers
@@ -1641,6 +1643,10 @@ task                         depth      engine         start     properties or c
                                                                  ``SideMainWriteCounted``
 ``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
                                                                  ``SideQueueFull``
+``evict_aged``               16         bmc3           eviction  ``AgedPrefetchAsksGrant``, with
+                                                                 ``PrefetchAge`` 2
+``evict_aged_reach``         16         smtbmc, cover  eviction  ``AgedPrefetchAsksFull``, with
+                                                                 ``PrefetchAge`` 2
 ===========================  =========  =============  ========  ==================================
 
 Properties
@@ -1725,9 +1731,10 @@ Properties
        for room alone, and the give-back carries the thread and line that
        the pipeline took two cycles before
    * - ``AgedPrefetchAsksGrant``
-     - once a prefetch has waited ``PrefetchAgeCycles`` cycles for an MSHR,
-       the miss queue asks for a grant in every cycle in which an MSHR is
-       free and no demand miss or ownership request waits (simulation only)
+     - once a prefetch has waited ``PrefetchAge`` cycles for an MSHR and no
+       longer waits for a write-back buffer, the miss queue asks for a
+       grant, whatever the MSHR room, and offers no prefetch that has
+       neither aged nor been joined
 
 The room properties rebuild the rooms from the miss queue's entries and the
 MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
@@ -1763,9 +1770,10 @@ free inputs is still a run of the full harness:
 - ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after a
   scripted start (``evict_reach``, ``evict_refill``, ``reach_prefetch_miss``),
   and with ``MKL1_CORE_AFTER_START`` only the APB master
-  (``reach_prefetch_pass``, ``reach_prefetch_giveback``)
+  (``reach_prefetch_pass``, ``reach_prefetch_giveback``,
+  ``evict_aged_reach``)
 - ``MKL1_NO_SNOOP_AFTER_START`` keeps the snoop link idle after the start
-  (the three ``reach_prefetch_*`` tasks)
+  (the three ``reach_prefetch_*`` tasks and ``evict_aged_reach``)
 
 The prefetcher now offers a candidate only while both rooms hold after the
 passes already in the pipeline, so a pass is dropped only for something the
@@ -1773,22 +1781,23 @@ offer could not see, such as a demand miss that arrives meanwhile. With the
 core idle after the trained start, ``PrefetchDropped`` was not reached
 within 14 steps on the merged design, so the drop covers let the core run.
 
-==================  ==============================================================
-task                step at which each cover is reached
-==================  ==============================================================
-``reach_early``     ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
-``reach_fill``      ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
-                    ``WatchExclusive`` 12
-``reach_snoop``     ``ReachSnoopAnswer`` 12
-``reach_ack``       ``ReachCompAck`` 16
-``evict_reach``     ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
-                    ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
-``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
-``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
-``reach_prefetch``  ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
-                    ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
-                    (``_giveback``)
-==================  ==============================================================
+======================  ==============================================================
+task                    step at which each cover is reached
+======================  ==============================================================
+``reach_early``         ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+``reach_fill``          ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+                        ``WatchExclusive`` 12
+``reach_snoop``         ``ReachSnoopAnswer`` 12
+``reach_ack``           ``ReachCompAck`` 16
+``evict_reach``         ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
+                        ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
+``evict_refill``        ``EvictFill`` 9, ``EvictRefill`` 9
+``side_room_full``      ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+``evict_aged_reach``    ``AgedPrefetchAsksFull`` 15
+``reach_prefetch``      ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
+                        ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
+                        (``_giveback``)
+======================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
 second busy MSHR, the snoops around them and the first CompAck, and those at
@@ -1964,9 +1973,8 @@ task of ``formal/proofs.list`` but the write-half room tasks (``side_room``,
 
 Each new property of ``prefetch_rules`` fails on a copy of ``rtl/`` with one
 line changed, in that task at depth 14, and each faulty run took two to four
-minutes. The design itself was not changed. No fault has been run against
-``AgedPrefetchAsksGrant``, because no test we ran reaches an aged prefetch
-(Marikina-L1D known issues, Formal).
+minutes. The design itself was not changed. The fault against
+``AgedPrefetchAsksGrant`` is under Aging of a queued prefetch.
 
 .. list-table::
    :header-rows: 1
@@ -2077,7 +2085,7 @@ on a busier machine.
      - 47 s
 
 Faults against the other prefetch properties
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each fault below was planted in a copy of ``rtl/`` and run as
 ``prefetch_rules`` on the one start harness, at depth 14 from the trained
@@ -2112,6 +2120,53 @@ the output number and the model's witness map.
        ``& ~pf_busy``, so a thread counts as quiesced with a pass in S0 to S2
      - ``QuiescedPrefetchIdle``
      - 9
+
+Aging of a queued prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No proof reaches 64 cycles, so the aging rule is proved on the formal build
+with the age cut to two cycles: the start harness passes ``PrefetchAge`` 2 to
+``mkl1_top``, whose default is ``PrefetchAgeCycles`` (64), and the checker
+takes the same parameter through the bind. The tasks start at the eviction,
+because a kept prefetch is granted in the first cycle it can be unless a
+more urgent miss is released in that cycle or it waits for a write-back
+buffer (Marikina-L1D known issues, Checks that leave gaps). From the
+eviction start a prefetch of line A can wait while A's WriteBack is open,
+and the proof decides whether the home returns the data credit and the
+WbAck before or after the prefetch has aged.
+
+``AgedPrefetchAsksGrant`` counts the cycles of each queued primary from its
+entry in the miss queue, as the miss queue's own counter does, so a
+prefetch counts as aged in cycle c + 3 if its miss arrived in cycle c. It
+reads the class of an entry from the miss queue's encoding
+(``ClassPrefetch`` is 2), so a change of that encoding needs the checker
+changed with it. ``AgedPrefetchAsksFull`` covers an aged prefetch that asks
+while both MSHRs are busy and nothing else waits, which a prefetch that had
+not aged could not do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth from the start
+     - wall-clock
+     - CPU
+   * - ``evict_aged``
+     - pass
+     - bmc3, 16
+     - 154 s
+     - 88 s
+   * - ``evict_aged_reach``
+     - pass, ``AgedPrefetchAsksFull`` at step 15
+     - smtbmc, 16
+     - 131 s
+     - 108 s
+
+On a copy of ``rtl/`` whose miss queue no longer counts an aged prefetch as
+an ownership candidate (``|| aged[t*MqDepth+e]`` taken out of
+``own_cand``), ``evict_aged`` failed on ``AgedPrefetchAsksGrant`` at step
+15, named as above from ABC's output and the witness map.
 
 Mutants
 -------

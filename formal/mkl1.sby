@@ -29,6 +29,8 @@ reach_prefetch_giveback start pfstart pf_cover
 prefetch_rules start pfstart pf_bmc bmc
 side_room start sidestart side_bmc bmc
 side_room_full start sidestart side_cover
+evict_aged start evstart aged_bmc bmc
+evict_aged_reach start evstart aged_cover
 
 [options]
 reach: mode cover
@@ -39,6 +41,8 @@ pf_cover: mode cover
 pf_cover: vcd off
 side_cover: mode cover
 side_cover: vcd off
+aged_cover: mode cover
+aged_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 induction: mode prove
@@ -57,12 +61,15 @@ pf_cover: depth 14
 pf_bmc: depth 14
 side_cover: depth 12
 side_bmc: depth 14
+aged_cover: depth 16
+aged_bmc: depth 16
 
 [engines]
 reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
 pf_cover: smtbmc bitwuzla
 side_cover: smtbmc bitwuzla
+aged_cover: smtbmc boolector
 bmc: abc bmc3
 unbounded: abc pdr
 induction: smtbmc bitwuzla
@@ -98,6 +105,8 @@ reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER
 prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
 side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h02000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
 side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00300000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
+evict_aged: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h01000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_aged_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00800000 -D MKL1_PROPS=32'h00000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
 reset: prep -top mkl1_formal_top
 holds: prep -top mkl1_formal_holds
 start: prep -top mkl1_formal_start

@@ -3,7 +3,8 @@ module mkl1_formal_start
   import mkl1_pkg::*;
   import mkl1_formal_pkg::*;
 #(
-    parameter start_e Start = StartEviction
+    parameter start_e      Start       = StartEviction,
+    parameter int unsigned PrefetchAge = PrefetchAgeCycles
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -145,7 +146,8 @@ module mkl1_formal_start
 
   mkl1_formal_top #(
       .NumMshrs   (NumMshrs),
-      .HomeCredits(HomeCredits)
+      .HomeCredits(HomeCredits),
+      .PrefetchAge(PrefetchAge)
   ) u_harness (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),

@@ -9,7 +9,8 @@ module mkl1_formal_top
     parameter int unsigned SbDepth = 2,
     parameter int unsigned MqDepth = 2,
     parameter int unsigned NumWbb = 1,
-    parameter int unsigned HomeCredits = 2  // the home's buffer on each L1-to-L2 link
+    parameter int unsigned HomeCredits = 2,  // the home's buffer on each L1-to-L2 link
+    parameter int unsigned PrefetchAge = PrefetchAgeCycles
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,7 +72,8 @@ module mkl1_formal_top
       .EnableSecded   (1'b0),
       .EnablePartition(1'b0),
       .EnableCounters (1'b0),
-      .EnablePrefetch (1'b1)
+      .EnablePrefetch (1'b1),
+      .PrefetchAge    (PrefetchAge)
   ) u_top (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -10,6 +10,7 @@ module mkl1_props
     parameter int unsigned NumMshrs = DefMshrs,
     parameter int unsigned MqDepth = DefMqDepth,
     parameter bit EnablePrefetch = 1'b1,
+    parameter int unsigned PrefetchAge = PrefetchAgeCycles,
     localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1,
     localparam int unsigned TagWidth = LineAddrWidth - SetBits
 ) (
@@ -846,15 +847,20 @@ module mkl1_props
        u_pipe.pf_giveback_o.line == pf_take_req_q[1].line));
 
   // Aging. A prefetch whose miss arrived in cycle c and still waits for an
-  // MSHR in cycle c + PrefetchAgeCycles + 1 is no longer held by the MSHR
-  // room, so while an MSHR is free and no demand miss or ownership request
-  // waits, the queue asks for a grant.
-  localparam int unsigned WaitWidth = $clog2(PrefetchAgeCycles + 1);
+  // MSHR in cycle c + PrefetchAge + 1 is allocated as an ownership request.
+  // Once it may ask, the queue asks for a grant whatever the MSHR room, and
+  // never offers a prefetch that is neither aged nor raised by a join.
+  localparam int unsigned WaitWidth = $clog2(PrefetchAge + 1);
+  localparam int unsigned PrefetchClass = 2;  // ClassPrefetch in the miss queue's encoding
 
   logic [QueueEntries-1:0][WaitWidth-1:0] queued_q;
+  logic [QueueEntries-1:0] entry_waiting;
+  logic [QueueEntries-1:0] entry_offered;
   logic aged_waiting;
   logic other_waiting;
+  logic young_offered;
   logic mshr_idle;
+  logic aged_unasked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -863,7 +869,7 @@ module mkl1_props
       for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
         if (!(u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending)) begin
           queued_q[entry] <= '0;
-        end else if (int'(queued_q[entry]) != PrefetchAgeCycles) begin
+        end else if (int'(queued_q[entry]) != PrefetchAge) begin
           queued_q[entry] <= queued_q[entry] + 1'b1;
         end
       end
@@ -873,17 +879,29 @@ module mkl1_props
   always_comb begin
     aged_waiting  = 1'b0;
     other_waiting = 1'b0;
+    young_offered = 1'b0;
     mshr_idle     = 1'b0;
     for (int unsigned entry = 0; entry < QueueEntries; entry++) begin
-      if (u_miss_queue.entry_q[entry].valid && u_miss_queue.entry_q[entry].pending &&
-          !u_miss_queue.entry_q[entry].wbb_wait) begin
-        if (!(u_miss_queue.entry_q[entry].kind inside {MissPrefetchR, MissPrefetchW})) other_waiting = 1'b1;
-        else if (int'(queued_q[entry]) == PrefetchAgeCycles) aged_waiting = 1'b1;
+      entry_waiting[entry] = u_miss_queue.entry_q[entry].valid &&
+          u_miss_queue.entry_q[entry].pending && !u_miss_queue.entry_q[entry].wbb_wait;
+      entry_offered[entry] = u_miss_queue.alloc_valid_o && entry_waiting[entry] &&
+          u_miss_queue.alloc_o.thread == thread_id_t'(entry / MqDepth) &&
+          u_miss_queue.alloc_o.line == u_miss_queue.entry_q[entry].line;
+      if (entry_waiting[entry]) begin
+        if (!(u_miss_queue.entry_q[entry].kind inside {MissPrefetchR, MissPrefetchW})) begin
+          other_waiting = 1'b1;
+        end else if (int'(queued_q[entry]) == PrefetchAge) begin
+          aged_waiting = 1'b1;
+        end else if (int'(u_miss_queue.entry_q[entry].alloc_class) == PrefetchClass &&
+                     entry_offered[entry]) begin
+          young_offered = 1'b1;
+        end
       end
     end
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
       if (!mshr_info_i[mshr].valid) mshr_idle = 1'b1;
     end
+    aged_unasked = aged_waiting && (!u_miss_queue.alloc_valid_o || young_offered);
   end
 
   // ---------------------------------------------------------------------------
@@ -929,8 +947,11 @@ module mkl1_props
       if (Groups[21]) HwMissHasRoom : assert (!hw_miss_without_room);
       if (Groups[22]) LastEntryLeft : assert (!last_entry_taken);
       if (Groups[23]) PrefetchGivenBack : assert (!giveback_wrong);
+      if (Groups[24]) AgedPrefetchAsksGrant : assert (!aged_unasked);
       if (ReachCovers[7]) OrderReached : cover (order_bound);
       if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
+      if (ReachCovers[22]) AgedPrefetchWaits : cover (aged_waiting);
+      if (ReachCovers[23]) AgedPrefetchAsksFull : cover (aged_waiting && !other_waiting && !mshr_idle);
     end
   end
 `else
@@ -972,7 +993,7 @@ module mkl1_props
       ) && u_pipe.pf_giveback_o.line == $past(
           u_pipe.pf_i.line, 2
       ))
-  `MKL1_ASSERT(AgedPrefetchAsksGrant, aged_waiting && !other_waiting && mshr_idle |-> u_miss_queue.alloc_valid_o)
+  `MKL1_ASSERT(AgedPrefetchAsksGrant, !aged_unasked)
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ bind mkl1_top mkl1_props #(
     .NumWays       (NumWays),
     .NumMshrs      (NumMshrs),
     .MqDepth       (MqDepth),
-    .EnablePrefetch(EnablePrefetch)
+    .EnablePrefetch(EnablePrefetch),
+    .PrefetchAge   (PrefetchAge)
 ) u_props (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
