@@ -2168,6 +2168,25 @@ an ownership candidate (``|| aged[t*MqDepth+e]`` taken out of
 ``own_cand``), ``evict_aged`` failed on ``AgedPrefetchAsksGrant`` at step
 15, named as above from ABC's output and the witness map.
 
+Time of make formal
+~~~~~~~~~~~~~~~~~~~
+
+``make formal`` now runs 32 tasks. Of the changed tasks, the twelve from a
+scripted start took 47 s to 247 s of CPU time each and the two aging tasks
+88 s (``evict_aged``) and 108 s (``evict_aged_reach``), as the tables above
+give. We ran them two at a time on a shared machine and have not run the
+whole of ``make formal`` on 8 cores since the CI run that took 534 s. The
+two new tasks add about 200 s of CPU time to the pool of eight jobs, whose
+longest task (``reach_ack``, about 330 s of CPU time) is unchanged, so we
+expect the step to stay near 534 s, but that is an estimate, not a
+measurement.
+
+With the aging change in place, a sample of the other tasks passed again:
+``prefetch_rules`` (226 s of CPU time), ``evict_dirty`` (106 s),
+``line_one_way`` (73 s), ``reach_early`` (57 s) and ``fill_holds`` (16 s).
+The rest were not rerun after that change, which adds checker logic that
+only ``evict_aged`` selects.
+
 Mutants
 -------
 
