@@ -2151,6 +2151,7 @@ package mkl1_tests_pkg;
 `include "mkl1_review3_tests.svh"
 `include "mkl1_pf_tests.svh"
 `include "mkl1_room_tests.svh"
+`include "mkl1_pf_stress_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2161,6 +2162,8 @@ package mkl1_tests_pkg;
       error_test = make_review3_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_pf_stress_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2281,6 +2284,7 @@ package mkl1_tests_pkg;
     add_err_test_names(names);
     add_review3_test_names(names);
     add_pf_test_names(names);
+    add_pf_stress_test_names(names);
     add_room_test_names(names);
     add_model_test_names(names);
     add_coherence_test_names(names);
