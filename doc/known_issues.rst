@@ -28,6 +28,44 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
+- ``pf_stress_reconfig`` fails in the port monitor. When ``PREFETCH_CTRL``
+  turns off a thread whose stream table has gone inexact, the monitor
+  builds the thread's drain allowance from its exact table only, so a
+  prefetch that the thread had queued before the write and that goes out a
+  few cycles after it is failed as unexplained (at seed 1 in the team
+  simulator, a ReadUnique of line 0x000020040e8 four cycles after the write
+  at cycle 3890). A hold through ``THREAD_PARK`` meets the same in
+  Verilator. The interface lets such a prefetch complete. The fix belongs
+  in the monitor.
+- ``pf_stress_errors_alias`` fails on the property ``LineOneWay``, whose
+  simulation branch counts every valid way with the same tag bits, its
+  parity wrong or not. A planted tag error that makes a way's tag equal to
+  another way's of the set is a legal state, in which the bad way never hits
+  and stays valid until a lookup of the set finds it. The reference checker
+  and the monitor pass the run. The fix belongs in the property.
+- At seed 152 in the team simulator, ``err_random_double_peer`` with
+  ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
+  fails in the reference checker: an SC of thread 2 succeeds after an LR of
+  the thread to another line completed with the error flag of a double-bit
+  error. The block keeps the reservation of the earlier LR, and the checker
+  drops it. By the amended Marikina-L1D interface (Memory ordering), an LR
+  that completes with the error flag leaves the thread's reservation on
+  another line as it was, so the block is right and the fix belongs in the
+  checker. No hardware prefetch is sent in the run. It passes in Verilator,
+  whose traffic falls differently.
+- At seed 121 in the team simulator, ``reset_timed`` with
+  ``+pf_enable=0xff +pf_distance=1`` (``reset_timed_pf_seed121``), and the
+  same seed without ``+pf_enable``, fail in the reference checker at a
+  CompData of line 0x00000004900 at cycle 2367, about 265 cycles after the
+  reset timed on an eviction. A store of thread 3 to the line (op 544, taken
+  at 2187) was still in its store buffer when the block wrote the line back
+  at 2293 without it, and the home returned that data. The store reached the
+  line later and was written back at 2593. By Marikina-L1D interface, Memory
+  ordering, a store is visible only once it is written into the line, so the
+  data at the ports look legal, and we suspect the checker's handling of a
+  line whose history a reset restarted. This has not been settled. No
+  hardware prefetch is sent in the run, and it passes in Verilator.
+
 Targets missed
 --------------
 
@@ -167,6 +205,28 @@ Not built or not run
 
 Checks that leave gaps
 ----------------------
+
+- The random, reset, error and reconfiguration tests of release 1.0 send no
+  hardware prefetch with ``+pf_enable``, because each of their lines has a
+  page of its own and no stream becomes confident (Marikina-L1D
+  verification, Stress with the prefetcher on). Their runs with the
+  prefetcher on, ``random_mix_1_pf``, ``random_peer_1_pf`` and
+  ``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` among them, check only
+  that none is sent. The stress tests cover resets (also under credit
+  starvation and poisoned fills), errors and reconfiguration beside stride
+  streams, but not maintenance by address or CBOs on stream lines.
+- ``pf_stress_reset`` offers requests from the first cycle after each reset
+  and requires the first one to be taken within 16 cycles of the release.
+  The interface lets the core's ready rise later than that first cycle, so
+  the bound is the testbench's. In the runs we made the first request was
+  taken at most 3 cycles after the release.
+- ``pf_stress_errors`` reports the set of each tag error it plants to the
+  monitor as active for 300 cycles, which excuses the skip check there,
+  because a prefetch pass that meets the bad tag is dropped without giving
+  its line back.
+- ``reg_reset_mid`` cannot run with ``+pf_enable``, since the testbench then
+  starts the program only after its own write of ``PREFETCH_CTRL``, and the
+  test requires its first register read in the release cycle.
 
 - The prefetch room of release 1.0 (``prefetch_ok``) was written from the
   miss queue as it stood a cycle earlier, without the miss that arrived in

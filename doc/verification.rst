@@ -1318,6 +1318,204 @@ With the drop counted and B made dirty before each round, 9 of the 16
 rounds have the store join a queued PREFETCH.W. The test has not been run
 on release 1.0 since.
 
+Stress with the prefetcher on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The random, reset, error and reconfiguration tests of release 1.0 give every
+line a 4 KiB page of its own (``word_address`` puts the tag in the page
+number), so no page ever sees the four accesses of one stride that make a
+stream confident. With ``+pf_enable`` they therefore send no hardware
+prefetch at all, and they check only that none is sent and that the later
+start of the program, behind the testbench's write of ``PREFETCH_CTRL``,
+breaks nothing. The listed runs ``random_mix_1_pf``, ``random_peer_1_pf``,
+``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` also send none (Verilator,
+at their list seeds).
+
+The stress tests (``dv/tests/mkl1_pf_stress_tests.svh``) therefore give
+every thread a stride stream of its own, with strides of -3 to +5 lines
+across pages, and put a random access of every kind from a pool of 16 hot
+lines after every fifth step. Threads 1, 5 and 7 walk store streams, each
+store followed by three hits on a line of the thread's own. The reference
+checker and the prefetch monitor check every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does and checks
+   * - ``pf_stress_reset``, ``pf_stress_reset_l2``,
+       ``pf_stress_reset_starve``
+     - twelve resets of this block alone, the home running on (the second
+       with ``+l2_reset``, so the L2 side goes down with the block, and the
+       third with one credit on each outbound link, credit returns held in
+       half the cycles, gaps in 30% of the home's send slots and 3% of
+       CompData words poisoned), of 1,
+       2, 3, 5 and 8 cycles. Each is asserted at one of four points of a
+       hardware prefetch in turn: three or more prefetches waiting for their
+       grant, between the two CompData beats of one, a load parked on a
+       prefetch's line, and the cycle of a prefetch's CompAck. Each point
+       must be met at least twice. After each reset the round waits until
+       the streams have trained again and sent four prefetches, within 3,000
+       cycles. The threads offer requests from the first cycle after each
+       reset ends, and the first one must be taken within 16 cycles of the
+       release (the bound of ``err_reset``, since the interface lets ready
+       rise later). The monitor drops its stream tables at every reset, so a
+       prefetch of a stream trained before it fails the run.
+   * - ``pf_stress_errors``
+     - single-bit data errors and tag parity errors planted every 6 to 14
+       cycles, mostly in the line a hardware prefetch filled last. Tag errors
+       go only into lines of load streams, which no thread writes, and the
+       flipped tag is kept unlike the other ways' tags of its set. Nothing
+       may read as uncorrectable or as a dirty tag error, and at least 5
+       corrected and 5 tag errors must be counted.
+   * - ``pf_stress_errors_alias``
+     - the same with ``+tag_alias``: the flipped bit is the one in which the
+       tag differs from another way's tag of the set, so the bad way holds
+       the tag of a line present beside it and must never hit for it
+   * - ``pf_stress_reconfig``
+     - 28 actions in random order while the streams run: a way disable and
+       its enable, partition masks of three or more ways, a hold through
+       ``THREAD_PARK`` until ``THREAD_QUIESCED`` shows it, and
+       ``PREFETCH_CTRL`` with random threads and distances. The home orders
+       a peer read or write ahead of, or just behind, one hardware prefetch
+       in four, and the random peer runs at 2%. It must begin at least two
+       way disables and two holds with a prefetch waiting, and send at least
+       10 snoops to lines a prefetch filled and 2 to lines whose prefetch
+       waited for its grant.
+
+A prefetch pass that meets a bad tag is dropped without giving its line
+back, which the monitor's skip check would take for a skipped line, so
+``pf_stress_errors`` marks the set as active to the monitor for 300 cycles
+after each tag error it plants. The skip check is therefore weaker in the
+sets of those errors.
+
+The results below are from the seeds of ``dv/tests/top.list``. Times are
+wall and CPU seconds on the shared machine, whose load average was between
+20 and 30 while they ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - team simulator
+     - Verilator
+   * - ``pf_stress_reset``
+     - pass (7,535 cycles, 35 s wall, 30 s CPU): 383 prefetches, 12
+       resets, each point met three times, 31 prefetches waiting at the
+       resets, the first request taken at most 3 cycles after each release
+     - pass (7,679 cycles, 33 s wall, 7 s CPU), the first request taken at
+       most 3 cycles after each release
+   * - ``pf_stress_reset_l2``
+     - pass (7,722 cycles, 30 s wall, 27 s CPU): 393 prefetches, 30 waiting
+       at the resets
+     - pass (7,656 cycles, 32 s wall, 7 s CPU)
+   * - ``pf_stress_reset_starve``
+     - pass (9,546 cycles, 34 s wall, 34 s CPU): 366 prefetches, 36 waiting
+       at the resets
+     - pass (9,287 cycles, 35 s wall, 7 s CPU)
+   * - ``pf_stress_errors``
+     - pass (9,338 cycles, 24 s wall, 20 s CPU): 274 data and 88 tag errors
+       planted, 348 of them in the line a prefetch filled last; 66
+       corrected and 79 clean tag errors counted, none uncorrectable or
+       dirty
+     - pass (9,391 cycles, 39 s wall, 10 s CPU): 236 data and 114 tag
+       errors planted, 60 corrected and 105 tag errors counted
+   * - ``pf_stress_errors_alias``
+     - fails on ``LineOneWay`` (Marikina-L1D known issues, 36 s wall, 36 s
+       CPU); 42 of 96 tag errors equal to another way's tag, and the checker
+       and the monitor pass
+     - fails on ``LineOneWay`` at cycle 310, where the simulator stops
+   * - ``pf_stress_reconfig``
+     - fails in the port monitor at cycle 3,894 (Marikina-L1D known issues,
+       41 s wall, 39 s CPU); 691 prefetches, 6 way disables and 3 holds
+       begun with a prefetch waiting, 92 peer requests beside a prefetch, 54
+       snoops to filled and 42 to waiting prefetches
+     - fails in the port monitor at cycle 2,715, the same fault through
+       ``THREAD_PARK``
+
+Together the eight stress and probe lines added to ``dv/tests/top.list``
+took 223 s of CPU in the team simulator and 47 s in Verilator in these
+runs, on a machine loaded as above.
+
+Probe of the release 1.0 tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran 44 random, reset, error and reconfiguration tests of
+``dv/tests/top.list`` with ``+pf_enable=0xff`` at ``+pf_distance`` 1, 4 and
+8, each distance at a seed of its own, with the plusargs of their list
+lines: ``credit_starve``, ``random_init``, ``random_mix_1``,
+``random_mix_2``, ``random_loads``, ``random_hot``, ``random_peer_1``,
+``random_peer_2``, ``random_set_conflict``, ``random_long``,
+``random_hot_peer``, ``random_hot_peer_poison``, ``random_stores``,
+``random_stores_long``, ``maint_random``, ``reset_mid_traffic``,
+``reset_first_access``, ``rv2_case6_reset_links``, ``reg_reset_mid``,
+``reset_timed``, ``reset_l2_down``, ``err_reset``, ``err_random_1``,
+``err_random_2``, ``err_random_double``, ``err_random_double_peer``,
+``err_poison``, ``err_retire``, ``err_scrub_race``, ``err_tag_parity``,
+``err_tag_upgrade``, ``err_tag_busy``, ``err_correct_core``,
+``err_uncorrectable_core``, ``err_scrub_full``, ``err_two_words``,
+``way_disable_fill``, ``way_refuse_last``, ``way_disable_inflight``,
+``part_alloc``, ``thread_park``, ``maint_directed``,
+``dr04_sweep_progress`` and ``dr11_empty_partition``. None of the runs sent
+a hardware prefetch (see above), so what they found is not the
+prefetcher's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - simulator
+     - seeds
+     - runs
+     - result
+   * - Verilator
+     - 119 to 152
+     - 132
+     - 129 pass, 3 fail (``reg_reset_mid`` at each distance)
+   * - Verilator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+   * - team simulator
+     - 119 to 152
+     - 129 (without ``reg_reset_mid``)
+     - 126 pass, 3 fail
+   * - team simulator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+
+The failures and their causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cause
+   * - ``reg_reset_mid`` at seeds 123, 133 and 143 (Verilator)
+     - testbench: with ``+pf_enable`` the program starts only after the
+       testbench's write of ``PREFETCH_CTRL``, and the test requires its
+       first register read in the release cycle. The test is not run with
+       the prefetcher on.
+   * - ``random_hot_peer_poison`` at seed 142, distance 4 (team simulator)
+     - stimulus: the checker's count of its list line
+       (``+ref_poison_peer_writes=2``) saw 10 peer writes to poisoned words
+       but only one core read after them at this seed. No fault.
+   * - ``reset_timed`` at seed 121, distance 1 (team simulator), also
+       without ``+pf_enable``
+     - the reference checker fails a CompData that looks legal at the ports,
+       about 265 cycles after a reset on an eviction (Marikina-L1D known
+       issues). Not settled.
+   * - ``err_random_double_peer`` at seed 152, distance 8 (team simulator)
+     - reference checker: it drops a thread's reservation at an LR of
+       another line that completes with the error flag, which the block
+       keeps (Marikina-L1D known issues).
+
+The last two are in ``dv/tests/top.list`` as ``reset_timed_pf_seed121`` and
+``err_random_double_peer_pf_seed152``, marked known-issue. Both pass in
+Verilator, whose traffic falls differently at the same seeds. We added no
+other release run with ``+pf_enable`` to the list, since none sends a
+hardware prefetch.
+
 Formal
 ------
 

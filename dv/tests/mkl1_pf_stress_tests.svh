@@ -5,7 +5,6 @@
   // between its steps, and resets, planted errors or reconfiguration meet
   // the prefetches. The reference checker and the prefetch monitor check
   // every run.
-  typedef class pf_stress_test;
 
   localparam int unsigned PfArmWaiting = 0;  // three or more hardware prefetches wait for their grant
   localparam int unsigned PfArmBeats = 1;  // between the CompData beats of a hardware prefetch
