@@ -37,6 +37,14 @@ Tests that fail
   at cycle 3890). A hold through ``THREAD_PARK`` meets the same in
   Verilator. The interface lets such a prefetch complete. The fix belongs
   in the monitor.
+- ``pf_stress_reconfig_streams`` fails in the port monitor too. A load taken
+  a cycle or two before a ``THREAD_PARK`` write that holds its thread parks
+  on its miss after the write, and the monitor takes that park for the
+  hold's, so the load's demand read is failed as an unexplained hardware
+  prefetch (at seed 1 in the team simulator, a ReadShared of line
+  0x0000200006d at cycle 6787). By Marikina-L1D interface, Core requests, a
+  held thread parks at its next request, so the read is the load's. The fix
+  belongs in the monitor.
 - ``pf_stress_errors_alias`` fails on the property ``LineOneWay``, whose
   simulation branch counts every valid way with the same tag bits, its
   parity wrong or not. A planted tag error that makes a way's tag equal to

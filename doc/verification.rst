@@ -1382,6 +1382,10 @@ checker and the prefetch monitor check every run.
        way disables and two holds with a prefetch waiting, and send at least
        10 snoops to lines a prefetch filled and 2 to lines whose prefetch
        waited for its grant.
+   * - ``pf_stress_reconfig_streams``
+     - the same with ``+stress_random_every=0``: the streams run without
+       random accesses between their steps, so every stream table of the
+       monitor stays exact
 
 A prefetch pass that meets a bad tag is dropped without giving its line
 back, which the monitor's skip check would take for a skipped line, so
@@ -1432,10 +1436,17 @@ wall and CPU seconds on the shared machine, whose load average was between
        snoops to filled and 42 to waiting prefetches
      - fails in the port monitor at cycle 2,715, the same fault through
        ``THREAD_PARK``
+   * - ``pf_stress_reconfig_streams``
+     - fails in the port monitor at cycle 6,787 (Marikina-L1D known
+       issues); 570 prefetches, all checked against exact tables, 4 way
+       disables and 7 holds begun with a prefetch waiting
+     - fails in the port monitor at cycle 6,787, the same fault
 
-Together the eight stress and probe lines added to ``dv/tests/top.list``
-took 223 s of CPU in the team simulator and 47 s in Verilator in these
-runs, on a machine loaded as above.
+Together the nine stress and probe lines added to ``dv/tests/top.list``
+took 243 s of CPU in the team simulator and 51 s in Verilator in these
+runs, most of them on a machine loaded as above. With the load lower, the
+Verilator runs of all nine took 41 s of CPU and
+``pf_stress_reconfig_streams`` took 20 s in the team simulator.
 
 Probe of the release 1.0 tests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

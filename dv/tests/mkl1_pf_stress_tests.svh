@@ -122,7 +122,7 @@
     int unsigned region_next;
     thread_mask_t store_threads = 8'b1010_0010;
     int unsigned length = 200;
-    int unsigned random_every = 5;
+    int unsigned random_every = 5;  // +stress_random_every, 0 for streams alone
     paddr_t hot[$];
     pf_stress_watch watch;
 
@@ -150,6 +150,7 @@
 
     // TRAFFIC
     function void add_traffic(mkl1_phase p);
+      mkl1_tb_pkg::plusarg_uint("stress_random_every", random_every);
       for (int l = 0; l < 16; l++)
       for (int w = 0; w < WordsPerLine; w += 3) hot.push_back(word_address(9600 + l, (l * 7) % sets, w));
       for (int t = 0; t < threads; t++) begin
@@ -169,7 +170,7 @@
           p.total++;
           if (is_store) for (int k = 0; k < 3; k++) void'(load(p, t, own_line(t) + paddr_t'(8 * ((step + k) % 8))));
           step++;
-          if (step % random_every == 0) void'(random_access(p, t, hot, 1));
+          if (random_every != 0 && step % random_every == 0) void'(random_access(p, t, hot, 1));
         end
       end
     endfunction
