@@ -1131,8 +1131,9 @@ Misses, MSHRs and fills) are each shown by a unit test:
        trains and counts useful; a fill without the mark clears the way's
        bit
      - ``tb_pipe``
-   * - a store upgrade of a marked S line does not use it, a hit before the
-       Comp does, and the Comp installs the line unmarked
+   * - a store, AMO or SC upgrade of a marked S line does not use it (the
+       store and the AMO train as misses, the SC does not train), a hit
+       before the Comp does, and the Comp installs the line unmarked
      - ``tb_pipe``
    * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
        and a fill offered as prefetched after a join leaves the line unmarked

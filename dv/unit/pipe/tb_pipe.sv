@@ -1068,6 +1068,24 @@ module tb_pipe;
     demand(3'd6, OpLoad, addr_of(line, 2, 0), '0, rsp, seen);
     check(rsp.outcome == OutComplete && !seen.useful && !seen.trained,
           "Comp of an upgrade installed the prefetched mark");
+
+    // An AMO and an SC upgrade a marked S line the same way, and only the
+    // AMO trains
+    line = {30'h0892, 6'd0, 6'd54};
+    install(line, 3'd7, MesiS, 1'b1);
+    demand(3'd1, OpAmo, addr_of(line, 0, 0), 64'h88, rsp, seen);
+    check(rsp.outcome == OutPark && seen.miss && seen.record.upgrade && !seen.useful,
+          "AMO on a prefetched S line used the fill");
+    check_trained(seen, 3'd1, line, 1'b1, "AMO upgrade of a prefetched line");
+    line = {30'h0893, 6'd0, 6'd54};
+    install(line, 3'd4, MesiS, 1'b1);
+    rsv_query_valid = 1'b1;
+    demand(3'd2, OpSc, addr_of(line, 0, 0), 64'h99, rsp, seen);
+    rsv_query_valid = 1'b0;
+    check(seen.miss && seen.record.upgrade && !seen.useful && !seen.trained,
+          "SC on a prefetched S line used the fill or trained");
+    demand(3'd5, OpLoad, addr_of(line, 3, 0), '0, rsp, seen);
+    check(rsp.outcome == OutComplete && seen.useful, "hit after an SC upgrade not useful");
   endtask
 
   // A demand access that joins a hardware prefetch's MSHR is late, and the
