@@ -429,9 +429,12 @@ dropped PREFETCH.W look kept.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
-disabled, reserved and held ways and ways under an MSHR). A thread whose mask
-leaves no enabled way allocates over all enabled ways. When every allowed way
-is excluded the access replays. A clean victim is dropped silently. A dirty
+disabled, reserved, evicting and held ways, the ways of SM_A MSHRs, and the S
+way of an upgrade that still waits in its miss queue for an MSHR). A thread
+whose mask leaves no enabled way allocates over all enabled ways. When every
+allowed way is excluded the access replays. The queued upgrade's way is kept
+because the upgrade names it and will become SM_A on that way, so a victim
+taken there would drop the copy the upgrade is for. A clean victim is dropped silently. A dirty
 victim is marked evicting, and an eviction read moves it to a write-back
 buffer. An MSHR sends its request only once its way is reserved and any dirty
 victim is in a write-back buffer, so fill data never waits for space.
