@@ -314,14 +314,22 @@ thread to another.
 - An SC succeeds only if the thread holds a reservation on the line. An LR sets
   it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
   maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC. SnpShared does not clear it.
+  successful SC), and by the thread's own SC. SnpShared does not clear it. An
+  LR that completes with the error flag (misaligned, or a double-bit error)
+  sets no reservation and leaves the thread's reservation on another line as
+  it was, so a later SC to that line can still succeed.
 - A prefetch completes at once, never parks and may be dropped. The
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
   waits in its thread's miss queue for an MSHR behind the demand misses and
-  ownership requests, but for at most ``PrefetchAge`` cycles. After that it
-  is given an MSHR as an ownership request would be, so it never keeps its
-  way, its queue entry or a thread park waiting for longer.
+  ownership requests, but for at most ``PrefetchAge`` cycles. Until then it
+  is given an MSHR only while at least one MSHR stays free after it and the
+  other queued misses (none in builds of fewer than eight MSHRs), so it can
+  wait with an MSHR free and nothing else queued. After ``PrefetchAge``
+  cycles it is given an MSHR as an ownership request would be, so it never
+  keeps its way, its queue entry or a thread park waiting for longer. A
+  prefetch that a demand miss or a store's ownership request has joined is
+  allocated as that request and has no such wait.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
@@ -830,7 +838,7 @@ checked nor reported.
    * - load, LR
      - completes with the corrected data and no error flag
      - completes with the error flag and undefined data; an LR sets no
-       reservation
+       reservation and keeps the thread's earlier one (Memory ordering)
    * - AMO
      - returns the corrected old value and writes its result
      - completes with the error flag and writes nothing

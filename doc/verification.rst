@@ -1067,12 +1067,14 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
        random hold and park phases, and a reset that falls while a wake event
        is on the inputs
    * - miss queues and MSHRs
-     - ``mshr_full``, ``mshr_small``, ``pf_join_class``, ``pf_hw_entries``,
+     - ``mshr_full``, ``mshr_small``, ``mshr_full_short_age``,
+       ``mshr_small_short_age``, ``pf_join_class``, ``pf_hw_entries``,
        ``pf_aged``, ``pf_mshr_room``
      - allocation order, merges and upgrades, prefetches, victim order, the
        wait for a write-back buffer and SM_A to IM_D, then random traffic
-       against a reference model, on the full and the formal sizes, and the
-       prefetch rules below
+       against a reference model, on the full and the formal sizes (the
+       ``_short_age`` runs with ``PrefetchAge`` at 4, so that queued
+       prefetches age often), and the prefetch rules below
    * - store buffer
      - ``store_buffer_full``, ``store_buffer_full_seed7``,
        ``store_buffer_small``
@@ -1129,8 +1131,9 @@ Misses, MSHRs and fills) are each shown by a unit test:
        trains and counts useful; a fill without the mark clears the way's
        bit
      - ``tb_pipe``
-   * - a store upgrade of a marked S line does not use it, a hit before the
-       Comp does, and the Comp installs the line unmarked
+   * - a store, AMO or SC upgrade of a marked S line does not use it (the
+       store and the AMO train as misses, the SC does not train), a hit
+       before the Comp does, and the Comp installs the line unmarked
      - ``tb_pipe``
    * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
        and a fill offered as prefetched after a join leaves the line unmarked
@@ -1147,7 +1150,9 @@ Misses, MSHRs and fills) are each shown by a unit test:
      - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
    * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
        granted as an ownership request while ownership requests still wait
-     - ``pf_aged``
+     - ``pf_aged``, and ``mshr_full_short_age`` and
+       ``mshr_small_short_age`` in every cycle (32 and 11 aged grants in the
+       team simulator, 37 and 10 in Verilator)
    * - a queued entry takes the class of a joining store or demand miss
      - ``pf_join_class``
 
@@ -1513,6 +1518,10 @@ checker and the prefetch monitor check every run.
        way disables and two holds with a prefetch waiting, and send at least
        10 snoops to lines a prefetch filled and 2 to lines whose prefetch
        waited for its grant.
+   * - ``pf_stress_reconfig_streams``
+     - the same with ``+stress_random_every=0``: the streams run without
+       random accesses between their steps, so every stream table of the
+       monitor stays exact
 
 A prefetch pass that meets a bad tag is dropped without giving its line
 back, which the monitor's skip check would take for a skipped line, so
@@ -1563,10 +1572,17 @@ wall and CPU seconds on the shared machine, whose load average was between
        snoops to filled and 42 to waiting prefetches
      - fails in the port monitor at cycle 2,715, the same fault through
        ``THREAD_PARK``
+   * - ``pf_stress_reconfig_streams``
+     - fails in the port monitor at cycle 6,787 (Marikina-L1D known
+       issues); 570 prefetches, all checked against exact tables, 4 way
+       disables and 7 holds begun with a prefetch waiting
+     - fails in the port monitor at cycle 6,787, the same fault
 
-Together the eight stress and probe lines added to ``dv/tests/top.list``
-took 223 s of CPU in the team simulator and 47 s in Verilator in these
-runs, on a machine loaded as above.
+Together the nine stress and probe lines added to ``dv/tests/top.list``
+took 243 s of CPU in the team simulator and 51 s in Verilator in these
+runs, most of them on a machine loaded as above. With the load lower, the
+Verilator runs of all nine took 41 s of CPU and
+``pf_stress_reconfig_streams`` took 20 s in the team simulator.
 
 Probe of the release 1.0 tests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
