@@ -56,12 +56,6 @@ Tests that fail
   0x0000200006d at cycle 6787). By Marikina-L1D interface, Core requests, a
   held thread parks at its next request, so the read is the load's. The fix
   belongs in the monitor.
-- ``pf_stress_errors_alias`` fails on the property ``LineOneWay``, whose
-  simulation branch counts every valid way with the same tag bits, its
-  parity wrong or not. A planted tag error that makes a way's tag equal to
-  another way's of the set is a legal state, in which the bad way never hits
-  and stays valid until a lookup of the set finds it. The reference checker
-  and the monitor pass the run. The fix belongs in the property.
 - At seed 152 in the team simulator, ``err_random_double_peer`` with
   ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
   fails in the reference checker: an SC of thread 2 succeeds after an LR of
@@ -525,6 +519,11 @@ Formal
   ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
   that waits behind a write-back buffer, and the aging itself is tested by
   the miss queue unit test ``pf_aged``.
+- ``LineOneWay``, ``LinePendingOneWay`` and ``OneWriter`` count a way whose
+  tag fails parity as holding no line, or the line of its MSHR under an
+  upgrade. The proofs never see a bad tag, because the harness plants no
+  error, so that part of the three properties is checked in simulation only
+  (``pf_stress_errors_alias`` and the ``err_tag_*`` tests).
 - When ABC's ``bmc3`` finds a counterexample from a scripted start,
   SymbiYosys stops with an internal error while it writes the trace, so the
   task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults

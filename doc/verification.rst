@@ -1561,10 +1561,10 @@ wall and CPU seconds on the shared machine, whose load average was between
      - pass (9,391 cycles, 39 s wall, 10 s CPU): 236 data and 114 tag
        errors planted, 60 corrected and 105 tag errors counted
    * - ``pf_stress_errors_alias``
-     - fails on ``LineOneWay`` (Marikina-L1D known issues, 36 s wall, 36 s
-       CPU); 42 of 96 tag errors equal to another way's tag, and the checker
-       and the monitor pass
-     - fails on ``LineOneWay`` at cycle 310, where the simulator stops
+     - pass (9,385 cycles, 32 s wall, 18 s CPU): 42 of 96 tag errors equal
+       to another way's tag
+     - pass (9,360 cycles, 14 s wall, 8 s CPU): 47 of 110 tag errors equal
+       to another way's tag
    * - ``pf_stress_reconfig``
      - fails in the port monitor at cycle 3,894 (Marikina-L1D known issues,
        41 s wall, 39 s CPU); 691 prefetches, 6 way disables and 3 holds
@@ -1949,6 +1949,15 @@ Properties
        longer waits for a write-back buffer, the miss queue asks for a
        grant, whatever the MSHR room, and offers no prefetch that has
        neither aged nor been joined
+
+A way whose stored tag fails parity never hits (Marikina-L1D interface,
+Errors), so ``LineOneWay``, ``LinePendingOneWay`` and ``OneWriter`` count it
+as holding no line. A way under an upgrade is the exception. While an MSHR
+in SM_A names it, or that MSHR has its Comp and waits for its fill, the way
+keeps the MSHR's line whatever its stored tag. A way whose tag passes
+parity counts exactly as before. Only an error planted in simulation makes
+a bad tag, because the design writes every tag with its parity, so the
+proofs check these three properties on good tags alone.
 
 The room properties rebuild the rooms from the miss queue's entries and the
 MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
@@ -2381,6 +2390,18 @@ On a copy of ``rtl/`` whose miss queue no longer counts an aged prefetch as
 an ownership candidate (``|| aged[t*MqDepth+e]`` taken out of
 ``own_cand``), ``evict_aged`` failed on ``AgedPrefetchAsksGrant`` at step
 15, named as above from ABC's output and the witness map.
+
+Bad tags in the line properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pf_stress_errors_alias`` plants tag errors that make a way's tag equal
+to another way's tag of its set, and ``LineOneWay`` failed on it while the
+checker counted every valid way by its tag bits alone. With the parity
+rule of Properties these tests passed in both simulators at the seeds of
+``dv/tests/top.list``: ``pf_stress_errors``, ``pf_stress_errors_alias``,
+the eight ``err_tag_*`` runs (bad tags on clean, dirty and upgrading
+lines, in both builds), ``err_reset`` in both builds, ``parity_owned``,
+``room_aged_prefetch`` and ``room_aged_busy``.
 
 Time of make formal
 ~~~~~~~~~~~~~~~~~~~

@@ -120,10 +120,12 @@ module mkl1_props
   // cannot connect a port per generated way. This needs the behavioural RAM
   // model, not the macros.
   logic [TagWidth-1:0] tag_i[NumSets][NumWays];
+  logic tag_parity_ok[NumSets][NumWays];
 
   for (genvar way = 0; way < NumWays; way++) begin : g_tag
     for (genvar set = 0; set < NumSets; set++) begin : g_set
       assign tag_i[set][way] = u_pipe.u_tags.g_way[way].g_used.u_ram.g_flops.mem_q[set][TagWidth-1:0];
+      assign tag_parity_ok[set][way] = !(^u_pipe.u_tags.g_way[way].g_used.u_ram.g_flops.mem_q[set]);
     end
   end
 
@@ -139,6 +141,41 @@ module mkl1_props
     return line_state_i[set][way].mesi != MesiI;
   endfunction
 
+  // Lines held by the ways
+  // A way whose tag fails parity never hits, so it holds no line until a
+  // lookup drops it. Under an upgrade it keeps the MSHR's line until the tag
+  // is rewritten.
+  logic upgrading[NumSets][NumWays];
+  logic [TagWidth-1:0] upgrade_tag[NumSets][NumWays];
+  logic line_valid[NumSets][NumWays];
+  logic [TagWidth-1:0] line_tag[NumSets][NumWays];
+
+  always_comb begin
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        upgrading[set][way]   = 1'b0;
+        upgrade_tag[set][way] = '0;
+      end
+    end
+    for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
+      if (mshr_info_i[mshr].valid && mshr_info_i[mshr].state inside {MshrSmA, MshrFillPending} &&
+          int'(mshr_info_i[mshr].way) < NumWays) begin
+        upgrading[set_of(mshr_info_i[mshr].line)][mshr_info_i[mshr].way]   = 1'b1;
+        upgrade_tag[set_of(mshr_info_i[mshr].line)][mshr_info_i[mshr].way] = tag_of(mshr_info_i[mshr].line);
+      end
+    end
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        line_valid[set][way] = present(set, way) && (tag_parity_ok[set][way] || upgrading[set][way]);
+        line_tag[set][way]   = tag_parity_ok[set][way] ? tag_i[set][way] : upgrade_tag[set][way];
+      end
+    end
+  end
+
+  function automatic logic holds_tag(int unsigned set, int unsigned way, logic [TagWidth-1:0] tag);
+    return line_valid[set][way] && line_tag[set][way] == tag;
+  endfunction
+
   // Two valid ways of a set never hold one tag
   logic two_ways_valid;
 
@@ -147,11 +184,7 @@ module mkl1_props
     for (int unsigned set = 0; set < NumSets; set++) begin
       for (int unsigned way = 0; way < NumWays; way++) begin
         for (int unsigned other = way + 1; other < NumWays; other++) begin
-          if (present(
-                  set, way
-              ) && present(
-                  set, other
-              ) && tag_i[set][way] == tag_i[set][other]) begin
+          if (line_valid[set][way] && holds_tag(set, other, line_tag[set][way])) begin
             two_ways_valid = 1'b1;
           end
         end
@@ -166,13 +199,8 @@ module mkl1_props
     pending_elsewhere = 1'b0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
       for (int unsigned way = 0; way < NumWays; way++) begin
-        if (mshr_info_i[mshr].valid && way_idx_t'(way) != mshr_info_i[mshr].way && present(
-                set_of(mshr_info_i[mshr].line), way
-            ) && tag_i[set_of(
-                mshr_info_i[mshr].line
-            )][way] == tag_of(
-                mshr_info_i[mshr].line
-            )) begin
+        if (mshr_info_i[mshr].valid && way_idx_t'(way) != mshr_info_i[mshr].way &&
+            holds_tag(set_of(mshr_info_i[mshr].line), way, tag_of(mshr_info_i[mshr].line))) begin
           pending_elsewhere = 1'b1;
         end
       end
@@ -273,13 +301,7 @@ module mkl1_props
   always_comb begin
     beyond_grant = 1'b0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (watch_q && present(
-              set_of(watch_line_q), way
-          ) && tag_i[set_of(
-              watch_line_q
-          )][way] == tag_of(
-              watch_line_q
-          )) begin
+      if (watch_q && holds_tag(set_of(watch_line_q), way, tag_of(watch_line_q))) begin
         if (granted_q == MesiI) beyond_grant = 1'b1;
         if (line_state_i[set_of(
                 watch_line_q
