@@ -479,10 +479,32 @@ Formal
 - The bound of four cycles with ready held low for room, plus one for each
   snoop in the main slot, is derived by reasoning and asserted in simulation
   (``ArbRoomLowBounded``). No proof covers it.
-- The proofs from reset are bounded at depths 15 to 18, except the two
-  outcome properties, which are unbounded. They reach one miss with its fill
-  and the snoops around it, but no dirty eviction and no second fill into a
-  set. ABC's ``pdr`` gave no answer on the bounded properties.
+- Every task of ``formal/proofs.list`` but four is bounded. ``outcome``,
+  ``outcome_order`` and ``fill_spacing`` are proved unbounded by ABC's
+  ``pdr``, and ``fill_holds`` by induction of depth 20 on thread control
+  alone. ABC's ``pdr`` gave no answer on the bounded properties. Their
+  depths, in cycles from reset or from the end of a scripted start, are:
+
+  - from reset, ``line_one_way`` at 19, ``credits_out``, ``credits_in``,
+    ``credits_limit``, ``side_write`` and ``fill_s0`` at 18,
+    ``mshr_one_line``, ``one_writer`` and ``word_lock`` at 16, and
+    ``line_pending`` at 15
+  - the covers from reset, ``reach_ack`` at 17, ``reach_fill`` and
+    ``reach_snoop`` at 13, and ``reach_early`` at 9
+  - from the eviction start, ``evict_aged`` and the cover
+    ``evict_aged_reach`` at 16, ``evict_one_writer``, ``evict_dirty``,
+    ``evict_lines`` and ``evict_credits`` at 14, and the covers
+    ``evict_reach`` and ``evict_refill`` at 12
+  - from the stream start, ``prefetch_rules`` and the covers
+    ``reach_prefetch_pass``, ``reach_prefetch_miss`` and
+    ``reach_prefetch_giveback`` at 14
+  - from the side start, ``side_room`` at 14 and the cover
+    ``side_room_full`` at 12
+
+  The proofs from reset reach one miss with its fill and the snoops around
+  it, but no dirty eviction. On a copy with a planted fault the second fill
+  into a set came at step 18, so only ``line_one_way`` can see one, at its
+  last step (Marikina-L1D verification, Formal).
 - The ``evict_*`` tasks prove the line, credit, single-writer and dirty-data
   properties for 14 cycles from one state just before a dirty eviction in
   set 0. An eviction after other traffic (a way sweep, a CBO, a clean victim,
@@ -524,11 +546,11 @@ Formal
   upgrade. The proofs never see a bad tag, because the harness plants no
   error, so that part of the three properties is checked in simulation only
   (``pf_stress_errors_alias`` and the ``err_tag_*`` tests).
-- When ABC's ``bmc3`` finds a counterexample from a scripted start,
-  SymbiYosys stops with an internal error while it writes the trace, so the
-  task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
-  of Marikina-L1D verification, Formal, we read the failing property from
-  the engine's output number and the model's witness map.
+- When ABC's ``bmc3`` finds a counterexample, from a scripted start or from
+  reset, SymbiYosys stops with an internal error while it writes the trace,
+  so the task ends as ERROR, not FAIL. It still fails ``make formal``. For
+  the faults of Marikina-L1D verification, Formal, we read the failing
+  property from the engine's output number and the model's witness map.
 - ``PrefetchGivenBack`` takes the drop reasons other than room from the
   lookup results that S2 hands its prefetch decision, so a fault in the
   lookup itself is left to the other properties and the tests.

@@ -1805,7 +1805,7 @@ then spent the rest of the 900 s limit writing the trace.
 ===========================  =========  =============  ========  ==================================
 task                         depth      engine         start     properties or covers
 ===========================  =========  =============  ========  ==================================
-``line_one_way``             18         bmc3           reset     ``LineOneWay``
+``line_one_way``             19         bmc3           reset     ``LineOneWay``
 ``line_pending``             15         bmc3           reset     ``LinePendingOneWay``
 ``mshr_one_line``            16         bmc3           reset     ``MshrOneLine``
 ``credits_out``              18         bmc3           reset     ``CreditsOutKept``
@@ -2402,6 +2402,33 @@ rule of Properties these tests passed in both simulators at the seeds of
 the eight ``err_tag_*`` runs (bad tags on clean, dirty and upgrading
 lines, in both builds), ``err_reset`` in both builds, ``parity_owned``,
 ``room_aged_prefetch`` and ``room_aged_busy``.
+
+The rule must not hide a real second copy. We planted the fault below in a
+copy of ``rtl/`` as a deliberate test bug and ran ``line_one_way`` on it
+with the present checker. The run reports the failing output, and
+SymbiYosys then stops with an error while writing the trace (Marikina-L1D
+known issues, Formal). ``LineOneWay`` is the only assertion of that task in
+the model's witness map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - depth
+     - result
+   * - ``mkl1_miss_queue``: ``arrive_follower = arrive_mshr_hit_i ||
+       (|pending_hit)`` loses ``arrive_mshr_hit_i``, so a miss that reaches
+       the queue after an MSHR has taken its line is not joined to that
+       MSHR and becomes a second primary of the line
+     - 18
+     - pass (61 s of CPU time), because the second copy appears only at
+       step 18
+   * - the same
+     - 19
+     - ``LineOneWay`` fails at step 18 (100 s of CPU time)
+
+``line_one_way`` therefore runs at depth 19, one step deeper than the other
+proofs from reset.
 
 Time of make formal
 ~~~~~~~~~~~~~~~~~~~

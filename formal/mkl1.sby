@@ -3,7 +3,7 @@ reach_early reset reach
 reach_fill reset reach
 reach_snoop reset reach
 reach_ack reset reach
-line_one_way reset short bmc
+line_one_way reset second_fill bmc
 line_pending reset tight bmc
 mshr_one_line reset cut bmc
 credits_out reset short bmc
@@ -52,6 +52,7 @@ reach_fill: depth 13
 reach_snoop: depth 13
 reach_ack: depth 17
 short: depth 18
+second_fill: depth 19
 cut: depth 16
 tight: depth 15
 start_cover: depth 12
