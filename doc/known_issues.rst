@@ -555,10 +555,10 @@ Formal
   lookup results that S2 hands its prefetch decision, so a fault in the
   lookup itself is left to the other properties and the tests.
 - ``make formal`` allows each task 900 s of wall-clock time, and
-  ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
-  can fail on time alone. The two aging tasks were added after the last CI
-  run, whose formal step took 534 s on 8 cores, and the whole step has not
-  been timed since (Marikina-L1D verification, Formal).
+  ``reach_ack`` needs 300 s to 400 s of CPU time, so a CI run on a busy
+  machine can fail on time alone. The whole step has been timed only with
+  two jobs on a shared machine since the aging tasks were added, not on 8
+  cores (Marikina-L1D verification, Formal).
 - The pipeline protocol model runs with at most four new events, at most
   one of them a hardware prefetch. It leaves out AMOs, partial drains, core
   prefetches, FENCE, replacement, partition masks, way disable, the hold

@@ -2433,21 +2433,149 @@ proofs from reset.
 Time of make formal
 ~~~~~~~~~~~~~~~~~~~
 
-``make formal`` now runs 32 tasks. Of the changed tasks, the twelve from a
-scripted start took 47 s to 247 s of CPU time each and the two aging tasks
-88 s (``evict_aged``) and 108 s (``evict_aged_reach``), as the tables above
-give. We ran them two at a time on a shared machine and have not run the
-whole of ``make formal`` on 8 cores since the CI run that took 534 s. The
-two new tasks add about 200 s of CPU time to the pool of eight jobs, whose
-longest task (``reach_ack``, about 330 s of CPU time) is unchanged, so we
-expect the step to stay near 534 s, but that is an estimate, not a
-measurement.
+We ran the whole of ``make formal`` once on the present design and checker,
+with ``FORMAL_JOBS=2`` on the shared machine while its load average was 15
+to 30. All 32 tasks passed, and every cover was reached at the step that
+the Covers table gives. The step took 1,973 s of wall-clock time and
+3,069 s of CPU time, and its longest task, ``reach_ack``, took 432 s of the
+900 s that each task may take. The step has not been timed on 8 cores since
+the CI run that took 534 s, before the two aging tasks were added.
 
-With the aging change in place, a sample of the other tasks passed again:
-``prefetch_rules`` (226 s of CPU time), ``evict_dirty`` (106 s),
-``line_one_way`` (73 s), ``reach_early`` (57 s) and ``fill_holds`` (16 s).
-The rest were not rerun after that change, which adds checker logic that
-only ``evict_aged`` selects.
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine, depth
+     - wall-clock
+     - CPU
+   * - ``reach_ack``
+     - smtbmc, 17
+     - 432 s
+     - 308 s
+   * - ``evict_reach``
+     - smtbmc, 12
+     - 161 s
+     - 102 s
+   * - ``reach_fill``
+     - smtbmc, 13
+     - 296 s
+     - 195 s
+   * - ``evict_refill``
+     - smtbmc, 12
+     - 320 s
+     - 194 s
+   * - ``word_lock``
+     - bmc3, 16
+     - 147 s
+     - 84 s
+   * - ``mshr_one_line``
+     - bmc3, 16
+     - 162 s
+     - 91 s
+   * - ``one_writer``
+     - bmc3, 16
+     - 192 s
+     - 109 s
+   * - ``line_pending``
+     - bmc3, 15
+     - 138 s
+     - 79 s
+   * - ``reach_snoop``
+     - smtbmc, 13
+     - 83 s
+     - 52 s
+   * - ``evict_one_writer``
+     - bmc3, 14
+     - 154 s
+     - 103 s
+   * - ``evict_dirty``
+     - bmc3, 14
+     - 132 s
+     - 99 s
+   * - ``evict_lines``
+     - bmc3, 14
+     - 100 s
+     - 84 s
+   * - ``evict_credits``
+     - bmc3, 14
+     - 80 s
+     - 71 s
+   * - ``credits_in``
+     - bmc3, 18
+     - 57 s
+     - 59 s
+   * - ``credits_limit``
+     - bmc3, 18
+     - 56 s
+     - 63 s
+   * - ``line_one_way``
+     - bmc3, 19
+     - 73 s
+     - 82 s
+   * - ``side_write``
+     - bmc3, 18
+     - 48 s
+     - 56 s
+   * - ``fill_s0``
+     - bmc3, 18
+     - 49 s
+     - 58 s
+   * - ``outcome_order``
+     - pdr, unbounded
+     - 66 s
+     - 76 s
+   * - ``outcome``
+     - pdr, unbounded
+     - 48 s
+     - 56 s
+   * - ``credits_out``
+     - bmc3, 18
+     - 53 s
+     - 61 s
+   * - ``reach_early``
+     - smtbmc, 9
+     - 43 s
+     - 47 s
+   * - ``fill_spacing``
+     - pdr, unbounded
+     - 46 s
+     - 55 s
+   * - ``fill_holds``
+     - smtbmc, induction of depth 20
+     - 8 s
+     - 13 s
+   * - ``reach_prefetch_pass``
+     - smtbmc, 14
+     - 169 s
+     - 171 s
+   * - ``reach_prefetch_miss``
+     - smtbmc, 14
+     - 88 s
+     - 89 s
+   * - ``reach_prefetch_giveback``
+     - smtbmc, 14
+     - 108 s
+     - 108 s
+   * - ``prefetch_rules``
+     - bmc3, 14
+     - 270 s
+     - 192 s
+   * - ``side_room``
+     - bmc3, 14
+     - 55 s
+     - 61 s
+   * - ``side_room_full``
+     - smtbmc, 12
+     - 42 s
+     - 45 s
+   * - ``evict_aged``
+     - bmc3, 16
+     - 72 s
+     - 83 s
+   * - ``evict_aged_reach``
+     - smtbmc, 16
+     - 117 s
+     - 123 s
 
 Mutants
 -------
