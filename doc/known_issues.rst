@@ -537,10 +537,12 @@ Formal
   behind the write-back buffer of the evicted line. The miss queue ages core
   and hardware prefetches alike, but no proof reaches an aged hardware
   prefetch. The age of 64 is checked only by ``AgedPrefetchAsksGrant`` in
-  simulation, which no run has been seen to fail. The top-level test
-  ``room_aged_prefetch`` reaches the case of AM-3 only through a prefetch
-  that waits behind a write-back buffer, and the aging itself is tested by
-  the miss queue unit test ``pf_aged``.
+  simulation, which no run has been seen to fail. ``room_aged_prefetch``
+  reaches the case of AM-3 through a prefetch that waits behind a
+  write-back buffer, and ``room_aged_busy`` keeps a core prefetch queued
+  past that age behind busy MSHRs with no write-back of its line. Both
+  passed with the property in both simulators at seed 1. The aging itself
+  is tested by the miss queue unit test ``pf_aged``.
 - ``LineOneWay``, ``LinePendingOneWay`` and ``OneWriter`` count a way whose
   tag fails parity as holding no line, or the line of its MSHR under an
   upgrade. The proofs never see a bad tag, because the harness plants no
