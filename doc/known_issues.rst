@@ -28,6 +28,46 @@ Tests that fail
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
 
+- ``pf_stress_reconfig`` fails in the port monitor. When ``PREFETCH_CTRL``
+  turns off a thread whose stream table has gone inexact, the monitor
+  builds the thread's drain allowance from its exact table only, so a
+  prefetch that the thread had queued before the write and that goes out a
+  few cycles after it is failed as unexplained (at seed 1 in the team
+  simulator, a ReadUnique of line 0x000020040e8 four cycles after the write
+  at cycle 3890). A hold through ``THREAD_PARK`` meets the same in
+  Verilator. The interface lets such a prefetch complete. The fix belongs
+  in the monitor.
+- ``pf_stress_reconfig_streams`` fails in the port monitor too. A load taken
+  a cycle or two before a ``THREAD_PARK`` write that holds its thread parks
+  on its miss after the write, and the monitor takes that park for the
+  hold's, so the load's demand read is failed as an unexplained hardware
+  prefetch (at seed 1 in the team simulator, a ReadShared of line
+  0x0000200006d at cycle 6787). By Marikina-L1D interface, Core requests, a
+  held thread parks at its next request, so the read is the load's. The fix
+  belongs in the monitor.
+- At seed 152 in the team simulator, ``err_random_double_peer`` with
+  ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
+  fails in the reference checker: an SC of thread 2 succeeds after an LR of
+  the thread to another line completed with the error flag of a double-bit
+  error. The block keeps the reservation of the earlier LR, and the checker
+  drops it. By the amended Marikina-L1D interface (Memory ordering), an LR
+  that completes with the error flag leaves the thread's reservation on
+  another line as it was, so the block is right and the fix belongs in the
+  checker. No hardware prefetch is sent in the run. It passes in Verilator,
+  whose traffic falls differently.
+- At seed 121 in the team simulator, ``reset_timed`` with
+  ``+pf_enable=0xff +pf_distance=1`` (``reset_timed_pf_seed121``), and the
+  same seed without ``+pf_enable``, fail in the reference checker at a
+  CompData of line 0x00000004900 at cycle 2367, about 265 cycles after the
+  reset timed on an eviction. A store of thread 3 to the line (op 544, taken
+  at 2187) was still in its store buffer when the block wrote the line back
+  at 2293 without it, and the home returned that data. The store reached the
+  line later and was written back at 2593. By Marikina-L1D interface, Memory
+  ordering, a store is visible only once it is written into the line, so the
+  data at the ports look legal, and we suspect the checker's handling of a
+  line whose history a reset restarted. This has not been settled. No
+  hardware prefetch is sent in the run, and it passes in Verilator.
+
 Targets missed
 --------------
 
@@ -157,6 +197,28 @@ Not built or not run
 
 Checks that leave gaps
 ----------------------
+
+- The random, reset, error and reconfiguration tests of release 1.0 send no
+  hardware prefetch with ``+pf_enable``, because each of their lines has a
+  page of its own and no stream becomes confident (Marikina-L1D
+  verification, Stress with the prefetcher on). Their runs with the
+  prefetcher on, ``random_mix_1_pf``, ``random_peer_1_pf`` and
+  ``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` among them, check only
+  that none is sent. The stress tests cover resets (also under credit
+  starvation and poisoned fills), errors and reconfiguration beside stride
+  streams, but not maintenance by address or CBOs on stream lines.
+- ``pf_stress_reset`` offers requests from the first cycle after each reset
+  and requires the first one to be taken within 16 cycles of the release.
+  The interface lets the core's ready rise later than that first cycle, so
+  the bound is the testbench's. In the runs we made the first request was
+  taken at most 3 cycles after the release.
+- ``pf_stress_errors`` reports the set of each tag error it plants to the
+  monitor as active for 300 cycles, which excuses the skip check there,
+  because a prefetch pass that meets the bad tag is dropped without giving
+  its line back.
+- ``reg_reset_mid`` cannot run with ``+pf_enable``, since the testbench then
+  starts the program only after its own write of ``PREFETCH_CTRL``, and the
+  test requires its first register read in the release cycle.
 
 - The prefetch room of release 1.0 (``prefetch_ok``) was written from the
   miss queue as it stood a cycle earlier, without the miss that arrived in
@@ -441,10 +503,32 @@ Formal
 - The bound of four cycles with ready held low for room, plus one for each
   snoop in the main slot, is derived by reasoning and asserted in simulation
   (``ArbRoomLowBounded``). No proof covers it.
-- The proofs from reset are bounded at depths 15 to 18, except the two
-  outcome properties, which are unbounded. They reach one miss with its fill
-  and the snoops around it, but no dirty eviction and no second fill into a
-  set. ABC's ``pdr`` gave no answer on the bounded properties.
+- Every task of ``formal/proofs.list`` but four is bounded. ``outcome``,
+  ``outcome_order`` and ``fill_spacing`` are proved unbounded by ABC's
+  ``pdr``, and ``fill_holds`` by induction of depth 20 on thread control
+  alone. ABC's ``pdr`` gave no answer on the bounded properties. Their
+  depths, in cycles from reset or from the end of a scripted start, are:
+
+  - from reset, ``line_one_way`` at 19, ``credits_out``, ``credits_in``,
+    ``credits_limit``, ``side_write`` and ``fill_s0`` at 18,
+    ``mshr_one_line``, ``one_writer`` and ``word_lock`` at 16, and
+    ``line_pending`` at 15
+  - the covers from reset, ``reach_ack`` at 17, ``reach_fill`` and
+    ``reach_snoop`` at 13, and ``reach_early`` at 9
+  - from the eviction start, ``evict_aged`` and the cover
+    ``evict_aged_reach`` at 16, ``evict_one_writer``, ``evict_dirty``,
+    ``evict_lines`` and ``evict_credits`` at 14, and the covers
+    ``evict_reach`` and ``evict_refill`` at 12
+  - from the stream start, ``prefetch_rules`` and the covers
+    ``reach_prefetch_pass``, ``reach_prefetch_miss`` and
+    ``reach_prefetch_giveback`` at 14
+  - from the side start, ``side_room`` at 14 and the cover
+    ``side_room_full`` at 12
+
+  The proofs from reset reach one miss with its fill and the snoops around
+  it, but no dirty eviction. On a copy with a planted fault the second fill
+  into a set came at step 18, so only ``line_one_way`` can see one, at its
+  last step (Marikina-L1D verification, Formal).
 - The ``evict_*`` tasks prove the line, credit, single-writer and dirty-data
   properties for 14 cycles from one state just before a dirty eviction in
   set 0. An eviction after other traffic (a way sweep, a CBO, a clean victim,
@@ -469,12 +553,25 @@ Formal
 - The prefetch proofs (``prefetch_rules`` and the three ``reach_prefetch_*``
   covers) start from one state with thread 0's load stream trained and look
   14 cycles ahead, because no MainPrefetch pass is reached within the depths
-  of the proofs from reset. Within 14 cycles no prefetch waits
-  ``PrefetchAgeCycles`` (64) for an MSHR, so the aging rule is checked only
-  by ``AgedPrefetchAsksGrant`` in simulation, which no run has been seen
-  to fail. The top-level test ``room_aged_prefetch`` reaches the case of
-  AM-3 only through a prefetch that waits behind a write-back buffer, and
-  the aging itself is tested by the miss queue unit test ``pf_aged``.
+  of the proofs from reset.
+- The aging rule is proved only with ``PrefetchAge`` cut to 2
+  (``evict_aged``), for 16 cycles from the eviction start. The first aged
+  prefetch is reached at step 15, so the proof checks only its first aged
+  cycle. The prefetch that the cover reaches is a core prefetch waiting
+  behind the write-back buffer of the evicted line. The miss queue ages core
+  and hardware prefetches alike, but no proof reaches an aged hardware
+  prefetch. The age of 64 is checked only by ``AgedPrefetchAsksGrant`` in
+  simulation, which no run has been seen to fail. ``room_aged_prefetch``
+  reaches the case of AM-3 through a prefetch that waits behind a
+  write-back buffer, and ``room_aged_busy`` keeps a core prefetch queued
+  past that age behind busy MSHRs with no write-back of its line. Both
+  passed with the property in both simulators at seed 1. The aging itself
+  is tested by the miss queue unit test ``pf_aged``.
+- ``LineOneWay``, ``LinePendingOneWay`` and ``OneWriter`` count a way whose
+  tag fails parity as holding no line, or the line of its MSHR under an
+  upgrade. The proofs never see a bad tag, because the harness plants no
+  error, so that part of the three properties is checked in simulation only
+  (``pf_stress_errors_alias`` and the ``err_tag_*`` tests).
 - ``prefetch_unit`` proves the prefetcher's give-back and offer rules on
   the unit alone, with two threads and two MSHRs. The stale rule for a
   disabled thread cannot be seen at the unit's ports, for the reason given
@@ -487,19 +584,19 @@ Formal
   assertions, and the harness elaborates without its formal define in
   Verilator and slang. No testbench instantiates it, so they have not run in
   either simulator.
-- No deliberate fault has been run against ``PrefetchNoOutcome``,
-  ``PrefetchCounted``, ``ReservedWayNamed`` and ``QuiescedPrefetchIdle``.
-- When ABC's ``bmc3`` finds a counterexample from the trained start,
-  SymbiYosys stops with an internal error while it writes the trace, so the
-  task ends as ERROR, not FAIL. It still fails ``make formal``. For the faults
-  of Marikina-L1D verification, Formal, we read the failing property from
-  the engine's output number and the model's witness map.
+- When ABC's ``bmc3`` finds a counterexample, from a scripted start or from
+  reset, SymbiYosys stops with an internal error while it writes the trace,
+  so the task ends as ERROR, not FAIL. It still fails ``make formal``. For
+  the faults of Marikina-L1D verification, Formal, we read the failing
+  property from the engine's output number and the model's witness map.
 - ``PrefetchGivenBack`` takes the drop reasons other than room from the
   lookup results that S2 hands its prefetch decision, so a fault in the
   lookup itself is left to the other properties and the tests.
 - ``make formal`` allows each task 900 s of wall-clock time, and
-  ``reach_ack`` needs about 400 s of CPU time, so a CI run on a busy machine
-  can fail on time alone.
+  ``reach_ack`` needs 300 s to 400 s of CPU time, so a CI run on a busy
+  machine can fail on time alone. The whole step has been timed only with
+  two jobs on a shared machine since the aging tasks were added, not on 8
+  cores (Marikina-L1D verification, Formal).
 - The pipeline protocol model runs with at most four new events, at most
   one of them a hardware prefetch, and its run with a prefetch and no misses
   of other sets has no maintenance request. It leaves out AMOs, partial

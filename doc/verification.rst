@@ -1136,8 +1136,9 @@ Misses, MSHRs and fills) are each shown by a unit test:
        trains and counts useful; a fill without the mark clears the way's
        bit
      - ``tb_pipe``
-   * - a store upgrade of a marked S line does not use it, a hit before the
-       Comp does, and the Comp installs the line unmarked
+   * - a store, AMO or SC upgrade of a marked S line does not use it (the
+       store and the AMO train as misses, the SC does not train), a hit
+       before the Comp does, and the Comp installs the line unmarked
      - ``tb_pipe``
    * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
        and a fill offered as prefetched after a join leaves the line unmarked
@@ -1623,6 +1624,215 @@ their data, gave ``PfDropTagParity`` 10 hits, ``PfDropEvicting`` 9 and
 ``SnoopAfterWbAck`` 8, the same numbers as the rounds the ports counted.
 A whole ``make coverage`` has not been run with them.
 
+Stress with the prefetcher on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The random, reset, error and reconfiguration tests of release 1.0 give every
+line a 4 KiB page of its own (``word_address`` puts the tag in the page
+number), so no page ever sees the four accesses of one stride that make a
+stream confident. With ``+pf_enable`` they therefore send no hardware
+prefetch at all, and they check only that none is sent and that the later
+start of the program, behind the testbench's write of ``PREFETCH_CTRL``,
+breaks nothing. The listed runs ``random_mix_1_pf``, ``random_peer_1_pf``,
+``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` also send none (Verilator,
+at their list seeds).
+
+The stress tests (``dv/tests/mkl1_pf_stress_tests.svh``) therefore give
+every thread a stride stream of its own, with strides of -3 to +5 lines
+across pages, and put a random access of every kind from a pool of 16 hot
+lines after every fifth step. Threads 1, 5 and 7 walk store streams, each
+store followed by three hits on a line of the thread's own. The reference
+checker and the prefetch monitor check every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does and checks
+   * - ``pf_stress_reset``, ``pf_stress_reset_l2``,
+       ``pf_stress_reset_starve``
+     - twelve resets of this block alone, the home running on (the second
+       with ``+l2_reset``, so the L2 side goes down with the block, and the
+       third with one credit on each outbound link, credit returns held in
+       half the cycles, gaps in 30% of the home's send slots and 3% of
+       CompData words poisoned), of 1,
+       2, 3, 5 and 8 cycles. Each is asserted at one of four points of a
+       hardware prefetch in turn: three or more prefetches waiting for their
+       grant, between the two CompData beats of one, a load parked on a
+       prefetch's line, and the cycle of a prefetch's CompAck. Each point
+       must be met at least twice. After each reset the round waits until
+       the streams have trained again and sent four prefetches, within 3,000
+       cycles. The threads offer requests from the first cycle after each
+       reset ends, and the first one must be taken within 16 cycles of the
+       release (the bound of ``err_reset``, since the interface lets ready
+       rise later). The monitor drops its stream tables at every reset, so a
+       prefetch of a stream trained before it fails the run.
+   * - ``pf_stress_errors``
+     - single-bit data errors and tag parity errors planted every 6 to 14
+       cycles, mostly in the line a hardware prefetch filled last. Tag errors
+       go only into lines of load streams, which no thread writes, and the
+       flipped tag is kept unlike the other ways' tags of its set. Nothing
+       may read as uncorrectable or as a dirty tag error, and at least 5
+       corrected and 5 tag errors must be counted.
+   * - ``pf_stress_errors_alias``
+     - the same with ``+tag_alias``: the flipped bit is the one in which the
+       tag differs from another way's tag of the set, so the bad way holds
+       the tag of a line present beside it and must never hit for it
+   * - ``pf_stress_reconfig``
+     - 28 actions in random order while the streams run: a way disable and
+       its enable, partition masks of three or more ways, a hold through
+       ``THREAD_PARK`` until ``THREAD_QUIESCED`` shows it, and
+       ``PREFETCH_CTRL`` with random threads and distances. The home orders
+       a peer read or write ahead of, or just behind, one hardware prefetch
+       in four, and the random peer runs at 2%. It must begin at least two
+       way disables and two holds with a prefetch waiting, and send at least
+       10 snoops to lines a prefetch filled and 2 to lines whose prefetch
+       waited for its grant.
+   * - ``pf_stress_reconfig_streams``
+     - the same with ``+stress_random_every=0``: the streams run without
+       random accesses between their steps, so every stream table of the
+       monitor stays exact
+
+A prefetch pass that meets a bad tag is dropped without giving its line
+back, which the monitor's skip check would take for a skipped line, so
+``pf_stress_errors`` marks the set as active to the monitor for 300 cycles
+after each tag error it plants. The skip check is therefore weaker in the
+sets of those errors.
+
+The results below are from the seeds of ``dv/tests/top.list``. Times are
+wall and CPU seconds on the shared machine, whose load average was between
+20 and 30 while they ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - team simulator
+     - Verilator
+   * - ``pf_stress_reset``
+     - pass (7,535 cycles, 35 s wall, 30 s CPU): 383 prefetches, 12
+       resets, each point met three times, 31 prefetches waiting at the
+       resets, the first request taken at most 3 cycles after each release
+     - pass (7,679 cycles, 33 s wall, 7 s CPU), the first request taken at
+       most 3 cycles after each release
+   * - ``pf_stress_reset_l2``
+     - pass (7,722 cycles, 30 s wall, 27 s CPU): 393 prefetches, 30 waiting
+       at the resets
+     - pass (7,656 cycles, 32 s wall, 7 s CPU)
+   * - ``pf_stress_reset_starve``
+     - pass (9,546 cycles, 34 s wall, 34 s CPU): 366 prefetches, 36 waiting
+       at the resets
+     - pass (9,287 cycles, 35 s wall, 7 s CPU)
+   * - ``pf_stress_errors``
+     - pass (9,338 cycles, 24 s wall, 20 s CPU): 274 data and 88 tag errors
+       planted, 348 of them in the line a prefetch filled last; 66
+       corrected and 79 clean tag errors counted, none uncorrectable or
+       dirty
+     - pass (9,391 cycles, 39 s wall, 10 s CPU): 236 data and 114 tag
+       errors planted, 60 corrected and 105 tag errors counted
+   * - ``pf_stress_errors_alias``
+     - pass (9,385 cycles, 32 s wall, 18 s CPU): 42 of 96 tag errors equal
+       to another way's tag
+     - pass (9,360 cycles, 14 s wall, 8 s CPU): 47 of 110 tag errors equal
+       to another way's tag
+   * - ``pf_stress_reconfig``
+     - fails in the port monitor at cycle 3,894 (Marikina-L1D known issues,
+       41 s wall, 39 s CPU); 691 prefetches, 6 way disables and 3 holds
+       begun with a prefetch waiting, 92 peer requests beside a prefetch, 54
+       snoops to filled and 42 to waiting prefetches
+     - fails in the port monitor at cycle 2,715, the same fault through
+       ``THREAD_PARK``
+   * - ``pf_stress_reconfig_streams``
+     - fails in the port monitor at cycle 6,787 (Marikina-L1D known
+       issues); 570 prefetches, all checked against exact tables, 4 way
+       disables and 7 holds begun with a prefetch waiting
+     - fails in the port monitor at cycle 6,787, the same fault
+
+Together the nine stress and probe lines added to ``dv/tests/top.list``
+took 243 s of CPU in the team simulator and 51 s in Verilator in these
+runs, most of them on a machine loaded as above. With the load lower, the
+Verilator runs of all nine took 41 s of CPU and
+``pf_stress_reconfig_streams`` took 20 s in the team simulator.
+
+Probe of the release 1.0 tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran 44 random, reset, error and reconfiguration tests of
+``dv/tests/top.list`` with ``+pf_enable=0xff`` at ``+pf_distance`` 1, 4 and
+8, each distance at a seed of its own, with the plusargs of their list
+lines: ``credit_starve``, ``random_init``, ``random_mix_1``,
+``random_mix_2``, ``random_loads``, ``random_hot``, ``random_peer_1``,
+``random_peer_2``, ``random_set_conflict``, ``random_long``,
+``random_hot_peer``, ``random_hot_peer_poison``, ``random_stores``,
+``random_stores_long``, ``maint_random``, ``reset_mid_traffic``,
+``reset_first_access``, ``rv2_case6_reset_links``, ``reg_reset_mid``,
+``reset_timed``, ``reset_l2_down``, ``err_reset``, ``err_random_1``,
+``err_random_2``, ``err_random_double``, ``err_random_double_peer``,
+``err_poison``, ``err_retire``, ``err_scrub_race``, ``err_tag_parity``,
+``err_tag_upgrade``, ``err_tag_busy``, ``err_correct_core``,
+``err_uncorrectable_core``, ``err_scrub_full``, ``err_two_words``,
+``way_disable_fill``, ``way_refuse_last``, ``way_disable_inflight``,
+``part_alloc``, ``thread_park``, ``maint_directed``,
+``dr04_sweep_progress`` and ``dr11_empty_partition``. None of the runs sent
+a hardware prefetch (see above), so what they found is not the
+prefetcher's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - simulator
+     - seeds
+     - runs
+     - result
+   * - Verilator
+     - 119 to 152
+     - 132
+     - 129 pass, 3 fail (``reg_reset_mid`` at each distance)
+   * - Verilator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+   * - team simulator
+     - 119 to 152
+     - 129 (without ``reg_reset_mid``)
+     - 126 pass, 3 fail
+   * - team simulator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+
+The failures and their causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cause
+   * - ``reg_reset_mid`` at seeds 123, 133 and 143 (Verilator)
+     - testbench: with ``+pf_enable`` the program starts only after the
+       testbench's write of ``PREFETCH_CTRL``, and the test requires its
+       first register read in the release cycle. The test is not run with
+       the prefetcher on.
+   * - ``random_hot_peer_poison`` at seed 142, distance 4 (team simulator)
+     - stimulus: the checker's count of its list line
+       (``+ref_poison_peer_writes=2``) saw 10 peer writes to poisoned words
+       but only one core read after them at this seed. No fault.
+   * - ``reset_timed`` at seed 121, distance 1 (team simulator), also
+       without ``+pf_enable``
+     - the reference checker fails a CompData that looks legal at the ports,
+       about 265 cycles after a reset on an eviction (Marikina-L1D known
+       issues). Not settled.
+   * - ``err_random_double_peer`` at seed 152, distance 8 (team simulator)
+     - reference checker: it drops a thread's reservation at an LR of
+       another line that completes with the error flag, which the block
+       keeps (Marikina-L1D known issues).
+
+The last two are in ``dv/tests/top.list`` as ``reset_timed_pf_seed121`` and
+``err_random_double_peer_pf_seed152``, marked known-issue. Both pass in
+Verilator, whose traffic falls differently at the same seeds. We added no
+other release run with ``+pf_enable`` to the list, since none sends a
+hardware prefetch.
+
 Formal
 ------
 
@@ -1685,61 +1895,71 @@ the line of the next ReadShared or ReadUnique while no line is watched, and
 ends once the grant is back to I with no request open and no dirty copy of the
 line held.
 
-Start at an eviction
-~~~~~~~~~~~~~~~~~~~~
+Scripted starts
+~~~~~~~~~~~~~~~
 
-The proofs from reset reach no dirty eviction within the depth they can
-afford, so the ``evict_*`` tasks start from a state just before one.
-``formal/mkl1_formal_evict.sv`` drives a fixed run for the first 31 cycles,
-all in set 0. Thread 0 stores to line A, and once A is dirty thread 1 loads
-line B and then line C, which must evict A. The home answers at once, returns
-no credit on the L1-to-L2 data link, and sends no snoop. The proof script
-simulates these cycles with the harness's assumptions as assertions, so a run
-that breaks a rule stops the task, and keeps the final state as the initial
-state of the proof. The RAMs and the flops without reset start at zero, which
-is one legal choice of their free contents, so the start state is reachable
-and a failure from it is real. ``StartWatched``, ``StartDirty`` and
-``StartRunDone`` assert at the first step that line A is watched and dirty
-and that the run has ended.
+Some cases lie deeper than the proofs from reset can reach: a dirty
+eviction, a trained prefetch stream and a full write-half queue. The tasks for
+them start from the end of a fixed run instead.
+``formal/mkl1_formal_start.sv`` wraps the harness above and drives the core,
+the APB master and the home for the first cycles of the run. Its parameter
+``Start`` picks the run (``StartEviction``, ``StartStream`` or ``StartSide``,
+from ``formal/mkl1_formal_pkg.sv``), and the task sets it with read_slang's
+``-G``. During the run the home returns every request and response credit
+that the rules allow (and data credits in the stream run only), answers the lowest pending MSHR with CompData (S for
+ReadShared, M otherwise) as soon as it holds a data credit, acknowledges a
+WriteBack at once and sends no snoop.
 
-The start state holds A dirty and marked for eviction, B clean in the other
-way, thread 1 parked on the miss of C, and no data credit, so the proof
-decides when the eviction's data may leave and whether a snoop to A comes
-before, during or after it. Every input is free from there, and the depths of
-these tasks count steps from cycle 31.
+The proof script simulates the run with the harness's assumptions as
+assertions, so a run that breaks a rule stops the task, and keeps the final
+state as the initial state of the proof. The RAMs and the flops without reset
+start at zero, which is one legal choice of their free contents, so the start
+state is reachable and a failure from it is real. ``StartRunDone`` asserts at
+the first step that the run has ended. Every input is free from there, and
+the depths of these tasks count steps from the end of the run.
 
-Start with a trained stream
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+
+   * - ``Start``
+     - cycles
+     - run
+     - start state
+   * - ``StartEviction``
+     - 31
+     - Thread 0 stores to line A. Once A is dirty, thread 1 loads line B and
+       then line C, all in set 0.
+     - A dirty and marked for eviction, B clean in the other way, thread 1
+       parked on the miss of C, and no data credit, so the proof decides when
+       the eviction's data may leave and whether a snoop to A comes before,
+       during or after it. ``StartWatched`` and ``StartDirty`` assert that A
+       is watched and dirty.
+   * - ``StartStream``
+     - 52
+     - ``PREFETCH_CTRL`` turns thread 0's prefetcher on at distance 8, and
+       thread 0 loads word 0 of lines 0 to 3 of one page, each once the miss
+       before it has filled.
+     - Thread 0's stream confident, with the fourth load still waiting for
+       its data (``StartEnabled``, ``StartConfident``).
+   * - ``StartSide``
+     - 34
+     - Thread 0 stores a whole word to line A, and once the store has drained
+       into the line in M, thread 1 loads line B of the same set. The home
+       answers only the store's miss.
+     - A in M and the ReadShared of B open.
 
 The prefetcher needs four training misses of one thread, so no MainPrefetch
-pass is reached within the depths that the proofs from reset can afford.
-The prefetch tasks therefore start, like the ``evict_*`` tasks, from the end
-of a fixed run of 52 cycles (``formal/mkl1_formal_prefetch.sv``).
-``PREFETCH_CTRL`` is written to turn thread 0's prefetcher on at distance 8,
-and thread 0 then loads word 0 of lines 0 to 3 of one page, each once the
-miss before it has filled, so its stream is confident after the fourth load.
-The run ends with the first candidate taken and the fourth load still
-waiting for its data, which ``StartRunDone``, ``StartEnabled`` and
-``StartConfident`` assert at the first step. Every input is free from there,
-and the depths of these tasks count steps from cycle 52. In the formal build
-a hardware prefetch needs one spare MSHR (``prefetch_min_free`` of a build
-under eight MSHRs) and two free entries of its thread's queue, which has two,
-so thread 0 sends its first prefetch only after the fourth load has filled
-(Marikina-L1D interface, Hardware prefetch).
-
-Start with a dirty line and a short write-half queue
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+pass is reached within the depths that the proofs from reset can afford. In
+the formal build a hardware prefetch needs one spare MSHR
+(``prefetch_min_free`` of a build under eight MSHRs) and two free entries of
+its thread's queue, which has two, so thread 0 sends its first prefetch only
+after the fourth load has filled (Marikina-L1D interface, Hardware prefetch).
 
 The side unit's write-half queue fills only after AMOs or SCs hit, which
-needs a line in E or M, so no proof from reset reaches it. The ``side_room``
-tasks start, like the ``evict_*`` tasks, from the end of a fixed run of 34
-cycles (``formal/mkl1_formal_side.sv``). Thread 0 stores a whole word to line
-A, and once the store has drained into the line in M, thread 1 loads line B
-of the same set, whose ReadShared is left open for the proof. The harness cuts
-the queue to two entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a
-``defparam``), so that two AMOs, or an AMO and a read half, can fill it.
-``StartRunDone`` asserts at the first step that the run has ended. Every input
-is free from there, and the depths count steps from cycle 34.
+needs a line in E or M. In the side run the harness cuts the queue to two
+entries (``RmwWriteDepth`` of ``mkl1_pipe``, set by a ``defparam``), so that
+two AMOs, or an AMO and a read half, can fill it. The other runs keep the
+pipeline's eight entries.
 
 Tasks
 ~~~~~
@@ -1748,12 +1968,14 @@ Proofs from reset are bounded model checks with ABC's ``bmc3``, except the two
 outcome properties, which ABC's ``pdr`` proves unbounded. A depth counts
 cycles from the first, reset cycle, and a property holds in every cycle below
 it. The cover tasks run Yosys-SMTBMC with Bitwuzla and fail if a cover is not
-reached within the depth.
+reached within the depth. ``evict_aged_reach`` runs Boolector instead,
+because with Bitwuzla it reached its cover at step 15 in two minutes but
+then spent the rest of the 900 s limit writing the trace.
 
 ===========================  =========  =============  ========  ==================================
 task                         depth      engine         start     properties or covers
 ===========================  =========  =============  ========  ==================================
-``line_one_way``             18         bmc3           reset     ``LineOneWay``
+``line_one_way``             19         bmc3           reset     ``LineOneWay``
 ``line_pending``             15         bmc3           reset     ``LinePendingOneWay``
 ``mshr_one_line``            16         bmc3           reset     ``MshrOneLine``
 ``credits_out``              18         bmc3           reset     ``CreditsOutKept``
@@ -1805,6 +2027,10 @@ task                         depth      engine         start     properties or c
                                                                  ``SideMainWriteCounted``
 ``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite``,
                                                                  ``SideQueueFull``
+``evict_aged``               16         bmc3           eviction  ``AgedPrefetchAsksGrant``, with
+                                                                 ``PrefetchAge`` 2
+``evict_aged_reach``         16         smtbmc, cover  eviction  ``AgedPrefetchAsksFull``, with
+                                                                 ``PrefetchAge`` 2
 ``prefetch_unit``            induction  smtbmc         unit      ``OfferHasRoom``,
                              depth 4                             ``UnitMatchesModel``, the
                                                                  give-back properties and two
@@ -1894,9 +2120,10 @@ Properties
        for room alone, and the give-back carries the thread and line that
        the pipeline took two cycles before
    * - ``AgedPrefetchAsksGrant``
-     - once a prefetch has waited ``PrefetchAgeCycles`` cycles for an MSHR,
-       the miss queue asks for a grant in every cycle in which an MSHR is
-       free and no demand miss or ownership request waits (simulation only)
+     - once a prefetch has waited ``PrefetchAge`` cycles for an MSHR and no
+       longer waits for a write-back buffer, the miss queue asks for a
+       grant, whatever the MSHR room, and offers no prefetch that has
+       neither aged nor been joined
    * - ``OfferHasRoom``
      - the prefetcher offers a thread's candidate only while the rooms shown
        in the cycle before, less the takes of the three cycles before (of
@@ -1917,6 +2144,16 @@ Properties
        thread disabled, its entry renewed, its take cancelled by an earlier
        give-back, or a count of zero), the thread's offers and idle flag
        equal the model's in every later cycle
+
+
+A way whose stored tag fails parity never hits (Marikina-L1D interface,
+Errors), so ``LineOneWay``, ``LinePendingOneWay`` and ``OneWriter`` count it
+as holding no line. A way under an upgrade is the exception. While an MSHR
+in SM_A names it, or that MSHR has its Comp and waits for its fill, the way
+keeps the MSHR's line whatever its stored tag. A way whose tag passes
+parity counts exactly as before. Only an error planted in simulation makes
+a bad tag, because the design writes every tag with its parity, so the
+proofs check these three properties on good tags alone.
 
 The room properties rebuild the rooms from the miss queue's entries and the
 MSHRs, as Marikina-L1D unit interfaces, section Miss queues and MSHRs, defines
@@ -1949,11 +2186,13 @@ free inputs is still a run of the full harness:
   (``reach_fill``, ``reach_snoop``, ``reach_ack``)
 - ``MKL1_NO_CORE`` also keeps the core idle (``reach_snoop``)
 - ``MKL1_ONE_LOADER`` lets only thread 0 load, from one line (``reach_ack``)
-- ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after the
-  eviction start (``evict_reach``, ``evict_refill``) or the trained start
-  (``reach_prefetch_miss``), and with ``MKL1_CORE_AFTER_START`` only the APB
-  master and the snoop link (``reach_prefetch_pass``,
-  ``reach_prefetch_giveback``)
+- ``MKL1_QUIET_AFTER_START`` keeps the core and the APB master idle after a
+  scripted start (``evict_reach``, ``evict_refill``, ``reach_prefetch_miss``),
+  and with ``MKL1_CORE_AFTER_START`` only the APB master
+  (``reach_prefetch_pass``, ``reach_prefetch_giveback``,
+  ``evict_aged_reach``)
+- ``MKL1_NO_SNOOP_AFTER_START`` keeps the snoop link idle after the start
+  (the three ``reach_prefetch_*`` tasks and ``evict_aged_reach``)
 
 The prefetcher now offers a candidate only while both rooms hold after the
 passes already in the pipeline, so a pass is dropped only for something the
@@ -1961,22 +2200,23 @@ offer could not see, such as a demand miss that arrives meanwhile. With the
 core idle after the trained start, ``PrefetchDropped`` was not reached
 within 14 steps on the merged design, so the drop covers let the core run.
 
-==================  ==============================================================
-task                step at which each cover is reached
-==================  ==============================================================
-``reach_early``     ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
-``reach_fill``      ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
-                    ``WatchExclusive`` 12
-``reach_snoop``     ``ReachSnoopAnswer`` 12
-``reach_ack``       ``ReachCompAck`` 16
-``evict_reach``     ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
-                    ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
-``evict_refill``    ``EvictFill`` 9, ``EvictRefill`` 9
-``side_room_full``  ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
-``reach_prefetch``  ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
-                    ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
-                    (``_giveback``)
-==================  ==============================================================
+======================  ==============================================================
+task                    step at which each cover is reached
+======================  ==============================================================
+``reach_early``         ``ReachTaken`` 4, ``OrderReached`` 8, ``ReachWake`` 8
+``reach_fill``          ``ReachRequest`` 9, ``ReachTwoMshrs`` 10, ``ReachCompData`` 11,
+                        ``WatchExclusive`` 12
+``reach_snoop``         ``ReachSnoopAnswer`` 12
+``reach_ack``           ``ReachCompAck`` 16
+``evict_reach``         ``EvictWatchedLine`` 5, ``EvictBufferTaken`` 5,
+                        ``EvictDataLeft`` 7, ``EvictSnoopAnswer`` 7
+``evict_refill``        ``EvictFill`` 9, ``EvictRefill`` 9
+``side_room_full``      ``SideTakenFullMainWrite`` 3, ``SideQueueFull`` 5
+``evict_aged_reach``    ``AgedPrefetchAsksFull`` 15
+``reach_prefetch``      ``PrefetchPass`` 9, ``PrefetchDropped`` 9 (``_pass``),
+                        ``PrefetchMiss`` 9 (``_miss``), ``PrefetchGivenBack`` 9
+                        (``_giveback``)
+======================  ==============================================================
 
 The proofs from reset at depth 18 therefore cover one miss with its fill, a
 second busy MSHR, the snoops around them and the first CompAck, and those at
@@ -2152,9 +2392,8 @@ task of ``formal/proofs.list`` but the write-half room tasks (``side_room``,
 
 Each new property of ``prefetch_rules`` fails on a copy of ``rtl/`` with one
 line changed, in that task at depth 14, and each faulty run took two to four
-minutes. The design itself was not changed. No fault has been run against
-``AgedPrefetchAsksGrant``, because no test we ran reaches an aged prefetch
-(Marikina-L1D known issues, Formal).
+minutes. The design itself was not changed. The fault against
+``AgedPrefetchAsksGrant`` is under Aging of a queued prefetch.
 
 .. list-table::
    :header-rows: 1
@@ -2183,6 +2422,209 @@ In every faulty run ABC's ``bmc3`` reported the failing output, and
 SymbiYosys then stopped with an error while writing the trace (Marikina-L1D
 known issues, Formal). We named the property from the output number and the
 model's witness map.
+
+Scripted starts on one harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran every task from a scripted start on the one start harness,
+``formal/mkl1_formal_start.sv``, with ``make formal FORMAL_LIST=...
+FORMAL_JOBS=2``, at the depths of the Tasks table, while the
+machine had a load average of about 30. Every one passed, and every cover
+was reached at the same step as before (Covers table). The CPU times lie
+between 5 percent below and 30 percent above those of the merged-design run,
+on a busier machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth from the start
+     - wall-clock
+     - CPU
+   * - ``prefetch_rules``
+     - pass
+     - bmc3, 14
+     - 509 s
+     - 247 s
+   * - ``reach_prefetch_pass``
+     - pass
+     - smtbmc, 14
+     - 472 s
+     - 232 s
+   * - ``reach_prefetch_giveback``
+     - pass
+     - smtbmc, 14
+     - 315 s
+     - 145 s
+   * - ``reach_prefetch_miss``
+     - pass
+     - smtbmc, 14
+     - 211 s
+     - 111 s
+   * - ``evict_refill``
+     - pass
+     - smtbmc, 12
+     - 341 s
+     - 175 s
+   * - ``evict_dirty``
+     - pass
+     - bmc3, 14
+     - 240 s
+     - 124 s
+   * - ``evict_one_writer``
+     - pass
+     - bmc3, 14
+     - 208 s
+     - 109 s
+   * - ``evict_credits``
+     - pass
+     - bmc3, 14
+     - 168 s
+     - 92 s
+   * - ``evict_lines``
+     - pass
+     - bmc3, 14
+     - 166 s
+     - 96 s
+   * - ``evict_reach``
+     - pass
+     - smtbmc, 12
+     - 161 s
+     - 91 s
+   * - ``side_room``
+     - pass
+     - bmc3, 14
+     - 121 s
+     - 71 s
+   * - ``side_room_full``
+     - pass
+     - smtbmc, 12
+     - 57 s
+     - 47 s
+
+Faults against the other prefetch properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below was planted in a copy of ``rtl/`` and run as
+``prefetch_rules`` on the one start harness, at depth 14 from the trained
+start, with only the group of its property selected (``MKL1_PROPS``). Every
+run failed on its property, and each took about two minutes. As with the
+faults above, ABC's ``bmc3`` reported the failing output and SymbiYosys then
+stopped with an error while writing the trace, so we named the property from
+the output number and the model's witness map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - property that failed
+     - step
+   * - ``mkl1_pipe_s2``: ``outcome_valid_o = kind_i == MainCore`` becomes
+       ``kind_i inside {MainCore, MainPrefetch}``, so a MainPrefetch pass
+       gives a core outcome
+     - ``PrefetchNoOutcome``
+     - 9
+   * - ``mkl1_pipe_s2_pf``: ``events_o.drop = pass_i && !miss_go_o`` gains
+       ``&& !giveback_o``, so a pass dropped for room is counted as neither
+       sent nor dropped
+     - ``PrefetchCounted``
+     - 9
+   * - ``mkl1_pipe_s2``: a MainPrefetch pass reserves its victim when it
+       gives its line back (``victim_go = pf_victim_go || pf_giveback``),
+       with no miss sent
+     - ``ReservedWayNamed``
+     - 10
+   * - ``mkl1_top``: ``pf_idle = pf_cand_idle & ~pf_busy`` loses
+       ``& ~pf_busy``, so a thread counts as quiesced with a pass in S0 to S2
+     - ``QuiescedPrefetchIdle``
+     - 9
+
+Aging of a queued prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No proof reaches 64 cycles, so the aging rule is proved on the formal build
+with the age cut to two cycles: the start harness passes ``PrefetchAge`` 2 to
+``mkl1_top``, whose default is ``PrefetchAgeCycles`` (64), and the checker
+takes the same parameter through the bind. The tasks start at the eviction,
+because a kept prefetch is granted in the first cycle it can be unless a
+more urgent miss is released in that cycle or it waits for a write-back
+buffer (Marikina-L1D known issues, Checks that leave gaps). From the
+eviction start a prefetch of line A can wait while A's WriteBack is open,
+and the proof decides whether the home returns the data credit and the
+WbAck before or after the prefetch has aged.
+
+``AgedPrefetchAsksGrant`` counts the cycles of each queued primary from its
+entry in the miss queue, as the miss queue's own counter does, so a
+prefetch counts as aged in cycle c + 3 if its miss arrived in cycle c. It
+reads the class of an entry from the miss queue's encoding
+(``ClassPrefetch`` is 2), so a change of that encoding needs the checker
+changed with it. ``AgedPrefetchAsksFull`` covers an aged prefetch that asks
+while both MSHRs are busy and nothing else waits, which a prefetch that had
+not aged could not do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - engine, depth from the start
+     - wall-clock
+     - CPU
+   * - ``evict_aged``
+     - pass
+     - bmc3, 16
+     - 154 s
+     - 88 s
+   * - ``evict_aged_reach``
+     - pass, ``AgedPrefetchAsksFull`` at step 15
+     - smtbmc, 16
+     - 131 s
+     - 108 s
+
+On a copy of ``rtl/`` whose miss queue no longer counts an aged prefetch as
+an ownership candidate (``|| aged[t*MqDepth+e]`` taken out of
+``own_cand``), ``evict_aged`` failed on ``AgedPrefetchAsksGrant`` at step
+15, named as above from ABC's output and the witness map.
+
+Bad tags in the line properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pf_stress_errors_alias`` plants tag errors that make a way's tag equal
+to another way's tag of its set, and ``LineOneWay`` failed on it while the
+checker counted every valid way by its tag bits alone. With the parity
+rule of Properties these tests passed in both simulators at the seeds of
+``dv/tests/top.list``: ``pf_stress_errors``, ``pf_stress_errors_alias``,
+the eight ``err_tag_*`` runs (bad tags on clean, dirty and upgrading
+lines, in both builds), ``err_reset`` in both builds, ``parity_owned``,
+``room_aged_prefetch`` and ``room_aged_busy``.
+
+The rule must not hide a real second copy. We planted the fault below in a
+copy of ``rtl/`` as a deliberate test bug and ran ``line_one_way`` on it
+with the present checker. The run reports the failing output, and
+SymbiYosys then stops with an error while writing the trace (Marikina-L1D
+known issues, Formal). ``LineOneWay`` is the only assertion of that task in
+the model's witness map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault on the copy
+     - depth
+     - result
+   * - ``mkl1_miss_queue``: ``arrive_follower = arrive_mshr_hit_i ||
+       (|pending_hit)`` loses ``arrive_mshr_hit_i``, so a miss that reaches
+       the queue after an MSHR has taken its line is not joined to that
+       MSHR and becomes a second primary of the line
+     - 18
+     - pass (61 s of CPU time), because the second copy appears only at
+       step 18
+   * - the same
+     - 19
+     - ``LineOneWay`` fails at step 18 (100 s of CPU time)
+
+``line_one_way`` therefore runs at depth 19, one step deeper than the other
+proofs from reset.
 
 Prefetcher unit alone
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2296,6 +2738,155 @@ a new page and a clear enable at step 9, and ``ReachStaleCancelled`` and
      - smtbmc, 13 from reset
      - 26 s
      - 16 s
+
+Time of make formal
+~~~~~~~~~~~~~~~~~~~
+
+We ran the whole of ``make formal`` once on the present design and checker,
+with ``FORMAL_JOBS=2`` on the shared machine while its load average was 15
+to 30. All 32 tasks passed, and every cover was reached at the step that
+the Covers table gives. The step took 1,973 s of wall-clock time and
+3,069 s of CPU time, and its longest task, ``reach_ack``, took 432 s of the
+900 s that each task may take. The step has not been timed on 8 cores since
+the CI run that took 534 s, before the two aging tasks were added. The
+two tasks of the prefetcher unit were added after this run and were timed
+alone (Prefetcher unit alone).
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine, depth
+     - wall-clock
+     - CPU
+   * - ``reach_ack``
+     - smtbmc, 17
+     - 432 s
+     - 308 s
+   * - ``evict_reach``
+     - smtbmc, 12
+     - 161 s
+     - 102 s
+   * - ``reach_fill``
+     - smtbmc, 13
+     - 296 s
+     - 195 s
+   * - ``evict_refill``
+     - smtbmc, 12
+     - 320 s
+     - 194 s
+   * - ``word_lock``
+     - bmc3, 16
+     - 147 s
+     - 84 s
+   * - ``mshr_one_line``
+     - bmc3, 16
+     - 162 s
+     - 91 s
+   * - ``one_writer``
+     - bmc3, 16
+     - 192 s
+     - 109 s
+   * - ``line_pending``
+     - bmc3, 15
+     - 138 s
+     - 79 s
+   * - ``reach_snoop``
+     - smtbmc, 13
+     - 83 s
+     - 52 s
+   * - ``evict_one_writer``
+     - bmc3, 14
+     - 154 s
+     - 103 s
+   * - ``evict_dirty``
+     - bmc3, 14
+     - 132 s
+     - 99 s
+   * - ``evict_lines``
+     - bmc3, 14
+     - 100 s
+     - 84 s
+   * - ``evict_credits``
+     - bmc3, 14
+     - 80 s
+     - 71 s
+   * - ``credits_in``
+     - bmc3, 18
+     - 57 s
+     - 59 s
+   * - ``credits_limit``
+     - bmc3, 18
+     - 56 s
+     - 63 s
+   * - ``line_one_way``
+     - bmc3, 19
+     - 73 s
+     - 82 s
+   * - ``side_write``
+     - bmc3, 18
+     - 48 s
+     - 56 s
+   * - ``fill_s0``
+     - bmc3, 18
+     - 49 s
+     - 58 s
+   * - ``outcome_order``
+     - pdr, unbounded
+     - 66 s
+     - 76 s
+   * - ``outcome``
+     - pdr, unbounded
+     - 48 s
+     - 56 s
+   * - ``credits_out``
+     - bmc3, 18
+     - 53 s
+     - 61 s
+   * - ``reach_early``
+     - smtbmc, 9
+     - 43 s
+     - 47 s
+   * - ``fill_spacing``
+     - pdr, unbounded
+     - 46 s
+     - 55 s
+   * - ``fill_holds``
+     - smtbmc, induction of depth 20
+     - 8 s
+     - 13 s
+   * - ``reach_prefetch_pass``
+     - smtbmc, 14
+     - 169 s
+     - 171 s
+   * - ``reach_prefetch_miss``
+     - smtbmc, 14
+     - 88 s
+     - 89 s
+   * - ``reach_prefetch_giveback``
+     - smtbmc, 14
+     - 108 s
+     - 108 s
+   * - ``prefetch_rules``
+     - bmc3, 14
+     - 270 s
+     - 192 s
+   * - ``side_room``
+     - bmc3, 14
+     - 55 s
+     - 61 s
+   * - ``side_room_full``
+     - smtbmc, 12
+     - 42 s
+     - 45 s
+   * - ``evict_aged``
+     - bmc3, 16
+     - 72 s
+     - 83 s
+   * - ``evict_aged_reach``
+     - smtbmc, 16
+     - 117 s
+     - 123 s
 
 Mutants
 -------

@@ -3,7 +3,7 @@ reach_early reset reach
 reach_fill reset reach
 reach_snoop reset reach
 reach_ack reset reach
-line_one_way reset short bmc
+line_one_way reset second_fill bmc
 line_pending reset tight bmc
 mshr_one_line reset cut bmc
 credits_out reset short bmc
@@ -17,18 +17,20 @@ word_lock reset cut bmc
 fill_spacing reset unbounded
 fill_holds holds induction
 fill_s0 reset short bmc
-evict_reach start start_cover
-evict_refill start start_cover
-evict_one_writer start start_bmc bmc
-evict_dirty start start_bmc bmc
-evict_lines start start_bmc bmc
-evict_credits start start_bmc bmc
-reach_prefetch_pass pfstart pf_cover
-reach_prefetch_miss pfstart pf_cover
-reach_prefetch_giveback pfstart pf_cover
-prefetch_rules pfstart pf_bmc bmc
-side_room sidestart side_bmc bmc
-side_room_full sidestart side_cover
+evict_reach start evstart start_cover
+evict_refill start evstart start_cover
+evict_one_writer start evstart start_bmc bmc
+evict_dirty start evstart start_bmc bmc
+evict_lines start evstart start_bmc bmc
+evict_credits start evstart start_bmc bmc
+reach_prefetch_pass start pfstart pf_cover
+reach_prefetch_miss start pfstart pf_cover
+reach_prefetch_giveback start pfstart pf_cover
+prefetch_rules start pfstart pf_bmc bmc
+side_room start sidestart side_bmc bmc
+side_room_full start sidestart side_cover
+evict_aged start evstart aged_bmc bmc
+evict_aged_reach start evstart aged_cover
 prefetch_unit pfunit pfunit_prove
 reach_prefetch_unit pfunit pfunit_cover
 
@@ -41,6 +43,8 @@ pf_cover: mode cover
 pf_cover: vcd off
 side_cover: mode cover
 side_cover: vcd off
+aged_cover: mode cover
+aged_cover: vcd off
 pfunit_cover: mode cover
 pfunit_cover: vcd off
 pfunit_prove: mode prove
@@ -53,6 +57,7 @@ reach_fill: depth 13
 reach_snoop: depth 13
 reach_ack: depth 17
 short: depth 18
+second_fill: depth 19
 cut: depth 16
 tight: depth 15
 start_cover: depth 12
@@ -62,6 +67,8 @@ pf_cover: depth 14
 pf_bmc: depth 14
 side_cover: depth 12
 side_bmc: depth 14
+aged_cover: depth 16
+aged_bmc: depth 16
 pfunit_cover: depth 13
 pfunit_prove: depth 4
 
@@ -70,6 +77,7 @@ reach: smtbmc bitwuzla
 start_cover: smtbmc bitwuzla
 pf_cover: smtbmc bitwuzla
 side_cover: smtbmc bitwuzla
+aged_cover: smtbmc boolector
 pfunit_cover: smtbmc bitwuzla
 pfunit_prove: smtbmc bitwuzla
 bmc: abc bmc3
@@ -95,43 +103,34 @@ word_lock: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h9000 --top mkl1
 fill_s0: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=16'h2000 --top mkl1_formal_top -f files.f
 fill_spacing: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=32'h10000 --top mkl1_formal_top -f files.f
 fill_holds: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_holds -f files.f
-evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h1e00 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
-evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=31 -D MKL1_REACH=16'h6000 -D MKL1_PROPS=16'h0000 --top mkl1_formal_evict -f files.f
-evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0100 --top mkl1_formal_evict -f files.f
-evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0600 --top mkl1_formal_evict -f files.f
-evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0007 --top mkl1_formal_evict -f files.f
-evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=31 -D MKL1_REACH=16'h0000 -D MKL1_PROPS=16'h0038 --top mkl1_formal_evict -f files.f
-reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_START=52 -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 --top mkl1_formal_prefetch -f files.f
-prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=52 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 --top mkl1_formal_prefetch -f files.f
-side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b1 -D MKL1_SIDE_REACH=1'b0 --top mkl1_formal_side -f files.f
+evict_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_REACH=32'h00001e00 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_refill: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_REACH=32'h00006000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_one_writer: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000100 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_dirty: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000600 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_lines: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000007 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_credits: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000038 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+reach_prefetch_pass: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00030000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+reach_prefetch_miss: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00040000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+reach_prefetch_giveback: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00080000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+prefetch_rules: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00fe0000 -G Start=mkl1_formal_pkg::StartStream --top mkl1_formal_start -f files.f
+side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h02000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
+side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00300000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
+evict_aged: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h01000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+evict_aged_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00800000 -D MKL1_PROPS=32'h00000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
 prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h03ff -D MKL1_UNIT_REACH=16'h0000 --top mkl1_formal_prefetch_unit -f files.f
 reach_prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h0000 -D MKL1_UNIT_REACH=16'h0fff --top mkl1_formal_prefetch_unit -f files.f
-side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_START=34 -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h00000000 -D MKL1_SIDE_PROPS=1'b0 -D MKL1_SIDE_REACH=1'b1 --top mkl1_formal_side -f files.f
 reset: prep -top mkl1_formal_top
-start: prep -top mkl1_formal_evict
 holds: prep -top mkl1_formal_holds
+start: prep -top mkl1_formal_start
 start: flatten
 start: chformal -lower
 start: select -set rules t:$assume
 start: chformal -assume2assert @rules
-start: sim -clock clk_i -n 31 -zinit -assert -q -w
-start: chformal -assert2assume @rules
-pfstart: prep -top mkl1_formal_prefetch
-pfstart: flatten
-pfstart: chformal -lower
-pfstart: select -set rules t:$assume
-pfstart: chformal -assume2assert @rules
+# Each start simulates exactly the StartCycle of its scenario in the harness
+evstart: sim -clock clk_i -n 31 -zinit -assert -q -w
 pfstart: sim -clock clk_i -n 52 -zinit -assert -q -w
-pfstart: chformal -assert2assume @rules
-sidestart: prep -top mkl1_formal_side
-sidestart: flatten
-sidestart: chformal -lower
-sidestart: select -set rules t:$assume
-sidestart: chformal -assume2assert @rules
 sidestart: sim -clock clk_i -n 34 -zinit -assert -q -w
-sidestart: chformal -assert2assume @rules
+start: chformal -assert2assume @rules
 pfunit: prep -top mkl1_formal_prefetch_unit
 
 [files]
