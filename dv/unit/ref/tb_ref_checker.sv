@@ -9,6 +9,7 @@ module tb_ref_checker;
   localparam word_t ValueC = 64'h3c3c_3c3c_3c3c_3c3c;
   localparam word_t Garbage = 64'hdead_beef_dead_beef;
   localparam paddr_t Word = 48'h0000_4000_0040;
+  localparam paddr_t OtherWord = 48'h0000_4000_1080;  // word 0 of a line in another set
 
   // the home's memory at the end of a trace: the word holds final, the rest their initial values
   class final_state extends mkl1_tb_state;
@@ -48,8 +49,8 @@ module tb_ref_checker;
 
   // a core request accepted at cycle and completed three cycles later
   function automatic void core(int unsigned thread, op_e kind, word_t data, word_t result, longint unsigned cycle,
-                               byte_mask_t mask = '1, bit error = 1'b0);
-    mkl1_core_op op = new(thread, kind, Word, SizeDouble, data);
+                               byte_mask_t mask = '1, bit error = 1'b0, paddr_t at = Word);
+    mkl1_core_op op = new(thread, kind, at, SizeDouble, data);
     op.id = next_id++;
     op.mask = mask;
     op.accept_cycle = cycle;
@@ -60,13 +61,13 @@ module tb_ref_checker;
   endfunction
 
   // beat 0 of the word's line on a data link, the other words at their initial values
-  function automatic void beat(link_e link, word_t value, bit poisoned, longint unsigned cycle);
+  function automatic void beat(link_e link, word_t value, bit poisoned, longint unsigned cycle, paddr_t at = Word);
     mkl1_link_msg msg = new();
     beat_data_t data;
-    for (int i = 0; i < WordsPerBeat; i++) data[i*64+:64] = i == 0 ? value : initial_word(Word + paddr_t'(8 * i));
+    for (int i = 0; i < WordsPerBeat; i++) data[i*64+:64] = i == 0 ? value : initial_word(at + paddr_t'(8 * i));
     msg.link = link;
     msg.cycle = cycle;
-    msg.line = Word[PaddrWidth-1:LineOffsetWidth];
+    msg.line = at[PaddrWidth-1:LineOffsetWidth];
     msg.l2_dat = '0;
     msg.l1_dat = '0;
     if (link == LinkL2Dat) begin
@@ -251,6 +252,40 @@ module tb_ref_checker;
     beat(LinkL2Dat, initial_word(Word), 1'b0, 10);
     beat(LinkL1Dat, Garbage, 1'b1, 20);
     expect_errors("poison_from_nowhere", 1'b1);
+
+    // Thread 0 holds a reservation on Word when its LR of another line
+    // reads a double-bit error. That LR sets no reservation and keeps the
+    // one on Word, so the SC to Word may succeed.
+    fresh();
+    core(0, OpLr, '0, initial_word(Word), 10);
+    beat(LinkL2Dat, Garbage, 1'b1, 20, OtherWord);
+    core(0, OpLr, '0, '0, 30, '1, 1'b1, OtherWord);
+    core(0, OpSc, ValueA, '0, 40);
+    expect_errors("lr_error_keeps_reservation", 1'b0);
+
+    // An LR of the other line that completes takes the reservation there,
+    // so the same SC may not succeed.
+    fresh();
+    core(0, OpLr, '0, initial_word(Word), 10);
+    core(0, OpLr, '0, initial_word(OtherWord), 30, '1, 1'b0, OtherWord);
+    core(0, OpSc, ValueA, '0, 40);
+    expect_errors("lr_moves_reservation", 1'b1);
+
+    // An LR of the reserved line itself that reads a double-bit error may
+    // keep or drop the reservation, so the SC may fail or succeed.
+    fresh();
+    core(0, OpLr, '0, initial_word(Word), 10);
+    beat(LinkL2Dat, Garbage, 1'b1, 20);
+    core(0, OpLr, '0, '0, 30, '1, 1'b1);
+    core(0, OpSc, ValueA, 64'd1, 40);
+    expect_errors("lr_error_own_line_sc_fails", 1'b0);
+
+    fresh();
+    core(0, OpLr, '0, initial_word(Word), 10);
+    beat(LinkL2Dat, Garbage, 1'b1, 20);
+    core(0, OpLr, '0, '0, 30, '1, 1'b1);
+    core(0, OpSc, ValueA, '0, 40);
+    expect_errors("lr_error_own_line_sc_succeeds", 1'b0);
 
     // A run that stores and never reads checks nothing, and fails.
     fresh();
