@@ -618,7 +618,10 @@ package mkl1_ref_pkg;
           sure[b] = matched[b] == 1 || !retired_match(hist, b, value, start);
           if (candidates[b].size() == 1 && sure[b]) picked[b] = candidates[b][0];
           else ambiguous_bytes++;
-        end else if (base_read[b]) begin
+        end else if (base_read[b] || hist.wild[b]) begin
+          // A wild byte whose matching writes were all ruled out holds the
+          // value the reset left, so it gets a base as an unmatched one does.
+          base_read[b] = 1'b1;
           picked[b] = rebase(hist, b, value);
           sure[b] = 1'b1;
         end

@@ -287,6 +287,32 @@ module tb_ref_checker;
     core(0, OpSc, ValueA, '0, 40);
     expect_errors("lr_error_own_line_sc_succeeds", 1'b0);
 
+    // A reset restarts the word's history. A partial store of thread 3 then
+    // waits in its buffer while the line is filled, written back and filled
+    // again with the value the reset left, whose byte 4 the store repeats.
+    // The three reads take every byte from that value, none from the store.
+    fresh();
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 10);
+    model.reset(100, 1'b1);
+    model.reset(105, 1'b0);
+    core(3, OpStore, initial_word(Word) ^ 64'hffff_0000_ff00_00ff, '0, 150, 8'hd9);
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 190);
+    beat(LinkL1Dat, initial_word(Word), 1'b0, 250);
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 320);
+    expect_errors("reset_base_behind_buffered_store", 1'b0);
+
+    // Once a FENCE shows the store visible, a load of the old value is stale.
+    fresh();
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 10);
+    model.reset(100, 1'b1);
+    model.reset(105, 1'b0);
+    core(3, OpStore, initial_word(Word) ^ 64'hffff_0000_ff00_00ff, '0, 150, 8'hd9);
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 190);
+    beat(LinkL1Dat, initial_word(Word), 1'b0, 250);
+    core(3, OpFence, '0, '0, 300);
+    core(0, OpLoad, '0, initial_word(Word), 350);
+    expect_errors("reset_base_after_visible_store", 1'b1);
+
     // A run that stores and never reads checks nothing, and fails.
     fresh();
     core(0, OpStore, ValueA, '0, 10);
