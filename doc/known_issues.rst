@@ -247,13 +247,13 @@ Checks that leave gaps
   failed nine of those tests, by the stream states it printed on lines
   dropped for room and never asked for again, and on the line past a demand
   that met its candidate at count zero.
-- The monitor takes a store's pass on a prefetched line it holds in S as
-  the prefetch's first use, and the store's CleanUnique as the end of the
-  prefetch's fill. By Marikina-L1D interface, Hardware prefetch, that pass
-  only trains as a miss, and a load hit before the upgrade's Comp is still
-  the first use and a training event. The monitor then misses that event
-  and keeps the thread's table exact, so a prefetch that only the event
-  explains would fail as unexplained. No test has shown it yet.
+- When a store, AMO or SC upgrades a prefetched line held in S, the
+  monitor cannot tell whether a load taken between the upgrade's Comp and
+  its CompAck found the prefetched mark, so it counts that first use as
+  unclear and leaves the thread's table inexact. An SC that completes on a
+  prefetched line is also counted as an unclear first use, because the
+  interface does not say whether an SC that fails uses the fill. ``pf_upgrade_hit`` keeps its loads
+  out of that window and checks the rest of the rule exactly.
 - The prefetcher's unit testbench gives back the pass in S2 at random, not
   when the rooms it shows would have dropped it, and moves both rooms at
   random rather than from the takes and misses they would count. A

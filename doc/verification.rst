@@ -1169,6 +1169,13 @@ top-level testbench checks it there with a monitor of its own
   whose last fill was a hardware prefetch that nothing joined. An access
   whose training the ports do not show makes the thread's table inexact
   until its streams are next emptied.
+- A store, AMO or SC that finds a prefetched line in S sends its upgrade and
+  trains as a miss, but does not use the fill. The prefetch stays open
+  until the upgrade's Comp, so a load that hits the line before the Comp is
+  its first use and a training event. A load taken after the CompAck finds
+  the line without the mark, and one taken between the Comp and the
+  CompAck is left unclear, since the ports do not show when the Comp's fill
+  pass ran.
 - Against an exact table a hardware prefetch must be a line its stream may
   ask for, of the stream's kind, from an access at least 7 cycles before
   the request. Against an inexact table the thread must have had four

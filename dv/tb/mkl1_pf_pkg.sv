@@ -99,6 +99,7 @@ package mkl1_pf_pkg;
     longint unsigned removed_cycle;
     longint unsigned since;  // earliest cycle a stream may have asked for it
     pf_fate_e fate = FateOpen;
+    pf_request prior;  // a prefetch whose mark the line keeps until this upgrade's Comp
 
     function void remove(longint unsigned cycle);
       if (removed) return;
@@ -607,6 +608,35 @@ package mkl1_pf_pkg;
       endcase
     endfunction
 
+    // The prefetch's fill was installed in S before the access was taken
+    function bit shared_installed(pf_request r, mkl1_core_op op);
+      return r.granted && r.acked && op.accept_cycle > r.ack_cycle && !r.removed && state.exists(r.line) &&
+          state[r.line] == MesiS;
+    endfunction
+
+    // A load that hits a line whose upgrade is in flight finds the mark of
+    // the prefetch that filled it until the Comp is installed. Once an access
+    // comes after that, the fill was not used.
+    function pf_event_e prior_use(pf_request r, mkl1_core_op op, outcome_e outcome);
+      pf_request p;
+      if (r == null || r.prior == null || r.prior.fate != FateOpen) return EventNone;
+      p = r.prior;
+      if ((r.acked && op.accept_cycle > r.ack_cycle) || (p.removed && op.accept_cycle > p.removed_cycle)) begin
+        p.fate = FateMissed;
+        missed++;
+        return EventNone;
+      end
+      if (!(op.op inside {OpLoad, OpLr}) || outcome != OutComplete) return EventNone;
+      if (!r.granted || op.accept_cycle <= r.grant_cycle) begin
+        p.fate = FateUseful;
+        useful++;
+        return EventCertain;
+      end
+      p.fate = FateUncertain;
+      uncertain++;
+      return EventUncertain;
+    endfunction
+
     // The first demand access to a line that a hardware prefetch asked for
     function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome);
       bit load_like = op.op inside {OpLoad, OpLr, OpAmo};
@@ -614,6 +644,11 @@ package mkl1_pf_pkg;
       bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
       pf_fate_e fate;
       if (op.op == OpStore && outcome == OutPark) return;
+      // A store, AMO or SC that finds the line in S upgrades it and leaves
+      // the fill unused, so a load hit before the Comp may still use it.
+      if ((op.op inside {OpStore, OpAmo} || (op.op == OpSc && outcome == OutPark)) && shared_installed(r, op)) return;
+      // a load hits the shared copy that a CleanUnique keeps until its Comp
+      if (r.op == ReqCleanUnique && load_like && outcome == OutComplete && before_grant) return;
       if (load_like && outcome == OutComplete) begin
         fate = before_grant ? FateUncertain : FateUseful;
       end else if (r.removed) begin
@@ -675,9 +710,15 @@ package mkl1_pf_pkg;
       // hits it. A load that completes hit the copy that the prefetch
       // brought in, even when a snoop that removes it arrived meanwhile.
       fresh = r != null && r.hw && r.fate == FateOpen && r.granted && outcome == OutComplete &&
-          op.accept_cycle > r.grant_cycle && (!r.removed || op.op inside {OpLoad, OpLr, OpAmo});
+          op.accept_cycle > r.grant_cycle && (!r.removed || op.op inside {OpLoad, OpLr, OpAmo}) &&
+          !(op.op == OpStore && shared_installed(r, op));
       if (config_park) kind = EventNone;
       else kind = event_of(op, outcome, r, fresh);
+      if (!config_park) begin
+        pf_event_e prior_kind = prior_use(r, op, outcome);
+        if (prior_kind != EventNone) kind = prior_kind;
+        if (prior_kind == EventCertain) fresh = 1'b1;
+      end
       if (r != null && r.unclear && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park &&
           !(op.op == OpStore && outcome == OutPark)) begin
         // the line may carry a prefetched mark that the ports do not show
@@ -868,17 +909,29 @@ package mkl1_pf_pkg;
           if (msg.req.op == ReqWriteClean) state[line] = MesiE;
           if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
           requests++;
-          if (latest.exists(line) && latest[line].hw && latest[line].fate == FateOpen) begin
-            latest[line].remove(msg.cycle);
-            if (latest[line].granted) begin
-              latest[line].fate = FateMissed;
-              missed++;
-            end
-          end
           r = new();
           r.line = line;
           r.op = msg.req.op;
           r.cycle = msg.cycle;
+          if (latest.exists(line)) begin
+            pf_request old = latest[line];
+            if (old.prior != null && old.prior.fate == FateOpen) begin
+              old.prior.fate = FateMissed;
+              missed++;
+            end
+            if (old.hw && old.fate == FateOpen) begin
+              // an upgrade of the line the prefetch filled keeps its mark until the Comp
+              if (r.op == ReqCleanUnique && old.granted && !old.removed) begin
+                r.prior = old;
+              end else begin
+                old.remove(msg.cycle);
+                if (old.granted) begin
+                  old.fate = FateMissed;
+                  missed++;
+                end
+              end
+            end
+          end
           latest[line] = r;
           if (sure_interest(line)) return;
           r.unsure_at_request = unsure_interest(line);
@@ -916,6 +969,7 @@ package mkl1_pf_pkg;
           if (msg.snp.op == SnpUnique) begin
             state[line] = MesiI;
             if (latest.exists(line) && latest[line].granted) latest[line].remove(msg.cycle);
+            if (latest.exists(line) && latest[line].prior != null) latest[line].prior.remove(msg.cycle);
           end else if (state.exists(line) && state[line] != MesiI) begin
             state[line] = MesiS;
           end
