@@ -1275,6 +1275,20 @@ rows that say so were also run in the team simulator.
    * - ``pf_parked_stream``
      - prefetches sent while the stream's thread is parked on a miss
      - pass
+   * - ``pf_upgrade_hit``
+     - thread 0 trains a load stream, and the peer holds three of its
+       prefetched lines so that they are granted S. Thread 1 then upgrades
+       each: a store and an AMO while the home holds the Comp of the
+       CleanUnique and a load of thread 0 hits the line, and a store whose
+       Comp comes before that load. Two rounds, the first loading once the
+       CleanUnique is out and the second one cycle after thread 1's access.
+       A hit before the Comp must raise counter 60 by one and not counter
+       61, and its stream must send the ReadShared of the line four strides
+       on. The hit after the Comp must raise neither counter and bring no
+       request.
+     - pass; 4 hits before the Comp, each counted useful at the ports and in
+       the counters and each followed by its stream's next ReadShared, 2
+       after the Comp, neither useful nor followed by a request
    * - ``pf_useful_count``
      - fills of an SC upgrade, a store's ownership, core prefetches and a
        demand miss, then hits: counters 57 to 61 stay zero; then a stream

@@ -2151,6 +2151,7 @@ package mkl1_tests_pkg;
 `include "mkl1_review3_tests.svh"
 `include "mkl1_pf_tests.svh"
 `include "mkl1_room_tests.svh"
+`include "mkl1_pf_monitor_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2163,6 +2164,8 @@ package mkl1_tests_pkg;
       error_test = make_pf_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_pf_monitor_test(name);
       if (error_test != null) return error_test;
       if (model_test != null) return model_test;
       model_test = make_coherence_test(name);
@@ -2282,6 +2285,7 @@ package mkl1_tests_pkg;
     add_review3_test_names(names);
     add_pf_test_names(names);
     add_room_test_names(names);
+    add_pf_monitor_test_names(names);
     add_model_test_names(names);
     add_coherence_test_names(names);
     add_reach_test_names(names);
