@@ -185,7 +185,7 @@
 
       $display("test: %s: %0d CleanUnique, the last at %0d, thread 1's access taken at %0d, load taken at %0d%s; ReadShared of line %011h after it %0d; counters 58, 60, 61 moved by %0d, %0d, %0d; at the ports %0d useful, %0d late",
                label, upgrades, upgrade_cycle, s.upgrade_op.accept_cycle, from,
-               s.load_before_comp ? " and complete before the Comp" : "", s.next_line, next_reads, sent, useful, late, seen_useful,
+               either(s.load_before_comp, " and complete before the Comp", ""), s.next_line, next_reads, sent, useful, late, seen_useful,
                seen_late);
       steps_checked++;
       if (upgrades != 1) test_error($sformatf("%s: %0d CleanUnique sent for the line, expected 1", label, upgrades));
