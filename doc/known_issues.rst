@@ -228,13 +228,18 @@ Checks that leave gaps
   for MSHR room. A top-level test that checks the drop at the request link
   is not written yet.
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
-  only while none of those waiting for their grant can have aged, which it
-  reckons from the first cycle a stream could ask for the line, so in the
-  stride tests most requests go unchecked (649 of 679 in
-  ``pf_streams_load``, team simulator). A held candidate waits before its
-  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
-  sent, so a thread's demand misses and ownership requests are not held
-  against the thread room, and a prefetch still queued is not seen.
+  only when the one allocated last among those waiting cannot have aged.
+  It dates a prefetch's queue entry from the access that let its stream
+  ask for the line, and later only where the ports show a full room. A
+  candidate also waits for its turn at the main slot, one prefetch pass in
+  nine cycles while the core is busy, and the ports do not show that wait.
+  So in most stride tests most requests stay unchecked, for example 642 of
+  679 in ``pf_streams_load`` and 1,604 of 1,701 in ``pf_quiesce`` (team
+  simulator, Marikina-L1D verification, Monitor at the ports, gives every
+  test). The thread room holds a thread's demand misses and ownership
+  requests against it only when the ports tie them to that thread alone, so
+  a miss joined by several threads, an LR or AMO parked while its stores
+  drain, a core prefetch and any request still queued are not counted.
 - The monitor sees a skipped stream line only when it costs a demand miss
   behind a prefetch two or more strides further along that went out at
   least 32 cycles earlier. Any link message of the line's set, or core

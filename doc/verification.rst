@@ -1183,14 +1183,31 @@ top-level testbench checks it there with a monitor of its own
   or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
   every prefetch of the thread must have had its grant.
+- Every read and upgrade holds an MSHR, and an entry of its thread's miss
+  queue, at least from its request to its grant. The monitor places a
+  hardware prefetch in the thread whose streams alone explain it, and a
+  demand miss or ownership request in a thread when that thread alone waits
+  for the line (a load parked on the miss or a store waiting for ownership)
+  and no stream of another thread could have asked for the line.
+- A hardware prefetch enters its miss queue only while its thread has two
+  entries free and at least two MSHRs are spare (one in builds under eight
+  MSHRs), both read from registers written in the cycle before. The monitor
+  dates the entry no earlier than 6 cycles after the access from which its
+  stream could ask for the line. It then moves the date past every cycle
+  that follows one in which three entries of the thread, or 15 MSHRs, were
+  busy at the ports, and past every cycle in which three other prefetches
+  or ownership requests of the thread were waiting, since a fourth never
+  finds room beside them. A prefetch left with no cycle before its request
+  fails the run.
 - At most three hardware prefetches of a thread may wait for their grant,
-  since one enters the miss queue only with two entries free. At most 15
-  may wait in all, the 16 MSHRs less the two a prefetch must find free plus
-  the one it takes (every MSHR in builds under eight, where one must be
-  free). This is checked at every request while none of those waiting can
-  have been queued for 64 cycles, counted from the first cycle its stream
-  could ask for it, because an aged prefetch is allocated without the room
-  rule.
+  and at most 15 in all, the 16 MSHRs less the two a prefetch must find
+  free plus the one it takes (every MSHR in builds under eight). The second
+  bound holds only if the prefetch allocated last among those waiting had
+  not been queued for 64 cycles, because an aged prefetch is allocated
+  without the room rule. A prefetch sent before another one entered its
+  queue was allocated before it, so the bound is checked at a request when
+  some waiting prefetch is young by its entry date and so is every waiting
+  prefetch sent after that date.
 - The prefetches a thread may still send after it is turned off or held
   must reach the link within 64 cycles plus 8 for the passes in flight and
   an ownership request's turn, which the monitor bounds by three times the
@@ -1209,15 +1226,124 @@ top-level testbench checks it there with a monitor of its own
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
 
-With the monitor as it stands, the top-level prefetch tests (``make
-test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
-in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
-known issues). The skip check met two demand misses behind a prefetch two
-strides ahead in those runs, both excused. In Verilator (``make
-test-top-verilator`` with the same filter) the same tests give 17 passed
-and 2 failed, ``pf_join_class`` and ``pf_minimal``, which did not run
-because its minimal-build binary was not built for want of time. The skip
-check met six such misses there, all excused.
+With the monitor as it stands we ran the 33 top-level tests that send
+hardware prefetches: the ``pf_`` tests, ``model_prefetch_late_join``,
+``perf_stride``, ``prefetch_queue_full``, the ``room_`` tests and the tests
+of release 1.0 whose names end in ``_pf`` (``make test-top-poppy`` and
+``make test-top-verilator``, filtered to those names). All pass in both
+simulators but ``perf_stride``, which is listed for its access-rate target
+(1.17 times in both, Marikina-L1D known issues), and no run reported a
+monitor error. The skip check met at most three demand misses behind a
+prefetch two strides ahead in any run, all excused.
+
+The room checks made in each stride test are counted by the monitor and
+printed at its end. The table gives them from the team simulator at the
+seed of ``dv/tests/top.list``, with the MSHR room checks of the monitor
+that dated every entry from its stream alone for comparison. A prefetch
+tied to one thread is checked against its thread's room. Verilator gives
+the same counts but for the random tests, whose traffic differs there
+(``pf_random`` 21 of 219 checked for MSHR room and 92 tied to one thread,
+``pf_random_peer`` 32 of 244 and 103).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - hardware prefetches
+     - MSHR room checked, dated by the stream alone
+     - MSHR room checked
+     - tied to one thread
+     - dated later by the thread room, by the MSHR room
+   * - ``pf_streams_load``
+     - 679
+     - 30
+     - 37
+     - 679
+     - 1, 0
+   * - ``pf_streams_load_distance8``
+     - 691
+     - 29
+     - 45
+     - 691
+     - 13, 0
+   * - ``pf_streams_store``
+     - 365
+     - 29
+     - 37
+     - 365
+     - 9, 0
+   * - ``pf_streams_store_distance1``
+     - 1,064
+     - 1,062
+     - 1,062
+     - 1,064
+     - 0, 0
+   * - ``pf_snoop``
+     - 656
+     - 59
+     - 81
+     - 656
+     - 27, 0
+   * - ``pf_way_disable``
+     - 416
+     - 9
+     - 28
+     - 416
+     - 0, 7
+   * - ``pf_partition``
+     - 186
+     - 7
+     - 15
+     - 186
+     - 11, 0
+   * - ``pf_quiesce``
+     - 1,701
+     - 19
+     - 97
+     - 1,701
+     - 19, 17
+   * - ``pf_reset``
+     - 1,535
+     - 147
+     - 180
+     - 1,535
+     - 26, 0
+   * - ``pf_mshrs_full``
+     - 1,098
+     - 6
+     - 83
+     - 1,098
+     - 28, 10
+   * - ``pf_parked_stream``
+     - 125
+     - 125
+     - 125
+     - 125
+     - 0, 0
+   * - ``pf_useful_count``
+     - 98
+     - 11
+     - 11
+     - 98
+     - 1, 0
+   * - ``pf_random``
+     - 258
+     - 12
+     - 14
+     - 74
+     - 0, 0
+   * - ``pf_random_peer``
+     - 284
+     - 12
+     - 16
+     - 120
+     - 2, 0
+   * - ``pf_upgrade_hit``
+     - 12
+     - 12
+     - 12
+     - 12
+     - 0, 0
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
@@ -1286,7 +1412,8 @@ rows that say so were also run in the team simulator.
        61, and its stream must send the ReadShared of the line four strides
        on. The hit after the Comp must raise neither counter and bring no
        request.
-     - pass; 4 hits before the Comp, each counted useful at the ports and in
+     - pass in both simulators; 4 hits before the Comp, each counted useful
+       at the ports and in
        the counters and each followed by its stream's next ReadShared, 2
        after the Comp, neither useful nor followed by a request
    * - ``pf_useful_count``

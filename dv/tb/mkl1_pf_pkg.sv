@@ -34,6 +34,9 @@ package mkl1_pf_pkg;
   localparam longint unsigned ServeSlack = 16;
   localparam longint unsigned SkipSlack = 32;
   localparam longint unsigned HazardCycles = 4;
+  // Requests kept for the MSHR room, by age after their grant and by number
+  localparam longint unsigned WindowCycles = 512;
+  localparam int unsigned WindowRequests = 256;
 
   localparam int unsigned KindLoad = 1;
   localparam int unsigned KindStore = 2;
@@ -100,6 +103,10 @@ package mkl1_pf_pkg;
     longint unsigned since;  // earliest cycle a stream may have asked for it
     pf_fate_e fate = FateOpen;
     pf_request prior;  // a prefetch whose mark the line keeps until this upgrade's Comp
+    int entry_thread = -1;  // the thread whose miss queue entry holds it, where the ports show it
+    bit entry_prefetch;  // that entry came in as a prefetch or an ownership request
+    longint unsigned queued_from;  // earliest cycle a hardware prefetch can have entered its queue
+    bit young;  // a hardware prefetch certainly granted its MSHR before it aged
 
     function void remove(longint unsigned cycle);
       if (removed) return;
@@ -145,11 +152,14 @@ package mkl1_pf_pkg;
     longint unsigned off_cycle[MaxThreads];  // last turn-off or hold
     longint unsigned hw_sent[MaxThreads][line_addr_t];  // exactly checked prefetches, by line
     longint unsigned set_activity[set_idx_t];  // last link message of a line in the set
+    pf_request entries[MaxThreads][$];  // recent requests that hold a miss queue entry of the thread
+    pf_request window[$];  // recent reads and upgrades, each holding an MSHR
     longint unsigned last_access[line_addr_t];  // last core access taken
 
     // demand interest per line
     int unsigned in_flight[line_addr_t][$];  // accesses taken whose outcome is not yet out
     line_addr_t parked_line[int unsigned];  // accesses parked on a miss, by id
+    int unsigned parked_thread[int unsigned];
     bit parked_sure[int unsigned];  // parked on a miss for certain
     int unsigned misses_sure[line_addr_t];
     int unsigned misses_unsure[line_addr_t];
@@ -189,6 +199,12 @@ package mkl1_pf_pkg;
     longint unsigned killed_by_reset;
     longint unsigned room_checked;  // MSHR room checked at a request
     longint unsigned room_unchecked;  // a prefetch waiting may have aged
+    longint unsigned thread_checked;  // thread room checked against the entries seen at the ports
+    longint unsigned thread_unchecked;  // no single thread explains the prefetch
+    longint unsigned entries_demand;  // demand misses and ownership requests placed in a thread's queue
+    longint unsigned entries_ownership;
+    longint unsigned queued_later_thread;  // prefetches that the thread room shows to have entered later than their stream allows
+    longint unsigned queued_later_mshr;  // the same by the MSHR room
     longint unsigned served_checked;  // drained prefetches timed against the age rule
     longint unsigned skip_checked;  // demand misses on a stream line behind a sent prefetch
     longint unsigned skip_excused;  // of those, a hazard or a copy may explain
@@ -227,6 +243,12 @@ package mkl1_pf_pkg;
       outstanding_peak = 0;
       room_checked = 0;
       room_unchecked = 0;
+      thread_checked = 0;
+      thread_unchecked = 0;
+      entries_demand = 0;
+      entries_ownership = 0;
+      queued_later_thread = 0;
+      queued_later_mshr = 0;
       served_checked = 0;
       skip_checked = 0;
       skip_excused = 0;
@@ -509,6 +531,7 @@ package mkl1_pf_pkg;
       end
       parked_line.delete(id);
       parked_sure.delete(id);
+      parked_thread.delete(id);
     endfunction
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
@@ -699,6 +722,7 @@ package mkl1_pf_pkg;
         bit sure = op.op == OpLoad || store_lines[op.thread].size() == 0;
         parked_line[op.id] = line;
         parked_sure[op.id] = sure;
+        parked_thread[op.id] = op.thread;
         if (sure) misses_sure[line] = (misses_sure.exists(line) ? misses_sure[line] : 0) + 1;
         else misses_unsure[line] = (misses_unsure.exists(line) ? misses_unsure[line] : 0) + 1;
       end
@@ -750,6 +774,126 @@ package mkl1_pf_pkg;
     virtual function void wake(int unsigned thread, longint unsigned cycle);
       parked[thread] = 1'b0;
       config_parked[thread] = 1'b0;
+    endfunction
+
+    // MISS QUEUE ENTRIES
+    // A request holds a miss queue entry of its thread from before it is
+    // sent until at least its grant, since an entry lives until its MSHR
+    // completes. A demand miss or ownership request is placed in a thread
+    // only when that thread alone waits for the line and no stream of
+    // another thread could have queued a prefetch of it that the access
+    // then joined.
+    function void add_entry(int unsigned t, pf_request r, bit prefetch);
+      r.entry_thread = t;
+      r.entry_prefetch = prefetch;
+      entries[t].push_back(r);
+      if (entries[t].size() > 12) void'(entries[t].pop_front());
+    endfunction
+
+    function void demand_entry(pf_request r);
+      thread_mask_t parked_threads = '0;
+      thread_mask_t store_threads = '0;
+      thread_mask_t waiting;
+      int t = -1;
+      if (sw_prefetch.exists(r.line) || (misses_unsure.exists(r.line) && misses_unsure[r.line] > 0)) return;
+      foreach (parked_line[id]) if (parked_line[id] == r.line && parked_sure[id]) parked_threads[parked_thread[id]] = 1'b1;
+      for (int u = 0; u < MaxThreads; u++) foreach (store_lines[u][i]) if (store_lines[u][i] == r.line) store_threads[u] = 1'b1;
+      waiting = parked_threads | store_threads;
+      if ($countones(waiting) != 1 || (parked_threads == '0 && r.op == ReqReadShared)) return;
+      for (int u = 0; u < MaxThreads; u++) if (waiting[u]) t = u;
+      for (int u = 0; u < MaxThreads; u++)
+      if (u != t && (legal_since[u].exists(r.line) || drain_since[u].exists(r.line) || loose_events[u].exists(page_of(r.line))))
+        return;
+      add_entry(t, r, parked_threads == '0);
+      if (parked_threads == '0) entries_ownership++;
+      else entries_demand++;
+    endfunction
+
+    // the last cycle of the request's entry that the ports prove, up to limit
+    function longint unsigned live_until(pf_request x, longint unsigned limit);
+      if (x.granted && x.grant_cycle < limit) return x.grant_cycle;
+      return limit;
+    endfunction
+
+    // The earliest cycle in which a hardware prefetch can have entered its
+    // miss queue, given that it could not before `from`. Three prefetches or
+    // ownership requests of a thread leave no room for a fourth, so it
+    // entered after every cycle before its request in which three of those
+    // were waiting. The rooms are registers, so it also did not enter in the
+    // cycle after one in which three entries of its thread, or every MSHR
+    // but those a prefetch needs free, were busy. Each read or upgrade holds
+    // its MSHR and its entry at least from its request to its grant.
+    function longint unsigned queue_bound(pf_request p, longint unsigned from, output bit by_thread, output bit by_mshr);
+      longint unsigned bound = from;
+      int t = p.owner;
+      int n = t >= 0 ? entries[t].size() : 0;
+      int unsigned mshr_need = settings.mshrs - prefetch_min_free(settings.mshrs) + 1;
+      longint unsigned thread_first[$];
+      longint unsigned thread_last[$];
+      longint unsigned mshr_first[$];
+      longint unsigned mshr_last[$];
+      by_thread = 1'b0;
+      by_mshr = 1'b0;
+
+      // no fourth prefetch or ownership request beside three of them
+      for (int i = 0; i < n; i++)
+      for (int j = i + 1; j < n; j++)
+      for (int k = j + 1; k < n; k++) begin
+        pf_request x[3] = '{entries[t][i], entries[t][j], entries[t][k]};
+        longint unsigned first_live = 0;
+        longint unsigned last_live = p.cycle;
+        bit skip = 1'b0;
+        foreach (x[m]) begin
+          if (x[m] == p || !x[m].entry_prefetch) skip = 1'b1;
+          if (x[m].cycle > first_live) first_live = x[m].cycle;
+          if (live_until(x[m], p.cycle) < last_live) last_live = live_until(x[m], p.cycle);
+        end
+        if (skip || first_live > last_live || first_live >= p.cycle || last_live + 1 <= bound) continue;
+        bound = last_live + 1;
+        by_thread = 1'b1;
+      end
+
+      // no room in the registered rooms of the cycle before
+      for (int i = 0; i < n; i++) begin
+        pf_request x = entries[t][i];
+        if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 1 < bound) continue;
+        thread_first.push_back(x.cycle);
+        thread_last.push_back(live_until(x, p.cycle));
+      end
+      foreach (window[i]) begin
+        pf_request x = window[i];
+        if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 1 < bound) continue;
+        mshr_first.push_back(x.cycle);
+        mshr_last.push_back(live_until(x, p.cycle));
+      end
+      while (bound > 0 && bound <= p.cycle) begin
+        int unsigned thread_busy = 0;
+        int unsigned mshr_busy = 0;
+        foreach (thread_first[i]) if (thread_first[i] <= bound - 1 && thread_last[i] >= bound - 1) thread_busy++;
+        foreach (mshr_first[i]) if (mshr_first[i] <= bound - 1 && mshr_last[i] >= bound - 1) mshr_busy++;
+        if (thread_busy <= DefMqDepth - MqMinFreeEntries && mshr_busy < mshr_need) break;
+        if (thread_busy > DefMqDepth - MqMinFreeEntries) by_thread = 1'b1;
+        if (mshr_busy >= mshr_need) by_mshr = 1'b1;
+        bound++;
+      end
+      return bound;
+    endfunction
+
+    // A hardware prefetch must have found room in some cycle before its request
+    function void check_queue_room(pf_request p, bit by_thread, bit by_mshr);
+      string which = "";
+      if (p.queued_from <= p.cycle) return;
+      if (p.owner >= 0)
+        foreach (entries[p.owner][i]) begin
+          pf_request x = entries[p.owner][i];
+          if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 2 < p.since) continue;
+          which = {which, $sformatf(" %s of line %011h sent at %0d%0s (%0s);", x.op.name(), x.line, x.cycle,
+                                    x.granted ? $sformatf(", granted at %0d", x.grant_cycle) : "",
+                                    x.hw ? "prefetch" : (x.entry_prefetch ? "ownership" : "demand"))};
+        end
+      fail($sformatf("hardware prefetch of line %011h (thread %0d), sent at %0d, found no cycle from %0d in which %0s; entries of the thread:%s",
+                     p.line, p.owner, p.cycle, p.since + MinLead - 1,
+                     by_thread ? "its thread had two miss queue entries free" : "the MSHRs had room for it", which));
     endfunction
 
     // REQUESTS
@@ -835,8 +979,23 @@ package mkl1_pf_pkg;
       if (exact_fit != '0) exact_checked++;
       else if (loose_fit != '0) loose_checked++;
       else drain_checked++;
-      if ($countones(r.threads) == 1) begin
-        for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
+      r.queued_from = r.since + MinLead - 1;
+      if ($countones(r.threads) == 1) for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
+      begin
+        bit by_thread;
+        bit by_mshr;
+        longint unsigned bound;
+        bound = queue_bound(r, r.queued_from, by_thread, by_mshr);
+        if (bound > r.queued_from) begin
+          r.queued_from = bound;
+          if (by_thread) queued_later_thread++;
+          if (by_mshr) queued_later_mshr++;
+        end
+        check_queue_room(r, by_thread, by_mshr);
+      end
+      if (r.owner >= 0) begin
+        thread_checked++;
+        add_entry(r.owner, r, 1'b1);
         hw_per_thread[r.owner]++;
         if (parked[r.owner] && !config_parked[r.owner]) sent_while_parked[r.owner]++;
         if (exact_fit[r.owner]) hw_sent[r.owner][r.line] = r.cycle;
@@ -845,7 +1004,10 @@ package mkl1_pf_pkg;
           drain_left[r.owner]--;
           check_served(r);
         end
+      end else begin
+        thread_unchecked++;
       end
+      r.young = r.cycle < r.queued_from + PrefetchAgeCycles;
       count_waiting(r);
     endfunction
 
@@ -862,22 +1024,25 @@ package mkl1_pf_pkg;
                        bound - off_cycle[r.owner]));
     endfunction
 
-    // A prefetch that was queued less than PrefetchAgeCycles
-    function bit surely_young(pf_request r);
-      return r.cycle < r.since + MinLead + PrefetchAgeCycles;
-    endfunction
-
     // Hardware prefetches sent and not yet granted: each holds an MSHR and
     // a miss queue entry of its thread. The last one allocated found
     // prefetch_min_free MSHRs free besides the others, unless it had aged,
-    // so the rule is checked only while none of them may have.
+    // so the rule is checked only when that one cannot have. A prefetch
+    // sent before another entered its queue was allocated before it, so it
+    // is not the last when that other one was young.
     function void count_waiting(pf_request r);
       int unsigned count = outstanding(-1);
       int unsigned room = settings.mshrs - prefetch_min_free(settings.mshrs) + 1;
-      bit young = 1'b1;
+      pf_request waiting[$];
+      bit young = 1'b0;
       foreach (latest[line]) begin
         pf_request q = latest[line];
-        if (q.hw && !q.granted && !q.removed && q.fate == FateOpen && !surely_young(q)) young = 1'b0;
+        if (q.hw && !q.granted && !q.removed && q.fate == FateOpen) waiting.push_back(q);
+      end
+      foreach (waiting[i]) begin
+        bit last_young = waiting[i].young;
+        foreach (waiting[j]) if (j != i && waiting[j].cycle >= waiting[i].queued_from && !waiting[j].young) last_young = 1'b0;
+        if (last_young) young = 1'b1;
       end
       if (count > outstanding_peak) outstanding_peak = count;
       if (!young) begin
@@ -933,7 +1098,14 @@ package mkl1_pf_pkg;
             end
           end
           latest[line] = r;
-          if (sure_interest(line)) return;
+          window.push_back(r);
+          while (window.size() > 0 && ((window[0].granted && window[0].grant_cycle + WindowCycles < msg.cycle) ||
+                                       window.size() > WindowRequests))
+            void'(window.pop_front());
+          if (sure_interest(line)) begin
+            demand_entry(r);
+            return;
+          end
           r.unsure_at_request = unsure_interest(line);
           if (in_flight.exists(line)) r.in_flight = in_flight[line];
           if (r.in_flight.size() == 0) begin
@@ -1006,15 +1178,19 @@ package mkl1_pf_pkg;
       state.delete();
       set_activity.delete();
       last_access.delete();
+      parked_thread.delete();
+      for (int t = 0; t < MaxThreads; t++) entries[t].delete();
+      window.delete();
     endfunction
 
     // END
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
                label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, drain_checked, hw_fills,
-               useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, served_checked,
+               useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, thread_checked, thread_unchecked,
+               queued_later_thread, queued_later_mshr, entries_demand, entries_ownership, served_checked,
                skip_checked, skip_excused, errors);
     endfunction
 
