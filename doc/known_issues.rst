@@ -252,6 +252,15 @@ Checks that leave gaps
   failed nine of those tests, by the stream states it printed on lines
   dropped for room and never asked for again, and on the line past a demand
   that met its candidate at count zero.
+- A store whose thread had too little queue room for its ownership request
+  waits in its store buffer, and a hardware prefetch of its line may be
+  sent meanwhile (Marikina-L1D interface, Hardware prefetch). The port
+  monitor still takes every read or upgrade of a line with such a store as
+  the store's, so that prefetch is not checked and the counter checks
+  expect it to be counted late. Taking those requests as of unclear cause
+  would leave the store stream tests without exact stream tables, because
+  the ports do not show when a thread's room was short, so the monitor was
+  not changed.
 - When a store, AMO or SC upgrades a prefetched line held in S, the
   monitor cannot tell whether a load taken between the upgrade's Comp and
   its CompAck found the prefetched mark, so it counts that first use as

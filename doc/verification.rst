@@ -1182,7 +1182,14 @@ top-level testbench checks it there with a monitor of its own
   accesses in the page. No prefetch may be for a thread that is turned off
   or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant.
+  every prefetch of the thread must have had its grant. Those three must be
+  lines its streams could ask for when it was turned off, or, when its
+  table was inexact then, lines of a page in which it had four accesses.
+- A thread held through ``THREAD_PARK`` parks at its next request, and a
+  request taken before the hold is handled as usual. The park of a request
+  taken within two cycles of the write that holds its thread may be either,
+  so the monitor takes the request's miss as of unclear cause and the
+  thread's table as inexact.
 - Every read and upgrade holds an MSHR, and an entry of its thread's miss
   queue, at least from its request to its grant. The monitor places a
   hardware prefetch in the thread whose streams alone explain it, and a

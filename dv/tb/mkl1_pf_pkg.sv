@@ -34,6 +34,9 @@ package mkl1_pf_pkg;
   localparam longint unsigned ServeSlack = 16;
   localparam longint unsigned SkipSlack = 32;
   localparam longint unsigned HazardCycles = 4;
+  // A park of a request taken this near a write that holds its thread may
+  // be the hold's or a miss's
+  localparam longint unsigned HoldMargin = 2;
   // Requests kept for the MSHR room, by age after their grant and by number
   localparam longint unsigned WindowCycles = 512;
   localparam int unsigned WindowRequests = 256;
@@ -149,6 +152,9 @@ package mkl1_pf_pkg;
     string recent[MaxThreads][$];  // the thread's last events and control changes, for messages
     longint unsigned drain_since[MaxThreads][line_addr_t];
     int unsigned drain_kind[MaxThreads][line_addr_t];
+    longint unsigned drain_page_since[MaxThreads][ppn_t];  // pages of an inexact table at the turn-off
+    int unsigned drain_page_kind[MaxThreads][ppn_t];
+    longint unsigned hold_cycle[MaxThreads];  // last write that held the thread
     longint unsigned off_cycle[MaxThreads];  // last turn-off or hold
     longint unsigned hw_sent[MaxThreads][line_addr_t];  // exactly checked prefetches, by line
     longint unsigned set_activity[set_idx_t];  // last link message of a line in the set
@@ -299,10 +305,19 @@ package mkl1_pf_pkg;
             drain_since[t][line] = legal_since[t][line];
           drain_kind[t][line] = (drain_kind[t].exists(line) ? drain_kind[t][line] : 0) | legal_kind[t][line];
         end
+        // an inexact table shows only the pages its thread may have asked in
+        if (!exact[t])
+          foreach (loose_ready[t][page]) begin
+            if (!drain_page_since[t].exists(page) || drain_page_since[t][page] > loose_ready[t][page])
+              drain_page_since[t][page] = loose_ready[t][page];
+            drain_page_kind[t][page] = (drain_page_kind[t].exists(page) ? drain_page_kind[t][page] : 0) | loose_kind[t][page];
+          end
         drain_left[t] = ThreadPrefetchLimit;
       end else begin
         drain_since[t].delete();
         drain_kind[t].delete();
+        drain_page_since[t].delete();
+        drain_page_kind[t].delete();
         drain_left[t] = 0;
       end
       for (int s = 0; s < PrefetchStreams; s++) streams[t][s].valid = 1'b0;
@@ -318,11 +333,13 @@ package mkl1_pf_pkg;
     function void set_control(logic [31:0] new_ctrl, thread_mask_t new_held);
       int unsigned old_distance = distance();
       bit was[MaxThreads];
+      thread_mask_t was_held = held;
       for (int t = 0; t < MaxThreads; t++) was[t] = enabled(t);
       ctrl = new_ctrl & PrefetchCtrlMask;
       held = new_held;
       for (int t = 0; t < MaxThreads; t++) begin
         if (!held[t]) quiet[t] = 1'b0;
+        if (held[t] && !was_held[t]) hold_cycle[t] = mkl1_tb_log::cycle;
         if (was[t] && !enabled(t)) begin
           empty_thread(t, 1'b1);
           note(t, "turned off");
@@ -370,6 +387,8 @@ package mkl1_pf_pkg;
       drain_left[t] = 0;
       drain_since[t].delete();
       drain_kind[t].delete();
+      drain_page_since[t].delete();
+      drain_page_kind[t].delete();
     endfunction
 
     // TRAINING
@@ -496,6 +515,12 @@ package mkl1_pf_pkg;
                      t, line, accepted, since, further_line, further, describe(t, page)));
     endfunction
 
+    // A test that plants a tag or data error in a set calls this while the
+    // error stands, since a pass dropped for it gives no line back
+    function void planted_error(set_idx_t set, longint unsigned cycle);
+      set_activity[set] = cycle;
+    endfunction
+
     // DEMAND INTEREST
     // A request is a demand's when an access parked on a miss of its line
     // or a store's ownership request waits for it. It may be a demand's when
@@ -558,7 +583,7 @@ package mkl1_pf_pkg;
       hardware_request(r);
     endfunction
 
-    function void settle_in_flight(mkl1_core_op op, outcome_e outcome);
+    function void settle_in_flight(mkl1_core_op op, outcome_e outcome, bit hold_unclear);
       line_addr_t line = line_of(op.addr);
       pf_request keep[$];
       // a store that enters its buffer or an access that parks on a miss
@@ -577,7 +602,8 @@ package mkl1_pf_pkg;
         foreach (r.in_flight[j]) if (r.in_flight[j] == op.id) found = j;
         if (found >= 0) begin
           r.in_flight.delete(found);
-          if (joins) r.demand_seen = 1'b1;
+          if (joins && hold_unclear) r.unsure_at_request = 1'b1;
+          else if (joins) r.demand_seen = 1'b1;
         end
         if (r.in_flight.size() == 0) decide(r);
         else keep.push_back(r);
@@ -704,22 +730,27 @@ package mkl1_pf_pkg;
       pf_request r;
       bit fresh;
       bit config_park;
+      bit hold_unclear = 1'b0;
       pf_event_e kind;
 
+      // A thread held through THREAD_PARK parks at its next request, and a
+      // request taken before the hold is handled as usual. Near the write
+      // the ports do not tell which of the two a park was.
       if (outcome == OutPark) begin
         parked[op.thread] = 1'b1;
-        config_parked[op.thread] = held[op.thread];
+        config_parked[op.thread] = held[op.thread] && op.accept_cycle > hold_cycle[op.thread] + HoldMargin;
+        hold_unclear = held[op.thread] && !config_parked[op.thread] && op.accept_cycle + HoldMargin >= hold_cycle[op.thread];
       end
       if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo, OpStore})) begin
         if (outcome == OutComplete && op.op inside {OpFence, OpCboClean, OpCboInval}) buffers_empty(op.thread);
         return;
       end
-      settle_in_flight(op, outcome);
+      settle_in_flight(op, outcome, hold_unclear);
       if (outcome == OutReplay) return;
 
       // a parked load, LR, AMO or SC waits for a miss of its line
       if (outcome == OutPark && op.op != OpStore && !config_parked[op.thread] && !parked_line.exists(op.id)) begin
-        bit sure = op.op == OpLoad || store_lines[op.thread].size() == 0;
+        bit sure = (op.op == OpLoad || store_lines[op.thread].size() == 0) && !hold_unclear;
         parked_line[op.id] = line;
         parked_sure[op.id] = sure;
         parked_thread[op.id] = op.thread;
@@ -738,6 +769,7 @@ package mkl1_pf_pkg;
           !(op.op == OpStore && shared_installed(r, op));
       if (config_park) kind = EventNone;
       else kind = event_of(op, outcome, r, fresh);
+      if (hold_unclear && kind == EventCertain) kind = EventUncertain;
       if (!config_park) begin
         pf_event_e prior_kind = prior_use(r, op, outcome);
         if (prior_kind != EventNone) kind = prior_kind;
@@ -802,7 +834,8 @@ package mkl1_pf_pkg;
       if ($countones(waiting) != 1 || (parked_threads == '0 && r.op == ReqReadShared)) return;
       for (int u = 0; u < MaxThreads; u++) if (waiting[u]) t = u;
       for (int u = 0; u < MaxThreads; u++)
-      if (u != t && (legal_since[u].exists(r.line) || drain_since[u].exists(r.line) || loose_events[u].exists(page_of(r.line))))
+      if (u != t && (legal_since[u].exists(r.line) || drain_since[u].exists(r.line) || loose_events[u].exists(page_of(r.line)) ||
+                     drain_page_since[u].exists(page_of(r.line))))
         return;
       add_entry(t, r, parked_threads == '0);
       if (parked_threads == '0) entries_ownership++;
@@ -936,7 +969,8 @@ package mkl1_pf_pkg;
       r.since = r.cycle;
       for (int t = 0; t < int'(settings.threads); t++) begin
         if (quiet[t]) begin
-          if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page))
+          if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page) ||
+              drain_page_since[t].exists(page))
             quiet_fit[t] = 1'b1;
           continue;
         end
@@ -960,6 +994,11 @@ package mkl1_pf_pkg;
             kind_fits(r.op, drain_kind[t][r.line])) begin
           drain_fit[t] = 1'b1;
           if (exact_fit == '0 && loose_fit == '0 && drain_since[t][r.line] < r.since) r.since = drain_since[t][r.line];
+        end
+        if (drain_left[t] > 0 && drain_page_since[t].exists(page) && r.cycle >= drain_page_since[t][page] + MinLead &&
+            kind_fits(r.op, drain_page_kind[t][page])) begin
+          drain_fit[t] = 1'b1;
+          if (exact_fit == '0 && loose_fit == '0 && drain_page_since[t][page] < r.since) r.since = drain_page_since[t][page];
         end
       end
 
@@ -1163,6 +1202,7 @@ package mkl1_pf_pkg;
         quiet[t] = 1'b0;
         parked[t] = 1'b0;
         config_parked[t] = 1'b0;
+        hold_cycle[t] = 0;
         store_lines[t].delete();
       end
       in_flight.delete();
