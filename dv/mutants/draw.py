@@ -2,8 +2,8 @@
 """Draw RTL lines for mutants and append them to the mutant table.
 
 Lines are drawn with shuf from a fixed random source, half from control
-logic and half from data logic, and each gets its fault from a fixed list
-of operators. Rows already in the table are never redrawn: a later draw
+logic and half from data logic unless --data sets the data share, and each
+gets its fault from a fixed list of operators. Rows already in the table are never redrawn: a later draw
 names the units it adds and appends rows.
 """
 import argparse
@@ -210,6 +210,8 @@ def shuffled(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
+    parser.add_argument("--data", type=int,
+                        help="rows of the count drawn from data lines, to even out the table's kinds")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines that differ from this git revision")
     parser.add_argument("units", nargs="+", help="RTL files to draw from")
@@ -228,7 +230,10 @@ def main():
                 if kind and (path, str(number)) not in taken:
                     pools[kind].append(f"{path}:{number}")
 
-    wanted = {"control": args.count - args.count // 2, "data": args.count // 2}
+    data = args.count // 2 if args.data is None else args.data
+    if not 0 <= data <= args.count:
+        parser.error("--data must lie between 0 and --count")
+    wanted = {"control": args.count - data, "data": data}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     added = []
     for kind in ("control", "data"):
