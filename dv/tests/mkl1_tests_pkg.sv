@@ -2137,7 +2137,6 @@ package mkl1_tests_pkg;
   endclass
 
 `include "mkl1_err_tests.svh"
-`include "mkl1_mutant_tests.svh"
 `include "mkl1_model_tests.svh"
 `include "mkl1_coherence_tests.svh"
 `include "mkl1_reach_tests.svh"
@@ -2151,6 +2150,7 @@ package mkl1_tests_pkg;
 `include "mkl1_review3_tests.svh"
 `include "mkl1_pf_tests.svh"
 `include "mkl1_room_tests.svh"
+`include "mkl1_mutant_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2228,7 +2228,9 @@ package mkl1_tests_pkg;
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
-        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back":
+        "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back",
+            "side_write_ways", "capture_own_drain", "pf_room_pressure", "pf_room_pressure_loads",
+            "pf_counts_demand_joins":
           return mutant_test(name);
         default: ;
       endcase
@@ -2269,7 +2271,8 @@ package mkl1_tests_pkg;
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
       "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
-      "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back"
+      "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back", "side_write_ways",
+      "capture_own_drain", "pf_room_pressure", "pf_room_pressure_loads", "pf_counts_demand_joins"
     };
   endfunction
 
