@@ -97,14 +97,16 @@ equivalent() {
 # prove DIR RTL FILE ID: SymbiYosys proves, on the mutated module in RTL, the
 # property of the row's harness dv/mutants/mID_check.sv with its script
 # dv/mutants/mID.sby. The property states that the changed line never
-# matters where it is read, so the mutant is equivalent. Prints equivalent,
-# property-fails or no-result.
+# matters where it is read, so the mutant is equivalent. A script that needs
+# the units around the module reads the whole mutated copy from design.f.
+# Prints equivalent, property-fails or no-result.
 prove() {
   local dir=$1 rtl=$2 file=$3 id=$4 top harness=dv/mutants/m$4_check.sv script=dv/mutants/m$4.sby
   [[ -r $harness && -r $script ]] || { echo "no-script"; return; }
   top=$(basename "$file" .sv)
   mkdir -p "$dir"
   cp rtl/mkl1_pkg.sv rtl/mkl1_assert.svh "$dir/"
+  { echo "+incdir+$rtl"; grep '\.sv$' rtl/mkl1.f | sed "s#^rtl/#$rtl/#"; } >"$dir/design.f"
   cp "$rtl/${file#rtl/}" "$dir/$top.sv"
   cp "$harness" "$dir/check.sv"
   sed "s#{top}#$top#g" "$script" >"$dir/equiv.sby"
