@@ -27,6 +27,19 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
+- ``pf_room_pressure`` (every thread streams at distance 8 against a
+  150-cycle L2, threads 6 and 7 with stores) ends with counter 61 at 517
+  where its check expects at least 518 late prefetches (44 passes whose miss
+  went out as a demand's and 474 demand accesses that joined a hardware
+  prefetch at the ports). The count is the same at seed 1 and seed 2. The
+  one in excess is a store that had too little queue room for its ownership
+  request. Its thread's own prefetch of the line was sent meanwhile, and the
+  fill gave the store ownership without a join, so the prefetch was rightly
+  not counted late (Marikina-L1D interface, Hardware prefetch). The port
+  monitor takes that request as the store's, and the check counts it as
+  certain. The ports do not show whether such a store joined, so the
+  monitor must count that request as unclear. The test is marked
+  known-issue until it does. Its load-only form passes.
 
 Targets missed
 --------------
@@ -324,12 +337,19 @@ Mutants and test bugs
 
 - Rows 8 and 30 of the mutant table are waived, because they change only the
   order in which ready requests take the request link, which Marikina-L1D
-  interface leaves free. Rows 9, 36 and 43 are proved equivalent. The
-  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but rows
-  36 and 43 rest on reachable-state invariants that eqy's matching of
-  registers cuts, so they are proved by SymbiYosys properties on the
-  mutated thread control and prefetcher (Marikina-L1D verification,
-  Mutants).
+  interface leaves free. Rows 9, 36, 43 and 60 are proved equivalent. The
+  requirements name eqy or mcy for such proofs, and row 9 uses eqy. Rows 36
+  and 43 rest on reachable-state invariants that eqy's matching of registers
+  cuts, and row 60 rests on the units around S2, since the kind of a pass is
+  an input of the S2 module. These three are proved by SymbiYosys properties
+  on the mutated thread control, prefetcher and pipeline (Marikina-L1D
+  verification, Mutants). We did not try eqy on the whole pipeline for row
+  60.
+- Row 60's proof runs on the pipeline of the formal build (two threads,
+  two sets, two ways, two MSHRs) without the prefetcher, not on the shipped
+  sizes. Its argument, that the arbiter offers no MainPrefetch pass in such
+  a build, does not depend on the sizes, but the full-size pipeline was not
+  proved.
 - An eqy script for row 43 that kept two registers out of the matching, as
   row 9's script keeps three, reported equivalent a copy of the prefetcher
   that is not equivalent (its training store flag loaded with one). That
@@ -337,18 +357,24 @@ Mutants and test bugs
   fault of row 16 (the miss's upgrade flag stuck at zero), reported it
   different, but that is one copy only and its fault is not in the
   partitions that the script leaves unmatched.
-- The mutant table holds 23 rows in control logic and 19 in data logic, not
-  21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
-  place of removed ones do not keep the kind of the row they replace, and a
-  draw of one row takes a control line. Rows 40 to 52 hold six of each.
-- The rows drawn after the prefetcher cover the prefetcher, its S2 pass,
-  the prefetched bits and the changed lines of the miss queue and arbiter.
-  The other files that the amended room rules changed (the side unit, the
-  S2 stage, its hazard and core parts, and the MSHRs) got no new rows, and
-  their existing rows were only moved to their present lines.
-- The 13 rows whose lines did not move were not run again on the design
-  with the prefetcher merged. The new and moved rows were run in the team
-  simulator only (Marikina-L1D verification, Mutants).
+- The table holds 27 rows in control logic and 27 in data logic. The first
+  30 rows hold 17 and 13, because the rows drawn in place of removed ones do
+  not keep the kind of the row they replace, and a draw of one row takes a
+  control line. Rows 53 to 64 were drawn 4 control and 8 data to even the
+  table out.
+- Rows 53 to 64 cover the changed lines of the side unit, the S2 stage, its
+  hazard part and the MSHRs. The S2 core part has no new row, because its
+  one changed line (``end else if (own_room_i[thread])``) is a line the draw
+  script never takes.
+- Rows 57, 58, 61 and 63 name ``pf_room_pressure_loads``, the load-only form
+  of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
+  design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
+  of the design and the bound properties, not by a check of the testbench.
+- Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52 and 53 to
+  64 but 60, drawn or moved since the prefetcher, were run in the team
+  simulator only. Each Verilator run of a top-level test builds the whole testbench,
+  and we did not have the time for all of them (Marikina-L1D verification,
+  Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,
   and the refused reads have not been compared one by one. Row 16 gave three

@@ -1857,9 +1857,9 @@ model's witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 42 one-line faults, each planted as a
+``dv/mutants/mutants.tsv`` holds 54 one-line faults, each planted as a
 deliberate test bug in a copy of ``rtl/`` and never in the design. A row gives
-its file and line, whether the line is control or data (23 and 19), the
+its file and line, whether the line is control or data (27 of each), the
 operator, the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. A row leaves the table
@@ -1874,6 +1874,15 @@ e711998`` keeps only lines that differ from the design before the amended miss
 queue and write-half room were merged. Row 44 (the S2 pass's miss kind stuck
 at zero) left the table because an enum output set to ``'0`` does not build,
 and row 52 was drawn in the same unit in its place.
+
+Rows 53 to 64 were drawn in the other files that the prefetcher and the
+amended room rules changed: the side unit, the S2 stage, its hazard part and
+the MSHRs. ``draw.py --changed-since d878cca`` keeps only the lines that
+differ from the design before the prefetcher was merged, and ``--data`` sets
+how many of a draw's rows come from data lines. We drew 8 data rows and 4
+control rows, so that the table holds as many rows of each kind. The S2 core
+part changed in one line, an ``end else if`` that the script never draws, so
+it has no new row. The table was committed before any of these rows ran.
 
 .. list-table::
    :header-rows: 1
@@ -1902,6 +1911,22 @@ and row 52 was drawn in the same unit in its place.
      - ``mkl1_pipe_arb`` (changed lines)
      - 50
      - 51
+   * - 53 to 56
+     - ``mkl1_pipe_rmw`` (changed lines)
+     - 53
+     - 54, 55, 56
+   * - 57 to 61
+     - ``mkl1_pipe_s2`` (changed lines)
+     - 57
+     - 58, 59, 60, 61
+   * - 62
+     - ``mkl1_pipe_s2_hazard`` (changed lines)
+     - 62
+     -
+   * - 63, 64
+     - ``mkl1_mshr`` (changed lines)
+     - 63
+     - 64
 
 An edit above a row's line moves it. The row is then moved to the nearest
 line with its old text, which the runner also does when it plants a row
@@ -1919,85 +1944,148 @@ row in table order and a summary. A row is judged only when its test passes
 on the unchanged design. A build error or a wall-clock time-out is no kill,
 while the testbench's cycle watchdog is. The runner prints the line it
 planted on whenever that differs from the line the row names. ``MUTANT_SELECT``
-takes a list of row ids instead of the rows marked for CI.
+takes a list of row ids instead of the rows marked for CI, or ``all``.
 
 A row whose test is ``eqy`` is settled by an eqy proof that the mutated module
 equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
 ``sby`` by a SymbiYosys proof on the mutated module (``dv/mutants/m<id>.sby``,
-with its property bound in by ``dv/mutants/m<id>_check.sv``). Only a
-completed proof counts. A ``waived`` row runs its test and is reported as
-waived if it survives.
+with its property bound in by ``dv/mutants/m<id>_check.sv``). A script that
+needs the units around the module reads the whole mutated copy from the
+``design.f`` that the runner writes. Only a completed proof counts. A
+``waived`` row runs its test and is reported as waived if it survives.
 
-The new rows and their tests are listed below. Each was run with
-``make mutants MUTANT_SELECT=<ids>`` in the team simulator on the design
-with the prefetcher merged.
+Results
+~~~~~~~
+
+We ran every row of the present table with ``make mutants MUTANT_SELECT=all
+MUTANT_JOBS=2`` in the team simulator on the design with the prefetcher
+merged. Every row was planted on the line it names. Every baseline passed,
+40 rows were killed, rows 9, 36 and 43 were proved equivalent again, rows 8
+and 30 survived as waived, and 9 of the new rows survived the test that the
+draw named for their unit (54 to 58 and 60 to 63). Rows 53, 59 and 64 were
+killed by ``amo``, ``random_mix_1`` and ``merge``. Each survivor was then
+given a test written from Marikina-L1D interface, or a proof, and the row
+now names it. Run with ``make mutants MUTANT_SELECT=<ids>`` in the team
+simulator, each is settled as below.
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - fault
-     - test
+     - first test
+     - settled by
+   * - 54
+     - a side write marks way 0 of its set dirty instead of the written way
+     - ``amo``
+     - ``side_write_ways``, killed by the reference checker (the L2 sent
+       back a value that a later store had overwritten, so the store's
+       write-back was lost)
+   * - 55
+     - every side write is taken as thread 0's
+     - ``amo``
+     - ``capture_own_drain``, killed by the reference checker (a re-issued
+       load read its captured word without its own store)
+   * - 56
+     - the arbiter checks the banks of a queued write half as if it were in
+       way 0
+     - ``amo``
+     - ``side_write_ways``, killed by ``DataSideBankFree``
+   * - 57
+     - a pass dropped for room gives back a candidate of all zeros instead of
+       its own
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``GivebackOfRecordedTake``
+   * - 58
+     - S2 always finds MSHR room for a prefetch
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``HwHadRoom``
+   * - 60
+     - in builds without the prefetcher, S2 sends a miss for every
+       MainPrefetch pass
+     - ``random_mix_1``
+     - proved equivalent by SymbiYosys (``dv/mutants/m60.sby``, ``abc
+       pdr``, unbounded): in the pipeline of a build without the prefetcher
+       no MainPrefetch pass reaches S2, so the line is never read
+   * - 61
+     - a hardware prefetch miss is queued as thread 0's
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``S2PrefetchMissRoom`` and then
+       the cycle watchdog
+   * - 62
+     - a miss sent one cycle ahead on the line is taken as a prefetch's
+       whatever its kind
+     - ``random_mix_1``
+     - ``pf_counts_demand_joins``, killed by counter 61 reading 280 with
+       every prefetcher off
+   * - 63
+     - a join to a miss still in the miss queue never finds it prefetch-only
+     - ``merge``
+     - ``pf_room_pressure_loads``, killed by the counter check (counter 61
+       short of the late joins seen at the ports)
+
+The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
+
+- ``side_write_ways`` keeps every thread out of ways 0 to 3. A store that
+  hits an E line waits in its buffer behind a store that misses, another
+  thread cleans the line meanwhile, and the line is then evicted and read
+  again. Each round ends with AMOs to the low words of resident lines while
+  other threads miss, so fills and write halves share the data banks.
+- ``capture_own_drain`` has threads 1 to 7 write part of their own word of a
+  line and load the word, while thread 0 evicts the line around its fill in
+  one allowed way. A load re-issued after the write-back completes from its
+  captured word, which holds its own bytes only through its own drain.
+- ``pf_room_pressure`` runs a stream on every thread at distance 8 against a
+  150-cycle L2, so lookups are dropped for MSHR and queue room and give their
+  lines back. Threads 6 and 7 stream stores. ``pf_room_pressure_loads`` is
+  the same test with load streams only. Both check the counters against the
+  ports, the exact stream tables and the counts of drops, prefetches and late
+  joins they need.
+- ``pf_counts_demand_joins`` leaves every prefetcher off and has all threads
+  access one new line at a time, so accesses join the miss sent one cycle
+  ahead. Counters 57 to 61 must stay at zero.
+
+``pf_room_pressure`` fails on the present design, at seed 1 and seed 2
+alike. Its check expects one more late prefetch than counter 61 shows,
+because the port monitor takes a hardware prefetch as the request of a store
+that never joined it. It stays in the list as a known issue (Marikina-L1D
+known issues, Tests that fail), and the rows name its load-only form, which
+passes.
+
+Row 60's proof reads the pipeline of the formal build (two threads, two sets,
+two ways, two MSHRs) without the prefetcher, with every input free. The
+arbiter offers a MainPrefetch pass only with ``EnablePrefetch``, so the
+argument does not rest on the sizes, but the full-size pipeline was not
+proved. The same property fails at step 3 on a copy with the prefetcher, so
+it can fail.
+
+In Verilator we ran the rows below with ``make mutants SIM=verilator``, one
+build job a run and the C++ compiled at ``-O0`` to shorten the builds on the
+shared machine. Every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - tests
      - result
-   * - 40
-     - the offer picks among the registers that are not offerable
-     - ``prefetch_random_seed1``
-     - killed (candidate valid against the unit model)
-   * - 41
-     - a new stream replaces entry 0 only while that entry is valid
-     - ``prefetch_random_seed1``
-     - killed (candidate and idle against the unit model)
-   * - 42
-     - the line of the take in S2 is all ones
-     - ``prefetch_random_seed1``
-     - killed (``GivebackOfRecordedTake``)
-   * - 43
-     - the training store flag resets to one
-     - sby
-     - proved equivalent (``dv/mutants/m43.sby``)
-   * - 45
-     - the useful event never rises
-     - ``pf_useful_count``
-     - killed (counter 60 against the first hits seen at the ports)
-   * - 46
-     - the prefetched bits are written only by a fill and a clear together
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 47
-     - the prefetched bit reads zero
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 48
-     - a thread's queue room counts the miss of every other thread that
-       arrives
-     - ``mshr_full``
-     - killed (``mq_free`` against the unit model)
-   * - 49
-     - a prefetch is always taken as held for MSHR room
-     - ``pf_mshr_room``
-     - killed (``HeldPrefetchWaits``)
-   * - 50
-     - the core's ready is raised in its turn without the aging and
-       write-half room terms
-     - ``tb_pipe_arb``
-     - killed (ready and main slot against the arbiter model)
-   * - 51
-     - the count of cycles with ready low for room saturates at once
-     - ``tb_pipe_arb``
-     - killed (``ArbRoomLowBounded``)
-   * - 52
-     - a pass dropped for room never gives its line back
-     - ``pf_mshrs_full``
-     - killed (the prefetcher monitor's skipped stream line)
+   * - 2, 3, 7, 12, 40, 41, 42, 48, 49, 50, 51
+     - unit tests ``thread_ctrl_seed1``, ``tb_pipe_arb``,
+       ``thread_ctrl_reset``, ``prefetch_random_seed1``, ``mshr_full`` and
+       ``pf_mshr_room``
+     - every row killed
 
-Each moved row was run again against its test on its present line. Rows 1,
-2, 3, 7, 10, 12, 16, 21, 23, 31, 32, 34, 35, 38 and 39 were killed, row 21 by
-the cycle watchdog and the rest by a check. Row 9 was proved equivalent
-again by eqy and row 36 by its SymbiYosys property. The rows whose lines did not move (5, 8,
-13, 15, 19, 22, 25, 27, 28, 29, 30, 33 and 37) were not run again.
+The new tests also pass in Verilator (``make test SIM=verilator``), and
+``pf_room_pressure`` fails there as listed. The other rows drawn or moved
+since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
+52 and 53 to 64 but 60) were not run in Verilator. Each of their runs builds the
+whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
+machine, and we did not have that time for all of them. The proofs (rows 9,
+36, 43 and 60) do not depend on the simulator.
 
-The rows below survived the tests first written for them and are settled as
-shown. Every other row is killed by the test it names.
+The rows below survived the tests first written for them before the
+prefetcher and are settled as shown. Every other row is killed by the test it
+names.
 
 .. list-table::
    :header-rows: 1
@@ -2211,7 +2299,7 @@ the runners print each job's wall-clock and CPU time next to its result.
   tests take 21 builds. Then the 183 top-level runs and the 38 unit runs
   share one pool, longest first by the times of the same tests in the test
   step.
-- ``make mutants`` runs the baselines, the mutants' runs and the two
+- ``make mutants`` runs the baselines, the mutants' runs and the four
   equivalence proofs in one pool, the proofs first.
 - ``make formal`` starts the tasks of ``FORMAL_FIRST`` (``reach_ack``,
   ``prefetch_rules``, ``reach_fill`` and ``evict_refill``) first.
@@ -2338,8 +2426,8 @@ under way will change is kept in the README with its make target.
      - ``make formal``
    * - mutants
      - every row killed or proved equivalent, at most two waived
-     - 42 rows in one run of the present table: 37 killed, 3 proved
-       equivalent (rows 9, 36 and 43) and 2 waived (rows 8 and 30)
+     - 54 rows (27 control, 27 data): 48 killed, 4 proved equivalent (rows
+       9, 36, 43 and 60) and 2 waived (rows 8 and 30), in the team simulator
      - ``make mutants``
    * - deliberate test bugs of the reference checker
      - every row caught by exactly the checkers recorded
