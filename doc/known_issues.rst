@@ -370,9 +370,9 @@ Mutants and test bugs
   of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
   design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
   of the design and the bound properties, not by a check of the testbench.
-- Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52 and 53 to
-  64 but 60, drawn or moved since the prefetcher, were run in the team
-  simulator only. Each Verilator run of a top-level test builds the whole testbench,
+- Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52, 53, 59 and
+  64, drawn or moved since the prefetcher, were run in the team simulator
+  only. Each Verilator run of a top-level test builds the whole testbench,
   and we did not have the time for all of them (Marikina-L1D verification,
   Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every

@@ -2074,11 +2074,15 @@ shared machine. Every baseline passed.
        ``thread_ctrl_reset``, ``prefetch_random_seed1``, ``mshr_full`` and
        ``pf_mshr_room``
      - every row killed
+   * - 54 to 58, 61 to 63
+     - ``side_write_ways``, ``capture_own_drain``,
+       ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
+     - every row killed
 
 The new tests also pass in Verilator (``make test SIM=verilator``), and
 ``pf_room_pressure`` fails there as listed. The other rows drawn or moved
 since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
-52 and 53 to 64 but 60) were not run in Verilator. Each of their runs builds the
+52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
 whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
 machine, and we did not have that time for all of them. The proofs (rows 9,
 36, 43 and 60) do not depend on the simulator.
