@@ -406,10 +406,13 @@ thread queue at most two hardware prefetches, too few in flight for the
 stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
-entry counts the cycles it has waited for an MSHR, up to 64
-(``PrefetchAgeCycles``). A prefetch whose miss arrived in cycle c and that
-still waits in cycle c + 65 or later is allocated as an ownership request,
-in the same round robin, and no MSHR room rule applies to it any more.
+entry counts the cycles it has waited for an MSHR, up to the top parameter
+``PrefetchAge`` (``PrefetchAgeCycles``, 64, in every shipped build). A
+prefetch whose miss arrived in cycle c and that still waits in cycle
+c + ``PrefetchAge`` + 1 or later is allocated as an ownership request, in the same round
+robin, and no MSHR room rule applies to it any more. Only a formal task
+sets the age lower, so that its proof reaches an aged prefetch within its
+depth.
 Without this, other threads' demand misses and ownership requests could keep
 a prefetch queued for good, and its reserved way and entry would keep a way
 disable, a thread park or a cleared prefetch enable from finishing. Release
@@ -426,9 +429,12 @@ dropped PREFETCH.W look kept.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
-disabled, reserved and held ways and ways under an MSHR). A thread whose mask
-leaves no enabled way allocates over all enabled ways. When every allowed way
-is excluded the access replays. A clean victim is dropped silently. A dirty
+disabled, reserved, evicting and held ways, the ways of SM_A MSHRs, and the S
+way of an upgrade that still waits in its miss queue for an MSHR). A thread
+whose mask leaves no enabled way allocates over all enabled ways. When every
+allowed way is excluded the access replays. The queued upgrade's way is kept
+because the upgrade names it and will become SM_A on that way, so a victim
+taken there would drop the copy the upgrade is for. A clean victim is dropped silently. A dirty
 victim is marked evicting, and an eviction read moves it to a write-back
 buffer. An MSHR sends its request only once its way is reserved and any dirty
 victim is in a write-back buffer, so fill data never waits for space.
@@ -959,7 +965,7 @@ A MainPrefetch pass counts as exactly one of sent and dropped.
    * - 53
      - cycles with every MSHR busy
    * - 54
-     - dropped prefetches
+     - core prefetches dropped in their S2 (Misses, MSHRs and fills)
    * - 55
      - holds ended by their time limit
    * - 56
