@@ -42,7 +42,12 @@ Models
 - The peer L1 reads, writes whole or partial words, and evicts. Its requests
   go through the home, which snoops this cache for them. A test schedules
   peer operations itself, and ``+peer_pct`` adds random ones on the lines this
-  cache has used.
+  cache has used. A test may also have the home order a peer request just
+  ahead of one of this cache's reads or upgrades of the same line. The home
+  then snoops this cache for it even when its directory holds no copy here,
+  unless ``+home_exact`` is given or the test sets it, in which case it
+  snoops only as the directory requires. A test can also hold back the
+  home's grants and the WbAck of a chosen line.
 - The APB driver runs each test's register program alongside the traffic.
 
 At the end of a run every thread issues a FENCE, the links are left to settle
@@ -635,6 +640,13 @@ prints the figure.
      - ``make way-disable`` (seeds 1, 2 and 3), ``make way-disable-pf``
        with the prefetcher on
      - –
+   * - ``pf_way_disable_cost``
+     - the same disable while every thread loads one word a line along an
+       array of its own (strides of +1, +2, -1 and +3 lines) with the
+       prefetcher on at distance 4 and allocating in the other ways; at
+       least one hardware prefetch a thread must go out during the disable
+     - ``make way-disable-stride`` (seeds 1, 2 and 3)
+     - –
    * - ``dr13_word_group_stores``
      - DR-13: the access rate of an all-hit stream in one word group with
        sub-word stores, a listed limit that the test prints and does not hold
@@ -947,6 +959,19 @@ in the cycle after another one, which is what fills the queue.
        and an L2 round trip
      - 2 of 14 rounds in which a prefetch's request went out after at least
        8 ownership requests of stores taken after it
+   * - ``room_aged_busy``
+     - AM-3 with no write-back on the prefetch's line. Thread 1 writes back a
+       dirty line with a CBO and loads it, and the home holds the WbAck, so
+       the load's miss waits in its queue. With the home holding every
+       grant, threads 2 to 7 store to new lines until 4 or 5 MSHRs are free.
+       Thread 0 takes a core prefetch of a new line, thread 2 a load of a
+       new line in the next cycle, and threads 3 to 7 run store loops, while
+       the home lets the WbAck go from 1 cycle before to 4 cycles after the
+       prefetch's turn. The grants stay held for 160 cycles and the loops
+       run 200 cycles more. A prefetch that ``COUNTER[54]`` reports dropped
+       sends nothing, and one kept has its request out before the loops stop
+     - 1 of 12 rounds in which a kept prefetch's request went out at least
+       65 cycles after it was taken and before the loops stopped
    * - ``room_prefetch_busy``
      - the home holds every grant while threads 1 to 7 have 21 misses out,
        and thread 0 takes a PREFETCH.W or PREFETCH.R of a new line once 16
@@ -1002,6 +1027,12 @@ both):
    * - ``room_prefetch_busy``
      - passes
      - 6 of 6 rounds
+   * - ``room_aged_busy``
+     - passes in the team simulator
+     - 3 of 12 rounds (the WbAck 1 and 2 cycles after the prefetch's turn),
+       each prefetch sent 177 to 182 cycles after it was taken, about 20
+       cycles after the grants were let go, behind 5 ownership requests of
+       later stores; the other 9 sent their prefetch within 12 cycles
 
 On the released design the AMO runs with three or more threads and
 ``room_lrsc_amo`` stopped on the assertion that the write-half queue is
@@ -1012,7 +1043,11 @@ write-back buffer waiting about 2,500 cycles, until the store loops
 stopped, so neither the disable nor the quiesced report came within its
 limit. Its first 10 rounds never left a kept prefetch waiting, on either
 design, because a prefetch kept by the room rule of its pass is granted in
-the first cycle in which it can be.
+the first cycle in which it can be. ``room_aged_busy`` therefore has a
+WbAck make a queued load miss ready in the cycles after the prefetch's
+pass, so that the miss and the load behind the prefetch take the grants
+ahead of it and the spare count falls below what the prefetch's grant
+needs.
 
 Unit testbenches
 ----------------
@@ -1032,10 +1067,14 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
        random hold and park phases, and a reset that falls while a wake event
        is on the inputs
    * - miss queues and MSHRs
-     - ``mshr_full``, ``mshr_small``
+     - ``mshr_full``, ``mshr_small``, ``mshr_full_short_age``,
+       ``mshr_small_short_age``, ``pf_join_class``, ``pf_hw_entries``,
+       ``pf_aged``, ``pf_mshr_room``
      - allocation order, merges and upgrades, prefetches, victim order, the
        wait for a write-back buffer and SM_A to IM_D, then random traffic
-       against a reference model, on the full and the formal sizes
+       against a reference model, on the full and the formal sizes (the
+       ``_short_age`` runs with ``PrefetchAge`` at 4, so that queued
+       prefetches age often), and the prefetch rules below
    * - store buffer
      - ``store_buffer_full``, ``store_buffer_full_seed7``,
        ``store_buffer_small``
@@ -1043,7 +1082,8 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
    * - pipeline
      - ``tb_pipe``, ``tb_pipe_arb``
      - hits, misaligned accesses, stores and forwarding, drains, partial
-       drains, AMOs and SCs and misses with behavioural neighbours, and the
+       drains, AMOs and SCs and misses with behavioural neighbours, the
+       MainPrefetch pass, training and prefetched bits below, and the
        arbiter against a cycle model
    * - coherence and fill path
      - ``coherence_links``
@@ -1060,6 +1100,73 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
      - ``ref_checker``
      - hand-made traces that the checker must refuse or take (see Deliberate
        test bugs)
+
+The prefetch rules of the pipeline and the miss queues (Marikina-L1D
+interface, Hardware prefetch, and architecture, Stride prefetcher and
+Misses, MSHRs and fills) are each shown by a unit test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - unit test
+   * - a MainPrefetch pass is dropped on a present line (any state for a load
+       stream, E or M for a store stream), an evicting line, a miss in flight
+       in an MSHR or queue entry, a tag parity error, no free victim and a
+       fill of its line one pass ahead, with no miss, give-back, reserved
+       way, PLRU touch, error or core outcome
+     - ``tb_pipe``
+   * - a pass short of thread room or MSHR room alone, a store stream's
+       upgrade included, gives its line back; one that is present or has
+       another drop reason gives nothing back even without room; a pass at
+       exactly both limits is sent
+     - ``tb_pipe``
+   * - a store stream upgrades its S line
+     - ``tb_pipe``
+   * - load, LR, AMO and store misses and joins train as loads or stores, a
+       store that finds its line in S trains as a miss; SC, software
+       prefetch, CBO, FENCE and hits on unmarked lines do not train
+     - ``tb_pipe``
+   * - the first demand hit on a marked line (load or store) clears the bit,
+       trains and counts useful; a fill without the mark clears the way's
+       bit
+     - ``tb_pipe``
+   * - a store, AMO or SC upgrade of a marked S line does not use it (the
+       store and the AMO train as misses, the SC does not train), a hit
+       before the Comp does, and the Comp installs the line unmarked
+     - ``tb_pipe``
+   * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
+       and a fill offered as prefetched after a join leaves the line unmarked
+     - ``tb_pipe``
+   * - ``hw_only`` is set by a hardware miss and cleared by a join of the
+       entry or of its MSHR
+     - ``pf_hw_entries``
+   * - a thread takes three hardware prefetches and no fourth, and a store's
+       ownership request only while two entries are free, which leaves the
+       last entry to the demand miss
+     - ``pf_hw_entries``, and ``mshr_full`` in every cycle
+   * - a prefetch enters only with ``prefetch_min_free`` spare MSHRs and is
+       granted while one fewer stays free
+     - ``pf_mshr_room``, and ``mshr_full`` and ``mshr_small`` in every cycle
+   * - a prefetch, core or hardware, queued for ``PrefetchAge`` cycles is
+       granted as an ownership request while ownership requests still wait
+     - ``pf_aged``, and ``mshr_full_short_age`` and
+       ``mshr_small_short_age`` in every cycle (32 and 11 aged grants in the
+       team simulator, 37 and 10 in Verilator)
+   * - a queued entry takes the class of a joining store or demand miss
+     - ``pf_join_class``
+
+The tests of ``tb_pipe`` were each seen to fail on a copy of the RTL with
+one rule broken: the in-flight, parity, conflict and evicting drops removed,
+the joined mark ignored, the give-back on every short pass, the MSHR room
+ignored, stores or SCs trained wrongly, a store upgrade counted as a use, E
+taken as absent for a store stream, late joins counted always or never, and
+a fill marking every line. A line is marked evicting only in M, or in S
+after a SnpShared, so only a store stream that finds its line evicting in S
+tells that drop reason from a present line, and ``tb_pipe`` makes that case
+with a dirty victim and a SnpShared lookup and data pass. The rules of the
+stream table itself are shown by the prefetcher's own unit testbench
+(below).
 
 Stride prefetcher
 -----------------
@@ -1093,15 +1200,18 @@ of its thread.
   ``pf_hw_entries`` on the MSHR testbench.
 - Top-level tests: ``pf_streams_load``, ``pf_streams_load_distance8``,
   ``pf_streams_store``, ``pf_streams_store_distance1``, ``pf_snoop``,
+  ``pf_snoop_exact``,
   ``pf_way_disable``, ``pf_partition``, ``pf_quiesce``, ``pf_reset``,
   ``pf_mshrs_full``, ``pf_parked_stream``, ``pf_useful_count``,
-  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class`` and
-  ``model_prefetch_late_join``.
+  ``pf_minimal``, ``pf_random``, ``pf_random_peer``, ``pf_join_class``,
+  ``pf_join_class_alone`` (a known issue) and ``model_prefetch_late_join``.
 - Release tests with the prefetcher on for every thread:
   ``random_mix_1_pf``, ``random_peer_1_pf``, ``random_hot_peer_pf``,
   ``lrsc_peer_loops_pf``, ``perf_hit_pf``, ``perf_miss_pf``,
   ``snoop_latency_pf``, ``park_progress_pf`` and ``way_disable_cost_pf``
-  (also ``make way-disable-pf`` on three seeds).
+  (also ``make way-disable-pf`` on three seeds), and the way-disable target
+  under stride streams, ``pf_way_disable_cost`` (``make
+  way-disable-stride``).
 - Target: ``perf_stride`` (``make perf-stride``) measures the access rate of
   eight stride streams with the prefetcher off and on, and the share of
   prefetch fills used. It also prints, for each 3,000-cycle window, the
@@ -1383,11 +1493,25 @@ rows that say so were also run in the team simulator.
        within four cycles of a prefetch's CompAck, answered within 8 and 12
        cycles where only a prefetch filled the line. The home orders a peer
        read or write ahead of 40% of the prefetches, or just behind them,
-       and snoops this cache for it at once, and a store stream on lines
-       held shared has every prefetch CleanUnique overtaken by a peer write.
+       and snoops this cache for it at once, even when its directory holds
+       no copy here, and a store stream on lines held shared has every
+       prefetch CleanUnique overtaken by a peer write.
      - pass in both simulators; 28 SnpShared and 37 SnpUnique to filled
        lines, 9 and 10 while a prefetch waited for its CompData, 25 while a
        CleanUnique waited, 12 within four cycles of the CompAck
+   * - ``pf_snoop_exact``
+     - the cases of ``pf_snoop`` with a home that snoops only as its
+       directory requires. Before the prefetcher is turned on, other
+       threads load lines 4 to 43 of each stream and invalidate them with a
+       CBO. Clean evictions are silent, so the directory still lists an S
+       or E copy here when the stream prefetches the line, and a peer read
+       or write put ahead of that prefetch snoops this cache while the
+       prefetch waits for its CompData. The streams are 120 accesses long.
+       At least one such snoop must meet a ReadShared and one a ReadUnique
+     - pass in the team simulator; 18 SnpShared and 29 SnpUnique to filled
+       lines, 11 and 12 while a prefetch waited for its CompData (14 of
+       them to a ReadShared, 9 to a ReadUnique), 25 while a CleanUnique
+       waited, 8 within four cycles of the CompAck
    * - ``pf_way_disable``
      - a way disabled while prefetches of one-way threads are headed for it
      - pass; 3 headed for the way, 302 later prefetches of those threads
@@ -1442,10 +1566,22 @@ rows that say so were also run in the team simulator.
      - pass in both simulators; 219 and 244 prefetches
    * - ``pf_join_class``
      - PF-1: a store joining a queued ``PREFETCH.W`` under other threads'
-       ownership requests, its request within 1,000 cycles
+       ownership requests, its request within 1,000 cycles. In every round
+       a ``PREFETCH.W`` that counter 54 reports dropped must send no
+       request for its line before the store is taken, and one kept must
+       have a ReadUnique or CleanUnique as the line's first request
      - pass in both simulators; 9 of 16 rounds joined, the ownership
        request at most 215 cycles after the store (see Marikina-L1D known
        issues)
+   * - ``pf_join_class_alone``
+     - the rounds of ``pf_join_class`` at gaps of 0, 3 and 6 cycles and
+       delays of 0 and 12, without the store, FENCE and load, so that
+       nothing else asks for line B: a ``PREFETCH.W`` that counter 54
+       reports dropped sends no request for B, and one kept sends exactly
+       one ReadUnique or CleanUnique and no ReadShared
+     - fails in the team simulator: the rounds at gaps 0 and 3 with delay
+       12 keep the ``PREFETCH.W`` by counter 54 and send nothing for B (a
+       known issue); the other four rounds count the drop and send nothing
    * - ``model_prefetch_late_join``
      - a store of another thread to the line of a prefetch at distance 1,
        swept in 1-cycle steps across the last CompData beat and across the
@@ -2012,9 +2148,9 @@ model's witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 42 one-line faults, each planted as a
+``dv/mutants/mutants.tsv`` holds 54 one-line faults, each planted as a
 deliberate test bug in a copy of ``rtl/`` and never in the design. A row gives
-its file and line, whether the line is control or data (23 and 19), the
+its file and line, whether the line is control or data (27 of each), the
 operator, the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. A row leaves the table
@@ -2029,6 +2165,15 @@ e711998`` keeps only lines that differ from the design before the amended miss
 queue and write-half room were merged. Row 44 (the S2 pass's miss kind stuck
 at zero) left the table because an enum output set to ``'0`` does not build,
 and row 52 was drawn in the same unit in its place.
+
+Rows 53 to 64 were drawn in the other files that the prefetcher and the
+amended room rules changed: the side unit, the S2 stage, its hazard part and
+the MSHRs. ``draw.py --changed-since d878cca`` keeps only the lines that
+differ from the design before the prefetcher was merged, and ``--data`` sets
+how many of a draw's rows come from data lines. We drew 8 data rows and 4
+control rows, so that the table holds as many rows of each kind. The S2 core
+part changed in one line, an ``end else if`` that the script never draws, so
+it has no new row. The table was committed before any of these rows ran.
 
 .. list-table::
    :header-rows: 1
@@ -2057,6 +2202,22 @@ and row 52 was drawn in the same unit in its place.
      - ``mkl1_pipe_arb`` (changed lines)
      - 50
      - 51
+   * - 53 to 56
+     - ``mkl1_pipe_rmw`` (changed lines)
+     - 53
+     - 54, 55, 56
+   * - 57 to 61
+     - ``mkl1_pipe_s2`` (changed lines)
+     - 57
+     - 58, 59, 60, 61
+   * - 62
+     - ``mkl1_pipe_s2_hazard`` (changed lines)
+     - 62
+     -
+   * - 63, 64
+     - ``mkl1_mshr`` (changed lines)
+     - 63
+     - 64
 
 An edit above a row's line moves it. The row is then moved to the nearest
 line with its old text, which the runner also does when it plants a row
@@ -2074,85 +2235,152 @@ row in table order and a summary. A row is judged only when its test passes
 on the unchanged design. A build error or a wall-clock time-out is no kill,
 while the testbench's cycle watchdog is. The runner prints the line it
 planted on whenever that differs from the line the row names. ``MUTANT_SELECT``
-takes a list of row ids instead of the rows marked for CI.
+takes a list of row ids instead of the rows marked for CI, or ``all``.
 
 A row whose test is ``eqy`` is settled by an eqy proof that the mutated module
 equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
 ``sby`` by a SymbiYosys proof on the mutated module (``dv/mutants/m<id>.sby``,
-with its property bound in by ``dv/mutants/m<id>_check.sv``). Only a
-completed proof counts. A ``waived`` row runs its test and is reported as
-waived if it survives.
+with its property bound in by ``dv/mutants/m<id>_check.sv``). A script that
+needs the units around the module reads the whole mutated copy from the
+``design.f`` that the runner writes. Only a completed proof counts. A
+``waived`` row runs its test and is reported as waived if it survives.
 
-The new rows and their tests are listed below. Each was run with
-``make mutants MUTANT_SELECT=<ids>`` in the team simulator on the design
-with the prefetcher merged.
+Results
+~~~~~~~
+
+We ran every row of the present table with ``make mutants MUTANT_SELECT=all
+MUTANT_JOBS=2`` in the team simulator on the design with the prefetcher
+merged. Every row was planted on the line it names. Every baseline passed,
+40 rows were killed, rows 9, 36 and 43 were proved equivalent again, rows 8
+and 30 survived as waived, and 9 of the new rows survived the test that the
+draw named for their unit (54 to 58 and 60 to 63). Rows 53, 59 and 64 were
+killed by ``amo``, ``random_mix_1`` and ``merge``. Each survivor was then
+given a test written from Marikina-L1D interface, or a proof, and the row
+now names it. Run with ``make mutants MUTANT_SELECT=<ids>`` in the team
+simulator, each is settled as below.
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - fault
-     - test
+     - first test
+     - settled by
+   * - 54
+     - a side write marks way 0 of its set dirty instead of the written way
+     - ``amo``
+     - ``side_write_ways``, killed by the reference checker (the L2 sent
+       back a value that a later store had overwritten, so the store's
+       write-back was lost)
+   * - 55
+     - every side write is taken as thread 0's
+     - ``amo``
+     - ``capture_own_drain``, killed by the reference checker (a re-issued
+       load read its captured word without its own store)
+   * - 56
+     - the arbiter checks the banks of a queued write half as if it were in
+       way 0
+     - ``amo``
+     - ``side_write_ways``, killed by ``DataSideBankFree``
+   * - 57
+     - a pass dropped for room gives back a candidate of all zeros instead of
+       its own
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``GivebackOfRecordedTake``
+   * - 58
+     - S2 always finds MSHR room for a prefetch
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``HwHadRoom``
+   * - 60
+     - in builds without the prefetcher, S2 sends a miss for every
+       MainPrefetch pass
+     - ``random_mix_1``
+     - proved equivalent by SymbiYosys (``dv/mutants/m60.sby``, ``abc
+       pdr``, unbounded): in the pipeline of a build without the prefetcher
+       no MainPrefetch pass reaches S2, so the line is never read
+   * - 61
+     - a hardware prefetch miss is queued as thread 0's
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``S2PrefetchMissRoom`` and then
+       the cycle watchdog
+   * - 62
+     - a miss sent one cycle ahead on the line is taken as a prefetch's
+       whatever its kind
+     - ``random_mix_1``
+     - ``pf_counts_demand_joins``, killed by counter 61 reading 280 with
+       every prefetcher off
+   * - 63
+     - a join to a miss still in the miss queue never finds it prefetch-only
+     - ``merge``
+     - ``pf_room_pressure_loads``, killed by the counter check (counter 61
+       short of the late joins seen at the ports)
+
+The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
+
+- ``side_write_ways`` keeps every thread out of ways 0 to 3. A store that
+  hits an E line waits in its buffer behind a store that misses, another
+  thread cleans the line meanwhile, and the line is then evicted and read
+  again. Each round ends with AMOs to the low words of resident lines while
+  other threads miss, so fills and write halves share the data banks.
+- ``capture_own_drain`` has threads 1 to 7 write part of their own word of a
+  line and load the word, while thread 0 evicts the line around its fill in
+  one allowed way. A load re-issued after the write-back completes from its
+  captured word, which holds its own bytes only through its own drain.
+- ``pf_room_pressure`` runs a stream on every thread at distance 8 against a
+  150-cycle L2, so lookups are dropped for MSHR and queue room and give their
+  lines back. Threads 6 and 7 stream stores. ``pf_room_pressure_loads`` is
+  the same test with load streams only. Both check the counters against the
+  ports, the exact stream tables and the counts of drops, prefetches and late
+  joins they need.
+- ``pf_counts_demand_joins`` leaves every prefetcher off and has all threads
+  access one new line at a time, so accesses join the miss sent one cycle
+  ahead. Counters 57 to 61 must stay at zero.
+
+``pf_room_pressure`` fails on the present design, at seed 1 and seed 2
+alike. Its check expects one more late prefetch than counter 61 shows,
+because the port monitor takes a hardware prefetch as the request of a store
+that never joined it. It stays in the list as a known issue (Marikina-L1D
+known issues, Tests that fail), and the rows name its load-only form, which
+passes.
+
+Row 60's proof reads the pipeline of the formal build (two threads, two sets,
+two ways, two MSHRs) without the prefetcher, with every input free. The
+arbiter offers a MainPrefetch pass only with ``EnablePrefetch``, so the
+argument does not rest on the sizes, but the full-size pipeline was not
+proved. The same property fails at step 3 on a copy with the prefetcher, so
+it can fail.
+
+In Verilator we ran the rows below with ``make mutants SIM=verilator``, one
+build job a run and the C++ compiled at ``-O0`` to shorten the builds on the
+shared machine. Every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - tests
      - result
-   * - 40
-     - the offer picks among the registers that are not offerable
-     - ``prefetch_random_seed1``
-     - killed (candidate valid against the unit model)
-   * - 41
-     - a new stream replaces entry 0 only while that entry is valid
-     - ``prefetch_random_seed1``
-     - killed (candidate and idle against the unit model)
-   * - 42
-     - the line of the take in S2 is all ones
-     - ``prefetch_random_seed1``
-     - killed (``GivebackOfRecordedTake``)
-   * - 43
-     - the training store flag resets to one
-     - sby
-     - proved equivalent (``dv/mutants/m43.sby``)
-   * - 45
-     - the useful event never rises
-     - ``pf_useful_count``
-     - killed (counter 60 against the first hits seen at the ports)
-   * - 46
-     - the prefetched bits are written only by a fill and a clear together
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 47
-     - the prefetched bit reads zero
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 48
-     - a thread's queue room counts the miss of every other thread that
-       arrives
-     - ``mshr_full``
-     - killed (``mq_free`` against the unit model)
-   * - 49
-     - a prefetch is always taken as held for MSHR room
-     - ``pf_mshr_room``
-     - killed (``HeldPrefetchWaits``)
-   * - 50
-     - the core's ready is raised in its turn without the aging and
-       write-half room terms
-     - ``tb_pipe_arb``
-     - killed (ready and main slot against the arbiter model)
-   * - 51
-     - the count of cycles with ready low for room saturates at once
-     - ``tb_pipe_arb``
-     - killed (``ArbRoomLowBounded``)
-   * - 52
-     - a pass dropped for room never gives its line back
-     - ``pf_mshrs_full``
-     - killed (the prefetcher monitor's skipped stream line)
+   * - 2, 3, 7, 12, 40, 41, 42, 48, 49, 50, 51
+     - unit tests ``thread_ctrl_seed1``, ``tb_pipe_arb``,
+       ``thread_ctrl_reset``, ``prefetch_random_seed1``, ``mshr_full`` and
+       ``pf_mshr_room``
+     - every row killed
+   * - 54 to 58, 61 to 63
+     - ``side_write_ways``, ``capture_own_drain``,
+       ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
+     - every row killed
 
-Each moved row was run again against its test on its present line. Rows 1,
-2, 3, 7, 10, 12, 16, 21, 23, 31, 32, 34, 35, 38 and 39 were killed, row 21 by
-the cycle watchdog and the rest by a check. Row 9 was proved equivalent
-again by eqy and row 36 by its SymbiYosys property. The rows whose lines did not move (5, 8,
-13, 15, 19, 22, 25, 27, 28, 29, 30, 33 and 37) were not run again.
+The new tests also pass in Verilator (``make test SIM=verilator``), and
+``pf_room_pressure`` fails there as listed. The other rows drawn or moved
+since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
+52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
+whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
+machine, and we did not have that time for all of them. The proofs (rows 9,
+36, 43 and 60) do not depend on the simulator.
 
-The rows below survived the tests first written for them and are settled as
-shown. Every other row is killed by the test it names.
+The rows below survived the tests first written for them before the
+prefetcher and are settled as shown. Every other row is killed by the test it
+names.
 
 .. list-table::
    :header-rows: 1
@@ -2366,7 +2594,7 @@ the runners print each job's wall-clock and CPU time next to its result.
   tests take 21 builds. Then the 183 top-level runs and the 38 unit runs
   share one pool, longest first by the times of the same tests in the test
   step.
-- ``make mutants`` runs the baselines, the mutants' runs and the two
+- ``make mutants`` runs the baselines, the mutants' runs and the four
   equivalence proofs in one pool, the proofs first.
 - ``make formal`` starts the tasks of ``FORMAL_FIRST`` (``reach_ack``,
   ``prefetch_rules``, ``reach_fill`` and ``evict_refill``) first.
@@ -2493,8 +2721,8 @@ under way will change is kept in the README with its make target.
      - ``make formal``
    * - mutants
      - every row killed or proved equivalent, at most two waived
-     - 42 rows in one run of the present table: 37 killed, 3 proved
-       equivalent (rows 9, 36 and 43) and 2 waived (rows 8 and 30)
+     - 54 rows (27 control, 27 data): 48 killed, 4 proved equivalent (rows
+       9, 36, 43 and 60) and 2 waived (rows 8 and 30), in the team simulator
      - ``make mutants``
    * - deliberate test bugs of the reference checker
      - every row caught by exactly the checkers recorded

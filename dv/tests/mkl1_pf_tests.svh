@@ -197,6 +197,7 @@
     longint unsigned to_prefetched;
     longint unsigned to_in_flight;
     longint unsigned by_case[l2_snp_op_e][3];  // filled, waiting for CompData, CleanUnique waiting for Comp
+    longint unsigned by_read[l2_req_op_e];  // waiting for CompData, by the prefetch's request
     bit gone[line_addr_t];  // taken by a SnpUnique or written back since its grant
     longint unsigned after_ack;
     longint unsigned unique_count;
@@ -238,6 +239,7 @@
           else if (filled) to_prefetched++;
           if (filled) by_case[msg.snp.op][0]++;
           else if (!r.granted) by_case[msg.snp.op][r.op == ReqCleanUnique ? 2 : 1]++;
+          if (!r.granted && r.op != ReqCleanUnique) by_read[r.op]++;
           if (r.acked && msg.cycle <= r.ack_cycle + 4) after_ack++;
           open_arrive[msg.line] = msg.cycle;
           // a line that only a prefetch filled carries no hold
@@ -278,6 +280,14 @@
   // Throughout, the home orders a peer read or write ahead of some of the
   // hardware prefetches that reach it, and snoops this cache for it while
   // the prefetch waits for its answer.
+  //
+  // pf_snoop snoops this cache for such a peer request even when the home's
+  // directory holds no copy here. pf_snoop_exact runs with a home that
+  // snoops only as its directory asks. Before the prefetcher is turned on,
+  // other threads load the lines that each stream will prefetch and
+  // invalidate them with a CBO. Clean evictions are silent, so the directory
+  // still records an S or E copy here when the stream's prefetch of the
+  // line reaches the home behind the peer's request.
   class pf_snoop_test extends pf_test;
     int unsigned ahead_pct = 40;  // hardware prefetches that get a peer request beside them
     bit [1:0] beside_turn;  // read or write, ahead or behind
@@ -291,22 +301,48 @@
     mkl1_tb_pkg::mkl1_rng rng;
     longint unsigned next_peer;
     int unsigned progress[MaxThreads];  // accesses of each thread's stream completed
+    bit exact;  // the home snoops only as its directory asks
+    int unsigned prep_lines = 40;  // lines of each stream loaded and invalidated first
+    bit prepped[line_addr_t];
+    bit prepped_turn;
+    int unsigned stream_phase;
+    int unsigned store_phase;
 
     // The home holds the snoop of a peer request for a while, so that a
     // CleanUnique of this cache can go out before the snoop arrives.
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
       settings.snoop_delay = 90;
+      settings.home_exact = exact;
       mkl1_ref_pkg::sc_must_succeed = 1'b0;
     endfunction
 
+    // Lines 4 on of each stream, the first it prefetches, are loaded by
+    // the other threads in turn and then invalidated.
+    function void prep_into(mkl1_phase prep);
+      foreach (streams[k]) begin
+        mkl1_stride_stream s = streams[k];
+        for (int unsigned i = 4; i < 4 + prep_lines && i < s.length; i++) begin
+          int unsigned other = (s.thread + 1 + i % (threads - 1)) % threads;
+          void'(load(prep, other, s.line_address(i) + paddr_t'(8 * (i % WordsPerLine))));
+          void'(add(prep, other, OpCboInval, s.line_address(i)));
+          prepped[line_of(s.line_address(i))] = 1'b1;
+        end
+      end
+    endfunction
+
     virtual function void build();
-      mkl1_phase p = phase(0);
+      mkl1_phase prep = exact ? phase(0) : null;
+      mkl1_phase p = phase(exact ? 20 : 0);
       mkl1_phase peer_reads = phase(20);
       mkl1_phase loads = phase(20);
       mkl1_phase stores = phase(20);
+      stream_phase = exact ? 1 : 0;
+      store_phase = stream_phase + 3;
+      if (exact) length = 120;
       rng = new(settings.seed + 101);
       for (int t = 0; t < threads; t++) stream_into(p, stream(t, Strides[t % 8], t % 2 == 1, length));
+      if (exact) prep_into(prep);
       for (int l = 0; l < shared_lines; l++) begin
         peer_op(peer_reads, PeerRead, region + paddr_t'(l * LineBytes), 0);
         void'(load(loads, 1 % threads, region + paddr_t'(l * LineBytes + 8)));
@@ -337,17 +373,10 @@
       int unsigned index;
       op = super.next_peer_op(cycle);
       if (op != null) return op;
-      if (current >= phases.size() || !started || cycle < next_peer) return null;
+      if (current >= phases.size() || current < stream_phase || !started || cycle < next_peer) return null;
       next_peer = cycle + 6 + rng.below(12);
       // the store stream on shared lines leaves the peer to its prefetches
-      if (current == 3) return null;
-      // ahead of the store stream on shared lines, where its prefetches send CleanUnique
-      if (current == 3 && rng.below(4) != 0) begin
-        index = shared_next + rng.below(2);
-        if (index >= shared_lines) return null;
-        op = new(PeerWrite, region + paddr_t'(index * LineBytes + 8 * rng.below(WordsPerLine)), unique_data(), '1);
-        return op;
-      end
+      if (current == store_phase) return null;
       if (rng.below(2) == 0 && watch.requested.size() > 0) begin
         line_addr_t line = watch.requested[rng.below(watch.requested.size())];
         if (m.latest.exists(line) && m.latest[line].hw) begin
@@ -373,7 +402,7 @@
       mkl1_peer_op op;
       peer_kind_e kind;
       behind = 1'b0;
-      if (current >= phases.size() || !started) return null;
+      if (current >= phases.size() || current < stream_phase || !started) return null;
       // The monitor may not have decided a CleanUnique yet. One beyond the
       // next store of the shared store stream can only be a prefetch.
       if (req.op == ReqCleanUnique && req.line > line_of(region) + line_addr_t'(shared_next) &&
@@ -388,6 +417,10 @@
       if (req.op == ReqCleanUnique) begin
         cleanunique_seen++;
         kind = PeerWrite;
+      end else if (exact && prepped.exists(req.line)) begin
+        // the directory still lists a copy here, so a request put ahead snoops
+        kind = prepped_turn ? PeerWrite : PeerRead;
+        prepped_turn = !prepped_turn;
       end else begin
         if (rng.below(100) >= ahead_pct) return null;
         kind = beside_turn[0] ? PeerWrite : PeerRead;
@@ -400,11 +433,23 @@
     endfunction
 
     virtual task apb_program(mkl1_apb_access apb);
+      if (exact) begin
+        run_phases(1);
+        settle();
+      end
       prefetch_on(8'hff, settings.pf_distance);
       run_phases(phases.size());
       settle();
-      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique",
-               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen);
+      $display("test: snoops to hardware-prefetched lines: %0d SnpShared, %0d SnpUnique; worst answer %0d cycles without data, %0d to the first data beat; %0d peer requests offered beside a prefetch, %0d hardware CleanUnique; home %s",
+               watch.shared_count, watch.unique_count, watch.worst_clean, watch.worst_dirty, beside_offered, cleanunique_seen,
+               either(exact, "snooping as its directory asks", "snooping for every peer request put ahead"));
+      $display("test: snoops while a hardware prefetch waited for its CompData: %0d SnpShared, %0d SnpUnique; %0d to a ReadShared, %0d to a ReadUnique",
+               watch.by_case[SnpShared][1], watch.by_case[SnpUnique][1], watch.by_read[ReqReadShared],
+               watch.by_read[ReqReadUnique]);
+      if (exact) begin
+        need("snoops to lines whose hardware ReadShared waited for its CompData", watch.by_read[ReqReadShared], 1);
+        need("snoops to lines whose hardware ReadUnique waited for its CompData", watch.by_read[ReqReadUnique], 1);
+      end
       need("snoops to lines a hardware prefetch had filled", watch.to_prefetched, 20);
       need("snoops to lines whose hardware prefetch had no grant yet", watch.to_in_flight, 2);
       need("snoops to lines within four cycles of their hardware prefetch's CompAck", watch.after_ack, 1);
@@ -1020,6 +1065,14 @@
   // from the store, several times what round robin allocation over eight
   // threads takes with this traffic, and keeps the other threads' stores
   // coming for Pressure cycles, well past it.
+  //
+  // Each round also checks the PREFETCH.W at the request link against
+  // COUNTER[54]. One that the counter reports dropped sends no request for B
+  // before the store is taken, and one that is kept sends a ReadUnique or
+  // CleanUnique first. Since the store's own request cannot be told from a
+  // joined one, pf_join_class_alone runs rounds without the store, FENCE and
+  // load: a dropped PREFETCH.W then sends nothing for B, and a kept one
+  // exactly one ReadUnique or CleanUnique.
   class pf_join_round;
     int unsigned index;
     int unsigned gap;  // cycles from the CBO to the PREFETCH.W
@@ -1043,6 +1096,9 @@
     longint unsigned worst_fence;
     mkl1_core_op prep[$];  // thread 0's store to B and FENCE before a round
     mkl1_core_op prep_sent[$];
+    bit alone;  // rounds without the store, FENCE and load
+    int unsigned kept_rounds;
+    int unsigned dropped_rounds;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.l2_latency = 40;
@@ -1055,7 +1111,9 @@
       mkl1_phase warm = phase(0);
       foreach (gaps[g])
       foreach (delays[d]) begin
-        pf_join_round r = new();
+        pf_join_round r;
+        if (alone && (gaps[g] == 1 || !(delays[d] inside {0, 12}))) continue;
+        r = new();
         r.index = rounds.size();
         r.gap = gaps[g];
         r.delay = delays[d];
@@ -1107,6 +1165,48 @@
       return 0;
     endfunction
 
+    // The PREFETCH.W at the request link, against COUNTER[54]: reads and
+    // upgrades of B from the prefetch's acceptance up to store_cycle (no
+    // store taken yet) and up to end_cycle (the end of the round).
+    function void check_fate(int unsigned index, mkl1_core_op prefetch_op, longint unsigned rose, longint unsigned store_cycle,
+                             longint unsigned end_cycle);
+      line_addr_t line = line_of(prefetch_op.addr);
+      int unsigned early = 0;
+      int unsigned ownership = 0;
+      int unsigned shared = 0;
+      l2_req_op_e first_op = ReqReadShared;
+      bit first_seen = 1'b0;
+      foreach (ports.requests[i]) begin
+        mkl1_link_msg m = ports.requests[i];
+        if (m.line != line || m.cycle < prefetch_op.accept_cycle || m.cycle > end_cycle) continue;
+        if (!(m.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) continue;
+        if (!first_seen) first_op = m.req.op;
+        first_seen = 1'b1;
+        if (m.cycle <= store_cycle) early++;
+        if (m.req.op == ReqReadShared) shared++;
+        else ownership++;
+      end
+      if (rose > 1) begin
+        test_error($sformatf("round %0d: COUNTER[54] rose by %0d for thread 0's one PREFETCH.W", index, rose));
+      end else if (rose == 1) begin
+        dropped_rounds++;
+        if (early != 0)
+          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h dropped, but %0d requests for the line went out before %s",
+                               index, line, early, either(alone, "the end of the round", "the store was taken")));
+      end else begin
+        kept_rounds++;
+        if (!first_seen)
+          test_error($sformatf("round %0d: COUNTER[54] reports the PREFETCH.W of line %011h kept, but no request for the line went out",
+                               index, line));
+        else if (first_op == ReqReadShared)
+          test_error($sformatf("round %0d: the PREFETCH.W of line %011h was kept, but the line's first request was a ReadShared",
+                               index, line));
+        else if (alone && (ownership != 1 || shared != 0))
+          test_error($sformatf("round %0d: the kept PREFETCH.W of line %011h, with no other access to the line, sent %0d ReadUnique or CleanUnique and %0d ReadShared, expected one and none",
+                               index, line, ownership, shared));
+      end
+    endfunction
+
     virtual task apb_program(mkl1_apb_access apb);
       logic [31:0] dropped_before, dropped_after;
       if (!settings.counters) test_error("this test needs a build with counters");
@@ -1120,12 +1220,14 @@
         bit joined;
         round_op(r, 0, OpCboInval, r.line_b);
         round_op(r, r.gap, OpPrefetchW, r.line_b);
-        round_op(r, r.gap + 30, OpStore, r.line_b);
-        round_op(r, r.gap + 31, OpFence, '0);
-        round_op(r, r.gap + 32, OpLoad, r.line_b);
         prefetch_op = r.ops[1];
-        store_op = r.ops[2];
-        fence_op = r.ops[3];
+        if (!alone) begin
+          round_op(r, r.gap + 30, OpStore, r.line_b);
+          round_op(r, r.gap + 31, OpFence, '0);
+          round_op(r, r.gap + 32, OpLoad, r.line_b);
+          store_op = r.ops[2];
+          fence_op = r.ops[3];
+        end
         begin
           mkl1_core_op dirty = new(0, OpStore, r.line_b | 8, SizeDouble, unique_data());
           mkl1_core_op drained = new(0, OpFence, '0);
@@ -1139,12 +1241,22 @@
         next0 = 0;
         round_start = now() + 1;
         round_on = 1'b1;
-        while (!(r.ops[4].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
+        while (!(r.ops[$].completed && now() >= round_start + Pressure) && now() < round_start + 20 * Pressure)
           apb.wait_cycles(16);
-        if (!r.ops[4].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
+        if (!r.ops[$].completed) test_error($sformatf("round %0d: thread 0's requests did not complete", i));
         round_on = 1'b0;
         settle();
         reg_read(CounterAddr + 12'(4 * CountPrefetchDrop), dropped_after);
+        if (alone) begin
+          check_fate(i, prefetch_op, dropped_after - dropped_before, now(), now());
+          $display("test: round %0d gap %0d delay %0d: PREFETCH.W %s, reads of its line %0d, ReadUnique %0d, CleanUnique %0d",
+                   i, r.gap, r.delay, either(dropped_after == dropped_before, "kept", "dropped"),
+                   ports.reads_of(line_of(r.line_b), prefetch_op.accept_cycle),
+                   ports.sent(ReqReadUnique, line_of(r.line_b), prefetch_op.accept_cycle),
+                   ports.sent(ReqCleanUnique, line_of(r.line_b), prefetch_op.accept_cycle));
+          continue;
+        end
+        check_fate(i, prefetch_op, dropped_after - dropped_before, store_op.accept_cycle, fence_op.complete_cycle);
 
         wback = 0;
         foreach (ports.requests[k])
@@ -1167,6 +1279,12 @@
           test_error($sformatf("round %0d: the store to line %011h, taken at %0d, %s, and its ownership request went out %0d cycles later, beyond %0d, while other threads' ownership requests kept coming",
                                i, line_of(r.line_b), store_op.accept_cycle,
                                either(joined, "joined thread 0's queued PREFETCH.W", "waited for ownership"), waited, JoinBound));
+      end
+      $display("test: PREFETCH.W kept in %0d rounds and dropped in %0d by COUNTER[54]", kept_rounds, dropped_rounds);
+      if (alone) begin
+        need("rounds that kept the PREFETCH.W", kept_rounds, 1);
+        need("rounds that dropped the PREFETCH.W", dropped_rounds, 1);
+        return;
       end
       $display("test: worst wait of a joined store for its ownership request %0d cycles (bound %0d), worst FENCE %0d cycles",
                worst_wait, JoinBound, worst_fence);
@@ -1579,6 +1697,107 @@
   endclass
 
   // ---------------------------------------------------------------------------
+  // WAY-DISABLE COST UNDER STRIDE STREAMS
+  // ---------------------------------------------------------------------------
+  // The way-disable target with the prefetcher at work. Way 3 holds a dirty
+  // line in every set, and every thread then loads one word a line along
+  // an array of its own, with strides of +1, +2, -1 and +3 lines and the
+  // prefetcher on at distance 4, allocating in the other ways. The access
+  // rate over 600 cycles before the disable is the reference. The disable
+  // must finish within 600 cycles and keep at least 70% of that rate, and
+  // hardware prefetches must go out while it runs.
+  class pf_way_disable_cost_test extends pf_test;
+    int unsigned target_way = 3;
+    int unsigned warm = 300;
+    bit streaming;
+    mkl1_stride_stream gens[MaxThreads];
+    int target_strides[4] = '{1, 2, -1, 3};
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase fill_way = phase(0);
+      for (int s = 0; s < sets; s++) void'(store(fill_way, s % threads, word_address(6800 + s, s, s % 8)));
+      fence_all(fill_way);
+      for (int t = 0; t < threads; t++) gens[t] = stream(t, target_strides[t % 4], 1'b0, 4000);
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (!streaming) return super.next_op(thread, cycle);
+      return gens[thread].take();
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!streaming) super.completed(op);
+    endfunction
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned base_start, base_end, base_count, base_prefetches;
+      longint unsigned disable_start, disable_end, disable_count, disable_prefetches;
+      int unsigned written_back = 0;
+      real base_rate, disable_rate;
+      bit met;
+      if (!settings.partition || !settings.prefetch) begin
+        test_error("this test needs a build with partitioning and the prefetcher");
+        return;
+      end
+      all_masks(8'(1 << target_way));
+      run_phases(1);
+      all_masks(~8'(1 << target_way));
+      prefetch_on(8'hff, 4);
+      streaming = 1'b1;
+      apb.wait_cycles(warm);
+
+      base_start = now();
+      base_count = ports.total_completes;
+      base_prefetches = mon().hw_requests;
+      apb.wait_cycles(WayDisableLimit);
+      base_end = now();
+      base_count = ports.total_completes - base_count;
+      base_prefetches = mon().hw_requests - base_prefetches;
+
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      disable_start = now();
+      disable_count = ports.total_completes;
+      disable_prefetches = mon().hw_requests;
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - disable_start < 20 * WayDisableLimit);
+      disable_end = now();
+      disable_count = ports.total_completes - disable_count;
+      disable_prefetches = mon().hw_requests - disable_prefetches;
+      streaming = 1'b0;
+      settle();
+
+      for (int s = 0; s < sets; s++) written_back += ports.sent(ReqWriteBack, line_of(word_address(6800 + s, s)), disable_start);
+      base_rate = real'(base_count) / real'(base_end - base_start);
+      disable_rate = real'(disable_count) / real'(disable_end - disable_start);
+      met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
+          !status[0] && !status[1];
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads loading one word a line, strides +1, +2, -1, +3 lines, prefetcher on at distance 4, %0d hardware prefetches before and %0d during the disable",
+               written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads,
+               base_prefetches, disable_prefetches);
+      if (written_back != sets) test_error($sformatf("%0d of the %0d dirty lines in the way were written back", written_back, sets));
+      if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+      need("hardware prefetches sent while the way was being disabled", disable_prefetches, threads);
+      check_streams_exact();
+      if (!met) test_error("the way-disable target was missed");
+      all_masks(8'hff);
+      mon().report("test");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
   function automatic mkl1_program make_pf_test(string name);
@@ -1586,6 +1805,7 @@
       "pf_streams_load": begin pf_streams_test t = new(); return t; end
       "pf_streams_store": begin pf_streams_test t = new(); t.stores = 1'b1; return t; end
       "pf_snoop": begin pf_snoop_test t = new(); return t; end
+      "pf_snoop_exact": begin pf_snoop_test t = new(); t.exact = 1'b1; return t; end
       "pf_way_disable": begin pf_way_disable_test t = new(); return t; end
       "pf_partition": begin pf_partition_test t = new(); return t; end
       "pf_quiesce": begin pf_quiesce_test t = new(); return t; end
@@ -1597,6 +1817,8 @@
       "pf_random": begin pf_random_test t = new(); return t; end
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
       "pf_join_class": begin pf_join_class_test t = new(); return t; end
+      "pf_join_class_alone": begin pf_join_class_test t = new(); t.alone = 1'b1; return t; end
+      "pf_way_disable_cost": begin pf_way_disable_cost_test t = new(); return t; end
       "perf_stride": begin perf_stride_test t = new(); return t; end
       "model_prefetch_late_join": begin pf_late_join_test t = new(); return t; end
       default: return null;
@@ -1604,7 +1826,7 @@
   endfunction
 
   function automatic void add_pf_test_names(ref string names[$]);
-    names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_way_disable", "pf_partition", "pf_quiesce",
+    names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_snoop_exact", "pf_way_disable", "pf_partition", "pf_quiesce",
              "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
-             "pf_random_peer", "pf_join_class", "perf_stride", "model_prefetch_late_join"};
+             "pf_random_peer", "pf_join_class", "pf_join_class_alone", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
