@@ -34,6 +34,12 @@ package mkl1_pf_pkg;
   localparam longint unsigned ServeSlack = 16;
   localparam longint unsigned SkipSlack = 32;
   localparam longint unsigned HazardCycles = 4;
+  // A park of a request taken this near a write that holds its thread may
+  // be the hold's or a miss's
+  localparam longint unsigned HoldMargin = 2;
+  // Requests kept for the MSHR room, by age after their grant and by number
+  localparam longint unsigned WindowCycles = 512;
+  localparam int unsigned WindowRequests = 256;
 
   localparam int unsigned KindLoad = 1;
   localparam int unsigned KindStore = 2;
@@ -99,6 +105,11 @@ package mkl1_pf_pkg;
     longint unsigned removed_cycle;
     longint unsigned since;  // earliest cycle a stream may have asked for it
     pf_fate_e fate = FateOpen;
+    pf_request prior;  // a prefetch whose mark the line keeps until this upgrade's Comp
+    int entry_thread = -1;  // the thread whose miss queue entry holds it, where the ports show it
+    bit entry_prefetch;  // that entry came in as a prefetch or an ownership request
+    longint unsigned queued_from;  // earliest cycle a hardware prefetch can have entered its queue
+    bit young;  // a hardware prefetch certainly granted its MSHR before it aged
 
     function void remove(longint unsigned cycle);
       if (removed) return;
@@ -141,14 +152,20 @@ package mkl1_pf_pkg;
     string recent[MaxThreads][$];  // the thread's last events and control changes, for messages
     longint unsigned drain_since[MaxThreads][line_addr_t];
     int unsigned drain_kind[MaxThreads][line_addr_t];
+    longint unsigned drain_page_since[MaxThreads][ppn_t];  // pages of an inexact table at the turn-off
+    int unsigned drain_page_kind[MaxThreads][ppn_t];
+    longint unsigned hold_cycle[MaxThreads];  // last write that held the thread
     longint unsigned off_cycle[MaxThreads];  // last turn-off or hold
     longint unsigned hw_sent[MaxThreads][line_addr_t];  // exactly checked prefetches, by line
     longint unsigned set_activity[set_idx_t];  // last link message of a line in the set
+    pf_request entries[MaxThreads][$];  // recent requests that hold a miss queue entry of the thread
+    pf_request window[$];  // recent reads and upgrades, each holding an MSHR
     longint unsigned last_access[line_addr_t];  // last core access taken
 
     // demand interest per line
     int unsigned in_flight[line_addr_t][$];  // accesses taken whose outcome is not yet out
     line_addr_t parked_line[int unsigned];  // accesses parked on a miss, by id
+    int unsigned parked_thread[int unsigned];
     bit parked_sure[int unsigned];  // parked on a miss for certain
     int unsigned misses_sure[line_addr_t];
     int unsigned misses_unsure[line_addr_t];
@@ -188,6 +205,12 @@ package mkl1_pf_pkg;
     longint unsigned killed_by_reset;
     longint unsigned room_checked;  // MSHR room checked at a request
     longint unsigned room_unchecked;  // a prefetch waiting may have aged
+    longint unsigned thread_checked;  // thread room checked against the entries seen at the ports
+    longint unsigned thread_unchecked;  // no single thread explains the prefetch
+    longint unsigned entries_demand;  // demand misses and ownership requests placed in a thread's queue
+    longint unsigned entries_ownership;
+    longint unsigned queued_later_thread;  // prefetches that the thread room shows to have entered later than their stream allows
+    longint unsigned queued_later_mshr;  // the same by the MSHR room
     longint unsigned served_checked;  // drained prefetches timed against the age rule
     longint unsigned skip_checked;  // demand misses on a stream line behind a sent prefetch
     longint unsigned skip_excused;  // of those, a hazard or a copy may explain
@@ -226,6 +249,12 @@ package mkl1_pf_pkg;
       outstanding_peak = 0;
       room_checked = 0;
       room_unchecked = 0;
+      thread_checked = 0;
+      thread_unchecked = 0;
+      entries_demand = 0;
+      entries_ownership = 0;
+      queued_later_thread = 0;
+      queued_later_mshr = 0;
       served_checked = 0;
       skip_checked = 0;
       skip_excused = 0;
@@ -276,10 +305,19 @@ package mkl1_pf_pkg;
             drain_since[t][line] = legal_since[t][line];
           drain_kind[t][line] = (drain_kind[t].exists(line) ? drain_kind[t][line] : 0) | legal_kind[t][line];
         end
+        // an inexact table shows only the pages its thread may have asked in
+        if (!exact[t])
+          foreach (loose_ready[t][page]) begin
+            if (!drain_page_since[t].exists(page) || drain_page_since[t][page] > loose_ready[t][page])
+              drain_page_since[t][page] = loose_ready[t][page];
+            drain_page_kind[t][page] = (drain_page_kind[t].exists(page) ? drain_page_kind[t][page] : 0) | loose_kind[t][page];
+          end
         drain_left[t] = ThreadPrefetchLimit;
       end else begin
         drain_since[t].delete();
         drain_kind[t].delete();
+        drain_page_since[t].delete();
+        drain_page_kind[t].delete();
         drain_left[t] = 0;
       end
       for (int s = 0; s < PrefetchStreams; s++) streams[t][s].valid = 1'b0;
@@ -295,11 +333,13 @@ package mkl1_pf_pkg;
     function void set_control(logic [31:0] new_ctrl, thread_mask_t new_held);
       int unsigned old_distance = distance();
       bit was[MaxThreads];
+      thread_mask_t was_held = held;
       for (int t = 0; t < MaxThreads; t++) was[t] = enabled(t);
       ctrl = new_ctrl & PrefetchCtrlMask;
       held = new_held;
       for (int t = 0; t < MaxThreads; t++) begin
         if (!held[t]) quiet[t] = 1'b0;
+        if (held[t] && !was_held[t]) hold_cycle[t] = mkl1_tb_log::cycle;
         if (was[t] && !enabled(t)) begin
           empty_thread(t, 1'b1);
           note(t, "turned off");
@@ -347,6 +387,8 @@ package mkl1_pf_pkg;
       drain_left[t] = 0;
       drain_since[t].delete();
       drain_kind[t].delete();
+      drain_page_since[t].delete();
+      drain_page_kind[t].delete();
     endfunction
 
     // TRAINING
@@ -473,6 +515,12 @@ package mkl1_pf_pkg;
                      t, line, accepted, since, further_line, further, describe(t, page)));
     endfunction
 
+    // A test that plants a tag or data error in a set calls this while the
+    // error stands, since a pass dropped for it gives no line back
+    function void planted_error(set_idx_t set, longint unsigned cycle);
+      set_activity[set] = cycle;
+    endfunction
+
     // DEMAND INTEREST
     // A request is a demand's when an access parked on a miss of its line
     // or a store's ownership request waits for it. It may be a demand's when
@@ -508,6 +556,7 @@ package mkl1_pf_pkg;
       end
       parked_line.delete(id);
       parked_sure.delete(id);
+      parked_thread.delete(id);
     endfunction
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
@@ -534,7 +583,7 @@ package mkl1_pf_pkg;
       hardware_request(r);
     endfunction
 
-    function void settle_in_flight(mkl1_core_op op, outcome_e outcome);
+    function void settle_in_flight(mkl1_core_op op, outcome_e outcome, bit hold_unclear);
       line_addr_t line = line_of(op.addr);
       pf_request keep[$];
       // a store that enters its buffer or an access that parks on a miss
@@ -553,7 +602,8 @@ package mkl1_pf_pkg;
         foreach (r.in_flight[j]) if (r.in_flight[j] == op.id) found = j;
         if (found >= 0) begin
           r.in_flight.delete(found);
-          if (joins) r.demand_seen = 1'b1;
+          if (joins && hold_unclear) r.unsure_at_request = 1'b1;
+          else if (joins) r.demand_seen = 1'b1;
         end
         if (r.in_flight.size() == 0) decide(r);
         else keep.push_back(r);
@@ -607,6 +657,35 @@ package mkl1_pf_pkg;
       endcase
     endfunction
 
+    // The prefetch's fill was installed in S before the access was taken
+    function bit shared_installed(pf_request r, mkl1_core_op op);
+      return r.granted && r.acked && op.accept_cycle > r.ack_cycle && !r.removed && state.exists(r.line) &&
+          state[r.line] == MesiS;
+    endfunction
+
+    // A load that hits a line whose upgrade is in flight finds the mark of
+    // the prefetch that filled it until the Comp is installed. Once an access
+    // comes after that, the fill was not used.
+    function pf_event_e prior_use(pf_request r, mkl1_core_op op, outcome_e outcome);
+      pf_request p;
+      if (r == null || r.prior == null || r.prior.fate != FateOpen) return EventNone;
+      p = r.prior;
+      if ((r.acked && op.accept_cycle > r.ack_cycle) || (p.removed && op.accept_cycle > p.removed_cycle)) begin
+        p.fate = FateMissed;
+        missed++;
+        return EventNone;
+      end
+      if (!(op.op inside {OpLoad, OpLr}) || outcome != OutComplete) return EventNone;
+      if (!r.granted || op.accept_cycle <= r.grant_cycle) begin
+        p.fate = FateUseful;
+        useful++;
+        return EventCertain;
+      end
+      p.fate = FateUncertain;
+      uncertain++;
+      return EventUncertain;
+    endfunction
+
     // The first demand access to a line that a hardware prefetch asked for
     function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome);
       bit load_like = op.op inside {OpLoad, OpLr, OpAmo};
@@ -614,6 +693,11 @@ package mkl1_pf_pkg;
       bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
       pf_fate_e fate;
       if (op.op == OpStore && outcome == OutPark) return;
+      // A store, AMO or SC that finds the line in S upgrades it and leaves
+      // the fill unused, so a load hit before the Comp may still use it.
+      if ((op.op inside {OpStore, OpAmo} || (op.op == OpSc && outcome == OutPark)) && shared_installed(r, op)) return;
+      // a load hits the shared copy that a CleanUnique keeps until its Comp
+      if (r.op == ReqCleanUnique && load_like && outcome == OutComplete && before_grant) return;
       if (load_like && outcome == OutComplete) begin
         fate = before_grant ? FateUncertain : FateUseful;
       end else if (r.removed) begin
@@ -646,24 +730,30 @@ package mkl1_pf_pkg;
       pf_request r;
       bit fresh;
       bit config_park;
+      bit hold_unclear = 1'b0;
       pf_event_e kind;
 
+      // A thread held through THREAD_PARK parks at its next request, and a
+      // request taken before the hold is handled as usual. Near the write
+      // the ports do not tell which of the two a park was.
       if (outcome == OutPark) begin
         parked[op.thread] = 1'b1;
-        config_parked[op.thread] = held[op.thread];
+        config_parked[op.thread] = held[op.thread] && op.accept_cycle > hold_cycle[op.thread] + HoldMargin;
+        hold_unclear = held[op.thread] && !config_parked[op.thread] && op.accept_cycle + HoldMargin >= hold_cycle[op.thread];
       end
       if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo, OpStore})) begin
         if (outcome == OutComplete && op.op inside {OpFence, OpCboClean, OpCboInval}) buffers_empty(op.thread);
         return;
       end
-      settle_in_flight(op, outcome);
+      settle_in_flight(op, outcome, hold_unclear);
       if (outcome == OutReplay) return;
 
       // a parked load, LR, AMO or SC waits for a miss of its line
       if (outcome == OutPark && op.op != OpStore && !config_parked[op.thread] && !parked_line.exists(op.id)) begin
-        bit sure = op.op == OpLoad || store_lines[op.thread].size() == 0;
+        bit sure = (op.op == OpLoad || store_lines[op.thread].size() == 0) && !hold_unclear;
         parked_line[op.id] = line;
         parked_sure[op.id] = sure;
+        parked_thread[op.id] = op.thread;
         if (sure) misses_sure[line] = (misses_sure.exists(line) ? misses_sure[line] : 0) + 1;
         else misses_unsure[line] = (misses_unsure.exists(line) ? misses_unsure[line] : 0) + 1;
       end
@@ -675,9 +765,16 @@ package mkl1_pf_pkg;
       // hits it. A load that completes hit the copy that the prefetch
       // brought in, even when a snoop that removes it arrived meanwhile.
       fresh = r != null && r.hw && r.fate == FateOpen && r.granted && outcome == OutComplete &&
-          op.accept_cycle > r.grant_cycle && (!r.removed || op.op inside {OpLoad, OpLr, OpAmo});
+          op.accept_cycle > r.grant_cycle && (!r.removed || op.op inside {OpLoad, OpLr, OpAmo}) &&
+          !(op.op == OpStore && shared_installed(r, op));
       if (config_park) kind = EventNone;
       else kind = event_of(op, outcome, r, fresh);
+      if (hold_unclear && kind == EventCertain) kind = EventUncertain;
+      if (!config_park) begin
+        pf_event_e prior_kind = prior_use(r, op, outcome);
+        if (prior_kind != EventNone) kind = prior_kind;
+        if (prior_kind == EventCertain) fresh = 1'b1;
+      end
       if (r != null && r.unclear && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park &&
           !(op.op == OpStore && outcome == OutPark)) begin
         // the line may carry a prefetched mark that the ports do not show
@@ -709,6 +806,127 @@ package mkl1_pf_pkg;
     virtual function void wake(int unsigned thread, longint unsigned cycle);
       parked[thread] = 1'b0;
       config_parked[thread] = 1'b0;
+    endfunction
+
+    // MISS QUEUE ENTRIES
+    // A request holds a miss queue entry of its thread from before it is
+    // sent until at least its grant, since an entry lives until its MSHR
+    // completes. A demand miss or ownership request is placed in a thread
+    // only when that thread alone waits for the line and no stream of
+    // another thread could have queued a prefetch of it that the access
+    // then joined.
+    function void add_entry(int unsigned t, pf_request r, bit prefetch);
+      r.entry_thread = t;
+      r.entry_prefetch = prefetch;
+      entries[t].push_back(r);
+      if (entries[t].size() > 12) void'(entries[t].pop_front());
+    endfunction
+
+    function void demand_entry(pf_request r);
+      thread_mask_t parked_threads = '0;
+      thread_mask_t store_threads = '0;
+      thread_mask_t waiting;
+      int t = -1;
+      if (sw_prefetch.exists(r.line) || (misses_unsure.exists(r.line) && misses_unsure[r.line] > 0)) return;
+      foreach (parked_line[id]) if (parked_line[id] == r.line && parked_sure[id]) parked_threads[parked_thread[id]] = 1'b1;
+      for (int u = 0; u < MaxThreads; u++) foreach (store_lines[u][i]) if (store_lines[u][i] == r.line) store_threads[u] = 1'b1;
+      waiting = parked_threads | store_threads;
+      if ($countones(waiting) != 1 || (parked_threads == '0 && r.op == ReqReadShared)) return;
+      for (int u = 0; u < MaxThreads; u++) if (waiting[u]) t = u;
+      for (int u = 0; u < MaxThreads; u++)
+      if (u != t && (legal_since[u].exists(r.line) || drain_since[u].exists(r.line) || loose_events[u].exists(page_of(r.line)) ||
+                     drain_page_since[u].exists(page_of(r.line))))
+        return;
+      add_entry(t, r, parked_threads == '0);
+      if (parked_threads == '0) entries_ownership++;
+      else entries_demand++;
+    endfunction
+
+    // the last cycle of the request's entry that the ports prove, up to limit
+    function longint unsigned live_until(pf_request x, longint unsigned limit);
+      if (x.granted && x.grant_cycle < limit) return x.grant_cycle;
+      return limit;
+    endfunction
+
+    // The earliest cycle in which a hardware prefetch can have entered its
+    // miss queue, given that it could not before `from`. Three prefetches or
+    // ownership requests of a thread leave no room for a fourth, so it
+    // entered after every cycle before its request in which three of those
+    // were waiting. The rooms are registers, so it also did not enter in the
+    // cycle after one in which three entries of its thread, or every MSHR
+    // but those a prefetch needs free, were busy. Each read or upgrade holds
+    // its MSHR and its entry at least from its request to its grant.
+    function longint unsigned queue_bound(pf_request p, longint unsigned from, output bit by_thread, output bit by_mshr);
+      longint unsigned bound = from;
+      int t = p.owner;
+      int n = t >= 0 ? entries[t].size() : 0;
+      int unsigned mshr_need = settings.mshrs - prefetch_min_free(settings.mshrs) + 1;
+      longint unsigned thread_first[$];
+      longint unsigned thread_last[$];
+      longint unsigned mshr_first[$];
+      longint unsigned mshr_last[$];
+      by_thread = 1'b0;
+      by_mshr = 1'b0;
+
+      // no fourth prefetch or ownership request beside three of them
+      for (int i = 0; i < n; i++)
+      for (int j = i + 1; j < n; j++)
+      for (int k = j + 1; k < n; k++) begin
+        pf_request x[3] = '{entries[t][i], entries[t][j], entries[t][k]};
+        longint unsigned first_live = 0;
+        longint unsigned last_live = p.cycle;
+        bit skip = 1'b0;
+        foreach (x[m]) begin
+          if (x[m] == p || !x[m].entry_prefetch) skip = 1'b1;
+          if (x[m].cycle > first_live) first_live = x[m].cycle;
+          if (live_until(x[m], p.cycle) < last_live) last_live = live_until(x[m], p.cycle);
+        end
+        if (skip || first_live > last_live || first_live >= p.cycle || last_live + 1 <= bound) continue;
+        bound = last_live + 1;
+        by_thread = 1'b1;
+      end
+
+      // no room in the registered rooms of the cycle before
+      for (int i = 0; i < n; i++) begin
+        pf_request x = entries[t][i];
+        if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 1 < bound) continue;
+        thread_first.push_back(x.cycle);
+        thread_last.push_back(live_until(x, p.cycle));
+      end
+      foreach (window[i]) begin
+        pf_request x = window[i];
+        if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 1 < bound) continue;
+        mshr_first.push_back(x.cycle);
+        mshr_last.push_back(live_until(x, p.cycle));
+      end
+      while (bound > 0 && bound <= p.cycle) begin
+        int unsigned thread_busy = 0;
+        int unsigned mshr_busy = 0;
+        foreach (thread_first[i]) if (thread_first[i] <= bound - 1 && thread_last[i] >= bound - 1) thread_busy++;
+        foreach (mshr_first[i]) if (mshr_first[i] <= bound - 1 && mshr_last[i] >= bound - 1) mshr_busy++;
+        if (thread_busy <= DefMqDepth - MqMinFreeEntries && mshr_busy < mshr_need) break;
+        if (thread_busy > DefMqDepth - MqMinFreeEntries) by_thread = 1'b1;
+        if (mshr_busy >= mshr_need) by_mshr = 1'b1;
+        bound++;
+      end
+      return bound;
+    endfunction
+
+    // A hardware prefetch must have found room in some cycle before its request
+    function void check_queue_room(pf_request p, bit by_thread, bit by_mshr);
+      string which = "";
+      if (p.queued_from <= p.cycle) return;
+      if (p.owner >= 0)
+        foreach (entries[p.owner][i]) begin
+          pf_request x = entries[p.owner][i];
+          if (x == p || x.cycle >= p.cycle || live_until(x, p.cycle) + 2 < p.since) continue;
+          which = {which, $sformatf(" %s of line %011h sent at %0d%0s (%0s);", x.op.name(), x.line, x.cycle,
+                                    x.granted ? $sformatf(", granted at %0d", x.grant_cycle) : "",
+                                    x.hw ? "prefetch" : (x.entry_prefetch ? "ownership" : "demand"))};
+        end
+      fail($sformatf("hardware prefetch of line %011h (thread %0d), sent at %0d, found no cycle from %0d in which %0s; entries of the thread:%s",
+                     p.line, p.owner, p.cycle, p.since + MinLead - 1,
+                     by_thread ? "its thread had two miss queue entries free" : "the MSHRs had room for it", which));
     endfunction
 
     // REQUESTS
@@ -751,7 +969,8 @@ package mkl1_pf_pkg;
       r.since = r.cycle;
       for (int t = 0; t < int'(settings.threads); t++) begin
         if (quiet[t]) begin
-          if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page))
+          if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page) ||
+              drain_page_since[t].exists(page))
             quiet_fit[t] = 1'b1;
           continue;
         end
@@ -776,6 +995,11 @@ package mkl1_pf_pkg;
           drain_fit[t] = 1'b1;
           if (exact_fit == '0 && loose_fit == '0 && drain_since[t][r.line] < r.since) r.since = drain_since[t][r.line];
         end
+        if (drain_left[t] > 0 && drain_page_since[t].exists(page) && r.cycle >= drain_page_since[t][page] + MinLead &&
+            kind_fits(r.op, drain_page_kind[t][page])) begin
+          drain_fit[t] = 1'b1;
+          if (exact_fit == '0 && loose_fit == '0 && drain_page_since[t][page] < r.since) r.since = drain_page_since[t][page];
+        end
       end
 
       if (quiet_fit != '0)
@@ -794,8 +1018,23 @@ package mkl1_pf_pkg;
       if (exact_fit != '0) exact_checked++;
       else if (loose_fit != '0) loose_checked++;
       else drain_checked++;
-      if ($countones(r.threads) == 1) begin
-        for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
+      r.queued_from = r.since + MinLead - 1;
+      if ($countones(r.threads) == 1) for (int t = 0; t < MaxThreads; t++) if (r.threads[t]) r.owner = t;
+      begin
+        bit by_thread;
+        bit by_mshr;
+        longint unsigned bound;
+        bound = queue_bound(r, r.queued_from, by_thread, by_mshr);
+        if (bound > r.queued_from) begin
+          r.queued_from = bound;
+          if (by_thread) queued_later_thread++;
+          if (by_mshr) queued_later_mshr++;
+        end
+        check_queue_room(r, by_thread, by_mshr);
+      end
+      if (r.owner >= 0) begin
+        thread_checked++;
+        add_entry(r.owner, r, 1'b1);
         hw_per_thread[r.owner]++;
         if (parked[r.owner] && !config_parked[r.owner]) sent_while_parked[r.owner]++;
         if (exact_fit[r.owner]) hw_sent[r.owner][r.line] = r.cycle;
@@ -804,7 +1043,10 @@ package mkl1_pf_pkg;
           drain_left[r.owner]--;
           check_served(r);
         end
+      end else begin
+        thread_unchecked++;
       end
+      r.young = r.cycle < r.queued_from + PrefetchAgeCycles;
       count_waiting(r);
     endfunction
 
@@ -821,22 +1063,25 @@ package mkl1_pf_pkg;
                        bound - off_cycle[r.owner]));
     endfunction
 
-    // A prefetch that was queued less than PrefetchAgeCycles
-    function bit surely_young(pf_request r);
-      return r.cycle < r.since + MinLead + PrefetchAgeCycles;
-    endfunction
-
     // Hardware prefetches sent and not yet granted: each holds an MSHR and
     // a miss queue entry of its thread. The last one allocated found
     // prefetch_min_free MSHRs free besides the others, unless it had aged,
-    // so the rule is checked only while none of them may have.
+    // so the rule is checked only when that one cannot have. A prefetch
+    // sent before another entered its queue was allocated before it, so it
+    // is not the last when that other one was young.
     function void count_waiting(pf_request r);
       int unsigned count = outstanding(-1);
       int unsigned room = settings.mshrs - prefetch_min_free(settings.mshrs) + 1;
-      bit young = 1'b1;
+      pf_request waiting[$];
+      bit young = 1'b0;
       foreach (latest[line]) begin
         pf_request q = latest[line];
-        if (q.hw && !q.granted && !q.removed && q.fate == FateOpen && !surely_young(q)) young = 1'b0;
+        if (q.hw && !q.granted && !q.removed && q.fate == FateOpen) waiting.push_back(q);
+      end
+      foreach (waiting[i]) begin
+        bit last_young = waiting[i].young;
+        foreach (waiting[j]) if (j != i && waiting[j].cycle >= waiting[i].queued_from && !waiting[j].young) last_young = 1'b0;
+        if (last_young) young = 1'b1;
       end
       if (count > outstanding_peak) outstanding_peak = count;
       if (!young) begin
@@ -868,19 +1113,38 @@ package mkl1_pf_pkg;
           if (msg.req.op == ReqWriteClean) state[line] = MesiE;
           if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
           requests++;
-          if (latest.exists(line) && latest[line].hw && latest[line].fate == FateOpen) begin
-            latest[line].remove(msg.cycle);
-            if (latest[line].granted) begin
-              latest[line].fate = FateMissed;
-              missed++;
-            end
-          end
           r = new();
           r.line = line;
           r.op = msg.req.op;
           r.cycle = msg.cycle;
+          if (latest.exists(line)) begin
+            pf_request old = latest[line];
+            if (old.prior != null && old.prior.fate == FateOpen) begin
+              old.prior.fate = FateMissed;
+              missed++;
+            end
+            if (old.hw && old.fate == FateOpen) begin
+              // an upgrade of the line the prefetch filled keeps its mark until the Comp
+              if (r.op == ReqCleanUnique && old.granted && !old.removed) begin
+                r.prior = old;
+              end else begin
+                old.remove(msg.cycle);
+                if (old.granted) begin
+                  old.fate = FateMissed;
+                  missed++;
+                end
+              end
+            end
+          end
           latest[line] = r;
-          if (sure_interest(line)) return;
+          window.push_back(r);
+          while (window.size() > 0 && ((window[0].granted && window[0].grant_cycle + WindowCycles < msg.cycle) ||
+                                       window.size() > WindowRequests))
+            void'(window.pop_front());
+          if (sure_interest(line)) begin
+            demand_entry(r);
+            return;
+          end
           r.unsure_at_request = unsure_interest(line);
           if (in_flight.exists(line)) r.in_flight = in_flight[line];
           if (r.in_flight.size() == 0) begin
@@ -916,6 +1180,7 @@ package mkl1_pf_pkg;
           if (msg.snp.op == SnpUnique) begin
             state[line] = MesiI;
             if (latest.exists(line) && latest[line].granted) latest[line].remove(msg.cycle);
+            if (latest.exists(line) && latest[line].prior != null) latest[line].prior.remove(msg.cycle);
           end else if (state.exists(line) && state[line] != MesiI) begin
             state[line] = MesiS;
           end
@@ -937,6 +1202,7 @@ package mkl1_pf_pkg;
         quiet[t] = 1'b0;
         parked[t] = 1'b0;
         config_parked[t] = 1'b0;
+        hold_cycle[t] = 0;
         store_lines[t].delete();
       end
       in_flight.delete();
@@ -952,15 +1218,19 @@ package mkl1_pf_pkg;
       state.delete();
       set_activity.delete();
       last_access.delete();
+      parked_thread.delete();
+      for (int t = 0; t < MaxThreads; t++) entries[t].delete();
+      window.delete();
     endfunction
 
     // END
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
                label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, drain_checked, hw_fills,
-               useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, served_checked,
+               useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, thread_checked, thread_unchecked,
+               queued_later_thread, queued_later_mshr, entries_demand, entries_ownership, served_checked,
                skip_checked, skip_excused, errors);
     endfunction
 
