@@ -58,28 +58,6 @@ Tests that fail
   another way's of the set is a legal state, in which the bad way never hits
   and stays valid until a lookup of the set finds it. The reference checker
   and the monitor pass the run. The fix belongs in the property.
-- At seed 152 in the team simulator, ``err_random_double_peer`` with
-  ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
-  fails in the reference checker: an SC of thread 2 succeeds after an LR of
-  the thread to another line completed with the error flag of a double-bit
-  error. The block keeps the reservation of the earlier LR, and the checker
-  drops it. By the amended Marikina-L1D interface (Memory ordering), an LR
-  that completes with the error flag leaves the thread's reservation on
-  another line as it was, so the block is right and the fix belongs in the
-  checker. No hardware prefetch is sent in the run. It passes in Verilator,
-  whose traffic falls differently.
-- At seed 121 in the team simulator, ``reset_timed`` with
-  ``+pf_enable=0xff +pf_distance=1`` (``reset_timed_pf_seed121``), and the
-  same seed without ``+pf_enable``, fail in the reference checker at a
-  CompData of line 0x00000004900 at cycle 2367, about 265 cycles after the
-  reset timed on an eviction. A store of thread 3 to the line (op 544, taken
-  at 2187) was still in its store buffer when the block wrote the line back
-  at 2293 without it, and the home returned that data. The store reached the
-  line later and was written back at 2593. By Marikina-L1D interface, Memory
-  ordering, a store is visible only once it is written into the line, so the
-  data at the ports look legal, and we suspect the checker's handling of a
-  line whose history a reset restarted. This has not been settled. No
-  hardware prefetch is sent in the run, and it passes in Verilator.
 
 Targets missed
 --------------
@@ -660,3 +638,7 @@ Reference checker
 - Tests that run sweeps or maintenance through APB do not hold SC results to
   success, because those operations clear reservations without a trace at
   the ports.
+- After an LR of the reserved line that completes with the error flag, the
+  checker takes the thread's next SC to that line as succeeding or failing.
+  Marikina-L1D interface, Memory ordering, says that such an LR keeps a
+  reservation on another line, and not what it does to one on its own line.

@@ -134,7 +134,10 @@ checked.
 
 An SC must succeed when nothing the ports show could have cleared its
 reservation. Tests that run sweeps or maintenance through APB turn this off,
-because those clear reservations without a trace at the ports.
+because those clear reservations without a trace at the ports. An LR that
+completes with the error flag sets no reservation and keeps the thread's
+reservation on another line. After such an LR of the reserved line itself,
+the next SC may succeed or fail.
 
 Backdoors
 ~~~~~~~~~
@@ -426,7 +429,10 @@ Reset
 A request without a complete outcome when the reset hits is issued again
 after it. The checker restarts the history of a line with traffic less than
 256 cycles before the reset, because the block may lose writes that the links
-already showed. ``err_reset`` covers a reset with errors logged.
+already showed. A byte of such a line that no write open to the read can
+explain holds the value that the reset left, and that value becomes the
+byte's oldest write. This includes a byte whose value a buffered store
+happens to repeat, once the read's other bytes rule that store out. ``err_reset`` covers a reset with errors logged.
 
 Error path
 ~~~~~~~~~~
@@ -1810,19 +1816,23 @@ The failures and their causes:
        but only one core read after them at this seed. No fault.
    * - ``reset_timed`` at seed 121, distance 1 (team simulator), also
        without ``+pf_enable``
-     - the reference checker fails a CompData that looks legal at the ports,
-       about 265 cycles after a reset on an eviction (Marikina-L1D known
-       issues). Not settled.
+     - reference checker: a store of thread 3 was still buffered when the
+       line was written back without it, about 190 cycles after a reset on
+       an eviction, and one of its bytes repeats the value the reset left.
+       The checker ruled the store out for that byte at the write-back but
+       gave the byte no base value, so it refused the next CompData of the
+       line, which by Marikina-L1D interface, Memory ordering, is legal
    * - ``err_random_double_peer`` at seed 152, distance 8 (team simulator)
-     - reference checker: it drops a thread's reservation at an LR of
+     - reference checker: it dropped a thread's reservation at an LR of
        another line that completes with the error flag, which the block
-       keeps (Marikina-L1D known issues).
+       keeps, as Marikina-L1D interface, Memory ordering, requires
 
 The last two are in ``dv/tests/top.list`` as ``reset_timed_pf_seed121`` and
-``err_random_double_peer_pf_seed152``, marked known-issue. Both pass in
-Verilator, whose traffic falls differently at the same seeds. We added no
-other release run with ``+pf_enable`` to the list, since none sends a
-hardware prefetch.
+``err_random_double_peer_pf_seed152``. With both checker faults fixed (see
+Reference checker, and the hand-made traces under Deliberate test bugs),
+both lines and ``reset_timed`` at seed 121 without ``+pf_enable`` pass in
+both simulators. We added no other release run with ``+pf_enable`` to the
+list, since none sends a hardware prefetch.
 
 Formal
 ------
@@ -2712,6 +2722,19 @@ taken     0     0        a poisoned fill, a peer write of the low half, a
                          poisoned fill and a load with the error flag
 refused   0     1        write-back data with a poison bit on a word that no
                          poison reached
+taken     1     0        an LR, then an LR of a line in another set that
+                         completes with the error flag, then an SC to the
+                         first line that succeeds
+refused   1     1        the same, with the second LR completing and the SC
+                         succeeding
+taken     0     0        an LR, then an LR of the same line with the error
+                         flag, then an SC that fails
+taken     1     0        the same, with the SC succeeding
+taken     0     0        a reset, a buffered partial store that repeats one
+                         byte of the value left by it, then a fill, a
+                         write-back and a fill of that value
+refused   4     4        the same up to the write-back, then a FENCE of the
+                         store's thread and a load of the old value
 refused   0     1        a store and a FENCE with no read before the end of
                          the run
 taken     0     0        no access before the end of the run
