@@ -457,12 +457,13 @@ Mutants and test bugs
   Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,
-  and the refused reads have not been compared one by one. Row 16 gave three
-  responses that mix captured and array bytes and that no checker refused.
-  Such a word can be legal, and we have not checked whether these were. Row
-  17 granted snoop data passes on a locked set without a checker error. The
-  lock may have been on another line of the set, and we have not analysed
-  whether the peer read a value it may not see (Marikina-L1D verification,
+  and the refused reads have not been compared one by one. Row 17 granted
+  snoop data passes on a locked set without a checker error. Row 18, an
+  eviction read that ignores the word locks, was caught by both checkers
+  when the table was first run and is caught by neither now, with 78
+  eviction reads on a locked set. In both rows the lock may have been on
+  another line of the set, and we have not analysed whether the peer or the
+  home received a value it may not see (Marikina-L1D verification,
   Deliberate test bugs).
 - The fault of row 20, a woken load that misses an older store of its own
   thread, is reported only through later reads of the word, never at the

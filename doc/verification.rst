@@ -2770,47 +2770,54 @@ row  base    present  catch    fault, test, and what the run showed
 10   0       0        neither  the MSHR request mask is never registered, in
                                ``order_narrow_conflict`` (no probe, the run
                                changed)
-11   54,077  55,204   both     an eviction's line-state write of I leaves S,
+11   45,516  46,960   both     an eviction's line-state write of I leaves S,
                                in ``order_narrow_conflict`` (no probe, the
                                run changed)
 12   0       0        neither  a tag parity drop's line-state write of I
                                leaves S, in ``random_peer_1`` (no probe, the
                                run as without it)
-13   21      6        both     the fill capture stays valid after the woken
+13   30      15       both     the fill capture stays valid after the woken
                                load completes, in ``order_narrow`` (probe:
-                               157 lookups found a capture of a thread no
+                               129 lookups found a capture of a thread no
                                longer parked)
 14   0       9        present  a load served from the fill capture takes
                                bytes 4 to 7 from the array, in
-                               ``order_narrow`` (probe: 3 responses equal to
+                               ``order_narrow`` (probe: 2 responses equal to
                                neither word)
 15   0       0        neither  the same fault, in ``random_peer_1`` (probe:
                                none)
-16   0       0        neither  the same fault, in ``order_narrow:5`` (probe:
+16   0       6        present  the same fault, in ``order_narrow:5`` (probe:
                                3 responses)
 17   0       0        neither  a snoop data pass ignores the word locks, in
-                               ``order_narrow:3`` (probe: 21 data passes on a
+                               ``order_narrow:3`` (probe: 19 data passes on a
                                locked set)
-18   2       2        both     an eviction read ignores the word locks, in
-                               ``order_narrow_conflict`` (probe: 85 eviction
+18   0       0        neither  an eviction read ignores the word locks, in
+                               ``order_narrow_conflict`` (probe: 78 eviction
                                reads on a locked set)
 19   0       0        neither  a snoop lookup reports the WriteClean buffer
                                of a line that also has a WriteBack buffer, in
                                ``random_peer_2`` (probe: none)
-20   4       10       both     the fill capture ignores its own thread's
+20   1       1        both     the fill capture ignores its own thread's
                                drains, so a woken load misses an older store
                                of its thread that drained after the fill, in
-                               ``order_narrow:2`` (probe: 4 drains into a
+                               ``order_narrow:2`` (probe: 5 drains into a
                                captured word)
 ===  ======  =======  =======  ==============================================
 
-Row 14 separates the two checkers. Its load returns a word made of the
-captured fill word and the array word, which the present checker refuses
+The figures are from a run in the team simulator on the design with the
+prefetcher. Since the rows were first run, the design and the testbench have
+changed, so the same faults act at other points of the same tests. Rows 16
+and 18 changed their catch. Both gave the same results with the checker as
+it stood before its fixes for an LR with the error flag and for bytes left by
+a reset, so the change comes from the runs, not from those fixes.
+
+Rows 14 and 16 separate the two checkers. Their loads return a word made of
+the captured fill word and the array word, which the present checker refuses
 because no single point of the coherence order gives all the bytes. Row 20
 breaks program order for one address, and both checkers report it only
 through later reads of the word, never at the woken load itself. The probes
 of rows 13, 17 and 18 count passes that may concern another line of the set,
-so their counts are upper bounds. Rows 13, 16 and 17, whose faults act
+so their counts are upper bounds. Rows 13, 17 and 18, whose faults act
 with few or no checker errors, are listed in Marikina-L1D known issues.
 
 CI
