@@ -132,7 +132,6 @@ package mkl1_ref_pkg;
     longint unsigned reserved_from[MaxThreads];
     longint unsigned reserved_done[MaxThreads];
     write_record reserved_read[MaxThreads][WordBytes];
-    bit reserved_loose[MaxThreads];  // an LR of the line ended with the error flag
 
     // per line and set
     longint unsigned request_cycle[line_addr_t];
@@ -912,7 +911,6 @@ package mkl1_ref_pkg;
 
       if (is_misaligned(op)) begin
         if (!op.error) fail($sformatf("%s is misaligned and completed without the error flag", origin));
-        if (op.op == OpLr) lr_refused(op);
         return;
       end
 
@@ -949,7 +947,7 @@ package mkl1_ref_pkg;
         if (!poison_may_stand(hist, start))
           fail($sformatf("%s completed with the error flag, and no poison may stand in this word", origin));
         if (op.op == OpLr || op.op == OpAmo) all_visible(t, cycle, origin);
-        if (op.op == OpLr) lr_refused(op);
+        // such an LR leaves the thread's reservation as it was, on any line
         return;
       end
       if (op.result != extend(op.result, op.size, op.op == OpAmo ? op.size == SizeWord : op.sign_extend))
@@ -970,7 +968,6 @@ package mkl1_ref_pkg;
 
       if (op.op == OpLr) begin
         reserved[t] = 1'b1;
-        reserved_loose[t] = 1'b0;
         reserved_line[t] = line_of(op.addr);
         reserved_word[t] = hist.addr;
         reserved_from[t] = op.accept_cycle;
@@ -994,14 +991,6 @@ package mkl1_ref_pkg;
         end
         apply_rmw(hist);
       end
-    endfunction
-
-    // An LR with the error flag keeps a reservation on another line. The
-    // interface does not say what it does to one on its own line, so both SC
-    // outcomes stand there.
-    function void lr_refused(mkl1_core_op op);
-      int unsigned t = op.thread;
-      if (reserved[t] && reserved_line[t] == line_of(op.addr)) reserved_loose[t] = 1'b1;
     endfunction
 
     // Stores of a thread that were still pending when the poisoned fill
@@ -1104,7 +1093,6 @@ package mkl1_ref_pkg;
       longint unsigned quiet = from > SetQuietCycles ? from - SetQuietCycles : 0;
       int unsigned set = settings == null ? 0 : int'(line % settings.sets);
       sc_held++;
-      if (reserved_loose[t]) return 1'b1;
       if (seen_reset && last_reset >= quiet) return 1'b1;
       if (snoop_cycle.exists(line) && snoop_cycle[line] >= quiet) return 1'b1;
       if (cbo_cycle.exists(line) && cbo_cycle[line] >= quiet) return 1'b1;
@@ -1259,7 +1247,6 @@ package mkl1_ref_pkg;
       park_read_start.delete();
       for (int t = 0; t < MaxThreads; t++) begin
         reserved[t] = 1'b0;
-        reserved_loose[t] = 1'b0;
         unperformed[t].delete();
       end
 

@@ -271,21 +271,22 @@ module tb_ref_checker;
     core(0, OpSc, ValueA, '0, 40);
     expect_errors("lr_moves_reservation", 1'b1);
 
-    // An LR of the reserved line itself that reads a double-bit error may
-    // keep or drop the reservation, so the SC may fail or succeed.
+    // An LR of the reserved line itself that reads a double-bit error keeps
+    // the reservation too, so an SC to a clean word of the line succeeds and
+    // may not fail.
     fresh();
     core(0, OpLr, '0, initial_word(Word), 10);
     beat(LinkL2Dat, Garbage, 1'b1, 20);
     core(0, OpLr, '0, '0, 30, '1, 1'b1);
-    core(0, OpSc, ValueA, 64'd1, 40);
-    expect_errors("lr_error_own_line_sc_fails", 1'b0);
+    core(0, OpSc, ValueA, '0, 40, '1, 1'b0, Word + 8);
+    expect_errors("lr_error_own_line_keeps_reservation", 1'b0);
 
     fresh();
     core(0, OpLr, '0, initial_word(Word), 10);
     beat(LinkL2Dat, Garbage, 1'b1, 20);
     core(0, OpLr, '0, '0, 30, '1, 1'b1);
-    core(0, OpSc, ValueA, '0, 40);
-    expect_errors("lr_error_own_line_sc_succeeds", 1'b0);
+    core(0, OpSc, ValueA, 64'd1, 40, '1, 1'b0, Word + 8);
+    expect_errors("lr_error_own_line_sc_fails", 1'b1);
 
     // A reset restarts the word's history. A partial store of thread 3 then
     // waits in its buffer while the line is filled, written back and filled
