@@ -639,7 +639,3 @@ Reference checker
 - Tests that run sweeps or maintenance through APB do not hold SC results to
   success, because those operations clear reservations without a trace at
   the ports.
-- After an LR of the reserved line that completes with the error flag, the
-  checker takes the thread's next SC to that line as succeeding or failing.
-  Marikina-L1D interface, Memory ordering, says that such an LR keeps a
-  reservation on another line, and not what it does to one on its own line.

@@ -135,9 +135,8 @@ checked.
 An SC must succeed when nothing the ports show could have cleared its
 reservation. Tests that run sweeps or maintenance through APB turn this off,
 because those clear reservations without a trace at the ports. An LR that
-completes with the error flag sets no reservation and keeps the thread's
-reservation on another line. After such an LR of the reserved line itself,
-the next SC may succeed or fail.
+completes with the error flag sets no reservation and leaves the thread's
+reservation as it was, on its own line or on another.
 
 Backdoors
 ~~~~~~~~~
@@ -2727,9 +2726,10 @@ taken     1     0        an LR, then an LR of a line in another set that
                          first line that succeeds
 refused   1     1        the same, with the second LR completing and the SC
                          succeeding
-taken     0     0        an LR, then an LR of the same line with the error
-                         flag, then an SC that fails
-taken     1     0        the same, with the SC succeeding
+taken     1     0        an LR, then an LR of the same word that completes
+                         with the error flag, then an SC to another word of
+                         the line that succeeds
+refused   0     1        the same, with the SC failing
 taken     0     0        a reset, a buffered partial store that repeats one
                          byte of the value left by it, then a fill, a
                          write-back and a fill of that value
