@@ -431,7 +431,8 @@ after it. The checker restarts the history of a line with traffic less than
 already showed. A byte of such a line that no write open to the read can
 explain holds the value that the reset left, and that value becomes the
 byte's oldest write. This includes a byte whose value a buffered store
-happens to repeat, once the read's other bytes rule that store out. ``err_reset`` covers a reset with errors logged.
+happens to repeat, once the read's other bytes rule that store out.
+``err_reset`` covers a reset with errors logged.
 
 Error path
 ~~~~~~~~~~
