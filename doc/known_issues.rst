@@ -27,46 +27,20 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
+- ``pf_room_pressure`` (every thread streams at distance 8 against a
+  150-cycle L2, threads 6 and 7 with stores) ends with counter 61 at 517
+  where its check expects at least 518 late prefetches (44 passes whose miss
+  went out as a demand's and 474 demand accesses that joined a hardware
+  prefetch at the ports). The count is the same at seed 1 and seed 2. The
+  one in excess is a store that had too little queue room for its ownership
+  request. Its thread's own prefetch of the line was sent meanwhile, and the
+  fill gave the store ownership without a join, so the prefetch was rightly
+  not counted late (Marikina-L1D interface, Hardware prefetch). The port
+  monitor takes that request as the store's, and the check counts it as
+  certain. The ports do not show whether such a store joined, so the
+  monitor must count that request as unclear. The test is marked
+  known-issue until it does. Its load-only form passes.
 
-- ``pf_stress_reconfig`` fails in the port monitor. When ``PREFETCH_CTRL``
-  turns off a thread whose stream table has gone inexact, the monitor
-  builds the thread's drain allowance from its exact table only, so a
-  prefetch that the thread had queued before the write and that goes out a
-  few cycles after it is failed as unexplained (at seed 1 in the team
-  simulator, a ReadUnique of line 0x000020040e8 four cycles after the write
-  at cycle 3890). A hold through ``THREAD_PARK`` meets the same in
-  Verilator. The interface lets such a prefetch complete. The fix belongs
-  in the monitor.
-- ``pf_stress_reconfig_streams`` fails in the port monitor too. A load taken
-  a cycle or two before a ``THREAD_PARK`` write that holds its thread parks
-  on its miss after the write, and the monitor takes that park for the
-  hold's, so the load's demand read is failed as an unexplained hardware
-  prefetch (at seed 1 in the team simulator, a ReadShared of line
-  0x0000200006d at cycle 6787). By Marikina-L1D interface, Core requests, a
-  held thread parks at its next request, so the read is the load's. The fix
-  belongs in the monitor.
-- At seed 152 in the team simulator, ``err_random_double_peer`` with
-  ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
-  fails in the reference checker: an SC of thread 2 succeeds after an LR of
-  the thread to another line completed with the error flag of a double-bit
-  error. The block keeps the reservation of the earlier LR, and the checker
-  drops it. By the amended Marikina-L1D interface (Memory ordering), an LR
-  that completes with the error flag leaves the thread's reservation on
-  another line as it was, so the block is right and the fix belongs in the
-  checker. No hardware prefetch is sent in the run. It passes in Verilator,
-  whose traffic falls differently.
-- At seed 121 in the team simulator, ``reset_timed`` with
-  ``+pf_enable=0xff +pf_distance=1`` (``reset_timed_pf_seed121``), and the
-  same seed without ``+pf_enable``, fail in the reference checker at a
-  CompData of line 0x00000004900 at cycle 2367, about 265 cycles after the
-  reset timed on an eviction. A store of thread 3 to the line (op 544, taken
-  at 2187) was still in its store buffer when the block wrote the line back
-  at 2293 without it, and the home returned that data. The store reached the
-  line later and was written back at 2593. By Marikina-L1D interface, Memory
-  ordering, a store is visible only once it is written into the line, so the
-  data at the ports look legal, and we suspect the checker's handling of a
-  line whose history a reset restarted. This has not been settled. No
-  hardware prefetch is sent in the run, and it passes in Verilator.
 
 Targets missed
 --------------
@@ -301,13 +275,18 @@ Checks that leave gaps
   dropped or sending exactly one ownership request (4 kept and 7 dropped at
   seed 1).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
-  only while none of those waiting for their grant can have aged, which it
-  reckons from the first cycle a stream could ask for the line, so in the
-  stride tests most requests go unchecked (649 of 679 in
-  ``pf_streams_load``, team simulator). A held candidate waits before its
-  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
-  sent, so a thread's demand misses and ownership requests are not held
-  against the thread room, and a prefetch still queued is not seen.
+  only when the one allocated last among those waiting cannot have aged.
+  It dates a prefetch's queue entry from the access that let its stream
+  ask for the line, and later only where the ports show a full room. A
+  candidate also waits for its turn at the main slot, one prefetch pass in
+  nine cycles while the core is busy, and the ports do not show that wait.
+  So in most stride tests most requests stay unchecked, for example 642 of
+  679 in ``pf_streams_load`` and 1,604 of 1,701 in ``pf_quiesce`` (team
+  simulator, Marikina-L1D verification, Monitor at the ports, gives every
+  test). The thread room holds a thread's demand misses and ownership
+  requests against it only when the ports tie them to that thread alone, so
+  a miss joined by several threads, an LR or AMO parked while its stores
+  drain, a core prefetch and any request still queued are not counted.
 - The monitor sees a skipped stream line only when it costs a demand miss
   behind a prefetch two or more strides further along that went out at
   least 32 cycles earlier. Any link message of the line's set, or core
@@ -320,13 +299,22 @@ Checks that leave gaps
   failed nine of those tests, by the stream states it printed on lines
   dropped for room and never asked for again, and on the line past a demand
   that met its candidate at count zero.
-- The monitor takes a store's pass on a prefetched line it holds in S as
-  the prefetch's first use, and the store's CleanUnique as the end of the
-  prefetch's fill. By Marikina-L1D interface, Hardware prefetch, that pass
-  only trains as a miss, and a load hit before the upgrade's Comp is still
-  the first use and a training event. The monitor then misses that event
-  and keeps the thread's table exact, so a prefetch that only the event
-  explains would fail as unexplained. No test has shown it yet.
+- A store whose thread had too little queue room for its ownership request
+  waits in its store buffer, and a hardware prefetch of its line may be
+  sent meanwhile (Marikina-L1D interface, Hardware prefetch). The port
+  monitor still takes every read or upgrade of a line with such a store as
+  the store's, so that prefetch is not checked and the counter checks
+  expect it to be counted late. Taking those requests as of unclear cause
+  would leave the store stream tests without exact stream tables, because
+  the ports do not show when a thread's room was short, so the monitor was
+  not changed.
+- When a store, AMO or SC upgrades a prefetched line held in S, the
+  monitor cannot tell whether a load taken between the upgrade's Comp and
+  its CompAck found the prefetched mark, so it counts that first use as
+  unclear and leaves the thread's table inexact. An SC that completes on a
+  prefetched line is also counted as an unclear first use, because the
+  interface does not say whether an SC that fails uses the fill. ``pf_upgrade_hit`` keeps its loads
+  out of that window and checks the rest of the rule exactly.
 - The prefetcher's unit testbench cannot observe the give-back rule for a
   take whose thread was disabled or parked, or whose entry was renewed,
   since the take. An emptied or renewed entry keeps a count of zero until it
@@ -447,12 +435,19 @@ Mutants and test bugs
 
 - Rows 8 and 30 of the mutant table are waived, because they change only the
   order in which ready requests take the request link, which Marikina-L1D
-  interface leaves free. Rows 9, 36 and 43 are proved equivalent. The
-  requirements name eqy or mcy for such proofs, and row 9 uses eqy, but rows
-  36 and 43 rest on reachable-state invariants that eqy's matching of
-  registers cuts, so they are proved by SymbiYosys properties on the
-  mutated thread control and prefetcher (Marikina-L1D verification,
-  Mutants).
+  interface leaves free. Rows 9, 36, 43 and 60 are proved equivalent. The
+  requirements name eqy or mcy for such proofs, and row 9 uses eqy. Rows 36
+  and 43 rest on reachable-state invariants that eqy's matching of registers
+  cuts, and row 60 rests on the units around S2, since the kind of a pass is
+  an input of the S2 module. These three are proved by SymbiYosys properties
+  on the mutated thread control, prefetcher and pipeline (Marikina-L1D
+  verification, Mutants). We did not try eqy on the whole pipeline for row
+  60.
+- Row 60's proof runs on the pipeline of the formal build (two threads,
+  two sets, two ways, two MSHRs) without the prefetcher, not on the shipped
+  sizes. Its argument, that the arbiter offers no MainPrefetch pass in such
+  a build, does not depend on the sizes, but the full-size pipeline was not
+  proved.
 - An eqy script for row 43 that kept two registers out of the matching, as
   row 9's script keeps three, reported equivalent a copy of the prefetcher
   that is not equivalent (its training store flag loaded with one). That
@@ -460,26 +455,33 @@ Mutants and test bugs
   fault of row 16 (the miss's upgrade flag stuck at zero), reported it
   different, but that is one copy only and its fault is not in the
   partitions that the script leaves unmatched.
-- The mutant table holds 23 rows in control logic and 19 in data logic, not
-  21 of each. The first 30 rows hold 17 and 13, because the rows drawn in
-  place of removed ones do not keep the kind of the row they replace, and a
-  draw of one row takes a control line. Rows 40 to 52 hold six of each.
-- The rows drawn after the prefetcher cover the prefetcher, its S2 pass,
-  the prefetched bits and the changed lines of the miss queue and arbiter.
-  The other files that the amended room rules changed (the side unit, the
-  S2 stage, its hazard and core parts, and the MSHRs) got no new rows, and
-  their existing rows were only moved to their present lines.
-- The 13 rows whose lines did not move were not run again on the design
-  with the prefetcher merged. The new and moved rows were run in the team
-  simulator only (Marikina-L1D verification, Mutants).
+- The table holds 27 rows in control logic and 27 in data logic. The first
+  30 rows hold 17 and 13, because the rows drawn in place of removed ones do
+  not keep the kind of the row they replace, and a draw of one row takes a
+  control line. Rows 53 to 64 were drawn 4 control and 8 data to even the
+  table out.
+- Rows 53 to 64 cover the changed lines of the side unit, the S2 stage, its
+  hazard part and the MSHRs. The S2 core part has no new row, because its
+  one changed line (``end else if (own_room_i[thread])``) is a line the draw
+  script never takes.
+- Rows 57, 58, 61 and 63 name ``pf_room_pressure_loads``, the load-only form
+  of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
+  design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
+  of the design and the bound properties, not by a check of the testbench.
+- Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52, 53, 59 and
+  64, drawn or moved since the prefetcher, were run in the team simulator
+  only. Each Verilator run of a top-level test builds the whole testbench,
+  and we did not have the time for all of them (Marikina-L1D verification,
+  Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,
-  and the refused reads have not been compared one by one. Row 16 gave three
-  responses that mix captured and array bytes and that no checker refused.
-  Such a word can be legal, and we have not checked whether these were. Row
-  17 granted snoop data passes on a locked set without a checker error. The
-  lock may have been on another line of the set, and we have not analysed
-  whether the peer read a value it may not see (Marikina-L1D verification,
+  and the refused reads have not been compared one by one. Row 17 granted
+  snoop data passes on a locked set without a checker error. Row 18, an
+  eviction read that ignores the word locks, was caught by both checkers
+  when the table was first run and is caught by neither now, with 78
+  eviction reads on a locked set. In both rows the lock may have been on
+  another line of the set, and we have not analysed whether the peer or the
+  home received a value it may not see (Marikina-L1D verification,
   Deliberate test bugs).
 - The fault of row 20, a woken load that misses an older store of its own
   thread, is reported only through later reads of the word, never at the

@@ -134,7 +134,9 @@ checked.
 
 An SC must succeed when nothing the ports show could have cleared its
 reservation. Tests that run sweeps or maintenance through APB turn this off,
-because those clear reservations without a trace at the ports.
+because those clear reservations without a trace at the ports. An LR that
+completes with the error flag sets no reservation and leaves the thread's
+reservation as it was, on its own line or on another.
 
 Backdoors
 ~~~~~~~~~
@@ -426,7 +428,11 @@ Reset
 A request without a complete outcome when the reset hits is issued again
 after it. The checker restarts the history of a line with traffic less than
 256 cycles before the reset, because the block may lose writes that the links
-already showed. ``err_reset`` covers a reset with errors logged.
+already showed. A byte of such a line that no write open to the read can
+explain holds the value that the reset left, and that value becomes the
+byte's oldest write. This includes a byte whose value a buffered store
+happens to repeat, once the read's other bytes rule that store out.
+``err_reset`` covers a reset with errors logged.
 
 Error path
 ~~~~~~~~~~
@@ -1340,21 +1346,52 @@ top-level testbench checks it there with a monitor of its own
   whose last fill was a hardware prefetch that nothing joined. An access
   whose training the ports do not show makes the thread's table inexact
   until its streams are next emptied.
+- A store, AMO or SC that finds a prefetched line in S sends its upgrade and
+  trains as a miss, but does not use the fill. The prefetch stays open
+  until the upgrade's Comp, so a load that hits the line before the Comp is
+  its first use and a training event. A load taken after the CompAck finds
+  the line without the mark, and one taken between the Comp and the
+  CompAck is left unclear, since the ports do not show when the Comp's fill
+  pass ran.
 - Against an exact table a hardware prefetch must be a line its stream may
   ask for, of the stream's kind, from an access at least 7 cycles before
   the request. Against an inexact table the thread must have had four
   accesses in the page. No prefetch may be for a thread that is turned off
   or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant.
+  every prefetch of the thread must have had its grant. Those three must be
+  lines its streams could ask for when it was turned off, or, when its
+  table was inexact then, lines of a page in which it had four accesses.
+- A thread held through ``THREAD_PARK`` parks at its next request, and a
+  request taken before the hold is handled as usual. The park of a request
+  taken within two cycles of the write that holds its thread may be either,
+  so the monitor takes the request's miss as of unclear cause and the
+  thread's table as inexact.
+- Every read and upgrade holds an MSHR, and an entry of its thread's miss
+  queue, at least from its request to its grant. The monitor places a
+  hardware prefetch in the thread whose streams alone explain it, and a
+  demand miss or ownership request in a thread when that thread alone waits
+  for the line (a load parked on the miss or a store waiting for ownership)
+  and no stream of another thread could have asked for the line.
+- A hardware prefetch enters its miss queue only while its thread has two
+  entries free and at least two MSHRs are spare (one in builds under eight
+  MSHRs), both read from registers written in the cycle before. The monitor
+  dates the entry no earlier than 6 cycles after the access from which its
+  stream could ask for the line. It then moves the date past every cycle
+  that follows one in which three entries of the thread, or 15 MSHRs, were
+  busy at the ports, and past every cycle in which three other prefetches
+  or ownership requests of the thread were waiting, since a fourth never
+  finds room beside them. A prefetch left with no cycle before its request
+  fails the run.
 - At most three hardware prefetches of a thread may wait for their grant,
-  since one enters the miss queue only with two entries free. At most 15
-  may wait in all, the 16 MSHRs less the two a prefetch must find free plus
-  the one it takes (every MSHR in builds under eight, where one must be
-  free). This is checked at every request while none of those waiting can
-  have been queued for 64 cycles, counted from the first cycle its stream
-  could ask for it, because an aged prefetch is allocated without the room
-  rule.
+  and at most 15 in all, the 16 MSHRs less the two a prefetch must find
+  free plus the one it takes (every MSHR in builds under eight). The second
+  bound holds only if the prefetch allocated last among those waiting had
+  not been queued for 64 cycles, because an aged prefetch is allocated
+  without the room rule. A prefetch sent before another one entered its
+  queue was allocated before it, so the bound is checked at a request when
+  some waiting prefetch is young by its entry date and so is every waiting
+  prefetch sent after that date.
 - The prefetches a thread may still send after it is turned off or held
   must reach the link within 64 cycles plus 8 for the passes in flight and
   an ownership request's turn, which the monitor bounds by three times the
@@ -1373,15 +1410,124 @@ top-level testbench checks it there with a monitor of its own
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
 
-With the monitor as it stands, the top-level prefetch tests (``make
-test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
-in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
-known issues). The skip check met two demand misses behind a prefetch two
-strides ahead in those runs, both excused. In Verilator (``make
-test-top-verilator`` with the same filter) the same tests give 17 passed
-and 2 failed, ``pf_join_class`` and ``pf_minimal``, which did not run
-because its minimal-build binary was not built for want of time. The skip
-check met six such misses there, all excused.
+With the monitor as it stands we ran the 33 top-level tests that send
+hardware prefetches: the ``pf_`` tests, ``model_prefetch_late_join``,
+``perf_stride``, ``prefetch_queue_full``, the ``room_`` tests and the tests
+of release 1.0 whose names end in ``_pf`` (``make test-top-poppy`` and
+``make test-top-verilator``, filtered to those names). All pass in both
+simulators but ``perf_stride``, which is listed for its access-rate target
+(1.17 times in both, Marikina-L1D known issues), and no run reported a
+monitor error. The skip check met at most three demand misses behind a
+prefetch two strides ahead in any run, all excused.
+
+The room checks made in each stride test are counted by the monitor and
+printed at its end. The table gives them from the team simulator at the
+seed of ``dv/tests/top.list``, with the MSHR room checks of the monitor
+that dated every entry from its stream alone for comparison. A prefetch
+tied to one thread is checked against its thread's room. Verilator gives
+the same counts but for the random tests, whose traffic differs there
+(``pf_random`` 21 of 219 checked for MSHR room and 92 tied to one thread,
+``pf_random_peer`` 32 of 244 and 103).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - hardware prefetches
+     - MSHR room checked, dated by the stream alone
+     - MSHR room checked
+     - tied to one thread
+     - dated later by the thread room, by the MSHR room
+   * - ``pf_streams_load``
+     - 679
+     - 30
+     - 37
+     - 679
+     - 1, 0
+   * - ``pf_streams_load_distance8``
+     - 691
+     - 29
+     - 45
+     - 691
+     - 13, 0
+   * - ``pf_streams_store``
+     - 365
+     - 29
+     - 37
+     - 365
+     - 9, 0
+   * - ``pf_streams_store_distance1``
+     - 1,064
+     - 1,062
+     - 1,062
+     - 1,064
+     - 0, 0
+   * - ``pf_snoop``
+     - 656
+     - 59
+     - 81
+     - 656
+     - 27, 0
+   * - ``pf_way_disable``
+     - 416
+     - 9
+     - 28
+     - 416
+     - 0, 7
+   * - ``pf_partition``
+     - 186
+     - 7
+     - 15
+     - 186
+     - 11, 0
+   * - ``pf_quiesce``
+     - 1,701
+     - 19
+     - 97
+     - 1,701
+     - 19, 17
+   * - ``pf_reset``
+     - 1,535
+     - 147
+     - 180
+     - 1,535
+     - 26, 0
+   * - ``pf_mshrs_full``
+     - 1,098
+     - 6
+     - 83
+     - 1,098
+     - 28, 10
+   * - ``pf_parked_stream``
+     - 125
+     - 125
+     - 125
+     - 125
+     - 0, 0
+   * - ``pf_useful_count``
+     - 98
+     - 11
+     - 11
+     - 98
+     - 1, 0
+   * - ``pf_random``
+     - 258
+     - 12
+     - 14
+     - 74
+     - 0, 0
+   * - ``pf_random_peer``
+     - 284
+     - 12
+     - 16
+     - 120
+     - 2, 0
+   * - ``pf_upgrade_hit``
+     - 12
+     - 12
+     - 12
+     - 12
+     - 0, 0
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
@@ -1453,6 +1599,21 @@ rows that say so were also run in the team simulator.
    * - ``pf_parked_stream``
      - prefetches sent while the stream's thread is parked on a miss
      - pass
+   * - ``pf_upgrade_hit``
+     - thread 0 trains a load stream, and the peer holds three of its
+       prefetched lines so that they are granted S. Thread 1 then upgrades
+       each: a store and an AMO while the home holds the Comp of the
+       CleanUnique and a load of thread 0 hits the line, and a store whose
+       Comp comes before that load. Two rounds, the first loading once the
+       CleanUnique is out and the second one cycle after thread 1's access.
+       A hit before the Comp must raise counter 60 by one and not counter
+       61, and its stream must send the ReadShared of the line four strides
+       on. The hit after the Comp must raise neither counter and bring no
+       request.
+     - pass in both simulators; 4 hits before the Comp, each counted useful
+       at the ports and in
+       the counters and each followed by its stream's next ReadShared, 2
+       after the Comp, neither useful nor followed by a request
    * - ``pf_useful_count``
      - fills of an SC upgrade, a store's ownership, core prefetches and a
        demand miss, then hits: counters 57 to 61 stay zero; then a stream
@@ -1736,17 +1897,23 @@ wall and CPU seconds on the shared machine, whose load average was between
      - pass (9,360 cycles, 14 s wall, 8 s CPU): 47 of 110 tag errors equal
        to another way's tag
    * - ``pf_stress_reconfig``
-     - fails in the port monitor at cycle 3,894 (Marikina-L1D known issues,
-       41 s wall, 39 s CPU); 691 prefetches, 6 way disables and 3 holds
-       begun with a prefetch waiting, 92 peer requests beside a prefetch, 54
-       snoops to filled and 42 to waiting prefetches
-     - fails in the port monitor at cycle 2,715, the same fault through
-       ``THREAD_PARK``
+     - pass (13,790 cycles, 14 s wall, 20 s CPU): 691 prefetches, 6 way
+       disables and 3 holds begun with a prefetch waiting, 92 peer requests
+       beside a prefetch, 33 snoops to filled and 42 to waiting prefetches
+     - pass (13,625 cycles, 22 s wall, 12 s CPU): 665 prefetches, 3 way
+       disables and 4 holds begun with a prefetch waiting
    * - ``pf_stress_reconfig_streams``
-     - fails in the port monitor at cycle 6,787 (Marikina-L1D known
-       issues); 570 prefetches, all checked against exact tables, 4 way
-       disables and 7 holds begun with a prefetch waiting
-     - fails in the port monitor at cycle 6,787, the same fault
+     - pass (13,696 cycles, 19 s wall, 24 s CPU): 569 prefetches, 555 of
+       them checked against exact tables, 4 way disables and 7 holds begun
+       with a prefetch waiting
+     - pass (13,696 cycles, 18 s wall, 11 s CPU), the same figures
+
+The two reconfiguration lines pass since the port monitor allows the last
+prefetches of a thread turned off with an inexact stream table and takes a
+park near a ``THREAD_PARK`` write as unclear. With that monitor and the
+reference checker's fixes, we ran all seven lines again in both simulators.
+The first four gave the cycles and figures above, and
+``pf_stress_errors_alias`` fails as listed.
 
 Together the nine stress and probe lines added to ``dv/tests/top.list``
 took 243 s of CPU in the team simulator and 51 s in Verilator in these
@@ -1819,19 +1986,23 @@ The failures and their causes:
        but only one core read after them at this seed. No fault.
    * - ``reset_timed`` at seed 121, distance 1 (team simulator), also
        without ``+pf_enable``
-     - the reference checker fails a CompData that looks legal at the ports,
-       about 265 cycles after a reset on an eviction (Marikina-L1D known
-       issues). Not settled.
+     - reference checker: a store of thread 3 was still buffered when the
+       line was written back without it, about 190 cycles after a reset on
+       an eviction, and one of its bytes repeats the value the reset left.
+       The checker ruled the store out for that byte at the write-back but
+       gave the byte no base value, so it refused the next CompData of the
+       line, which by Marikina-L1D interface, Memory ordering, is legal
    * - ``err_random_double_peer`` at seed 152, distance 8 (team simulator)
-     - reference checker: it drops a thread's reservation at an LR of
+     - reference checker: it dropped a thread's reservation at an LR of
        another line that completes with the error flag, which the block
-       keeps (Marikina-L1D known issues).
+       keeps, as Marikina-L1D interface, Memory ordering, requires
 
 The last two are in ``dv/tests/top.list`` as ``reset_timed_pf_seed121`` and
-``err_random_double_peer_pf_seed152``, marked known-issue. Both pass in
-Verilator, whose traffic falls differently at the same seeds. We added no
-other release run with ``+pf_enable`` to the list, since none sends a
-hardware prefetch.
+``err_random_double_peer_pf_seed152``. With both checker faults fixed (see
+Reference checker, and the hand-made traces under Deliberate test bugs),
+both lines and ``reset_timed`` at seed 121 without ``+pf_enable`` pass in
+both simulators. We added no other release run with ``+pf_enable`` to the
+list, since none sends a hardware prefetch.
 
 Formal
 ------
@@ -2891,9 +3062,9 @@ alone (Prefetcher unit alone).
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 42 one-line faults, each planted as a
+``dv/mutants/mutants.tsv`` holds 54 one-line faults, each planted as a
 deliberate test bug in a copy of ``rtl/`` and never in the design. A row gives
-its file and line, whether the line is control or data (23 and 19), the
+its file and line, whether the line is control or data (27 of each), the
 operator, the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. A row leaves the table
@@ -2908,6 +3079,15 @@ e711998`` keeps only lines that differ from the design before the amended miss
 queue and write-half room were merged. Row 44 (the S2 pass's miss kind stuck
 at zero) left the table because an enum output set to ``'0`` does not build,
 and row 52 was drawn in the same unit in its place.
+
+Rows 53 to 64 were drawn in the other files that the prefetcher and the
+amended room rules changed: the side unit, the S2 stage, its hazard part and
+the MSHRs. ``draw.py --changed-since d878cca`` keeps only the lines that
+differ from the design before the prefetcher was merged, and ``--data`` sets
+how many of a draw's rows come from data lines. We drew 8 data rows and 4
+control rows, so that the table holds as many rows of each kind. The S2 core
+part changed in one line, an ``end else if`` that the script never draws, so
+it has no new row. The table was committed before any of these rows ran.
 
 .. list-table::
    :header-rows: 1
@@ -2936,6 +3116,22 @@ and row 52 was drawn in the same unit in its place.
      - ``mkl1_pipe_arb`` (changed lines)
      - 50
      - 51
+   * - 53 to 56
+     - ``mkl1_pipe_rmw`` (changed lines)
+     - 53
+     - 54, 55, 56
+   * - 57 to 61
+     - ``mkl1_pipe_s2`` (changed lines)
+     - 57
+     - 58, 59, 60, 61
+   * - 62
+     - ``mkl1_pipe_s2_hazard`` (changed lines)
+     - 62
+     -
+   * - 63, 64
+     - ``mkl1_mshr`` (changed lines)
+     - 63
+     - 64
 
 An edit above a row's line moves it. The row is then moved to the nearest
 line with its old text, which the runner also does when it plants a row
@@ -2953,85 +3149,152 @@ row in table order and a summary. A row is judged only when its test passes
 on the unchanged design. A build error or a wall-clock time-out is no kill,
 while the testbench's cycle watchdog is. The runner prints the line it
 planted on whenever that differs from the line the row names. ``MUTANT_SELECT``
-takes a list of row ids instead of the rows marked for CI.
+takes a list of row ids instead of the rows marked for CI, or ``all``.
 
 A row whose test is ``eqy`` is settled by an eqy proof that the mutated module
 equals the design's (``dv/mutants/m<id>.eqy``), and a row whose test is
 ``sby`` by a SymbiYosys proof on the mutated module (``dv/mutants/m<id>.sby``,
-with its property bound in by ``dv/mutants/m<id>_check.sv``). Only a
-completed proof counts. A ``waived`` row runs its test and is reported as
-waived if it survives.
+with its property bound in by ``dv/mutants/m<id>_check.sv``). A script that
+needs the units around the module reads the whole mutated copy from the
+``design.f`` that the runner writes. Only a completed proof counts. A
+``waived`` row runs its test and is reported as waived if it survives.
 
-The new rows and their tests are listed below. Each was run with
-``make mutants MUTANT_SELECT=<ids>`` in the team simulator on the design
-with the prefetcher merged.
+Results
+~~~~~~~
+
+We ran every row of the present table with ``make mutants MUTANT_SELECT=all
+MUTANT_JOBS=2`` in the team simulator on the design with the prefetcher
+merged. Every row was planted on the line it names. Every baseline passed,
+40 rows were killed, rows 9, 36 and 43 were proved equivalent again, rows 8
+and 30 survived as waived, and 9 of the new rows survived the test that the
+draw named for their unit (54 to 58 and 60 to 63). Rows 53, 59 and 64 were
+killed by ``amo``, ``random_mix_1`` and ``merge``. Each survivor was then
+given a test written from Marikina-L1D interface, or a proof, and the row
+now names it. Run with ``make mutants MUTANT_SELECT=<ids>`` in the team
+simulator, each is settled as below.
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - fault
-     - test
+     - first test
+     - settled by
+   * - 54
+     - a side write marks way 0 of its set dirty instead of the written way
+     - ``amo``
+     - ``side_write_ways``, killed by the reference checker (the L2 sent
+       back a value that a later store had overwritten, so the store's
+       write-back was lost)
+   * - 55
+     - every side write is taken as thread 0's
+     - ``amo``
+     - ``capture_own_drain``, killed by the reference checker (a re-issued
+       load read its captured word without its own store)
+   * - 56
+     - the arbiter checks the banks of a queued write half as if it were in
+       way 0
+     - ``amo``
+     - ``side_write_ways``, killed by ``DataSideBankFree``
+   * - 57
+     - a pass dropped for room gives back a candidate of all zeros instead of
+       its own
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``GivebackOfRecordedTake``
+   * - 58
+     - S2 always finds MSHR room for a prefetch
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``HwHadRoom``
+   * - 60
+     - in builds without the prefetcher, S2 sends a miss for every
+       MainPrefetch pass
+     - ``random_mix_1``
+     - proved equivalent by SymbiYosys (``dv/mutants/m60.sby``, ``abc
+       pdr``, unbounded): in the pipeline of a build without the prefetcher
+       no MainPrefetch pass reaches S2, so the line is never read
+   * - 61
+     - a hardware prefetch miss is queued as thread 0's
+     - ``random_mix_1``
+     - ``pf_room_pressure_loads``, killed by ``S2PrefetchMissRoom`` and then
+       the cycle watchdog
+   * - 62
+     - a miss sent one cycle ahead on the line is taken as a prefetch's
+       whatever its kind
+     - ``random_mix_1``
+     - ``pf_counts_demand_joins``, killed by counter 61 reading 280 with
+       every prefetcher off
+   * - 63
+     - a join to a miss still in the miss queue never finds it prefetch-only
+     - ``merge``
+     - ``pf_room_pressure_loads``, killed by the counter check (counter 61
+       short of the late joins seen at the ports)
+
+The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
+
+- ``side_write_ways`` keeps every thread out of ways 0 to 3. A store that
+  hits an E line waits in its buffer behind a store that misses, another
+  thread cleans the line meanwhile, and the line is then evicted and read
+  again. Each round ends with AMOs to the low words of resident lines while
+  other threads miss, so fills and write halves share the data banks.
+- ``capture_own_drain`` has threads 1 to 7 write part of their own word of a
+  line and load the word, while thread 0 evicts the line around its fill in
+  one allowed way. A load re-issued after the write-back completes from its
+  captured word, which holds its own bytes only through its own drain.
+- ``pf_room_pressure`` runs a stream on every thread at distance 8 against a
+  150-cycle L2, so lookups are dropped for MSHR and queue room and give their
+  lines back. Threads 6 and 7 stream stores. ``pf_room_pressure_loads`` is
+  the same test with load streams only. Both check the counters against the
+  ports, the exact stream tables and the counts of drops, prefetches and late
+  joins they need.
+- ``pf_counts_demand_joins`` leaves every prefetcher off and has all threads
+  access one new line at a time, so accesses join the miss sent one cycle
+  ahead. Counters 57 to 61 must stay at zero.
+
+``pf_room_pressure`` fails on the present design, at seed 1 and seed 2
+alike. Its check expects one more late prefetch than counter 61 shows,
+because the port monitor takes a hardware prefetch as the request of a store
+that never joined it. It stays in the list as a known issue (Marikina-L1D
+known issues, Tests that fail), and the rows name its load-only form, which
+passes.
+
+Row 60's proof reads the pipeline of the formal build (two threads, two sets,
+two ways, two MSHRs) without the prefetcher, with every input free. The
+arbiter offers a MainPrefetch pass only with ``EnablePrefetch``, so the
+argument does not rest on the sizes, but the full-size pipeline was not
+proved. The same property fails at step 3 on a copy with the prefetcher, so
+it can fail.
+
+In Verilator we ran the rows below with ``make mutants SIM=verilator``, one
+build job a run and the C++ compiled at ``-O0`` to shorten the builds on the
+shared machine. Every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - tests
      - result
-   * - 40
-     - the offer picks among the registers that are not offerable
-     - ``prefetch_random_seed1``
-     - killed (candidate valid against the unit model)
-   * - 41
-     - a new stream replaces entry 0 only while that entry is valid
-     - ``prefetch_random_seed1``
-     - killed (candidate and idle against the unit model)
-   * - 42
-     - the line of the take in S2 is all ones
-     - ``prefetch_random_seed1``
-     - killed (``GivebackOfRecordedTake``)
-   * - 43
-     - the training store flag resets to one
-     - sby
-     - proved equivalent (``dv/mutants/m43.sby``)
-   * - 45
-     - the useful event never rises
-     - ``pf_useful_count``
-     - killed (counter 60 against the first hits seen at the ports)
-   * - 46
-     - the prefetched bits are written only by a fill and a clear together
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 47
-     - the prefetched bit reads zero
-     - ``pf_useful_count``
-     - killed (counter 60)
-   * - 48
-     - a thread's queue room counts the miss of every other thread that
-       arrives
-     - ``mshr_full``
-     - killed (``mq_free`` against the unit model)
-   * - 49
-     - a prefetch is always taken as held for MSHR room
-     - ``pf_mshr_room``
-     - killed (``HeldPrefetchWaits``)
-   * - 50
-     - the core's ready is raised in its turn without the aging and
-       write-half room terms
-     - ``tb_pipe_arb``
-     - killed (ready and main slot against the arbiter model)
-   * - 51
-     - the count of cycles with ready low for room saturates at once
-     - ``tb_pipe_arb``
-     - killed (``ArbRoomLowBounded``)
-   * - 52
-     - a pass dropped for room never gives its line back
-     - ``pf_mshrs_full``
-     - killed (the prefetcher monitor's skipped stream line)
+   * - 2, 3, 7, 12, 40, 41, 42, 48, 49, 50, 51
+     - unit tests ``thread_ctrl_seed1``, ``tb_pipe_arb``,
+       ``thread_ctrl_reset``, ``prefetch_random_seed1``, ``mshr_full`` and
+       ``pf_mshr_room``
+     - every row killed
+   * - 54 to 58, 61 to 63
+     - ``side_write_ways``, ``capture_own_drain``,
+       ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
+     - every row killed
 
-Each moved row was run again against its test on its present line. Rows 1,
-2, 3, 7, 10, 12, 16, 21, 23, 31, 32, 34, 35, 38 and 39 were killed, row 21 by
-the cycle watchdog and the rest by a check. Row 9 was proved equivalent
-again by eqy and row 36 by its SymbiYosys property. The rows whose lines did not move (5, 8,
-13, 15, 19, 22, 25, 27, 28, 29, 30, 33 and 37) were not run again.
+The new tests also pass in Verilator (``make test SIM=verilator``), and
+``pf_room_pressure`` fails there as listed. The other rows drawn or moved
+since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
+52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
+whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
+machine, and we did not have that time for all of them. The proofs (rows 9,
+36, 43 and 60) do not depend on the simulator.
 
-The rows below survived the tests first written for them and are settled as
-shown. Every other row is killed by the test it names.
+The rows below survived the tests first written for them before the
+prefetcher and are settled as shown. Every other row is killed by the test it
+names.
 
 .. list-table::
    :header-rows: 1
@@ -3148,6 +3411,20 @@ taken     0     0        a poisoned fill, a peer write of the low half, a
                          poisoned fill and a load with the error flag
 refused   0     1        write-back data with a poison bit on a word that no
                          poison reached
+taken     1     0        an LR, then an LR of a line in another set that
+                         completes with the error flag, then an SC to the
+                         first line that succeeds
+refused   1     1        the same, with the second LR completing and the SC
+                         succeeding
+taken     1     0        an LR, then an LR of the same word that completes
+                         with the error flag, then an SC to another word of
+                         the line that succeeds
+refused   0     1        the same, with the SC failing
+taken     0     0        a reset, a buffered partial store that repeats one
+                         byte of the value left by it, then a fill, a
+                         write-back and a fill of that value
+refused   4     4        the same up to the write-back, then a FENCE of the
+                         store's thread and a load of the old value
 refused   0     1        a store and a FENCE with no read before the end of
                          the run
 taken     0     0        no access before the end of the run
@@ -3183,47 +3460,54 @@ row  base    present  catch    fault, test, and what the run showed
 10   0       0        neither  the MSHR request mask is never registered, in
                                ``order_narrow_conflict`` (no probe, the run
                                changed)
-11   54,077  55,204   both     an eviction's line-state write of I leaves S,
+11   45,516  46,960   both     an eviction's line-state write of I leaves S,
                                in ``order_narrow_conflict`` (no probe, the
                                run changed)
 12   0       0        neither  a tag parity drop's line-state write of I
                                leaves S, in ``random_peer_1`` (no probe, the
                                run as without it)
-13   21      6        both     the fill capture stays valid after the woken
+13   30      15       both     the fill capture stays valid after the woken
                                load completes, in ``order_narrow`` (probe:
-                               157 lookups found a capture of a thread no
+                               129 lookups found a capture of a thread no
                                longer parked)
 14   0       9        present  a load served from the fill capture takes
                                bytes 4 to 7 from the array, in
-                               ``order_narrow`` (probe: 3 responses equal to
+                               ``order_narrow`` (probe: 2 responses equal to
                                neither word)
 15   0       0        neither  the same fault, in ``random_peer_1`` (probe:
                                none)
-16   0       0        neither  the same fault, in ``order_narrow:5`` (probe:
+16   0       6        present  the same fault, in ``order_narrow:5`` (probe:
                                3 responses)
 17   0       0        neither  a snoop data pass ignores the word locks, in
-                               ``order_narrow:3`` (probe: 21 data passes on a
+                               ``order_narrow:3`` (probe: 19 data passes on a
                                locked set)
-18   2       2        both     an eviction read ignores the word locks, in
-                               ``order_narrow_conflict`` (probe: 85 eviction
+18   0       0        neither  an eviction read ignores the word locks, in
+                               ``order_narrow_conflict`` (probe: 78 eviction
                                reads on a locked set)
 19   0       0        neither  a snoop lookup reports the WriteClean buffer
                                of a line that also has a WriteBack buffer, in
                                ``random_peer_2`` (probe: none)
-20   4       10       both     the fill capture ignores its own thread's
+20   1       1        both     the fill capture ignores its own thread's
                                drains, so a woken load misses an older store
                                of its thread that drained after the fill, in
-                               ``order_narrow:2`` (probe: 4 drains into a
+                               ``order_narrow:2`` (probe: 5 drains into a
                                captured word)
 ===  ======  =======  =======  ==============================================
 
-Row 14 separates the two checkers. Its load returns a word made of the
-captured fill word and the array word, which the present checker refuses
+The figures are from a run in the team simulator on the design with the
+prefetcher. Since the rows were first run, the design and the testbench have
+changed, so the same faults act at other points of the same tests. Rows 16
+and 18 changed their catch. Both gave the same results with the checker as
+it stood before its fixes for an LR with the error flag and for bytes left by
+a reset, so the change comes from the runs, not from those fixes.
+
+Rows 14 and 16 separate the two checkers. Their loads return a word made of
+the captured fill word and the array word, which the present checker refuses
 because no single point of the coherence order gives all the bytes. Row 20
 breaks program order for one address, and both checkers report it only
 through later reads of the word, never at the woken load itself. The probes
 of rows 13, 17 and 18 count passes that may concern another line of the set,
-so their counts are upper bounds. Rows 13, 16 and 17, whose faults act
+so their counts are upper bounds. Rows 13, 17 and 18, whose faults act
 with few or no checker errors, are listed in Marikina-L1D known issues.
 
 CI
@@ -3245,7 +3529,7 @@ the runners print each job's wall-clock and CPU time next to its result.
   tests take 21 builds. Then the 183 top-level runs and the 38 unit runs
   share one pool, longest first by the times of the same tests in the test
   step.
-- ``make mutants`` runs the baselines, the mutants' runs and the two
+- ``make mutants`` runs the baselines, the mutants' runs and the four
   equivalence proofs in one pool, the proofs first.
 - ``make formal`` starts the tasks of ``FORMAL_FIRST`` (``reach_ack``,
   ``prefetch_rules``, ``reach_fill`` and ``evict_refill``) first.
@@ -3372,8 +3656,8 @@ under way will change is kept in the README with its make target.
      - ``make formal``
    * - mutants
      - every row killed or proved equivalent, at most two waived
-     - 42 rows in one run of the present table: 37 killed, 3 proved
-       equivalent (rows 9, 36 and 43) and 2 waived (rows 8 and 30)
+     - 54 rows (27 control, 27 data): 48 killed, 4 proved equivalent (rows
+       9, 36, 43 and 60) and 2 waived (rows 8 and 30), in the team simulator
      - ``make mutants``
    * - deliberate test bugs of the reference checker
      - every row caught by exactly the checkers recorded

@@ -617,7 +617,10 @@ package mkl1_ref_pkg;
           sure[b] = matched[b] == 1 || !retired_match(hist, b, value, start);
           if (candidates[b].size() == 1 && sure[b]) picked[b] = candidates[b][0];
           else ambiguous_bytes++;
-        end else if (base_read[b]) begin
+        end else if (base_read[b] || hist.wild[b]) begin
+          // A wild byte whose matching writes were all ruled out holds the
+          // value the reset left, so it gets a base as an unmatched one does.
+          base_read[b] = 1'b1;
           picked[b] = rebase(hist, b, value);
           sure[b] = 1'b1;
         end
@@ -944,7 +947,7 @@ package mkl1_ref_pkg;
         if (!poison_may_stand(hist, start))
           fail($sformatf("%s completed with the error flag, and no poison may stand in this word", origin));
         if (op.op == OpLr || op.op == OpAmo) all_visible(t, cycle, origin);
-        if (op.op == OpLr) reserved[t] = 1'b0;
+        // such an LR leaves the thread's reservation as it was, on any line
         return;
       end
       if (op.result != extend(op.result, op.size, op.op == OpAmo ? op.size == SizeWord : op.sign_extend))
