@@ -27,20 +27,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_room_pressure`` (every thread streams at distance 8 against a
-  150-cycle L2, threads 6 and 7 with stores) ends with counter 61 at 517
-  where its check expects at least 518 late prefetches (44 passes whose miss
-  went out as a demand's and 474 demand accesses that joined a hardware
-  prefetch at the ports). The count is the same at seed 1 and seed 2. The
-  one in excess is a store that had too little queue room for its ownership
-  request. Its thread's own prefetch of the line was sent meanwhile, and the
-  fill gave the store ownership without a join, so the prefetch was rightly
-  not counted late (Marikina-L1D interface, Hardware prefetch). The port
-  monitor takes that request as the store's, and the check counts it as
-  certain. The ports do not show whether such a store joined, so the
-  monitor must count that request as unclear. The test is marked
-  known-issue until it does. Its load-only form passes.
-
 - ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
   one to three cycles after the same thread's ``OpCboInval`` of the line,
   while MSHRs are free, is neither counted by counter 54 nor sent: no
@@ -354,13 +340,20 @@ Checks that leave gaps
   that met its candidate at count zero.
 - A store whose thread had too little queue room for its ownership request
   waits in its store buffer, and a hardware prefetch of its line may be
-  sent meanwhile (Marikina-L1D interface, Hardware prefetch). The port
-  monitor still takes every read or upgrade of a line with such a store as
-  the store's, so that prefetch is not checked and the counter checks
-  expect it to be counted late. Taking those requests as of unclear cause
-  would leave the store stream tests without exact stream tables, because
-  the ports do not show when a thread's room was short, so the monitor was
-  not changed.
+  sent meanwhile. The store joins it only if a later lookup finds room
+  before the fill (Marikina-L1D interface, Hardware prefetch), and the
+  ports show neither the room nor the join. The port monitor therefore
+  takes a read or upgrade of a line that only such a store waits for as of
+  unclear cause whenever a stream of some thread could have asked for the
+  line, and does not check it as a prefetch. In store streams that is most
+  ownership requests, 672 of the 1,290 requests of ``pf_streams_store`` and
+  216 of the 996 of ``pf_room_pressure`` (seed 1, the same in both
+  simulators). The counter checks take at most as many of them for
+  prefetches that were never late as there were passes whose miss went out
+  as a demand's (counter 58 less the hardware prefetches seen, 102 and 44
+  in those runs), so their lower bound on counter 61 is loosened by that
+  many. A later access of such a line is an unclear first use and leaves
+  its thread's table inexact.
 - When a store, AMO or SC upgrades a prefetched line held in S, the
   monitor cannot tell whether a load taken between the upgrade's Comp and
   its CompAck found the prefetched mark, so it counts that first use as
@@ -486,9 +479,10 @@ Mutants and test bugs
   one changed line (``end else if (own_room_i[thread])``) is a line the draw
   script never takes.
 - Rows 57, 58, 61 and 63 name ``pf_room_pressure_loads``, the load-only form
-  of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
-  design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
-  of the design and the bound properties, not by a check of the testbench.
+  of ``pf_room_pressure``, because ``pf_room_pressure`` failed on the port
+  monitor's count of late prefetches when the rows were run. Rows 56, 57,
+  58 and 61 are killed by assertions of the design and the bound
+  properties, not by a check of the testbench.
 - Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52, 53, 59 and
   64, drawn or moved since the prefetcher, were run in the team simulator
   only. Each Verilator run of a top-level test builds the whole testbench,

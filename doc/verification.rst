@@ -1272,6 +1272,14 @@ top-level testbench checks it there with a monitor of its own
   stores drained, or a core prefetch asked for the line. An access of the
   line that is in the pipeline at the request decides by its outcome.
   Anything else is a hardware prefetch.
+- A store that had too little queue room for its ownership request joins
+  a hardware prefetch of its line sent meanwhile only if a later lookup
+  finds room before the fill. So when no load of the line is parked on a
+  miss and a stream of some thread could have asked for the line, a
+  request for which only such a store waits is of unclear cause. Such a
+  request can be a prefetch that is never late only if its pass is one of
+  those that counter 58 counts and the ports show as a demand's, so the
+  counter checks allow at most that many.
 - The monitor keeps its own stream tables, written from Marikina-L1D
   interface, section Hardware prefetch, and trains them on what the ports
   show: a load that parks on a miss, a store whose pass found its line
@@ -1343,15 +1351,17 @@ top-level testbench checks it there with a monitor of its own
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
 
-With the monitor as it stands we ran the 33 top-level tests that send
-hardware prefetches: the ``pf_`` tests, ``model_prefetch_late_join``,
-``perf_stride``, ``prefetch_queue_full``, the ``room_`` tests and the tests
-of release 1.0 whose names end in ``_pf`` (``make test-top-poppy`` and
-``make test-top-verilator``, filtered to those names). All pass in both
-simulators but ``perf_stride``, which is listed for its access-rate target
-(1.17 times in both, Marikina-L1D known issues), and no run reported a
-monitor error. The skip check met at most three demand misses behind a
-prefetch two strides ahead in any run, all excused.
+With the monitor as it stands we ran every test whose name begins with
+``pf_`` or ``room_``, 35 top-level tests and four miss queue unit tests
+(``make test TEST_FILTER='^(pf_|room_)'``, with and without
+``SIM=verilator``). All pass in both simulators but ``pf_join_class_alone``
+and ``pf_stress_errors_alias``, whose faults lie outside the monitor
+(Marikina-L1D known issues), and no run reported a monitor error. The skip
+check met at most three demand misses behind a prefetch two strides ahead
+in any run, all excused. On the monitor before its rule for a store
+waiting for room, ``model_prefetch_late_join``, ``prefetch_queue_full`` and
+the release tests whose names end in ``_pf`` passed, and ``perf_stride``
+failed only on its access-rate target. None of them was run again.
 
 The room checks made in each stride test are counted by the monitor and
 printed at its end. The table gives them from the team simulator at the
@@ -2545,12 +2555,12 @@ The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
   access one new line at a time, so accesses join the miss sent one cycle
   ahead. Counters 57 to 61 must stay at zero.
 
-``pf_room_pressure`` fails on the present design, at seed 1 and seed 2
-alike. Its check expects one more late prefetch than counter 61 shows,
-because the port monitor takes a hardware prefetch as the request of a store
-that never joined it. It stays in the list as a known issue (Marikina-L1D
-known issues, Tests that fail), and the rows name its load-only form, which
-passes.
+``pf_room_pressure`` failed when the rows were run, at seed 1 and seed 2
+alike. Its check expected one more late prefetch than counter 61 showed,
+because the port monitor took a hardware prefetch as the request of a store
+that never joined it. The monitor now takes such a request as of unclear
+cause (Monitor at the ports), and the test passes, but the rows name its
+load-only form, against which they were run.
 
 Row 60's proof reads the pipeline of the formal build (two threads, two sets,
 two ways, two MSHRs) without the prefetcher, with every input free. The
@@ -2579,10 +2589,10 @@ shared machine. Every baseline passed.
        ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
      - every row killed
 
-The new tests also pass in Verilator (``make test SIM=verilator``), and
-``pf_room_pressure`` fails there as listed. The other rows drawn or moved
-since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
-52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
+The new tests also passed in Verilator (``make test SIM=verilator``), but
+for ``pf_room_pressure``, which failed there on the same count. The other
+rows drawn or moved since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34,
+35, 38, 39, 45, 46, 47, 52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
 whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
 machine, and we did not have that time for all of them. The proofs (rows 9,
 36, 43 and 60) do not depend on the simulator.

@@ -185,6 +185,7 @@ package mkl1_pf_pkg;
     longint unsigned requests;
     longint unsigned hw_requests;
     longint unsigned unclear_requests;
+    longint unsigned store_wait_unclear;  // of those, beside a store that may have waited for room
     longint unsigned hw_per_thread[MaxThreads];
     longint unsigned hw_fills;
     longint unsigned useful;
@@ -238,6 +239,7 @@ package mkl1_pf_pkg;
       requests = 0;
       hw_requests = 0;
       unclear_requests = 0;
+      store_wait_unclear = 0;
       hw_fills = 0;
       useful = 0;
       late = 0;
@@ -951,6 +953,34 @@ package mkl1_pf_pkg;
       return (kinds & KindStore) != 0;
     endfunction
 
+    // The stream rules by which thread t may have sent the request
+    function void thread_fit(int unsigned t, pf_request r, output bit by_exact, output bit by_loose, output bit by_drain_line,
+                             output bit by_drain_page);
+      ppn_t page = page_of(r.line);
+      by_exact = enabled(t) && exact[t] && legal_since[t].exists(r.line) && r.cycle >= legal_since[t][r.line] + MinLead &&
+          kind_fits(r.op, legal_kind[t][r.line]);
+      by_loose = enabled(t) && !exact[t] && loose_events[t].exists(page) && loose_events[t][page] >= EventsToConfident &&
+          r.cycle >= loose_ready[t][page] + MinLead && kind_fits(r.op, loose_kind[t][page]);
+      by_drain_line = drain_left[t] > 0 && drain_since[t].exists(r.line) && r.cycle >= drain_since[t][r.line] + MinLead &&
+          kind_fits(r.op, drain_kind[t][r.line]);
+      by_drain_page = drain_left[t] > 0 && drain_page_since[t].exists(page) &&
+          r.cycle >= drain_page_since[t][page] + MinLead && kind_fits(r.op, drain_page_kind[t][page]);
+    endfunction
+
+    function bit stream_may_ask(pf_request r);
+      if (settings == null || !settings.prefetch) return 1'b0;
+      for (int t = 0; t < int'(settings.threads); t++) begin
+        bit by_exact;
+        bit by_loose;
+        bit by_drain_line;
+        bit by_drain_page;
+        if (quiet[t]) continue;
+        thread_fit(t, r, by_exact, by_loose, by_drain_line, by_drain_page);
+        if (by_exact || by_loose || by_drain_line || by_drain_page) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void hardware_request(pf_request r);
       thread_mask_t exact_fit = '0;
       thread_mask_t loose_fit = '0;
@@ -968,35 +998,35 @@ package mkl1_pf_pkg;
 
       r.since = r.cycle;
       for (int t = 0; t < int'(settings.threads); t++) begin
+        bit by_exact;
+        bit by_loose;
+        bit by_drain_line;
+        bit by_drain_page;
         if (quiet[t]) begin
           if (legal_since[t].exists(r.line) || drain_since[t].exists(r.line) || loose_events[t].exists(page) ||
               drain_page_since[t].exists(page))
             quiet_fit[t] = 1'b1;
           continue;
         end
-        if (enabled(t) && exact[t] && legal_since[t].exists(r.line)) begin
+        thread_fit(t, r, by_exact, by_loose, by_drain_line, by_drain_page);
+        if (by_exact) begin
+          exact_fit[t] = 1'b1;
+          if (legal_since[t][r.line] < r.since) r.since = legal_since[t][r.line];
+        end else if (enabled(t) && exact[t] && legal_since[t].exists(r.line)) begin
           if (r.cycle < legal_since[t][r.line] + MinLead)
             why = {why, $sformatf(" thread %0d's stream asked for it from an access at %0d, too late for a request at %0d;",
                                   t, legal_since[t][r.line], r.cycle)};
-          else if (!kind_fits(r.op, legal_kind[t][r.line]))
-            why = {why, $sformatf(" thread %0d's stream is of the other kind;", t)};
-          else begin
-            exact_fit[t] = 1'b1;
-            if (legal_since[t][r.line] < r.since) r.since = legal_since[t][r.line];
-          end
+          else why = {why, $sformatf(" thread %0d's stream is of the other kind;", t)};
         end
-        if (enabled(t) && !exact[t] && loose_events[t].exists(page) && loose_events[t][page] >= EventsToConfident &&
-            r.cycle >= loose_ready[t][page] + MinLead && kind_fits(r.op, loose_kind[t][page])) begin
+        if (by_loose) begin
           loose_fit[t] = 1'b1;
           if (loose_ready[t][page] < r.since) r.since = loose_ready[t][page];
         end
-        if (drain_left[t] > 0 && drain_since[t].exists(r.line) && r.cycle >= drain_since[t][r.line] + MinLead &&
-            kind_fits(r.op, drain_kind[t][r.line])) begin
+        if (by_drain_line) begin
           drain_fit[t] = 1'b1;
           if (exact_fit == '0 && loose_fit == '0 && drain_since[t][r.line] < r.since) r.since = drain_since[t][r.line];
         end
-        if (drain_left[t] > 0 && drain_page_since[t].exists(page) && r.cycle >= drain_page_since[t][page] + MinLead &&
-            kind_fits(r.op, drain_page_kind[t][page])) begin
+        if (by_drain_page) begin
           drain_fit[t] = 1'b1;
           if (exact_fit == '0 && loose_fit == '0 && drain_page_since[t][page] < r.since) r.since = drain_page_since[t][page];
         end
@@ -1143,6 +1173,14 @@ package mkl1_pf_pkg;
             void'(window.pop_front());
           if (sure_interest(line)) begin
             demand_entry(r);
+            // A store that had no queue room joins a prefetch sent meanwhile
+            // only if a later lookup finds room before the fill, so with no
+            // parked miss the request may be a prefetch that is never late.
+            if (!(misses_sure.exists(line) && misses_sure[line] > 0) && stream_may_ask(r)) begin
+              r.unclear = 1'b1;
+              unclear_requests++;
+              store_wait_unclear++;
+            end
             return;
           end
           r.unsure_at_request = unsure_interest(line);
@@ -1227,8 +1265,8 @@ package mkl1_pf_pkg;
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause; %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
-               label, requests, hw_requests, per_thread, unclear_requests, exact_checked, loose_checked, drain_checked, hw_fills,
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause (%0d beside a store that may have waited for room); %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
+               label, requests, hw_requests, per_thread, unclear_requests, store_wait_unclear, exact_checked, loose_checked, drain_checked, hw_fills,
                useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, thread_checked, thread_unchecked,
                queued_later_thread, queued_later_mshr, entries_demand, entries_ownership, served_checked,
                skip_checked, skip_excused, errors);

@@ -99,22 +99,26 @@
       longint unsigned used = values[3];
       longint unsigned joined = values[4];
       longint unsigned early = sent >= m.hw_requests ? sent - m.hw_requests : 0;
-      $display("test: counters 57 to 61: %0d passes, %0d sent, %0d dropped, %0d useful, %0d late; at the ports %0d hardware prefetches, %0d of unclear cause, %0d useful, %0d late, %0d with an unclear first use",
-               passes, sent, dropped, used, joined, m.hw_requests, m.unclear_requests, m.useful, m.late, m.uncertain);
+      longint unsigned unclear;
+      // A request beside a store that may have waited for room is a prefetch
+      // only if its pass is one of those that went out as a demand's
+      unclear = m.unclear_requests - m.store_wait_unclear + (m.store_wait_unclear < early ? m.store_wait_unclear : early);
+      $display("test: counters 57 to 61: %0d passes, %0d sent, %0d dropped, %0d useful, %0d late; at the ports %0d hardware prefetches, %0d of unclear cause (%0d taken as possible prefetches), %0d useful, %0d late, %0d with an unclear first use",
+               passes, sent, dropped, used, joined, m.hw_requests, m.unclear_requests, unclear, m.useful, m.late, m.uncertain);
       if (passes != sent + dropped)
         test_error($sformatf("COUNTER[57] counts %0d passes, but %0d sent and %0d dropped", passes, sent, dropped));
       if (sent < m.hw_requests)
         test_error($sformatf("COUNTER[58] counts %0d passes that sent a miss, but the request link showed %0d hardware prefetches",
                              sent, m.hw_requests));
-      if (joined + m.unclear_requests < early + m.late)
+      if (joined + unclear < early + m.late)
         test_error($sformatf("COUNTER[61] counts %0d late prefetches, but %0d passes sent a miss that went out as a demand's (%0d of unclear cause) and %0d demand accesses joined a hardware prefetch at the ports",
-                             joined, early, m.unclear_requests, m.late));
+                             joined, early, unclear, m.late));
       if (joined > early + m.late + m.uncertain)
         test_error($sformatf("COUNTER[61] counts %0d late prefetches, more than the %0d joined before their request and the %0d joined after it, with %0d unclear",
                              joined, early, m.late, m.uncertain));
-      if (used < m.useful || used > m.useful + m.uncertain + m.unclear_requests)
+      if (used < m.useful || used > m.useful + m.uncertain + unclear)
         test_error($sformatf("COUNTER[60] counts %0d useful prefetches, the ports showed %0d first hits on prefetched lines, with %0d unclear",
-                             used, m.useful, m.uncertain + m.unclear_requests));
+                             used, m.useful, m.uncertain + unclear));
     endfunction
 
     // CASE COUNTS
