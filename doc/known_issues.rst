@@ -38,23 +38,6 @@ Tests that fail
   without a miss is a drop that counter 54 counts. The case is with the
   designer. ``pf_join_class`` passes on the same rounds because the store
   that follows the prefetch sends its own ReadUnique.
-- ``pf_stress_reconfig`` fails in the port monitor. When ``PREFETCH_CTRL``
-  turns off a thread whose stream table has gone inexact, the monitor
-  builds the thread's drain allowance from its exact table only, so a
-  prefetch that the thread had queued before the write and that goes out a
-  few cycles after it is failed as unexplained (at seed 1 in the team
-  simulator, a ReadUnique of line 0x000020040e8 four cycles after the write
-  at cycle 3890). A hold through ``THREAD_PARK`` meets the same in
-  Verilator. The interface lets such a prefetch complete. The fix belongs
-  in the monitor.
-- ``pf_stress_reconfig_streams`` fails in the port monitor too. A load taken
-  a cycle or two before a ``THREAD_PARK`` write that holds its thread parks
-  on its miss after the write, and the monitor takes that park for the
-  hold's, so the load's demand read is failed as an unexplained hardware
-  prefetch (at seed 1 in the team simulator, a ReadShared of line
-  0x0000200006d at cycle 6787). By Marikina-L1D interface, Core requests, a
-  held thread parks at its next request, so the read is the load's. The fix
-  belongs in the monitor.
 - ``pf_stress_errors_alias`` fails on the property ``LineOneWay``, whose
   simulation branch counts every valid way with the same tag bits, its
   parity wrong or not. A planted tag error that makes a way's tag equal to

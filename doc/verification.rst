@@ -1685,8 +1685,8 @@ checker and the prefetch monitor check every run.
        waited for its grant.
    * - ``pf_stress_reconfig_streams``
      - the same with ``+stress_random_every=0``: the streams run without
-       random accesses between their steps, so every stream table of the
-       monitor stays exact
+       random accesses between their steps, so the monitor's stream tables
+       stay exact but after a park near a ``THREAD_PARK`` write
 
 A prefetch pass that meets a bad tag is dropped without giving its line
 back, which the monitor's skip check would take for a skipped line, so
@@ -1731,17 +1731,19 @@ wall and CPU seconds on the shared machine, whose load average was between
        and the monitor pass
      - fails on ``LineOneWay`` at cycle 310, where the simulator stops
    * - ``pf_stress_reconfig``
-     - fails in the port monitor at cycle 3,894 (Marikina-L1D known issues,
-       41 s wall, 39 s CPU); 691 prefetches, 6 way disables and 3 holds
-       begun with a prefetch waiting, 92 peer requests beside a prefetch, 54
-       snoops to filled and 42 to waiting prefetches
-     - fails in the port monitor at cycle 2,715, the same fault through
-       ``THREAD_PARK``
+     - pass (13,790 cycles): 691 prefetches, 383 checked against exact
+       tables, 305 by page only and 3 after their thread was turned off, 6
+       way disables and 3 holds begun with a prefetch waiting, 92 peer
+       requests beside a prefetch, 33 snoops to filled and 42 to waiting
+       prefetches
+     - pass (13,625 cycles): 665 prefetches, 393 checked against exact
+       tables, 264 by page only and 8 after their thread was turned off
    * - ``pf_stress_reconfig_streams``
-     - fails in the port monitor at cycle 6,787 (Marikina-L1D known
-       issues); 570 prefetches, all checked against exact tables, 4 way
-       disables and 7 holds begun with a prefetch waiting
-     - fails in the port monitor at cycle 6,787, the same fault
+     - pass (13,696 cycles): 569 prefetches, 555 checked against exact
+       tables, 11 by page only after parks near a ``THREAD_PARK`` write
+       and 3 after their thread was turned off, 4 way disables and 7 holds
+       begun with a prefetch waiting
+     - pass, with the same counts
 
 Together the nine stress and probe lines added to ``dv/tests/top.list``
 took 243 s of CPU in the team simulator and 51 s in Verilator in these
