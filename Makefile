@@ -138,10 +138,10 @@ TEST_DIR := $(BUILD_DIR)/tests/$(SIM)
 test:
 	@echo "== test on $(SIM): $(TEST_LISTS) $(TEST_TARGETS)"
 	@set -o pipefail; rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR); status=0; \
-	SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(TEST_DIR)/lists \
+	SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(TEST_DIR)/lists TEST_ALLOW_EMPTY=$(if $(TEST_TARGETS),1) \
 	  bash $(TEST_RUNNER) $(TEST_LISTS) | tee $(TEST_DIR)/lists.log || status=1; \
 	for target in $(TEST_TARGETS); do \
-	  $(MAKE) --no-print-directory $$target | tee $(TEST_DIR)/$$target.log || status=1; \
+	  TEST_ALLOW_EMPTY=1 $(MAKE) --no-print-directory $$target | tee $(TEST_DIR)/$$target.log || status=1; \
 	done; \
 	passed=0; failed=0; \
 	for log in $(TEST_DIR)/*.log; do \
@@ -149,6 +149,7 @@ test:
 	  if [ -z "$$line" ]; then echo "no summary line in $$log"; failed=$$((failed + 1)); status=1; continue; fi; \
 	  set -- $$line; passed=$$((passed + $$1)); failed=$$((failed + $$3)); \
 	done; \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "no test selected"; status=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
 

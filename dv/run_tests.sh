@@ -235,7 +235,7 @@ done
 wait
 report_finished
 
-if ((total == 0)); then
+if ((total == 0)) && [[ -z ${TEST_ALLOW_EMPTY:-} ]]; then
   echo "run_tests: no test selected from ${lists[*]}" >&2
   unexpected=$((unexpected + 1))
 fi
