@@ -492,13 +492,15 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
   store's ownership request that joins it makes it that request's miss in
   every way, including its place in MSHR allocation, and counts as a late
   prefetch.
-- A store whose thread had too little queue room for its ownership request
-  waits in its store buffer, and a hardware prefetch of its line can be sent
-  meanwhile. The store joins that prefetch only if one of its ownership
-  lookups finds room before the fill. Otherwise the fill gives the store
-  ownership, the prefetch is not counted late, and the line keeps its
-  prefetched mark until a demand hit uses it. The ports do not show which
-  of the two happened.
+- A store asks for ownership of its line in its own pass and then, while
+  its store buffer entry is neither owned nor has a request, in ownership
+  lookups that the ports do not show. Each of these passes asks only while
+  its thread has at least two free miss queue entries, and one that finds a
+  miss of the line in flight joins it. A store whose thread has too little
+  room completes all the same and waits in its store buffer, and a hardware
+  prefetch of its line can be sent meanwhile. If none of its lookups finds
+  room before the prefetch's fill, a fill in E or M gives the store
+  ownership without a join.
 
 A thread's streams and its waiting request are emptied while its bit in
 ``PREFETCH_CTRL`` is clear, while its bit in ``THREAD_PARK`` is set, and by
@@ -518,7 +520,39 @@ share of useful fills alone is the timely share, and it has no bound. A store,
 AMO or SC that finds a prefetched line in S misses and upgrades it. That pass
 is a training event as a miss but does not use the fill, and the Comp of the
 upgrade installs the line without the prefetched mark. A hit in between still
-uses the fill.
+uses the fill. An ownership lookup that finds a prefetched line in S upgrades
+it in the same way, but it is no training event.
+
+Counters 60 and 61 follow these rules:
+
+- Counter 61 counts a hardware prefetch once, when the first request joins
+  its miss. A request joins in its own S2 if that comes after the
+  prefetch's pass and before the prefetch's fill is installed, which
+  happens after its CompData or Comp and before its CompAck. The request
+  is a load, LR, AMO or SC that misses, or a store's own pass or ownership
+  lookup. Later joins of the same miss are not counted.
+- The fill of a hardware prefetch that no request joined marks its line.
+  Counter 60 counts the first demand hit on a marked line, which clears the
+  mark. It is a load, LR or AMO that hits the line, or a store whose own
+  pass finds the line in E or M. An SC that hits, a drain, an ownership
+  lookup, a snoop, an eviction and a sweep leave the mark as it is.
+- A hardware prefetch therefore counts in counter 61, in counter 60 or in
+  neither, and never in both.
+
+The ports show neither the thread room nor the ownership lookups. A store
+waits for ownership from its own pass, two cycles after it is taken, when
+that pass finds its line without an E or M copy, until a fill or upgrade
+makes the line E or M. A store that may not have drained yet also waits
+again from any cycle in which its line is removed or downgraded. If such a
+store waits in any cycle from a hardware prefetch's request to its CompAck,
+and no load, LR, AMO or SC is known to have joined the prefetch, the ports
+do not show whether the store joined it. Both outcomes are then legal:
+
+- a waiting store joined, counter 61 counts the prefetch, and no later hit
+  on its line counts in counter 60;
+- no request joined, counter 61 does not count the prefetch, its fill marks
+  the line, and the first demand hit after the fill counts in counter 60
+  unless the line left or was upgraded before it.
 
 L2 links
 --------
