@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan added the cases
 marked R2. The table keeps each finding, its fix, and the test or run that
-covers it. Every test named passes in both simulators. The models are run by
-``make model`` and the proofs by ``make formal``.
+covers it. Every test named passes in both simulators except
+``perf_stride``, a known issue because its rate misses the target. The models
+are run by ``make model`` and the proofs by ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +279,6 @@ The amended plan (write-half room, prefetch limits, fill hold table) was
 reviewed by one reviewer who had the requirements and the whole plan with
 its amendments, working concrete cases. The fill hold table sized to six
 held. The five faults below were fixed in the plan before the RTL changed.
-A name in the last column that is not yet run says so.
 
 .. list-table::
    :header-rows: 1
@@ -315,11 +315,12 @@ A name in the last column that is not yet run says so.
        a cycle ahead while the queue and the passes in flight leave too
        little room, and read halves start only with room beyond that
        reserve.
-     - ``err_scrub_room`` (seven AMO threads), ``err_scrub_room_two``,
-       ``err_scrub_room_sc``, ``err_scrub_room_mixed``, formal
-       ``side_room`` and ``side_room_full``; ``room_lrsc_amo`` (this case),
-       ``err_scrub_room_three`` and ``err_scrub_room_five`` are known
-       issues
+     - ``room_lrsc_amo`` and ``room_lrsc_amo_minimal`` (this case),
+       ``err_scrub_room`` (seven AMO threads), ``err_scrub_room_two``,
+       ``err_scrub_room_three``, ``err_scrub_room_five``,
+       ``err_scrub_room_sc``, ``err_scrub_room_mixed`` and
+       ``err_scrub_room_partial``, and the proofs ``side_room`` and
+       ``side_room_full``
    * - AM-3
      - A queued prefetch waits for an MSHR without bound while other threads
        keep demand misses and ownership requests queued, so the MSHR room
@@ -330,9 +331,12 @@ A name in the last column that is not yet run says so.
      - A prefetch queued for 64 cycles is allocated in the ownership class
        without the room rule.
      - ``room_aged_prefetch`` (a way disable and ``THREAD_PARK`` behind
-       ownership requests) and the miss queue unit test ``pf_aged``, for a
-       core and a hardware prefetch; the pipeline model leaves the age out
-       (Marikina-L1D protocol, Models)
+       ownership requests), ``room_aged_busy`` (the same behind a load miss
+       that a WbAck releases) and the miss queue unit test ``pf_aged``, for
+       a core and a hardware prefetch. ``AgedPrefetchAsksGrant`` checks the
+       age in simulation. The pipeline model lets a queued prefetch age at
+       any time and checks that an aged prefetch never waits while an MSHR
+       is free (Marikina-L1D protocol, Models).
    * - AM-4
      - The stride budget counted three main slots a line. When the block is
        short of any resource every thread reaches its prefetch front and
@@ -407,8 +411,8 @@ Queue room), which found R4-3.
      - ``mshr_full`` and ``mshr_small`` of the miss queue unit testbench,
        whose model predicts the spare count with the arrival counted in
        every cycle, and ``pf_mshr_room`` for the grant held for room; at the
-       ports ``room_aged_prefetch`` takes three prefetches back to back
-       behind reads out (a known issue for its count of AM-3's case)
+       ports ``room_aged_prefetch``, whose thread takes three core
+       prefetches in a row while other threads have 11 to 15 reads out
    * - R4-3
      - The specification let the home choose its credits on the request and
        both L1-to-L2 links. A home that offers 32 credits on one of them
