@@ -350,6 +350,11 @@ Requests that meet
        value it never sees an older one
    * - a snoop and a store drain on one line
      - either order; a drain that loses the line waits for ownership again
+   * - an eviction and a store of the line still in its store buffer
+     - the line may be chosen as a victim once its holds have ended, even
+       after a fill that gave the store ownership; the store then waits for
+       ownership again, and it is visible at the latest when a later FENCE,
+       LR, SC, AMO or CBO of its thread completes
    * - a snoop and a fill of one line
      - the home sends no snoop between CompData or Comp and CompAck; after
        CompAck the snoop waits for the line's holds (see Line holds)
