@@ -538,9 +538,10 @@ Counters 60 and 61 follow these rules:
   lookup. Later joins of the same miss are not counted.
 - The fill of a hardware prefetch that no request joined marks its line.
   Counter 60 counts the first demand hit on a marked line, which clears the
-  mark. It is a load, LR or AMO that hits the line, or a store whose own
-  pass finds the line in E or M. An SC that hits, a drain, an ownership
-  lookup, a snoop, an eviction and a sweep leave the mark as it is.
+  mark. It is a load or LR that hits the line, or an AMO or a store's own
+  pass that finds the line in E or M. An SC that hits, a drain, an
+  ownership lookup, a snoop, an eviction and a sweep leave the mark as it
+  is.
 - A hardware prefetch therefore counts in counter 61, in counter 60 or in
   neither, and never in both.
 
