@@ -316,8 +316,9 @@ thread to another.
   maintenance, by any write to the line from another thread (store, AMO or
   successful SC), and by the thread's own SC. SnpShared does not clear it. An
   LR that completes with the error flag (misaligned, or a double-bit error)
-  sets no reservation and leaves the thread's reservation on another line as
-  it was, so a later SC to that line can still succeed.
+  sets no reservation and leaves the thread's reservation as it was, whether
+  that is on the LR's own line or on another. A later SC to the reserved line
+  can therefore still succeed.
 - A prefetch completes at once, never parks and may be dropped. The
   hardware prefetches of the stride prefetcher are not requests of any
   thread and are described under Hardware prefetch. A prefetch that is kept
