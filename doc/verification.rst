@@ -1082,9 +1082,11 @@ testbenches of their own, at the ports given in Marikina-L1D unit interfaces.
    * - pipeline
      - ``tb_pipe``, ``tb_pipe_arb``
      - hits, misaligned accesses, stores and forwarding, drains, partial
-       drains, AMOs and SCs and misses with behavioural neighbours, the
-       MainPrefetch pass, training and prefetched bits below, and the
-       arbiter against a cycle model
+       drains, AMOs and SCs and misses with behavioural neighbours, LRs that
+       complete with the error flag (misaligned, or on a poisoned word of
+       the reserved line) without any reservation event, the MainPrefetch
+       pass, training and prefetched bits below, and the arbiter against a
+       cycle model
    * - coherence and fill path
      - ``coherence_links``
      - link handshakes, clean and dirty snoops, held lines, write-back and
@@ -1161,7 +1163,8 @@ one rule broken: the in-flight, parity, conflict and evicting drops removed,
 the joined mark ignored, the give-back on every short pass, the MSHR room
 ignored, stores or SCs trained wrongly, a store upgrade counted as a use, E
 taken as absent for a store stream, late joins counted always or never, and
-a fill marking every line. A line is marked evicting only in M, or in S
+a fill marking every line. The LR check failed on a copy whose LR on a
+poisoned word sets a reservation. A line is marked evicting only in M, or in S
 after a SnpShared, so only a store stream that finds its line evicting in S
 tells that drop reason from a present line, and ``tb_pipe`` makes that case
 with a dirty victim and a SnpShared lookup and data pass. The rules of the

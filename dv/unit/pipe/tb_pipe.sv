@@ -53,8 +53,8 @@ module tb_pipe;
   line_data_t snp_line;
   line_poison_t snp_poison;
   line_ref_t line_removed;
-  logic rsv_set_valid, rsv_write_valid;
-  thread_id_t rsv_set_thread, rsv_write_thread, rsv_query_thread;
+  logic rsv_set_valid, rsv_sc_valid, rsv_write_valid;
+  thread_id_t rsv_set_thread, rsv_sc_thread, rsv_write_thread, rsv_query_thread;
   line_addr_t rsv_set_line, rsv_write_line, rsv_query_line;
   amo_e  amo_op;
   size_e amo_size;
@@ -193,6 +193,8 @@ module tb_pipe;
       .rsv_set_valid_o          (rsv_set_valid),
       .rsv_set_thread_o         (rsv_set_thread),
       .rsv_set_line_o           (rsv_set_line),
+      .rsv_sc_valid_o           (rsv_sc_valid),
+      .rsv_sc_thread_o          (rsv_sc_thread),
       .rsv_write_valid_o        (rsv_write_valid),
       .rsv_write_thread_o       (rsv_write_thread),
       .rsv_write_line_o         (rsv_write_line),
@@ -1130,6 +1132,59 @@ module tb_pipe;
     check(rsp.outcome == OutComplete && seen.useful, "fill of an unjoined MSHR not marked");
   endtask
 
+  // An LR that completes with the error flag, misaligned or on a word with a
+  // double-bit error, sends no reservation event, so the thread's reservation
+  // stays as it was, on this line or another. An aligned LR on a good word
+  // of the same line sets one, which shows that the events are seen.
+  int rsv_sets = 0;
+  int rsv_other = 0;
+  int removals = 0;
+  thread_id_t set_thread;
+  line_addr_t set_line;
+
+  always @(posedge clk) begin
+    if (rsv_set_valid) begin
+      rsv_sets++;
+      set_thread = rsv_set_thread;
+      set_line = rsv_set_line;
+    end
+    if (rsv_sc_valid || rsv_write_valid) rsv_other++;
+    if (line_removed_valid) removals++;
+  end
+
+  task automatic lr_events(thread_id_t thread, paddr_t addr, size_e size, logic expect_error,
+                           string what);
+    core_rsp_t rsp;
+    logic on_time;
+    int sets, other, removed;
+    sets = rsv_sets;
+    other = rsv_other;
+    removed = removals;
+    access (thread, OpLr, addr, size, 1'b0, '0, rsp, on_time);
+    repeat (3) @(negedge clk);
+    check(on_time && rsp.outcome == OutComplete && rsp.error == expect_error,
+          $sformatf("%s: LR outcome %s, error %0d", what, rsp.outcome.name(), rsp.error));
+    check(rsv_other == other && removals == removed,
+          $sformatf("%s: LR wrote, ended or removed a reservation", what));
+    if (expect_error) begin
+      check(rsv_sets == sets, $sformatf("%s: LR with the error flag set a reservation", what));
+    end else begin
+      check(rsv_sets == sets + 1 && set_thread == thread && set_line == addr[47:6],
+            $sformatf("%s: LR set no reservation of its thread and line", what));
+    end
+  endtask
+
+  task automatic test_lr_error();
+    line_addr_t line;
+    line = {30'h0a10, 6'd0, 6'd21};
+    fill_poison = line_poison_t'(1 << 2);
+    install(line, 3'd4, MesiE);
+    fill_poison = '0;
+    lr_events(3'd5, addr_of(line, 0, 0), SizeDouble, 1'b0, "aligned LR");
+    lr_events(3'd5, addr_of(line, 0, 2), SizeWord, 1'b1, "misaligned LR of the reserved line");
+    lr_events(3'd5, addr_of(line, 2, 0), SizeDouble, 1'b1, "LR of a poisoned word of the reserved line");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1150,6 +1205,7 @@ module tb_pipe;
     test_prefetched_bit();
     test_prefetched_upgrade();
     test_late_join();
+    test_lr_error();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
