@@ -2070,7 +2070,9 @@ whose line has moved, and prints. The miss queue, write-half room and
 prefetcher changes moved 16 rows in this way (2, 3, 7, 9, 10, 12, 16, 21,
 23, 31, 32, 34, 35, 36, 38 and 39). The formatter realigned the line of row
 1 (``written_valid_o`` of the side unit), so the row takes its present
-spacing in its old and new text with the same statement and fault.
+spacing in its old and new text with the same statement and fault. The
+``PrefetchAge`` parameter of the miss queue later moved rows 48 and 49 down
+by four lines, and no other row's line changed.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` with
 ``dv/mutants/run_mutants.sh``. It applies each row to its own copy, runs each
@@ -2214,6 +2216,11 @@ shared machine. Every baseline passed.
      - ``side_write_ways``, ``capture_own_drain``,
        ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
      - every row killed
+   * - 48, 49
+     - unit tests ``mshr_full`` and ``pf_mshr_room`` on their present
+       lines, built with the Makefile's own Verilator options
+     - both killed, 48 by the testbench's room model and 49 by
+       ``HeldPrefetchWaits``
 
 The new tests also pass in Verilator (``make test SIM=verilator``), and
 ``pf_room_pressure`` fails there as listed. The other rows drawn or moved
