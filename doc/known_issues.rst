@@ -408,10 +408,17 @@ Mutants and test bugs
   of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
   design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
   of the design and the bound properties, not by a check of the testbench.
-- Rows 1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52, 53, 59 and
-  64, drawn or moved since the prefetcher, were run in the team simulator
-  only. Each Verilator run of a top-level test builds the whole testbench,
-  and we did not have the time for all of them (Marikina-L1D verification,
+  Row 49 is killed only by the miss queue's assertion ``HeldPrefetchWaits``,
+  and the checks of ``pf_mshr_room`` itself pass on it.
+- The last run of the whole table (54 rows) was in the team simulator on the
+  present design, with 48 rows killed, 4 proved equivalent and 2 waived. In
+  Verilator, rows 48 and 49 were run on the present design, and rows 2, 3,
+  7, 12, 40 to 42, 50, 51, 54 to 58 and 61 to 63 on the design before the
+  ``PrefetchAge`` parameter, which at its default changes no logic. Rows 1,
+  10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47, 52, 53, 59 and 64,
+  drawn or moved since the prefetcher, were run in the team simulator only.
+  Each Verilator run of a top-level test builds the whole testbench, and we
+  did not have the time for all of them (Marikina-L1D verification,
   Mutants).
 - Of the deliberate test bugs of the reference checker, row 13 fails every
   checker, but the present checker reports fewer errors than the base one,

@@ -2095,11 +2095,40 @@ needs the units around the module reads the whole mutated copy from the
 Results
 ~~~~~~~
 
-We ran every row of the present table with ``make mutants MUTANT_SELECT=all
+Every row is marked for CI, so ``make mutants`` runs the whole table. Its
+last run was in the team simulator on the present design, the one with the
+``PrefetchAge`` parameter, with ``MUTANT_JOBS=2`` and one eqy worker
+(``MUTANT_EQY_JOBS=1``) on the shared 8-core machine. It took 884 s. Every
+row was planted on the line it names and every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - rows
+     - count
+   * - killed by a failed check, assertion or error message
+     - every row not named below
+     - 40
+   * - killed by the cycle watchdog
+     - 10, 19, 21, 27, 29, 32, 35, 61
+     - 8
+   * - proved equivalent
+     - 9, 36, 43, 60
+     - 4
+   * - survived, waived
+     - 8, 30
+     - 2
+   * - survived or not judged
+     - none
+     - 0
+
+The rows first ran whole with ``make mutants MUTANT_SELECT=all
 MUTANT_JOBS=2`` in the team simulator on the design with the prefetcher
-merged. Every row was planted on the line it names. Every baseline passed,
-40 rows were killed, rows 9, 36 and 43 were proved equivalent again, rows 8
-and 30 survived as waived, and 9 of the new rows survived the test that the
+merged, before the new tests. Every row was planted on the line it names.
+Every baseline passed, 40 rows were killed, rows 9, 36 and 43 were proved
+equivalent again, rows 8 and 30 survived as waived, and 9 of the new rows
+survived the test that the
 draw named for their unit (54 to 58 and 60 to 63). Rows 53, 59 and 64 were
 killed by ``amo``, ``random_mix_1`` and ``merge``. Each survivor was then
 given a test written from Marikina-L1D interface, or a proof, and the row
