@@ -27,20 +27,6 @@ Tests that fail
   several cycles after that pass. The case in ``mkl1_pipe_s2_hazard`` is
   therefore out of reach of the ports, that file shows 3 of 4 lines
   covered, and the point is listed as a known miss of ``make coverage``.
-- ``pf_room_pressure`` (every thread streams at distance 8 against a
-  150-cycle L2, threads 6 and 7 with stores) ends with counter 61 at 517
-  where its check expects at least 518 late prefetches (44 passes whose miss
-  went out as a demand's and 474 demand accesses that joined a hardware
-  prefetch at the ports). The count is the same at seed 1 and seed 2. The
-  one in excess is a store that had too little queue room for its ownership
-  request. Its thread's own prefetch of the line was sent meanwhile, and the
-  fill gave the store ownership without a join, so the prefetch was rightly
-  not counted late (Marikina-L1D interface, Hardware prefetch). The port
-  monitor takes that request as the store's, and the check counts it as
-  certain. The ports do not show whether such a store joined, so the
-  monitor must count that request as unclear. The test is marked
-  known-issue until it does. Its load-only form passes.
-
 - ``pf_join_class_alone`` fails. A ``PREFETCH.W`` of a dirty line taken
   one to three cycles after the same thread's ``OpCboInval`` of the line,
   while MSHRs are free, is neither counted by counter 54 nor sent: no
@@ -52,6 +38,34 @@ Tests that fail
   without a miss is a drop that counter 54 counts. The case is with the
   designer. ``pf_join_class`` passes on the same rounds because the store
   that follows the prefetch sends its own ReadUnique.
+- ``pf_stress_errors_alias`` fails on the property ``LineOneWay``, whose
+  simulation branch counts every valid way with the same tag bits, its
+  parity wrong or not. A planted tag error that makes a way's tag equal to
+  another way's of the set is a legal state, in which the bad way never hits
+  and stays valid until a lookup of the set finds it. The reference checker
+  and the monitor pass the run. The fix belongs in the property.
+- At seed 152 in the team simulator, ``err_random_double_peer`` with
+  ``+pf_enable=0xff +pf_distance=8`` (``err_random_double_peer_pf_seed152``)
+  fails in the reference checker: an SC of thread 2 succeeds after an LR of
+  the thread to another line completed with the error flag of a double-bit
+  error. The block keeps the reservation of the earlier LR, and the checker
+  drops it. By the amended Marikina-L1D interface (Memory ordering), an LR
+  that completes with the error flag leaves the thread's reservation on
+  another line as it was, so the block is right and the fix belongs in the
+  checker. No hardware prefetch is sent in the run. It passes in Verilator,
+  whose traffic falls differently.
+- At seed 121 in the team simulator, ``reset_timed`` with
+  ``+pf_enable=0xff +pf_distance=1`` (``reset_timed_pf_seed121``), and the
+  same seed without ``+pf_enable``, fail in the reference checker at a
+  CompData of line 0x00000004900 at cycle 2367, about 265 cycles after the
+  reset timed on an eviction. A store of thread 3 to the line (op 544, taken
+  at 2187) was still in its store buffer when the block wrote the line back
+  at 2293 without it, and the home returned that data. The store reached the
+  line later and was written back at 2593. By Marikina-L1D interface, Memory
+  ordering, a store is visible only once it is written into the line, so the
+  data at the ports look legal, and we suspect the checker's handling of a
+  line whose history a reset restarted. This has not been settled. No
+  hardware prefetch is sent in the run, and it passes in Verilator.
 
 Targets missed
 --------------
@@ -193,6 +207,28 @@ Not built or not run
 Checks that leave gaps
 ----------------------
 
+- The random, reset, error and reconfiguration tests of release 1.0 send no
+  hardware prefetch with ``+pf_enable``, because each of their lines has a
+  page of its own and no stream becomes confident (Marikina-L1D
+  verification, Stress with the prefetcher on). Their runs with the
+  prefetcher on, ``random_mix_1_pf``, ``random_peer_1_pf`` and
+  ``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` among them, check only
+  that none is sent. The stress tests cover resets (also under credit
+  starvation and poisoned fills), errors and reconfiguration beside stride
+  streams, but not maintenance by address or CBOs on stream lines.
+- ``pf_stress_reset`` offers requests from the first cycle after each reset
+  and requires the first one to be taken within 16 cycles of the release.
+  The interface lets the core's ready rise later than that first cycle, so
+  the bound is the testbench's. In the runs we made the first request was
+  taken at most 3 cycles after the release.
+- ``pf_stress_errors`` reports the set of each tag error it plants to the
+  monitor as active for 300 cycles, which excuses the skip check there,
+  because a prefetch pass that meets the bad tag is dropped without giving
+  its line back.
+- ``reg_reset_mid`` cannot run with ``+pf_enable``, since the testbench then
+  starts the program only after its own write of ``PREFETCH_CTRL``, and the
+  test requires its first register read in the release cycle.
+
 - The prefetch room of release 1.0 (``prefetch_ok``) was written from the
   miss queue as it stood a cycle earlier, without the miss that arrived in
   that cycle, so a prefetch one cycle behind another thread's miss could
@@ -261,13 +297,18 @@ Checks that leave gaps
   ReadUnique. ``pf_join_class_alone`` leaves the store out and fails
   (Tests that fail).
 - The prefetcher port monitor checks the MSHR room of hardware prefetches
-  only while none of those waiting for their grant can have aged, which it
-  reckons from the first cycle a stream could ask for the line, so in the
-  stride tests most requests go unchecked (649 of 679 in
-  ``pf_streams_load``, team simulator). A held candidate waits before its
-  pass, so that first cycle is often long before the prefetch was queued. It counts only prefetches already
-  sent, so a thread's demand misses and ownership requests are not held
-  against the thread room, and a prefetch still queued is not seen.
+  only when the one allocated last among those waiting cannot have aged.
+  It dates a prefetch's queue entry from the access that let its stream
+  ask for the line, and later only where the ports show a full room. A
+  candidate also waits for its turn at the main slot, one prefetch pass in
+  nine cycles while the core is busy, and the ports do not show that wait.
+  So in most stride tests most requests stay unchecked, for example 642 of
+  679 in ``pf_streams_load`` and 1,604 of 1,701 in ``pf_quiesce`` (team
+  simulator, Marikina-L1D verification, Monitor at the ports, gives every
+  test). The thread room holds a thread's demand misses and ownership
+  requests against it only when the ports tie them to that thread alone, so
+  a miss joined by several threads, an LR or AMO parked while its stores
+  drain, a core prefetch and any request still queued are not counted.
 - The monitor sees a skipped stream line only when it costs a demand miss
   behind a prefetch two or more strides further along that went out at
   least 32 cycles earlier. Any link message of the line's set, or core
@@ -280,13 +321,29 @@ Checks that leave gaps
   failed nine of those tests, by the stream states it printed on lines
   dropped for room and never asked for again, and on the line past a demand
   that met its candidate at count zero.
-- The monitor takes a store's pass on a prefetched line it holds in S as
-  the prefetch's first use, and the store's CleanUnique as the end of the
-  prefetch's fill. By Marikina-L1D interface, Hardware prefetch, that pass
-  only trains as a miss, and a load hit before the upgrade's Comp is still
-  the first use and a training event. The monitor then misses that event
-  and keeps the thread's table exact, so a prefetch that only the event
-  explains would fail as unexplained. No test has shown it yet.
+- A store whose thread had too little queue room for its ownership request
+  waits in its store buffer, and a hardware prefetch of its line may be
+  sent meanwhile. The store joins it only if a later lookup finds room
+  before the fill (Marikina-L1D interface, Hardware prefetch), and the
+  ports show neither the room nor the join. The port monitor therefore
+  takes a read or upgrade of a line that only such a store waits for as of
+  unclear cause whenever a stream of some thread could have asked for the
+  line, and does not check it as a prefetch. In store streams that is most
+  ownership requests, 672 of the 1,290 requests of ``pf_streams_store`` and
+  216 of the 996 of ``pf_room_pressure`` (seed 1, the same in both
+  simulators). The counter checks take at most as many of them for
+  prefetches that were never late as there were passes whose miss went out
+  as a demand's (counter 58 less the hardware prefetches seen, 102 and 44
+  in those runs), so their lower bound on counter 61 is loosened by that
+  many. A later access of such a line is an unclear first use and leaves
+  its thread's table inexact.
+- When a store, AMO or SC upgrades a prefetched line held in S, the
+  monitor cannot tell whether a load taken between the upgrade's Comp and
+  its CompAck found the prefetched mark, so it counts that first use as
+  unclear and leaves the thread's table inexact. An SC that completes on a
+  prefetched line is also counted as an unclear first use, because the
+  interface does not say whether an SC that fails uses the fill. ``pf_upgrade_hit`` keeps its loads
+  out of that window and checks the rest of the rule exactly.
 - The prefetcher's unit testbench gives back the pass in S2 at random, not
   when the rooms it shows would have dropped it, and moves both rooms at
   random rather than from the takes and misses they would count. A
@@ -405,11 +462,12 @@ Mutants and test bugs
   one changed line (``end else if (own_room_i[thread])``) is a line the draw
   script never takes.
 - Rows 57, 58, 61 and 63 name ``pf_room_pressure_loads``, the load-only form
-  of ``pf_room_pressure``, because ``pf_room_pressure`` fails on the present
-  design (Tests that fail). Rows 56, 57, 58 and 61 are killed by assertions
-  of the design and the bound properties, not by a check of the testbench.
-  Row 49 is killed only by the miss queue's assertion ``HeldPrefetchWaits``,
-  and the checks of ``pf_mshr_room`` itself pass on it.
+  of ``pf_room_pressure``, because ``pf_room_pressure`` failed on the port
+  monitor's count of late prefetches when the rows were run. Rows 56, 57,
+  58 and 61 are killed by assertions of the design and the bound
+  properties, not by a check of the testbench. Row 49 is killed only by the
+  miss queue's assertion ``HeldPrefetchWaits``, and the checks of
+  ``pf_mshr_room`` itself pass on it.
 - The last run of the whole table (54 rows) was in the team simulator on the
   present design, with 48 rows killed, 4 proved equivalent and 2 waived. In
   Verilator, rows 48 and 49 were run on the present design, and rows 2, 3,

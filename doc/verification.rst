@@ -1272,6 +1272,14 @@ top-level testbench checks it there with a monitor of its own
   stores drained, or a core prefetch asked for the line. An access of the
   line that is in the pipeline at the request decides by its outcome.
   Anything else is a hardware prefetch.
+- A store that had too little queue room for its ownership request joins
+  a hardware prefetch of its line sent meanwhile only if a later lookup
+  finds room before the fill. So when no load of the line is parked on a
+  miss and a stream of some thread could have asked for the line, a
+  request for which only such a store waits is of unclear cause. Such a
+  request can be a prefetch that is never late only if its pass is one of
+  those that counter 58 counts and the ports show as a demand's, so the
+  counter checks allow at most that many.
 - The monitor keeps its own stream tables, written from Marikina-L1D
   interface, section Hardware prefetch, and trains them on what the ports
   show: a load that parks on a miss, a store whose pass found its line
@@ -1279,21 +1287,52 @@ top-level testbench checks it there with a monitor of its own
   whose last fill was a hardware prefetch that nothing joined. An access
   whose training the ports do not show makes the thread's table inexact
   until its streams are next emptied.
+- A store, AMO or SC that finds a prefetched line in S sends its upgrade and
+  trains as a miss, but does not use the fill. The prefetch stays open
+  until the upgrade's Comp, so a load that hits the line before the Comp is
+  its first use and a training event. A load taken after the CompAck finds
+  the line without the mark, and one taken between the Comp and the
+  CompAck is left unclear, since the ports do not show when the Comp's fill
+  pass ran.
 - Against an exact table a hardware prefetch must be a line its stream may
   ask for, of the stream's kind, from an access at least 7 cycles before
   the request. Against an inexact table the thread must have had four
   accesses in the page. No prefetch may be for a thread that is turned off
   or held, beyond three it may already have queued, and none after
   ``THREAD_QUIESCED`` reads one for it until it is released. At that read
-  every prefetch of the thread must have had its grant.
+  every prefetch of the thread must have had its grant. Those three must be
+  lines its streams could ask for when it was turned off, or, when its
+  table was inexact then, lines of a page in which it had four accesses.
+- A thread held through ``THREAD_PARK`` parks at its next request, and a
+  request taken before the hold is handled as usual. The park of a request
+  taken within two cycles of the write that holds its thread may be either,
+  so the monitor takes the request's miss as of unclear cause and the
+  thread's table as inexact.
+- Every read and upgrade holds an MSHR, and an entry of its thread's miss
+  queue, at least from its request to its grant. The monitor places a
+  hardware prefetch in the thread whose streams alone explain it, and a
+  demand miss or ownership request in a thread when that thread alone waits
+  for the line (a load parked on the miss or a store waiting for ownership)
+  and no stream of another thread could have asked for the line.
+- A hardware prefetch enters its miss queue only while its thread has two
+  entries free and at least two MSHRs are spare (one in builds under eight
+  MSHRs), both read from registers written in the cycle before. The monitor
+  dates the entry no earlier than 6 cycles after the access from which its
+  stream could ask for the line. It then moves the date past every cycle
+  that follows one in which three entries of the thread, or 15 MSHRs, were
+  busy at the ports, and past every cycle in which three other prefetches
+  or ownership requests of the thread were waiting, since a fourth never
+  finds room beside them. A prefetch left with no cycle before its request
+  fails the run.
 - At most three hardware prefetches of a thread may wait for their grant,
-  since one enters the miss queue only with two entries free. At most 15
-  may wait in all, the 16 MSHRs less the two a prefetch must find free plus
-  the one it takes (every MSHR in builds under eight, where one must be
-  free). This is checked at every request while none of those waiting can
-  have been queued for 64 cycles, counted from the first cycle its stream
-  could ask for it, because an aged prefetch is allocated without the room
-  rule.
+  and at most 15 in all, the 16 MSHRs less the two a prefetch must find
+  free plus the one it takes (every MSHR in builds under eight). The second
+  bound holds only if the prefetch allocated last among those waiting had
+  not been queued for 64 cycles, because an aged prefetch is allocated
+  without the room rule. A prefetch sent before another one entered its
+  queue was allocated before it, so the bound is checked at a request when
+  some waiting prefetch is young by its entry date and so is every waiting
+  prefetch sent after that date.
 - The prefetches a thread may still send after it is turned off or held
   must reach the link within 64 cycles plus 8 for the passes in flight and
   an ownership request's turn, which the monitor bounds by three times the
@@ -1312,15 +1351,126 @@ top-level testbench checks it there with a monitor of its own
   monitor takes for a hardware prefetch fails the run, so every test of
   release 1.0 also checks that none is sent.
 
-With the monitor as it stands, the top-level prefetch tests (``make
-test-top-poppy TEST_FILTER='pf_|prefetch'``) give 18 passed and 1 failed
-in the team simulator, the failure being ``pf_join_class`` (Marikina-L1D
-known issues). The skip check met two demand misses behind a prefetch two
-strides ahead in those runs, both excused. In Verilator (``make
-test-top-verilator`` with the same filter) the same tests give 17 passed
-and 2 failed, ``pf_join_class`` and ``pf_minimal``, which did not run
-because its minimal-build binary was not built for want of time. The skip
-check met six such misses there, all excused.
+With the monitor as it stands we ran every test whose name begins with
+``pf_`` or ``room_``, 35 top-level tests and four miss queue unit tests
+(``make test TEST_FILTER='^(pf_|room_)'``, with and without
+``SIM=verilator``). All pass in both simulators but ``pf_join_class_alone``
+and ``pf_stress_errors_alias``, whose faults lie outside the monitor
+(Marikina-L1D known issues), and no run reported a monitor error. The skip
+check met at most three demand misses behind a prefetch two strides ahead
+in any run, all excused. On the monitor before its rule for a store
+waiting for room, ``model_prefetch_late_join``, ``prefetch_queue_full`` and
+the release tests whose names end in ``_pf`` passed, and ``perf_stride``
+failed only on its access-rate target. None of them was run again.
+
+The room checks made in each stride test are counted by the monitor and
+printed at its end. The table gives them from the team simulator at the
+seed of ``dv/tests/top.list``, with the MSHR room checks of the monitor
+that dated every entry from its stream alone for comparison. A prefetch
+tied to one thread is checked against its thread's room. Verilator gives
+the same counts but for the random tests, whose traffic differs there
+(``pf_random`` 21 of 219 checked for MSHR room and 92 tied to one thread,
+``pf_random_peer`` 32 of 244 and 103).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - hardware prefetches
+     - MSHR room checked, dated by the stream alone
+     - MSHR room checked
+     - tied to one thread
+     - dated later by the thread room, by the MSHR room
+   * - ``pf_streams_load``
+     - 679
+     - 30
+     - 37
+     - 679
+     - 1, 0
+   * - ``pf_streams_load_distance8``
+     - 691
+     - 29
+     - 45
+     - 691
+     - 13, 0
+   * - ``pf_streams_store``
+     - 365
+     - 29
+     - 37
+     - 365
+     - 9, 0
+   * - ``pf_streams_store_distance1``
+     - 1,064
+     - 1,062
+     - 1,062
+     - 1,064
+     - 0, 0
+   * - ``pf_snoop``
+     - 656
+     - 59
+     - 81
+     - 656
+     - 27, 0
+   * - ``pf_way_disable``
+     - 416
+     - 9
+     - 28
+     - 416
+     - 0, 7
+   * - ``pf_partition``
+     - 186
+     - 7
+     - 15
+     - 186
+     - 11, 0
+   * - ``pf_quiesce``
+     - 1,701
+     - 19
+     - 97
+     - 1,701
+     - 19, 17
+   * - ``pf_reset``
+     - 1,535
+     - 147
+     - 180
+     - 1,535
+     - 26, 0
+   * - ``pf_mshrs_full``
+     - 1,098
+     - 6
+     - 83
+     - 1,098
+     - 28, 10
+   * - ``pf_parked_stream``
+     - 125
+     - 125
+     - 125
+     - 125
+     - 0, 0
+   * - ``pf_useful_count``
+     - 98
+     - 11
+     - 11
+     - 98
+     - 1, 0
+   * - ``pf_random``
+     - 258
+     - 12
+     - 14
+     - 74
+     - 0, 0
+   * - ``pf_random_peer``
+     - 284
+     - 12
+     - 16
+     - 120
+     - 2, 0
+   * - ``pf_upgrade_hit``
+     - 12
+     - 12
+     - 12
+     - 12
+     - 0, 0
 
 The tests that read the counters check that every pass is sent or dropped,
 that at least as many were sent as the link showed, that the passes whose
@@ -1392,6 +1542,21 @@ rows that say so were also run in the team simulator.
    * - ``pf_parked_stream``
      - prefetches sent while the stream's thread is parked on a miss
      - pass
+   * - ``pf_upgrade_hit``
+     - thread 0 trains a load stream, and the peer holds three of its
+       prefetched lines so that they are granted S. Thread 1 then upgrades
+       each: a store and an AMO while the home holds the Comp of the
+       CleanUnique and a load of thread 0 hits the line, and a store whose
+       Comp comes before that load. Two rounds, the first loading once the
+       CleanUnique is out and the second one cycle after thread 1's access.
+       A hit before the Comp must raise counter 60 by one and not counter
+       61, and its stream must send the ReadShared of the line four strides
+       on. The hit after the Comp must raise neither counter and bring no
+       request.
+     - pass in both simulators; 4 hits before the Comp, each counted useful
+       at the ports and in
+       the counters and each followed by its stream's next ReadShared, 2
+       after the Comp, neither useful nor followed by a request
    * - ``pf_useful_count``
      - fills of an SC upgrade, a store's ownership, core prefetches and a
        demand miss, then hits: counters 57 to 61 stay zero; then a stream
@@ -1453,6 +1618,217 @@ B had been evicted before the later rounds, so their CBO wrote nothing back.
 With the drop counted and B made dirty before each round, 9 of the 16
 rounds have the store join a queued PREFETCH.W. The test has not been run
 on release 1.0 since.
+
+Stress with the prefetcher on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The random, reset, error and reconfiguration tests of release 1.0 give every
+line a 4 KiB page of its own (``word_address`` puts the tag in the page
+number), so no page ever sees the four accesses of one stride that make a
+stream confident. With ``+pf_enable`` they therefore send no hardware
+prefetch at all, and they check only that none is sent and that the later
+start of the program, behind the testbench's write of ``PREFETCH_CTRL``,
+breaks nothing. The listed runs ``random_mix_1_pf``, ``random_peer_1_pf``,
+``random_hot_peer_pf`` and ``lrsc_peer_loops_pf`` also send none (Verilator,
+at their list seeds).
+
+The stress tests (``dv/tests/mkl1_pf_stress_tests.svh``) therefore give
+every thread a stride stream of its own, with strides of -3 to +5 lines
+across pages, and put a random access of every kind from a pool of 16 hot
+lines after every fifth step. Threads 1, 5 and 7 walk store streams, each
+store followed by three hits on a line of the thread's own. The reference
+checker and the prefetch monitor check every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does and checks
+   * - ``pf_stress_reset``, ``pf_stress_reset_l2``,
+       ``pf_stress_reset_starve``
+     - twelve resets of this block alone, the home running on (the second
+       with ``+l2_reset``, so the L2 side goes down with the block, and the
+       third with one credit on each outbound link, credit returns held in
+       half the cycles, gaps in 30% of the home's send slots and 3% of
+       CompData words poisoned), of 1,
+       2, 3, 5 and 8 cycles. Each is asserted at one of four points of a
+       hardware prefetch in turn: three or more prefetches waiting for their
+       grant, between the two CompData beats of one, a load parked on a
+       prefetch's line, and the cycle of a prefetch's CompAck. Each point
+       must be met at least twice. After each reset the round waits until
+       the streams have trained again and sent four prefetches, within 3,000
+       cycles. The threads offer requests from the first cycle after each
+       reset ends, and the first one must be taken within 16 cycles of the
+       release (the bound of ``err_reset``, since the interface lets ready
+       rise later). The monitor drops its stream tables at every reset, so a
+       prefetch of a stream trained before it fails the run.
+   * - ``pf_stress_errors``
+     - single-bit data errors and tag parity errors planted every 6 to 14
+       cycles, mostly in the line a hardware prefetch filled last. Tag errors
+       go only into lines of load streams, which no thread writes, and the
+       flipped tag is kept unlike the other ways' tags of its set. Nothing
+       may read as uncorrectable or as a dirty tag error, and at least 5
+       corrected and 5 tag errors must be counted.
+   * - ``pf_stress_errors_alias``
+     - the same with ``+tag_alias``: the flipped bit is the one in which the
+       tag differs from another way's tag of the set, so the bad way holds
+       the tag of a line present beside it and must never hit for it
+   * - ``pf_stress_reconfig``
+     - 28 actions in random order while the streams run: a way disable and
+       its enable, partition masks of three or more ways, a hold through
+       ``THREAD_PARK`` until ``THREAD_QUIESCED`` shows it, and
+       ``PREFETCH_CTRL`` with random threads and distances. The home orders
+       a peer read or write ahead of, or just behind, one hardware prefetch
+       in four, and the random peer runs at 2%. It must begin at least two
+       way disables and two holds with a prefetch waiting, and send at least
+       10 snoops to lines a prefetch filled and 2 to lines whose prefetch
+       waited for its grant.
+   * - ``pf_stress_reconfig_streams``
+     - the same with ``+stress_random_every=0``: the streams run without
+       random accesses between their steps, so the monitor's stream tables
+       stay exact but after a park near a ``THREAD_PARK`` write
+
+A prefetch pass that meets a bad tag is dropped without giving its line
+back, which the monitor's skip check would take for a skipped line, so
+``pf_stress_errors`` marks the set as active to the monitor for 300 cycles
+after each tag error it plants. The skip check is therefore weaker in the
+sets of those errors.
+
+The results below are from the seeds of ``dv/tests/top.list``. Times are
+wall and CPU seconds on the shared machine, whose load average was between
+20 and 30 while they ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - team simulator
+     - Verilator
+   * - ``pf_stress_reset``
+     - pass (7,535 cycles, 35 s wall, 30 s CPU): 383 prefetches, 12
+       resets, each point met three times, 31 prefetches waiting at the
+       resets, the first request taken at most 3 cycles after each release
+     - pass (7,679 cycles, 33 s wall, 7 s CPU), the first request taken at
+       most 3 cycles after each release
+   * - ``pf_stress_reset_l2``
+     - pass (7,722 cycles, 30 s wall, 27 s CPU): 393 prefetches, 30 waiting
+       at the resets
+     - pass (7,656 cycles, 32 s wall, 7 s CPU)
+   * - ``pf_stress_reset_starve``
+     - pass (9,546 cycles, 34 s wall, 34 s CPU): 366 prefetches, 36 waiting
+       at the resets
+     - pass (9,287 cycles, 35 s wall, 7 s CPU)
+   * - ``pf_stress_errors``
+     - pass (9,338 cycles, 24 s wall, 20 s CPU): 274 data and 88 tag errors
+       planted, 348 of them in the line a prefetch filled last; 66
+       corrected and 79 clean tag errors counted, none uncorrectable or
+       dirty
+     - pass (9,391 cycles, 39 s wall, 10 s CPU): 236 data and 114 tag
+       errors planted, 60 corrected and 105 tag errors counted
+   * - ``pf_stress_errors_alias``
+     - fails on ``LineOneWay`` (Marikina-L1D known issues, 36 s wall, 36 s
+       CPU); 42 of 96 tag errors equal to another way's tag, and the checker
+       and the monitor pass
+     - fails on ``LineOneWay`` at cycle 310, where the simulator stops
+   * - ``pf_stress_reconfig``
+     - pass (13,790 cycles): 691 prefetches, 383 checked against exact
+       tables, 305 by page only and 3 after their thread was turned off, 6
+       way disables and 3 holds begun with a prefetch waiting, 92 peer
+       requests beside a prefetch, 33 snoops to filled and 42 to waiting
+       prefetches
+     - pass (13,625 cycles): 665 prefetches, 393 checked against exact
+       tables, 264 by page only and 8 after their thread was turned off
+   * - ``pf_stress_reconfig_streams``
+     - pass (13,696 cycles): 569 prefetches, 555 checked against exact
+       tables, 11 by page only after parks near a ``THREAD_PARK`` write
+       and 3 after their thread was turned off, 4 way disables and 7 holds
+       begun with a prefetch waiting
+     - pass, with the same counts
+
+Together the nine stress and probe lines added to ``dv/tests/top.list``
+took 243 s of CPU in the team simulator and 51 s in Verilator in these
+runs, most of them on a machine loaded as above. With the load lower, the
+Verilator runs of all nine took 41 s of CPU and
+``pf_stress_reconfig_streams`` took 20 s in the team simulator.
+
+Probe of the release 1.0 tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran 44 random, reset, error and reconfiguration tests of
+``dv/tests/top.list`` with ``+pf_enable=0xff`` at ``+pf_distance`` 1, 4 and
+8, each distance at a seed of its own, with the plusargs of their list
+lines: ``credit_starve``, ``random_init``, ``random_mix_1``,
+``random_mix_2``, ``random_loads``, ``random_hot``, ``random_peer_1``,
+``random_peer_2``, ``random_set_conflict``, ``random_long``,
+``random_hot_peer``, ``random_hot_peer_poison``, ``random_stores``,
+``random_stores_long``, ``maint_random``, ``reset_mid_traffic``,
+``reset_first_access``, ``rv2_case6_reset_links``, ``reg_reset_mid``,
+``reset_timed``, ``reset_l2_down``, ``err_reset``, ``err_random_1``,
+``err_random_2``, ``err_random_double``, ``err_random_double_peer``,
+``err_poison``, ``err_retire``, ``err_scrub_race``, ``err_tag_parity``,
+``err_tag_upgrade``, ``err_tag_busy``, ``err_correct_core``,
+``err_uncorrectable_core``, ``err_scrub_full``, ``err_two_words``,
+``way_disable_fill``, ``way_refuse_last``, ``way_disable_inflight``,
+``part_alloc``, ``thread_park``, ``maint_directed``,
+``dr04_sweep_progress`` and ``dr11_empty_partition``. None of the runs sent
+a hardware prefetch (see above), so what they found is not the
+prefetcher's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - simulator
+     - seeds
+     - runs
+     - result
+   * - Verilator
+     - 119 to 152
+     - 132
+     - 129 pass, 3 fail (``reg_reset_mid`` at each distance)
+   * - Verilator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+   * - team simulator
+     - 119 to 152
+     - 129 (without ``reg_reset_mid``)
+     - 126 pass, 3 fail
+   * - team simulator
+     - 219 to 252
+     - 129 (without ``reg_reset_mid``)
+     - 129 pass
+
+The failures and their causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cause
+   * - ``reg_reset_mid`` at seeds 123, 133 and 143 (Verilator)
+     - testbench: with ``+pf_enable`` the program starts only after the
+       testbench's write of ``PREFETCH_CTRL``, and the test requires its
+       first register read in the release cycle. The test is not run with
+       the prefetcher on.
+   * - ``random_hot_peer_poison`` at seed 142, distance 4 (team simulator)
+     - stimulus: the checker's count of its list line
+       (``+ref_poison_peer_writes=2``) saw 10 peer writes to poisoned words
+       but only one core read after them at this seed. No fault.
+   * - ``reset_timed`` at seed 121, distance 1 (team simulator), also
+       without ``+pf_enable``
+     - the reference checker fails a CompData that looks legal at the ports,
+       about 265 cycles after a reset on an eviction (Marikina-L1D known
+       issues). Not settled.
+   * - ``err_random_double_peer`` at seed 152, distance 8 (team simulator)
+     - reference checker: it drops a thread's reservation at an LR of
+       another line that completes with the error flag, which the block
+       keeps (Marikina-L1D known issues).
+
+The last two are in ``dv/tests/top.list`` as ``reset_timed_pf_seed121`` and
+``err_random_double_peer_pf_seed152``, marked known-issue. Both pass in
+Verilator, whose traffic falls differently at the same seeds. We added no
+other release run with ``+pf_enable`` to the list, since none sends a
+hardware prefetch.
 
 Formal
 ------
@@ -2212,12 +2588,12 @@ The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
   access one new line at a time, so accesses join the miss sent one cycle
   ahead. Counters 57 to 61 must stay at zero.
 
-``pf_room_pressure`` fails on the present design, at seed 1 and seed 2
-alike. Its check expects one more late prefetch than counter 61 shows,
-because the port monitor takes a hardware prefetch as the request of a store
-that never joined it. It stays in the list as a known issue (Marikina-L1D
-known issues, Tests that fail), and the rows name its load-only form, which
-passes.
+``pf_room_pressure`` failed when the rows were run, at seed 1 and seed 2
+alike. Its check expected one more late prefetch than counter 61 showed,
+because the port monitor took a hardware prefetch as the request of a store
+that never joined it. The monitor now takes such a request as of unclear
+cause (Monitor at the ports), and the test passes, but the rows name its
+load-only form, against which they were run.
 
 Row 60's proof reads the pipeline of the formal build (two threads, two sets,
 two ways, two MSHRs) without the prefetcher, with every input free. The
@@ -2251,10 +2627,10 @@ shared machine. Every baseline passed.
      - both killed, 48 by the testbench's room model and 49 by
        ``HeldPrefetchWaits``
 
-The new tests also pass in Verilator (``make test SIM=verilator``), and
-``pf_room_pressure`` fails there as listed. The other rows drawn or moved
-since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46, 47,
-52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
+The new tests also passed in Verilator (``make test SIM=verilator``), but
+for ``pf_room_pressure``, which failed there on the same count. The other
+rows drawn or moved since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34,
+35, 38, 39, 45, 46, 47, 52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
 whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
 machine, and we did not have that time for all of them. The proofs (rows 9,
 36, 43 and 60) do not depend on the simulator.
