@@ -462,8 +462,10 @@ Mutants and test bugs
   one changed line (``end else if (own_room_i[thread])``) is a line the draw
   script never takes.
 - Rows 57, 58, 61 and 63 name ``pf_room_pressure_loads``, the load-only form
-  of ``pf_room_pressure``, because ``pf_room_pressure`` failed on the port
-  monitor's count of late prefetches when the rows were run. Rows 56, 57,
+  of ``pf_room_pressure``. ``pf_room_pressure`` now passes and kills rows
+  57, 58 and 61 as well, but not row 63, whose counter 61 falls one short
+  within the bound that the monitor's rule for a store waiting for room
+  loosened by 44 (Marikina-L1D verification, Mutants). Rows 56, 57,
   58 and 61 are killed by assertions of the design and the bound
   properties, not by a check of the testbench. Row 49 is killed only by the
   miss queue's assertion ``HeldPrefetchWaits``, and the checks of

@@ -2473,8 +2473,10 @@ Results
 
 Every row is marked for CI, so ``make mutants`` runs the whole table. Its
 last run was in the team simulator on the present design, the one with the
-``PrefetchAge`` parameter, with ``MUTANT_JOBS=2`` and one eqy worker
-(``MUTANT_EQY_JOBS=1``) on the shared 8-core machine. It took 884 s. Every
+``PrefetchAge`` parameter, and the present testbench, whose port monitor
+takes a request that only a store waiting for room waits on as of unclear
+cause. It ran with ``MUTANT_JOBS=2`` and one eqy worker
+(``MUTANT_EQY_JOBS=1``) on the shared 8-core machine and took 607 s. Every
 row was planted on the line it names and every baseline passed.
 
 .. list-table::
@@ -2592,8 +2594,37 @@ The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
 alike. Its check expected one more late prefetch than counter 61 showed,
 because the port monitor took a hardware prefetch as the request of a store
 that never joined it. The monitor now takes such a request as of unclear
-cause (Monitor at the ports), and the test passes, but the rows name its
-load-only form, against which they were run.
+cause (Monitor at the ports), and the test passes in both simulators
+(``make test-top-poppy`` and ``make test-top-verilator`` with
+``TEST_FILTER='^pf_room_pressure'``, seed 1). We then ran it against rows
+57, 58, 61 and 63 in the team simulator, with a copy of the table that names
+it for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - ``pf_room_pressure``
+     - ``pf_room_pressure_loads``
+   * - 57
+     - killed by ``GivebackOfRecordedTake``
+     - killed by ``GivebackOfRecordedTake``
+   * - 58
+     - killed by ``HwHadRoom``
+     - killed by ``HwHadRoom``
+   * - 61
+     - killed by ``S2PrefetchMissRoom`` and then the cycle watchdog
+     - killed by ``S2PrefetchMissRoom`` and then the cycle watchdog
+   * - 63
+     - survives, counter 61 at 516 late prefetches against 517 without the
+       fault
+     - killed, counter 61 at 728 where the ports show at least 735
+
+Row 63 survives ``pf_room_pressure`` because the counter check now allows
+as many prefetches that were never late as there were passes whose miss went
+out as a demand's (44 in this run), so a count a few short still passes. The
+load-only form sends no request of unclear cause and keeps the exact bound.
+The four rows therefore keep naming ``pf_room_pressure_loads``.
 
 Row 60's proof reads the pipeline of the formal build (two threads, two sets,
 two ways, two MSHRs) without the prefetcher, with every input free. The
@@ -2628,12 +2659,13 @@ shared machine. Every baseline passed.
        ``HeldPrefetchWaits``
 
 The new tests also passed in Verilator (``make test SIM=verilator``), but
-for ``pf_room_pressure``, which failed there on the same count. The other
-rows drawn or moved since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34,
-35, 38, 39, 45, 46, 47, 52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
-whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
-machine, and we did not have that time for all of them. The proofs (rows 9,
-36, 43 and 60) do not depend on the simulator.
+for ``pf_room_pressure``, which failed there on the same count before the
+monitor's rule for a store waiting for room. The other rows drawn or moved
+since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34, 35, 38, 39, 45, 46,
+47, 52, 53, 59 and 64) were not run in Verilator. Each of their runs builds
+the whole testbench, which took 11 minutes at ``-O0`` with one job on the
+shared machine, and we did not have that time for all of them. The proofs
+(rows 9, 36, 43 and 60) do not depend on the simulator.
 
 The rows below survived the tests first written for them before the
 prefetcher and are settled as shown. Every other row is killed by the test it
