@@ -472,11 +472,11 @@ Mutants and test bugs
   ``pf_mshr_room`` itself pass on it.
 - The last run of the whole table (54 rows) was in the team simulator on the
   present design, with 48 rows killed, 4 proved equivalent and 2 waived. In
-  Verilator, rows 1, 10, 23, 35 and 45 to 49 were run on the present
-  design, and rows 2, 3, 7, 12, 40 to 42, 50, 51, 54 to 58 and 61 to 63 on
-  the design before the ``PrefetchAge`` parameter, which at its default
-  changes no logic. Rows 16, 21, 31, 32, 34, 38, 39, 52, 53, 59 and 64,
-  drawn or moved since the prefetcher, were run in the team simulator only.
+  Verilator, rows 1, 10, 21, 23, 35, 45 to 49, 53 and 64 were run on the
+  present design, and rows 2, 3, 7, 12, 40 to 42, 50, 51, 54 to 58 and 61
+  to 63 on the design before the ``PrefetchAge`` parameter, which at its
+  default changes no logic. Rows 16, 31, 32, 34, 38, 39, 52 and 59, drawn or
+  moved since the prefetcher, were run in the team simulator only.
   Each Verilator run of a top-level test builds the whole testbench, and we
   did not have the time for all of them (Marikina-L1D verification,
   Mutants).

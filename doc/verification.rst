@@ -2657,17 +2657,17 @@ shared machine. Every baseline passed.
        lines, built with the Makefile's own Verilator options
      - both killed, 48 by the testbench's room model and 49 by
        ``HeldPrefetchWaits``
-   * - 1, 10, 23, 35, 45 to 47
-     - ``forward``, ``rv2_case5_merged_park`` and ``pf_useful_count`` on the
-       present design
-     - every row killed, 10 by the cycle watchdog and 35 by
-       ``NoParkWhileParked``
+   * - 1, 10, 21, 23, 35, 45 to 47, 53, 64
+     - ``forward``, ``hit_miss``, ``rv2_case5_merged_park``,
+       ``pf_useful_count``, ``amo`` and ``merge`` on the present design
+     - every row killed, 10 by the cycle watchdog, 21 by
+       ``DoneIsDrainingHead`` and 35 by ``NoParkWhileParked``
 
 The new tests also passed in Verilator (``make test SIM=verilator``), but
 for ``pf_room_pressure``, which failed there on the same count before the
 monitor's rule for a store waiting for room. The other rows drawn or moved
-since the prefetcher (16, 21, 31, 32, 34, 38, 39, 52, 53, 59 and 64) were
-not run in Verilator. Each of their runs builds the whole testbench, which
+since the prefetcher (16, 31, 32, 34, 38, 39, 52 and 59) were not run in
+Verilator. Each of their runs builds the whole testbench, which
 took 11 minutes at ``-O0`` with one job on the shared machine, and we did
 not have that time for all of them. The proofs (rows 9, 36, 43 and 60) do
 not depend on the simulator.
