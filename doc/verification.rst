@@ -3156,7 +3156,9 @@ whose line has moved, and prints. The miss queue, write-half room and
 prefetcher changes moved 16 rows in this way (2, 3, 7, 9, 10, 12, 16, 21,
 23, 31, 32, 34, 35, 36, 38 and 39). The formatter realigned the line of row
 1 (``written_valid_o`` of the side unit), so the row takes its present
-spacing in its old and new text with the same statement and fault.
+spacing in its old and new text with the same statement and fault. The
+``PrefetchAge`` parameter of the miss queue later moved rows 48 and 49 down
+by four lines, and no other row's line changed.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` with
 ``dv/mutants/run_mutants.sh``. It applies each row to its own copy, runs each
@@ -3179,11 +3181,42 @@ needs the units around the module reads the whole mutated copy from the
 Results
 ~~~~~~~
 
-We ran every row of the present table with ``make mutants MUTANT_SELECT=all
+Every row is marked for CI, so ``make mutants`` runs the whole table. Its
+last run was in the team simulator on the present design, the one with the
+``PrefetchAge`` parameter, and the present testbench, whose port monitor
+takes a request that only a store waiting for room waits on as of unclear
+cause. It ran with ``MUTANT_JOBS=2`` and one eqy worker
+(``MUTANT_EQY_JOBS=1``) on the shared 8-core machine and took 607 s. Every
+row was planted on the line it names and every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - rows
+     - count
+   * - killed by a failed check, assertion or error message
+     - every row not named below
+     - 40
+   * - killed by the cycle watchdog
+     - 10, 19, 21, 27, 29, 32, 35, 61
+     - 8
+   * - proved equivalent
+     - 9, 36, 43, 60
+     - 4
+   * - survived, waived
+     - 8, 30
+     - 2
+   * - survived or not judged
+     - none
+     - 0
+
+The rows first ran whole with ``make mutants MUTANT_SELECT=all
 MUTANT_JOBS=2`` in the team simulator on the design with the prefetcher
-merged. Every row was planted on the line it names. Every baseline passed,
-40 rows were killed, rows 9, 36 and 43 were proved equivalent again, rows 8
-and 30 survived as waived, and 9 of the new rows survived the test that the
+merged, before the new tests. Every row was planted on the line it names.
+Every baseline passed, 40 rows were killed, rows 9, 36 and 43 were proved
+equivalent again, rows 8 and 30 survived as waived, and 9 of the new rows
+survived the test that the
 draw named for their unit (54 to 58 and 60 to 63). Rows 53, 59 and 64 were
 killed by ``amo``, ``random_mix_1`` and ``merge``. Each survivor was then
 given a test written from Marikina-L1D interface, or a proof, and the row
@@ -3271,8 +3304,37 @@ The new tests are in ``dv/tests/mkl1_mutant_tests.svh``.
 alike. Its check expected one more late prefetch than counter 61 showed,
 because the port monitor took a hardware prefetch as the request of a store
 that never joined it. The monitor now takes such a request as of unclear
-cause (Monitor at the ports), and the test passes, but the rows name its
-load-only form, against which they were run.
+cause (Monitor at the ports), and the test passes in both simulators
+(``make test-top-poppy`` and ``make test-top-verilator`` with
+``TEST_FILTER='^pf_room_pressure'``, seed 1). We then ran it against rows
+57, 58, 61 and 63 in the team simulator, with a copy of the table that names
+it for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - ``pf_room_pressure``
+     - ``pf_room_pressure_loads``
+   * - 57
+     - killed by ``GivebackOfRecordedTake``
+     - killed by ``GivebackOfRecordedTake``
+   * - 58
+     - killed by ``HwHadRoom``
+     - killed by ``HwHadRoom``
+   * - 61
+     - killed by ``S2PrefetchMissRoom`` and then the cycle watchdog
+     - killed by ``S2PrefetchMissRoom`` and then the cycle watchdog
+   * - 63
+     - survives, counter 61 at 516 late prefetches against 517 without the
+       fault
+     - killed, counter 61 at 728 where the ports show at least 735
+
+Row 63 survives ``pf_room_pressure`` because the counter check now allows
+as many prefetches that were never late as there were passes whose miss went
+out as a demand's (44 in this run), so a count a few short still passes. The
+load-only form sends no request of unclear cause and keeps the exact bound.
+The four rows therefore keep naming ``pf_room_pressure_loads``.
 
 Row 60's proof reads the pipeline of the formal build (two threads, two sets,
 two ways, two MSHRs) without the prefetcher, with every input free. The
@@ -3300,14 +3362,25 @@ shared machine. Every baseline passed.
      - ``side_write_ways``, ``capture_own_drain``,
        ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``
      - every row killed
+   * - 48, 49
+     - unit tests ``mshr_full`` and ``pf_mshr_room`` on their present
+       lines, built with the Makefile's own Verilator options
+     - both killed, 48 by the testbench's room model and 49 by
+       ``HeldPrefetchWaits``
+   * - 1, 10, 21, 23, 35, 45 to 47, 53, 64
+     - ``forward``, ``hit_miss``, ``rv2_case5_merged_park``,
+       ``pf_useful_count``, ``amo`` and ``merge`` on the present design
+     - every row killed, 10 by the cycle watchdog, 21 by
+       ``DoneIsDrainingHead`` and 35 by ``NoParkWhileParked``
 
 The new tests also passed in Verilator (``make test SIM=verilator``), but
-for ``pf_room_pressure``, which failed there on the same count. The other
-rows drawn or moved since the prefetcher (1, 10, 16, 21, 23, 31, 32, 34,
-35, 38, 39, 45, 46, 47, 52, 53, 59 and 64) were not run in Verilator. Each of their runs builds the
-whole testbench, which took 11 minutes at ``-O0`` with one job on the shared
-machine, and we did not have that time for all of them. The proofs (rows 9,
-36, 43 and 60) do not depend on the simulator.
+for ``pf_room_pressure``, which failed there on the same count before the
+monitor's rule for a store waiting for room. The other rows drawn or moved
+since the prefetcher (16, 31, 32, 34, 38, 39, 52 and 59) were not run in
+Verilator. Each of their runs builds the whole testbench, which
+took 11 minutes at ``-O0`` with one job on the shared machine, and we did
+not have that time for all of them. The proofs (rows 9, 36, 43 and 60) do
+not depend on the simulator.
 
 The rows below survived the tests first written for them before the
 prefetcher and are settled as shown. Every other row is killed by the test it
