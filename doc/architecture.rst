@@ -439,6 +439,23 @@ victim is marked evicting, and an eviction read moves it to a write-back
 buffer. An MSHR sends its request only once its way is reserved and any dirty
 victim is in a write-back buffer, so fill data never waits for space.
 
+A queued upgrade can lose its line in S before it is granted an MSHR. The S1
+match reports such an entry as SM_A, as it does for the pass right behind the
+upgrade's own S2, and the removals act on it as follows:
+
+- A SnpUnique writes the way I and keeps its reserved bit set. Its line
+  removal clears the entry's upgrade bit, so the entry is granted as a
+  ReadUnique into the reserved way, as an MSHR in SM_A continues as IM_D. A
+  removal in the grant cycle itself is applied by the MSHR file to its new
+  entry. The fill clears the reserved bit.
+- A sweep, including the way-disable sweep, and maintenance by set and way or
+  by address skip the line, as they do under an MSHR in SM_A. The upgrade goes
+  on as a CleanUnique, and the walk or the CBO tries the line again, skipping
+  it until the MSHR has completed. No way is emptied.
+- A tag parity drop leaves the way neither reserved nor, when the dropping
+  pass was for the upgrade's own line, out of victim choice. This is a known
+  fault (Marikina-L1D known issues, Not built or not run).
+
 Both beats of a CompData are collected in one of two fill line buffers. One
 fill pass writes data, tag and state, captures the addressed word for every
 thread parked on the line, and wakes the waiters. CompAck follows, and the

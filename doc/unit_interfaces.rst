@@ -405,6 +405,12 @@ the cycle. A store that joins the line, or a removal of the line's copy, in
 the grant cycle is applied by the MSHR to its new entry, as to the entries it
 already holds. This keeps the S2 events off the grant path.
 
+A removal of a waiting upgrade's line clears the entry's upgrade bit. The
+entry is then granted as a miss into the same way, which asks for ReadUnique
+because its kind wants ownership. ``upgrade_ways_o`` stops naming the way, and
+from then on only the reserved bit that a SnpUnique leaves in the line state
+keeps it out of victim choice.
+
 A miss with ``hw`` set makes a ``hw_only`` entry, and its MSHR inherits the
 mark. Any other miss that joins the entry or MSHR clears it, and
 ``miss_match_o.hw_only`` shows it to S1. An entry's class in MSHR allocation
