@@ -617,6 +617,16 @@ Formal
   alone can fail ``DisabledGivebackIgnored``. It was seen to fail on a fault
   that keeps a disabled thread's entries (Marikina-L1D verification,
   Prefetcher unit alone).
+- The stream table model of ``prefetch_unit`` was written with
+  ``rtl/mkl1_prefetch.sv`` open, and its candidate choice, eligibility test
+  and round robin repeat the unit's code line for line under other names.
+  ``UnitMatchesModel`` therefore shows that the unit matches that
+  transcription, not an independent reading of Marikina-L1D unit
+  interfaces, section Prefetcher. A slip common to both would pass it. The
+  independent checks of those rules are the port properties of the same
+  task (``OfferHasRoom`` and the give-back properties, stated from the port
+  history) and the prefetcher unit testbench, whose model was written from
+  the specification alone.
 - The properties of ``prefetch_unit`` are also written as concurrent
   assertions, and the harness elaborates without its formal define in
   Verilator and slang. No testbench instantiates it, so they have not run in

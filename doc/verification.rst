@@ -1425,8 +1425,10 @@ With the monitor as it stands we ran every test whose name begins with
 ``pf_`` or ``room_``, 35 top-level tests and four miss queue unit tests
 (``make test TEST_FILTER='^(pf_|room_)'``, with and without
 ``SIM=verilator``). All pass in both simulators but ``pf_join_class_alone``
-and ``pf_stress_errors_alias``, whose faults lie outside the monitor
-(Marikina-L1D known issues), and no run reported a monitor error. The skip
+and ``pf_stress_errors_alias``, whose failures there lay outside the
+monitor, and no run reported a monitor error. Both pass on the merged
+design, the first under the rule for a core prefetch behind a CBO of its
+line and the second with the line properties' rule for a bad tag. The skip
 check met at most three demand misses behind a prefetch two strides ahead
 in any run, all excused. On the monitor before its rule for a store
 waiting for room, ``model_prefetch_late_join``, ``prefetch_queue_full`` and
