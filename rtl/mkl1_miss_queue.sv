@@ -231,7 +231,8 @@ module mkl1_miss_queue
   always_comb begin
     for (int unsigned n = 0; n < NumEntries; n++) begin
       upgrade_now[n] = entry_q[n].upgrade && !(line_removed_valid_i && entry_q[n].pending
-          && entry_q[n].line == line_removed_i.line);
+          && entry_q[n].way == line_removed_i.way
+          && (set_idx_t'(entry_q[n].line[SetIdxWidth-1:0]) & SetMask) == line_removed_i.set);
       own_now[n] = entry_q[n].own || (miss_valid_i && pending_hit[n] && joins_unique(miss_i.kind));
       hw_only_now[n] = entry_q[n].hw_only &&
           !(miss_valid_i && line_hit[n] && !is_prefetch(miss_i.kind));
@@ -569,11 +570,12 @@ module mkl1_miss_queue
   assign mshr_wake_valid_o = wake_valid_q;
   assign mshr_wake_o = wake_q;
 
-  // Release goes by line, and a removal names its line
+  // Release goes by line. A removal goes by set and way, because a tag parity
+  // drop cannot name the line it drops.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
   assign unused_fields = ^{
-    fill_done_i.mshr, fill_done_i.buffer, fill_done_i.with_data, line_removed_i.set, line_removed_i.way
+    fill_done_i.mshr, fill_done_i.buffer, fill_done_i.with_data, line_removed_i.line
   };
   // verilator lint_on UNUSEDSIGNAL
 

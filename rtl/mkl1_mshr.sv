@@ -175,7 +175,8 @@ module mkl1_mshr
 
   assign alloc_joined = arrive_unique && miss_i.line == alloc_i.line;
   assign alloc_any_joined = arrive_join && miss_i.line == alloc_i.line;
-  assign alloc_removed = line_removed_valid_i && alloc_i.upgrade && line_removed_i.line == alloc_i.line;
+  assign alloc_removed = line_removed_valid_i && alloc_i.upgrade && line_removed_i.way == alloc_i.way
+      && (set_idx_t'(alloc_i.line[SetIdxWidth-1:0]) & SetMask) == line_removed_i.set;
 
   always_comb begin
     new_mshr = '0;
@@ -275,7 +276,8 @@ module mkl1_mshr
       end
 
       // A removed copy turns the upgrade into IM_D in the same way
-      if (line_removed_valid_i && mshr_q[i].present && mshr_q[i].line == line_removed_i.line) begin
+      if (line_removed_valid_i && mshr_q[i].present && mshr_q[i].way == line_removed_i.way
+          && (set_idx_t'(mshr_q[i].line[SetIdxWidth-1:0]) & SetMask) == line_removed_i.set) begin
         mshr_d[i].present = 1'b0;
         mshr_d[i].own = 1'b1;
       end
@@ -372,8 +374,8 @@ module mkl1_mshr
     end
   end
 
-  // Arrivals and allocations are matched by line, and fills and removals by
-  // MSHR index or line alone
+  // Arrivals and allocations are matched by line, fills by MSHR index or line
+  // alone, and removals by set and way
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
   assign unused_fields = ^{
@@ -394,8 +396,7 @@ module mkl1_mshr
     fill_done_i.buffer,
     fill_done_i.with_data,
     fill_done_i.set,
-    line_removed_i.set,
-    line_removed_i.way
+    line_removed_i.line
   };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -677,6 +677,7 @@ module mkl1_pipe
       .bad_line_i               (s2_tag_err_q.bad_line),
       .bad_dirty_i              (s2_tag_err_q.bad_dirty),
       .sm_a_i                   (s2_sm_a),
+      .upgrade_ways_i           (s2_res_q.upgrade_ways),
       .miss_match_i             (s2_miss_match),
       .join_i                   (s2_joined),
       .joined_hw_only_i         (s2_joined_hw_only),

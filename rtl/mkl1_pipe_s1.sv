@@ -272,6 +272,7 @@ module mkl1_pipe_s1
     result_o.parity_error = parity_ways;
     // An upgrade still in a miss queue, or leaving S2 now, counts as SM_A
     result_o.sm_a = miss_match_i.hit && miss_match_i.state == MshrSmA;
+    result_o.upgrade_ways = upgrade_ways;
     result_o.miss = miss_match_i;
     result_o.joined = miss_match_i.hit;
     result_o.wbb = wbb_match_i;
@@ -324,5 +325,10 @@ module mkl1_pipe_s1
   // A pass that read no tags (an empty slot, a fill) compares the last set
   // read against its own set's state, and its hit ways are never used
   `MKL1_ASSERT(PipeOneHitWay, reads_tags(op_i.kind) |-> $onehot0(hit_ways_o))
+
+  // A queued upgrade's way holds its line until a removal, which reserves the
+  // way for the fill and ends the upgrade in the same cycle
+  `MKL1_ASSERT(PipeUpgradeWayHeld,
+               reads_tags(op_i.kind) |-> (upgrade_ways_i & ~valid_ways & ~reserved_ways) == '0)
 
 endmodule

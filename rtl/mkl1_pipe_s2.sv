@@ -42,6 +42,7 @@ module mkl1_pipe_s2
     input line_addr_t                      bad_line_i,        // stored tag of the way reported
     input logic                            bad_dirty_i,
     input logic                            sm_a_i,
+    input way_mask_t                       upgrade_ways_i,    // queued upgrades of the set
     input miss_match_t                     miss_match_i,
     input logic                            join_i,
     input logic                            joined_hw_only_i,
@@ -704,8 +705,11 @@ module mkl1_pipe_s2
         maint_result_o.way       = way_i;
         maint_result_o.line      = line_i;
         maint_result_o.old_state = state_i;
+        // A sweep by set and way of a bad tag cannot match the upgrade's
+        // line, so a queued upgrade is also found by its way.
         if (hit_i) begin
-          if (sm_a_i || held_i[way_i] || state_i.reserved || state_i.evicting) begin
+          if (sm_a_i || upgrade_ways_i[way_i] || held_i[way_i] || state_i.reserved
+              || state_i.evicting) begin
             maint_result_o.skipped = 1'b1;
           end else if (state_i.mesi == MesiM) begin
             // A clean keeps the line M and unmarked, because the write-back
@@ -727,10 +731,12 @@ module mkl1_pipe_s2
     endcase
 
     // TAG PARITY DROP
+    // The way of a queued upgrade stays reserved, because the removal turns
+    // the upgrade into a ReadUnique that fills this way.
     if (parity_drop) begin
       state_write_valid_o  = 1'b1;
       state_write_way_o    = parity_way;
-      state_write_o        = make_state(MesiI, 1'b0, 1'b0, 1'b0);
+      state_write_o        = make_state(MesiI, upgrade_ways_i[parity_way], 1'b0, 1'b0);
       line_removed_valid_o = 1'b1;
       line_removed_o.way   = parity_way;
       sb_own_clear_valid_o = 1'b1;

@@ -700,6 +700,7 @@ package mkl1_pkg;
     line_state_t state;
     way_mask_t   parity_error;
     logic        sm_a;
+    way_mask_t   upgrade_ways;  // ways of queued upgrades in the set
     miss_match_t miss;
     logic        joined;
     wbb_match_t  wbb;

@@ -498,7 +498,7 @@ module tb_mshr
         next_mshr[i].victim = 0;
       end
       if (in_dat_valid && in_dat_mshr == mshr_idx_t'(i)) next_mshr[i].received = 1;
-      if (in_removed_valid && m.present && m.line == in_removed.line) begin
+      if (in_removed_valid && m.present && removes(in_removed, m.line, m.way)) begin
         stat_lost_upgrade++;
         next_mshr[i].present = 0;
         next_mshr[i].own = 1;
@@ -520,13 +520,13 @@ module tb_mshr
     if (alloc_fire) begin
       model_mshr_t m = '{default: 0};
       if ((unique_join && in_miss.line == cand.line)
-          || (in_removed_valid && cand.upgrade && in_removed.line == cand.line)) begin
+          || (in_removed_valid && cand.upgrade && removes(in_removed, cand.line, cand.way))) begin
         stat_grant_event++;
       end
       m.valid = 1;
       m.line = cand.line;
       m.way = cand.way;
-      m.present = cand.upgrade && !(in_removed_valid && in_removed.line == cand.line);
+      m.present = cand.upgrade && !(in_removed_valid && removes(in_removed, cand.line, cand.way));
       m.own = cand.own || cand.upgrade || (unique_join && in_miss.line == cand.line);
       m.victim = cand.victim_dirty && !cand.upgrade;
       m.victim_line = cand.victim_line;
@@ -549,7 +549,7 @@ module tb_mshr
           continue;
         end
         if (e.wbb_wait && in_wbb_free[e.wbb]) e.wbb_wait = 0;
-        if (in_removed_valid && e.primary_wait && e.upgrade && e.line == in_removed.line) begin
+        if (in_removed_valid && e.primary_wait && e.upgrade && removes(in_removed, e.line, e.way)) begin
           e.upgrade = 0;
         end
         if (unique_join && e.primary_wait && e.line == in_miss.line) e.own = 1;
@@ -715,6 +715,12 @@ module tb_mshr
 
   function automatic set_idx_t set_of(line_addr_t line);
     return set_idx_t'(line[SetIdxWidth-1:0]) & set_idx_t'(NumSets - 1);
+  endfunction
+
+  // A removal names the set and way it empties, since a tag parity drop
+  // cannot name its line
+  function automatic bit removes(line_ref_t removed, line_addr_t line, way_idx_t way);
+    return removed.set == set_of(line) && removed.way == way;
   endfunction
 
   function automatic line_addr_t pool_line(int k);

@@ -64,6 +64,8 @@ module tb_pipe;
   way_mask_t repl_valid_ways, repl_exclude;
   way_idx_t repl_victim, touch_way;
   logic repl_none, touch_valid;
+  logic sweep_valid = 1'b0;
+  maint_req_t sweep = '0;
   logic sweep_ready, maint_result_valid;
   maint_result_t maint_result;
   set_idx_t state_set = '0;
@@ -97,6 +99,26 @@ module tb_pipe;
   miss_match_t miss_match;
 
   assign miss_match = match_on && miss_line == match_line ? match_value : '0;
+
+  // Queued upgrade: one entry, ended by a removal of its set and way
+  logic upgrade_on = 1'b0;
+  set_idx_t upgrade_set;
+  set_idx_t upgrade_entry_set = '0;
+  way_idx_t upgrade_entry_way = '0;
+  way_mask_t upgrade_ways;
+  line_ref_t last_removed = '0;
+
+  assign upgrade_ways = upgrade_on && upgrade_set == upgrade_entry_set ?
+      way_mask_t'(1) << upgrade_entry_way : '0;
+
+  always @(posedge clk) begin
+    if (line_removed_valid) begin
+      last_removed <= line_removed;
+      if (line_removed.set == upgrade_entry_set && line_removed.way == upgrade_entry_way) begin
+        upgrade_on <= 1'b0;
+      end
+    end
+  end
 
   initial begin
     for (int thread = 0; thread < MaxThreads; thread++) begin
@@ -160,8 +182,8 @@ module tb_pipe;
       .miss_o                   (miss),
       .prefetch_drop_o          (prefetch_drop),
       .mshr_info_i              (mshr_info),
-      .upgrade_set_o            (),
-      .upgrade_ways_i           ('0),
+      .upgrade_set_o            (upgrade_set),
+      .upgrade_ways_i           (upgrade_ways),
       .wbb_match_line_o         (wbb_line),
       .wbb_match_i              ('0),
       .fill_valid_i             (fill_valid),
@@ -215,8 +237,8 @@ module tb_pipe;
       .repl_touch_valid_o       (touch_valid),
       .repl_touch_set_o         (touch_set),
       .repl_touch_way_o         (touch_way),
-      .sweep_valid_i            (1'b0),
-      .sweep_i                  ('0),
+      .sweep_valid_i            (sweep_valid),
+      .sweep_i                  (sweep),
       .sweep_ready_o            (sweep_ready),
       .maint_result_valid_o     (maint_result_valid),
       .maint_result_o           (maint_result),
@@ -1185,6 +1207,141 @@ module tb_pipe;
     lr_events(3'd5, addr_of(line, 2, 0), SizeDouble, 1'b1, "LR of a poisoned word of the reserved line");
   endtask
 
+  // Generate blocks take constant indices only
+  task automatic flip_tag_bit(set_idx_t set, way_idx_t way);
+    case (way)
+      3'd0: dut.u_tags.g_way[0].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd1: dut.u_tags.g_way[1].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd2: dut.u_tags.g_way[2].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd3: dut.u_tags.g_way[3].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd4: dut.u_tags.g_way[4].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd5: dut.u_tags.g_way[5].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      3'd6: dut.u_tags.g_way[6].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+      default: dut.u_tags.g_way[7].g_used.u_ram.g_flops.mem_q[set][0] ^= 1'b1;
+    endcase
+  endtask
+
+  // A tag parity drop of a queued upgrade's way, by a pass for the upgrade's
+  // own line and by a pass for another line of the set. The removal must end
+  // the upgrade and leave the way invalid and reserved for its ReadUnique
+  // (Marikina-L1D protocol, Decisions), so a miss of another line in the set
+  // must not take it even when it is the only invalid way.
+  task automatic upgrade_parity_drop(set_idx_t set, way_idx_t way, line_addr_t pass_line,
+                                     string what);
+    line_addr_t line;
+    core_rsp_t rsp;
+    logic on_time;
+    logic seen;
+    way_idx_t victim;
+    int removed;
+    line = {30'h0b00, 6'd0, set};
+    for (int other = 0; other < Ways; other++) begin
+      if (other != int'(way)) install({30'h0b10 + 30'(other), 6'd0, set}, way_idx_t'(other), MesiE);
+    end
+    install(line, way, MesiS);
+    upgrade_entry_set = set;
+    upgrade_entry_way = way;
+    upgrade_on = 1'b1;
+    match_line = line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.state = MshrSmA;
+    match_on = 1'b1;
+
+    flip_tag_bit(set, way);
+    removed = removals;
+    access (3'd6, OpLoad, addr_of(pass_line, 0, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    repeat (2) @(negedge clk);
+    check(on_time && rsp.outcome == OutReplay, $sformatf("%s: pass not replayed", what));
+    check(removals == removed + 1 && last_removed.set == set && last_removed.way == way,
+          $sformatf("%s: no removal of set %0d way %0d", what, set, way));
+    check(!upgrade_on, $sformatf("%s: upgrade not ended", what));
+    state_set = set;
+    #1;
+    check(state_read[way].mesi == MesiI && state_read[way].reserved,
+          $sformatf("%s: way %0d not left invalid and reserved", what, way));
+    flip_tag_bit(set, way);
+    match_on = 1'b0;
+
+    seen = 1'b0;
+    victim = way;
+    fork
+      access (3'd7, OpLoad, addr_of({30'h0b20, 6'd0, set}, 0, 0), SizeDouble, 1'b0, '0, rsp,
+              on_time);
+      begin
+        repeat (6) begin
+          @(negedge clk);
+          if (miss_valid) begin
+            seen = 1'b1;
+            victim = miss.way;
+          end
+        end
+      end
+    join
+    check(seen && victim != way,
+          $sformatf("%s: miss of another line took way %0d of the ReadUnique", what, victim));
+  endtask
+
+  // A set and way invalidate of a queued upgrade's way whose tag fails parity
+  // reads another line, and must still skip the way and keep the upgrade
+  task automatic upgrade_bad_tag_sweep(set_idx_t set, way_idx_t way);
+    line_addr_t line;
+    logic seen;
+    maint_result_t result;
+    int removed;
+    line = {30'h0b40, 6'd0, set};
+    install(line, way, MesiS);
+    upgrade_entry_set = set;
+    upgrade_entry_way = way;
+    upgrade_on = 1'b1;
+    match_line = line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.state = MshrSmA;
+    match_on = 1'b1;
+    flip_tag_bit(set, way);
+    removed = removals;
+    seen = 1'b0;
+    result = '0;
+    sweep = '{by_addr: 1'b0, kind: MaintInval, line: '0, set: set, way: way};
+    fork
+      begin
+        @(negedge clk);
+        sweep_valid = 1'b1;
+        #1;
+        while (!sweep_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        sweep_valid = 1'b0;
+      end
+      begin
+        repeat (8) begin
+          @(negedge clk);
+          if (maint_result_valid && !seen) begin
+            seen = 1'b1;
+            result = maint_result;
+          end
+        end
+      end
+    join
+    check(seen && result.skipped, "bad-tag sweep: way of a queued upgrade not skipped");
+    check(removals == removed && upgrade_on, "bad-tag sweep: upgrade's line removed");
+    state_set = set;
+    #1;
+    check(state_read[way].mesi == MesiS, "bad-tag sweep: way of a queued upgrade written");
+    flip_tag_bit(set, way);
+    match_on = 1'b0;
+    upgrade_on = 1'b0;
+  endtask
+
+  task automatic test_upgrade_parity_drop();
+    upgrade_parity_drop(6'd50, 3'd3, {30'h0b00, 6'd0, 6'd50}, "own line");
+    upgrade_parity_drop(6'd51, 3'd5, {30'h0b30, 6'd0, 6'd51}, "other line");
+    upgrade_bad_tag_sweep(6'd52, 3'd2);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1206,6 +1363,7 @@ module tb_pipe;
     test_prefetched_upgrade();
     test_late_join();
     test_lr_error();
+    test_upgrade_parity_drop();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
