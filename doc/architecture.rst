@@ -451,10 +451,22 @@ upgrade's own S2, and the removals act on it as follows:
 - A sweep, including the way-disable sweep, and maintenance by set and way or
   by address skip the line, as they do under an MSHR in SM_A. The upgrade goes
   on as a CleanUnique, and the walk or the CBO tries the line again, skipping
-  it until the MSHR has completed. No way is emptied.
-- A tag parity drop leaves the way neither reserved nor, when the dropping
-  pass was for the upgrade's own line, out of victim choice. This is a known
-  fault (Marikina-L1D known issues, Not built or not run).
+  it until the MSHR has completed. No way is emptied. A sweep by set and way
+  of a line whose tag fails parity reads another line, so S2 also skips any
+  way that a queued upgrade of the set holds.
+- A tag parity drop by a core access or a snoop lookup writes the way I and
+  keeps it reserved when a queued upgrade of the set holds it, whether the
+  dropping pass was for the upgrade's own line or for another line. The entry
+  is then granted as a ReadUnique into the reserved way, as after a SnpUnique.
+
+S1 passes the ways of the set's queued upgrades (``upgrade_ways_o`` of the
+miss queues) to S2 with its result, so no compare against the queued lines
+is added. The miss queues and the MSHR file match a removal by its set and
+way rather than by its line, because a parity drop cannot name the line it
+drops. A line occupies exactly one way, so both rules agree for every other
+removal. An assertion in S1 checks that every way named by a queued upgrade
+is still valid or reserved. The way-disable walker waits on a reserved way,
+so a disable of the way also waits for the fill.
 
 Both beats of a CompData are collected in one of two fill line buffers. One
 fill pass writes data, tag and state, captures the addressed word for every

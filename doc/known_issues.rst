@@ -4,10 +4,13 @@ Marikina-L1D known issues
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
 Nothing here is known to corrupt data or hang the block in the tests we run.
-By reasoning, a tag parity error on the way of a queued upgrade can lose a
-line (Not built or not run).
-Release 1.0 had one fault of each kind, both fixed now (Marikina-L1D
-architecture, Write-half room and Misses, MSHRs and fills). With AMOs of
+Release 1.0 had two faults that could corrupt data and one that could hang
+the block, all fixed now (Marikina-L1D architecture, Write-half room and
+Misses, MSHRs and fills). A tag parity drop of the way of an upgrade still
+waiting in its miss queue left the way unreserved, so a miss of another line
+could take it while the entry filled it as a ReadUnique, and one of the two
+lines was lost. The drop now keeps the way reserved, and ``tb_pipe`` checks
+it in both simulators. With AMOs of
 three or more threads on one word group, the side unit's write-half queue
 was pushed while full, which wrote over a queued write half and lost an
 AMO's store. The core's ready now falls a cycle ahead while the queue has no
@@ -156,29 +159,6 @@ Not built or not run
   is pending at a time. A second bad tag under another SM_A MSHR is reported
   at once and written by the fill pass of its Comp, and a new error in the
   same tag before that Comp is not reported.
-- A tag parity drop of the way of an upgrade that still waits in its miss
-  queue does not reserve the way, which Marikina-L1D protocol (Decisions)
-  requires. Only SM_A MSHRs have their tag stand in for a bad stored tag, so
-  a core access or a missing snoop lookup of the set writes the way I with
-  its reserved bit clear, and the line removal names the line of that pass.
-  When the pass was for the upgrade's own line, the entry loses its upgrade
-  bit and is granted as a ReadUnique into the way, which is then an invalid
-  way that any miss of another line of the set takes first as its victim.
-  Both fills write that way, and the second replaces the first line without
-  an eviction, so the first line is lost, with its data once a store has
-  drained into it. When the pass was for another line, the entry stays an
-  upgrade, keeps the way out of victim choice and sends a CleanUnique for the
-  dropped copy, which the home answers with Comp or CompData M (Marikina-L1D
-  interface, L2 links). In both cases the way-disable walker finds the way
-  empty, so a disable of it, a retirement for repeated tag errors included,
-  can end before the fill.
-  A set and way sweep of a way whose tag fails parity reads the wrong line
-  and ends as in the second case. This was found by reading the RTL and has
-  not been run. A test that could show it holds a store's upgrade of a line
-  in its miss queue behind busy MSHRs, plants a tag error on that line's
-  way, lets another thread load the line and then misses on another line of
-  the set before the MSHRs free. The fix is left for later because the
-  present RTL has been laid out and signed off.
 
 Checks that leave gaps
 ----------------------

@@ -172,7 +172,8 @@ core slot that no sweep or maintenance request takes.
      - out
      - ``line_ref_t``
      - S2 event: a valid line left the array or lost E/M (snoop, eviction,
-       sweep, maintenance, parity error). Reservations on it clear.
+       sweep, maintenance, parity error). Reservations on it clear. Set and
+       way are exact. A parity drop gives the line of the dropping pass.
    * - ``rsv_set_valid_o``, ``rsv_set_thread_o``, ``rsv_set_line_o``
      - out
      - ``thread_id_t``, ``line_addr_t``
@@ -405,11 +406,13 @@ the cycle. A store that joins the line, or a removal of the line's copy, in
 the grant cycle is applied by the MSHR to its new entry, as to the entries it
 already holds. This keeps the S2 events off the grant path.
 
-A removal of a waiting upgrade's line clears the entry's upgrade bit. The
+A removal clears the upgrade bit of a waiting entry whose set and way it
+names, and the MSHR file ends an upgrade in the same way. The line is not
+compared, because a tag parity drop names the line of the dropping pass. The
 entry is then granted as a miss into the same way, which asks for ReadUnique
 because its kind wants ownership. ``upgrade_ways_o`` stops naming the way, and
-from then on only the reserved bit that a SnpUnique leaves in the line state
-keeps it out of victim choice.
+from then on only the reserved bit that a SnpUnique or a tag parity drop
+leaves in the line state keeps it out of victim choice.
 
 A miss with ``hw`` set makes a ``hw_only`` entry, and its MSHR inherits the
 mark. Any other miss that joins the entry or MSHR clears it, and

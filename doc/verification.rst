@@ -1151,6 +1151,11 @@ Misses, MSHRs and fills) are each shown by a unit test:
    * - a join of a ``hw_only`` MSHR is late, a join of another MSHR is not,
        and a fill offered as prefetched after a join leaves the line unmarked
      - ``tb_pipe``
+   * - a tag parity drop of a queued upgrade's way, by a pass for its own line
+       or for another line, leaves the way I and reserved and ends the
+       upgrade, so a miss of another line takes another way. A sweep by set
+       and way of such a way with a bad tag skips it
+     - ``tb_pipe``
    * - ``hw_only`` is set by a hardware miss and cleared by a join of the
        entry or of its MSHR
      - ``pf_hw_entries``

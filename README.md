@@ -15,6 +15,7 @@ We have since found these faults of release 1.0, and each is fixed:
 | the prefetch room was written from the miss queue a cycle late, without the miss that arrived in that cycle | a prefetch could take an MSHR that the rule keeps free (time only) | design review (R4-2) | the room counts that miss; unit tests `mshr_full` and `mshr_small` |
 | a core prefetch dropped in S2 was not counted | counter 54 stayed at zero, so a dropped PREFETCH.W looked kept | following up a PREFETCH.W that seemed kept while every MSHR was busy | the drop is counted; `room_prefetch_busy` |
 | the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
+| a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` |
 
 Every queue and table that takes pushes was also checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
