@@ -3,9 +3,9 @@ Marikina-L1D known issues
 
 This is the one list of what fails, what misses its target, what is not
 built or not run, and what our checks leave open, each with its reason.
-Nothing here is known to corrupt data or hang the block in the tests we run.
-By reasoning, a tag parity error on the way of a queued upgrade can lose a
-line (Not built or not run).
+Only the tag parity fault under a queued upgrade (Not built or not run) is
+known to corrupt data in the tests we run, and ``tag_parity_queued_upgrade``
+shows it (Tests that fail). Nothing here is known to hang the block.
 Release 1.0 had one fault of each kind, both fixed now (Marikina-L1D
 architecture, Write-half room and Misses, MSHRs and fills). With AMOs of
 three or more threads on one word group, the side unit's write-half queue
@@ -21,6 +21,22 @@ queued for 64 cycles is now served as an ownership request, and
 
 Tests that fail
 ---------------
+
+- ``tag_parity_queued_upgrade`` (seed 1) loses a store in 18 of its 24
+  rounds, which shows the tag parity fault under a queued upgrade (Not
+  built or not run) at the ports. In round 0 the store of thread 0 to line
+  ``00000090c08`` waits as an upgrade, thread 1's load meets the bad tag,
+  and threads 2 and 3 then miss on two new lines of the set. The line's
+  ReadUnique goes out at cycle 588, and neither new line is filled before
+  it. After a FENCE of every thread, thread 3's load of thread 2's new line
+  (``00000244c200``) returns the store's data ``18f3cea9845f3a15`` at cycle
+  692 where the home's value is expected, and at cycle 734 thread 2's load
+  of the stored word returns the home's old ``bc5d1d12b1dce7ef`` where the
+  store's data is expected. The loads after the final flush of the
+  whole cache show the same loss. ``SideWriteOwnsLine`` fails first, at
+  cycle 642, in both simulators, and Verilator stops there. The six rounds
+  with three of the thread's own stores queued ahead of the upgrade send
+  the line as a ReadShared for the load and keep the store.
 
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home

@@ -492,6 +492,17 @@ flipped value at the ports.
        back-to-back lookups. Both tags are rewritten, neither line is read
        again, both stores are kept and two errors of kind 3 are reported
      - –
+   * - ``tag_parity_queued_upgrade``
+     - a store's upgrade of a line in S waits in its miss queue behind 16
+       MSHRs held by the home, a tag error is planted in the line's way,
+       another thread loads the line and two threads then miss on new lines
+       of its set. After a FENCE, and after a flush of the whole cache, the
+       store must be seen. 24 rounds sweep the gap before the misses, the
+       way, the parity bit, the release spacing and the stores queued ahead
+       of the upgrade. All 24 reach the window (the line's request goes out
+       after the load and both misses), none with a line of the set filled
+       before that request. Fails as listed in Marikina-L1D known issues
+     - –
    * - ``err_retire``
      - threshold 4 written with a low-byte strobe and four corrected errors in
        clean lines of way 6 while every thread runs and the peer snoops. The

@@ -2154,6 +2154,7 @@ package mkl1_tests_pkg;
 `include "mkl1_pf_monitor_tests.svh"
 `include "mkl1_mutant_tests.svh"
 `include "mkl1_pf_stress_tests.svh"
+`include "mkl1_upgrade_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2166,6 +2167,8 @@ package mkl1_tests_pkg;
       error_test = make_pf_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_stress_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_upgrade_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2294,6 +2297,7 @@ package mkl1_tests_pkg;
     add_review3_test_names(names);
     add_pf_test_names(names);
     add_pf_stress_test_names(names);
+    add_upgrade_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
