@@ -25,6 +25,22 @@ queued for 64 cycles is now served as an ownership request, and
 Tests that fail
 ---------------
 
+- ``tag_parity_queued_upgrade`` (seed 1) loses a store in 18 of its 24
+  rounds, which shows the tag parity fault under a queued upgrade (Not
+  built or not run) at the ports. In round 0 the store of thread 0 to line
+  ``00000090c08`` waits as an upgrade, thread 1's load meets the bad tag,
+  and threads 2 and 3 then miss on two new lines of the set. The line's
+  ReadUnique goes out at cycle 588, and neither new line is filled before
+  it. After a FENCE of every thread, thread 3's load of thread 2's new line
+  (``00000244c200``) returns the store's data ``18f3cea9845f3a15`` at cycle
+  692 where the home's value is expected, and at cycle 734 thread 2's load
+  of the stored word returns the home's old ``bc5d1d12b1dce7ef`` where the
+  store's data is expected. The loads after the final flush of the
+  whole cache show the same loss. ``SideWriteOwnsLine`` fails first, at
+  cycle 642, in both simulators, and Verilator stops there. The six rounds
+  with three of the thread's own stores queued ahead of the upgrade send
+  the line as a ReadShared for the load and keep the store.
+
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
   sends no snoop for a line between its CompData or Comp and the CompAck,
