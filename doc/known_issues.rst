@@ -9,8 +9,9 @@ the block, all fixed now (Marikina-L1D architecture, Write-half room and
 Misses, MSHRs and fills). A tag parity drop of the way of an upgrade still
 waiting in its miss queue left the way unreserved, so a miss of another line
 could take it while the entry filled it as a ReadUnique, and one of the two
-lines was lost. The drop now keeps the way reserved, and ``tb_pipe`` checks
-it in both simulators. With AMOs of
+lines was lost. The drop now keeps the way reserved. ``tb_pipe`` checks
+it, and ``tag_parity_queued_upgrade``, which lost a store in 18 of its 24
+rounds before the fix, passes in both simulators. With AMOs of
 three or more threads on one word group, the side unit's write-half queue
 was pushed while full, which wrote over a queued write half and lost an
 AMO's store. The core's ready now falls a cycle ahead while the queue has no
@@ -24,22 +25,6 @@ queued for 64 cycles is now served as an ownership request, and
 
 Tests that fail
 ---------------
-
-- ``tag_parity_queued_upgrade`` (seed 1) loses a store in 18 of its 24
-  rounds, which shows the tag parity fault under a queued upgrade (Not
-  built or not run) at the ports. In round 0 the store of thread 0 to line
-  ``00000090c08`` waits as an upgrade, thread 1's load meets the bad tag,
-  and threads 2 and 3 then miss on two new lines of the set. The line's
-  ReadUnique goes out at cycle 588, and neither new line is filled before
-  it. After a FENCE of every thread, thread 3's load of thread 2's new line
-  (``00000244c200``) returns the store's data ``18f3cea9845f3a15`` at cycle
-  692 where the home's value is expected, and at cycle 734 thread 2's load
-  of the stored word returns the home's old ``bc5d1d12b1dce7ef`` where the
-  store's data is expected. The loads after the final flush of the
-  whole cache show the same loss. ``SideWriteOwnsLine`` fails first, at
-  cycle 642, in both simulators, and Verilator stops there. The six rounds
-  with three of the thread's own stores queued ahead of the upgrade send
-  the line as a ReadShared for the load and keep the store.
 
 - ``reach_snoop_behind_fill`` does not reach ``SnoopBehindFill``, a snoop in
   S2 that takes the state a fill of its line wrote one cycle ahead. The home
@@ -167,6 +152,12 @@ Not built or not run
   word of a line reports only the lowest, and after SnpShared scrubs only
   that word (Marikina-L1D interface, Errors), because a pass has one report
   and one scrub. The other word keeps its error until a later read finds it.
+- The way of a queued upgrade is kept reserved at a tag parity drop only
+  from the first lookup of its set after the upgrade's own S2, which passes
+  the set's queued upgrades to S2. A stored tag that turned bad between the
+  upgrade's S2 and that next lookup, one pass of the set, would be dropped
+  unreserved as before the fix. No test or proof plants an error in that
+  window.
 - A tag parity error is acted on only by a core access and by a snoop lookup
   that misses, because the line state has one write port. A snoop lookup
   that hits another way, an ownership lookup and a sweep or maintenance

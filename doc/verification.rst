@@ -501,7 +501,10 @@ flipped value at the ports.
        way, the parity bit, the release spacing and the stores queued ahead
        of the upgrade. All 24 reach the window (the line's request goes out
        after the load and both misses), none with a line of the set filled
-       before that request. Fails as listed in Marikina-L1D known issues
+       before that request. Before the fix of the tag parity drop the store
+       was lost in the 18 rounds that send the line as a ReadUnique
+       (``SideWriteOwnsLine`` failed first, at cycle 642). It passes in both
+       simulators since
      - –
    * - ``err_retire``
      - threshold 4 written with a low-byte strobe and four corrected errors in

@@ -6,6 +6,8 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 Release 1.0 had every unit and feature of the requirements and passed its CI run and `make pnr`. Since then the block has gained the first item of the requirements' later work, a per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). It is specified in the interface and architecture documents, reviewed (PF-1 to PF-5 and AM-1 to AM-5 in the design review), and checked by its own unit testbench with a model of the stream table, top-level tests with a port monitor of every hardware prefetch, formal tasks and the pipeline protocol model. A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. The prefetcher misses its access-rate target after two attempts (1.17 times the rate with it off, against 1.5), because the main pipeline slot is full and most lines are joined late (Measured results, and Marikina-L1D known issues). The test plan also gained cover points bound into every unit, enforced by `make coverage`, and an area table per unit (`make synth-area`).
 
+The checks of the prefetcher have grown since its first build. The prefetcher unit alone is proved unbounded against a stream-table model of its own. The aging of a queued prefetch is proved on the formal build with the age cut to two cycles through the top parameter `PrefetchAge` (64 in every shipped build). Stress tests run resets at four points of a hardware prefetch, planted data and tag errors, and reconfiguration beside stride streams. The port monitor holds a thread's demand misses against its room, the pipeline protocol model runs short of MSHRs and lets a queued prefetch age, and the mutant table gained twelve rows on the lines of the prefetcher and the amended room rules. The interface now gives the rules of the prefetch counters beside a store waiting for ownership, of a core prefetch behind a CBO of its line, and of an LR that completes with the error flag. Comparing the RTL with the pipeline protocol model's rule for a queued upgrade found one more fault of release 1.0, which could lose a line after a tag parity error (below). The other faults this work found were in the reference checker and the port monitor, and each was fixed with a test that fails on the old rule (Marikina-L1D verification).
+
 We have since found these faults of release 1.0, and each is fixed:
 
 | fault | effect | found by | fix and test |
@@ -15,7 +17,7 @@ We have since found these faults of release 1.0, and each is fixed:
 | the prefetch room was written from the miss queue a cycle late, without the miss that arrived in that cycle | a prefetch could take an MSHR that the rule keeps free (time only) | design review (R4-2) | the room counts that miss; unit tests `mshr_full` and `mshr_small` |
 | a core prefetch dropped in S2 was not counted | counter 54 stayed at zero, so a dropped PREFETCH.W looked kept | following up a PREFETCH.W that seemed kept while every MSHR was busy | the drop is counted; `room_prefetch_busy` |
 | the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
-| a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` |
+| a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
 
 Every queue and table that takes pushes was also checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
@@ -93,7 +95,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 
 One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine while a layout ran beside it, took 1,684 s: lint 14 s, elab 1 s, test 266 s, coverage 669 s, mutants 200 s and formal 534 s. Its mutants step ran the table as it stood before the rows were moved to their present lines and failed on that, and `make mutants` on the present table then passed alone in 370 s. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
 
@@ -105,7 +107,7 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5, with the same figures in both simulators. The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -115,8 +117,8 @@ The target figures are of the present design, from the top-level tests of `make 
 | snoop to a dirty line, first data | within 12 cycles | worst 11 over 159 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | snoop to a held line, first data | within 24 cycles | worst 19 over 85 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on | yes | `make way-disable`, `make way-disable-pf` |
-| way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on | yes | `make way-disable`, `make way-disable-pf` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 588 to 597 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
+| way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on; 89.0% to 105.4% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.17 times (0.213 against 0.181 accesses per cycle); of the lines demands took, 0.9% were found filled, 46.7% joined late and 52.3% missed, with the main slot busy in 0.993 of cycles | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 93.1% (8 first hits and 317 late joins of 349 fills) | yes | `make perf-stride` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -341.2 ps on the full build, -217.1 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
@@ -129,13 +131,13 @@ The target figures are of the present design, from the top-level tests of `make 
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
 | layout, cells | | 285,953 after synthesis with the units kept, 330,608 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 148,180 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 635 s, with six jobs at once; 14 unread input pins of kept modules tied in the top | yes | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 712 s, with six jobs at once; 14 unread input pins of kept modules tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (741 of 750), 97.9% of branches (918 of 938) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (657 of 666), 97.7% of branches (815 of 834) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 127 of 141; the other 14 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 42 rows: 37 killed, 3 proved equivalent (rows 9, 36 and 43), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 54 rows, 27 in control and 27 in data logic: 48 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
