@@ -1016,9 +1016,9 @@ Counters wrap at 32 bits, count only while
 Area
 ----
 
-The table gives the cells, flip-flops and area of each kept unit from one
-run of ``make synth-area``, which is the synthesis step of ``make pnr``
-with every unit kept as a module, at the ASAP7 slow corner. A unit counts
+The table gives the cells, flip-flops and area of each kept unit from the
+synthesis step of one run of ``make pnr``, with every unit kept as a module,
+at the ASAP7 slow corner, tabled as ``make synth-area`` does. A unit counts
 the modules flattened into it (FIFOs, link endpoints, the RAM wrapper) and
 not the kept units below it, so the rows add up to the whole block. Area is
 the cell area of the Liberty files before placement, and the data array's
@@ -1033,125 +1033,125 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,300
+     - 7,306
      - 10
      - 32
-     - 17,485
+     - 17,486
    * - ``mkl1_tag_array``
-     - 69,701
+     - 69,245
      - 19,240
      - 0
-     - 10,460
+     - 10,387
    * - ``mkl1_store_buffer``
-     - 48,485
+     - 48,424
      - 8,338
      - 0
-     - 6,681
+     - 6,683
+   * - ``mkl1_pipe``
+     - 23,487
+     - 2,431
+     - 0
+     - 3,228
    * - ``mkl1_miss_queue``
-     - 21,945
+     - 20,696
      - 3,663
      - 0
-     - 3,271
-   * - ``mkl1_pipe``
-     - 22,889
-     - 2,423
-     - 0
-     - 3,193
+     - 3,113
    * - ``mkl1_fill_evict``
-     - 14,736
+     - 14,774
      - 3,653
      - 0
-     - 2,169
+     - 2,172
    * - ``mkl1_line_state``
-     - 14,955
+     - 15,088
      - 2,560
      - 0
-     - 2,145
+     - 2,148
+   * - ``mkl1_snoop_table``
+     - 13,573
+     - 2,327
+     - 0
+     - 1,825
    * - ``mkl1_err_status``
-     - 12,403
+     - 12,404
      - 2,708
      - 0
      - 1,797
-   * - ``mkl1_snoop_table``
-     - 12,908
-     - 2,327
-     - 0
-     - 1,774
    * - ``mkl1_mshr``
-     - 10,196
+     - 9,484
      - 1,566
      - 0
-     - 1,450
+     - 1,369
    * - ``mkl1_prefetch``
-     - 7,662
+     - 7,641
      - 1,494
      - 0
-     - 1,209
+     - 1,211
    * - ``mkl1_pipe_rmw``
-     - 6,849
+     - 6,911
      - 1,517
      - 0
-     - 1,138
+     - 1,143
    * - ``mkl1_pipe_capture``
-     - 7,873
+     - 7,957
      - 904
      - 0
-     - 1,125
+     - 1,140
    * - ``mkl1_thread_ctrl``
-     - 7,223
+     - 7,144
      - 1,430
      - 0
-     - 999
+     - 994
    * - ``mkl1_pipe_s2``
-     - 6,178
+     - 6,279
      - 71
      - 0
-     - 695
+     - 702
    * - ``mkl1_reconfig``
-     - 3,408
+     - 3,384
      - 920
      - 0
-     - 579
+     - 575
    * - ``mkl1_atomics``
-     - 3,062
+     - 3,066
      - 344
      - 0
-     - 389
+     - 387
    * - ``mkl1_replace``
-     - 2,101
+     - 2,052
      - 448
      - 0
-     - 324
+     - 322
    * - ``mkl1_apb_regs``
-     - 2,219
+     - 2,217
      - 197
      - 0
      - 318
    * - ``mkl1_coh_links``
-     - 1,765
+     - 1,764
      - 444
      - 0
-     - 275
+     - 274
    * - ``mkl1_pipe_arb``
-     - 1,133
+     - 1,211
      - 13
      - 0
-     - 122
+     - 125
    * - ``mkl1_coherence``
-     - 675
+     - 664
      - 53
      - 0
-     - 88
+     - 87
    * - ``mkl1_top``
-     - 287
+     - 328
      - 2
      - 0
-     - 19
+     - 20
    * - whole block
-     - 285,953
-     - 54,325
+     - 285,099
+     - 54,333
      - 32
-     - 57,704
+     - 57,506
 
 The tag array is the largest unit by cells because the tags sit in flops.
 The store buffer comes next. About half of its area is its 64 entries

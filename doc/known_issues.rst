@@ -114,10 +114,12 @@ Targets missed
   -419.9 ps, and at the tool's seeds 1 and 2, set by hand on copies,
   -334.0 and -325.0 ps on the full build, with the worst paths running from
   the store buffer's valid bits through its ownership lookup and the arbiter
-  into the tag read registers. The present design gives -341.2 ps on the
-  full build and -217.1 ps on the minimal build, the worst path running from
-  S1 into the fill capture register. Its layout meets the clock at both
-  corners (``make pnr``, +145.4 ps at the slow corner after routing).
+  into the tag read registers. Before the tag parity fix of a queued
+  upgrade's way the design gave -341.2 ps on the full build and -217.1 ps
+  on the minimal build. The present design gives -530.4 ps and -248.0 ps,
+  the worst paths running from S1 into the tag read registers on the full
+  build and into the S2 result register on the minimal build. Its layout meets the clock at both
+  corners (``make pnr``, +34.5 ps at the slow corner after routing).
 - An all-hit stream confined to one word group, with sub-word stores, reaches
   0.75 accesses per cycle (``dr13_word_group_stores``), because every access
   and every read-modify-write needs the same group's banks. The 0.95 target
@@ -130,9 +132,10 @@ Not built or not run
 - The stride prefetcher misses its access-rate target (Targets missed). It
   has been synthesized and laid out with the rest of the block, and its
   cover points are counted by ``make coverage``.
-- CI is aimed at half an hour. Its last run took 1,684 s on the 8-core
-  machine while a layout ran beside it (Marikina-L1D verification, CI), and
-  a machine of two cores, which later sessions may get, would take longer.
+- CI is aimed at half an hour. Its last run took 2,915 s on the 8-core
+  machine while a layout and a synthesis ran beside it, and an earlier run
+  beside a layout alone took 1,684 s (Marikina-L1D verification, CI). A
+  machine of two cores would take longer.
 - A load whose bytes all come from its own thread's store buffer still misses
   and parks when its line is absent. This costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
@@ -140,7 +143,7 @@ Not built or not run
   The top is proved at the parameters of the full build, and the minimal
   build is not laid out or proved.
 - Input pins of kept modules that the layout leaves undriven are tied to 0
-  in both designs of a proof where no netlist reads them, 14 in the top's
+  in both designs of a proof where no netlist reads them, 11 in the top's
   proof of the present layout. A pin that the reference connects through a
   part-select of a wider signal is tied bit by bit.
 - Kept modules are not optimized across their borders, so logic behind
@@ -400,15 +403,8 @@ Checks that leave gaps
   rests on a one- or two-cycle window that a change in the miss queue's
   timing would move.
 
-- The cover points of the room rules and of MainPrefetch drops were checked
-  by Verilator runs of 18 top-level tests and three miss queue unit tests,
-  not by a whole ``make coverage``. ``PfDropTagParity`` and
-  ``PfDropEvicting``, which none of them reached, and ``SnoopAfterWbAck``
-  are reached by ``pf_reach_tag_parity``, ``pf_reach_evicting`` and
-  ``snoop_lost_writeclean``, as a coverage run of those three tests alone
-  showed, and have left ``dv/tests/coverage_known_misses.txt``. A whole
-  ``make coverage`` has not been run with them.
-- Nine other cover points are reached by no test and are listed in
+- Ten cover points are reached by no test in ``make coverage`` (131 of 141
+  reached in the CI run of the present design) and are listed in
   ``dv/tests/coverage_known_misses.txt``, each with its reason:
   ``MqDemandBusyThread0`` to ``MqDemandBusyThread7`` (a thread's younger
   requests replay behind its demand park, and its wake comes only after the
@@ -416,8 +412,8 @@ Checks that leave gaps
   comes between CompData and CompAck). A snoop that the home sent before
   the CompData belongs to another transaction of the line, which the home
   ends only after this cache's SnpResp, so that snoop's lookup is over
-  before the CompData is sent. ``SnoopBehindFill`` is listed under Tests
-  that fail.
+  before the CompData is sent. ``SnoopBehindFill``, the tenth, is listed
+  under Tests that fail.
 - ``demand_behind_joined_prefetch`` tries the only other route to the
   ``MqDemandBusyThread`` points that we found. Another thread's load joins
   a thread's core prefetch while it waits in the miss queue behind a
@@ -432,7 +428,7 @@ Checks that leave gaps
   ``snoop_shared_upgrade`` reaches the point with a peer read that the home
   puts ahead of this cache's CleanUnique and snoops this cache for. A
   coverage run of that test alone showed the point reached, and it has left
-  the list. A whole ``make coverage`` has not been run with it.
+  the list.
 - A transfer that the home holds back for want of a credit is not seen in
   the block, so on the three links into the block the credit cover points
   are the receiver's full queue (``RspInNoCredit``, ``DatInNoCredit`` and

@@ -1817,7 +1817,8 @@ A coverage run of these three tests alone, with the full-build coverage
 binary of ``make coverage`` and ``dv/tests/coverage_report.py`` over
 their data, gave ``PfDropTagParity`` 10 hits, ``PfDropEvicting`` 9 and
 ``SnoopAfterWbAck`` 8, the same numbers as the rounds the ports counted.
-A whole ``make coverage`` has not been run with them.
+The whole ``make coverage`` of the CI run on the present design reached
+all three.
 
 Stress with the prefetcher on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3650,8 +3651,15 @@ Verilator leaves ``-j`` off its own make call when it finds a jobserver in
 testbenches, each therefore compiled one file at a time. Every Verilator
 build now runs with ``MAKEFLAGS`` cleared.
 
-A later run of the present scripts (``.ci/run`` on a clean clone with an
-empty HOME, 8 cores, while a layout of the block ran beside it) took
+The last run (``.ci/run`` on a clean clone with an empty HOME, 8 cores,
+while a layout and a synthesis of the block ran beside it) took 2,915 s:
+lint 59 s, elab 6 s, test 631 s, coverage 1,178 s, mutants 303 s and formal
+738 s, with every step passed and 34 of 34 formal tasks. The coverage step
+took longest because its two testbench builds ran beside the layout's
+placement and routing.
+
+An earlier run (on a clean clone with an empty HOME, 8 cores, while a
+layout of the block ran beside it) took
 1,684 s: lint 14 s, elab 1 s, test 266 s, coverage 669 s, mutants 200 s and
 formal 534 s, with 30 of 30 formal tasks passed. Its mutants step ran the
 table before the rows were moved to their present lines and failed on that.

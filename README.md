@@ -93,7 +93,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine while a layout ran beside it, took 1,684 s: lint 14 s, elab 1 s, test 266 s, coverage 669 s, mutants 200 s and formal 534 s. Its mutants step ran the table as it stood before the rows were moved to their present lines and failed on that, and `make mutants` on the present table then passed alone in 370 s. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine while a layout and a synthesis run shared it, took 2,915 s: lint 59 s, elab 6 s, test 631 s, coverage 1,178 s, mutants 303 s and formal 738 s (34 of 34 proofs). Every step passed, and its closing line, 440 passed and 12 failed, counts the two known-issue tests in both simulators and the ten known misses of the cover points as failed. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -121,22 +121,22 @@ The target figures are of the present design, from the top-level tests of `make 
 | way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on; 89.0% to 105.4% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.17 times (0.213 against 0.181 accesses per cycle); of the lines demands took, 0.9% were found filled, 46.7% joined late and 52.3% missed, with the main slot busy in 0.993 of cycles | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 93.1% (8 first hits and 317 late joins of 349 fills) | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -341.2 ps on the full build, -217.1 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 56,800 um2, cells and SRAM macros | | `make synth` |
-| area of each kept unit | | 57,704 um2 in all with the units kept, the prefetcher 1,209 um2 (7,662 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +145.4 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +786.9 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +64.5 ps (WC), +29.5 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 332,281 of 332,281 | yes | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -530.4 ps on the full build, -248.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 56,742 um2, cells and SRAM macros | | `make synth` |
+| area of each kept unit | | 57,506 um2 in all with the units kept, the prefetcher 1,211 um2 (7,641 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +34.5 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +639.1 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +60.7 ps (WC), +25.3 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 331,305 of 331,305 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 285,953 after synthesis with the units kept, 330,608 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 148,180 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 712 s, with six jobs at once; 14 unread input pins of kept modules tied in the top | yes | `make pnr` |
+| layout, cells | | 285,099 after synthesis with the units kept, 329,644 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 147,678 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 480 s, with six jobs at once; 11 unread input pins of kept modules tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (741 of 750), 97.9% of branches (918 of 938) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (657 of 666), 97.7% of branches (815 of 834) | yes | `make coverage` |
-| cover points of the test plan | every one reached | 127 of 141; the other 14 are listed as known misses with their reasons | no | `make coverage` |
+| cover points of the test plan | every one reached | 131 of 141; the other 10 are listed as known misses with their reasons | no | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 54 rows, 27 in control and 27 in data logic: 48 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
