@@ -1221,6 +1221,18 @@ module tb_pipe;
     endcase
   endtask
 
+  // Queued upgrade of the line in S, seen by S1 as SM_A
+  task automatic hold_upgrade(line_addr_t line, set_idx_t set, way_idx_t way);
+    upgrade_entry_set = set;
+    upgrade_entry_way = way;
+    upgrade_on = 1'b1;
+    match_line = line;
+    match_value = '0;
+    match_value.hit = 1'b1;
+    match_value.state = MshrSmA;
+    match_on = 1'b1;
+  endtask
+
   // A tag parity drop of a queued upgrade's way, by a pass for the upgrade's
   // own line and by a pass for another line of the set. The removal must end
   // the upgrade and leave the way invalid and reserved for its ReadUnique
@@ -1239,14 +1251,7 @@ module tb_pipe;
       if (other != int'(way)) install({30'h0b10 + 30'(other), 6'd0, set}, way_idx_t'(other), MesiE);
     end
     install(line, way, MesiS);
-    upgrade_entry_set = set;
-    upgrade_entry_way = way;
-    upgrade_on = 1'b1;
-    match_line = line;
-    match_value = '0;
-    match_value.hit = 1'b1;
-    match_value.state = MshrSmA;
-    match_on = 1'b1;
+    hold_upgrade(line, set, way);
 
     flip_tag_bit(set, way);
     removed = removals;
@@ -1291,14 +1296,7 @@ module tb_pipe;
     int removed;
     line = {30'h0b40, 6'd0, set};
     install(line, way, MesiS);
-    upgrade_entry_set = set;
-    upgrade_entry_way = way;
-    upgrade_on = 1'b1;
-    match_line = line;
-    match_value = '0;
-    match_value.hit = 1'b1;
-    match_value.state = MshrSmA;
-    match_on = 1'b1;
+    hold_upgrade(line, set, way);
     flip_tag_bit(set, way);
     removed = removals;
     seen = 1'b0;
