@@ -962,7 +962,9 @@ Counters cover accesses, hits, misses, parks, wakes and replays per thread,
 and snoops, snoop data responses, fills, write-backs, MSHR merges, MSHR-full
 cycles, dropped prefetches, hold expiries and errors. Builds with the
 prefetcher add its passes, misses sent, drops, useful and late prefetches.
-A MainPrefetch pass counts as exactly one of sent and dropped.
+A MainPrefetch pass counts as exactly one of sent and dropped. Every build
+counts the word reads of core requests and the ways they read, for the way
+prediction.
 
 .. list-table::
    :header-rows: 1
@@ -1009,6 +1011,10 @@ A MainPrefetch pass counts as exactly one of sent and dropped.
      - useful prefetches (first demand hit on a prefetched line)
    * - 61
      - late prefetches (a request joined a ``hw_only`` miss)
+   * - 62
+     - word-reading core requests taken (load, LR, SC, AMO)
+   * - 63
+     - ways whose word those requests read, up to ``NumWays`` a request
 
 Counters wrap at 32 bits, count only while
 ``COUNTER_CTRL`` enables them, and clear together.

@@ -561,6 +561,35 @@ do not show whether the store joined it. Both outcomes are then legal:
   the line, and the first demand hit after the fill counts in counter 60
   unless the line left or was upgraded before it.
 
+Way prediction
+--------------
+
+A load, LR, SC or AMO reads its word from every way of its set in the cycle
+it is taken, and the tag compare that picks the hit way comes a cycle later.
+With way prediction the block reads only the ways that can hold the line,
+which saves data array power and changes nothing else at the ports. No access
+takes longer, parks, replays or returns anything it would not return with the
+prediction off, and no request waits for a slot that it would otherwise get.
+The prediction is in every build.
+
+``WAY_PREDICT`` bit 0 enables the prediction. It is set by reset. With it
+clear, every word-reading access reads the word of every way, as in a cache
+without the feature. Software may write the bit at any time, under traffic.
+A write takes effect for accesses taken from the second cycle after the APB
+access phase, and an access taken earlier may be read either way. Both give
+the same results.
+
+Two counters show the effect. Counter 62 counts the load, LR, SC and AMO
+requests taken at the core port (``core_req_valid_i`` and
+``core_req_ready_o`` both high), each once, including a request that later
+parks or replays. Counter 63 adds, for each of those requests, the number of
+ways whose word it read, from 0 to ``NumWays``. With the prediction off a
+request adds exactly ``NumWays``. With it on, a request that hits adds at
+least 1, and a request that finds no valid copy of its line in the cache may
+add 0. A read of a way is never skipped when the way holds the line, so the
+ratio of counter 63 to counter 62 is the average number of ways read per
+word access. Stores, prefetches, CBOs and FENCEs count in neither.
+
 L2 links
 --------
 
@@ -740,6 +769,10 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - RW
      - [7:0] threads whose stride prefetcher is on (reset 0); [10:8]
        distance in strides, less one (reset 3, so 4 strides ahead)
+   * - 0x054
+     - ``WAY_PREDICT``
+     - RW
+     - [0] way prediction on (reset 1), see Way prediction
    * - 0x080 + 4t
      - ``PART_MASK[t]``
      - RW

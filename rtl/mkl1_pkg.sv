@@ -88,6 +88,11 @@ package mkl1_pkg;
   localparam int unsigned PrefetchConfident = 2;
   localparam int unsigned DistanceWidth = 4;
 
+  // Way prediction: low page index bits kept per way for the S0 bank enables
+  localparam int unsigned PartialTagBits = 8;
+  typedef logic [PartialTagBits-1:0] partial_tag_t;
+  typedef logic [WayIdxWidth:0] way_count_t;  // 0 to MaxWays
+
   typedef logic [ThreadIdWidth-1:0] thread_id_t;
   typedef logic [MaxThreads-1:0] thread_mask_t;
   typedef logic [SetIdxWidth-1:0] set_idx_t;
@@ -634,10 +639,12 @@ package mkl1_pkg;
     logic hold_expiry;
     logic error;
     pf_events_t pf;
+    logic word_read;  // word-reading core request taken
+    way_count_t ways_read;
   } perf_events_t;
 
   localparam int unsigned PerThreadEventKinds = 6;
-  localparam int unsigned GlobalEvents = 14;
+  localparam int unsigned GlobalEvents = 16;
   localparam int unsigned NumCounters = PerThreadEventKinds * MaxThreads + GlobalEvents;
   localparam int unsigned NumErrKinds = 8;
 
@@ -664,6 +671,7 @@ package mkl1_pkg;
   localparam logic [ApbAddrWidth-1:0] RegMaintAddrHi = 12'h048;
   localparam logic [ApbAddrWidth-1:0] RegMaintStatus = 12'h04c;
   localparam logic [ApbAddrWidth-1:0] RegPrefetchCtrl = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegWayPredict = 12'h054;
   localparam logic [ApbAddrWidth-1:0] RegPartMaskBase = 12'h080;
   localparam logic [ApbAddrWidth-1:0] RegErrStatus = 12'h100;
   localparam logic [ApbAddrWidth-1:0] RegErrIrqEnable = 12'h104;

@@ -17,6 +17,7 @@
 #define MKL1_MAINT_ADDR_HI        0x048u
 #define MKL1_MAINT_STATUS         0x04Cu
 #define MKL1_PREFETCH_CTRL        0x050u
+#define MKL1_WAY_PREDICT          0x054u
 #define MKL1_PART_MASK(t)         (0x080u + 4u * (t))
 #define MKL1_ERR_STATUS           0x100u
 #define MKL1_ERR_IRQ_ENABLE       0x104u
@@ -48,6 +49,9 @@
 #define MKL1_WAY_STATUS_BUSY      (1u << 0)
 #define MKL1_WAY_STATUS_REFUSED   (1u << 1)
 #define MKL1_WAY_STATUS_DISABLED(v) (((v) >> 8) & 0xFFu)
+
+/* WAY_PREDICT */
+#define MKL1_WAY_PREDICT_ON       (1u << 0)
 
 /* MAINT_CMD */
 #define MKL1_MAINT_CLEAN          0x0u
@@ -111,6 +115,8 @@
 #define MKL1_CNT_PF_DROP          59u
 #define MKL1_CNT_PF_USEFUL        60u
 #define MKL1_CNT_PF_LATE          61u
-#define MKL1_NUM_COUNTERS         62u
+#define MKL1_CNT_WORD_READS       62u
+#define MKL1_CNT_WAYS_READ        63u
+#define MKL1_NUM_COUNTERS         64u
 
 #endif
