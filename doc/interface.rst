@@ -590,6 +590,11 @@ add 0. A read of a way is never skipped when the way holds the line, so the
 ratio of counter 63 to counter 62 is the average number of ways read per
 word access. Stores, prefetches, CBOs and FENCEs count in neither.
 
+The block keeps its own copy of a few tag bits of every line for the
+prediction, with a parity bit. A bit error in that copy costs only extra
+reads until the way is filled again. It is not reported, so it
+sets no bit of ``ERR_STATUS``, is not logged and counts in no error counter.
+
 L2 links
 --------
 
