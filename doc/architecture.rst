@@ -63,8 +63,10 @@ Pipeline
 --------
 
 - S0: the arbiter picks one main operation and at most one side operation on a
-  bank that the main operation leaves free. Tags of all ways and the addressed
-  word of all ways are read.
+  bank that the main operation leaves free. Tags of all ways are read. A word
+  read enables the banks of the ways that the way prediction selects, which
+  are all ways of the build while ``WAY_PREDICT`` is clear (see Way
+  prediction).
 - S1: tag compare against the page index (the page index arrives late in the
   request cycle and is first used here), way select, store buffer forwarding
   lookup, miss queue, MSHR and write-back buffer match, hold query, ECC
@@ -102,6 +104,9 @@ the tag rewrite register, and places one module for each stage:
      - word correction, AMO operands and the decision of a core request
    * - ``mkl1_pipe_rmw``
      - the side operations (see Side operations)
+   * - ``mkl1_way_predict``
+     - the copy of the partial tags and the S0 read mask of a word read (see
+       Way prediction)
 
 Main operations are core accesses, fills (a whole line, its tag and state),
 eviction reads (a whole line into a write-back buffer), snoop lookups, snoop
@@ -915,6 +920,106 @@ and candidate register, so the condition is met within three cycles of the
 park unless a pass has just missed, and then its miss queue entry holds the
 thread until the fill.
 
+Way prediction
+--------------
+
+A word read in S0 (load, LR, SC, AMO) needs the word of only the way that S1
+will find hit, but the full tags leave the tag array's wrapper in S1. We keep
+a small copy of the tags in flops instead, read it early in S0 and enable only
+the banks of the ways that can hit. On an ordinary stream that is one bank of
+the eight in the group, and with SECDED each bank is two macros, so a word
+read enables 2 macros instead of 16.
+
+The copy
+~~~~~~~~
+
+``mkl1_way_predict`` holds one entry per set and way: the low
+``PartialTagBits`` bits of the line's page index and their even parity bit
+(bit ``PartialTagBits``). The entry is written in the same cycle and from the
+same line as the tag array, by a fill pass (with or without data) in its S0 and
+by a tag rewrite in the cycle it is written. The copy is not reset, like the
+tag array. Only valid ways are looked at, and a way becomes valid only through
+a fill, which has written its entry two cycles before.
+
+The partial tag is taken from the page index in every build. With fewer than
+64 sets the lowest tag bits are page-offset bits, so the entry holds tag bits
+from ``6 - SetBits`` upward, which are the same physical address bits (12 and
+up) in every build.
+
+The S0 path
+~~~~~~~~~~~
+
+For a word-reading core pass in S0 the module reads the entries of the set,
+which comes from the page offset early in the cycle, and compares them with
+the low bits of ``core_req_ppn_i``, which arrive late. A way is read when it
+is valid in the line-state flops and its entry matches, or when one of the
+rules below forces it. The mask (``s0_read_ways``) goes to the data array,
+which turns it into bank enables through its own way-to-bank rotation
+(``bank_of``). With fewer than four ways a group still has four banks, so the
+rotation is never redone outside the data array.
+
+The arbiter still plans side operations as if a word read took every bank of
+its group, because the page index arrives too late for that choice. Only the
+request of a bank that the mask leaves out falls. The bank stays in main use
+for the side placement, so no side operation moves.
+
+The mask is registered into S1 (``s1_read_ways_q``) and S2. Nothing in S1 or
+S2 uses a word but that of the hit way, so the syndrome, the error log, the
+scrub, the forwarding merge and the AMO operand only see ways that were read.
+Assertions check this in S1 and S2.
+
+Never a false negative
+~~~~~~~~~~~~~~~~~~~~~~
+
+A way whose full tag matches has a matching partial tag, so the prediction
+never leaves out the hit way while the copy and the tags agree. There are
+cases where S1 hits a way whose stored entry may not match, or whose state
+changes between S0 and S1. The module reads these ways whatever their entry
+holds:
+
+- Every way of the set under an MSHR in SM_A, and the way of a pending tag
+  rewrite in the set. S1 compares these ways against the MSHR's tag or the
+  pending one instead of the stored tag, so a bad stored tag still hits there.
+- The way of a fill pass in S1 or S2 of the same set. The fill in S2 makes its
+  way valid at the end of the cycle, and the pass behind reads the state in
+  S1 after that write. Its entry is right, but the way was not valid in S0.
+  The fill in S1 writes the state after the compare of the pass behind, and
+  its way is read as well, so the rule does not rest on that order.
+- Every valid way whose entry fails parity. A bit error in the copy then costs
+  reads until the way is filled again, and it is not reported.
+
+Tag writes happen only in S0, so no pass in S1 or S2 writes a tag that the
+pass behind compares. Only valid ways are read otherwise, so stale entries of
+invalid, swept and disabled ways cost nothing, and the figure does not depend
+on the contents after power-up.
+
+Control bit
+~~~~~~~~~~~
+
+``WAY_PREDICT`` bit 0 is set by reset. The pipeline registers it once more,
+so a write applies to passes taken from the second cycle after its APB access
+phase. With it clear, a word read enables every way of the build, as before
+the prediction. The bit may change at any time, because the hit way is read
+either way.
+
+Counters
+~~~~~~~~
+
+Counter 62 counts each word-reading core pass in S0, which is a request taken
+at the port, once, whatever its outcome. Counter 63 adds the number of ways in
+that pass's mask, from 0 to ``NumWays``. Both come through ``perf_events_t``
+and are registered on entry to the error unit like every other event.
+
+Partial tag width
+~~~~~~~~~~~~~~~~~
+
+``PartialTagBits`` is a package parameter of at least 4. A wider entry matches
+fewer ways by chance, and a narrower one shortens the S0 path from
+``core_req_ppn_i`` through the compare, the valid and forced terms and the
+bank rotation to the 32 macro enables. The page index arrives at 0.60 of the
+period under the constraints, which this feature does not change. The width
+is 8.
+
 Errors and counters
 -------------------
 
@@ -962,9 +1067,9 @@ Counters cover accesses, hits, misses, parks, wakes and replays per thread,
 and snoops, snoop data responses, fills, write-backs, MSHR merges, MSHR-full
 cycles, dropped prefetches, hold expiries and errors. Builds with the
 prefetcher add its passes, misses sent, drops, useful and late prefetches.
-A MainPrefetch pass counts as exactly one of sent and dropped. Every build
-counts the word reads of core requests and the ways they read, for the way
-prediction.
+A MainPrefetch pass counts as exactly one of sent and dropped. The counters
+also count the word reads of core requests and the ways they read, for the
+way prediction.
 
 .. list-table::
    :header-rows: 1

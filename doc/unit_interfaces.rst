@@ -259,6 +259,70 @@ core slot that no sweep or maintenance request takes.
      - out
      - logic
      - S2 event: a core prefetch dropped (counter 54)
+   * - ``way_predict_i``
+     - in
+     - logic
+     - ``WAY_PREDICT`` bit 0 from the registers, registered again inside
+   * - ``word_read_o``, ``ways_read_o``
+     - out
+     - logic, ``way_count_t``
+     - S0 event: a word-reading core pass taken, and the number of ways whose
+       bank it enabled (counters 62 and 63)
+
+Way prediction (``mkl1_way_predict``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline places the copy of the partial tags beside the line-state flops
+and takes the S0 read mask of a word read from it (Marikina-L1D
+architecture, Way prediction). The line-state flops give it the valid ways of
+the S0 set through a third read port (``predict_set_i``,
+``predict_valid_o``), and the data array takes the mask as
+``main_word_ways_i``, enabling the bank of a way only where its bit is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``enable_i``
+     - in
+     - logic
+     - ``WAY_PREDICT`` bit 0, registered here before use
+   * - ``lookup_valid_i``, ``lookup_set_i``, ``lookup_tag_i``
+     - in
+     - logic, ``set_idx_t``, ``partial_tag_t``
+     - a word-reading core pass in S0, its set and the low bits of
+       ``core_req_ppn_i``
+   * - ``valid_ways_i``
+     - in
+     - ``way_mask_t``
+     - ways of the S0 set that are not I in the line-state flops
+   * - ``mshr_info_i``, ``tag_fix_i``
+     - in
+     - ``mshr_info_t [MaxMshrs]``, ``tag_fix_t``
+     - SM_A MSHRs and the pending tag rewrite, whose ways are always read
+   * - ``s1_op_i``, ``s2_op_i``
+     - in
+     - ``pipe_op_t``
+     - passes in S1 and S2; the way of a fill pass in the S0 set is always
+       read
+   * - ``wr_valid_i``, ``wr_set_i``, ``wr_way_i``, ``wr_line_i``
+     - in
+     - logic, ``set_idx_t``, ``way_idx_t``, ``line_addr_t``
+     - the tag array's write, from the same fill or tag rewrite
+   * - ``read_ways_o``, ``read_count_o``
+     - out
+     - ``way_mask_t``, ``way_count_t``
+     - ways whose bank the word read enables, and their number; 0 without a
+       word read
+   * - ``check_valid_i``, ``check_set_i``, ``check_ways_i``, ``check_tags_i``
+     - in
+     - logic, ``set_idx_t``, ``way_mask_t``, ``partial_tag_t [MaxWays]``
+     - a pass in S1 that read the tags, its valid ways with good tag parity
+       and the partial bits of their stored tags, for the assertion that the
+       copy agrees with the tag array
 
 Thread control (``mkl1_thread_ctrl``)
 -------------------------------------
@@ -682,6 +746,10 @@ the reconfiguration controller for a way disable through ``retire_*``.
   ``pf_distance_o`` (``distance_t``, 1 to 8) from ``PREFETCH_CTRL``. The top
   masks the enable with ``THREAD_PARK`` for the prefetcher. The counters take
   the pipeline's ``pf_events_o`` through ``perf_events_t``.
+- The registers drive ``way_predict_o`` from ``WAY_PREDICT`` bit 0 (reset 1)
+  in every build. The top takes ``word_read_o`` and ``ways_read_o`` of the
+  pipeline into ``perf_events_t`` as ``word_read`` and ``ways_read``.
+  Counter 63 adds ``ways_read`` rather than one.
 
 Later decisions
 ---------------
