@@ -6,6 +6,7 @@ rtl/mkl1_rst_sync.sv
 rtl/mkl1_tag_array.sv
 rtl/mkl1_data_array.sv
 rtl/mkl1_line_state.sv
+rtl/mkl1_way_predict.sv
 rtl/mkl1_line_prefetched.sv
 rtl/mkl1_replace.sv
 rtl/mkl1_store_buffer.sv

@@ -42,6 +42,7 @@ module mkl1_apb_regs
   output logic counter_clear_o,
   output thread_mask_t pf_enable_o,
   output distance_t pf_distance_o,
+  output logic way_predict_o,
 
   input logic links_active_i,
   input logic way_busy_i,
@@ -81,6 +82,7 @@ module mkl1_apb_regs
     logic err_retire;
     logic counter_ctrl;
     logic prefetch_ctrl;
+    logic way_predict;
   } select_t;
 
   // ---------------------------------------------------------------------------
@@ -141,6 +143,7 @@ module mkl1_apb_regs
       RegErrRetireThreshold: select.err_retire = 1'b1;
       RegCounterCtrl: select.counter_ctrl = 1'b1;
       RegPrefetchCtrl: select.prefetch_ctrl = 1'b1;
+      RegWayPredict: select.way_predict = 1'b1;
       default: select.part_mask = in_part_mask;
     endcase
 
@@ -148,7 +151,7 @@ module mkl1_apb_regs
       RegId, RegVersion, RegBuild, RegGeometry,
       RegStatus, RegWayEnable, RegWayCmd, RegWayStatus,
       RegThreadPark, RegThreadQuiesced, RegMaintCmd,
-      RegMaintAddrLo, RegMaintAddrHi, RegMaintStatus, RegPrefetchCtrl,
+      RegMaintAddrLo, RegMaintAddrHi, RegMaintStatus, RegPrefetchCtrl, RegWayPredict,
       RegErrStatus, RegErrIrqEnable, RegErrLogInfo,
       RegErrLogAddrLo, RegErrLogAddrHi, RegErrRetireThreshold,
       RegCounterCtrl:
@@ -191,6 +194,7 @@ module mkl1_apb_regs
   logic counter_enable_q;
   thread_mask_t pf_enable_q;
   logic [2:0] pf_distance_q;  // distance less one
+  logic way_predict_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +209,7 @@ module mkl1_apb_regs
       counter_enable_q <= 1'b0;
       pf_enable_q <= '0;
       pf_distance_q <= 3'(PrefetchResetDistance - 1);
+      way_predict_q <= 1'b1;
     end else if (write) begin
       if (select_q.part_mask && EnablePartition) begin
         part_mask_q[part_index_q] <= way_mask_t'(merge(32'(part_mask_q[part_index_q])));
@@ -231,6 +236,9 @@ module mkl1_apb_regs
         pf_enable_q <= thread_mask_t'(merge(32'(pf_enable_q)));
         pf_distance_q <= merge({21'd0, pf_distance_q, 8'd0})[10:8];
       end
+      if (select_q.way_predict) begin
+        way_predict_q <= merge(32'(way_predict_q))[0];
+      end
     end
   end
 
@@ -248,6 +256,7 @@ module mkl1_apb_regs
   assign counter_enable_o = EnableCounters && counter_enable_q;
   assign pf_enable_o = EnablePrefetch ? pf_enable_q & thread_mask_t'((1 << NumThreads) - 1) : '0;
   assign pf_distance_o = distance_t'(pf_distance_q) + distance_t'(1);
+  assign way_predict_o = way_predict_q;
 
   // ---------------------------------------------------------------------------
   // COMMAND PULSES
@@ -342,6 +351,7 @@ module mkl1_apb_regs
       RegMaintAddrHi: rdata = 32'(maint_addr_hi_q);
       RegMaintStatus: rdata = {31'd0, maint_busy_i};
       RegPrefetchCtrl: rdata = EnablePrefetch ? {21'd0, pf_distance_q, pf_enable_q} : '0;
+      RegWayPredict: rdata = {31'd0, way_predict_q};
       RegErrStatus: rdata = EnableSecded ? 32'(err_status_i) : '0;
       RegErrIrqEnable: rdata = 32'(err_irq_enable_o);
       RegErrLogInfo: begin

@@ -11,8 +11,9 @@ module mkl1_data_array
     input logic clk_i,
     input logic rst_ni,
 
-    // Main access: one word of every way, or a whole line of one way
+    // Main access: one word of the ways asked for, or a whole line of one way
     input logic                          main_word_read_i,
+    input way_mask_t                     main_word_ways_i,
     input logic                          main_line_read_i,
     input logic                          main_line_write_i,
     input set_idx_t                      main_set_i,
@@ -81,6 +82,7 @@ module mkl1_data_array
   code_word_t [Groups-1:0][Banks-1:0] bank_wdata;
   code_word_t [Groups-1:0][Banks-1:0] bank_rdata;
   logic       [Groups-1:0][Banks-1:0] main_use;
+  logic       [Groups-1:0][Banks-1:0] main_req;
 
   logic                               main_group;
   logic       [       1:0]            main_row;
@@ -105,15 +107,19 @@ module mkl1_data_array
 
   always_comb begin
     main_use    = '0;
+    main_req    = '0;
     main_write  = '0;
     bank_addr_w = '0;
     bank_wdata  = '0;
 
-    // Word read of every way in one group
+    // Word read in one group. Every bank of the group stays in main use for
+    // the side placement, which was planned before the page index came, and
+    // only the banks of the predicted ways are requested.
     if (main_word_read_i) begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         if (int'(way_at(bank_idx_t'(bank), main_row)) < NumWays) begin
           main_use[main_group][bank] = 1'b1;
+          main_req[main_group][bank] = main_word_ways_i[way_at(bank_idx_t'(bank), main_row)];
           bank_addr_w[main_group][bank] =
               bank_addr(main_set_i, way_at(bank_idx_t'(bank), main_row), main_row);
         end
@@ -125,6 +131,7 @@ module mkl1_data_array
       for (int unsigned group = 0; group < Groups; group++) begin
         for (int unsigned row = 0; row < Rows; row++) begin
           main_use[group][bank_of(main_way_i, 2'(row))] = 1'b1;
+          main_req[group][bank_of(main_way_i, 2'(row))] = 1'b1;
           main_write[group][bank_of(main_way_i, 2'(row))] = main_line_write_i;
           bank_addr_w[group][bank_of(main_way_i, 2'(row))] =
               bank_addr(main_set_i, main_way_i, 2'(row));
@@ -144,7 +151,7 @@ module mkl1_data_array
         end
       end
     end
-    bank_req = main_use | side_use;
+    bank_req = main_req | side_use;
     bank_we  = main_write | (side_write_i ? side_use : '0);
   end
 
@@ -212,5 +219,7 @@ module mkl1_data_array
   `MKL1_ASSERT(DataOneMainAccess, $onehot0({main_word_read_i, main_line_read_i, main_line_write_i}))
   `MKL1_ASSERT(DataSideBankFree, side_valid_i |-> !main_use[side_group][side_bank])
   `MKL1_ASSERT(DataWaysPowerOfTwo, (NumWays & (NumWays - 1)) == 0)
+  `MKL1_ASSERT(DataReqInMainUse, (main_req & ~main_use) == '0)
+  `MKL1_ASSERT(DataWordWaysOnlyOnRead, !main_word_read_i |-> main_word_ways_i == '0)
 
 endmodule

@@ -247,6 +247,9 @@ module mkl1_err_status
     logic [NumCounters-1:0] bump;
     logic [NumCounters-1:0] bump_q;
     logic [31:0] count_q[NumCounters];
+    // Counter 63 adds the ways that a word read enabled, not one
+    localparam int unsigned WaysReadCounter = PerThreadEventKinds * MaxThreads + 15;
+    way_count_t ways_read_q;
 
     always_comb begin
       bump = '0;
@@ -272,6 +275,8 @@ module mkl1_err_status
       bump[PerThreadEventKinds*MaxThreads+11] = events_i.pf.drop;
       bump[PerThreadEventKinds*MaxThreads+12] = events_i.pf.useful;
       bump[PerThreadEventKinds*MaxThreads+13] = events_i.pf.late;
+      bump[PerThreadEventKinds*MaxThreads+14] = events_i.word_read;
+      bump[PerThreadEventKinds*MaxThreads+15] = events_i.ways_read != '0;
     end
 
     // Events come late in their cycle, so they are registered before the
@@ -280,8 +285,10 @@ module mkl1_err_status
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bump_q <= '0;
+        ways_read_q <= '0;
       end else begin
         bump_q <= (counter_enable_i && !counter_clear_i) ? bump : '0;
+        ways_read_q <= (counter_enable_i && !counter_clear_i) ? events_i.ways_read : '0;
       end
     end
 
@@ -296,7 +303,9 @@ module mkl1_err_status
         end
       end else begin
         for (int n = 0; n < NumCounters; n++) begin
-          if (bump_q[n]) begin
+          if (n == WaysReadCounter) begin
+            count_q[n] <= count_q[n] + 32'(ways_read_q);
+          end else if (bump_q[n]) begin
             count_q[n] <= count_q[n] + 32'd1;
           end
         end
@@ -317,5 +326,8 @@ module mkl1_err_status
   // A MainPrefetch pass is counted as exactly one of sent and dropped
   `MKL1_ASSERT(pf_pass_sent_or_drop, events_i.pf.pass |-> events_i.pf.sent ^ events_i.pf.drop)
   `MKL1_ASSERT(pf_outcome_needs_pass, events_i.pf.sent || events_i.pf.drop |-> events_i.pf.pass)
+  // Ways are read only by a word read, and at most every way of the build
+  `MKL1_ASSERT(ways_read_needs_word_read, events_i.ways_read != '0 |-> events_i.word_read)
+  `MKL1_ASSERT(ways_read_in_range, events_i.ways_read <= way_count_t'(NumWays))
 
 endmodule

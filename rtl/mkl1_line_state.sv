@@ -14,6 +14,10 @@ module mkl1_line_state
     input  set_idx_t                  rd_set_i,
     output line_state_t [MaxWays-1:0] rd_state_o,
 
+    // Valid ways for the way prediction in S0, from the flops as they are
+    input  set_idx_t  predict_set_i,
+    output way_mask_t predict_valid_o,
+
     // Sweep walk, from the flops as they are
     input  set_idx_t                  sweep_set_i,
     output line_state_t [MaxWays-1:0] sweep_state_o,
@@ -114,7 +118,9 @@ module mkl1_line_state
     for (int unsigned way = 0; way < MaxWays; way++) begin
       rd_state_o[way] = '0;
       sweep_state_o[way] = '0;
+      predict_valid_o[way] = 1'b0;
       if (way < NumWays) begin
+        predict_valid_o[way] = state_q[set_index(predict_set_i)][way].mesi != MesiI;
         rd_state_o[way] = acked(state_q[set_index(rd_set_i)][way], rd_set_i, way_idx_t'(way));
         sweep_state_o[way] = state_q[set_index(sweep_set_i)][way];
       end

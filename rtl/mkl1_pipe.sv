@@ -175,7 +175,12 @@ module mkl1_pipe
     input  mq_count_t   [MaxThreads-1:0] mq_free_i,
     input  mshr_count_t                  mshr_spare_i,
     output logic                         pf_giveback_valid_o,
-    output pf_req_t                      pf_giveback_o
+    output pf_req_t                      pf_giveback_o,
+
+    // Way prediction
+    input  logic       way_predict_i,
+    output logic       word_read_o,
+    output way_count_t ways_read_o
 );
 
   `include "mkl1_ecc.svh"
@@ -233,6 +238,14 @@ module mkl1_pipe
   logic       [    RmwLocks-1:0] rmw_lock_valid;
   set_idx_t   [    RmwLocks-1:0] rmw_lock_set;
   word_idx_t  [    RmwLocks-1:0] rmw_lock_word;
+
+  // Core pass in S0 that reads a word of its set, and the ways whose bank it
+  // enables (0 without a word read). The formal properties and the cover
+  // points read these masks by name.
+  logic                          s0_word_read;
+  way_mask_t                     s0_read_ways;
+  way_mask_t                     s1_read_ways_q;
+  way_mask_t                     s2_read_ways_q;
 
   // Younger requests of a thread whose request parks or replays in S2
   logic                          doom_valid;
@@ -302,6 +315,7 @@ module mkl1_pipe
   );
 
   assign sb_drain_ready_o = drain_go;
+  assign s0_word_read = s0_op.kind == MainCore && reads_word(core_req_i.op);
 
   // ---------------------------------------------------------------------------
   // TAG AND DATA ARRAYS
@@ -342,6 +356,17 @@ module mkl1_pipe
   assign tag_fix_write  = tag_fix_q.valid && !tag_read && !tag_write;
   assign tag_fix_cancel = tag_write && s0_op.set == tag_fix_q.set && fill_i.way == tag_fix_q.way;
 
+  // Tag port write, which the partial tag copy takes too
+  logic       tag_wr_valid;
+  set_idx_t   tag_wr_set;
+  way_idx_t   tag_wr_way;
+  line_addr_t tag_wr_line;
+
+  assign tag_wr_valid = tag_write || tag_fix_write;
+  assign tag_wr_set   = tag_write ? s0_op.set : tag_fix_q.set;
+  assign tag_wr_way   = tag_write ? fill_i.way : tag_fix_q.way;
+  assign tag_wr_line  = tag_write ? fill_i.line : tag_fix_q.line;
+
   always_comb begin
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
       fill_code[word] = encode(fill_data_i[word*WordWidth+:WordWidth], fill_poison_i[word]);
@@ -357,10 +382,10 @@ module mkl1_pipe
       .rst_ni           (rst_ni),
       .rd_valid_i       (tag_read),
       .rd_set_i         (SetBits'(s0_op.set)),
-      .wr_valid_i       (tag_write || tag_fix_write),
-      .wr_set_i         (SetBits'(tag_write ? s0_op.set : tag_fix_q.set)),
-      .wr_way_i         (tag_write ? fill_i.way : tag_fix_q.way),
-      .wr_tag_i         (tag_write ? tag_of(fill_i.line) : tag_of(tag_fix_q.line)),
+      .wr_valid_i       (tag_wr_valid),
+      .wr_set_i         (SetBits'(tag_wr_set)),
+      .wr_way_i         (tag_wr_way),
+      .wr_tag_i         (tag_of(tag_wr_line)),
       .rd_tag_o         (tag_rdata),
       .rd_parity_error_o(tag_parity_error)
   );
@@ -380,7 +405,8 @@ module mkl1_pipe
   ) u_data (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .main_word_read_i(s0_op.kind == MainCore && reads_word(core_req_i.op)),
+      .main_word_read_i(s0_word_read),
+      .main_word_ways_i(s0_read_ways),
       .main_line_read_i(s0_op.kind inside {MainSnpData, MainEvict}),
       .main_line_write_i(line_write),
       .main_set_i(s0_op.set),
@@ -403,6 +429,7 @@ module mkl1_pipe
   // LINE STATE
   // ---------------------------------------------------------------------------
   line_state_t [MaxWays-1:0] s1_state;
+  way_mask_t                 s0_valid_ways;
   logic                      state_write_valid;
   set_idx_t                  state_write_set;
   way_idx_t                  state_write_way;
@@ -426,6 +453,8 @@ module mkl1_pipe
       .rst_ni            (rst_ni),
       .rd_set_i          (s1_q.set),
       .rd_state_o        (s1_state),
+      .predict_set_i     (s0_op.set),
+      .predict_valid_o   (s0_valid_ways),
       .sweep_set_i       (state_read_set_i),
       .sweep_state_o     (state_read_o),
       .wr_valid_i        (state_write_valid),
@@ -439,6 +468,51 @@ module mkl1_pipe
       .clean_ack_set_i   (clean_ack_i.set),
       .clean_ack_way_i   (clean_ack_i.way)
   );
+
+  // ---------------------------------------------------------------------------
+  // WAY PREDICTION
+  // ---------------------------------------------------------------------------
+  way_count_t                 s0_read_count;
+  way_mask_t                  s1_check_ways;
+  partial_tag_t [MaxWays-1:0] s1_check_tags;
+
+  always_comb begin
+    for (int unsigned way = 0; way < MaxWays; way++) begin
+      s1_check_ways[way] = s1_state[way].mesi != MesiI && !tag_parity_error[way];
+      s1_check_tags[way] = tag_rdata[way][PageLineWidth-SetBits+:PartialTagBits];
+    end
+  end
+
+  mkl1_way_predict #(
+      .NumSets (NumSets),
+      .NumWays (NumWays),
+      .NumMshrs(NumMshrs)
+  ) u_way_predict (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (way_predict_i),
+      .lookup_valid_i(s0_word_read),
+      .lookup_set_i  (s0_op.set),
+      .lookup_tag_i  (core_req_ppn_i[PartialTagBits-1:0]),
+      .valid_ways_i  (s0_valid_ways),
+      .mshr_info_i   (mshr_info_i),
+      .tag_fix_i     (tag_fix_q),
+      .s1_op_i       (s1_q),
+      .s2_op_i       (s2_q),
+      .wr_valid_i    (tag_wr_valid),
+      .wr_set_i      (tag_wr_set),
+      .wr_way_i      (tag_wr_way),
+      .wr_line_i     (tag_wr_line),
+      .read_ways_o   (s0_read_ways),
+      .read_count_o  (s0_read_count),
+      .check_valid_i (reads_tags(s1_q.kind)),
+      .check_set_i   (s1_q.set),
+      .check_ways_i  (s1_check_ways),
+      .check_tags_i  (s1_check_tags)
+  );
+
+  assign word_read_o = s0_word_read;
+  assign ways_read_o = s0_read_count;
 
   // ---------------------------------------------------------------------------
   // S1
@@ -518,6 +592,8 @@ module mkl1_pipe
     if (!rst_ni) begin
       s1_q           <= '0;
       s1_ppn_q       <= '0;
+      s1_read_ways_q <= '0;
+      s2_read_ways_q <= '0;
       s1_doomed_q    <= 1'b0;
       s2_q           <= '0;
       s2_res_q       <= '0;
@@ -526,6 +602,8 @@ module mkl1_pipe
     end else begin
       s1_q <= s0_op;
       s1_ppn_q <= core_req_ppn_i;
+      s1_read_ways_q <= s0_read_ways;
+      s2_read_ways_q <= s1_read_ways_q;
       s1_doomed_q <= (doom_valid && s0_op.kind == MainCore && s0_op.core.thread == doom_thread)
                      || accept_doomed;
       s2_q <= s1_q;
@@ -929,5 +1007,24 @@ module mkl1_pipe
   `MKL1_ASSERT(PipePrefetchNoOutcome, s2_q.kind == MainPrefetch |-> !outcome_valid_o)
   `MKL1_ASSERT(PipePrefetchTaken, pf_ready_o |-> pf_valid_i && EnablePrefetch)
   `MKL1_ASSERT(PipePrefetchEvents, pf_events_o.pass == (s2_q.kind == MainPrefetch))
+
+  // Way prediction: every word that S1 or S2 uses was read in S0
+  logic s1_word_pass;
+  logic s2_word_pass;
+  logic s2_word_error;
+
+  assign s1_word_pass = s1_q.kind == MainCore && reads_word(s1_q.core.op);
+  assign s2_word_pass = s2_q.kind == MainCore && reads_word(s2_q.core.op);
+  assign s2_word_error = s2_err_valid && s2_q.kind == MainCore
+      && s2_err.kind inside {ErrDataCorrected, ErrDataUncorrectable};
+
+  `MKL1_ASSERT(PipeWordTakenAtPort,
+               s0_word_read == (core_req_valid_i && core_req_ready_o && reads_word(core_req_i.op)))
+  `MKL1_ASSERT(PipeHitWayRead, s1_word_pass |-> (s1_hit_ways & ~s1_read_ways_q) == '0)
+  `MKL1_ASSERT(PipeReadOnlyOnWordPass, !s1_word_pass |-> s1_read_ways_q == '0)
+  `MKL1_ASSERT(PipeS2WayRead, s2_word_pass && s2_res_q.hit |-> s2_read_ways_q[s2_res_q.way])
+  `MKL1_ASSERT(PipeScrubWayRead,
+               scrub_req_valid && s2_q.kind == MainCore |-> s2_read_ways_q[scrub_req_way])
+  `MKL1_ASSERT(PipeErrWayRead, s2_word_error |-> s2_read_ways_q[s2_err.way])
 
 endmodule

@@ -286,6 +286,11 @@ module mkl1_top
   // Stride prefetcher
   thread_mask_t pf_enable;
   distance_t pf_distance;
+
+  // Way prediction
+  logic way_predict;
+  logic word_read;
+  way_count_t ways_read;
   logic pf_valid;
   pf_req_t pf_req;
   logic pf_ready;
@@ -442,7 +447,10 @@ module mkl1_top
     .mq_free_i                (mq_free),
     .mshr_spare_i             (mshr_spare),
     .pf_giveback_valid_o      (pf_giveback_valid),
-    .pf_giveback_o            (pf_giveback)
+    .pf_giveback_o            (pf_giveback),
+    .way_predict_i            (way_predict),
+    .word_read_o              (word_read),
+    .ways_read_o              (ways_read)
   );
 
   // ---------------------------------------------------------------------------
@@ -876,6 +884,8 @@ module mkl1_top
     events.hold_expiry = hold_expired;
     events.error = err_valid;
     events.pf = pf_events;
+    events.word_read = word_read;
+    events.ways_read = ways_read;
   end
 
   mkl1_err_status #(
@@ -944,6 +954,7 @@ module mkl1_top
     .counter_clear_o   (counter_clear),
     .pf_enable_o       (pf_enable),
     .pf_distance_o     (pf_distance),
+    .way_predict_o     (way_predict),
     .links_active_i    (links_active),
     .way_busy_i        (way_busy),
     .way_refused_i     (way_refused),

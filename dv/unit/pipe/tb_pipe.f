@@ -5,6 +5,7 @@ rtl/mkl1_sram_sp.sv
 rtl/mkl1_tag_array.sv
 rtl/mkl1_data_array.sv
 rtl/mkl1_line_state.sv
+rtl/mkl1_way_predict.sv
 rtl/mkl1_line_prefetched.sv
 rtl/mkl1_pipe_arb.sv
 rtl/mkl1_pipe_rmw.sv

@@ -120,6 +120,11 @@ module tb_pipe;
     end
   end
 
+  // Way prediction control and counter events
+  logic way_predict = 1'b1;
+  logic word_read;
+  way_count_t ways_read;
+
   initial begin
     for (int thread = 0; thread < MaxThreads; thread++) begin
       mq_free[thread] = mq_count_t'(DefMqDepth);
@@ -261,7 +266,10 @@ module tb_pipe;
       .mq_free_i                (mq_free),
       .mshr_spare_i             (mshr_spare),
       .pf_giveback_valid_o      (pf_giveback_valid),
-      .pf_giveback_o            (pf_giveback)
+      .pf_giveback_o            (pf_giveback),
+      .way_predict_i            (way_predict),
+      .word_read_o              (word_read),
+      .ways_read_o              (ways_read)
   );
 
   // ---------------------------------------------------------------------------
