@@ -1348,6 +1348,138 @@ module tb_pipe;
     upgrade_bad_tag_sweep(6'd52, 3'd2);
   endtask
 
+  // WAY PREDICTION
+  // The mask of every word read, seen at its S0 edge
+  way_mask_t  read_mask_seen;
+  way_count_t read_count_seen;
+  int         word_reads_seen = 0;
+
+  logic       fill_in_s1_seen;
+  logic       fill_in_s2_seen;
+
+  always @(posedge clk) begin
+    if (word_read) begin
+      fill_in_s1_seen <= dut.s1_q.kind == MainFill;
+      fill_in_s2_seen <= dut.s2_q.kind == MainFill;
+      read_mask_seen  <= dut.s0_read_ways;
+      read_count_seen <= ways_read;
+      word_reads_seen <= word_reads_seen + 1;
+    end
+  end
+
+  // One load, its data checked against the reference memory, and the ways
+  // read checked against the mask the test expects
+  task automatic predicted_load(line_addr_t line, way_mask_t expected, string what);
+    core_rsp_t rsp;
+    logic on_time;
+    int word;
+    int reads_before;
+    word = $urandom % 8;
+    reads_before = word_reads_seen;
+    access (3'($urandom), OpLoad, addr_of(line, word, 0), SizeDouble, 1'b0, '0, rsp, on_time);
+    check(on_time && rsp.outcome == OutComplete && !rsp.error, {what, ": load did not complete"});
+    check(rsp.data == memory[line][word], $sformatf("%s: load data %h, expected %h", what,
+                                                    rsp.data, memory[line][word]));
+    check(word_reads_seen == reads_before + 1, $sformatf(
+          "%s: %0d word read events for one load", what, word_reads_seen - reads_before));
+    check(read_mask_seen == expected, $sformatf(
+          "%s: ways read %b, expected %b", what, read_mask_seen, expected));
+    check(read_count_seen == way_count_t'($countones(expected)), $sformatf(
+          "%s: ways_read_o %0d, expected %0d", what, read_count_seen, $countones(expected)));
+  endtask
+
+  task automatic flip_copy_bit(set_idx_t set, way_idx_t way, int bit_index);
+    dut.u_way_predict.entry_q[set][way][bit_index] ^= 1'b1;
+  endtask
+
+  // Lines of one set whose page indexes agree in the partial tag bits or not
+  task automatic test_way_predict();
+    localparam set_idx_t Set = 6'd60;
+    localparam ppn_t Alias = ppn_t'(1) << PartialTagBits;
+    line_addr_t lines[4];
+    lines[0] = {ppn_t'(36'h0a0011), Set};
+    lines[1] = {ppn_t'(36'h0a0022), Set};
+    lines[2] = {ppn_t'(36'h0a0011) + Alias, Set};
+    lines[3] = {ppn_t'(36'h0a0033), Set};
+    for (int way = 0; way < 4; way++) install(lines[way], way_idx_t'(way), MesiE);
+
+    // Exactly the valid ways whose partial tag matches
+    predicted_load(lines[0], 8'b0000_0101, "partial tag shared by ways 0 and 2");
+    predicted_load(lines[2], 8'b0000_0101, "alias of way 0 in way 2");
+    predicted_load(lines[1], 8'b0000_0010, "one matching way");
+    predicted_load(lines[3], 8'b0000_1000, "one matching way, the last one filled");
+
+    // A copy entry that fails parity is read by every word read of its set
+    flip_copy_bit(Set, 3'd1, 0);
+    predicted_load(lines[3], 8'b0000_1010, "bad copy parity in way 1");
+    predicted_load(lines[1], 8'b0000_0010, "hit on the way whose copy fails parity");
+    flip_copy_bit(Set, 3'd1, 0);
+    flip_copy_bit(Set, 3'd1, PartialTagBits);
+    predicted_load(lines[3], 8'b0000_1010, "bad copy parity bit in way 1");
+    flip_copy_bit(Set, 3'd1, PartialTagBits);
+    predicted_load(lines[3], 8'b0000_1000, "copy entry restored");
+
+    // A refill writes the entry again
+    flip_copy_bit(Set, 3'd0, 1);
+    install(lines[0], 3'd0, MesiE);
+    predicted_load(lines[1], 8'b0000_0010, "copy entry rewritten by a fill");
+
+    // With the control bit clear every way of the build is read. The bit is
+    // registered in the pipeline, so it applies from the next cycle.
+    @(negedge clk);
+    way_predict = 1'b0;
+    @(negedge clk);
+    predicted_load(lines[1], 8'hff, "prediction off");
+    predicted_load(lines[2], 8'hff, "prediction off, alias");
+    @(negedge clk);
+    way_predict = 1'b1;
+    @(negedge clk);
+    predicted_load(lines[1], 8'b0000_0010, "prediction back on");
+  endtask
+
+  // A load offered a few cycles behind the fill of its line, so the fill is
+  // in S1 or S2 when the load is in S0. The load completes with the filled
+  // data or replays, and the assertions check that its hit way was read.
+  task automatic test_way_predict_fill_race();
+    localparam set_idx_t Set = 6'd61;
+    int completed = 0;
+    int behind_s1 = 0;
+    int behind_s2 = 0;
+    for (int delay = 0; delay < 8; delay++) begin
+      line_addr_t line;
+      way_idx_t way;
+      core_rsp_t rsp;
+      logic on_time;
+      line = {ppn_t'(36'h0b0000) + ppn_t'(delay), Set};
+      way = way_idx_t'(delay);
+      // The fill is offered at the first falling edge and the load from the
+      // second to the fifth, so the fill always takes its slot first
+      fork
+        fill_pass(line, way, MesiE, 1'b1, 1'b0, '0);
+        begin
+          repeat (1 + delay % 4) @(negedge clk);
+          access (3'(delay), OpLoad, addr_of(line, delay % 8, 0), SizeDouble, 1'b0, '0, rsp,
+                  on_time);
+        end
+      join
+      check(on_time, $sformatf("fill race, delay %0d: no response at t+3", delay));
+      if (rsp.outcome == OutComplete) begin
+        completed++;
+        if (fill_in_s1_seen) behind_s1++;
+        if (fill_in_s2_seen) behind_s2++;
+        check(!rsp.error && rsp.data == memory[line][delay%8], $sformatf(
+              "fill race, delay %0d: load data %h, expected %h", delay, rsp.data,
+              memory[line][delay%8]));
+      end
+      repeat (4) @(posedge clk);
+    end
+    check(completed > 0 && behind_s2 > 0, $sformatf(
+          "fill race: %0d loads completed, %0d of them behind the fill in S2", completed,
+          behind_s2));
+    $display("fill race: %0d loads completed, %0d behind the fill in S1, %0d in S2", completed,
+             behind_s1, behind_s2);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1370,6 +1502,8 @@ module tb_pipe;
     test_late_join();
     test_lr_error();
     test_upgrade_parity_drop();
+    test_way_predict();
+    test_way_predict_fill_race();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
