@@ -937,9 +937,11 @@ The copy
 ``PartialTagBits`` bits of the line's page index and their even parity bit
 (bit ``PartialTagBits``). The entry is written in the same cycle and from the
 same line as the tag array, by a fill pass (with or without data) in its S0 and
-by a tag rewrite in the cycle it is written. The copy is not reset, like the
-tag array. Only valid ways are looked at, and a way becomes valid only through
-a fill, which has written its entry two cycles before.
+by a tag rewrite in the cycle it is written. The copy is reset to zero, which
+keeps it in flops (synthesis would otherwise take it for a memory of 4,608
+bits). Only valid ways are looked at, and a way becomes valid only through a
+fill, which has written its entry two cycles before, so nothing rests on the
+reset value.
 
 The partial tag is taken from the page index in every build. With fewer than
 64 sets the lowest tag bits are page-offset bits, so the entry holds tag bits

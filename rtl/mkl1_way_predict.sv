@@ -63,16 +63,21 @@ module mkl1_way_predict
   // ---------------------------------------------------------------------------
   // COPY
   // ---------------------------------------------------------------------------
-  // The copy is not reset, like the tag array it follows. Only valid ways are
-  // looked at, and a way is valid only after a fill has written its entry.
+  // The copy is reset, so that it is built as flops and not as a memory.
+  // Only valid ways are looked at, and a way is valid only after a fill has
+  // written its entry, so nothing rests on the reset value.
   logic [MaxWays-1:0][PartialTagBits:0] entry_q[NumSets];
 
   partial_tag_t wr_tag;
 
   assign wr_tag = wr_line_i[PageLineWidth+:PartialTagBits];
 
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        entry_q[set] <= '0;
+      end
+    end else if (wr_valid_i) begin
       entry_q[set_index(wr_set_i)][wr_way_i] <= {^wr_tag, wr_tag};
     end
   end
