@@ -22,8 +22,8 @@ module mkl1_sram_sp #(
   if (!UseMacros) begin : g_flops
 
     // BEHAVIOURAL ARRAY
-    // Contents are not reset, like the macros. Read data holds until the next
-    // read, so a caller must take it in the cycle after its read.
+    // Contents are not reset, like the macros. Read data is valid only in the
+    // cycle after a read, so a caller must take it then.
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
@@ -37,7 +37,51 @@ module mkl1_sram_sp #(
       end
     end
 
+`ifdef SYNTHESIS
     assign rdata_o = rdata_q;
+`else
+    // UNREAD CYCLE DATA
+    // After a cycle without a read the macros give no defined data, so the
+    // model drives X, and a pattern that changes every cycle where X cannot
+    // show (two-state runs and Verilator turn an X into a fixed value).
+    localparam int unsigned NoiseWords = (Width + 63) / 64;
+
+    logic [     63:0] noise_seed;
+    logic [     63:0] cycle_q;
+    logic             read_q;
+    logic [Width-1:0] noise;
+
+    function automatic logic [Width-1:0] noise_pattern(logic [63:0] seed, logic [63:0] cycle);
+      logic [Width-1:0] pattern;
+      logic [63:0] mixed;
+      pattern = '0;
+      for (int unsigned word = 0; word < NoiseWords; word++) begin
+        mixed   = seed + cycle * 64'h9e37_79b9_7f4a_7c15 + 64'(word) * 64'hd1b5_4a32_d192_ed03;
+        mixed   = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+        mixed   = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+        pattern = Width'({pattern, mixed ^ (mixed >> 31)});
+      end
+      return pattern;
+    endfunction
+
+    // One seed per instance, hashed from its path
+    initial begin
+      string path;
+      path = $sformatf("%m");
+      noise_seed = 64'hcbf2_9ce4_8422_2325;
+      for (int position = 0; position < path.len(); position++) begin
+        noise_seed = (noise_seed ^ 64'(path[position])) * 64'h0000_0100_0000_01b3;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      read_q  <= req_i && !we_i;
+      cycle_q <= cycle_q + 64'd1;
+    end
+
+    assign noise   = noise_pattern(noise_seed, cycle_q) ^ {Width{1'bx}};
+    assign rdata_o = read_q ? rdata_q : noise;
+`endif
 
   end else if (Depth == 256) begin : g_macro_256
 
