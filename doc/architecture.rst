@@ -951,14 +951,19 @@ up) in every build.
 The S0 path
 ~~~~~~~~~~~
 
-For a word-reading core pass in S0 the module reads the entries of the set,
-which comes from the page offset early in the cycle, and compares them with
-the low bits of ``core_req_ppn_i``, which arrive late. A way is read when it
-is valid in the line-state flops and its entry matches, or when one of the
-rules below forces it. The mask (``s0_read_ways``) goes to the data array,
-which turns it into bank enables through its own way-to-bank rotation
+In every cycle the module reads the entries of the set of the request at the
+core port, which comes from the page offset early in the cycle, and compares
+them with the low bits of ``core_req_ppn_i``, which arrive late. A way is
+read when it is valid in the line-state flops and its entry matches, or when
+one of the rules below forces it. The mask goes to the data array, which
+turns it into bank enables through its own way-to-bank rotation
 (``bank_of``). With fewer than four ways a group still has four banks, so the
 rotation is never redone outside the data array.
+
+The set is taken from the port and not from the S0 pass, because the pass
+waits for the arbiter. The arbiter's choice of a word read meets the mask
+only at the bank requests, one gate before the macros. ``s0_read_ways`` is
+the mask of a word read that the arbiter took, and 0 in every other cycle.
 
 The arbiter still plans side operations as if a word read took every bank of
 its group, because the page index arrives too late for that choice. Only the
@@ -1007,10 +1012,12 @@ either way.
 Counters
 ~~~~~~~~
 
-Counter 62 counts each word-reading core pass in S0, which is a request taken
-at the port, once, whatever its outcome. Counter 63 adds the number of ways in
-that pass's mask, from 0 to ``NumWays``. Both come through ``perf_events_t``
-and are registered on entry to the error unit like every other event.
+Counter 62 counts each word-reading core request taken at the port, once,
+whatever its outcome. Counter 63 adds the number of ways in its mask, from 0
+to ``NumWays``. Both events leave the pipeline when the pass is in S1, from
+the registered mask, so the count stays off the S0 path. They come through
+``perf_events_t`` and are registered on entry to the error unit like every
+other event.
 
 Partial tag width
 ~~~~~~~~~~~~~~~~~

@@ -266,8 +266,8 @@ core slot that no sweep or maintenance request takes.
    * - ``word_read_o``, ``ways_read_o``
      - out
      - logic, ``way_count_t``
-     - S0 event: a word-reading core pass taken, and the number of ways whose
-       bank it enabled (counters 62 and 63)
+     - a word-reading core pass in S1, and the number of ways whose bank it
+       enabled in S0 (counters 62 and 63)
 
 Way prediction (``mkl1_way_predict``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,9 +275,10 @@ Way prediction (``mkl1_way_predict``)
 The pipeline places the copy of the partial tags beside the line-state flops
 and takes the S0 read mask of a word read from it (Marikina-L1D
 architecture, Way prediction). The line-state flops give it the valid ways of
-the S0 set through a third read port (``predict_set_i``,
+the set of the core request through a third read port (``predict_set_i``,
 ``predict_valid_o``), and the data array takes the mask as
-``main_word_ways_i``, enabling the bank of a way only where its bit is set.
+``main_word_ways_i``. In a word read it requests the bank of a way only
+where the way's bit is set.
 
 .. list-table::
    :header-rows: 1
@@ -293,8 +294,8 @@ the S0 set through a third read port (``predict_set_i``,
    * - ``lookup_valid_i``, ``lookup_set_i``, ``lookup_tag_i``
      - in
      - logic, ``set_idx_t``, ``partial_tag_t``
-     - a word-reading core pass in S0, its set and the low bits of
-       ``core_req_ppn_i``
+     - a word-reading core pass in S0 (for the assertions only), the set of
+       the request at the core port and the low bits of ``core_req_ppn_i``
    * - ``valid_ways_i``
      - in
      - ``way_mask_t``
@@ -312,11 +313,11 @@ the S0 set through a third read port (``predict_set_i``,
      - in
      - logic, ``set_idx_t``, ``way_idx_t``, ``line_addr_t``
      - the tag array's write, from the same fill or tag rewrite
-   * - ``read_ways_o``, ``read_count_o``
+   * - ``read_ways_o``
      - out
-     - ``way_mask_t``, ``way_count_t``
-     - ways whose bank the word read enables, and their number; 0 without a
-       word read
+     - ``way_mask_t``
+     - ways whose bank a word read of the request at the port enables; the
+       data array applies it only in a cycle of a word read
    * - ``check_valid_i``, ``check_set_i``, ``check_ways_i``, ``check_tags_i``
      - in
      - logic, ``set_idx_t``, ``way_mask_t``, ``partial_tag_t [MaxWays]``

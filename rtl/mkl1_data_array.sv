@@ -220,6 +220,5 @@ module mkl1_data_array
   `MKL1_ASSERT(DataSideBankFree, side_valid_i |-> !main_use[side_group][side_bank])
   `MKL1_ASSERT(DataWaysPowerOfTwo, (NumWays & (NumWays - 1)) == 0)
   `MKL1_ASSERT(DataReqInMainUse, (main_req & ~main_use) == '0)
-  `MKL1_ASSERT(DataWordWaysOnlyOnRead, !main_word_read_i |-> main_word_ways_i == '0)
 
 endmodule

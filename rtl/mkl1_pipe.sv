@@ -243,6 +243,8 @@ module mkl1_pipe
   // enables (0 without a word read). The formal properties and the cover
   // points read these masks by name.
   logic                          s0_word_read;
+  set_idx_t                      s0_core_set;
+  way_mask_t                     s0_predict_ways;
   way_mask_t                     s0_read_ways;
   way_mask_t                     s1_read_ways_q;
   way_mask_t                     s2_read_ways_q;
@@ -406,7 +408,7 @@ module mkl1_pipe
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .main_word_read_i(s0_word_read),
-      .main_word_ways_i(s0_read_ways),
+      .main_word_ways_i(s0_predict_ways),
       .main_line_read_i(s0_op.kind inside {MainSnpData, MainEvict}),
       .main_line_write_i(line_write),
       .main_set_i(s0_op.set),
@@ -453,7 +455,7 @@ module mkl1_pipe
       .rst_ni            (rst_ni),
       .rd_set_i          (s1_q.set),
       .rd_state_o        (s1_state),
-      .predict_set_i     (s0_op.set),
+      .predict_set_i     (s0_core_set),
       .predict_valid_o   (s0_valid_ways),
       .sweep_set_i       (state_read_set_i),
       .sweep_state_o     (state_read_o),
@@ -472,9 +474,15 @@ module mkl1_pipe
   // ---------------------------------------------------------------------------
   // WAY PREDICTION
   // ---------------------------------------------------------------------------
-  way_count_t                 s0_read_count;
+  way_count_t                 s1_read_count;
   way_mask_t                  s1_check_ways;
   partial_tag_t [MaxWays-1:0] s1_check_tags;
+
+  // The set of the core request is taken from the port, not from the S0
+  // pass, which waits for the arbiter
+  assign s0_core_set = set_idx_t'(core_req_i.offset[PageOffsetWidth-1:LineOffsetWidth])
+      & set_idx_t'(NumSets - 1);
+  assign s0_read_ways = s0_word_read ? s0_predict_ways : '0;
 
   always_comb begin
     for (int unsigned way = 0; way < MaxWays; way++) begin
@@ -492,7 +500,7 @@ module mkl1_pipe
       .rst_ni        (rst_ni),
       .enable_i      (way_predict_i),
       .lookup_valid_i(s0_word_read),
-      .lookup_set_i  (s0_op.set),
+      .lookup_set_i  (s0_core_set),
       .lookup_tag_i  (core_req_ppn_i[PartialTagBits-1:0]),
       .valid_ways_i  (s0_valid_ways),
       .mshr_info_i   (mshr_info_i),
@@ -503,16 +511,23 @@ module mkl1_pipe
       .wr_set_i      (tag_wr_set),
       .wr_way_i      (tag_wr_way),
       .wr_line_i     (tag_wr_line),
-      .read_ways_o   (s0_read_ways),
-      .read_count_o  (s0_read_count),
+      .read_ways_o   (s0_predict_ways),
       .check_valid_i (reads_tags(s1_q.kind)),
       .check_set_i   (s1_q.set),
       .check_ways_i  (s1_check_ways),
       .check_tags_i  (s1_check_tags)
   );
 
-  assign word_read_o = s0_word_read;
-  assign ways_read_o = s0_read_count;
+  // Counter events from the registered mask, off the S0 path
+  always_comb begin
+    s1_read_count = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      s1_read_count += way_count_t'(s1_read_ways_q[way]);
+    end
+  end
+
+  assign word_read_o = s1_q.kind == MainCore && reads_word(s1_q.core.op);
+  assign ways_read_o = s1_read_count;
 
   // ---------------------------------------------------------------------------
   // S1

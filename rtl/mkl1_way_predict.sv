@@ -14,7 +14,8 @@ module mkl1_way_predict
     // WAY_PREDICT bit 0
     input logic enable_i,
 
-    // Word read in S0
+    // Core request in S0, its set from the page offset. The arbiter's choice
+    // comes late and gates the mask only at the bank requests.
     input logic         lookup_valid_i,
     input set_idx_t     lookup_set_i,
     input partial_tag_t lookup_tag_i,
@@ -36,8 +37,7 @@ module mkl1_way_predict
     input line_addr_t wr_line_i,   // page index bits only
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output way_mask_t  read_ways_o,
-    output way_count_t read_count_o,
+    output way_mask_t read_ways_o,
 
     // Stored tags of a pass in S1, for the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -146,19 +146,7 @@ module mkl1_way_predict
     predicted_ways = valid_ways_i & (match_ways | bad_ways);
   end
 
-  always_comb begin
-    read_ways_o = '0;
-    if (lookup_valid_i) begin
-      read_ways_o = enable_q ? (predicted_ways | forced_ways) & BuildWays : BuildWays;
-    end
-  end
-
-  always_comb begin
-    read_count_o = '0;
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      read_count_o += way_count_t'(read_ways_o[way]);
-    end
-  end
+  assign read_ways_o = enable_q ? (predicted_ways | forced_ways) & BuildWays : BuildWays;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -183,7 +171,6 @@ module mkl1_way_predict
                lookup_valid_i |-> (valid_ways_i & match_ways & ~read_ways_o) == '0)
   `MKL1_ASSERT(WayPredictOffReadsAll,
                lookup_valid_i && !enable_q |-> (valid_ways_i & BuildWays & ~read_ways_o) == '0)
-  `MKL1_ASSERT(WayPredictCountMatches, read_count_o == way_count_t'($countones(read_ways_o)))
   `MKL1_ASSERT(WayPredictCopyAgrees, check_valid_i |-> check_agree)
 
 endmodule

@@ -1349,7 +1349,7 @@ module tb_pipe;
   endtask
 
   // WAY PREDICTION
-  // The mask of every word read, seen at its S0 edge
+  // The mask of every word read, seen with its counter event in S1
   way_mask_t  read_mask_seen;
   way_count_t read_count_seen;
   int         word_reads_seen = 0;
@@ -1359,9 +1359,9 @@ module tb_pipe;
 
   always @(posedge clk) begin
     if (word_read) begin
-      fill_in_s1_seen <= dut.s1_q.kind == MainFill;
-      fill_in_s2_seen <= dut.s2_q.kind == MainFill;
-      read_mask_seen  <= dut.s0_read_ways;
+      fill_in_s1_seen <= dut.s2_q.kind == MainFill;
+      fill_in_s2_seen <= dut.u_hazard.prev_q.fill;
+      read_mask_seen  <= dut.s1_read_ways_q;
       read_count_seen <= ways_read;
       word_reads_seen <= word_reads_seen + 1;
     end
