@@ -1027,7 +1027,58 @@ fewer ways by chance, and a narrower one shortens the S0 path from
 ``core_req_ppn_i`` through the compare, the valid and forced terms and the
 bank rotation to the 32 macro enables. The page index arrives at 0.60 of the
 period under the constraints, which this feature does not change. The width
-is 8.
+is chosen as the largest for which that path does not become a worst path of
+the block.
+
+We measured the path with ``make synth`` on the full build at three widths,
+with the package parameter changed for each run and the worst paths from
+``core_req_ppn_i`` read from the same synthesis. The figures are the slack
+before any repair, with ideal clocks and wires estimated by fan-out, as in
+Timing. The block without the prediction gave a worst slack of -271.5 ps and
+a worst macro enable slack of -198.4 ps in the same flow, both on arbiter
+paths from the store buffer offer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PartialTagBits``
+     - page index to macro enable
+     - worst macro enable
+     - worst of the block
+     - cell area (um2)
+   * - without the prediction
+     - (not on this path)
+     - -198.4 ps
+     - -271.5 ps
+     - 56,522
+   * - 8
+     - +341.5 ps
+     - -122.0 ps
+     - -218.5 ps
+     - 59,483
+   * - 12
+     - +320.1 ps
+     - -311.8 ps
+     - -400.8 ps
+     - 60,923
+   * - 16
+     - +267.3 ps
+     - -265.5 ps
+     - -369.4 ps
+     - 62,082
+
+The page index path keeps more than 260 ps of slack at every width
+measured, so it is never a worst path, and the width is 16. Wider entries were
+not measured. The worst paths of the block at every width are arbiter paths
+that the block had before, from the store buffer offer or the MSHRs through
+the main pass select. They end at the tag read register, which the
+prediction does not touch (-265.4 ps without the prediction, then -218.5,
+-400.8 and -369.4 ps at 8, 12 and 16 bits), and at the macro enables, where
+the word read of the arbiter now meets the early mask in one gate. We take
+the spread on the tag read register as the run-to-run spread of synthesis
+that Marikina-L1D known issues describes for ``make synth``. The copy is 512
+entries of ``PartialTagBits + 1`` flops, and the block grew by 2,961 um2 at
+8 bits and 5,560 um2 at 16.
 
 Errors and counters
 -------------------

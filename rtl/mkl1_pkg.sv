@@ -89,7 +89,7 @@ package mkl1_pkg;
   localparam int unsigned DistanceWidth = 4;
 
   // Way prediction: low page index bits kept per way for the S0 bank enables
-  localparam int unsigned PartialTagBits = 8;
+  localparam int unsigned PartialTagBits = 16;
   typedef logic [PartialTagBits-1:0] partial_tag_t;
   typedef logic [WayIdxWidth:0] way_count_t;  // 0 to MaxWays
 
