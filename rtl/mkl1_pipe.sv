@@ -343,17 +343,28 @@ module mkl1_pipe
   // A tag that fails parity on a line under an SM_A MSHR is rewritten from
   // the MSHR's line in the next cycle whose S0 leaves the tag port free. Until
   // then S1 compares that way against the MSHR's tag, or the pending one.
-  tag_fix_t                tag_fix_q;
-  logic                    tag_fix_write;
-  logic                    tag_fix_report;
-  logic                    tag_fix_start;
-  logic                    tag_fix_cancel;
-  logic                    tag_fix_known;
+  tag_fix_t                 tag_fix_q;
+  logic                     tag_fix_write;
+  logic                     tag_fix_report;
+  logic                     tag_fix_start;
+  logic                     tag_fix_cancel;
+  logic                     tag_fix_known;
 
   // One rewrite is pending at a time. A bad tag found under another SM_A MSHR
   // meanwhile is reported and marked against its MSHR, so no later lookup
   // reports it again, and the Comp fill of the upgrade writes its tag.
-  logic     [MaxMshrs-1:0] tag_seen_q;
+  logic      [MaxMshrs-1:0] tag_seen_q;
+
+  // Way that the pass in S2 may report in this cycle, which S1 passes over
+  way_mask_t                tag_s2_ways;
+
+  always_comb begin
+    tag_s2_ways = '0;
+    if (s2_tag_err_q.fresh_ways[s2_tag_err_q.fix_way] && s2_q.kind != MainPrefetch
+        && s2_q.set == s1_q.set) begin
+      tag_s2_ways[s2_tag_err_q.fix_way] = 1'b1;
+    end
+  end
 
   assign tag_fix_write  = tag_fix_q.valid && !tag_read && !tag_write;
   assign tag_fix_cancel = tag_write && s0_op.set == tag_fix_q.set && fill_i.way == tag_fix_q.way;
@@ -555,6 +566,8 @@ module mkl1_pipe
       .state_i           (s1_state),
       .word_rdata_i      (word_rdata),
       .tag_fix_i         (tag_fix_q),
+      .tag_seen_i        (tag_seen_q),
+      .tag_s2_ways_i     (tag_s2_ways),
       .mshr_info_i       (mshr_info_i),
       .sb_fwd_i          (sb_fwd_i),
       .upgrade_ways_i    (upgrade_ways_i),
@@ -1022,6 +1035,20 @@ module mkl1_pipe
   `MKL1_ASSERT(PipePrefetchNoOutcome, s2_q.kind == MainPrefetch |-> !outcome_valid_o)
   `MKL1_ASSERT(PipePrefetchTaken, pf_ready_o |-> pf_valid_i && EnablePrefetch)
   `MKL1_ASSERT(PipePrefetchEvents, pf_events_o.pass == (s2_q.kind == MainPrefetch))
+
+  // Tag errors under SM_A: a lookup that sees one neither pending nor
+  // reported makes a report in S2, unless it drops a bad line instead or is
+  // a MainPrefetch pass. The way that the pass ahead of it reports in this
+  // cycle still looks fresh to S1.
+  way_mask_t tag_reported_ways;
+  logic      tag_fresh_seen;
+
+  assign tag_reported_ways = tag_fix_report && s2_q.set == s1_q.set
+      ? way_mask_t'(1) << s2_tag_err_q.fix_way : '0;
+  assign tag_fresh_seen = (s1_tag_err.fresh_ways & ~tag_reported_ways) != '0
+      && s1_res.parity_error == '0 && s1_q.kind != MainPrefetch;
+
+  `MKL1_ASSERT(PipeTagErrorReported, tag_fresh_seen |=> s2_err_valid)
 
   // Way prediction: every word that S1 or S2 uses was read in S0
   logic s1_word_pass;

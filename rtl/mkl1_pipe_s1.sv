@@ -25,6 +25,8 @@ module mkl1_pipe_s1
     input line_state_t [MaxWays-1:0]               state_i,
     input code_word_t  [MaxWays-1:0]               word_rdata_i,
     input tag_fix_t                                tag_fix_i,
+    input logic        [MaxMshrs-1:0]              tag_seen_i,         // bad tag reported, no rewrite
+    input way_mask_t                               tag_s2_ways_i,      // may be reported by S2 now
 
     // Unit queries and their answers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -88,28 +90,32 @@ module mkl1_pipe_s1
   way_mask_t               fix_ways;
   tag_t      [MaxWays-1:0] fix_tag;
   mshr_idx_t [MaxWays-1:0] fix_mshr;
+  way_mask_t               known_ways;
   tag_t      [MaxWays-1:0] tag;
 
   // A pass that read no tags (a fill) compares what the port last gave, so no
   // MSHR tag may stand in there and make a second way hit.
   always_comb begin
-    fix_ways = '0;
-    fix_tag  = '0;
-    fix_mshr = '0;
+    fix_ways   = '0;
+    fix_tag    = '0;
+    fix_mshr   = '0;
+    known_ways = '0;
     for (int unsigned mshr = 0; mshr < NumMshrs; mshr++) begin
       if (reads_tags(
               op_i.kind
           ) && mshr_info_i[mshr].valid && mshr_info_i[mshr].state == MshrSmA && set_of(
               mshr_info_i[mshr].line, NumSets
           ) == op_i.set) begin
-        fix_ways[mshr_info_i[mshr].way] = 1'b1;
-        fix_tag[mshr_info_i[mshr].way]  = tag_of(mshr_info_i[mshr].line);
-        fix_mshr[mshr_info_i[mshr].way] = mshr_idx_t'(mshr);
+        fix_ways[mshr_info_i[mshr].way]   = 1'b1;
+        fix_tag[mshr_info_i[mshr].way]    = tag_of(mshr_info_i[mshr].line);
+        fix_mshr[mshr_info_i[mshr].way]   = mshr_idx_t'(mshr);
+        known_ways[mshr_info_i[mshr].way] = tag_seen_i[mshr];
       end
     end
     if (reads_tags(op_i.kind) && tag_fix_i.valid && tag_fix_i.set == op_i.set) begin
-      fix_ways[tag_fix_i.way] = 1'b1;
-      fix_tag[tag_fix_i.way]  = tag_of(tag_fix_i.line);
+      fix_ways[tag_fix_i.way]   = 1'b1;
+      fix_tag[tag_fix_i.way]    = tag_of(tag_fix_i.line);
+      known_ways[tag_fix_i.way] = 1'b1;
     end
     for (int unsigned way = 0; way < MaxWays; way++) begin
       tag[way] = fix_ways[way] ? fix_tag[way] : tag_rdata_i[way];
@@ -296,7 +302,12 @@ module mkl1_pipe_s1
   // ---------------------------------------------------------------------------
   // TAG ERRORS
   // ---------------------------------------------------------------------------
-  way_idx_t bad_way;
+  // A pass reports one error, so with several bad SM_A tags in the set it
+  // must name one that is neither pending nor reported, or the others stay
+  // hidden behind it until their Comps write them. The way that the pass in
+  // S2 may report in this cycle comes last, because S2 marks it only now.
+  way_idx_t  bad_way;
+  way_mask_t pick_ways;
 
   always_comb begin
     tag_err_o = '0;
@@ -304,18 +315,21 @@ module mkl1_pipe_s1
       tag_err_o.fixed_ways[way] = !by_way && valid_ways[way] && tag_parity_error_i[way]
           && fix_ways[way];
     end
+    tag_err_o.fresh_ways = tag_err_o.fixed_ways & ~known_ways;
+    pick_ways = tag_err_o.fresh_ways & ~tag_s2_ways_i;
+    if (pick_ways == '0) pick_ways = tag_err_o.fresh_ways;
+    if (pick_ways == '0) pick_ways = tag_err_o.fixed_ways;
     for (int way = int'(NumWays) - 1; way >= 0; way--) begin
-      if (tag_err_o.fixed_ways[way]) tag_err_o.fix_way = way_idx_t'(way);
+      if (pick_ways[way]) tag_err_o.fix_way = way_idx_t'(way);
     end
     bad_way = tag_err_o.fix_way;
     for (int way = int'(NumWays) - 1; way >= 0; way--) begin
       if (parity_ways[way]) bad_way = way_idx_t'(way);
     end
-    tag_err_o.fix_line = line_from(tag[tag_err_o.fix_way], op_i.set);
-    tag_err_o.fix_mshr = fix_mshr[tag_err_o.fix_way];
-    tag_err_o.fix_known = tag_fix_i.valid && tag_fix_i.set == op_i.set
-        && tag_fix_i.way == tag_err_o.fix_way;
-    tag_err_o.bad_line = line_from(tag_rdata_i[bad_way], op_i.set);
+    tag_err_o.fix_line  = line_from(tag[tag_err_o.fix_way], op_i.set);
+    tag_err_o.fix_mshr  = fix_mshr[tag_err_o.fix_way];
+    tag_err_o.fix_known = tag_err_o.fresh_ways == '0;
+    tag_err_o.bad_line  = line_from(tag_rdata_i[bad_way], op_i.set);
     tag_err_o.bad_dirty = state_i[bad_way].mesi == MesiM;
   end
 
@@ -325,6 +339,10 @@ module mkl1_pipe_s1
   // A pass that read no tags (an empty slot, a fill) compares the last set
   // read against its own set's state, and its hit ways are never used
   `MKL1_ASSERT(PipeOneHitWay, reads_tags(op_i.kind) |-> $onehot0(hit_ways_o))
+
+  // The way handed to S2 is a fresh one whenever the pass sees any
+  `MKL1_ASSERT(PipeTagFixFresh,
+               tag_err_o.fresh_ways != '0 |-> tag_err_o.fresh_ways[tag_err_o.fix_way])
 
   // A queued upgrade's way holds its line until a removal, which reserves the
   // way for the fill and ends the upgrade in the same cycle

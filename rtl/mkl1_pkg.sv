@@ -730,10 +730,11 @@ package mkl1_pkg;
   // Tag errors seen in S1
   typedef struct packed {
     way_mask_t  fixed_ways;  // SM_A ways that fail parity
+    way_mask_t  fresh_ways;  // of those, neither pending nor reported
     way_idx_t   fix_way;
     line_addr_t fix_line;
     mshr_idx_t  fix_mshr;    // MSHR whose line that way holds
-    logic       fix_known;   // a rewrite of that way is already pending
+    logic       fix_known;   // no fresh way, so nothing to report
     line_addr_t bad_line;    // stored tag and set of the way reported
     logic       bad_dirty;
   } tag_err_t;
