@@ -1111,6 +1111,12 @@ The rewrite works as follows:
   nothing. Every fill pass writes its tag, with data or without, so the fill
   pass of the Comp writes that entry.
 - A fill that writes the way first cancels the rewrite.
+- A pass reports one error, so when several SM_A ways of its set fail
+  parity, S1 hands S2 one whose error is neither pending nor reported. It
+  passes over the way that the pass ahead of it in S2 may report in the same
+  cycle, because S2 marks that way only then. Any further bad way is left to
+  the next lookup of the set. When the Comp of such a line comes first, its
+  fill pass writes the entry and that error is not reported.
 
 A snoop data read or an eviction read reports the first word of its line that
 has an error. After a SnpShared data read that word is scrubbed when its error
