@@ -494,14 +494,431 @@ package mkl1_perf_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // WAY PREDICTION
+  // ---------------------------------------------------------------------------
+  // perf-hit also measures the data bank reads per word-reading access,
+  // from counters 62 and 63 read over APB around each measured stream and
+  // checked against the requests taken at the ports. Each thread's hot lines
+  // sit in a page dealt at random. After the hot stream has run with the
+  // prediction on and then off, the cache is flushed, every way of every set
+  // is filled from pages dealt at random (a line a page), and a load stream
+  // over those lines runs with the prediction on and off.
+  localparam int unsigned WordReadCounter = 62;
+  localparam int unsigned WaysReadCounter = 63;
+  localparam real WayReadTarget = 1.5;  // prediction on, all-hit stream
+
+  // An accept this close to a write of COUNTER_CTRL may fall either side of it.
+  localparam int unsigned CounterEdgeGuard = 4;
+
+  typedef enum int {
+    StageWarm,
+    StageMeasure,
+    StageFill,
+    StageIdle
+  } way_stage_e;
+
+  class mkl1_way_window;
+    string name;
+    bit predict;
+    bit full;  // the stream over every way of every set
+    longint unsigned go_cycle;
+    longint unsigned enable_cycle;
+    longint unsigned disable_cycle;
+    logic [31:0] word_reads;  // counter 62
+    logic [31:0] ways_read;  // counter 63
+    longint unsigned port_words;
+    longint unsigned model_ways;
+    longint unsigned misses;
+    longint unsigned rate_start;
+    longint unsigned rate_completes;
+    bit edge_busy;
+
+    function new(string name, bit predict, bit full);
+      this.name = name;
+      this.predict = predict;
+      this.full = full;
+    endfunction
+
+    function real figure();
+      return word_reads == 0 ? 0.0 : real'(ways_read) / real'(word_reads);
+    endfunction
+
+    function real model();
+      return port_words == 0 ? 0.0 : real'(model_ways) / real'(port_words);
+    endfunction
+
+    function string image();
+      return $sformatf("%0.3f (counters 63 and 62: %0d over %0d; %0d word reads taken at the ports, %0d misses sent; the partial tags of the lines placed give %0.3f)",
+                       figure(), ways_read, word_reads, port_words, misses, model());
+    endfunction
+  endclass
+
+  typedef class mkl1_way_read_program;
+
+  class mkl1_word_watch extends mkl1_observer;
+    mkl1_way_read_program owner;
+
+    function new(mkl1_way_read_program owner);
+      this.owner = owner;
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      owner.port_accept(op, cycle);
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (outcome == OutComplete) owner.port_complete(cycle);
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      if (msg.link == LinkReq && msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+        owner.port_miss(msg.cycle);
+    endfunction
+
+    virtual function void apb_access(mkl1_apb_rec rec);
+      owner.port_apb(rec);
+    endfunction
+  endclass
+
+  class mkl1_way_read_program extends mkl1_stream_program;
+    mkl1_tb_config settings;
+    mkl1_apb_access bus;
+    mkl1_rng page_rng;
+    way_stage_e stage = StageWarm;
+    bit finished;
+
+    // pages dealt to the streams
+    bit page_taken[ppn_t];
+    ppn_t hot_page[MaxThreads];
+    paddr_t fill_lines[$];
+    ppn_t resident[MaxSets][$];  // pages of the lines the test placed in each set
+
+    // stage traffic
+    bit go;
+    bit full_stream;
+    int unsigned quota[MaxThreads];
+    int unsigned fill_next[MaxThreads];
+    int unsigned full_ops = 400;
+    longint unsigned handed;
+    longint unsigned finished_ops;
+    mkl1_way_window open_window;
+
+    // port records of the open window
+    longint unsigned word_cycles[$];
+    int unsigned word_model[$];
+    longint unsigned miss_cycles[$];
+    longint unsigned last_counter_write;
+    longint unsigned fill_misses;
+
+    mkl1_way_window hot_on, hot_off, full_on, full_off;
+
+    function new();
+      super.new(MeterHit, "perf-hit");
+    endfunction
+
+    virtual function void setup(mkl1_tb_config settings);
+      super.setup(settings);
+      this.settings = settings;
+      page_rng = new(settings.seed + 29);
+      deal_pages();
+      mkl1_test_registry::add_observer(new_word_watch());
+    endfunction
+
+    function mkl1_observer new_word_watch();
+      mkl1_word_watch watch = new(this);
+      return watch;
+    endfunction
+
+    // A page number dealt at random, as an operating system would, above
+    // the pages that the other streams of this package use.
+    function ppn_t random_page();
+      ppn_t page;
+      do page = ppn_t'(page_rng.next());
+      while (page_taken.exists(page) || page < ppn_t'(48'h0000_8000_0000 >> PageOffsetWidth));
+      page_taken[page] = 1'b1;
+      return page;
+    endfunction
+
+    function int unsigned set_of(paddr_t addr);
+      return int'((addr >> LineOffsetWidth) % paddr_t'(settings.sets));
+    endfunction
+
+    function paddr_t page_hot_addr(int unsigned thread, int unsigned index);
+      return {hot_page[thread], PageOffsetWidth'(((thread * hot_lines + index) * LineBytes) % (1 << PageOffsetWidth))};
+    endfunction
+
+    function void deal_pages();
+      for (int t = 0; t < threads; t++) begin
+        hot_page[t] = random_page();
+        for (int i = 0; i < hot_lines; i++) resident[set_of(page_hot_addr(t, i))].push_back(hot_page[t]);
+      end
+      for (int w = 0; w < settings.ways; w++)
+        for (int s = 0; s < settings.sets; s++) fill_lines.push_back({random_page(), PageOffsetWidth'(s * LineBytes)});
+    endfunction
+
+    // Ways of the address's set whose partial tag matches, among the lines
+    // the test placed. It is printed beside the counters, never checked.
+    function int unsigned model_ways(paddr_t addr);
+      int unsigned count = 0;
+      ppn_t page = addr[PaddrWidth-1:PageOffsetWidth];
+      int unsigned set = set_of(addr);
+      foreach (resident[set][k])
+        if (resident[set][k][PartialTagBits-1:0] == page[PartialTagBits-1:0]) count++;
+      return count;
+    endfunction
+
+    // PORT RECORDS
+    function void port_accept(mkl1_core_op op, longint unsigned cycle);
+      if (!(op.op inside {OpLoad, OpLr, OpSc, OpAmo})) return;
+      word_cycles.push_back(cycle);
+      word_model.push_back(model_ways(op.addr));
+    endfunction
+
+    function void port_complete(longint unsigned cycle);
+      if (open_window == null) return;
+      if (cycle >= open_window.rate_start && cycle < open_window.rate_start + window_length)
+        open_window.rate_completes++;
+    endfunction
+
+    function void port_miss(longint unsigned cycle);
+      miss_cycles.push_back(cycle);
+      if (stage == StageFill) fill_misses++;
+    endfunction
+
+    function void port_apb(mkl1_apb_rec rec);
+      if (rec.write && rec.addr == RegCounterCtrl && !rec.error) last_counter_write = rec.cycle;
+    endfunction
+
+    // TRAFFIC
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      mkl1_core_op op;
+      case (stage)
+        StageWarm: begin
+          if (warm_left[thread] == 0) return null;
+          warm_left[thread]--;
+          op = new(thread, OpStore, page_hot_addr(thread, warm_left[thread]), SizeDouble, word_t'(rng.next()));
+        end
+        StageMeasure: begin
+          if (!go || quota[thread] == 0) return null;
+          quota[thread]--;
+          if (full_stream) begin
+            paddr_t line = fill_lines[rng.below(fill_lines.size())];
+            op = new(thread, OpLoad, line + paddr_t'(8 * rng.below(WordsPerLine)), SizeDouble);
+          end else begin
+            op = access(thread, page_hot_addr(thread, rng.below(hot_lines)));
+          end
+        end
+        StageFill: begin
+          if (!go || fill_next[thread] >= fill_lines.size()) return null;
+          op = new(thread, OpLoad, fill_lines[fill_next[thread]], SizeDouble);
+          fill_next[thread] += threads;
+        end
+        default: return null;
+      endcase
+      handed++;
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      finished_ops++;
+      if (stage == StageWarm && warm_open > 0) warm_open--;
+    endfunction
+
+    virtual function bit done();
+      meter.closed = finished;
+      return finished;
+    endfunction
+
+    // REGISTERS
+    task reg_read(logic [11:0] addr, output logic [31:0] data);
+      bit error;
+      bus.read(addr, data, error);
+      if (error) meter.fail($sformatf("read of %03h answered with PSLVERR", addr));
+    endtask
+
+    task reg_write(logic [11:0] addr, logic [31:0] data);
+      bit error;
+      bus.write(addr, data, error);
+      if (error) meter.fail($sformatf("write of %08h to %03h answered with PSLVERR", data, addr));
+    endtask
+
+    task flush_all();
+      logic [31:0] status;
+      longint unsigned start = mkl1_tb_log::cycle;
+      reg_write(RegMaintCmd, 32'h8 | 32'(MaintFlush));
+      do reg_read(RegMaintStatus, status); while (status[0] && mkl1_tb_log::cycle - start < 20000);
+      if (status[0]) meter.fail("the flush of the whole cache was still busy after 20000 cycles");
+    endtask
+
+    task wait_stage();
+      bit open;
+      do begin
+        bus.wait_cycles(4);
+        open = handed != finished_ops;
+        for (int t = 0; t < threads; t++) begin
+          if (stage == StageMeasure && quota[t] != 0) open = 1'b1;
+          if (stage == StageFill && fill_next[t] < fill_lines.size()) open = 1'b1;
+        end
+      end while (open);
+      go = 1'b0;
+      bus.wait_cycles(32);
+    endtask
+
+    // MEASUREMENT
+    task measure(mkl1_way_window w, int unsigned ops);
+      logic [31:0] value;
+      reg_write(RegWayPredict, 32'(w.predict));
+      word_cycles.delete();
+      word_model.delete();
+      miss_cycles.delete();
+      reg_write(RegCounterCtrl, 32'h3);
+      w.enable_cycle = last_counter_write;
+      bus.wait_cycles(8);
+
+      full_stream = w.full;
+      for (int t = 0; t < threads; t++) quota[t] = ops;
+      w.go_cycle = mkl1_tb_log::cycle;
+      w.rate_start = w.go_cycle + 100;
+      if (w == hot_on) begin
+        meter.window_start = w.rate_start;
+        meter.window_length = window_length;
+      end
+      open_window = w;
+      stage = StageMeasure;
+      go = 1'b1;
+      wait_stage();
+      open_window = null;
+
+      reg_write(RegCounterCtrl, 32'h0);
+      w.disable_cycle = last_counter_write;
+      reg_read(RegCounterBase + 12'(4 * WordReadCounter), value);
+      w.word_reads = value;
+      reg_read(RegCounterBase + 12'(4 * WaysReadCounter), value);
+      w.ways_read = value;
+
+      foreach (word_cycles[i]) begin
+        longint unsigned c = word_cycles[i];
+        if ((c + CounterEdgeGuard >= w.enable_cycle && c <= w.enable_cycle + CounterEdgeGuard) ||
+            (c + CounterEdgeGuard >= w.disable_cycle && c <= w.disable_cycle + CounterEdgeGuard))
+          w.edge_busy = 1'b1;
+        if (c > w.enable_cycle && c < w.disable_cycle) begin
+          w.port_words++;
+          w.model_ways += word_model[i];
+        end
+      end
+      foreach (miss_cycles[i]) if (miss_cycles[i] > w.enable_cycle && miss_cycles[i] < w.disable_cycle) w.misses++;
+      check(w);
+    endtask
+
+    function void check(mkl1_way_window w);
+      string label = {w.name, " stream, prediction ", setting_name(w.predict)};
+      if (w.edge_busy)
+        meter.fail($sformatf("%s: a word read was taken within %0d cycles of a COUNTER_CTRL write, so the counters and the ports cannot be compared",
+                             label, CounterEdgeGuard));
+      if ($isunknown(w.word_reads) || $isunknown(w.ways_read) || w.word_reads == 0) begin
+        meter.fail($sformatf("%s: counter 62 reads %0d and counter 63 reads %0d, so no figure can be taken",
+                             label, w.word_reads, w.ways_read));
+        return;
+      end
+      if (longint'(w.word_reads) != w.port_words)
+        meter.fail($sformatf("%s: counter 62 counts %0d word-reading requests, the core port took %0d",
+                             label, w.word_reads, w.port_words));
+      if (!w.predict && longint'(w.ways_read) != longint'(w.word_reads) * settings.ways)
+        meter.fail($sformatf("%s: counter 63 counts %0d ways read for %0d word reads, %0d ways each expected",
+                             label, w.ways_read, w.word_reads, settings.ways));
+      if (w.predict && w.misses == 0 && w.ways_read < w.word_reads)
+        meter.fail($sformatf("%s: counter 63 counts %0d ways read for %0d word reads that all hit, so some hit read no way",
+                             label, w.ways_read, w.word_reads));
+      if (w.predict && !w.full && w.figure() > WayReadTarget)
+        meter.fail($sformatf("%s: %0.3f data bank reads per word read, above %0.1f", label, w.figure(), WayReadTarget));
+    endfunction
+
+    // a string operand keeps a choice of literals from being padded to the longer one
+    function string setting_name(bit on);
+      string text = on ? "on" : "off";
+      return text;
+    endfunction
+
+    function string verdict(bit met);
+      string text = met ? "met" : "MISSED";
+      return text;
+    endfunction
+
+    function string rate_image(mkl1_way_window w);
+      return $sformatf("%0.3f accesses per cycle over %0d cycles", real'(w.rate_completes) / real'(window_length),
+                       window_length);
+    endfunction
+
+    function string prefetch_image();
+      string text = "off";
+      if (settings.pf_program && settings.pf_enable != '0) text = $sformatf("on for threads %02h", settings.pf_enable);
+      return text;
+    endfunction
+
+    function void report();
+      real off_rate = real'(hot_off.rate_completes) / real'(window_length);
+      bit on_met = hot_on.word_reads != 0 && hot_on.figure() <= WayReadTarget;
+      bit off_met = hot_off.word_reads != 0 && longint'(hot_off.ways_read) == longint'(hot_off.word_reads) * settings.ways;
+      $display("perf-hit: data bank reads per word-reading access on the all-hit stream, each thread's %0d hot lines in a page dealt at random: prediction on %s, target at most %0.1f, %s; prediction off %s, required %0d, %s; prefetcher %s",
+               hot_lines, hot_on.image(), WayReadTarget, verdict(on_met), hot_off.image(), settings.ways,
+               verdict(off_met), prefetch_image());
+      $display("perf-hit: access rate with the prediction off: %s (target at least %0.2f) %s; with it on the line above gives it",
+               rate_image(hot_off), HitRateTarget, verdict(off_rate >= HitRateTarget));
+      $display("perf-hit: data bank reads per word read with every way of every set filled from %0d pages dealt at random (%0d misses sent to fill them), %0d loads a thread over those lines: prediction on %s; prediction off %s; no bound is set for this stream; prefetcher %s",
+               fill_lines.size(), fill_misses, full_ops, full_on.image(), full_off.image(), prefetch_image());
+      if (off_rate < HitRateTarget)
+        meter.fail($sformatf("access rate %0.3f with the prediction off is below %0.2f", off_rate, HitRateTarget));
+    endfunction
+
+    virtual task run_apb(mkl1_apb_access apb);
+      logic [31:0] value;
+      bus = apb;
+      bus.wait_cycles(1);
+      if (!settings.counters) meter.fail("this build has no counters, so the bank reads cannot be measured");
+      reg_read(RegWayPredict, value);
+      if (value[0] !== 1'b1) meter.fail($sformatf("WAY_PREDICT reads %08h after reset, bit 0 should be set", value));
+
+      // warm-up stores, then the hot stream
+      while (warm_open != 0) bus.wait_cycles(1);
+      bus.wait_cycles(200);
+      hot_on = new("hot", 1'b1, 1'b0);
+      hot_off = new("hot", 1'b0, 1'b0);
+      measure(hot_on, stream_ops);
+      measure(hot_off, stream_ops);
+
+      // every way of every set
+      flush_all();
+      foreach (resident[s]) resident[s].delete();
+      foreach (fill_lines[i]) resident[set_of(fill_lines[i])].push_back(fill_lines[i][PaddrWidth-1:PageOffsetWidth]);
+      for (int t = 0; t < threads; t++) fill_next[t] = t;
+      stage = StageFill;
+      go = 1'b1;
+      wait_stage();
+      full_on = new("full", 1'b1, 1'b1);
+      full_off = new("full", 1'b0, 1'b1);
+      measure(full_on, full_ops);
+      measure(full_off, full_ops);
+
+      reg_write(RegWayPredict, 32'h1);
+      report();
+      stage = StageIdle;
+      finished = 1'b1;
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
   // REGISTRY
   // ---------------------------------------------------------------------------
   class mkl1_perf_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
       mkl1_stream_program stream;
+      mkl1_way_read_program way_read;
       mkl1_smoke_program smoke;
       case (name)
-        "perf_hit": stream = new(MeterHit, "perf-hit");
+        "perf_hit": begin
+          way_read = new();
+          return way_read;
+        end
         "perf_miss": stream = new(MeterMiss, "perf-miss");
         "snoop_latency": stream = new(MeterSnoop, "snoop-latency");
         "park_progress": stream = new(MeterPark, "park-progress");
