@@ -246,6 +246,7 @@ package mkl1_perf_pkg;
 
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
       real rate;
+      string verdict;
       case (mode)
         MeterHit, MeterMiss: begin
           real goal = mode == MeterHit ? HitRateTarget : MissRateTarget;
@@ -254,9 +255,10 @@ package mkl1_perf_pkg;
             return;
           end
           rate = real'(window_completes) / real'(window_length);
+          verdict = rate >= goal ? "met" : "MISSED";
           $display("%s: %0.3f accesses per cycle over %0d cycles, %0.1f%% of accesses sent a request, %0d parks (target at least %0.2f) %s; stream: %s",
                    target, rate, window_length, 100.0 * real'(window_requests) / real'(window_completes),
-                   window_parks, goal, rate >= goal ? "met" : "MISSED", mix);
+                   window_parks, goal, verdict, mix);
           if (rate < goal) fail($sformatf("access rate %0.3f is below %0.2f", rate, goal));
         end
         MeterSnoop: begin
@@ -548,8 +550,10 @@ package mkl1_perf_pkg;
     endfunction
 
     function string image();
-      return $sformatf("%0.3f (counters 63 and 62: %0d over %0d; %0d word reads taken at the ports, %0d misses sent; the partial tags of the lines placed give %0.3f)",
-                       figure(), ways_read, word_reads, port_words, misses, model());
+      string text = $sformatf("%0.3f (counters 63 and 62: %0d over %0d; %0d word reads taken at the ports, %0d misses sent",
+                              figure(), ways_read, word_reads, port_words, misses);
+      if (predict) text = {text, $sformatf("; the partial tags of the lines placed give %0.3f", model())};
+      return {text, ")"};
     endfunction
   endclass
 
@@ -862,7 +866,7 @@ package mkl1_perf_pkg;
       $display("perf-hit: data bank reads per word-reading access on the all-hit stream, each thread's %0d hot lines in a page dealt at random: prediction on %s, target at most %0.1f, %s; prediction off %s, required %0d, %s; prefetcher %s",
                hot_lines, hot_on.image(), WayReadTarget, verdict(on_met), hot_off.image(), settings.ways,
                verdict(off_met), prefetch_image());
-      $display("perf-hit: access rate with the prediction off: %s (target at least %0.2f) %s; with it on the line above gives it",
+      $display("perf-hit: access rate with the prediction off: %s (target at least %0.2f) %s; the access-rate line of the prediction on follows",
                rate_image(hot_off), HitRateTarget, verdict(off_rate >= HitRateTarget));
       $display("perf-hit: data bank reads per word read with every way of every set filled from %0d pages dealt at random (%0d misses sent to fill them), %0d loads a thread over those lines: prediction on %s; prediction off %s; no bound is set for this stream; prefetcher %s",
                fill_lines.size(), fill_misses, full_ops, full_on.image(), full_off.image(), prefetch_image());
