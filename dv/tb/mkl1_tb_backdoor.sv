@@ -46,6 +46,24 @@ package mkl1_tb_backdoor_pkg;
     tag_rams[way].poke(set, value);
   endfunction
 
+  // The way prediction's copy of the partial tags, by set and way
+  virtual class mkl1_copy_access;
+    int unsigned width;
+
+    pure virtual function entry_t peek(int unsigned set, int unsigned way);
+    pure virtual function void poke(int unsigned set, int unsigned way, entry_t value);
+  endclass
+
+  mkl1_copy_access predict_copy;
+
+  function automatic entry_t copy_peek(int unsigned set, int unsigned way);
+    return predict_copy.peek(set, way);
+  endfunction
+
+  function automatic void copy_poke(int unsigned set, int unsigned way, entry_t value);
+    predict_copy.poke(set, way, value);
+  endfunction
+
 endpackage
 
 module mkl1_tb_backdoor #(
@@ -113,6 +131,30 @@ module mkl1_tb_backdoor #(
       access = new();
       tag_rams[way] = access;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WAY PREDICTION COPY
+  // ---------------------------------------------------------------------------
+  class copy_access extends mkl1_copy_access;
+    function new();
+      width = $bits(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[0][0]);
+    endfunction
+
+    virtual function entry_t peek(int unsigned set, int unsigned way);
+      return entry_t'(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[set][way]);
+    endfunction
+
+    virtual function void poke(int unsigned set, int unsigned way, entry_t value);
+      mkl1_tb.dut.u_pipe.u_way_predict.entry_q[set][way] =
+          value[$bits(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[0][0])-1:0];
+    endfunction
+  endclass
+
+  initial begin
+    copy_access access;
+    access = new();
+    predict_copy = access;
   end
 
   initial begin
