@@ -12,6 +12,13 @@ TB_BUILDS := full minimal
 TB_PARAMS_full :=
 TB_PARAMS_minimal := -GEnableSecded=0 -GEnablePartition=0 -GEnableCounters=0 -GEnablePrefetch=0
 
+# Sizes that are tested but not shipped: two ways at full size, and the
+# formal build's sizes with every option. Coverage runs them too, but its
+# figures are given for the shipped builds only.
+TB_TEST_BUILDS := ways2 small
+TB_PARAMS_ways2 := -GNumWays=2
+TB_PARAMS_small := -GNumThreads=2 -GNumSets=2 -GNumWays=2 -GNumMshrs=2 -GSbDepth=2 -GMqDepth=2 -GNumWbb=1
+
 # Verilator starts every flop from a random value, as the simulator's two-state
 # option does for the design.
 TB_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -33,27 +40,33 @@ $(TB_DIR)/verilator-%/obj/sim: $(TB_SOURCES)
 
 # TEST LISTS
 # A line of dv/tests/top.list is "name +plusarg... [known-issue]". The name
-# is the test unless +test= gives it, and +build=minimal selects the minimal
-# build. Each line becomes a line of the
-# test runner's list for one simulator.
+# is the test unless +test= gives it, and +build=NAME selects a build of
+# TB_BUILDS or TB_TEST_BUILDS. A build that is not there gets a file list
+# that does not exist, so its test fails. Each line becomes a line of the test runner's list for
+# one simulator.
 define tb_list_awk
+BEGIN { count = split(buildparams, entries, ";");
+  for (i = 1; i <= count; i++) {
+    sub(/^ +/, "", entries[i]); at = index(entries[i], ":");
+    if (at > 0) params[substr(entries[i], 1, at - 1)] = substr(entries[i], at + 1); } }
 { sub(/#.*/, ""); if (NF == 0) next;
   expect = "pass"; build = "full"; args = "";
   for (i = 2; i <= NF; i++) {
     if ($$i == "known-issue") expect = "known-issue";
-    else if ($$i == "+build=minimal") build = "minimal";
+    else if ($$i ~ /^\+build=/) build = substr($$i, 8);
     else args = args " " $$i;
   }
   if (args !~ /\+test=/) args = " +test=" $$1 args;
-  if (sim == teamsim) { flist = tblist; if (build == "minimal") args = args " " minparams; }
+  if (!(build in params)) flist = "no-build-named-" build;
+  else if (sim == teamsim) { flist = tblist; args = args " " params[build]; }
   else flist = bindir "/verilator-" build "/obj/sim";
-  if (args == "") args = " -";
+  if (args ~ /^ *$$/) args = " -";
   print $$1, top, flist args, expect }
 endef
 export tb_list_awk
 
 tb_make_list = awk -v sim=$(2) -v teamsim=$(TEAM_SIM) -v top=$(TB_TOP) -v tblist=$(TB_LIST) -v bindir=$(TB_DIR) \
-  -v minparams="$(TB_PARAMS_minimal)" "$$tb_list_awk" $(1)
+  -v buildparams="$(foreach build,$(TB_BUILDS) $(TB_TEST_BUILDS),$(build):$(TB_PARAMS_$(build));)" "$$tb_list_awk" $(1)
 
 # The top-level tests that took longest in the team simulator, from about
 # 16 to 55 s of CPU time against a median of 7 s. They start first, longest
@@ -73,7 +86,7 @@ endef
 
 .PHONY: test-top test-top-$(TEAM_SIM) test-top-verilator tb-binaries perf-hit perf-miss snoop-latency park-progress targets
 
-tb-binaries: $(foreach build,$(TB_BUILDS),$(call tb_binary,$(build)))
+tb-binaries: $(foreach build,$(TB_BUILDS) $(TB_TEST_BUILDS),$(call tb_binary,$(build)))
 
 test-top:
 	@status=0; \

@@ -69,7 +69,7 @@ export cov_unit_awk
 
 .PHONY: coverage coverage-binaries
 
-coverage-binaries: $(foreach build,$(TB_BUILDS),$(call cov_binary,$(build)))
+coverage-binaries: $(foreach build,$(TB_BUILDS) $(TB_TEST_BUILDS),$(call cov_binary,$(build)))
 
 # The two top-level testbenches build while the unit testbenches do, then
 # every top-level and unit test runs in one pool, COV_JOBS at a time. A
