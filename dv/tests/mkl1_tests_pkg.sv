@@ -2155,6 +2155,7 @@ package mkl1_tests_pkg;
 `include "mkl1_mutant_tests.svh"
 `include "mkl1_pf_stress_tests.svh"
 `include "mkl1_upgrade_tests.svh"
+`include "mkl1_wp_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2169,6 +2170,8 @@ package mkl1_tests_pkg;
       error_test = make_pf_stress_test(name);
       if (error_test != null) return error_test;
       error_test = make_upgrade_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_wp_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2298,6 +2301,7 @@ package mkl1_tests_pkg;
     add_pf_test_names(names);
     add_pf_stress_test_names(names);
     add_upgrade_test_names(names);
+    add_wp_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
@@ -2309,9 +2313,11 @@ package mkl1_tests_pkg;
     void'($cast(ref_checker, reference));
     ports = new();
     corners = new();
+    wp_counts = new();
     mkl1_test_registry::add_observer(reference);
     mkl1_test_registry::add_observer(ports);
     mkl1_test_registry::add_observer(corners);
+    mkl1_test_registry::add_observer(wp_counts);
   endfunction
 
 endpackage
