@@ -242,6 +242,7 @@
     int unsigned sets = MaxSets;
     longint unsigned take_cycle[$];
     int unsigned take_set[$];
+    line_addr_t take_line[$];
     longint unsigned fill_cycle[line_addr_t];
     longint unsigned snoop_cycle[line_addr_t];
     longint unsigned writeback_cycle[line_addr_t];
@@ -254,6 +255,7 @@
       if (!reads_word(op.op)) return;
       take_cycle.push_back(cycle);
       take_set.push_back(int'((op.addr >> LineOffsetWidth) % sets));
+      take_line.push_back(line_of(op.addr));
     endfunction
 
     virtual function void link_message(mkl1_link_msg msg);
@@ -270,6 +272,14 @@
       if (at == 0) return 0;
       foreach (take_cycle[i])
       if (take_set[i] == set && take_cycle[i] + ahead >= at && take_cycle[i] <= at + behind) count++;
+      return count;
+    endfunction
+
+    function int unsigned line_reads_near(line_addr_t line, longint unsigned at, int unsigned ahead, int unsigned behind);
+      int unsigned count = 0;
+      if (at == 0) return 0;
+      foreach (take_cycle[i])
+      if (take_line[i] == line && take_cycle[i] + ahead >= at && take_cycle[i] <= at + behind) count++;
       return count;
     endfunction
   endclass
@@ -493,8 +503,6 @@
     localparam int unsigned Parts = 4;
     int unsigned length = 120;
     int unsigned peer_pct = 25;
-    bit toggling;
-    bit toggler_done;
     int unsigned toggles;
     int unsigned burst_writes;
     int unsigned bursts;
@@ -518,39 +526,35 @@
       end
     endfunction
 
-    // one write of a burst; the writes of a burst are queued together
-    task burst_write(int unsigned index, int unsigned count, bit value);
-      bit error;
-      if (index < count) bus.write(WayPredictAddr, 32'(value ^ index[0]), error);
-    endtask
-
-    task toggle();
+    // Writes at random times until phase count has finished. A burst is
+    // queued in the driver at once, so its access phases follow each other
+    // every other cycle.
+    task toggle_until(int unsigned count);
+      mkl1_tb_pkg::mkl1_apb_driver driver;
       bit value = 1'b1;
-      while (toggling) begin
+      if (!$cast(driver, bus)) begin
+        test_error("the APB access is not the testbench's driver, so no burst can be queued");
+        return;
+      end
+      open_phases = count;
+      while (current < count) begin
         int unsigned pick = $urandom_range(9, 0);
         bus.wait_cycles($urandom_range(40, 1));
-        if (!toggling) break;
+        if (current >= count) break;
         if (pick < 6) begin
           bit error;
           value = !value;
           bus.write(WayPredictAddr, 32'(value), error);
           toggles++;
         end else begin
-          int unsigned count = $urandom_range(5, 2);
-          fork
-            burst_write(0, count, !value);
-            burst_write(1, count, !value);
-            burst_write(2, count, !value);
-            burst_write(3, count, !value);
-            burst_write(4, count, !value);
-          join
-          value = wp_counts.switch_value[$];
-          toggles += count;
-          burst_writes += count;
+          int unsigned length = $urandom_range(5, 2);
+          for (int unsigned i = 0; i < length; i++) driver.post_write(WayPredictAddr, 32'(!value ^ i[0]));
+          value = !value ^ length[0] ^ 1'b1;
+          toggles += length;
+          burst_writes += length;
           bursts++;
         end
       end
-      toggler_done = 1'b1;
     endtask
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -563,13 +567,8 @@
       set_prediction(1'b1);
       run_phases(3);
       check_counts("prediction on again");
-      toggling = 1'b1;
-      fork
-        toggle();
-      join_none
+      toggle_until(4);
       run_phases(4);
-      toggling = 1'b0;
-      while (!toggler_done) bus.wait_cycles(1);
       $display("test: %0d writes of WAY_PREDICT under traffic, %0d of them in %0d back-to-back bursts", toggles,
                burst_writes, bursts);
       set_prediction(1'b1);
@@ -605,6 +604,7 @@
     localparam int unsigned StreamLength = 10;
     wp_change_e kind;
     int unsigned near;
+    int unsigned near_line;
     int unsigned scrubs;
 
     virtual function void configure(mkl1_tb_config settings);
@@ -699,6 +699,12 @@
       at = now();
       run();
 
+      if (kind == WpFill || kind == WpEvict)
+        near_line += wp_ports.line_reads_near(line_of(changed), wp_ports.fill_cycle.exists(line_of(changed)) ?
+                                              wp_ports.fill_cycle[line_of(changed)] : 0, 2, 8);
+      if (kind == WpSnoop)
+        near_line += wp_ports.line_reads_near(line_of(changed), wp_ports.snoop_cycle.exists(line_of(changed)) ?
+                                              wp_ports.snoop_cycle[line_of(changed)] : 0, 2, 8);
       case (kind)
         WpFill: near += wp_ports.reads_near(set, wp_ports.fill_cycle.exists(line_of(changed)) ? wp_ports.fill_cycle[line_of(changed)] : 0, 2, 8);
         WpEvict: begin
@@ -718,8 +724,8 @@
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
       for (int unsigned r = 0; r < Rounds; r++) one_round(r);
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h0);
-      $display("test: %s, %0d rounds, %0d reads of the changed set taken within a few cycles of the change%s", kind.name(),
-               Rounds, near, kind == WpSide ? $sformatf(", %0d scrub rounds", scrubs) : "");
+      $display("test: %s, %0d rounds, %0d reads of the changed set and %0d of the changed line taken within a few cycles of the change%s",
+               kind.name(), Rounds, near, near_line, kind == WpSide ? $sformatf(", %0d scrub rounds", scrubs) : "");
       if (near == 0) test_error("no read of the set was taken near the change");
       if (kind == WpSide && settings.secded && ways >= 4 && scrubs == 0) test_error("no scrub round ran");
       if (kind == WpSide && !(settings.secded && ways >= 4))
