@@ -937,9 +937,11 @@ The copy
 ``PartialTagBits`` bits of the line's page index and their even parity bit
 (bit ``PartialTagBits``). The entry is written in the same cycle and from the
 same line as the tag array, by a fill pass (with or without data) in its S0 and
-by a tag rewrite in the cycle it is written. The copy is not reset, like the
-tag array. Only valid ways are looked at, and a way becomes valid only through
-a fill, which has written its entry two cycles before.
+by a tag rewrite in the cycle it is written. The copy is reset to zero, which
+keeps it in flops (synthesis would otherwise take it for a memory of 4,608
+bits). Only valid ways are looked at, and a way becomes valid only through a
+fill, which has written its entry two cycles before, so nothing rests on the
+reset value.
 
 The partial tag is taken from the page index in every build. With fewer than
 64 sets the lowest tag bits are page-offset bits, so the entry holds tag bits
@@ -949,14 +951,19 @@ up) in every build.
 The S0 path
 ~~~~~~~~~~~
 
-For a word-reading core pass in S0 the module reads the entries of the set,
-which comes from the page offset early in the cycle, and compares them with
-the low bits of ``core_req_ppn_i``, which arrive late. A way is read when it
-is valid in the line-state flops and its entry matches, or when one of the
-rules below forces it. The mask (``s0_read_ways``) goes to the data array,
-which turns it into bank enables through its own way-to-bank rotation
+In every cycle the module reads the entries of the set of the request at the
+core port, which comes from the page offset early in the cycle, and compares
+them with the low bits of ``core_req_ppn_i``, which arrive late. A way is
+read when it is valid in the line-state flops and its entry matches, or when
+one of the rules below forces it. The mask goes to the data array, which
+turns it into bank enables through its own way-to-bank rotation
 (``bank_of``). With fewer than four ways a group still has four banks, so the
 rotation is never redone outside the data array.
+
+The set is taken from the port and not from the S0 pass, because the pass
+waits for the arbiter. The arbiter's choice of a word read meets the mask
+only at the bank requests, one gate before the macros. ``s0_read_ways`` is
+the mask of a word read that the arbiter took, and 0 in every other cycle.
 
 The arbiter still plans side operations as if a word read took every bank of
 its group, because the page index arrives too late for that choice. Only the
@@ -1005,10 +1012,12 @@ either way.
 Counters
 ~~~~~~~~
 
-Counter 62 counts each word-reading core pass in S0, which is a request taken
-at the port, once, whatever its outcome. Counter 63 adds the number of ways in
-that pass's mask, from 0 to ``NumWays``. Both come through ``perf_events_t``
-and are registered on entry to the error unit like every other event.
+Counter 62 counts each word-reading core request taken at the port, once,
+whatever its outcome. Counter 63 adds the number of ways in its mask, from 0
+to ``NumWays``. Both events leave the pipeline when the pass is in S1, from
+the registered mask, so the count stays off the S0 path. They come through
+``perf_events_t`` and are registered on entry to the error unit like every
+other event.
 
 Partial tag width
 ~~~~~~~~~~~~~~~~~
@@ -1018,7 +1027,58 @@ fewer ways by chance, and a narrower one shortens the S0 path from
 ``core_req_ppn_i`` through the compare, the valid and forced terms and the
 bank rotation to the 32 macro enables. The page index arrives at 0.60 of the
 period under the constraints, which this feature does not change. The width
-is 8.
+is chosen as the largest for which that path does not become a worst path of
+the block.
+
+We measured the path with ``make synth`` on the full build at three widths,
+with the package parameter changed for each run and the worst paths from
+``core_req_ppn_i`` read from the same synthesis. The figures are the slack
+before any repair, with ideal clocks and wires estimated by fan-out, as in
+Timing. The block without the prediction gave a worst slack of -271.5 ps and
+a worst macro enable slack of -198.4 ps in the same flow, both on arbiter
+paths from the store buffer offer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PartialTagBits``
+     - page index to macro enable
+     - worst macro enable
+     - worst of the block
+     - cell area (um2)
+   * - without the prediction
+     - (not on this path)
+     - -198.4 ps
+     - -271.5 ps
+     - 56,522
+   * - 8
+     - +341.5 ps
+     - -122.0 ps
+     - -218.5 ps
+     - 59,483
+   * - 12
+     - +320.1 ps
+     - -311.8 ps
+     - -400.8 ps
+     - 60,923
+   * - 16
+     - +267.3 ps
+     - -265.5 ps
+     - -369.4 ps
+     - 62,082
+
+The page index path keeps more than 260 ps of slack at every width
+measured, so it is never a worst path, and the width is 16. Wider entries were
+not measured. The worst paths of the block at every width are arbiter paths
+that the block had before, from the store buffer offer or the MSHRs through
+the main pass select. They end at the tag read register, which the
+prediction does not touch (-265.4 ps without the prediction, then -218.5,
+-400.8 and -369.4 ps at 8, 12 and 16 bits), and at the macro enables, where
+the word read of the arbiter now meets the early mask in one gate. We take
+the spread on the tag read register as the run-to-run spread of synthesis
+that Marikina-L1D known issues describes for ``make synth``. The copy is 512
+entries of ``PartialTagBits + 1`` flops, and the block grew by 2,961 um2 at
+8 bits and 5,560 um2 at 16.
 
 Errors and counters
 -------------------

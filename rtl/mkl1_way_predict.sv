@@ -14,7 +14,8 @@ module mkl1_way_predict
     // WAY_PREDICT bit 0
     input logic enable_i,
 
-    // Word read in S0
+    // Core request in S0, its set from the page offset. The arbiter's choice
+    // comes late and gates the mask only at the bank requests.
     input logic         lookup_valid_i,
     input set_idx_t     lookup_set_i,
     input partial_tag_t lookup_tag_i,
@@ -36,8 +37,7 @@ module mkl1_way_predict
     input line_addr_t wr_line_i,   // page index bits only
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output way_mask_t  read_ways_o,
-    output way_count_t read_count_o,
+    output way_mask_t read_ways_o,
 
     // Stored tags of a pass in S1, for the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -63,16 +63,21 @@ module mkl1_way_predict
   // ---------------------------------------------------------------------------
   // COPY
   // ---------------------------------------------------------------------------
-  // The copy is not reset, like the tag array it follows. Only valid ways are
-  // looked at, and a way is valid only after a fill has written its entry.
+  // The copy is reset, so that it is built as flops and not as a memory.
+  // Only valid ways are looked at, and a way is valid only after a fill has
+  // written its entry, so nothing rests on the reset value.
   logic [MaxWays-1:0][PartialTagBits:0] entry_q[NumSets];
 
   partial_tag_t wr_tag;
 
   assign wr_tag = wr_line_i[PageLineWidth+:PartialTagBits];
 
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        entry_q[set] <= '0;
+      end
+    end else if (wr_valid_i) begin
       entry_q[set_index(wr_set_i)][wr_way_i] <= {^wr_tag, wr_tag};
     end
   end
@@ -141,19 +146,7 @@ module mkl1_way_predict
     predicted_ways = valid_ways_i & (match_ways | bad_ways);
   end
 
-  always_comb begin
-    read_ways_o = '0;
-    if (lookup_valid_i) begin
-      read_ways_o = enable_q ? (predicted_ways | forced_ways) & BuildWays : BuildWays;
-    end
-  end
-
-  always_comb begin
-    read_count_o = '0;
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      read_count_o += way_count_t'(read_ways_o[way]);
-    end
-  end
+  assign read_ways_o = enable_q ? (predicted_ways | forced_ways) & BuildWays : BuildWays;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -178,7 +171,6 @@ module mkl1_way_predict
                lookup_valid_i |-> (valid_ways_i & match_ways & ~read_ways_o) == '0)
   `MKL1_ASSERT(WayPredictOffReadsAll,
                lookup_valid_i && !enable_q |-> (valid_ways_i & BuildWays & ~read_ways_o) == '0)
-  `MKL1_ASSERT(WayPredictCountMatches, read_count_o == way_count_t'($countones(read_ways_o)))
   `MKL1_ASSERT(WayPredictCopyAgrees, check_valid_i |-> check_agree)
 
 endmodule
