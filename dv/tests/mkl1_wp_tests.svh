@@ -513,7 +513,7 @@
       if ($value$plusargs("test_length=%d", value)) length = value;
       for (int unsigned l = 0; l < Lines; l++)
       for (int unsigned w = 0; w < WordsPerLine; w += 3)
-        pool.push_back(word_address(5000 + l % 20 + 256 * (l / 20), (l % 4) * 7 % sets, w));
+        pool.push_back(word_address(5000 + l % 20 + (1 << PartialTagBits) * (l / 20), (l % 4) * 7 % sets, w));
       for (int unsigned part = 0; part < Parts; part++) begin
         mkl1_phase p = phase(part == 0 ? 0 : 10);
         for (int unsigned t = 0; t < threads; t++)
@@ -963,7 +963,7 @@
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
       for (int unsigned c = 0; c < Cases; c++) begin
         int unsigned set = (20 + 3 * c) % sets;
-        int unsigned bit_index = c % (PartialTagBits + 1);
+        int unsigned bit_index = c % 4 == 3 ? PartialTagBits : (c * 7) % PartialTagBits;
         bit dirty = c % 3 == 1;
         paddr_t resident[$];
         int unsigned count = ways < 3 ? ways : 3;
@@ -1052,7 +1052,7 @@
       mkl1_phase p = phase(0);
       for (int unsigned l = 0; l < 32; l++)
       for (int unsigned w = 0; w < WordsPerLine; w += 2)
-        pool.push_back(word_address(6000 + l % 16 + 256 * (l / 16), (l % 8) * 3 % sets, w));
+        pool.push_back(word_address(6000 + l % 16 + (1 << PartialTagBits) * (l / 16), (l % 8) * 3 % sets, w));
       for (int unsigned t = 0; t < threads; t++)
       for (int unsigned i = 0; i < Length; i++) void'(random_access(p, t, pool, 1));
     endfunction
