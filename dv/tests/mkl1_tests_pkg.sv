@@ -1104,7 +1104,7 @@ package mkl1_tests_pkg;
   // map does not bound its kinds below ERR_WAY_COUNT.
   localparam logic [11:0] Unmapped[19] = '{
     12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h058, 12'h07C, 12'h0A0, 12'h0FC,
-    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h4F8, 12'h800, 12'hFFC
+    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h500, 12'h800, 12'hFFC
   };
 
   // ---------------------------------------------------------------------------
