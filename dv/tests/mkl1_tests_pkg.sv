@@ -1103,8 +1103,8 @@ package mkl1_tests_pkg;
   // Addresses that no register decodes. ERR_COUNT is left out, because the
   // map does not bound its kinds below ERR_WAY_COUNT.
   localparam logic [11:0] Unmapped[19] = '{
-    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0A0, 12'h0FC,
-    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h4F8, 12'h800, 12'hFFC
+    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h058, 12'h07C, 12'h0A0, 12'h0FC,
+    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h500, 12'h800, 12'hFFC
   };
 
   // ---------------------------------------------------------------------------
@@ -2155,6 +2155,7 @@ package mkl1_tests_pkg;
 `include "mkl1_mutant_tests.svh"
 `include "mkl1_pf_stress_tests.svh"
 `include "mkl1_upgrade_tests.svh"
+`include "mkl1_wp_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2169,6 +2170,8 @@ package mkl1_tests_pkg;
       error_test = make_pf_stress_test(name);
       if (error_test != null) return error_test;
       error_test = make_upgrade_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_wp_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2298,6 +2301,7 @@ package mkl1_tests_pkg;
     add_pf_test_names(names);
     add_pf_stress_test_names(names);
     add_upgrade_test_names(names);
+    add_wp_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
@@ -2309,9 +2313,11 @@ package mkl1_tests_pkg;
     void'($cast(ref_checker, reference));
     ports = new();
     corners = new();
+    wp_counts = new();
     mkl1_test_registry::add_observer(reference);
     mkl1_test_registry::add_observer(ports);
     mkl1_test_registry::add_observer(corners);
+    mkl1_test_registry::add_observer(wp_counts);
   endfunction
 
 endpackage
