@@ -126,8 +126,8 @@ No source starves. Snoops and fills are bounded by their link credits. The
 core request gets at least one slot in four, except while the write-half
 queue has no room for another AMO or SC (see Write-half room). A sweep or
 maintenance request that has waited four cycles takes the next core slot, and a hardware prefetch
-that has waited eight cycles takes the next core slot that no sweep or
-maintenance request takes, so it costs the core at most one slot in nine.
+that has waited two cycles takes the next core slot that no sweep or
+maintenance request takes, so it costs the core at most one slot in three.
 The prefetch's turn ends its wait even when a snoop or a forced side
 operation takes that slot, because a second turn at once would break the
 bound. ``core_req_ready_o`` is decided a cycle ahead, so a slot taken from

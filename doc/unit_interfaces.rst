@@ -35,7 +35,7 @@ registers. Its main slot takes one operation a cycle by the priority snoop
 lookup, snoop data, forced side operation, fill, eviction read, store buffer
 ownership lookup, core request, hardware prefetch, sweep and maintenance. A
 sweep or maintenance request that has waited four cycles takes the next core
-slot, and a hardware prefetch that has waited eight cycles takes the next
+slot, and a hardware prefetch that has waited two cycles takes the next
 core slot that no sweep or maintenance request takes.
 
 .. list-table::

@@ -391,7 +391,7 @@ module mkl1_pipe_arb
   // The wait counts the cycles in which a candidate is offered and not
   // taken, whichever thread's candidate it is. A turn ends the wait even
   // when a snoop or forced side operation takes its slot, so the prefetcher
-  // lowers ready at most once in nine cycles.
+  // lowers ready at most once in three cycles.
   localparam int unsigned PfWaitWidth = $clog2(PrefetchWaitCycles);
   localparam logic [PfWaitWidth-1:0] PfWaitLimit = PfWaitWidth'(PrefetchWaitCycles - 1);
 

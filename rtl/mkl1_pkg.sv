@@ -79,7 +79,7 @@ package mkl1_pkg;
 
   // Stride prefetcher
   localparam int unsigned PrefetchStreams = 2;  // stream entries per thread
-  localparam int unsigned PrefetchWaitCycles = 8;  // a waiting candidate then takes a core slot
+  localparam int unsigned PrefetchWaitCycles = 2;  // a waiting candidate then takes a core slot
   localparam int unsigned PrefetchMaxDistance = 8;
   localparam int unsigned PrefetchResetDistance = 4;
   localparam int unsigned PageLineWidth = PageOffsetWidth - LineOffsetWidth;
