@@ -5,6 +5,8 @@ module tb_pipe_arb;
   localparam int unsigned Ways = 8;
   localparam int unsigned Locks = 4;
   localparam int unsigned Watchdog = 70000;
+  localparam int unsigned PrefetchWait = 2;  // cycles a candidate waits before it takes a core slot
+  localparam int unsigned PrefetchRound = PrefetchWait + 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -214,7 +216,7 @@ module tb_pipe_arb;
 
   // Next ready: low while something that outranks the core still waits,
   // high after three low cycles, and an aged sweep takes one core cycle. A
-  // prefetch that has waited eight cycles takes the next core cycle that no
+  // prefetch that has waited two cycles takes the next core cycle that no
   // aged sweep takes. Ready is low whenever the write-half queue has no room
   // for the core's next request, even after three low cycles.
   logic exp_outranks;
@@ -259,7 +261,7 @@ module tb_pipe_arb;
 
       aged = sweep_valid && exp_main != MainSweep && !model_sweep_turn && model_sweep_wait >= 3;
       pf_aged = pf_valid && exp_main != MainPrefetch && !model_pf_turn && !aged
-          && model_pf_wait >= 7;
+          && model_pf_wait >= PrefetchWait - 1;
       turn = !exp_outranks || model_low >= 3;
       next_ready = turn && !aged && !pf_aged && core_room;
       if (!core_room && turn && !aged && !pf_aged) room_lows <= room_lows + 1;
@@ -267,12 +269,12 @@ module tb_pipe_arb;
       model_sweep_turn <= aged;
       model_pf_turn <= pf_aged;
       if (pf_aged) begin
-        check(cycles - last_pf_aged >= 9, $sformatf(
+        check(cycles - last_pf_aged >= PrefetchRound, $sformatf(
               "prefetch took a core slot %0d cycles after the last", cycles - last_pf_aged));
         last_pf_aged = cycles;
       end
       model_pf_wait <= (!pf_valid || exp_main == MainPrefetch || model_pf_turn) ? 0
-          : (model_pf_wait >= 7 ? 7 : model_pf_wait + 1);
+          : (model_pf_wait >= PrefetchWait - 1 ? PrefetchWait - 1 : model_pf_wait + 1);
       model_low <= next_ready ? 0 : (model_low >= 3 ? 3 : model_low + 1);
       model_sweep_wait <= (!sweep_valid || exp_main == MainSweep) ? 0 : model_sweep_wait + 1;
       model_write_wait <= (write_valid && exp_side != SideRmwWrite)
@@ -480,7 +482,7 @@ module tb_pipe_arb;
     check(low_run_max <= 4, "core starved past four cycles with sweeps");
 
     // Prefetch under a busy core: free slots first, else an aged candidate
-    // takes one core slot in nine
+    // takes one core slot in three
     set_rates(100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
     rate_hold = 0;
     rate_pf = 100;
@@ -488,10 +490,11 @@ module tb_pipe_arb;
     repeat (2700) @(posedge clk);
     $display("prefetch under core: core %0d of 2700, prefetch %0d, longest prefetch wait %0d",
              core_slots, pf_slots, pf_wait_max);
-    check(pf_wait_max <= 8, "prefetch waited past its aging limit");
-    // The phase may start inside a nine-cycle round
-    check(core_slots >= 2700 - 2700 / 9 - 9, "prefetch took more than one core slot in nine");
-    check(pf_slots >= 290, "aged prefetches not served");
+    check(pf_wait_max <= PrefetchWait, "prefetch waited past its aging limit");
+    // The phase may start inside a round
+    check(core_slots >= 2700 - 2700 / PrefetchRound - PrefetchRound,
+          "prefetch took more than one core slot a round");
+    check(pf_slots >= 2700 / PrefetchRound - 10, "aged prefetches not served");
 
     // Prefetch into idle slots: the core leaves most cycles free
     set_rates(20, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
@@ -508,8 +511,10 @@ module tb_pipe_arb;
     $display("sweep and prefetch under core: core %0d, sweep wait %0d, prefetch wait %0d",
              core_slots, sweep_wait_max, pf_wait_max);
     check(sweep_wait_max <= 4, "sweep waited past its aging limit beside prefetches");
-    check(pf_wait_max <= 10, "prefetch starved by sweeps");
-    check(core_slots >= 2000 * 7 / 10, "core lost more than its share to sweeps and prefetches");
+    check(pf_wait_max <= PrefetchWait + 2, "prefetch starved by sweeps");
+    // An aged sweep takes at most one core slot in five, a prefetch one in a round
+    check(core_slots >= 2000 - 2000 / 5 - 2000 / PrefetchRound - 10,
+          "core lost more than its share to sweeps and prefetches");
 
     // Everything at once with prefetches
     set_rates(90, 15, 15, 15, 15, 15, 15, 30, 50, 20, 20, 20, 20);
@@ -520,8 +525,8 @@ module tb_pipe_arb;
     $display("mixed with prefetch: core %0d, prefetch %0d, low run %0d, prefetch wait %0d",
              core_slots, pf_slots, low_run_max, pf_wait_max);
     check(low_run_max <= 6, "core starved past six cycles with sweeps and prefetches");
-    // A turn lost to a snoop or forced side operation waits another eight
-    // cycles, so the bound here is loose and only catches starvation.
+    // A turn lost to a snoop or forced side operation starts another wait,
+    // so the bound here is loose and only catches starvation.
     check(pf_wait_max <= 100, "prefetch starved in the mix");
 
     // Write-half room: ready falls for room alone, also where three low
