@@ -122,16 +122,29 @@ Main slot priority, highest first:
 #. hardware prefetch (``MainPrefetch``)
 #. sweep and maintenance
 
-No source starves. Snoops and fills are bounded by their link credits. The
+No source starves. Snoops and fills are bounded by their link credits.
+Against the requests that outrank it, forced side operations included, the
 core request gets at least one slot in four, except while the write-half
 queue has no room for another AMO or SC (see Write-half room). A sweep or
-maintenance request that has waited four cycles takes the next core slot, and a hardware prefetch
-that has waited two cycles takes the next core slot that no sweep or
-maintenance request takes, so it costs the core at most one slot in three.
-The prefetch's turn ends its wait even when a snoop or a forced side
-operation takes that slot, because a second turn at once would break the
-bound. ``core_req_ready_o`` is decided a cycle ahead, so a slot taken from
-the core is announced by ready falling in the cycle before.
+maintenance request that has waited four cycles takes the next core slot,
+and a hardware prefetch that has waited two cycles takes the next core slot
+that no sweep or maintenance request takes, so a prefetch costs the core at
+most one slot in three. The prefetch's turn ends its wait even when a snoop
+or a forced side operation takes that slot, because a second turn at once
+would break the bound. ``core_req_ready_o`` is decided a cycle ahead, so a
+slot taken from the core is announced by ready falling in the cycle before.
+
+These aged turns come on top of the one slot in four, and they may take the
+slot that three low cycles gave the core. With outranking requests in every
+cycle, ready can then stay low for six cycles: three for those requests, an
+aged sweep, a prefetch, and the sweep again when a snoop or a forced side
+operation took its turn. While the write-half queue has room, the core gets
+at least ``(n - 6) / 7`` of any ``n`` cycles, that is one slot in seven over
+a long run. Without sweeps and prefetches it gets one in four. The formal
+tasks ``arb_core_share`` and ``arb_core_quarter`` of ``make formal`` prove
+both bounds on the arbiter alone, and ``reach_arb_low_run`` reaches the six
+low cycles. The arbiter's assertions ``ArbCoreLowBounded``, ``ArbCoreShare``
+and ``ArbPrefetchTurnsApart`` check them in every simulation.
 
 Side operations
 ~~~~~~~~~~~~~~~

@@ -5,7 +5,8 @@ SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_LIST ?= formal/proofs.list
 FORMAL_SOURCES := formal/mkl1_formal_pkg.sv formal/mkl1_props.sv formal/mkl1_props_bind.sv formal/mkl1_formal_top.sv \
-  formal/mkl1_formal_start.sv formal/mkl1_formal_holds.sv formal/mkl1_formal_prefetch_unit.sv
+  formal/mkl1_formal_start.sv formal/mkl1_formal_holds.sv formal/mkl1_formal_prefetch_unit.sv \
+  formal/mkl1_formal_arb.sv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(shell nproc)
 

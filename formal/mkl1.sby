@@ -33,6 +33,9 @@ evict_aged start evstart aged_bmc bmc
 evict_aged_reach start evstart aged_cover
 prefetch_unit pfunit pfunit_prove
 reach_prefetch_unit pfunit pfunit_cover
+arb_core_share arb arb_prove
+arb_core_quarter arb arb_prove
+reach_arb_low_run arb arb_cover
 
 [options]
 reach: mode cover
@@ -48,6 +51,9 @@ aged_cover: vcd off
 pfunit_cover: mode cover
 pfunit_cover: vcd off
 pfunit_prove: mode prove
+arb_prove: mode prove
+arb_cover: mode cover
+arb_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 induction: mode prove
@@ -71,6 +77,7 @@ aged_cover: depth 16
 aged_bmc: depth 16
 pfunit_cover: depth 13
 pfunit_prove: depth 4
+arb_cover: depth 12
 
 [engines]
 reach: smtbmc bitwuzla
@@ -80,6 +87,8 @@ side_cover: smtbmc bitwuzla
 aged_cover: smtbmc boolector
 pfunit_cover: smtbmc bitwuzla
 pfunit_prove: smtbmc bitwuzla
+arb_prove: abc pdr
+arb_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 induction: smtbmc bitwuzla
@@ -119,6 +128,9 @@ evict_aged: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MK
 evict_aged_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00800000 -D MKL1_PROPS=32'h00000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
 prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h03ff -D MKL1_UNIT_REACH=16'h0000 --top mkl1_formal_prefetch_unit -f files.f
 reach_prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h0000 -D MKL1_UNIT_REACH=16'h0fff --top mkl1_formal_prefetch_unit -f files.f
+arb_core_share: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
+arb_core_quarter: read_slang -D FORMAL -D MKL1_NO_SVA -G AgedTurns=0 --top mkl1_formal_arb -f files.f
+reach_arb_low_run: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
 reset: prep -top mkl1_formal_top
 holds: prep -top mkl1_formal_holds
 start: prep -top mkl1_formal_start
@@ -132,6 +144,7 @@ pfstart: sim -clock clk_i -n 52 -zinit -assert -q -w
 sidestart: sim -clock clk_i -n 34 -zinit -assert -q -w
 start: chformal -assert2assume @rules
 pfunit: prep -top mkl1_formal_prefetch_unit
+arb: prep -top mkl1_formal_arb
 
 [files]
 files.f

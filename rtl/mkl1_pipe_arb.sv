@@ -462,6 +462,53 @@ module mkl1_pipe_arb
   end
 
   `MKL1_ASSERT(ArbRoomLowBounded, room_low_q |-> 32'(room_run_q) < RoomLowCycles)
+
+  // CORE SLOT BOUNDS
+  // Prefetch turns come at least PrefetchWaitCycles + 1 cycles apart. Three
+  // low cycles for outranking requests can be followed by an aged sweep, a
+  // prefetch and the same sweep again when a snoop took its turn, so ready
+  // falls at most six times in a row while the write-half queue has room.
+  // Over a longer run of cycles with room the core gets at least one slot in
+  // seven. The debt gains one for every low cycle and loses six for every
+  // core slot, so it stays bounded only at that share.
+  localparam int unsigned PfGapWidth = $clog2(PrefetchWaitCycles + 1);
+  localparam int unsigned CoreLowLimit = 6;
+  localparam int unsigned CoreShare = 7;
+
+  logic [PfGapWidth-1:0] pf_gap_q;
+  logic [           2:0] core_low_run_q;
+  logic [           3:0] core_debt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_gap_q       <= PfGapWidth'(PrefetchWaitCycles);
+      core_low_run_q <= '0;
+      core_debt_q    <= '0;
+    end else begin
+      if (pf_turn_d) begin
+        pf_gap_q <= '0;
+      end else if (32'(pf_gap_q) != PrefetchWaitCycles) begin
+        pf_gap_q <= pf_gap_q + 1'b1;
+      end
+      if (ready_d || !rmw_core_room_i) begin
+        core_low_run_q <= '0;
+      end else if (core_low_run_q != '1) begin
+        core_low_run_q <= core_low_run_q + 3'd1;
+      end
+      if (!rmw_core_room_i) begin
+        core_debt_q <= '0;
+      end else if (ready_d) begin
+        core_debt_q <= 32'(core_debt_q) > CoreShare - 1 ? core_debt_q - 4'(CoreShare - 1) : '0;
+      end else if (core_debt_q != '1) begin
+        core_debt_q <= core_debt_q + 4'd1;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(ArbPrefetchTurnsApart, pf_turn_d |-> 32'(pf_gap_q) == PrefetchWaitCycles)
+  `MKL1_ASSERT(ArbCoreLowBounded,
+               !ready_d && rmw_core_room_i |-> 32'(core_low_run_q) < CoreLowLimit)
+  `MKL1_ASSERT(ArbCoreShare, 32'(core_debt_q) <= CoreLowLimit)
 `endif
 
 endmodule

@@ -1,0 +1,216 @@
+// Formal harness of the pipeline arbiter, bounding the core's share of main slots.
+module mkl1_formal_arb
+  import mkl1_pkg::*;
+#(
+    parameter int unsigned LockSlots = 2,
+    parameter bit          AgedTurns = 1'b1  // sweeps and hardware prefetches may ask
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic core_reads_word_i,
+    input logic core_group_i,
+
+    input logic     snp_lookup_valid_i,
+    input logic     snp_data_valid_i,
+    input set_idx_t snp_data_set_i,
+    input way_idx_t snp_data_way_i,
+    input logic     fill_valid_i,
+    input logic     fill_with_data_i,
+    input way_idx_t fill_way_i,
+    input logic     evict_valid_i,
+    input set_idx_t evict_set_i,
+    input way_idx_t evict_way_i,
+    input logic     evict_hold_i,
+    input logic     own_valid_i,
+    input logic     own_hold_i,
+    input logic     sweep_valid_i,
+    input logic     sweep_hold_i,
+    input logic     pf_valid_i,
+
+    input logic      rmw_write_valid_i,
+    input way_idx_t  rmw_write_way_i,
+    input word_idx_t rmw_write_word_i,
+    input logic      drain_valid_i,
+    input logic      drain_forced_i,
+    input logic      drain_full_i,
+    input set_idx_t  drain_set_i,
+    input way_idx_t  drain_way_i,
+    input word_idx_t drain_word_i,
+    input logic      scrub_valid_i,
+    input set_idx_t  scrub_set_i,
+    input way_idx_t  scrub_way_i,
+    input word_idx_t scrub_word_i,
+
+    input logic rmw_room_i,
+    input logic rmw_core_room_i,
+
+    input logic     s1_remove_valid_i,
+    input set_idx_t s1_remove_set_i,
+    input logic     s2_remove_valid_i,
+    input set_idx_t s2_remove_set_i,
+
+    input logic      [LockSlots-1:0] lock_valid_i,
+    input set_idx_t  [LockSlots-1:0] lock_set_i,
+    input word_idx_t [LockSlots-1:0] lock_word_i
+);
+
+  // BOUNDS
+  // Without aged sweeps and prefetches the core gets one slot in four. With
+  // them it gets one in seven and waits at most six cycles.
+  localparam int unsigned LowLimit = AgedTurns ? 6 : 3;
+  localparam int unsigned Share = AgedTurns ? 7 : 4;
+
+  // ARBITER
+  // The core always has a request, so every slot that ready gives it is used.
+  logic     core_ready;
+  logic     core_accept;
+  logic     snp_lookup_ready;
+  logic     snp_data_ready;
+  logic     fill_ready;
+  logic     evict_ready;
+  logic     own_ready;
+  logic     sweep_ready;
+  logic     pf_ready;
+  logic     rmw_write_go;
+  logic     drain_go;
+  logic     scrub_go;
+  main_op_e main_op;
+  side_op_e side_op;
+  logic     side_in_main;
+
+  mkl1_pipe_arb #(
+      .LockSlots     (LockSlots),
+      .EnablePrefetch(1'b1)
+  ) u_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .core_valid_i      (1'b1),
+      .core_reads_word_i (core_reads_word_i),
+      .core_group_i      (core_group_i),
+      .core_ready_o      (core_ready),
+      .core_accept_o     (core_accept),
+      .snp_lookup_valid_i(snp_lookup_valid_i),
+      .snp_lookup_ready_o(snp_lookup_ready),
+      .snp_data_valid_i  (snp_data_valid_i),
+      .snp_data_set_i    (snp_data_set_i),
+      .snp_data_way_i    (snp_data_way_i),
+      .snp_data_ready_o  (snp_data_ready),
+      .fill_valid_i      (fill_valid_i),
+      .fill_with_data_i  (fill_with_data_i),
+      .fill_way_i        (fill_way_i),
+      .fill_ready_o      (fill_ready),
+      .evict_valid_i     (evict_valid_i),
+      .evict_set_i       (evict_set_i),
+      .evict_way_i       (evict_way_i),
+      .evict_hold_i      (evict_hold_i),
+      .evict_ready_o     (evict_ready),
+      .own_valid_i       (own_valid_i),
+      .own_hold_i        (own_hold_i),
+      .own_ready_o       (own_ready),
+      .sweep_valid_i     (sweep_valid_i && AgedTurns),
+      .sweep_hold_i      (sweep_hold_i),
+      .sweep_ready_o     (sweep_ready),
+      .pf_valid_i        (pf_valid_i && AgedTurns),
+      .pf_ready_o        (pf_ready),
+      .rmw_write_valid_i (rmw_write_valid_i),
+      .rmw_write_way_i   (rmw_write_way_i),
+      .rmw_write_word_i  (rmw_write_word_i),
+      .rmw_write_go_o    (rmw_write_go),
+      .drain_valid_i     (drain_valid_i),
+      .drain_forced_i    (drain_forced_i),
+      .drain_full_i      (drain_full_i),
+      .drain_set_i       (drain_set_i),
+      .drain_way_i       (drain_way_i),
+      .drain_word_i      (drain_word_i),
+      .drain_go_o        (drain_go),
+      .scrub_valid_i     (scrub_valid_i),
+      .scrub_set_i       (scrub_set_i),
+      .scrub_way_i       (scrub_way_i),
+      .scrub_word_i      (scrub_word_i),
+      .scrub_go_o        (scrub_go),
+      .rmw_room_i        (rmw_room_i),
+      .rmw_core_room_i   (rmw_core_room_i),
+      .s1_remove_valid_i (s1_remove_valid_i),
+      .s1_remove_set_i   (s1_remove_set_i),
+      .s2_remove_valid_i (s2_remove_valid_i),
+      .s2_remove_set_i   (s2_remove_set_i),
+      .lock_valid_i      (lock_valid_i),
+      .lock_set_i        (lock_set_i),
+      .lock_word_i       (lock_word_i),
+      .main_op_o         (main_op),
+      .side_op_o         (side_op),
+      .side_in_main_o    (side_in_main)
+  );
+
+  // CORE SLOTS AT THE PORT
+  // Ready in a cycle was decided in the cycle before, with that cycle's
+  // write-half room. A cycle decided without room ends both counts, since
+  // the room rule may hold the core off for as long as the queue is full.
+  logic       room_q;
+  logic [3:0] low_run_q;
+  logic [3:0] debt_q;  // one for a low cycle, Share - 1 off for a core slot
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q    <= 1'b0;
+      low_run_q <= '0;
+      debt_q    <= '0;
+    end else begin
+      room_q <= rmw_core_room_i;
+      if (!room_q || core_ready) begin
+        low_run_q <= '0;
+      end else if (low_run_q != '1) begin
+        low_run_q <= low_run_q + 4'd1;
+      end
+      if (!room_q) begin
+        debt_q <= '0;
+      end else if (core_ready) begin
+        debt_q <= 32'(debt_q) > Share - 1 ? debt_q - 4'(Share - 1) : '0;
+      end else if (debt_q != '1) begin
+        debt_q <= debt_q + 4'd1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(low_run_q) <= LowLimit);
+      assert (32'(debt_q) <= LowLimit);
+      LowRunReached : cover (32'(low_run_q) == LowLimit);
+    end
+  end
+`endif
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_outputs;
+  assign unused_outputs = ^{
+    core_accept,
+    snp_lookup_ready,
+    snp_data_ready,
+    fill_ready,
+    evict_ready,
+    own_ready,
+    sweep_ready,
+    pf_ready,
+    rmw_write_go,
+    drain_go,
+    scrub_go,
+    main_op,
+    side_op,
+    side_in_main
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
