@@ -129,10 +129,13 @@ queue has no room for another AMO or SC (see Write-half room). A sweep or
 maintenance request that has waited four cycles takes the next core slot,
 and a hardware prefetch that has waited two cycles takes the next core slot
 that no sweep or maintenance request takes, so a prefetch costs the core at
-most one slot in three. The prefetch's turn ends its wait even when a snoop
-or a forced side operation takes that slot, because a second turn at once
-would break the bound. ``core_req_ready_o`` is decided a cycle ahead, so a
-slot taken from the core is announced by ready falling in the cycle before.
+most one slot in three. An eviction read waiting in the cycle of a
+prefetch's turn goes first, because a way disable waits on its write-back
+buffers and a prefetch turn can come every third cycle. The prefetch's turn
+ends its wait even when a snoop, a forced side operation or an eviction read
+takes that slot, because a second turn at once would break the bound.
+``core_req_ready_o`` is decided a cycle ahead, so a slot taken from the core
+is announced by ready falling in the cycle before.
 
 These aged turns come on top of the one slot in four, and they may take the
 slot that three low cycles gave the core. With outranking requests in every

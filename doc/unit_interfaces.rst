@@ -36,7 +36,7 @@ lookup, snoop data, forced side operation, fill, eviction read, store buffer
 ownership lookup, core request, hardware prefetch, sweep and maintenance. A
 sweep or maintenance request that has waited four cycles takes the next core
 slot, and a hardware prefetch that has waited two cycles takes the next
-core slot that no sweep or maintenance request takes.
+core slot that no sweep, maintenance request or eviction read takes.
 
 .. list-table::
    :header-rows: 1

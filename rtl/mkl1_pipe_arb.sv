@@ -214,6 +214,9 @@ module mkl1_pipe_arb
   // snoop lookup, snoop data, forced side, fill, eviction read, ownership
   // lookup, hardware prefetch and sweep, except that a sweep or prefetch
   // whose turn came takes the slot right after the forced side operations.
+  // A prefetch's turn yields to an eviction read. Turns come every third
+  // cycle, and an eviction read held back behind them keeps its write-back
+  // buffer longer, which slows a way disable past its bound.
   logic       forced_write;
   logic       forced_drain;
   bank_mask_t main_banks;
@@ -246,7 +249,7 @@ module mkl1_pipe_arb
       main_op = MainSide;
     end else if (sweep_turn_q && sweep_eligible) begin
       main_op = MainSweep;
-    end else if (pf_turn_q && pf_valid) begin
+    end else if (pf_turn_q && pf_valid && !evict_eligible) begin
       main_op = MainPrefetch;
     end else if (fill_valid_i) begin
       main_op = MainFill;
@@ -389,9 +392,9 @@ module mkl1_pipe_arb
 
   // PREFETCH AGING
   // The wait counts the cycles in which a candidate is offered and not
-  // taken, whichever thread's candidate it is. A turn ends the wait even
-  // when a snoop or forced side operation takes its slot, so the prefetcher
-  // lowers ready at most once in three cycles.
+  // taken, whichever thread's candidate it is. A turn ends the wait even when
+  // a snoop, forced side operation or eviction read takes its slot, so the
+  // prefetcher lowers ready at most once in three cycles.
   localparam int unsigned PfWaitWidth = $clog2(PrefetchWaitCycles);
   localparam logic [PfWaitWidth-1:0] PfWaitLimit = PfWaitWidth'(PrefetchWaitCycles - 1);
 

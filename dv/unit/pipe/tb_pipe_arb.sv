@@ -184,7 +184,7 @@ module tb_pipe_arb;
     else if (snp_data_ok) exp_main = MainSnpData;
     else if (write_forced || (drain_ok && drain_forced)) exp_main = MainSide;
     else if (model_sweep_turn && sweep_valid && !sweep_hold) exp_main = MainSweep;
-    else if (model_pf_turn && pf_valid) exp_main = MainPrefetch;
+    else if (model_pf_turn && pf_valid && !(evict_ok && !evict_hold)) exp_main = MainPrefetch;
     else if (fill_valid) exp_main = MainFill;
     else if (evict_ok && !evict_hold) exp_main = MainEvict;
     else if (own_valid && !own_hold) exp_main = MainSbOwn;
@@ -486,6 +486,9 @@ module tb_pipe_arb;
     set_rates(100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
     rate_hold = 0;
     rate_pf = 100;
+    // Requests left from the mixed phase are served first, and an eviction
+    // read among them may take a prefetch's turn
+    repeat (20) @(posedge clk);
     clear_stats();
     repeat (2700) @(posedge clk);
     $display("prefetch under core: core %0d of 2700, prefetch %0d, longest prefetch wait %0d",
