@@ -31,6 +31,9 @@ side_room start sidestart side_bmc bmc
 side_room_full start sidestart side_cover
 evict_aged start evstart aged_bmc bmc
 evict_aged_reach start evstart aged_cover
+way_read reset wayread bmc
+evict_way_read start evstart start_bmc bmc
+reach_way_skip start evstart start_cover
 prefetch_unit pfunit pfunit_prove
 reach_prefetch_unit pfunit pfunit_cover
 
@@ -71,6 +74,7 @@ aged_cover: depth 16
 aged_bmc: depth 16
 pfunit_cover: depth 13
 pfunit_prove: depth 4
+wayread: depth 19
 
 [engines]
 reach: smtbmc bitwuzla
@@ -117,6 +121,9 @@ side_room: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL
 side_room_full: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00300000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartSide --top mkl1_formal_start -f files.f
 evict_aged: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h01000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
 evict_aged_reach: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h00800000 -D MKL1_PROPS=32'h00000000 -G PrefetchAge=2 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+way_read: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_PROPS=32'h04000000 --top mkl1_formal_top -f files.f
+evict_way_read: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_REACH=32'h00000000 -D MKL1_PROPS=32'h04000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
+reach_way_skip: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_QUIET_AFTER_START -D MKL1_CORE_AFTER_START -D MKL1_NO_SNOOP_AFTER_START -D MKL1_REACH=32'h01000000 -D MKL1_PROPS=32'h00000000 -G Start=mkl1_formal_pkg::StartEviction --top mkl1_formal_start -f files.f
 prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h03ff -D MKL1_UNIT_REACH=16'h0000 --top mkl1_formal_prefetch_unit -f files.f
 reach_prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h0000 -D MKL1_UNIT_REACH=16'h0fff --top mkl1_formal_prefetch_unit -f files.f
 reset: prep -top mkl1_formal_top

@@ -927,6 +927,50 @@ module mkl1_props
   end
 
   // ---------------------------------------------------------------------------
+  // WAY PREDICTION
+  // ---------------------------------------------------------------------------
+  // A word-reading core pass in S1 takes the word of its hit way, so S0 must
+  // have asked for that way and read, not written, the bank that holds its
+  // word for the pass's row. The bank is counted here as the architecture
+  // places words (row plus way, modulo the banks of a group, which are at
+  // least four), not taken from the data array.
+  localparam int unsigned DataBanks = (NumWays < 4) ? 4 : NumWays;
+  localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
+
+  logic [1:0][DataBanks-1:0] bank_read_q;
+  logic s1_word_pass;
+  logic [2:0] s1_word;
+  logic hit_way_unasked;
+  logic hit_bank_unread;
+  logic hit_with_way_skipped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= u_pipe.u_data.bank_req & ~u_pipe.u_data.bank_we;
+    end
+  end
+
+  assign s1_word_pass = u_pipe.s1_q.kind == MainCore && reads_word(u_pipe.s1_q.core.op);
+  assign s1_word = u_pipe.s1_q.core.offset[LineOffsetWidth-1:3];
+
+  always_comb begin
+    hit_way_unasked = 1'b0;
+    hit_bank_unread = 1'b0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (s1_word_pass && u_pipe.s1_hit_ways[way]) begin
+        hit_way_unasked |= !u_pipe.s1_read_ways_q[way];
+        hit_bank_unread |= !bank_read_q[s1_word[0]][(way+int'(s1_word[2:1]))&(DataBanks-1)];
+      end
+    end
+  end
+
+  // Reach: a hit whose S0 left another way of the build unread
+  assign hit_with_way_skipped = s1_word_pass && |u_pipe.s1_hit_ways &&
+      (BuildWays & ~u_pipe.s1_read_ways_q) != '0;
+
+  // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -970,10 +1014,13 @@ module mkl1_props
       if (Groups[22]) LastEntryLeft : assert (!last_entry_taken);
       if (Groups[23]) PrefetchGivenBack : assert (!giveback_wrong);
       if (Groups[24]) AgedPrefetchAsksGrant : assert (!aged_unasked);
+      if (Groups[26]) HitWayAsked : assert (!hit_way_unasked);
+      if (Groups[26]) HitBankRead : assert (!hit_bank_unread);
       if (ReachCovers[7]) OrderReached : cover (order_bound);
       if (ReachCovers[8]) WatchExclusive : cover (watch_q && granted_q inside {MesiE, MesiM});
       if (ReachCovers[22]) AgedPrefetchWaits : cover (aged_waiting);
       if (ReachCovers[23]) AgedPrefetchAsksFull : cover (aged_waiting && !other_waiting && !mshr_idle);
+      if (ReachCovers[24]) HitWithWaySkipped : cover (hit_with_way_skipped);
     end
   end
 `else
@@ -1016,6 +1063,8 @@ module mkl1_props
           u_pipe.pf_i.line, 2
       ))
   `MKL1_ASSERT(AgedPrefetchAsksGrant, !aged_unasked)
+  `MKL1_ASSERT(HitWayAsked, !hit_way_unasked)
+  `MKL1_ASSERT(HitBankRead, !hit_bank_unread)
 `endif
 
 endmodule
