@@ -11,3 +11,4 @@ dv/cover/mkl1_cover_snoop_table.sv
 dv/cover/mkl1_cover_fill_evict.sv
 dv/cover/mkl1_cover_reconfig.sv
 dv/cover/mkl1_cover_prefetch.sv
+dv/cover/mkl1_cover_way_predict.sv
