@@ -53,6 +53,7 @@ UNIT_TESTS = {
     "mkl1_prefetch": "prefetch_random_seed1",
     "mkl1_pipe_s2_pf": "pf_streams_load",
     "mkl1_line_prefetched": "pf_streams_load",
+    "mkl1_way_predict": "random_mix_1",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|"
