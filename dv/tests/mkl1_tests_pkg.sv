@@ -1062,6 +1062,7 @@ package mkl1_tests_pkg;
   localparam logic [11:0] MaintAddrHiAddr = 12'h048;
   localparam logic [11:0] MaintStatusAddr = 12'h04C;
   localparam logic [11:0] PrefetchCtrlAddr = 12'h050;
+  localparam logic [11:0] WayPredictAddr = 12'h054;
   localparam logic [11:0] ErrStatusAddr = 12'h100;
   localparam logic [11:0] ErrIrqEnableAddr = 12'h104;
   localparam logic [11:0] ErrLogInfoAddr = 12'h108;
@@ -1103,8 +1104,8 @@ package mkl1_tests_pkg;
   // Addresses that no register decodes. ERR_COUNT is left out, because the
   // map does not bound its kinds below ERR_WAY_COUNT.
   localparam logic [11:0] Unmapped[19] = '{
-    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h054, 12'h07C, 12'h0A0, 12'h0FC,
-    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h4F8, 12'h800, 12'hFFC
+    12'h014, 12'h018, 12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h058, 12'h07C, 12'h0A0, 12'h0FC,
+    12'h118, 12'h11C, 12'h160, 12'h1FC, 12'h204, 12'h3FC, 12'h500, 12'h800, 12'hFFC
   };
 
   // ---------------------------------------------------------------------------
@@ -1292,6 +1293,7 @@ package mkl1_tests_pkg;
       expect_reg(MaintAddrHiAddr, 32'h0, "MAINT_ADDR_HI");
       expect_reg(MaintStatusAddr, 32'h0, "MAINT_STATUS");
       expect_reg(PrefetchCtrlAddr, settings.prefetch ? 32'h300 : 32'h0, "PREFETCH_CTRL");
+      expect_reg(WayPredictAddr, 32'h1, "WAY_PREDICT");
       for (int t = 0; t < MaxThreads; t++)
         expect_reg(PartMaskAddr + 12'(4 * t), part ? 32'hff : 32'h0, $sformatf("PART_MASK[%0d]", t));
       expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS");
@@ -1325,6 +1327,7 @@ package mkl1_tests_pkg;
       check_rw(MaintAddrLoAddr, 32'hffff_ffc0, 1'b1, 32'h0, "MAINT_ADDR_LO");
       check_rw(MaintAddrHiAddr, 32'h0000_ffff, 1'b1, 32'h0, "MAINT_ADDR_HI");
       check_rw(PrefetchCtrlAddr, 32'h0000_07ff, settings.prefetch, 32'h300, "PREFETCH_CTRL");
+      check_rw(WayPredictAddr, 32'h0000_0001, 1'b1, 32'h1, "WAY_PREDICT");
       for (int t = 0; t < MaxThreads; t++)
         check_rw(PartMaskAddr + 12'(4 * t), 32'hff, part, 32'hff, $sformatf("PART_MASK[%0d]", t));
       check_rw(ErrIrqEnableAddr, 32'h1f, err, 32'h0, "ERR_IRQ_ENABLE");
