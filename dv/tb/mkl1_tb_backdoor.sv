@@ -12,9 +12,18 @@ package mkl1_tb_backdoor_pkg;
     pure virtual function void poke(int unsigned addr, entry_t value);
   endclass
 
+  // The way prediction's copy of the partial tags, an entry per set and way
+  virtual class mkl1_copy_access;
+    int unsigned width;  // partial tag and its parity bit on top
+
+    pure virtual function entry_t peek(int unsigned set, int unsigned way);
+    pure virtual function void poke(int unsigned set, int unsigned way, entry_t value);
+  endclass
+
   // Data banks by group * 16 + bank, tag RAMs by way
   mkl1_ram_access data_banks[int unsigned];
   mkl1_ram_access tag_rams[int unsigned];
+  mkl1_copy_access copy;
   int unsigned groups;
   int unsigned banks;
   bit irq_level;
@@ -27,7 +36,7 @@ package mkl1_tb_backdoor_pkg;
   endtask
 
   function automatic bit ready();
-    return data_banks.num() == groups * banks && tag_rams.num() == banks && banks != 0;
+    return data_banks.num() == groups * banks && tag_rams.num() == banks && banks != 0 && copy != null;
   endfunction
 
   function automatic entry_t data_peek(int unsigned group, int unsigned bank, int unsigned addr);
@@ -44,6 +53,14 @@ package mkl1_tb_backdoor_pkg;
 
   function automatic void tag_poke(int unsigned way, int unsigned set, entry_t value);
     tag_rams[way].poke(set, value);
+  endfunction
+
+  function automatic entry_t copy_peek(int unsigned way, int unsigned set);
+    return copy.peek(set, way);
+  endfunction
+
+  function automatic void copy_poke(int unsigned way, int unsigned set, entry_t value);
+    copy.poke(set, way, value);
   endfunction
 
 endpackage
@@ -113,6 +130,30 @@ module mkl1_tb_backdoor #(
       access = new();
       tag_rams[way] = access;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PARTIAL TAG COPY
+  // ---------------------------------------------------------------------------
+  class partial_copy_access extends mkl1_copy_access;
+    function new();
+      width = $bits(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[0][0]);
+    endfunction
+
+    virtual function entry_t peek(int unsigned set, int unsigned way);
+      return entry_t'(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[set][way]);
+    endfunction
+
+    virtual function void poke(int unsigned set, int unsigned way, entry_t value);
+      mkl1_tb.dut.u_pipe.u_way_predict.entry_q[set][way] =
+          value[$bits(mkl1_tb.dut.u_pipe.u_way_predict.entry_q[0][0])-1:0];
+    endfunction
+  endclass
+
+  initial begin
+    partial_copy_access access;
+    access = new();
+    copy = access;
   end
 
   initial begin

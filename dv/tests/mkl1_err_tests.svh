@@ -2546,6 +2546,99 @@
     endtask
   endclass
 
+  // Bit errors planted in the way prediction's copy of the partial tags. A
+  // bad entry costs reads only: every word read of the set reads its way,
+  // the loads keep their data, and nothing is reported or counted as an
+  // error. The ways read are counted by the rule of the interface, from the
+  // addresses and the planted entries.
+  class err_copy_parity_test extends err_test;
+    localparam int unsigned Lines = 4;
+    localparam int unsigned Rounds = 4;
+    localparam int unsigned CountWordReads = 62;
+    localparam int unsigned CountWaysRead = 63;
+
+    function logic [PartialTagBits-1:0] partial_of(paddr_t addr);
+      return addr[PageOffsetWidth+:PartialTagBits];
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      int unsigned set = 21;
+      paddr_t line[Lines];
+      int way[Lines];
+      bit bad[Lines];
+      paddr_t target[$];
+      mkl1_core_op op[$];
+      mkl1_phase p;
+      entry_t good;
+      int unsigned width;
+      int unsigned expected_ways;
+      logic [31:0] reads_before, ways_before, reads_after, ways_after;
+      if (!backdoor_ready()) return;
+      if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
+      if (settings.counters) reg_write(CounterCtrlAddr, 32'h1);
+
+      // four lines of one set, each in a way of its own
+      foreach (line[i]) begin
+        line[i] = fresh_line(set);
+        bring_in(0, line[i]);
+      end
+      foreach (line[i]) begin
+        way[i] = tag_way(line[i]);
+        if (way[i] < 0) begin
+          test_error($sformatf("no single way of set %0d holds line %011h", set, line_of(line[i])));
+          return;
+        end
+      end
+
+      // a partial tag bit of line 1 and the parity bit of line 2
+      mkl1_tb_backdoor_pkg::settle();
+      width = mkl1_tb_backdoor_pkg::copy.width;
+      good = mkl1_tb_backdoor_pkg::copy_peek(way[1], set);
+      if (good[PartialTagBits-1:0] != partial_of(line[1]) || ^good[PartialTagBits:0] != 1'b0)
+        test_error($sformatf("copy entry of way %0d in set %0d holds %03h before the flip, line %011h",
+                             way[1], set, good, line_of(line[1])));
+      mkl1_tb_backdoor_pkg::copy_poke(way[1], set, good ^ entry_t'(4));
+      good = mkl1_tb_backdoor_pkg::copy_peek(way[2], set);
+      mkl1_tb_backdoor_pkg::copy_poke(way[2], set, good ^ (entry_t'(1) << (width - 1)));
+      bad = '{1'b0, 1'b1, 1'b1, 1'b0};
+
+      if (settings.counters) begin
+        reg_read(CounterAddr + 12'(4 * CountWordReads), reads_before);
+        reg_read(CounterAddr + 12'(4 * CountWaysRead), ways_before);
+      end
+
+      // loads of every line from several threads, each word once a round
+      expected_ways = 0;
+      p = phase(0);
+      for (int unsigned round = 0; round < Rounds; round++) begin
+        foreach (line[i]) begin
+          target.push_back(line[i] | paddr_t'(8 * ((round + i) % 8)));
+          op.push_back(load(p, (round + i) % threads, target[$]));
+          foreach (line[j]) expected_ways += (bad[j] || partial_of(line[j]) == partial_of(target[$])) ? 1 : 0;
+        end
+      end
+      run();
+      wait_cycles(8);
+
+      foreach (op[i]) expect_result(op[i], initial_word(target[i]), 1'b0, "load of a set with bad copy entries");
+      expect_reg(ErrStatusAddr, 32'h0, "ERR_STATUS after loads of a set with bad copy entries");
+      for (int k = 0; k < 8; k++)
+        expect_reg(ErrCountAddr + 12'(4 * k), 32'h0, $sformatf("ERR_COUNT[%0d] after bad copy entries", k));
+      if (settings.counters) begin
+        reg_read(CounterAddr + 12'(4 * CountWordReads), reads_after);
+        reg_read(CounterAddr + 12'(4 * CountWaysRead), ways_after);
+        if (reads_after - reads_before != 32'(op.size()))
+          test_error($sformatf("counter %0d rose by %0d for %0d loads", CountWordReads, reads_after - reads_before, op.size()));
+        if (ways_after - ways_before != 32'(expected_ways))
+          test_error($sformatf("counter %0d rose by %0d, expected %0d ways read with the bad entries read by every load",
+                               CountWaysRead, ways_after - ways_before, expected_ways));
+        expect_reg(CounterAddr + 12'(4 * CountError), 32'h0, "error counter after bad copy entries");
+        $display("test: %0d loads of set %0d read %0d ways with ways %0d and %0d of the copy bad", op.size(), set,
+                 ways_after - ways_before, way[1], way[2]);
+      end
+    endtask
+  endclass
+
   function automatic mkl1_program make_err_test(string name);
     case (name)
       "err_correct_core": begin
@@ -2591,6 +2684,7 @@
         return t;
       end
       "err_reset": begin err_reset_test t = new(); return t; end
+      "err_copy_parity": begin err_copy_parity_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
@@ -2600,5 +2694,5 @@
              "err_uncorrectable_link", "err_tag_parity", "err_tag_upgrade",
              "err_retire", "err_registers", "err_poison_hit", "err_code_sweep", "err_random", "err_random_double",
              "err_retire_refused", "err_scrub_full", "err_two_words", "err_tag_busy", "err_tag_two_upgrades",
-             "err_reset"};
+             "err_reset", "err_copy_parity"};
   endfunction
