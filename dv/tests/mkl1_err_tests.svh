@@ -2549,10 +2549,11 @@
   // Bit errors planted in the way prediction's copy of the partial tags. A
   // bad entry costs reads only: every word read of the set reads its way,
   // the loads keep their data, and nothing is reported or counted as an
-  // error. The ways read are counted by the rule of the interface, from the
-  // addresses and the planted entries.
+  // error. A fifth line shares the partial tag of the first, so both ways
+  // are read for either. The ways read are counted by the rule of the
+  // interface, from the addresses and the planted entries.
   class err_copy_parity_test extends err_test;
-    localparam int unsigned Lines = 4;
+    localparam int unsigned Lines = 5;
     localparam int unsigned Rounds = 4;
     localparam int unsigned CountWordReads = 62;
     localparam int unsigned CountWaysRead = 63;
@@ -2577,11 +2578,13 @@
       if (settings.secded) reg_write(ErrIrqEnableAddr, 32'h1f);
       if (settings.counters) reg_write(CounterCtrlAddr, 32'h1);
 
-      // four lines of one set, each in a way of its own
-      foreach (line[i]) begin
-        line[i] = fresh_line(set);
-        bring_in(0, line[i]);
-      end
+      // five lines of one set, each in a way of its own, the last with the
+      // partial tag of the first
+      line[4] = word_address(next_tag + (1 << PartialTagBits), set);
+      for (int unsigned i = 0; i < Lines - 1; i++) line[i] = fresh_line(set);
+      foreach (line[i]) bring_in(0, line[i]);
+      if (partial_of(line[4]) != partial_of(line[0]))
+        test_error($sformatf("lines %011h and %011h do not share a partial tag", line_of(line[0]), line_of(line[4])));
       foreach (line[i]) begin
         way[i] = tag_way(line[i]);
         if (way[i] < 0) begin
@@ -2600,7 +2603,7 @@
       mkl1_tb_backdoor_pkg::copy_poke(way[1], set, good ^ entry_t'(4));
       good = mkl1_tb_backdoor_pkg::copy_peek(way[2], set);
       mkl1_tb_backdoor_pkg::copy_poke(way[2], set, good ^ (entry_t'(1) << (width - 1)));
-      bad = '{1'b0, 1'b1, 1'b1, 1'b0};
+      bad = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b0};
 
       if (settings.counters) begin
         reg_read(CounterAddr + 12'(4 * CountWordReads), reads_before);
