@@ -1,7 +1,6 @@
   // ---------------------------------------------------------------------------
   // WAY PREDICTION
   // ---------------------------------------------------------------------------
-  localparam logic [11:0] WayPredictAddr = 12'h054;
   localparam int unsigned CountWordReads = 62;
   localparam int unsigned CountWaysRead = 63;
   localparam int unsigned CountErrors = 56;
