@@ -424,3 +424,82 @@ Queue room), which found R4-3.
        credits of each link, as many as the counter holds.
      - ``CreditNoOverflow`` in every simulation; the testbench's home
        counts its credits in five bits too, so no test offers 32
+
+Way prediction and the prefetch wait
+------------------------------------
+
+The plan for way prediction, and the decision to take the prefetcher's wait
+of two cycles into the design, were reviewed by one reviewer who had the
+requirements and the whole plan, working cases through the pipeline as it
+stood. Ordinary fills, snoops, evictions, side writes, way disable and the
+control bit changed under traffic kept the hit way among the ways read. The
+five findings below were fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DP-1
+     - Line X is in S in way 3 under a store's upgrade (SM_A), and bit 0 of
+       its stored tag flips. S1 compares an SM_A way against the MSHR's tag,
+       so another thread's load of X hits way 3, while a partial compare in
+       S0 on the stored tag did not match. The load returns a stale word
+       from the macro's last read without an error, or logs and scrubs
+       garbage. The window lasts until the tag rewrite, or an L2 round trip
+       for a second bad tag.
+     - data corruption
+     - S0 compares the copy of partial tags, not the stored tag, and also
+       reads every way that S1 compares against a substituted tag (the
+       set's SM_A ways and the pending rewrite's way) and every way whose
+       copy entry has bad parity.
+     - ``wp_upgrade_tag``, ``wp_upgrade_tag_copy`` (a wrong copy entry with
+       good parity, which only this rule saves), their one-set, two-way,
+       small and minimal runs; ``tb_pipe``; formal ``way_read``; cover
+       points ``WayReadSmA`` and ``WayReadRewrite``
+   * - DP-2
+     - In a build of two sets the tag is PA[47:7], so its low bits are page
+       offset bits, and a compare with ppn[3:0] drops most hit ways. With
+       fewer than four ways a group still has four banks, so way 1's word in
+       row 1 is in bank 2, not in bank (row + way) mod ways.
+     - data corruption in small builds
+     - The partial tag is the low bits of the page index in every build, and
+       a way's bank comes from the data array's own mapping.
+     - ``wp_every_way``, ``wp_toggle``, ``wp_set_*`` and
+       ``wp_upgrade_tag_copy`` in the two-way and formal-size testbench
+       builds; formal ``way_read`` on the two-set, two-way build
+   * - DP-3
+     - With every way whose partial tag matches read, valid or not, the
+       figure depends on power-up contents. perf-hit leaves 448 ways
+       unwritten, about 28 of them match at 4 bits, and reads per load come
+       to 1.44 give or take 0.08, so the 1.5 target fails on about one seed
+       in five.
+     - target
+     - Only valid ways are read, and a way that a fill ahead in S1 or S2
+       makes valid is read.
+     - ``perf_hit`` (``make perf-hit``, 1.000 ways read per word read);
+       ``tb_pipe`` exact masks; cover point ``WayReadFillAhead``
+   * - DP-4
+     - The plan dropped the useful-prefetch test's minimum on its present
+       stream, because the new wait fails it.
+     - process
+     - The test keeps its minimum of 20 on a paced stream. The minimum is the
+       test's own reach requirement, not a figure of the specification, and
+       the present stream runs as a second test that checks the counter
+       against the port monitor.
+     - ``pf_useful_count``, ``pf_useful_count_full_rate``
+   * - DP-5
+     - The stored tags leave the tag array's wrapper only in S1, so they
+       cannot be compared in S0, and with SECDED a bank is two macros, so the
+       late page index drives 32 enables.
+     - plan fact
+     - A copy of the partial tags in flops with a parity bit per entry,
+       written with the tag array. The S0 path was measured in synthesis at
+       three widths (Marikina-L1D architecture, Way prediction) and timed in
+       the layout.
+     - ``wp_copy_parity``, ``err_copy_parity``; ``make synth``, ``make pnr``
+
