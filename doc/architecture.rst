@@ -47,8 +47,11 @@ mask ``NumSets - 1``, from one function of the package.
 Tags sit in one array per way of 64 entries of 36 bits and a parity bit. Data
 sits in two word groups, split by address bit 3. Each group has one bank per
 way, 256 entries of 72 bits (64 data bits and 8 SECDED check bits). Word ``i``
-of a group for way ``v`` lives in bank ``(i + v) mod ways``. A core access
-reads its word for every way from all banks of its group. A line read or
+of a group for way ``v`` lives in bank ``(i + v) mod banks``. A group has as
+many banks as ways, and four in a build of fewer ways, so a line pass still
+finds one word a bank. A core access reads its word from the banks of its
+group that hold the ways the way prediction names (see Way prediction). A
+line read or
 write for one way touches four banks of each group, so a fill or an eviction
 moves the whole line in one pass. Every RAM sits behind the one-port wrapper
 ``mkl1_sram_sp``.
