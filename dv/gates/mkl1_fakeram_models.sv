@@ -11,18 +11,16 @@ module mkl1_fakeram_model #(
     output logic [         Bits-1:0] rd_out
 );
 
-  // Contents and read data start unknown, as in silicon. Read data holds
-  // between reads, which is what the RAM wrapper relies on.
+  // Contents and read data start unknown, as in silicon. Read data is
+  // unknown after a cycle without a read (no request, or a write), as in the
+  // RAM wrapper's own model, so a use of a bank that was not read shows up.
   logic [Bits-1:0] mem_q[Words];
 
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_q[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_q[addr_in];
-      end
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
     end
+    rd_out <= (ce_in && !we_in) ? mem_q[addr_in] : {Bits{1'bx}};
   end
 
 endmodule
