@@ -748,7 +748,13 @@ make target                            tests, and what they measure
 =====================================  ==================================================================
 ``make perf-hit``                      ``perf_hit``, ``perf_hit_pf``: access rate of an all-hit stream of
                                        eight threads (70% loads, 30% stores, half full words, both word
-                                       groups) over 3,000 cycles, at least 0.95 a cycle
+                                       groups) over 3,000 cycles, at least 0.95 a cycle, with the
+                                       prediction on and off. Ways read per word read (counter 63 over
+                                       counter 62, with counter 62 checked against the requests taken at
+                                       the port), with each thread's lines in a page dealt at random: at
+                                       most 1.5 with the prediction on and exactly 8 with it off. A
+                                       second stream fills all 512 ways from random pages and prints its
+                                       figure, held only to 8 with the prediction off
 ``make perf-miss``                     ``perf_miss``, ``perf_miss_pf``: the same with 10% of accesses to
                                        new lines against a 30-cycle L2, at least 0.75
 ``make snoop-latency``                 ``snoop_latency``, ``snoop_latency_pf``: clean or absent snoops
@@ -773,8 +779,61 @@ none                                   ``dr13_word_group_stores``: DR-13, an all
 Way prediction
 ~~~~~~~~~~~~~~
 
-Way prediction (Marikina-L1D interface, Way prediction) is not built yet, and
-no test, cover point, proof or mutant row covers it.
+Nothing at the ports changes but ``WAY_PREDICT`` and counters 62 and 63, so
+the reference checker is unchanged and checks every load as before. The RAM
+wrapper's simulation model drives unknown read data after a cycle in which
+its RAM was not read (X in four states, and a pattern that changes every
+cycle where X cannot show), so a word of a bank that the prediction left out
+fails the checker or an assertion in any test. The whole top-level and unit
+lists passed in both simulators with this model on the design before way
+prediction. The assertions ``PipeHitWayRead``, ``PipeS2WayRead``,
+``PipeScrubWayRead`` and ``PipeErrWayRead`` check in every test that the hit
+way and every way whose word S1 or S2 uses was read, and
+``WayPredictCopyAgrees`` that the copy holds the stored tag's bits for every
+valid way with good parity.
+
+Every test below ends with the counter check ``wp_count_check``. Counter 62
+must equal the load, LR, SC and AMO requests taken at the port. Counter 63
+must be exactly ``NumWays`` times counter 62 while the bit is surely off, and
+otherwise lie between the hits that the ports show for certain and
+``NumWays`` times counter 62. The testbench has two builds beyond the shipped
+ones, selected by ``+build=``: ``ways2`` (two ways, full size) and ``small``
+(the formal sizes with every option on). Coverage runs them and reports
+figures for the shipped builds only.
+
+=================  ================================================================================
+area               tests, and what they check
+=================  ================================================================================
+every way          ``wp_every_way``, ``_minimal``, ``_ways2``, ``_small``: every way of four sets
+                   holds a line and loads hit each way at least 32 times, with one way read per hit
+                   with the prediction on and ``NumWays`` with it off. It kills a way dropped from
+                   the enables
+control bit        ``wp_toggle``, ``_slow_core``, ``_minimal``, ``_ways2``, ``_small``: random
+                   traffic of every kind with peer reads, writes and evictions and lines that share
+                   a partial tag, with the bit held on, off, on, then written at random and in
+                   back-to-back bursts
+set in flight      ``wp_set_fill``, ``wp_set_snoop``, ``wp_set_evict``, ``wp_set_side``,
+                   ``wp_set_fill_ways2``, ``wp_set_evict_small``, ``wp_set_side_minimal``: 16
+                   rounds of loads, LR/SC and AMOs aimed at a set while a fill, snoop, eviction or
+                   side write (drain, write half, and a scrub with SECDED and four ways or more)
+                   changes one of its ways
+DP-1               ``wp_upgrade_tag``, ``_minimal``, ``wp_upgrade_tag_one_set``: a partial tag bit
+                   of the stored tag of a line under a held upgrade flips, then other threads load
+                   and LR the line before the rewrite. Data, one report of each error, a good tag
+                   afterwards and the store are checked, for two upgrades in two sets and in one
+                   set
+DP-1, copy         ``wp_upgrade_tag_copy``, ``_one_set``, ``_ways2``, ``_small``: the same with the
+                   copy entry also holding a wrong partial tag with good parity, which only the
+                   rule for SM_A and rewrite ways saves, and the copy right after the rewrite
+copy parity        ``wp_copy_parity``, ``_minimal``, ``_small``: single-bit copy errors (the parity
+                   bit included) on clean and dirty lines, with right data and ``ERR_STATUS``, the
+                   log, the error counters, counter 56 and ``irq_o`` unchanged.
+                   ``err_copy_parity``, ``_minimal``: a partial tag bit and a parity bit flipped in
+                   two copy entries of a set of five lines, one sharing another's partial tag, with
+                   right data, no error, and counter 63 as the rule predicts
+reconfiguration    ``wp_reconfig``, ``_minimal``, ``_small``: way disable and enable,
+                   ``THREAD_PARK``, partition masks and one change of the bit under traffic
+=================  ================================================================================
 
 Unit testbenches
 ----------------
@@ -799,8 +858,11 @@ store buffer           ``store_buffer_full``, ``store_buffer_full_seed7``,
                        against a queue model
 pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs and
                        misses with behavioural neighbours, LRs completing with the error
-                       flag, the prefetch rules below, and the arbiter against a cycle
-                       model with the prefetch wait of eight cycles
+                       flag, the prefetch rules below, the way prediction's masks (aliased
+                       partial tags, copy parity errors on a tag and a parity bit, a
+                       refill, the control bit, loads one to four cycles behind a fill),
+                       and the arbiter against a cycle model with the prefetch wait of
+                       two cycles and an eviction read ahead of a prefetch's turn
 coherence and fill     ``coherence_links``: link handshakes, snoops, held lines, buffers,
                        starvation, reset under traffic, poison and word locks, then a
                        random phase
@@ -810,7 +872,12 @@ replacement            ``replace_full``, ``replace_small``, ``replace_no_partiti
                        tree-PLRU against a sequential walk, with and without partitioning
 registers              ``apb_prefetch_ctrl``, ``apb_prefetch_ctrl_off``,
                        ``err_prefetch_counters``: ``PREFETCH_CTRL`` and ``BUILD`` with
-                       and without the prefetcher, and counters 57 to 61
+                       and without the prefetcher, and counters 57 to 61.
+                       ``apb_way_predict``, ``_minimal``: ``WAY_PREDICT`` resets to 1,
+                       stores bit 0 only, honours byte strobes and changes its output in
+                       the cycle after the access phase. ``err_way_counters``,
+                       ``_four``, ``_off``: counters 62 and 63 against a model of the
+                       counting rules, with enable and clear under random events
 reference checker      ``ref_checker``: the hand-made traces of Deliberate test bugs
 prefetcher             the 29 tests of ``dv/unit/prefetch/tests.list`` (Prefetcher unit
                        testbench)
@@ -1100,6 +1167,10 @@ task                         depth      engine         start     properties or c
 ``side_room_full``           12         smtbmc, cover  side      ``SideTakenFullMainWrite`` 3,
                                                                  ``SideQueueFull`` 5
 ``reach_prefetch_unit``      13         smtbmc, cover  unit      the give-back and hold cases
+``way_read``                 19         bmc3           reset     ``HitWayAsked``, ``HitBankRead``
+``evict_way_read``           14         bmc3           eviction  ``HitWayAsked``, ``HitBankRead``
+``reach_way_skip``           14         smtbmc, cover  eviction  a hit with another way left
+                                                                 unread 2
 ===========================  =========  =============  ========  ==================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
@@ -1128,6 +1199,10 @@ property                     statement
 ``LineOneWay``               no two valid ways of a set hold the same tag
 ``LinePendingOneWay``        the line of a valid MSHR is valid in no way of its set but its own
 ``MshrOneLine``              no two valid MSHRs hold the same line
+``HitWayAsked``              every way that a word read hits in S1 was in its S0 read mask
+``HitBankRead``              the bank holding a hit way's word, placed as the data array places
+                             words, was requested in S0. Both fail at step 2 on a copy with way 1
+                             dropped from the mask or from the bank enables
 ``CreditsOutKept``           outbound: the block's credits plus the message on the wire equal
                              credits returned less messages received
 ``CreditsInKept``            inbound: the home's credits plus the credit pulse equal the receiver's
@@ -1231,9 +1306,9 @@ trace, so we name the property from the output number and the witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 54 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 61 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (27 of each), the operator,
+file and line, whether the line is control or data (31 and 30), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
@@ -1250,6 +1325,10 @@ prints it.
 - Rows 53 to 64 were drawn in the changed lines of the side unit, the S2
   stage, its hazard part and the MSHRs, 8 data and 4 control (``--data``), so
   that the table holds as many of each.
+- Rows 65 to 70 were drawn in the lines of the way prediction (its unit, the
+  register, the counter, the pipeline's masks), and row 71 was added by hand:
+  it drops way 1 from the word read's bank enables and must be killed by a
+  top-level test. Each is killed by the test it names.
 
 ``make mutants`` runs every row marked ``yes`` or ``waived`` (every row) with
 ``dv/mutants/run_mutants.sh``. It applies each row to its own copy and runs
@@ -1375,7 +1454,7 @@ Cover points
 ------------
 
 ``make coverage`` counts the 4 cover points of thread control in the RTL and
-the 137 that the files of ``dv/cover/`` bind into the units. Each file holds
+the 143 that the files of ``dv/cover/`` bind into the units. Each file holds
 one module, ``mkl1_cover_<unit>``, that takes the unit's ports and a few named
 signals, and a ``bind`` that places it in every instance of the unit. The
 points are ``MKL1_COVER`` properties named by their labels.
@@ -1478,6 +1557,12 @@ point                                unit         condition
 ``WriteQueueFullScrubWaits``         arbiter      a scrub waits for write-half room
 ``CoreReadyLowForRoom``              arbiter      the core's ready falls only for write-half room
 ``ScrubQueueFullWordDropped``        side unit    a scrub is asked while the scrub queue is full
+``WayReadSmA``                       way predict  a way under an SM_A MSHR is read without a partial tag match
+``WayReadRewrite``                   way predict  the way of a pending tag rewrite is read without a match
+``WayReadFillAhead``                 way predict  an invalid way is read because a fill in S1 or S2 makes it valid
+``WayReadBadCopy``                   way predict  a way is read because its copy entry has bad parity
+``WordReadNoBank``                   way predict  a word read with the prediction on reads no bank
+``PartialTagAlias``                  way predict  more than one way of the set matches the partial tag
 ``ErrDataCorrectedSideRead``         side unit    a partial drain's read half finds a single-bit error
 ``ErrDataUncorrectableSideRead``     side unit    a partial drain's read half finds a double-bit error
 ``WriteQueueFullMainWriteInFlight``  side unit    every entry queued or on its way, with an AMO or SC pass
