@@ -46,15 +46,22 @@ Targets missed
 - CI aims at half an hour, and its last run took 2,915 s on the 8-core
   machine with a layout and a synthesis beside it.
 
-Way prediction and the prefetch wait
-------------------------------------
+Way prediction
+--------------
 
-- Way prediction (Marikina-L1D interface, Way prediction) is not built. The
-  package and the register header hold its constants, but the RTL reads every
-  way on every word access, ``WAY_PREDICT`` and counters 62 and 63 do not
-  behave as specified, and no test, cover point, proof or mutant covers it.
-- The prefetcher's arbiter wait is eight cycles in this design. A wait of two
-  is not built and no test checks it.
+- Parity on the copy of partial tags finds one bad bit. Two bad bits that
+  keep the parity and break the match of a hit way would leave that way
+  unread, and the load would use an unread bank. ``WayPredictCopyAgrees``
+  fails on such a copy in simulation. The interface's promise that a copy
+  error costs only reads holds for single-bit errors.
+- The counter check of the way prediction tests takes as its lower bound on
+  counter 63 the hits that the ports show for certain, which is weaker than
+  the interface's one way read for every hit.
+- ``wp_set_side`` runs its scrub rounds only with SECDED and four ways or
+  more, because the testbench's backdoor maps only ``NumWays`` banks.
+- The power of the copy's 8,705 flops against the bank reads saved is not
+  measured. The flow here gives area and timing only, and the target is bank
+  reads per access.
 
 Not built or not run
 --------------------
@@ -77,8 +84,11 @@ Not built or not run
   one pass would be dropped unreserved, and no test or proof plants there.
 - A tag parity error is acted on only by a core access and a snoop lookup that
   misses, because the line state has one write port. Only one SM_A tag rewrite
-  is pending at a time, and a new error in a second SM_A tag before its Comp
-  is not reported.
+  is pending at a time. A bad tag under a second SM_A MSHR is reported by the
+  next lookup of its set and written good by its Comp. A lookup reports one
+  error, so when a single lookup is the only one to see two unreported SM_A
+  tag errors of one set and the second line's Comp comes first, that error is
+  never reported. No test plants there.
 - ``reg_reset_mid`` cannot run with ``+pf_enable``, which delays the program
   past its first read in the release cycle.
 - ``pf_reach_tag_parity``, ``pf_reach_evicting`` and ``snoop_lost_writeclean``
