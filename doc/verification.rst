@@ -687,7 +687,15 @@ test                                   what it checks
 ``pf_upgrade_hit``                     upgrades of prefetched S lines: a hit before the Comp raises
                                        counter 60, not 61, and trains the stream, a hit after it neither
 ``pf_useful_count``                    non-prefetch fills leave counters 57 to 61 at zero, then a stream
-                                       with joining stores needs 20 useful prefetches
+                                       paced so that each prefetch fill lands before its demand needs 20
+                                       useful prefetches. The minimum is the test's own reach
+                                       requirement, not a figure of the specification, whose interface
+                                       gives the timely share no bound
+``pf_useful_count_full_rate``          the same stream at full rate, with joining stores. It checks
+                                       counters 60 and 61 against the monitor and prints the useful count
+``pf_store_join_room``                 a store whose thread has no two free queue entries joins nothing:
+                                       three ownership requests of the thread are held at the home, and
+                                       counter 61 stays put while the monitor takes the store as unclear
 ``pf_minimal``                         the minimal build: ``PREFETCH_CTRL`` reads zero and streams send
                                        nothing
 ``pf_random``                          random traffic on sixteen pages with stride runs, at least 20
