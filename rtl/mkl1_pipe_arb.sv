@@ -326,9 +326,15 @@ module mkl1_pipe_arb
   // core is still waiting after this cycle. Three low cycles in a row force
   // it high. An aged sweep takes a cycle that would have been the core's,
   // and so does an aged prefetch when no sweep takes that cycle.
+  // The forced cycle goes to the core even over an aged sweep or prefetch.
+  // Neither resets its wait, so the deferred turn is taken in the next cycle,
+  // or one later for a prefetch behind a sweep's turn.
   logic outranks_core;
+  logic core_forced;
   logic core_turn;
+  logic sweep_due;
   logic sweep_aged;
+  logic pf_due;
   logic pf_aged;
 
   assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
@@ -345,8 +351,12 @@ module mkl1_pipe_arb
       || (snp_data_valid_i && snp_data_locked)
       || (own_valid_i && !own_ready_o);
 
-  assign sweep_aged = sweep_valid_i && !sweep_ready_o && !sweep_turn_q
+  // Without write-half room the core cannot take the forced cycle, so an
+  // aged turn keeps it.
+  assign core_forced = low_run_q == 2'd3 && rmw_core_room_i;
+  assign sweep_due = sweep_valid_i && !sweep_ready_o && !sweep_turn_q
       && (sweep_wait_q >= 3'(SweepAgeCycles - 1));
+  assign sweep_aged = sweep_due && !core_forced;
   assign core_turn = !outranks_core || (low_run_q == 2'd3);
 
   // The run of low cycles counts the current one. Write-half room overrides
@@ -402,8 +412,8 @@ module mkl1_pipe_arb
     logic [PfWaitWidth-1:0] pf_wait_q;
     logic [PfWaitWidth-1:0] pf_wait_d;
 
-    assign pf_aged = pf_valid && !pf_ready_o && !pf_turn_q && !sweep_aged
-        && pf_wait_q == PfWaitLimit;
+    assign pf_due  = pf_valid && !pf_ready_o && !pf_turn_q && pf_wait_q == PfWaitLimit;
+    assign pf_aged = pf_due && !sweep_due && !core_forced;
 
     always_comb begin
       if (!pf_valid || pf_ready_o || pf_turn_q) begin
@@ -423,6 +433,7 @@ module mkl1_pipe_arb
       end
     end
   end else begin : g_no_pf_age
+    assign pf_due  = 1'b0;
     assign pf_aged = 1'b0;
   end
 
@@ -432,8 +443,7 @@ module mkl1_pipe_arb
       side_op != SideNone && main_op != MainSide |-> !(|(main_banks & (rmw_write_go ? rmw_write_banks : drain_go ? drain_banks : scrub_banks))))
   `MKL1_ASSERT(ArbOneSideGrant, $onehot0({rmw_write_go, drain_go, scrub_go}))
   `MKL1_ASSERT(ArbCoreTakesSlot, core_ready_o && core_valid_i |-> main_op == MainCore)
-  `MKL1_ASSERT(ArbCoreOneInFive,
-               low_run_q == 2'd3 && !ready_d |-> sweep_turn_d || pf_turn_d || !rmw_core_room_i)
+  `MKL1_ASSERT(ArbCoreForcedTurn, low_run_q == 2'd3 && !ready_d |-> !rmw_core_room_i)
   `MKL1_ASSERT(ArbOneAgedTurn, !(sweep_turn_d && pf_turn_d))
   `MKL1_ASSERT(ArbPrefetchOnlyWhenOffered, pf_ready_o |-> pf_valid)
   `MKL1_ASSERT(
@@ -467,16 +477,14 @@ module mkl1_pipe_arb
   `MKL1_ASSERT(ArbRoomLowBounded, room_low_q |-> 32'(room_run_q) < RoomLowCycles)
 
   // CORE SLOT BOUNDS
-  // Prefetch turns come at least PrefetchWaitCycles + 1 cycles apart. Three
-  // low cycles for outranking requests can be followed by an aged sweep, a
-  // prefetch and the same sweep again when a snoop took its turn, so ready
-  // falls at most six times in a row while the write-half queue has room.
-  // Over a longer run of cycles with room the core gets at least one slot in
-  // seven. The debt gains one for every low cycle and loses six for every
-  // core slot, so it stays bounded only at that share.
+  // Prefetch turns come at least PrefetchWaitCycles + 1 cycles apart. While
+  // the write-half queue has room, ready falls at most three times in a row,
+  // since the forced cycle also beats an aged sweep or prefetch. The debt
+  // gains one for every low cycle and loses three for every core slot, so it
+  // stays bounded only at one slot in four.
   localparam int unsigned PfGapWidth = $clog2(PrefetchWaitCycles + 1);
-  localparam int unsigned CoreLowLimit = 6;
-  localparam int unsigned CoreShare = 7;
+  localparam int unsigned CoreLowLimit = 3;
+  localparam int unsigned CoreShare = 4;
 
   logic [PfGapWidth-1:0] pf_gap_q;
   logic [           2:0] core_low_run_q;
@@ -512,6 +520,41 @@ module mkl1_pipe_arb
   `MKL1_ASSERT(ArbCoreLowBounded,
                !ready_d && rmw_core_room_i |-> 32'(core_low_run_q) < CoreLowLimit)
   `MKL1_ASSERT(ArbCoreShare, 32'(core_debt_q) <= CoreLowLimit)
+
+  // DEFERRED TURNS
+  // Cycles in a row in which a due sweep or prefetch gets no turn. A sweep
+  // gives way only to the forced cycle, which cannot come twice in a row. A
+  // prefetch also gives way to a sweep's turn, and the longest run is a
+  // sweep's turn, the forced cycle and the sweep's next turn.
+  localparam int unsigned SweepLateLimit = 1;
+  localparam int unsigned PfLateLimit = 3;
+
+  logic [1:0] sweep_late_q;
+  logic [1:0] pf_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_late_q <= '0;
+      pf_late_q    <= '0;
+    end else begin
+      if (!sweep_due || sweep_turn_d) begin
+        sweep_late_q <= '0;
+      end else if (sweep_late_q != '1) begin
+        sweep_late_q <= sweep_late_q + 2'd1;
+      end
+      if (!pf_due || pf_turn_d) begin
+        pf_late_q <= '0;
+      end else if (pf_late_q != '1) begin
+        pf_late_q <= pf_late_q + 2'd1;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(ArbSweepTurnLate, sweep_due && !sweep_turn_d |-> 32'(sweep_late_q) < SweepLateLimit)
+  `MKL1_ASSERT(ArbPrefetchTurnLate, pf_due && !pf_turn_d |-> 32'(pf_late_q) < PfLateLimit)
+  `MKL1_ASSERT(ArbSweepTurnKept,
+               sweep_due && !sweep_turn_d |=> sweep_due || !sweep_valid_i || sweep_ready_o)
+  `MKL1_ASSERT(ArbPrefetchTurnKept, pf_due && !pf_turn_d |=> pf_due || !pf_valid || pf_ready_o)
 `endif
 
 endmodule
