@@ -56,10 +56,13 @@ module mkl1_formal_arb
 );
 
   // BOUNDS
-  // Without aged sweeps and prefetches the core gets one slot in four. With
-  // them it gets one in seven and waits at most six cycles.
-  localparam int unsigned LowLimit = AgedTurns ? 6 : 3;
-  localparam int unsigned Share = AgedTurns ? 7 : 4;
+  // The core gets one slot in four and waits at most three cycles, with or
+  // without aged sweeps and prefetches. A due sweep waits at most one cycle
+  // for its turn and a due prefetch at most three.
+  localparam int unsigned LowLimit = 3;
+  localparam int unsigned Share = 4;
+  localparam int unsigned SweepLate = 1;
+  localparam int unsigned PrefetchLate = 3;
 
   // ARBITER
   // The core always has a request, so every slot that ready gives it is used.
@@ -173,6 +176,45 @@ module mkl1_formal_arb
     end
   end
 
+  // DEFERRED TURNS
+  // Cycles in a row in which a sweep or prefetch whose wait has run out is
+  // given no turn
+  logic       sweep_due;
+  logic       sweep_turn;
+  logic       pf_due;
+  logic       pf_turn;
+  logic [2:0] sweep_late_q;
+  logic [2:0] pf_late_q;
+  logic       sweep_kept_q;  // a due sweep got no turn in the cycle before
+  logic       pf_kept_q;
+
+  assign sweep_due  = u_arb.sweep_due;
+  assign sweep_turn = u_arb.sweep_turn_d;
+  assign pf_due     = u_arb.pf_due;
+  assign pf_turn    = u_arb.pf_turn_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_late_q <= '0;
+      pf_late_q    <= '0;
+      sweep_kept_q <= 1'b0;
+      pf_kept_q    <= 1'b0;
+    end else begin
+      sweep_kept_q <= sweep_due && !sweep_turn;
+      pf_kept_q    <= pf_due && !pf_turn;
+      if (!sweep_due || sweep_turn) begin
+        sweep_late_q <= '0;
+      end else if (sweep_late_q != '1) begin
+        sweep_late_q <= sweep_late_q + 3'd1;
+      end
+      if (!pf_due || pf_turn) begin
+        pf_late_q <= '0;
+      end else if (pf_late_q != '1) begin
+        pf_late_q <= pf_late_q + 3'd1;
+      end
+    end
+  end
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -188,7 +230,14 @@ module mkl1_formal_arb
     if (rst_ni) begin
       assert (32'(low_run_q) <= LowLimit);
       assert (32'(debt_q) <= LowLimit);
+      assert (32'(sweep_late_q) <= SweepLate);
+      assert (32'(pf_late_q) <= PrefetchLate);
+      // A deferred turn is not lost while its requester still asks
+      if (sweep_kept_q && sweep_valid_i && !sweep_ready) assert (sweep_due);
+      if (pf_kept_q && pf_valid_i && !pf_ready) assert (pf_due);
       LowRunReached : cover (32'(low_run_q) == LowLimit);
+      SweepLateReached : cover (32'(sweep_late_q) == SweepLate);
+      PrefetchLateReached : cover (32'(pf_late_q) == PrefetchLate);
     end
   end
 `endif
