@@ -4,7 +4,7 @@ module tb_pipe_arb;
 
   localparam int unsigned Ways = 8;
   localparam int unsigned Locks = 4;
-  localparam int unsigned Watchdog = 70000;
+  localparam int unsigned Watchdog = 100000;
   localparam int unsigned PrefetchWait = 2;  // cycles a candidate waits before it takes a core slot
   localparam int unsigned PrefetchRound = PrefetchWait + 1;
 
@@ -160,6 +160,11 @@ module tb_pipe_arb;
   int model_write_wait = 0;
   int room_lows = 0;
   int room_over_turn = 0;
+  int forced_over_aged = 0;  // forced core cycles that an aged turn gave way to
+  int sweep_late = 0;
+  int sweep_late_max = 0;
+  int pf_late = 0;
+  int pf_late_max = 0;
 
   main_op_e exp_main;
   side_op_e exp_side;
@@ -217,8 +222,10 @@ module tb_pipe_arb;
   // Next ready: low while something that outranks the core still waits,
   // high after three low cycles, and an aged sweep takes one core cycle. A
   // prefetch that has waited two cycles takes the next core cycle that no
-  // aged sweep takes. Ready is low whenever the write-half queue has no room
-  // for the core's next request, even after three low cycles.
+  // aged sweep takes. The cycle after three low ones is the core's even over
+  // an aged sweep or prefetch, which keep waiting and ask again. Ready is low
+  // whenever the write-half queue has no room for the core's next request,
+  // even after three low cycles, and an aged turn is then taken as usual.
   logic exp_outranks;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
@@ -245,7 +252,7 @@ module tb_pipe_arb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      logic aged, pf_aged, turn, next_ready;
+      logic sweep_due, pf_due, forced, aged, pf_aged, turn, next_ready;
       check(core_ready == model_ready, $sformatf(
             "core ready %0b, model %0b", core_ready, model_ready));
       check(main_op == exp_main, $sformatf("main %s, model %s", main_op.name(), exp_main.name()));
@@ -259,11 +266,26 @@ module tb_pipe_arb;
       check(!(drain_go && set_removing(drain_set)), "drain on a set being removed");
       check(!(drain_go && word_locked(drain_set, drain_word)), "drain on a locked word");
 
-      aged = sweep_valid && exp_main != MainSweep && !model_sweep_turn && model_sweep_wait >= 3;
-      pf_aged = pf_valid && exp_main != MainPrefetch && !model_pf_turn && !aged
+      forced = model_low >= 3 && core_room;
+      sweep_due = sweep_valid && exp_main != MainSweep && !model_sweep_turn
+          && model_sweep_wait >= 3;
+      pf_due = pf_valid && exp_main != MainPrefetch && !model_pf_turn
           && model_pf_wait >= PrefetchWait - 1;
+      aged = sweep_due && !forced;
+      pf_aged = pf_due && !sweep_due && !forced;
       turn = !exp_outranks || model_low >= 3;
       next_ready = turn && !aged && !pf_aged && core_room;
+      if (forced && (sweep_due || pf_due)) forced_over_aged <= forced_over_aged + 1;
+
+      // A deferred sweep asks again in the next cycle. A deferred prefetch
+      // can also give way to the sweep's turn on either side of the forced
+      // cycle.
+      sweep_late = (sweep_due && !aged) ? sweep_late + 1 : 0;
+      pf_late = (pf_due && !pf_aged) ? pf_late + 1 : 0;
+      if (sweep_late > sweep_late_max) sweep_late_max = sweep_late;
+      if (pf_late > pf_late_max) pf_late_max = pf_late;
+      check(sweep_late <= 1, $sformatf("sweep turn deferred %0d cycles", sweep_late));
+      check(pf_late <= 3, $sformatf("prefetch turn deferred %0d cycles", pf_late));
       if (!core_room && turn && !aged && !pf_aged) room_lows <= room_lows + 1;
       if (!core_room && model_low >= 3) room_over_turn <= room_over_turn + 1;
       model_sweep_turn <= aged;
@@ -407,6 +429,9 @@ module tb_pipe_arb;
     pf_slots = 0;
     room_lows = 0;
     room_over_turn = 0;
+    forced_over_aged = 0;
+    sweep_late_max = 0;
+    pf_late_max = 0;
   endtask
 
   task automatic set_rates(int core, int snoop, int snp_data, int fill, int evict, int own,
@@ -479,7 +504,7 @@ module tb_pipe_arb;
     repeat (20000) @(posedge clk);
     $display("mixed: core %0d slots, low run %0d, sweep wait %0d", core_slots, low_run_max,
              sweep_wait_max);
-    check(low_run_max <= 4, "core starved past four cycles with sweeps");
+    check(low_run_max <= 3, "core starved past three cycles with sweeps");
 
     // Prefetch under a busy core: free slots first, else an aged candidate
     // takes one core slot in three
@@ -527,10 +552,42 @@ module tb_pipe_arb;
     repeat (20000) @(posedge clk);
     $display("mixed with prefetch: core %0d, prefetch %0d, low run %0d, prefetch wait %0d",
              core_slots, pf_slots, low_run_max, pf_wait_max);
-    check(low_run_max <= 6, "core starved past six cycles with sweeps and prefetches");
+    check(low_run_max <= 3, "core starved past three cycles with sweeps and prefetches");
     // A turn lost to a snoop or forced side operation starts another wait,
     // so the bound here is loose and only catches starvation.
     check(pf_wait_max <= 100, "prefetch starved in the mix");
+
+    // Heavy snoops with sweeps and prefetches: snoops take most slots the
+    // core does not, so aged turns meet the forced cycle and give way
+    set_rates(100, 70, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0);
+    rate_hold = 0;
+    rate_pf = 100;
+    clear_stats();
+    repeat (4000) @(posedge clk);
+    $display("snoops with aged turns: core %0d of 4000, low run %0d, %0d forced over a turn",
+             core_slots, low_run_max, forced_over_aged);
+    $display("snoops with aged turns: turns late by %0d (sweep) and %0d (prefetch)",
+             sweep_late_max, pf_late_max);
+    check(low_run_max <= 3, "core starved past three cycles by aged turns");
+    check(core_slots >= 4000 / 4 - 1, "core below one slot in four with aged turns");
+    check(forced_over_aged >= 20, "aged turns seldom met the forced cycle");
+    check(sweep_late_max == 1, "no sweep turn was deferred");
+
+    // Same with snoops at half rate and holds, so that deferred turns are
+    // also taken
+    set_rates(100, 50, 10, 10, 10, 10, 60, 10, 10, 10, 10, 10, 10);
+    rate_hold = 10;
+    rate_pf = 60;
+    clear_stats();
+    repeat (20000) @(posedge clk);
+    $display("half-rate snoops: core %0d of 20000, prefetch %0d, low run %0d, %0d forced over a turn",
+             core_slots, pf_slots, low_run_max, forced_over_aged);
+    $display("half-rate snoops: turns late by %0d (sweep) and %0d (prefetch)", sweep_late_max,
+             pf_late_max);
+    check(low_run_max <= 3, "core starved past three cycles in the half-rate mix");
+    check(core_slots >= 20000 / 4, "core below one slot in four in the half-rate mix");
+    check(forced_over_aged >= 100, "aged turns seldom met the forced cycle in the half-rate mix");
+    check(pf_late_max >= 2, "no prefetch turn was deferred past a sweep's");
 
     // Write-half room: ready falls for room alone, also where three low
     // cycles would force it high, and the rest of the order is kept
