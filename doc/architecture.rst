@@ -142,17 +142,40 @@ takes that slot, because a second turn at once would break the bound.
 ``core_req_ready_o`` is decided a cycle ahead, so a slot taken from the core
 is announced by ready falling in the cycle before.
 
-These aged turns come on top of the one slot in four, and they may take the
-slot that three low cycles gave the core. With outranking requests in every
-cycle, ready can then stay low for six cycles: three for those requests, an
-aged sweep, a prefetch, and the sweep again when a snoop or a forced side
-operation took its turn. While the write-half queue has room, the core gets
-at least ``(n - 6) / 7`` of any ``n`` cycles, that is one slot in seven over
-a long run. Without sweeps and prefetches it gets one in four. The formal
-tasks ``arb_core_share`` and ``arb_core_quarter`` of ``make formal`` prove
-both bounds on the arbiter alone, and ``reach_arb_low_run`` reaches the six
-low cycles. The arbiter's assertions ``ArbCoreLowBounded``, ``ArbCoreShare``
-and ``ArbPrefetchTurnsApart`` check them in every simulation.
+After three low cycles the next slot is the core's, and this forced slot
+also goes ahead of an aged sweep or prefetch. The requester that gives way
+keeps its wait and takes its turn as soon as the forced slot has passed, so
+an aged turn only moves within the cycles that are not the core's. The
+deferred turns have these bounds:
+
+- a sweep or maintenance request whose wait has run out gets its turn at
+  most one cycle late, because the forced slot never comes twice in a row;
+- a prefetch whose wait has run out gets its turn at most three cycles
+  late, because it also gives way to a sweep's turn, and the longest case
+  is a sweep's turn, the forced slot and the sweep's next turn after a snoop
+  took the first one;
+- prefetch turns stay at least three cycles apart.
+
+With outranking requests and aged turns in every cycle, ready therefore
+stays low for at most three cycles while the write-half queue has room, and
+the core gets at least ``n / 4`` of any ``n`` such cycles, rounded down.
+Without room the core cannot take the forced slot, so an aged turn keeps
+that slot and the core waits as described under Write-half room. Cycles
+without room are outside the bound. The count of low cycles goes on through
+them, so when room comes back after three or more low cycles, ready rises in
+the next cycle.
+
+The formal task ``arb_core_share`` of ``make formal`` proves the low run of
+three, the share of one in four and the two turn bounds on the arbiter
+alone, unbounded, with sweeps and prefetches asking at will, and checks that
+a deferred turn is not dropped while its requester still asks.
+``arb_core_quarter`` proves the share without sweeps and prefetches, and
+``reach_arb_low_run`` reaches three low cycles, a sweep turn one cycle late
+and a prefetch turn three cycles late. The arbiter's assertions
+``ArbCoreLowBounded``, ``ArbCoreShare``, ``ArbCoreForcedTurn``,
+``ArbSweepTurnLate``, ``ArbPrefetchTurnLate``, ``ArbSweepTurnKept``,
+``ArbPrefetchTurnKept`` and ``ArbPrefetchTurnsApart`` check the same rules in
+every simulation.
 
 Side operations
 ~~~~~~~~~~~~~~~

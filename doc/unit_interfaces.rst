@@ -36,7 +36,11 @@ lookup, snoop data, forced side operation, fill, eviction read, store buffer
 ownership lookup, core request, hardware prefetch, sweep and maintenance. A
 sweep or maintenance request that has waited four cycles takes the next core
 slot, and a hardware prefetch that has waited two cycles takes the next
-core slot that no sweep, maintenance request or eviction read takes.
+core slot that no sweep, maintenance request or eviction read takes. The
+slot after three cycles with ``core_req_ready_o`` low is the core's even over
+such a turn, unless the write-half queue has no room. The sweep then takes
+its turn at most one cycle late and the prefetch at most three, and while
+the queue has room ready is never low for more than three cycles in a row.
 
 .. list-table::
    :header-rows: 1
