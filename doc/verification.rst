@@ -870,7 +870,9 @@ pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs
                        partial tags, copy parity errors on a tag and a parity bit, a
                        refill, the control bit, loads one to four cycles behind a fill),
                        and the arbiter against a cycle model with the prefetch wait of
-                       two cycles and an eviction read ahead of a prefetch's turn
+                       two cycles, an eviction read ahead of a prefetch's turn, and heavy
+                       and half-rate snoops beside sweeps and prefetches (one slot in
+                       four, three low cycles at most, deferred turns seen)
 coherence and fill     ``coherence_links``: link handshakes, snoops, held lines, buffers,
                        starvation, reset under traffic, poison and word locks, then a
                        random phase
@@ -1115,6 +1117,12 @@ prefetch of A waiting on its WriteBack ages within the depth.
 Tasks
 ~~~~~
 
+The pipeline arbiter gives the core at least one main slot in four, and
+never more than three low-ready cycles in a row while the write-half queue
+has room, also against aged sweep and prefetch turns. Those give way to the
+forced core slot and are taken at most one (sweep) or three (prefetch)
+cycles late. ``arb_core_share`` proves this unbounded on the arbiter alone.
+
 Proofs from reset use ABC's ``bmc3``, except the outcome and fill spacing
 properties, which ``pdr`` proves unbounded. A depth counts cycles from reset
 or from the end of the start. Cover tasks run Yosys-SMTBMC with Bitwuzla
@@ -1179,6 +1187,14 @@ task                         depth      engine         start     properties or c
 ``evict_way_read``           14         bmc3           eviction  ``HitWayAsked``, ``HitBankRead``
 ``reach_way_skip``           14         smtbmc, cover  eviction  a hit with another way left
                                                                  unread 2
+``arb_core_share``           unbounded  pdr            arbiter   ``ArbCoreLowBounded``,
+                                                                 ``ArbCoreShare``, the turn bounds
+                                                                 and turns kept
+``arb_core_quarter``         unbounded  pdr            arbiter   the same without sweeps and
+                                                                 prefetches
+``reach_arb_low_run``        12         smtbmc, cover  arbiter   ``LowRunReached`` 6,
+                                                                 ``SweepLateReached`` 5,
+                                                                 ``PrefetchLateReached`` 7
 ===========================  =========  =============  ========  ==================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
