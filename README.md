@@ -8,6 +8,10 @@ Release 1.0 had every unit and feature of the requirements and passed its CI run
 
 The checks of the prefetcher have grown since its first build. The prefetcher unit alone is proved unbounded against a stream-table model of its own. The aging of a queued prefetch is proved on the formal build with the age cut to two cycles through the top parameter `PrefetchAge` (64 in every shipped build). Stress tests run resets at four points of a hardware prefetch, planted data and tag errors, and reconfiguration beside stride streams. The port monitor holds a thread's demand misses against its room, the pipeline protocol model runs short of MSHRs and lets a queued prefetch age, and the mutant table gained twelve rows on the lines of the prefetcher and the amended room rules. The interface now gives the rules of the prefetch counters beside a store waiting for ownership, of a core prefetch behind a CBO of its line, and of an LR that completes with the error flag. Comparing the RTL with the pipeline protocol model's rule for a queued upgrade found one more fault of release 1.0, which could lose a line after a tag parity error (below). The other faults this work found were in the reference checker and the port monitor, and each was fixed with a test that fails on the old rule (Marikina-L1D verification).
 
+The second item of the later work is way prediction for power. A core load, LR, SC or AMO used to read its word from every way of its set. Now S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. The feature is in every build. It is specified in the interface and architecture documents, reviewed (DP-1 to DP-5 in the design review), and checked by top-level tests written from the interface, unit tests, two proofs that every hit way was read, six cover points and seven mutant rows. The RAM model behind the wrapper now drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off.
+
+The prefetcher's arbiter wait is now two cycles instead of eight, which raised the stride rate from 1.17 to 1.37 times the rate with the prefetcher off, still short of its 1.5 target. A prefetch's turn gives way to a waiting eviction read, without which a way disable beside stride streams took 618 cycles against 600. Working this out showed that the core's share of main slots had been one in seven against aged sweep and prefetch turns, below the one in four that the architecture gives. The core's forced slot now wins over those turns, which keeps one in four, proved on the arbiter alone (`arb_core_share`), with every target unchanged. The counter of late prefetches was checked against the ports again. It follows the interface, and the disagreement seen before was the port monitor's.
+
 We have since found these faults of release 1.0, and each is fixed:
 
 | fault | effect | found by | fix and test |
@@ -18,6 +22,7 @@ We have since found these faults of release 1.0, and each is fixed:
 | a core prefetch dropped in S2 was not counted | counter 54 stayed at zero, so a dropped PREFETCH.W looked kept | following up a PREFETCH.W that seemed kept while every MSHR was busy | the drop is counted; `room_prefetch_busy` |
 | the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
 | a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
+| two lines under upgrades (SM_A) in one set with bad tag parity: S1 always handed S2 the lower way, whose rewrite was pending, so no lookup reported the other | the second tag error was never reported (ERR_COUNT and ERR_WAY_COUNT one short), and its Comp wrote the good tag silently | a top-level way prediction test, `wp_upgrade_tag_one_set`, which fails the same way on release 1.0 | S1 hands S2 a way whose error is neither pending nor reported, with assertions `PipeTagFixFresh` and `PipeTagErrorReported`; `wp_upgrade_tag_one_set` and `wp_upgrade_tag_copy_one_set` |
 
 Every queue and table that takes pushes was also checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
@@ -36,8 +41,9 @@ Every queue and table that takes pushes was also checked for a room check that m
  |  | replay, hold |   | line state, PLRU,    |   +---------------+  |
  |  +--------------+   | prefetched bits      |                      |
  |  | stride       |<->| MainPrefetch passes, |                      |
- |  | prefetcher   |   | training events      |                      |
- |  +--------------+   +----------------------+                      |
+ |  | prefetcher   |   | training events,     |                      |
+ |  +--------------+   | way prediction       |                      |
+ |                     +----------------------+                      |
  |                      |  ^            |  ^      +---------------+  |
  |                      v  |            v  |      | atomics       |  |
  |             +--------------+  +--------------+ | replacement   |  |
@@ -76,6 +82,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list but those
 - SECDED on data with correction, scrub and poison, parity on tags with the tag of a line under an upgrade rewritten, an error log, repeat-error way retirement, and performance counters
 - a per-thread stride prefetcher, enabled per thread in `PREFETCH_CTRL`, whose candidates take free pipeline slots as passes of their own and never reach thread control, with a prefetched bit per line for the useful and late counts
 - a reserve in the side unit's write-half queue for every AMO and SC already accepted, kept by lowering the core's ready, so no accepted request is replayed for room
+- way prediction by partial tag, which reads a word only from the ways that can hold the line, in every build, turned off through `WAY_PREDICT`, with counters of word reads and the ways they read
 
 SECDED, partitioning, the counters and the prefetcher can each be left out at build time (`EnableSecded`, `EnablePartition`, `EnableCounters`, `EnablePrefetch`). The full build has all four and the minimal build has none. Both are shipped, linted, elaborated and tested. The specification is in `doc/`: the interface at the ports and registers, the architecture, the protocol as the models checked it, the unit interfaces, the design review and the verification. The C register header is in `sw/`.
 
@@ -101,7 +108,7 @@ Each line of a unit list names a test, its simulation top, its file list, its ar
 
 ## Layout
 
-`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, the APB registers and the stride prefetcher. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
+`make pnr` lays out the full build whole, at its shipped sizes, and proves the routed netlist equal to the RTL unit by unit, all from the one config `pnr/config.mk` and the one SDC `pnr/mkl1.sdc`. Synthesis and layout keep the units as modules with the ports of the RTL, and nothing is optimized across their borders. The kept units are the pipeline with its arbiter, S2 stage, fill capture and side unit, the tag, data and line-state arrays, the store buffers, miss queues, MSHRs, thread control, coherence with its links, fill and eviction, the snoop table, atomics, replacement, reconfiguration, error and status, the APB registers and the stride prefetcher. The other stage modules of the pipeline (S0, S1, the S2 hazard and the S2 core decision), FIFOs, link endpoints, the RAM wrapper, the way prediction (`mkl1_way_predict`, in the pipeline) and the reset synchronizer are flattened into the unit that holds them. The equivalence step then proves each module of the routed netlist equal to the RTL of that module, at the parameters its parent gives it, with the modules below it and the SRAM macros compared at their pins. A single proof of the flat block of over 250,000 cells gave no answer within an hour.
 
 The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the slow (WC) and fast (BC) corners, at 425 MHz with a minimum and a maximum delay on every port. `make pnr` also runs `hit_miss` on the synthesized netlist and checks that the netlist, started from unknown values, leaves reset with every control output known. It fails when a figure misses its requirement, when a module is not proved equal, or when a figure cannot be read from the flow's reports (`pnr/check_layout.py`).
 
