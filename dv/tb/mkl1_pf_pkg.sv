@@ -711,9 +711,10 @@ package mkl1_pf_pkg;
         else fate = before_ack ? FateLate : FateMissed;
       end else if (load_like) begin
         fate = before_grant ? FateUncertain : FateUseful;
-      end else if (before_grant) begin
-        fate = FateLate;
       end else if (before_ack) begin
+        // The store waits for ownership from its own pass, and a pass joins
+        // the miss only with queue room of its thread, which the ports do
+        // not show. Counter 61 may therefore count the prefetch or not.
         fate = FateUncertain;
       end else begin
         fate = (state.exists(r.line) && state[r.line] == MesiM) ? FateUseful : FateUncertain;

@@ -284,13 +284,194 @@
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------
+  // A STORE WITHOUT QUEUE ROOM BESIDE A PREFETCH IN FLIGHT
+  // ---------------------------------------------------------------------------
+  // Thread 1 stores to three lines of its own, and the home holds their
+  // grants, so three ownership requests fill its miss queue but for one
+  // entry. Thread 0 trains a load stream, and the home holds the CompData of
+  // its prefetch of line X. Thread 1 then stores to X. Its pass and every
+  // ownership lookup before X's fill find fewer than two entries free, so
+  // the store joins nothing: counter 61 stays put and no hit of X follows.
+  // The ports do not show a thread's room, so the monitor must take a store
+  // taken between a prefetch's request and its grant as an unclear first
+  // use. Before that rule it counted the store late, and the counter check
+  // failed on a design that keeps the room rule.
+  class pf_store_join_room_test extends pf_test;
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned Distance = 4;
+    localparam int unsigned TrainLines = 4;
+    localparam int unsigned HeldStores = 3;
+    localparam int unsigned LookupWait = 24;  // cycles after the store before X's CompData
+    localparam int unsigned WaitLimit = 3000;
+
+    bit round_on;
+    mkl1_core_op queued[MaxThreads][$];
+    bit holding[line_addr_t];  // reads and upgrades whose grant the home holds
+    int unsigned reached;
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      settings.peer_pct = 0;
+    endfunction
+
+    virtual function void build();
+    endfunction
+
+    function mkl1_core_op queue_op(int unsigned t, op_e kind, paddr_t addr);
+      mkl1_core_op op;
+      if (t >= threads) return null;
+      op = new(t, kind, addr, SizeDouble, kind == OpStore ? unique_data() : '0);
+      queued[t].push_back(op);
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      if (!round_on || queued[thread].size() == 0) return null;
+      return queued[thread].pop_front();
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+    endfunction
+
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      return !holding.exists(line);
+    endfunction
+
+    virtual function bit done();
+      return apb_done && !round_on;
+    endfunction
+
+    // WAITS
+    task wait_done(mkl1_core_op ops[$], string what);
+      longint unsigned start = now();
+      bit all;
+      do begin
+        all = 1'b1;
+        foreach (ops[i]) if (ops[i] != null && !ops[i].completed) all = 1'b0;
+        if (!all) bus.wait_cycles(2);
+      end while (!all && now() - start < WaitLimit);
+      if (!all) test_error($sformatf("%s did not complete within %0d cycles", what, WaitLimit));
+    endtask
+
+    function bit waiting_grant(line_addr_t line, bit hw);
+      mkl1_pf_monitor m = mon();
+      return m.latest.exists(line) && m.latest[line].hw == hw && !m.latest[line].granted;
+    endfunction
+
+    // ROUNDS
+    task play_round(int unsigned r);
+      mkl1_pf_monitor m = mon();
+      paddr_t first = PfRegion + 48'h0600_0000 + paddr_t'(r) * 2 * 4096 + 8 * LineBytes;
+      paddr_t own = PfRegion + 48'h0680_0000 + paddr_t'(r) * 2 * 4096;
+      line_addr_t x = line_of(first) + line_addr_t'(TrainLines);
+      line_addr_t held[$];
+      mkl1_core_op ops[$];
+      mkl1_core_op store_op;
+      mkl1_core_op fence_op;
+      logic [31:0] counts_before[5];
+      logic [31:0] counts_after[5];
+      longint unsigned start;
+      longint unsigned request_cycle;
+      longint unsigned late_before = m.late;
+      longint unsigned uncertain_before = m.uncertain;
+      int unsigned held_open;
+      bit in_window;
+      string label = $sformatf("round %0d, line %011h", r, x);
+
+      round_on = 1'b1;
+      read_pf_counters(counts_before);
+
+      // three ownership requests of thread 1, held at the home
+      holding[x] = 1'b1;
+      for (int k = 0; k < int'(HeldStores); k++) begin
+        held.push_back(line_of(own) + line_addr_t'(k));
+        holding[held[k]] = 1'b1;
+        ops.push_back(queue_op(1, OpStore, own + paddr_t'(k * LineBytes)));
+      end
+      wait_done(ops, $sformatf("%s: thread 1's stores to its own lines", label));
+      start = now();
+      do begin
+        held_open = 0;
+        foreach (held[k]) if (waiting_grant(held[k], 1'b0)) held_open++;
+        if (held_open < HeldStores) bus.wait_cycles(1);
+      end while (held_open < HeldStores && now() - start < WaitLimit);
+
+      // thread 0's stream, whose first prefetch is X
+      ops.delete();
+      for (int i = 0; i < int'(TrainLines); i++) ops.push_back(queue_op(0, OpLoad, first + paddr_t'(i * LineBytes)));
+      wait_done(ops, $sformatf("%s: thread 0's training loads", label));
+      start = now();
+      while (!waiting_grant(x, 1'b1) && now() - start < WaitLimit) bus.wait_cycles(1);
+      request_cycle = waiting_grant(x, 1'b1) ? m.latest[x].cycle : 0;
+
+      // the store to X, then room for none of its lookups until X's fill
+      store_op = queue_op(1, OpStore, mkl1_tb_pkg::line_base(x) | 16);
+      wait_done('{store_op}, $sformatf("%s: thread 1's store", label));
+      held_open = 0;
+      foreach (held[k]) if (waiting_grant(held[k], 1'b0)) held_open++;
+      in_window = request_cycle != 0 && store_op.completed && store_op.accept_cycle > request_cycle &&
+          waiting_grant(x, 1'b1) && held_open == HeldStores;
+      bus.wait_cycles(LookupWait);
+      holding.delete(x);
+      start = now();
+      while (!(m.latest.exists(x) && m.latest[x].acked) && now() - start < WaitLimit) bus.wait_cycles(1);
+      bus.wait_cycles(8);
+      foreach (held[k]) holding.delete(held[k]);
+      fence_op = queue_op(1, OpFence, '0);
+      wait_done('{fence_op}, $sformatf("%s: thread 1's FENCE", label));
+      bus.wait_cycles(40);
+      read_pf_counters(counts_after);
+
+      $display("test: %s: prefetch sent at %0d, thread 1's store taken at %0d with %0d of its ownership requests held, counters 58, 60, 61 moved by %0d, %0d, %0d; at the ports %0d late and %0d unclear first uses",
+               label, request_cycle, store_op.accept_cycle, held_open, counts_after[1] - counts_before[1], counts_after[3] - counts_before[3],
+               counts_after[4] - counts_before[4], m.late - late_before, m.uncertain - uncertain_before);
+      if (!in_window) begin
+        test_error($sformatf("%s: thread 1's store was not taken between a hardware prefetch's request and its grant with %0d ownership requests of its thread held, so the case was not reached",
+                             label, HeldStores));
+      end else begin
+        reached++;
+        if (counts_after[4] != counts_before[4])
+          test_error($sformatf("%s: COUNTER[61] rose by %0d, but thread 1 had one miss queue entry free from before its store until after X's fill, so the store could not join the prefetch",
+                               label, counts_after[4] - counts_before[4]));
+        if (counts_after[3] != counts_before[3])
+          test_error($sformatf("%s: COUNTER[60] rose by %0d with no load of the prefetched lines", label, counts_after[3] - counts_before[3]));
+        if (m.late != late_before || m.uncertain != uncertain_before + 1)
+          test_error($sformatf("%s: the port monitor took the store as %0d late and %0d unclear first uses, expected one unclear, since the ports do not show the room",
+                               label, m.late - late_before, m.uncertain - uncertain_before));
+      end
+      round_on = 1'b0;
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] values[5];
+      if (!settings.counters || !settings.prefetch) begin
+        test_error("this test needs a build with the counters and the prefetcher");
+        return;
+      end
+      counters_start();
+      prefetch_on(8'h01, Distance);
+      for (int r = 0; r < int'(Rounds); r++) play_round(r);
+      settle(40);
+      read_pf_counters(values);
+      check_pf_counters(values);
+      if (mon().exact_lost[0] != 0) test_error("thread 0's stream table was not kept exact");
+      need("stores without room taken while a prefetch of their line waited for its data", reached, Rounds);
+      mon().report("test");
+    endtask
+  endclass
+
   function automatic mkl1_program make_pf_monitor_test(string name);
     case (name)
       "pf_upgrade_hit": begin pf_upgrade_hit_test t = new(); return t; end
+      "pf_store_join_room": begin pf_store_join_room_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_pf_monitor_test_names(ref string names[$]);
-    names = {names, "pf_upgrade_hit"};
+    names = {names, "pf_upgrade_hit", "pf_store_join_room"};
   endfunction
