@@ -838,9 +838,17 @@
   // Fills that no prefetch caused, an SC upgrade, a store's ownership, core
   // prefetches and a demand miss, then hits on their lines: the useful count
   // must not move (PF-5). Then a load stream whose first hits count, a load
-  // of another thread on a prefetched line, and stores that join a
-  // prefetch in flight, which count late and leave no useful hit behind.
+  // of another thread on a prefetched line, and loads that join a prefetch
+  // in flight, which count late and leave no useful hit behind.
+  //
+  // The stream's loads are paced so that each prefetch fill lands before its
+  // demand, and the test requires 20 useful prefetches. That minimum is the
+  // test's own reach requirement. The interface gives the timely share no
+  // bound, and at full rate (pf_useful_count_full_rate) nearly every line is
+  // joined late, so that run prints its useful count and requires none.
   class pf_useful_count_test extends pf_test;
+    localparam int unsigned UsefulLeast = 20;
+    bit paced = 1'b1;
     paddr_t sc_line, own_line, read_line, write_line, miss_line;
     mkl1_stride_stream feed;
     int unsigned joins_sent;
@@ -850,7 +858,17 @@
     bit joining;
 
     virtual function void configure(mkl1_tb_config settings);
-      settings.l2_latency = 50;
+      settings.l2_latency = paced ? 30 : 50;
+    endfunction
+
+    // Hits on a line of the thread's own between the stream's loads. The
+    // prefetch of a line goes out about when the stream is a distance
+    // short of it, so the loads of that distance must outlast a round trip
+    // to the L2 with the pipeline and the fill pass. We take twice that.
+    function int pace_pad();
+      int unsigned distance = settings.pf_distance;
+      mkl1_tb_pkg::plusarg_uint("pf_distance", distance);
+      return 2 * int'(settings.l2_latency + 24) / int'(distance);
     endfunction
 
     virtual function void build();
@@ -881,12 +899,13 @@
         void'(load(c, t, miss_line | 8));
       end
       feed = stream(7 % threads, 1, 1'b0, 180);
-      stream_into(d, feed);
+      stream_into(d, feed, paced ? pace_pad() : -1);
     endfunction
 
-    // Threads 5 and 6 chase the stream's prefetches: a store to a line whose
+    // Threads 5 and 6 chase the stream's prefetches: a load of a line whose
     // prefetch has no data yet, and a load of a line that a prefetch filled
-    // and nothing has used.
+    // and nothing has used. A store would not do for the join, because it
+    // joins only with queue room that the ports do not show.
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       mkl1_core_op op;
       mkl1_pf_monitor m = mon();
@@ -897,7 +916,7 @@
         if (thread == 5 && !r.granted && joins_sent < 6 && !listed_line(joined_lines, line)) begin
           joined_lines.push_back(line);
           joins_sent++;
-          op = new(thread, OpStore, mkl1_tb_pkg::line_base(line) | 16, SizeDouble, unique_data());
+          op = new(thread, OpLoad, mkl1_tb_pkg::line_base(line) | 16, SizeDouble);
           return op;
         end
         if (thread == 6 && r.acked && cycle > r.ack_cycle + 4 && reads_sent < 6 && !listed_line(read_lines, line)) begin
@@ -949,10 +968,12 @@
       if (mon().uncertain != 0 || mon().unclear_requests != 0)
         test_error($sformatf("%0d first uses and %0d requests the ports leave unclear, so the useful count is not checked exactly",
                              mon().uncertain, mon().unclear_requests));
-      need("stores of thread 5 that joined a prefetch in flight", joins_sent, 3);
+      need("loads of thread 5 that joined a prefetch in flight", joins_sent, 3);
       need("loads of thread 6 of prefetched lines", reads_sent, 3);
       need("late prefetches at the ports", mon().late, 3);
-      need("useful prefetches at the ports", mon().useful, 20);
+      if (paced) need("useful prefetches at the ports", mon().useful, UsefulLeast);
+      else $display("test: useful prefetches at the ports: %0d, with %0d late, on the stream at full rate (no minimum)", mon().useful,
+                    mon().late);
       mon().report("test");
     endtask
   endclass
@@ -1997,6 +2018,7 @@
       "pf_mshrs_full": begin pf_mshrs_full_test t = new(); return t; end
       "pf_parked_stream": begin pf_parked_stream_test t = new(); return t; end
       "pf_useful_count": begin pf_useful_count_test t = new(); return t; end
+      "pf_useful_count_full_rate": begin pf_useful_count_test t = new(); t.paced = 1'b0; return t; end
       "pf_minimal": begin pf_minimal_test t = new(); return t; end
       "pf_random": begin pf_random_test t = new(); return t; end
       "pf_random_peer": begin pf_random_test t = new(); t.peer_share = 30; return t; end
@@ -2012,7 +2034,7 @@
 
   function automatic void add_pf_test_names(ref string names[$]);
     names = {names, "pf_streams_load", "pf_streams_store", "pf_snoop", "pf_snoop_exact", "pf_way_disable", "pf_partition", "pf_quiesce",
-             "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_minimal", "pf_random",
+             "pf_reset", "pf_mshrs_full", "pf_parked_stream", "pf_useful_count", "pf_useful_count_full_rate", "pf_minimal", "pf_random",
              "pf_random_peer", "pf_join_class", "pf_join_class_alone",
              "pf_join_class_after_writeback", "pf_way_disable_cost", "perf_stride", "model_prefetch_late_join"};
   endfunction
