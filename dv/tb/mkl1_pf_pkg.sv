@@ -572,10 +572,13 @@ package mkl1_pf_pkg;
       last_access[line] = cycle;
     endfunction
 
-    // The class of a request, once the accesses in flight at it have their outcome
+    // The class of a request, once the accesses in flight at it have their
+    // outcome. A request that no stream of any thread could have sent is a
+    // demand's, even where the ports leave the access behind it unclear.
     function void decide(pf_request r);
       r.deciding = 1'b0;
       if (r.demand_seen) return;
+      if (r.unsure_at_request && !stream_may_ask(r)) return;
       if (r.unsure_at_request) begin
         r.unclear = 1'b1;
         unclear_requests++;
