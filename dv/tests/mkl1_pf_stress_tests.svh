@@ -323,7 +323,9 @@
     int unsigned aliased;
     bit aliasing;  // +tag_alias: flip the tag bit that makes it equal another way's tag
     bit used[line_addr_t];
-    longint unsigned bad_sets[int unsigned];  // set of a planted tag error, and when
+    // planted tag errors by set * 64 + way: the bad entry, and the last cycle it was seen in the array
+    entry_t bad_entry[int unsigned];
+    longint unsigned bad_seen[int unsigned];
 
     virtual function void configure(mkl1_tb_config settings);
       super.configure(settings);
@@ -403,15 +405,22 @@
 
     // A prefetch pass that meets a bad tag is dropped without giving its
     // line back, which the monitor's skip check would take for a skipped
-    // line. Activity of the set is reported to the monitor for a while
-    // after each tag error, which the check takes as an excuse.
+    // line. The ports do not show when a lookup reads the bad tag, which
+    // may be long after the plant in a set that nothing else touches, so
+    // the set is reported to the monitor as active while the planted entry
+    // is still in the array and for 300 cycles after.
     task excuse_bad_sets();
       int unsigned stale[$];
-      foreach (bad_sets[set]) begin
-        if (now() - bad_sets[set] > 300) stale.push_back(set);
+      foreach (bad_entry[key]) begin
+        int unsigned set = key / 64;
+        if (mkl1_tb_backdoor_pkg::tag_peek(key % 64, set) == bad_entry[key]) bad_seen[key] = now();
+        if (now() - bad_seen[key] > 300) stale.push_back(key);
         else mon().set_activity[set_idx_t'(set)] = now();
       end
-      foreach (stale[i]) bad_sets.delete(stale[i]);
+      foreach (stale[i]) begin
+        bad_entry.delete(stale[i]);
+        bad_seen.delete(stale[i]);
+      end
     endtask
 
     virtual task apb_program(mkl1_apb_access apb);
@@ -446,7 +455,8 @@
           flip = tag_bit(addr, way, matched);
           flip_tag(addr, flip, way, good);
           if (way < 0) continue;
-          bad_sets[set_of(addr)] = now();
+          bad_entry[set_of(addr) * 64 + way] = mkl1_tb_backdoor_pkg::tag_peek(way, set_of(addr));
+          bad_seen[set_of(addr) * 64 + way] = now();
           mon().set_activity[set_idx_t'(set_of(addr))] = now();
           planted_tag++;
           if (matched) aliased++;
