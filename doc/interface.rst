@@ -498,6 +498,11 @@ exactly as ``OpPrefetchR`` and ``OpPrefetchW`` would, with these differences:
   store's ownership request that joins it makes it that request's miss in
   every way, including its place in MSHR allocation, and counts as a late
   prefetch.
+- A lookup that takes a dirty victim, as any miss does, sends its request
+  only after the victim has moved to a write-back buffer, and the move waits
+  for a free buffer. A stream's requests can therefore reach the link out of
+  order, and a demand access that joins such a prefetch before its request
+  is sent makes it a late prefetch.
 - A store asks for ownership of its line in its own pass and then, while
   its store buffer entry is neither owned nor has a request, in ownership
   lookups that the ports do not show. Each of these passes asks only while
@@ -542,7 +547,8 @@ Counters 60 and 61 follow these rules:
   mark. It is a load or LR that hits the line, or an AMO or a store's own
   pass that finds the line in E or M. An SC that hits, a drain, an
   ownership lookup, a snoop, an eviction and a sweep leave the mark as it
-  is.
+  is, and so does an access that parks or replays, a park of a thread held
+  through ``THREAD_PARK`` included.
 - A hardware prefetch therefore counts in counter 61, in counter 60 or in
   neither, and never in both.
 
