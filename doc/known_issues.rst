@@ -18,15 +18,18 @@ Tests that fail
 Targets missed
 --------------
 
-- ``perf_stride`` (``known-issue``) gives 1.17 times the access rate with the
-  prefetcher off, against 1.5 (``make perf-stride``, 0.213 against 0.181
-  accesses a cycle). Demands found 0.9% of lines filled, 46.7% joined late
-  and 52.3% missed, with the main slot busy in 0.993 of cycles. The core takes
-  every slot it is ready for and a candidate gets one only after the arbiter's
-  wait (``PrefetchWaitCycles``, 8), so the streams never get ahead. A late
-  line costs four main slots, which caps this workload near 0.25 lines a cycle
-  (design review AM-4). The best figure seen, 1.37 times, was on a copy with a
-  wait of two cycles, not in this design. The usage target is met (93.1%).
+- ``perf_stride`` (``known-issue``) gives 1.37 times the access rate with the
+  prefetcher off, against 1.5 (``make perf-stride``, 0.248 against 0.181
+  accesses a cycle). Demands found 1.9% of lines filled, 87.1% joined late
+  and 11.0% missed, with 12.4 MSHRs busy and the main slot busy in every
+  cycle. A late line costs four main slots (prefetch pass, fill pass, the
+  joining pass that parks and the woken load's pass), which caps this
+  workload near 0.25 lines a cycle (design review AM-4). The first attempt,
+  with the arbiter's wait of eight cycles, gave 1.17 times, and the second,
+  the wait of two cycles in the design now, gives 1.37. The route past the
+  bound is a late join in which the fill completes the parked load, which
+  changes the core's park, wake and re-issue contract and is not taken. The
+  second load port will add main slots. The usage target is met (95.6%).
 - ``make synth`` gives a worst setup slack of -530.4 ps (full build) and
   -248.0 ps (minimal) at the slow corner, from S1 into the tag read registers
   and into the S2 result register. It uses ideal clocks and fan-out wires,
@@ -36,13 +39,17 @@ Targets missed
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
   perf-hit``), so this is a limit of the bank layout.
-- ``make coverage`` reaches 131 of 141 cover points, and the other ten are in
-  ``dv/tests/coverage_known_misses.txt``. The eight
+- ``make coverage`` reaches 136 of 147 cover points, and the other eleven are
+  in ``dv/tests/coverage_known_misses.txt``. The eight
   ``MqDemandBusyThread`` points are missed because a thread's younger requests
   replay behind its demand park and it wakes only after the fill frees the
   demand entry.
   ``SnpUniqueBeforeInstall`` is missed because no snoop comes between
   CompData and CompAck. ``SnoopBehindFill`` is under Tests that fail.
+  ``PfDropNoVictim`` (a prefetch pass that misses finds no way it may take)
+  was reached by random prefetcher traffic before the wait of two cycles and
+  is not now. Neither the wait nor the way prediction makes it unreachable,
+  and no directed test aims at it.
 - CI aims at half an hour, and its last run took 2,915 s on the 8-core
   machine with a layout and a synthesis beside it.
 
@@ -139,8 +146,10 @@ Prefetcher and its monitor
   held, with a testbench margin, and the stride tests time two such cases.
 - Snoops to a prefetch waiting for CompData under an exact home are reached
   only on lines dropped by a CBO (``pf_snoop_exact``), never by a clean victim.
-- ``pf_way_disable_cost`` took 588 to 597 cycles against 600 at seeds 1 to 5
-  (``make way-disable-stride``), so another seed may miss the target.
+- ``pf_way_disable_cost`` takes 582 to 585 cycles against 600 at seeds 1 to 5
+  (``make way-disable-stride``). With the wait of two cycles it took 606 to
+  624 until a prefetch's turn gave way to a waiting eviction read, so the
+  margin rests on that rule.
 - ``room_aged_prefetch`` reaches AM-3 only behind a write-back buffer.
   ``room_aged_busy`` reaches it in a one- or two-cycle window, and that the
   prefetch passed queued ownership requests is inferred, not seen.
