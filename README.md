@@ -131,14 +131,14 @@ The target figures are of the present design, from the top-level tests of `make 
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -530.4 ps on the full build, -248.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 56,742 um2, cells and SRAM macros | | `make synth` |
 | area of each kept unit | | 57,506 um2 in all with the units kept, the prefetcher 1,211 um2 (7,641 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +34.5 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +639.1 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +60.7 ps (WC), +25.3 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 331,305 of 331,305 | yes | `make pnr` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +101.6 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +550.1 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +61.7 ps (WC), +26.8 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 371,058 of 371,058 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 285,099 after synthesis with the units kept, 329,644 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 147,678 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 480 s, with six jobs at once; 11 unread input pins of kept modules tied in the top | yes | `make pnr` |
+| layout, cells | | 319,836 after synthesis with the units kept, 369,478 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 162,231 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 298 s, with four jobs at once; 14 unread input pins of kept modules tied in the top and one in the pipeline | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (741 of 750), 97.9% of branches (918 of 938) | yes | `make coverage` |
