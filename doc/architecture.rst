@@ -1252,128 +1252,129 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,306
+     - 7,457
      - 10
      - 32
-     - 17,486
+     - 17,505
    * - ``mkl1_tag_array``
-     - 69,245
+     - 69,809
      - 19,240
      - 0
-     - 10,387
+     - 10,409
+   * - ``mkl1_pipe``
+     - 55,363
+     - 11,152
+     - 0
+     - 8,752
    * - ``mkl1_store_buffer``
-     - 48,424
+     - 48,480
      - 8,338
      - 0
-     - 6,683
-   * - ``mkl1_pipe``
-     - 23,487
-     - 2,431
-     - 0
-     - 3,228
+     - 6,685
    * - ``mkl1_miss_queue``
-     - 20,696
+     - 20,768
      - 3,663
      - 0
-     - 3,113
-   * - ``mkl1_fill_evict``
-     - 14,774
-     - 3,653
-     - 0
-     - 2,172
+     - 3,116
    * - ``mkl1_line_state``
-     - 15,088
+     - 15,655
      - 2,560
      - 0
-     - 2,148
+     - 2,225
+   * - ``mkl1_fill_evict``
+     - 14,848
+     - 3,653
+     - 0
+     - 2,187
+   * - ``mkl1_err_status``
+     - 12,715
+     - 2,777
+     - 0
+     - 1,840
    * - ``mkl1_snoop_table``
-     - 13,573
+     - 13,298
      - 2,327
      - 0
-     - 1,825
-   * - ``mkl1_err_status``
-     - 12,404
-     - 2,708
-     - 0
-     - 1,797
+     - 1,791
    * - ``mkl1_mshr``
-     - 9,484
+     - 9,713
      - 1,566
      - 0
-     - 1,369
+     - 1,375
    * - ``mkl1_prefetch``
-     - 7,641
+     - 7,734
      - 1,494
      - 0
-     - 1,211
-   * - ``mkl1_pipe_rmw``
-     - 6,911
-     - 1,517
-     - 0
-     - 1,143
+     - 1,207
    * - ``mkl1_pipe_capture``
-     - 7,957
+     - 8,303
      - 904
      - 0
-     - 1,140
+     - 1,182
+   * - ``mkl1_pipe_rmw``
+     - 7,081
+     - 1,517
+     - 0
+     - 1,155
    * - ``mkl1_thread_ctrl``
-     - 7,144
+     - 7,185
      - 1,430
      - 0
-     - 994
+     - 997
    * - ``mkl1_pipe_s2``
-     - 6,279
+     - 6,424
      - 71
      - 0
-     - 702
+     - 708
    * - ``mkl1_reconfig``
-     - 3,384
+     - 3,401
      - 920
      - 0
-     - 575
+     - 576
    * - ``mkl1_atomics``
-     - 3,066
+     - 3,058
      - 344
      - 0
-     - 387
+     - 388
+   * - ``mkl1_apb_regs``
+     - 2,302
+     - 199
+     - 0
+     - 325
    * - ``mkl1_replace``
-     - 2,052
+     - 2,102
      - 448
      - 0
-     - 322
-   * - ``mkl1_apb_regs``
-     - 2,217
-     - 197
-     - 0
-     - 318
+     - 324
    * - ``mkl1_coh_links``
-     - 1,764
+     - 1,765
      - 444
      - 0
-     - 274
+     - 275
    * - ``mkl1_pipe_arb``
-     - 1,211
-     - 13
+     - 1,285
+     - 11
      - 0
-     - 125
+     - 133
    * - ``mkl1_coherence``
-     - 664
+     - 672
      - 53
      - 0
-     - 87
+     - 88
    * - ``mkl1_top``
-     - 328
+     - 418
      - 2
      - 0
-     - 20
+     - 26
    * - whole block
-     - 285,099
-     - 54,333
+     - 319,836
+     - 63,123
      - 32
-     - 57,506
+     - 63,268
 
 The tag array is the largest unit by cells because the tags sit in flops.
-The store buffer comes next. About half of its area is its 64 entries
+The pipeline comes next since it holds the way prediction's copy of 8,705
+flops, and then the store buffer. About half of its area is its 64 entries
 themselves, 7,680 payload flops (line, word, way, data and byte mask) each
 with the multiplexer that loads or holds it. Most of the rest is read and
 compare logic that works every cycle: the forwarding lookup and byte merge

@@ -30,11 +30,11 @@ Targets missed
   bound is a late join in which the fill completes the parked load, which
   changes the core's park, wake and re-issue contract and is not taken. The
   second load port will add main slots. The usage target is met (95.6%).
-- ``make synth`` gives a worst setup slack of -530.4 ps (full build) and
-  -248.0 ps (minimal) at the slow corner, from S1 into the tag read registers
-  and into the S2 result register. It uses ideal clocks and fan-out wires,
-  before repair, and moves by 100 ps or more between runs. The layout meets
-  the clock (``make pnr``, +34.5 ps at the slow corner).
+- ``make synth`` gives a worst setup slack of -358.8 ps (full build) and
+  -224.9 ps (minimal) at the slow corner, from S1 into the tag read registers.
+  It uses ideal clocks and fan-out wires, before repair, and moves by 100 ps
+  or more between runs. The layout meets the clock (``make pnr``, +101.6 ps
+  at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make

@@ -128,9 +128,9 @@ The target figures are of the present design, from the top-level tests of `make 
 | way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on; 89.0% to 105.4% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.17 times (0.213 against 0.181 accesses per cycle); of the lines demands took, 0.9% were found filled, 46.7% joined late and 52.3% missed, with the main slot busy in 0.993 of cycles | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 93.1% (8 first hits and 317 late joins of 349 fills) | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -530.4 ps on the full build, -248.0 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 56,742 um2, cells and SRAM macros | | `make synth` |
-| area of each kept unit | | 57,506 um2 in all with the units kept, the prefetcher 1,211 um2 (7,641 cells); every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -358.8 ps on the full build, -224.9 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 62,334 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
+| area of each kept unit | | 63,268 um2 in all with the units kept, the prefetcher 1,207 um2 (7,734 cells), the pipeline with the way prediction 8,752 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
 | layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +101.6 ps | yes | `make pnr` |
 | layout, worst setup slack after routing, fast corner (BC) | no negative slack | +550.1 ps | yes | `make pnr` |
 | layout, worst hold slack after routing, WC and BC | no negative slack | +61.7 ps (WC), +26.8 ps (BC) | yes | `make pnr` |
