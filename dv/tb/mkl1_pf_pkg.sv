@@ -692,7 +692,7 @@ package mkl1_pf_pkg;
     endfunction
 
     // The first demand access to a line that a hardware prefetch asked for
-    function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome);
+    function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome, bit hold_unclear);
       bit load_like = op.op inside {OpLoad, OpLr, OpAmo};
       bit before_grant = !r.granted || op.accept_cycle <= r.grant_cycle;
       bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
@@ -711,6 +711,9 @@ package mkl1_pf_pkg;
         fate = FateUncertain;
       end else if (load_like && outcome == OutPark) begin
         if (op.op != OpLoad && store_lines[op.thread].size() != 0) fate = FateUncertain;
+        // A park this near a hold may be the hold's, which leaves the mark
+        // after the fill, so the next access to the line decides instead.
+        else if (hold_unclear && !before_ack) return;
         else fate = before_ack ? FateLate : FateMissed;
       end else if (load_like) begin
         fate = before_grant ? FateUncertain : FateUseful;
@@ -788,7 +791,7 @@ package mkl1_pf_pkg;
         if (kind == EventNone) kind = EventUncertain;
       end
       if (r != null && r.hw && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park) begin
-        first_use(r, op, outcome);
+        first_use(r, op, outcome, hold_unclear);
         // a load that may have hit the prefetched line or joined its miss
         if (r.fate == FateUncertain && op.op inside {OpLoad, OpLr, OpAmo} && kind == EventNone) kind = EventUncertain;
       end
