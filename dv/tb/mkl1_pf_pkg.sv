@@ -118,6 +118,15 @@ package mkl1_pf_pkg;
     endfunction
   endclass
 
+  // A demand miss on a stream line that looks skipped, kept until the
+  // line's request shows whether a WriteBack of its set came first
+  class skip_case;
+    int unsigned thread;
+    longint unsigned accepted;
+    longint unsigned writeback = 0;  // cycle of a WriteBack of the set since the access, else 0
+    string message;
+  endclass
+
   // ---------------------------------------------------------------------------
   // MONITOR
   // ---------------------------------------------------------------------------
@@ -215,6 +224,8 @@ package mkl1_pf_pkg;
     longint unsigned served_checked;  // drained prefetches timed against the age rule
     longint unsigned skip_checked;  // demand misses on a stream line behind a sent prefetch
     longint unsigned skip_excused;  // of those, a hazard or a copy may explain
+    longint unsigned skip_behind_writeback;  // of those, requested late behind a WriteBack of the set
+    skip_case skips[line_addr_t];  // apparent skips waiting for the line's request
 
     function void fail(string message);
       errors++;
@@ -260,6 +271,7 @@ package mkl1_pf_pkg;
       served_checked = 0;
       skip_checked = 0;
       skip_excused = 0;
+      skip_behind_writeback = 0;
       for (int t = 0; t < MaxThreads; t++) begin
         hw_per_thread[t] = 0;
         sent_while_parked[t] = 0;
@@ -513,8 +525,41 @@ package mkl1_pf_pkg;
         skip_excused++;
         return;
       end
-      fail($sformatf("thread %0d's demand access of line %011h at %0d misses a line its stream could ask for from %0d and skipped: the prefetch of line %011h further along went out at %0d;%s",
-                     t, line, accepted, since, further_line, further, describe(t, page)));
+      // A prefetch whose set has a dirty victim waits for a free write-back
+      // buffer before its request, and the access may join it meanwhile, so
+      // the decision waits for the line's request.
+      if (!skips.exists(line)) begin
+        skip_case c = new();
+        c.thread = t;
+        c.accepted = accepted;
+        c.message = $sformatf("thread %0d's demand access of line %011h at %0d misses a line its stream could ask for from %0d and skipped: the prefetch of line %011h further along went out at %0d;%s",
+                              t, line, accepted, since, further_line, further, describe(t, page));
+        skips[line] = c;
+      end
+    endfunction
+
+    // A WriteBack of the set between the access and the line's request may
+    // be the victim that the prefetch waited for. The request is then
+    // possibly the prefetch's, joined late, which the counter bounds allow
+    // through the passes that sent a miss.
+    function void skip_writeback(line_addr_t victim, longint unsigned cycle);
+      foreach (skips[line])
+        if (set_of(line, settings.sets) == set_of(victim, settings.sets) && skips[line].writeback == 0 &&
+            cycle >= skips[line].accepted)
+          skips[line].writeback = cycle;
+    endfunction
+
+    function void skip_request(line_addr_t line);
+      if (!skips.exists(line)) return;
+      if (skips[line].writeback != 0) begin
+        skip_excused++;
+        skip_behind_writeback++;
+        note(skips[line].thread, $sformatf("request of line %011h behind the WriteBack of its set at %0d", line,
+                                           skips[line].writeback));
+      end else begin
+        fail(skips[line].message);
+      end
+      skips.delete(line);
     endfunction
 
     // A test that plants a tag or data error in a set calls this while the
@@ -1144,11 +1189,13 @@ package mkl1_pf_pkg;
       case (msg.link)
         LinkReq: begin
           if (msg.req.op == ReqWriteBack) begin
+            skip_writeback(line, msg.cycle);
             state[line] = MesiI;
             if (latest.exists(line)) latest[line].remove(msg.cycle);
           end
           if (msg.req.op == ReqWriteClean) state[line] = MesiE;
           if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+          skip_request(line);
           requests++;
           r = new();
           r.line = line;
@@ -1266,22 +1313,24 @@ package mkl1_pf_pkg;
       parked_thread.delete();
       for (int t = 0; t < MaxThreads; t++) entries[t].delete();
       window.delete();
+      skips.delete();
     endfunction
 
     // END
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause (%0d beside a store that may have waited for room); %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause (%0d beside a store that may have waited for room); %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused, %0d requested behind a WriteBack of their set); %0d errors",
                label, requests, hw_requests, per_thread, unclear_requests, store_wait_unclear, exact_checked, loose_checked, drain_checked, hw_fills,
                useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, thread_checked, thread_unchecked,
                queued_later_thread, queued_later_mshr, entries_demand, entries_ownership, served_checked,
-               skip_checked, skip_excused, errors);
+               skip_checked, skip_excused, skip_behind_writeback, errors);
     endfunction
 
     virtual function void end_of_test(mkl1_tb_state state_view, longint unsigned cycle);
       if (outstanding(-1) != 0) fail($sformatf("%0d hardware prefetches never had their grant", outstanding(-1)));
       if (deciding.size() != 0) fail($sformatf("%0d requests still wait for the outcome of an access", deciding.size()));
+      foreach (skips[line]) fail({skips[line].message, " (the line had no request by the end of the test)"});
       if (hw_requests != 0 || (settings != null && settings.pf_program)) report("pf-monitor");
     endfunction
   endclass
