@@ -110,6 +110,7 @@ package mkl1_pf_pkg;
     bit entry_prefetch;  // that entry came in as a prefetch or an ownership request
     longint unsigned queued_from;  // earliest cycle a hardware prefetch can have entered its queue
     bit young;  // a hardware prefetch certainly granted its MSHR before it aged
+    bit hold_park;  // a load parked near a hold of its thread before the fill, so the mark is unknown
 
     function void remove(longint unsigned cycle);
       if (removed) return;
@@ -759,7 +760,12 @@ package mkl1_pf_pkg;
         // A park this near a hold may be the hold's, which leaves the mark
         // after the fill, so the next access to the line decides instead.
         else if (hold_unclear && !before_ack) return;
-        else fate = before_ack ? FateLate : FateMissed;
+        // Before the fill it may also have joined the miss, so both counters
+        // may take the prefetch and the next hit may or may not train.
+        else if (hold_unclear) begin
+          r.hold_park = 1'b1;
+          fate = FateUncertain;
+        end else fate = before_ack ? FateLate : FateMissed;
       end else if (load_like) begin
         fate = before_grant ? FateUncertain : FateUseful;
       end else if (before_ack) begin
@@ -839,6 +845,11 @@ package mkl1_pf_pkg;
         first_use(r, op, outcome, hold_unclear);
         // a load that may have hit the prefetched line or joined its miss
         if (r.fate == FateUncertain && op.op inside {OpLoad, OpLr, OpAmo} && kind == EventNone) kind = EventUncertain;
+      end else if (r != null && r.hw && r.hold_park && !config_park && outcome == OutComplete &&
+                   op.op inside {OpLoad, OpLr, OpAmo, OpStore} && r.granted && op.accept_cycle > r.grant_cycle) begin
+        // the first use after a park that may have left the mark
+        r.hold_park = 1'b0;
+        if (kind == EventNone) kind = EventUncertain;
       end
       if (kind == EventCertain && !fresh) check_skip(op.thread, line, op.accept_cycle);
       train(op.thread, line, op.op inside {OpStore, OpAmo}, kind, op.accept_cycle);
