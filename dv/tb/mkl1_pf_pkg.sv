@@ -110,12 +110,22 @@ package mkl1_pf_pkg;
     bit entry_prefetch;  // that entry came in as a prefetch or an ownership request
     longint unsigned queued_from;  // earliest cycle a hardware prefetch can have entered its queue
     bit young;  // a hardware prefetch certainly granted its MSHR before it aged
+    bit hold_park;  // a load parked near a hold of its thread before the fill, so the mark is unknown
 
     function void remove(longint unsigned cycle);
       if (removed) return;
       removed = 1'b1;
       removed_cycle = cycle;
     endfunction
+  endclass
+
+  // A demand miss on a stream line that looks skipped, kept until the
+  // line's request shows whether a WriteBack of its set came first
+  class skip_case;
+    int unsigned thread;
+    longint unsigned accepted;
+    longint unsigned writeback = 0;  // cycle of a WriteBack of the set since the access, else 0
+    string message;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -215,6 +225,8 @@ package mkl1_pf_pkg;
     longint unsigned served_checked;  // drained prefetches timed against the age rule
     longint unsigned skip_checked;  // demand misses on a stream line behind a sent prefetch
     longint unsigned skip_excused;  // of those, a hazard or a copy may explain
+    longint unsigned skip_behind_writeback;  // of those, requested late behind a WriteBack of the set
+    skip_case skips[line_addr_t];  // apparent skips waiting for the line's request
 
     function void fail(string message);
       errors++;
@@ -260,6 +272,7 @@ package mkl1_pf_pkg;
       served_checked = 0;
       skip_checked = 0;
       skip_excused = 0;
+      skip_behind_writeback = 0;
       for (int t = 0; t < MaxThreads; t++) begin
         hw_per_thread[t] = 0;
         sent_while_parked[t] = 0;
@@ -513,8 +526,41 @@ package mkl1_pf_pkg;
         skip_excused++;
         return;
       end
-      fail($sformatf("thread %0d's demand access of line %011h at %0d misses a line its stream could ask for from %0d and skipped: the prefetch of line %011h further along went out at %0d;%s",
-                     t, line, accepted, since, further_line, further, describe(t, page)));
+      // A prefetch whose set has a dirty victim waits for a free write-back
+      // buffer before its request, and the access may join it meanwhile, so
+      // the decision waits for the line's request.
+      if (!skips.exists(line)) begin
+        skip_case c = new();
+        c.thread = t;
+        c.accepted = accepted;
+        c.message = $sformatf("thread %0d's demand access of line %011h at %0d misses a line its stream could ask for from %0d and skipped: the prefetch of line %011h further along went out at %0d;%s",
+                              t, line, accepted, since, further_line, further, describe(t, page));
+        skips[line] = c;
+      end
+    endfunction
+
+    // A WriteBack of the set between the access and the line's request may
+    // be the victim that the prefetch waited for. The request is then
+    // possibly the prefetch's, joined late, which the counter bounds allow
+    // through the passes that sent a miss.
+    function void skip_writeback(line_addr_t victim, longint unsigned cycle);
+      foreach (skips[line])
+        if (set_of(line, settings.sets) == set_of(victim, settings.sets) && skips[line].writeback == 0 &&
+            cycle >= skips[line].accepted)
+          skips[line].writeback = cycle;
+    endfunction
+
+    function void skip_request(line_addr_t line);
+      if (!skips.exists(line)) return;
+      if (skips[line].writeback != 0) begin
+        skip_excused++;
+        skip_behind_writeback++;
+        note(skips[line].thread, $sformatf("request of line %011h behind the WriteBack of its set at %0d", line,
+                                           skips[line].writeback));
+      end else begin
+        fail(skips[line].message);
+      end
+      skips.delete(line);
     endfunction
 
     // A test that plants a tag or data error in a set calls this while the
@@ -692,7 +738,7 @@ package mkl1_pf_pkg;
     endfunction
 
     // The first demand access to a line that a hardware prefetch asked for
-    function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome);
+    function void first_use(pf_request r, mkl1_core_op op, outcome_e outcome, bit hold_unclear);
       bit load_like = op.op inside {OpLoad, OpLr, OpAmo};
       bit before_grant = !r.granted || op.accept_cycle <= r.grant_cycle;
       bit before_ack = !r.acked || op.accept_cycle <= r.ack_cycle;
@@ -711,7 +757,15 @@ package mkl1_pf_pkg;
         fate = FateUncertain;
       end else if (load_like && outcome == OutPark) begin
         if (op.op != OpLoad && store_lines[op.thread].size() != 0) fate = FateUncertain;
-        else fate = before_ack ? FateLate : FateMissed;
+        // A park this near a hold may be the hold's, which leaves the mark
+        // after the fill, so the next access to the line decides instead.
+        else if (hold_unclear && !before_ack) return;
+        // Before the fill it may also have joined the miss, so both counters
+        // may take the prefetch and the next hit may or may not train.
+        else if (hold_unclear) begin
+          r.hold_park = 1'b1;
+          fate = FateUncertain;
+        end else fate = before_ack ? FateLate : FateMissed;
       end else if (load_like) begin
         fate = before_grant ? FateUncertain : FateUseful;
       end else if (before_ack) begin
@@ -788,9 +842,14 @@ package mkl1_pf_pkg;
         if (kind == EventNone) kind = EventUncertain;
       end
       if (r != null && r.hw && r.fate == FateOpen && op.accept_cycle >= r.cycle && !config_park) begin
-        first_use(r, op, outcome);
+        first_use(r, op, outcome, hold_unclear);
         // a load that may have hit the prefetched line or joined its miss
         if (r.fate == FateUncertain && op.op inside {OpLoad, OpLr, OpAmo} && kind == EventNone) kind = EventUncertain;
+      end else if (r != null && r.hw && r.hold_park && !config_park && outcome == OutComplete &&
+                   op.op inside {OpLoad, OpLr, OpAmo, OpStore} && r.granted && op.accept_cycle > r.grant_cycle) begin
+        // the first use after a park that may have left the mark
+        r.hold_park = 1'b0;
+        if (kind == EventNone) kind = EventUncertain;
       end
       if (kind == EventCertain && !fresh) check_skip(op.thread, line, op.accept_cycle);
       train(op.thread, line, op.op inside {OpStore, OpAmo}, kind, op.accept_cycle);
@@ -1141,11 +1200,13 @@ package mkl1_pf_pkg;
       case (msg.link)
         LinkReq: begin
           if (msg.req.op == ReqWriteBack) begin
+            skip_writeback(line, msg.cycle);
             state[line] = MesiI;
             if (latest.exists(line)) latest[line].remove(msg.cycle);
           end
           if (msg.req.op == ReqWriteClean) state[line] = MesiE;
           if (!(msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) return;
+          skip_request(line);
           requests++;
           r = new();
           r.line = line;
@@ -1263,22 +1324,24 @@ package mkl1_pf_pkg;
       parked_thread.delete();
       for (int t = 0; t < MaxThreads; t++) entries[t].delete();
       window.delete();
+      skips.delete();
     endfunction
 
     // END
     function void report(string label);
       string per_thread = "";
       for (int t = 0; t < int'(settings.threads); t++) per_thread = {per_thread, $sformatf(" %0d", hw_per_thread[t])};
-      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause (%0d beside a store that may have waited for room); %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused); %0d errors",
+      $display("%s: %0d requests, %0d hardware prefetches (by thread:%s), %0d of unclear cause (%0d beside a store that may have waited for room); %0d checked against an exact stream table, %0d by page only and %0d after their thread was turned off; %0d filled, %0d useful, %0d late, %0d missed, %0d whose first use the ports leave unclear; peak %0d waiting, MSHR room checked at %0d and left at %0d that may follow an aged prefetch, thread room checked at %0d and left at %0d not tied to one thread, %0d and %0d dated later than their stream by the thread and MSHR rooms, %0d demand misses and %0d ownership requests placed in a thread, %0d drained prefetches timed, %0d demand misses behind a sent prefetch of their stream (%0d excused, %0d requested behind a WriteBack of their set); %0d errors",
                label, requests, hw_requests, per_thread, unclear_requests, store_wait_unclear, exact_checked, loose_checked, drain_checked, hw_fills,
                useful, late, missed, uncertain, outstanding_peak, room_checked, room_unchecked, thread_checked, thread_unchecked,
                queued_later_thread, queued_later_mshr, entries_demand, entries_ownership, served_checked,
-               skip_checked, skip_excused, errors);
+               skip_checked, skip_excused, skip_behind_writeback, errors);
     endfunction
 
     virtual function void end_of_test(mkl1_tb_state state_view, longint unsigned cycle);
       if (outstanding(-1) != 0) fail($sformatf("%0d hardware prefetches never had their grant", outstanding(-1)));
       if (deciding.size() != 0) fail($sformatf("%0d requests still wait for the outcome of an access", deciding.size()));
+      foreach (skips[line]) fail({skips[line].message, " (the line had no request by the end of the test)"});
       if (hw_requests != 0 || (settings != null && settings.pf_program)) report("pf-monitor");
     endfunction
   endclass
