@@ -116,7 +116,17 @@ Prefetcher and its monitor
 - ``pf_stress_reset``'s bound of 16 cycles for the first request after a
   reset is the testbench's, since the interface lets ready rise later.
 - ``pf_stress_errors`` and ``pf_reach_tag_parity`` excuse the skip check in
-  the set of a planted tag error while it stands.
+  the set of a planted tag error while it stands, and in the
+  ``pf_stress_errors`` runs every skip the check met was excused, so it is
+  weak there.
+- The monitor takes a store that completes while a request of its line is in
+  flight as a certain demand join, although the thread room rule makes that
+  unclear too. This was found by reading and no test hits that window of
+  about three cycles.
+- A stream line whose request comes right after a WriteBack of its set is
+  taken as possibly the prefetch's, joined late, because a prefetch with a
+  dirty victim waits for a write-back buffer (Marikina-L1D interface,
+  Hardware prefetch). A skip in such a set is not seen.
 - A join recorded against a queued entry that reaches S2 after the fill was
   offered is shown by ``tb_pipe`` only against an MSHR, and
   ``model_prefetch_late_join`` cannot show at the ports that it hit the window.
