@@ -114,20 +114,21 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread). Each make target named below runs the same test in Verilator and prints its figure. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5, with the same figures in both simulators. The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same test in Verilator and prints its figure. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 585 cycles and 88.2%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
-| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.983 over 3,000 cycles, also with the prefetcher on | yes | `make perf-hit` |
+| access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.982 over 3,000 cycles with the way prediction on, also with the prefetcher on, and 0.981 with the prediction off | yes | `make perf-hit` |
+| data bank reads per word-reading access, same stream, each thread's lines in a page dealt at random | at most 1.5 with the way prediction on, against 8 off | 1.000 on (3,975 ways for 3,975 word reads) and 8.000 off; a stream over all 512 ways filled from random pages gives 1.000 on and 8.000 off | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
 | snoop to a clean or absent line, response | within 8 cycles | worst 6 over 125 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | snoop to a dirty line, first data | within 12 cycles | worst 11 over 159 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | snoop to a held line, first data | within 24 cycles | worst 19 over 85 snoops, also with the prefetcher on | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 588 to 597 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
-| way disable, access rate kept meanwhile | at least 70% | 77.6%, 77.4% with the prefetcher on; 89.0% to 105.4% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
-| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.17 times (0.213 against 0.181 accesses per cycle); of the lines demands took, 0.9% were found filled, 46.7% joined late and 52.3% missed, with the main slot busy in 0.993 of cycles | no | `make perf-stride` |
-| prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 93.1% (8 first hits and 317 late joins of 349 fills) | yes | `make perf-stride` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 582 to 585 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
+| way disable, access rate kept meanwhile | at least 70% | 77.8%, also with the prefetcher on; 87.8% to 92.0% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
+| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle); of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
+| prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -358.8 ps on the full build, -224.9 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 62,334 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
 | area of each kept unit | | 63,268 um2 in all with the units kept, the prefetcher 1,207 um2 (7,734 cells), the pipeline with the way prediction 8,752 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
