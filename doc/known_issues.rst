@@ -3,136 +3,127 @@ Marikina-L1D known issues
 
 This is the one list of what fails, misses its target, is not built or not
 run, and what our checks leave open, each with its reason. Nothing here is
-known to corrupt data or hang the block in the tests we run. The faults found
-and fixed since release 1.0 are in the README.
+known to corrupt data or hang the block in the tests we run. The README lists
+the faults fixed since release 1.0.
 
-Tests that fail
----------------
+Failing tests and missed targets
+--------------------------------
 
 - ``reach_snoop_behind_fill`` (``known-issue``) does not reach
-  ``SnoopBehindFill``, a snoop in S2 one cycle behind the fill pass of its
-  line. The home sends no snoop before the CompAck, which the fill pass queues
-  in its S2, so the case is out of reach of the ports and
-  ``mkl1_pipe_s2_hazard`` has 3 of its 4 lines covered.
-
-Targets missed
---------------
-
+  ``SnoopBehindFill``, a snoop in S2 one cycle behind its line's fill pass.
+  The home snoops only after the CompAck, which the fill pass queues in S2, so
+  the ports cannot reach it, and ``mkl1_pipe_s2_hazard`` has 3 of 4 lines
+  covered.
 - ``perf_stride`` (``known-issue``) gives 1.37 times the access rate with the
   prefetcher off, against 1.5 (``make perf-stride``, 0.248 against 0.181
-  accesses a cycle). Demands found 1.9% of lines filled, 87.1% joined late
-  and 11.0% missed, with 12.4 MSHRs busy and the main slot busy in every
-  cycle. A late line costs four main slots (prefetch pass, fill pass, the
-  joining pass that parks and the woken load's pass), which caps this
-  workload near 0.25 lines a cycle (design review AM-4). The first attempt,
-  with the arbiter's wait of eight cycles, gave 1.17 times, and the second,
-  the wait of two cycles in the design now, gives 1.37. The route past the
-  bound is a late join in which the fill completes the parked load, which
-  changes the core's park, wake and re-issue contract and is not taken. The
-  second load port will add main slots. The usage target is met (95.6%).
+  accesses a cycle, and 1.17 times with the former arbiter wait of eight
+  cycles). Demands found 1.9% of lines filled, 87.1% joined late and 11.0%
+  missed, with 12.4 MSHRs and the main slot busy in every cycle. A late line
+  costs four main slots (prefetch pass, fill pass, the joining pass that parks
+  and the woken load's pass), which caps this workload near 0.25 lines a cycle
+  (design review AM-4). Going further needs the fill to complete a parked load
+  that joined late, which changes the core's park, wake and re-issue contract
+  and is not taken, or the main slots of the second load port. The usage
+  target is met (95.6%).
 - ``make synth`` gives a worst setup slack of -358.8 ps (full build) and
   -224.9 ps (minimal) at the slow corner, from S1 into the tag read registers.
-  It uses ideal clocks and fan-out wires, before repair, and moves by 100 ps
-  or more between runs. The layout meets the clock (``make pnr``, +101.6 ps
+  It uses ideal clocks and fan-out wires before repair and moves by 100 ps or
+  more between runs, and the layout meets the clock (``make pnr``, +101.6 ps
   at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
-  perf-hit``), so this is a limit of the bank layout.
+  perf-hit``), so this is a bank layout limit.
 - ``make coverage`` reaches 136 of 147 cover points, and the other eleven are
-  in ``dv/tests/coverage_known_misses.txt``. The eight
-  ``MqDemandBusyThread`` points are missed because a thread's younger requests
-  replay behind its demand park and it wakes only after the fill frees the
-  demand entry.
-  ``SnpUniqueBeforeInstall`` is missed because no snoop comes between
-  CompData and CompAck. ``SnoopBehindFill`` is under Tests that fail.
-  ``PfDropNoVictim`` (a prefetch pass that misses finds no way it may take)
-  was reached by random prefetcher traffic before the wait of two cycles and
-  is not now. Neither the wait nor the way prediction makes it unreachable,
-  and no directed test aims at it.
-- CI aims at half an hour, and its last run took 2,915 s on the 8-core
-  machine with a layout and a synthesis beside it.
+  in ``dv/tests/coverage_known_misses.txt``. The eight ``MqDemandBusyThread``
+  points are missed because a thread's younger requests replay behind its
+  demand park and it wakes only after the fill frees the demand entry
+  (``demand_behind_joined_prefetch`` tries the other route and reaches none).
+  ``SnpUniqueBeforeInstall`` is missed because no snoop comes between CompData
+  and CompAck, and ``SnoopBehindFill`` is above. ``PfDropNoVictim`` (a missing
+  prefetch pass finds no way it may take) was reached by random prefetcher
+  traffic with the wait of eight cycles and is not now, though neither the
+  wait nor the way prediction makes it unreachable. No directed test aims
+  there.
+- CI aims at half an hour, and its last run took 2,915 s on 8 cores beside a
+  layout and a synthesis.
 
 Way prediction
 --------------
 
-- Parity on the copy of partial tags finds one bad bit. Two bad bits that
-  keep the parity and break the match of a hit way would leave that way
-  unread, and the load would use an unread bank. ``WayPredictCopyAgrees``
-  fails on such a copy in simulation. The interface's promise that a copy
-  error costs only reads holds for single-bit errors.
-- The counter check of the way prediction tests takes as its lower bound on
-  counter 63 the hits that the ports show for certain, which is weaker than
-  the interface's one way read for every hit.
-- ``wp_set_side`` runs its scrub rounds only with SECDED and four ways or
+- Parity on the partial tag copy finds one bad bit. Two bad bits that keep the
+  parity and break a hit way's match would leave that way unread and the load
+  using an unread bank (``WayPredictCopyAgrees`` fails on such a copy in
+  simulation), so the interface's promise that a copy error costs only reads
+  holds for single-bit errors.
+- The way prediction tests' lower bound on counter 63 is the hits the ports
+  show for certain, weaker than the interface's one way read for every hit.
+  ``wp_set_side`` runs its scrub rounds only with SECDED and four ways or
   more, because the testbench's backdoor maps only ``NumWays`` banks.
 - The power of the copy's 8,705 flops against the bank reads saved is not
-  measured. The flow here gives area and timing only, and the target is bank
-  reads per access.
+  measured, as the flow gives only area and timing. The target is bank reads
+  per access.
 
 Not built or not run
 --------------------
 
-- A load whose bytes all come from its own store buffer still misses and
-  parks when its line is absent. This costs time, never data.
+- A load whose bytes all come from its own store buffer still misses and parks
+  when its line is absent, which costs time, never data.
 - The routed netlist is proved equal to the RTL one kept module at a time,
-  never whole, at the full build's parameters. The minimal build is neither
-  laid out nor proved.
+  never whole, at the full build's parameters, and the minimal build is
+  neither laid out nor proved. Kept modules are not optimized across their
+  borders, so logic behind unread outputs stays in the layout (``make
+  synth-area``). The pipeline's stage modules are proved inside ``mkl1_pipe``
+  and ``mkl1_pipe_s2``.
 - Undriven input pins of kept modules that no netlist reads are tied to 0 in
   both designs of a proof (11 in the top), bit by bit behind a part-select.
-- Kept modules are not optimized across their borders, so logic behind unread
-  outputs stays in the layout (``make synth-area``). The pipeline's stage
-  modules are proved inside ``mkl1_pipe`` and ``mkl1_pipe_s2``.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).
-- A queued upgrade's way is kept reserved at a tag parity drop only from the
-  first lookup of its set after the upgrade's S2. A tag that turns bad in that
-  one pass would be dropped unreserved, and no test or proof plants there.
-- A tag parity error is acted on only by a core access and a snoop lookup that
-  misses, because the line state has one write port. Only one SM_A tag rewrite
-  is pending at a time. A bad tag under a second SM_A MSHR is reported by the
-  next lookup of its set and written good by its Comp. A lookup reports one
-  error, so when a single lookup is the only one to see two unreported SM_A
-  tag errors of one set and the second line's Comp comes first, that error is
-  never reported. No test plants there.
+- A queued upgrade's way stays reserved at a tag parity drop only from the
+  first lookup of its set after the upgrade's S2, so a tag turning bad in that
+  one pass would be dropped unreserved. No test or proof plants there.
+- Only a core access and a missing snoop lookup act on a tag parity error,
+  because the line state has one write port. One SM_A tag rewrite is pending
+  at a time, so a bad tag under a second SM_A MSHR is reported by the next
+  lookup of its set and written good by its Comp. A lookup reports one error,
+  so if one lookup alone sees two unreported SM_A tag errors of a set and the
+  second line's Comp comes first, that error is never reported, and no test
+  plants there.
 - ``reg_reset_mid`` cannot run with ``+pf_enable``, which delays the program
-  past its first read in the release cycle.
-- ``pf_reach_tag_parity``, ``pf_reach_evicting`` and ``snoop_lost_writeclean``
-  run on the full build at seed 1 only.
+  past its first read in the release cycle. ``pf_reach_tag_parity``,
+  ``pf_reach_evicting`` and ``snoop_lost_writeclean`` run on the full build at
+  seed 1 only.
 - ``r3_01_woken_load_amo_stream`` has never run on a design with the fault of
   R3-1, which the design never had.
 
-Checks that leave gaps
-----------------------
+Gaps in the prefetcher checks
+-----------------------------
 
-Prefetcher and its monitor
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-- The release 1.0 tests send no hardware prefetch with ``+pf_enable``, since
-  every line has a page of its own, so their ``_pf`` runs check only that none
-  is sent. The stress tests run no maintenance by address or CBO on stream
-  lines.
-- ``pf_stress_reset``'s bound of 16 cycles for the first request after a
-  reset is the testbench's, since the interface lets ready rise later.
+- The ``_pf`` runs of the release 1.0 tests check only that no prefetch is
+  sent, as each line has its own page, and the stress tests run no maintenance
+  by address or CBO on stream lines.
+- ``pf_stress_reset``'s bound of 16 cycles for the first request after a reset
+  is the testbench's, since the interface lets ready rise later. The monitor
+  checks the 64-cycle age only after a thread is turned off or held, with a
+  testbench margin, and the stride tests time two such cases.
 - ``pf_stress_errors`` and ``pf_reach_tag_parity`` excuse the skip check in
-  the set of a planted tag error while it stands, and in the
-  ``pf_stress_errors`` runs every skip the check met was excused, so it is
-  weak there.
+  the set of a standing planted tag error, and every skip it met in the
+  ``pf_stress_errors`` runs was excused, so it is weak there.
 - The monitor takes a store that completes while a request of its line is in
   flight as a certain demand join, although the thread room rule makes that
-  unclear too. This was found by reading and no test hits that window of
+  unclear too. This was found by reading, and no test hits that window of
   about three cycles.
-- A stream line whose request comes right after a WriteBack of its set is
-  taken as possibly the prefetch's, joined late, because a prefetch with a
-  dirty victim waits for a write-back buffer (Marikina-L1D interface,
-  Hardware prefetch). A skip in such a set is not seen.
-- A join recorded against a queued entry that reaches S2 after the fill was
+- A stream line requested right after a WriteBack of its set is taken as
+  possibly the prefetch's, joined late, because a prefetch with a dirty victim
+  waits for a write-back buffer (Marikina-L1D interface, Hardware prefetch),
+  so a skip in such a set is not seen.
+- A join recorded against a queued entry reaching S2 after the fill was
   offered is shown by ``tb_pipe`` only against an MSHR, and
-  ``model_prefetch_late_join`` cannot show at the ports that it hit the window.
-- A store's ownership request needs two free entries, which leaves a
-  formal-build thread room only while its queue is empty. No check looks for
-  a store that waits longer because of it.
+  ``model_prefetch_late_join`` cannot show at the ports it hit the window.
+- A store's ownership request needs two free entries, which a formal-build
+  thread has only with its queue empty. No check looks for a store delayed by
+  it.
 - ``pf_join_class`` does not show a join, because its ``PREFETCH.W`` may find
   B still in M (``pf_join_class_after_writeback`` shows it), and
   ``pf_join_class_alone`` cannot tell one that found B present from one lost.
@@ -140,118 +131,113 @@ Prefetcher and its monitor
   have aged, so most go unchecked (642 of 679 in ``pf_streams_load``), and the
   thread room counts only misses tied to one thread.
 - The monitor sees a skipped stream line only as a demand miss behind a
-  prefetch two strides on, and traffic in the set excuses it. The stride tests
-  met two such misses, both excused.
-- A request for a line that only a store short of room waits for is of
-  unclear cause (672 of 1,290 in ``pf_streams_store``), and the lower bound on
-  counter 61 is loosened by as many (102, and 44 in ``pf_room_pressure``).
+  prefetch two strides on, which traffic in the set excuses (both such misses
+  in the stride tests were).
+- A request for a line that only a store short of room waits for is of unclear
+  cause (672 of 1,290 in ``pf_streams_store``), and the lower bound on counter
+  61 is loosened by as many (102, and 44 in ``pf_room_pressure``).
 - After an upgrade of a prefetched S line, a load between Comp and CompAck and
-  an SC's first use are unclear to the monitor. ``pf_upgrade_hit`` avoids it.
-- The give-back rule for a take whose thread was disabled or entry renewed
-  cannot be seen at the prefetcher's ports, so ``prefetch_giveback_stale``
-  and ``DisabledGivebackIgnored`` cannot fail on that rule alone.
+  an SC's first use are unclear to the monitor, and ``pf_upgrade_hit`` avoids
+  them. Snoops to a prefetch awaiting CompData under an exact home come only
+  on lines dropped by a CBO (``pf_snoop_exact``), never by a clean victim.
+- The give-back rule for a take whose thread was disabled or entry renewed is
+  not seen at the prefetcher's ports, so ``prefetch_giveback_stale`` and
+  ``DisabledGivebackIgnored`` cannot fail on it alone.
 - The prefetcher testbench's miss queue model leaves out joins, write-back
-  waits and MSHR holds. The smoke testbench has open rooms and no give-back.
-- The monitor checks the 64-cycle age only after a thread is turned off or
-  held, with a testbench margin, and the stride tests time two such cases.
-- Snoops to a prefetch waiting for CompData under an exact home are reached
-  only on lines dropped by a CBO (``pf_snoop_exact``), never by a clean victim.
+  waits and MSHR holds, and the smoke testbench has open rooms, no give-back.
 - ``pf_way_disable_cost`` takes 582 to 585 cycles against 600 at seeds 1 to 5
-  (``make way-disable-stride``). With the wait of two cycles it took 606 to
-  624 until a prefetch's turn gave way to a waiting eviction read, so the
-  margin rests on that rule.
-- ``room_aged_prefetch`` reaches AM-3 only behind a write-back buffer.
-  ``room_aged_busy`` reaches it in a one- or two-cycle window, and that the
-  prefetch passed queued ownership requests is inferred, not seen.
+  (``make way-disable-stride``). Without the rule that a prefetch's turn gives
+  way to a waiting eviction read, the wait of two cycles took 606 to 624, so
+  the margin rests on that rule.
+- ``room_aged_prefetch`` reaches AM-3 only behind a write-back buffer, and
+  ``room_aged_busy`` in a one- or two-cycle window, where the prefetch passing
+  queued ownership requests is inferred, not seen.
 
-Cover points and directed tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Gaps in cover points and directed tests
+---------------------------------------
 
-- ``demand_behind_joined_prefetch`` tries the other route to the
-  ``MqDemandBusyThread`` points and reaches none.
-- The credit points of the links into the block are the receiver's full queue,
-  because a transfer the home holds back is not seen in the block.
+- The credit points of the inbound links are the receiver's full queue
+  (Marikina-L1D verification, Cover points).
 - ``snoop_open_miss`` and ``snoop_clean_pending`` reach each kind in one round
   (4 of 64 and 2 of 48), and ``model_upgrade_loses_copy``,
   ``model_snoop_from_array`` (one round), ``model_capture_own_store`` and
   ``model_stale_writeclean`` (three) are as narrow.
 - ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (2 of 12 offsets),
   ``pf_reach_tag_parity`` and ``pf_reach_evicting`` reach their windows in
-  sweeps set from present timing, so a small timing change fails their
-  counts. ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles.
+  sweeps set from present timing, so a small timing change fails their counts.
+  ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles.
 - ``model_sc_drain_window``, ``model_fill_bypass_data`` and
   ``evict_snoop_race`` infer their colliding event from the ports.
-- ``model_buffer_claim`` never makes the eviction read wait for a buffer,
-  because there are four. ``model_evict_before_fill`` and
+  ``model_buffer_claim`` never makes the eviction read wait for a buffer,
+  because there are four, and ``model_evict_before_fill`` and
   ``model_snoop_from_array`` reach their cases by other means.
-- ``reach_drain_cancel`` removes the line only as a clean victim. No test aims
+- ``reach_drain_cancel`` removes the line only as a clean victim, no test aims
   a sweep, invalidate or tag parity drop there, and the checker does not model
   the dirty word a tag parity drop loses (Marikina-L1D interface, Tags).
 - Only ``tag_parity_queued_upgrade`` aims at an upgrade still in its miss
   queue, and no test aims a SnpUnique, sweep or CBO at one. There the protocol
-  model reserves the way of a swept line, while the RTL skips the line
-  (Marikina-L1D architecture, Misses, MSHRs and fills). Both keep the
-  interface, and the model checks only its own order.
+  model reserves a swept line's way while the RTL skips the line (Marikina-L1D
+  architecture, Misses, MSHRs and fills), both within the interface, and the
+  model checks only its own order.
 - ``err_retire_refused`` covers the already-disabled and busy reasons in one
   case, because a disabled way holds no line to find an error in.
-- ``miss_side_write_stream`` bounds a miss's read request by 64 cycles, a
+  ``miss_side_write_stream`` bounds a miss's read request by 64 cycles, a
   testbench bound, because the interface gives none.
 
-Line holds, LR/SC and the reference checker
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Gaps in line holds, LR/SC and the checker
+-----------------------------------------
 
-- Three SC failures in a row are bounded only if the core has a woken SC taken
-  within 12 cycles, so ``hold_table``, ``random_mix_2`` and
-  ``model_sc_reissue_hold``, which throttle the core, only count late SCs.
-- That bound counts failures across both caches, so a thread may lose every SC
-  to the peer (130 in a row in ``lrsc_peer_loops``).
+- Three SC failures in a row are bounded only if the core takes a woken SC
+  within 12 cycles, so tests that throttle the core only count late SCs
+  (Marikina-L1D verification, Progress and holds). The bound counts failures
+  across both caches, so a thread may lose every SC to the peer (130 in a row
+  in ``lrsc_peer_loops``).
 - ``model_lrsc_readunique_livelock`` does not hold an LR that joins a miss in
-  flight to the ReadShared rule.
+  flight to the ReadShared rule. Bytes a load may take from its store buffer
+  are exempt from the one point rule, as the checker does not see forwarding.
 - A byte with several candidate writes places only writes before or after all
-  of them, an ambiguous AMO or SC read gets no atomicity pair, and a byte that
-  a retired write or reset base may have given places nothing.
-- Bytes a load may take from its store buffer are exempt from the one point
-  rule, because the checker does not see forwarding.
+  of them, an ambiguous AMO or SC read gets no atomicity pair, and a byte a
+  retired write or reset base may have given places nothing.
 - Poison in this cache is followed as "may be present", so the error tests
-  check planted errors themselves, and a peer read of a possibly poisoned
-  word is counted, not checked.
-- Tests that sweep or maintain through APB do not hold SCs to success.
+  check planted errors themselves and a peer read of a possibly poisoned word
+  is only counted. Tests sweeping or maintaining through APB do not hold SCs
+  to success.
 
-Mutants and test bugs
-~~~~~~~~~~~~~~~~~~~~~
+Gaps in mutants and test bugs
+-----------------------------
 
 - Rows 8 and 30 are waived, because they change only the order of ready
-  requests on the request link, which the interface leaves free.
-- Row 9 is proved equivalent by eqy, and rows 36, 43 and 60 by SymbiYosys,
-  because eqy's register matching cuts their invariants. Row 60 is proved on
-  the formal build without the prefetcher, not at the shipped sizes.
-- An eqy script for row 43 passed a non-equivalent copy and was dropped, and
-  row 9's script was checked against one faulty copy only.
-- The first 30 rows hold 17 control and 13 data rows, because replacement
-  rows do not keep their kind. The whole table holds 27 of each.
-- The S2 core part has no row, because the draw never takes its changed line.
+  requests on the request link, which the interface leaves free. Row 9 is
+  proved equivalent by eqy, and rows 36, 43 and 60 by SymbiYosys, because
+  eqy's register matching cuts their invariants. Row 60 is proved on the
+  formal build without the prefetcher, not at the shipped sizes. An eqy script
+  for row 43 passed a non-equivalent copy and was dropped, and row 9's script
+  was checked against one faulty copy only.
+- The first 30 rows hold 17 control and 13 data rows, because replacement rows
+  do not keep their kind, and the whole table 31 and 30. The S2 core part has
+  no row, because the draw never takes its changed line.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
-  not by a testbench check, and row 49 only by ``HeldPrefetchWaits``.
+  not a testbench check, and row 49 only by ``HeldPrefetchWaits``.
 - The whole table has run in the team simulator only. Rows 16, 31, 32, 34, 38,
   39, 52 and 59 have never run in Verilator, and 17 rows ran there only before
   the ``PrefetchAge`` parameter, which changes no logic at its default.
 - Checker test bug 13 is caught with fewer errors than before, bugs 17 and 18
-  (word locks ignored) by neither checker, and bug 20 only at later reads. We
-  have not analysed whether 17 and 18 let a value out that the peer or home
-  may not see.
+  (word locks ignored) by neither checker, and bug 20 only at later reads.
+  Whether 17 and 18 let out a value the peer or home may not see is
+  unanalysed.
 
-Formal and models
-~~~~~~~~~~~~~~~~~
+Gaps in formal and models
+-------------------------
 
 - ``side_room`` is proved for 14 cycles from one state with the queue cut to
-  two. The queue of eight, and the bound on ready held low for room
-  (``ArbRoomLowBounded``), are checked in simulation only.
-- Most tasks are bounded (Marikina-L1D verification, Formal). From reset they
-  reach one miss, its fill and snoops, no dirty eviction, and only
-  ``line_one_way`` a second fill into a set.
-- The ``evict_*``, prefetch and aging tasks start from one scripted state. An
-  eviction after other traffic is not covered.
+  two, so the queue of eight and the bound on ready held low for room
+  (``ArbRoomLowBounded``) are checked in simulation only.
+- Most tasks are bounded and from reset reach one miss, its fill and snoops,
+  no dirty eviction, and only in ``line_one_way`` a second fill into a set
+  (Marikina-L1D verification, Formal). The ``evict_*``, prefetch and aging
+  tasks start from one scripted state, so no eviction after other traffic is
+  covered.
 - The harness's home keeps no directory and sees the peer through one line, so
   a Comp after a snoop of another line is not exercised. A way reserved by a
   queued miss is outside ``LinePendingOneWay`` and ``MshrOneLine``.
@@ -260,20 +246,20 @@ Formal and models
   reads the side unit's list of locked words, and no cover shows an SC or AMO
   meeting an owed data pass within its depth.
 - Aging is proved with ``PrefetchAge`` 2 for the first aged cycle of a core
-  prefetch. The age of 64 is checked in simulation and by ``pf_aged``.
-- The proofs see no bad tag, so the parity rule of ``LineOneWay``,
+  prefetch, and the age of 64 is checked in simulation and by ``pf_aged``. The
+  proofs see no bad tag, so the parity rule of ``LineOneWay``,
   ``LinePendingOneWay`` and ``OneWriter`` is checked in simulation only.
 - ``UnitMatchesModel`` compares the prefetcher with a model that repeats its
-  code, and the ``prefetch_unit`` properties have not run in a simulator.
-- A ``bmc3`` counterexample ends the task as ERROR, not FAIL, which still
-  fails ``make formal``. ``PrefetchGivenBack`` trusts S2's lookup results.
+  code, and the ``prefetch_unit`` properties have not run in a simulator. A
+  ``bmc3`` counterexample ends the task as ERROR, not FAIL, which still fails
+  ``make formal``. ``PrefetchGivenBack`` trusts S2's lookup results.
 - Each task may take 900 s and ``reach_ack`` needs up to 400 s of CPU, so a
-  busy machine can fail on time. The step took 738 s in the last CI run.
+  busy machine can fail on time (the step took 738 s in the last CI run).
 - The fill hold bound rests on fills three cycles apart, which thread control
-  only asserts (``fill_spacing``). ``fill_holds`` proves the count on thread
-  control alone.
+  only asserts (``fill_spacing``), and ``fill_holds`` proves the count on
+  thread control alone.
 - The pipeline protocol model runs at most four events and leaves out much of
-  the pipeline and prefetcher (Marikina-L1D protocol, Models). The drop of a
-  ``PREFETCH.W`` beside a miss queued on its line is not checked.
+  the pipeline and prefetcher (Marikina-L1D protocol, Models), and does not
+  check the drop of a ``PREFETCH.W`` beside a miss queued on its line.
 - ``make model`` runs took at most 187 s of their five minutes, at a load of
   19 to 27, so a busier machine can stop one at the limit.
