@@ -14,6 +14,10 @@ Failing tests and missed targets
   The home snoops only after the CompAck, which the fill pass queues in S2, so
   the ports cannot reach it, and ``mkl1_pipe_s2_hazard`` has 3 of 4 lines
   covered.
+- ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
+  stride-2 store stream sends ReadUniques past its distance by the monitor's
+  table (lines 6 apart after its last event at 7041), and the ports do not
+  show whether the design or the monitor is wrong. It is not yet traced.
 - ``perf_stride`` (``known-issue``) gives 1.37 times the access rate with the
   prefetcher off, against 1.5 (``make perf-stride``, 0.248 against 0.181
   accesses a cycle, and 1.17 times with the former arbiter wait of eight

@@ -671,7 +671,8 @@ test                                   what it checks
                                    load of a prefetched line within the hold margin of ``THREAD_PARK``, and
                                    both at seed 8 (``pf_stress_reconfig_seed8``,
                                    ``pf_stress_reconfig_streams_seed8``) send a prefetch behind its dirty
-                                   victim's WriteBack after a demand joined it
+                                   victim's WriteBack after a demand joined it. Seed 10 of the streams run
+                                   is a known issue
 ``random_mix_1_pf``                release tests with every prefetcher on (also ``random_peer_1_pf``,
                                    ``random_hot_peer_pf``, ``lrsc_peer_loops_pf``), where no prefetch may be
                                    sent, because each line has a page of its own
@@ -919,7 +920,9 @@ runs a monitor (``dv/tb/mkl1_pf_pkg.sv``) with these rules:
   inexact one the thread must have had four accesses in the page. A thread
   turned off or held sends at most the three it had queued, lines its streams
   could then ask for, and none after ``THREAD_QUIESCED`` reports it. A request
-  taken within two cycles of a ``THREAD_PARK`` write is of unclear cause.
+  taken within two cycles of a ``THREAD_PARK`` write is of unclear cause,
+  and a load of a prefetched line that parks within that margin leaves the
+  mark open after the CompAck and makes the first use unclear before it.
 - A prefetch enters its queue only with two entries of its thread free and two
   MSHRs spare (one in builds under eight MSHRs), as registered the cycle
   before. The monitor dates the entry from 6 cycles after the access that let
@@ -933,7 +936,9 @@ runs a monitor (``dv/tb/mkl1_pf_pkg.sv``) with these rules:
 - A demand miss on the next line of a confident stream fails the run when a
   prefetch two or more strides further went out at least 32 cycles before and
   the line had no request or copy since its stream could ask. A link message
-  of the set or an access of the line since then excuses it.
+  of the set or an access of the line since then excuses it, and so does a
+  WriteBack of the set between the demand and the line's request, which is
+  then taken as possibly the prefetch's, joined late.
 - ``PREFETCH_CTRL`` reads what was written, or zero without the prefetcher,
   and with the prefetcher off any hardware prefetch fails the run.
 
