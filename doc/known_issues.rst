@@ -14,6 +14,11 @@ Failing tests and missed targets
   The home snoops only after the CompAck, which the fill pass queues in S2, so
   the ports cannot reach it, and ``mkl1_pipe_s2_hazard`` has 3 of 4 lines
   covered.
+- ``random_hot_peer_poison`` (``known-issue``) passes in the simulator but in
+  Verilator reaches 1 of the 2 reads after a peer write to a poisoned word
+  that it requires of its own traffic (13 such writes seen). It passed in both
+  before the core's forced slot over aged turns moved the timing, and it
+  checks no data wrongly, so the shortfall is one of reach.
 - ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
