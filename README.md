@@ -142,9 +142,9 @@ The target figures are of the present design, from the top-level tests of `make 
 | routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 298 s, with four jobs at once; 14 unread input pins of kept modules tied in the top and one in the pipeline | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 98.8% of lines (741 of 750), 97.9% of branches (918 of 938) | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.6% of lines (657 of 666), 97.7% of branches (815 of 834) | yes | `make coverage` |
-| cover points of the test plan | every one reached | 131 of 141; the other 10 are listed as known misses with their reasons | no | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 99.1% of lines (776 of 783), 97.9% of branches (971 of 992) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 99.0% of lines (691 of 698), 97.7% of branches (866 of 886) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 54 rows, 27 in control and 27 in data logic: 48 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
