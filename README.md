@@ -100,7 +100,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine while a layout and a synthesis run shared it, took 2,915 s: lint 59 s, elab 6 s, test 631 s, coverage 1,178 s, mutants 303 s and formal 738 s (34 of 34 proofs). Every step passed, and its closing line, 440 passed and 12 failed, counts the two known-issue tests in both simulators and the ten known misses of the cover points as failed. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,300 s: lint 10 s, elab 1 s, test 204 s, coverage 593 s, mutants 133 s and formal 359 s (40 of 40 proofs). Every step passed, and its closing line, 493 passed and 13 failed, counts the two known-issue tests of the simulator run and the eleven known misses of the cover points as failed. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -145,7 +145,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | line and branch coverage of the RTL, full build | at least 90% | 99.1% of lines (776 of 783), 97.9% of branches (971 of 992) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 99.0% of lines (691 of 698), 97.7% of branches (866 of 886) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 54 rows, 27 in control and 27 in data logic: 48 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 61 rows, 31 in control and 30 in data logic: 55 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
