@@ -54,8 +54,8 @@ Failing tests and missed targets
   traffic with the wait of eight cycles and is not now, though neither the
   wait nor the way prediction makes it unreachable. No directed test aims
   there.
-- CI aims at half an hour, and its last run took 2,915 s on 8 cores beside a
-  layout and a synthesis.
+- CI aims at half an hour. Its last run took 1,300 s on 8 cores, and on a
+  machine of 2 cores it will take about three times as long.
 
 Way prediction
 --------------
