@@ -54,8 +54,8 @@ Failing tests and missed targets
   traffic with the wait of eight cycles and is not now, though neither the
   wait nor the way prediction makes it unreachable. No directed test aims
   there.
-- CI aims at half an hour. Its last run took 1,300 s on 8 cores, and on a
-  machine of 2 cores it will take about three times as long.
+- CI aims at half an hour. Its last run took 1,300 s on 8 cores. On a
+  machine of 2 cores it has not been timed.
 
 Way prediction
 --------------
