@@ -92,89 +92,115 @@ Ports
      - dir
      - type
      - meaning
+     - budget
    * - ``clk_i``
      - in
      - logic
      - the one clock; APB and the L2 links run on it
+     - clock
    * - ``rst_ni``
      - in
      - logic
      - active-low reset, asserted asynchronously, released synchronously
        inside the block
+     - untimed
    * - ``core_req_valid_i``
      - in
      - logic
      - a core request is presented
+     - 0.25
    * - ``core_req_ready_o``
      - out
      - logic
      - the block takes a presented request in this cycle; from a register
+     - 0.25
    * - ``core_req_i``
      - in
      - ``core_req_t``
      - thread, op, size, sign extension, AMO function, page offset (address
        bits [11:0]), store data and byte mask
+     - 0.25
    * - ``core_req_ppn_i``
      - in
      - ``ppn_t``
-     - physical page index (address bits [47:12]); may arrive late in the
-       request cycle
+     - physical page index (address bits [47:12]), which arrives late in
+       the request cycle
+     - 0.60
    * - ``core_rsp_valid_o``
      - out
      - logic
      - an outcome is presented; no backpressure
+     - 0.25
    * - ``core_rsp_o``
      - out
      - ``core_rsp_t``
      - thread, outcome (complete, park, replay), data, error
+     - 0.25
    * - ``core_wake_o``
      - out
      - ``logic [NumThreads-1:0]``
      - wake vector, one bit per thread, several may be set in a cycle
+     - 0.25
    * - ``l1_active_o``
      - out
      - logic
      - this block is out of reset and its links may run
+     - 0.25
    * - ``l2_active_i``
      - in
      - logic
      - the L2 side is out of reset and its links may run
+     - 0.25
    * - ``l2_req_valid_o``, ``l2_req_o``, ``l2_req_credit_i``
      - out, out, in
      - ``l2_req_t``
      - request link, L1 to L2
+     - 0.25
    * - ``l2_rsp_valid_i``, ``l2_rsp_i``, ``l2_rsp_credit_o``
      - in, in, out
      - ``l2_rsp_t``
      - response link, L2 to L1
+     - 0.25
    * - ``l2_dat_valid_i``, ``l2_dat_i``, ``l2_dat_credit_o``
      - in, in, out
      - ``l2_dat_t``
      - data link, L2 to L1, one 256-bit beat a transfer
+     - 0.25
    * - ``l2_snp_valid_i``, ``l2_snp_i``, ``l2_snp_credit_o``
      - in, in, out
      - ``l2_snp_t``
      - snoop link, L2 to L1
+     - 0.25
    * - ``l1_rsp_valid_o``, ``l1_rsp_o``, ``l1_rsp_credit_i``
      - out, out, in
      - ``l1_rsp_t``
      - response link, L1 to L2
+     - 0.25
    * - ``l1_dat_valid_o``, ``l1_dat_o``, ``l1_dat_credit_i``
      - out, out, in
      - ``l1_dat_t``
      - data link, L1 to L2, one 256-bit beat a transfer
+     - 0.25
    * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``, ``pwdata_i[31:0]``, ``pstrb_i[3:0]``, ``pprot_i[2:0]``
      - in
      - logic
      - APB4 completer
+     - 0.30
    * - ``pready_o``, ``prdata_o[31:0]``, ``pslverr_o``
      - out
      - logic
      - APB4 completer
+     - 0.30
    * - ``irq_o``
      - out
      - logic
      - error interrupt, level
+     - 0.30
+
+The budget is the share of the clock period that the logic outside the block
+takes on a port, as the synthesis and layout constraints set it. An input
+arrives by that share of the period after the rising edge of ``clk_i``, and an
+output is valid that share of the period before the next rising edge.
 
 Core requests
 -------------
@@ -307,14 +333,16 @@ thread to another.
 - A load may complete before an older store of its thread to another address
   becomes visible.
 - FENCE completes when every older store of the thread is visible and its
-  clean and invalidate operations have finished.
+  clean and invalidate operations have finished. A store also becomes
+  visible without a FENCE, in buffer order, once its line is owned.
 - LR, SC and AMOs wait for the thread's store buffer to drain, and nothing
   younger of the thread takes effect before them, so they act with both
   acquire and release ordering.
 - An SC succeeds only if the thread holds a reservation on the line. An LR sets
   it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
   maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC. SnpShared does not clear it. An
+  successful SC), and by the thread's own SC, misaligned or not. SnpShared
+  does not clear it. An
   LR that completes with the error flag (misaligned, or a double-bit error)
   sets no reservation and leaves the thread's reservation as it was, whether
   that is on the LR's own line or on another. A later SC to the reserved line
@@ -365,7 +393,11 @@ Requests that meet
    * - misses of several threads to one line
      - they share one MSHR and one way; a store joining a read upgrades it
    * - a miss to a line in a write-back buffer
-     - waits until the buffer's WbAck
+     - waits until the buffer's WbAck. A line in two buffers (a WriteClean
+       that waits for its WbAck and the WriteBack of the line's later
+       eviction) holds its miss only until the WriteBack's WbAck, so the
+       miss, and an upgrade that its fill continues into, may be sent while
+       the WriteClean waits
    * - a clean of a line whose WriteClean waits for its WbAck
      - a second WriteClean is sent after the first; the line stays dirty at
        least until the WbAck of the second, so a snoop between the two WbAcks
@@ -641,7 +673,9 @@ message's beats on the same link, though gaps may separate them.
 
 Requests and CompData carry a transaction ID. Bit 4 clear names an MSHR and
 bit 4 set a write-back buffer. The home echoes it in Comp, CompData and WbAck,
-and CompAck carries it back. WriteBack and WriteClean send their two data beats
+and CompAck carries it back. An MSHR may send its CleanUnique with the ID of
+its ReadShared before that CompAck, and a CompAck names the answered
+transaction of its ID. WriteBack and WriteClean send their two data beats
 after the request, and the data messages on the L1-to-L2 data link follow the
 order of the requests and snoop responses that announced them.
 
@@ -680,6 +714,8 @@ clean or absent, starts the data of a dirty line within 12 cycles, and of a
 held line within 24 cycles. It answers from its array whenever the array still
 holds the line, and from a write-back buffer only for a line that has left the
 array.
+Each bound counts from the cycle of the snoop's transfer to the transfer of the
+SnpResp or of the first data beat.
 
 Reset
 -----
@@ -693,20 +729,25 @@ are low, and no transfer is taken.
 
 After reset every line is invalid, the store buffers, miss queues, MSHRs and
 write-back buffers are empty, no thread is parked, every register holds its
-reset value and every counter is zero. ``core_req_ready_o`` may be high from
+reset value and every counter is zero. A reset ends every park and every
+outcome owed. The core treats each request without an outcome as not taken
+and each parked thread as woken. ``core_req_ready_o`` may be high from
 the first cycle after the internal reset ends, and a request taken then is
-handled normally. A miss waits until the links are active and credited. APB
-transfers are taken from the first cycle after the internal reset ends.
+handled normally. A miss waits until the links are active and credited. The
+setup phase of the first APB transfer may fall in the first cycle after the
+internal reset ends, and an access phase in that cycle gets one wait state.
 
 Registers
 ---------
 
-The APB4 completer has 12 address bits and 32-bit registers. It answers every
-access in its access phase with no wait states. A write to a read-only or an
-unmapped address is ignored, and an access to an unmapped address sets
-``PSLVERR``. ``PSTRB`` selects the bytes written: a byte whose strobe is low
-keeps its value, and in a W1C register its ones clear nothing. ``PPROT`` is
-ignored.
+The APB4 completer has 12 address bits and 32-bit registers. Address bits
+[1:0] are ignored. It answers every access in its access phase with no wait
+states, except in the first cycle after reset (see Reset). A write to a
+read-only or an unmapped address is ignored, and an access to an unmapped
+address sets ``PSLVERR``. ``PSTRB`` selects the bytes written: a byte whose
+strobe is low keeps its value, and in a W1C register its ones clear nothing. A
+write of ``WAY_CMD`` or ``MAINT_CMD`` starts its command whatever ``PSTRB``,
+with the bytes whose strobe is low taken as zero. ``PPROT`` is ignored.
 Registers of a feature that the build leaves out read as zero and ignore
 writes. The C register header in ``sw/`` gives the same map for software.
 
@@ -770,7 +811,8 @@ writes. The C register header in ``sw/`` gives the same map for software.
    * - 0x044, 0x048
      - ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``
      - RW
-     - line address bits [31:6] at [31:6], and [47:32] at [15:0] (reset 0)
+     - line address bits [31:6] at [31:6], and [47:32] at [15:0] (reset 0);
+       a by-address operation uses the value at its ``MAINT_CMD`` write
    * - 0x04C
      - ``MAINT_STATUS``
      - RO
@@ -853,7 +895,10 @@ Bit 0 clears once no valid or reserved line is left in the way, and the way's
 bit in [15:8] is set in the same cycle. Write-backs of the way may still wait
 for their WbAck then. With a 30-cycle L2, a disable of a way whose every line
 is dirty must end within 600 cycles, while the threads keep at least 70% of the
-access rate they had before it.
+access rate they had before it. The design meets this when the threads'
+accesses meanwhile hit or evict only clean lines. A workload whose own dirty
+victims compete with the disable for the write-back buffers misses it, as
+Marikina-L1D known issues lists.
 
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in
@@ -997,7 +1042,9 @@ Reporting
 ~~~~~~~~~
 
 Each read or lookup that finds an error reports it once, with the kind given
-under Registers. A scrub's own read reports nothing. A reported error:
+under Registers. A scrub's own read reports nothing. A fill with poisoned
+words reports kind 5 once, a later read of such a word reports kind 2, and a
+load completed from its captured word reports nothing. A reported error:
 
 - sets its ``ERR_STATUS`` bit;
 - adds one to ``ERR_COUNT`` of its kind and, for kinds 1 to 4, to
@@ -1039,6 +1086,8 @@ Minimal build
 ~~~~~~~~~~~~~
 
 The minimal build has no check bits, so a flipped data bit is read as data.
+Poison received from the L2 is not stored. A load completed from its fill's
+captured word has the error flag, and later reads return the word without it.
 Tags keep their parity, and a parity error acts on the line as in the table
 above, but nothing is reported: the error registers read as zero and ignore
 writes, and ``irq_o`` stays low.
