@@ -71,10 +71,11 @@ Pipeline
   are all ways of the build while ``WAY_PREDICT`` is clear (see Way
   prediction).
 - S1: tag compare against the page index (the page index arrives late in the
-  request cycle and is first used here), way select, store buffer forwarding
-  lookup, miss queue, MSHR and write-back buffer match, hold query, ECC
-  syndrome and tag parity. The syndrome is formed for the word of every way
-  beside the tag compare, and the hit ways pick word and syndrome.
+  request cycle, and S0 uses only its low bits, in the way prediction), way
+  select, store buffer forwarding lookup, miss queue, MSHR and write-back
+  buffer match, hold query, ECC syndrome and tag parity. The syndrome is
+  formed for the word of every way beside the tag compare, and the hit ways
+  pick word and syndrome.
 - S2: ECC correction, byte merge, alignment, hit or miss, state and PLRU
   update, victim reservation and the outcome, which leaves from a register in
   the next cycle.
@@ -476,7 +477,8 @@ release 1.0 came from the miss queue alone and stayed at zero, which made a
 dropped PREFETCH.W look kept.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
-else tree-PLRU over the ways the thread may use (partition mask, minus
+the lowest-numbered one the thread may use, else tree-PLRU over the ways the
+thread may use (partition mask, minus
 disabled, reserved, evicting and held ways, the ways of SM_A MSHRs, and the S
 way of an upgrade that still waits in its miss queue for an MSHR). A thread
 whose mask leaves no enabled way allocates over all enabled ways. When every
@@ -586,8 +588,9 @@ Write-back buffers
 A dirty victim, and a dirty line that a sweep, maintenance or CBO operation
 writes back, is granted one of the four write-back buffers. An eviction read
 then moves the line into it. The buffer sends its WriteBack or WriteClean in
-the cycle the eviction read delivers the data, and the two data beats follow
-from the buffer.
+the cycle the eviction read delivers the data, or later once it has a request
+credit and its turn, since write-backs and MSHR requests take turns on the
+request link. The two data beats follow from the buffer.
 
 A WbAck acts on its buffer in the cycle it arrives and never waits behind a
 Comp. A WriteBack buffer whose data has left and that no snoop is reading ends
@@ -1204,7 +1207,7 @@ way prediction.
    * - 50
      - fills
    * - 51
-     - write-backs sent
+     - WriteBack and WriteClean requests sent
    * - 52
      - misses merged into an MSHR
    * - 53
@@ -1232,6 +1235,16 @@ way prediction.
 
 Counters wrap at 32 bits, count only while
 ``COUNTER_CTRL`` enables them, and clear together.
+A write of ``COUNTER_CTRL`` decides the counting of the events of the cycle
+after its APB access phase and of later cycles. An enable or disable leaves
+the events of earlier cycles counted as they were, and a clear removes them.
+The events of a core request's own pass (access, hit, miss, park, replay,
+merge, prefetch drop, error and word read) come in its S1 and S2, one and two
+cycles after it is taken, and a snoop is counted in the cycle of its
+transfer. So an enable, disable or clear applies to these events of every
+request or message taken 2 cycles or more after its access phase and to none
+taken 2 cycles or more before it. Every other event, such as a fill, a wake
+or a write-back sent, counts by the cycle in which it happens.
 
 Area
 ----
