@@ -26,8 +26,9 @@ proc constrain_outputs {ports max_share} {
 }
 
 # CORE
-# The page index arrives late from the TLB and is first used after the
-# request register.
+# The page index arrives late from the TLB. Only its low bits are used
+# before the request register, in the way prediction's compare on the path
+# to the data bank enables.
 constrain_inputs {core_req_valid_i core_req_i} 0.25
 constrain_inputs {core_req_ppn_i} 0.60
 constrain_outputs {core_req_ready_o core_rsp_valid_o core_rsp_o core_wake_o} 0.25

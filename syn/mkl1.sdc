@@ -26,8 +26,10 @@ proc constrain_outputs {ports max_share} {
 }
 
 # CORE
-# The page index comes from the TLB late in the request cycle. It is first
-# used after the request register, so it gets most of the period.
+# The page index comes from the TLB late in the request cycle, so it gets
+# most of the period. Its low bits reach the way prediction in the same
+# cycle, on the path to the data bank enables, and the rest is first used
+# after the request register.
 constrain_inputs {core_req_valid_i core_req_i} 0.25
 constrain_inputs {core_req_ppn_i} 0.60
 constrain_outputs {core_req_ready_o core_rsp_valid_o core_rsp_o core_wake_o} 0.25
