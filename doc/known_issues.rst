@@ -34,6 +34,12 @@ Failing tests and missed targets
   that joined late, which changes the core's park, wake and re-issue contract
   and is not taken, or the main slots of the second load port. The usage
   target is met (95.6%).
+- A way disable misses the requirement's 600 cycles when every line is dirty
+  and the threads' lines are spread over all ways, because the threads' own
+  dirty victims then compete with the disable for the four write-back
+  buffers. The requirement covers this workload, and no make target or test
+  measures it. ``make way-disable`` and ``make way-disable-stride`` measure
+  disables during which the threads hit or evict only clean lines.
 - ``make synth`` gives a worst setup slack of -358.8 ps (full build) and
   -224.9 ps (minimal) at the slow corner, from S1 into the tag read registers.
   It uses ideal clocks and fan-out wires before repair and moves by 100 ps or
@@ -85,7 +91,8 @@ Not built or not run
   synth-area``). The pipeline's stage modules are proved inside ``mkl1_pipe``
   and ``mkl1_pipe_s2``.
 - Undriven input pins of kept modules that no netlist reads are tied to 0 in
-  both designs of a proof (11 in the top), bit by bit behind a part-select.
+  both designs of a proof (14 in the top and one in the pipeline at the last
+  ``make pnr``), bit by bit behind a part-select.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).
