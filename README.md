@@ -4,15 +4,14 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Release 1.0 and after
 
-Release 1.0 had every unit and feature of the requirements and passed its CI run and `make pnr`. Since then the block has gained the first item of the requirements' later work, a per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). It is specified in the interface and architecture documents, reviewed (PF-1 to PF-5 and AM-1 to AM-5 in the design review), and checked by its own unit testbench with a model of the stream table, top-level tests with a port monitor of every hardware prefetch, formal tasks and the pipeline protocol model. A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. The prefetcher misses its access-rate target after two attempts (1.17 times the rate with it off, against 1.5), because the main pipeline slot is full and most lines are joined late (Measured results, and Marikina-L1D known issues). The test plan also gained cover points bound into every unit, enforced by `make coverage`, and an area table per unit (`make synth-area`).
+Release 1.0 had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
 
-The checks of the prefetcher have grown since its first build. The prefetcher unit alone is proved unbounded against a stream-table model of its own. The aging of a queued prefetch is proved on the formal build with the age cut to two cycles through the top parameter `PrefetchAge` (64 in every shipped build). Stress tests run resets at four points of a hardware prefetch, planted data and tag errors, and reconfiguration beside stride streams. The port monitor holds a thread's demand misses against its room, the pipeline protocol model runs short of MSHRs and lets a queued prefetch age, and the mutant table gained twelve rows on the lines of the prefetcher and the amended room rules. The interface now gives the rules of the prefetch counters beside a store waiting for ownership, of a core prefetch behind a CBO of its line, and of an LR that completes with the error flag. Comparing the RTL with the pipeline protocol model's rule for a queued upgrade found one more fault of release 1.0, which could lose a line after a tag parity error (below). The other faults this work found were in the reference checker and the port monitor, and each was fixed with a test that fails on the old rule (Marikina-L1D verification).
+- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 582 to 585 cycles, within 600 (`make way-disable-stride`).
+- Way prediction for power, in every build. S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off. The RAM model behind the wrapper drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test.
 
-The second item of the later work is way prediction for power. A core load, LR, SC or AMO used to read its word from every way of its set. Now S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. The feature is in every build. It is specified in the interface and architecture documents, reviewed (DP-1 to DP-5 in the design review), and checked by top-level tests written from the interface, unit tests, two proofs that every hit way was read, six cover points and seven mutant rows. The RAM model behind the wrapper now drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off.
+The core's forced slot goes ahead of aged sweep and prefetch turns, so the core keeps at least one main slot in four against them, as proved on the arbiter alone (`arb_core_share`). Cover points are bound into every unit and enforced by `make coverage`, and `make synth-area` tables the area of each kept unit.
 
-The prefetcher's arbiter wait is now two cycles instead of eight, which raised the stride rate from 1.17 to 1.37 times the rate with the prefetcher off, still short of its 1.5 target. A prefetch's turn gives way to a waiting eviction read, without which a way disable beside stride streams took 618 cycles against 600. Working this out showed that the core's share of main slots had been one in seven against aged sweep and prefetch turns, below the one in four that the architecture gives. The core's forced slot now wins over those turns, which keeps one in four, proved on the arbiter alone (`arb_core_share`), with every target unchanged. The counter of late prefetches was checked against the ports again. It follows the interface, and the disagreement seen before was the port monitor's.
-
-We have since found these faults of release 1.0, and each is fixed:
+These faults of release 1.0 have been found and fixed since:
 
 | fault | effect | found by | fix and test |
 |---|---|---|---|
@@ -24,7 +23,7 @@ We have since found these faults of release 1.0, and each is fixed:
 | a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
 | two lines under upgrades (SM_A) in one set with bad tag parity: S1 always handed S2 the lower way, whose rewrite was pending, so no lookup reported the other | the second tag error was never reported (ERR_COUNT and ERR_WAY_COUNT one short), and its Comp wrote the good tag silently | a top-level way prediction test, `wp_upgrade_tag_one_set`, which fails the same way on release 1.0 | S1 hands S2 a way whose error is neither pending nor reported, with assertions `PipeTagFixFresh` and `PipeTagErrorReported`; `wp_upgrade_tag_one_set` and `wp_upgrade_tag_copy_one_set` |
 
-Every queue and table that takes pushes was also checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
+Every queue and table that takes pushes has also been checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
 ## Block diagram
 
@@ -100,7 +99,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,300 s: lint 10 s, elab 1 s, test 204 s, coverage 593 s, mutants 133 s and formal 359 s (40 of 40 proofs). Every step passed, and its closing line, 493 passed and 13 failed, counts the two known-issue tests of the simulator run and the eleven known misses of the cover points as failed. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,300 s: lint 10 s, elab 1 s, test 204 s, coverage 593 s, mutants 133 s and formal 359 s (40 of 40 proofs). Every step passed, and its closing line, 493 passed and 13 failed, counts as failed the eleven known misses of the cover points and those of the four known-issue tests of `dv/tests/top.list` that failed in the simulator run. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
