@@ -251,7 +251,8 @@ parked for want of room in this queue.
        written, and a store with an empty mask completes without effect
 
 Loads, LR, SC and AMOs whose address is not a multiple of their size are
-misaligned. They complete with the error flag and have no other effect.
+misaligned. They complete with the error flag and have no other effect,
+except that a misaligned SC ends its thread's reservation as any SC does.
 Stores never are, because their bytes come from the mask. FENCE ignores the
 address. Prefetches and CBO operations use the line address only.
 
