@@ -256,14 +256,19 @@ backpressure on outcomes.
      - the request had no effect and is re-issued. The core re-issues it, and
        then its younger requests, in program order.
 
-When a request parks or replays, every younger request of the same thread
-that is already in the pipeline replays, so the core re-issues them in order.
-A request of the thread taken in the cycle in which a park or replay outcome
-of that thread is presented also replays, and so does every request of a
-parked thread taken up to and including the cycle of its wake. The parked
-request may be re-issued from the cycle after the wake, and a replayed one
-from the cycle after its outcome. The re-issue of a replayed request that is
-younger than a parked one waits for the wake.
+A request that parks, or that replays other than as a following replay,
+stops its thread. Every request of the thread taken after the stopped request,
+up to and including the cycle in which the stopped request's outcome is
+presented, gets a following replay, and so does every request of a parked
+thread taken after that cycle, up to and including the cycle of its wake. The
+core re-issues them in order. A following replay stops nothing, so a request
+taken in the cycle in which a following replay is presented does not replay
+because of it. The parked request may be re-issued from the cycle after the
+wake, and a replayed one from the cycle after its outcome. The re-issue of a
+replayed request that is younger than a parked one waits for the wake. A core
+that re-issues every replayed request at the earliest allowed cycle is
+therefore never held back by the following replays of the requests that it
+has already discarded.
 
 Each park is followed by exactly one wake of its thread. The wake bit is never
 set before the cycle in which the park outcome is presented, and may be set in
