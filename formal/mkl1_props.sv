@@ -331,11 +331,12 @@ module mkl1_props
     end
   end
 
-  // A park or replay outcome replays every request of its thread taken from
-  // the cycle after the stopped request up to its own cycle, and every request
-  // of the thread taken in that cycle. The core re-issues a replayed request
-  // from the cycle after its outcome and a parked one from the cycle after its
-  // wake, so a replay outcome and a wake start a new program order (epoch):
+  // A park, or a replay that is not itself bound by this rule, stops its
+  // thread: every request of the thread taken from the cycle after the stopped
+  // request up to and including the cycle of its outcome must replay. Such a
+  // following replay stops nothing. The core re-issues a replayed request from
+  // the cycle after its outcome and a parked one from the cycle after its
+  // wake, so a stopping replay and a wake start a new program order (epoch):
   // requests of a later epoch are older than those still in flight from an
   // earlier one, and only requests of the stopped request's epoch are held to
   // the rule.
@@ -348,12 +349,13 @@ module mkl1_props
   epoch_t [  MaxThreads-1:0][OutcomeDelay-1:0] stopped_epoch_q;
   logic   [  MaxThreads-1:0]                   stopping;
   logic   [  MaxThreads-1:0]                   new_epoch;
+  logic                                        order_bound;  // the outcome must be a replay
   logic                                        order_kept;
 
   always_comb begin
     for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
       stopping[thread] = core_rsp_valid_i && core_rsp_i.outcome != OutComplete &&
-          core_rsp_i.thread == thread_id_t'(thread);
+          core_rsp_i.thread == thread_id_t'(thread) && !order_bound;
       new_epoch[thread] = stopping[thread] && core_rsp_i.outcome == OutReplay;
       if (thread < NumThreads && core_wake_i[thread]) new_epoch[thread] = 1'b1;
     end
@@ -381,8 +383,6 @@ module mkl1_props
       end
     end
   end
-
-  logic order_bound;  // the outcome must be a replay
 
   always_comb begin
     order_bound = core_rsp_valid_i && taken_stopped_q[OutcomeDelay-1];

@@ -310,6 +310,7 @@ module mkl1_pipe
       .s2_line_i         (s2_line),
       .outcome_valid_i   (outcome_valid_o),
       .outcome_i         (outcome_o),
+      .outcome_doomed_i  (s2_doomed_q),
       .wake_i            (wake_i),
       .accept_doomed_o   (accept_doomed),
       .s0_op_o           (s0_op),
@@ -1068,5 +1069,35 @@ module mkl1_pipe
   `MKL1_ASSERT(PipeScrubWayRead,
                scrub_req_valid && s2_q.kind == MainCore |-> s2_read_ways_q[scrub_req_way])
   `MKL1_ASSERT(PipeErrWayRead, s2_word_error |-> s2_read_ways_q[s2_err.way])
+
+`ifndef SYNTHESIS
+  // ORDER BEHIND A STOP
+  // A core pass that reaches S2 in the three cycles after a live park or
+  // replay of its thread in S2 was taken no later than the cycle in which
+  // that outcome is shown, so it must replay.
+  localparam int unsigned StopWindow = 3;
+
+  logic [1:0] stop_window_q[MaxThreads];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
+        stop_window_q[thread] <= '0;
+      end
+    end else begin
+      for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
+        if (doom_valid && doom_thread == thread_id_t'(thread)) begin
+          stop_window_q[thread] <= 2'(StopWindow);
+        end else if (stop_window_q[thread] != '0) begin
+          stop_window_q[thread] <= stop_window_q[thread] - 2'd1;
+        end
+      end
+    end
+  end
+
+  `MKL1_ASSERT(PipeNoneCompleteBehindStop,
+               outcome_valid_o && stop_window_q[outcome_o.thread] != '0
+               |-> outcome_o.outcome == OutReplay && s2_doomed_q)
+`endif
 
 endmodule

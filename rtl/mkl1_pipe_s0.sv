@@ -70,6 +70,7 @@ module mkl1_pipe_s0
     /* verilator lint_off UNUSEDSIGNAL */
     input  s2_outcome_t  outcome_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         outcome_doomed_i,   // a following replay, which stops nothing
     input  thread_mask_t wake_i,
     output logic         accept_doomed_o,
 
@@ -268,9 +269,12 @@ module mkl1_pipe_s0
   // ---------------------------------------------------------------------------
   // REQUESTS TAKEN BEHIND AN OUTCOME
   // ---------------------------------------------------------------------------
-  // A request taken while its thread waits for a wake, or in the cycle its
-  // thread's replay is shown, was issued before the core saw that outcome, so
-  // it replays too. The re-issue comes from the cycle after the wake.
+  // A request taken while its thread waits for a wake, or in the cycle a
+  // replay of its thread is shown, was issued before the core saw that
+  // outcome, so it replays too. The re-issue comes from the cycle after the
+  // wake. A doomed pass replays only behind an outcome the core has already
+  // seen, so its replay dooms nothing. Otherwise a core that re-issues in the
+  // cycle after each outcome would see every re-issue doomed for good.
   thread_mask_t wait_wake_q;
   thread_mask_t replay_shown_q;
 
@@ -284,7 +288,7 @@ module mkl1_pipe_s0
       if (outcome_valid_i && outcome_i.outcome == OutPark) begin
         wait_wake_q[outcome_i.thread] <= 1'b1;
       end
-      if (outcome_valid_i && outcome_i.outcome == OutReplay) begin
+      if (outcome_valid_i && !outcome_doomed_i && outcome_i.outcome == OutReplay) begin
         replay_shown_q[outcome_i.thread] <= 1'b1;
       end
     end
@@ -298,5 +302,7 @@ module mkl1_pipe_s0
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PipeCoreAcceptIsMain, core_accept |-> arb_main_op == MainCore)
   `MKL1_ASSERT(PipeDrainOwned, drain_go_o |-> sb_drain_valid_i)
+  `MKL1_ASSERT(PipeFollowingStopsNothing,
+               outcome_valid_i && outcome_doomed_i |=> !replay_shown_q[$past(outcome_i.thread)])
 
 endmodule

@@ -930,5 +930,7 @@ module mkl1_pipe_s2
       doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)
   `MKL1_ASSERT(S2VictimNotReserved,
                victim_go |-> !victim_state_i.reserved && !victim_state_i.evicting)
+  `MKL1_ASSERT(S2DoomedReplaysAlone,
+               kind_i == MainCore && doomed_i |-> outcome == OutReplay && !doom_valid_o)
 
 endmodule

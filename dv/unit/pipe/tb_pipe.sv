@@ -1480,6 +1480,170 @@ module tb_pipe;
              behind_s1, behind_s2);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ORDER BEHIND A STOP
+  // ---------------------------------------------------------------------------
+  // A core model for one thread. It offers the next request of its steps
+  // every cycle, up to three in flight, and decides each cycle's request from
+  // the outcomes of earlier cycles only, so a request is offered in an
+  // outcome's own cycle before the model has seen that outcome. After a park,
+  // or a replay that is not a following replay, it goes back to the stopped
+  // request and re-issues it in the next cycle, the earliest that the
+  // interface allows (the wake input is tied high). Requests taken up to and
+  // including the stop's outcome cycle belong to an old epoch and must
+  // replay. The rest must complete in steps order, each exactly once.
+  typedef struct {
+    op_e    op;
+    paddr_t addr;
+    size_e  size;
+    word_t  data;
+  } step_t;
+
+  typedef struct {
+    int index;
+    int epoch;
+    int taken;
+  } taken_t;
+
+  task automatic run_program(thread_id_t thread, step_t steps[$], int limit, string what,
+                             output int done_cycle, output int stops);
+    taken_t flight[$];
+    int next, epoch, completed, start;
+    next = 0;
+    epoch = 0;
+    completed = 0;
+    stops = 0;
+    done_cycle = -1;
+    start = cycle;
+    while (completed < steps.size() && cycle - start < limit) begin
+      logic offer;
+      @(negedge clk);
+
+      // This cycle's request, from what was seen before this cycle
+      offer = next < steps.size() && flight.size() < 3;
+      core_req_valid = offer;
+      if (offer) begin
+        step_t step;
+        step = steps[next];
+        core_req = '0;
+        core_req.thread = thread;
+        core_req.op = step.op;
+        core_req.size = step.size;
+        core_req.offset = step.addr[11:0];
+        core_req.data = step.data << (8 * step.addr[2:0]);
+        core_req.mask = step.op == OpStore ? size_mask(step.size, step.addr[2:0]) : '0;
+        core_ppn = step.addr[47:12];
+      end
+      #1;
+      if (offer && core_ready) begin
+        flight.push_back('{index: next, epoch: epoch, taken: cycle});
+        next++;
+      end
+
+      // This cycle's outcome
+      if (core_rsp_valid) begin
+        taken_t done;
+        check(core_rsp.thread == thread && flight.size() > 0,
+              $sformatf("%s: outcome with nothing of thread %0d in flight", what, thread));
+        if (flight.size() > 0) begin
+          done = flight.pop_front();
+          check(done.taken + 3 == cycle, $sformatf("%s: outcome of a request taken at %0d seen at %0d",
+                                                  what, done.taken, cycle));
+          if (done.epoch != epoch) begin
+            check(core_rsp.outcome == OutReplay, $sformatf(
+                  "%s: step %0d taken at %0d, before the core saw an older stop, got %s", what,
+                  done.index, done.taken, core_rsp.outcome.name()));
+          end else if (core_rsp.outcome == OutComplete) begin
+            check(done.index == completed, $sformatf(
+                  "%s: step %0d completed while step %0d was the oldest open", what, done.index,
+                  completed));
+            completed++;
+            if (completed == steps.size()) done_cycle = cycle;
+          end else begin
+            stops++;
+            epoch++;
+            next = done.index;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    check(completed == steps.size(), $sformatf(
+          "%s: %0d of %0d steps completed in %0d cycles, %0d stops", what, completed,
+          steps.size(), limit, stops));
+    // Let the requests still in flight leave before the next test
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Two stores to absent lines of one set take the same victim, so the second
+  // replays on the first one's reservation. The load and FENCE behind it
+  // replay with it, and the store's re-issue, taken in the cycle of the
+  // load's following replay, must not replay for that.
+  task automatic test_order_behind_replay();
+    step_t steps[$];
+    int done_cycle, stops;
+    install({30'h0c00, 6'd0, 6'd24}, 3'd2, MesiE);
+    steps.push_back('{op: OpStore, addr: addr_of({30'h0c10, 6'd0, 6'd10}, 0, 0), size: SizeDouble,
+                        data: 64'h1111_2222_3333_4444});
+    steps.push_back('{op: OpStore, addr: addr_of({30'h0c11, 6'd0, 6'd10}, 1, 0), size: SizeDouble,
+                        data: 64'h5555_6666_7777_8888});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c00, 6'd0, 6'd24}, 3, 0), size: SizeDouble,
+                        data: '0});
+    steps.push_back('{op: OpFence, addr: '0, size: SizeDouble, data: '0});
+    run_program(3'd0, steps, 200, "stores behind a victim replay", done_cycle, stops);
+    check(stops == 1, $sformatf("stores behind a victim replay: %0d stops, expected 1", stops));
+  endtask
+
+  // A store to a line that a miss has made an evicting victim replays for as
+  // long as the line stays. The thread re-issues it at the earliest cycle
+  // each time, with three requests behind it, and must make progress once a
+  // snoop has taken the line.
+  task automatic test_order_repeated_replay();
+    step_t steps[$];
+    core_rsp_t rsp;
+    logic on_time;
+    line_addr_t victim;
+    int done_cycle, stops, snooped;
+    victim = {30'h0c20, 6'd0, 6'd11};
+    for (int way = 0; way < Ways; way++) begin
+      install({30'h0c20 + 30'(way), 6'd0, 6'd11}, way_idx_t'(way), MesiM);
+    end
+    install({30'h0c30, 6'd0, 6'd25}, 3'd1, MesiE);
+    install({30'h0c31, 6'd0, 6'd26}, 3'd1, MesiM);
+    access (3'd7, OpLoad, addr_of({30'h0c28, 6'd0, 6'd11}, 0, 0), SizeDouble, 1'b0, '0, rsp,
+            on_time);
+    check(on_time && rsp.outcome == OutPark, "repeated replay: miss that evicts way 0 did not park");
+    state_set = 6'd11;
+    #1;
+    check(state_read[0].mesi == MesiM && state_read[0].evicting, "repeated replay: no evicting victim");
+
+    steps.push_back('{op: OpStore, addr: addr_of(victim, 2, 0), size: SizeDouble,
+                        data: 64'h0abc_def0_1234_5678});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c30, 6'd0, 6'd25}, 1, 0), size: SizeDouble,
+                        data: '0});
+    steps.push_back('{op: OpAmo, addr: addr_of({30'h0c31, 6'd0, 6'd26}, 2, 0), size: SizeDouble,
+                        data: 64'h99});
+    steps.push_back('{op: OpFence, addr: '0, size: SizeDouble, data: '0});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c31, 6'd0, 6'd26}, 2, 0), size: SizeDouble,
+                        data: '0});
+    snooped = 0;
+    fork
+      run_program(3'd2, steps, 400, "store to an evicting line", done_cycle, stops);
+      begin
+        repeat (60) @(negedge clk);
+        snooped = cycle;
+        snoop_pass(1'b0, SnpUnique, victim, '0);
+        snoop_pass(1'b1, SnpUnique, victim, '0);
+      end
+    join
+    check(stops >= 5, $sformatf("repeated replay: the store stopped its thread only %0d times", stops));
+    check(done_cycle > snooped && done_cycle - snooped < 60, $sformatf(
+          "repeated replay: done at %0d, snoop started at %0d", done_cycle, snooped));
+    $display("repeated replay: %0d stops, steps done %0d cycles after the snoop began", stops,
+             done_cycle - snooped);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1504,6 +1668,8 @@ module tb_pipe;
     test_upgrade_parity_drop();
     test_way_predict();
     test_way_predict_fill_race();
+    test_order_behind_replay();
+    test_order_repeated_replay();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
