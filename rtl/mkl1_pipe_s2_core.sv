@@ -309,9 +309,11 @@ module mkl1_pipe_s2_core
                 rmw_write_data_o = merge_bytes(corrected, core_i.data, access_mask);
                 rsp_data         = '0;
               end else begin
+                // A 32-bit AMO returns its old value sign-extended, as AMO*.W
+                // writes rd. The sign_extend field belongs to loads and LR.
                 rmw_write_data_o =
                     merge_bytes(corrected, amo_result_i << (8 * byte_offset), access_mask);
-                rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.sign_extend);
+                rsp_data = align_load(corrected, core_i.size, byte_offset, core_i.size == SizeWord);
               end
             end
           end else if (core_i.op == OpSc && !shared_i) begin
@@ -382,5 +384,8 @@ module mkl1_pipe_s2_core
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(S2CoreOwnershipOnHit, (owned_i || shared_i) |-> hit_i && !(owned_i && shared_i))
+  `MKL1_ASSERT(S2CoreAmoWordSigned,
+               core_i.op == OpAmo && core_i.size == SizeWord && outcome == OutComplete && !rsp_error
+               |-> rsp_data[WordWidth-1:32] == {(WordWidth - 32){rsp_data[31]}})
 
 endmodule

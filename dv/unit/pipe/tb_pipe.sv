@@ -1644,6 +1644,70 @@ module tb_pipe;
              done_cycle - snooped);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // AMO RESULT EXTENSION
+  // ---------------------------------------------------------------------------
+  // Issue one request until it completes
+  task automatic access_done(thread_id_t thread, op_e op, paddr_t addr, size_e size, logic sign,
+                             word_t data, output core_rsp_t rsp);
+    logic on_time;
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      access (thread, op, addr, size, sign, data, rsp, on_time);
+      check(on_time, "response not at t+3");
+      if (rsp.outcome == OutComplete) return;
+    end
+    check(1'b0, $sformatf("%s at %h did not complete in 20 attempts", op.name(), addr));
+  endtask
+
+  // A 32-bit AMO returns the old word sign-extended whatever the request's
+  // sign_extend field. Smaller AMOs return it zero-extended, and loads and
+  // LR follow the field.
+  task automatic test_amo_extension();
+    line_addr_t line;
+    core_rsp_t rsp;
+    line = {30'h0c40, 6'd0, 6'd12};
+    install(line, 3'd3, MesiE);
+    access_done(3'd4, OpAmo, addr_of(line, 1, 0), SizeDouble, 1'b0, 64'h1234_5678_fe50_9c5b, rsp);
+    check(rsp.data == memory[line][1], $sformatf("AMO.D old value %h, expected %h", rsp.data,
+                                                 memory[line][1]));
+    memory[line][1] = 64'h1234_5678_fe50_9c5b;
+
+    access_done(3'd4, OpAmo, addr_of(line, 1, 0), SizeWord, 1'b0, 64'h0000_0000_7000_0001, rsp);
+    check(rsp.data == 64'hffff_ffff_fe50_9c5b, $sformatf(
+          "AMO.W at bit 0 with sign_extend clear returned %h", rsp.data));
+    memory[line][1][31:0] = 32'h7000_0001;
+    access_done(3'd5, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'h8000_0000, rsp);
+    check(rsp.data == 64'h0000_0000_1234_5678, $sformatf(
+          "AMO.W at bit 32 of a positive word returned %h", rsp.data));
+    memory[line][1][63:32] = 32'h8000_0000;
+    access_done(3'd5, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'h1, rsp);
+    check(rsp.data == 64'hffff_ffff_8000_0000, $sformatf(
+          "AMO.W at bit 32 with sign_extend clear returned %h", rsp.data));
+    memory[line][1][63:32] = 32'h1;
+    access_done(3'd6, OpAmo, addr_of(line, 1, 0), SizeWord, 1'b1, 64'h2, rsp);
+    check(rsp.data == 64'h0000_0000_7000_0001, $sformatf(
+          "AMO.W with sign_extend set, positive word, returned %h", rsp.data));
+    memory[line][1][31:0] = 32'h2;
+
+    access_done(3'd6, OpAmo, addr_of(line, 2, 0), SizeDouble, 1'b0, 64'h0000_0000_0000_f0f0, rsp);
+    memory[line][2] = 64'h0000_0000_0000_f0f0;
+    access_done(3'd6, OpAmo, addr_of(line, 2, 0), SizeHalf, 1'b1, 64'h1, rsp);
+    check(rsp.data == 64'h0000_0000_0000_f0f0, $sformatf(
+          "AMO.H with sign_extend set returned %h, expected the old value zero-extended", rsp.data));
+    memory[line][2][15:0] = 16'h1;
+
+    access_done(3'd1, OpLr, addr_of(line, 1, 4), SizeWord, 1'b0, '0, rsp);
+    check(rsp.data == 64'h0000_0000_0000_0001, $sformatf("LR.W returned %h", rsp.data));
+    access_done(3'd1, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'hffff_fff0, rsp);
+    memory[line][1][63:32] = 32'hffff_fff0;
+    access_done(3'd1, OpLr, addr_of(line, 1, 4), SizeWord, 1'b0, '0, rsp);
+    check(rsp.data == 64'h0000_0000_ffff_fff0, $sformatf(
+          "LR.W with sign_extend clear returned %h", rsp.data));
+    access_done(3'd1, OpLoad, addr_of(line, 1, 4), SizeWord, 1'b1, '0, rsp);
+    check(rsp.data == 64'hffff_ffff_ffff_fff0, $sformatf(
+          "load with sign_extend set returned %h", rsp.data));
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1670,6 +1734,7 @@ module tb_pipe;
     test_way_predict_fill_race();
     test_order_behind_replay();
     test_order_repeated_replay();
+    test_amo_extension();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
