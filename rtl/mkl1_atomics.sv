@@ -20,6 +20,7 @@ module mkl1_atomics
     input logic       rsv_set_valid_i,
     input thread_id_t rsv_set_thread_i,
     input line_addr_t rsv_set_line_i,
+    input logic       rsv_set_lost_i,     // a later write took the LR's reservation at once
     input logic       rsv_write_valid_i,
     input thread_id_t rsv_write_thread_i,
     input line_addr_t rsv_write_line_i,
@@ -57,19 +58,21 @@ module mkl1_atomics
   always_comb begin
     valid_d = valid_q;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      // Line removed, or written by another thread or by its own store
+      // Line removed, or written by another thread
       if (line_removed_valid_i && (line_q[t] == line_removed_i.line)) begin
         valid_d[t] = 1'b0;
       end
-      if (rsv_write_valid_i && (line_q[t] == rsv_write_line_i)) begin
+      if (rsv_write_valid_i && (line_q[t] == rsv_write_line_i)
+          && (32'(thread_sel_t'(rsv_write_thread_i)) != t)) begin
         valid_d[t] = 1'b0;
       end
       // The thread's SC ends its reservation whatever the line
       if (rsv_sc_valid_i && (32'(thread_sel_t'(rsv_sc_thread_i)) == t)) begin
         valid_d[t] = 1'b0;
       end
+      // An LR replaces the thread's reservation, on any line
       if (rsv_set_valid_i && (32'(thread_sel_t'(rsv_set_thread_i)) == t)) begin
-        valid_d[t] = 1'b1;
+        valid_d[t] = !rsv_set_lost_i;
       end
     end
   end
@@ -137,8 +140,7 @@ module mkl1_atomics
     amo_result_o = is_word ? {{32{result[31]}}, result[31:0]} : result;
   end
 
-  // A write clears every reservation on its line, the writer's own included,
-  // so the writer is not needed. Removal events name the line itself.
+  // Removal events name the line itself
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{line_removed_i.set, line_removed_i.way, rsv_write_thread_i, rsv_set_thread_i,
@@ -151,5 +153,22 @@ module mkl1_atomics
   `MKL1_ASSERT(SetThreadInRange, rsv_set_valid_i |-> 32'(rsv_set_thread_i) < NumThreads)
   `MKL1_ASSERT(ScThreadInRange, rsv_sc_valid_i |-> 32'(rsv_sc_thread_i) < NumThreads)
   `MKL1_ASSERT_KNOWN(QueryKnown, rsv_query_valid_o)
+
+`ifndef SYNTHESIS
+  // An LR leaves its thread's reservation on its own line, and only an SC
+  // that holds the reservation on its line writes it
+  thread_sel_t set_sel;
+  thread_sel_t sc_sel;
+
+  assign set_sel = thread_sel_t'(rsv_set_thread_i);
+  assign sc_sel  = thread_sel_t'(rsv_sc_thread_i);
+
+  `MKL1_ASSERT(LrLeavesItsLine,
+               rsv_set_valid_i |=> line_q[$past(set_sel)] == $past(rsv_set_line_i)
+               && valid_q[$past(set_sel)] == !$past(rsv_set_lost_i))
+  `MKL1_ASSERT(ScWritesReservedLine,
+               rsv_sc_valid_i && rsv_write_valid_i && rsv_write_thread_i == rsv_sc_thread_i
+               |-> valid_q[sc_sel] && line_q[sc_sel] == rsv_write_line_i)
+`endif
 
 endmodule

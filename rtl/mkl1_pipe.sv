@@ -119,6 +119,7 @@ module mkl1_pipe
     output logic       rsv_set_valid_o,
     output thread_id_t rsv_set_thread_o,
     output line_addr_t rsv_set_line_o,
+    output logic       rsv_set_lost_o,
     output logic       rsv_sc_valid_o,
     output thread_id_t rsv_sc_thread_o,
     output logic       rsv_write_valid_o,
@@ -730,6 +731,7 @@ module mkl1_pipe
       .miss_hw_i          (miss_o.hw),
       .miss_way_i         (miss_o.way),
       .rsv_write_i        (s2_rsv_write),
+      .rsv_set_i          (s2_rsv_set),
       .sc_live_i          (s2_sc_live),
       .rsv_kept_i         (s2_rsv_kept),
       .rmw_write_i        (main_write_valid),
@@ -936,9 +938,13 @@ module mkl1_pipe
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
 
-  assign rsv_set_valid_o = s2_rsv_kept;
+  // Every LR that completes without the error flag moves its thread's
+  // reservation to its line. A drain of another thread to the line that
+  // started after the LR's read leaves the thread no reservation at all.
+  assign rsv_set_valid_o = s2_rsv_set;
   assign rsv_set_thread_o = s2_q.core.thread;
   assign rsv_set_line_o = s2_line;
+  assign rsv_set_lost_o = !s2_rsv_kept;
 
   // RESERVATION WRITES
   // AMO and SC writes report in their S2, drains when they start.

@@ -932,5 +932,9 @@ module mkl1_pipe_s2
                victim_go |-> !victim_state_i.reserved && !victim_state_i.evicting)
   `MKL1_ASSERT(S2DoomedReplaysAlone,
                kind_i == MainCore && doomed_i |-> outcome == OutReplay && !doom_valid_o)
+  `MKL1_ASSERT(S2LrSetsOnlyWhenDone,
+               rsv_set_valid_o |-> core_live && core_i.op == OpLr && outcome == OutComplete && !rsp_error)
+  `MKL1_ASSERT(S2LrDoneSets,
+               core_live && core_i.op == OpLr && outcome == OutComplete && !rsp_error |-> rsv_set_valid_o)
 
 endmodule

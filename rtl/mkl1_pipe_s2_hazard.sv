@@ -25,6 +25,7 @@ module mkl1_pipe_s2_hazard
     input logic        miss_hw_i,
     input way_idx_t    miss_way_i,
     input logic        rsv_write_i,
+    input logic        rsv_set_i,
     input logic        sc_live_i,
     input logic        rsv_kept_i,
     input logic        rmw_write_i,
@@ -68,6 +69,7 @@ module mkl1_pipe_s2_hazard
     logic        hw;
     way_idx_t    upgrade_way;
     logic        rsv_write;
+    logic        rsv_set;
     logic        sc_live;
     logic        rsv_kept;
     logic        rmw_write;
@@ -108,6 +110,7 @@ module mkl1_pipe_s2_hazard
       prev_q.hw <= miss_valid_i && miss_hw_i;
       prev_q.upgrade_way <= miss_way_i;
       prev_q.rsv_write <= rsv_write_i;
+      prev_q.rsv_set <= rsv_set_i;
       prev_q.sc_live <= sc_live_i;
       prev_q.rsv_kept <= rsv_kept_i;
       prev_q.rmw_write <= rmw_write_i;
@@ -214,18 +217,23 @@ module mkl1_pipe_s2_hazard
   // RESERVATIONS
   // ---------------------------------------------------------------------------
   // Reservation changes of the pass before, on this line or thread. An LR
-  // read its word in S0, so a write of another thread to its line in its S1
-  // or S2 cycle came after the read and leaves it no reservation.
+  // read its word in S0, so a drain of another thread to its line started in
+  // its S1 or S2 cycle came after the read and leaves it no reservation. The
+  // AMO or SC pass ahead of it came before it, and one on its word makes it
+  // replay on the word lock. An SC right behind an LR of its thread sees the
+  // reservation that LR left, whatever it read in S1.
   logic prev_same_thread;
+  logic prev_other_drain;
   logic prev_other_write;
 
   assign prev_same_thread = prev_q.thread == s2_op_i.core.thread;
+  assign prev_other_drain = drained_q && drained_line_q == s2_line_i
+      && drained_thread_q != s2_op_i.core.thread;
   assign prev_other_write = (prev_q.rsv_write && same_line_q && !prev_same_thread)
-      || (drained_q && drained_line_q == s2_line_i && drained_thread_q != s2_op_i.core.thread);
-  assign rsv_lost_o = prev_other_write;
-  assign rsv_valid_o = (s2_result_i.rsv_valid && !prev_other_write
-                        && !(prev_q.sc_live && prev_same_thread))
-                       || (prev_q.rsv_kept && same_line_q && prev_same_thread);
+      || prev_other_drain;
+  assign rsv_lost_o = prev_other_drain;
+  assign rsv_valid_o = prev_q.rsv_set && prev_same_thread ? prev_q.rsv_kept && same_line_q
+      : s2_result_i.rsv_valid && !prev_other_write && !(prev_q.sc_live && prev_same_thread);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

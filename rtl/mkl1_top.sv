@@ -205,6 +205,7 @@ module mkl1_top
   logic rsv_set_valid;
   thread_id_t rsv_set_thread;
   line_addr_t rsv_set_line;
+  logic rsv_set_lost;
   logic rsv_sc_valid;
   thread_id_t rsv_sc_thread;
   logic rsv_write_valid;
@@ -401,6 +402,7 @@ module mkl1_top
     .rsv_set_valid_o          (rsv_set_valid),
     .rsv_set_thread_o         (rsv_set_thread),
     .rsv_set_line_o           (rsv_set_line),
+    .rsv_set_lost_o           (rsv_set_lost),
     .rsv_sc_valid_o           (rsv_sc_valid),
     .rsv_sc_thread_o          (rsv_sc_thread),
     .rsv_write_valid_o        (rsv_write_valid),
@@ -592,6 +594,7 @@ module mkl1_top
     .rsv_set_valid_i     (rsv_set_valid),
     .rsv_set_thread_i    (rsv_set_thread),
     .rsv_set_line_i      (rsv_set_line),
+    .rsv_set_lost_i      (rsv_set_lost),
     .rsv_sc_valid_i      (rsv_sc_valid),
     .rsv_sc_thread_i     (rsv_sc_thread),
     .rsv_write_valid_i   (rsv_write_valid),

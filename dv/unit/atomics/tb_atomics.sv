@@ -10,6 +10,7 @@ module tb_atomics;
   logic set_valid;
   thread_id_t set_thread;
   line_addr_t set_line;
+  logic set_lost;
   logic write_valid;
   thread_id_t write_thread;
   line_addr_t write_line;
@@ -34,6 +35,7 @@ module tb_atomics;
       .rsv_set_valid_i(set_valid),
       .rsv_set_thread_i(set_thread),
       .rsv_set_line_i(set_line),
+      .rsv_set_lost_i(set_lost),
       .rsv_write_valid_i(write_valid),
       .rsv_write_thread_i(write_thread),
       .rsv_write_line_i(write_line),
@@ -81,6 +83,7 @@ module tb_atomics;
     set_valid = 1'b0;
     set_thread = '0;
     set_line = '0;
+    set_lost = 1'b0;
     write_valid = 1'b0;
     write_thread = '0;
     write_line = '0;
@@ -246,7 +249,13 @@ module tb_atomics;
     write_line   = LineA;
     step();
     no_events();
-    query(2, LineA, 0, "own store to the line clears it");
+    query(2, LineA, 1, "own store or AMO to the line keeps it");
+    write_valid  = 1'b1;
+    write_thread = thread_id_t'(3);
+    write_line   = LineA;
+    step();
+    no_events();
+    query(2, LineA, 0, "then another thread's write clears it");
 
     set_valid  = 1'b1;
     set_thread = thread_id_t'(3);
@@ -273,6 +282,29 @@ module tb_atomics;
     no_events();
     query(5, LineA, 0, "a new LR moves the reservation");
     query(5, LineB, 1, "to the new line");
+
+    // An LR whose reservation a later write took at once still ends the
+    // thread's earlier one
+    set_valid  = 1'b1;
+    set_thread = thread_id_t'(6);
+    set_line   = LineA;
+    step();
+    set_line = LineB;
+    set_lost = 1'b1;
+    query(6, LineA, 1, "reservation on A before the LR of B lands");
+    step();
+    no_events();
+    query(6, LineA, 0, "an LR of B that lost B ends the reservation on A");
+    query(6, LineB, 0, "and holds none on B");
+    set_valid  = 1'b1;
+    set_thread = thread_id_t'(6);
+    set_line   = LineB;
+    write_valid  = 1'b1;
+    write_thread = thread_id_t'(1);
+    write_line   = LineB;
+    step();
+    no_events();
+    query(6, LineB, 1, "a write in the LR's own cycle and not marked lost leaves the LR's reservation");
   endtask
 
   task automatic reservation_random(int cycles);
@@ -298,6 +330,7 @@ module tb_atomics;
         set_valid  = 1'b1;
         set_thread = thread_id_t'($urandom_range(NumThreads - 1));
         set_line   = pool[$urandom_range(2)];
+        set_lost   = $urandom_range(99) < 20;
       end
       if ($urandom_range(99) < 20) begin
         write_valid  = 1'b1;
@@ -308,16 +341,22 @@ module tb_atomics;
         sc_valid  = 1'b1;
         sc_thread = thread_id_t'($urandom_range(NumThreads - 1));
       end
+      // The pipeline reports a thread's SC write only for an SC that holds
+      // its reservation on the line
+      if (sc_valid && write_valid && write_thread == sc_thread) begin
+        if (model_valid[sc_thread]) write_line = model_line[sc_thread];
+        else write_thread = thread_id_t'((int'(sc_thread) + 1) % NumThreads);
+      end
       if ($urandom_range(99) < 10) begin
         removed_valid = 1'b1;
         removed.line  = pool[$urandom_range(2)];
       end
       for (int t = 0; t < int'(NumThreads); t++) begin
         if (removed_valid && model_line[t] == removed.line) model_valid[t] = 0;
-        if (write_valid && model_line[t] == write_line) model_valid[t] = 0;
+        if (write_valid && int'(write_thread) != t && model_line[t] == write_line) model_valid[t] = 0;
         if (sc_valid && int'(sc_thread) == t) model_valid[t] = 0;
         if (set_valid && int'(set_thread) == t) begin
-          model_valid[t] = 1;
+          model_valid[t] = !set_lost;
           model_line[t]  = set_line;
         end
       end

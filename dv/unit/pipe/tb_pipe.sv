@@ -53,7 +53,7 @@ module tb_pipe;
   line_data_t snp_line;
   line_poison_t snp_poison;
   line_ref_t line_removed;
-  logic rsv_set_valid, rsv_sc_valid, rsv_write_valid;
+  logic rsv_set_valid, rsv_set_lost, rsv_sc_valid, rsv_write_valid;
   thread_id_t rsv_set_thread, rsv_sc_thread, rsv_write_thread, rsv_query_thread;
   line_addr_t rsv_set_line, rsv_write_line, rsv_query_line;
   amo_e  amo_op;
@@ -86,7 +86,8 @@ module tb_pipe;
   logic prefetch_drop;
   logic pf_giveback_valid;
   pf_req_t pf_giveback;
-  logic rsv_query_valid = 1'b0;
+  logic rsv_query_valid;
+  logic rsv_query_force = 1'b0;  // an SC sees a reservation whatever the table holds
   logic snp_lookup_valid = 1'b0;
   logic snp_data_valid = 1'b0;
   snp_req_t snp_req = '0;
@@ -220,6 +221,7 @@ module tb_pipe;
       .rsv_set_valid_o          (rsv_set_valid),
       .rsv_set_thread_o         (rsv_set_thread),
       .rsv_set_line_o           (rsv_set_line),
+      .rsv_set_lost_o           (rsv_set_lost),
       .rsv_sc_valid_o           (rsv_sc_valid),
       .rsv_sc_thread_o          (rsv_sc_thread),
       .rsv_write_valid_o        (rsv_write_valid),
@@ -1011,9 +1013,9 @@ module tb_pipe;
     // SC upgrade miss, software prefetch miss, CBO, FENCE and a plain hit
     line = {30'h0806, 6'd0, 6'd52};
     install(line, 3'd2, MesiS);
-    rsv_query_valid = 1'b1;
+    rsv_query_force = 1'b1;
     demand(3'd7, OpSc, addr_of(line, 0, 0), 64'h44, rsp, seen);
-    rsv_query_valid = 1'b0;
+    rsv_query_force = 1'b0;
     check(seen.miss && seen.record.kind == MissSc, "SC on an S line did not upgrade");
     check(!seen.trained, "SC trained");
 
@@ -1111,9 +1113,9 @@ module tb_pipe;
     check_trained(seen, 3'd1, line, 1'b1, "AMO upgrade of a prefetched line");
     line = {30'h0893, 6'd0, 6'd54};
     install(line, 3'd4, MesiS, 1'b1);
-    rsv_query_valid = 1'b1;
+    rsv_query_force = 1'b1;
     demand(3'd2, OpSc, addr_of(line, 0, 0), 64'h99, rsp, seen);
-    rsv_query_valid = 1'b0;
+    rsv_query_force = 1'b0;
     check(seen.miss && seen.record.upgrade && !seen.useful && !seen.trained,
           "SC on a prefetched S line used the fill or trained");
     demand(3'd5, OpLoad, addr_of(line, 3, 0), '0, rsp, seen);
@@ -1708,6 +1710,205 @@ module tb_pipe;
           "load with sign_extend set returned %h", rsp.data));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // RESERVATIONS OF LR
+  // ---------------------------------------------------------------------------
+  // A reservation table kept from the pipeline's events by the rules of the
+  // interface (Memory ordering). It answers the S1 query of an SC.
+  logic       rsv_model_valid[Threads];
+  line_addr_t rsv_model_line [Threads];
+
+  initial for (int thread = 0; thread < Threads; thread++) rsv_model_valid[thread] = 1'b0;
+
+  always_comb rsv_query_valid = rsv_query_force || (rsv_model_valid[rsv_query_thread]
+      && rsv_model_line[rsv_query_thread] == rsv_query_line);
+
+  always @(posedge clk) begin
+    for (int thread = 0; thread < Threads; thread++) begin
+      if (line_removed_valid && rsv_model_line[thread] == line_removed.line) begin
+        rsv_model_valid[thread] <= 1'b0;
+      end
+      if (rsv_write_valid && rsv_write_thread != thread_id_t'(thread)
+          && rsv_model_line[thread] == rsv_write_line) begin
+        rsv_model_valid[thread] <= 1'b0;
+      end
+      if (rsv_sc_valid && rsv_sc_thread == thread_id_t'(thread)) rsv_model_valid[thread] <= 1'b0;
+      if (rsv_set_valid && rsv_set_thread == thread_id_t'(thread)) begin
+        rsv_model_valid[thread] <= !rsv_set_lost;
+        rsv_model_line[thread]  <= rsv_set_line;
+      end
+    end
+  end
+
+  typedef struct {
+    thread_id_t thread;
+    op_e        op;
+    paddr_t     addr;
+    word_t      data;
+  } burst_t;
+
+  logic burst_drain_in_s1;
+
+  // Requests offered in back-to-back cycles, each taken as soon as ready is
+  // high, with their outcomes in order. The drain, when given, is offered in
+  // the cycle after the request at drain_after is taken.
+  task automatic burst(burst_t reqs[$], int drain_after, sb_drain_t drain_req,
+                       output core_rsp_t rsps[$], output logic drain_in_s1);
+    int taken;
+    int last_taken;
+    taken = 0;
+    rsps.delete();
+    burst_drain_in_s1 = 1'b0;
+    fork
+      begin
+        while (taken < reqs.size()) begin
+          @(negedge clk);
+          core_req = '0;
+          core_req.thread = reqs[taken].thread;
+          core_req.op = reqs[taken].op;
+          core_req.size = SizeDouble;
+          core_req.offset = reqs[taken].addr[11:0];
+          core_req.data = reqs[taken].data;
+          core_ppn = reqs[taken].addr[47:12];
+          core_req_valid = 1'b1;
+          #1;
+          if (core_ready) begin
+            check(taken == 0 || cycle == last_taken + 1, $sformatf(
+                  "burst: request %0d taken at %0d, not right behind the one before", taken, cycle));
+            last_taken = cycle;
+            if (taken == drain_after) begin
+              fork
+                begin
+                  @(negedge clk);
+                  drain = drain_req;
+                  drain_valid = 1'b1;
+                  #1;
+                  burst_drain_in_s1 = drain_ready;
+                  @(negedge clk);
+                  drain_valid = 1'b0;
+                end
+              join_none
+            end
+            taken++;
+          end
+        end
+        @(negedge clk);
+        core_req_valid = 1'b0;
+      end
+      begin
+        while (rsps.size() < reqs.size()) begin
+          @(negedge clk);
+          if (core_rsp_valid) rsps.push_back(core_rsp);
+        end
+      end
+    join
+    repeat (4) @(negedge clk);
+    drain_in_s1 = burst_drain_in_s1;
+  endtask
+
+  task automatic expect_outcomes(core_rsp_t rsps[$], word_t data[$], string what);
+    for (int index = 0; index < data.size(); index++) begin
+      check(rsps[index].outcome == OutComplete && !rsps[index].error && rsps[index].data == data[index],
+            $sformatf("%s: request %0d gave %s, data %0h, expected complete with %0h", what, index,
+                      rsps[index].outcome.name(), rsps[index].data, data[index]));
+    end
+  endtask
+
+  // An LR that completes without the error flag leaves its thread exactly
+  // one reservation, on its own line, unless a drain of another thread to
+  // that line started after the LR read its word.
+  task automatic test_lr_replaces_reservation();
+    line_addr_t line_a, line_b;
+    burst_t reqs[$];
+    core_rsp_t rsps[$];
+    logic drain_in_s1;
+    sb_drain_t drain_req;
+    line_a = {30'h0c50, 6'd0, 6'd13};
+    line_b = {30'h0c51, 6'd0, 6'd13};
+    install(line_a, 3'd0, MesiE);
+    install(line_b, 3'd1, MesiM);
+    drain_req = '0;
+
+    // Case B: LR of B and SC to A in back-to-back cycles
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}, '{3'd6, OpSc, addr_of(line_a, 0, 0), 64'h5}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][0], 64'd1}, "SC to A right behind an LR of B");
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}, '{3'd6, OpSc, addr_of(line_a, 1, 0), 64'h6}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_a][0], 64'd0}, "SC to A right behind an LR of A");
+    memory[line_a][1] = 64'h6;
+
+    // Case A: an AMO of another thread to B one pass ahead of the LR of B
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd1, OpAmo, addr_of(line_b, 3, 0), 64'h77}, '{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][3], memory[line_b][0]}, "AMO of B, then LR of B");
+    memory[line_b][3] = 64'h77;
+    reqs = '{'{3'd6, OpSc, addr_of(line_a, 0, 0), 64'h8}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd1}, "SC to A after an LR of B behind another thread's AMO of B");
+
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd1, OpAmo, addr_of(line_b, 3, 0), 64'h78}, '{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    memory[line_b][3] = 64'h78;
+    reqs = '{'{3'd6, OpSc, addr_of(line_b, 4, 0), 64'h9}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd0}, "SC to B after an LR of B behind another thread's AMO of B");
+    memory[line_b][4] = 64'h9;
+
+    // A drain of another thread to B that starts in the S1 cycle of the LR
+    // of B came after the LR's read, so the thread is left no reservation
+    drain_req.thread = 3'd3;
+    drain_req.line = line_b;
+    drain_req.word = 3'd5;
+    drain_req.way = 3'd1;
+    drain_req.data = 64'h0102_0304_0506_0708;
+    drain_req.mask = 8'hff;
+    for (int sc_line = 0; sc_line < 2; sc_line++) begin
+      reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+      burst(reqs, 0, drain_req, rsps, drain_in_s1);
+      check(drain_in_s1, "drain did not start in the S1 cycle of the LR");
+      memory[line_b][5] = drain_req.data;
+      expect_outcomes(rsps, '{memory[line_b][0]}, "LR of B beside a drain of B");
+      reqs = '{'{3'd6, OpSc, addr_of(sc_line == 0 ? line_a : line_b, 6, 0), 64'ha}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      expect_outcomes(rsps, '{64'd1}, $sformatf("SC to %s after an LR of B that lost B to a drain",
+                                                sc_line == 0 ? "A" : "B"));
+    end
+
+    // The thread's own AMO of the reserved line leaves the reservation
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpAmo, addr_of(line_b, 7, 0), 64'h33}, '{3'd6, OpSc, addr_of(line_b, 6, 0), 64'hb}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][7], 64'd0}, "SC right behind its thread's AMO of the line");
+    memory[line_b][7] = 64'h33;
+    memory[line_b][6] = 64'hb;
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpAmo, addr_of(line_b, 7, 0), 64'h34}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    memory[line_b][7] = 64'h34;
+    reqs = '{'{3'd6, OpSc, addr_of(line_b, 6, 0), 64'hc}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd0}, "SC after its thread's AMO of the line");
+    memory[line_b][6] = 64'hc;
+
+    // Words written by SC and AMO above
+    for (int word = 0; word < 8; word++) begin
+      reqs = '{'{3'd0, OpLoad, addr_of(line_b, word, 0), '0}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      expect_outcomes(rsps, '{memory[line_b][word]}, $sformatf("load of word %0d of B", word));
+    end
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1735,6 +1936,7 @@ module tb_pipe;
     test_order_behind_replay();
     test_order_repeated_replay();
     test_amo_extension();
+    test_lr_replaces_reservation();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
