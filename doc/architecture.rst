@@ -298,8 +298,12 @@ Hazards
   cycle of the pass behind, so that pass matches it in its own S2, from the
   registered line and miss of the pass ahead. This holds whatever way the
   miss ahead reserved, including under disjoint partition masks.
-- When a request parks or replays, every younger request of its thread in S0
-  or S1 replays.
+- When a request that was not doomed parks or replays, every request of its
+  thread in S0 or S1 is doomed and replays, and so is one taken in the cycle
+  in which the outcome is shown. A doomed pass dooms nothing, because the
+  core saw the outcome that doomed it before it could re-issue, so a core
+  that re-issues in the cycle after each outcome is never replayed by the
+  passes that it has already discarded.
 - A core access replays when the pass one cycle ahead of it, on its set,
   wrote the state of its hit way, filled its missing line, or wrote or chose
   for an upgrade the way it would reserve. A miss that joins the miss ahead
@@ -602,8 +606,13 @@ Atomics
 -------
 
 LR, SC and AMOs wait until the thread's store buffer is empty. An LR is a load
-that asks for a shared copy on a miss and sets the thread's reservation on the
-line. After an LR completes, its line is held in the thread's LR hold until
+that asks for a shared copy on a miss and moves the thread's reservation to
+the line when it completes without the error flag. The AMO or SC pass one
+cycle ahead of the LR is ordered before it, so it leaves the LR's reservation,
+while a drain of another thread to the line that starts in the LR's S1 or S2
+cycle came after the LR's read and leaves the thread no reservation. An SC
+right behind an LR of its thread takes the reservation that the LR left
+rather than the one its S1 query read. After an LR completes, its line is held in the thread's LR hold until
 the thread's next SC or LR, or for 16 cycles. An SC with its reservation
 standing on a line in S upgrades it with CleanUnique, and the thread parks
 meanwhile. An AMO or SC reads the word

@@ -316,10 +316,13 @@ thread to another.
 - LR, SC and AMOs wait for the thread's store buffer to drain, and nothing
   younger of the thread takes effect before them, so they act with both
   acquire and release ordering.
-- An SC succeeds only if the thread holds a reservation on the line. An LR sets
-  it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
-  maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC. SnpShared does not clear it. An
+- An SC succeeds only if the thread holds a reservation on the line. An LR
+  that completes without the error flag moves the thread's reservation to its
+  own line, so an SC is paired with the latest such LR of its thread. The
+  reservation is cleared by a SnpUnique to the line, by the line's eviction,
+  sweep or maintenance, by any write to the line from another thread (store,
+  AMO or successful SC), and by the thread's own SC. The thread's own stores
+  and AMOs leave it, and SnpShared does not clear it. An
   LR that completes with the error flag (misaligned, or a double-bit error)
   sets no reservation and leaves the thread's reservation as it was, whether
   that is on the LR's own line or on another. A later SC to the reserved line

@@ -181,11 +181,18 @@ the queue has room ready is never low for more than three cycles in a row.
    * - ``rsv_set_valid_o``, ``rsv_set_thread_o``, ``rsv_set_line_o``
      - out
      - ``thread_id_t``, ``line_addr_t``
-     - S2 event: an LR completed with its line present
+     - S2 event: an LR completed without the error flag. The thread's
+       reservation moves to the line, whatever line it was on.
+   * - ``rsv_set_lost_o``
+     - out
+     - logic
+     - with ``rsv_set_valid_o``: a drain of another thread to the line started
+       after the LR read its word, so the thread is left no reservation
    * - ``rsv_write_valid_o``, ``rsv_write_thread_o``, ``rsv_write_line_o``
      - out
      - ``thread_id_t``, ``line_addr_t``
-     - S2 event: a write to the line by this thread (drain, AMO, SC)
+     - S2 event: a write to the line by this thread (drain, AMO, SC). The
+       other threads' reservations on the line clear.
    * - ``rsv_query_thread_o``, ``rsv_query_line_o``, ``rsv_query_valid_i``
      - out, in
      - ``thread_id_t``, ``line_addr_t``, logic
@@ -766,8 +773,9 @@ These were settled while the units were joined at the top.
   in S2 with ``ParkConfig``.
 - The pipeline takes ``wake_i`` from thread control. A request of a thread
   that waits for its wake, up to and including the wake cycle, or that is
-  taken in the cycle the thread's replay is shown, replays. The re-issue is
-  the thread's first request after the wake.
+  taken in the cycle in which a replay of the thread by a pass that was not
+  doomed is shown, replays. The re-issue is the thread's first request after
+  the wake.
 - ``rsv_sc_valid_o`` and ``rsv_sc_thread_o`` of the pipeline pulse for every
   SC that completes in S2. The atomics unit ends that thread's reservation.
   ``line_removed`` fires only when a line leaves the array, so SnpShared

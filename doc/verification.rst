@@ -786,7 +786,11 @@ miss queues and MSHRs  ``mshr_full``, ``mshr_small``, ``mshr_full_short_age``, `
 store buffer           ``store_buffer_full``, ``store_buffer_full_seed7``, ``store_buffer_small``: directed
                        cases, then random traffic against a queue model
 pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs and misses with behavioural
-                       neighbours, LRs completing with the error flag, the prefetch rules below, the way
+                       neighbours, LRs completing with the error flag, a core that re-issues at the earliest
+                       cycle behind a victim replay and a repeated evicting-line replay, the extension of AMO
+                       results, LRs moving their thread's reservation (an SC right behind an LR, an AMO one
+                       pass ahead, a drain in the LR's S1 cycle, the thread's own AMO), the prefetch rules
+                       below, the way
                        prediction's masks (aliased partial tags, copy parity errors on a tag and a parity bit,
                        a refill, the control bit, loads one to four cycles behind a fill), and the arbiter
                        against a cycle model with the prefetch wait of two cycles, an eviction read ahead of a
@@ -794,7 +798,8 @@ pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs
                        in four, three low cycles at most, deferred turns seen)
 coherence and fill     ``coherence_links``: link handshakes, snoops, held lines, buffers, starvation, reset
                        under traffic, poison and word locks, then a random phase
-atomics                ``atomics_seed1``: the reservation rules and every AMO function against a reference
+atomics                ``atomics_seed1``: the reservation rules (an LR whose reservation was lost at once,
+                       the writer's own reservation kept) and every AMO function against a reference
 replacement            ``replace_full``, ``replace_small``, ``replace_no_partition``: tree-PLRU against a
                        sequential walk, with and without partitioning
 registers              ``apb_prefetch_ctrl``, ``apb_prefetch_ctrl_off``, ``err_prefetch_counters``:
@@ -1118,8 +1123,8 @@ property                     statement
 ``CreditsInLimit``         each granted count within its free entries, those within capacity (4, 4 beats, 4)
 ``OutcomeOnTime``          an outcome exactly three cycles after each taken request, for its thread, and at no
                            other time
-``OutcomeOrder``           after a park or replay every request of its thread taken since the stopped one
-                           replays, one taken in that cycle included
+``OutcomeOrder``           after a park, or a replay not itself bound by this rule, every request of its
+                           thread taken since the stopped one replays, one taken in that cycle included
 ``OneWriter``              a valid way holding the watched line means the home granted it, and E or M there
                            that it granted E or M
 ``DirtyKept``              a dirty copy of the watched line here (M without a WriteClean copy, or data a
