@@ -1045,7 +1045,7 @@ task                         depth      engine  start     properties or covers
 ``credits_in``               18         bmc3    reset     ``CreditsInKept``
 ``credits_limit``            18         bmc3    reset     ``CreditsInLimit``
 ``outcome``                  unbounded  pdr     reset     ``OutcomeOnTime``
-``outcome_order``            unbounded  pdr     reset     ``OutcomeOrder``
+``outcome_order``            unbounded  pdr     reset     ``OutcomeOrder``, ``DoomOnlyBound``
 ``one_writer``               16         bmc3    reset     ``OneWriter``
 ``side_write``               18         bmc3    reset     ``SideWriteSparesRmw``
 ``word_lock``                16         bmc3    reset     ``SideWriteOwnsLine``, ``DataPassUnlocked``
@@ -1125,6 +1125,7 @@ property                     statement
                            other time
 ``OutcomeOrder``           after a park, or a replay not itself bound by this rule, every request of its
                            thread taken since the stopped one replays, one taken in that cycle included
+``DoomOnlyBound``          the pipeline dooms only a request that ``OutcomeOrder`` binds
 ``OneWriter``              a valid way holding the watched line means the home granted it, and E or M there
                            that it granted E or M
 ``DirtyKept``              a dirty copy of the watched line here (M without a WriteClean copy, or data a

@@ -351,6 +351,8 @@ module mkl1_props
   logic   [  MaxThreads-1:0]                   new_epoch;
   logic                                        order_bound;  // the outcome must be a replay
   logic                                        order_kept;
+  logic                                        doomed_q;  // the pass shown now was doomed in S2
+  logic                                        doom_bound;
 
   always_comb begin
     for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
@@ -395,6 +397,18 @@ module mkl1_props
   end
 
   assign order_kept = !order_bound || core_rsp_i.outcome == OutReplay;
+
+  // The pipeline dooms a pass only where the rule binds it, so a re-issue at
+  // the earliest cycle is never replayed by a following replay.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doomed_q <= 1'b0;
+    end else begin
+      doomed_q <= u_pipe.s2_q.kind == MainCore && u_pipe.s2_doomed_q;
+    end
+  end
+
+  assign doom_bound = !doomed_q || order_bound;
 
   assign outcome_on_time = core_rsp_valid_i == taken_q[OutcomeDelay-1] &&
       (!core_rsp_valid_i || core_rsp_i.thread == taken_thread_q[OutcomeDelay-1]);
@@ -997,6 +1011,7 @@ module mkl1_props
       if (Groups[5]) CreditsInLimit : assert (rsp_within && dat_within && snp_within);
       if (Groups[6]) OutcomeOnTime : assert (outcome_on_time);
       if (Groups[7]) OutcomeOrder : assert (order_kept);
+      if (Groups[7]) DoomOnlyBound : assert (doom_bound);
       if (Groups[8]) OneWriter : assert (!beyond_grant);
       if (Groups[9]) DirtyKept : assert (dirty_kept);
       if (Groups[10]) DirtyOnce : assert (!dirty_twice);
@@ -1036,6 +1051,7 @@ module mkl1_props
       (core_req_i.thread, OutcomeDelay))
   `MKL1_ASSERT(OutcomeOnlyWhenTaken, core_rsp_valid_i |-> taken_q[OutcomeDelay-1])
   `MKL1_ASSERT(OutcomeOrder, order_kept)
+  `MKL1_ASSERT(DoomOnlyBound, doom_bound)
   `MKL1_ASSERT(OneWriter, !beyond_grant)
   `MKL1_ASSERT(DirtyKept, dirty_kept)
   `MKL1_ASSERT(DirtyOnce, !dirty_twice)
