@@ -787,7 +787,8 @@ store buffer           ``store_buffer_full``, ``store_buffer_full_seed7``, ``sto
                        cases, then random traffic against a queue model
 pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs and misses with behavioural
                        neighbours, LRs completing with the error flag, a core that re-issues at the earliest
-                       cycle behind a victim replay and a repeated evicting-line replay, the extension of AMO
+                       cycle behind a victim replay, a repeated evicting-line replay and in eight threads of
+                       loads, stores, AMOs and FENCEs, the extension of AMO
                        results, LRs moving their thread's reservation (an SC right behind an LR, an AMO one
                        pass ahead, a drain in the LR's S1 cycle, the thread's own AMO), the prefetch rules
                        below, the way

@@ -1646,6 +1646,148 @@ module tb_pipe;
              done_cycle - snooped);
   endtask
 
+  // Eight threads at once, one request a cycle, each held to the rules of
+  // run_program. A thread that has just stopped re-issues first, in the next
+  // cycle, and otherwise a thread keeps the slot for three cycles in four
+  // while it may offer, so its requests often follow each other. The AMOs' word locks
+  // and the stores that make an E line M replay the passes behind them, so
+  // the threads stop often and re-issue at the earliest cycle.
+  step_t mix_steps[Threads][$];
+
+  task automatic run_threads(int limit, string what, output int stops, output int behind_following);
+    taken_t flight[Threads][$];
+    int next[Threads];
+    int epoch[Threads];
+    int completed[Threads];
+    logic reissue_due[Threads];
+    int start, turn, open;
+    stops = 0;
+    behind_following = 0;
+    turn = 0;
+    open = 0;
+    start = cycle;
+    for (int t = 0; t < Threads; t++) begin
+      next[t] = 0;
+      epoch[t] = 0;
+      completed[t] = 0;
+      reissue_due[t] = 1'b0;
+      if (mix_steps[t].size() > 0) open++;
+    end
+    while (open > 0 && cycle - start < limit) begin
+      int chosen;
+      int taken_now;
+      @(negedge clk);
+
+      // This cycle's request, from what was seen before this cycle
+      chosen = -1;
+      for (int t = 0; t < Threads; t++) begin
+        if (chosen < 0 && reissue_due[t] && flight[t].size() < 3) chosen = t;
+      end
+      for (int k = 0; k < Threads; k++) begin
+        int t;
+        t = (turn + k) % Threads;
+        if (chosen < 0 && next[t] < mix_steps[t].size() && flight[t].size() < 3) chosen = t;
+      end
+      core_req_valid = chosen >= 0;
+      if (chosen >= 0) begin
+        step_t step;
+        step = mix_steps[chosen][next[chosen]];
+        core_req = '0;
+        core_req.thread = thread_id_t'(chosen);
+        core_req.op = step.op;
+        core_req.size = step.size;
+        core_req.offset = step.addr[11:0];
+        core_req.data = step.data << (8 * step.addr[2:0]);
+        core_req.mask = step.op == OpStore ? size_mask(step.size, step.addr[2:0]) : '0;
+        core_ppn = step.addr[47:12];
+      end
+      #1;
+      taken_now = chosen >= 0 && core_ready ? chosen : -1;
+      if (taken_now >= 0) begin
+        flight[chosen].push_back('{index: next[chosen], epoch: epoch[chosen], taken: cycle});
+        next[chosen]++;
+        reissue_due[chosen] = 1'b0;
+        turn = $urandom % 4 == 0 ? (chosen + 1) % Threads : chosen;
+      end
+
+      // This cycle's outcome
+      if (core_rsp_valid) begin
+        int t;
+        taken_t done;
+        t = int'(core_rsp.thread);
+        check(flight[t].size() > 0, $sformatf("%s: outcome with nothing of thread %0d in flight",
+                                              what, t));
+        if (flight[t].size() > 0) begin
+          done = flight[t].pop_front();
+          check(done.taken + 3 == cycle, $sformatf(
+                "%s: thread %0d outcome of a request taken at %0d seen at %0d", what, t, done.taken,
+                cycle));
+          if (done.epoch != epoch[t]) begin
+            check(core_rsp.outcome == OutReplay, $sformatf(
+                  "%s: thread %0d step %0d taken at %0d, before the core saw an older stop, got %s",
+                  what, t, done.index, done.taken, core_rsp.outcome.name()));
+            if (taken_now == t) behind_following++;
+          end else if (core_rsp.outcome == OutComplete) begin
+            check(done.index == completed[t], $sformatf(
+                  "%s: thread %0d step %0d completed while step %0d was the oldest open", what, t,
+                  done.index, completed[t]));
+            completed[t]++;
+            if (completed[t] == mix_steps[t].size()) open--;
+          end else begin
+            stops++;
+            epoch[t]++;
+            next[t] = done.index;
+            reissue_due[t] = 1'b1;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      check(completed[t] == mix_steps[t].size(), $sformatf(
+            "%s: thread %0d completed %0d of %0d steps in %0d cycles", what, t, completed[t],
+            mix_steps[t].size(), limit));
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic test_order_threads();
+    line_addr_t lines[4];
+    int stops, behind_following;
+    lines[0] = {30'h0c60, 6'd0, 6'd14};
+    lines[1] = {30'h0c61, 6'd0, 6'd14};
+    lines[2] = {30'h0c62, 6'd0, 6'd15};
+    lines[3] = {30'h0c63, 6'd0, 6'd15};
+    for (int index = 0; index < 4; index++) install(lines[index], way_idx_t'(index), MesiE);
+    for (int t = 0; t < Threads; t++) begin
+      mix_steps[t].delete();
+      for (int step = 0; step < 40; step++) begin
+        int pick;
+        step_t next_step;
+        pick = $urandom % 20;
+        next_step.addr = addr_of(lines[$urandom % 4], $urandom % 2, 0);
+        next_step.size = SizeDouble;
+        next_step.data = {$urandom, $urandom};
+        if (pick < 9) next_step.op = OpLoad;
+        else if (pick < 15) next_step.op = OpStore;
+        else if (pick < 18) next_step.op = OpAmo;
+        else next_step.op = OpFence;
+        if (next_step.op == OpStore && pick % 2 == 0) begin
+          next_step.size = SizeByte;
+          next_step.addr[2:0] = 3'($urandom);
+        end
+        mix_steps[t].push_back(next_step);
+      end
+    end
+    run_threads(3000, "eight threads", stops, behind_following);
+    check(stops >= 10 && behind_following >= 1, $sformatf(
+          "eight threads: %0d stops and %0d requests taken in the cycle of a following replay of their thread",
+          stops, behind_following));
+    $display("eight threads: %0d stops, %0d requests taken in the cycle of a following replay of their thread",
+             stops, behind_following);
+  endtask
+
   // ---------------------------------------------------------------------------
   // AMO RESULT EXTENSION
   // ---------------------------------------------------------------------------
@@ -1935,6 +2077,7 @@ module tb_pipe;
     test_way_predict_fill_race();
     test_order_behind_replay();
     test_order_repeated_replay();
+    test_order_threads();
     test_amo_extension();
     test_lr_replaces_reservation();
     repeat (5) @(posedge clk);
