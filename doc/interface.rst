@@ -283,14 +283,19 @@ backpressure on outcomes.
      - the request had no effect and is re-issued. The core re-issues it, and
        then its younger requests, in program order.
 
-When a request parks or replays, every younger request of the same thread
-that is already in the pipeline replays, so the core re-issues them in order.
-A request of the thread taken in the cycle in which a park or replay outcome
-of that thread is presented also replays, and so does every request of a
-parked thread taken up to and including the cycle of its wake. The parked
-request may be re-issued from the cycle after the wake, and a replayed one
-from the cycle after its outcome. The re-issue of a replayed request that is
-younger than a parked one waits for the wake.
+A request that parks, or that replays other than as a following replay,
+stops its thread. Every request of the thread taken after the stopped request,
+up to and including the cycle in which the stopped request's outcome is
+presented, gets a following replay, and so does every request of a parked
+thread taken after that cycle, up to and including the cycle of its wake. The
+core re-issues them in order. A following replay stops nothing, so a request
+taken in the cycle in which a following replay is presented does not replay
+because of it. The parked request may be re-issued from the cycle after the
+wake, and a replayed one from the cycle after its outcome. The re-issue of a
+replayed request that is younger than a parked one waits for the wake. A core
+that re-issues every replayed request at the earliest allowed cycle is
+therefore never held back by the following replays of the requests that it
+has already discarded.
 
 Each park is followed by exactly one wake of its thread. The wake bit is never
 set before the cycle in which the park outcome is presented, and may be set in
@@ -339,11 +344,13 @@ thread to another.
 - LR, SC and AMOs wait for the thread's store buffer to drain, and nothing
   younger of the thread takes effect before them, so they act with both
   acquire and release ordering.
-- An SC succeeds only if the thread holds a reservation on the line. An LR sets
-  it. It is cleared by a SnpUnique to the line, by the line's eviction, sweep or
-  maintenance, by any write to the line from another thread (store, AMO or
-  successful SC), and by the thread's own SC, misaligned or not. SnpShared
-  does not clear it. An
+- An SC succeeds only if the thread holds a reservation on the line. An LR
+  that completes without the error flag moves the thread's reservation to its
+  own line, so an SC is paired with the latest such LR of its thread. The
+  reservation is cleared by a SnpUnique to the line, by the line's eviction,
+  sweep or maintenance, by any write to the line from another thread (store,
+  AMO or successful SC), and by the thread's own SC, misaligned or not. The
+  thread's own stores and AMOs leave it, and SnpShared does not clear it. An
   LR that completes with the error flag (misaligned, or a double-bit error)
   sets no reservation and leaves the thread's reservation as it was, whether
   that is on the LR's own line or on another. A later SC to the reserved line

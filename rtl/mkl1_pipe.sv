@@ -119,6 +119,7 @@ module mkl1_pipe
     output logic       rsv_set_valid_o,
     output thread_id_t rsv_set_thread_o,
     output line_addr_t rsv_set_line_o,
+    output logic       rsv_set_lost_o,
     output logic       rsv_sc_valid_o,
     output thread_id_t rsv_sc_thread_o,
     output logic       rsv_write_valid_o,
@@ -310,6 +311,7 @@ module mkl1_pipe
       .s2_line_i         (s2_line),
       .outcome_valid_i   (outcome_valid_o),
       .outcome_i         (outcome_o),
+      .outcome_doomed_i  (s2_doomed_q),
       .wake_i            (wake_i),
       .accept_doomed_o   (accept_doomed),
       .s0_op_o           (s0_op),
@@ -729,6 +731,7 @@ module mkl1_pipe
       .miss_hw_i          (miss_o.hw),
       .miss_way_i         (miss_o.way),
       .rsv_write_i        (s2_rsv_write),
+      .rsv_set_i          (s2_rsv_set),
       .sc_live_i          (s2_sc_live),
       .rsv_kept_i         (s2_rsv_kept),
       .rmw_write_i        (main_write_valid),
@@ -935,9 +938,13 @@ module mkl1_pipe
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
 
-  assign rsv_set_valid_o = s2_rsv_kept;
+  // Every LR that completes without the error flag moves its thread's
+  // reservation to its line. A drain of another thread to the line that
+  // started after the LR's read leaves the thread no reservation at all.
+  assign rsv_set_valid_o = s2_rsv_set;
   assign rsv_set_thread_o = s2_q.core.thread;
   assign rsv_set_line_o = s2_line;
+  assign rsv_set_lost_o = !s2_rsv_kept;
 
   // RESERVATION WRITES
   // AMO and SC writes report in their S2, drains when they start.
@@ -1068,5 +1075,35 @@ module mkl1_pipe
   `MKL1_ASSERT(PipeScrubWayRead,
                scrub_req_valid && s2_q.kind == MainCore |-> s2_read_ways_q[scrub_req_way])
   `MKL1_ASSERT(PipeErrWayRead, s2_word_error |-> s2_read_ways_q[s2_err.way])
+
+`ifndef SYNTHESIS
+  // ORDER BEHIND A STOP
+  // A core pass that reaches S2 in the three cycles after a live park or
+  // replay of its thread in S2 was taken no later than the cycle in which
+  // that outcome is shown, so it must replay.
+  localparam int unsigned StopWindow = 3;
+
+  logic [1:0] stop_window_q[MaxThreads];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
+        stop_window_q[thread] <= '0;
+      end
+    end else begin
+      for (int unsigned thread = 0; thread < MaxThreads; thread++) begin
+        if (doom_valid && doom_thread == thread_id_t'(thread)) begin
+          stop_window_q[thread] <= 2'(StopWindow);
+        end else if (stop_window_q[thread] != '0) begin
+          stop_window_q[thread] <= stop_window_q[thread] - 2'd1;
+        end
+      end
+    end
+  end
+
+  `MKL1_ASSERT(PipeNoneCompleteBehindStop,
+               outcome_valid_o && stop_window_q[outcome_o.thread] != '0
+               |-> outcome_o.outcome == OutReplay && s2_doomed_q)
+`endif
 
 endmodule

@@ -53,7 +53,7 @@ module tb_pipe;
   line_data_t snp_line;
   line_poison_t snp_poison;
   line_ref_t line_removed;
-  logic rsv_set_valid, rsv_sc_valid, rsv_write_valid;
+  logic rsv_set_valid, rsv_set_lost, rsv_sc_valid, rsv_write_valid;
   thread_id_t rsv_set_thread, rsv_sc_thread, rsv_write_thread, rsv_query_thread;
   line_addr_t rsv_set_line, rsv_write_line, rsv_query_line;
   amo_e  amo_op;
@@ -86,7 +86,8 @@ module tb_pipe;
   logic prefetch_drop;
   logic pf_giveback_valid;
   pf_req_t pf_giveback;
-  logic rsv_query_valid = 1'b0;
+  logic rsv_query_valid;
+  logic rsv_query_force = 1'b0;  // an SC sees a reservation whatever the table holds
   logic snp_lookup_valid = 1'b0;
   logic snp_data_valid = 1'b0;
   snp_req_t snp_req = '0;
@@ -220,6 +221,7 @@ module tb_pipe;
       .rsv_set_valid_o          (rsv_set_valid),
       .rsv_set_thread_o         (rsv_set_thread),
       .rsv_set_line_o           (rsv_set_line),
+      .rsv_set_lost_o           (rsv_set_lost),
       .rsv_sc_valid_o           (rsv_sc_valid),
       .rsv_sc_thread_o          (rsv_sc_thread),
       .rsv_write_valid_o        (rsv_write_valid),
@@ -1011,9 +1013,9 @@ module tb_pipe;
     // SC upgrade miss, software prefetch miss, CBO, FENCE and a plain hit
     line = {30'h0806, 6'd0, 6'd52};
     install(line, 3'd2, MesiS);
-    rsv_query_valid = 1'b1;
+    rsv_query_force = 1'b1;
     demand(3'd7, OpSc, addr_of(line, 0, 0), 64'h44, rsp, seen);
-    rsv_query_valid = 1'b0;
+    rsv_query_force = 1'b0;
     check(seen.miss && seen.record.kind == MissSc, "SC on an S line did not upgrade");
     check(!seen.trained, "SC trained");
 
@@ -1111,9 +1113,9 @@ module tb_pipe;
     check_trained(seen, 3'd1, line, 1'b1, "AMO upgrade of a prefetched line");
     line = {30'h0893, 6'd0, 6'd54};
     install(line, 3'd4, MesiS, 1'b1);
-    rsv_query_valid = 1'b1;
+    rsv_query_force = 1'b1;
     demand(3'd2, OpSc, addr_of(line, 0, 0), 64'h99, rsp, seen);
-    rsv_query_valid = 1'b0;
+    rsv_query_force = 1'b0;
     check(seen.miss && seen.record.upgrade && !seen.useful && !seen.trained,
           "SC on a prefetched S line used the fill or trained");
     demand(3'd5, OpLoad, addr_of(line, 3, 0), '0, rsp, seen);
@@ -1480,6 +1482,575 @@ module tb_pipe;
              behind_s1, behind_s2);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ORDER BEHIND A STOP
+  // ---------------------------------------------------------------------------
+  // A core model for one thread. It offers the next request of its steps
+  // every cycle, up to three in flight, and decides each cycle's request from
+  // the outcomes of earlier cycles only, so a request is offered in an
+  // outcome's own cycle before the model has seen that outcome. After a park,
+  // or a replay that is not a following replay, it goes back to the stopped
+  // request and re-issues it in the next cycle, the earliest that the
+  // interface allows (the wake input is tied high). Requests taken up to and
+  // including the stop's outcome cycle belong to an old epoch and must
+  // replay. The rest must complete in steps order, each exactly once.
+  typedef struct {
+    op_e    op;
+    paddr_t addr;
+    size_e  size;
+    word_t  data;
+  } step_t;
+
+  typedef struct {
+    int index;
+    int epoch;
+    int taken;
+  } taken_t;
+
+  task automatic run_program(thread_id_t thread, step_t steps[$], int limit, string what,
+                             output int done_cycle, output int stops);
+    taken_t flight[$];
+    int next, epoch, completed, start;
+    next = 0;
+    epoch = 0;
+    completed = 0;
+    stops = 0;
+    done_cycle = -1;
+    start = cycle;
+    while (completed < steps.size() && cycle - start < limit) begin
+      logic offer;
+      @(negedge clk);
+
+      // This cycle's request, from what was seen before this cycle
+      offer = next < steps.size() && flight.size() < 3;
+      core_req_valid = offer;
+      if (offer) begin
+        step_t step;
+        step = steps[next];
+        core_req = '0;
+        core_req.thread = thread;
+        core_req.op = step.op;
+        core_req.size = step.size;
+        core_req.offset = step.addr[11:0];
+        core_req.data = step.data << (8 * step.addr[2:0]);
+        core_req.mask = step.op == OpStore ? size_mask(step.size, step.addr[2:0]) : '0;
+        core_ppn = step.addr[47:12];
+      end
+      #1;
+      if (offer && core_ready) begin
+        flight.push_back('{index: next, epoch: epoch, taken: cycle});
+        next++;
+      end
+
+      // This cycle's outcome
+      if (core_rsp_valid) begin
+        taken_t done;
+        check(core_rsp.thread == thread && flight.size() > 0,
+              $sformatf("%s: outcome with nothing of thread %0d in flight", what, thread));
+        if (flight.size() > 0) begin
+          done = flight.pop_front();
+          check(done.taken + 3 == cycle, $sformatf("%s: outcome of a request taken at %0d seen at %0d",
+                                                  what, done.taken, cycle));
+          if (done.epoch != epoch) begin
+            check(core_rsp.outcome == OutReplay, $sformatf(
+                  "%s: step %0d taken at %0d, before the core saw an older stop, got %s", what,
+                  done.index, done.taken, core_rsp.outcome.name()));
+          end else if (core_rsp.outcome == OutComplete) begin
+            check(done.index == completed, $sformatf(
+                  "%s: step %0d completed while step %0d was the oldest open", what, done.index,
+                  completed));
+            completed++;
+            if (completed == steps.size()) done_cycle = cycle;
+          end else begin
+            stops++;
+            epoch++;
+            next = done.index;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    check(completed == steps.size(), $sformatf(
+          "%s: %0d of %0d steps completed in %0d cycles, %0d stops", what, completed,
+          steps.size(), limit, stops));
+    // Let the requests still in flight leave before the next test
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Two stores to absent lines of one set take the same victim, so the second
+  // replays on the first one's reservation. The load and FENCE behind it
+  // replay with it, and the store's re-issue, taken in the cycle of the
+  // load's following replay, must not replay for that.
+  task automatic test_order_behind_replay();
+    step_t steps[$];
+    int done_cycle, stops;
+    install({30'h0c00, 6'd0, 6'd24}, 3'd2, MesiE);
+    steps.push_back('{op: OpStore, addr: addr_of({30'h0c10, 6'd0, 6'd10}, 0, 0), size: SizeDouble,
+                        data: 64'h1111_2222_3333_4444});
+    steps.push_back('{op: OpStore, addr: addr_of({30'h0c11, 6'd0, 6'd10}, 1, 0), size: SizeDouble,
+                        data: 64'h5555_6666_7777_8888});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c00, 6'd0, 6'd24}, 3, 0), size: SizeDouble,
+                        data: '0});
+    steps.push_back('{op: OpFence, addr: '0, size: SizeDouble, data: '0});
+    run_program(3'd0, steps, 200, "stores behind a victim replay", done_cycle, stops);
+    check(stops == 1, $sformatf("stores behind a victim replay: %0d stops, expected 1", stops));
+  endtask
+
+  // A store to a line that a miss has made an evicting victim replays for as
+  // long as the line stays. The thread re-issues it at the earliest cycle
+  // each time, with three requests behind it, and must make progress once a
+  // snoop has taken the line.
+  task automatic test_order_repeated_replay();
+    step_t steps[$];
+    core_rsp_t rsp;
+    logic on_time;
+    line_addr_t victim;
+    int done_cycle, stops, snooped;
+    victim = {30'h0c20, 6'd0, 6'd11};
+    for (int way = 0; way < Ways; way++) begin
+      install({30'h0c20 + 30'(way), 6'd0, 6'd11}, way_idx_t'(way), MesiM);
+    end
+    install({30'h0c30, 6'd0, 6'd25}, 3'd1, MesiE);
+    install({30'h0c31, 6'd0, 6'd26}, 3'd1, MesiM);
+    access (3'd7, OpLoad, addr_of({30'h0c28, 6'd0, 6'd11}, 0, 0), SizeDouble, 1'b0, '0, rsp,
+            on_time);
+    check(on_time && rsp.outcome == OutPark, "repeated replay: miss that evicts way 0 did not park");
+    state_set = 6'd11;
+    #1;
+    check(state_read[0].mesi == MesiM && state_read[0].evicting, "repeated replay: no evicting victim");
+
+    steps.push_back('{op: OpStore, addr: addr_of(victim, 2, 0), size: SizeDouble,
+                        data: 64'h0abc_def0_1234_5678});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c30, 6'd0, 6'd25}, 1, 0), size: SizeDouble,
+                        data: '0});
+    steps.push_back('{op: OpAmo, addr: addr_of({30'h0c31, 6'd0, 6'd26}, 2, 0), size: SizeDouble,
+                        data: 64'h99});
+    steps.push_back('{op: OpFence, addr: '0, size: SizeDouble, data: '0});
+    steps.push_back('{op: OpLoad, addr: addr_of({30'h0c31, 6'd0, 6'd26}, 2, 0), size: SizeDouble,
+                        data: '0});
+    snooped = 0;
+    fork
+      run_program(3'd2, steps, 400, "store to an evicting line", done_cycle, stops);
+      begin
+        repeat (60) @(negedge clk);
+        snooped = cycle;
+        snoop_pass(1'b0, SnpUnique, victim, '0);
+        snoop_pass(1'b1, SnpUnique, victim, '0);
+      end
+    join
+    check(stops >= 5, $sformatf("repeated replay: the store stopped its thread only %0d times", stops));
+    check(done_cycle > snooped && done_cycle - snooped < 60, $sformatf(
+          "repeated replay: done at %0d, snoop started at %0d", done_cycle, snooped));
+    $display("repeated replay: %0d stops, steps done %0d cycles after the snoop began", stops,
+             done_cycle - snooped);
+  endtask
+
+  // Eight threads at once, one request a cycle, each held to the rules of
+  // run_program. A thread that has just stopped re-issues first, in the next
+  // cycle, and otherwise a thread keeps the slot for three cycles in four
+  // while it may offer, so its requests often follow each other. The AMOs' word locks
+  // and the stores that make an E line M replay the passes behind them, so
+  // the threads stop often and re-issue at the earliest cycle.
+  step_t mix_steps[Threads][$];
+
+  task automatic run_threads(int limit, string what, output int stops, output int behind_following);
+    taken_t flight[Threads][$];
+    int next[Threads];
+    int epoch[Threads];
+    int completed[Threads];
+    logic reissue_due[Threads];
+    int start, turn, open;
+    stops = 0;
+    behind_following = 0;
+    turn = 0;
+    open = 0;
+    start = cycle;
+    for (int t = 0; t < Threads; t++) begin
+      next[t] = 0;
+      epoch[t] = 0;
+      completed[t] = 0;
+      reissue_due[t] = 1'b0;
+      if (mix_steps[t].size() > 0) open++;
+    end
+    while (open > 0 && cycle - start < limit) begin
+      int chosen;
+      int taken_now;
+      @(negedge clk);
+
+      // This cycle's request, from what was seen before this cycle
+      chosen = -1;
+      for (int t = 0; t < Threads; t++) begin
+        if (chosen < 0 && reissue_due[t] && flight[t].size() < 3) chosen = t;
+      end
+      for (int k = 0; k < Threads; k++) begin
+        int t;
+        t = (turn + k) % Threads;
+        if (chosen < 0 && next[t] < mix_steps[t].size() && flight[t].size() < 3) chosen = t;
+      end
+      core_req_valid = chosen >= 0;
+      if (chosen >= 0) begin
+        step_t step;
+        step = mix_steps[chosen][next[chosen]];
+        core_req = '0;
+        core_req.thread = thread_id_t'(chosen);
+        core_req.op = step.op;
+        core_req.size = step.size;
+        core_req.offset = step.addr[11:0];
+        core_req.data = step.data << (8 * step.addr[2:0]);
+        core_req.mask = step.op == OpStore ? size_mask(step.size, step.addr[2:0]) : '0;
+        core_ppn = step.addr[47:12];
+      end
+      #1;
+      taken_now = chosen >= 0 && core_ready ? chosen : -1;
+      if (taken_now >= 0) begin
+        flight[chosen].push_back('{index: next[chosen], epoch: epoch[chosen], taken: cycle});
+        next[chosen]++;
+        reissue_due[chosen] = 1'b0;
+        turn = $urandom % 4 == 0 ? (chosen + 1) % Threads : chosen;
+      end
+
+      // This cycle's outcome
+      if (core_rsp_valid) begin
+        int t;
+        taken_t done;
+        t = int'(core_rsp.thread);
+        check(flight[t].size() > 0, $sformatf("%s: outcome with nothing of thread %0d in flight",
+                                              what, t));
+        if (flight[t].size() > 0) begin
+          done = flight[t].pop_front();
+          check(done.taken + 3 == cycle, $sformatf(
+                "%s: thread %0d outcome of a request taken at %0d seen at %0d", what, t, done.taken,
+                cycle));
+          if (done.epoch != epoch[t]) begin
+            check(core_rsp.outcome == OutReplay, $sformatf(
+                  "%s: thread %0d step %0d taken at %0d, before the core saw an older stop, got %s",
+                  what, t, done.index, done.taken, core_rsp.outcome.name()));
+            if (taken_now == t) behind_following++;
+          end else if (core_rsp.outcome == OutComplete) begin
+            check(done.index == completed[t], $sformatf(
+                  "%s: thread %0d step %0d completed while step %0d was the oldest open", what, t,
+                  done.index, completed[t]));
+            completed[t]++;
+            if (completed[t] == mix_steps[t].size()) open--;
+          end else begin
+            stops++;
+            epoch[t]++;
+            next[t] = done.index;
+            reissue_due[t] = 1'b1;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    core_req_valid = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      check(completed[t] == mix_steps[t].size(), $sformatf(
+            "%s: thread %0d completed %0d of %0d steps in %0d cycles", what, t, completed[t],
+            mix_steps[t].size(), limit));
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic test_order_threads();
+    line_addr_t lines[4];
+    int stops, behind_following;
+    lines[0] = {30'h0c60, 6'd0, 6'd14};
+    lines[1] = {30'h0c61, 6'd0, 6'd14};
+    lines[2] = {30'h0c62, 6'd0, 6'd15};
+    lines[3] = {30'h0c63, 6'd0, 6'd15};
+    for (int index = 0; index < 4; index++) install(lines[index], way_idx_t'(index), MesiE);
+    for (int t = 0; t < Threads; t++) begin
+      mix_steps[t].delete();
+      for (int step = 0; step < 40; step++) begin
+        int pick;
+        step_t next_step;
+        pick = $urandom % 20;
+        next_step.addr = addr_of(lines[$urandom % 4], $urandom % 2, 0);
+        next_step.size = SizeDouble;
+        next_step.data = {$urandom, $urandom};
+        if (pick < 9) next_step.op = OpLoad;
+        else if (pick < 15) next_step.op = OpStore;
+        else if (pick < 18) next_step.op = OpAmo;
+        else next_step.op = OpFence;
+        if (next_step.op == OpStore && pick % 2 == 0) begin
+          next_step.size = SizeByte;
+          next_step.addr[2:0] = 3'($urandom);
+        end
+        mix_steps[t].push_back(next_step);
+      end
+    end
+    run_threads(3000, "eight threads", stops, behind_following);
+    check(stops >= 10 && behind_following >= 1, $sformatf(
+          "eight threads: %0d stops and %0d requests taken in the cycle of a following replay of their thread",
+          stops, behind_following));
+    $display("eight threads: %0d stops, %0d requests taken in the cycle of a following replay of their thread",
+             stops, behind_following);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AMO RESULT EXTENSION
+  // ---------------------------------------------------------------------------
+  // Issue one request until it completes
+  task automatic access_done(thread_id_t thread, op_e op, paddr_t addr, size_e size, logic sign,
+                             word_t data, output core_rsp_t rsp);
+    logic on_time;
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      access (thread, op, addr, size, sign, data, rsp, on_time);
+      check(on_time, "response not at t+3");
+      if (rsp.outcome == OutComplete) return;
+    end
+    check(1'b0, $sformatf("%s at %h did not complete in 20 attempts", op.name(), addr));
+  endtask
+
+  // A 32-bit AMO returns the old word sign-extended whatever the request's
+  // sign_extend field. Smaller AMOs return it zero-extended, and loads and
+  // LR follow the field.
+  task automatic test_amo_extension();
+    line_addr_t line;
+    core_rsp_t rsp;
+    line = {30'h0c40, 6'd0, 6'd12};
+    install(line, 3'd3, MesiE);
+    access_done(3'd4, OpAmo, addr_of(line, 1, 0), SizeDouble, 1'b0, 64'h1234_5678_fe50_9c5b, rsp);
+    check(rsp.data == memory[line][1], $sformatf("AMO.D old value %h, expected %h", rsp.data,
+                                                 memory[line][1]));
+    memory[line][1] = 64'h1234_5678_fe50_9c5b;
+
+    access_done(3'd4, OpAmo, addr_of(line, 1, 0), SizeWord, 1'b0, 64'h0000_0000_7000_0001, rsp);
+    check(rsp.data == 64'hffff_ffff_fe50_9c5b, $sformatf(
+          "AMO.W at bit 0 with sign_extend clear returned %h", rsp.data));
+    memory[line][1][31:0] = 32'h7000_0001;
+    access_done(3'd5, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'h8000_0000, rsp);
+    check(rsp.data == 64'h0000_0000_1234_5678, $sformatf(
+          "AMO.W at bit 32 of a positive word returned %h", rsp.data));
+    memory[line][1][63:32] = 32'h8000_0000;
+    access_done(3'd5, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'h1, rsp);
+    check(rsp.data == 64'hffff_ffff_8000_0000, $sformatf(
+          "AMO.W at bit 32 with sign_extend clear returned %h", rsp.data));
+    memory[line][1][63:32] = 32'h1;
+    access_done(3'd6, OpAmo, addr_of(line, 1, 0), SizeWord, 1'b1, 64'h2, rsp);
+    check(rsp.data == 64'h0000_0000_7000_0001, $sformatf(
+          "AMO.W with sign_extend set, positive word, returned %h", rsp.data));
+    memory[line][1][31:0] = 32'h2;
+
+    access_done(3'd6, OpAmo, addr_of(line, 2, 0), SizeDouble, 1'b0, 64'h0000_0000_0000_f0f0, rsp);
+    memory[line][2] = 64'h0000_0000_0000_f0f0;
+    access_done(3'd6, OpAmo, addr_of(line, 2, 0), SizeHalf, 1'b1, 64'h1, rsp);
+    check(rsp.data == 64'h0000_0000_0000_f0f0, $sformatf(
+          "AMO.H with sign_extend set returned %h, expected the old value zero-extended", rsp.data));
+    memory[line][2][15:0] = 16'h1;
+
+    access_done(3'd1, OpLr, addr_of(line, 1, 4), SizeWord, 1'b0, '0, rsp);
+    check(rsp.data == 64'h0000_0000_0000_0001, $sformatf("LR.W returned %h", rsp.data));
+    access_done(3'd1, OpAmo, addr_of(line, 1, 4), SizeWord, 1'b0, 64'hffff_fff0, rsp);
+    memory[line][1][63:32] = 32'hffff_fff0;
+    access_done(3'd1, OpLr, addr_of(line, 1, 4), SizeWord, 1'b0, '0, rsp);
+    check(rsp.data == 64'h0000_0000_ffff_fff0, $sformatf(
+          "LR.W with sign_extend clear returned %h", rsp.data));
+    access_done(3'd1, OpLoad, addr_of(line, 1, 4), SizeWord, 1'b1, '0, rsp);
+    check(rsp.data == 64'hffff_ffff_ffff_fff0, $sformatf(
+          "load with sign_extend set returned %h", rsp.data));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESERVATIONS OF LR
+  // ---------------------------------------------------------------------------
+  // A reservation table kept from the pipeline's events by the rules of the
+  // interface (Memory ordering). It answers the S1 query of an SC.
+  logic       rsv_model_valid[Threads];
+  line_addr_t rsv_model_line [Threads];
+
+  initial for (int thread = 0; thread < Threads; thread++) rsv_model_valid[thread] = 1'b0;
+
+  always_comb rsv_query_valid = rsv_query_force || (rsv_model_valid[rsv_query_thread]
+      && rsv_model_line[rsv_query_thread] == rsv_query_line);
+
+  always @(posedge clk) begin
+    for (int thread = 0; thread < Threads; thread++) begin
+      if (line_removed_valid && rsv_model_line[thread] == line_removed.line) begin
+        rsv_model_valid[thread] <= 1'b0;
+      end
+      if (rsv_write_valid && rsv_write_thread != thread_id_t'(thread)
+          && rsv_model_line[thread] == rsv_write_line) begin
+        rsv_model_valid[thread] <= 1'b0;
+      end
+      if (rsv_sc_valid && rsv_sc_thread == thread_id_t'(thread)) rsv_model_valid[thread] <= 1'b0;
+      if (rsv_set_valid && rsv_set_thread == thread_id_t'(thread)) begin
+        rsv_model_valid[thread] <= !rsv_set_lost;
+        rsv_model_line[thread]  <= rsv_set_line;
+      end
+    end
+  end
+
+  typedef struct {
+    thread_id_t thread;
+    op_e        op;
+    paddr_t     addr;
+    word_t      data;
+  } burst_t;
+
+  logic burst_drain_in_s1;
+
+  // Requests offered in back-to-back cycles, each taken as soon as ready is
+  // high, with their outcomes in order. The drain, when given, is offered in
+  // the cycle after the request at drain_after is taken.
+  task automatic burst(burst_t reqs[$], int drain_after, sb_drain_t drain_req,
+                       output core_rsp_t rsps[$], output logic drain_in_s1);
+    int taken;
+    int last_taken;
+    taken = 0;
+    rsps.delete();
+    burst_drain_in_s1 = 1'b0;
+    fork
+      begin
+        while (taken < reqs.size()) begin
+          @(negedge clk);
+          core_req = '0;
+          core_req.thread = reqs[taken].thread;
+          core_req.op = reqs[taken].op;
+          core_req.size = SizeDouble;
+          core_req.offset = reqs[taken].addr[11:0];
+          core_req.data = reqs[taken].data;
+          core_ppn = reqs[taken].addr[47:12];
+          core_req_valid = 1'b1;
+          #1;
+          if (core_ready) begin
+            check(taken == 0 || cycle == last_taken + 1, $sformatf(
+                  "burst: request %0d taken at %0d, not right behind the one before", taken, cycle));
+            last_taken = cycle;
+            if (taken == drain_after) begin
+              fork
+                begin
+                  @(negedge clk);
+                  drain = drain_req;
+                  drain_valid = 1'b1;
+                  #1;
+                  burst_drain_in_s1 = drain_ready;
+                  @(negedge clk);
+                  drain_valid = 1'b0;
+                end
+              join_none
+            end
+            taken++;
+          end
+        end
+        @(negedge clk);
+        core_req_valid = 1'b0;
+      end
+      begin
+        while (rsps.size() < reqs.size()) begin
+          @(negedge clk);
+          if (core_rsp_valid) rsps.push_back(core_rsp);
+        end
+      end
+    join
+    repeat (4) @(negedge clk);
+    drain_in_s1 = burst_drain_in_s1;
+  endtask
+
+  task automatic expect_outcomes(core_rsp_t rsps[$], word_t data[$], string what);
+    for (int index = 0; index < data.size(); index++) begin
+      check(rsps[index].outcome == OutComplete && !rsps[index].error && rsps[index].data == data[index],
+            $sformatf("%s: request %0d gave %s, data %0h, expected complete with %0h", what, index,
+                      rsps[index].outcome.name(), rsps[index].data, data[index]));
+    end
+  endtask
+
+  // An LR that completes without the error flag leaves its thread exactly
+  // one reservation, on its own line, unless a drain of another thread to
+  // that line started after the LR read its word.
+  task automatic test_lr_replaces_reservation();
+    line_addr_t line_a, line_b;
+    burst_t reqs[$];
+    core_rsp_t rsps[$];
+    logic drain_in_s1;
+    sb_drain_t drain_req;
+    line_a = {30'h0c50, 6'd0, 6'd13};
+    line_b = {30'h0c51, 6'd0, 6'd13};
+    install(line_a, 3'd0, MesiE);
+    install(line_b, 3'd1, MesiM);
+    drain_req = '0;
+
+    // Case B: LR of B and SC to A in back-to-back cycles
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}, '{3'd6, OpSc, addr_of(line_a, 0, 0), 64'h5}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][0], 64'd1}, "SC to A right behind an LR of B");
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}, '{3'd6, OpSc, addr_of(line_a, 1, 0), 64'h6}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_a][0], 64'd0}, "SC to A right behind an LR of A");
+    memory[line_a][1] = 64'h6;
+
+    // Case A: an AMO of another thread to B one pass ahead of the LR of B
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd1, OpAmo, addr_of(line_b, 3, 0), 64'h77}, '{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][3], memory[line_b][0]}, "AMO of B, then LR of B");
+    memory[line_b][3] = 64'h77;
+    reqs = '{'{3'd6, OpSc, addr_of(line_a, 0, 0), 64'h8}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd1}, "SC to A after an LR of B behind another thread's AMO of B");
+
+    reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd1, OpAmo, addr_of(line_b, 3, 0), 64'h78}, '{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    memory[line_b][3] = 64'h78;
+    reqs = '{'{3'd6, OpSc, addr_of(line_b, 4, 0), 64'h9}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd0}, "SC to B after an LR of B behind another thread's AMO of B");
+    memory[line_b][4] = 64'h9;
+
+    // A drain of another thread to B that starts in the S1 cycle of the LR
+    // of B came after the LR's read, so the thread is left no reservation
+    drain_req.thread = 3'd3;
+    drain_req.line = line_b;
+    drain_req.word = 3'd5;
+    drain_req.way = 3'd1;
+    drain_req.data = 64'h0102_0304_0506_0708;
+    drain_req.mask = 8'hff;
+    for (int sc_line = 0; sc_line < 2; sc_line++) begin
+      reqs = '{'{3'd6, OpLr, addr_of(line_a, 0, 0), '0}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+      burst(reqs, 0, drain_req, rsps, drain_in_s1);
+      check(drain_in_s1, "drain did not start in the S1 cycle of the LR");
+      memory[line_b][5] = drain_req.data;
+      expect_outcomes(rsps, '{memory[line_b][0]}, "LR of B beside a drain of B");
+      reqs = '{'{3'd6, OpSc, addr_of(sc_line == 0 ? line_a : line_b, 6, 0), 64'ha}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      expect_outcomes(rsps, '{64'd1}, $sformatf("SC to %s after an LR of B that lost B to a drain",
+                                                sc_line == 0 ? "A" : "B"));
+    end
+
+    // The thread's own AMO of the reserved line leaves the reservation
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpAmo, addr_of(line_b, 7, 0), 64'h33}, '{3'd6, OpSc, addr_of(line_b, 6, 0), 64'hb}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{memory[line_b][7], 64'd0}, "SC right behind its thread's AMO of the line");
+    memory[line_b][7] = 64'h33;
+    memory[line_b][6] = 64'hb;
+    reqs = '{'{3'd6, OpLr, addr_of(line_b, 0, 0), '0}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    reqs = '{'{3'd6, OpAmo, addr_of(line_b, 7, 0), 64'h34}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    memory[line_b][7] = 64'h34;
+    reqs = '{'{3'd6, OpSc, addr_of(line_b, 6, 0), 64'hc}};
+    burst(reqs, -1, drain_req, rsps, drain_in_s1);
+    expect_outcomes(rsps, '{64'd0}, "SC after its thread's AMO of the line");
+    memory[line_b][6] = 64'hc;
+
+    // Words written by SC and AMO above
+    for (int word = 0; word < 8; word++) begin
+      reqs = '{'{3'd0, OpLoad, addr_of(line_b, word, 0), '0}};
+      burst(reqs, -1, drain_req, rsps, drain_in_s1);
+      expect_outcomes(rsps, '{memory[line_b][word]}, $sformatf("load of word %0d of B", word));
+    end
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1504,6 +2075,11 @@ module tb_pipe;
     test_upgrade_parity_drop();
     test_way_predict();
     test_way_predict_fill_race();
+    test_order_behind_replay();
+    test_order_repeated_replay();
+    test_order_threads();
+    test_amo_extension();
+    test_lr_replaces_reservation();
     repeat (5) @(posedge clk);
     if (errors == 0) $display("PASS tb_pipe");
     else $fatal(1, "FAIL tb_pipe: %0d errors", errors);
