@@ -209,7 +209,8 @@ A request moves when ``core_req_valid_i`` and ``core_req_ready_o`` are both
 high at a rising edge. ``core_req_ready_o`` comes from a register, so the core
 knows one cycle ahead whether its request can be taken. The block takes at most
 one request a cycle, from any thread. A thread may have up to three requests
-in flight.
+in flight. A request whose outcome is presented in a cycle no longer counts
+against the three for a request taken in that cycle.
 
 ``core_req_ready_o`` is low in a cycle whose slot the block keeps for itself
 (a fill, a snoop, a forced side slot or a hardware prefetch that has waited).
