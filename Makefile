@@ -138,7 +138,7 @@ TEST_DIR := $(BUILD_DIR)/tests/$(SIM)
 test:
 	@echo "== test on $(SIM): $(TEST_LISTS) $(TEST_TARGETS)"
 	@set -o pipefail; rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR); status=0; \
-	SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_DIR=$(TEST_DIR)/lists TEST_ALLOW_EMPTY=$(if $(TEST_TARGETS),1) \
+	SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' TEST_SIM=$(SIM) TEST_DIR=$(TEST_DIR)/lists TEST_ALLOW_EMPTY=$(if $(TEST_TARGETS),1) \
 	  bash $(TEST_RUNNER) $(TEST_LISTS) | tee $(TEST_DIR)/lists.log || status=1; \
 	for target in $(TEST_TARGETS); do \
 	  TEST_ALLOW_EMPTY=1 $(MAKE) --no-print-directory $$target | tee $(TEST_DIR)/$$target.log || status=1; \

@@ -150,7 +150,9 @@ an assertion error. The cycle watchdog stops a run that passes ``+max_cycles``
 finish its drain, and the runner fails a test after ``TEST_TIMEOUT`` seconds
 (600 by default). A test marked ``known-issue`` that fails is named and
 counted without failing the run, and one that passes is reported so that its
-entry is updated.
+entry is updated. The mark ``known-issue:verilator`` does so in Verilator
+only, and the test must pass in the team simulator. The runner takes the
+simulator's name from ``TEST_SIM``, and refuses such a mark without it.
 
 Tests
 -----

@@ -39,7 +39,7 @@ $(TB_DIR)/verilator-%/obj/sim: $(TB_SOURCES)
 	  $(TB_PARAMS_$*) >$(@D)/../build.log 2>&1 || { tail -n 40 $(@D)/../build.log; exit 1; }
 
 # TEST LISTS
-# A line of dv/tests/top.list is "name +plusarg... [known-issue]". The name
+# A line of dv/tests/top.list is "name +plusarg... [known-issue[:SIM]]". The name
 # is the test unless +test= gives it, and +build=NAME selects a build of
 # TB_BUILDS or TB_TEST_BUILDS. A build that is not there gets a file list
 # that does not exist, so its test fails. Each line becomes a line of the test runner's list for
@@ -52,7 +52,7 @@ BEGIN { count = split(buildparams, entries, ";");
 { sub(/#.*/, ""); if (NF == 0) next;
   expect = "pass"; build = "full"; args = "";
   for (i = 2; i <= NF; i++) {
-    if ($$i == "known-issue") expect = "known-issue";
+    if ($$i ~ /^known-issue(:|$$)/) expect = $$i;
     else if ($$i ~ /^\+build=/) build = substr($$i, 8);
     else args = args " " $$i;
   }
@@ -81,7 +81,7 @@ TB_FIRST ?= pf_join_class pf_reset pf_quiesce pf_snoop pf_way_disable pf_mshrs_f
 define run_tb_list
 	@mkdir -p $(3)
 	@$(call tb_make_list,$(1),$(2)) >$(3)/list
-	@SIM_CMD='$(TB_RUN_$(2))' SIM_FAIL='$(TB_FAIL_$(2))' TEST_DIR=$(3) TEST_FIRST='$(TB_FIRST)' bash $(TEST_RUNNER) $(3)/list
+	@SIM_CMD='$(TB_RUN_$(2))' SIM_FAIL='$(TB_FAIL_$(2))' TEST_SIM=$(2) TEST_DIR=$(3) TEST_FIRST='$(TB_FIRST)' bash $(TEST_RUNNER) $(3)/list
 endef
 
 .PHONY: test-top test-top-$(TEAM_SIM) test-top-verilator tb-binaries perf-hit perf-miss snoop-latency park-progress targets

@@ -12,6 +12,7 @@ limit=${TEST_TIMEOUT:-600}
 filter=${TEST_FILTER:-}
 first=${TEST_FIRST:-}  # names of long tests, started first in this order
 times=${TEST_TIMES:-}  # "name seconds" lines of an earlier run
+sim=${TEST_SIM:-}      # simulator of this run, for marks that name one
 
 if [[ -z $template ]]; then
   echo "run_tests: no simulator command given (SIM_CMD)" >&2
@@ -60,10 +61,22 @@ read_list() {
       bad_lines+=("$list line $line_number: test name '$name' is malformed or repeated")
       continue
     fi
-    if [[ $expect != pass && $expect != known-issue ]]; then
-      bad_lines+=("$list line $line_number: expectation '$expect' is neither pass nor known-issue")
-      continue
-    fi
+    # known-issue:NAME holds in simulator NAME only, and elsewhere the test
+    # must pass.
+    case $expect in
+      pass | known-issue) ;;
+      known-issue:?*)
+        if [[ -z $sim ]]; then
+          bad_lines+=("$list line $line_number: expectation '$expect' names a simulator, and TEST_SIM is not set")
+          continue
+        fi
+        [[ ${expect#known-issue:} == "$sim" ]] && expect=known-issue || expect=pass
+        ;;
+      *)
+        bad_lines+=("$list line $line_number: expectation '$expect' is neither pass, known-issue nor known-issue:SIM")
+        continue
+        ;;
+    esac
 
     test_params=""
     test_plusargs=""

@@ -104,7 +104,7 @@ One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
-Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass` or `known-issue`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+build=ways2` and `+build=small` for two testbench builds that are not shipped, with two ways and at the formal sizes, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset). A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `TEST_FILTER` takes a regular expression on test names.
+Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass`, `known-issue` or `known-issue:verilator`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+build=ways2` and `+build=small` for two testbench builds that are not shipped, with two ways and at the formal sizes, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset) and may end in either mark. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `known-issue:verilator` marks a test so in the Verilator runs of `make test SIM=verilator` and `make coverage` only, and elsewhere it must pass. `TEST_FILTER` takes a regular expression on test names.
 
 ## Layout
 
