@@ -1307,7 +1307,9 @@ CI
 ``.ci/run`` runs ``make lint elab test coverage mutants formal`` on a clean
 clone with an empty ``HOME`` and ends with one line ``N passed, N failed``,
 the sum of the summary lines of ``make test``, ``make coverage`` and ``make
-formal``. Every step runs as many jobs as ``nproc`` reports, the runners print
+formal``. The summary of ``make coverage`` counts its test runs with its
+coverage checks, and a known issue that fails counts as failed in both
+steps. Every step runs as many jobs as ``nproc`` reports, the runners print
 each job's wall-clock and CPU time, and every Verilator build runs with
 ``MAKEFLAGS`` cleared, because Verilator leaves out ``-j`` under a jobserver.
 
@@ -1320,9 +1322,10 @@ step                what it runs, and what fails it
                    or multiply driven net fails it
 ``make test``      the unit lists, then the top-level list, in the team simulator, the tests of ``TB_FIRST``
                    in ``dv/dv.mk`` first. A failing test not marked ``known-issue`` fails it
-``make coverage``  every top-level and unit run in Verilator, longest first. Lines or branches below 90% on
-                   either build, an unreached point not in ``dv/tests/coverage_known_misses.txt``, or a listed
-                   point reached or unknown fail it
+``make coverage``  every top-level and unit run in Verilator, longest first. A failing run not marked
+                   ``known-issue`` or ``known-issue:verilator``, lines or branches below 90% on either build, an
+                   unreached point not in ``dv/tests/coverage_known_misses.txt``, or a listed point reached or
+                   unknown fail it
 ``make mutants``   baselines, mutant runs and equivalence proofs in one pool. An unwaived survivor or a row
                    not judged fails it
 ``make formal``    every task, those of ``FORMAL_FIRST`` first. A task not ending as its list entry expects

@@ -3,7 +3,9 @@
 # Every top-level test and every unit test runs with coverage counting and
 # writes its own data file. Each shipped build is reported on its own, over
 # the points that its testbench binary holds, against the requirement. Only
-# runs that reach their end write data, so a failing test adds nothing.
+# runs that reach their end write data, so a failing test adds nothing, and
+# a failing run fails the target unless its list entry marks it known-issue
+# in Verilator.
 # Included by dv/dv.mk.
 COV_DIR := $(BUILD_DIR)/coverage
 COV_FLAGS := --coverage-line --coverage-user
@@ -76,7 +78,7 @@ coverage-binaries: $(foreach build,$(TB_BUILDS) $(TB_TEST_BUILDS),$(call cov_bin
 # top-level run gets the random start of the test step's Verilator runs.
 coverage:
 	@echo "== coverage: $(TOP_TESTS) and the unit test lists, lines, branches and cover points"
-	@rm -rf $(COV_DIR)/top $(COV_DIR)/unit $(COV_DIR)/unit-builds $(COV_DIR)/*.dat $(COV_DIR)/*.list
+	@rm -rf $(COV_DIR)/top $(COV_DIR)/unit $(COV_DIR)/unit-builds $(COV_DIR)/*.dat $(COV_DIR)/*.list $(COV_DIR)/runs.*
 	@mkdir -p $(COV_DIR)/unit-builds
 	@$(call tb_make_list,$(TOP_TESTS),verilator) | sed 's#$(TB_DIR)/verilator-#$(COV_DIR)/tb-#' | \
 	  awk '{ $$1 = "top/" $$1; $$4 = "+verilator+rand+reset+2 " $$4; print }' >$(COV_DIR)/top.list
@@ -92,8 +94,10 @@ coverage:
 	SIM_CMD='$(COV_UNIT_BUILD)' SIM_FAIL='$(SIM_FAIL_verilator)' TEST_DIR=$(COV_DIR)/unit-builds TEST_JOBS=$(COV_JOBS) \
 	  TEST_TIMEOUT=$(COV_BUILD_TIMEOUT) bash $(TEST_RUNNER) $(COV_DIR)/unit-builds.list | sed -n '/^PASS/!s/^/  unit build: /p'; \
 	wait $$top_builds
-	@SIM_CMD='$(COV_RUN)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_DIR=$(COV_DIR) TEST_JOBS=$(COV_JOBS) TEST_TIMEOUT=$(COV_TIMEOUT) \
-	  TEST_TIMES=$(COV_DIR)/times bash $(TEST_RUNNER) $(COV_DIR)/top.list $(COV_DIR)/unit.list | tail -n 2 || true
+	@SIM_CMD='$(COV_RUN)' SIM_FAIL='$(TB_FAIL_verilator)' TEST_SIM=verilator TEST_DIR=$(COV_DIR) TEST_JOBS=$(COV_JOBS) \
+	  TEST_TIMEOUT=$(COV_TIMEOUT) TEST_TIMES=$(COV_DIR)/times bash $(TEST_RUNNER) $(COV_DIR)/top.list $(COV_DIR)/unit.list \
+	  >$(COV_DIR)/runs.log; echo $$? >$(COV_DIR)/runs.status; \
+	awk '!/^PASS/ || /known issue, now passes/ { print "  runs: " $$0 }' $(COV_DIR)/runs.log
 	@files=$$(find $(COV_DIR)/top $(COV_DIR)/unit -name coverage.dat); \
 	test -n "$$files" || { echo "coverage: no run wrote coverage data"; exit 1; }; \
 	echo "  merge  $$(echo $$files | wc -w) data files"; \
@@ -104,6 +108,7 @@ coverage:
 	  test -n "$$build_files" || { echo "coverage: no top-level run of the $$build build wrote data"; exit 1; }; \
 	  $(VERILATOR_COVERAGE) --write $(COV_DIR)/$$build.dat $$build_files >>$(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; exit 1; }; \
 	done
-	@python3 dv/tests/coverage_report.py --runs $(COV_DIR)/top --table $(COV_DIR)/cover_points.txt $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_KNOWN_MISSES) $(COV_REQUIRED) \
+	@python3 dv/tests/coverage_report.py --runs $(COV_DIR)/top --run-log $(COV_DIR)/runs.log --run-status $$(cat $(COV_DIR)/runs.status) \
+	  --table $(COV_DIR)/cover_points.txt $(COV_DIR)/merged.dat $(COV_WAIVERS) $(COV_KNOWN_MISSES) $(COV_REQUIRED) \
 	  $(foreach build,$(TB_BUILDS),$(build)=$(COV_DIR)/$(build).dat) | tee $(COV_DIR)/report.txt; \
 	exit $${PIPESTATUS[0]}

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point coverage of the RTL, for each shipped build.
 
-Usage: coverage_report.py [--runs DIR] [--table FILE]
+Usage: coverage_report.py [--runs DIR] [--table FILE] [--run-log FILE --run-status N]
                           MERGED WAIVERS KNOWN_MISSES REQUIRED BUILD=DATA...
 
 MERGED holds the hits of every run. Each BUILD=DATA names a build and the
@@ -12,7 +12,9 @@ any run hit, so a unit test counts towards every build that holds its lines.
 Cover points are those of rtl/ and of the bind files in dv/cover/, named by
 file and label. With --runs, every folder under DIR that holds a
 coverage.dat is one test run, and --table lists each cover point with its
-hits and the runs that reached it.
+hits and the runs that reached it. With --run-log, the test runner's log of
+these runs and its exit status, the runs count in the closing line, and a run
+that failed without a known-issue mark fails the report.
 """
 import argparse
 import collections
@@ -115,6 +117,22 @@ def run_hits(folder):
     return runs
 
 
+def read_run_log(path):
+    summary = None
+    failures = []
+    known = []
+    with open(path) as log:
+        for line in log:
+            match = re.match(r"^(\d+) passed, (\d+) failed$", line.rstrip("\n"))
+            if match:
+                summary = (int(match.group(1)), int(match.group(2)))
+            elif line.startswith("FAIL "):
+                failures.append(line.split()[1].rstrip(":"))
+            elif line.startswith("KNOWN "):
+                known.append(line.split()[1])
+    return summary, failures, known
+
+
 def write_table(path, covers, totals, runs, known_misses):
     with open(path, "w") as table:
         table.write("# cover point, hits over every run, top-level runs that reached it\n")
@@ -131,12 +149,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runs", help="folder of per-test coverage runs")
     parser.add_argument("--table", help="file for the list of cover points and the runs that reach them")
+    parser.add_argument("--run-log", help="the test runner's log of the coverage runs")
+    parser.add_argument("--run-status", type=int, help="the test runner's exit status")
     parser.add_argument("merged")
     parser.add_argument("waivers")
     parser.add_argument("known")
     parser.add_argument("required", type=float)
     parser.add_argument("builds", nargs="+")
     options = parser.parse_args()
+    if options.run_log and options.run_status is None:
+        parser.error("--run-log needs --run-status")
 
     required = options.required
     builds = [argument.split("=", 1) for argument in options.builds]
@@ -151,6 +173,26 @@ def main():
     covers = {}
     cover_totals = collections.defaultdict(int)
     waived_points = 0
+
+    # TEST RUNS
+    # The runner counts a known issue that fails as failed, and fails only
+    # on the others.
+    if options.run_log:
+        summary, failures, known = read_run_log(options.run_log)
+        if summary is None:
+            failed += 1
+            problems.append(f"no summary line in {options.run_log}")
+        else:
+            passed += summary[0]
+            failed += summary[1]
+            print(f"test runs: {summary[0]} passed, {summary[1]} failed, of which {len(known)} known issues")
+            if summary[0] + summary[1] == 0:
+                problems.append("no test run")
+        if failures:
+            problems.append(f"{len(failures)} runs failed: {' '.join(failures)}")
+        elif options.run_status != 0:
+            problems.append(f"the test runner ended with status {options.run_status}")
+
     for build, data_path in builds:
         universe = read_points(data_path)
         if not universe:
