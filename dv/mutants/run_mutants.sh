@@ -40,7 +40,7 @@ unit_line() {
 
 # plusargs of a top-level test
 plusargs_of() {
-  awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { for (i = 2; i <= NF; i++) if ($i != "known-issue") printf " %s", $i; found = 1 }
+  awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { for (i = 2; i <= NF; i++) if ($i !~ /^known-issue(:|$)/) printf " %s", $i; found = 1 }
     END { exit !found }' "$tests"
 }
 
