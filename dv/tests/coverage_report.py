@@ -189,7 +189,7 @@ def main():
             if summary[0] + summary[1] == 0:
                 problems.append("no test run")
         if failures:
-            problems.append(f"{len(failures)} runs failed: {' '.join(failures)}")
+            problems.append(f"runs failed without a known-issue mark: {' '.join(failures)}")
         elif options.run_status != 0:
             problems.append(f"the test runner ended with status {options.run_status}")
 
