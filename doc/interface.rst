@@ -334,7 +334,9 @@ thread to another.
 - ``OpCboClean`` writes the line back if it is dirty and keeps it clean.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
-  for them to finish.
+  for them to finish. Each acts only on the line it names. If an eviction or
+  a snoop removes or downgrades that line before the CBO reads it, the CBO
+  sends nothing more for it and leaves the line and its way alone.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -372,6 +374,16 @@ Requests that meet
        is answered with dirty data
    * - a store, SC or AMO to a line being evicted
      - replays until the line has left the array
+   * - a clean, invalidate or flush (``OpCboClean``, ``OpCboInval``,
+       ``MAINT_CMD`` by address, by set and way or of the whole cache, or a
+       way disable) and an eviction, a snoop or an upgrade of its line
+     - the write-back carries the line it was decided for with that line's
+       data, and only while the line is still dirty here. A line evicted or
+       taken by a snoop first gets no second write-back, and a clean of a
+       line a snoop has downgraded sends nothing and leaves it. The way takes
+       no other line until the decided read has run, so a miss that finds no
+       other victim replays, and an upgrade of the line whose copy is removed
+       is sent as ReadUnique into its reserved way
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -766,7 +778,9 @@ writes. The C register header in ``sw/`` gives the same map for software.
      - [1:0] clean, invalidate or flush; [2] by address; [3] whole cache;
        [13:8] set; [18:16] way; a write starts the operation. Invalidate and
        flush both write a dirty line back before invalidating it, so no
-       dirty data is discarded
+       dirty data is discarded. Each write-back carries the line that the
+       operation found, and none is sent for a line that has since left its
+       way or is no longer dirty (see Requests that meet)
    * - 0x044, 0x048
      - ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``
      - RW

@@ -177,9 +177,15 @@ Evictions, sweeps and maintenance:
      - eviction read
      - a snoop took or downgraded the line meanwhile; dropped without data
    * - M
-     - clean by address
+     - clean (by address, by set and way, whole cache)
      - clean read to a buffer (WC_A), WriteClean, clean-pending set; line
        stays M
+   * - not M, or another line or none in the way
+     - clean read
+     - unchanged; buffer freed without a message
+   * - another line or none in the way
+     - eviction read of a sweep or maintenance
+     - unchanged; buffer freed without a message
    * - S under SM_A
      - sweep, maintenance
      - skipped and retried once the MSHR completes
@@ -279,11 +285,25 @@ the counterexamples listed under Findings.
 
 - Stores, SCs and AMOs that find their line evicting replay until the
   eviction read has moved the line to a write-back buffer. Loads may hit it.
-- An eviction read, once decided, runs before any fill of its way, also when
-  a snoop has taken or downgraded the line meanwhile. An MSHR sends its
-  request only while no eviction read is owed on its way. That is its own
-  victim's read, or one that maintenance decided before a snoop emptied the
-  way and a miss chose it.
+- An eviction read is decided for one line in one way, by a victim choice,
+  by a clean (by address, by set and way, of the whole cache, or
+  CBO.CLEAN), or by an invalidate, a flush, CBO.INVAL or a way-disable
+  sweep. It is owed on its way from that decision until it has run, and it
+  runs before any fill of its way, also when a snoop has taken or
+  downgraded the line meanwhile.
+- While an eviction read is owed on a way, no victim choice takes the way,
+  and no MSHR whose entry names the way sends its request. A miss that finds
+  no other victim replays.
+- An eviction read that a clean, a sweep or maintenance decided acts only on
+  the line it was decided for. When that line has left the way, the read
+  leaves the way unchanged and sends nothing. A clean's read of its line no
+  longer in M also leaves the line unchanged and sends no WriteClean. An
+  invalidate's, flush's or sweep's read of its line in S or E removes the
+  line without a message.
+- Whatever removes a line under a queued upgrade (an entry in a miss queue
+  or an MSHR in SM_A) keeps its way reserved, and the upgrade fills the way
+  as ReadUnique. That holds for a snoop, a sweep, maintenance, an eviction
+  read and a tag parity drop alike.
 - A miss queue entry that waits behind another thread's miss or a write-back
   buffer is not offered for MSHR allocation, so it never takes the slot from
   an entry that can allocate.
