@@ -63,6 +63,7 @@ module mkl1_coherence
     output wbb_match_t   wbb_match_o,
     input  logic         line_removed_valid_i,
     input  line_ref_t    line_removed_i,
+    output owed_read_t [MaxWbb-1:0] owed_o,
     output logic         clean_ack_valid_o,
     output line_ref_t    clean_ack_o,
 
@@ -291,6 +292,7 @@ module mkl1_coherence
       .wbb_match_o                 (wbb_match_o),
       .line_removed_valid_i        (line_removed_valid_i),
       .line_removed_i              (line_removed_i),
+      .owed_o                      (owed_o),
       .clean_ack_valid_o           (clean_ack_valid_o),
       .clean_ack_o                 (clean_ack_o),
       .wreq_valid_o                (wreq_valid),

@@ -61,6 +61,7 @@ module mkl1_fill_evict
     output wbb_match_t   wbb_match_o,
     input  logic         line_removed_valid_i,
     input  line_ref_t    line_removed_i,
+    output owed_read_t [MaxWbb-1:0] owed_o,  // buffers whose eviction read has not run
     output logic         clean_ack_valid_o,
     output line_ref_t    clean_ack_o,
 
@@ -511,10 +512,20 @@ module mkl1_fill_evict
   assign ev_fire = evict_valid_o && evict_ready_i;
 
   always_comb begin
-    evict_o.wbb  = ev_sel;
-    evict_o.set  = wb_set_q[ev_sel];
-    evict_o.way  = wb_way_q[ev_sel];
-    evict_o.keep = wb_keep_q[ev_sel];
+    evict_o.wbb   = ev_sel;
+    evict_o.set   = wb_set_q[ev_sel];
+    evict_o.way   = wb_way_q[ev_sel];
+    evict_o.line  = wb_line_q[ev_sel];
+    evict_o.maint = wb_sweep_q[ev_sel];
+    evict_o.keep  = wb_keep_q[ev_sel];
+  end
+
+  always_comb begin
+    for (int w = 0; w < MaxWbb; w++) begin
+      owed_o[w].valid = wb_state_q[w] inside {WbWaitPass, WbReading};
+      owed_o[w].set   = wb_set_q[w];
+      owed_o[w].way   = wb_way_q[w];
+    end
   end
 
   // A later clean read of the line sets its clean-pending mark anew, so the

@@ -56,7 +56,10 @@ module mkl1_mshr
     input logic       fill_done_valid_i,
     input fill_done_t fill_done_i,
     input logic       line_removed_valid_i,
-    input line_ref_t  line_removed_i
+    input line_ref_t  line_removed_i,
+
+    // Eviction reads decided and not yet run
+    input owed_read_t [OwedReads-1:0] owed_reads_i
 );
 
   localparam set_idx_t SetMask = set_idx_t'(NumSets - 1);
@@ -98,6 +101,8 @@ module mkl1_mshr
   logic  [NumMshrs-1:0] req_mask_d;
   logic  [NumMshrs-1:0] evict_mask_q;
   logic  [NumMshrs-1:0] evict_mask_d;
+  logic  [NumMshrs-1:0] owed_q;        // an eviction read is owed on the way
+  logic  [NumMshrs-1:0] owed_d;
 
   function automatic logic joins_unique(miss_kind_e kind);
     return kind inside {MissStore, MissAmo, MissSc};
@@ -206,7 +211,8 @@ module mkl1_mshr
 
   always_comb begin
     for (int unsigned i = 0; i < NumMshrs; i++) begin
-      can_send[i] = mshr_q[i].valid && !mshr_q[i].sent && !mshr_q[i].victim && !mshr_q[i].received;
+      can_send[i] = mshr_q[i].valid && !mshr_q[i].sent && !mshr_q[i].victim && !mshr_q[i].received
+                    && !owed_q[i];
       need_evict[i] = mshr_q[i].valid && mshr_q[i].victim && !mshr_q[i].evict_sent;
     end
     req_masked = can_send & req_mask_q;
@@ -302,6 +308,30 @@ module mkl1_mshr
   end
 
   // ---------------------------------------------------------------------------
+  // OWED EVICTION READS
+  // ---------------------------------------------------------------------------
+  // An entry sends nothing while an eviction read is owed on its way. The
+  // match is registered, which keeps the search off the request path. A read
+  // decided in this cycle is missed for one cycle, and no entry can be on its
+  // way then, since sweeps and maintenance skip reserved ways and upgrades.
+  function automatic logic owed_on(set_idx_t set, way_idx_t way);
+    logic found;
+    found = 1'b0;
+    for (int unsigned read = 0; read < OwedReads; read++) begin
+      found |= owed_reads_i[read].valid && owed_reads_i[read].set == set
+               && owed_reads_i[read].way == way;
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      owed_d[i] = mshr_d[i].valid
+                  && owed_on(set_idx_t'(mshr_d[i].line[SetIdxWidth-1:0]) & SetMask, mshr_d[i].way);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // S1 MATCH AND INFO
   // ---------------------------------------------------------------------------
   logic [NumMshrs-1:0] match_hit;
@@ -367,10 +397,12 @@ module mkl1_mshr
       mshr_q <= '0;
       req_mask_q <= '0;
       evict_mask_q <= '0;
+      owed_q <= '0;
     end else begin
       mshr_q <= mshr_d;
       req_mask_q <= req_mask_d;
       evict_mask_q <= evict_mask_d;
+      owed_q <= owed_d;
     end
   end
 
@@ -433,6 +465,11 @@ module mkl1_mshr
   `MKL1_ASSERT(
       EvictDoneToVictim,
       evict_req_done_valid_i |-> !evict_req_done_tag_i[MshrIdxWidth] && mshr_q[evict_req_done_tag_i[MshrIdxWidth-1:0]].victim)
+  `MKL1_ASSERT(
+      ReqNotOwed,
+      req_fire |-> !owed_on(set_idx_t'(mshr_q[req_index].line[SetIdxWidth-1:0]) & SetMask, mshr_q[req_index].way))
+  `MKL1_ASSERT(FillNotOwed,
+               fill_done_valid_i |-> !owed_on(fill_done_i.set, fill_done_i.way))
   `MKL1_ASSERT(
       UniqueFillIsOwned,
       fill_done_valid_i && mshr_q[fill_done_i.mshr].sent_unique |-> fill_done_i.grant == MesiM)

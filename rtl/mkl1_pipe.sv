@@ -80,6 +80,7 @@ module mkl1_pipe
     input  mshr_info_t   [MaxMshrs-1:0] mshr_info_i,
     output set_idx_t                    upgrade_set_o,
     input  way_mask_t                   upgrade_ways_i,
+    input  owed_read_t   [OwedReads-1:0] owed_reads_i,
     output line_addr_t                  wbb_match_line_o,
     input  wbb_match_t                  wbb_match_i,
 
@@ -218,6 +219,7 @@ module mkl1_pipe
   logic                          s1_doomed_q;
   s1_result_t                    s1_res;
   s1_result_t                    s2_res_q;
+  logic                          s1_sweep_owed;
   logic                          s2_doomed_q;
   code_word_t [WordsPerLine-1:0] s2_line_code_q;
   tag_err_t                      s1_tag_err;
@@ -571,6 +573,9 @@ module mkl1_pipe
       .mshr_info_i       (mshr_info_i),
       .sb_fwd_i          (sb_fwd_i),
       .upgrade_ways_i    (upgrade_ways_i),
+      .owed_reads_i      (owed_reads_i),
+      .sweep_owed_i      (s1_sweep_owed),
+      .sweep_way_i       (s2_res_q.way),
       .hold_query_ways_i (hold_query_ways_i),
       .way_disabled_i    (way_disabled_i),
       .miss_match_i      (miss_match_i),
@@ -592,6 +597,9 @@ module mkl1_pipe
       .result_o          (s1_res),
       .tag_err_o         (s1_tag_err)
   );
+
+  // Sweep pass in S2 on the set of the pass in S1
+  assign s1_sweep_owed = s2_q.kind == MainSweep && s2_res_q.hit && s2_q.set == s1_q.set;
 
   // Queries of the pass, answered by the units in S1
   assign miss_match_line_o  = s1_line;
@@ -1068,5 +1076,20 @@ module mkl1_pipe
   `MKL1_ASSERT(PipeScrubWayRead,
                scrub_req_valid && s2_q.kind == MainCore |-> s2_read_ways_q[scrub_req_way])
   `MKL1_ASSERT(PipeErrWayRead, s2_word_error |-> s2_read_ways_q[s2_err.way])
+
+  // No miss reserves a way with an eviction read owed
+  way_mask_t s2_owed_ways;
+
+  always_comb begin
+    s2_owed_ways = '0;
+    for (int unsigned read = 0; read < OwedReads; read++) begin
+      if (owed_reads_i[read].valid && owed_reads_i[read].set == s2_q.set) begin
+        s2_owed_ways[owed_reads_i[read].way] = 1'b1;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(PipeVictimNotOwed,
+               miss_valid_o && !miss_o.merge && !miss_o.upgrade |-> !s2_owed_ways[miss_o.way])
 
 endmodule

@@ -34,6 +34,9 @@ module mkl1_pipe_s1
     input sb_fwd_t sb_fwd_i,  // draining_hit is for the store buffer itself
     /* verilator lint_on UNUSEDSIGNAL */
     input way_mask_t upgrade_ways_i,
+    input owed_read_t [OwedReads-1:0] owed_reads_i,
+    input logic sweep_owed_i,  // the sweep pass in S2 may owe a read on this set
+    input way_idx_t sweep_way_i,
     input way_mask_t hold_query_ways_i,
     input way_mask_t way_disabled_i,
     input miss_match_t miss_match_i,
@@ -234,9 +237,26 @@ module mkl1_pipe_s1
     end
   end
 
+  // No miss takes a way with an eviction read owed. A read that the sweep
+  // pass in S2 decides now reaches its queue only in the next cycle, so its
+  // way is left out here already.
+  way_mask_t owed_ways;
+
+  always_comb begin
+    owed_ways = '0;
+    for (int unsigned read = 0; read < OwedReads; read++) begin
+      if (owed_reads_i[read].valid && owed_reads_i[read].set == op_i.set) begin
+        owed_ways[owed_reads_i[read].way] = 1'b1;
+      end
+    end
+    if (sweep_owed_i) begin
+      owed_ways[sweep_way_i] = 1'b1;
+    end
+  end
+
   assign repl_valid_ways_o = valid_ways | reserved_ways;
   assign repl_exclude_o = reserved_ways | evicting_ways | hold_query_ways_i | sm_a_ways
-                          | upgrade_ways | way_disabled_i;
+                          | upgrade_ways | way_disabled_i | owed_ways;
 
   // ---------------------------------------------------------------------------
   // FORWARDING AND WORD LOCKS
@@ -343,6 +363,12 @@ module mkl1_pipe_s1
   // The way handed to S2 is a fresh one whenever the pass sees any
   `MKL1_ASSERT(PipeTagFixFresh,
                tag_err_o.fresh_ways != '0 |-> tag_err_o.fresh_ways[tag_err_o.fix_way])
+
+  // An eviction read finds its way holding the line it was decided for, or
+  // no line. A tag that fails parity is left to the error reports.
+  `MKL1_ASSERT(PipeEvictLineKept,
+               op_i.kind == MainEvict && valid_ways[given_way] && !tag_parity_error_i[given_way]
+               |-> line_o == op_i.evict.line)
 
   // A queued upgrade's way holds its line until a removal, which reserves the
   // way for the fill and ends the upgrade in the same cycle

@@ -455,6 +455,15 @@ module mkl1_pipe_s2
     end
   end
 
+  // An eviction read of a clean, a sweep or maintenance acts only on the
+  // line it was decided for. Its way takes no other line while the read is
+  // owed, so a different line here means that its own has gone.
+  logic evict_acts;
+  logic evict_upgrade;
+
+  assign evict_acts = !evict_i.maint || (hit_i && line_i == evict_i.line);
+  assign evict_upgrade = hit_i && (upgrade_ways_i[evict_i.way] || sm_a_i);
+
   // Tasks of the decision set these, all cleared first
   logic       miss_go;
   miss_kind_e miss_kind;
@@ -675,23 +684,23 @@ module mkl1_pipe_s2
       // -----------------------------------------------------------------------
       MainEvict: begin
         evict_done_valid_o  = 1'b1;
-        state_write_valid_o = 1'b1;
+        state_write_valid_o = evict_acts && !(evict_i.keep && state_i.mesi != MesiM);
         state_write_way_o   = evict_i.way;
-        if (hit_i && line_error) begin
+        if (evict_acts && hit_i && line_error) begin
           err_valid_o    = 1'b1;
           err_o.kind     = line_poison[line_error_word] ? ErrDataUncorrectable : ErrDataCorrected;
           err_o.way      = evict_i.way;
           err_o.word     = line_error_word;
           err_o.syndrome = line_error_syndrome;
         end
-        // A clean copy of a line that has since become a victim leaves its
-        // reservation and its evicting mark alone.
-        if (evict_i.keep && state_i.mesi == MesiM) begin
+        // A clean copy of a line that an invalidate has marked since leaves
+        // its evicting mark alone. A clean of a line no longer M leaves it.
+        if (evict_i.keep) begin
           state_write_o = make_state(MesiM, state_i.reserved, state_i.evicting, 1'b1);
         end else begin
-          state_write_o        = make_state(MesiI, state_i.reserved, 1'b0, 1'b0);
-          line_removed_valid_o = hit_i;
-          sb_own_clear_valid_o = hit_i;
+          state_write_o        = make_state(MesiI, state_i.reserved || evict_upgrade, 1'b0, 1'b0);
+          line_removed_valid_o = evict_acts && hit_i;
+          sb_own_clear_valid_o = evict_acts && hit_i;
         end
       end
 
@@ -847,7 +856,7 @@ module mkl1_pipe_s2
   assign evict_done_o = '{
           wbb: evict_i.wbb,
           line: line_i,
-          dirty: hit_i && state_i.mesi == MesiM,
+          dirty: evict_acts && hit_i && state_i.mesi == MesiM,
           poison: line_poison,
           data: line_data
       };
@@ -930,5 +939,16 @@ module mkl1_pipe_s2
       doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)
   `MKL1_ASSERT(S2VictimNotReserved,
                victim_go |-> !victim_state_i.reserved && !victim_state_i.evicting)
+
+  // An eviction read changes and sends only the line it was decided for
+  `MKL1_ASSERT(S2EvictOwnLine,
+               kind_i == MainEvict && evict_i.maint && (state_write_valid_o || evict_done_o.dirty)
+               |-> hit_i && line_i == evict_i.line)
+
+  // A line under a queued upgrade leaves its way reserved for the upgrade
+  `MKL1_ASSERT(S2UpgradeWayKept,
+               state_write_valid_o && state_write_o.mesi == MesiI && hit_i
+               && state_write_way_o == way_i && (upgrade_ways_i[way_i] || sm_a_i)
+               && kind_i != MainFill |-> state_write_o.reserved)
 
 endmodule

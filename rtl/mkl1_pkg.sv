@@ -439,8 +439,20 @@ package mkl1_pkg;
     wbb_idx_t wbb;
     set_idx_t set;
     way_idx_t way;
+    line_addr_t line;  // line the read was decided for
+    logic maint;       // decided by a clean, a sweep or maintenance
     logic keep;
   } evict_pass_t;
+
+  // An eviction read decided and not yet run, in a queue or a buffer
+  localparam int unsigned MaintEvictDepth = 4;
+  localparam int unsigned OwedReads = MaxWbb + MaintEvictDepth;
+
+  typedef struct packed {
+    logic valid;
+    set_idx_t set;
+    way_idx_t way;
+  } owed_read_t;
 
   typedef struct packed {
     wbb_idx_t wbb;

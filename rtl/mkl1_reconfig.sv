@@ -48,6 +48,7 @@ module mkl1_reconfig
     input logic sweep_evict_req_ready_i,
     input logic sweep_evict_req_done_valid_i,
     input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
+    output owed_read_t [MaintEvictDepth-1:0] owed_o,  // queued eviction reads
 
     // Clean and invalidate by address from the core
     input logic cbo_valid_i,
@@ -60,7 +61,7 @@ module mkl1_reconfig
   localparam int unsigned SetBits = (NumSets > 1) ? $clog2(NumSets) : 1;
   localparam int unsigned PassFifoDepth = 4;
   localparam int unsigned PassCntWidth = $clog2(PassFifoDepth + 1);
-  localparam int unsigned EvictFifoDepth = 4;
+  localparam int unsigned EvictFifoDepth = MaintEvictDepth;
   localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
   localparam int unsigned WalkEvictCntWidth = 6;
   localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
@@ -482,6 +483,8 @@ module mkl1_reconfig
   logic [EvictCntWidth-1:0] evict_count;
   logic evict_pop;
   logic [WalkEvictCntWidth-1:0] walk_evicts_q;
+  logic [EvictFifoDepth-1:0] evict_slot_valid;
+  evict_req_t [EvictFifoDepth-1:0] evict_slot;
   logic walk_evict_done;
 
   assign evict_room = (32'(evict_count) + 32'(pass_count) + 32'(out_valid_q) < EvictFifoDepth);
@@ -502,9 +505,18 @@ module mkl1_reconfig
       .empty_o     (evict_empty),
       .full_o      (evict_full),
       .count_o     (evict_count),
-      .slot_valid_o(),
-      .slot_o      ()
+      .slot_valid_o(evict_slot_valid),
+      .slot_o      (evict_slot)
   );
+
+  // Every queued read is owed on its way, so no miss takes the way before it
+  always_comb begin
+    for (int slot = 0; slot < EvictFifoDepth; slot++) begin
+      owed_o[slot].valid = evict_slot_valid[slot];
+      owed_o[slot].set   = evict_slot[slot].set;
+      owed_o[slot].way   = evict_slot[slot].way;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

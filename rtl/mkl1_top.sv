@@ -200,6 +200,9 @@ module mkl1_top
   // Line events
   logic line_removed_valid;
   line_ref_t line_removed;
+  owed_read_t [MaxWbb-1:0] wbb_owed;
+  owed_read_t [MaintEvictDepth-1:0] maint_owed;
+  owed_read_t [OwedReads-1:0] owed_reads;
 
   // Atomics
   logic rsv_set_valid;
@@ -370,6 +373,7 @@ module mkl1_top
     .mshr_info_i              (mshr_info),
     .upgrade_set_o            (upgrade_set),
     .upgrade_ways_i           (upgrade_ways),
+    .owed_reads_i             (owed_reads),
     .wbb_match_line_o         (wbb_match_line),
     .wbb_match_i              (wbb_match),
     .fill_valid_i             (fill_valid),
@@ -717,7 +721,8 @@ module mkl1_top
     .fill_done_valid_i     (fill_done_valid),
     .fill_done_i           (fill_done),
     .line_removed_valid_i  (line_removed_valid),
-    .line_removed_i        (line_removed)
+    .line_removed_i        (line_removed),
+    .owed_reads_i          (owed_reads)
   );
 
   // ---------------------------------------------------------------------------
@@ -781,6 +786,7 @@ module mkl1_top
     .wbb_match_o                 (wbb_match),
     .line_removed_valid_i        (line_removed_valid),
     .line_removed_i              (line_removed),
+    .owed_o                      (wbb_owed),
     .clean_ack_valid_o           (clean_ack_valid),
     .clean_ack_o                 (clean_ack),
     .mshr_info_i                 (mshr_info),
@@ -808,6 +814,9 @@ module mkl1_top
   // ---------------------------------------------------------------------------
   // RECONFIGURATION
   // ---------------------------------------------------------------------------
+  // Eviction reads owed, queued for a buffer or in one
+  assign owed_reads = {maint_owed, wbb_owed};
+
   mkl1_reconfig #(
     .NumThreads(NumThreads),
     .NumSets   (NumSets),
@@ -843,6 +852,7 @@ module mkl1_top
     .sweep_evict_req_ready_i     (sweep_evict_req_ready),
     .sweep_evict_req_done_valid_i(sweep_evict_req_done_valid),
     .sweep_evict_req_done_tag_i  (sweep_evict_req_done_tag),
+    .owed_o                      (maint_owed),
     .cbo_valid_i                 (cbo_valid),
     .cbo_thread_i                (cbo_thread),
     .cbo_i                       (cbo),

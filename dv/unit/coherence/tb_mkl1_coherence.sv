@@ -71,6 +71,7 @@ module tb_mkl1_coherence;
   hold_entry_t [HoldEntries-1:0] hold;
   logic [SnoopEntries-1:0] snp_wait_valid;
   line_addr_t [SnoopEntries-1:0] snp_wait_line;
+  owed_read_t [MaxWbb-1:0] wbb_owed;
 
   mkl1_coherence dut (
       .clk_i                       (clk),
@@ -122,6 +123,7 @@ module tb_mkl1_coherence;
       .wbb_match_o                 (wbb_match),
       .line_removed_valid_i        (line_removed_valid),
       .line_removed_i              (line_removed),
+      .owed_o                      (wbb_owed),
       .clean_ack_valid_o           (clean_ack_valid),
       .clean_ack_o                 (clean_ack),
       .mshr_info_i                 (mshr_info),

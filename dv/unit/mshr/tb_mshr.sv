@@ -52,6 +52,7 @@ module tb_mshr
   fill_done_t fill;
   logic removed_valid;
   line_ref_t removed;
+  owed_read_t [OwedReads-1:0] owed_reads = '0;
   logic wake_valid;
   wake_t wake;
 
@@ -158,7 +159,8 @@ module tb_mshr
       .fill_done_valid_i(fill_valid),
       .fill_done_i(fill),
       .line_removed_valid_i(removed_valid),
-      .line_removed_i(removed)
+      .line_removed_i(removed),
+      .owed_reads_i(owed_reads)
   );
 
   // ---------------------------------------------------------------------------
@@ -196,6 +198,7 @@ module tb_mshr
     bit sent_unique;
     bit received;
     bit hw_only;
+    bit owed;  // an eviction read was owed on the way in the cycle before
   } model_mshr_t;
 
   model_entry_t model_queue[NumThreads][$];
@@ -358,7 +361,16 @@ module tb_mshr
 
   function automatic bit model_sendable(int i);
     return model_mshr[i].valid && !model_mshr[i].sent && !model_mshr[i].victim
-        && !model_mshr[i].received;
+        && !model_mshr[i].received && !model_mshr[i].owed;
+  endfunction
+
+  function automatic bit model_owed_on(line_addr_t line, way_idx_t way);
+    for (int k = 0; k < OwedReads; k++) begin
+      if (owed_reads[k].valid && owed_reads[k].set == set_of(line) && owed_reads[k].way == way) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic l2_req_op_e model_req_op(int i);
@@ -600,6 +612,9 @@ module tb_mshr
     end
 
     model_spare = free_count_now - pending_now - (take && !follower);
+    for (int i = 0; i < NumMshrs; i++) begin
+      next_mshr[i].owed = next_mshr[i].valid && model_owed_on(next_mshr[i].line, next_mshr[i].way);
+    end
     model_wbb_free_prev = in_wbb_free;
     model_wake_valid = in_fill_valid;
     if (in_fill_valid) begin
@@ -1536,6 +1551,33 @@ module tb_mshr
     expect_true(count_requests(line, start) == 1, "exactly one request after the victim");
   endtask
 
+  // An MSHR whose way has an eviction read owed sends nothing until the read
+  // has run (Marikina-L1D protocol, Decisions). Every way of the set is owed
+  // here, since the miss picks its victim at random.
+  task automatic test_owed_read();
+    line_addr_t line = 42'h6200;
+    int start = req_log.size();
+    int index;
+    $display("test: owed eviction read");
+    quiet_knobs();
+    forget_array();
+    // The list is an input of the cycle, so it changes where drive_cycle
+    // drives, before the model steps
+    @(negedge clk);
+    for (int way = 0; way < NumWays; way++) begin
+      owed_reads[way] = '{valid: 1'b1, set: set_of(line), way: way_idx_t'(way)};
+    end
+    inject(0, MissLoad, line);
+    clocks(20);
+    index = info_index(line);
+    expect_true(index >= 0 && info[index].state == MshrIsD, "MSHR not allocated");
+    expect_true(count_requests(line, start) == 0, "request sent while a read was owed");
+    @(negedge clk);
+    owed_reads = '0;
+    wait_idle();
+    expect_true(count_requests(line, start) == 1, "exactly one request after the read");
+  endtask
+
   // A miss to a line in a busy write-back buffer waits for that buffer
   task automatic test_wbb_wait();
     line_addr_t line = 42'h6400;
@@ -2050,6 +2092,7 @@ module tb_mshr
       test_merge_upgrade();
       test_prefetch();
       test_victim_order();
+      test_owed_read();
       test_wbb_wait();
       test_sm_a_to_im_d();
       test_hw_prefetch();

@@ -91,6 +91,9 @@ module tb_pipe;
   logic snp_data_valid = 1'b0;
   snp_req_t snp_req = '0;
   mshr_info_t [MaxMshrs-1:0] mshr_info = '0;
+  logic evict_valid = 1'b0;
+  evict_pass_t evict_pass = '0;
+  owed_read_t [OwedReads-1:0] owed_reads = '0;
 
   // S1 match of the miss queues and MSHRs: one line in flight at a time
   logic match_on = 1'b0;
@@ -189,6 +192,7 @@ module tb_pipe;
       .mshr_info_i              (mshr_info),
       .upgrade_set_o            (upgrade_set),
       .upgrade_ways_i           (upgrade_ways),
+      .owed_reads_i             (owed_reads),
       .wbb_match_line_o         (wbb_line),
       .wbb_match_i              ('0),
       .fill_valid_i             (fill_valid),
@@ -198,8 +202,8 @@ module tb_pipe;
       .fill_ready_o             (fill_ready),
       .fill_done_valid_o        (fill_done_valid),
       .fill_done_o              (fill_done),
-      .evict_valid_i            (1'b0),
-      .evict_i                  ('0),
+      .evict_valid_i            (evict_valid),
+      .evict_i                  (evict_pass),
       .evict_ready_o            (evict_ready),
       .evict_done_valid_o       (evict_done_valid),
       .evict_done_o             (evict_done),
@@ -1348,6 +1352,117 @@ module tb_pipe;
     upgrade_bad_tag_sweep(6'd52, 3'd2);
   endtask
 
+  // EVICTION READS OF CLEANS, SWEEPS AND MAINTENANCE
+  // One eviction read pass, with the result it gives in S2
+  task automatic evict_read(set_idx_t set, way_idx_t way, line_addr_t line, logic keep,
+                            output logic seen, output evict_done_t done);
+    evict_pass = '{wbb: '0, set: set, way: way, line: line, maint: 1'b1, keep: keep};
+    seen = 1'b0;
+    done = '0;
+    fork
+      begin
+        @(negedge clk);
+        evict_valid = 1'b1;
+        #1;
+        while (!evict_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        evict_valid = 1'b0;
+      end
+      begin
+        repeat (8) begin
+          @(negedge clk);
+          if (evict_done_valid && !seen) begin
+            seen = 1'b1;
+            done = evict_done;
+          end
+        end
+      end
+    join
+  endtask
+
+  // A read decided for one line finds its line gone, or no longer M under a
+  // queued upgrade. It must leave the way as it is and send nothing
+  // (Marikina-L1D protocol, Decisions).
+  task automatic test_maint_evict_line();
+    line_addr_t decided;
+    logic seen;
+    evict_done_t done;
+    int removed;
+
+    // Invalidate read of a line that a snoop has taken
+    decided = {30'h0c02, 6'd0, 6'd8};
+    install(decided, 3'd4, MesiE);
+    snoop_pass(1'b0, SnpUnique, decided, 3'd4);
+    removed = removals;
+    evict_read(6'd8, 3'd4, decided, 1'b0, seen, done);
+    state_set = 6'd8;
+    #1;
+    check(seen && !done.dirty, "invalidate read of a line gone: data taken for a WriteBack");
+    check(state_read[4].mesi == MesiI && !state_read[4].reserved && !state_read[4].evicting,
+          "invalidate read of a line gone: way changed");
+    check(removals == removed, "invalidate read of a line gone: removed again");
+
+    // Clean read of its line, downgraded by a snoop, under a queued upgrade
+    decided = {30'h0c04, 6'd0, 6'd9};
+    install(decided, 3'd1, MesiS);
+    hold_upgrade(decided, 6'd9, 3'd1);
+    removed = removals;
+    evict_read(6'd9, 3'd1, decided, 1'b1, seen, done);
+    state_set = 6'd9;
+    #1;
+    check(seen && !done.dirty, "clean read of a line in S: data taken for a WriteClean");
+    check(state_read[1].mesi == MesiS, "clean read of a line in S: line not left in S");
+    check(removals == removed && upgrade_on, "clean read of a line in S: upgrade lost its line");
+    match_on = 1'b0;
+    upgrade_on = 1'b0;
+
+    // Clean read of its own line still M
+    decided = {30'h0c05, 6'd0, 6'd10};
+    install(decided, 3'd6, MesiM);
+    evict_read(6'd10, 3'd6, decided, 1'b1, seen, done);
+    state_set = 6'd10;
+    #1;
+    check(seen && done.dirty && done.line == decided, "clean read of its own line: no data");
+    check(state_read[6].mesi == MesiM && state_read[6].clean_pending,
+          "clean read of its own line: not marked clean-pending");
+    for (int word = 0; word < 8; word++) begin
+      check(done.data[word*64+:64] == memory[decided][word],
+            $sformatf("clean read of its own line: word %0d wrong", word));
+    end
+  endtask
+
+  // A way with an eviction read owed is no victim, even as the only free way
+  task automatic test_owed_victim();
+    core_rsp_t rsp;
+    logic on_time;
+    logic seen;
+    way_idx_t victim;
+    for (int way = 0; way < Ways; way++) begin
+      if (way != 3) install({30'h0d00 + 30'(way), 6'd0, 6'd11}, way_idx_t'(way), MesiE);
+    end
+    owed_reads[0] = '{valid: 1'b1, set: 6'd11, way: 3'd3};
+    seen = 1'b0;
+    victim = 3'd3;
+    fork
+      access (3'd2, OpLoad, addr_of({30'h0d10, 6'd0, 6'd11}, 0, 0), SizeDouble, 1'b0, '0, rsp,
+              on_time);
+      begin
+        repeat (6) begin
+          @(negedge clk);
+          if (miss_valid && !seen) begin
+            seen = 1'b1;
+            victim = miss.way;
+          end
+        end
+      end
+    join
+    check(seen && victim != 3'd3, $sformatf("miss took way %0d with a read owed", victim));
+    owed_reads = '0;
+  endtask
+
   // WAY PREDICTION
   // The mask of every word read, seen with its counter event in S1
   way_mask_t  read_mask_seen;
@@ -1502,6 +1617,8 @@ module tb_pipe;
     test_late_join();
     test_lr_error();
     test_upgrade_parity_drop();
+    test_maint_evict_line();
+    test_owed_victim();
     test_way_predict();
     test_way_predict_fill_race();
     repeat (5) @(posedge clk);
