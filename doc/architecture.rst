@@ -477,15 +477,29 @@ dropped PREFETCH.W look kept.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 else tree-PLRU over the ways the thread may use (partition mask, minus
-disabled, reserved, evicting and held ways, the ways of SM_A MSHRs, and the S
-way of an upgrade that still waits in its miss queue for an MSHR). A thread
+disabled, reserved, evicting and held ways, the ways of SM_A MSHRs, the S
+way of an upgrade that still waits in its miss queue for an MSHR, and every
+way with an eviction read owed). A thread
 whose mask leaves no enabled way allocates over all enabled ways. When every
 allowed way is excluded the access replays. The queued upgrade's way is kept
 because the upgrade names it and will become SM_A on that way, so a victim
 taken there would drop the copy the upgrade is for. A clean victim is dropped silently. A dirty
 victim is marked evicting, and an eviction read moves it to a write-back
-buffer. An MSHR sends its request only once its way is reserved and any dirty
-victim is in a write-back buffer, so fill data never waits for space.
+buffer. An MSHR sends its request only once its way is reserved, any dirty
+victim is in a write-back buffer and no other eviction read is owed on the
+way, so fill data never waits for space.
+
+An eviction read that a clean, a sweep or maintenance decided is owed on its
+way from its S2 decision until its own S2. The reconfiguration controller's
+write-back queue and the write-back buffers report the set and way of every
+such read, and victim choice in S1 leaves those ways out. A read decided by
+the sweep pass in S2 reaches the queue a cycle later, so S1 also leaves out
+the hit way of a sweep pass in S2 of its set. The read carries the line it
+was decided for and acts only on that line: a clean whose line has gone or
+lost M leaves the way as it is and sends nothing, and an invalidate whose line
+has gone does the same. Without this, a clean queued behind busy buffers could
+read a line that a miss had since filled into the way, and send it as a
+WriteClean of the old address.
 
 A queued upgrade can lose its line in S before it is granted an MSHR. The S1
 match reports such an entry as SM_A, as it does for the pass right behind the
@@ -496,6 +510,9 @@ upgrade's own S2, and the removals act on it as follows:
   ReadUnique into the reserved way, as an MSHR in SM_A continues as IM_D. A
   removal in the grant cycle itself is applied by the MSHR file to its new
   entry. The fill clears the reserved bit.
+- An eviction read that removes the line keeps the way reserved, as a
+  SnpUnique does. A clean's read never removes a line, and an invalidate's
+  read meets no queued upgrade, because stores replay on an evicting line.
 - A sweep, including the way-disable sweep, and maintenance by set and way or
   by address skip the line, as they do under an MSHR in SM_A. The upgrade goes
   on as a CleanUnique, and the walk or the CBO tries the line again, skipping

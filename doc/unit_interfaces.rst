@@ -153,7 +153,11 @@ the queue has room ready is never low for more than three cycles in a row.
      - ``evict_pass_t``
      - read a whole line into a write-back buffer; with ``keep`` the line
        stays M and gets its clean-pending mark, else it becomes I (and stays
-       reserved when it was the victim of a miss)
+       reserved when it was the victim of a miss or a queued upgrade holds
+       it). A read with ``maint`` (decided by a clean, a sweep or
+       maintenance) acts only while its way holds ``line`` and, with
+       ``keep``, only while that line is M; otherwise it changes nothing and
+       reports the line not dirty
    * - ``evict_done_valid_o``, ``evict_done_o``
      - out
      - ``evict_done_t``
@@ -199,6 +203,12 @@ the queue has room ready is never low for more than three cycles in a row.
      - ``way_mask_t``, ``way_idx_t``, logic
      - S1 query: victim for a miss of the thread; ``repl_none_i`` when every
        allowed way is excluded
+   * - ``owed_reads_i``
+     - in
+     - ``owed_read_t [OwedReads]``
+     - eviction reads decided and not yet run, queued or in a write-back
+       buffer; their ways, and the hit way of a sweep pass in S2 of the same
+       set, are kept out of victim choice
    * - ``repl_touch_valid_o``, ``repl_touch_set_o``, ``repl_touch_way_o``
      - out
      - 
@@ -453,6 +463,10 @@ Miss queues and MSHRs (``mkl1_miss_queue``, ``mkl1_mshr``)
      - in
      - 
      - from the pipeline
+   * - ``owed_reads_i``
+     - in
+     - ``owed_read_t [OwedReads]``
+     - as the pipeline's; an MSHR whose way has a read owed does not send
    * - ``mshr_wake_valid_o``, ``mshr_wake_o``
      - out
      - ``wake_t``
@@ -516,7 +530,9 @@ mirror the ``snp_*``, ``fill_*``, ``evict_*`` and ``wbb_match`` ports, and
 take ``fill_done``, ``evict_done`` and ``snp_result``. Toward the MSHRs they
 mirror ``req_*``, ``evict_req_*``, ``dat_received``, ``wbb_free`` and take
 ``mshr_info``. A second eviction request port (``sweep_evict_req_*``) serves
-the reconfiguration controller. They drive ``snp_wait_*`` and take ``hold_i``.
+the reconfiguration controller. They drive ``snp_wait_*`` and ``owed_o``
+(``owed_read_t [MaxWbb]``, a buffer granted and its eviction read not yet
+run), and take ``hold_i``.
 
 Decisions on the fill and snoop ports:
 
@@ -729,6 +745,9 @@ others name the thread of a core clean or invalidate), ``alloc_disabled_o``
   without the evicting mark, since the write-back buffer keeps it (WriteClean).
   ``MaintInval`` and ``MaintFlush`` on a dirty line mark it evicting and report
   ``need_evict``. On a clean line they invalidate it.
+- ``owed_o`` (``owed_read_t [MaintEvictDepth]``) gives the set and way of
+  every entry of the write-back queue. The top joins it with the fill path's
+  ``owed_o`` into ``owed_reads`` for the pipeline and the MSHRs.
 - The walker skips a way whose state is invalid, and walks the way again while
   it finds a reserved or evicting line there.
 
@@ -782,7 +801,11 @@ These were settled while the units were joined at the top.
   acceptance and write ends with an abort, and its entry waits for ownership
   again.
 - An MSHR sends its request only while no eviction read is owed on its way,
-  even when a snoop has taken the victim meanwhile.
+  even when a snoop has taken the victim meanwhile. Its own victim's read is
+  tracked in the MSHR, and every other read comes from ``owed_reads``, which
+  the MSHR file matches against its entries into a register. A read decided
+  in S2 reaches ``owed_reads`` a cycle later, which no entry can meet, since
+  sweeps and maintenance skip reserved ways and queued upgrades.
 - ``mshr_wake`` pulses on every fill, with ``threads`` (demand misses) and
   ``own_threads`` (store ownership granted) possibly empty.
 - ``hold_expired_o`` of thread control pulses when a hold reaches its time
