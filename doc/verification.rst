@@ -831,6 +831,9 @@ unit test            rule
                    after a join leaves the line unmarked
 ``tb_pipe``        a tag parity drop of a queued upgrade's way leaves it I and reserved and ends the upgrade,
                    and a sweep by set and way skips such a way
+``tb_pipe``        a clean's eviction read of its line in S under a queued upgrade changes nothing and sends
+                   no data, and a miss takes no way with an eviction read owed
+``mshr_full``      an MSHR whose way has an eviction read owed sends its request only after the read
 ``pf_hw_entries``  ``hw_only`` is set by a hardware miss and cleared by a join, a thread takes three
                    prefetches and no fourth, and an ownership request only with two entries free
 ``pf_mshr_room``   a prefetch enters only with ``prefetch_min_free`` spare MSHRs and is granted while one
