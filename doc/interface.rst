@@ -335,8 +335,10 @@ thread to another.
   ``OpCboInval`` writes a dirty line back and then invalidates it, so dirty data
   is never discarded. Both complete once the block has taken them; FENCE waits
   for them to finish. Each acts only on the line it names. If an eviction or
-  a snoop removes or downgrades that line before the CBO reads it, the CBO
-  sends nothing more for it and leaves the line and its way alone.
+  a snoop removes that line before the CBO reads it, the CBO sends nothing
+  more for it and leaves its way alone. If a snoop has only downgraded the
+  line, ``OpCboClean`` leaves it as it is, and ``OpCboInval`` invalidates it
+  without a message.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
