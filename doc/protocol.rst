@@ -527,7 +527,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 8 s
+     - 30 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -558,17 +558,20 @@ Models
        and the third run the wait for the buffer, the drop for want of MSHRs
        and the allocation of a joined and of an aged prefetch that the room
        rule would hold back (``cover``)
-     - 2,709,603, 2,098,213 and 1,646,339
-     - 187 s, 159 s and 102 s
+     - 2,687,723, 2,098,213 and 1,641,435
+     - 448 s, 276 s and 93 s
      - no error
 
-The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
-machine, which other jobs shared. The one-minute load average that uptime
-gave was about 11 during the message model and between 19 and 28 during the
-pipeline runs. All four runs took 802 s, compile included. The checker keeps
-its states unpacked, which took a run of 149,445 states on one thread from
-14 to 16 s down to 12 s. The run time is set by the machine far more than by
-the state count, so a run on a busier machine can still stop at the limit.
+The figures were measured by ``make model MODEL_THREADS=3`` on the 8-core
+machine, which other jobs shared, the message model with the five-minute
+limit and the pipeline runs with ``MODEL_TIME_LIMIT=1500``. The one-minute
+load average that uptime gave was between 37 and 60 during the message model
+and the first pipeline run, and fell to about 25 during the last. At that
+load the first pipeline run stopped at the five-minute limit with 1.64
+million states explored. The checker keeps its states unpacked, which took
+a run of 149,445 states on one thread from 14 to 16 s down to 12 s. The run
+time is set by the machine far more than by the state count, so a run on a
+busier machine can stop at the limit.
 
 The second and third runs were cut to stay within the five-minute limit of
 a run. With packed states and two checker threads, under a load of 20 to 29,

@@ -424,13 +424,15 @@ begin
   endfor;
 end;
 
--- An eviction read decided for a way and not yet done. A snoop can take the
--- line meanwhile, yet the read still comes, so no MSHR on the way sends before
--- it. That covers a way that maintenance marked and a miss then chose empty.
+-- An eviction or clean read decided for a way and not yet done. A snoop can
+-- take the line meanwhile, yet the read still comes, so no miss takes the way
+-- and no MSHR on the way sends before it.
 function EvictOwed(w: Way): boolean;
 begin
-  return evictPending[w] |
-    exists s: 0..2 do stage[s].kind = EvictRead & stage[s].way = w endexists;
+  return evictPending[w] | cleanPendingRead & cleanWay = w |
+    exists s: 0..2 do
+      (stage[s].kind = EvictRead | stage[s].kind = CleanRead) & stage[s].way = w
+    endexists;
 end;
 
 -- VICTIM
@@ -447,19 +449,19 @@ end;
 
 -- An invalid way first, else a way that is neither reserved, evicting, under
 -- an MSHR or a queued upgrade, nor held. A clean victim is dropped, a dirty
--- one is marked evicting.
+-- one is marked evicting. A way with a read owed is never taken.
 procedure FindVictim(var found: boolean; var pick: Way);
 begin
   found := false;
   undefine pick;
   for w: Way do
-    if !found & way[w].state = I & !way[w].reserved then
+    if !found & way[w].state = I & !way[w].reserved & !EvictOwed(w) then
       found := true;
       pick := w;
     endif;
   endfor;
   for w: Way do
-    if !found & way[w].state != I & !way[w].reserved & !way[w].evicting &
+    if !found & way[w].state != I & !way[w].reserved & !way[w].evicting & !EvictOwed(w) &
        !MshrOn(way[w].tag) & !UpgradeQueued(w) & !Held(way[w].tag) & !Locked(way[w].tag) then
       found := true;
       pick := w;
@@ -978,8 +980,11 @@ begin
     if way[w].state != I then
       ClearOwned(l);
       ClearReservations(l);
+      Invalidate(w);
+      KeepUpgradeWay(w, l);
+    else
+      Invalidate(w);
     endif;
-    Invalidate(w);
     return;
   endif;
   wbValid := true;
@@ -1001,6 +1006,9 @@ begin
   cleanPendingRead := false;
   maintIssued := false;
   wbTaken := false;
+  -- The way takes no other line while the read is owed, and a line no longer
+  -- M is left as it is
+  assert way[w].state = I | Holds(w, l) "clean read found another line in its way";
   if Holds(w, l) & way[w].state = M then
     wbValid := true;
     wbClean := true;
