@@ -131,6 +131,23 @@ Main slot priority, highest first:
 #. sweep and maintenance
 
 No source starves. Snoops and fills are bounded by their link credits.
+An eviction read takes the main slot within four cycles of being offered,
+not counting the cycles in which the slot goes to a snoop lookup, a snoop
+data read, a forced side operation, a fill or a sweep's aged turn, and the
+cycles in which a side word lock of its own line is held. Neither the core
+nor a lower-ranked pass can extend this bound:
+
+- While an eviction read waits, no ownership lookup, prefetch or sweep is
+  issued on its set, so none holds it back from S1.
+- An AMO or SC taken on the set of a waiting eviction read or snoop data
+  read replays and locks nothing. The core is held off while either waits,
+  so this is only the core's forced slot or the cycle the read is offered.
+- Side word locks of other ways of its set do not stop it.
+
+A snoop data read takes the main slot within three cycles, not counting the
+cycles in which a snoop lookup takes it and the cycles in which a side word
+lock of its own line is held. A snoop lookup waits at most one cycle, for a
+core request that ready had already admitted.
 Against the requests that outrank it, forced side operations included, the
 core request gets at least one slot in four, except while the write-half
 queue has no room for another AMO or SC (see Write-half room). A sweep or

@@ -290,8 +290,9 @@ Reasons to replay: an older operation removed or downgraded the request's line
 while the request was in the pipeline (snoop, eviction, way sweep,
 maintenance); a short structural hazard, such as a word locked by a
 read-modify-write in flight or every allowed way of a set reserved; a store,
-SC or AMO to a line that is being evicted; a miss whose thread's miss queue is
-full.
+SC or AMO to a line that is being evicted; an SC or AMO to a set from which
+the cache is reading out a line for a write-back or for snoop data; a miss
+whose thread's miss queue is full.
 
 Memory ordering
 ~~~~~~~~~~~~~~~
@@ -371,7 +372,12 @@ Requests that meet
        least until the WbAck of the second, so a snoop between the two WbAcks
        is answered with dirty data
    * - a store, SC or AMO to a line being evicted
-     - replays until the line has left the array
+     - replays until the line has left the array. The line leaves within the
+       bound on eviction reads (Marikina-L1D architecture, Pipeline), which
+       no request or replay of the core can extend
+   * - an SC or AMO to a set whose line is read out for a write-back or for
+       snoop data
+     - replays, so the read-out is not held off by the request's word lock
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -679,7 +685,10 @@ This cache answers a snoop within 8 cycles of its arrival when the line is
 clean or absent, starts the data of a dirty line within 12 cycles, and of a
 held line within 24 cycles. It answers from its array whenever the array still
 holds the line, and from a write-back buffer only for a line that has left the
-array.
+array. The bounds hold whatever the core does to other lines of the snooped
+set, word locks, AMOs and SCs included. A line in E whose word a store of this
+cache is merging at the snoop counts as dirty: the snoop is answered with its
+data, within 12 cycles, and with dirty data if the store has made the line M.
 
 Reset
 -----
