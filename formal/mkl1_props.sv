@@ -520,8 +520,10 @@ module mkl1_props
   end
 
   // An SC or AMO may complete while a snoop data pass is owed on its line.
-  // Its write half holds the word lock, and no data pass reads a set while a
-  // word lock in it is held, so the write lands before the line is given up.
+  // Its write half holds the word lock, and no data pass reads a line while a
+  // word lock of it is held, so the write lands before the line is given up.
+  // An SC or AMO pass in S1 or S2 locks its whole set, because its way is not
+  // known in S0, unless it yielded to a read-out of its set and replays.
   // Scrubs carry no bytes of their own and are left out, because correcting
   // a clean copy in place is allowed.
   localparam int unsigned SideLocks = 10;  // write-half queue and both side read halves
@@ -542,26 +544,35 @@ module mkl1_props
   // unit lists every word read and not yet written back.
   logic [SideLocks-1:0] side_lock_valid;
   set_idx_t [SideLocks-1:0] side_lock_set;
+  way_idx_t [SideLocks-1:0] side_lock_way;
   set_idx_t data_pass_set;
+  way_idx_t data_pass_way;
   logic data_pass_read;
   logic data_pass_locked;
 
   assign side_lock_valid = u_pipe.rmw_lock_valid;
   assign side_lock_set = u_pipe.rmw_lock_set;
+  assign side_lock_way = u_pipe.rmw_lock_way;
   assign data_pass_set = u_pipe.s0_op.set;
+  assign data_pass_way = u_pipe.s0_op.snp.way;
   assign data_pass_read = u_pipe.s0_op.kind == MainSnpData && u_pipe.u_data.main_line_read_i;
 
   always_comb begin
     data_pass_locked = 1'b0;
     if (data_pass_read) begin
-      if (rmw_kind(u_pipe.s1_q.kind, u_pipe.s1_q.core.op) && u_pipe.s1_q.set == data_pass_set) begin
+      if (rmw_kind(u_pipe.s1_q.kind, u_pipe.s1_q.core.op) && !u_pipe.u_s0.s1_yield_q
+          && u_pipe.s1_q.set == data_pass_set) begin
         data_pass_locked = 1'b1;
       end
-      if (rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) && u_pipe.s2_q.set == data_pass_set) begin
+      if (rmw_kind(u_pipe.s2_q.kind, u_pipe.s2_q.core.op) && !u_pipe.u_s0.s2_yield_q
+          && u_pipe.s2_q.set == data_pass_set) begin
         data_pass_locked = 1'b1;
       end
       for (int unsigned slot = 0; slot < SideLocks; slot++) begin
-        if (side_lock_valid[slot] && side_lock_set[slot] == data_pass_set) data_pass_locked = 1'b1;
+        if (side_lock_valid[slot] && side_lock_set[slot] == data_pass_set
+            && side_lock_way[slot] == data_pass_way) begin
+          data_pass_locked = 1'b1;
+        end
       end
     end
   end

@@ -237,6 +237,7 @@ module mkl1_pipe
   logic                          rmw_core_room;
   logic       [    RmwLocks-1:0] rmw_lock_valid;
   set_idx_t   [    RmwLocks-1:0] rmw_lock_set;
+  way_idx_t   [    RmwLocks-1:0] rmw_lock_way;
   word_idx_t  [    RmwLocks-1:0] rmw_lock_word;
 
   // Core pass in S0 that reads a word of its set, and the ways whose bank it
@@ -253,6 +254,7 @@ module mkl1_pipe
   logic                          doom_valid;
   thread_id_t                    doom_thread;
   logic                          accept_doomed;
+  logic                          s2_yield;
 
   // ---------------------------------------------------------------------------
   // S0
@@ -303,6 +305,7 @@ module mkl1_pipe
       .rmw_core_room_i   (rmw_core_room),
       .rmw_lock_valid_i  (rmw_lock_valid),
       .rmw_lock_set_i    (rmw_lock_set),
+      .rmw_lock_way_i    (rmw_lock_way),
       .rmw_lock_word_i   (rmw_lock_word),
       .s1_op_i           (s1_q),
       .s1_line_i         (s1_line),
@@ -312,6 +315,7 @@ module mkl1_pipe
       .outcome_i         (outcome_o),
       .wake_i            (wake_i),
       .accept_doomed_o   (accept_doomed),
+      .s2_yield_o        (s2_yield),
       .s0_op_o           (s0_op),
       .side_op_o         (arb_side_op)
   );
@@ -580,6 +584,7 @@ module mkl1_pipe
       .repl_none_i       (repl_none_i),
       .rmw_lock_valid_i  (rmw_lock_valid),
       .rmw_lock_set_i    (rmw_lock_set),
+      .rmw_lock_way_i    (rmw_lock_way),
       .rmw_lock_word_i   (rmw_lock_word),
       .s2_store_fwd_i    (s2_store_fwd),
       .s2_store_mask_i   (s2_store_mask),
@@ -793,8 +798,8 @@ module mkl1_pipe
       .fwd_mask_i               (s2_res_q.fwd_mask),
       .fwd_data_i               (s2_res_q.fwd_data),
       .coalesce_hit_i           (s2_res_q.coalesce_hit),
-      .locked_i                 (s2_locked),
-      .set_locked_i             (s2_res_q.set_locked),
+      .locked_i                 (s2_locked || s2_yield),
+      .locked_ways_i            (s2_res_q.locked_ways),
       .victim_i                 (s2_res_q.victim),
       .victim_none_i            (s2_res_q.victim_none),
       .victim_state_i           (s2_victim_state),
@@ -980,6 +985,7 @@ module mkl1_pipe
       .core_room_o         (rmw_core_room),
       .lock_valid_o        (rmw_lock_valid),
       .lock_set_o          (rmw_lock_set),
+      .lock_way_o          (rmw_lock_way),
       .lock_word_o         (rmw_lock_word),
       .main_write_valid_i  (main_write_valid),
       .main_write_set_i    (s2_q.set),

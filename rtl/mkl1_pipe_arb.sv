@@ -12,11 +12,14 @@ module mkl1_pipe_arb
     input logic rst_ni,
 
     // Core request
-    input  logic core_valid_i,
-    input  logic core_reads_word_i,
-    input  logic core_group_i,
-    output logic core_ready_o,
-    output logic core_accept_o,
+    input  logic     core_valid_i,
+    input  logic     core_reads_word_i,
+    input  logic     core_group_i,
+    input  logic     core_rmw_i,         // an AMO or SC
+    input  set_idx_t core_set_i,
+    output logic     core_ready_o,
+    output logic     core_accept_o,
+    output logic     core_yield_o,       // the request taken replays and locks nothing
 
     // Main requesters
     input  logic     snp_lookup_valid_i,
@@ -35,12 +38,15 @@ module mkl1_pipe_arb
     input  logic     evict_hold_i,
     output logic     evict_ready_o,
     input  logic     own_valid_i,
+    input  set_idx_t own_set_i,
     input  logic     own_hold_i,
     output logic     own_ready_o,
     input  logic     sweep_valid_i,
+    input  set_idx_t sweep_set_i,
     input  logic     sweep_hold_i,
     output logic     sweep_ready_o,
     input  logic     pf_valid_i,
+    input  set_idx_t pf_set_i,
     output logic     pf_ready_o,
 
     // Side requesters, in priority order
@@ -72,9 +78,12 @@ module mkl1_pipe_arb
     input logic     s2_remove_valid_i,
     input set_idx_t s2_remove_set_i,
 
-    // Words read and not yet written back by a read-modify-write
+    // Words read and not yet written back by a read-modify-write. A lock of
+    // an AMO or SC pass in S1 or S2 covers every way of its set.
     input logic      [LockSlots-1:0] lock_valid_i,
+    input logic      [LockSlots-1:0] lock_any_way_i,
     input set_idx_t  [LockSlots-1:0] lock_set_i,
+    input way_idx_t  [LockSlots-1:0] lock_way_i,
     input word_idx_t [LockSlots-1:0] lock_word_i,
 
     // Choice for this cycle
@@ -128,6 +137,8 @@ module mkl1_pipe_arb
   bank_mask_t drain_banks;
   bank_mask_t scrub_banks;
 
+  // An eviction read or snoop data pass reads out one line, so a side lock
+  // of another way of its set does not stop it.
   always_comb begin
     drain_locked = 1'b0;
     scrub_locked = 1'b0;
@@ -137,8 +148,10 @@ module mkl1_pipe_arb
       if (lock_valid_i[slot]) begin
         drain_locked |= lock_set_i[slot] == drain_set_i && lock_word_i[slot] == drain_word_i;
         scrub_locked |= lock_set_i[slot] == scrub_set_i && lock_word_i[slot] == scrub_word_i;
-        evict_locked |= lock_set_i[slot] == evict_set_i;
-        snp_data_locked |= lock_set_i[slot] == snp_data_set_i;
+        evict_locked |= lock_set_i[slot] == evict_set_i
+            && (lock_any_way_i[slot] || lock_way_i[slot] == evict_way_i);
+        snp_data_locked |= lock_set_i[slot] == snp_data_set_i
+            && (lock_any_way_i[slot] || lock_way_i[slot] == snp_data_way_i);
       end
     end
   end
@@ -169,6 +182,16 @@ module mkl1_pipe_arb
   assign drain_banks = word_banks(drain_way_i, drain_word_i);
   assign scrub_banks = word_banks(scrub_way_i, scrub_word_i);
 
+  // While an eviction read waits, no lower pass is issued on its set, since
+  // that pass would hold the read back from S1 in the next cycle.
+  logic own_waits_evict;
+  logic sweep_waits_evict;
+  logic pf_waits_evict;
+
+  assign own_waits_evict = evict_valid_i && own_set_i == evict_set_i;
+  assign sweep_waits_evict = evict_valid_i && sweep_set_i == evict_set_i;
+  assign pf_waits_evict = evict_valid_i && pf_set_i == evict_set_i;
+
   logic drain_eligible;
   logic scrub_eligible;
   logic evict_free;
@@ -183,14 +206,17 @@ module mkl1_pipe_arb
   assign scrub_eligible = scrub_valid_i && !scrub_blocked;
   assign evict_free = evict_valid_i && !evict_locked;
   assign evict_eligible = evict_free && !evict_hold_i;
-  assign own_eligible = own_valid_i && !own_hold_i;
-  assign sweep_eligible = sweep_valid_i && !sweep_hold_i;
+  assign own_eligible = own_valid_i && !own_hold_i && !own_waits_evict;
+  assign sweep_eligible = sweep_valid_i && !sweep_hold_i && !sweep_waits_evict;
   assign snp_data_eligible = snp_data_valid_i && !snp_data_locked;
 
-  // Hardware prefetch candidates exist only in builds with the prefetcher
+  // Hardware prefetch candidates exist only in builds with the prefetcher.
+  // One on the set of a waiting eviction read keeps aging but is not issued.
   logic pf_valid;
+  logic pf_eligible;
 
   assign pf_valid = EnablePrefetch && pf_valid_i;
+  assign pf_eligible = pf_valid && !pf_waits_evict;
 
   // READY AND AGING STATE
   logic       ready_q;
@@ -206,8 +232,16 @@ module mkl1_pipe_arb
   logic       pf_turn_q;
   logic       pf_turn_d;
 
-  assign core_ready_o  = ready_q;
+  assign core_ready_o = ready_q;
   assign core_accept_o = ready_q && core_valid_i;
+
+  // An AMO or SC on the set of a waiting eviction read or snoop data pass
+  // would lock that set in S1 and S2. The core only gets the slot in its
+  // forced cycle or the cycle the read is offered, and a locking pass there
+  // each time could keep the read out for good, so the pass replays instead.
+  assign core_yield_o = core_accept_o && core_rmw_i
+      && ((evict_valid_i && core_set_i == evict_set_i)
+          || (snp_data_valid_i && core_set_i == snp_data_set_i));
 
   // MAIN SLOT
   // A core request taken with ready owns the slot. Otherwise the order is
@@ -249,7 +283,7 @@ module mkl1_pipe_arb
       main_op = MainSide;
     end else if (sweep_turn_q && sweep_eligible) begin
       main_op = MainSweep;
-    end else if (pf_turn_q && pf_valid && !evict_eligible) begin
+    end else if (pf_turn_q && pf_eligible && !evict_eligible) begin
       main_op = MainPrefetch;
     end else if (fill_valid_i) begin
       main_op = MainFill;
@@ -257,7 +291,7 @@ module mkl1_pipe_arb
       main_op = MainEvict;
     end else if (own_eligible) begin
       main_op = MainSbOwn;
-    end else if (pf_valid) begin
+    end else if (pf_eligible) begin
       main_op = MainPrefetch;
     end else if (sweep_eligible) begin
       main_op = MainSweep;
@@ -549,6 +583,10 @@ module mkl1_pipe_arb
       end
     end
   end
+
+  `MKL1_ASSERT(
+      ArbSnpLookupWaitsOnce,
+      snp_lookup_valid_i && !snp_lookup_ready_o |=> snp_lookup_ready_o || !snp_lookup_valid_i)
 
   `MKL1_ASSERT(ArbSweepTurnLate, sweep_due && !sweep_turn_d |-> 32'(sweep_late_q) < SweepLateLimit)
   `MKL1_ASSERT(ArbPrefetchTurnLate, pf_due && !pf_turn_d |-> 32'(pf_late_q) < PfLateLimit)

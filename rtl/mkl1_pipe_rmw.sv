@@ -38,6 +38,7 @@ module mkl1_pipe_rmw
     // Words read and not yet written back
     output logic      [LockCount-1:0] lock_valid_o,
     output set_idx_t  [LockCount-1:0] lock_set_o,
+    output way_idx_t  [LockCount-1:0] lock_way_o,
     output word_idx_t [LockCount-1:0] lock_word_o,
 
     // Write half of an AMO or SC computed in S2
@@ -352,17 +353,21 @@ module mkl1_pipe_rmw
   always_comb begin
     lock_valid_o = '0;
     lock_set_o   = '0;
+    lock_way_o   = '0;
     lock_word_o  = '0;
     for (int unsigned slot = 0; slot < WriteDepth; slot++) begin
       lock_valid_o[slot] = queue_slot_valid[slot];
       lock_set_o[slot]   = queue_slot[slot].rec.set;
+      lock_way_o[slot]   = queue_slot[slot].rec.way;
       lock_word_o[slot]  = queue_slot[slot].rec.word;
     end
     lock_valid_o[WriteDepth]   = s1_valid_q;
     lock_set_o[WriteDepth]     = s1_q.set;
+    lock_way_o[WriteDepth]     = s1_q.way;
     lock_word_o[WriteDepth]    = s1_q.word;
     lock_valid_o[WriteDepth+1] = s2_valid_q;
     lock_set_o[WriteDepth+1]   = s2_q.set;
+    lock_way_o[WriteDepth+1]   = s2_q.way;
     lock_word_o[WriteDepth+1]  = s2_q.word;
   end
 

@@ -55,6 +55,7 @@ module mkl1_pipe_s0
     input logic                     rmw_core_room_i,
     input logic      [RmwLocks-1:0] rmw_lock_valid_i,
     input set_idx_t  [RmwLocks-1:0] rmw_lock_set_i,
+    input way_idx_t  [RmwLocks-1:0] rmw_lock_way_i,
     input word_idx_t [RmwLocks-1:0] rmw_lock_word_i,
 
     // Passes in S1 and S2, whole records of which S0 reads a few fields
@@ -72,6 +73,7 @@ module mkl1_pipe_s0
     /* verilator lint_on UNUSEDSIGNAL */
     input  thread_mask_t wake_i,
     output logic         accept_doomed_o,
+    output logic         s2_yield_o,       // the AMO or SC in S2 yielded to a read-out
 
     // Selected operations
     output pipe_op_t s0_op_o,
@@ -92,8 +94,14 @@ module mkl1_pipe_s0
   logic                     scrub_go;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                     core_yield;
+  logic                     s1_yield_q;
+  logic                     s2_yield_q;
+
   logic      [ArbLocks-1:0] lock_valid;
+  logic      [ArbLocks-1:0] lock_any_way;
   set_idx_t  [ArbLocks-1:0] lock_set;
+  way_idx_t  [ArbLocks-1:0] lock_way;
   word_idx_t [ArbLocks-1:0] lock_word;
 
   logic                     s1_remove;
@@ -107,13 +115,30 @@ module mkl1_pipe_s0
 
   assign s1_remove = removes(s1_op_i.kind);
   assign s2_remove = removes(s2_op_i.kind);
-  assign s1_rmw = s1_op_i.kind == MainCore && s1_op_i.core.op inside {OpAmo, OpSc};
-  assign s2_rmw = s2_op_i.kind == MainCore && s2_op_i.core.op inside {OpAmo, OpSc};
+  // A pass that yielded to a read-out of its set replays in S2 and writes
+  // nothing
+  assign s1_rmw = s1_op_i.kind == MainCore && s1_op_i.core.op inside {OpAmo, OpSc} && !s1_yield_q;
+  assign s2_rmw = s2_op_i.kind == MainCore && s2_op_i.core.op inside {OpAmo, OpSc} && !s2_yield_q;
 
-  // AMO and SC passes in S1 and S2 lock their word like a side read half
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_yield_q <= 1'b0;
+      s2_yield_q <= 1'b0;
+    end else begin
+      s1_yield_q <= core_yield;
+      s2_yield_q <= s1_yield_q;
+    end
+  end
+
+  assign s2_yield_o = s2_yield_q;
+
+  // AMO and SC passes in S1 and S2 lock their word like a side read half.
+  // Their hit way is not known in time for S0, so they cover every way.
   always_comb begin
     lock_valid = {s2_rmw, s1_rmw, rmw_lock_valid_i};
+    lock_any_way = {2'b11, RmwLocks'(0)};
     lock_set = {s2_op_i.set, s1_op_i.set, rmw_lock_set_i};
+    lock_way = {way_idx_t'(0), way_idx_t'(0), rmw_lock_way_i};
     lock_word = {
       s2_op_i.core.offset[LineOffsetWidth-1:3],
       s1_op_i.core.offset[LineOffsetWidth-1:3],
@@ -146,12 +171,17 @@ module mkl1_pipe_s0
   logic own_hold;
   logic sweep_hold;
 
+  set_idx_t core_set;
+  set_idx_t sweep_set;
+
+  assign core_set = set_idx_t'(core_req_i.offset[PageOffsetWidth-1:LineOffsetWidth])
+      & set_idx_t'(NumSets - 1);
+  assign sweep_set = sweep_i.by_addr ? set_of(sweep_i.line, NumSets) : sweep_i.set;
+
   assign s1_busy = s1_op_i.kind != MainNone;
   assign evict_hold = s1_busy && evict_i.set == s1_op_i.set;
   assign own_hold = s1_busy && set_of(sb_own_i.line, NumSets) == s1_op_i.set;
-  assign sweep_hold = s1_busy && (sweep_i.by_addr ? set_of(
-      sweep_i.line, NumSets
-  ) : sweep_i.set) == s1_op_i.set;
+  assign sweep_hold = s1_busy && sweep_set == s1_op_i.set;
 
   // ---------------------------------------------------------------------------
   // ARBITER
@@ -166,8 +196,11 @@ module mkl1_pipe_s0
       .core_valid_i      (core_req_valid_i),
       .core_reads_word_i (reads_word(core_req_i.op)),
       .core_group_i      (core_req_i.offset[3]),
+      .core_rmw_i        (core_req_i.op inside {OpAmo, OpSc}),
+      .core_set_i        (core_set),
       .core_ready_o      (core_req_ready_o),
       .core_accept_o     (core_accept),
+      .core_yield_o      (core_yield),
       .snp_lookup_valid_i(snp_lookup_valid_i),
       .snp_lookup_ready_o(snp_lookup_ready_o),
       .snp_data_valid_i  (snp_data_valid_i),
@@ -184,12 +217,15 @@ module mkl1_pipe_s0
       .evict_hold_i      (evict_hold),
       .evict_ready_o     (evict_ready_o),
       .own_valid_i       (sb_own_valid_i),
+      .own_set_i         (set_of(sb_own_i.line, NumSets)),
       .own_hold_i        (own_hold),
       .own_ready_o       (sb_own_ready_o),
       .sweep_valid_i     (sweep_valid_i),
+      .sweep_set_i       (sweep_set),
       .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready_o),
       .pf_valid_i        (pf_valid_i),
+      .pf_set_i          (set_of(pf_i.line, NumSets)),
       .pf_ready_o        (pf_ready_o),
       .rmw_write_valid_i (rmw_write_valid_i),
       .rmw_write_way_i   (rmw_write_way_i),
@@ -214,7 +250,9 @@ module mkl1_pipe_s0
       .s2_remove_valid_i (s2_remove),
       .s2_remove_set_i   (s2_op_i.set),
       .lock_valid_i      (lock_valid),
+      .lock_any_way_i    (lock_any_way),
       .lock_set_i        (lock_set),
+      .lock_way_i        (lock_way),
       .lock_word_i       (lock_word),
       .main_op_o         (arb_main_op),
       .side_op_o         (side_op_o),
@@ -298,5 +336,69 @@ module mkl1_pipe_s0
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PipeCoreAcceptIsMain, core_accept |-> arb_main_op == MainCore)
   `MKL1_ASSERT(PipeDrainOwned, drain_go_o |-> sb_drain_valid_i)
+
+`ifndef SYNTHESIS
+  // READ-OUT WAITS
+  // The count of an eviction read starts again whenever a requester that
+  // outranks it takes the slot, and skips the cycle after, when that pass may
+  // hold it from S1, and the cycles with a side lock of its own line. A snoop
+  // data pass starts again at each snoop lookup and skips its side locks.
+  localparam int unsigned EvictWaitLimit = 4;
+  localparam int unsigned SnpDataWaitLimit = 3;
+
+  set_idx_t       snp_data_set;
+  logic           evict_line_side_locked;
+  logic           snp_data_line_side_locked;
+  logic           evict_outranked;
+  logic           evict_outranked_q;
+  logic           evict_counted;
+  logic           snp_data_counted;
+  logic     [2:0] evict_wait_q;
+  logic     [2:0] snp_data_wait_q;
+
+  assign snp_data_set = set_of(snp_data_i.line, NumSets);
+
+  always_comb begin
+    evict_line_side_locked = 1'b0;
+    snp_data_line_side_locked = 1'b0;
+    for (int unsigned slot = 0; slot < ArbLocks; slot++) begin
+      if (lock_valid[slot] && !lock_any_way[slot]) begin
+        evict_line_side_locked |= lock_set[slot] == evict_i.set && lock_way[slot] == evict_i.way;
+        snp_data_line_side_locked |= lock_set[slot] == snp_data_set
+            && lock_way[slot] == snp_data_i.way;
+      end
+    end
+  end
+
+  assign evict_outranked = arb_main_op inside {MainSnpLookup, MainSnpData, MainSide, MainFill}
+      || (arb_main_op == MainSweep && u_arb.sweep_turn_q);
+  assign evict_counted = evict_valid_i && !evict_ready_o && !evict_outranked
+      && !evict_outranked_q && !evict_line_side_locked;
+  assign snp_data_counted = snp_data_valid_i && !snp_data_ready_o
+      && arb_main_op != MainSnpLookup && !snp_data_line_side_locked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_outranked_q <= 1'b0;
+      evict_wait_q      <= '0;
+      snp_data_wait_q   <= '0;
+    end else begin
+      evict_outranked_q <= evict_outranked;
+      if (!evict_valid_i || evict_ready_o || evict_outranked) begin
+        evict_wait_q <= '0;
+      end else if (evict_counted && evict_wait_q != '1) begin
+        evict_wait_q <= evict_wait_q + 3'd1;
+      end
+      if (!snp_data_valid_i || snp_data_ready_o || arb_main_op == MainSnpLookup) begin
+        snp_data_wait_q <= '0;
+      end else if (snp_data_counted && snp_data_wait_q != '1) begin
+        snp_data_wait_q <= snp_data_wait_q + 3'd1;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(PipeEvictWaitBounded, evict_counted |-> 32'(evict_wait_q) < EvictWaitLimit)
+  `MKL1_ASSERT(PipeSnpDataWaitBounded, snp_data_counted |-> 32'(snp_data_wait_q) < SnpDataWaitLimit)
+`endif
 
 endmodule

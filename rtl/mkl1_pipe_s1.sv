@@ -43,6 +43,7 @@ module mkl1_pipe_s1
     input logic repl_none_i,
     input logic [RmwLocks-1:0] rmw_lock_valid_i,
     input set_idx_t [RmwLocks-1:0] rmw_lock_set_i,
+    input way_idx_t [RmwLocks-1:0] rmw_lock_way_i,
     input word_idx_t [RmwLocks-1:0] rmw_lock_word_i,
 
     // Store of the pass in S2
@@ -246,7 +247,7 @@ module mkl1_pipe_s1
   byte_mask_t fwd_mask;
   word_t      fwd_data;
   logic       locked;
-  logic       set_locked;
+  way_mask_t  locked_ways;
 
   always_comb begin
     fwd_mask = sb_fwd_i.mask;
@@ -258,11 +259,13 @@ module mkl1_pipe_s1
     end
 
     locked = 1'b0;
-    set_locked = 1'b0;
+    locked_ways = '0;
     for (int unsigned slot = 0; slot < RmwLocks; slot++) begin
       locked |= rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set
                 && rmw_lock_word_i[slot] == op_i.core.offset[LineOffsetWidth-1:3];
-      set_locked |= rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set;
+      if (rmw_lock_valid_i[slot] && rmw_lock_set_i[slot] == op_i.set) begin
+        locked_ways[rmw_lock_way_i[slot]] = 1'b1;
+      end
     end
   end
 
@@ -290,7 +293,7 @@ module mkl1_pipe_s1
     result_o.fwd_data = fwd_data;
     result_o.coalesce_hit = sb_fwd_i.coalesce_hit;
     result_o.locked = locked;
-    result_o.set_locked = set_locked;
+    result_o.locked_ways = locked_ways;
     result_o.victim = repl_victim_i;
     result_o.victim_none = repl_none_i;
     result_o.victim_state = state_i[repl_victim_i];

@@ -53,7 +53,7 @@ module mkl1_pipe_s2
     input word_t                           fwd_data_i,
     input logic                            coalesce_hit_i,
     input logic                            locked_i,
-    input logic                            set_locked_i,      // a side word lock in the set
+    input way_mask_t                       locked_ways_i,     // side word locks in the set
     input way_idx_t                        victim_i,
     input logic                            victim_none_i,
     input line_state_t                     victim_state_i,
@@ -606,13 +606,11 @@ module mkl1_pipe_s2
         end else if (held_i[way_i] && kind_i == MainSnpLookup && state_i.mesi != MesiM) begin
           snp_result_o.action      = SnpActWaitHold;
           snp_result_o.final_state = state_i.mesi;
-        end else if (set_locked_i && kind_i == MainSnpLookup && state_i.mesi == MesiE) begin
-          // A partial drain may hold a word of the line, and its write makes
-          // the line M. The lookup goes again after that write.
-          snp_result_o.action      = SnpActWaitRmw;
-          snp_result_o.final_state = state_i.mesi;
-        end else if (state_i.mesi == MesiM && kind_i == MainSnpLookup) begin
-          // The data pass reads the line and changes its state
+        end else if (kind_i == MainSnpLookup
+                     && (state_i.mesi == MesiM || (state_i.mesi == MesiE && locked_ways_i[way_i]))) begin
+          // The data pass reads the line and changes its state. A partial
+          // drain may hold a word of an E line, and its write makes the line
+          // M, so that line also goes to a data pass, which waits for the lock.
           snp_result_o.action      = SnpActNeedData;
           snp_result_o.final_state = state_i.mesi;
           sb_own_clear_valid_o     = 1'b1;

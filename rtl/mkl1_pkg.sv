@@ -480,7 +480,6 @@ package mkl1_pkg;
     SnpActNeedData = 3'd1,
     SnpActWaitHold = 3'd2,
     SnpActWaitInstall = 3'd3,
-    SnpActWaitRmw = 3'd4,
     SnpActFromWbb = 3'd5
   } snp_action_e;
 
@@ -718,7 +717,7 @@ package mkl1_pkg;
     word_t       fwd_data;
     logic        coalesce_hit;
     logic        locked;
-    logic        set_locked;
+    way_mask_t   locked_ways;   // ways of the set with a side word lock
     way_idx_t    victim;
     logic        victim_none;
     line_state_t victim_state;

@@ -307,10 +307,7 @@ module mkl1_snoop_table
         SnpActWaitInstall: begin
           state_d[result_entry] = SnpWaitInstall;
         end
-        default: begin
-          // A word lock in flight: the same pass again
-          state_d[result_entry] = snp_result_i.data_pass ? SnpData : SnpLookup;
-        end
+        default: ;
       endcase
     end
 

@@ -101,7 +101,8 @@ module mkl1_cover_reach
   logic shared_wait_rmw;
 
   assign shared_wait_rmw = snp_result_valid_i && !snp_result_i.data_pass
-      && snp_result_i.action == SnpActWaitRmw && snp_op_i == SnpShared;
+      && snp_result_i.action == SnpActNeedData && snp_result_i.old_state == MesiE
+      && snp_op_i == SnpShared;
 
   // SNOOP TAKES THE STATE OF A FILL ONE CYCLE AHEAD
   logic snoop_behind_fill;

@@ -415,8 +415,6 @@ module tb_mkl1_coherence;
   } answer_t;
   answer_t expected[line_addr_t];
   line_poison_t poison_of[line_addr_t];  // poisoned words of a line
-  bit locked_lines[line_addr_t];  // a read-modify-write holds a word of the line
-  int rmw_retries;
   bit trace = $test$plusargs("trace");
   int wbb_answers;  // snoops answered with write-back buffer data
   int raced_evictions;  // data passes that found the line moved to a buffer
@@ -438,10 +436,7 @@ module tb_mkl1_coherence;
     held = held_lines.exists(snp.line) && !(state == MesiM && !data_pass && $urandom_range(1) == 1);
     if (data_pass && held_lines.exists(snp.line))
       fail($sformatf("data pass on held line %h", snp.line));
-    if (locked_lines.exists(snp.line)) begin
-      result.action = SnpActWaitRmw;
-      rmw_retries++;
-    end else if (held) begin
+    if (held) begin
       result.action = SnpActWaitHold;
       result.way = lines[snp.line].way;
     end else if (is_pending(snp.line)) begin
@@ -1325,7 +1320,7 @@ module tb_mkl1_coherence;
     clear_seen("reset");
   endtask
 
-  task automatic test_poison_and_locks();
+  task automatic test_poison();
     line_addr_t p0 = 42'ha001, p1 = 42'ha002, p2 = 42'ha003, r0 = 42'ha004;
     $display("-- poison on both data links and snoops behind a word lock");
     // Snoop data and write-back data carry the poison of each word
@@ -1350,17 +1345,8 @@ module tb_mkl1_coherence;
     dat_out_q.push_back('{txn_id_t'(4'd12), MesiE, 1'b1, 4'b1000, pattern(p2, 9) [511:256]});
     expect_comp_ack("poisoned fill", 4'd12, p2);
     if (poison_of[p2] != 8'b1000_0011) fail($sformatf("fill poison %b", poison_of[p2]));
-    // A word lock makes the pass come back until it is released
-    place(r0, MesiM, 3'd5);
-    locked_lines[r0] = 1'b1;
-    rmw_retries = 0;
-    snoop(r0, SnpUnique);
-    wait_cycles(10);
-    locked_lines.delete(r0);
-    expect_answer("snoop behind a word lock", r0, MesiI, 1'b1, pattern(r0, 7), 400, 1'b1);
-    if (rmw_retries < 2) fail("the locked pass was not retried");
     wait_idle();
-    clear_seen("poison and locks");
+    clear_seen("poison");
   endtask
 
   // A WriteBack and a SnpResp with data leave in one cycle: the request's
@@ -1699,7 +1685,7 @@ module tb_mkl1_coherence;
     test_fill_buffers();
     test_wait_install();
     test_starvation();
-    test_poison_and_locks();
+    test_poison();
     test_same_cycle_announce();
     test_random(4000);
     test_reset_mid_traffic();
