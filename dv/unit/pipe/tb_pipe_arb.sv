@@ -4,7 +4,7 @@ module tb_pipe_arb;
 
   localparam int unsigned Ways = 8;
   localparam int unsigned Locks = 4;
-  localparam int unsigned Watchdog = 100000;
+  localparam int unsigned Watchdog = 200000;
   localparam int unsigned PrefetchWait = 2;  // cycles a candidate waits before it takes a core slot
   localparam int unsigned PrefetchRound = PrefetchWait + 1;
 
@@ -14,11 +14,13 @@ module tb_pipe_arb;
   always #5 clk = ~clk;
 
   // STIMULUS
-  logic core_valid, core_reads, core_group;
+  logic core_valid, core_reads, core_group, core_rmw;
+  set_idx_t core_set, own_set, sweep_set, pf_set;
   logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
   logic sweep_valid;
   logic pf_valid;
   logic evict_hold, own_hold, sweep_hold;  // the pass in S1 is on the requester's set
+  logic evict_hold_rand, own_hold_rand, sweep_hold_rand;
   set_idx_t snp_data_set, evict_set;
   way_idx_t snp_data_way, fill_way, evict_way;
   logic write_valid;
@@ -37,11 +39,68 @@ module tb_pipe_arb;
   logic s1_remove, s2_remove;
   set_idx_t s1_remove_set, s2_remove_set;
   logic [Locks-1:0] lock_valid;
+  logic [Locks-1:0] lock_any_way;  // an AMO or SC pass in S1 or S2
   set_idx_t [Locks-1:0] lock_set;
+  way_idx_t [Locks-1:0] lock_way;
   word_idx_t [Locks-1:0] lock_word;
+  logic [Locks-1:0] lock_valid_rand;
+  logic [Locks-1:0] lock_any_way_rand;
+  set_idx_t [Locks-1:0] lock_set_rand;
+
+  // PIPELINE LOOP
+  // In loop mode the holds and the locks of AMO and SC passes come from the
+  // passes that the arbiter granted, as S1 and S2 give them in the pipeline.
+  // Slots 0 and 1 are then S1 and S2, and the others stay side locks.
+  logic loop_mode = 1'b0;
+  logic s1_pass_q = 1'b0, s2_pass_q = 1'b0;
+  logic s1_rmw_q = 1'b0, s2_rmw_q = 1'b0;
+  logic evict_taken_q = 1'b0, snp_data_taken_q = 1'b0;  // grants at the last edge
+  set_idx_t s1_set_q, s2_set_q, other_set;
+
+  always_comb begin
+    lock_valid = lock_valid_rand;
+    lock_any_way = lock_any_way_rand;
+    lock_set = lock_set_rand;
+    evict_hold = evict_hold_rand;
+    own_hold = own_hold_rand;
+    sweep_hold = sweep_hold_rand;
+    if (loop_mode) begin
+      lock_valid[0] = s1_rmw_q;
+      lock_any_way[0] = 1'b1;
+      lock_set[0] = s1_set_q;
+      lock_valid[1] = s2_rmw_q;
+      lock_any_way[1] = 1'b1;
+      lock_set[1] = s2_set_q;
+      for (int slot = 2; slot < Locks; slot++) lock_any_way[slot] = 1'b0;
+      evict_hold = s1_pass_q && s1_set_q == evict_set;
+      own_hold = s1_pass_q && s1_set_q == own_set;
+      sweep_hold = s1_pass_q && s1_set_q == sweep_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    set_idx_t granted_set;
+    unique case (main_op)
+      MainCore: granted_set = core_set;
+      MainSbOwn: granted_set = own_set;
+      MainSweep: granted_set = sweep_set;
+      MainPrefetch: granted_set = pf_set;
+      MainEvict: granted_set = evict_set;
+      MainSnpData: granted_set = snp_data_set;
+      default: granted_set = other_set;
+    endcase
+    evict_taken_q <= evict_ready;
+    snp_data_taken_q <= snp_data_ready;
+    s1_pass_q <= !(main_op inside {MainNone, MainSide});
+    s1_set_q  <= granted_set;
+    s1_rmw_q  <= main_op == MainCore && core_rmw && !core_yield;
+    s2_pass_q <= s1_pass_q;
+    s2_set_q  <= s1_set_q;
+    s2_rmw_q  <= s1_rmw_q;
+  end
 
   // DUT OUTPUTS
-  logic core_ready, core_accept;
+  logic core_ready, core_accept, core_yield;
   logic snp_lookup_ready, snp_data_ready, fill_ready, evict_ready, own_ready, sweep_ready;
   logic pf_ready;
   logic write_go, drain_go, scrub_go;
@@ -58,8 +117,11 @@ module tb_pipe_arb;
       .core_valid_i      (core_valid),
       .core_reads_word_i (core_reads),
       .core_group_i      (core_group),
+      .core_rmw_i        (core_rmw),
+      .core_set_i        (core_set),
       .core_ready_o      (core_ready),
       .core_accept_o     (core_accept),
+      .core_yield_o      (core_yield),
       .snp_lookup_valid_i(snp_lookup_valid),
       .snp_lookup_ready_o(snp_lookup_ready),
       .snp_data_valid_i  (snp_data_valid),
@@ -76,12 +138,15 @@ module tb_pipe_arb;
       .evict_hold_i      (evict_hold),
       .evict_ready_o     (evict_ready),
       .own_valid_i       (own_valid),
+      .own_set_i         (own_set),
       .own_hold_i        (own_hold),
       .own_ready_o       (own_ready),
       .sweep_valid_i     (sweep_valid),
+      .sweep_set_i       (sweep_set),
       .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready),
       .pf_valid_i        (pf_valid),
+      .pf_set_i          (pf_set),
       .pf_ready_o        (pf_ready),
       .rmw_write_valid_i (write_valid),
       .rmw_write_way_i   (write_way),
@@ -106,7 +171,9 @@ module tb_pipe_arb;
       .s2_remove_valid_i (s2_remove),
       .s2_remove_set_i   (s2_remove_set),
       .lock_valid_i      (lock_valid),
+      .lock_any_way_i    (lock_any_way),
       .lock_set_i        (lock_set),
+      .lock_way_i        (lock_way),
       .lock_word_i       (lock_word),
       .main_op_o         (main_op),
       .side_op_o         (side_op),
@@ -129,9 +196,12 @@ module tb_pipe_arb;
     return banks;
   endfunction
 
-  function automatic logic set_locked(set_idx_t set);
+  // A read-out of a line waits for the AMO and SC passes of its set and for
+  // the side locks of its own way
+  function automatic logic line_locked(set_idx_t set, way_idx_t way);
     for (int slot = 0; slot < Locks; slot++) begin
-      if (lock_valid[slot] && lock_set[slot] == set) return 1'b1;
+      if (lock_valid[slot] && lock_set[slot] == set && (lock_any_way[slot] || lock_way[slot] == way))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -170,6 +240,7 @@ module tb_pipe_arb;
   side_op_e exp_side;
   banks_t exp_main_banks;
   logic drain_ok, scrub_ok, snp_data_ok, evict_ok;
+  logic own_ok, sweep_ok, pf_ok, exp_yield;
 
   logic write_urgent, write_forced;
 
@@ -180,21 +251,27 @@ module tb_pipe_arb;
         (drain_full || room) && !set_waited(drain_set);
     scrub_ok = scrub_valid && !word_locked(scrub_set, scrub_word) && !set_removing(scrub_set) &&
         room && !set_waited(scrub_set);
-    snp_data_ok = snp_data_valid && !set_locked(snp_data_set);
-    evict_ok = evict_valid && !set_locked(evict_set);
+    snp_data_ok = snp_data_valid && !line_locked(snp_data_set, snp_data_way);
+    evict_ok = evict_valid && !line_locked(evict_set, evict_way);
+    // Lower passes keep off the set of a waiting eviction read
+    own_ok = own_valid && !own_hold && !(evict_valid && own_set == evict_set);
+    sweep_ok = sweep_valid && !sweep_hold && !(evict_valid && sweep_set == evict_set);
+    pf_ok = pf_valid && !(evict_valid && pf_set == evict_set);
+    exp_yield = model_ready && core_valid && core_rmw
+        && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set));
 
     // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
     else if (snp_lookup_valid) exp_main = MainSnpLookup;
     else if (snp_data_ok) exp_main = MainSnpData;
     else if (write_forced || (drain_ok && drain_forced)) exp_main = MainSide;
-    else if (model_sweep_turn && sweep_valid && !sweep_hold) exp_main = MainSweep;
-    else if (model_pf_turn && pf_valid && !(evict_ok && !evict_hold)) exp_main = MainPrefetch;
+    else if (model_sweep_turn && sweep_ok) exp_main = MainSweep;
+    else if (model_pf_turn && pf_ok && !(evict_ok && !evict_hold)) exp_main = MainPrefetch;
     else if (fill_valid) exp_main = MainFill;
     else if (evict_ok && !evict_hold) exp_main = MainEvict;
-    else if (own_valid && !own_hold) exp_main = MainSbOwn;
-    else if (pf_valid) exp_main = MainPrefetch;
-    else if (sweep_valid && !sweep_hold) exp_main = MainSweep;
+    else if (own_ok) exp_main = MainSbOwn;
+    else if (pf_ok) exp_main = MainPrefetch;
+    else if (sweep_ok) exp_main = MainSweep;
     else exp_main = MainNone;
 
     exp_main_banks = '0;
@@ -234,8 +311,8 @@ module tb_pipe_arb;
         || (drain_ok && drain_forced && !(exp_side inside {SideDrainWrite, SideDrainRead}))
         || (fill_valid && exp_main != MainFill)
         || (evict_ok && exp_main != MainEvict)
-        || (evict_valid && set_locked(evict_set))
-        || (snp_data_valid && set_locked(snp_data_set))
+        || (evict_valid && line_locked(evict_set, evict_way))
+        || (snp_data_valid && line_locked(snp_data_set, snp_data_way))
         || (own_valid && exp_main != MainSbOwn);
   end
 
@@ -258,6 +335,7 @@ module tb_pipe_arb;
       check(main_op == exp_main, $sformatf("main %s, model %s", main_op.name(), exp_main.name()));
       check(side_op == exp_side, $sformatf("side %s, model %s", side_op.name(), exp_side.name()));
       check(core_accept == (core_ready && core_valid), "core accept");
+      check(core_yield == exp_yield, $sformatf("core yield %0b, model %0b", core_yield, exp_yield));
       check(snp_lookup_ready == (main_op == MainSnpLookup), "snoop lookup grant");
       check(pf_ready == (main_op == MainPrefetch), "prefetch grant");
       check(drain_go == (side_op inside {SideDrainWrite, SideDrainRead}), "drain grant");
@@ -312,6 +390,8 @@ module tb_pipe_arb;
   int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
   int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0, rate_pf = 0;
   int rate_room_low = 0;
+  int rate_core_rmw = 10;
+  int rate_same_set = 0;  // requests drawn on set 0 rather than at random
   int room_low_run = 0;
 
   function automatic logic chance(int percent);
@@ -322,18 +402,23 @@ module tb_pipe_arb;
     if (!rst_n) begin
       {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
       {sweep_valid, write_valid, drain_valid, scrub_valid, pf_valid} <= '0;
-      {evict_hold, own_hold, sweep_hold} <= '0;
+      {evict_hold_rand, own_hold_rand, sweep_hold_rand} <= '0;
+      lock_valid_rand <= '0;
       core_room <= 1'b1;
+      core_rmw <= 1'b0;
     end else begin
+      other_set <= $urandom % 4;
       if (core_accept || !core_valid) begin
         core_valid <= chance(rate_core);
         core_reads <= chance(60);
         core_group <= $urandom;
+        core_rmw <= chance(rate_core_rmw);
+        core_set <= chance(rate_same_set) ? 0 : $urandom % 4;
       end
       if (snp_lookup_ready || !snp_lookup_valid) snp_lookup_valid <= chance(rate_snoop);
-      if (snp_data_ready || !snp_data_valid) begin
+      if (snp_data_taken_q || !snp_data_valid) begin
         snp_data_valid <= chance(rate_snp_data);
-        snp_data_set   <= $urandom % 4;
+        snp_data_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
         snp_data_way   <= $urandom;
       end
       if (fill_ready || !fill_valid) begin
@@ -341,14 +426,23 @@ module tb_pipe_arb;
         fill_with_data <= chance(80);
         fill_way <= $urandom;
       end
-      if (evict_ready || !evict_valid) begin
+      if (evict_taken_q || !evict_valid) begin
         evict_valid <= chance(rate_evict);
-        evict_set   <= $urandom % 4;
+        evict_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
         evict_way   <= $urandom;
       end
-      if (own_ready || !own_valid) own_valid <= chance(rate_own);
-      if (sweep_ready || !sweep_valid) sweep_valid <= chance(rate_sweep);
-      if (pf_ready || !pf_valid) pf_valid <= chance(rate_pf);
+      if (own_ready || !own_valid) begin
+        own_valid <= chance(rate_own);
+        own_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
+      end
+      if (sweep_ready || !sweep_valid) begin
+        sweep_valid <= chance(rate_sweep);
+        sweep_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
+      end
+      if (pf_ready || !pf_valid) begin
+        pf_valid <= chance(rate_pf);
+        pf_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
+      end
       if (write_go || !write_valid) begin
         write_valid <= chance(rate_write);
         write_way   <= $urandom;
@@ -378,18 +472,69 @@ module tb_pipe_arb;
         core_room <= 1'b1;
         room_low_run <= 0;
       end
-      evict_hold <= chance(rate_hold);
-      own_hold <= chance(rate_hold);
-      sweep_hold <= chance(rate_hold);
+      evict_hold_rand <= chance(rate_hold);
+      own_hold_rand <= chance(rate_hold);
+      sweep_hold_rand <= chance(rate_hold);
       s1_remove <= chance(rate_remove);
       s2_remove <= chance(rate_remove);
       s1_remove_set <= $urandom % 4;
       s2_remove_set <= $urandom % 4;
       for (int slot = 0; slot < Locks; slot++) begin
-        lock_valid[slot] <= chance(rate_lock);
-        lock_set[slot]   <= $urandom % 4;
-        lock_word[slot]  <= $urandom;
+        lock_valid_rand[slot] <= chance(rate_lock);
+        lock_any_way_rand[slot] <= chance(30);
+        lock_set_rand[slot] <= chance(rate_same_set) ? 0 : $urandom % 4;
+        lock_way[slot] <= $urandom;
+        lock_word[slot] <= $urandom;
       end
+    end
+  end
+
+  // READ-OUT WAITS
+  // Cycles in which a waiting eviction read or snoop data pass is passed
+  // over since a requester that outranks it last took the slot, not counting
+  // the cycle after that (when the pass may hold an eviction read from S1)
+  // or cycles in which a side lock of its own line is held.
+  localparam int unsigned EvictWaitBound = 4;
+  localparam int unsigned SnpDataWaitBound = 3;
+
+  int evict_waits = 0, evict_waits_max = 0, evict_grants = 0;
+  int snp_data_waits = 0, snp_data_waits_max = 0, snp_data_grants = 0;
+  logic outranked_q = 1'b0;
+
+  function automatic logic side_locked(set_idx_t set, way_idx_t way);
+    for (int slot = 0; slot < Locks; slot++) begin
+      if (lock_valid[slot] && !lock_any_way[slot] && lock_set[slot] == set && lock_way[slot] == way)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic outranked;
+      outranked = main_op inside {MainSnpLookup, MainSnpData, MainSide, MainFill}
+          || (main_op == MainSweep && model_sweep_turn);
+      if (evict_ready) evict_grants <= evict_grants + 1;
+      if (snp_data_ready) snp_data_grants <= snp_data_grants + 1;
+      if (!evict_valid || evict_ready || outranked) begin
+        evict_waits = 0;
+      end else if (!outranked && !outranked_q && !side_locked(evict_set, evict_way)) begin
+        evict_waits++;
+      end
+      if (!snp_data_valid || snp_data_ready || main_op == MainSnpLookup) begin
+        snp_data_waits = 0;
+      end else if (main_op != MainSnpLookup && !side_locked(snp_data_set, snp_data_way)) begin
+        snp_data_waits++;
+      end
+      if (evict_waits > evict_waits_max) evict_waits_max = evict_waits;
+      if (snp_data_waits > snp_data_waits_max) snp_data_waits_max = snp_data_waits;
+      if (loop_mode) begin
+        check(evict_waits <= EvictWaitBound, $sformatf("eviction read passed over %0d cycles",
+              evict_waits));
+        check(snp_data_waits <= SnpDataWaitBound, $sformatf(
+              "snoop data pass passed over %0d cycles", snp_data_waits));
+      end
+      outranked_q <= outranked;
     end
   end
 
@@ -432,6 +577,10 @@ module tb_pipe_arb;
     forced_over_aged = 0;
     sweep_late_max = 0;
     pf_late_max = 0;
+    evict_waits_max = 0;
+    evict_grants = 0;
+    snp_data_waits_max = 0;
+    snp_data_grants = 0;
   endtask
 
   task automatic set_rates(int core, int snoop, int snp_data, int fill, int evict, int own,
@@ -602,6 +751,49 @@ module tb_pipe_arb;
     check(room_lows >= 100, "ready seldom lowered for room alone");
     check(room_over_turn >= 10, "room low never met a forced turn");
     rate_room_low = 0;
+
+    // Eviction read beside a core that sends only AMOs and SCs to its set,
+    // an ownership lookup and a sweep that ask for its set in every cycle,
+    // and prefetches of the set. Each forced core slot brings an AMO that
+    // replays, and a lower pass would take the next slot on the set.
+    loop_mode = 1'b1;
+    set_rates(100, 0, 0, 0, 100, 100, 100, 0, 0, 0, 0, 0, 0);
+    rate_hold = 0;
+    rate_pf = 50;
+    rate_core_rmw = 100;
+    rate_same_set = 100;
+    repeat (20) @(posedge clk);
+    clear_stats();
+    repeat (4000) @(posedge clk);
+    $display("eviction reads beside AMOs of their set: %0d reads, longest wait %0d, core %0d of 4000",
+             evict_grants, evict_waits_max, core_slots);
+    check(evict_grants >= 4000 / 8, "eviction reads locked out by AMOs and lower passes");
+    check(core_slots >= 4000 / 4 - 1, "core below one slot in four beside eviction reads");
+
+    // Snoop data passes beside AMOs to other lines of their set and side
+    // locks of other ways
+    set_rates(100, 0, 100, 0, 0, 30, 0, 0, 0, 0, 0, 40, 0);
+    rate_pf = 0;
+    rate_same_set = 100;
+    repeat (20) @(posedge clk);
+    clear_stats();
+    repeat (4000) @(posedge clk);
+    $display("snoop data beside AMOs of their set: %0d passes, longest wait %0d, core %0d of 4000",
+             snp_data_grants, snp_data_waits_max, core_slots);
+    check(snp_data_grants >= 4000 / 8, "snoop data passes locked out by AMOs of their set");
+
+    // Everything at once through the loop, a third of it on one set
+    set_rates(90, 15, 15, 15, 15, 15, 15, 30, 50, 20, 20, 20, 20);
+    rate_pf = 30;
+    rate_core_rmw = 30;
+    rate_same_set = 35;
+    repeat (20) @(posedge clk);
+    clear_stats();
+    repeat (20000) @(posedge clk);
+    $display("mixed through the loop: core %0d, eviction wait %0d, snoop data wait %0d, low run %0d",
+             core_slots, evict_waits_max, snp_data_waits_max, low_run_max);
+    check(low_run_max <= 3, "core starved past three cycles through the loop");
+    loop_mode = 1'b0;
 
     if (errors == 0) $display("PASS tb_pipe_arb");
     else $fatal(1, "FAIL tb_pipe_arb: %0d errors", errors);
