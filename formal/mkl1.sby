@@ -39,6 +39,8 @@ reach_prefetch_unit pfunit pfunit_cover
 arb_core_share arb arb_prove
 arb_core_quarter arb arb_prove
 reach_arb_low_run arb arb_cover
+arb_evict_bound arb arb_prove
+reach_arb_evict_wait arb arb_cover
 
 [options]
 reach: mode cover
@@ -138,6 +140,8 @@ reach_prefetch_unit: read_slang -D FORMAL -D MKL1_NO_SVA -D MKL1_UNIT_PROPS=16'h
 arb_core_share: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
 arb_core_quarter: read_slang -D FORMAL -D MKL1_NO_SVA -G AgedTurns=0 --top mkl1_formal_arb -f files.f
 reach_arb_low_run: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
+arb_evict_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
+reach_arb_evict_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
 reset: prep -top mkl1_formal_top
 holds: prep -top mkl1_formal_holds
 start: prep -top mkl1_formal_start

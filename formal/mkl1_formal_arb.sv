@@ -2,14 +2,21 @@
 module mkl1_formal_arb
   import mkl1_pkg::*;
 #(
-    parameter int unsigned LockSlots = 2,
-    parameter bit          AgedTurns = 1'b1  // sweeps and hardware prefetches may ask
+    parameter int unsigned LockSlots = 3,
+    parameter bit          AgedTurns = 1'b1,  // sweeps and hardware prefetches may ask
+    parameter bit          Loop      = 1'b0   // holds and AMO locks follow the grants
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic core_reads_word_i,
-    input logic core_group_i,
+    input logic     core_reads_word_i,
+    input logic     core_group_i,
+    input logic     core_rmw_i,
+    input set_idx_t core_set_i,
+    input set_idx_t own_set_i,
+    input set_idx_t sweep_set_i,
+    input set_idx_t pf_set_i,
+    input set_idx_t other_set_i,  // set of a snoop lookup or fill granted
 
     input logic     snp_lookup_valid_i,
     input logic     snp_data_valid_i,
@@ -51,7 +58,9 @@ module mkl1_formal_arb
     input set_idx_t s2_remove_set_i,
 
     input logic      [LockSlots-1:0] lock_valid_i,
+    input logic      [LockSlots-1:0] lock_any_way_i,
     input set_idx_t  [LockSlots-1:0] lock_set_i,
+    input way_idx_t  [LockSlots-1:0] lock_way_i,
     input word_idx_t [LockSlots-1:0] lock_word_i
 );
 
@@ -63,6 +72,47 @@ module mkl1_formal_arb
   localparam int unsigned Share = 4;
   localparam int unsigned SweepLate = 1;
   localparam int unsigned PrefetchLate = 3;
+  localparam int unsigned EvictWait = 4;
+  localparam int unsigned SnpDataWait = 3;
+
+  // PIPELINE LOOP
+  // With Loop set, S1 and S2 follow the grants: the pass in S1 holds an
+  // eviction read, ownership lookup or sweep of its set, and an AMO or SC
+  // that did not yield locks its set from S1 and S2 in slots 0 and 1. The
+  // other slots stay side locks of one way.
+  logic                     core_yield;
+  logic                     s1_pass_q;
+  logic                     s1_rmw_q;
+  logic                     s2_rmw_q;
+  set_idx_t                 s1_set_q;
+  set_idx_t                 s2_set_q;
+  set_idx_t                 granted_set;
+  logic                     evict_hold;
+  logic                     own_hold;
+  logic                     sweep_hold;
+  logic     [LockSlots-1:0] lock_valid;
+  logic     [LockSlots-1:0] lock_any_way;
+  set_idx_t [LockSlots-1:0] lock_set;
+
+  always_comb begin
+    lock_valid = lock_valid_i;
+    lock_any_way = lock_any_way_i;
+    lock_set = lock_set_i;
+    evict_hold = evict_hold_i;
+    own_hold = own_hold_i;
+    sweep_hold = sweep_hold_i;
+    if (Loop) begin
+      lock_valid[0] = s1_rmw_q;
+      lock_set[0] = s1_set_q;
+      lock_valid[1] = s2_rmw_q;
+      lock_set[1] = s2_set_q;
+      lock_any_way = '0;
+      lock_any_way[1:0] = 2'b11;
+      evict_hold = s1_pass_q && s1_set_q == evict_set_i;
+      own_hold = s1_pass_q && s1_set_q == own_set_i;
+      sweep_hold = s1_pass_q && s1_set_q == sweep_set_i;
+    end
+  end
 
   // ARBITER
   // The core always has a request, so every slot that ready gives it is used.
@@ -91,8 +141,11 @@ module mkl1_formal_arb
       .core_valid_i      (1'b1),
       .core_reads_word_i (core_reads_word_i),
       .core_group_i      (core_group_i),
+      .core_rmw_i        (core_rmw_i),
+      .core_set_i        (core_set_i),
       .core_ready_o      (core_ready),
       .core_accept_o     (core_accept),
+      .core_yield_o      (core_yield),
       .snp_lookup_valid_i(snp_lookup_valid_i),
       .snp_lookup_ready_o(snp_lookup_ready),
       .snp_data_valid_i  (snp_data_valid_i),
@@ -106,15 +159,18 @@ module mkl1_formal_arb
       .evict_valid_i     (evict_valid_i),
       .evict_set_i       (evict_set_i),
       .evict_way_i       (evict_way_i),
-      .evict_hold_i      (evict_hold_i),
+      .evict_hold_i      (evict_hold),
       .evict_ready_o     (evict_ready),
       .own_valid_i       (own_valid_i),
-      .own_hold_i        (own_hold_i),
+      .own_set_i         (own_set_i),
+      .own_hold_i        (own_hold),
       .own_ready_o       (own_ready),
       .sweep_valid_i     (sweep_valid_i && AgedTurns),
-      .sweep_hold_i      (sweep_hold_i),
+      .sweep_set_i       (sweep_set_i),
+      .sweep_hold_i      (sweep_hold),
       .sweep_ready_o     (sweep_ready),
       .pf_valid_i        (pf_valid_i && AgedTurns),
+      .pf_set_i          (pf_set_i),
       .pf_ready_o        (pf_ready),
       .rmw_write_valid_i (rmw_write_valid_i),
       .rmw_write_way_i   (rmw_write_way_i),
@@ -138,13 +194,131 @@ module mkl1_formal_arb
       .s1_remove_set_i   (s1_remove_set_i),
       .s2_remove_valid_i (s2_remove_valid_i),
       .s2_remove_set_i   (s2_remove_set_i),
-      .lock_valid_i      (lock_valid_i),
-      .lock_set_i        (lock_set_i),
+      .lock_valid_i      (lock_valid),
+      .lock_any_way_i    (lock_any_way),
+      .lock_set_i        (lock_set),
+      .lock_way_i        (lock_way_i),
       .lock_word_i       (lock_word_i),
       .main_op_o         (main_op),
       .side_op_o         (side_op),
       .side_in_main_o    (side_in_main)
   );
+
+  always_comb begin
+    unique case (main_op)
+      MainCore: granted_set = core_set_i;
+      MainSbOwn: granted_set = own_set_i;
+      MainSweep: granted_set = sweep_set_i;
+      MainPrefetch: granted_set = pf_set_i;
+      MainEvict: granted_set = evict_set_i;
+      MainSnpData: granted_set = snp_data_set_i;
+      default: granted_set = other_set_i;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_pass_q <= 1'b0;
+      s1_rmw_q  <= 1'b0;
+      s2_rmw_q  <= 1'b0;
+      s1_set_q  <= '0;
+      s2_set_q  <= '0;
+    end else begin
+      s1_pass_q <= !(main_op inside {MainNone, MainSide});
+      s1_rmw_q  <= core_accept && core_rmw_i && !core_yield;
+      s2_rmw_q  <= s1_rmw_q;
+      s1_set_q  <= granted_set;
+      s2_set_q  <= s1_set_q;
+    end
+  end
+
+  // READ-OUT WAITS
+  // Counted as the pipeline's assertions count them: an eviction read starts
+  // again when a requester that outranks it takes the slot, and skips the
+  // cycle after and the cycles with a side lock of its own line. A snoop
+  // data pass starts again at each snoop lookup and skips its side locks.
+  logic       evict_line_side_locked;
+  logic       snp_data_line_side_locked;
+  logic       evict_outranked;
+  logic       evict_outranked_q;
+  logic       evict_counted;
+  logic       snp_data_counted;
+  logic [2:0] evict_wait_q;
+  logic [2:0] snp_data_wait_q;
+
+  always_comb begin
+    evict_line_side_locked = 1'b0;
+    snp_data_line_side_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (lock_valid[slot] && !lock_any_way[slot]) begin
+        evict_line_side_locked |= lock_set[slot] == evict_set_i && lock_way_i[slot] == evict_way_i;
+        snp_data_line_side_locked |= lock_set[slot] == snp_data_set_i
+            && lock_way_i[slot] == snp_data_way_i;
+      end
+    end
+  end
+
+  assign evict_outranked = main_op inside {MainSnpLookup, MainSnpData, MainSide, MainFill}
+      || (main_op == MainSweep && u_arb.sweep_turn_q);
+  assign evict_counted = evict_valid_i && !evict_ready && !evict_outranked && !evict_outranked_q
+      && !evict_line_side_locked;
+  assign snp_data_counted = snp_data_valid_i && !snp_data_ready && main_op != MainSnpLookup
+      && !snp_data_line_side_locked;
+
+  // Requests held until granted, as in the pipeline. No side lock of the
+  // line of a waiting read starts, because drains and scrubs keep off its set
+  // and an AMO or SC yields, but the write half of an AMO or SC that was in
+  // S2 when the read was offered may follow its lock there.
+  logic     evict_side_locked_q;
+  logic     snp_data_side_locked_q;
+  logic     s2_rmw_evict_q;
+  logic     s2_rmw_snp_data_q;
+  logic     evict_waiting_q;
+  set_idx_t evict_set_q;
+  way_idx_t evict_way_q;
+  logic     snp_data_waiting_q;
+  set_idx_t snp_data_set_q;
+  way_idx_t snp_data_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_outranked_q  <= 1'b0;
+      evict_side_locked_q <= 1'b0;
+      snp_data_side_locked_q <= 1'b0;
+      s2_rmw_evict_q     <= 1'b0;
+      s2_rmw_snp_data_q  <= 1'b0;
+      evict_wait_q       <= '0;
+      snp_data_wait_q    <= '0;
+      evict_waiting_q    <= 1'b0;
+      evict_set_q        <= '0;
+      evict_way_q        <= '0;
+      snp_data_waiting_q <= 1'b0;
+      snp_data_set_q     <= '0;
+      snp_data_way_q     <= '0;
+    end else begin
+      evict_outranked_q  <= evict_outranked;
+      evict_side_locked_q <= evict_line_side_locked;
+      snp_data_side_locked_q <= snp_data_line_side_locked;
+      s2_rmw_evict_q     <= s2_rmw_q && s2_set_q == evict_set_i;
+      s2_rmw_snp_data_q  <= s2_rmw_q && s2_set_q == snp_data_set_i;
+      evict_waiting_q    <= evict_valid_i && !evict_ready;
+      evict_set_q        <= evict_set_i;
+      evict_way_q        <= evict_way_i;
+      snp_data_waiting_q <= snp_data_valid_i && !snp_data_ready;
+      snp_data_set_q     <= snp_data_set_i;
+      snp_data_way_q     <= snp_data_way_i;
+      if (!evict_valid_i || evict_ready || evict_outranked) begin
+        evict_wait_q <= '0;
+      end else if (evict_counted && evict_wait_q != '1) begin
+        evict_wait_q <= evict_wait_q + 3'd1;
+      end
+      if (!snp_data_valid_i || snp_data_ready || main_op == MainSnpLookup) begin
+        snp_data_wait_q <= '0;
+      end else if (snp_data_counted && snp_data_wait_q != '1) begin
+        snp_data_wait_q <= snp_data_wait_q + 3'd1;
+      end
+    end
+  end
 
   // CORE SLOTS AT THE PORT
   // Ready in a cycle was decided in the cycle before, with that cycle's
@@ -238,6 +412,27 @@ module mkl1_formal_arb
       LowRunReached : cover (32'(low_run_q) == LowLimit);
       SweepLateReached : cover (32'(sweep_late_q) == SweepLate);
       PrefetchLateReached : cover (32'(pf_late_q) == PrefetchLate);
+    end
+  end
+
+  // An eviction read and a snoop data pass are served within their bounds
+  if (Loop) begin : g_loop
+    always_comb begin
+      if (rst_ni) begin
+        if (evict_waiting_q) begin
+          assume (evict_valid_i && evict_set_i == evict_set_q && evict_way_i == evict_way_q);
+          if (evict_line_side_locked) assume (evict_side_locked_q || s2_rmw_evict_q);
+        end
+        if (snp_data_waiting_q) begin
+          assume (snp_data_valid_i && snp_data_set_i == snp_data_set_q
+                  && snp_data_way_i == snp_data_way_q);
+          if (snp_data_line_side_locked) assume (snp_data_side_locked_q || s2_rmw_snp_data_q);
+        end
+        assert (!(evict_counted && 32'(evict_wait_q) >= EvictWait));
+        assert (!(snp_data_counted && 32'(snp_data_wait_q) >= SnpDataWait));
+        EvictWaitReached : cover (evict_counted && 32'(evict_wait_q) == EvictWait - 1);
+        SnpDataWaitReached : cover (snp_data_counted && 32'(snp_data_wait_q) == SnpDataWait - 1);
+      end
     end
   end
 `endif
