@@ -131,23 +131,40 @@ Main slot priority, highest first:
 #. sweep and maintenance
 
 No source starves. Snoops and fills are bounded by their link credits.
-An eviction read takes the main slot within four cycles of being offered,
-not counting the cycles in which the slot goes to a snoop lookup, a snoop
-data read, a forced side operation, a fill or a sweep's aged turn, and the
-cycles in which a side word lock of its own line is held. Neither the core
-nor a lower-ranked pass can extend this bound:
+An eviction read takes the main slot within five counted cycles. A cycle in
+which the slot goes to a requester that outranks it (snoop lookup, snoop
+data read, forced side operation, fill, a sweep's aged turn) starts the
+count again, and neither that cycle, nor the cycle after it, nor a cycle in
+which a side word lock of the read's own line is held counts. A snoop data
+read takes the main slot within four counted cycles, where a snoop lookup
+starts the count again and a cycle with a side word lock of its own line
+does not count. A snoop lookup waits at most one cycle, for a core request
+that ready had already admitted. Neither the core nor a lower-ranked pass
+can extend these bounds:
 
-- While an eviction read waits, no ownership lookup, prefetch or sweep is
-  issued on its set, so none holds it back from S1.
+- The core is held off while either read waits, so it takes only its forced
+  slot and the slot of the cycle in which the read is offered.
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
-  read replays and locks nothing. The core is held off while either waits,
-  so this is only the core's forced slot or the cycle the read is offered.
-- Side word locks of other ways of its set do not stop it.
+  read replays and locks nothing.
+- While an eviction read waits, no ownership lookup, prefetch or sweep is
+  issued on its set, so none holds it back from S1. A prefetch so passed
+  over keeps aging.
+- Side word locks of other ways of their set do not stop either read. An
+  AMO or SC pass in S1 or S2 locks its whole set, because its hit way is
+  not known in time for S0.
+- No side word lock of the line of a waiting read starts, since drains and
+  scrubs keep off its set and an AMO or SC yields. Only the write half of
+  an AMO or SC that was already in S2 can follow, so the locked cycles of
+  the line come in one run.
 
-A snoop data read takes the main slot within three cycles, not counting the
-cycles in which a snoop lookup takes it and the cycles in which a side word
-lock of its own line is held. A snoop lookup waits at most one cycle, for a
-core request that ready had already admitted.
+The formal task ``arb_evict_bound`` proves both bounds on the arbiter alone,
+unbounded, with S1 and S2 following its own grants and the side locks and
+other requesters free within the rules above. ``reach_arb_evict_wait``
+reaches the longest waits, five counted cycles for an eviction read and four
+for a snoop data read. The assertions ``PipeEvictWaitBounded``,
+``PipeSnpDataWaitBounded`` and ``ArbSnpLookupWaitsOnce`` check the bounds in
+every simulation.
+
 Against the requests that outrank it, forced side operations included, the
 core request gets at least one slot in four, except while the write-half
 queue has no room for another AMO or SC (see Write-half room). A sweep or
@@ -203,11 +220,13 @@ Side operations
 The write half of every read-modify-write takes a free side slot. After it
 has missed two side slots, or one while an eviction read or a snoop data pass
 waits, it is forced into a main slot, so a word lock lasts about five cycles.
-While an eviction read or snoop data pass waits on a lock in its set, the core
-is held off and no new drain or scrub read starts on that set. A snoop
-lookup that finds a line in E while a word lock is held in its set is
-answered ``SnpActWaitRmw`` and goes again, because the write half of a
-partial drain will make the line M. Any other side operation that
+An eviction read or snoop data pass waits for the side locks of its own line
+and for the AMO and SC passes of its set in S1 and S2. While either waits,
+the core is held off and no new drain or scrub read starts on its set. A
+snoop lookup that finds its line in E while a side word lock of the line is
+held asks for a data pass, as for a line in M, because the write half of a
+partial drain will make the line M, and the data pass waits for that lock.
+Any other side operation that
 has waited 16 cycles, or whose thread's store buffer is full or has a FENCE or
 atomic waiting on it, is forced into a main slot. The arbiter issues no side
 operation on a set and way that a main operation in S1 or S2 reads out,

@@ -78,6 +78,10 @@ Not built or not run
 
 - A load whose bytes all come from its own store buffer still misses and parks
   when its line is absent, which costs time, never data.
+- The line-level word locks and the yield of an AMO or SC to a waiting
+  eviction read or snoop data pass have not been through ``make synth`` or
+  ``make pnr``. They add a way compare beside each set compare of the lock
+  check, three set compares in the arbiter and one register pair in S0.
 - The routed netlist is proved equal to the RTL one kept module at a time,
   never whole, at the full build's parameters, and the minimal build is
   neither laid out nor proved. Kept modules are not optimized across their

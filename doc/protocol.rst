@@ -84,7 +84,9 @@ Core passes, for a line in the array (S2 of the access):
    * - snoop data pass owed
      - SC, AMO
      - may complete; its write half holds the word lock, and the data pass
-       waits until no word lock in its set is held
+       waits until no word lock of its line, and no SC or AMO pass of its
+       set in S1 or S2, is left. One taken on the set while the data pass
+       waits for its slot replays
    * - any
      - access to a word locked by an SC or AMO
      - replay
@@ -434,9 +436,9 @@ prefetcher.
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
        write found the line in S
-     - the data pass waits for the word locks in its set, so the write half
-       lands first (the model keeps the stricter replay rule, which the RTL
-       does not follow)
+     - the data pass waits for the word locks of its line and the SC and
+       AMO passes of its set, so the write half lands first (the model
+       keeps the stricter replay rule, which the RTL does not follow)
      - ``model_sc_behind_snoop``, 17 of 40 rounds; the snoop data holds the
        write of an SC that completed before the answer
    * - ``model_victim_downgraded``

@@ -41,6 +41,10 @@ slot after three cycles with ``core_req_ready_o`` low is the core's even over
 such a turn, unless the write-half queue has no room. The sweep then takes
 its turn at most one cycle late and the prefetch at most three, and while
 the queue has room ready is never low for more than three cycles in a row.
+While an eviction read waits, no ownership lookup, prefetch or sweep of its
+set is issued, and an AMO or SC taken on the set of a waiting eviction read
+or snoop data pass replays, so the read-outs keep the bounds given in the
+architecture (Marikina-L1D architecture, Pipeline).
 
 .. list-table::
    :header-rows: 1
@@ -540,15 +544,15 @@ Decisions on the fill and snoop ports:
 - Of the WriteCleans of one set and way, the one loaded last is sent after
   all the others.
 - A snoop lookup gives ``SnpActWaitHold`` for a held line,
-  ``SnpActWaitRmw`` for a line in E while a side word lock is held in its
-  set, because a partial drain's write half will make the line M,
   ``SnpActWaitInstall`` for a line whose data is received but not installed,
-  ``SnpActNeedData`` for a line in M (owned marks cleared, state kept),
-  ``SnpActAnswered`` with the final state applied for E or S,
-  ``SnpActFromWbb`` for an absent line in a WriteBack buffer, and
-  ``SnpActAnswered`` with I otherwise. The data pass re-checks the same cases,
-  answers a line in M with ``dirty`` set and the line's data, and gives
-  ``SnpActWaitRmw`` on a locked word, after which the pass is retried.
+  ``SnpActNeedData`` for a line in M, and for a line in E while a side word
+  lock of the line is held, because a partial drain's write half will make
+  the line M (owned marks cleared, state kept), ``SnpActAnswered`` with the
+  final state applied for E or S, ``SnpActFromWbb`` for an absent line in a
+  WriteBack buffer, and ``SnpActAnswered`` with I otherwise. The data pass is
+  issued only once no side word lock of its line and no AMO or SC pass of
+  its set in S1 or S2 is left. It re-checks the same cases and answers a
+  line in M with ``dirty`` set and the line's data.
 - A snoop waiting for an install raises ``snp_wait`` only from the cycle after
   the line's ``fill_done``.
 

@@ -791,7 +791,10 @@ pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs
                        a refill, the control bit, loads one to four cycles behind a fill), and the arbiter
                        against a cycle model with the prefetch wait of two cycles, an eviction read ahead of a
                        prefetch's turn, and heavy and half-rate snoops beside sweeps and prefetches (one slot
-                       in four, three low cycles at most, deferred turns seen)
+                       in four, three low cycles at most, deferred turns seen), then with holds and AMO locks
+                       following the grants: eviction reads beside a core of AMOs to their set and ownership
+                       lookups, sweeps and prefetches of it, and snoop data passes beside AMOs and side locks
+                       of other lines of their set, each within its bound
 coherence and fill     ``coherence_links``: link handshakes, snoops, held lines, buffers, starvation, reset
                        under traffic, poison and word locks, then a random phase
 atomics                ``atomics_seed1``: the reservation rules and every AMO function against a reference
@@ -1023,7 +1026,11 @@ The pipeline arbiter gives the core at least one main slot in four, and never
 more than three low-ready cycles in a row while the write-half queue has room,
 also against aged sweep and prefetch turns. Those give way to the forced core
 slot and are taken at most one (sweep) or three (prefetch) cycles late.
-``arb_core_share`` proves this unbounded on the arbiter alone. Proofs from
+``arb_core_share`` proves this unbounded on the arbiter alone.
+``arb_evict_bound`` proves the bounds on eviction reads and snoop data
+passes on the same harness, whose S1 and S2 then follow its own grants:
+the pass in S1 holds an eviction read, ownership lookup or sweep of its set,
+and an AMO or SC that did not yield locks its set in S1 and S2. Proofs from
 reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
@@ -1082,6 +1089,9 @@ task                         depth      engine  start     properties or covers
 ``arb_core_quarter``         unbounded  pdr     arbiter   the same without sweeps and prefetches
 ``reach_arb_low_run``        12         cover   arbiter   ``LowRunReached`` 6, ``SweepLateReached`` 5,
                                                           ``PrefetchLateReached`` 7
+``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read and snoop data waits, with S1 and
+                                                          S2 following the grants
+``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7, ``SnpDataWaitReached`` 6
 ===========================  =========  ======  ========  ====================================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
@@ -1131,8 +1141,9 @@ property                     statement
                            read, unless that pass replays or parks
 ``SideWriteOwnsLine``      a drain or write half writes only a way holding its line in E or M that cycle
                            (scrubs excepted)
-``DataPassUnlocked``       a snoop data pass reads the banks only while its set holds no word lock (SC and AMO
-                           passes in S1 and S2, and the side unit's unwritten reads)
+``DataPassUnlocked``       a snoop data pass reads the banks only while no SC or AMO pass of its set is in S1 or
+                           S2, other than one that yielded to a read-out, and no unwritten read of the side unit
+                           is on its line
 ``FillWritesInS0``         a fill the pipeline takes writes its line at its set and way in the same cycle
 ``FillCompletionsSpaced``  fill completions are at least three cycles apart
 ``FillHoldsWithinTable``   the live fill holds never exceed the table
