@@ -687,8 +687,8 @@ held line within 24 cycles. It answers from its array whenever the array still
 holds the line, and from a write-back buffer only for a line that has left the
 array. The bounds hold whatever the core does to other lines of the snooped
 set, word locks, AMOs and SCs included. A line in E whose word a store of this
-cache is merging at the snoop counts as dirty: the snoop is answered with its
-data, within 12 cycles, and with dirty data if the store has made the line M.
+cache is merging at the snoop counts as dirty: its answer comes within 12
+cycles, with the line's data once the store has made the line M.
 
 Reset
 -----
