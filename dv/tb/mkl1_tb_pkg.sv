@@ -111,6 +111,7 @@ package mkl1_tb_pkg;
     plusarg_uint("peer_pct", settings.peer_pct);
     plusarg_uint("snoop_delay", settings.snoop_delay);
     if ($test$plusargs("home_exact")) settings.home_exact = 1'b1;
+    if ($test$plusargs("reissue_earliest")) settings.reissue_earliest = 1'b1;
     flag = settings.drain_at_end;
     plusarg_uint("drain_at_end", flag);
     settings.drain_at_end = flag != 0;
@@ -340,17 +341,38 @@ package mkl1_tb_pkg;
       end
     endfunction
 
+    // Requests of thread t whose outcome is presented in cycle at
+    function int unsigned outcomes_at(int unsigned t, longint unsigned at);
+      int unsigned count = 0;
+      foreach (accepts[i]) if (accepts[i].op.thread == t && accepts[i].cycle + OutcomeDelay == at) count++;
+      return count;
+    endfunction
+
+    function bit awaits_outcome(mkl1_core_op op);
+      foreach (accepts[i]) if (accepts[i].op == op) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // With reissue_earliest a thread does not wait for the outcomes of its
+    // doomed requests. Each request is presented again from the cycle after
+    // its own outcome, and a request whose outcome is presented in the
+    // driven cycle no longer counts against the three in flight.
     function bit eligible(int unsigned t, longint unsigned cycle);
       mkl1_core_op op;
       if (parked[t]) return 1'b0;
-      if (flushing[t]) begin
-        if (in_flight[t] != 0) return 1'b0;
+      if (settings.reissue_earliest) begin
         flushing[t] = 1'b0;
+        if (in_flight[t] - outcomes_at(t, cycle + 1) >= MaxInFlight) return 1'b0;
+      end else begin
+        if (flushing[t]) begin
+          if (in_flight[t] != 0) return 1'b0;
+          flushing[t] = 1'b0;
+        end
+        if (in_flight[t] >= MaxInFlight) return 1'b0;
       end
-      if (in_flight[t] >= MaxInFlight) return 1'b0;
       if (parked_op[t] != null && parked_op[t].op != OpSc && cycle + 1 < wake_cycle[t] + settings.wake_delay)
         return 1'b0;
-      if (next_issue[t] < pending[t].size()) return 1'b1;
+      if (next_issue[t] < pending[t].size()) return !awaits_outcome(pending[t][next_issue[t]]);
       if (stop_fetch || test_program == null) return 1'b0;
       op = test_program.next_op(t, cycle);
       if (op == null) begin
@@ -379,6 +401,16 @@ package mkl1_tb_pkg;
         drive_valid = 1'b1;
         drive_thread = t;
         drive_op = parked_op[t];
+        return;
+      end
+      // re-issues first, so that each is presented at its earliest cycle
+      if (settings.reissue_earliest)
+      for (int k = 0; k < settings.threads; k++) begin
+        int unsigned t = (rr_next + k) % settings.threads;
+        if (!eligible(t, cycle) || next_issue[t] >= pending[t].size() || pending[t][next_issue[t]].accepts == 0) continue;
+        drive_valid = 1'b1;
+        drive_thread = t;
+        drive_op = pending[t][next_issue[t]];
         return;
       end
       for (int k = 0; k < settings.threads; k++) begin
