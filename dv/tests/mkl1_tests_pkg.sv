@@ -89,7 +89,9 @@ package mkl1_tests_pkg;
       if (kind inside {OpStore, OpSc, OpAmo}) data = unique_data();
       if (kind == OpAmo && amo != AmoSwap) data = word_t'($urandom_range(255, 1)) * 64'h0101_0101_0101_0101;
       op = new(t, kind, addr, size, data, sign_extend, amo);
-      if (kind == OpAmo && size == SizeWord) op.sign_extend = 1'b1;
+      // sign_extend means nothing to an AMO, so it follows a data bit to
+      // catch a block that reads it
+      if (kind == OpAmo) op.sign_extend = data[0];
       p.ops[t].push_back(op);
       p.total++;
       return op;
