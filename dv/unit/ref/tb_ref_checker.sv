@@ -90,6 +90,18 @@ module tb_ref_checker;
     model.peer_access(op);
   endfunction
 
+  // a 32-bit AMO on one half of the word, accepted at cycle
+  function automatic void amo_word(int unsigned thread, int unsigned half, amo_e amo, logic [31:0] operand,
+                                   word_t result, bit sign_extend, longint unsigned cycle);
+    mkl1_core_op op = new(thread, OpAmo, Word + paddr_t'(4 * half), SizeWord, word_t'(operand) << (32 * half),
+                          sign_extend, amo);
+    op.id = next_id++;
+    op.accept_cycle = cycle;
+    op.result = result;
+    model.accepted(op, cycle);
+    model.outcome(op, OutComplete, cycle + 3);
+  endfunction
+
   function automatic void expect_errors(string name, bit refused);
     int unsigned errors = model.error_count();
     $display("case %s: %0d checker errors, %s expected", name, errors, refused ? "some" : "none");
@@ -333,6 +345,48 @@ module tb_ref_checker;
       model.end_of_test(memory, 100);
     end
     expect_errors("no_memory_access", 1'b0);
+
+    // A 32-bit AMO returns its old value sign-extended from bit 31, whatever
+    // sign_extend says.
+    for (int sign_extend = 0; sign_extend < 2; sign_extend++) begin
+      fresh();
+      core(0, OpStore, 64'h1234_5678_fe50_9c5b, '0, 10);
+      amo_word(0, 0, AmoSwap, 32'h0000_0001, 64'h0000_0000_fe50_9c5b, sign_extend, 20);
+      expect_errors($sformatf("amo_word_zero_extended_%0d", sign_extend), 1'b1);
+
+      fresh();
+      core(0, OpStore, 64'h1234_5678_fe50_9c5b, '0, 10);
+      amo_word(0, 0, AmoSwap, 32'h0000_0001, 64'hffff_ffff_fe50_9c5b, sign_extend, 20);
+      core(0, OpLoad, '0, 64'h1234_5678_0000_0001, 30);
+      expect_errors($sformatf("amo_word_sign_extended_%0d", sign_extend), 1'b0);
+
+      fresh();
+      core(0, OpStore, 64'h1234_5678_fe50_9c5b, '0, 10);
+      amo_word(0, 1, AmoAdd, 32'h0000_0001, 64'hffff_ffff_1234_5678, sign_extend, 20);
+      expect_errors($sformatf("amo_word_high_clear_sign_filled_%0d", sign_extend), 1'b1);
+
+      fresh();
+      core(0, OpStore, 64'h1234_5678_fe50_9c5b, '0, 10);
+      amo_word(0, 1, AmoAdd, 32'h0000_0001, 64'h0000_0000_1234_5678, sign_extend, 20);
+      core(0, OpLoad, '0, 64'h1234_5679_fe50_9c5b, 30);
+      expect_errors($sformatf("amo_word_high_clear_%0d", sign_extend), 1'b0);
+    end
+
+    // An AMO applied twice shows as a value that no order of the writes
+    // gives.
+    fresh();
+    core(0, OpStore, 64'h10, '0, 10);
+    core(0, OpAmo, 64'h1, 64'h10, 20);
+    core(1, OpLoad, '0, 64'h12, 40);
+    expect_errors("amo_applied_twice", 1'b1);
+
+    // The LR of a line of the same set taken just before the SC moves the
+    // reservation too.
+    fresh();
+    core(0, OpLr, '0, initial_word(Word), 10);
+    core(0, OpLr, '0, initial_word(Word + 48'h1000), 20, '1, 1'b0, Word + 48'h1000);
+    core(0, OpSc, ValueA, '0, 21);
+    expect_errors("lr_same_set_moves_reservation", 1'b1);
 
     if (mismatches == 0) $display("tb_ref_checker: every case as expected");
     $finish;
