@@ -2161,6 +2161,7 @@ package mkl1_tests_pkg;
 `include "mkl1_pf_stress_tests.svh"
 `include "mkl1_upgrade_tests.svh"
 `include "mkl1_wp_tests.svh"
+`include "mkl1_replay_order_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2178,6 +2179,7 @@ package mkl1_tests_pkg;
       if (error_test != null) return error_test;
       error_test = make_wp_test(name);
       if (error_test != null) return error_test;
+      if (make_replay_order_test(name) != null) return make_replay_order_test(name);
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_reach_test(name);
@@ -2307,6 +2309,7 @@ package mkl1_tests_pkg;
     add_pf_stress_test_names(names);
     add_upgrade_test_names(names);
     add_wp_test_names(names);
+    add_replay_order_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
