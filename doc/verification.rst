@@ -31,7 +31,12 @@ Models
   offers at most one a cycle, in round robin over the threads that may issue
   (``+issue_pct`` throttles it). After a park or replay it rewinds the thread
   to the stopped request and expects every younger request already taken to
-  replay. A parked thread offers nothing until its wake. A woken request other
+  replay. A parked thread offers nothing until its wake. By default a thread
+  re-issues only once the outcomes of all its taken requests are in. With
+  ``+reissue_earliest`` it presents each replayed request again in the cycle
+  after its own outcome, ahead of new requests, while the doomed requests
+  behind it are still in the pipeline, and it counts a request whose outcome
+  is presented in the driven cycle as no longer in flight. A woken request other
   than an SC may be held back by ``+wake_delay``, and a woken SC goes ahead of
   the round robin, unless the core is throttled, so that the block takes it
   within 12 cycles of its wake.
@@ -66,7 +71,9 @@ Every top-level run carries these checks:
   the final value of every word
 - the thread pipeline model: an outcome exactly three cycles after each taken
   request and for its thread, completion in program order, a replay of every
-  younger request behind a park or replay, and wakes only for parked threads
+  request that follows a stopping park or replay (Marikina-L1D interface,
+  Outcomes), and wakes only for parked threads. A following replay stops
+  nothing, so a request taken in its outcome cycle is held to no replay.
 - the port assertions of ``dv/tb/mkl1_port_sva.sv``: known control outputs,
   quiet links and credits while either side is inactive, every send on a held
   credit, credit counts within their limits, the outcome timing, and single
@@ -158,7 +165,7 @@ Tests
 ``make test`` runs the unit lists ``dv/unit/*/tests.list`` and the top-level
 list ``dv/tests/top.list`` in the team simulator, or in Verilator with
 ``SIM=verilator``, and ``make test-top`` runs the top-level list in both. The
-top-level list has 256 entries and the unit lists 59 tests. An entry that
+top-level list has 276 entries and the unit lists 59 tests. An entry that
 names another ``+test`` runs that program with other plusargs, and
 ``_minimal`` names a run on the minimal build. A required count is the least
 number of times a test's case must occur. Cover points in parentheses are
@@ -193,6 +200,12 @@ test                                   what it checks
 ``r3_02_masks_one_line_two_ways``  R3-2: two threads with disjoint masks miss on one line 0 to 4 cycles apart,
                                    the line is read once and a store of one is seen by the other (20 misses of
                                    both, 4 one and 4 two cycles behind)
+``replay_fence``                   thread 0 alone takes store X, store Y of X's set, an access to Z and FENCE
+                                   in a row and re-issues each replay at once; nothing completes or parks
+                                   behind a replay, also minimal (``replay_fence_minimal``)
+``replay_progress``                the same core behind stores that replay one another, every request done
+                                   within 512 cycles of its first acceptance, also minimal
+                                   (``replay_progress_minimal``)
 =================================  ===========================================================================
 
 Misses, coherence and snoops
@@ -248,6 +261,13 @@ test                                   what it checks
 ``dr07_sc_clears_reservation``  DR-7: one thread's SC makes another's SC on the line fail
 ``lr_write_clears``             a reservation is cleared by another thread's AMO or store to the line, and by
                                 a CBO invalidate and an eviction (``lr_removal_clears``)
+``amo_word_sign``               every AMO function at word size on both halves, bit 31 of the old value set and
+                                clear, sign_extend 0 and 1, the old value sign-extended, also minimal
+                                (``amo_word_sign_minimal``)
+``lr_replace_refill``           LR A, then LR B of A's set misses while another thread writes B at 0 to 11
+                                cycles, and SC A must fail, also minimal (``lr_replace_refill_minimal``)
+``lr_replace_back_to_back``     LR A, LR B and an SC 0 to 3 cycles behind, B in A's set or another, SC A
+                                failing, also minimal (``lr_replace_back_to_back_minimal``)
 ``removal_refill``              LR, a CBO invalidate by another thread, a load that brings the line back, then
                                 the SC, which must fail
 ``dr10_rmw_lock``               DR-10: sub-word stores and loads of all threads in one word group with peer
@@ -393,6 +413,9 @@ test                                   traffic
 ``random_set_conflict``  40 lines in one set, also minimal (``random_set_conflict_minimal``)
 ``random_long``          600 requests a thread in four phases with the peer
 ``dr02_scrub_drain``     DR-2: loads and another thread's drains on one word, traffic only
+``*_earliest``           ``random_mix`` (seeds 1, 2, and 9 on the minimal build), ``random_hot``,
+                         ``random_set_conflict``, ``random_peer``, ``random_stores``, ``order_narrow`` and
+                         ``order_same_word`` with ``+reissue_earliest``
 =======================  =====================================================================================
 
 Corner cases
