@@ -19,6 +19,7 @@
     int unsigned worst_replays;
     longint unsigned worst_latency;
     longint unsigned last_replay[int unsigned];
+    bit late[int unsigned];  // past the bound, reported once
     longint unsigned bound = ReplayProgressBound;
     bit bounded;
     int unsigned errors;
@@ -38,9 +39,11 @@
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
       if (!first_accept.exists(op.id)) first_accept[op.id] = cycle;
       if (last_replay.exists(op.id) && last_replay[op.id] + 1 == cycle) earliest_reissues++;
-      if (bounded && cycle - first_accept[op.id] > bound)
+      if (bounded && cycle - first_accept[op.id] > bound && !late.exists(op.id)) begin
+        late[op.id] = 1'b1;
         fail($sformatf("%s taken again %0d cycles after its first acceptance, past the bound of %0d", op.image(),
                        cycle - first_accept[op.id], bound));
+      end
     endfunction
 
     virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
@@ -56,12 +59,19 @@
       replays_in_row[op.id] = 0;
       if (outcome != OutComplete) return;
       if (cycle - first_accept[op.id] > worst_latency) worst_latency = cycle - first_accept[op.id];
-      if (bounded && cycle - first_accept[op.id] > bound)
+      if (bounded && cycle - first_accept[op.id] > bound && !late.exists(op.id))
         fail($sformatf("%s completed %0d cycles after its first acceptance, past the bound of %0d", op.image(),
                        cycle - first_accept[op.id], bound));
       first_accept.delete(op.id);
       replays_in_row.delete(op.id);
       last_replay.delete(op.id);
+    endfunction
+
+    virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
+      int unsigned total = 0;
+      foreach (replays[t]) total += replays[t];
+      $display("replay watch: %0d replays, %0d re-issues in the cycle after their outcome, %0d in a row at most, %0d cycles from first acceptance to completion at most",
+               total, earliest_reissues, worst_replays, worst_latency);
     endfunction
 
     virtual function int unsigned error_count();
@@ -74,6 +84,7 @@
     replay_watch watch;
     int unsigned at_cycle[longint unsigned];  // by phase, thread and position
     bit earliest = 1'b1;
+    bit reported;
 
     virtual function void configure(mkl1_tb_config settings);
       settings.reissue_earliest = earliest;
@@ -84,6 +95,16 @@
       watch = new();
       mkl1_test_registry::add_observer(watch);
       super.setup(settings);
+    endfunction
+
+    // The case needs a replayed request of thread 0 presented again in the
+    // cycle after its outcome.
+    function void require_earliest_reissue();
+      if (current < phases.size() || reported) return;
+      reported = 1'b1;
+      if (watch.replays[0] == 0 || watch.earliest_reissues == 0)
+        test_error($sformatf("thread 0 replayed %0d times with %0d re-issues in the cycle after the outcome, so the case did not occur",
+                             watch.replays[0], watch.earliest_reissues));
     endfunction
 
     function longint unsigned at_key(int unsigned index, int unsigned t, int unsigned position);
@@ -168,6 +189,11 @@
       end
     endfunction
 
+    virtual function bit done();
+      require_earliest_reissue();
+      return current >= phases.size();
+    endfunction
+
   endclass
 
   // ---------------------------------------------------------------------------
@@ -181,7 +207,6 @@
   // acceptance, and the watchdog ends a run that stops.
   class replay_progress_test extends replay_order_base;
     int unsigned rounds = 16;
-    bit reported;
 
     virtual function void setup(mkl1_tb_config settings);
       super.setup(settings);
@@ -202,10 +227,7 @@
     endfunction
 
     virtual function bit done();
-      if (current >= phases.size() && watch.replays[0] == 0 && !reported) begin
-        reported = 1'b1;
-        test_error("thread 0 never replayed, so the case did not occur");
-      end
+      require_earliest_reissue();
       return current >= phases.size();
     endfunction
   endclass
@@ -222,7 +244,6 @@
     mkl1_core_op expected_ops[$];
     word_t expected_values[$];
     int unsigned checked;
-    bit reported;
 
     virtual function void configure(mkl1_tb_config settings);
       earliest = 1'b0;
@@ -309,7 +330,6 @@
     bit lr_known[MaxThreads];
     line_addr_t lr_line[MaxThreads];
     int unsigned must_fail;
-    bit reported;
 
     virtual function void configure(mkl1_tb_config settings);
       earliest = 1'b0;
