@@ -4,10 +4,11 @@
   // A request of a thread alone must complete within this many cycles of
   // its first acceptance. Its longest legal wait is a FENCE behind eight
   // store buffer lines, whose ownership requests leave four at a time
-  // through the thread's miss queue, each a round trip of the home's
-  // latency (30) and its fill, behind up to two misses of its own, and then
-  // the 64 cycles that a parked load may take after its fill. That is below
-  // 300 cycles, and a thread that replays for good passes 512.
+  // through the thread's miss queue. Each round trip takes the home's
+  // latency of 30 cycles and about 10 more for the fill and the drains, so
+  // two rounds, two misses of its own ahead of them and the 64 cycles that a
+  // parked load may take after its fill come to about 224 cycles. The bound
+  // is over twice that, and a thread that replays for good passes it.
   localparam longint unsigned ReplayProgressBound = 512;
 
   // Outcomes of every request, for the tests' own checks
