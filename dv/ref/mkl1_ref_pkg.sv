@@ -145,6 +145,7 @@ package mkl1_ref_pkg;
     bit seen_reset;
     l2_snp_op_e pending_snoop_op[line_addr_t];
     longint unsigned open_request[line_addr_t];
+    longint unsigned given_up[line_addr_t];  // WriteBack sent, no grant of the line since
 
     function new();
       next_id = 1;
@@ -1171,6 +1172,19 @@ package mkl1_ref_pkg;
             open_request[line] = msg.cycle;
           end
           if (msg.req.op inside {ReqReadShared, ReqReadUnique}) set_activity[line] = msg.cycle;
+          // A WriteBack gives the line up, so nothing of it is left here to
+          // write back until the home grants the line again.
+          if (msg.req.op inside {ReqWriteBack, ReqWriteClean}) begin
+            if (given_up.exists(line)) begin
+              muted = 1'b0;
+              fail($sformatf("%s for line %011h at %0d follows its WriteBack at %0d with no grant of the line since",
+                             msg.req.op.name(), line, msg.cycle, given_up[line]));
+            end
+            if (msg.req.op == ReqWriteBack) given_up[line] = msg.cycle;
+          end
+        end
+        LinkL2Rsp: begin
+          if (msg.l2_rsp.op == RspComp) given_up.delete(line);
         end
         LinkSnp: begin
           snoop_cycle[line] = msg.cycle;
@@ -1183,6 +1197,7 @@ package mkl1_ref_pkg;
         end
         LinkL2Dat: begin
           set_activity[line] = msg.cycle;
+          given_up.delete(line);
           if (msg.l2_dat.beat) open_request.delete(line);
           snapshot(line, msg.l2_dat.beat, msg.l2_dat.data, msg.l2_dat.poison, 1'b1,
                    request_cycle.exists(line) ? request_cycle[line] : 0, msg.cycle,
@@ -1244,6 +1259,7 @@ package mkl1_ref_pkg;
       seen_reset = 1'b1;
       last_reset = cycle;
       open_request.delete();
+      given_up.delete();
       park_read_start.delete();
       for (int t = 0; t < MaxThreads; t++) begin
         reserved[t] = 1'b0;

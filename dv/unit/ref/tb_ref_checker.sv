@@ -83,6 +83,18 @@ module tb_ref_checker;
     model.link_message(msg);
   endfunction
 
+  // a request of this cache for the word's line
+  function automatic void request(l2_req_op_e kind, longint unsigned cycle);
+    mkl1_link_msg msg = new();
+    msg.link = LinkReq;
+    msg.cycle = cycle;
+    msg.line = Word[PaddrWidth-1:LineOffsetWidth];
+    msg.req = '0;
+    msg.req.op = kind;
+    msg.req.line = msg.line;
+    model.link_message(msg);
+  endfunction
+
   function automatic void peer_write(word_t data, byte_mask_t mask, word_t result, longint unsigned cycle);
     mkl1_peer_op op = new(PeerWrite, Word, data, mask);
     op.cycle = cycle;
@@ -333,6 +345,20 @@ module tb_ref_checker;
       model.end_of_test(memory, 100);
     end
     expect_errors("no_memory_access", 1'b0);
+
+    // A WriteBack gives the line up: a WriteClean of it before the home
+    // grants it again writes back a line this cache no longer holds.
+    fresh();
+    request(ReqWriteBack, 10);
+    request(ReqWriteClean, 30);
+    expect_errors("write_back_after_write_back", 1'b1);
+    fresh();
+    request(ReqWriteClean, 10);
+    request(ReqWriteClean, 14);
+    request(ReqWriteBack, 20);
+    beat(LinkL2Dat, initial_word(Word), 1'b0, 60);
+    request(ReqWriteBack, 90);
+    expect_errors("write_back_after_new_grant", 1'b0);
 
     if (mismatches == 0) $display("tb_ref_checker: every case as expected");
     $finish;
