@@ -2159,6 +2159,7 @@ package mkl1_tests_pkg;
 `include "mkl1_pf_stress_tests.svh"
 `include "mkl1_upgrade_tests.svh"
 `include "mkl1_wp_tests.svh"
+`include "mkl1_writeback_race_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2175,6 +2176,8 @@ package mkl1_tests_pkg;
       error_test = make_upgrade_test(name);
       if (error_test != null) return error_test;
       error_test = make_wp_test(name);
+      if (error_test != null) return error_test;
+      error_test = make_writeback_race_test(name);
       if (error_test != null) return error_test;
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2305,6 +2308,7 @@ package mkl1_tests_pkg;
     add_pf_stress_test_names(names);
     add_upgrade_test_names(names);
     add_wp_test_names(names);
+    add_writeback_race_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
