@@ -101,6 +101,8 @@ atomicity      a write of another source between an AMO's or SC's read and its w
 poison         the error flag while no poison may stand in this cache's copy of the word, a poison bit on link
                data for a word no poison reached, and data without the flag from a word whose fill carried
                poison and that no later full-word write can have replaced
+given up       a WriteBack or WriteClean of a line after this cache's WriteBack of it and before a CompData or
+               Comp of the line, because the line has nothing left here to write back
 =============  ===============================================================================================
 
 A byte matched by several writes keeps them all as candidates until the one
@@ -287,6 +289,42 @@ test                                   what it checks
                           the links and by reloading, then every kind back to back in random traffic
                           (``maint_random``)
 ========================  ====================================================================================
+
+Write-back races
+~~~~~~~~~~~~~~~~
+
+A clean, flush or invalidate decides its eviction read on a line and may run
+it later, after an eviction, a snoop or a refill has changed the way. These
+tests meet each operation with each such event. The matrix tests leave one
+way enabled, so a miss in the set must take the dirty line P, and start the
+racing event 0 to 150 cycles after the operation. In two of three runs eight
+CBO.CLEANs of other lines fill the write-back buffers first while the home
+holds their WbAcks, and the WbAcks then go out together or one every 40
+cycles. A run is inside the race window when the racing event starts after
+the operation is taken, before any write-back of P and before the operation
+has finished. Every test prints its counts and fails when a pair never met
+inside the window. Every run loads each word of P and of the other line Q
+against the values written last, and the peer reads them through the home.
+An operation that names P, or the set and way where it found P, must send
+nothing for Q and leave Q in its way.
+
+=====================  ===============================================================================
+test                   what it checks
+=====================  ===============================================================================
+``wb_race_set_way``    clean, flush and invalidate by set and way against an eviction of P by a miss,
+                       a SnpShared, a SnpUnique and a refill of its way by a dirty line, also minimal
+``wb_race_address``    the same by address
+``wb_race_whole``      the same of the whole cache, with sixteen more dirty lines in other sets
+``wb_race_cbo_clean``  CBO.CLEAN against the same four events, also minimal (``_minimal``)
+``wb_race_cbo_inval``  CBO.INVAL against the same four events
+``wb_race_case_a``     twelve whole-cache cleans, flushes and invalidates under eight threads of traffic
+                       that keeps evicting dirty lines of four sets and refilling their ways, counting
+                       evictions of lines not yet cleaned that a miss into their set followed, also
+                       minimal
+``wb_race_case_b``     CBO.CLEAN of A against a SnpShared of A, then a SnpUnique of B, with two ways
+                       enabled and seven threads storing, swapping and loading A and B, counting the
+                       SnpShared between the clean and its FENCE, also minimal
+=====================  ===============================================================================
 
 Reset
 ~~~~~
