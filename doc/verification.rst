@@ -297,16 +297,18 @@ A clean, flush or invalidate decides its eviction read on a line and may run
 it later, after an eviction, a snoop or a refill has changed the way. These
 tests meet each operation with each such event. The matrix tests leave one
 way enabled, so a miss in the set must take the dirty line P, and start the
-racing event 0 to 150 cycles after the operation. In two of three runs eight
-CBO.CLEANs of other lines fill the write-back buffers first while the home
-holds their WbAcks, and the WbAcks then go out together or one every 40
-cycles. A run is inside the race window when the racing event starts after
+racing event 0 to 150 cycles after the operation. A snoop is followed by a
+store to P and a store miss to Q. In two of three runs eight CBO.CLEANs of
+other lines fill the write-back buffers first while the home holds their
+WbAcks, and sixteen ownership misses whose grants the home holds fill the
+MSHRs, so an upgrade of P waits in its miss queue. The WbAcks then go out
+together or one every 40 cycles. A run is inside the race window when the racing event starts after
 the operation is taken, before any write-back of P and before the operation
 has finished. Every test prints its counts and fails when a pair never met
 inside the window. Every run loads each word of P and of the other line Q
 against the values written last, and the peer reads them through the home.
-An operation that names P, or the set and way where it found P, must send
-nothing for Q and leave Q in its way.
+An operation by address or a CBO must send nothing for Q and leave Q in its
+way.
 
 =====================  ===============================================================================
 test                   what it checks

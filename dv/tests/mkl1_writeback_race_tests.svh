@@ -81,12 +81,15 @@
   // Phases are made up front and filled by the APB program as it runs, one
   // after another. WbAcks wait while ack_hold_until lies ahead, which keeps
   // every write-back buffer busy and widens the window of a race, and are
-  // then sent at most one in ack_spacing cycles.
+  // then sent at most one in ack_spacing cycles. Grants of the lines in
+  // held_grants wait likewise, to keep MSHRs busy.
   virtual class wb_race_test extends reconfig_test;
     race_log races;
     longint unsigned ack_hold_until;
     int unsigned ack_spacing;
     longint unsigned last_ack;
+    longint unsigned grant_hold_until;
+    bit held_grants[line_addr_t];
     int unsigned filled;
     word_t expected[paddr_t];
     mkl1_core_op checked_load[$];
@@ -99,6 +102,10 @@
       super.configure(settings);
       races = new();
       mkl1_test_registry::add_observer(races);
+    endfunction
+
+    virtual function bit grant_now(line_addr_t line, l2_req_op_e op, longint unsigned cycle);
+      return cycle >= grant_hold_until || !held_grants.exists(line);
     endfunction
 
     virtual function bit wback_now(line_addr_t line, longint unsigned cycle);
@@ -209,14 +216,16 @@
   // invalidate by set and way, by address or of the whole cache, or a
   // CBO.CLEAN or CBO.INVAL, meets one racing event on P: a load miss to Q of
   // the same set that evicts P, a SnpShared or a SnpUnique of P, or store
-  // misses that refill the way with Q and make it dirty. The racing event
-  // is started 0 to 32 cycles after the operation. In two of three runs,
-  // eight CBO.CLEANs of other lines are taken first while WbAcks wait, so
-  // four WriteCleans hold every write-back buffer and four more reads wait
-  // for one. The WbAcks then go out together a little after the racing
-  // event, or one every 40 cycles, which is longer than a refill takes.
-  // Each run then loads every word of P and Q and has the peer read P and
-  // Q through the home, against the values last written.
+  // misses that refill the way with Q and make it dirty. A snoop is followed
+  // by a store to P and then a store miss to Q. The racing event is started
+  // 0 to 150 cycles after the operation. In two of three runs, eight
+  // CBO.CLEANs of other lines are taken first while WbAcks wait, so four
+  // WriteCleans hold every write-back buffer and four more wait for one,
+  // and sixteen ownership misses whose grants wait hold every MSHR. The
+  // WbAcks and grants then go out a little after the racing event, the
+  // WbAcks together or one every 40 cycles, which is longer than a refill
+  // takes. Each run then loads every word of Q and P and has the peer read
+  // P and Q through the home, against the values last written.
   typedef enum int {
     RaceSetWay,
     RaceAddress,
@@ -234,8 +243,10 @@
 
   class wb_race_matrix_test extends wb_race_test;
     localparam int unsigned Racers = 4;
-    localparam int unsigned PhasesPerRun = 6;
+    localparam int unsigned PhasesPerRun = 8;
     localparam int unsigned Modes = 3;  // buffers free, held and let go together, held and let go one by one
+    localparam int unsigned MshrFillers[6] = '{1, 3, 4, 5, 6, 7};  // threads, three misses each but one
+    localparam int unsigned TargetSets = 48;
     race_source_e source;
     int unsigned keep_way = 5;
     int unsigned offsets[$];
@@ -245,6 +256,15 @@
 
     function bit is_cbo();
       return source inside {RaceCboClean, RaceCboInval};
+    endfunction
+
+    // Sets from TargetSets up hold only the lines that keep MSHRs busy.
+    function paddr_t mshr_filler(int unsigned round, int unsigned index);
+      return word_address(9500 + 16 * round + index, TargetSets + index);
+    endfunction
+
+    function bit names_line();
+      return source inside {RaceAddress, RaceCboClean, RaceCboInval};
     endfunction
 
     virtual function void build();
@@ -297,7 +317,8 @@
 
     task run_once(int unsigned round, int unsigned a, racer_e racer, int unsigned offset, int unsigned mode);
       bit hold = mode != 0;
-      int unsigned set = (3 + 7 * round) % sets;
+      bit snoops = racer inside {RacerSnpShared, RacerSnpUnique};
+      int unsigned set = (3 + 7 * round) % TargetSets;
       paddr_t target = word_address(7000 + 2 * round, set);
       paddr_t other = word_address(7001 + 2 * round, set);
       logic [1:0] action = actions[a];
@@ -324,25 +345,40 @@
         int unsigned count = source == RaceWhole ? 16 : 8;
         for (int unsigned k = 0; k < count; k++) begin
           int unsigned t = 4 + k % 4;
-          void'(store_word(p, t, word_address(9000 + 16 * round + k, (set + 16 + 3 * k) % sets) | paddr_t'(8 * (k % 8))));
+          void'(store_word(p, t, word_address(9000 + 16 * round + k, (set + 16 + 3 * k) % TargetSets) | paddr_t'(8 * (k % 8))));
         end
         for (int unsigned t = 4; t < 8; t++) void'(add(p, t, OpFence, '0));
       end
       finish_filled();
       bus.wait_cycles(10);
 
-      // four WriteCleans whose WbAcks wait take every write-back buffer,
-      // and four more cleans wait for one
+      // Four WriteCleans whose WbAcks wait take every write-back buffer, and
+      // four more cleans wait for one. Then sixteen ownership misses whose
+      // grants wait take every MSHR, so a later upgrade of P waits in its
+      // miss queue.
       if (hold) begin
         ack_hold_until = NoCycle;
         ack_spacing = mode == 2 ? 40 : 0;
         since = now();
         p = next_phase();
         for (int unsigned k = 0; k < 8; k++)
-          void'(add(p, 4 + k % 4, OpCboClean, word_address(9000 + 16 * round + k, (set + 16 + 3 * k) % sets)));
+          void'(add(p, 4 + k % 4, OpCboClean, word_address(9000 + 16 * round + k, (set + 16 + 3 * k) % TargetSets)));
         finish_filled();
         while (races.count(RaceWriteClean, since) < 4 && now() - since < 300) bus.wait_cycles(2);
         if (races.count(RaceWriteClean, since) < 4) test_error($sformatf("%s: the four filler WriteCleans were not sent", what));
+
+        grant_hold_until = NoCycle;
+        held_grants.delete();
+        since = now();
+        p = next_phase();
+        foreach (MshrFillers[i])
+        for (int unsigned k = 0; k < (MshrFillers[i] == 1 ? 1 : 3); k++) begin
+          paddr_t line = mshr_filler(round, held_grants.num());
+          void'(store_word(p, MshrFillers[i], line));
+          held_grants[line_of(line)] = 1'b1;
+        end
+        finish_filled();
+        while (races.count(RaceRead, since) < held_grants.num() && now() - since < 300) bus.wait_cycles(2);
       end
 
       // the operation and its racing event
@@ -352,7 +388,7 @@
         if (offset == 0) begin
           racing = next_phase();
           operation = add(racing, 0, kind, target);
-          fence = add(racing, 0, OpFence, '0);
+          if (!snoops) fence = add(racing, 0, OpFence, '0);
           racer_op = add_racer(racing, racer, target, other);
           open_filled();
         end else begin
@@ -361,7 +397,7 @@
           finish_filled();
           bus.wait_cycles(offset);
           racing = next_phase();
-          fence = add(racing, 0, OpFence, '0);
+          if (!snoops) fence = add(racing, 0, OpFence, '0);
           racer_op = add_racer(racing, racer, target, other);
           open_filled();
         end
@@ -378,9 +414,26 @@
         racer_op = add_racer(racing, racer, target, other);
         open_filled();
       end
+
+      // after a snoop, an upgrade or ownership miss of P and then a store
+      // miss of Q into the same way
+      if (snoops) begin
+        mkl1_peer_op snoop_op = racing.peer[racing.peer.size()-1];
+        since = now();
+        while (snoop_op.cycle == 0 && now() - since < 400) bus.wait_cycles(1);
+        p = next_phase();
+        void'(store_word(p, 2, target | 8));
+        p = next_phase();
+        void'(store_word(p, 1, other));
+        void'(add(p, 1, OpFence, '0));
+        void'(add(p, 2, OpFence, '0));
+        if (is_cbo()) fence = add(p, 0, OpFence, '0);
+        open_filled();
+      end
       if (hold) begin
         bus.wait_cycles(12 + 8 * (round % 3));
         ack_hold_until = 0;
+        grant_hold_until = 0;
       end
       if (!is_cbo()) begin
         wait_maint_idle(start);
@@ -408,10 +461,10 @@
                what, line_of(target), start, racer_start == NoCycle ? -1 : longint'(racer_start),
                first_write == NoCycle ? -1 : longint'(first_write), finish, in_window ? "inside" : "outside");
 
-      // An operation that names P, or the set and way where it found P,
-      // writes back nothing of Q and leaves Q in the way. A whole-cache
-      // operation may still reach Q's set after the refill.
-      if (source != RaceWhole) begin
+      // An operation that names P writes back nothing of Q and leaves Q in
+      // the way. One by set and way or of the whole cache may look the way
+      // up after the refill, and then Q is its line.
+      if (names_line() && !snoops) begin
         int unsigned written = races.count_line(RaceWriteClean, line_of(other), launch) +
             races.count_line(RaceWriteBack, line_of(other), launch);
         if (written > 0)
@@ -425,8 +478,18 @@
       for (int w = 0; w < WordsPerLine; w++) void'(check_load(p, 3, other | paddr_t'(8 * w)));
       for (int w = 0; w < WordsPerLine; w++) void'(check_load(p, 3, target | paddr_t'(8 * w)));
       void'(add(p, 3, OpFence, '0));
+
+      // the MSHR fillers leave their sets empty for the next run
+      if (hold) begin
+        int unsigned index = 0;
+        foreach (MshrFillers[i]) begin
+          for (int unsigned k = 0; k < (MshrFillers[i] == 1 ? 1 : 3); k++)
+            void'(add(p, MshrFillers[i], OpCboInval, mshr_filler(round, index++)));
+          void'(add(p, MshrFillers[i], OpFence, '0));
+        end
+      end
       finish_filled();
-      if (source != RaceWhole && racer inside {RacerEvict, RacerRefill} && races.first(RaceRead, line_of(other), since) < races.first(RaceRead, line_of(target), since))
+      if (names_line() && racer inside {RacerEvict, RacerRefill} && races.first(RaceRead, line_of(other), since) < races.first(RaceRead, line_of(target), since))
         test_error($sformatf("%s: line %011h was gone from its way after the operation, which had found %011h there",
                              what, line_of(other), line_of(target)));
       p = next_phase();
