@@ -211,6 +211,20 @@ Gaps in line holds, LR/SC and the checker
   check planted errors themselves and a peer read of a possibly poisoned word
   is only counted. Tests sweeping or maintaining through APB do not hold SCs
   to success.
+- The checker takes write-back data as a read from any time before it was
+  sent, so a write-back that carries an older copy of its own line is seen
+  only when the home's copy is read later, by a fill, the peer or the end of
+  the run.
+- An operation by set and way or of the whole cache that writes back the
+  line which refilled its way, with that line's own address and data, looks
+  at the ports like one whose lookup came after the refill. The write-back
+  race tests therefore check only the data there (``wb_race_set_way``,
+  ``wb_race_whole``), and hold only operations by address and CBOs to
+  sending nothing for the refilling line and leaving it in its way.
+- The race windows of the write-back race tests are counted at the ports. A
+  run counts when its racing event started after the operation was taken,
+  before any write-back of the line and before the operation finished, which
+  does not show whether the operation had decided its read by then.
 
 Gaps in mutants and test bugs
 -----------------------------
