@@ -138,6 +138,7 @@ package mkl1_tb_api_pkg;
     longint unsigned max_cycles = 200_000;  // +max_cycles, watchdog
     int unsigned issue_pct = 100;  // +issue_pct, chance a ready thread offers its next request
     int unsigned wake_delay = 0;  // +wake_delay, cycles a woken request other than an SC waits to re-issue
+    bit present_woken;  // +present_woken, a woken request goes ahead of the round robin until it completes
     longint unsigned reset_cycles[$];  // +reset_at=C1,C2,... mid-traffic resets of this block
     int unsigned reset_length = 5;  // +reset_length
     bit drain_at_end = 1'b1;  // +drain_at_end, home pulls every line back before end_of_test
@@ -212,6 +213,10 @@ package mkl1_tb_api_pkg;
     endfunction
 
     virtual function void completed(mkl1_core_op op);
+    endfunction
+
+    // called once a cycle, before the core chooses its next request
+    virtual function void cycle_tick(longint unsigned cycle);
     endfunction
 
     virtual function bit done();

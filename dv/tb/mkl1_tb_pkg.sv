@@ -111,6 +111,7 @@ package mkl1_tb_pkg;
     plusarg_uint("peer_pct", settings.peer_pct);
     plusarg_uint("snoop_delay", settings.snoop_delay);
     if ($test$plusargs("home_exact")) settings.home_exact = 1'b1;
+    if ($test$plusargs("present_woken")) settings.present_woken = 1'b1;
     flag = settings.drain_at_end;
     plusarg_uint("drain_at_end", flag);
     settings.drain_at_end = flag != 0;
@@ -163,6 +164,7 @@ package mkl1_tb_pkg;
     bit flushing[MaxThreads];
     bit exhausted[MaxThreads];
     mkl1_core_op parked_op[MaxThreads];  // the request that parked the thread, until it is taken again
+    mkl1_core_op woken_op[MaxThreads];  // woken and not yet complete, kept only with present_woken
     longint unsigned wake_cycle[MaxThreads];
     int unsigned rr_next;
     int unsigned next_id;
@@ -194,6 +196,7 @@ package mkl1_tb_pkg;
         parked[t] = 1'b0;
         flushing[t] = 1'b0;
         parked_op[t] = null;
+        woken_op[t] = null;
       end
       accepts.delete();
       drive_valid = 1'b0;
@@ -237,6 +240,7 @@ package mkl1_tb_pkg;
         end
         parked[t] = 1'b0;
         wake_cycle[t] = cycle;
+        if (settings.present_woken) woken_op[t] = parked_op[t];
         wakes++;
         foreach (observers[i]) observers[i].wake(t, cycle);
       end
@@ -310,6 +314,7 @@ package mkl1_tb_pkg;
           void'(pending[t].pop_front());
           if (next_issue[t] > 0) next_issue[t]--;
         end
+        if (woken_op[t] == rec.op) woken_op[t] = null;
         rec.op.completed = 1'b1;
         rec.op.result = data;
         rec.op.error = error;
@@ -379,6 +384,18 @@ package mkl1_tb_pkg;
         drive_valid = 1'b1;
         drive_thread = t;
         drive_op = parked_op[t];
+        return;
+      end
+      // With present_woken a woken request, and its re-issues after replays,
+      // go ahead of the round robin until it completes.
+      if (settings.present_woken)
+      for (int k = 0; k < settings.threads; k++) begin
+        int unsigned t = (rr_next + k) % settings.threads;
+        if (woken_op[t] == null || !eligible(t, cycle)) continue;
+        if (pending[t][next_issue[t]] != woken_op[t]) continue;
+        drive_valid = 1'b1;
+        drive_thread = t;
+        drive_op = woken_op[t];
         return;
       end
       for (int k = 0; k < settings.threads; k++) begin
@@ -1624,6 +1641,7 @@ package mkl1_tb_pkg;
       apb.cycle = cycle;
       apb.step(in_reset, s_pready, s_prdata, s_pslverr);
       if (!in_reset) sc_watch.tick(cycle, settings.issue_pct);
+      if (test_program != null) test_program.cycle_tick(cycle);
 
       // next cycle
       schedule_reset();
