@@ -2159,6 +2159,7 @@ package mkl1_tests_pkg;
 `include "mkl1_pf_stress_tests.svh"
 `include "mkl1_upgrade_tests.svh"
 `include "mkl1_wp_tests.svh"
+`include "mkl1_latency_bound_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2176,6 +2177,7 @@ package mkl1_tests_pkg;
       if (error_test != null) return error_test;
       error_test = make_wp_test(name);
       if (error_test != null) return error_test;
+      if (make_latency_bound_test(name) != null) return make_latency_bound_test(name);
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_reach_test(name);
@@ -2305,6 +2307,7 @@ package mkl1_tests_pkg;
     add_pf_stress_test_names(names);
     add_upgrade_test_names(names);
     add_wp_test_names(names);
+    add_latency_bound_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
