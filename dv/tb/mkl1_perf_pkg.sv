@@ -21,6 +21,14 @@ package mkl1_perf_pkg;
   // A snoop this soon after the line's CompAck or LR may meet its hold.
   localparam int unsigned HeldWindow = HoldCycles + 4;
 
+  // A snoop met a word lock of its set when a write to another line of the
+  // set was under way beside it: an AMO taken from 6 cycles before its
+  // transfer to 8 cycles after, or a sub-word store that completed in the 16
+  // cycles up to its transfer, whose drain follows.
+  localparam int unsigned LockAmoBefore = 6;
+  localparam int unsigned LockAmoAfter = 8;
+  localparam int unsigned LockStoreBefore = 16;
+
   // INSIDE THE BLOCK
   // Busy MSHRs and the main passes in S2, which the ports do not show,
   // summed by the bound probes at the end of this file while a measuring
@@ -72,6 +80,7 @@ package mkl1_perf_pkg;
     bit with_data;
     bit data_seen;
     longint unsigned data_start;
+    int unsigned took;
   endclass
 
   class mkl1_park_rec;
@@ -101,6 +110,12 @@ package mkl1_perf_pkg;
     longint unsigned last_lr[line_addr_t];
     int unsigned clean_count, dirty_count, held_count;
     int unsigned clean_worst, dirty_worst, held_worst;
+    int unsigned sets = MaxSets;
+    mkl1_snoop_rec snoops_settled[$];
+    line_addr_t amo_lines[$];  // completed AMOs by acceptance
+    longint unsigned amo_cycles[$];
+    line_addr_t store_lines[$];  // completed sub-word stores
+    longint unsigned store_cycles[$];
 
     // parked loads
     mkl1_park_rec parked[int unsigned];
@@ -136,6 +151,8 @@ package mkl1_perf_pkg;
       if (!rec.answered || (rec.with_data && !rec.data_seen)) return;
       snoop_open.delete(rec.line);
       took = (rec.with_data ? rec.data_start : rec.answer) - rec.arrive;
+      rec.took = int'(took);
+      snoops_settled.push_back(rec);
       if (rec.held) begin
         held_count++;
         if (took > held_worst) held_worst = int'(took);
@@ -163,6 +180,14 @@ package mkl1_perf_pkg;
         if (outcome == OutPark) window_parks++;
       end
       if (outcome == OutComplete && op.op == OpLr) last_lr[line_of(op.addr)] = cycle;
+      if (mode == MeterSnoop && outcome == OutComplete && op.op == OpAmo) begin
+        amo_lines.push_back(line_of(op.addr));
+        amo_cycles.push_back(op.accept_cycle);
+      end
+      if (mode == MeterSnoop && outcome == OutComplete && op.op == OpStore && op.mask != '1) begin
+        store_lines.push_back(line_of(op.addr));
+        store_cycles.push_back(cycle);
+      end
       if (mode != MeterPark || op.op != OpLoad) return;
       if (outcome == OutPark && !parked.exists(op.id)) begin
         mkl1_park_rec rec = new();
@@ -244,6 +269,41 @@ package mkl1_perf_pkg;
       parked.delete();
     endfunction
 
+    virtual function void start(mkl1_tb_config settings);
+      sets = settings.sets;
+    endfunction
+
+    function bit same_set(line_addr_t a, line_addr_t b);
+      return a != b && a % line_addr_t'(sets) == b % line_addr_t'(sets);
+    endfunction
+
+    // Snoops that met an AMO or a sub-word store of another line of their set
+    function void lock_report();
+      int unsigned met = 0;
+      int unsigned worst[3];
+      int unsigned count[3];
+      foreach (snoops_settled[i]) begin
+        mkl1_snoop_rec rec = snoops_settled[i];
+        int unsigned kind = rec.held ? 2 : (rec.with_data ? 1 : 0);
+        bit hit = 1'b0;
+        foreach (amo_lines[k])
+        if (same_set(amo_lines[k], rec.line) && amo_cycles[k] + LockAmoBefore >= rec.arrive &&
+            amo_cycles[k] <= rec.arrive + LockAmoAfter)
+          hit = 1'b1;
+        foreach (store_lines[k])
+        if (same_set(store_lines[k], rec.line) && store_cycles[k] + LockStoreBefore >= rec.arrive &&
+            store_cycles[k] <= rec.arrive)
+          hit = 1'b1;
+        if (!hit) continue;
+        met++;
+        count[kind]++;
+        if (rec.took > worst[kind]) worst[kind] = rec.took;
+      end
+      $display("%s: %0d of %0d snoops met a word lock of another line of their set: clean or absent %0d, worst %0d cycles; dirty %0d, worst %0d; held %0d, worst %0d",
+               target, met, snoops_settled.size(), count[0], worst[0], count[1], worst[1], count[2], worst[2]);
+      if (met == 0) fail("no snoop met a word lock of another line of its set");
+    endfunction
+
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
       real rate;
       string verdict;
@@ -269,6 +329,7 @@ package mkl1_perf_pkg;
             fail($sformatf("only %0d snoops to a clean or absent line measured (at least %0d needed)",
                            clean_count, SnoopCleanSamples));
           if (dirty_count == 0 || held_count == 0) fail("a snoop class was never measured");
+          lock_report();
           if (snoop_open.num() != 0) fail($sformatf("%0d snoops never answered", snoop_open.num()));
         end
         MeterPark: begin
@@ -302,6 +363,8 @@ package mkl1_perf_pkg;
     paddr_t hot_base = 48'h0000_0010_0000;
     paddr_t cold_base = 48'h0000_4000_0000;
     int unsigned cold_next;
+    int unsigned neighbor_pct = 0;  // accesses to other lines of the sets of some pool lines
+    paddr_t neighbor_step = 48'h0000_0010_0000;
 
     int unsigned warm_left[MaxThreads];
     int unsigned stream_left[MaxThreads];
@@ -335,6 +398,7 @@ package mkl1_perf_pkg;
         stream_ops = mode == MeterSnoop ? 800 : 400;
         for (int i = 0; i < 32; i++) pool.push_back(line_of(hot_base + paddr_t'(i * 64 * 3)));
         read_only_lines = mode == MeterSnoop ? 16 : 0;
+        neighbor_pct = mode == MeterSnoop ? 30 : 0;
         peer_gap = mode == MeterSnoop ? 24 : 0;
         load_pct = mode == MeterPark ? 85 : 60;
       end
@@ -345,6 +409,9 @@ package mkl1_perf_pkg;
       warm_open = threads * warm_left[0];
       meter.mix = $sformatf("%0d threads, %0d%% loads of random size, %0d%% stores (half full words, half byte to word), words spread over both word groups, %0d%% of accesses to new lines, L2 latency %0d",
                             threads, load_pct, 100 - load_pct, miss_pct, settings.l2_latency);
+      if (neighbor_pct != 0)
+        meter.mix = {meter.mix, $sformatf(", and %0d%% of accesses to two other lines of the set of every eighth pool line, which get half the peer's operations (two thirds byte stores, one third AMOs)",
+                                          neighbor_pct)};
       mkl1_test_registry::add_observer(meter);
       if (mode == MeterSnoop) mkl1_test_registry::add_observer(new_snoop_watch());
     endfunction
@@ -385,6 +452,31 @@ package mkl1_perf_pkg;
       return op;
     endfunction
 
+    // Every eighth pool line has neighbours in its set, two only loaded here
+    // and two also stored, and the peer picks these lines for half its
+    // operations, so that their snoops meet the word locks of both kinds.
+    function int unsigned busy_line();
+      return rng.below(pool.size() / 8) * 8;
+    endfunction
+
+    // A byte store or an AMO to one of the first two words of another line
+    // of the set, which the peer never asks for.
+    function mkl1_core_op neighbor_access(int unsigned thread, paddr_t line_addr);
+      mkl1_core_op op;
+      paddr_t addr = line_addr + neighbor_step * paddr_t'(1 + rng.below(2)) + paddr_t'(8 * rng.below(2));
+      if (rng.below(3) == 0) begin
+        op = new(thread, OpAmo, addr, SizeDouble, word_t'(rng.next()), 1'b0, AmoAdd);
+        return op;
+      end
+      addr += paddr_t'(rng.below(8));
+      op = new(thread, OpStore, addr, SizeByte, '0);
+      op.data = word_t'(rng.next()) & {
+        {8{op.mask[7]}}, {8{op.mask[6]}}, {8{op.mask[5]}}, {8{op.mask[4]}},
+        {8{op.mask[3]}}, {8{op.mask[2]}}, {8{op.mask[1]}}, {8{op.mask[0]}}
+      };
+      return op;
+    endfunction
+
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       mkl1_core_op op;
       if (warm_left[thread] > 0) begin
@@ -405,6 +497,8 @@ package mkl1_perf_pkg;
       stream_left[thread]--;
       if (pool.size() > 0) begin
         int unsigned index = rng.below(pool.size());
+        if (neighbor_pct != 0 && rng.below(100) < neighbor_pct)
+          return neighbor_access(thread, line_base(pool[busy_line()]));
         return access(thread, line_base(pool[index]), index < read_only_lines);
       end
       if (rng.below(100) < miss_pct) return access(thread, cold_base + paddr_t'(64 * cold_next++));
@@ -435,6 +529,7 @@ package mkl1_perf_pkg;
       next_peer = cycle + peer_gap / 2 + rng.below(peer_gap + 1);
       begin
         int unsigned index = rng.below(pool.size());
+        if (neighbor_pct != 0 && rng.below(2) == 0) index = busy_line();
         // A write to a line that is only loaded here snoops a clean copy.
         bit write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
         line = pool[index];
