@@ -34,7 +34,9 @@ Models
   replay. A parked thread offers nothing until its wake. A woken request other
   than an SC may be held back by ``+wake_delay``, and a woken SC goes ahead of
   the round robin, unless the core is throttled, so that the block takes it
-  within 12 cycles of its wake.
+  within 12 cycles of its wake. With ``+present_woken`` every woken request
+  goes ahead of the round robin, and is re-issued at the earliest cycle after
+  each replay, until it completes.
 - The L2 home model keeps memory, a directory of this cache and the peer, and
   one transaction per line. It answers after ``+l2_latency`` cycles (30 by
   default), snoops the other cache as the directory requires, drops the data
@@ -229,6 +231,12 @@ test                                   what it checks
 ``snoop_shared_upgrade``          a SnpShared of an S line after its CleanUnique left, for a peer read the
                                   home put first, answered without data, then the grant and the store seen, 8
                                   of 8 rounds (``SnpSharedSmA``)
+``snoop_lock_clean``              a snoop to an E or S line swept over bursts of byte stores of threads 1 to 6
+                                  into four M lines of its set, answered within 8 cycles (24 held), at least
+                                  one snoop meeting the stores, also minimal (``snoop_lock_clean_minimal``)
+``snoop_lock_dirty``              a snoop to a dirty line swept from 20 cycles before to 13 after AMOs of
+                                  threads 2, 4 and 6 to other lines of its set, first data within 12 cycles,
+                                  also minimal (``snoop_lock_dirty_minimal``)
 ================================  ============================================================================
 
 Atomics and side writes
@@ -462,6 +470,14 @@ test                                   what it checks
                                  sub-word stores goes out within 64 cycles of the load's first presentation
                                  and completes within 64 cycles of its fill (18 of 36 rounds), also minimal
                                  (``miss_side_write_stream_minimal``)
+``evict_lockout_amo``            CBO.INVAL and CBO.CLEAN of a dirty line by two threads 1 to 8 cycles apart,
+                                 in both orders, and an AMO to it 0 to 10 cycles later (176 cases), each
+                                 sending its write-back within 20 cycles of the first CBO and finishing
+                                 within 400, also with an SC after an LR (``evict_lockout_sc``) and minimal
+                                 (``evict_lockout_amo_minimal``)
+``evict_one_set``                stores, AMO swaps and loads of eight threads to 12 lines of one set with
+                                 ``+present_woken``, no thread with an open request going 3,000 cycles
+                                 without a completion (seeds 1 and 2, and minimal)
 ===============================  =============================================================================
 
 Protocol model cases
@@ -700,7 +716,9 @@ make target                            tests, and what they measure
                              against a 30-cycle L2, at least 0.75
 ``make snoop-latency``       ``snoop_latency``, ``snoop_latency_pf``: clean or absent snoops answered within 8
                              cycles, first data within 12 for dirty and 24 for held lines, with 100 clean
-                             snoops and every class measured
+                             snoops and every class measured. 30% of the accesses are byte stores and AMOs
+                             to other lines of the sets of four pool lines, which get half the peer's
+                             operations, and a second line counts the snoops that met them, at least one
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
