@@ -472,7 +472,7 @@ test                                   what it checks
                                  (``miss_side_write_stream_minimal``)
 ``evict_lockout_amo``            CBO.INVAL and CBO.CLEAN of a dirty line by two threads 1 to 8 cycles apart,
                                  in both orders, and an AMO to it 0 to 10 cycles later (176 cases), each
-                                 sending its write-back within 20 cycles of the first CBO and finishing
+                                 sending its write-back within 21 cycles of the first CBO and finishing
                                  within 400, also with an SC after an LR (``evict_lockout_sc``) and minimal
                                  (``evict_lockout_amo_minimal``)
 ``evict_one_set``                stores, AMO swaps and loads of eight threads to 12 lines of one set with

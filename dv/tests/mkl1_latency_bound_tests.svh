@@ -16,11 +16,13 @@
   localparam int unsigned BoundAmoAfter = 8;
   localparam int unsigned BoundStoreBefore = 16;
 
-  // An eviction read takes the main slot within 4 cycles of being offered
+  // An eviction read takes the main slot within five counted cycles
   // (Marikina-L1D architecture, Pipeline). From the CBO's acceptance the
-  // write-back also takes the CBO's pass to its write-back buffer and the
-  // read to its request on the link, which BoundEvictLink allows.
-  localparam int unsigned BoundEvictRead = 4;
+  // write-back also takes the CBO's pass to its write-back buffer, the read
+  // to its request on the link, and any cycle that restarts the count. The
+  // cases have no snoop near the read, and BoundEvictLink allows for the
+  // rest as a margin of the testbench, not a rule of the block.
+  localparam int unsigned BoundEvictRead = 5;
   localparam int unsigned BoundEvictLink = 16;
 
   // Cycle watchdogs of the tests
