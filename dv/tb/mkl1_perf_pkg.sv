@@ -529,9 +529,11 @@ package mkl1_perf_pkg;
       next_peer = cycle + peer_gap / 2 + rng.below(peer_gap + 1);
       begin
         int unsigned index = rng.below(pool.size());
-        if (neighbor_pct != 0 && rng.below(2) == 0) index = busy_line();
+        bit busy = neighbor_pct != 0 && rng.below(2) == 0;
         // A write to a line that is only loaded here snoops a clean copy.
-        bit write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
+        bit write;
+        if (busy) index = busy_line();
+        write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
         line = pool[index];
         op = new(write ? PeerWrite : PeerRead, line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)),
                  word_t'(rng.next()));
