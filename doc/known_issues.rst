@@ -192,6 +192,12 @@ Gaps in cover points and directed tests
   case, because a disabled way holds no line to find an error in.
   ``miss_side_write_stream`` bounds a miss's read request by 64 cycles, a
   testbench bound, because the interface gives none.
+- ``snoop_lock_clean``, ``snoop_lock_dirty`` and ``make snoop-latency`` infer
+  that a snoop met a word lock of its set from the ports, from AMOs and
+  sub-word stores of other lines of the set near its transfer, and the block's
+  own locks are not seen. ``evict_lockout_amo`` and ``evict_lockout_sc`` hold
+  the write-back to the eviction read's bound plus a testbench margin of 16
+  cycles for the CBO's pass and the link.
 
 Gaps in line holds, LR/SC and the checker
 -----------------------------------------
