@@ -78,6 +78,7 @@ package mkl1_perf_pkg;
     bit answered;
     longint unsigned answer;
     bit with_data;
+    bit merging;  // an E line under a store of this cache, which counts as dirty
     bit data_seen;
     longint unsigned data_start;
     int unsigned took;
@@ -111,6 +112,9 @@ package mkl1_perf_pkg;
     int unsigned clean_count, dirty_count, held_count;
     int unsigned clean_worst, dirty_worst, held_worst;
     int unsigned sets = MaxSets;
+    mesi_e granted[line_addr_t];  // state of the line's last CompData or Comp
+    longint unsigned grant_cycle[line_addr_t];
+    longint unsigned store_done[line_addr_t];  // last store of the line completed
     mkl1_snoop_rec snoops_settled[$];
     line_addr_t amo_lines[$];  // completed AMOs by acceptance
     longint unsigned amo_cycles[$];
@@ -158,7 +162,7 @@ package mkl1_perf_pkg;
         if (took > held_worst) held_worst = int'(took);
         kind = "held";
         limit = SnoopHeldLimit;
-      end else if (rec.with_data) begin
+      end else if (rec.with_data || rec.merging) begin
         dirty_count++;
         if (took > dirty_worst) dirty_worst = int'(took);
         kind = "dirty";
@@ -180,6 +184,7 @@ package mkl1_perf_pkg;
         if (outcome == OutPark) window_parks++;
       end
       if (outcome == OutComplete && op.op == OpLr) last_lr[line_of(op.addr)] = cycle;
+      if (outcome == OutComplete && op.op == OpStore) store_done[line_of(op.addr)] = cycle;
       if (mode == MeterSnoop && outcome == OutComplete && op.op == OpAmo) begin
         amo_lines.push_back(line_of(op.addr));
         amo_cycles.push_back(op.accept_cycle);
@@ -219,8 +224,16 @@ package mkl1_perf_pkg;
       case (msg.link)
         LinkReq: if (in_window(msg.cycle) && msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
           window_requests++;
+        LinkL2Rsp: begin
+          if (msg.l2_rsp.op == RspComp) begin
+            granted[msg.line] = MesiM;
+            grant_cycle[msg.line] = msg.cycle;
+          end
+        end
         LinkL2Dat: begin
           if (msg.l2_dat.beat == 1'b1) begin
+            granted[msg.line] = msg.l2_dat.grant;
+            grant_cycle[msg.line] = msg.cycle;
             last_fill[msg.line] = msg.cycle;
             foreach (parked[id]) begin
               if (!parked[id].filled && line_of(parked[id].op.addr) == msg.line &&
@@ -239,6 +252,7 @@ package mkl1_perf_pkg;
             rec.answered = 1'b1;
             rec.answer = msg.cycle;
             rec.with_data = msg.l1_rsp.data_follows;
+            rec.merging = !rec.with_data && merging_store(msg.line, rec.arrive);
             settle_snoop(rec);
           end
         end
@@ -273,6 +287,15 @@ package mkl1_perf_pkg;
       sets = settings.sets;
     endfunction
 
+    // A store of this cache to a line granted E, completed before the snoop
+    // and since the grant, may still be merging when the snoop arrives. Such
+    // a snoop counts as dirty (Marikina-L1D interface, The home's
+    // obligations), with or without data.
+    function bit merging_store(line_addr_t line, longint unsigned arrive);
+      if (!granted.exists(line) || granted[line] != MesiE || !store_done.exists(line)) return 1'b0;
+      return store_done[line] >= grant_cycle[line] && store_done[line] <= arrive;
+    endfunction
+
     function bit same_set(line_addr_t a, line_addr_t b);
       return a != b && a % line_addr_t'(sets) == b % line_addr_t'(sets);
     endfunction
@@ -284,7 +307,7 @@ package mkl1_perf_pkg;
       int unsigned count[3];
       foreach (snoops_settled[i]) begin
         mkl1_snoop_rec rec = snoops_settled[i];
-        int unsigned kind = rec.held ? 2 : (rec.with_data ? 1 : 0);
+        int unsigned kind = rec.held ? 2 : (rec.with_data || rec.merging ? 1 : 0);
         bit hit = 1'b0;
         foreach (amo_lines[k])
         if (same_set(amo_lines[k], rec.line) && amo_cycles[k] + LockAmoBefore >= rec.arrive &&

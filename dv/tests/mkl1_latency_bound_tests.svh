@@ -39,6 +39,7 @@
     bit answered;
     longint unsigned answer;
     bit with_data;
+    bit merging;  // an E line under a store of this cache, which counts as dirty
     bit data_seen;
     longint unsigned data_start;
     bit settled;
@@ -57,6 +58,9 @@
     longint unsigned writes[line_addr_t][$];  // WriteBack and WriteClean requests
     l2_req_op_e write_ops[line_addr_t][$];
     mesi_e state[line_addr_t];
+    mesi_e granted[line_addr_t];  // state of the line's last CompData or Comp
+    longint unsigned grant_cycle[line_addr_t];
+    longint unsigned store_done[line_addr_t];  // last store of the line completed
     longint unsigned last_ack[line_addr_t];
     longint unsigned last_lr[line_addr_t];
     longint unsigned link_events;
@@ -99,6 +103,7 @@
         amo_cycles.push_back(op.accept_cycle);
       end
       if (op.op == OpStore) begin
+        store_done[line_of(op.addr)] = cycle;
         store_lines.push_back(line_of(op.addr));
         store_cycles.push_back(cycle);
       end
@@ -152,8 +157,18 @@
           end
           if (msg.req.op == ReqWriteBack) state[msg.line] = MesiI;
         end
-        LinkL2Dat: if (msg.l2_dat.beat == 1'b1) state[msg.line] = msg.l2_dat.grant;
-        LinkL2Rsp: if (msg.l2_rsp.op == RspComp) state[msg.line] = MesiM;
+        LinkL2Dat: begin
+          if (msg.l2_dat.beat != 1'b1) return;
+          state[msg.line] = msg.l2_dat.grant;
+          granted[msg.line] = msg.l2_dat.grant;
+          grant_cycle[msg.line] = msg.cycle;
+        end
+        LinkL2Rsp: begin
+          if (msg.l2_rsp.op != RspComp) return;
+          state[msg.line] = MesiM;
+          granted[msg.line] = MesiM;
+          grant_cycle[msg.line] = msg.cycle;
+        end
         LinkSnp: begin
           if (!measuring || !watched.exists(msg.line)) return;
           rec = new();
@@ -176,6 +191,9 @@
           rec.answered = 1'b1;
           rec.answer = msg.cycle;
           rec.with_data = msg.l1_rsp.data_follows;
+          rec.merging = !rec.with_data && granted.exists(msg.line) && granted[msg.line] == MesiE &&
+              store_done.exists(msg.line) && store_done[msg.line] >= grant_cycle[msg.line] &&
+              store_done[msg.line] <= rec.arrive;
           settle(rec);
         end
         LinkL1Dat: begin
@@ -192,11 +210,12 @@
 
     function int unsigned limit_of(bound_snoop_rec rec);
       if (rec.held) return BoundSnoopHeld;
-      return rec.with_data ? BoundSnoopDirty : BoundSnoopClean;
+      return rec.with_data || rec.merging ? BoundSnoopDirty : BoundSnoopClean;
     endfunction
 
     function string class_of(bound_snoop_rec rec);
       if (rec.held) return "held";
+      if (rec.merging) return "dirty (E under a merging store)";
       return rec.with_data ? "dirty" : "clean or absent";
     endfunction
 
@@ -239,7 +258,7 @@
       classify();
       foreach (snoops[i]) begin
         bound_snoop_rec rec = snoops[i];
-        int unsigned kind = rec.held ? 2 : (rec.with_data ? 1 : 0);
+        int unsigned kind = rec.held ? 2 : (rec.with_data || rec.merging ? 1 : 0);
         if (!rec.settled) begin
           unanswered++;
           continue;
@@ -424,10 +443,16 @@
       stage = LockoutPrep;
     endfunction
 
+    function string atomic_name();
+      string name = "AMO";
+      if (use_sc) name = "SC";
+      return name;
+    endfunction
+
     function string case_image();
       return $sformatf("case %0d (%s first, second CBO %0d cycles later, %s %0d cycles after it, X %012h)",
                        index, case_order[index] == 0 ? "CBO.INVAL" : "CBO.CLEAN", case_spacing[index],
-                       use_sc ? "SC" : "AMO", case_delay[index], x);
+                       atomic_name(), case_delay[index], x);
     endfunction
 
     function bit ops_done(mkl1_core_op ops[$]);
@@ -524,8 +549,8 @@
 
     function void report();
       $display("evict_lockout: %0d cases with %s, %0d did not finish within %0d cycles, %0d sent the write-back of X late; write-back at worst %0d cycles after the first CBO was taken (limit %0d), %s complete at worst %0d cycles after first presented",
-               case_order.size(), use_sc ? "SC" : "AMO", hung, BoundCaseLimit, late_writes, worst_write,
-               BoundEvictRead + BoundEvictLink, use_sc ? "SC" : "AMO", worst_atomic);
+               case_order.size(), atomic_name(), hung, BoundCaseLimit, late_writes, worst_write,
+               BoundEvictRead + BoundEvictLink, atomic_name(), worst_atomic);
     endfunction
   endclass
 
