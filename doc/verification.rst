@@ -716,9 +716,10 @@ make target                            tests, and what they measure
                              against a 30-cycle L2, at least 0.75
 ``make snoop-latency``       ``snoop_latency``, ``snoop_latency_pf``: clean or absent snoops answered within 8
                              cycles, first data within 12 for dirty and 24 for held lines, with 100 clean
-                             snoops and every class measured. 30% of the accesses are byte stores and AMOs
-                             to other lines of the sets of four pool lines, which get half the peer's
-                             operations, and a second line counts the snoops that met them, at least one
+                             snoops and every class measured. An E line under a store of this cache counts
+                             as dirty. 30% of the accesses are byte stores and AMOs to other lines of the
+                             sets of four pool lines, which get half the peer's operations, and a second
+                             line counts the snoops that met them, at least one
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
