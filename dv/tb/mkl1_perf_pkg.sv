@@ -21,6 +21,14 @@ package mkl1_perf_pkg;
   // A snoop this soon after the line's CompAck or LR may meet its hold.
   localparam int unsigned HeldWindow = HoldCycles + 4;
 
+  // A snoop met a word lock of its set when a write to another line of the
+  // set was under way beside it: an AMO taken from 6 cycles before its
+  // transfer to 8 cycles after, or a sub-word store that completed in the 16
+  // cycles up to its transfer, whose drain follows.
+  localparam int unsigned LockAmoBefore = 6;
+  localparam int unsigned LockAmoAfter = 8;
+  localparam int unsigned LockStoreBefore = 16;
+
   // INSIDE THE BLOCK
   // Busy MSHRs and the main passes in S2, which the ports do not show,
   // summed by the bound probes at the end of this file while a measuring
@@ -70,8 +78,10 @@ package mkl1_perf_pkg;
     bit answered;
     longint unsigned answer;
     bit with_data;
+    bit merging;  // an E line under a store of this cache, which counts as dirty
     bit data_seen;
     longint unsigned data_start;
+    int unsigned took;
   endclass
 
   class mkl1_park_rec;
@@ -101,6 +111,15 @@ package mkl1_perf_pkg;
     longint unsigned last_lr[line_addr_t];
     int unsigned clean_count, dirty_count, held_count;
     int unsigned clean_worst, dirty_worst, held_worst;
+    int unsigned sets = MaxSets;
+    mesi_e granted[line_addr_t];  // state of the line's last CompData or Comp
+    longint unsigned grant_cycle[line_addr_t];
+    longint unsigned store_done[line_addr_t];  // last store of the line completed
+    mkl1_snoop_rec snoops_settled[$];
+    line_addr_t amo_lines[$];  // completed AMOs by acceptance
+    longint unsigned amo_cycles[$];
+    line_addr_t store_lines[$];  // completed sub-word stores
+    longint unsigned store_cycles[$];
 
     // parked loads
     mkl1_park_rec parked[int unsigned];
@@ -136,12 +155,14 @@ package mkl1_perf_pkg;
       if (!rec.answered || (rec.with_data && !rec.data_seen)) return;
       snoop_open.delete(rec.line);
       took = (rec.with_data ? rec.data_start : rec.answer) - rec.arrive;
+      rec.took = int'(took);
+      snoops_settled.push_back(rec);
       if (rec.held) begin
         held_count++;
         if (took > held_worst) held_worst = int'(took);
         kind = "held";
         limit = SnoopHeldLimit;
-      end else if (rec.with_data) begin
+      end else if (rec.with_data || rec.merging) begin
         dirty_count++;
         if (took > dirty_worst) dirty_worst = int'(took);
         kind = "dirty";
@@ -163,6 +184,15 @@ package mkl1_perf_pkg;
         if (outcome == OutPark) window_parks++;
       end
       if (outcome == OutComplete && op.op == OpLr) last_lr[line_of(op.addr)] = cycle;
+      if (outcome == OutComplete && op.op == OpStore) store_done[line_of(op.addr)] = cycle;
+      if (mode == MeterSnoop && outcome == OutComplete && op.op == OpAmo) begin
+        amo_lines.push_back(line_of(op.addr));
+        amo_cycles.push_back(op.accept_cycle);
+      end
+      if (mode == MeterSnoop && outcome == OutComplete && op.op == OpStore && op.mask != '1) begin
+        store_lines.push_back(line_of(op.addr));
+        store_cycles.push_back(cycle);
+      end
       if (mode != MeterPark || op.op != OpLoad) return;
       if (outcome == OutPark && !parked.exists(op.id)) begin
         mkl1_park_rec rec = new();
@@ -194,8 +224,16 @@ package mkl1_perf_pkg;
       case (msg.link)
         LinkReq: if (in_window(msg.cycle) && msg.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
           window_requests++;
+        LinkL2Rsp: begin
+          if (msg.l2_rsp.op == RspComp) begin
+            granted[msg.line] = MesiM;
+            grant_cycle[msg.line] = msg.cycle;
+          end
+        end
         LinkL2Dat: begin
           if (msg.l2_dat.beat == 1'b1) begin
+            granted[msg.line] = msg.l2_dat.grant;
+            grant_cycle[msg.line] = msg.cycle;
             last_fill[msg.line] = msg.cycle;
             foreach (parked[id]) begin
               if (!parked[id].filled && line_of(parked[id].op.addr) == msg.line &&
@@ -214,6 +252,7 @@ package mkl1_perf_pkg;
             rec.answered = 1'b1;
             rec.answer = msg.cycle;
             rec.with_data = msg.l1_rsp.data_follows;
+            rec.merging = !rec.with_data && merging_store(msg.line, rec.arrive);
             settle_snoop(rec);
           end
         end
@@ -244,6 +283,50 @@ package mkl1_perf_pkg;
       parked.delete();
     endfunction
 
+    virtual function void start(mkl1_tb_config settings);
+      sets = settings.sets;
+    endfunction
+
+    // A store of this cache to a line granted E, completed before the snoop
+    // and since the grant, may still be merging when the snoop arrives. Such
+    // a snoop counts as dirty (Marikina-L1D interface, The home's
+    // obligations), with or without data.
+    function bit merging_store(line_addr_t line, longint unsigned arrive);
+      if (!granted.exists(line) || granted[line] != MesiE || !store_done.exists(line)) return 1'b0;
+      return store_done[line] >= grant_cycle[line] && store_done[line] <= arrive;
+    endfunction
+
+    function bit same_set(line_addr_t a, line_addr_t b);
+      return a != b && a % line_addr_t'(sets) == b % line_addr_t'(sets);
+    endfunction
+
+    // Snoops that met an AMO or a sub-word store of another line of their set
+    function void lock_report();
+      int unsigned met = 0;
+      int unsigned worst[3];
+      int unsigned count[3];
+      foreach (snoops_settled[i]) begin
+        mkl1_snoop_rec rec = snoops_settled[i];
+        int unsigned kind = rec.held ? 2 : (rec.with_data || rec.merging ? 1 : 0);
+        bit hit = 1'b0;
+        foreach (amo_lines[k])
+        if (same_set(amo_lines[k], rec.line) && amo_cycles[k] + LockAmoBefore >= rec.arrive &&
+            amo_cycles[k] <= rec.arrive + LockAmoAfter)
+          hit = 1'b1;
+        foreach (store_lines[k])
+        if (same_set(store_lines[k], rec.line) && store_cycles[k] + LockStoreBefore >= rec.arrive &&
+            store_cycles[k] <= rec.arrive)
+          hit = 1'b1;
+        if (!hit) continue;
+        met++;
+        count[kind]++;
+        if (rec.took > worst[kind]) worst[kind] = rec.took;
+      end
+      $display("%s: %0d of %0d snoops met a word lock of another line of their set: clean or absent %0d, worst %0d cycles; dirty %0d, worst %0d; held %0d, worst %0d",
+               target, met, snoops_settled.size(), count[0], worst[0], count[1], worst[1], count[2], worst[2]);
+      if (met == 0) fail("no snoop met a word lock of another line of its set");
+    endfunction
+
     virtual function void end_of_test(mkl1_tb_state state, longint unsigned cycle);
       real rate;
       string verdict;
@@ -269,6 +352,7 @@ package mkl1_perf_pkg;
             fail($sformatf("only %0d snoops to a clean or absent line measured (at least %0d needed)",
                            clean_count, SnoopCleanSamples));
           if (dirty_count == 0 || held_count == 0) fail("a snoop class was never measured");
+          lock_report();
           if (snoop_open.num() != 0) fail($sformatf("%0d snoops never answered", snoop_open.num()));
         end
         MeterPark: begin
@@ -302,6 +386,8 @@ package mkl1_perf_pkg;
     paddr_t hot_base = 48'h0000_0010_0000;
     paddr_t cold_base = 48'h0000_4000_0000;
     int unsigned cold_next;
+    int unsigned neighbor_pct = 0;  // accesses to other lines of the sets of some pool lines
+    paddr_t neighbor_step = 48'h0000_0010_0000;
 
     int unsigned warm_left[MaxThreads];
     int unsigned stream_left[MaxThreads];
@@ -335,6 +421,7 @@ package mkl1_perf_pkg;
         stream_ops = mode == MeterSnoop ? 800 : 400;
         for (int i = 0; i < 32; i++) pool.push_back(line_of(hot_base + paddr_t'(i * 64 * 3)));
         read_only_lines = mode == MeterSnoop ? 16 : 0;
+        neighbor_pct = mode == MeterSnoop ? 30 : 0;
         peer_gap = mode == MeterSnoop ? 24 : 0;
         load_pct = mode == MeterPark ? 85 : 60;
       end
@@ -345,6 +432,9 @@ package mkl1_perf_pkg;
       warm_open = threads * warm_left[0];
       meter.mix = $sformatf("%0d threads, %0d%% loads of random size, %0d%% stores (half full words, half byte to word), words spread over both word groups, %0d%% of accesses to new lines, L2 latency %0d",
                             threads, load_pct, 100 - load_pct, miss_pct, settings.l2_latency);
+      if (neighbor_pct != 0)
+        meter.mix = {meter.mix, $sformatf(", and %0d%% of accesses to two other lines of the set of every eighth pool line, which get half the peer's operations (two thirds byte stores, one third AMOs)",
+                                          neighbor_pct)};
       mkl1_test_registry::add_observer(meter);
       if (mode == MeterSnoop) mkl1_test_registry::add_observer(new_snoop_watch());
     endfunction
@@ -385,6 +475,31 @@ package mkl1_perf_pkg;
       return op;
     endfunction
 
+    // Every eighth pool line has neighbours in its set, two only loaded here
+    // and two also stored, and the peer picks these lines for half its
+    // operations, so that their snoops meet the word locks of both kinds.
+    function int unsigned busy_line();
+      return rng.below(pool.size() / 8) * 8;
+    endfunction
+
+    // A byte store or an AMO to one of the first two words of another line
+    // of the set, which the peer never asks for.
+    function mkl1_core_op neighbor_access(int unsigned thread, paddr_t line_addr);
+      mkl1_core_op op;
+      paddr_t addr = line_addr + neighbor_step * paddr_t'(1 + rng.below(2)) + paddr_t'(8 * rng.below(2));
+      if (rng.below(3) == 0) begin
+        op = new(thread, OpAmo, addr, SizeDouble, word_t'(rng.next()), 1'b0, AmoAdd);
+        return op;
+      end
+      addr += paddr_t'(rng.below(8));
+      op = new(thread, OpStore, addr, SizeByte, '0);
+      op.data = word_t'(rng.next()) & {
+        {8{op.mask[7]}}, {8{op.mask[6]}}, {8{op.mask[5]}}, {8{op.mask[4]}},
+        {8{op.mask[3]}}, {8{op.mask[2]}}, {8{op.mask[1]}}, {8{op.mask[0]}}
+      };
+      return op;
+    endfunction
+
     virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
       mkl1_core_op op;
       if (warm_left[thread] > 0) begin
@@ -405,6 +520,8 @@ package mkl1_perf_pkg;
       stream_left[thread]--;
       if (pool.size() > 0) begin
         int unsigned index = rng.below(pool.size());
+        if (neighbor_pct != 0 && rng.below(100) < neighbor_pct)
+          return neighbor_access(thread, line_base(pool[busy_line()]));
         return access(thread, line_base(pool[index]), index < read_only_lines);
       end
       if (rng.below(100) < miss_pct) return access(thread, cold_base + paddr_t'(64 * cold_next++));
@@ -435,8 +552,11 @@ package mkl1_perf_pkg;
       next_peer = cycle + peer_gap / 2 + rng.below(peer_gap + 1);
       begin
         int unsigned index = rng.below(pool.size());
+        bit busy = neighbor_pct != 0 && rng.below(2) == 0;
         // A write to a line that is only loaded here snoops a clean copy.
-        bit write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
+        bit write;
+        if (busy) index = busy_line();
+        write = mode == MeterPark || index < read_only_lines || rng.below(2) == 0;
         line = pool[index];
         op = new(write ? PeerWrite : PeerRead, line_base(line) + paddr_t'(8 * rng.below(WordsPerLine)),
                  word_t'(rng.next()));
