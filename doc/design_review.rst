@@ -503,3 +503,48 @@ five findings below were fixed in the plan before the RTL was written.
        the layout.
      - ``wp_copy_parity``, ``err_copy_parity``; ``make synth``, ``make pnr``
 
+
+Mends of faults found at the ports
+----------------------------------
+
+The mends of six faults seen at the ports (replays out of order behind a
+replay, the old value of a 32-bit AMO, a clean's write-back acting on a way
+whose line had changed, an eviction read locked out, an LR that left an
+older reservation, and snoops waiting beside word locks of other lines of
+their set) were reviewed by one reviewer who had no part in them. The
+reviewer read the changed RTL and documents of the eviction-read, clean and
+snoop mends and worked cases through them. No finding was shown against the
+replay order, AMO and reservation mends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PM-1
+     - Line X is dirty and the four write-back buffers are busy. A CBO.INVAL
+       of X queues its eviction read, and a SnpShared then takes the dirty
+       data and leaves X in S. The eviction read invalidates X without a
+       message, while the interface said that a CBO leaves a line alone once
+       a snoop has downgraded it.
+     - documentation
+     - The interface now says that OpCboClean leaves a downgraded line as it
+       is and OpCboInval invalidates it without a message, as the protocol
+       and the RTL do.
+     - ``wb_race_cbo_inval``, ``wb_race_cbo_clean``
+   * - PM-2
+     - Line Y is in E and not held, and a load has just corrected a
+       single-bit error in one of its words, so the scrub's read half of
+       that word runs beside the main slot. A snoop of Y arriving then finds
+       a side lock on Y's way, so its lookup asks for a data pass, which
+       answers without data no earlier than 9 cycles after the snoop's
+       transfer, against the bound of 8 for a clean line.
+     - bound
+     - None in this build. The case is listed in Marikina-L1D known issues.
+       A lookup that counts only drain and AMO or SC locks as a merge on the
+       line would answer it at once.
+     - none; found by reasoning, no test reaches it

@@ -9,6 +9,16 @@ the faults fixed since release 1.0.
 Failing tests and missed targets
 --------------------------------
 
+- A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
+  of a word of that line, after a corrected single-bit error, holds a side
+  lock on the line's way as the snoop's lookup passes. The lookup then asks
+  for a data pass, which answers without data about 9 cycles after the
+  snoop's transfer. This was found by reasoning (design review, PM-2), and no
+  test reaches it.
+- A stored tag that goes bad between a maintenance read's decision and the
+  read itself leaves the line alone. It stays marked evicting until a lookup
+  drops it with a tag parity report, and a way-disable sweep of that way
+  waits until then. This was found by reasoning, and no test reaches it.
 - ``reach_snoop_behind_fill`` (``known-issue``) does not reach
   ``SnoopBehindFill``, a snoop in S2 one cycle behind its line's fill pass.
   The home snoops only after the CompAck, which the fill pass queues in S2, so
