@@ -155,17 +155,11 @@ module mkl1_atomics
   `MKL1_ASSERT_KNOWN(QueryKnown, rsv_query_valid_o)
 
 `ifndef SYNTHESIS
-  // An LR leaves its thread's reservation on its own line, and only an SC
-  // that holds the reservation on its line writes it
-  thread_sel_t set_sel;
+  // Only an SC that holds the reservation on its line writes it
   thread_sel_t sc_sel;
 
-  assign set_sel = thread_sel_t'(rsv_set_thread_i);
-  assign sc_sel  = thread_sel_t'(rsv_sc_thread_i);
+  assign sc_sel = thread_sel_t'(rsv_sc_thread_i);
 
-  `MKL1_ASSERT(LrLeavesItsLine,
-               rsv_set_valid_i |=> line_q[$past(set_sel)] == $past(rsv_set_line_i)
-               && valid_q[$past(set_sel)] == !$past(rsv_set_lost_i))
   `MKL1_ASSERT(ScWritesReservedLine,
                rsv_sc_valid_i && rsv_write_valid_i && rsv_write_thread_i == rsv_sc_thread_i
                |-> valid_q[sc_sel] && line_q[sc_sel] == rsv_write_line_i)

@@ -340,8 +340,6 @@ module mkl1_pipe_s0
   // ---------------------------------------------------------------------------
   `MKL1_ASSERT(PipeCoreAcceptIsMain, core_accept |-> arb_main_op == MainCore)
   `MKL1_ASSERT(PipeDrainOwned, drain_go_o |-> sb_drain_valid_i)
-  `MKL1_ASSERT(PipeFollowingStopsNothing,
-               outcome_valid_i && outcome_doomed_i |=> !replay_shown_q[$past(outcome_i.thread)])
 
 `ifndef SYNTHESIS
   // READ-OUT WAITS

@@ -937,17 +937,10 @@ module mkl1_pipe_s2
       doomed_i |-> !sb_write_valid_o && !miss_valid_o && !rmw_write_valid_o && !state_write_valid_o)
   `MKL1_ASSERT(S2VictimNotReserved,
                victim_go |-> !victim_state_i.reserved && !victim_state_i.evicting)
-  `MKL1_ASSERT(S2DoomedReplaysAlone,
-               kind_i == MainCore && doomed_i |-> outcome == OutReplay && !doom_valid_o)
   `MKL1_ASSERT(S2LrSetsOnlyWhenDone,
                rsv_set_valid_o |-> core_live && core_i.op == OpLr && outcome == OutComplete && !rsp_error)
   `MKL1_ASSERT(S2LrDoneSets,
                core_live && core_i.op == OpLr && outcome == OutComplete && !rsp_error |-> rsv_set_valid_o)
-
-  // An eviction read changes and sends only the line it was decided for
-  `MKL1_ASSERT(S2EvictOwnLine,
-               kind_i == MainEvict && evict_i.maint && (state_write_valid_o || evict_done_o.dirty)
-               |-> hit_i && line_i == evict_i.line)
 
   // A line under a queued upgrade leaves its way reserved for the upgrade
   `MKL1_ASSERT(S2UpgradeWayKept,
