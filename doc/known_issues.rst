@@ -24,6 +24,24 @@ Failing tests and missed targets
   The home snoops only after the CompAck, which the fill pass queues in S2, so
   the ports cannot reach it, and ``mkl1_pipe_s2_hazard`` has 3 of 4 lines
   covered.
+- ``model_snoop_from_array`` (``known-issue``) does not reach, in 45 rounds
+  in either simulator, a SnpShared after another thread has read a newer
+  store ahead of an older WriteClean's WbAck. Its data checks pass. The
+  changed timing of replays, eviction reads and snoop data passes moved the
+  case out of its stimulus, and no seed or stimulus that reaches it again has
+  been found yet.
+- ``pf_stress_reconfig`` (``known-issue``) at seed 1 sees one hold of a thread
+  with a hardware prefetch waiting across a partition change, against the
+  two it requires, in both simulators. Its data checks pass, and its other
+  seeds in the list reach the case.
+- A snoop of a line in E whose word a store of this cache is merging is
+  answered within the dirty-line bound of 12 cycles, with data once the line
+  is M, not within the 8 cycles of a clean line. We read the requirement's
+  clean line as one that no store of this cache is changing, and ``make
+  snoop-latency`` counts such snoops as dirty.
+- An AMO or SC replays while an eviction read or snoop data pass waits on its
+  set. Nothing bounds its wait under a steady stream of snoops that need data
+  in that set. The interface gives no bound for it, and no test measures it.
 - ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
@@ -89,10 +107,6 @@ Not built or not run
 
 - A load whose bytes all come from its own store buffer still misses and parks
   when its line is absent, which costs time, never data.
-- The line-level word locks and the yield of an AMO or SC to a waiting
-  eviction read or snoop data pass have not been through ``make synth`` or
-  ``make pnr``. They add a way compare beside each set compare of the lock
-  check, three set compares in the arbiter and one register pair in S0.
 - The routed netlist is proved equal to the RTL one kept module at a time,
   never whole, at the full build's parameters, and the minimal build is
   neither laid out nor proved. Kept modules are not optimized across their
