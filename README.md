@@ -22,6 +22,14 @@ These faults of release 1.0 have been found and fixed since:
 | the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
 | a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
 | two lines under upgrades (SM_A) in one set with bad tag parity: S1 always handed S2 the lower way, whose rewrite was pending, so no lookup reported the other | the second tag error was never reported (ERR_COUNT and ERR_WAY_COUNT one short), and its Comp wrote the good tag silently | a top-level way prediction test, `wp_upgrade_tag_one_set`, which fails the same way on release 1.0 | S1 hands S2 a way whose error is neither pending nor reported, with assertions `PipeTagFixFresh` and `PipeTagErrorReported`; `wp_upgrade_tag_one_set` and `wp_upgrade_tag_copy_one_set` |
+| a request that replayed because an older request of its thread had replayed did not make the younger requests behind it replay | loads, stores, AMOs and FENCEs of a thread could complete ahead of an older one or twice (an AMO applied twice, a younger store visible before an older one) | driven at the ports with legal input | every replay in S2 dooms the thread's younger passes, and a request taken in the cycle of a replay outcome that only followed an outcome the core has seen is not doomed, so a core that re-issues at the earliest cycle makes progress; `replay_fence`, `replay_progress` and the `_earliest` random runs |
+| a 32-bit AMO returned its old value zero-extended when the request's sign-extend bit was clear | wrong register data for every AMO.W whose old value has bit 31 set | driven at the ports | AMO.W always sign-extends; `amo_word_sign` |
+| a queued clean, flush or invalidate read its line by set and way without checking the line, victim choice and the MSHR request gate did not see its queued read, and a removal under a queued upgrade could leave the way unreserved | a WriteClean carried another line's data to the home, and two fills could land in one way (data corruption) | driven at the ports under eight threads of traffic | an owed eviction read acts only on its own line, keeps its way from victim choice and fills, and every removal under a queued upgrade keeps the way reserved; `wb_race_case_a`, `wb_race_case_b`, `wb_race_set_way`, `wb_race_address`, `wb_race_whole`, `wb_race_cbo_clean` and `wb_race_cbo_inval` |
+| the forced core slot and passes that look at no lock could take every slot a waiting eviction read needed, while a replaying AMO or SC locked its set | the eviction read never ran, no write-back left and parked threads were never woken (a hang) | driven at the ports, with CBOs and without | an AMO or SC on the set of a waiting eviction read or snoop data pass replays, lower passes stay off that set, and an eviction read gets its slot within five counted cycles (proof `arb_evict_bound`); `evict_lockout_amo`, `evict_lockout_sc` and `evict_one_set` |
+| an LR whose reservation was taken at once by a write one pass ahead, or that was one pass ahead of its thread's SC to another line, left the thread's earlier reservation in place | an SC to the earlier line succeeded after a later LR (wrong SC result) | driven at the ports | every LR that completes without error replaces its thread's reservation; `lr_replace_refill` and `lr_replace_back_to_back` |
+| a snoop lookup of an E line waited for any word lock of its set, with no bound, and a snoop data pass waited behind AMO and SC locks of other lines and the forced core slot | snoops answered up to 347 cycles after their transfer (clean) and 17 (dirty), past their bounds of 8 and 12 | driven at the ports | a lookup waits on its own line only and then asks a data pass, and the data pass is bounded like the eviction read; `snoop_lock_clean`, `snoop_lock_dirty` and `make snoop-latency` with byte stores and AMOs in the snooped sets |
+
+The tests of the last six rows were run on the RTL before their fixes, with the present testbench, and 38 of the 41 failed there. `random_stores_earliest`, `wb_race_whole` and `wb_race_cbo_inval` passed there and stay as checks of the same rules.
 
 Every queue and table that takes pushes has also been checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
