@@ -314,8 +314,7 @@ Gaps in formal and models
 - The pipeline protocol model runs at most four events and leaves out much of
   the pipeline and prefetcher (Marikina-L1D protocol, Models), and does not
   check the drop of a ``PREFETCH.W`` beside a miss queued on its line.
-- The first pipeline run of ``make model`` took 448 s at a load of about 40
-  to 60, beyond its five-minute limit, which it reached with 1.64 million of
-  its 2.69 million states. It passed with the limit raised to 1,500 s. The
-  other runs stayed within the limit, so a quieter machine is needed for
-  ``make model`` to pass as it stands.
+- The first pipeline run of ``make model`` took 76 s with two checker
+  threads at a load of about 0.5, but 448 s with three at a load of about 40
+  to 60, beyond its five-minute limit. ``make model`` therefore passes as it
+  stands only on a machine that other jobs do not load heavily.

@@ -152,7 +152,10 @@ Snoops (lookup pass in S2, and for a dirty line a data pass):
    * - I otherwise (also IS_D, IM_D)
      - SnpResp I
      - SnpResp I
-   * - held, or word locked
+   * - E under a word lock of the line
+     - as M, the data pass waiting for the lock
+     - as M, the data pass waiting for the lock
+   * - held
      - waits
      - waits
 
@@ -529,7 +532,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 30 s
+     - 4 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -560,20 +563,19 @@ Models
        and the third run the wait for the buffer, the drop for want of MSHRs
        and the allocation of a joined and of an aged prefetch that the room
        rule would hold back (``cover``)
-     - 2,687,723, 2,098,213 and 1,641,435
-     - 448 s, 276 s and 93 s
+     - 2,689,401, 2,098,901 and 1,641,451
+     - 76 s, 68 s and 48 s
      - no error
 
-The figures were measured by ``make model MODEL_THREADS=3`` on the 8-core
-machine, which other jobs shared, the message model with the five-minute
-limit and the pipeline runs with ``MODEL_TIME_LIMIT=1500``. The one-minute
-load average that uptime gave was between 37 and 60 during the message model
-and the first pipeline run, and fell to about 25 during the last. At that
-load the first pipeline run stopped at the five-minute limit with 1.64
-million states explored. The checker keeps its states unpacked, which took
-a run of 149,445 states on one thread from 14 to 16 s down to 12 s. The run
-time is set by the machine far more than by the state count, so a run on a
-busier machine can stop at the limit.
+The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
+machine with the five-minute limit, while other jobs shared it. The
+one-minute load average that uptime gave was 0.5 as the runs started and 12
+during the last pipeline run. With three checker threads at a load of 40 to
+60, the first pipeline run took 448 s for 2,687,723 states, beyond the
+limit. The checker keeps its states unpacked, which took a run of 149,445
+states on one thread from 14 to 16 s down to 12 s. The run time is set by
+the machine far more than by the state count, so a run on a busier machine
+can stop at the limit.
 
 The second and third runs were cut to stay within the five-minute limit of
 a run. With packed states and two checker threads, under a load of 20 to 29,
@@ -642,7 +644,9 @@ thread. The next five were made from the model with misses of other sets and
 run with the budgets of the third run and two checker threads. The copy for
 a queued upgrade that loses its line was made from the present model before
 its cover of a store or SC upgrade was added, and run with the budgets of
-the second run and two checker threads.
+the second run and two checker threads. The last copy was made from the
+present model and run with the budgets of the first run and two checker
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -702,6 +706,9 @@ the second run and two checker threads.
        its way is not reserved
      - fill into a way that is not reserved
      - 1,470,394
+   * - a snoop data pass waits for no word lock of its line
+     - side write into a way that does not own its line
+     - 395,765
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
 rechecked this way. Copies of the model from before the misses of other

@@ -764,7 +764,7 @@ var l: Line;
 begin
   l := snpLine;
   snpIssued := false;
-  if Held(l) | Locked(l) then
+  if Held(l) then
     return;
   endif;
   if snpKind = SnpShared then
@@ -1144,6 +1144,12 @@ begin
   endexists;
 end;
 
+-- The model has one set, so every SC pass is of the snooped set
+function AtomicPassInSet(): boolean;
+begin
+  return exists s: 1..2 do stage[s].kind = CoreAccess & stage[s].op = SC endexists;
+end;
+
 function DrainReady(t: Thread): boolean;
 begin
   return thread[t].sb.valid & thread[t].sb.owned & !thread[t].sb.draining &
@@ -1201,13 +1207,14 @@ begin
   st.side := NoSide;
   done := false;
 
-  if snpValid & !snpIssued & !snpData & !Held(snpLine) & !Locked(snpLine) then
+  -- A word lock holds back the data pass, not the lookup
+  if snpValid & !snpIssued & !snpData & !Held(snpLine) then
     st.kind := SnoopLookup;
     st.line := snpLine;
     snpIssued := true;
     done := true;
   endif;
-  if !done & snpData & !snpIssued then
+  if !done & snpData & !snpIssued & !Locked(snpLine) & !AtomicPassInSet() then
     st.kind := SnoopData;
     st.way := snpWay;
     st.line := snpLine;
