@@ -4,7 +4,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Release 1.0 and after
 
-Release 1.0 had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
+Release 1.0 (commit 6ca7498) had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
 
 - A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 582 to 585 cycles, within 600 (`make way-disable-stride`).
 - Way prediction for power, in every build. S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off. The RAM model behind the wrapper drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test.
@@ -22,6 +22,12 @@ These faults of release 1.0 have been found and fixed since:
 | the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
 | a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
 | two lines under upgrades (SM_A) in one set with bad tag parity: S1 always handed S2 the lower way, whose rewrite was pending, so no lookup reported the other | the second tag error was never reported (ERR_COUNT and ERR_WAY_COUNT one short), and its Comp wrote the good tag silently | a top-level way prediction test, `wp_upgrade_tag_one_set`, which fails the same way on release 1.0 | S1 hands S2 a way whose error is neither pending nor reported, with assertions `PipeTagFixFresh` and `PipeTagErrorReported`; `wp_upgrade_tag_one_set` and `wp_upgrade_tag_copy_one_set` |
+| a request replayed only because an older request of its thread had stopped still replayed the request of its thread taken in its own outcome cycle, which is a core's earliest re-issue of an older request, and the younger requests behind that re-issue went on | a load, store, AMO or FENCE could complete ahead of an older request of its thread, or twice (wrong data, an AMO applied twice) | driven at the ports with legal input: thread 0 alone stores to two lines of a set, loads and fences, and re-issues each replayed request in the cycle after its outcome | a request taken in the outcome cycle of a replay is replayed only when that replay itself stops the thread, as the interface states for a following replay; `replay_fence`, `replay_progress`, their `_minimal` runs, the nine `_earliest` random and ordering runs, `tb_pipe`, and the proof `outcome_order` (`DoomOnlyBound`) |
+| a 32-bit AMO returned its old value extended as the request's `sign_extend` field said, a field of loads and LR only | AMO*.W with the field clear returned a negative old value zero-extended (wrong data) | driven at the ports with legal input: AMOSWAP.W with `sign_extend` clear on a word whose bit 31 is set | a 32-bit AMO always sign-extends its old value and a smaller one zero-extends it; `amo_word_sign`, `amo_word_sign_minimal`, `tb_pipe` and `ref_checker` |
+| the eviction read of a clean, flush or invalidate read its way by set and way when it got a write-back buffer, although the line could have left and another filled the way meanwhile, and a clean's read of a line a snoop had downgraded wrote the way invalid and unreserved under a queued upgrade | a WriteClean of one line carried the data of the line that had refilled its way, and two fills could go into one way, so a dirty line was lost (data corruption) | driven at the ports with legal input: a whole-cache clean, flush or invalidate under eight threads of traffic, and a CBO.CLEAN against a SnpShared and an upgrade of its line | such a read acts only on the line it was decided for, no victim choice or MSHR request takes a way with such a read owed, and a read that removes a line under a queued upgrade keeps the way reserved; `wb_race_case_a`, `wb_race_case_b`, `wb_race_set_way`, `wb_race_address`, `wb_race_whole`, `wb_race_cbo_clean`, `wb_race_cbo_inval` and their `_minimal` runs, `tb_pipe` and `mshr_full`, with the checker's rule against a write-back of a line already written back |
+| an AMO or SC taken in the core's forced slot locked its set in S1 and S2 while it replayed on an evicting line, and in the next cycle an ownership lookup or a CBO's retry of the set held the eviction read from S1 | the eviction read never ran, the AMO or SC replayed for good and parked threads were never woken (a hang) | driven at the ports with legal input: CBO.INVAL and CBO.CLEAN of one dirty line by two threads with an AMO or SC to it, and eight threads on twelve lines of one set with a core that keeps presenting a woken request | an AMO or SC on the set of a waiting eviction read or snoop data pass yields without locking, no lower pass starts on that set, and the read waits only for locks of its own line, so it takes a slot within five counted cycles; `evict_lockout_amo`, `evict_lockout_sc`, `evict_lockout_amo_minimal`, `evict_one_set` (three runs), `tb_pipe_arb` and the proof `arb_evict_bound` |
+| an LR whose reservation a write one pass ahead had taken left its thread's earlier reservation in place, and an SC right behind an LR of its thread read the reservation before the LR's had landed | an SC paired with an older LR of another line succeeded (a rule of the interface broken) | driven at the ports with legal input: LR of A, then LR of B in A's set written by another thread as it completes, or an SC of A in the cycle after the LR of B | every LR that completes without the error flag moves its thread's reservation to its line, valid unless lost, and an SC right behind an LR of its thread takes the LR's result; `lr_replace_refill`, `lr_replace_back_to_back`, their `_minimal` runs, `tb_pipe`, `atomics_seed1` and `ref_checker` |
+| a snoop lookup of an E line retried with no bound while any word lock was held in its set, and a snoop data pass waited for the word locks of every line of its set and for the core's forced slot | a snoop of a clean line was answered far beyond 8 cycles and the data of a dirty line started beyond 12 (a bound broken) | driven at the ports with legal input: byte stores or AMOs of other threads to other lines of the snooped set | a lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it; `snoop_lock_clean`, `snoop_lock_dirty`, their `_minimal` runs, `snoop_latency` with such writes in the snooped sets, `tb_pipe_arb` and the proof `arb_evict_bound` |
 
 Every queue and table that takes pushes has also been checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
@@ -69,7 +75,7 @@ Every queue and table that takes pushes has also been checked for a room check t
 Every unit runs under `mkl1_top`, and every test of the top-level list but those that Marikina-L1D known issues lists passes in both simulators on the full build, with the main tests also run on the minimal build. The block has:
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
-- thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of every younger request of its thread
+- thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of the younger requests of its thread behind every park or stopping replay
 - a hold of at most 16 cycles on every filled line and every LR's line, never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
 - per-thread store buffers of eight coalescing word entries with same-thread forwarding, FENCE drain and no forwarding between threads
 - per-thread miss queues of four feeding 16 shared MSHRs that merge same-line misses across threads and upgrade a merged read when a store joins
