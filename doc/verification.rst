@@ -171,7 +171,7 @@ Tests
 ``make test`` runs the unit lists ``dv/unit/*/tests.list`` and the top-level
 list ``dv/tests/top.list`` in the team simulator, or in Verilator with
 ``SIM=verilator``, and ``make test-top`` runs the top-level list in both. The
-top-level list has 276 entries and the unit lists 59 tests. An entry that
+top-level list has 297 entries and the unit lists 59 tests. An entry that
 names another ``+test`` runs that program with other plusargs, and
 ``_minimal`` names a run on the minimal build. A required count is the least
 number of times a test's case must occur. Cover points in parentheses are
@@ -345,17 +345,20 @@ test                   what it checks
 =====================  ===============================================================================
 ``wb_race_set_way``    clean, flush and invalidate by set and way against an eviction of P by a miss,
                        a SnpShared, a SnpUnique and a refill of its way by a dirty line, also minimal
+                       (``wb_race_set_way_minimal``)
 ``wb_race_address``    the same by address
 ``wb_race_whole``      the same of the whole cache, with sixteen more dirty lines in other sets
-``wb_race_cbo_clean``  CBO.CLEAN against the same four events, also minimal (``_minimal``)
+``wb_race_cbo_clean``  CBO.CLEAN against the same four events, also minimal
+                       (``wb_race_cbo_clean_minimal``)
 ``wb_race_cbo_inval``  CBO.INVAL against the same four events
 ``wb_race_case_a``     twelve whole-cache cleans, flushes and invalidates under eight threads of traffic
                        that keeps evicting dirty lines of four sets and refilling their ways, counting
                        evictions of lines not yet cleaned that a miss into their set followed, also
-                       minimal
+                       minimal (``wb_race_case_a_minimal``)
 ``wb_race_case_b``     CBO.CLEAN of A against a SnpShared of A, then a SnpUnique of B, with two ways
                        enabled and seven threads storing, swapping and loading A and B, counting the
                        SnpShared between the clean and its FENCE, also minimal
+                       (``wb_race_case_b_minimal``)
 =====================  ===============================================================================
 
 Reset
@@ -463,9 +466,11 @@ test                                   traffic
 ``random_set_conflict``  40 lines in one set, also minimal (``random_set_conflict_minimal``)
 ``random_long``          600 requests a thread in four phases with the peer
 ``dr02_scrub_drain``     DR-2: loads and another thread's drains on one word, traffic only
-``*_earliest``           ``random_mix`` (seeds 1, 2, and 9 on the minimal build), ``random_hot``,
-                         ``random_set_conflict``, ``random_peer``, ``random_stores``, ``order_narrow`` and
-                         ``order_same_word`` with ``+reissue_earliest``
+``*_earliest``           programs above with ``+reissue_earliest``: ``random_mix_earliest_1``, ``_2``
+                         and ``_minimal`` (seed 9), ``random_hot_earliest``,
+                         ``random_set_conflict_earliest``, ``random_peer_earliest``,
+                         ``random_stores_earliest``, ``order_narrow_earliest`` and
+                         ``order_same_word_earliest``
 =======================  =====================================================================================
 
 Corner cases
@@ -542,7 +547,8 @@ test                                   what it checks
                                  (``evict_lockout_amo_minimal``)
 ``evict_one_set``                stores, AMO swaps and loads of eight threads to 12 lines of one set with
                                  ``+present_woken``, no thread with an open request going 3,000 cycles
-                                 without a completion (seeds 1 and 2, and minimal)
+                                 without a completion and a wake for every park, also at seed 2
+                                 (``evict_one_set_seed2``) and minimal (``evict_one_set_minimal``)
 ===============================  =============================================================================
 
 Protocol model cases
@@ -609,8 +615,9 @@ test                                   what it checks
 ``reach_drain_cancel``             a partial drain of an E line waits in the write-half queue when the line
                                    leaves as another thread's clean victim, the write half writes nothing and
                                    the store asks again (4 rounds) (``DrainCancelQueued``)
-``reach_shared_wait_rmw``          a SnpShared lookup finds an E line while a partial drain's word is locked
-                                   and waits, and the snoop takes dirty data or the drain asks again (4
+``reach_shared_wait_rmw``          a SnpShared lookup finds an E line while a partial drain's word of it
+                                   is locked and asks for a data pass, and the snoop takes dirty data or
+                                   the drain asks again (4
                                    rounds), also minimal (``reach_shared_wait_rmw_minimal``)
                                    (``SharedLookupWaitRmw``)
 ``reach_clean_twice``              two WriteCleans of a line from a set and way clean and a whole-cache clean,
@@ -885,7 +892,7 @@ pipeline               ``tb_pipe``, ``tb_pipe_arb``: accesses, drains, AMOs, SCs
                        lookups, sweeps and prefetches of it, and snoop data passes beside AMOs and side locks
                        of other lines of their set, each within its bound
 coherence and fill     ``coherence_links``: link handshakes, snoops, held lines, buffers, starvation, reset
-                       under traffic, poison and word locks, then a random phase
+                       under traffic and poison, then a random phase
 atomics                ``atomics_seed1``: the reservation rules (an LR whose reservation was lost at once,
                        the writer's own reservation kept) and every AMO function against a reference
 replacement            ``replace_full``, ``replace_small``, ``replace_no_partition``: tree-PLRU against a
@@ -901,9 +908,10 @@ prefetcher             the 29 tests of ``dv/unit/prefetch/tests.list`` (Prefetch
 =====================  =======================================================================================
 
 Each prefetch rule of the pipeline and miss queues (Marikina-L1D interface,
-Hardware prefetch, and architecture, Stride prefetcher) is shown by a unit
-test, and each rule of ``tb_pipe`` was seen to fail on a copy of the RTL with
-that rule broken.
+Hardware prefetch, and architecture, Stride prefetcher), and each rule of a
+queued upgrade's way and of an owed eviction read, is shown by a unit test.
+Each rule of ``tb_pipe`` was seen to fail on a copy of the RTL with that rule
+broken, and the owed eviction read rows on the RTL before those rules.
 
 =================  ===========================================================================================
 unit test            rule
@@ -925,7 +933,8 @@ unit test            rule
 ``tb_pipe``        a tag parity drop of a queued upgrade's way leaves it I and reserved and ends the upgrade,
                    and a sweep by set and way skips such a way
 ``tb_pipe``        a clean's eviction read of its line in S under a queued upgrade changes nothing and sends
-                   no data, and a miss takes no way with an eviction read owed
+                   no data, a read whose line has left its way changes nothing, a read of its line still
+                   M sends it, and a miss takes no way with an eviction read owed
 ``mshr_full``      an MSHR whose way has an eviction read owed sends its request only after the read
 ``pf_hw_entries``  ``hw_only`` is set by a hardware miss and cleared by a join, a thread takes three
                    prefetches and no fourth, and an ownership request only with two entries free
@@ -1377,7 +1386,7 @@ Deliberate test bugs
 ``make checker-bugs``, outside CI, shows that the reference checker catches
 what it must, running each check with the checker before its order rules
 (base, from the repository's history at ``CHECKER_BASE``) and with the present
-one. Its 25 hand-made traces are fed straight into the checker
+one. Its 37 hand-made traces are fed straight into the checker
 (``dv/unit/ref``, also the unit test ``ref_checker``), and the present checker
 refuses or takes each as the test expects. They cover the order rules (thread
 1's stores A, B, A, B read back in and out of order, reads of A and then of
@@ -1385,8 +1394,12 @@ the initial value, and partial stores read back past each other, 3 refused and
 3 taken), the one point rule with a thread's own buffered byte (2 and 2),
 program order (2 and 1), poison replaced by peer writes and clean fills and
 poison bits where none reached (2 and 2), LRs that complete with the error
-flag before an SC (2 and 2), a reset's base value (1 and 1), and the end of a
-run (1 and 1). The base checker takes all ten order and one point traces.
+flag before an SC (2 and 2), a reset's base value (1 and 1), the end of a
+run (1 and 1), a 32-bit AMO's old value on either half of the word with
+``sign_extend`` clear and set (4 and 4), an AMO applied twice (1 refused), an
+SC right behind an LR of another line of the set (1 refused), and a WriteClean
+after this cache's WriteBack of its line, and one after a new grant (1 and 1).
+The base checker takes all ten order and one point traces.
 
 The one-line faults of ``dv/ref/checker_bugs.tsv`` are deliberate test bugs
 planted by the mutant runner in a copy of ``rtl/``, never in the design, each
@@ -1605,7 +1618,7 @@ point                                unit         condition
 ``DrainCancelQueued``                directed     a queued write half is cancelled because its line left
 ``CleanSupersededByWalker``          directed     a walker's clean completes while another walker buffer holds
                                                   a WriteClean of the line
-``SharedLookupWaitRmw``              directed     a SnpShared lookup waits for a read-modify-write's lock
+``SharedLookupWaitRmw``              directed     a SnpShared lookup of an E line asks for a data pass
 ``SnoopBehindFill``                  directed     a snoop in S2 takes the state a fill of its line wrote one
                                                   cycle ahead (known miss)
 ===================================  ===========  ============================================================
