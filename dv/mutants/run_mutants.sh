@@ -144,7 +144,8 @@ run() {
   local status=$?
   if ((status == 124 || status == 137)); then echo "time-out"
   elif ! grep -q "^test [A-Za-z0-9_]* seed" "$dir/log"; then echo "build-error"
-  elif grep -q "watchdog" "$dir/log"; then echo "watchdog"
+  # The watchdog's own message, since a test's summary may name its limit
+  elif grep -q "\] watchdog: " "$dir/log"; then echo "watchdog"
   elif ((status != 0)) || { [[ -n $fail_pattern ]] && grep -Eq "$fail_pattern" "$dir/log"; }; then echo "failed"
   else echo "passed"
   fi
