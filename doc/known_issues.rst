@@ -267,11 +267,18 @@ Gaps in mutants and test bugs
   for row 43 passed a non-equivalent copy and was dropped, and row 9's script
   was checked against one faulty copy only.
 - The first 30 rows hold 17 control and 13 data rows, because replacement rows
-  do not keep their kind, and the whole table 31 and 30. The S2 core part has
-  no row, because the draw never takes its changed line.
+  do not keep their kind, and the whole table 35 and 32. The S2 core part has
+  only the hand-made row 73, because the draw never takes its changed line.
+- No row faults the S2 check that an eviction read of a clean, sweep or
+  maintenance acts only on the line it was decided for. With that check
+  dropped, ``tb_pipe`` and ``wb_race_case_a`` still pass, because no miss
+  takes a way while a read is owed on it, and the pipeline's unit test has no
+  case of a way that holds another line at the read. Row 74 faults the victim
+  choice instead.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
-  not a testbench check, and row 49 only by ``HeldPrefetchWaits``.
+  not a testbench check, and so are rows 74 (``PipeVictimNotOwed``) and 75
+  (``PipeEvictWaitBounded``). Row 49 is killed only by ``HeldPrefetchWaits``.
 - The whole table has run in the team simulator only. Rows 16, 31, 32, 34, 38,
   39, 52 and 59 have never run in Verilator, and 17 rows ran there only before
   the ``PrefetchAge`` parameter, which changes no logic at its default.

@@ -1309,9 +1309,9 @@ trace, so we name the property from the output number and witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 61 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 67 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (31 and 30), the operator,
+file and line, whether the line is control or data (35 and 32), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
@@ -1330,6 +1330,26 @@ changed lines of the side unit, the S2 stage, its hazard part and the MSHRs
 lines of the way prediction (its unit, the register, the counter, the
 pipeline's masks). Row 71, added by hand, drops way 1 from the word read's
 bank enables and must be killed by a top-level test.
+
+Rows 72 to 77 were added by hand, one for each mend made at the ports, and
+each brings back the mended fault in one line of the present RTL. Each names
+the top-level test written with its mend:
+
+- row 72, a replay of a doomed pass again dooms the request taken in its
+  outcome cycle (``replay_fence``);
+- row 73, an AMO.W returns its old value extended as ``sign_extend`` says
+  (``amo_word_sign``);
+- row 74, victim choice takes a way with an eviction read owed
+  (``wb_race_case_a``);
+- row 75, an AMO or SC on the set of a waiting eviction read takes the core's
+  slot without yielding (``evict_lockout_amo``);
+- row 76, an SC right behind an LR of its thread uses the reservation read
+  before that LR (``lr_replace_back_to_back``);
+- row 77, a word lock of another line of its set sends the lookup of an E line
+  to a data pass (``snoop_lock_clean``).
+
+Their kinds follow the draw script's rule, which puts four of them on control
+lines.
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
