@@ -144,7 +144,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | line and branch coverage of the RTL, full build | at least 90% | 99.1% of lines (776 of 783), 97.9% of branches (971 of 992) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 99.0% of lines (691 of 698), 97.7% of branches (866 of 886) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 61 rows, 31 in control and 30 in data logic: 55 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 67 rows, 35 in control and 32 in data logic: 61 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
