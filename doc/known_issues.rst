@@ -185,8 +185,8 @@ Gaps in cover points and directed tests
   (Marikina-L1D verification, Cover points).
 - ``snoop_open_miss`` and ``snoop_clean_pending`` reach each kind in one round
   (4 of 64 and 2 of 48), and ``model_upgrade_loses_copy``,
-  ``model_snoop_from_array`` (one round), ``model_capture_own_store`` and
-  ``model_stale_writeclean`` (three) are as narrow.
+  ``model_capture_own_store`` and ``model_stale_writeclean`` (three) are as
+  narrow.
 - ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (2 of 12 offsets),
   ``pf_reach_tag_parity`` and ``pf_reach_evicting`` reach their windows in
   sweeps set from present timing, so a small timing change fails their counts.

@@ -393,7 +393,7 @@ prefetcher.
      - msg
      - buffer answered a snoop with data older than the array's
      - array answers while it holds the line
-     - ``model_snoop_from_array``, 1 of 45 rounds
+     - ``model_snoop_from_array``, 11 of 45 rounds
    * - ``model_sweep_skips_upgrade``
      - msg
      - maintenance removed the S line under SM_A, Comp found no line

@@ -862,12 +862,15 @@
 
     // The request link takes one request at a time and returns its credit
     // late, and other threads' misses queue ahead of the WriteClean, so a
-    // snoop can reach X while the WriteClean is still in this cache.
+    // snoop can reach X while the WriteClean is still in this cache. The
+    // store comes 9 to 11 cycles behind the clean, after its eviction read
+    // has been decided, and the peer read is swept across the cycles in
+    // which the store reaches the array.
     virtual function void configure(mkl1_tb_config settings);
       super.configure(settings);
       if (home_first) return;
       settings.req_credits = 1;
-      settings.stall_pct = 75;
+      settings.stall_pct = 90;
     endfunction
 
     virtual function void tune();
@@ -890,11 +893,11 @@
       end else begin
         for (int t = 4; t < 8; t++) void'(at_op(round_phase, 0, t, OpLoad, fresh(52 + t)));
         r.ops["clean"] = at_op(round_phase, 2, 1, OpCboClean, r.x);
-        r.ops["store"] = at_op(round_phase, 3 + 2 * (r.offset % 5), 0, OpStore, r.x);
-        r.peers["read"] = peer(round_phase, PeerRead, r.x, 8 + 2 * (r.offset % 5) + 2 * (r.offset / 5));
+        r.ops["store"] = at_op(round_phase, 11 + r.offset % 3, 0, OpStore, r.x);
+        r.peers["read"] = peer(round_phase, PeerRead, r.x, 14 + r.offset / 3);
         // another thread's loads show when the newer store is in the array
         for (int i = 0; i < 12; i++)
-          r.ops[$sformatf("probe%0d", i)] = at_op(round_phase, 4 + 2 * (r.offset % 5), 3, OpLoad, r.x);
+          r.ops[$sformatf("probe%0d", i)] = at_op(round_phase, 12 + r.offset % 3, 3, OpLoad, r.x);
       end
       r.ops["fence"] = at_op(round_phase, 0, 0, OpFence, '0);
       void'(at_op(round_phase, 0, 1, OpFence, '0));
