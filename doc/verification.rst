@@ -747,7 +747,9 @@ test                                   what it checks
                                    bad tags equal to another way's (``pf_stress_errors_alias``)
 ``pf_stress_reconfig``             28 random reconfiguration actions beside the streams, two disables and two
                                    holds with a prefetch waiting, snoops to filled and waiting prefetches,
-                                   also with exact tables (``pf_stress_reconfig_streams``). Seeds 5 and 2
+                                   also with exact tables (``pf_stress_reconfig_streams``). At seed 1 every
+                                   kind of action comes once in each group and a hold waits up to 300 cycles
+                                   for a held thread's prefetch (``+stress_dealt_actions``). Seeds 5 and 2
                                    (``pf_stress_reconfig_seed5``, ``pf_stress_reconfig_streams_seed2``) park a
                                    load of a prefetched line within the hold margin of ``THREAD_PARK``, and
                                    both at seed 8 (``pf_stress_reconfig_seed8``,

@@ -496,10 +496,19 @@
   // shows them, and PREFETCH_CTRL with other threads and distances, in
   // random order. The home orders a peer read or write ahead of, or just
   // behind, one hardware prefetch in four, and the random peer reads and
-  // writes lines this cache asked for.
+  // writes lines this cache asked for. With +stress_dealt_actions every
+  // kind of action comes once in each group of actions, and a hold waits
+  // for a held thread's hardware prefetch, so the counts below do not rest
+  // on the timing of the block. Without it every draw comes from one
+  // generator, shared with the peer requests, as the seeded lines of the
+  // test list expect.
   class pf_stress_reconfig_test extends pf_stress_test;
     int unsigned actions = 28;
+    bit dealt;  // +stress_dealt_actions
+    int unsigned hold_wait = 300;  // cycles a dealt hold waits for a held thread's prefetch
     mkl1_tb_pkg::mkl1_rng rng;
+    mkl1_tb_pkg::mkl1_rng beside_rng;
+    int unsigned deck[$];
     int unsigned beside;
     bit [1:0] beside_turn;
     int unsigned way_open;  // way disables that started with hardware prefetches waiting
@@ -517,6 +526,9 @@
 
     virtual function void build();
       rng = new(settings.seed + 77);
+      dealt = $test$plusargs("stress_dealt_actions");
+      if (dealt) beside_rng = new(settings.seed + 78);
+      else beside_rng = rng;
       add_traffic(phase(0));
     endfunction
 
@@ -525,9 +537,10 @@
       mkl1_peer_op op;
       behind = 1'b0;
       if (traffic_done() || !started) return null;
-      if (!m.latest.exists(req.line) || !m.latest[req.line].hw || rng.below(4) != 0) return null;
+      if (!m.latest.exists(req.line) || !m.latest[req.line].hw || beside_rng.below(4) != 0) return null;
       behind = beside_turn[1];
-      op = new(beside_turn[0] ? PeerWrite : PeerRead, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)),
+      op = new(beside_turn[0] ? PeerWrite : PeerRead,
+               mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * beside_rng.below(WordsPerLine)),
                unique_data(), '1);
       beside_turn++;
       beside++;
@@ -548,15 +561,20 @@
       expect_way_change(way, 1'b0);
     endtask
 
+    function bit held_prefetch_waiting(thread_mask_t hold);
+      for (int t = 0; t < threads; t++) if (hold[t] && mon().outstanding(t) > 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
     task hold_round();
       logic [31:0] status;
       thread_mask_t hold = thread_mask_t'(rng.below(255) + 1) & thread_mask_t'((1 << threads) - 1);
       longint unsigned written;
+      longint unsigned since = now();
       if (hold == '0) hold = 8'h1;
-      for (int t = 0; t < threads; t++) if (hold[t] && mon().outstanding(t) > 0) begin
-        hold_open++;
-        break;
-      end
+      if (dealt)
+        while (!held_prefetch_waiting(hold) && now() - since < hold_wait && !traffic_done()) bus.wait_cycles(1);
+      if (held_prefetch_waiting(hold)) hold_open++;
       reg_write(ThreadParkAddr, 32'(hold));
       written = now();
       do reg_read(ThreadQuiescedAddr, status); while (status[7:0] != hold && now() - written < 5000);
@@ -587,11 +605,19 @@
       bus.wait_cycles(200 + rng.below(200));
     endtask
 
+    function int unsigned next_kind();
+      int unsigned kinds = settings.partition ? 4 : 3;
+      if (!dealt) return rng.below(kinds);
+      if (deck.size() == 0)
+        for (int k = 0; k < int'(kinds); k++) deck.insert(rng.below(deck.size() + 1), k);
+      return deck.pop_front();
+    endfunction
+
     virtual task apb_program(mkl1_apb_access apb);
       open_phases = 1;
       for (int a = 0; a < int'(actions) && !traffic_done(); a++) begin
         bus.wait_cycles(40 + rng.below(80));
-        case (rng.below(settings.partition ? 4 : 3))
+        case (next_kind())
           0: way_round();
           1: hold_round();
           2: ctrl_round();
