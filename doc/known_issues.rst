@@ -24,16 +24,6 @@ Failing tests and missed targets
   The home snoops only after the CompAck, which the fill pass queues in S2, so
   the ports cannot reach it, and ``mkl1_pipe_s2_hazard`` has 3 of 4 lines
   covered.
-- ``model_snoop_from_array`` (``known-issue``) does not reach, in 45 rounds
-  in either simulator, a SnpShared after another thread has read a newer
-  store ahead of an older WriteClean's WbAck. Its data checks pass. The
-  changed timing of replays, eviction reads and snoop data passes moved the
-  case out of its stimulus, and no seed or stimulus that reaches it again has
-  been found yet.
-- ``pf_stress_reconfig`` (``known-issue``) at seed 1 sees one hold of a thread
-  with a hardware prefetch waiting across a partition change, against the
-  two it requires, in both simulators. Its data checks pass, and its other
-  seeds in the list reach the case.
 - A snoop of a line in E whose word a store of this cache is merging is
   answered within the dirty-line bound of 12 cycles, with data once the line
   is M, not within the 8 cycles of a clean line. We read the requirement's
@@ -199,8 +189,8 @@ Gaps in cover points and directed tests
   (Marikina-L1D verification, Cover points).
 - ``snoop_open_miss`` and ``snoop_clean_pending`` reach each kind in one round
   (4 of 64 and 2 of 48), and ``model_upgrade_loses_copy``,
-  ``model_snoop_from_array`` (one round), ``model_capture_own_store`` and
-  ``model_stale_writeclean`` (three) are as narrow.
+  ``model_capture_own_store`` and ``model_stale_writeclean`` (three) are as
+  narrow.
 - ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (2 of 12 offsets),
   ``pf_reach_tag_parity`` and ``pf_reach_evicting`` reach their windows in
   sweeps set from present timing, so a small timing change fails their counts.
