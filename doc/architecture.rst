@@ -417,10 +417,10 @@ in, ``make synth`` gave -314.1 ps on the full build, and -319.0 ps on
 release 1.0, whose pipeline is split into one module per stage. Its worst
 paths then ran from the store buffer's valid bits through the ownership
 lookup offer, which the last row of the table fixed. With the prefetcher and
-the way prediction, ``make synth`` gives -358.8 ps on the full build and
--224.9 ps on the minimal build, from S1 into the tag read registers, and the
-paths left are listed in Marikina-L1D known issues. After repair and routing
-the layout meets the clock, with a worst setup slack of +101.6 ps at the slow
+the way prediction, ``make synth`` gives -372.2 ps on the full build and
+-298.5 ps on the minimal build, from S1 into the fill capture and the tag read
+registers, and the paths left are listed in Marikina-L1D known issues. After repair and routing
+the layout meets the clock, with a worst setup slack of +77.6 ps at the slow
 corner (``make pnr``).
 
 Store buffers

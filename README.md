@@ -29,6 +29,8 @@ These faults of release 1.0 have been found and fixed since:
 | an LR whose reservation a write one pass ahead had taken left its thread's earlier reservation in place, and an SC right behind an LR of its thread read the reservation before the LR's had landed | an SC paired with an older LR of another line succeeded (a rule of the interface broken) | driven at the ports with legal input: LR of A, then LR of B in A's set written by another thread as it completes, or an SC of A in the cycle after the LR of B | every LR that completes without the error flag moves its thread's reservation to its line, valid unless lost, and an SC right behind an LR of its thread takes the LR's result; `lr_replace_refill`, `lr_replace_back_to_back`, their `_minimal` runs, `tb_pipe`, `atomics_seed1` and `ref_checker` |
 | a snoop lookup of an E line retried with no bound while any word lock was held in its set, and a snoop data pass waited for the word locks of every line of its set and for the core's forced slot | a snoop of a clean line was answered far beyond 8 cycles and the data of a dirty line started beyond 12 (a bound broken) | driven at the ports with legal input: byte stores or AMOs of other threads to other lines of the snooped set | a lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it; `snoop_lock_clean`, `snoop_lock_dirty`, their `_minimal` runs, `snoop_latency` with such writes in the snooped sets, `tb_pipe_arb` and the proof `arb_evict_bound` |
 
+The tests of the last six rows were run on the RTL before their fixes, with the present testbench, and 38 of the 41 top-level runs failed there. `random_stores_earliest`, `wb_race_whole` and `wb_race_cbo_inval` passed there and stay as checks of the same rules.
+
 Every queue and table that takes pushes has also been checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
 
 ## Block diagram
@@ -126,29 +128,29 @@ The target figures are of the present design, from the top-level tests of `make 
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.982 over 3,000 cycles with the way prediction on, also with the prefetcher on, and 0.981 with the prediction off | yes | `make perf-hit` |
 | data bank reads per word-reading access, same stream, each thread's lines in a page dealt at random | at most 1.5 with the way prediction on, against 8 off | 1.000 on (3,975 ways for 3,975 word reads) and 8.000 off; a stream over all 512 ways filled from random pages gives 1.000 on and 8.000 off | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 125 snoops, also with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 11 over 159 snoops, also with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 19 over 85 snoops, also with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 114 snoops, and over 112 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 10 over 130 snoops, and 11 over 134 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 22 over 95 snoops, and 21 over 99 with the prefetcher on | yes | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 582 to 585 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | way disable, access rate kept meanwhile | at least 70% | 77.8%, also with the prefetcher on; 87.8% to 92.0% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle); of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -358.8 ps on the full build, -224.9 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 62,334 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
-| area of each kept unit | | 63,268 um2 in all with the units kept, the prefetcher 1,207 um2 (7,734 cells), the pipeline with the way prediction 8,752 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +101.6 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +550.1 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +61.7 ps (WC), +26.8 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 371,058 of 371,058 | yes | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -372.2 ps on the full build, -298.5 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 62,836 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
+| area of each kept unit | | 63,509 um2 in all with the units kept, the prefetcher 1,207 um2 (7,785 cells), the pipeline with the way prediction 8,796 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +77.6 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +559.2 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +56.7 ps (WC), +24.6 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 369,390 of 369,390 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 319,836 after synthesis with the units kept, 369,478 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 162,231 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 298 s, with four jobs at once; 14 unread input pins of kept modules tied in the top and one in the pipeline | yes | `make pnr` |
+| layout, cells | | 321,390 after synthesis with the units kept, 367,745 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 162,841 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 862 s, with four jobs at once beside a CI run; 13 unread input pins of kept modules tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 99.1% of lines (776 of 783), 97.9% of branches (971 of 992) | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 99.0% of lines (691 of 698), 97.7% of branches (866 of 886) | yes | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (796 of 804), 98.1% of branches (997 of 1016) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (711 of 719), 98.0% of branches (892 of 910) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 67 rows, 35 in control and 32 in data logic: 61 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
