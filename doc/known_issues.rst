@@ -258,6 +258,11 @@ Gaps in line holds, LR/SC and the checker
   run counts when its racing event started after the operation was taken,
   before any write-back of the line and before the operation finished, which
   does not show whether the operation had decided its read by then.
+  ``wb_race_whole`` and ``wb_race_cbo_inval`` passed on the RTL before the
+  owed eviction reads at seeds 1 to 4, so they are not shown to catch that
+  fault. ``lr_replace_refill`` at seed 1 has no store buffer drain at its
+  LR's read, so it does not reach the case of an LR whose reservation a write
+  one pass ahead takes (``tb_pipe`` does).
 
 Gaps in mutants and test bugs
 -----------------------------
