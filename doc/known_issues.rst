@@ -2,9 +2,10 @@ Marikina-L1D known issues
 =========================
 
 This is the one list of what fails, misses its target, is not built or not
-run, and what our checks leave open, each with its reason. Nothing here is
-known to corrupt data or hang the block in the tests we run. The README lists
-the faults fixed since release 1.0.
+run, and what our checks leave open, each with its reason. Apart from the hang
+of the two-way build below, nothing here is known to corrupt data or hang the
+block in the tests we run. The README lists the faults fixed since release
+1.0.
 
 Failing tests and missed targets
 --------------------------------
@@ -15,6 +16,22 @@ Failing tests and missed targets
   for a data pass, which answers without data about 9 cycles after the
   snoop's transfer. This was found by reasoning (design review, PM-2), and no
   test reaches it.
+- The two-way build (``+build=ways2``), which is tested but not shipped, hangs
+  when eight threads keep missing on three or more lines of one set. The set's
+  two ways take the misses and store ownership requests in turn, and each line
+  leaves before the request it was filled for completes. A woken LR replays
+  until its line is evicted and then parks again, stores stay in their store
+  buffers while their lines are fetched in M and written back in turn, or are
+  not asked for at all, and parked AMOs and SCs are not woken. No request
+  completes and the watchdog ends the run in
+  ``random_set_conflict_ways2_latency12_seed22``,
+  ``snoop_lock_clean_ways2_seed48``, ``evict_one_set_ways2_seed59`` and, in
+  the team simulator only, ``random_set_conflict_ways2_earliest_seed29`` and
+  ``random_set_conflict_ways2_woken_seed36`` (all ``known-issue``). The first
+  also hangs on the design as it was before its latest mends. We suspect
+  victim choice and the fill holds when every way of a set is reserved or held
+  (replacement, and the park and replay controller), and have not traced it.
+  The same programs on the eight-way builds pass.
 - A stored tag that goes bad between a maintenance read's decision and the
   read itself leaves the line alone. It stays marked evicting until a lookup
   drops it with a tag parity report, and a way-disable sweep of that way
