@@ -26,12 +26,13 @@ Failing tests and missed targets
   completes and the watchdog ends the run in
   ``random_set_conflict_ways2_latency12_seed22``,
   ``snoop_lock_clean_ways2_seed48``, ``evict_one_set_ways2_seed59`` and, in
-  the team simulator only, ``random_set_conflict_ways2_earliest_seed29`` and
+  the simulator only, ``random_set_conflict_ways2_earliest_seed29`` and
   ``random_set_conflict_ways2_woken_seed36`` (all ``known-issue``). The first
   also hangs on the design as it was before its latest mends. We suspect
   victim choice and the fill holds when every way of a set is reserved or held
   (replacement, and the park and replay controller), and have not traced it.
-  The same programs on the eight-way builds pass.
+  The same programs on the eight-way builds pass. A shipped build with all
+  but two ways of a set disabled has not been run under such traffic.
 - A stored tag that goes bad between a maintenance read's decision and the
   read itself leaves the line alone. It stays marked evicting until a lookup
   drops it with a tag parity report, and a way-disable sweep of that way
