@@ -91,7 +91,7 @@ Failing tests and missed targets
   traffic with the wait of eight cycles and is not now, though neither the
   wait nor the way prediction makes it unreachable. No directed test aims
   there.
-- CI aims at half an hour. Its last run took 1,300 s on 8 cores. On a
+- CI aims at half an hour. Its last run took 1,322 s on 8 cores. On a
   machine of 2 cores it has not been timed.
 
 Way prediction

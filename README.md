@@ -107,7 +107,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,300 s: lint 10 s, elab 1 s, test 204 s, coverage 593 s, mutants 133 s and formal 359 s (40 of 40 proofs, before `arb_evict_bound` and `reach_arb_evict_wait` joined the list). Every step passed, with a closing line of 493 passed and 13 failed, from before the runs of `make coverage` were counted in it. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first. On the present design `make formal FORMAL_JOBS=2` passed 42 of 42 proofs in 931 s on the same machine, the longest `reach_ack` in 187 s.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,322 s: lint 9 s, elab 1 s, test 253 s, coverage 582 s, mutants 128 s and formal 349 s (42 of 42 proofs). Every step passed, with a closing line of 888 passed and 17 failed. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. That run came before the five `_ways2_` lines of the top-level list were added, each marked known-issue for the hang of the two-way build that Marikina-L1D known issues describes. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
