@@ -73,8 +73,9 @@ Failing tests and missed targets
   disables during which the threads hit or evict only clean lines.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
-  and the tag read registers (minimal). It uses ideal clocks and fan-out wires before repair and moves by 100 ps or
-  more between runs, and the layout meets the clock (``make pnr``, +77.6 ps
+  and the tag read registers (minimal). It uses ideal clocks and fan-out
+  wires before repair and moves by 100 ps or more between runs, and the
+  layout meets the clock (``make pnr``, +77.6 ps
   at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
@@ -122,7 +123,8 @@ Not built or not run
   synth-area``). The pipeline's stage modules are proved inside ``mkl1_pipe``
   and ``mkl1_pipe_s2``.
 - Undriven input pins of kept modules that no netlist reads are tied to 0 in
-  both designs of a proof (13 in the top at the last ``make pnr``), bit by bit behind a part-select.
+  both designs of a proof (13 in the top at the last ``make pnr``), bit by
+  bit behind a part-select.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).
