@@ -345,7 +345,8 @@ thread to another.
   visible without a FENCE, in buffer order, once its line is owned.
 - LR, SC and AMOs wait for the thread's store buffer to drain, and nothing
   younger of the thread takes effect before them, so they act with both
-  acquire and release ordering.
+  acquire and release ordering. A misaligned LR, SC or AMO completes at once
+  and does not wait for the store buffer.
 - An SC succeeds only if the thread holds a reservation on the line. An LR
   that completes without the error flag moves the thread's reservation to its
   own line, so an SC is paired with the latest such LR of its thread. The
@@ -470,9 +471,9 @@ may carry several holds at once, and each ends by its own rule.
   started, whichever comes first. A woken SC ends its part by completing,
   whether it succeeds or fails. A replay or a new park ends nothing. A fill
   that completes only prefetches starts no hold.
-- An LR hold starts when an LR completes. It ends when its thread's next SC
-  completes, when its thread's next LR reaches its outcome, or 16 cycles
-  after it started.
+- An LR hold starts in the cycle before its complete outcome is presented.
+  It ends when its thread's next SC completes, when its thread's next LR
+  reaches its outcome, or 16 cycles after it started.
 - No hold starts on a line while a snoop to that line waits in this cache.
   Every fill and every completed LR gets its hold otherwise. None is dropped
   for lack of room.
