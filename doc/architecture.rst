@@ -369,59 +369,48 @@ Timing
 
 The clock is closed in the RTL, family by family, with ``make synth`` on the
 full build at the ASAP7 slow corner. Its worst slack is taken with ideal
-clocks and wires estimated by fan-out alone, before any repair. Before this
-work it was -1,385 ps. Each row gives the worst slack that ``make synth``
-reported after its fix.
+clocks and wires estimated by fan-out alone, before any repair. The table
+gives each family of long paths and how the RTL shortens it.
 
 .. list-table::
    :header-rows: 1
 
    * - path family
-     - fix
-     - worst slack after
+     - design
    * - store buffer head, age matrix and per-byte youngest pick, drain choice,
        arbiter grant, line-state bypass of the side write, tag hit, way select
        and syndrome into the S1 result register
      - no same-cycle S2 or side write into the S1 state read, record of the
        pass ahead applied in S2, no age order in forwarding, drain thread
        picked a cycle ahead, syndrome per way
-     - -214.5 ps
    * - drain offer read from the store buffer entries, arbiter, side address
        of the data banks
      - head entry copied into an offer register a cycle ahead
-     - -293.7 ps
    * - snoop data pass set, arbiter locks and main slot, side bank select of
        the data bank address and write data
      - banks carry the side address and data wherever the main access leaves
        them free, so only request and write enable wait for the side choice
-     - -384.6 ps
    * - S2 pass fields into the S1 result register (hit state, victim
-       line); the cells between are unnamed, so we removed every S1 input
-       still chosen in its own cycle (the drain grant in the reservation
-       check, the upgrade way of a shared fill in S2)
-     - drain of the cycle and shared fill folded in from registered records
-       in S2
-     - -286.9 ps
+       line)
+     - no S1 input chosen in its own cycle, because synthesis leaves the
+       cells between unnamed. The drain grant in the reservation check and
+       the upgrade way of a shared fill are folded in from registered
+       records in S2
    * - store buffer entry bits through the ownership lookup offer, arbiter
        and S0 into the fill capture, the tag read register and the line
        state
      - the lookup candidate bit of each entry (valid, and not owned,
        requested, pending or draining) kept as a register of its own, formed
        from the next state
-     - -154.8 ps
 
 The miss queue grant, the MSHR's new entry, the error and counter events
-and the APB read were registered in the same way, and thread control's late
-S2 outcome now picks between conditions formed a cycle ahead. With every unit
-in, ``make synth`` gave -314.1 ps on the full build, and -319.0 ps on
-release 1.0, whose pipeline is split into one module per stage. Its worst
-paths then ran from the store buffer's valid bits through the ownership
-lookup offer, which the last row of the table fixed. With the prefetcher and
-the way prediction, ``make synth`` gives -372.2 ps on the full build and
--298.5 ps on the minimal build, from S1 into the fill capture and the tag read
-registers, and the paths left are listed in Marikina-L1D known issues. After repair and routing
-the layout meets the clock, with a worst setup slack of +77.6 ps at the slow
-corner (``make pnr``).
+and the APB read are registered in the same way, and thread control's late
+S2 outcome picks between conditions formed a cycle ahead. The pipeline is
+split into one module per stage. ``make synth`` gives -372.2 ps on the full
+build and -298.5 ps on the minimal build, from S1 into the fill capture and
+the tag read registers, and the paths left are listed in Marikina-L1D known
+issues. After repair and routing the layout meets the clock, with a worst
+setup slack of +77.6 ps at the slow corner (``make pnr``).
 
 Store buffers
 -------------
@@ -474,7 +463,7 @@ entry of a thread and the last MSHRs are left to demand misses:
   while their thread has at least two entries free (``MqMinFreeEntries``).
   With four entries a thread holds at most three of them, and the fourth is
   always left for its demand miss. A core prefetch needs only a free entry
-  besides the demand entry, as in release 1.0.
+  besides the demand entry.
 - MSHR room. The spare count is the free MSHRs less the queued misses that
   wait for one. A prefetch of either kind enters only while the spare count
   is at least two (``prefetch_min_free``, one in builds of fewer than eight
@@ -489,10 +478,9 @@ written at the end of a cycle from the entries as they stood and the miss
 that arrived in it. A pass in S2 therefore sees every earlier miss, and a
 grant, which takes one MSHR and one queued miss, leaves the spare count
 unchanged. A release shows a cycle late and only holds a request back. The
-prefetcher reads the same two registers. The first prefetcher build needed
-four spare MSHRs for a prefetch (a quarter of a smaller file) and let a
-thread queue at most two hardware prefetches, too few in flight for the
-stride target.
+prefetcher reads the same two registers. A room of four spare MSHRs for a
+prefetch (a quarter of a smaller file), or two queued hardware prefetches a
+thread, would leave too few prefetches in flight for the stride target.
 
 A queued prefetch, core or hardware, ages into the ownership class. Each
 entry counts the cycles it has waited for an MSHR, up to the top parameter
@@ -504,17 +492,14 @@ sets the age lower, so that its proof reaches an aged prefetch within its
 depth.
 Without this, other threads' demand misses and ownership requests could keep
 a prefetch queued for good, and its reserved way and entry would keep a way
-disable, a thread park or a cleared prefetch enable from finishing. Release
-1.0 had this hang for a core PREFETCH.
+disable, a thread park or a cleared prefetch enable from finishing.
 
 A core prefetch short of room is dropped in its own S2, before it reserves a
 way, and the miss queue reads the same room register, so it never has to drop
 one itself. S2 reports the drop to the counters. A drop is a core PREFETCH.R
 or PREFETCH.W that completes without a miss although its line is absent,
 evicting, or held in S for a PREFETCH.W, and no miss of its line is in
-flight. A pass with every MSHR busy is always dropped. The drop count of
-release 1.0 came from the miss queue alone and stayed at zero, which made a
-dropped PREFETCH.W look kept.
+flight. A pass with every MSHR busy is always dropped.
 
 A missing access reserves its victim way in its own S2: an invalid way first,
 the lowest-numbered one the thread may use, else tree-PLRU over the ways the
@@ -679,14 +664,10 @@ Queue room
 ----------
 
 A queue overflows when a push arrives after a room check that did not count
-it. Release 1.0 had one such push: the write half of an AMO or SC entered the
-side unit's write-half queue from its S2 with no check, so seven threads of
-back-to-back AMOs on one word group overwrote a queued write half and lost an
-AMO's store. We checked every queue and table that takes pushes for the same
-fault, working three cases through each: every producer pushing in one
-cycle, pushes already in the pipeline when the check was made, and a reset
-in mid-operation. Apart from the write-half queue of release 1.0, no push
-can find its queue full.
+it. We checked every queue and table that takes pushes for this fault,
+working three cases through each: every producer pushing in one cycle,
+pushes already in the pipeline when the check is made, and a reset in
+mid-operation. No push can find its queue full.
 
 Three kinds of argument hold the queues below:
 
@@ -847,15 +828,11 @@ in the last column.
      - 8
      - the merged read half of a partial drain or scrub from side S2, and the
        write half of an AMO or SC from its main pass in S2, up to two a cycle
-     - release 1.0: a read half starts while the queue and the read halves
-       in side S1 and S2 leave five entries, and a main write half has no
-       check. Amended: ``core_req_ready_o`` and the start of a read half,
-       a cycle ahead (see Write-half room)
-     - release 1.0: the read halves in flight, no AMO or SC. Amended: the
-       queued write halves, the read halves in side S1 and S2, every AMO and
-       SC pass in S1 and S2, and the core pass in S0 through ready
-     - release 1.0 overflows (``err_scrub_room``). The amended rule keeps
-       the taken entries plus ready within the depth in every cycle
+     - ``core_req_ready_o`` and the start of a read half, a cycle ahead
+       (see Write-half room)
+     - the queued write halves, the read halves in side S1 and S2, every AMO
+       and SC pass in S1 and S2, and the core pass in S0 through ready
+     - the taken entries plus ready stay within the depth in every cycle
        (``fifo_no_push_full``)
 
 The three senders toward the L2 count the home's credits in five bits. A
@@ -1020,12 +997,13 @@ since the next fill of the way writes it.
 Quiesce
 ~~~~~~~
 
-A thread reads as quiesced only when, besides the conditions of release 1.0,
-its candidate register is empty and no MainPrefetch pass of the thread is in
-S0 to S2 (PF-4). The park bit and a clear enable empty the thread's entries
-and candidate register, so the condition is met within three cycles of the
-park unless a pass has just missed, and then its miss queue entry holds the
-thread until the fill.
+A thread reads as quiesced only when its ``THREAD_PARK`` bit has been set
+since the cycle before, it is not parked for another reason, its miss queue,
+store buffer and maintenance slot are empty, its candidate register is empty
+and no MainPrefetch pass of the thread is in S0 to S2 (PF-4). The park bit
+and a clear enable empty the thread's entries and candidate register, so the
+condition is met within three cycles of the park unless a pass has just
+missed, and then its miss queue entry holds the thread until the fill.
 
 Way prediction
 --------------
@@ -1177,11 +1155,11 @@ paths from the store buffer offer.
 The page index path keeps more than 260 ps of slack at every width
 measured, so it is never a worst path, and the width is 16. Wider entries were
 not measured. The worst paths of the block at every width are arbiter paths
-that the block had before, from the store buffer offer or the MSHRs through
+outside the prediction, from the store buffer offer or the MSHRs through
 the main pass select. They end at the tag read register, which the
 prediction does not touch (-265.4 ps without the prediction, then -218.5,
 -400.8 and -369.4 ps at 8, 12 and 16 bits), and at the macro enables, where
-the word read of the arbiter now meets the early mask in one gate. We take
+the word read of the arbiter meets the early mask in one gate. We take
 the spread on the tag read register as the run-to-run spread of synthesis
 that Marikina-L1D known issues describes for ``make synth``. The copy is 512
 entries of ``PartialTagBits + 1`` flops, and the block grew by 2,961 um2 at
