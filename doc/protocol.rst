@@ -495,16 +495,14 @@ Comp of its SC upgrade re-issues the SC before the fill hold ends. With these
 assumptions at most three SCs fail in a row across both caches. The LR hold
 itself may end at any time in the model.
 
-This note used to suggest that the fill hold after an SC upgrade last until
-the SC re-issued, with no time limit. We decided against it, because the
-re-issue depends on the core, and an unbounded hold breaks the 24-cycle bound
-for a snoop to a held line. Every hold now ends after 16 cycles at most, and
-the assumption of the loop check becomes a condition on the core, stated with
-the hold rules in the interface: a woken SC taken within 12 cycles of its
-wake completes inside its fill hold. The RTL also used to give no fill hold to
-a fill on a line that already had a hold, so the Comp of an SC upgrade under
-the thread's own LR hold left the woken SC with only the rest of the LR hold.
-A fill now always starts a hold of its own.
+The fill hold after an SC upgrade does not last until the SC re-issues,
+because the re-issue depends on the core, and an unbounded hold would break
+the 24-cycle bound for a snoop to a held line. Every hold ends after 16
+cycles at most, and the assumption of the loop check is a condition on the
+core, stated with the hold rules in the interface: a woken SC taken within 12
+cycles of its wake completes inside its fill hold. A fill starts a hold of
+its own also on a line that already has one, so the Comp of an SC upgrade
+under the thread's own LR hold gives the woken SC a whole fill hold.
 
 The pipeline model follows the RTL's hold rules. A line has a fill hold whose
 waiters a later fill adds to, each thread has one LR hold, which its next LR
@@ -724,7 +722,7 @@ would offer it for an MSHR of its own. The model therefore leaves that rule unch
 was a modelling slip rather than a protocol fault. One thread's joined
 demand miss took the allocation slot every cycle, while the ownership miss
 that it waited for never got an MSHR. The miss queue offers only entries
-that can allocate, and the model now does the same.
+that can allocate, and so does the model.
 
 Neither model lets a line have two WriteCleans in flight. The message model
 starts a clean only when no buffer holds the line, and the pipeline model has
@@ -744,12 +742,12 @@ misses of the set). Of the hardware prefetcher it leaves out training and
 the candidate register (a candidate is any thread, line and kind, taken in
 a cycle without a core request), and with them the offer that counts the
 prefetch passes in S0 to S2 and the give-back of a pass dropped for room. It
-also leaves out the eight-cycle wait of a candidate, the rule of two free
+also leaves out the two-cycle wait of a candidate, the rule of two free
 queue entries (each thread has one prefetch entry), configuration park with
 its quiesced report, runs with two prefetches, runs with a prefetch, a
 maintenance request and two other events, ownership requests of other sets,
 and the count of the age (a queued prefetch may age at once). The MSHR room
-is the amended rule at the model's size, one MSHR free after the queued
+is the RTL's rule at the model's size, one MSHR free after the queued
 misses.
 
 Tags change with the line state in S2, and S1 reads both before that write.
