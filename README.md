@@ -2,36 +2,30 @@
 
 Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight-thread barrel server core. It sits between the core's thread-select stage and the L2 home agent. The core issues one request a cycle, and the cache answers three cycles later with data, a park or a replay for the requesting thread, while a wake vector restarts parked threads when their lines fill. Towards the L2 it keeps MESI coherence over six credited links, with the data links moving a line in two 256-bit beats. Configuration, error logging and counters sit on APB4. The whole block runs on one clock, 425 MHz in the reference flow on ASAP7.
 
-## Release 1.0 and after
+## Since release 1.0
 
 Release 1.0 (commit 6ca7498) had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
 
-- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 582 to 585 cycles, within 600 (`make way-disable-stride`).
+- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate with the testbench's core is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 582 to 585 cycles, within 600 (`make way-disable-stride`).
 - Way prediction for power, in every build. S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off. The RAM model behind the wrapper drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test.
 
 The core's forced slot goes ahead of aged sweep and prefetch turns, so the core keeps at least one main slot in four against them, as proved on the arbiter alone (`arb_core_share`). Cover points are bound into every unit and enforced by `make coverage`, and `make synth-area` tables the area of each kept unit.
 
-These faults of release 1.0 have been found and fixed since:
+These faults of release 1.0 have been fixed:
 
-| fault | effect | found by | fix and test |
-|---|---|---|---|
-| the write half of an AMO or SC entered the side unit's write-half queue without a room check, so seven threads of back-to-back AMOs on one word group overflowed it | an AMO's store was lost (data corruption) | a cover-point test, `err_scrub_room` | the core's ready falls a cycle ahead while the queue and the passes in flight leave no room, and read halves start only beyond that reserve; `err_scrub_room` with 2 to 7 AMO threads, SC, mixed and partial-store runs, `room_lrsc_amo`, and the proof `side_room` |
-| a queued prefetch waited for an MSHR for as long as other threads kept demand misses and ownership requests queued | its reserved way kept a way disable from ending and its entry kept `THREAD_PARK` from reading quiesced (a hang) | design review (AM-3) | a prefetch queued for 64 cycles is served as an ownership request; `room_aged_prefetch` and the unit test `pf_aged` |
-| the prefetch room was written from the miss queue a cycle late, without the miss that arrived in that cycle | a prefetch could take an MSHR that the rule keeps free (time only) | design review (R4-2) | the room counts that miss; unit tests `mshr_full` and `mshr_small` |
-| a core prefetch dropped in S2 was not counted | counter 54 stayed at zero, so a dropped PREFETCH.W looked kept | following up a PREFETCH.W that seemed kept while every MSHR was busy | the drop is counted; `room_prefetch_busy` |
-| the interface set no limit on the credits a home may give, and the block counts them in five bits | a 32nd credit would stop the link | design review (R4-3) | the interface allows at most 31 credits a link, checked by an assertion |
-| a tag parity drop of the way of an upgrade still waiting in its miss queue left the way unreserved | a miss of another line could take the way while the upgrade filled it as a ReadUnique, so one of the two lines was lost (data corruption) | reading the RTL against the protocol model's rule | the drop keeps the way reserved, removals are matched by set and way, and an assertion checks every queued upgrade's way; `tb_pipe` and `tag_parity_queued_upgrade`, which lost a store in 18 of its 24 rounds before the fix |
-| two lines under upgrades (SM_A) in one set with bad tag parity: S1 always handed S2 the lower way, whose rewrite was pending, so no lookup reported the other | the second tag error was never reported (ERR_COUNT and ERR_WAY_COUNT one short), and its Comp wrote the good tag silently | a top-level way prediction test, `wp_upgrade_tag_one_set`, which fails the same way on release 1.0 | S1 hands S2 a way whose error is neither pending nor reported, with assertions `PipeTagFixFresh` and `PipeTagErrorReported`; `wp_upgrade_tag_one_set` and `wp_upgrade_tag_copy_one_set` |
-| a request replayed only because an older request of its thread had stopped still replayed the request of its thread taken in its own outcome cycle, which is a core's earliest re-issue of an older request, and the younger requests behind that re-issue went on | a load, store, AMO or FENCE could complete ahead of an older request of its thread, or twice (wrong data, an AMO applied twice) | driven at the ports with legal input: thread 0 alone stores to two lines of a set, loads and fences, and re-issues each replayed request in the cycle after its outcome | a request taken in the outcome cycle of a replay is replayed only when that replay itself stops the thread, as the interface states for a following replay; `replay_fence`, `replay_progress`, their `_minimal` runs, the nine `_earliest` random and ordering runs, `tb_pipe`, and the proof `outcome_order` (`DoomOnlyBound`) |
-| a 32-bit AMO returned its old value extended as the request's `sign_extend` field said, a field of loads and LR only | AMO*.W with the field clear returned a negative old value zero-extended (wrong data) | driven at the ports with legal input: AMOSWAP.W with `sign_extend` clear on a word whose bit 31 is set | a 32-bit AMO always sign-extends its old value and a smaller one zero-extends it; `amo_word_sign`, `amo_word_sign_minimal`, `tb_pipe` and `ref_checker` |
-| the eviction read of a clean, flush or invalidate read its way by set and way when it got a write-back buffer, although the line could have left and another filled the way meanwhile, and a clean's read of a line a snoop had downgraded wrote the way invalid and unreserved under a queued upgrade | a WriteClean of one line carried the data of the line that had refilled its way, and two fills could go into one way, so a dirty line was lost (data corruption) | driven at the ports with legal input: a whole-cache clean, flush or invalidate under eight threads of traffic, and a CBO.CLEAN against a SnpShared and an upgrade of its line | such a read acts only on the line it was decided for, no victim choice or MSHR request takes a way with such a read owed, and a read that removes a line under a queued upgrade keeps the way reserved; `wb_race_case_a`, `wb_race_case_b`, `wb_race_set_way`, `wb_race_address`, `wb_race_whole`, `wb_race_cbo_clean`, `wb_race_cbo_inval` and their `_minimal` runs, `tb_pipe` and `mshr_full`, with the checker's rule against a write-back of a line already written back |
-| an AMO or SC taken in the core's forced slot locked its set in S1 and S2 while it replayed on an evicting line, and in the next cycle an ownership lookup or a CBO's retry of the set held the eviction read from S1 | the eviction read never ran, the AMO or SC replayed for good and parked threads were never woken (a hang) | driven at the ports with legal input: CBO.INVAL and CBO.CLEAN of one dirty line by two threads with an AMO or SC to it, and eight threads on twelve lines of one set with a core that keeps presenting a woken request | an AMO or SC on the set of a waiting eviction read or snoop data pass yields without locking, no lower pass starts on that set, and the read waits only for locks of its own line, so it takes a slot within five counted cycles; `evict_lockout_amo`, `evict_lockout_sc`, `evict_lockout_amo_minimal`, `evict_one_set` (three runs), `tb_pipe_arb` and the proof `arb_evict_bound` |
-| an LR whose reservation a write one pass ahead had taken left its thread's earlier reservation in place, and an SC right behind an LR of its thread read the reservation before the LR's had landed | an SC paired with an older LR of another line succeeded (a rule of the interface broken) | driven at the ports with legal input: LR of A, then LR of B in A's set written by another thread as it completes, or an SC of A in the cycle after the LR of B | every LR that completes without the error flag moves its thread's reservation to its line, valid unless lost, and an SC right behind an LR of its thread takes the LR's result; `lr_replace_refill`, `lr_replace_back_to_back`, their `_minimal` runs, `tb_pipe`, `atomics_seed1` and `ref_checker` |
-| a snoop lookup of an E line retried with no bound while any word lock was held in its set, and a snoop data pass waited for the word locks of every line of its set and for the core's forced slot | a snoop of a clean line was answered far beyond 8 cycles and the data of a dirty line started beyond 12 (a bound broken) | driven at the ports with legal input: byte stores or AMOs of other threads to other lines of the snooped set | a lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it; `snoop_lock_clean`, `snoop_lock_dirty`, their `_minimal` runs, `snoop_latency` with such writes in the snooped sets, `tb_pipe_arb` and the proof `arb_evict_bound` |
-
-The tests of the last six rows were run on the RTL before their fixes, with the present testbench, and 38 of the 41 top-level runs failed there. `random_stores_earliest`, `wb_race_whole` and `wb_race_cbo_inval` passed there and stay as checks of the same rules.
-
-Every queue and table that takes pushes has also been checked for a room check that misses a push in flight (Marikina-L1D architecture, Queue room), and no other such fault was found.
+- The write half of an AMO or SC entered the side unit's write-half queue without a room check, so back-to-back AMOs of seven threads on one word group could overflow it and lose a store. The core's ready falls a cycle ahead while the queue and the passes in flight leave no room, and read halves start only beyond that reserve.
+- A queued prefetch could wait for an MSHR for as long as other threads kept demand misses and ownership requests queued, so its way kept a way disable from ending and its entry kept `THREAD_PARK` from reading quiesced. A prefetch queued for 64 cycles is served as an ownership request.
+- The prefetch room was written from the miss queue a cycle late, without the miss of that cycle, so a prefetch could take an MSHR that the rule keeps free. The room counts that miss.
+- A core prefetch dropped in S2 was not counted, so counter 54 stayed at zero. The drop is counted.
+- The interface set no limit on the credits a home may give, while the block counts them in five bits. The interface allows at most 31 credits a link, and an assertion checks it.
+- A tag parity drop of the way of an upgrade still in its miss queue left the way unreserved, so a miss of another line could take it and one of the two lines was lost. The drop keeps the way reserved, and removals are matched by set and way.
+- With two lines under upgrades (SM_A) in one set with bad tag parity, the second tag error was never reported and its Comp wrote the good tag silently. S1 hands S2 a way whose error is neither pending nor reported.
+- A replay caused only by an older request's stop also replayed the request taken in its outcome cycle, which can be the core's earliest re-issue of that older request, while the younger requests behind it went on, so a request could complete ahead of an older one of its thread or twice. A request taken in the outcome cycle of a replay is replayed only when that replay itself stops the thread.
+- A 32-bit AMO extended its old value as the `sign_extend` field said, a field of loads and LR only. A 32-bit AMO always sign-extends its old value and a smaller one zero-extends it.
+- The eviction read of a clean, flush or invalidate read its way by set and way, although its line could have left and another filled the way, and a clean's read of a line that a snoop had downgraded wrote the way invalid and unreserved under a queued upgrade, so a WriteClean could carry another line's data and two fills could go into one way. Such a read acts only on the line it was decided for, no victim choice or MSHR request takes a way with such a read owed, and a read that removes a line under a queued upgrade keeps the way reserved.
+- An AMO or SC in the core's forced slot that replayed on an evicting line could lock its set so that the eviction read never ran, which hung the parked threads. An AMO or SC on the set of a waiting eviction read or snoop data pass yields without locking, and the read waits only for locks of its own line, so it takes a slot within five counted cycles.
+- An LR whose reservation a write one pass ahead had taken left the thread's earlier reservation in place, and an SC right behind an LR read the reservation before the LR's had landed, so an SC paired with an older LR of another line could succeed. Every LR that completes without the error flag moves its thread's reservation to its line, and an SC right behind an LR of its thread takes the LR's result.
+- A snoop of an E line retried without bound while any word lock of its set was held, and a snoop data pass waited for every lock of its set and for the core's forced slot, so the 8-cycle and 12-cycle snoop bounds could be broken. A lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it.
 
 ## Block diagram
 
@@ -107,7 +101,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,322 s: lint 9 s, elab 1 s, test 253 s, coverage 582 s, mutants 128 s and formal 349 s (42 of 42 proofs). Every step passed, with a closing line of 888 passed and 17 failed. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. That run came before the five `_ways2_` lines of the top-level list were added, each marked known-issue for the hang of the two-way build that Marikina-L1D known issues describes. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,322 s: lint 9 s, elab 1 s, test 253 s, coverage 582 s, mutants 128 s and formal 349 s (42 of 42 proofs). Every step passed, with a closing line of 888 passed and 17 failed. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. The five `_ways2_` known-issue lines at the end of the top-level list are not in that count. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -134,7 +128,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 582 to 585 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | way disable, access rate kept meanwhile | at least 70% | 77.8%, also with the prefetcher on; 87.8% to 92.0% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
-| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle); of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
+| access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle) with the testbench's core; of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -372.2 ps on the full build, -298.5 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
 | area of the full build | | 62,836 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
@@ -153,6 +147,8 @@ The target figures are of the present design, from the top-level tests of `make 
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (711 of 719), 98.0% of branches (892 of 910) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 67 rows, 35 in control and 32 in data logic: 61 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+
+The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.33 times (0.235 against 0.177 accesses per cycle), measured outside the project's tests. That is the lowest figure known.
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
