@@ -4,8 +4,7 @@ Marikina-L1D known issues
 This is the one list of what fails, misses its target, is not built or not
 run, and what our checks leave open, each with its reason. Apart from the hang
 of the two-way build below, nothing here is known to corrupt data or hang the
-block in the tests we run. The README lists the faults fixed since release
-1.0.
+block in the tests we run.
 
 Failing tests and missed targets
 --------------------------------
@@ -27,12 +26,18 @@ Failing tests and missed targets
   ``random_set_conflict_ways2_latency12_seed22``,
   ``snoop_lock_clean_ways2_seed48``, ``evict_one_set_ways2_seed59`` and, in
   the simulator only, ``random_set_conflict_ways2_earliest_seed29`` and
-  ``random_set_conflict_ways2_woken_seed36`` (all ``known-issue``). The first
-  also hangs on the design as it was before its latest mends. We suspect
+  ``random_set_conflict_ways2_woken_seed36`` (all ``known-issue``). We suspect
   victim choice and the fill holds when every way of a set is reserved or held
   (replacement, and the park and replay controller), and have not traced it.
   The same programs on the eight-way builds pass. A shipped build with all
   but two ways of a set disabled has not been run under such traffic.
+- A misaligned LR starts an LR hold, because thread control starts one for
+  every LR that completes, with the error flag or not, although the
+  interface gives a misaligned LR no effect but its error outcome. When the
+  LR's line is absent, the hold names way 0 of its set, whose line is then
+  neither chosen as a victim nor removed by a sweep or maintenance for up
+  to 16 cycles, and a snoop that finds that line clean takes a second pass.
+  This was found by reading the RTL, and no test reaches it.
 - A stored tag that goes bad between a maintenance read's decision and the
   read itself leaves the line alone. It stays marked evicting until a lookup
   drops it with a tag parity report, and a way-disable sweep of that way
@@ -54,17 +59,21 @@ Failing tests and missed targets
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
   show whether the design or the monitor is wrong. It is not yet traced.
-- ``perf_stride`` (``known-issue``) gives 1.37 times the access rate with the
-  prefetcher off, against 1.5 (``make perf-stride``, 0.248 against 0.181
-  accesses a cycle, and 1.17 times with the former arbiter wait of eight
-  cycles). Demands found 1.9% of lines filled, 87.1% joined late and 11.0%
-  missed, with 12.4 MSHRs and the main slot busy in every cycle. A late line
-  costs four main slots (prefetch pass, fill pass, the joining pass that parks
-  and the woken load's pass), which caps this workload near 0.25 lines a cycle
-  (design review AM-4). Going further needs the fill to complete a parked load
-  that joined late, which changes the core's park, wake and re-issue contract
-  and is not taken, or the main slots of the second load port. The usage
-  target is met (95.6%).
+- The stride streams miss the target of 1.5 times the access rate with the
+  prefetcher off. The lowest figure known is 1.33 times (0.235 against 0.177
+  accesses a cycle), with a core that presents a request whenever ready allows
+  and re-issues each replayed request in the cycle after its outcome, measured
+  outside the project's tests. ``perf_stride`` (``known-issue``) gives 1.37
+  times with the testbench's core, which re-issues a replayed request only
+  after the outcomes of its thread's younger requests (``make perf-stride``,
+  0.248 against 0.181 accesses a cycle). There demands found 1.9% of lines
+  filled, 87.1% joined late and 11.0% missed, with 12.4 MSHRs and the main
+  slot busy in every cycle. A late line costs four main slots (prefetch pass,
+  fill pass, the joining pass that parks and the woken load's pass), which
+  caps this workload near 0.25 lines a cycle (design review AM-4). Going
+  further needs the fill to complete a parked load that joined late, which
+  changes the core's park, wake and re-issue contract and is not taken, or the
+  main slots of the second load port. The usage target is met (95.6%).
 - A way disable misses the requirement's 600 cycles when every line is dirty
   and the threads' lines are spread over all ways, because the threads' own
   dirty victims then compete with the disable for the four write-back
@@ -88,10 +97,9 @@ Failing tests and missed targets
   (``demand_behind_joined_prefetch`` tries the other route and reaches none).
   ``SnpUniqueBeforeInstall`` is missed because no snoop comes between CompData
   and CompAck, and ``SnoopBehindFill`` is above. ``PfDropNoVictim`` (a missing
-  prefetch pass finds no way it may take) was reached by random prefetcher
-  traffic with the wait of eight cycles and is not now, though neither the
-  wait nor the way prediction makes it unreachable. No directed test aims
-  there.
+  prefetch pass finds no way it may take) is not reached by the random
+  prefetcher traffic, though neither the prefetch's two-cycle wait nor the
+  way prediction makes it unreachable. No directed test aims there.
 - CI aims at half an hour. Its last run took 1,322 s on 8 cores. On a
   machine of 2 cores it has not been timed.
 
@@ -148,9 +156,10 @@ Not built or not run
 Gaps in the prefetcher checks
 -----------------------------
 
-- The ``_pf`` runs of the release 1.0 tests check only that no prefetch is
-  sent, as each line has its own page, and the stress tests run no maintenance
-  by address or CBO on stream lines.
+- The ``_pf`` runs of the random and LR/SC tests (``random_mix_1_pf``,
+  ``random_peer_1_pf``, ``random_hot_peer_pf`` and ``lrsc_peer_loops_pf``)
+  check only that no prefetch is sent, as each line has its own page, and the
+  stress tests run no maintenance by address or CBO on stream lines.
 - ``pf_stress_reset``'s bound of 16 cycles for the first request after a reset
   is the testbench's, since the interface lets ready rise later. The monitor
   checks the 64-cycle age only after a thread is turned off or held, with a
