@@ -1331,10 +1331,10 @@ line is gone, and a later draw only adds rows. A row whose line has moved goes
 to the nearest line with its old text, by hand or by the runner, which prints
 it.
 
-Rows 1 to 39 were drawn across the units of release 1.0, and rows 40 to 52 one
-draw per unit in the prefetcher, its S2 pass, the prefetched bits, and the
-miss queue and arbiter lines that the amended room rules changed
-(``--changed-since``). Row 52 replaced row 44, whose enum output set to ``'0``
+Rows 1 to 39 were drawn across every unit but the prefetcher, its S2 pass,
+the prefetched bits and the way prediction, and rows 40 to 52 one draw per
+unit in the prefetcher, its S2 pass, the prefetched bits, and the miss queue
+and arbiter lines of the room rules (``--changed-since``). Row 52 replaced row 44, whose enum output set to ``'0``
 does not build. Rows 53 to 64 were drawn as 8 data and 4 control in the
 changed lines of the side unit, the S2 stage, its hazard part and the MSHRs
 (``--data``), so the table holds as many of each, and rows 65 to 70 in the
