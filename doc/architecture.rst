@@ -638,6 +638,26 @@ copy of the line has been taken. A buffer is marked superseded when a later
 clean read of its set and way loads, and its WriteClean is sent before the
 later one.
 
+Data link order
+~~~~~~~~~~~~~~~
+
+Two queues hold the data messages owed on the L1-to-L2 data link. One holds
+write-back buffers in the order their WriteBack or WriteClean was sent, and
+the other holds snoop entries in the order their SnpResp with data was sent.
+A message is chosen only after the one before it has sent both beats, and
+snoop data is chosen whenever any is owed. When no other snoop data is owed,
+the first beat of a snoop's data is sent in the cycle of its SnpResp, straight
+from the entry. On the data link a snoop's first beat therefore waits only for
+the snoop data announced before it, for data link credits, and for the second
+beat of a write-back message already under way, which takes one cycle.
+
+Write-back data waits only while snoop data is owed. Each snoop entry owes one
+message at most and returns its snoop credit only after its data has left. The
+snoop that takes the freed entry needs its lookup and data pass before it owes
+data, which is longer than the six beats that the other three entries can owe.
+With the data link taking a beat a cycle, the owed snoop data therefore runs
+out before the next snoop's data is owed, and a waiting write-back starts.
+
 Write-back buffers
 ~~~~~~~~~~~~~~~~~~
 
@@ -698,7 +718,7 @@ Three kinds of argument hold the queues below:
   counted (link credits, the write-back buffer grant, the reconfiguration
   controller's pass and write-back queues).
 - The queue has an entry for every producer that can hold one at once, so
-  it needs no check (data order queue, fill hold table, LR holds).
+  it needs no check (data order queues, fill hold table, LR holds).
 
 The block has one reset, which empties every queue, table and credit counter
 at once, and ``l2_active_i`` may fall only while the block is in reset too
@@ -780,15 +800,15 @@ in the last column.
        it was issued
      - handshake, so a read-out never runs without its buffer
        (``GrantEndsWriteBack``, ``EvictDoneExpected``)
-   * - data order queue (``mkl1_coherence``)
-     - 8
+   * - data order queues (``mkl1_coherence``)
+     - 4 write-back buffers and 4 snoop entries
      - a WriteBack or WriteClean sent, and a snoop response with data sent,
-       up to two a cycle
+       one a cycle into each queue
      - none, sized for every producer
      - every write-back buffer and snoop entry
      - a buffer and a snoop entry each push once and stay busy until their
-       data has left, so at most four buffers and four snoop entries are
-       queued (``DatOrderNoOverflow``)
+       data has left, so at most four of each are queued
+       (``DatOrderNoOverflow``)
    * - fill hold table (``mkl1_thread_ctrl``)
      - 6
      - the wake after a fill or upgrade pass

@@ -705,8 +705,15 @@ bit 4 set a write-back buffer. The home echoes it in Comp, CompData and WbAck,
 and CompAck carries it back. An MSHR may send its CleanUnique with the ID of
 its ReadShared before that CompAck, and a CompAck names the answered
 transaction of its ID. WriteBack and WriteClean send their two data beats
-after the request, and the data messages on the L1-to-L2 data link follow the
-order of the requests and snoop responses that announced them.
+after the request.
+
+On the L1-to-L2 data link, write-back data follows the order of the WriteBack
+and WriteClean requests that announced it, and snoop data the order of the
+SnpResps that announced it. The home tells the two apart by the message code.
+No write-back message starts while snoop data is owed, counting a SnpResp sent
+in the same cycle, so snoop data passes write-back data whose first beat has
+not been sent and waits at most for the second beat of one already started.
+The first beat of snoop data may go in the cycle of its SnpResp.
 
 Link activity
 ~~~~~~~~~~~~~

@@ -96,17 +96,7 @@ module mkl1_coherence
 
   `include "mkl1_assert.svh"
 
-  localparam int unsigned DatOrderDepth = MaxWbb + SnoopEntries;
-  localparam int unsigned DatOrderIdxWidth = $clog2(DatOrderDepth);
-
   typedef logic [SnoopIdxWidth-1:0] snp_idx_t;
-
-  // Data messages owed on the L1-to-L2 data link, in announcement order
-  typedef struct packed {
-    logic     snoop;
-    wbb_idx_t wbb;
-    snp_idx_t entry;
-  } dat_order_t;
 
   // ---------------------------------------------------------------------------
   // LINKS
@@ -367,50 +357,86 @@ module mkl1_coherence
   // ---------------------------------------------------------------------------
   // DATA LINK
   // ---------------------------------------------------------------------------
-  // Data messages leave in the order of the requests and snoop responses
-  // that announced them; a request and a response in one cycle go in that
-  // order.
-  dat_order_t [DatOrderDepth-1:0] order_q;
-  logic [DatOrderIdxWidth-1:0] order_head_q, order_tail_q;
-  logic [DatOrderIdxWidth:0] order_count_q;
-  logic push_wbb, push_snoop;
-  dat_order_t push_wbb_entry, push_snoop_entry;
-  dat_order_t head;
-  logic       order_bypass;
-  logic       beat_q;
-  logic       dat_fire;
-  logic       dat_last;
+  // Write-back data and snoop data each leave in the order of their own
+  // announcements. A message that has not started yields to snoop data, so a
+  // snoop waits at most for the second beat of a write-back under way. Write-back
+  // data waits only while snoop data is owed, which the snoop entries bound.
+  logic     push_wbb, push_snoop;
+  wbb_idx_t push_wbb_idx;
+  snp_idx_t push_snoop_entry;
+  wbb_idx_t wbb_head;
+  snp_idx_t snoop_head;
+  logic     wbb_empty, snoop_empty;
+  logic     wbb_full, snoop_full;
+  logic     [$clog2(MaxWbb + 1)-1:0] wbb_count;
+  logic     [$clog2(SnoopEntries + 1)-1:0] snoop_count;
+  logic     snoop_owed;
+  logic     pick_snoop;
+  logic     current_snoop_q;  // the message under way is snoop data
+  logic     beat_q;
+  logic     dat_fire;
+  logic     dat_last;
 
-  assign push_wbb   = wreq_valid && wreq_ready;
-  assign push_snoop = srsp_valid && srsp_ready && srsp.data_follows;
+  assign push_wbb         = wreq_valid && wreq_ready;
+  assign push_snoop       = srsp_valid && srsp_ready && srsp.data_follows;
+  assign push_wbb_idx     = wbb_idx_t'(wreq.txn[WbbIdxWidth-1:0]);
+  assign push_snoop_entry = snp_idx_t'(srsp.txn[SnoopIdxWidth-1:0]);
 
-  always_comb begin
-    push_wbb_entry         = '0;
-    push_wbb_entry.snoop   = 1'b0;
-    push_wbb_entry.wbb     = wbb_idx_t'(wreq.txn[WbbIdxWidth-1:0]);
-    push_snoop_entry       = '0;
-    push_snoop_entry.snoop = 1'b1;
-    push_snoop_entry.entry = snp_idx_t'(srsp.txn[SnoopIdxWidth-1:0]);
-  end
+  // Announcement order
+  mkl1_fifo #(
+      .entry_t(wbb_idx_t),
+      .Depth  (MaxWbb)
+  ) u_wbb_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_wbb),
+      .push_data_i (push_wbb_idx),
+      .pop_i       (dat_last && !pick_snoop),
+      .head_o      (wbb_head),
+      .empty_o     (wbb_empty),
+      .full_o      (wbb_full),
+      .count_o     (wbb_count),
+      .slot_valid_o(),
+      .slot_o      ()
+  );
 
-  // With nothing owed, the first beat of snoop data may leave in the cycle its
-  // SnpResp does; the home takes a cycle's response ahead of its data.
-  assign order_bypass   = order_count_q == '0 && push_snoop && !push_wbb;
-  assign head           = order_bypass ? push_snoop_entry : order_q[order_head_q];
-  assign dat_send_valid = order_count_q != '0 || order_bypass;
+  mkl1_fifo #(
+      .entry_t(snp_idx_t),
+      .Depth  (SnoopEntries)
+  ) u_snoop_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_snoop),
+      .push_data_i (push_snoop_entry),
+      .pop_i       (dat_last && pick_snoop),
+      .head_o      (snoop_head),
+      .empty_o     (snoop_empty),
+      .full_o      (snoop_full),
+      .count_o     (snoop_count),
+      .slot_valid_o(),
+      .slot_o      ()
+  );
+
+  // Message choice
+  // With no snoop data owed before it, the first beat of snoop data may leave
+  // in the cycle its SnpResp does; the home takes a cycle's response ahead of
+  // its data.
+  assign snoop_owed     = !snoop_empty || push_snoop;
+  assign pick_snoop     = beat_q ? current_snoop_q : snoop_owed;
+  assign dat_send_valid = beat_q || snoop_owed || !wbb_empty;
   assign dat_fire       = dat_send_valid && dat_send_ready;
   assign dat_last       = dat_fire && beat_q;
 
-  assign sdat_entry     = head.entry;
+  assign sdat_entry     = snoop_empty ? push_snoop_entry : snoop_head;
   assign sdat_beat      = beat_q;
-  assign wbb_read_idx   = head.snoop ? sdat_wbb : head.wbb;
+  assign wbb_read_idx   = pick_snoop ? sdat_wbb : wbb_head;
   assign wbb_read_beat  = beat_q;
 
   always_comb begin
-    dat_send.op   = head.snoop ? L1DatSnoop : L1DatWrite;
-    dat_send.line = head.snoop ? sdat_line : wbb_read_line;
+    dat_send.op   = pick_snoop ? L1DatSnoop : L1DatWrite;
+    dat_send.line = pick_snoop ? sdat_line : wbb_read_line;
     dat_send.beat = beat_q;
-    if (head.snoop && !sdat_from_wbb) begin
+    if (pick_snoop && !sdat_from_wbb) begin
       dat_send.poison = sdat_poison;
       dat_send.data   = sdat_data;
     end else begin
@@ -419,41 +445,35 @@ module mkl1_coherence
     end
   end
 
-  assign sdat_done_valid = dat_last && head.snoop;
-  assign wdat_done_valid = dat_last && !head.snoop;
-  assign wdat_done_wbb   = head.wbb;
+  assign sdat_done_valid = dat_last && pick_snoop;
+  assign wdat_done_valid = dat_last && !pick_snoop;
+  assign wdat_done_wbb   = wbb_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      order_q       <= '0;
-      order_head_q  <= '0;
-      order_tail_q  <= '0;
-      order_count_q <= '0;
-      beat_q        <= 1'b0;
-    end else begin
-      if (push_wbb && push_snoop) begin
-        order_q[order_tail_q]      <= push_wbb_entry;
-        order_q[order_tail_q+1'b1] <= push_snoop_entry;
-      end else if (push_wbb) begin
-        order_q[order_tail_q] <= push_wbb_entry;
-      end else if (push_snoop) begin
-        order_q[order_tail_q] <= push_snoop_entry;
-      end
-      order_tail_q <= order_tail_q + DatOrderIdxWidth'(push_wbb) + DatOrderIdxWidth'(push_snoop);
-      order_head_q <= order_head_q + DatOrderIdxWidth'(dat_last);
-      order_count_q <= order_count_q + (DatOrderIdxWidth + 1)'(push_wbb)
-                       + (DatOrderIdxWidth + 1)'(push_snoop) - (DatOrderIdxWidth + 1)'(dat_last);
-      if (dat_fire) beat_q <= !beat_q;
+      beat_q          <= 1'b0;
+      current_snoop_q <= 1'b0;
+    end else if (dat_fire) begin
+      beat_q          <= !beat_q;
+      current_snoop_q <= pick_snoop;
     end
   end
+
+  // Counts serve no logic here
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_counts;
+  assign unused_counts = ^{wbb_count, snoop_count};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
-  `MKL1_ASSERT(
-      DatOrderNoOverflow,
-      32'(order_count_q) + 32'(push_wbb) + 32'(push_snoop) <= DatOrderDepth + 32'(dat_last))
+  // Each buffer and snoop entry pushes once and stays busy until its data has left
+  `MKL1_ASSERT(DatOrderNoOverflow,
+               (!(push_wbb && wbb_full) || wdat_done_valid)
+               && (!(push_snoop && snoop_full) || sdat_done_valid))
   `MKL1_ASSERT(MshrTxnClear, req_valid_i |-> !req_i.txn[TxnWbbBit])
-  `MKL1_ASSERT(SnoopSourceKnown, dat_send_valid && head.snoop |-> !$isunknown(sdat_from_wbb))
+  `MKL1_ASSERT(SnoopSourceKnown, dat_send_valid && pick_snoop |-> !$isunknown(sdat_from_wbb))
+  `MKL1_ASSERT(SecondBeatQueued, beat_q |-> (current_snoop_q ? !snoop_empty : !wbb_empty))
 
 endmodule

@@ -518,11 +518,12 @@ package mkl1_tb_pkg;
     l1_dat_t write_beats[line_addr_t][$];
     l1_dat_t snoop_beats[line_addr_t][$];
 
-    // data owed by this cache, in the order announced
-    l1_dat_op_e owed_op[$];
-    line_addr_t owed_line[$];
-    longint unsigned owed_cycle[$];
+    // data owed by this cache, each kind in the order announced
+    line_addr_t owed_write[$];
+    line_addr_t owed_snoop[$];
     bit beat_open;
+    l1_dat_op_e open_op;
+    line_addr_t open_line;
 
     // links toward this cache
     l2_rsp_t rsp_queue[$];
@@ -663,9 +664,8 @@ package mkl1_tb_pkg;
       l1_dat_owed = 0;
       write_beats.delete();
       snoop_beats.delete();
-      owed_op.delete();
-      owed_line.delete();
-      owed_cycle.delete();
+      owed_write.delete();
+      owed_snoop.delete();
       beat_open = 1'b0;
       foreach (waiting[i]) if (waiting[i].src != SrcL1) keep.push_back(waiting[i]);
       waiting = keep;
@@ -752,7 +752,7 @@ package mkl1_tb_pkg;
           ensure_line(req.line);
           l1_lines_seen.push_back(req.line);
           if (l1_lines_seen.size() > 256) void'(l1_lines_seen.pop_front());
-          if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line, cycle);
+          if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line);
           if (!put_peer_beside(req, txn, cycle)) waiting.push_back(txn);
         end
       end
@@ -768,7 +768,7 @@ package mkl1_tb_pkg;
         msg.l1_rsp = rsp;
         report(msg);
         take_l1_rsp(rsp, cycle);
-        if (rsp.op == L1RspSnpResp && rsp.data_follows) owe_data(L1DatSnoop, rsp.line, cycle);
+        if (rsp.op == L1RspSnpResp && rsp.data_follows) owe_data(L1DatSnoop, rsp.line);
       end
 
       if (dat_valid_in) begin
@@ -781,7 +781,7 @@ package mkl1_tb_pkg;
         msg.line = dat.line;
         msg.l1_dat = dat;
         report(msg);
-        check_data_order(dat, cycle);
+        check_data_order(dat);
         if (dat.op == L1DatWrite) write_beats[dat.line].push_back(dat);
         else snoop_beats[dat.line].push_back(dat);
       end
@@ -792,42 +792,41 @@ package mkl1_tb_pkg;
       if (l1_dat_credit) l1_dat_held++;
     endfunction
 
-    function void owe_data(l1_dat_op_e op, line_addr_t line, longint unsigned cycle);
-      owed_op.push_back(op);
-      owed_line.push_back(line);
-      owed_cycle.push_back(cycle);
+    function void owe_data(l1_dat_op_e op, line_addr_t line);
+      if (op == L1DatSnoop) owed_snoop.push_back(line);
+      else owed_write.push_back(line);
     endfunction
 
-    // Data follows the requests and snoop responses that announced it, in
-    // their order, and the two beats of a message are never split by another.
-    function void check_data_order(l1_dat_t dat, longint unsigned cycle);
-      int pick = -1;
+    // Write-back data follows its WriteBacks and WriteCleans in their order,
+    // and snoop data its SnpResps in theirs. No write-back message starts
+    // while snoop data is owed, a SnpResp of the same cycle included, and the
+    // two beats of a message are never split by another.
+    function void check_data_order(l1_dat_t dat);
+      bit announced;
       if (beat_open) begin
-        if (dat.beat != 1'b1 || dat.op != owed_op[0] || dat.line != owed_line[0]) begin
+        if (dat.beat != 1'b1 || dat.op != open_op || dat.line != open_line) begin
           mkl1_tb_log::error("home", $sformatf("%s beat %0d for line %011h splits the beats of %s for line %011h",
-                                               dat.op.name(), dat.beat, dat.line, owed_op[0].name(),
-                                               owed_line[0]));
+                                               dat.op.name(), dat.beat, dat.line, open_op.name(),
+                                               open_line));
         end
         beat_open = 1'b0;
-        void'(owed_op.pop_front());
-        void'(owed_line.pop_front());
-        void'(owed_cycle.pop_front());
+        if (open_op == L1DatSnoop) void'(owed_snoop.pop_front());
+        else void'(owed_write.pop_front());
         return;
       end
-      // announcements of one cycle on two links have no order between them
-      for (int i = 0; i < owed_op.size() && owed_cycle[i] == owed_cycle[0]; i++)
-        if (owed_op[i] == dat.op && owed_line[i] == dat.line && pick < 0) pick = i;
-      if (dat.beat != 1'b0 || pick < 0) begin
+      if (dat.op == L1DatSnoop) announced = owed_snoop.size() != 0 && owed_snoop[0] == dat.line;
+      else announced = owed_write.size() != 0 && owed_write[0] == dat.line;
+      if (dat.beat != 1'b0 || !announced) begin
         mkl1_tb_log::error("home", $sformatf("%s beat %0d for line %011h was not announced next",
                                              dat.op.name(), dat.beat, dat.line));
         return;
       end
-      if (pick != 0) begin
-        owed_op[pick] = owed_op[0];
-        owed_line[pick] = owed_line[0];
-        owed_op[0] = dat.op;
-        owed_line[0] = dat.line;
+      if (dat.op == L1DatWrite && owed_snoop.size() != 0) begin
+        mkl1_tb_log::error("home", $sformatf("write-back data for line %011h starts while snoop data for line %011h is owed",
+                                             dat.line, owed_snoop[0]));
       end
+      open_op = dat.op;
+      open_line = dat.line;
       beat_open = 1'b1;
     endfunction
 

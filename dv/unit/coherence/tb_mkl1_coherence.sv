@@ -196,15 +196,11 @@ module tb_mkl1_coherence;
     line_poison_t poison;
     longint unsigned cycle;  // beat 0
   } dat_msg_t;
-  typedef struct {
-    l1_dat_op_e op;
-    line_addr_t line;
-  } announce_t;
-
   req_seen_t req_seen[$];
   rsp_seen_t rsp_seen[$];
   dat_msg_t dat_seen[$];
-  announce_t announced[$];
+  line_addr_t write_owed[$];  // write-back data announced, in request order
+  line_addr_t snoop_owed[$];  // snoop data announced, in SnpResp order
   dat_msg_t dat_partial;
   bit dat_in_message;
   longint unsigned snp_sent_cycle[line_addr_t];
@@ -221,8 +217,7 @@ module tb_mkl1_coherence;
       home_out[LinkReq]--;
       home_owed[LinkReq]++;
       req_seen.push_back('{l2_req, cyc - 1});
-      if (l2_req.op inside {ReqWriteBack, ReqWriteClean})
-        announced.push_back('{L1DatWrite, l2_req.line});
+      if (l2_req.op inside {ReqWriteBack, ReqWriteClean}) write_owed.push_back(l2_req.line);
     end
     if (l1_rsp_valid) begin
       if (home_out[LinkRsp] <= 0) fail("response sent without a credit");
@@ -232,40 +227,49 @@ module tb_mkl1_coherence;
       if (l1_rsp.op == L1RspSnpResp) begin
         if (!snp_sent_cycle.exists(l1_rsp.line))
           fail($sformatf("SnpResp for %h with no snoop", l1_rsp.line));
-        if (l1_rsp.data_follows) announced.push_back('{L1DatSnoop, l1_rsp.line});
+        if (l1_rsp.data_follows) snoop_owed.push_back(l1_rsp.line);
       end
     end
     if (l1_dat_valid) begin
       if (home_out[LinkDat] <= 0) fail("data sent without a credit");
       home_out[LinkDat]--;
       home_owed[LinkDat]++;
-      if (announced.size() == 0) begin
-        fail("data beat with no announcement");
-      end else if (l1_dat.op != announced[0].op || l1_dat.line != announced[0].line) begin
-        fail($sformatf(
-             "data beat %s %h out of order, expected %s %h",
-             l1_dat.op.name(),
-             l1_dat.line,
-             announced[0].op.name(),
-             announced[0].line
-             ));
-      end else if (l1_dat.beat != dat_in_message) begin
-        fail("data beats out of order");
-      end else begin
-        if (!dat_in_message) begin
-          dat_partial.op = l1_dat.op;
-          dat_partial.line = l1_dat.line;
-          dat_partial.cycle = cyc - 1;
-          dat_partial.data[255:0] = l1_dat.data;
-          dat_partial.poison[3:0] = l1_dat.poison;
-          dat_in_message = 1'b1;
+      // Each kind keeps its own order. A message that starts while snoop
+      // data is owed, a SnpResp of this cycle included, is snoop data.
+      if (dat_in_message) begin
+        if (l1_dat.beat != 1'b1 || l1_dat.op != dat_partial.op || l1_dat.line != dat_partial.line) begin
+          fail($sformatf(
+               "data beat %0d %s %h splits the message %s %h",
+               l1_dat.beat,
+               l1_dat.op.name(),
+               l1_dat.line,
+               dat_partial.op.name(),
+               dat_partial.line
+               ));
         end else begin
           dat_partial.data[511:256] = l1_dat.data;
           dat_partial.poison[7:4]   = l1_dat.poison;
           dat_seen.push_back(dat_partial);
-          void'(announced.pop_front());
-          dat_in_message = 1'b0;
+          if (l1_dat.op == L1DatSnoop) void'(snoop_owed.pop_front());
+          else void'(write_owed.pop_front());
         end
+        dat_in_message = 1'b0;
+      end else if (l1_dat.beat != 1'b0) begin
+        fail("data message starts with beat 1");
+      end else if (l1_dat.op == L1DatSnoop
+                   ? (snoop_owed.size() == 0 || snoop_owed[0] != l1_dat.line)
+                   : (write_owed.size() == 0 || write_owed[0] != l1_dat.line)) begin
+        fail($sformatf("data %s %h was not announced next", l1_dat.op.name(), l1_dat.line));
+      end else begin
+        if (l1_dat.op == L1DatWrite && snoop_owed.size() != 0)
+          fail($sformatf(
+               "write-back data %h starts ahead of owed snoop data %h", l1_dat.line, snoop_owed[0]));
+        dat_partial.op = l1_dat.op;
+        dat_partial.line = l1_dat.line;
+        dat_partial.cycle = cyc - 1;
+        dat_partial.data[255:0] = l1_dat.data;
+        dat_partial.poison[3:0] = l1_dat.poison;
+        dat_in_message = 1'b1;
       end
     end
 
@@ -869,7 +873,7 @@ module tb_mkl1_coherence;
     longint unsigned start;
     start = cyc;
     while (snp_out_q.size() != 0 || rsp_out_q.size() != 0 || dat_out_q.size() != 0
-           || dut.u_snoop_table.valid != '0 || announced.size() != 0) begin
+           || dut.u_snoop_table.valid != '0 || write_owed.size() != 0 || snoop_owed.size() != 0) begin
       if (cyc - start > 1000) begin
         fail("traffic did not settle");
         return;
@@ -1290,7 +1294,8 @@ module tb_mkl1_coherence;
     snp_out_q.delete();
     rsp_out_q.delete();
     dat_out_q.delete();
-    announced.delete();
+    write_owed.delete();
+    snoop_owed.delete();
     dat_in_message = 1'b0;
     snp_sent_cycle.delete();
     sweep_req_valid <= 1'b0;
@@ -1351,7 +1356,7 @@ module tb_mkl1_coherence;
     clear_seen("poison");
   endtask
 
-  // A WriteBack and a SnpResp with data leave in one cycle: the request's
+  // A WriteBack and a SnpResp with data leave in one cycle: the snoop's
   // data goes first, which the home's order check confirms.
   task automatic test_same_cycle_announce();
     line_addr_t v = 42'hb001, d = 42'hb002;
@@ -1380,6 +1385,106 @@ module tb_mkl1_coherence;
     rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
     wait_idle();
     clear_seen("same cycle");
+  endtask
+
+  // Write-back data that has not started waits for snoop data announced after
+  // it. A write-back whose first beat has gone sends its second beat first.
+  task automatic release_data_credit();
+    @(negedge clk);
+    home_hold[LinkDat] = 1'b0;
+    @(negedge clk);
+    home_hold[LinkDat] = 1'b1;
+  endtask
+
+  task automatic wait_snoop_answer(line_addr_t line);
+    bit seen;
+    longint unsigned start;
+    start = cyc;
+    seen  = 1'b0;
+    while (!seen && cyc - start < 400) begin
+      foreach (rsp_seen[k]) if (rsp_seen[k].msg.op == L1RspSnpResp && rsp_seen[k].msg.line == line) seen = 1'b1;
+      if (!seen) @(posedge clk);
+    end
+    if (!seen) fail($sformatf("no SnpResp for %h", line));
+  endtask
+
+  task automatic test_snoop_data_first();
+    line_addr_t e0 = 42'hc001, e1 = 42'hc002, e2 = 42'hc003, e3 = 42'hc004;
+    line_addr_t d0 = 42'hc005, d1 = 42'hc006;
+    txn_id_t txn2, txn3;
+    txn_id_t spent_txn[$];
+    int spent;
+    $display("-- snoop data ahead of write-back data that has not started");
+    home_hold[LinkDat] = 1'b1;
+    place(e0, MesiM, 3'd1);
+    place(e1, MesiM, 3'd2);
+    place(e2, MesiM, 3'd3);
+    place(e3, MesiM, 3'd4);
+    place(d0, MesiM, 3'd5);
+    place(d1, MesiM, 3'd6);
+    spent = home_out[LinkDat];
+    if (spent != 4) fail($sformatf("data credits held by the cache: %0d, expected 4", spent));
+    victim_evict(e0, 4'd1);
+    victim_evict(e1, 4'd2);
+    expect_request("first write-back", ReqWriteBack, e0, txn_id_t'({1'b1, 4'd0}));
+    expect_request("second write-back", ReqWriteBack, e1, txn_id_t'({1'b1, 4'd1}));
+    expect_write_data("first write-back data", e0, pattern(e0, 7));
+    expect_write_data("second write-back data", e1, pattern(e1, 7));
+
+    // The cache holds no data credit: a WriteBack is sent, then a SnpResp
+    victim_evict(e2, 4'd3);
+    while (req_seen.size() == 0) @(posedge clk);
+    txn2 = req_seen[0].msg.txn;
+    expect_request("write-back announced first", ReqWriteBack, e2, txn2);
+    wait_cycles(4);
+    snoop(d0, SnpUnique);
+    wait_snoop_answer(d0);
+    wait_cycles(2);
+    home_hold[LinkDat] = 1'b0;
+    while (dat_seen.size() < 2) @(posedge clk);
+    if (dat_seen[0].op != L1DatSnoop || dat_seen[0].line != d0)
+      fail($sformatf("%s %h left ahead of the snoop data", dat_seen[0].op.name(), dat_seen[0].line));
+    expect_answer("snoop data ahead of earlier write-back data", d0, MesiI, 1'b1, pattern(d0, 7),
+                  400, 1'b1);
+    expect_write_data("write-back data after the snoop data", e2, pattern(e2, 7));
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd0})});
+    rsp_out_q.push_back('{RspWbAck, txn_id_t'({1'b1, 4'd1})});
+    rsp_out_q.push_back('{RspWbAck, txn2});
+
+    // One credit: the write-back's first beat goes before the snoop comes
+    wait_cycles(10);
+    home_hold[LinkDat] = 1'b1;
+    wait_cycles(4);
+    spent = home_out[LinkDat];
+    if (spent != 4) fail($sformatf("data credits held by the cache: %0d, expected 4", spent));
+    for (int k = 0; k < 2; k++) begin
+      place(e0 + 42'(16 * (k + 1)), MesiM, 3'd1);
+      victim_evict(e0 + 42'(16 * (k + 1)), 4'd1);
+      while (req_seen.size() == 0) @(posedge clk);
+      spent_txn.push_back(req_seen[0].msg.txn);
+      expect_request("credit use", ReqWriteBack, e0 + 42'(16 * (k + 1)), req_seen[0].msg.txn);
+      expect_write_data("credit use data", e0 + 42'(16 * (k + 1)), pattern(e0 + 42'(16 * (k + 1)), 7));
+    end
+    victim_evict(e3, 4'd4);
+    while (req_seen.size() == 0) @(posedge clk);
+    txn3 = req_seen[0].msg.txn;
+    expect_request("write-back under way", ReqWriteBack, e3, txn3);
+    release_data_credit();
+    wait_cycles(6);
+    if (!dat_in_message || dat_partial.line != e3) fail("the write-back's first beat did not go");
+    snoop(d1, SnpShared);
+    wait_snoop_answer(d1);
+    home_hold[LinkDat] = 1'b0;
+    while (dat_seen.size() < 2) @(posedge clk);
+    if (dat_seen[0].op != L1DatWrite || dat_seen[0].line != e3)
+      fail("the write-back's second beat did not go first");
+    expect_write_data("write-back finished ahead of the snoop data", e3, pattern(e3, 7));
+    expect_answer("snoop data after a write-back under way", d1, MesiS, 1'b1, pattern(d1, 7),
+                  400, 1'b1);
+    rsp_out_q.push_back('{RspWbAck, txn3});
+    foreach (spent_txn[k]) rsp_out_q.push_back('{RspWbAck, spent_txn[k]});
+    wait_idle();
+    clear_seen("snoop data first");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1689,6 +1794,7 @@ module tb_mkl1_coherence;
     test_starvation();
     test_poison();
     test_same_cycle_announce();
+    test_snoop_data_first();
     test_random(4000);
     test_reset_mid_traffic();
 
