@@ -688,7 +688,8 @@ while a drain of another thread to the line that starts in the LR's S1 or S2
 cycle came after the LR's read and leaves the thread no reservation. An SC
 right behind an LR of its thread takes the reservation that the LR left
 rather than the one its S1 query read. After an LR completes, its line is held in the thread's LR hold until
-the thread's next SC or LR, or for 16 cycles. An SC with its reservation
+the thread's next SC or LR, or for 16 cycles. A misaligned LR reads no line
+and starts no hold. An SC with its reservation
 standing on a line in S upgrades it with CleanUnique, and the thread parks
 meanwhile. An AMO or SC reads the word
 in its own pass, computes in S2, and writes with a side write in the next slot

@@ -470,12 +470,14 @@ may carry several holds at once, and each ends by its own rule.
   started, whichever comes first. A woken SC ends its part by completing,
   whether it succeeds or fails. A replay or a new park ends nothing. A fill
   that completes only prefetches starts no hold.
-- An LR hold starts when an LR completes. It ends when its thread's next SC
+- An LR hold starts when an LR completes, unless the LR is misaligned. An LR
+  that completes with the error flag for a double-bit error starts one. It
+  ends when its thread's next SC
   completes, when its thread's next LR reaches its outcome, or 16 cycles
   after it started.
 - No hold starts on a line while a snoop to that line waits in this cache.
-  Every fill and every completed LR gets its hold otherwise. None is dropped
-  for lack of room.
+  Every fill and every completed LR that is not misaligned gets its hold
+  otherwise. None is dropped for lack of room.
 
 A snoop to a held line therefore starts its data within 24 cycles, as stated
 under L2 links.

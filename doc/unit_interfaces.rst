@@ -71,6 +71,12 @@ architecture (Marikina-L1D architecture, Pipeline).
      - S2 event: the outcome of every core request, one cycle before it
        reaches the core. ``reissue`` marks a request that the pipeline
        recognised as the re-issue of the thread's parked request.
+   * - ``outcome_misaligned_o``
+     - out
+     - logic
+     - with ``outcome_valid_o``: the address is not a multiple of the size.
+       A load, LR, SC or AMO so marked that completes has the error flag and
+       read no line. Thread control uses it for LRs only.
    * - ``thread_parked_i``
      - in
      - ``thread_mask_t``
@@ -360,10 +366,10 @@ Thread control (``mkl1_thread_ctrl``)
      - dir
      - type
      - meaning
-   * - ``outcome_valid_i``, ``outcome_i``
+   * - ``outcome_valid_i``, ``outcome_i``, ``misaligned_i``
      - in
-     - ``s2_outcome_t``
-     - from the pipeline
+     - ``s2_outcome_t``, logic
+     - from the pipeline. A misaligned LR starts no LR hold.
    * - ``wake_o``
      - out
      - ``thread_mask_t``

@@ -9,6 +9,7 @@ module mkl1_formal_holds
 
     input logic                            outcome_valid_i,
     input s2_outcome_t                     outcome_i,
+    input logic                            outcome_misaligned_i,
     input logic                            mshr_wake_valid_i,
     input wake_t                           mshr_wake_i,
     input thread_mask_t                    sb_freed_i,
@@ -39,6 +40,7 @@ module mkl1_formal_holds
       .rst_ni           (rst_ni),
       .outcome_valid_i  (outcome_valid_i),
       .outcome_i        (outcome_i),
+      .misaligned_i     (outcome_misaligned_i),
       .wake_o           (wake),
       .thread_parked_o  (thread_parked),
       .config_stop_o    (config_stop),

@@ -30,6 +30,7 @@ module mkl1_pipe
     output core_rsp_t    core_rsp_o,
     output logic         outcome_valid_o,
     output s2_outcome_t  outcome_o,
+    output logic         outcome_misaligned_o,
     input  thread_mask_t wake_i,
     input  thread_mask_t config_stop_i,
 
@@ -950,6 +951,9 @@ module mkl1_pipe
   assign cbo_thread_o = s2_q.core.thread;
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
+
+  // Misaligned request, for the LR hold
+  assign outcome_misaligned_o = misaligned(s2_q.core.size, s2_q.core.offset[2:0]);
 
   // Every LR that completes without the error flag moves its thread's
   // reservation to its line. A drain of another thread to the line that

@@ -19,6 +19,7 @@ module mkl1_thread_ctrl
     // S2 outcomes
     input logic        outcome_valid_i,
     input s2_outcome_t outcome_i,
+    input logic        misaligned_i,  // the outcome's request is misaligned
 
     // Park and wake
     output thread_mask_t wake_o,
@@ -391,7 +392,8 @@ module mkl1_thread_ctrl
   logic         sc_done;
 
   assign sc_done  = completion && (outcome_i.op == OpSc);
-  assign lr_start = completion && (outcome_i.op == OpLr);
+  // A misaligned LR reads no line, so it starts no hold
+  assign lr_start = completion && (outcome_i.op == OpLr) && !misaligned_i;
 
   always_comb begin
     lr_snoop_waits = 1'b0;

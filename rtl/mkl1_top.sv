@@ -83,6 +83,7 @@ module mkl1_top
   // Pipeline and thread control
   logic outcome_valid;
   s2_outcome_t outcome;
+  logic outcome_misaligned;
   thread_mask_t thread_parked;
   thread_mask_t config_stop;
   thread_mask_t wake;
@@ -332,6 +333,7 @@ module mkl1_top
     .core_rsp_o               (core_rsp_o),
     .outcome_valid_o          (outcome_valid),
     .outcome_o                (outcome),
+    .outcome_misaligned_o     (outcome_misaligned),
     .wake_i                   (wake),
     .config_stop_i            (config_stop),
     .hold_query_set_o         (hold_query_set),
@@ -475,6 +477,7 @@ module mkl1_top
     .rst_ni           (rst_n),
     .outcome_valid_i  (outcome_valid),
     .outcome_i        (outcome),
+    .misaligned_i     (outcome_misaligned),
     .wake_o           (wake),
     .thread_parked_o  (thread_parked),
     .drain_urgent_o   (drain_urgent),

@@ -27,6 +27,7 @@ module tb_thread_ctrl_reset
       .rst_ni(rst_n),
       .outcome_valid_i(outcome_valid),
       .outcome_i(outcome),
+      .misaligned_i(1'b0),
       .wake_o(wake),
       .thread_parked_o(parked),
       .config_stop_o(config_stop),

@@ -14,6 +14,7 @@ module tb_thread_ctrl;
   logic rst_n;
   logic outcome_valid;
   s2_outcome_t outcome;
+  logic outcome_misaligned;
   thread_mask_t wake;
   thread_mask_t parked;
   thread_mask_t config_stop;
@@ -41,6 +42,7 @@ module tb_thread_ctrl;
       .rst_ni(rst_n),
       .outcome_valid_i(outcome_valid),
       .outcome_i(outcome),
+      .misaligned_i(outcome_misaligned),
       .wake_o(wake),
       .thread_parked_o(parked),
       .config_stop_o(config_stop),
@@ -94,6 +96,7 @@ module tb_thread_ctrl;
   task automatic clear_pulses();
     outcome_valid = 1'b0;
     outcome = '0;
+    outcome_misaligned = 1'b0;
     mshr_wake_valid = 1'b0;
     mshr_wake = '0;
     sb_freed = '0;
@@ -452,6 +455,17 @@ module tb_thread_ctrl;
     expect_eq("no LR hold under a waiting snoop", 64'(holds_on(c)), 0);
     snp_valid[2] = 1'b0;
 
+    // A misaligned LR completes with the error flag and starts no hold
+    drive_outcome(2, OpLr, OutComplete, ParkNone, c, 1);
+    outcome_misaligned = 1'b1;
+    step();
+    clear_pulses();
+    expect_eq("no hold after a misaligned LR", 64'(holds_on(c)), 0);
+    expect_eq("no LR hold of its thread", lr_holds_of(2), 0);
+    query_set = set_idx_t'(11);
+    #1;
+    expect_eq("its set and way are not held", 64'(query_ways), 0);
+
     // LR hold ends at the thread's SC, not at another thread's
     drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
     step();
@@ -698,6 +712,7 @@ module tb_thread_ctrl;
         op = pick < 4 ? OpLr : (pick < 7 ? OpSc : OpLoad);
         kind = $urandom_range(99) < 80 ? OutComplete : OutReplay;
         drive_outcome(t, op, kind, ParkNone, pool[$urandom_range(9)], 1);
+        outcome_misaligned = op != OpLoad && $urandom_range(99) < 15;
       end
       #1;
 
@@ -746,7 +761,8 @@ module tb_thread_ctrl;
           stat_fill_holds++;
         end
       end
-      if (outcome_valid && outcome.op == OpLr && outcome.outcome == OutComplete) begin
+      if (outcome_valid && outcome.op == OpLr && outcome.outcome == OutComplete
+          && !outcome_misaligned) begin
         bit waits;
         waits = 0;
         for (int s = 0; s < int'(SnoopEntries); s++)
