@@ -207,6 +207,11 @@ architecture (Marikina-L1D architecture, Pipeline).
      - ``thread_id_t``, ``line_addr_t``
      - S2 event: a write to the line by this thread (drain, AMO, SC). The
        other threads' reservations on the line clear.
+   * - ``rsv_write_drain_o``
+     - out
+     - logic
+     - with ``rsv_write_valid_o``: the write is a store buffer drain, not the
+       S2 pass's own AMO or SC write
    * - ``rsv_query_thread_o``, ``rsv_query_line_o``, ``rsv_query_valid_i``
      - out, in
      - ``thread_id_t``, ``line_addr_t``, logic

@@ -24,6 +24,7 @@ module mkl1_atomics
     input logic       rsv_write_valid_i,
     input thread_id_t rsv_write_thread_i,
     input line_addr_t rsv_write_line_i,
+    input logic       rsv_write_drain_i,  // the write is a store buffer drain
     input logic       rsv_sc_valid_i,
     input thread_id_t rsv_sc_thread_i,
     input logic       line_removed_valid_i,
@@ -144,7 +145,7 @@ module mkl1_atomics
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{line_removed_i.set, line_removed_i.way, rsv_write_thread_i, rsv_set_thread_i,
-                         rsv_sc_thread_i, rsv_query_thread_i};
+                         rsv_sc_thread_i, rsv_query_thread_i, rsv_write_drain_i};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -155,14 +156,17 @@ module mkl1_atomics
   `MKL1_ASSERT_KNOWN(QueryKnown, rsv_query_valid_o)
 
 `ifndef SYNTHESIS
-  // Only an SC that holds the reservation on its line writes it
+  // Only an SC that holds the reservation on its line writes it. A drain of
+  // the SC's own thread may start in the SC's S2, since a misaligned SC does
+  // not wait for its store buffer.
   thread_sel_t sc_sel;
 
   assign sc_sel = thread_sel_t'(rsv_sc_thread_i);
 
   `MKL1_ASSERT(ScWritesReservedLine,
-               rsv_sc_valid_i && rsv_write_valid_i && rsv_write_thread_i == rsv_sc_thread_i
-               |-> valid_q[sc_sel] && line_q[sc_sel] == rsv_write_line_i)
+               rsv_sc_valid_i && rsv_write_valid_i && !rsv_write_drain_i
+               |-> rsv_write_thread_i == rsv_sc_thread_i && valid_q[sc_sel]
+                   && line_q[sc_sel] == rsv_write_line_i)
 `endif
 
 endmodule

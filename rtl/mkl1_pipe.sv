@@ -127,6 +127,7 @@ module mkl1_pipe
     output logic       rsv_write_valid_o,
     output thread_id_t rsv_write_thread_o,
     output line_addr_t rsv_write_line_o,
+    output logic       rsv_write_drain_o,
     output thread_id_t rsv_query_thread_o,
     output line_addr_t rsv_query_line_o,
     input  logic       rsv_query_valid_i,
@@ -970,6 +971,7 @@ module mkl1_pipe
   assign rsv_write_valid_o = s2_rsv_write || drain_go;
   assign rsv_write_thread_o = s2_rsv_write ? s2_q.core.thread : sb_drain_i.thread;
   assign rsv_write_line_o = s2_rsv_write ? s2_line : sb_drain_i.line;
+  assign rsv_write_drain_o = !s2_rsv_write;
 
   // ---------------------------------------------------------------------------
   // SIDE OPERATIONS

@@ -215,6 +215,7 @@ module mkl1_top
   logic rsv_write_valid;
   thread_id_t rsv_write_thread;
   line_addr_t rsv_write_line;
+  logic rsv_write_drain;
   thread_id_t rsv_query_thread;
   line_addr_t rsv_query_line;
   logic rsv_query_valid;
@@ -414,6 +415,7 @@ module mkl1_top
     .rsv_write_valid_o        (rsv_write_valid),
     .rsv_write_thread_o       (rsv_write_thread),
     .rsv_write_line_o         (rsv_write_line),
+    .rsv_write_drain_o        (rsv_write_drain),
     .rsv_query_thread_o       (rsv_query_thread),
     .rsv_query_line_o         (rsv_query_line),
     .rsv_query_valid_i        (rsv_query_valid),
@@ -607,6 +609,7 @@ module mkl1_top
     .rsv_write_valid_i   (rsv_write_valid),
     .rsv_write_thread_i  (rsv_write_thread),
     .rsv_write_line_i    (rsv_write_line),
+    .rsv_write_drain_i   (rsv_write_drain),
     .rsv_query_thread_i  (rsv_query_thread),
     .rsv_query_line_i    (rsv_query_line),
     .rsv_query_valid_o   (rsv_query_valid),

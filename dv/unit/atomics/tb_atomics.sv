@@ -14,6 +14,7 @@ module tb_atomics;
   logic write_valid;
   thread_id_t write_thread;
   line_addr_t write_line;
+  logic write_drain;
   logic sc_valid;
   thread_id_t sc_thread;
   logic removed_valid;
@@ -39,6 +40,7 @@ module tb_atomics;
       .rsv_write_valid_i(write_valid),
       .rsv_write_thread_i(write_thread),
       .rsv_write_line_i(write_line),
+      .rsv_write_drain_i(write_drain),
       .rsv_sc_valid_i(sc_valid),
       .rsv_sc_thread_i(sc_thread),
       .line_removed_valid_i(removed_valid),
@@ -87,6 +89,7 @@ module tb_atomics;
     write_valid = 1'b0;
     write_thread = '0;
     write_line = '0;
+    write_drain = 1'b0;
     sc_valid = 1'b0;
     sc_thread = '0;
     removed_valid = 1'b0;
@@ -305,6 +308,40 @@ module tb_atomics;
     step();
     no_events();
     query(6, LineB, 1, "a write in the LR's own cycle and not marked lost leaves the LR's reservation");
+
+    // A misaligned SC writes nothing and a drain of its own thread to another
+    // line starts in its S2
+    set_valid  = 1'b1;
+    set_thread = thread_id_t'(3);
+    set_line   = LineA;
+    step();
+    no_events();
+    set_valid  = 1'b1;
+    set_thread = thread_id_t'(4);
+    set_line   = LineB;
+    step();
+    no_events();
+    sc_valid     = 1'b1;
+    sc_thread    = thread_id_t'(3);
+    write_valid  = 1'b1;
+    write_thread = thread_id_t'(3);
+    write_line   = LineB;
+    write_drain  = 1'b1;
+    step();
+    no_events();
+    query(3, LineA, 0, "the misaligned SC ends its thread's reservation");
+    query(4, LineB, 0, "the drain of the SC's thread clears another thread's reservation");
+
+    // The same with the SC's thread holding no reservation at all
+    sc_valid     = 1'b1;
+    sc_thread    = thread_id_t'(3);
+    write_valid  = 1'b1;
+    write_thread = thread_id_t'(3);
+    write_line   = LineA;
+    write_drain  = 1'b1;
+    step();
+    no_events();
+    query(3, LineA, 0, "no reservation after a drain beside a misaligned SC");
   endtask
 
   task automatic reservation_random(int cycles);
@@ -336,16 +373,21 @@ module tb_atomics;
         write_valid  = 1'b1;
         write_thread = thread_id_t'($urandom_range(NumThreads - 1));
         write_line   = pool[$urandom_range(2)];
+        write_drain  = $urandom_range(1);
       end
       if ($urandom_range(99) < 10) begin
         sc_valid  = 1'b1;
         sc_thread = thread_id_t'($urandom_range(NumThreads - 1));
       end
-      // The pipeline reports a thread's SC write only for an SC that holds
-      // its reservation on the line
-      if (sc_valid && write_valid && write_thread == sc_thread) begin
-        if (model_valid[sc_thread]) write_line = model_line[sc_thread];
-        else write_thread = thread_id_t'((int'(sc_thread) + 1) % NumThreads);
+      // The pipeline reports an SC's own write only for an SC that holds its
+      // reservation on the line. A drain of the SC's thread may go to any line.
+      if (sc_valid && write_valid && !write_drain) begin
+        if (model_valid[sc_thread]) begin
+          write_thread = sc_thread;
+          write_line   = model_line[sc_thread];
+        end else begin
+          write_drain = 1'b1;
+        end
       end
       if ($urandom_range(99) < 10) begin
         removed_valid = 1'b1;
