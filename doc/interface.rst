@@ -471,12 +471,14 @@ may carry several holds at once, and each ends by its own rule.
   started, whichever comes first. A woken SC ends its part by completing,
   whether it succeeds or fails. A replay or a new park ends nothing. A fill
   that completes only prefetches starts no hold.
-- An LR hold starts in the cycle before its complete outcome is presented.
-  It ends when its thread's next SC completes, when its thread's next LR
-  reaches its outcome, or 16 cycles after it started.
+- An LR hold starts in the cycle before its complete outcome is presented,
+  unless the LR is misaligned. An LR that completes with the error flag for a
+  double-bit error starts one. It ends when its thread's next SC completes,
+  when its thread's next LR reaches its outcome, or 16 cycles after it
+  started.
 - No hold starts on a line while a snoop to that line waits in this cache.
-  Every fill and every completed LR gets its hold otherwise. None is dropped
-  for lack of room.
+  Every fill and every completed LR that is not misaligned gets its hold
+  otherwise. None is dropped for lack of room.
 
 A snoop to a held line therefore starts its data within 24 cycles, as stated
 under L2 links.
@@ -706,8 +708,15 @@ bit 4 set a write-back buffer. The home echoes it in Comp, CompData and WbAck,
 and CompAck carries it back. An MSHR may send its CleanUnique with the ID of
 its ReadShared before that CompAck, and a CompAck names the answered
 transaction of its ID. WriteBack and WriteClean send their two data beats
-after the request, and the data messages on the L1-to-L2 data link follow the
-order of the requests and snoop responses that announced them.
+after the request.
+
+On the L1-to-L2 data link, write-back data follows the order of the WriteBack
+and WriteClean requests that announced it, and snoop data the order of the
+SnpResps that announced it. The home tells the two apart by the message code.
+No write-back message starts while snoop data is owed, counting a SnpResp sent
+in the same cycle, so snoop data passes write-back data whose first beat has
+not been sent and waits at most for the second beat of one already started.
+The first beat of snoop data may go in the cycle of its SnpResp.
 
 Link activity
 ~~~~~~~~~~~~~

@@ -83,6 +83,7 @@ module mkl1_top
   // Pipeline and thread control
   logic outcome_valid;
   s2_outcome_t outcome;
+  logic outcome_misaligned;
   thread_mask_t thread_parked;
   thread_mask_t config_stop;
   thread_mask_t wake;
@@ -214,6 +215,7 @@ module mkl1_top
   logic rsv_write_valid;
   thread_id_t rsv_write_thread;
   line_addr_t rsv_write_line;
+  logic rsv_write_drain;
   thread_id_t rsv_query_thread;
   line_addr_t rsv_query_line;
   logic rsv_query_valid;
@@ -332,6 +334,7 @@ module mkl1_top
     .core_rsp_o               (core_rsp_o),
     .outcome_valid_o          (outcome_valid),
     .outcome_o                (outcome),
+    .outcome_misaligned_o     (outcome_misaligned),
     .wake_i                   (wake),
     .config_stop_i            (config_stop),
     .hold_query_set_o         (hold_query_set),
@@ -412,6 +415,7 @@ module mkl1_top
     .rsv_write_valid_o        (rsv_write_valid),
     .rsv_write_thread_o       (rsv_write_thread),
     .rsv_write_line_o         (rsv_write_line),
+    .rsv_write_drain_o        (rsv_write_drain),
     .rsv_query_thread_o       (rsv_query_thread),
     .rsv_query_line_o         (rsv_query_line),
     .rsv_query_valid_i        (rsv_query_valid),
@@ -475,6 +479,7 @@ module mkl1_top
     .rst_ni           (rst_n),
     .outcome_valid_i  (outcome_valid),
     .outcome_i        (outcome),
+    .misaligned_i     (outcome_misaligned),
     .wake_o           (wake),
     .thread_parked_o  (thread_parked),
     .drain_urgent_o   (drain_urgent),
@@ -604,6 +609,7 @@ module mkl1_top
     .rsv_write_valid_i   (rsv_write_valid),
     .rsv_write_thread_i  (rsv_write_thread),
     .rsv_write_line_i    (rsv_write_line),
+    .rsv_write_drain_i   (rsv_write_drain),
     .rsv_query_thread_i  (rsv_query_thread),
     .rsv_query_line_i    (rsv_query_line),
     .rsv_query_valid_o   (rsv_query_valid),
