@@ -116,6 +116,13 @@ module mkl1_pipe
     output logic         line_removed_valid_o,
     output line_ref_t    line_removed_o,
 
+    // Snoops before their data pass, and the threads that holds wait for
+    input logic                            snp_arrive_i,
+    input line_addr_t                      snp_arrive_line_i,
+    input logic         [SnoopEntries-1:0] snp_wait_valid_i,
+    input line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
+    input thread_mask_t                    hold_threads_i,
+
     // Atomics
     output logic       rsv_set_valid_o,
     output thread_id_t rsv_set_thread_o,
@@ -279,6 +286,11 @@ module mkl1_pipe
       .snp_data_valid_i  (snp_data_valid_i),
       .snp_data_i        (snp_data_i),
       .snp_data_ready_o  (snp_data_ready_o),
+      .snp_arrive_i      (snp_arrive_i),
+      .snp_arrive_line_i (snp_arrive_line_i),
+      .snp_wait_valid_i  (snp_wait_valid_i),
+      .snp_wait_line_i   (snp_wait_line_i),
+      .hold_threads_i    (hold_threads_i),
       .fill_valid_i      (fill_valid_i),
       .fill_i            (fill_i),
       .fill_ready_o      (fill_ready_o),

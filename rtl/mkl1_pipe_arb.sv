@@ -6,6 +6,7 @@ module mkl1_pipe_arb
 #(
     parameter int unsigned NumWays        = DefWays,
     parameter int unsigned LockSlots      = 8,
+    parameter int unsigned SnpSlots       = SnoopEntries + 3,
     parameter bit          EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
@@ -17,6 +18,7 @@ module mkl1_pipe_arb
     input  logic     core_group_i,
     input  logic     core_rmw_i,         // an AMO or SC
     input  set_idx_t core_set_i,
+    input  logic     core_held_i,        // a hold waits for the request's thread
     output logic     core_ready_o,
     output logic     core_accept_o,
     output logic     core_yield_o,       // the request taken replays and locks nothing
@@ -28,26 +30,34 @@ module mkl1_pipe_arb
     input  set_idx_t snp_data_set_i,
     input  way_idx_t snp_data_way_i,
     output logic     snp_data_ready_o,
-    input  logic     fill_valid_i,
-    input  logic     fill_with_data_i,
-    input  way_idx_t fill_way_i,
-    output logic     fill_ready_o,
-    input  logic     evict_valid_i,
-    input  set_idx_t evict_set_i,
-    input  way_idx_t evict_way_i,
-    input  logic     evict_hold_i,
-    output logic     evict_ready_o,
-    input  logic     own_valid_i,
-    input  set_idx_t own_set_i,
-    input  logic     own_hold_i,
-    output logic     own_ready_o,
-    input  logic     sweep_valid_i,
-    input  set_idx_t sweep_set_i,
-    input  logic     sweep_hold_i,
-    output logic     sweep_ready_o,
-    input  logic     pf_valid_i,
-    input  set_idx_t pf_set_i,
-    output logic     pf_ready_o,
+
+    // Snoops that have not yet reached their data pass
+    input logic snp_arrive_i,  // a snoop is transferred in this cycle
+    input logic snp_lookup_more_i,  // another lookup waits behind the one offered
+    input logic snp_lookup_s2_i,  // its data pass may be offered next cycle
+    input logic snp_waiting_i,  // any snoop waits, held lines included
+    input logic [SnpSlots-1:0] snp_set_valid_i,
+    input set_idx_t [SnpSlots-1:0] snp_set_i,
+    input logic fill_valid_i,
+    input logic fill_with_data_i,
+    input way_idx_t fill_way_i,
+    output logic fill_ready_o,
+    input logic evict_valid_i,
+    input set_idx_t evict_set_i,
+    input way_idx_t evict_way_i,
+    input logic evict_hold_i,
+    output logic evict_ready_o,
+    input logic own_valid_i,
+    input set_idx_t own_set_i,
+    input logic own_hold_i,
+    output logic own_ready_o,
+    input logic sweep_valid_i,
+    input set_idx_t sweep_set_i,
+    input logic sweep_hold_i,
+    output logic sweep_ready_o,
+    input logic pf_valid_i,
+    input set_idx_t pf_set_i,
+    output logic pf_ready_o,
 
     // Side requesters, in priority order
     input  logic      rmw_write_valid_i,
@@ -161,13 +171,32 @@ module mkl1_pipe_arb
   // A read half also needs room in the read-modify-write tracking.
   // Nor does it start on a set whose eviction read or snoop data pass waits
   // for the set's locks to clear, or a stream of them would keep it waiting.
+  // The same holds from a snoop's transfer to its data pass, because a
+  // lock of the snooped line taken then would still be held when the data
+  // pass is offered.
   logic drain_set_waited;
   logic scrub_set_waited;
+  logic core_set_snooped;
+  logic drain_set_snooped;
+  logic scrub_set_snooped;
+
+  always_comb begin
+    core_set_snooped  = 1'b0;
+    drain_set_snooped = 1'b0;
+    scrub_set_snooped = 1'b0;
+    for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
+      if (snp_set_valid_i[slot]) begin
+        core_set_snooped |= snp_set_i[slot] == core_set_i;
+        drain_set_snooped |= snp_set_i[slot] == drain_set_i;
+        scrub_set_snooped |= snp_set_i[slot] == scrub_set_i;
+      end
+    end
+  end
 
   assign drain_set_waited = (evict_valid_i && evict_set_i == drain_set_i)
-      || (snp_data_valid_i && snp_data_set_i == drain_set_i);
+      || (snp_data_valid_i && snp_data_set_i == drain_set_i) || drain_set_snooped;
   assign scrub_set_waited = (evict_valid_i && evict_set_i == scrub_set_i)
-      || (snp_data_valid_i && snp_data_set_i == scrub_set_i);
+      || (snp_data_valid_i && snp_data_set_i == scrub_set_i) || scrub_set_snooped;
 
   assign drain_blocked = drain_locked || drain_set_waited
       || (s1_remove_valid_i && s1_remove_set_i == drain_set_i)
@@ -239,9 +268,14 @@ module mkl1_pipe_arb
   // would lock that set in S1 and S2. The core only gets the slot in its
   // forced cycle or the cycle the read is offered, and a locking pass there
   // each time could keep the read out for good, so the pass replays instead.
+  // It also replays on the set of a snoop between its transfer and its data
+  // pass, since its locks or write half would still be held when that pass
+  // is offered. A thread that a hold waits for is let through there, or a
+  // snoop would take the held line from every SC woken or paired for it.
   assign core_yield_o = core_accept_o && core_rmw_i
       && ((evict_valid_i && core_set_i == evict_set_i)
-          || (snp_data_valid_i && core_set_i == snp_data_set_i));
+          || (snp_data_valid_i && core_set_i == snp_data_set_i)
+          || (core_set_snooped && !core_held_i));
 
   // MAIN SLOT
   // A core request taken with ready owns the slot. Otherwise the order is
@@ -263,10 +297,11 @@ module mkl1_pipe_arb
   localparam logic [1:0] WriteGrace = 2'd2;
 
   // The grace is dropped while a snoop data pass or an eviction read waits,
-  // since either may be waiting for this very lock.
+  // since either may be waiting for this very lock, and while any snoop
+  // waits, since a write half of a held line ends just as its hold does.
   logic write_urgent;
 
-  assign write_urgent = snp_data_valid_i || evict_valid_i;
+  assign write_urgent = snp_data_valid_i || evict_valid_i || snp_waiting_i;
   assign forced_write = rmw_write_valid_i
       && (rmw_write_wait_q == WriteGrace || (write_urgent && rmw_write_wait_q != '0));
   assign forced_drain = drain_eligible && drain_forced_i;
@@ -371,7 +406,12 @@ module mkl1_pipe_arb
   logic pf_due;
   logic pf_aged;
 
+  // A snoop is looked up in the cycle after its transfer, and its data pass
+  // in the cycle after its lookup leaves S2, so the core is held off for
+  // both cycles. A queue of lookups keeps the core off until the last one
+  // is issued.
   assign outranks_core = (snp_lookup_valid_i && !snp_lookup_ready_o)
+      || snp_arrive_i || snp_lookup_more_i || snp_lookup_s2_i
       || (snp_data_eligible && !snp_data_ready_o)
       || (rmw_write_valid_i && !rmw_write_go
           && (rmw_write_wait_q >= WriteGrace - 2'd1 || write_urgent))
@@ -478,6 +518,11 @@ module mkl1_pipe_arb
   `MKL1_ASSERT(ArbOneSideGrant, $onehot0({rmw_write_go, drain_go, scrub_go}))
   `MKL1_ASSERT(ArbCoreTakesSlot, core_ready_o && core_valid_i |-> main_op == MainCore)
   `MKL1_ASSERT(ArbCoreForcedTurn, low_run_q == 2'd3 && !ready_d |-> !rmw_core_room_i)
+  `MKL1_ASSERT(
+      ArbSnoopHoldsCore,
+      (snp_arrive_i || snp_lookup_more_i || snp_lookup_s2_i) && low_run_q != 2'd3 |-> !ready_d)
+  `MKL1_ASSERT(ArbSnoopedSetYields,
+               core_accept_o && core_rmw_i && core_set_snooped && !core_held_i |-> core_yield_o)
   `MKL1_ASSERT(ArbOneAgedTurn, !(sweep_turn_d && pf_turn_d))
   `MKL1_ASSERT(ArbPrefetchOnlyWhenOffered, pf_ready_o |-> pf_valid)
   `MKL1_ASSERT(

@@ -13,35 +13,40 @@ module mkl1_pipe_s0
     input logic rst_ni,
 
     // Requesters
-    input  logic        core_req_valid_i,
-    input  core_req_t   core_req_i,
-    output logic        core_req_ready_o,
-    input  logic        snp_lookup_valid_i,
-    input  snp_req_t    snp_lookup_i,
-    output logic        snp_lookup_ready_o,
-    input  logic        snp_data_valid_i,
-    input  snp_req_t    snp_data_i,
-    output logic        snp_data_ready_o,
-    input  logic        fill_valid_i,
-    input  fill_req_t   fill_i,
-    output logic        fill_ready_o,
-    input  logic        evict_valid_i,
-    input  evict_pass_t evict_i,
-    output logic        evict_ready_o,
-    input  logic        sb_own_valid_i,
-    input  sb_own_t     sb_own_i,
-    output logic        sb_own_ready_o,
-    input  logic        sweep_valid_i,
-    input  maint_req_t  sweep_i,
-    output logic        sweep_ready_o,
-    input  logic        pf_valid_i,
-    input  pf_req_t     pf_i,
-    output logic        pf_ready_o,
-    input  logic        sb_drain_valid_i,
+    input  logic                            core_req_valid_i,
+    input  core_req_t                       core_req_i,
+    output logic                            core_req_ready_o,
+    input  logic                            snp_lookup_valid_i,
+    input  snp_req_t                        snp_lookup_i,
+    output logic                            snp_lookup_ready_o,
+    input  logic                            snp_data_valid_i,
+    input  snp_req_t                        snp_data_i,
+    output logic                            snp_data_ready_o,
+    input  logic                            snp_arrive_i,        // transfer on the snoop link
+    input  line_addr_t                      snp_arrive_line_i,
+    input  logic         [SnoopEntries-1:0] snp_wait_valid_i,    // entries before their answer
+    input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
+    input  thread_mask_t                    hold_threads_i,      // threads a live hold waits for
+    input  logic                            fill_valid_i,
+    input  fill_req_t                       fill_i,
+    output logic                            fill_ready_o,
+    input  logic                            evict_valid_i,
+    input  evict_pass_t                     evict_i,
+    output logic                            evict_ready_o,
+    input  logic                            sb_own_valid_i,
+    input  sb_own_t                         sb_own_i,
+    output logic                            sb_own_ready_o,
+    input  logic                            sweep_valid_i,
+    input  maint_req_t                      sweep_i,
+    output logic                            sweep_ready_o,
+    input  logic                            pf_valid_i,
+    input  pf_req_t                         pf_i,
+    output logic                            pf_ready_o,
+    input  logic                            sb_drain_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sb_drain_t   sb_drain_i,          // data goes to the side unit
+    input  sb_drain_t                       sb_drain_i,          // data goes to the side unit
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        drain_go_o,
+    output logic                            drain_go_o,
 
     // Side unit
     input logic                     rmw_write_valid_i,
@@ -71,10 +76,10 @@ module mkl1_pipe_s0
     /* verilator lint_off UNUSEDSIGNAL */
     input  s2_outcome_t  outcome_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         outcome_doomed_i,   // a following replay, which stops nothing
+    input  logic         outcome_doomed_i,  // a following replay, which stops nothing
     input  thread_mask_t wake_i,
     output logic         accept_doomed_o,
-    output logic         s2_yield_o,       // the AMO or SC in S2 yielded to a read-out
+    output logic         s2_yield_o,        // the AMO or SC in S2 yielded to a read-out
 
     // Selected operations
     output pipe_op_t s0_op_o,
@@ -184,12 +189,66 @@ module mkl1_pipe_s0
   assign own_hold = s1_busy && set_of(sb_own_i.line, NumSets) == s1_op_i.set;
   assign sweep_hold = s1_busy && sweep_set == s1_op_i.set;
 
+  // SNOOPS BEFORE THEIR DATA PASS
+  // An entry that starts to wait has yet to be looked up, whether it is new
+  // or back from a fill install. Its lookup is issued once, so the entries
+  // that wait and have not been looked up are the queue of lookups.
+  localparam int unsigned SnpSlots = SnoopEntries + 3;
+
+  typedef logic [SnoopEntries-1:0] snp_mask_t;
+
+  snp_mask_t                snp_looked_q;
+  snp_mask_t                snp_looked_d;
+  snp_mask_t                snp_pending;
+  snp_mask_t                snp_offered;
+  logic                     snp_lookup_more;
+  logic                     snp_lookup_s2;
+  logic      [SnpSlots-1:0] snp_set_valid;
+  set_idx_t  [SnpSlots-1:0] snp_set;
+
+  always_comb begin
+    snp_offered = '0;
+    if (snp_lookup_valid_i) snp_offered[snp_lookup_i.entry] = 1'b1;
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      snp_pending[entry] = snp_wait_valid_i[entry] && !snp_looked_q[entry];
+      snp_looked_d[entry] = snp_wait_valid_i[entry]
+          && (snp_looked_q[entry] || (snp_lookup_ready_o && snp_offered[entry]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_looked_q <= '0;
+    end else begin
+      snp_looked_q <= snp_looked_d;
+    end
+  end
+
+  assign snp_lookup_more = |(snp_pending & ~snp_offered);
+  assign snp_lookup_s2   = s2_op_i.kind == MainSnpLookup;
+
+  // Sets of snoops from their transfer to their data pass: the transfer,
+  // the queued lookups, and the lookups in S1 and S2
+  always_comb begin
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      snp_set_valid[entry] = snp_pending[entry];
+      snp_set[entry] = set_of(snp_wait_line_i[entry], NumSets);
+    end
+    snp_set_valid[SnoopEntries] = snp_arrive_i;
+    snp_set[SnoopEntries] = set_of(snp_arrive_line_i, NumSets);
+    snp_set_valid[SnoopEntries+1] = s1_op_i.kind == MainSnpLookup;
+    snp_set[SnoopEntries+1] = s1_op_i.set;
+    snp_set_valid[SnoopEntries+2] = snp_lookup_s2;
+    snp_set[SnoopEntries+2] = s2_op_i.set;
+  end
+
   // ---------------------------------------------------------------------------
   // ARBITER
   // ---------------------------------------------------------------------------
   mkl1_pipe_arb #(
       .NumWays       (NumWays),
       .LockSlots     (ArbLocks),
+      .SnpSlots      (SnpSlots),
       .EnablePrefetch(EnablePrefetch)
   ) u_arb (
       .clk_i             (clk_i),
@@ -199,6 +258,7 @@ module mkl1_pipe_s0
       .core_group_i      (core_req_i.offset[3]),
       .core_rmw_i        (core_req_i.op inside {OpAmo, OpSc}),
       .core_set_i        (core_set),
+      .core_held_i       (hold_threads_i[core_req_i.thread]),
       .core_ready_o      (core_req_ready_o),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
@@ -208,6 +268,12 @@ module mkl1_pipe_s0
       .snp_data_set_i    (set_of(snp_data_i.line, NumSets)),
       .snp_data_way_i    (snp_data_i.way),
       .snp_data_ready_o  (snp_data_ready_o),
+      .snp_arrive_i      (snp_arrive_i),
+      .snp_lookup_more_i (snp_lookup_more),
+      .snp_lookup_s2_i   (snp_lookup_s2),
+      .snp_waiting_i     (|snp_wait_valid_i),
+      .snp_set_valid_i   (snp_set_valid),
+      .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid_i),
       .fill_with_data_i  (fill_i.with_data),
       .fill_way_i        (fill_i.way),
@@ -399,6 +465,36 @@ module mkl1_pipe_s0
         snp_data_wait_q <= snp_data_wait_q + 3'd1;
       end
     end
+  end
+
+  // LOOKUP WAITS
+  // A snoop waits for its lookup from the cycle after its transfer, behind
+  // older lookups and the core's forced slot only, and a lookup issued by
+  // the third cycle after that answers a clean line within 8 cycles.
+  localparam int unsigned SnpLookupWaitLimit = 3;
+
+  logic [1:0] snp_lookup_age_q[SnoopEntries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        snp_lookup_age_q[entry] <= '0;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        if (!snp_pending[entry] || snp_looked_d[entry]) begin
+          snp_lookup_age_q[entry] <= '0;
+        end else if (snp_lookup_age_q[entry] != '1) begin
+          snp_lookup_age_q[entry] <= snp_lookup_age_q[entry] + 2'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < SnoopEntries; entry++) begin : gen_lookup_wait
+    `MKL1_ASSERT(PipeSnpLookupBounded,
+                 snp_pending[entry] |-> 32'(snp_lookup_age_q[entry]) < SnpLookupWaitLimit
+                 || snp_looked_d[entry])
   end
 
   `MKL1_ASSERT(PipeEvictWaitBounded, evict_counted |-> 32'(evict_wait_q) < EvictWaitLimit)

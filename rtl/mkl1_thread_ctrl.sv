@@ -40,12 +40,13 @@ module mkl1_thread_ctrl
     output thread_mask_t quiesced_o,
 
     // Holds
-    input  set_idx_t                       hold_query_set_i,
-    output way_mask_t                      hold_query_ways_o,
-    output hold_entry_t [ HoldEntries-1:0] hold_o,
-    output logic                           hold_expired_o,
-    input  logic        [SnoopEntries-1:0] snp_wait_valid_i,
-    input  line_addr_t  [SnoopEntries-1:0] snp_wait_line_i
+    input  set_idx_t                        hold_query_set_i,
+    output way_mask_t                       hold_query_ways_o,
+    output hold_entry_t  [ HoldEntries-1:0] hold_o,
+    output logic                            hold_expired_o,
+    output thread_mask_t                    hold_threads_o,     // threads a live hold waits for
+    input  logic         [SnoopEntries-1:0] snp_wait_valid_i,
+    input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
 
   `include "mkl1_assert.svh"
@@ -470,6 +471,13 @@ module mkl1_thread_ctrl
   end
 
   assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
+
+  always_comb begin
+    hold_threads_o = lr_valid_q;
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      if (fill_valid_q[f]) hold_threads_o |= fill_pending_q[f];
+    end
+  end
 
   // A small build reads only the low thread bits.
   // verilator lint_off UNUSEDSIGNAL

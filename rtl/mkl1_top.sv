@@ -194,6 +194,7 @@ module mkl1_top
   line_data_t snp_line_data;
   line_poison_t snp_line_poison;
   logic [SnoopEntries-1:0] snp_wait_valid;
+  thread_mask_t hold_threads;
   line_addr_t [SnoopEntries-1:0] snp_wait_line;
   logic links_active;
 
@@ -397,6 +398,11 @@ module mkl1_top
     .snp_data_valid_i         (snp_data_valid),
     .snp_data_i               (snp_data),
     .snp_data_ready_o         (snp_data_ready),
+    .snp_arrive_i             (l2_snp_valid_i),
+    .snp_arrive_line_i        (l2_snp_i.line),
+    .snp_wait_valid_i         (snp_wait_valid),
+    .snp_wait_line_i          (snp_wait_line),
+    .hold_threads_i           (hold_threads),
     .snp_result_valid_o       (snp_result_valid),
     .snp_result_o             (snp_result),
     .snp_line_data_o          (snp_line_data),
@@ -492,6 +498,7 @@ module mkl1_top
     .hold_query_ways_o(hold_query_ways),
     .hold_o           (hold_table),
     .hold_expired_o   (hold_expired),
+    .hold_threads_o   (hold_threads),
     .snp_wait_valid_i (snp_wait_valid),
     .snp_wait_line_i  (snp_wait_line)
   );
