@@ -60,6 +60,7 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
+  localparam int unsigned SnoopedHoldCycles = 12;  // an LR hold whose line a snoop waits for
   // One fill install is in the pipeline at a time, and the next one issues
   // only after its S2, so fill passes are at least this many cycles apart.
   localparam int unsigned FillPassSpacing = 3;

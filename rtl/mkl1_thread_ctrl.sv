@@ -390,6 +390,7 @@ module mkl1_thread_ctrl
   logic         lr_start;
   logic         lr_snoop_waits;
   logic         sc_done;
+  thread_mask_t lr_snooped;
 
   assign sc_done  = completion && (outcome_i.op == OpSc);
   assign lr_start = completion && (outcome_i.op == OpLr);
@@ -404,8 +405,9 @@ module mkl1_thread_ctrl
     lr_expire  = '0;
     lr_valid_d = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      lr_in_s2[t]  = outcome_valid_i && (outcome_i.op == OpLr) && completer[t];
-      lr_expire[t] = lr_valid_q[t] && (32'(lr_age_q[t]) == HoldCycles - 1);
+      lr_in_s2[t] = outcome_valid_i && (outcome_i.op == OpLr) && completer[t];
+      lr_expire[t] = lr_valid_q[t] && (32'(lr_age_q[t]) == HoldCycles - 1
+          || (lr_snooped[t] && 32'(lr_age_q[t]) >= SnoopedHoldCycles - 1));
       if (lr_in_s2[t]) begin
         lr_valid_d[t] = 1'b0;
         if (lr_start && !lr_snoop_waits) begin
@@ -413,6 +415,19 @@ module mkl1_thread_ctrl
         end
       end else begin
         lr_valid_d[t] = lr_valid_q[t] && !lr_expire[t] && !(sc_done && completer[t]);
+      end
+    end
+  end
+
+  // A snoop waiting on the line cuts its LR hold to SnoopedHoldCycles, so
+  // that the write half of its SC and the data passes that the end of the
+  // hold lets go still fit in the snoop's time. Fill holds are not cut,
+  // since an SC woken by its upgrade needs the whole hold.
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      lr_snooped[t] = 1'b0;
+      for (int unsigned s = 0; s < SnoopEntries; s++) begin
+        lr_snooped[t] |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == lr_line_q[t]);
       end
     end
   end
@@ -519,6 +534,11 @@ module mkl1_thread_ctrl
 
   for (genvar t = 0; t < NumThreads; t++) begin : gen_lr_rules
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
+    `MKL1_ASSERT(
+        LrSnoopedHoldCut,
+        lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
+    `MKL1_COVER(LrHoldCutBySnoop,
+                lr_valid_q[t] && lr_snooped[t] && lr_expire[t] && 32'(lr_age_q[t]) < HoldCycles - 1)
   end
 
 endmodule
