@@ -3,6 +3,7 @@ module mkl1_formal_arb
   import mkl1_pkg::*;
 #(
     parameter int unsigned LockSlots = 3,
+    parameter int unsigned SnpSlots  = 2,
     parameter bit          AgedTurns = 1'b1,  // sweeps and hardware prefetches may ask
     parameter bit          Loop      = 1'b0   // holds and AMO locks follow the grants
 ) (
@@ -13,6 +14,7 @@ module mkl1_formal_arb
     input logic     core_group_i,
     input logic     core_rmw_i,
     input set_idx_t core_set_i,
+    input logic     core_held_i,
     input set_idx_t own_set_i,
     input set_idx_t sweep_set_i,
     input set_idx_t pf_set_i,
@@ -20,6 +22,12 @@ module mkl1_formal_arb
 
     input logic     snp_lookup_valid_i,
     input logic     snp_data_valid_i,
+    input logic     snp_arrive_i,
+    input logic     snp_lookup_more_i,
+    input logic     snp_lookup_s2_i,
+    input logic     snp_waiting_i,
+    input logic     [SnpSlots-1:0] snp_set_valid_i,
+    input set_idx_t [SnpSlots-1:0] snp_set_i,
     input set_idx_t snp_data_set_i,
     input way_idx_t snp_data_way_i,
     input logic     fill_valid_i,
@@ -134,6 +142,7 @@ module mkl1_formal_arb
 
   mkl1_pipe_arb #(
       .LockSlots     (LockSlots),
+      .SnpSlots      (SnpSlots),
       .EnablePrefetch(1'b1)
   ) u_arb (
       .clk_i             (clk_i),
@@ -143,6 +152,7 @@ module mkl1_formal_arb
       .core_group_i      (core_group_i),
       .core_rmw_i        (core_rmw_i),
       .core_set_i        (core_set_i),
+      .core_held_i       (core_held_i),
       .core_ready_o      (core_ready),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
@@ -152,6 +162,12 @@ module mkl1_formal_arb
       .snp_data_set_i    (snp_data_set_i),
       .snp_data_way_i    (snp_data_way_i),
       .snp_data_ready_o  (snp_data_ready),
+      .snp_arrive_i      (snp_arrive_i),
+      .snp_lookup_more_i (snp_lookup_more_i),
+      .snp_lookup_s2_i   (snp_lookup_s2_i),
+      .snp_waiting_i     (snp_waiting_i),
+      .snp_set_valid_i   (snp_set_valid_i),
+      .snp_set_i         (snp_set_i),
       .fill_valid_i      (fill_valid_i),
       .fill_with_data_i  (fill_with_data_i),
       .fill_way_i        (fill_way_i),
@@ -389,6 +405,22 @@ module mkl1_formal_arb
     end
   end
 
+  // SNOOP HOLD-OFF
+  // Ready that follows a snoop's transfer, a queued lookup or a lookup in S2
+  // is low unless it is the core's forced slot.
+  logic snoop_hold_q;
+  logic forced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_hold_q <= 1'b0;
+      forced_q     <= 1'b0;
+    end else begin
+      snoop_hold_q <= snp_arrive_i || snp_lookup_more_i || snp_lookup_s2_i;
+      forced_q     <= u_arb.low_run_q == 2'd3;
+    end
+  end
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -406,6 +438,13 @@ module mkl1_formal_arb
       assert (32'(debt_q) <= LowLimit);
       assert (32'(sweep_late_q) <= SweepLate);
       assert (32'(pf_late_q) <= PrefetchLate);
+      if (snoop_hold_q && !forced_q) assert (!core_ready);
+      // An AMO or SC on a snooped set locks nothing unless a hold waits for it
+      if (core_accept && core_rmw_i && !core_held_i) begin
+        for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
+          if (snp_set_valid_i[slot] && snp_set_i[slot] == core_set_i) assert (core_yield);
+        end
+      end
       // A deferred turn is not lost while its requester still asks
       if (sweep_kept_q && sweep_valid_i && !sweep_ready) assert (sweep_due);
       if (pf_kept_q && pf_valid_i && !pf_ready) assert (pf_due);

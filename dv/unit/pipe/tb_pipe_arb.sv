@@ -4,6 +4,7 @@ module tb_pipe_arb;
 
   localparam int unsigned Ways = 8;
   localparam int unsigned Locks = 4;
+  localparam int unsigned SnpSlots = 3;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned PrefetchWait = 2;  // cycles a candidate waits before it takes a core slot
   localparam int unsigned PrefetchRound = PrefetchWait + 1;
@@ -15,6 +16,7 @@ module tb_pipe_arb;
 
   // STIMULUS
   logic core_valid, core_reads, core_group, core_rmw;
+  logic core_held;  // a hold waits for the request's thread
   set_idx_t core_set, own_set, sweep_set, pf_set;
   logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
   logic sweep_valid;
@@ -44,6 +46,10 @@ module tb_pipe_arb;
   way_idx_t [Locks-1:0] lock_way;
   word_idx_t [Locks-1:0] lock_word;
   logic [Locks-1:0] lock_valid_rand;
+  // Snoops before their data pass
+  logic snp_arrive, snp_lookup_more, snp_lookup_s2, snp_lookup_s2_rand, snp_waiting;
+  logic [SnpSlots-1:0] snp_set_valid;
+  set_idx_t [SnpSlots-1:0] snp_set;
   logic [Locks-1:0] lock_any_way_rand;
   set_idx_t [Locks-1:0] lock_set_rand;
 
@@ -54,6 +60,7 @@ module tb_pipe_arb;
   logic loop_mode = 1'b0;
   logic s1_pass_q = 1'b0, s2_pass_q = 1'b0;
   logic s1_rmw_q = 1'b0, s2_rmw_q = 1'b0;
+  logic s1_lookup_q = 1'b0, s2_lookup_q = 1'b0;
   logic evict_taken_q = 1'b0, snp_data_taken_q = 1'b0;  // grants at the last edge
   set_idx_t s1_set_q, s2_set_q, other_set;
 
@@ -64,7 +71,9 @@ module tb_pipe_arb;
     evict_hold = evict_hold_rand;
     own_hold = own_hold_rand;
     sweep_hold = sweep_hold_rand;
+    snp_lookup_s2 = snp_lookup_s2_rand;
     if (loop_mode) begin
+      snp_lookup_s2 = s2_lookup_q;
       lock_valid[0] = s1_rmw_q;
       lock_any_way[0] = 1'b1;
       lock_set[0] = s1_set_q;
@@ -97,6 +106,8 @@ module tb_pipe_arb;
     s2_pass_q <= s1_pass_q;
     s2_set_q  <= s1_set_q;
     s2_rmw_q  <= s1_rmw_q;
+    s1_lookup_q <= main_op == MainSnpLookup;
+    s2_lookup_q <= s1_lookup_q;
   end
 
   // DUT OUTPUTS
@@ -110,7 +121,8 @@ module tb_pipe_arb;
 
   mkl1_pipe_arb #(
       .NumWays  (Ways),
-      .LockSlots(Locks)
+      .LockSlots(Locks),
+      .SnpSlots (SnpSlots)
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -119,6 +131,7 @@ module tb_pipe_arb;
       .core_group_i      (core_group),
       .core_rmw_i        (core_rmw),
       .core_set_i        (core_set),
+      .core_held_i       (core_held),
       .core_ready_o      (core_ready),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
@@ -128,6 +141,12 @@ module tb_pipe_arb;
       .snp_data_set_i    (snp_data_set),
       .snp_data_way_i    (snp_data_way),
       .snp_data_ready_o  (snp_data_ready),
+      .snp_arrive_i      (snp_arrive),
+      .snp_lookup_more_i (snp_lookup_more),
+      .snp_lookup_s2_i   (snp_lookup_s2),
+      .snp_waiting_i     (snp_waiting),
+      .snp_set_valid_i   (snp_set_valid),
+      .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid),
       .fill_with_data_i  (fill_with_data),
       .fill_way_i        (fill_way),
@@ -213,8 +232,17 @@ module tb_pipe_arb;
     return 1'b0;
   endfunction
 
+  // Sets of snoops between their transfer and their data pass
+  function automatic logic set_snooped(set_idx_t set);
+    for (int slot = 0; slot < SnpSlots; slot++) begin
+      if (snp_set_valid[slot] && snp_set[slot] == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic set_waited(set_idx_t set);
-    return (evict_valid && evict_set == set) || (snp_data_valid && snp_data_set == set);
+    return (evict_valid && evict_set == set) || (snp_data_valid && snp_data_set == set)
+        || set_snooped(set);
   endfunction
 
   function automatic logic set_removing(set_idx_t set);
@@ -245,7 +273,7 @@ module tb_pipe_arb;
   logic write_urgent, write_forced;
 
   always_comb begin
-    write_urgent = snp_data_valid || evict_valid;
+    write_urgent = snp_data_valid || evict_valid || snp_waiting;
     write_forced = write_valid && (model_write_wait >= 2 || (write_urgent && model_write_wait >= 1));
     drain_ok = drain_valid && !word_locked(drain_set, drain_word) && !set_removing(drain_set) &&
         (drain_full || room) && !set_waited(drain_set);
@@ -258,7 +286,8 @@ module tb_pipe_arb;
     sweep_ok = sweep_valid && !sweep_hold && !(evict_valid && sweep_set == evict_set);
     pf_ok = pf_valid && !(evict_valid && pf_set == evict_set);
     exp_yield = model_ready && core_valid && core_rmw
-        && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set));
+        && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set)
+            || (set_snooped(core_set) && !core_held));
 
     // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
@@ -306,6 +335,7 @@ module tb_pipe_arb;
   logic exp_outranks;
   always_comb begin
     exp_outranks = (snp_lookup_valid && exp_main != MainSnpLookup)
+        || snp_arrive || snp_lookup_more || snp_lookup_s2
         || (snp_data_ok && exp_main != MainSnpData)
         || (write_valid && exp_side != SideRmwWrite && (model_write_wait >= 1 || write_urgent))
         || (drain_ok && drain_forced && !(exp_side inside {SideDrainWrite, SideDrainRead}))
@@ -390,6 +420,7 @@ module tb_pipe_arb;
   int rate_own = 0, rate_sweep = 0, rate_write = 0, rate_drain = 0, rate_scrub = 0;
   int rate_forced = 0, rate_lock = 0, rate_remove = 0, rate_hold = 0, rate_pf = 0;
   int rate_room_low = 0;
+  int rate_queue = 0;  // another lookup waits behind the one offered
   int rate_core_rmw = 10;
   int rate_same_set = 0;  // requests drawn on set 0 rather than at random
   int room_low_run = 0;
@@ -403,9 +434,12 @@ module tb_pipe_arb;
       {core_valid, snp_lookup_valid, snp_data_valid, fill_valid, evict_valid, own_valid} <= '0;
       {sweep_valid, write_valid, drain_valid, scrub_valid, pf_valid} <= '0;
       {evict_hold_rand, own_hold_rand, sweep_hold_rand} <= '0;
+      {snp_arrive, snp_lookup_more, snp_lookup_s2_rand, snp_waiting} <= '0;
+      snp_set_valid <= '0;
       lock_valid_rand <= '0;
       core_room <= 1'b1;
       core_rmw <= 1'b0;
+      core_held <= 1'b0;
     end else begin
       other_set <= $urandom % 4;
       if (core_accept || !core_valid) begin
@@ -413,9 +447,18 @@ module tb_pipe_arb;
         core_reads <= chance(60);
         core_group <= $urandom;
         core_rmw <= chance(rate_core_rmw);
+        core_held <= chance(20);
         core_set <= chance(rate_same_set) ? 0 : $urandom % 4;
       end
       if (snp_lookup_ready || !snp_lookup_valid) snp_lookup_valid <= chance(rate_snoop);
+      snp_arrive <= chance(rate_snoop / 2);
+      snp_lookup_more <= chance(rate_queue > 0 ? rate_queue : rate_snoop / 4);
+      snp_lookup_s2_rand <= chance(rate_snoop / 2);
+      snp_waiting <= chance(rate_snoop);
+      for (int slot = 0; slot < SnpSlots; slot++) begin
+        snp_set_valid[slot] <= chance(rate_snoop / 3);
+        snp_set[slot] <= chance(rate_same_set) ? 0 : $urandom % 4;
+      end
       if (snp_data_taken_q || !snp_data_valid) begin
         snp_data_valid <= chance(rate_snp_data);
         snp_data_set   <= chance(rate_same_set) ? 0 : $urandom % 4;
@@ -644,6 +687,19 @@ module tb_pipe_arb;
     repeat (2000) @(posedge clk);
     $display("sparse snoops: longest snoop wait %0d", snoop_wait_max);
     check(snoop_wait_max <= 1, "snoop lookup waited more than one cycle");
+
+    // A queue of lookups: the core is held off until the last is issued,
+    // and still gets its forced slot
+    set_rates(100, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    rate_queue = 100;
+    clear_stats();
+    repeat (2000) @(posedge clk);
+    $display("queued lookups: core %0d of 2000, longest low run %0d, longest snoop wait %0d",
+             core_slots, low_run_max, snoop_wait_max);
+    check(low_run_max == 3, "queued lookups did not hold the core off");
+    check(core_slots >= 500, "core below one slot in four behind queued lookups");
+    check(snoop_wait_max <= 1, "queued snoop lookup waited more than one cycle");
+    rate_queue = 0;
 
     // Everything at once, with locks, removals, forced drains and lookups
     // held behind a pass on their set

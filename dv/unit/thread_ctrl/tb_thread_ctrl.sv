@@ -5,6 +5,7 @@ module tb_thread_ctrl;
   localparam int unsigned NumThreads = 8;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned HoldLength = 16;  // cycles a hold is visible at most
+  localparam int unsigned SnoopedHoldLength = 12;  // an LR hold whose line a snoop waits for
   localparam int unsigned WakeWindow = 2;  // wake events this many cycles before a park count
 
   // ---------------------------------------------------------------------------
@@ -32,6 +33,7 @@ module tb_thread_ctrl;
   hold_entry_t [HoldEntries-1:0] holds;
   logic hold_expired;
   logic [SnoopEntries-1:0] snp_valid;
+  thread_mask_t hold_threads;
   line_addr_t [SnoopEntries-1:0] snp_line;
 
   mkl1_thread_ctrl #(
@@ -58,6 +60,7 @@ module tb_thread_ctrl;
       .hold_query_ways_o(query_ways),
       .hold_o(holds),
       .hold_expired_o(hold_expired),
+      .hold_threads_o(hold_threads),
       .snp_wait_valid_i(snp_valid),
       .snp_wait_line_i(snp_line)
   );
@@ -451,6 +454,22 @@ module tb_thread_ctrl;
     clear_pulses();
     expect_eq("no LR hold under a waiting snoop", 64'(holds_on(c)), 0);
     snp_valid[2] = 1'b0;
+    step();
+
+    // A snoop that comes to an LR hold cuts it to twelve cycles
+    drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
+    step();
+    clear_pulses();
+    snp_valid[2] = 1'b1;
+    snp_line[2]  = c;
+    expect_eq("LR hold before the snoop", 64'(holds_on(c)), 1);
+    repeat (SnoopedHoldLength - 1) begin
+      step();
+      expect_eq("LR hold under the snoop", 64'(holds_on(c)), 1);
+    end
+    step();
+    expect_eq("LR hold cut by the snoop", 64'(holds_on(c)), 0);
+    snp_valid[2] = 1'b0;
 
     // LR hold ends at the thread's SC, not at another thread's
     drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
@@ -627,7 +646,7 @@ module tb_thread_ctrl;
   // ---------------------------------------------------------------------------
   // A model of the hold rules as specified: fill holds wait for the threads
   // the fill names, LR holds for the thread's SC, and every hold ends after
-  // 16 cycles. Fill completions come at least FillPassSpacing cycles apart.
+  // 16 cycles, an LR hold after 12 while a snoop waits for its line. Fill completions come at least FillPassSpacing cycles apart.
   // Threads are never parked here, so no fill wakes one.
   typedef struct {
     line_addr_t line;
@@ -659,6 +678,13 @@ module tb_thread_ctrl;
       now = int'(cycle);
 
       // Registered outputs of the last cycle
+      begin
+        thread_mask_t waited;
+        waited = '0;
+        foreach (fill_model[e]) waited |= fill_model[e].pending;
+        for (int t = 0; t < int'(NumThreads); t++) if (lr_model_valid[t]) waited[t] = 1'b1;
+        expect_eq("threads that holds wait for", 64'(hold_threads), 64'(waited));
+      end
       for (int k = 0; k < 10; k++) begin
         bit held;
         held = 0;
@@ -717,8 +743,13 @@ module tb_thread_ctrl;
         else fill_model[e].age++;
       end
       for (int t = 0; t < int'(NumThreads); t++) begin
+        bit snooped;
         if (!lr_model_valid[t]) continue;
-        if (lr_model_age[t] == int'(HoldLength) - 1) begin
+        snooped = 0;
+        for (int s = 0; s < int'(SnoopEntries); s++)
+        if (snp_valid[s] && snp_line[s] == lr_model_line[t]) snooped = 1;
+        if (lr_model_age[t] == int'(HoldLength) - 1
+            || (snooped && lr_model_age[t] >= int'(SnoopedHoldLength) - 1)) begin
           expiry = 1;
           lr_model_valid[t] = 0;
         end else if (outcome_valid && int'(outcome.thread) == t
