@@ -192,7 +192,9 @@ module mkl1_pipe_s0
   // SNOOPS BEFORE THEIR DATA PASS
   // An entry that starts to wait has yet to be looked up, whether it is new
   // or back from a fill install. Its lookup is issued once, so the entries
-  // that wait and have not been looked up are the queue of lookups.
+  // that wait and have not been looked up are the queue of lookups. Those
+  // looked up and without a data pass yet wait for their hold or their data
+  // pass, or are answered from their lookup soon.
   localparam int unsigned SnpSlots = SnoopEntries + 3;
 
   typedef logic [SnoopEntries-1:0] snp_mask_t;
@@ -200,6 +202,8 @@ module mkl1_pipe_s0
   snp_mask_t                snp_looked_q;
   snp_mask_t                snp_looked_d;
   snp_mask_t                snp_pending;
+  snp_mask_t                snp_data_fired_q;
+  snp_mask_t                snp_data_fired_d;
   snp_mask_t                snp_offered;
   logic                     snp_lookup_more;
   logic                     snp_lookup_s2;
@@ -213,14 +217,18 @@ module mkl1_pipe_s0
       snp_pending[entry] = snp_wait_valid_i[entry] && !snp_looked_q[entry];
       snp_looked_d[entry] = snp_wait_valid_i[entry]
           && (snp_looked_q[entry] || (snp_lookup_ready_o && snp_offered[entry]));
+      snp_data_fired_d[entry] = snp_wait_valid_i[entry] && (snp_data_fired_q[entry]
+          || (snp_data_ready_o && snp_data_i.entry == SnoopIdxWidth'(entry)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_looked_q <= '0;
+      snp_looked_q     <= '0;
+      snp_data_fired_q <= '0;
     end else begin
-      snp_looked_q <= snp_looked_d;
+      snp_looked_q     <= snp_looked_d;
+      snp_data_fired_q <= snp_data_fired_d;
     end
   end
 
@@ -228,10 +236,10 @@ module mkl1_pipe_s0
   assign snp_lookup_s2   = s2_op_i.kind == MainSnpLookup;
 
   // Sets of snoops from their transfer to their data pass: the transfer,
-  // the queued lookups, and the lookups in S1 and S2
+  // the waiting entries, and the lookups in S1 and S2
   always_comb begin
     for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
-      snp_set_valid[entry] = snp_pending[entry];
+      snp_set_valid[entry] = snp_wait_valid_i[entry] && !snp_data_fired_q[entry];
       snp_set[entry] = set_of(snp_wait_line_i[entry], NumSets);
     end
     snp_set_valid[SnoopEntries] = snp_arrive_i;
