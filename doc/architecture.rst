@@ -642,8 +642,9 @@ Write-back buffers
 ~~~~~~~~~~~~~~~~~~
 
 A dirty victim, and a dirty line that a sweep, maintenance or CBO operation
-writes back, is granted one of the four write-back buffers. An eviction read
-then moves the line into it. The buffer sends its WriteBack or WriteClean in
+writes back, is granted one of the four write-back buffers. A line of a way
+disable's sweep is granted a free buffer ahead of a waiting victim, and the
+other sources take turns. An eviction read then moves the line into it. The buffer sends its WriteBack or WriteClean in
 the cycle the eviction read delivers the data, or later once it has a request
 credit and its turn, since write-backs and MSHR requests take turns on the
 request link. The two data beats follow from the buffer.
@@ -655,7 +656,9 @@ buffer ends in the first cycle in which it is acknowledged, its data has left
 and no snoop reads it. WriteClean buffers end one a cycle, each with its
 acknowledgement to the line state. With a 30-cycle L2 a buffer turns round in
 36 cycles, so the 64 dirty lines of a way are written back in about 570 cycles
-(``make way-disable``).
+(``make way-disable``). The 16 turns of each buffer take 576 of the 600 cycles
+that the requirement allows, so a victim granted a buffer during a disable
+would add a whole turn to it. Victims therefore wait for the sweep.
 
 Atomics
 -------

@@ -929,10 +929,11 @@ Bit 0 clears once no valid or reserved line is left in the way, and the way's
 bit in [15:8] is set in the same cycle. Write-backs of the way may still wait
 for their WbAck then. With a 30-cycle L2, a disable of a way whose every line
 is dirty must end within 600 cycles, while the threads keep at least 70% of the
-access rate they had before it. The design meets this when the threads'
-accesses meanwhile hit or evict only clean lines. A workload whose own dirty
-victims compete with the disable for the write-back buffers misses it, as
-Marikina-L1D known issues lists.
+access rate they had before it, also when every other line is dirty and the
+threads refetch the lines that the sweep removes. The sweep's write-backs go
+ahead of the threads' dirty victims for the write-back buffers, so while a
+disable runs, a miss whose victim is dirty can wait until the sweep's last
+WriteBack before its request leaves.
 
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in

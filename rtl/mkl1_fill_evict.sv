@@ -483,8 +483,14 @@ module mkl1_fill_evict
     end
   end
 
-  assign evict_req_ready_o = free_found && !(sweep_evict_req_valid_i && sweep_turn_q);
-  assign sweep_evict_req_ready_o = free_found && !(evict_req_valid_i && !sweep_turn_q);
+  // A way sweep's line goes ahead of a victim for every buffer. The disable
+  // then ends after the sweep's own write-backs, and the victims of the lines
+  // that the threads refetch meanwhile wait for it. Other sources take turns.
+  logic sweep_first;
+  assign sweep_first = sweep_evict_req_valid_i
+                       && (sweep_turn_q || sweep_evict_req_i.src == EvictSweep);
+  assign evict_req_ready_o = free_found && !sweep_first;
+  assign sweep_evict_req_ready_o = free_found && !(evict_req_valid_i && !sweep_first);
   assign grant_victim = evict_req_valid_i && evict_req_ready_o;
   assign grant_sweep = sweep_evict_req_valid_i && sweep_evict_req_ready_o;
   assign grant_req = grant_sweep ? sweep_evict_req_i : evict_req_i;
