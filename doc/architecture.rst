@@ -887,6 +887,24 @@ way completes, and the sweep comes back for it. The disable is done when no
 valid or reserved line is left in the way, so its last write-backs may still
 wait for their WbAck then. The last enabled way cannot be disabled.
 
+A line that the threads use is swept last. The walker passes over a set whose
+line in the way is the most recent of its set in the PLRU tree, or has been hit
+since the disable began, and comes back to the sets it passed over in a second
+lap after the last set. A thread that refetches a swept line into another way
+waits for a buffer for its dirty victim until the sweep has taken its last
+buffer (see Write-back buffers), so we keep that wait at the end of the
+disable. The limits are:
+
+- At most 16 sets (a quarter of them) are passed over in a disable, and the
+  walker's second lap visits only them.
+- A set passed over costs the walker two cycles, and the second lap one more
+  for each set it visits. While fewer than two lines are queued for buffers,
+  the walker rather than the buffers sets the pace, so at most 8 of the 16 are
+  passed over then. A disable of a fully dirty way is paced by the buffers
+  after its first lines and is delayed by at most 16 cycles.
+- Only the first walk passes sets over. A walk again for a reserved or skipped
+  line takes every line as it comes.
+
 A way retirement from the error unit starts the same disable. Like a register
 command, it is refused while the controller is busy, for a way that is already
 disabled, and for the last enabled way.

@@ -1625,6 +1625,10 @@ point                                unit         condition
 ``L2ActiveFirst``                    L2 links     ``l2_active_i`` high while ``l1_active_o`` is low
 ``LinkUpRequestWaits``               L2 links     the links come up with a request waiting
 ``SweepMeetsReservedWay``            reconfig     the disable sweep reads an entry reserved for a fill
+``SweepPassesOverUsedLine``          reconfig     the disable sweep passes over a line in use, to sweep it
+                                                  in its second lap
+``SweepPassesOverEarly``             reconfig     it does so while fewer than two lines wait for buffers
+``SweepSecondLapIssues``             reconfig     the second lap issues a pass
 ``RetireRefused``                    reconfig     a way retirement is refused
 ``RetireRefusedBusy``                reconfig     refused while a disable or maintenance is busy
 ``RetireRefusedWayOff``              reconfig     refused because its way is disabled

@@ -50,6 +50,13 @@ module mkl1_reconfig
     input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
     output owed_read_t [MaintEvictDepth-1:0] owed_o,  // queued eviction reads
 
+    // Ways used by the pipeline
+    input logic touch_valid_i,
+    input set_idx_t touch_set_i,
+    input way_idx_t touch_way_i,
+    output way_idx_t sweep_way_o,
+    input logic sweep_way_recent_i,  // the way is the most recent of the state read's set
+
     // Clean and invalidate by address from the core
     input logic cbo_valid_i,
     input thread_id_t cbo_thread_i,
@@ -64,6 +71,9 @@ module mkl1_reconfig
   localparam int unsigned EvictFifoDepth = MaintEvictDepth;
   localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
   localparam int unsigned WalkEvictCntWidth = 6;
+  localparam int unsigned DeferLimit = (NumSets >= 4) ? NumSets / 4 : 1;
+  localparam int unsigned DeferCntWidth = $clog2(DeferLimit + 1);
+  localparam int unsigned EarlyDeferLimit = (DeferLimit >= 2) ? DeferLimit / 2 : 1;
   localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
   localparam thread_mask_t BuildThreads = thread_mask_t'((1 << NumThreads) - 1);
   // Tags of write-back requests: the top bit marks the walker, else a thread
@@ -227,13 +237,35 @@ module mkl1_reconfig
   logic walk_drained;
   logic walk_restart;
 
+  // A way sweep passes over up to DeferLimit sets whose line is the most
+  // recent of its set or has been used since the disable began, and sweeps
+  // them in a second lap after the last set. A line in use is then removed
+  // late, so the threads that refetch it and wait for a write-back buffer for
+  // their victims do so at the end of the disable rather than through it. A
+  // set passed over costs the walker two cycles, which delays the disable
+  // only while fewer than two lines are queued for buffers, so at most
+  // EarlyDeferLimit sets are passed over then.
+  logic [NumSets-1:0] used_q;
+  logic [NumSets-1:0] deferred_q;
+  logic [DeferCntWidth-1:0] defer_count_q;
+  logic [DeferCntWidth-1:0] early_count_q;
+  logic defer_early;
+  logic defer_open_q;  // first walk of a disable
+  logic lap_q;  // second lap over the deferred sets
+  logic walk_defer;
+  logic [NumSets-1:0] deferred_rest;
+  logic deferred_any;
+  logic [SetBits-1:0] deferred_first;
+
   assign walk_active = (op_q != OpIdle) && !walk_end_q;
   assign state_read_set_o = set_idx_t'(walk_set_q);
+  assign sweep_way_o = op_req_q.way;
 
   // The state read is registered, which keeps the walker's choice off the
   // pipeline's same-cycle state bypass. A set is used one cycle after it is
   // presented.
   line_state_t [MaxWays-1:0] read_state_q;
+  logic read_recent_q;
   logic [SetBits-1:0] read_set_q;
   logic read_ok_q;
   logic walk_fresh;
@@ -241,10 +273,12 @@ module mkl1_reconfig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_state_q <= '0;
+      read_recent_q <= 1'b0;
       read_set_q <= '0;
       read_ok_q <= 1'b0;
     end else begin
       read_state_q <= state_read_i;
+      read_recent_q <= sweep_way_recent_i;
       read_set_q <= walk_set_q;
       read_ok_q <= walk_active;
     end
@@ -252,6 +286,25 @@ module mkl1_reconfig
 
   assign walk_fresh = read_ok_q && (read_set_q == walk_set_q);
   assign walk_state = read_state_q[walk_way_q];
+
+  assign walk_defer = walk_active && walk_fresh && walk_wants && (op_q == OpWaySweep)
+                      && defer_open_q && !lap_q && (used_q[walk_set_q] || read_recent_q)
+                      && (32'(defer_count_q) < DeferLimit)
+                      && (!defer_early || 32'(early_count_q) < EarlyDeferLimit);
+
+  always_comb begin
+    deferred_rest = deferred_q;
+    deferred_rest[walk_set_q] = 1'b0;
+    if (walk_defer) deferred_rest[walk_set_q] = 1'b1;
+    deferred_any   = 1'b0;
+    deferred_first = '0;
+    for (int s = NumSets - 1; s >= 0; s--) begin
+      if (deferred_rest[s]) begin
+        deferred_any   = 1'b1;
+        deferred_first = SetBits'(s);
+      end
+    end
+  end
 
   always_comb begin
     walk_wants   = 1'b0;
@@ -279,7 +332,7 @@ module mkl1_reconfig
   always_comb begin
     walk_last = 1'b0;
     unique case (op_q)
-      OpWaySweep: walk_last = (32'(walk_set_q) == NumSets - 1);
+      OpWaySweep: walk_last = lap_q || (32'(walk_set_q) == NumSets - 1);
       OpMaintAll: walk_last = (32'(walk_set_q) == NumSets - 1) && (32'(walk_way_q) == NumWays - 1);
       default: walk_last = 1'b1;
     endcase
@@ -329,7 +382,7 @@ module mkl1_reconfig
       issue_tag.from_cbo = 1'b1;
       issue_tag.thread = cbo_pick;
       issue_tag.kind = cbo_req_q[cbo_pick].kind;
-    end else if (walk_active && (one_shot || (walk_fresh && walk_wants))) begin
+    end else if (walk_active && (one_shot || (walk_fresh && walk_wants && !walk_defer))) begin
       issue_valid = 1'b1;
       issue_req   = op_req_q;
       if (!one_shot) begin
@@ -372,7 +425,7 @@ module mkl1_reconfig
 
   assign walk_issue = issue_load && !issue_cbo;
   assign walk_step = walk_active && !issue_cbo
-                     && (walk_issue || (!one_shot && walk_fresh && !walk_wants));
+                     && (walk_issue || walk_defer || (!one_shot && walk_fresh && !walk_wants));
 
   always_comb begin
     cbo_issue = '0;
@@ -488,6 +541,7 @@ module mkl1_reconfig
   logic walk_evict_done;
 
   assign evict_room = (32'(evict_count) + 32'(pass_count) + 32'(out_valid_q) < EvictFifoDepth);
+  assign defer_early = (32'(evict_count) + 32'(pass_count) + 32'(out_valid_q) < 2);
   assign sweep_evict_req_valid_o = !evict_empty;
   assign evict_pop = sweep_evict_req_valid_o && sweep_evict_req_ready_i;
   assign walk_evict_done = sweep_evict_req_done_valid_i && sweep_evict_req_done_tag_i[WalkTagBit];
@@ -570,7 +624,9 @@ module mkl1_reconfig
         walk_end_q   <= 1'b0;
       end else begin
         if (walk_step) begin
-          if (walk_last) begin
+          if (walk_last && op_q == OpWaySweep && deferred_any) begin
+            walk_set_q <= deferred_first;
+          end else if (walk_last) begin
             walk_end_q <= 1'b1;
           end else if (op_q == OpMaintAll && 32'(walk_way_q) != NumWays - 1) begin
             walk_way_q <= walk_way_q + 1'b1;
@@ -585,6 +641,45 @@ module mkl1_reconfig
         if (walk_result_again) begin
           walk_again_q <= 1'b1;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      deferred_q <= '0;
+      defer_count_q <= '0;
+      early_count_q <= '0;
+      defer_open_q <= 1'b0;
+      lap_q <= 1'b0;
+    end else if (start_disable) begin
+      used_q <= '0;
+      deferred_q <= '0;
+      defer_count_q <= '0;
+      early_count_q <= '0;
+      defer_open_q <= 1'b1;
+      lap_q <= 1'b0;
+    end else begin
+      if (touch_valid_i && op_q == OpWaySweep && touch_way_i == op_req_q.way) begin
+        used_q[SetBits'(touch_set_i)] <= 1'b1;
+      end
+      if (walk_step && op_q == OpWaySweep) begin
+        deferred_q <= deferred_rest;
+        if (walk_defer) begin
+          defer_count_q <= defer_count_q + 1'b1;
+          if (defer_early) begin
+            early_count_q <= early_count_q + 1'b1;
+          end
+        end
+        if (walk_last) begin
+          lap_q <= deferred_any;
+          defer_open_q <= 1'b0;
+        end
+      end
+      if (walk_restart || op_finish) begin
+        lap_q <= 1'b0;
+        defer_open_q <= 1'b0;
       end
     end
   end
@@ -605,6 +700,10 @@ module mkl1_reconfig
   `MKL1_ASSERT(last_way_stays, (alloc_disabled_o & BuildWays) != BuildWays)
   `MKL1_ASSERT(disabled_way_not_allocated, (gone_q & ~off_q) == '0)
   `MKL1_ASSERT(swept_way_not_allocated, op_q == OpWaySweep |-> off_q[op_req_q.way])
+  `MKL1_ASSERT(deferred_swept, walk_end_q && op_q == OpWaySweep |-> deferred_q == '0 && !lap_q)
+  `MKL1_ASSERT(defer_within_limit, 32'(defer_count_q) <= DeferLimit
+                                   && 32'(early_count_q) <= EarlyDeferLimit)
+  `MKL1_ASSERT(lap_only_in_sweep, lap_q |-> op_q == OpWaySweep)
   `MKL1_ASSERT(walk_evicts_no_underflow, walk_evict_done |-> (walk_evicts_q != '0 || evict_push))
 
 endmodule

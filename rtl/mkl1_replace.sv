@@ -30,6 +30,11 @@ module mkl1_replace
     input set_idx_t repl_touch_set_i,
     input way_idx_t repl_touch_way_i,
 
+    // Most recently used way of a set, for the way sweep
+    input  set_idx_t recent_set_i,
+    input  way_idx_t recent_way_i,
+    output logic     recent_o,
+
     input way_mask_t part_mask_i   [MaxThreads],
     input way_mask_t way_disabled_i
 );
@@ -122,6 +127,19 @@ module mkl1_replace
   assign repl_none_o   = (candidates == '0);
   assign repl_victim_o = (invalid_candidates != '0) ? invalid_way : plru_way;
 
+  // MOST RECENT WAY
+  always_comb begin
+    tree_t recent_tree;
+    int unsigned node;
+    recent_tree = tree_q[set_sel_t'(recent_set_i)];
+    node = NumWays + 32'(recent_way_i[WayBits-1:0]);
+    recent_o = 1'b1;
+    for (int unsigned level = 0; level < WayBits; level++) begin
+      if (recent_tree[(node>>1)-1] != !node[0]) recent_o = 1'b0;
+      node = node >> 1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // UPDATE
   // ---------------------------------------------------------------------------
@@ -150,7 +168,7 @@ module mkl1_replace
   // Upper set, way and thread bits are unused in a small build.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{repl_set_i, repl_touch_set_i, repl_touch_way_i, repl_valid_ways_i,
+  assign unused_bits = ^{repl_set_i, repl_touch_set_i, repl_touch_way_i, recent_set_i, recent_way_i, repl_valid_ways_i,
                          repl_exclude_i, way_disabled_i, part_mask_i[0]};
   // verilator lint_on UNUSEDSIGNAL
 

@@ -233,6 +233,8 @@ module mkl1_top
   logic repl_touch_valid;
   set_idx_t repl_touch_set;
   way_idx_t repl_touch_way;
+  way_idx_t sweep_way;
+  logic sweep_way_recent;
   way_mask_t part_mask[MaxThreads];
 
   // Reconfiguration
@@ -633,6 +635,9 @@ module mkl1_top
     .repl_touch_valid_i(repl_touch_valid),
     .repl_touch_set_i  (repl_touch_set),
     .repl_touch_way_i  (repl_touch_way),
+    .recent_set_i      (state_read_set),
+    .recent_way_i      (sweep_way),
+    .recent_o          (sweep_way_recent),
     .part_mask_i       (part_mask),
     .way_disabled_i    (alloc_disabled)
   );
@@ -856,6 +861,11 @@ module mkl1_top
     .sweep_evict_req_done_valid_i(sweep_evict_req_done_valid),
     .sweep_evict_req_done_tag_i  (sweep_evict_req_done_tag),
     .owed_o                      (maint_owed),
+    .touch_valid_i               (repl_touch_valid),
+    .touch_set_i                 (repl_touch_set),
+    .touch_way_i                 (repl_touch_way),
+    .sweep_way_o                 (sweep_way),
+    .sweep_way_recent_i          (sweep_way_recent),
     .cbo_valid_i                 (cbo_valid),
     .cbo_thread_i                (cbo_thread),
     .cbo_i                       (cbo),

@@ -1,4 +1,4 @@
-// Cover points of reconfiguration: a sweep that meets a reserved way, and refused retirements.
+// Cover points of reconfiguration: a sweep that meets a reserved way, lines passed over, and refused retirements.
 `include "mkl1_assert.svh"
 
 module mkl1_cover_reconfig
@@ -16,7 +16,11 @@ module mkl1_cover_reconfig
     input logic        retire_valid_i,
     input way_idx_t    retire_way_i,
     input logic        retire_ready_i,
-    input logic        way_refused_i
+    input logic        way_refused_i,
+    input logic        walk_defer_i,
+    input logic        defer_early_i,
+    input logic        lap_i,
+    input logic        walk_issue_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -26,6 +30,9 @@ module mkl1_cover_reconfig
   assign retire_refused = retire_valid_i && retire_ready_i && way_refused_i;
 
   `MKL1_COVER(SweepMeetsReservedWay, way_busy_i && walk_fresh_i && walk_state_i.reserved)
+  `MKL1_COVER(SweepPassesOverUsedLine, walk_defer_i)
+  `MKL1_COVER(SweepPassesOverEarly, walk_defer_i && defer_early_i)
+  `MKL1_COVER(SweepSecondLapIssues, lap_i && walk_issue_i)
   `MKL1_COVER(RetireRefused, retire_refused)
   `MKL1_COVER(RetireRefusedBusy, retire_refused && (way_busy_i || maint_busy_i))
   `MKL1_COVER(RetireRefusedWayOff, retire_refused && !way_enabled_i[retire_way_i])
@@ -45,5 +52,9 @@ bind mkl1_reconfig mkl1_cover_reconfig u_cover_reconfig (
     .retire_valid_i(retire_valid_i),
     .retire_way_i  (retire_way_i),
     .retire_ready_i(retire_ready_o),
-    .way_refused_i (way_refused_o)
+    .way_refused_i (way_refused_o),
+    .walk_defer_i  (walk_defer),
+    .defer_early_i (defer_early),
+    .lap_i         (lap_q),
+    .walk_issue_i  (walk_issue)
 );

@@ -21,6 +21,9 @@ module tb_replace;
   way_idx_t touch_way;
   way_mask_t part_mask[MaxThreads];
   way_mask_t disabled;
+  set_idx_t recent_set;
+  way_idx_t recent_way;
+  logic recent;
 
   mkl1_replace #(
       .NumSets(NumSets),
@@ -38,6 +41,9 @@ module tb_replace;
       .repl_touch_valid_i(touch_valid),
       .repl_touch_set_i(touch_set),
       .repl_touch_way_i(touch_way),
+      .recent_set_i(recent_set),
+      .recent_way_i(recent_way),
+      .recent_o(recent),
       .part_mask_i(part_mask),
       .way_disabled_i(disabled)
   );
@@ -110,8 +116,13 @@ module tb_replace;
     return node - NumWays;
   endfunction
 
+  // The most recent way of a set is the one touched last, and way
+  // NumWays-1 after reset, where every tree bit points to the lower half.
+  int last_touched[NumSets];
+
   function automatic void reference_touch(int set, int way);
     int node;
+    last_touched[set] = way;
     node = NumWays + way;
     while (node > 1) begin
       tree[set][node>>1] = !(node & 1);
@@ -134,6 +145,8 @@ module tb_replace;
   endfunction
 
   task automatic idle();
+    recent_set = '0;
+    recent_way = '0;
     touch_valid = 1'b0;
     touch_set = '0;
     touch_way = '0;
@@ -204,6 +217,13 @@ module tb_replace;
     rst_n = 1'b1;
     for (int s = 0; s < int'(NumSets); s++)
     for (int n = 0; n < int'(2 * NumWays); n++) tree[s][n] = 0;
+    for (int s = 0; s < int'(NumSets); s++) last_touched[s] = NumWays - 1;
+    for (int w = 0; w < int'(NumWays); w++) begin
+      recent_set = set_idx_t'(NumSets - 1);
+      recent_way = way_idx_t'(w);
+      #1;
+      expect_eq("most recent way after reset", 64'(recent), 64'(w == int'(NumWays) - 1));
+    end
     directed();
     for (int s = 0; s < int'(NumSets); s++)
     for (int n = 0; n < int'(2 * NumWays); n++) tree[s][n] = 0;
@@ -220,8 +240,12 @@ module tb_replace;
       touch_valid = ($urandom_range(1) == 1);
       touch_set   = set_idx_t'($urandom_range(NumSets > 4 ? 3 : NumSets - 1));
       touch_way   = way_idx_t'($urandom_range(NumWays - 1));
+      recent_set  = set_idx_t'($urandom_range(NumSets > 4 ? 3 : NumSets - 1));
+      recent_way  = ($urandom_range(1) == 0) ? way_idx_t'(last_touched[recent_set])
+                                             : way_idx_t'($urandom_range(NumWays - 1));
       #1;
       check_query("random");
+      expect_eq("most recent way", 64'(recent), 64'(last_touched[recent_set] == int'(recent_way)));
       if (touch_valid) reference_touch(int'(touch_set), int'(touch_way));
       step();
     end
