@@ -65,12 +65,33 @@ Failing tests and missed targets
   that joined late, which changes the core's park, wake and re-issue contract
   and is not taken, or the main slots of the second load port. The usage
   target is met (95.6%).
-- A way disable misses the requirement's 600 cycles when every line is dirty
-  and the threads' lines are spread over all ways, because the threads' own
-  dirty victims then compete with the disable for the four write-back
-  buffers. The requirement covers this workload, and no make target or test
-  measures it. ``make way-disable`` and ``make way-disable-stride`` measure
-  disables during which the threads hit or evict only clean lines.
+- ``way_disable_dirty`` and ``way_disable_dirty_minimal`` (``known-issue``)
+  fail only on the test's check that a line of the stream was read again
+  during the disable. The disable itself ends in 576 cycles with 76.2% to
+  77.3% of the access rate kept on both builds (``make way-disable-dirty`` and
+  ``make way-disable-dirty-minimal``, seeds 1 to 3). The check counts the
+  reads sent up to the end of the disable, and there are none, because the
+  sweep takes the lines in use last and a miss whose victim is dirty sends its
+  read only after the sweep's last write-back. A read sent during the disable would need
+  its victim written back first, and that turn of a write-back buffer would
+  end the disable past 600 cycles (see Write-back buffers in Marikina-L1D
+  architecture).
+- ``pf_stress_reconfig_streams_seed2`` (``known-issue``) reaches none of the
+  two holds of a thread with a hardware prefetch waiting that it needs. The
+  way sweep's order and buffer priority change the run's timing from its
+  first disable on (303 cycles, against 273 before), and the seed then draws
+  another mix of actions, with two holds, both quiesced within 27 cycles. Its
+  other seeds pass.
+- A thread whose line in a disabled way is swept in the sweep's first walk
+  stays parked until the sweep's last write-back if its refetch evicts a dirty
+  victim. The sweep leaves at most 16 lines in use for its second lap, and
+  only those it sees in use (the most recent of their set, or hit since the
+  disable began), so a workload that uses more lines of the way, or lines that
+  are not the most recent of their sets, keeps less of its access rate. A
+  probe outside the lists, with every line dirty and each thread using two to
+  four lines of the disabled way among its eight, kept 64% to 68% of the rate
+  (seed 1, the simulator), against the 70% required, while the disable took
+  579 to 588 cycles. No test in the lists measures such a workload.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
   and the tag read registers (minimal). It uses ideal clocks and fan-out
