@@ -91,7 +91,17 @@ Failing tests and missed targets
   probe outside the lists, with every line dirty and each thread using two to
   four lines of the disabled way among its eight, kept 64% to 68% of the rate
   (seed 1, the simulator), against the 70% required, while the disable took
-  579 to 588 cycles. No test in the lists measures such a workload.
+  579 to 588 cycles. With all 64 lines of the way in use, we expect by
+  reasoning every thread to be parked from about 210 cycles into the disable
+  until its end, which keeps about a third of the rate. Such a workload cannot keep its rate with the
+  disable within 600 cycles, because each refetch evicts a dirty victim and
+  a victim's turn of a buffer during the disable ends it past 600 cycles. No
+  test in the lists measures such a workload.
+- A way disable that starts while write-back buffers are busy, or in which
+  a victim takes a buffer in the few cycles before the sweep's first line
+  waits for one, starts its 16 turns a buffer late by up to one turn, and
+  with every line of the way dirty then ends past 600 cycles (576 and up to
+  36). This was found by reasoning, and no test reaches it.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
   and the tag read registers (minimal). It uses ideal clocks and fan-out
