@@ -91,9 +91,9 @@ Failing tests and missed targets
   probe outside the lists, with every line dirty and each thread using two to
   four lines of the disabled way among its eight, kept 64% to 68% of the rate
   (seed 1, the simulator), against the 70% required, while the disable took
-  579 to 588 cycles. With all 64 lines of the way in use, we expect by
-  reasoning every thread to be parked from about 210 cycles into the disable
-  until its end, which keeps about a third of the rate. Such a workload cannot keep its rate with the
+  579 to 588 cycles. With all 64 lines of the way in use (eight a thread),
+  the same probe kept 21% and 29% of the rate (seeds 1 and 2) in a disable of
+  582 cycles. Such a workload cannot keep its rate with the
   disable within 600 cycles, because each refetch evicts a dirty victim and
   a victim's turn of a buffer during the disable ends it past 600 cycles. No
   test in the lists measures such a workload.
