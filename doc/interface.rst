@@ -937,8 +937,8 @@ threads refetch lines that the sweep removes. The sweep's write-backs go ahead
 of the threads' dirty victims for the write-back buffers, so while a disable
 runs, a miss whose victim is dirty can wait until the sweep's last WriteBack
 before its request leaves. The sweep removes up to 16 lines that the threads
-use last, so the figures hold for threads that use at most 16 lines of the
-way. Marikina-L1D known issues lists the cases that miss them.
+use last. The figures are met with eight lines of the way in use, and
+Marikina-L1D known issues lists workloads that use more and miss them.
 
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in

@@ -92,11 +92,11 @@ Failing tests and missed targets
   four lines of the disabled way among its eight, kept 64% to 68% of the rate
   (seed 1, the simulator), against the 70% required, while the disable took
   579 to 588 cycles. With all 64 lines of the way in use (eight a thread),
-  the same probe kept 21% and 29% of the rate (seeds 1 and 2) in a disable of
-  582 cycles. Such a workload cannot keep its rate with the
-  disable within 600 cycles, because each refetch evicts a dirty victim and
-  a victim's turn of a buffer during the disable ends it past 600 cycles. No
-  test in the lists measures such a workload.
+  the same probe kept 21% and 29% of the rate (seeds 1 and 2) in a disable
+  of 582 cycles. Such a workload cannot keep its rate with the disable within
+  600 cycles, because each refetch evicts a dirty victim and a victim's turn
+  of a buffer during the disable ends it past 600 cycles. No test in the
+  lists measures such a workload.
 - A way disable that starts while write-back buffers are busy, or in which
   a victim takes a buffer in the few cycles before the sweep's first line
   waits for one, starts its 16 turns a buffer late by up to one turn, and
