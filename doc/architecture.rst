@@ -647,8 +647,9 @@ Write-back buffers
 ~~~~~~~~~~~~~~~~~~
 
 A dirty victim, and a dirty line that a sweep, maintenance or CBO operation
-writes back, is granted one of the four write-back buffers. An eviction read
-then moves the line into it. The buffer sends its WriteBack or WriteClean in
+writes back, is granted one of the four write-back buffers. A line of a way
+disable's sweep is granted a free buffer ahead of a waiting victim, and the
+other sources take turns. An eviction read then moves the line into it. The buffer sends its WriteBack or WriteClean in
 the cycle the eviction read delivers the data, or later once it has a request
 credit and its turn, since write-backs and MSHR requests take turns on the
 request link. The two data beats follow from the buffer.
@@ -660,7 +661,9 @@ buffer ends in the first cycle in which it is acknowledged, its data has left
 and no snoop reads it. WriteClean buffers end one a cycle, each with its
 acknowledgement to the line state. With a 30-cycle L2 a buffer turns round in
 36 cycles, so the 64 dirty lines of a way are written back in about 570 cycles
-(``make way-disable``).
+(``make way-disable``). The 16 turns of each buffer take 576 of the 600 cycles
+that the requirement allows, so a victim granted a buffer during a disable
+would add a whole turn to it. Victims therefore wait for the sweep.
 
 Atomics
 -------
@@ -881,6 +884,24 @@ is swept, hits and snoops are served from it. A fill already reserved for the
 way completes, and the sweep comes back for it. The disable is done when no
 valid or reserved line is left in the way, so its last write-backs may still
 wait for their WbAck then. The last enabled way cannot be disabled.
+
+A line that the threads use is swept last. The walker passes over a set whose
+line in the way is the most recent of its set in the PLRU tree, or has been hit
+since the disable began, and comes back to the sets it passed over in a second
+lap after the last set. A thread that refetches a swept line into another way
+waits for a buffer for its dirty victim until the sweep has taken its last
+buffer (see Write-back buffers), so we keep that wait at the end of the
+disable. The limits are:
+
+- At most 16 sets (a quarter of them) are passed over in a disable, and the
+  walker's second lap visits only them.
+- A set passed over costs the walker two cycles, and the second lap one more
+  for each set it visits. While fewer than two lines are queued for buffers,
+  the walker rather than the buffers sets the pace, so at most 8 of the 16 are
+  passed over then. A disable of a fully dirty way is paced by the buffers
+  after its first lines and is delayed by at most 16 cycles.
+- Only the first walk passes sets over. A walk again for a reserved or skipped
+  line takes every line as it comes.
 
 A way retirement from the error unit starts the same disable. Like a register
 command, it is refused while the controller is busy, for a way that is already

@@ -799,6 +799,11 @@ make target                            tests, and what they measure
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
                              way-disable-pf``: a fully dirty way disabled under an all-hit stream within 600
                              cycles, keeping 70% of the access rate
+``make way-disable-dirty``   ``way_disable_dirty`` (seeds 1 to 3), and ``make way-disable-dirty-minimal`` on the
+                             minimal build: the same with every line of every way dirty and the stream over
+                             one line of each set in any way, so the threads fetch the swept lines again and
+                             evict dirty victims. The fill must write nothing back, the stream must miss
+                             nothing before the disable and fetch at least one line again during it
 ``make way-disable-stride``  ``pf_way_disable_cost``: the same beside stride streams (+1, +2, -1, +3 lines) at
                              distance 4 with a prefetch a thread during it, dealt and moved by the seed with
                              ``+moved_streams`` (seeds 1 to 5)
@@ -1620,6 +1625,10 @@ point                                unit         condition
 ``L2ActiveFirst``                    L2 links     ``l2_active_i`` high while ``l1_active_o`` is low
 ``LinkUpRequestWaits``               L2 links     the links come up with a request waiting
 ``SweepMeetsReservedWay``            reconfig     the disable sweep reads an entry reserved for a fill
+``SweepPassesOverUsedLine``          reconfig     the disable sweep passes over a line in use, to sweep it
+                                                  in its second lap
+``SweepPassesOverEarly``             reconfig     it does so while fewer than two lines wait for buffers
+``SweepSecondLapIssues``             reconfig     the second lap issues a pass
 ``RetireRefused``                    reconfig     a way retirement is refused
 ``RetireRefusedBusy``                reconfig     refused while a disable or maintenance is busy
 ``RetireRefusedWayOff``              reconfig     refused because its way is disabled
