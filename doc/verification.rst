@@ -799,6 +799,11 @@ make target                            tests, and what they measure
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
                              way-disable-pf``: a fully dirty way disabled under an all-hit stream within 600
                              cycles, keeping 70% of the access rate
+``make way-disable-dirty``   ``way_disable_dirty`` (seeds 1 to 3), and ``make way-disable-dirty-minimal`` on the
+                             minimal build: the same with every line of every way dirty and the stream over
+                             one line of each set in any way, so the threads fetch the swept lines again and
+                             evict dirty victims. The fill must write nothing back, the stream must miss
+                             nothing before the disable and fetch at least one line again during it
 ``make way-disable-stride``  ``pf_way_disable_cost``: the same beside stride streams (+1, +2, -1, +3 lines) at
                              distance 4 with a prefetch a thread during it, dealt and moved by the seed with
                              ``+moved_streams`` (seeds 1 to 5)

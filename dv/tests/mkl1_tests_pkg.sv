@@ -2141,6 +2141,115 @@ package mkl1_tests_pkg;
     endtask
   endclass
 
+  // Every line of every way is dirty, and every thread runs an all-hit
+  // stream over lines of every way, one line in each set. The lines of the
+  // disabled way are fetched again after the sweep has written them back,
+  // and each such fill evicts a dirty victim, so the stream's own write-backs
+  // compete with the sweep for the write-back buffers.
+  class way_disable_dirty_test extends apb_test;
+    localparam int unsigned FillTag = 9000;
+    int unsigned target_way;
+    bit streaming;
+    bit stop;
+    paddr_t hot[MaxThreads][$];
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      target_way = (settings.seed + 2) % settings.ways;
+    endfunction
+
+    function paddr_t filled(int unsigned slot, int unsigned set, int unsigned word = 0);
+      return word_address(FillTag + slot, set, word);
+    endfunction
+
+    virtual function void build();
+      mkl1_phase fill = phase(0);
+      for (int s = 0; s < sets; s++) for (int k = 0; k < ways; k++) void'(store(fill, (s + k) % threads, filled(k, s, (s + k) % 8)));
+      fence_all(fill);
+      for (int s = 0; s < sets; s++) hot[s % threads].push_back(filled($urandom_range(ways - 1, 0), s));
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      paddr_t addr;
+      mkl1_core_op op;
+      if (!streaming) return super.next_op(thread, cycle);
+      if (stop || hot[thread].size() == 0) return null;
+      addr = hot[thread][$urandom_range(hot[thread].size() - 1, 0)] | paddr_t'($urandom_range(7, 0) * 8);
+      if ($urandom_range(3, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
+      else op = new(thread, OpLoad, addr, SizeDouble);
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!streaming) super.completed(op);
+    endfunction
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+
+    function int unsigned write_backs(longint unsigned from, longint unsigned to);
+      int unsigned count = 0;
+      for (int s = 0; s < sets; s++)
+      for (int k = 0; k < ways; k++) count += ports.sent(ReqWriteBack, line_of(filled(k, s)), from, to);
+      return count;
+    endfunction
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned base_start, base_end, base_count;
+      longint unsigned disable_start, disable_end, disable_count;
+      int unsigned written_back, refetched = 0, fill_evictions;
+      real base_rate, disable_rate;
+      bit met;
+      run_phases(1);
+
+      // A fill that evicted a line would leave a way with a clean or empty
+      // entry, so the fill must have written nothing back.
+      fill_evictions = write_backs(0, now());
+      if (fill_evictions != 0)
+        test_error($sformatf("%0d write-backs while every way was being filled, so not every line is dirty", fill_evictions));
+
+      streaming = 1'b1;
+      apb.wait_cycles(300);
+
+      base_start = now();
+      base_count = ports.total_completes;
+      apb.wait_cycles(WayDisableLimit);
+      base_end = now();
+      base_count = ports.total_completes - base_count;
+      if (ports.sent_any(ReqReadShared, base_start, base_end) + ports.sent_any(ReqReadUnique, base_start, base_end) != 0)
+        test_error("the stream missed before the disable, so its reference rate is not of an all-hit stream");
+
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      disable_start = now();
+      disable_count = ports.total_completes;
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - disable_start < 20 * WayDisableLimit);
+      disable_end = now();
+      disable_count = ports.total_completes - disable_count;
+      written_back = write_backs(disable_start, disable_end);
+      for (int t = 0; t < threads; t++) foreach (hot[t][i]) refetched += ports.reads_of(line_of(hot[t][i]), disable_start) != 0;
+      stop = 1'b1;
+      apb.wait_cycles(50);
+
+      base_rate = real'(base_count) / real'(base_end - base_start);
+      disable_rate = real'(disable_count) / real'(disable_end - disable_start);
+      met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
+          !status[0] && !status[1];
+      $display("way-disable: %0d dirty lines written back, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; stream: %0d threads, all-hit loads and stores over every way, 1 in 4 stores, every line dirty, %0d stream lines fetched again",
+               written_back, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads, refetched);
+      if (written_back < sets)
+        test_error($sformatf("%0d write-backs during the disable, fewer than the %0d dirty lines of the way", written_back, sets));
+      if (refetched == 0) test_error("no stream line was in the disabled way, so the stream fetched nothing again");
+      if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+      if (!met) test_error("the way-disable target was missed");
+    endtask
+  endclass
+
 `include "mkl1_err_tests.svh"
 `include "mkl1_model_tests.svh"
 `include "mkl1_coherence_tests.svh"
@@ -2254,6 +2363,7 @@ package mkl1_tests_pkg;
         "maint_directed": begin maint_directed_test t = new(); return t; end
         "maint_random": begin maint_random_test t = new(); return t; end
         "way_disable_cost": begin way_disable_cost_test t = new(); return t; end
+        "way_disable_dirty": begin way_disable_dirty_test t = new(); return t; end
         "err_poison": begin err_poison_test t = new(); return t; end
         "capture_words", "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back",
             "side_write_ways", "capture_own_drain", "pf_room_pressure", "pf_room_pressure_loads",
@@ -2296,7 +2406,7 @@ package mkl1_tests_pkg;
       "rv2_case3_upgrade_invalidate", "rv2_case5_merged_park", "dr04_sweep_progress",
       "dr11_empty_partition", "way_disable_fill", "lr_write_clears", "lr_removal_clears", "merge_busy", "hold_table", "order_narrow", "order_same_word", "reg_reset", "reg_reset_mid", "reg_counters",
       "way_refuse_last", "way_disable_inflight", "part_alloc", "thread_park", "maint_directed",
-      "maint_random", "way_disable_cost", "err_poison", "random_mix", "random_stores", "random_loads",
+      "maint_random", "way_disable_cost", "way_disable_dirty", "err_poison", "random_mix", "random_stores", "random_loads",
       "random_hot", "random_peer", "random_set_conflict", "random_long", "capture_words",
       "removal_refill", "parity_owned", "sc_reissue_hold", "rmw_back_to_back", "side_write_ways",
       "capture_own_drain", "pf_room_pressure", "pf_room_pressure_loads", "pf_counts_demand_joins"

@@ -4,20 +4,24 @@
 # with the prefetcher on for every thread, and way-disable-stride replaces
 # the all-hit stream with stride streams that the prefetcher follows. There
 # the seed deals the four strides to the threads and moves each stream's
-# start line.
+# start line. way-disable-dirty, and way-disable-dirty-minimal on the
+# minimal build, make every line of every way dirty and run the all-hit
+# stream over lines of every way, so the threads fetch the swept lines again
+# and evict dirty victims of their own.
 # Included by dv/dv.mk, which gives the list maker, the runner and the
 # simulator templates.
 WAY_DISABLE_SEEDS ?= 1 2 3
 WAY_DISABLE_STRIDE_SEEDS ?= 1 2 3 4 5
 
-# $(call way_disable_rule,TARGET,TEST,PLUSARGS,SEEDS)
+# $(call way_disable_rule,TARGET,TEST,PLUSARGS,SEEDS[,BUILD]), BUILD full
+# when not given
 define way_disable_rule
 .PHONY: $(1)
 
-$(1): $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full))
+$(1): $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,$(or $(5),full)))
 	@rm -rf $(TB_DIR)/$(1) && mkdir -p $(TB_DIR)/$(1)
 	@for seed in $(4); do \
-	  echo "$(2)_seed$$$$seed +test=$(2) $(3) +seed=$$$$seed"; \
+	  echo "$(2)_seed$$$$seed +test=$(2) $(3) +build=$(or $(5),full) +seed=$$$$seed"; \
 	done >$(TB_DIR)/$(1)/top.list
 	@$$(call tb_make_list,$(TB_DIR)/$(1)/top.list,$(TB_TARGET_SIM)) >$(TB_DIR)/$(1)/list
 	@status=0; \
@@ -36,6 +40,8 @@ endef
 $(eval $(call way_disable_rule,way-disable,way_disable_cost,,$(WAY_DISABLE_SEEDS)))
 $(eval $(call way_disable_rule,way-disable-pf,way_disable_cost,+pf_enable=0xff,$(WAY_DISABLE_SEEDS)))
 $(eval $(call way_disable_rule,way-disable-stride,pf_way_disable_cost,+moved_streams,$(WAY_DISABLE_STRIDE_SEEDS)))
+$(eval $(call way_disable_rule,way-disable-dirty,way_disable_dirty,,$(WAY_DISABLE_SEEDS)))
+$(eval $(call way_disable_rule,way-disable-dirty-minimal,way_disable_dirty,,$(WAY_DISABLE_SEEDS),minimal))
 
 # Stride prefetcher: the access rate of eight stride streams with the
 # prefetcher off and on, and the share of prefetch fills used, which fail
