@@ -254,6 +254,17 @@ test                                   what it checks
 ``snoop_lock_dirty``              a snoop to a dirty line swept from 20 cycles before to 13 after AMOs of
                                   threads 2, 4 and 6 to other lines of its set, first data within 12 cycles,
                                   also minimal (``snoop_lock_dirty_minimal``)
+``misaligned_lr_snoop_own``       a misaligned LR.D (offset 0x21) or LR.W (0x1f) of a clean E line, swept from
+                                  14 cycles before to 1 after a peer write or read of it, answered within 8
+                                  cycles as a line with no hold, at least 4 of 64 snoops transferred 0 to 12
+                                  cycles after the LR's outcome, also minimal
+``misaligned_lr_snoop_other``     the same with the LR to a line absent here and the snoop to the only line of
+                                  the LR's set, also minimal
+``misaligned_lr_clean_own``       the two shapes with the line dirty and a CBO.CLEAN or CBO.INVAL of thread 7
+                                  in place of the snoop, the write-back within 21 cycles of the CBO
+                                  (``misaligned_lr_clean_other``, and minimal). ``misaligned_load_clean_own``
+                                  runs a misaligned load in place of the LR and shows that the bound holds
+                                  where no hold can start
 ================================  ============================================================================
 
 Atomics and side writes
@@ -264,6 +275,10 @@ test                                   what it checks
 ==============================  ==============================================================================
 ``amo``                         every AMO function at both sizes from every thread on shared words with peer
                                 writes, also minimal (``amo_minimal``) and at seed 2 (``rule_word_lock``)
+``misaligned_sc_drain``         a misaligned SC.W (offset 0x2d) of thread 3 released 0 to 15 cycles after a
+                                full-word or byte store of its own to its reserved M line, and 16 to 50
+                                cycles after a store to its reserved S line whose upgrade lets it drain; an
+                                aligned SC after it must fail, and the run must end. Also minimal
 ``lrsc_loop``                   constrained LR/SC loops of every thread on one word while the peer reads and
                                 writes the line, every thread finishing, and R2-4 at seed 2
                                 (``rv2_case4_lrsc_livelock``)

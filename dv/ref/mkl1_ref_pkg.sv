@@ -912,6 +912,8 @@ package mkl1_ref_pkg;
 
       if (is_misaligned(op)) begin
         if (!op.error) fail($sformatf("%s is misaligned and completed without the error flag", origin));
+        // a misaligned SC still ends the reservation
+        if (op.op == OpSc) reserved[t] = 1'b0;
         return;
       end
 

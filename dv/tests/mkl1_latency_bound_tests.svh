@@ -97,7 +97,8 @@
         park_op[op.thread] = op;
       end
       if (outcome != OutComplete) return;
-      if (op.op == OpLr) last_lr[line_of(op.addr)] = cycle;
+      // A misaligned LR starts no hold.
+      if (op.op == OpLr && (op.addr[2:0] & 3'((1 << op.size) - 1)) == '0) last_lr[line_of(op.addr)] = cycle;
       if (op.op == OpAmo || (op.op == OpSc && op.result == '0)) begin
         amo_lines.push_back(line_of(op.addr));
         amo_cycles.push_back(op.accept_cycle);

@@ -2273,6 +2273,7 @@ package mkl1_tests_pkg;
 `include "mkl1_replay_order_tests.svh"
 `include "mkl1_writeback_race_tests.svh"
 `include "mkl1_latency_bound_tests.svh"
+`include "mkl1_misaligned_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2294,6 +2295,7 @@ package mkl1_tests_pkg;
       error_test = make_writeback_race_test(name);
       if (error_test != null) return error_test;
       if (make_latency_bound_test(name) != null) return make_latency_bound_test(name);
+      if (make_misaligned_test(name) != null) return make_misaligned_test(name);
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_reach_test(name);
@@ -2427,6 +2429,7 @@ package mkl1_tests_pkg;
     add_replay_order_test_names(names);
     add_writeback_race_test_names(names);
     add_latency_bound_test_names(names);
+    add_misaligned_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
