@@ -275,10 +275,14 @@ test                                   what it checks
 ==============================  ==============================================================================
 ``amo``                         every AMO function at both sizes from every thread on shared words with peer
                                 writes, also minimal (``amo_minimal``) and at seed 2 (``rule_word_lock``)
-``misaligned_sc_drain``         a misaligned SC.W (offset 0x2d) of thread 3 released 0 to 15 cycles after a
-                                full-word or byte store of its own to its reserved M line, and 16 to 50
-                                cycles after a store to its reserved S line whose upgrade lets it drain; an
-                                aligned SC after it must fail, and the run must end. Also minimal
+``misaligned_sc_drain``         a misaligned SC.W (offset 0x2d) of thread 3 released 0 to 15 cycles after
+                                full-word or byte stores of its own to six M lines, and 16 to 50 cycles after
+                                a store to an S line whose upgrade lets it drain, with the reservation on the
+                                stored line or on the SC's; an aligned SC of the reserved line after it must
+                                fail, and the run must end. Also minimal
+``misaligned_sc_random``        thread 3 stores to six lines among LR.W, SC.W and misaligned SC.W while the
+                                other threads load and store their own lines and the peer reads thread 3's
+                                lines, every value and SC checked. Also minimal
 ``lrsc_loop``                   constrained LR/SC loops of every thread on one word while the peer reads and
                                 writes the line, every thread finishing, and R2-4 at seed 2
                                 (``rv2_case4_lrsc_livelock``)

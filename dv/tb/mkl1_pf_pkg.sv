@@ -864,7 +864,8 @@ package mkl1_pf_pkg;
           buffered[line] = (buffered.exists(line) ? buffered[line] : 0) + 1;
           if (!answered && !fresh && store_found(op, r) == FoundMiss) ownership_wait[line] = 1'b1;
         end
-        if (op.op inside {OpLr, OpSc, OpAmo}) buffers_empty(op.thread);
+        // a misaligned one completes without waiting for the store buffer
+        if (op.op inside {OpLr, OpSc, OpAmo} && (op.addr[2:0] & 3'((1 << op.size) - 1)) == '0) buffers_empty(op.thread);
       end
     endfunction
 

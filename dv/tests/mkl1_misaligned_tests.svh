@@ -224,56 +224,75 @@
   endclass
 
   // A misaligned SC.W of thread 3 completes with the error flag at once,
-  // while a store of the same thread to another line W drains from its store
-  // buffer. Thread 3 first takes a reservation on W with an LR, and its own
-  // store leaves it. In the first 2 * OwnedRounds rounds W is M here and the
-  // SC is released 0 to OwnedRounds - 1 cycles after the store, a full word
-  // and then a byte, whose merge reads the word first. In the rest the
-  // peer reads W first, so the LR gets a shared copy and the store drains
-  // after W's upgrade, and the SC is released UpgradeFirst to UpgradeLast
-  // cycles after the store. The misaligned SC (offset 0x2d of line R) ends
-  // the reservation, so an aligned SC.W of W after it must fail. Thread 5
-  // reads W after a FENCE of thread 3, and the checker checks every value.
+  // while stores of the same thread to other lines drain from its store
+  // buffer. Thread 3 first takes a reservation with an LR, on the stored
+  // line W in the first pass, where its own store leaves it, and on R, the
+  // SC's line, in the second. In the first 2 * OwnedRounds rounds of a pass
+  // W and ExtraStores more lines are M here, thread 3 stores a full word
+  // (then a byte, whose merge reads the word first) to each, and the SC is
+  // released 0 to OwnedRounds - 1 cycles after the store to W. In the rest
+  // the peer reads W first, so W is shared and the store drains after its
+  // upgrade, and the SC is released UpgradeFirst to UpgradeLast cycles after
+  // the store. The misaligned SC (offset 0x2d of R) ends the reservation,
+  // so an aligned SC.W of the reserved line, 20 cycles later, must fail.
+  // Thread 5 reads W after a FENCE of thread 3, and the checker checks
+  // every value.
   localparam int unsigned OwnedRounds = 16;
+  localparam int unsigned ExtraStores = 5;
   localparam int unsigned UpgradeFirst = 16;
   localparam int unsigned UpgradeLast = 50;
 
   class misaligned_sc_drain_test extends bound_program;
     int unsigned round;
     int unsigned rounds;
+    int unsigned pass_rounds;
+    int unsigned follow = 20;  // cycles from the misaligned SC to the aligned one
     misaligned_stage_e stage;
     longint unsigned round_start;
     mkl1_core_op wait_ops[$];
     mkl1_core_op store_op;
+    mkl1_core_op last_store;
     mkl1_core_op bad_sc;
     mkl1_core_op good_sc;
     paddr_t other;
     paddr_t written;
+    paddr_t extra[$];  // more owned lines of thread 3, whose drains follow W's
     int unsigned near_store;
     int unsigned near_grant;
 
     virtual function void configure();
       settings.max_cycles = 300_000;
       if (threads < 6) fail("this test needs six threads");
-      rounds = 2 * OwnedRounds + UpgradeLast - UpgradeFirst + 1;
+      pass_rounds = 2 * OwnedRounds + UpgradeLast - UpgradeFirst + 1;
+      rounds = 2 * pass_rounds;
       stage = MisPrep;
     endfunction
 
+    function int unsigned position();
+      return round % pass_rounds;
+    endfunction
+
+    // the second pass reserves R, the SC's line, instead of W
+    function bit reserve_other();
+      return round >= pass_rounds;
+    endfunction
+
     function bit owned();
-      return round < 2 * OwnedRounds;
+      return position() < 2 * OwnedRounds;
     endfunction
 
     function bit byte_store();
-      return round >= OwnedRounds && round < 2 * OwnedRounds;
+      return position() >= OwnedRounds && position() < 2 * OwnedRounds;
     endfunction
 
     function int unsigned sc_delay();
-      return owned() ? round % OwnedRounds : UpgradeFirst + round - 2 * OwnedRounds;
+      return owned() ? position() % OwnedRounds : UpgradeFirst + position() - 2 * OwnedRounds;
     endfunction
 
     function string round_image();
-      return $sformatf("round %0d (%s store to %s line %012h, misaligned SC.W at %012h released %0d cycles later)", round,
-                       byte_store() ? "byte" : "double", owned() ? "owned" : "shared", written, other | 'h2d, sc_delay());
+      return $sformatf("round %0d (%s reserved, %s store to %s line W %012h, misaligned SC.W at %012h released %0d cycles later)",
+                       round, reserve_other() ? "R" : "W", byte_store() ? "byte" : "double", owned() ? "owned" : "shared",
+                       written, other | 'h2d, sc_delay());
     endfunction
 
     function bit ops_done();
@@ -285,7 +304,7 @@
       case (stage)
         MisPrep: begin
           if (round >= rounds) begin
-            $display("%s: %0d rounds; with W owned, %0d SCs taken 1 to 6 cycles after the store; with W shared, %0d SCs taken 0 to 8 cycles after W's upgrade",
+            $display("%s: %0d rounds; with W owned, %0d SCs taken 1 to 6 cycles after the last store; with W shared, %0d SCs taken 0 to 8 cycles after W's upgrade",
                      settings.test_name, rounds, near_store, near_grant);
             if (near_store == 0 || near_grant == 0) fail("the SC was never taken close to the store or to W's upgrade");
             finished = 1'b1;
@@ -294,13 +313,17 @@
           other = word_address(18000 + round, (round * 3) % sets);
           written = word_address(19000 + round, (round * 3 + 1) % sets);
           wait_ops.delete();
+          extra.delete();
+          if (owned()) for (int i = 0; i < ExtraStores; i++) extra.push_back(word_address(20000 + round * 8 + i, (round * 3 + 2 + i) % sets));
+          foreach (extra[i]) wait_ops.push_back(give(3, OpStore, extra[i], now));
           if (owned()) begin
             wait_ops.push_back(give(3, OpStore, written, now));
             wait_ops.push_back(give(3, OpFence, '0, now));
-            wait_ops.push_back(give(3, OpLr, written, now + 4));
+            wait_ops.push_back(give(3, OpLr, reserve_other() ? other : written, now + 4, SizeWord));
           end else begin
             void'(give_peer(PeerRead, written, now));
-            wait_ops.push_back(give(3, OpLr, written, now + 40));
+            if (reserve_other()) wait_ops.push_back(give(3, OpLoad, written, now + 40));
+            wait_ops.push_back(give(3, OpLr, reserve_other() ? other : written, now + 40, SizeWord));
           end
           stage = MisSettle;
         end
@@ -311,12 +334,17 @@
           start = now + 2;
           wait_ops.delete();
           store_op = byte_store() ? give(3, OpStore, written | 'hb, start, SizeByte) : give(3, OpStore, written | 8, start);
+          last_store = store_op;
+          foreach (extra[i]) begin
+            last_store = byte_store() ? give(3, OpStore, extra[i] | 'hb, start, SizeByte) : give(3, OpStore, extra[i] | 8, start);
+            wait_ops.push_back(last_store);
+          end
           bad_sc = give(3, OpSc, other | 'h2d, start + sc_delay(), SizeWord);
-          good_sc = give(3, OpSc, written | 4, start + sc_delay(), SizeWord);
+          good_sc = give(3, OpSc, (reserve_other() ? other : written) | 4, start + sc_delay() + follow, SizeWord);
           wait_ops.push_back(store_op);
           wait_ops.push_back(bad_sc);
           wait_ops.push_back(good_sc);
-          wait_ops.push_back(give(3, OpFence, '0, start + sc_delay()));
+          wait_ops.push_back(give(3, OpFence, '0, start + sc_delay() + follow));
           stage = MisWait;
         end
         MisWait: begin
@@ -348,7 +376,7 @@
         fail($sformatf("%s: the SC after the misaligned SC returned %0d%s, expected 1 (failed), because the misaligned SC ended the reservation",
                        round_image(), good_sc.result, good_sc.error ? " with the error flag" : ""));
       if (owned()) begin
-        gap = int'(longint'(bad_sc.accept_cycle) - longint'(store_op.accept_cycle));
+        gap = int'(longint'(bad_sc.accept_cycle) - longint'(last_store.accept_cycle));
         if (gap >= 1 && gap <= 6) near_store++;
         $display("%s: %s, SC taken at %0d (%0d times), %0d cycles after the store", settings.test_name,
                  round_image(), bad_sc.accept_cycle, bad_sc.accepts, gap);
@@ -365,6 +393,61 @@
     endfunction
   endclass
 
+  // Random traffic around misaligned SCs: thread 3 stores to its own six
+  // lines and sends LR.W, SC.W and misaligned SC.W (offsets 1 to 3 of a
+  // word) among them, the other threads load and store their own lines, and
+  // the peer reads thread 3's lines, so that its stores wait for upgrades
+  // and drain at many points around the SCs. The checker checks every
+  // value and every SC against the reservation rules.
+  class misaligned_sc_random_test extends bound_program;
+    int unsigned length = 1500;
+    longint unsigned last_progress;
+
+    virtual function void configure();
+      paddr_t own[$];
+      paddr_t pool[MaxThreads][$];
+      settings.max_cycles = 400_000;
+      if (threads < 4) fail("this test needs four threads");
+      void'($value$plusargs("bound_length=%d", length));
+      for (int i = 0; i < 6; i++) own.push_back(word_address(21000 + i, (5 * i) % sets));
+      for (int t = 0; t < threads; t++)
+      for (int i = 0; i < 3; i++) pool[t].push_back(word_address(22000 + t * 4 + i, (5 * i + t) % sets));
+      for (int n = 0; n < length; n++) begin
+        paddr_t line = own[rng.below(own.size())];
+        int unsigned pick = rng.below(100);
+        if (pick < 45) void'(give(3, OpStore, line | paddr_t'(8 * rng.below(WordsPerLine)), 0));
+        else if (pick < 55) void'(give(3, OpStore, line | paddr_t'(rng.below(64)), 0, SizeByte));
+        else if (pick < 70) void'(give(3, OpSc, line | paddr_t'(4 * rng.below(16) + 1 + rng.below(3)), 0, SizeWord));
+        else if (pick < 80) void'(give(3, OpLr, line | paddr_t'(4 * rng.below(16)), 0, SizeWord));
+        else if (pick < 90) void'(give(3, OpSc, line | paddr_t'(4 * rng.below(16)), 0, SizeWord));
+        else void'(give(3, OpLoad, line | paddr_t'(8 * rng.below(WordsPerLine)), 0));
+      end
+      for (int t = 0; t < threads; t++) begin
+        if (t == 3) continue;
+        for (int n = 0; n < length / 2; n++) begin
+          paddr_t addr = pool[t][rng.below(pool[t].size())] | paddr_t'(8 * rng.below(WordsPerLine));
+          if (rng.below(2) == 0) void'(give(t, OpStore, addr, 0));
+          else void'(give(t, OpLoad, addr, 0));
+        end
+      end
+      for (int n = 0; n < length / 8; n++) void'(give_peer(PeerRead, own[rng.below(own.size())], longint'(40 + 30 * n)));
+    endfunction
+
+    virtual function void on_complete(mkl1_core_op op);
+      last_progress = now;
+    endfunction
+
+    virtual function void step();
+      if (now > last_progress + BoundProgressLimit)
+        $fatal(1, "[cycle %0d] watchdog: nothing completed since cycle %0d (test %s seed %0d);%s", now, last_progress,
+               settings.test_name, settings.seed, watch.parked_image(now));
+      if (!all_done()) return;
+      $display("%s: %0d requests of thread 3 done, about %0d of them misaligned SCs", settings.test_name, length,
+               length * 15 / 100);
+      finished = 1'b1;
+    endfunction
+  endclass
+
   function automatic mkl1_program make_misaligned_test(string name);
     case (name)
       "misaligned_lr_snoop_own", "misaligned_lr_snoop_other", "misaligned_lr_clean_own", "misaligned_lr_clean_other": begin
@@ -374,11 +457,12 @@
         return t;
       end
       "misaligned_sc_drain": begin misaligned_sc_drain_test t = new(); return t; end
+      "misaligned_sc_random": begin misaligned_sc_random_test t = new(); return t; end
       default: return null;
     endcase
   endfunction
 
   function automatic void add_misaligned_test_names(ref string names[$]);
     names = {names, "misaligned_lr_snoop_own", "misaligned_lr_snoop_other", "misaligned_lr_clean_own",
-             "misaligned_lr_clean_other", "misaligned_sc_drain"};
+             "misaligned_lr_clean_other", "misaligned_sc_drain", "misaligned_sc_random"};
   endfunction
