@@ -13,7 +13,8 @@
   //   shapes with X or Z dirty and a CBO.CLEAN or CBO.INVAL of it from
   //   thread 7 instead of the snoop.
   // The snoop must be answered within the clean bound, and the CBO's
-  // write-back must leave within the eviction read's bound. The LR's timing
+  // write-back must leave within the eviction read's bound and the link
+  // margin that the eviction lockout test allows. The LR's timing
   // is swept around the snoop or CBO, and a round counts as reaching the
   // shape when the snoop was transferred, or the CBO taken, from the LR's
   // outcome to ShapeWindow cycles after it, while a hold would still run.
@@ -52,7 +53,6 @@
     int unsigned late_writes;
     int unsigned worst_write;
     int unsigned worst_snoop;
-    int unsigned missing_error;
 
     virtual function void configure();
       settings.max_cycles = 300_000;
@@ -169,10 +169,7 @@
 
     function void measure();
       int signed gap;
-      if (!lr.error) begin
-        missing_error++;
-        fail($sformatf("%s: the misaligned LR completed without the error flag", round_image()));
-      end
+      if (!lr.error) fail($sformatf("%s: the misaligned LR completed without the error flag", round_image()));
       if (use_cbo) begin
         l2_req_op_e op;
         longint unsigned write = watch.write_after(line_of(target), cbo.accept_cycle, op);
