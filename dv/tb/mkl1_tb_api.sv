@@ -252,6 +252,16 @@ package mkl1_tb_api_pkg;
       return null;
     endfunction
 
+    // asked every cycle while the links are up, until it returns 0. The home
+    // snoops each line returned here on its own account, SnpShared when
+    // shared is set and SnpUnique otherwise, once no other transaction of the
+    // line is open and whatever its directory holds.
+    virtual function bit next_recall(longint unsigned cycle, output line_addr_t line, output bit shared);
+      line = '0;
+      shared = 1'b0;
+      return 1'b0;
+    endfunction
+
     // started at the first cycle after the first reset
     virtual task run_apb(mkl1_apb_access apb);
     endtask

@@ -468,7 +468,8 @@ package mkl1_tb_pkg;
   typedef enum int {
     SrcL1,
     SrcPeer,
-    SrcDrain
+    SrcDrain,
+    SrcRecall  // a snoop the test program asks for
   } txn_src_e;
 
   class mkl1_home_txn;
@@ -993,7 +994,7 @@ package mkl1_tb_pkg;
         else if (txn.op == ReqReadShared) need = l1_dir[txn.line] inside {MesiE, MesiM};
         else if (txn.op == ReqWriteBack) need = 1'b0;
         else need = l1_dir[txn.line] != MesiI;
-        if (txn.snoop_always) need = 1'b1;
+        if (txn.snoop_always || txn.src == SrcRecall) need = 1'b1;
         if (need) begin
           txn.snoop_held = 1'b1;
           txn.snoop_at = cycle + (txn.src == SrcPeer && !txn.beside ? settings.snoop_delay : 0);
@@ -1049,7 +1050,12 @@ package mkl1_tb_pkg;
 
     function void advance(longint unsigned cycle, bit up);
       mkl1_home_txn keep[$];
+      line_addr_t recall_line;
+      bit recall_shared;
       if (!up) return;
+      if (test_program != null)
+        while (test_program.next_recall(cycle, recall_line, recall_shared))
+          add_home_txn(SrcRecall, recall_shared ? ReqReadShared : ReqReadUnique, recall_line, cycle);
       retire_finished();
       foreach (waiting[i]) begin
         mkl1_home_txn txn = waiting[i];
