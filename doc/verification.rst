@@ -56,7 +56,9 @@ Models
   just ahead of one of this cache's reads or upgrades of the same line and
   snoop this cache for it even without a directory copy here, unless
   ``+home_exact`` is set, and it can hold back the home's grants and the WbAck
-  of a chosen line.
+  of a chosen line. A test may also have the home snoop a line on its own
+  account at a chosen cycle, as a home may do in any cycle in which it holds
+  a snoop credit.
 - An APB driver runs each test's register program beside the traffic.
 
 At the end of a run every thread issues a FENCE, the links settle for 64 quiet
@@ -254,6 +256,27 @@ test                                   what it checks
 ``snoop_lock_dirty``              a snoop to a dirty line swept from 20 cycles before to 13 after AMOs of
                                   threads 2, 4 and 6 to other lines of its set, first data within 12 cycles,
                                   also minimal (``snoop_lock_dirty_minimal``)
+``snoop_dirty_sc``                the home snoops dirty X while an SC of another thread to another line of
+                                  X's set and a write-back (a CBO.CLEAN, or a store miss with a dirty
+                                  victim) are swept around the transfer, first data within 12 cycles, also
+                                  minimal
+``snoop_dirty_amo``               as ``snoop_dirty_sc`` with an AMO of another thread to X itself and a
+                                  snoop of another line behind X's, also minimal
+``snoop_dirty_writeback``         a SnpShared of dirty X with CBO.CLEANs of two other lines, or a store
+                                  miss with a dirty victim, swept so that the write-backs are announced up
+                                  to X's SnpResp, also minimal
+``snoop_held_sc``                 a snoop of dirty X as an LR of X completes, with the LR's SC swept over
+                                  the hold and AMOs of two other threads in half the rounds, first data
+                                  within 24 cycles, also minimal
+``snoop_held_set``                snoops of three dirty lines of one set as LRs of them complete, each
+                                  within its own bound, also minimal
+``snoop_held_amo``                as ``snoop_held_set`` with an AMO of another thread to X swept over the
+                                  end of the holds, also minimal
+``snoop_burst``                   four snoops on consecutive cycles, the last a SnpShared of clean X,
+                                  while two threads keep the core offering hits, each within 8 cycles,
+                                  also minimal
+``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
+                                  open, two of them dirty in half the rounds, also minimal
 ================================  ============================================================================
 
 Atomics and side writes

@@ -2164,6 +2164,7 @@ package mkl1_tests_pkg;
 `include "mkl1_replay_order_tests.svh"
 `include "mkl1_writeback_race_tests.svh"
 `include "mkl1_latency_bound_tests.svh"
+`include "mkl1_snoop_case_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
     virtual function mkl1_program create(string name);
@@ -2185,6 +2186,7 @@ package mkl1_tests_pkg;
       error_test = make_writeback_race_test(name);
       if (error_test != null) return error_test;
       if (make_latency_bound_test(name) != null) return make_latency_bound_test(name);
+      if (make_snoop_case_test(name) != null) return make_snoop_case_test(name);
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
       error_test = make_pf_reach_test(name);
@@ -2317,6 +2319,7 @@ package mkl1_tests_pkg;
     add_replay_order_test_names(names);
     add_writeback_race_test_names(names);
     add_latency_bound_test_names(names);
+    add_snoop_case_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);
     add_pf_monitor_test_names(names);
