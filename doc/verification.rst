@@ -266,10 +266,11 @@ test                                   what it checks
                                   miss with a dirty victim, swept so that the write-backs are announced up
                                   to X's SnpResp, also minimal
 ``snoop_held_sc``                 a snoop of dirty X as an LR of X completes, with the LR's SC swept over
-                                  the hold and AMOs of two other threads in half the rounds, first data
-                                  within 24 cycles, also minimal
-``snoop_held_set``                snoops of three dirty lines of one set as LRs of them complete, each
-                                  within its own bound, also minimal
+                                  the hold, first data within 24 cycles, also minimal; in this and the
+                                  next two tests two other threads send AMOs in half the rounds
+``snoop_held_set``                snoops of three dirty lines of one set as LRs of them complete, and a
+                                  snoop of a clean line near the end of the holds, each within its own
+                                  bound, also minimal
 ``snoop_held_amo``                as ``snoop_held_set`` with an AMO of another thread to X swept over the
                                   end of the holds, also minimal
 ``snoop_burst``                   four snoops on consecutive cycles, the last a SnpShared of clean X,

@@ -294,8 +294,8 @@
           sweep(-12, 2, 0, 0, 1'b1, 4);  // store miss whose victim is dirty
         end
         CaseHeldSc: sweep(-6, -1, 10, 21);  // LR of X, its SC that many cycles later
-        CaseHeldSet: sweep(-6, -1, -1, 2);  // LRs of the three lines, spacing of the recalls (-1: with X's, which goes last)
-        CaseHeldAmo: sweep(-5, -2, 12, 19);  // LRs, the AMO of X that many cycles later
+        CaseHeldSet: sweep(-6, -1, 0, 11);  // LRs of the three lines; spacing of the recalls and the late snoop
+        CaseHeldAmo: sweep(-6, -1, 11, 20);  // LRs, the AMO of X that many cycles later
         CaseBurst: sweep(-8, 1, 0, 1);  // start of the busy loads, kinds of the first three snoops
         default: sweep(0, 8, 0, 5);  // gaps between the recalls (base 3 digits), dirty lines ahead
       endcase
@@ -430,6 +430,7 @@
           fence(0);
         end
         CaseHeldSet, CaseHeldAmo: begin
+          make_present(4, far_lines[1]);
           make_dirty(0, x);
           make_dirty(0, set_lines[0]);
           make_dirty(0, set_lines[1]);
@@ -495,7 +496,7 @@
           wait_for(give(7, OpSc, x + paddr_t'(4 * (pass() % 2)), at(a + b), pass() % 2 == 1 ? SizeWord : SizeDouble));
         end
         CaseHeldSet, CaseHeldAmo: begin
-          int spacing = kind == CaseHeldSet ? b : 0;
+          int spacing = kind == CaseHeldSet ? b % 3 - 1 : 0;  // -1: with X's, which goes last
           recall(x, 1'b1, t_at);
           recall(set_lines[0], 1'b0, at(spacing < 0 ? 0 : 1 + spacing));
           recall(set_lines[1], 1'b0, at(spacing < 0 ? 0 : 1 + 2 * spacing));
@@ -503,6 +504,7 @@
           wait_for(give(6, OpLr, set_lines[0], at(a + int'(rng.below(2)))));
           wait_for(give(5, OpLr, set_lines[1], at(a + int'(rng.below(2)))));
           if (kind == CaseHeldAmo) wait_for(give(2, OpAmo, x + 16, at(a + b), SizeDouble, AmoAdd));
+          if (kind == CaseHeldSet) recall(far_lines[1], 1'b1, at(10 + 2 * (b / 3) + pass() % 2));
         end
         CaseBurst: begin
           for (int i = 0; i < 3; i++) recall(far_lines[i], b == 0 || i == 1, at(-3));
@@ -530,9 +532,9 @@
     // A load of each busy thread every cycle from T + start to T + 20, or
     // T + 30 where the line is held, so that the core offers a request in
     // every cycle. Two threads are enough, because each may have three
-    // requests in flight. Beside an LR and SC of X every other request is
-    // an AMO in the last two passes, so that write halves fill the side
-    // unit's queue.
+    // requests in flight. Where a line is held every other request is an
+    // AMO in the last two passes, so that write halves fill the side unit's
+    // queue.
     function int pass();
       return round_pass[round];
     endfunction
@@ -543,7 +545,7 @@
       foreach (busy[i]) begin
         for (int k = start + i - pass % 2; k <= last; k++) begin
           int jitter = pass < 2 ? 0 : int'(rng.below(2));
-          op_e busy_op = kind == CaseHeldSc && pass >= 2 && k % 2 == 0 ? OpAmo : OpLoad;
+          op_e busy_op = kind inside {CaseHeldSc, CaseHeldSet, CaseHeldAmo} && pass >= 2 && k % 2 == 0 ? OpAmo : OpLoad;
           void'(give(busy[i], busy_op, busy_lines[busy[i]] + paddr_t'(8 * rng.below(WordsPerLine)), at(k + jitter)));
         end
       end
