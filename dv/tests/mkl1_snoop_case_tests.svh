@@ -286,12 +286,12 @@
       case (kind)
         CaseDirtySc: begin
           sweep(1, 7, -14, -2);  // SC of Y, CBO.CLEAN of a line of another set or of X's set
-          sweep(1, 7, -12, 2, 1'b1, 2);  // SC of Y, store miss whose victim is dirty
+          sweep(1, 7, -12, 5, 1'b1);  // SC of Y, store miss whose victim is dirty, a third busy thread in two passes
         end
         CaseDirtyAmo: sweep(1, 7, 1, 8);  // AMO of X, recall of a far line
         CaseDirtyWriteBack: begin
           sweep(-14, 2, -14, 2, 1'b0, 2);  // CBO.CLEANs of two far lines
-          sweep(-12, 2, 0, 0, 1'b1, 4);  // store miss whose victim is dirty
+          sweep(-12, 2, 0, 0, 1'b1);  // store miss whose victim is dirty, a third busy thread in two passes
         end
         CaseHeldSc: sweep(-6, -1, 10, 21);  // LR of X, its SC that many cycles later
         CaseHeldSet: sweep(-6, -1, 0, 11);  // LRs of the three lines; spacing of the recalls and the late snoop
@@ -345,6 +345,7 @@
       case (stage)
         CaseWarm: begin
           foreach (busy[i]) wait_for(give(busy[i], OpLoad, busy_lines[busy[i]], now));
+          wait_for(give(5, OpLoad, busy_lines[5], now));
           stage = CasePrep;
         end
         CasePrep: begin
@@ -534,7 +535,8 @@
     // every cycle. Two threads are enough, because each may have three
     // requests in flight. Where a line is held every other request is an
     // AMO in the last two passes, so that write halves fill the side unit's
-    // queue.
+    // queue. Thread 5 joins in the last two passes of a store miss, which
+    // shifts the core's round robin against the case's own requests.
     function int pass();
       return round_pass[round];
     endfunction
@@ -542,11 +544,14 @@
     function void give_busy(int start);
       int pass = this.pass();
       int last = kind inside {CaseHeldSc, CaseHeldSet, CaseHeldAmo} ? 30 : 20;
-      foreach (busy[i]) begin
+      int unsigned threads_now[$] = busy;
+      if (from_miss[round] && pass >= 2) threads_now.push_back(5);
+      foreach (threads_now[i]) begin
+        int unsigned t = threads_now[i];
         for (int k = start + i - pass % 2; k <= last; k++) begin
           int jitter = pass < 2 ? 0 : int'(rng.below(2));
           op_e busy_op = kind inside {CaseHeldSc, CaseHeldSet, CaseHeldAmo} && pass >= 2 && k % 2 == 0 ? OpAmo : OpLoad;
-          void'(give(busy[i], busy_op, busy_lines[busy[i]] + paddr_t'(8 * rng.below(WordsPerLine)), at(k + jitter)));
+          void'(give(t, busy_op, busy_lines[t] + paddr_t'(8 * rng.below(WordsPerLine)), at(k + jitter)));
         end
       end
     endfunction
