@@ -260,19 +260,20 @@ test                                   what it checks
                                   X's set and a write-back (a CBO.CLEAN, or a store miss with a dirty
                                   victim) are swept around the transfer, first data within 12 cycles, also
                                   minimal
-``snoop_dirty_amo``               as ``snoop_dirty_sc`` with an AMO of another thread to X itself and a
-                                  snoop of another line behind X's, also minimal
+``snoop_dirty_amo``               a snoop of dirty X with an AMO of another thread to X itself swept over the
+                                  7 cycles after the transfer and a snoop of another line behind X's, also
+                                  minimal
 ``snoop_dirty_writeback``         a SnpShared of dirty X with CBO.CLEANs of two other lines, or a store
                                   miss with a dirty victim, swept so that the write-backs are announced up
                                   to X's SnpResp, also minimal
 ``snoop_held_sc``                 a snoop of dirty X as an LR of X completes, with the LR's SC swept over
-                                  the hold, first data within 24 cycles, also minimal; in this and the
-                                  next two tests two other threads send AMOs in half the rounds
+                                  the hold and AMOs of two other threads in half the rounds, first data
+                                  within 24 cycles, also minimal
 ``snoop_held_set``                snoops of three dirty lines of one set as LRs of them complete, and a
-                                  snoop of a clean line near the end of the holds, each within its own
-                                  bound, also minimal
-``snoop_held_amo``                as ``snoop_held_set`` with an AMO of another thread to X swept over the
-                                  end of the holds, also minimal
+                                  snoop of a clean line near the end of the holds, with the same AMO
+                                  traffic, each within its own bound, also minimal
+``snoop_held_amo``                as ``snoop_held_set`` without the clean line and with an AMO of another
+                                  thread to X swept over the end of the holds, also minimal
 ``snoop_burst``                   four snoops on consecutive cycles, the last a SnpShared of clean X,
                                   while two threads keep the core offering hits, each within 8 cycles,
                                   also minimal
