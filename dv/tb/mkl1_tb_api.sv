@@ -252,6 +252,13 @@ package mkl1_tb_api_pkg;
       return null;
     endfunction
 
+    // asked once a cycle while the links are up. The home snoops every line
+    // pushed to lines on its own account (SnpShared where shared is set,
+    // SnpUnique otherwise) when its directory holds a copy here, all at once
+    // when their lines are free, so that the snoops go out back to back.
+    virtual function void home_snoops(longint unsigned cycle, ref line_addr_t lines[$], ref bit shared[$]);
+    endfunction
+
     // started at the first cycle after the first reset
     virtual task run_apb(mkl1_apb_access apb);
     endtask

@@ -468,7 +468,8 @@ package mkl1_tb_pkg;
   typedef enum int {
     SrcL1,
     SrcPeer,
-    SrcDrain
+    SrcDrain,
+    SrcRecall  // a snoop the home sends on its own account
   } txn_src_e;
 
   class mkl1_home_txn;
@@ -1051,6 +1052,12 @@ package mkl1_tb_pkg;
       mkl1_home_txn keep[$];
       if (!up) return;
       retire_finished();
+      if (test_program != null) begin
+        line_addr_t lines[$];
+        bit shared[$];
+        test_program.home_snoops(cycle, lines, shared);
+        foreach (lines[i]) add_home_txn(SrcRecall, shared[i] ? ReqReadShared : ReqReadUnique, lines[i], cycle);
+      end
       foreach (waiting[i]) begin
         mkl1_home_txn txn = waiting[i];
         if (active.exists(txn.line)) begin
