@@ -232,6 +232,7 @@ module mkl1_tb
     mkl1_tests_pkg::register_tests();
 `endif
     mkl1_perf_pkg::register_tests();
+    mkl1_snoop_stress_pkg::register_tests();
     mkl1_pf_pkg::register_monitor();
 
     test_program = mkl1_test_registry::create(test_name);
