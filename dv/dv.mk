@@ -126,7 +126,6 @@ endef
 
 $(eval $(call tb_target,perf-hit,perf_hit))
 $(eval $(call tb_target,perf-miss,perf_miss))
-$(eval $(call tb_target,snoop-latency,snoop_latency))
 $(eval $(call tb_target,park-progress,park_progress))
 
 targets:

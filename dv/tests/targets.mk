@@ -37,6 +37,32 @@ $(eval $(call way_disable_rule,way-disable,way_disable_cost,,$(WAY_DISABLE_SEEDS
 $(eval $(call way_disable_rule,way-disable-pf,way_disable_cost,+pf_enable=0xff,$(WAY_DISABLE_SEEDS)))
 $(eval $(call way_disable_rule,way-disable-stride,pf_way_disable_cost,+moved_streams,$(WAY_DISABLE_STRIDE_SEEDS)))
 
+# Snoop bounds: snoop_latency with seed TB_TARGET_SEED, then snoop_stress
+# with each seed of SNOOP_STRESS_SEEDS on the full and the minimal build.
+# Every "snoop-latency:" line of their logs is printed but the lines of
+# single snoops over a bound, which the logs keep.
+SNOOP_STRESS_SEEDS ?= 1 2 3
+
+.PHONY: snoop-latency
+
+snoop-latency: $(if $(filter verilator,$(TB_TARGET_SIM)),$(call tb_binary,full) $(call tb_binary,minimal))
+	@rm -rf $(TB_DIR)/snoop-latency && mkdir -p $(TB_DIR)/snoop-latency
+	@{ echo "snoop_latency +test=snoop_latency +seed=$(TB_TARGET_SEED)"; \
+	  for seed in $(SNOOP_STRESS_SEEDS); do \
+	    echo "snoop_stress_seed$$seed +test=snoop_stress +seed=$$seed"; \
+	    echo "snoop_stress_minimal_seed$$seed +test=snoop_stress +build=minimal +seed=$$seed"; \
+	  done; } >$(TB_DIR)/snoop-latency/top.list
+	@$(call tb_make_list,$(TB_DIR)/snoop-latency/top.list,$(TB_TARGET_SIM)) >$(TB_DIR)/snoop-latency/list
+	@status=0; \
+	SIM_CMD='$(TB_RUN_$(TB_TARGET_SIM))' SIM_FAIL='$(TB_FAIL_$(TB_TARGET_SIM))' TEST_DIR=$(TB_DIR)/snoop-latency \
+	  bash $(TEST_RUNNER) $(TB_DIR)/snoop-latency/list || status=1; \
+	for test in $$(awk '{ print $$1 }' $(TB_DIR)/snoop-latency/top.list); do \
+	  log=$(TB_DIR)/snoop-latency/$$test/log; \
+	  grep -h '^snoop-latency:' $$log 2>/dev/null | grep -v '^snoop-latency: over the bound' | grep . || \
+	    { echo "snoop-latency: no figure in $$log"; status=1; }; \
+	done; \
+	exit $$status
+
 # Stride prefetcher: the access rate of eight stride streams with the
 # prefetcher off and on, and the share of prefetch fills used, which fail
 # the test when they miss their targets. Further lines give the lines that
