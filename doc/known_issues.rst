@@ -242,7 +242,11 @@ Gaps in cover points and directed tests
 - ``snoop_lock_clean``, ``snoop_lock_dirty`` and ``make snoop-latency`` infer
   that a snoop met a word lock of its set from the ports, from AMOs and
   sub-word stores of other lines of the set near its transfer, and the block's
-  own locks are not seen. ``evict_lockout_amo`` and ``evict_lockout_sc`` hold
+  own locks are not seen. ``snoop_stress`` also infers from the ports which
+  snoops meet a line hold. A snoop within 20 cycles of its line's CompAck, or
+  from the cycle before an LR's complete outcome to 4 cycles past the end of
+  that LR's hold, is held to the 24 cycles of a held line, even where the
+  block has already ended the hold. ``evict_lockout_amo`` and ``evict_lockout_sc`` hold
   the write-back to the eviction read's bound plus a testbench margin of 16
   cycles for the CBO's pass and the link.
 

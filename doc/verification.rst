@@ -56,7 +56,9 @@ Models
   just ahead of one of this cache's reads or upgrades of the same line and
   snoop this cache for it even without a directory copy here, unless
   ``+home_exact`` is set, and it can hold back the home's grants and the WbAck
-  of a chosen line.
+  of a chosen line. A test may also have the home snoop lines of this cache
+  on its own account, several at once, so that the snoops go out back to back
+  as the snoop credits allow.
 - An APB driver runs each test's register program beside the traffic.
 
 At the end of a run every thread issues a FENCE, the links settle for 64 quiet
@@ -772,7 +774,7 @@ Targets
 ~~~~~~~
 
 Each target test prints its figure and fails when it misses the
-specification's limit. Each make target runs its test alone in Verilator, and
+specification's limit. Each make target runs its tests in Verilator, and
 the README's Measured results give the present figures. The ``_pf`` runs have
 every thread's prefetcher on.
 
@@ -793,7 +795,18 @@ make target                            tests, and what they measure
                              snoops and every class measured. An E line under a store of this cache counts
                              as dirty. 30% of the accesses are byte stores and AMOs to other lines of the
                              sets of four pool lines, which get half the peer's operations, and a second
-                             line counts the snoops that met them, at least one
+                             line counts the snoops that met them, at least one. ``snoop_stress`` (seeds 1 to
+                             3, full and minimal) holds every snoop to the same bounds under eight threads of
+                             loads, byte, half-word and full stores, AMOs, LR/SC pairs, lone SCs, CBO.CLEAN,
+                             CBO.INVAL and FENCE over eleven lines in each of four sets, while the peer reads,
+                             writes and evicts them and snoops lines just filled or reserved here, and the home
+                             snoops up to four held lines of one set back to back. It prints, per class, the
+                             snoops counted, the worst and how many passed the bound, and how many met each
+                             stress condition (an AMO or SC of the set near the transfer, a write-back request
+                             beside the SnpResp, write-back data ahead of the snoop's data, a queued snoop, a
+                             burst of three, a write of a held line under its hold, two held snoops of a set).
+                             It fails on any snoop over its bound, on fewer than 20 snoops of a class, and on a
+                             stress condition that no snoop met
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
