@@ -803,10 +803,11 @@ make target                            tests, and what they measure
                              snoops up to four held lines of one set back to back. It prints, per class, the
                              snoops counted, the worst and how many passed the bound, and how many met each
                              stress condition (an AMO or SC of the set near the transfer, a write-back request
-                             beside the SnpResp, write-back data ahead of the snoop's data, a queued snoop, a
-                             burst of three, a write of a held line under its hold, two held snoops of a set).
-                             It fails on any snoop over its bound, on fewer than 20 snoops of a class, and on a
-                             stress condition that no snoop met
+                             between the transfer and the SnpResp, write-back data owed at the SnpResp, a queued
+                             snoop, a burst of three, a write of a held line under its hold, two held snoops of
+                             a set), and how many had write-back data go ahead of their own. It fails on any
+                             snoop over its bound, on fewer than 20 snoops of a class, and on a stress condition
+                             that no snoop met
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make

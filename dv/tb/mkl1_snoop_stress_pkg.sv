@@ -21,12 +21,10 @@ package mkl1_snoop_stress_pkg;
   localparam int unsigned StressLrLead = 1;
 
   // Stress windows around a snoop's transfer: an AMO or SC of its set taken
-  // from 6 cycles before to 8 after, a write-back request in the SnpResp's
-  // cycle or the one before, and three or more snoops transferred within
-  // three cycles.
+  // from 6 cycles before to 8 after, and three or more snoops transferred
+  // within three cycles.
   localparam int unsigned StressAmoBefore = 6;
   localparam int unsigned StressAmoAfter = 8;
-  localparam int unsigned StressWbBefore = 1;
   localparam int unsigned StressBurstSpan = 3;
   localparam int unsigned StressListSlack = 64;  // cycles or entries a search of the event lists reaches past its window
 
@@ -48,7 +46,8 @@ package mkl1_snoop_stress_pkg;
   typedef enum int {
     MeetAmoSc,
     MeetWbBeside,
-    MeetWbAhead,
+    MeetWbOwed,
+    MeetWbAhead,  // printed only, since the block may always send snoop data first
     MeetQueued,
     MeetBurst,
     MeetHeldWrite,
@@ -115,6 +114,9 @@ package mkl1_snoop_stress_pkg;
     line_addr_t write_lines[$];  // stores, AMOs and SCs completed, by completion
     longint unsigned write_cycles[$];
     longint unsigned wb_requests[$];  // WriteBack and WriteClean requests
+    line_addr_t wb_lines[$];
+    longint unsigned wb_done[$];  // cycle of the request's last beat, 0 until then
+    int unsigned wb_oldest;  // first write-back whose data has not all gone
     longint unsigned wb_beats[$];  // first beats of write-back data
 
     function void fail(string message);
@@ -211,7 +213,11 @@ package mkl1_snoop_stress_pkg;
       stress_snoop_rec rec;
       case (msg.link)
         LinkReq: begin
-          if (msg.req.op inside {ReqWriteBack, ReqWriteClean}) wb_requests.push_back(msg.cycle);
+          if (msg.req.op inside {ReqWriteBack, ReqWriteClean}) begin
+            wb_requests.push_back(msg.cycle);
+            wb_lines.push_back(msg.line);
+            wb_done.push_back(0);
+          end
           if (msg.req.op == ReqWriteBack) here[msg.line] = 1'b0;
         end
         LinkL2Rsp: begin
@@ -245,6 +251,12 @@ package mkl1_snoop_stress_pkg;
         end
         LinkL1Dat: begin
           if (msg.l1_dat.beat == 1'b0 && msg.l1_dat.op == L1DatWrite) wb_beats.push_back(msg.cycle);
+          if (msg.l1_dat.beat == 1'b1 && msg.l1_dat.op == L1DatWrite) begin
+            int unsigned k = wb_oldest;
+            while (k < wb_lines.size() && (wb_lines[k] != msg.line || wb_done[k] != 0)) k++;
+            if (k < wb_lines.size()) wb_done[k] = msg.cycle;
+            while (wb_oldest < wb_done.size() && wb_done[wb_oldest] != 0) wb_oldest++;
+          end
           if (msg.l1_dat.op == L1DatSnoop && msg.l1_dat.beat == 1'b0 && open.exists(msg.line) &&
               !open[msg.line].data_seen) begin
             rec = open[msg.line];
@@ -314,9 +326,11 @@ package mkl1_snoop_stress_pkg;
         if (set_of(rmw_lines[k]) == set_of(rec.line) && rmw_cycles[k] + StressAmoBefore >= rec.arrive &&
             rmw_cycles[k] <= rec.arrive + StressAmoAfter)
           rec.meets[MeetAmoSc] = 1'b1;
-      for (int unsigned k = first_from(ListWbRequest, earlier(rec.answer, StressWbBefore));
-           k < wb_requests.size() && wb_requests[k] <= rec.answer; k++)
-        rec.meets[MeetWbBeside] = 1'b1;
+      for (int unsigned k = first_from(ListWbRequest, earlier(rec.arrive, StressListSlack));
+           k < wb_requests.size() && wb_requests[k] <= rec.answer; k++) begin
+        if (wb_requests[k] >= rec.arrive) rec.meets[MeetWbBeside] = 1'b1;
+        if (wb_done[k] == 0 || wb_done[k] > rec.answer) rec.meets[MeetWbOwed] = 1'b1;
+      end
       if (rec.with_data)
         for (int unsigned k = first_from(ListWbBeat, rec.answer); k < wb_beats.size() && wb_beats[k] < rec.data_start; k++)
           rec.meets[MeetWbAhead] = 1'b1;
@@ -341,7 +355,8 @@ package mkl1_snoop_stress_pkg;
     function string meet_name(stress_meet_e meet);
       case (meet)
         MeetAmoSc: return "an AMO or SC of its set taken near the transfer";
-        MeetWbBeside: return "a write-back request beside the SnpResp";
+        MeetWbBeside: return "a write-back request between the transfer and the SnpResp";
+        MeetWbOwed: return "write-back data owed at the SnpResp";
         MeetWbAhead: return "write-back data ahead of its data";
         MeetQueued: return "queued behind another snoop";
         MeetBurst: return "in a burst of three or more within three cycles";
@@ -437,7 +452,7 @@ package mkl1_snoop_stress_pkg;
                          class_name(snoop_class_e'(k)), StressClassSamples));
       end
       for (int m = 0; m < MeetCount; m++)
-        if (meet_count[m] == 0) fail($sformatf("no snoop met the stress condition: %s", meet_name(stress_meet_e'(m))));
+        if (meet_count[m] == 0 && m != MeetWbAhead) fail($sformatf("no snoop met the stress condition: %s", meet_name(stress_meet_e'(m))));
       if (open.num() != 0) fail($sformatf("%0d snoops never answered", open.num()));
     endfunction
   endclass
