@@ -10,6 +10,14 @@ block in the tests we run. The README lists the faults fixed since release
 Failing tests and missed targets
 --------------------------------
 
+- The three snoop bounds are missed under the random traffic of
+  ``snoop_stress`` (``snoop_stress_seed1`` to ``_seed3`` and their
+  ``_minimal`` runs, which fail). About 10% of the snoops to dirty lines start
+  their data after 12 cycles (worst 17), most of them queued behind other
+  snoops in bursts, some beside an AMO or SC of their set or behind
+  write-back data. Snoops to clean lines queued in a burst of four are
+  answered in 9 cycles, and a few snoops to held lines start their data in 25
+  or 26. The README gives the figures (``make snoop-latency``).
 - A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
   of a word of that line, after a corrected single-bit error, holds a side
   lock on the line's way as the snoop's lookup passes. The lookup then asks

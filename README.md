@@ -121,16 +121,16 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same test in Verilator and prints its figure. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 585 cycles and 88.2%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same tests in Verilator and prints their figures. The snoop figures of `snoop_stress` are from seeds 1 to 3 in the simulator, on the full and the minimal build, which gave the same figures. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 585 cycles and 88.2%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.982 over 3,000 cycles with the way prediction on, also with the prefetcher on, and 0.981 with the prediction off | yes | `make perf-hit` |
 | data bank reads per word-reading access, same stream, each thread's lines in a page dealt at random | at most 1.5 with the way prediction on, against 8 off | 1.000 on (3,975 ways for 3,975 word reads) and 8.000 off; a stream over all 512 ways filled from random pages gives 1.000 on and 8.000 off | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 114 snoops, and over 112 with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 10 over 130 snoops, and 11 over 134 with the prefetcher on | yes | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 22 over 95 snoops, and 21 over 99 with the prefetcher on | yes | `make snoop-latency` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 6 over 114 snoops, and over 112 with the prefetcher on; under the random traffic of `snoop_stress`, worst 9, with 5, 5 and 11 of about 2,600 snoops a run over 8 | no | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 10 over 130 snoops, and 11 over 134 with the prefetcher on; under `snoop_stress`, worst 17, with 406, 450 and 437 of about 4,000 snoops a run over 12 | no | `make snoop-latency` |
+| snoop to a held line, first data | within 24 cycles | worst 22 over 95 snoops, and 21 over 99 with the prefetcher on; under `snoop_stress`, worst 25, with one snoop of about 2,600 over 24 in seed 2 and none in seeds 1 and 3, and worst 26 in every seed in Verilator | no | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 456 parked loads, also with the prefetcher on | yes | `make park-progress` |
 | way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 582 to 585 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
 | way disable, access rate kept meanwhile | at least 70% | 77.8%, also with the prefetcher on; 87.8% to 92.0% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
