@@ -9,6 +9,14 @@ block in the tests we run.
 Failing tests and missed targets
 --------------------------------
 
+- The three snoop bounds are missed under the random traffic of
+  ``snoop_stress`` (``snoop_stress_seed1`` to ``_seed3`` and their
+  ``_minimal`` runs, which fail). About 10% of the snoops to dirty lines start
+  their data after 12 cycles (worst 17), most of them queued behind other
+  snoops in bursts, some beside an AMO or SC of their set or behind
+  write-back data. Snoops to clean lines queued in a burst of four are
+  answered in 9 cycles, and a few snoops to held lines start their data in 25
+  or 26. The README gives the figures (``make snoop-latency``).
 - A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
   of a word of that line, after a corrected single-bit error, holds a side
   lock on the line's way as the snoop's lookup passes. The lookup then asks
@@ -282,7 +290,11 @@ Gaps in cover points and directed tests
 - ``snoop_lock_clean``, ``snoop_lock_dirty`` and ``make snoop-latency`` infer
   that a snoop met a word lock of its set from the ports, from AMOs and
   sub-word stores of other lines of the set near its transfer, and the block's
-  own locks are not seen. ``evict_lockout_amo`` and ``evict_lockout_sc`` hold
+  own locks are not seen. ``snoop_stress`` also infers from the ports which
+  snoops meet a line hold. A snoop within 20 cycles of its line's CompAck, or
+  from the cycle before an LR's complete outcome to 4 cycles past the end of
+  that LR's hold, is held to the 24 cycles of a held line, even where the
+  block has already ended the hold. ``evict_lockout_amo`` and ``evict_lockout_sc`` hold
   the write-back to the eviction read's bound plus a testbench margin of 16
   cycles for the CBO's pass and the link.
 

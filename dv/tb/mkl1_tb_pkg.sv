@@ -469,7 +469,7 @@ package mkl1_tb_pkg;
     SrcL1,
     SrcPeer,
     SrcDrain,
-    SrcRecall  // a snoop the test program asks for
+    SrcRecall  // a snoop the home sends on its own account or for a test program
   } txn_src_e;
 
   class mkl1_home_txn;
@@ -1056,6 +1056,12 @@ package mkl1_tb_pkg;
         while (test_program.next_recall(cycle, recall_line, recall_shared))
           add_home_txn(SrcRecall, recall_shared ? ReqReadShared : ReqReadUnique, recall_line, cycle);
       retire_finished();
+      if (test_program != null) begin
+        line_addr_t lines[$];
+        bit shared[$];
+        test_program.home_snoops(cycle, lines, shared);
+        foreach (lines[i]) add_home_txn(SrcRecall, shared[i] ? ReqReadShared : ReqReadUnique, lines[i], cycle);
+      end
       foreach (waiting[i]) begin
         mkl1_home_txn txn = waiting[i];
         if (active.exists(txn.line)) begin
