@@ -651,12 +651,19 @@ from the entry. On the data link a snoop's first beat therefore waits only for
 the snoop data announced before it, for data link credits, and for the second
 beat of a write-back message already under way, which takes one cycle.
 
-Write-back data waits only while snoop data is owed. Each snoop entry owes one
-message at most and returns its snoop credit only after its data has left. The
-snoop that takes the freed entry needs its lookup and data pass before it owes
-data, which is longer than the six beats that the other three entries can owe.
-With the data link taking a beat a cycle, the owed snoop data therefore runs
-out before the next snoop's data is owed, and a waiting write-back starts.
+Write-back data waits only while snoop data is owed, and for at most four
+snoop messages. A counter (``passed_q``) counts the snoop messages that start
+while write-back data is queued and clears when a write-back message starts.
+At four, the write-back goes next whatever snoop data is owed, so a home that
+returns data credits slowly while it keeps snooping dirty lines cannot starve
+the write-back buffers.
+
+With the data link taking a beat a cycle the counter never holds a snoop back.
+Each snoop entry owes one message at most and returns its snoop credit only
+after its data has left, and the snoop that takes the freed entry needs its
+lookup and data pass, about nine cycles, before it owes data. Four messages
+back to back take eight beats, so the owed snoop data runs out and the
+write-back starts before a fifth snoop message is owed.
 
 Write-back buffers
 ~~~~~~~~~~~~~~~~~~

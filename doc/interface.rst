@@ -712,10 +712,14 @@ after the request.
 On the L1-to-L2 data link, write-back data follows the order of the WriteBack
 and WriteClean requests that announced it, and snoop data the order of the
 SnpResps that announced it. The home tells the two apart by the message code.
-No write-back message starts while snoop data is owed, counting a SnpResp sent
-in the same cycle, so snoop data passes write-back data whose first beat has
-not been sent and waits at most for the second beat of one already started.
-The first beat of snoop data may go in the cycle of its SnpResp.
+Snoop data passes write-back data whose first beat has not been sent, and
+waits at most for the second beat of a write-back message already started.
+The exception is a write-back that four snoop messages have passed. Snoop
+messages that start while write-back data announced in an earlier cycle is
+owed are counted, and the count clears when a write-back message starts. A
+write-back message starts while snoop data is owed, counting a SnpResp sent in
+the same cycle, only when the count is four, and then it starts next. The
+first beat of snoop data may go in the cycle of its SnpResp.
 
 Link activity
 ~~~~~~~~~~~~~

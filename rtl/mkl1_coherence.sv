@@ -359,8 +359,9 @@ module mkl1_coherence
   // ---------------------------------------------------------------------------
   // Write-back data and snoop data each leave in the order of their own
   // announcements. A message that has not started yields to snoop data, so a
-  // snoop waits at most for the second beat of a write-back under way. Write-back
-  // data waits only while snoop data is owed, which the snoop entries bound.
+  // snoop waits at most for the second beat of a write-back under way. After
+  // four snoop messages have passed waiting write-back data, the write-back
+  // goes next, so a home that returns data credits slowly cannot starve it.
   logic     push_wbb, push_snoop;
   wbb_idx_t push_wbb_idx;
   snp_idx_t push_snoop_entry;
@@ -371,6 +372,8 @@ module mkl1_coherence
   logic     [$clog2(MaxWbb + 1)-1:0] wbb_count;
   logic     [$clog2(SnoopEntries + 1)-1:0] snoop_count;
   logic     snoop_owed;
+  logic     [$clog2(SnoopEntries + 1)-1:0] passed_q;  // snoop messages ahead of waiting write-back data
+  logic     wbb_due;
   logic     pick_snoop;
   logic     current_snoop_q;  // the message under way is snoop data
   logic     beat_q;
@@ -422,7 +425,8 @@ module mkl1_coherence
   // in the cycle its SnpResp does; the home takes a cycle's response ahead of
   // its data.
   assign snoop_owed     = !snoop_empty || push_snoop;
-  assign pick_snoop     = beat_q ? current_snoop_q : snoop_owed;
+  assign wbb_due        = !wbb_empty && 32'(passed_q) == SnoopEntries;
+  assign pick_snoop     = beat_q ? current_snoop_q : snoop_owed && !wbb_due;
   assign dat_send_valid = beat_q || snoop_owed || !wbb_empty;
   assign dat_fire       = dat_send_valid && dat_send_ready;
   assign dat_last       = dat_fire && beat_q;
@@ -453,9 +457,15 @@ module mkl1_coherence
     if (!rst_ni) begin
       beat_q          <= 1'b0;
       current_snoop_q <= 1'b0;
+      passed_q        <= '0;
     end else if (dat_fire) begin
       beat_q          <= !beat_q;
       current_snoop_q <= pick_snoop;
+      if (!beat_q && !pick_snoop) begin
+        passed_q <= '0;
+      end else if (!beat_q && !wbb_empty) begin
+        passed_q <= passed_q + 1'b1;
+      end
     end
   end
 
@@ -475,5 +485,6 @@ module mkl1_coherence
   `MKL1_ASSERT(MshrTxnClear, req_valid_i |-> !req_i.txn[TxnWbbBit])
   `MKL1_ASSERT(SnoopSourceKnown, dat_send_valid && pick_snoop |-> !$isunknown(sdat_from_wbb))
   `MKL1_ASSERT(SecondBeatQueued, beat_q |-> (current_snoop_q ? !snoop_empty : !wbb_empty))
+  `MKL1_ASSERT(PassedOnlyWhileWaiting, passed_q != '0 |-> !wbb_empty)
 
 endmodule

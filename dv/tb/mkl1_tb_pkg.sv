@@ -520,7 +520,9 @@ package mkl1_tb_pkg;
 
     // data owed by this cache, each kind in the order announced
     line_addr_t owed_write[$];
+    longint unsigned owed_write_at[$];
     line_addr_t owed_snoop[$];
+    int unsigned snoop_passed;  // snoop messages started while write-back data waited
     bit beat_open;
     l1_dat_op_e open_op;
     line_addr_t open_line;
@@ -665,7 +667,9 @@ package mkl1_tb_pkg;
       write_beats.delete();
       snoop_beats.delete();
       owed_write.delete();
+      owed_write_at.delete();
       owed_snoop.delete();
+      snoop_passed = 0;
       beat_open = 1'b0;
       foreach (waiting[i]) if (waiting[i].src != SrcL1) keep.push_back(waiting[i]);
       waiting = keep;
@@ -752,7 +756,7 @@ package mkl1_tb_pkg;
           ensure_line(req.line);
           l1_lines_seen.push_back(req.line);
           if (l1_lines_seen.size() > 256) void'(l1_lines_seen.pop_front());
-          if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line);
+          if (req.op inside {ReqWriteBack, ReqWriteClean}) owe_data(L1DatWrite, req.line, cycle);
           if (!put_peer_beside(req, txn, cycle)) waiting.push_back(txn);
         end
       end
@@ -768,7 +772,7 @@ package mkl1_tb_pkg;
         msg.l1_rsp = rsp;
         report(msg);
         take_l1_rsp(rsp, cycle);
-        if (rsp.op == L1RspSnpResp && rsp.data_follows) owe_data(L1DatSnoop, rsp.line);
+        if (rsp.op == L1RspSnpResp && rsp.data_follows) owe_data(L1DatSnoop, rsp.line, cycle);
       end
 
       if (dat_valid_in) begin
@@ -781,7 +785,7 @@ package mkl1_tb_pkg;
         msg.line = dat.line;
         msg.l1_dat = dat;
         report(msg);
-        check_data_order(dat);
+        check_data_order(dat, cycle);
         if (dat.op == L1DatWrite) write_beats[dat.line].push_back(dat);
         else snoop_beats[dat.line].push_back(dat);
       end
@@ -792,16 +796,22 @@ package mkl1_tb_pkg;
       if (l1_dat_credit) l1_dat_held++;
     endfunction
 
-    function void owe_data(l1_dat_op_e op, line_addr_t line);
-      if (op == L1DatSnoop) owed_snoop.push_back(line);
-      else owed_write.push_back(line);
+    function void owe_data(l1_dat_op_e op, line_addr_t line, longint unsigned cycle);
+      if (op == L1DatSnoop) begin
+        owed_snoop.push_back(line);
+      end else begin
+        owed_write.push_back(line);
+        owed_write_at.push_back(cycle);
+      end
     endfunction
 
     // Write-back data follows its WriteBacks and WriteCleans in their order,
-    // and snoop data its SnpResps in theirs. No write-back message starts
-    // while snoop data is owed, a SnpResp of the same cycle included, and the
-    // two beats of a message are never split by another.
-    function void check_data_order(l1_dat_t dat);
+    // and snoop data its SnpResps in theirs. Snoop messages that start while
+    // write-back data waits from an earlier cycle are counted until the next
+    // write-back message. A write-back message starts while snoop data is
+    // owed, a SnpResp of the same cycle included, only at a count of four, and
+    // then it must. The two beats of a message are never split by another.
+    function void check_data_order(l1_dat_t dat, longint unsigned cycle);
       bit announced;
       if (beat_open) begin
         if (dat.beat != 1'b1 || dat.op != open_op || dat.line != open_line) begin
@@ -810,8 +820,12 @@ package mkl1_tb_pkg;
                                                open_line));
         end
         beat_open = 1'b0;
-        if (open_op == L1DatSnoop) void'(owed_snoop.pop_front());
-        else void'(owed_write.pop_front());
+        if (open_op == L1DatSnoop) begin
+          void'(owed_snoop.pop_front());
+        end else begin
+          void'(owed_write.pop_front());
+          void'(owed_write_at.pop_front());
+        end
         return;
       end
       if (dat.op == L1DatSnoop) announced = owed_snoop.size() != 0 && owed_snoop[0] == dat.line;
@@ -821,9 +835,16 @@ package mkl1_tb_pkg;
                                              dat.op.name(), dat.beat, dat.line));
         return;
       end
-      if (dat.op == L1DatWrite && owed_snoop.size() != 0) begin
-        mkl1_tb_log::error("home", $sformatf("write-back data for line %011h starts while snoop data for line %011h is owed",
-                                             dat.line, owed_snoop[0]));
+      if (dat.op == L1DatWrite) begin
+        if (owed_snoop.size() != 0 && snoop_passed < SnoopEntries)
+          mkl1_tb_log::error("home", $sformatf("write-back data for line %011h starts while snoop data for line %011h is owed",
+                                               dat.line, owed_snoop[0]));
+        snoop_passed = 0;
+      end else if (owed_write.size() != 0 && owed_write_at[0] < cycle) begin
+        if (snoop_passed >= SnoopEntries)
+          mkl1_tb_log::error("home", $sformatf("snoop data for line %011h starts after %0d snoop messages passed write-back data for line %011h",
+                                               dat.line, snoop_passed, owed_write[0]));
+        snoop_passed++;
       end
       open_op = dat.op;
       open_line = dat.line;

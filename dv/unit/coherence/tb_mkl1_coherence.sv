@@ -200,6 +200,8 @@ module tb_mkl1_coherence;
   rsp_seen_t rsp_seen[$];
   dat_msg_t dat_seen[$];
   line_addr_t write_owed[$];  // write-back data announced, in request order
+  longint unsigned write_owed_at[$];  // cycle of each announcement
+  int snoop_passed;  // snoop messages started while write-back data waited
   line_addr_t snoop_owed[$];  // snoop data announced, in SnpResp order
   dat_msg_t dat_partial;
   bit dat_in_message;
@@ -217,7 +219,10 @@ module tb_mkl1_coherence;
       home_out[LinkReq]--;
       home_owed[LinkReq]++;
       req_seen.push_back('{l2_req, cyc - 1});
-      if (l2_req.op inside {ReqWriteBack, ReqWriteClean}) write_owed.push_back(l2_req.line);
+      if (l2_req.op inside {ReqWriteBack, ReqWriteClean}) begin
+        write_owed.push_back(l2_req.line);
+        write_owed_at.push_back(cyc);
+      end
     end
     if (l1_rsp_valid) begin
       if (home_out[LinkRsp] <= 0) fail("response sent without a credit");
@@ -235,7 +240,8 @@ module tb_mkl1_coherence;
       home_out[LinkDat]--;
       home_owed[LinkDat]++;
       // Each kind keeps its own order. A message that starts while snoop
-      // data is owed, a SnpResp of this cycle included, is snoop data.
+      // data is owed, a SnpResp of this cycle included, is snoop data, unless
+      // four snoop messages have started while write-back data waited.
       if (dat_in_message) begin
         if (l1_dat.beat != 1'b1 || l1_dat.op != dat_partial.op || l1_dat.line != dat_partial.line) begin
           fail($sformatf(
@@ -250,8 +256,12 @@ module tb_mkl1_coherence;
           dat_partial.data[511:256] = l1_dat.data;
           dat_partial.poison[7:4]   = l1_dat.poison;
           dat_seen.push_back(dat_partial);
-          if (l1_dat.op == L1DatSnoop) void'(snoop_owed.pop_front());
-          else void'(write_owed.pop_front());
+          if (l1_dat.op == L1DatSnoop) begin
+            void'(snoop_owed.pop_front());
+          end else begin
+            void'(write_owed.pop_front());
+            void'(write_owed_at.pop_front());
+          end
         end
         dat_in_message = 1'b0;
       end else if (l1_dat.beat != 1'b0) begin
@@ -261,9 +271,21 @@ module tb_mkl1_coherence;
                    : (write_owed.size() == 0 || write_owed[0] != l1_dat.line)) begin
         fail($sformatf("data %s %h was not announced next", l1_dat.op.name(), l1_dat.line));
       end else begin
-        if (l1_dat.op == L1DatWrite && snoop_owed.size() != 0)
-          fail($sformatf(
-               "write-back data %h starts ahead of owed snoop data %h", l1_dat.line, snoop_owed[0]));
+        if (l1_dat.op == L1DatWrite) begin
+          if (snoop_owed.size() != 0 && snoop_passed < int'(SnoopEntries))
+            fail($sformatf(
+                 "write-back data %h starts ahead of owed snoop data %h", l1_dat.line, snoop_owed[0]));
+          snoop_passed = 0;
+        end else if (write_owed.size() != 0 && write_owed_at[0] < cyc) begin
+          if (snoop_passed >= int'(SnoopEntries))
+            fail($sformatf(
+                 "snoop data %h starts after %0d snoop messages passed write-back data %h",
+                 l1_dat.line,
+                 snoop_passed,
+                 write_owed[0]
+                 ));
+          snoop_passed++;
+        end
         dat_partial.op = l1_dat.op;
         dat_partial.line = l1_dat.line;
         dat_partial.cycle = cyc - 1;
@@ -1295,7 +1317,9 @@ module tb_mkl1_coherence;
     rsp_out_q.delete();
     dat_out_q.delete();
     write_owed.delete();
+    write_owed_at.delete();
     snoop_owed.delete();
+    snoop_passed = 0;
     dat_in_message = 1'b0;
     snp_sent_cycle.delete();
     sweep_req_valid <= 1'b0;
@@ -1485,6 +1509,70 @@ module tb_mkl1_coherence;
     foreach (spent_txn[k]) rsp_out_q.push_back('{RspWbAck, spent_txn[k]});
     wait_idle();
     clear_seen("snoop data first");
+  endtask
+
+  // The home returns a data credit every other cycle and snoops a dirty line
+  // again as soon as its data has come, so snoop data is owed in every cycle.
+  // A write-back must still go after four snoop messages have passed it.
+  bit slow_data_link;
+
+  always @(posedge clk) if (slow_data_link) home_hold[LinkDat] = !home_hold[LinkDat];
+
+  task automatic test_write_back_progress();
+    line_addr_t stream[4] = '{42'hd001, 42'hd002, 42'hd003, 42'hd004};
+    line_addr_t v = 42'hd005;
+    longint unsigned start, wb_cycle;
+    txn_id_t txn;
+    int answered;
+    $display("-- write-back data beside a stream of dirty snoops on a slow data link");
+    place(v, MesiM, 3'd5);
+    foreach (stream[k]) place(stream[k], MesiM, 3'(k));
+    slow_data_link = 1'b1;
+    answered = 0;
+    wb_cycle = 0;
+    start = cyc;
+    while (cyc - start < 600 && wb_cycle == 0) begin
+      // Snoop every stream line that has no snoop open, dirty again
+      foreach (stream[k]) begin
+        bit open;
+        open = snp_sent_cycle.exists(stream[k]);
+        foreach (snp_out_q[q]) if (snp_out_q[q].line == stream[k]) open = 1'b1;
+        if (!open && wb_cycle == 0) begin
+          place(stream[k], MesiM, 3'(k));
+          snoop(stream[k], SnpUnique);
+        end
+      end
+      if (cyc - start == 60) victim_evict(v, 4'd6);
+      foreach (rsp_seen[k]) if (rsp_seen[k].msg.op == L1RspSnpResp && !rsp_seen[k].msg.data_follows)
+        fail($sformatf("dirty stream line %h answered without data", rsp_seen[k].msg.line));
+      rsp_seen.delete();
+      while (dat_seen.size() > 0) begin
+        dat_msg_t d;
+        d = dat_seen.pop_front();
+        if (d.op == L1DatSnoop) begin
+          snp_sent_cycle.delete(d.line);
+          answered++;
+        end else if (d.line == v) begin
+          wb_cycle = d.cycle;
+        end
+      end
+      @(posedge clk);
+    end
+    $display("write-back progress: %0d snoop answers, write-back data %0d cycles after the request",
+             answered, wb_cycle == 0 ? -1 : int'(wb_cycle - req_seen[0].cycle));
+    if (wb_cycle == 0) fail("write-back data did not leave beside the snoop stream");
+    if (answered < 8) fail("the snoop stream was too short to pass the write-back");
+    slow_data_link = 1'b0;
+    home_hold[LinkDat] = 1'b0;
+    while (req_seen.size() == 0) @(posedge clk);
+    txn = req_seen[0].msg.txn;
+    expect_request("write-back beside the stream", ReqWriteBack, v, txn);
+    rsp_out_q.push_back('{RspWbAck, txn});
+    wait_idle();
+    rsp_seen.delete();
+    dat_seen.delete();
+    foreach (stream[k]) snp_sent_cycle.delete(stream[k]);
+    clear_seen("write-back progress");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1782,6 +1870,8 @@ module tb_mkl1_coherence;
     send_hold_snp = 1'b0;
     home_hold = '{0, 0, 0};
     dat_in_message = 1'b0;
+    snoop_passed = 0;
+    slow_data_link = 1'b0;
     wbb_freed_seen = '0;
 
     test_handshake();
@@ -1795,6 +1885,7 @@ module tb_mkl1_coherence;
     test_poison();
     test_same_cycle_announce();
     test_snoop_data_first();
+    test_write_back_progress();
     test_random(4000);
     test_reset_mid_traffic();
 
