@@ -643,13 +643,14 @@ Data link order
 
 Two queues hold the data messages owed on the L1-to-L2 data link. One holds
 write-back buffers in the order their WriteBack or WriteClean was sent, and
-the other holds snoop entries in the order their SnpResp with data was sent.
-A message is chosen only after the one before it has sent both beats, and
-snoop data is chosen whenever any is owed. When no other snoop data is owed,
-the first beat of a snoop's data is sent in the cycle of its SnpResp, straight
-from the entry. On the data link a snoop's first beat therefore waits only for
-the snoop data announced before it, for data link credits, and for the second
-beat of a write-back message already under way, which takes one cycle.
+the other holds snoop entries in the order their SnpResp with data was sent. A
+message is chosen only after the one before it has sent both beats, and snoop
+data is chosen whenever any is owed, with the one exception below. When no
+other snoop data is owed, the first beat of a snoop's data is sent in the
+cycle of its SnpResp, straight from the entry. While the link takes a beat a
+cycle, a snoop's first beat therefore waits on the data link only for the
+snoop data announced before it and for the second beat of a write-back message
+already under way, which takes one cycle.
 
 Write-back data waits only while snoop data is owed, and for at most four
 snoop messages. A counter (``passed_q``) counts the snoop messages that start
