@@ -6,7 +6,7 @@ module mkl1_pipe_arb
 #(
     parameter int unsigned NumWays        = DefWays,
     parameter int unsigned LockSlots      = 8,
-    parameter int unsigned SnpSlots       = SnoopEntries + 3,
+    parameter int unsigned SnpSlots       = SnoopEntries + 2,
     parameter bit          EnablePrefetch = 1'b1
 ) (
     input logic clk_i,
@@ -33,6 +33,7 @@ module mkl1_pipe_arb
 
     // Snoops that have not yet reached their data pass
     input logic snp_arrive_i,  // a snoop is transferred in this cycle
+    input set_idx_t snp_arrive_set_i,
     input logic snp_lookup_more_i,  // another lookup waits behind the one offered
     input logic snp_lookup_s2_i,  // its data pass may be offered next cycle
     input logic snp_waiting_i,  // any snoop waits, held lines included
@@ -171,9 +172,10 @@ module mkl1_pipe_arb
   // A read half also needs room in the read-modify-write tracking.
   // Nor does it start on a set whose eviction read or snoop data pass waits
   // for the set's locks to clear, or a stream of them would keep it waiting.
-  // The same holds from a snoop's transfer to its data pass, because a
-  // lock of the snooped line taken then would still be held when the data
-  // pass is offered.
+  // The same holds from the cycle after a snoop's transfer to its data
+  // pass, because a lock of the snooped line taken then would still be held
+  // when the data pass is offered. The transfer itself comes from the port
+  // too late for the side grant.
   logic drain_set_waited;
   logic scrub_set_waited;
   logic core_set_snooped;
@@ -181,7 +183,7 @@ module mkl1_pipe_arb
   logic scrub_set_snooped;
 
   always_comb begin
-    core_set_snooped  = 1'b0;
+    core_set_snooped  = snp_arrive_i && snp_arrive_set_i == core_set_i;
     drain_set_snooped = 1'b0;
     scrub_set_snooped = 1'b0;
     for (int unsigned slot = 0; slot < SnpSlots; slot++) begin

@@ -195,7 +195,7 @@ module mkl1_pipe_s0
   // that wait and have not been looked up are the queue of lookups. Those
   // looked up and without a data pass yet wait for their hold or their data
   // pass, or are answered from their lookup soon.
-  localparam int unsigned SnpSlots = SnoopEntries + 3;
+  localparam int unsigned SnpSlots = SnoopEntries + 2;
 
   typedef logic [SnoopEntries-1:0] snp_mask_t;
 
@@ -235,19 +235,17 @@ module mkl1_pipe_s0
   assign snp_lookup_more = |(snp_pending & ~snp_offered);
   assign snp_lookup_s2   = s2_op_i.kind == MainSnpLookup;
 
-  // Sets of snoops from their transfer to their data pass: the transfer,
+  // Sets of snoops from the cycle after their transfer to their data pass:
   // the waiting entries, and the lookups in S1 and S2
   always_comb begin
     for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
       snp_set_valid[entry] = snp_wait_valid_i[entry] && !snp_data_fired_q[entry];
       snp_set[entry] = set_of(snp_wait_line_i[entry], NumSets);
     end
-    snp_set_valid[SnoopEntries] = snp_arrive_i;
-    snp_set[SnoopEntries] = set_of(snp_arrive_line_i, NumSets);
-    snp_set_valid[SnoopEntries+1] = s1_op_i.kind == MainSnpLookup;
-    snp_set[SnoopEntries+1] = s1_op_i.set;
-    snp_set_valid[SnoopEntries+2] = snp_lookup_s2;
-    snp_set[SnoopEntries+2] = s2_op_i.set;
+    snp_set_valid[SnoopEntries] = s1_op_i.kind == MainSnpLookup;
+    snp_set[SnoopEntries] = s1_op_i.set;
+    snp_set_valid[SnoopEntries+1] = snp_lookup_s2;
+    snp_set[SnoopEntries+1] = s2_op_i.set;
   end
 
   // ---------------------------------------------------------------------------
@@ -277,6 +275,7 @@ module mkl1_pipe_s0
       .snp_data_way_i    (snp_data_i.way),
       .snp_data_ready_o  (snp_data_ready_o),
       .snp_arrive_i      (snp_arrive_i),
+      .snp_arrive_set_i  (set_of(snp_arrive_line_i, NumSets)),
       .snp_lookup_more_i (snp_lookup_more),
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (|snp_wait_valid_i),
