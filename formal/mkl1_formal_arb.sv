@@ -23,6 +23,7 @@ module mkl1_formal_arb
     input logic     snp_lookup_valid_i,
     input logic     snp_data_valid_i,
     input logic     snp_arrive_i,
+    input set_idx_t snp_arrive_set_i,
     input logic     snp_lookup_more_i,
     input logic     snp_lookup_s2_i,
     input logic     snp_waiting_i,
@@ -163,6 +164,7 @@ module mkl1_formal_arb
       .snp_data_way_i    (snp_data_way_i),
       .snp_data_ready_o  (snp_data_ready),
       .snp_arrive_i      (snp_arrive_i),
+      .snp_arrive_set_i  (snp_arrive_set_i),
       .snp_lookup_more_i (snp_lookup_more_i),
       .snp_lookup_s2_i   (snp_lookup_s2_i),
       .snp_waiting_i     (snp_waiting_i),
@@ -441,6 +443,7 @@ module mkl1_formal_arb
       if (snoop_hold_q && !forced_q) assert (!core_ready);
       // An AMO or SC on a snooped set locks nothing unless a hold waits for it
       if (core_accept && core_rmw_i && !core_held_i) begin
+        if (snp_arrive_i && snp_arrive_set_i == core_set_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
           if (snp_set_valid_i[slot] && snp_set_i[slot] == core_set_i) assert (core_yield);
         end

@@ -48,6 +48,7 @@ module tb_pipe_arb;
   logic [Locks-1:0] lock_valid_rand;
   // Snoops before their data pass
   logic snp_arrive, snp_lookup_more, snp_lookup_s2, snp_lookup_s2_rand, snp_waiting;
+  set_idx_t snp_arrive_set;
   logic [SnpSlots-1:0] snp_set_valid;
   set_idx_t [SnpSlots-1:0] snp_set;
   logic [Locks-1:0] lock_any_way_rand;
@@ -142,6 +143,7 @@ module tb_pipe_arb;
       .snp_data_way_i    (snp_data_way),
       .snp_data_ready_o  (snp_data_ready),
       .snp_arrive_i      (snp_arrive),
+      .snp_arrive_set_i  (snp_arrive_set),
       .snp_lookup_more_i (snp_lookup_more),
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (snp_waiting),
@@ -287,7 +289,8 @@ module tb_pipe_arb;
     pf_ok = pf_valid && !(evict_valid && pf_set == evict_set);
     exp_yield = model_ready && core_valid && core_rmw
         && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set)
-            || (set_snooped(core_set) && !core_held));
+            || ((set_snooped(core_set) || (snp_arrive && snp_arrive_set == core_set))
+                && !core_held));
 
     // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
@@ -452,6 +455,7 @@ module tb_pipe_arb;
       end
       if (snp_lookup_ready || !snp_lookup_valid) snp_lookup_valid <= chance(rate_snoop);
       snp_arrive <= chance(rate_snoop / 2);
+      snp_arrive_set <= chance(rate_same_set) ? 0 : $urandom % 4;
       snp_lookup_more <= chance(rate_queue > 0 ? rate_queue : rate_snoop / 4);
       snp_lookup_s2_rand <= chance(rate_snoop / 2);
       snp_waiting <= chance(rate_snoop);
