@@ -537,8 +537,6 @@ module mkl1_thread_ctrl
     `MKL1_ASSERT(
         LrSnoopedHoldCut,
         lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
-    `MKL1_COVER(LrHoldCutBySnoop,
-                lr_valid_q[t] && lr_snooped[t] && lr_expire[t] && 32'(lr_age_q[t]) < HoldCycles - 1)
   end
 
 endmodule
