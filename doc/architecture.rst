@@ -139,14 +139,27 @@ count again, and neither that cycle, nor the cycle after it, nor a cycle in
 which a side word lock of the read's own line is held counts. A snoop data
 read takes the main slot within four counted cycles, where a snoop lookup
 starts the count again and a cycle with a side word lock of its own line
-does not count. A snoop lookup waits at most one cycle, for a core request
-that ready had already admitted. Neither the core nor a lower-ranked pass
-can extend these bounds:
+does not count. A snoop lookup waits at most one cycle, for the core's
+forced slot or, after a fill install, for a core request that ready had
+already admitted. Neither the core nor a lower-ranked pass can extend these
+bounds:
 
 - The core is held off while either read waits, so it takes only its forced
   slot and the slot of the cycle in which the read is offered.
+- The core is also held off in the cycle after a snoop's transfer, while
+  another lookup waits behind the one offered, and in the cycle after a
+  snoop lookup leaves S2, which is the first cycle in which its data pass
+  can be offered. A queue of lookups and the data pass behind a lookup
+  therefore never wait for a core request that ready admitted.
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
-  read replays and locks nothing.
+  read replays and locks nothing. The same holds on the set of a snoop from
+  the cycle of its transfer until its data pass, held lines included, unless
+  a hold waits for the request's thread, because the holder's own SC or
+  woken AMO must still complete under the hold. Drains and scrub reads do
+  not start on these sets either from the cycle after the transfer, since
+  the transfer comes from the port too late for the side grant.
+- While any snoop waits, held lines included, a write half is forced into
+  the main slot once it has missed one side slot.
 - While an eviction read waits, no ownership lookup, prefetch or sweep is
   issued on its set, so none holds it back from S1. A prefetch so passed
   over keeps aging.
@@ -158,13 +171,78 @@ can extend these bounds:
   an AMO or SC that was already in S2 can follow, so the locked cycles of
   the line come in one run.
 
+The snoop bounds at the ports are made up as follows, in cycles after the
+snoop's transfer in cycle 0, with nothing in the way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - clean or absent
+     - dirty
+     - held
+   * - snoop table entry, lookup offered
+     - 1
+     - 1
+     - 1
+   * - admitted core slot
+     - none
+     - none
+     - none
+   * - lookup in S0, S1, S2
+     - 1 to 3
+     - 1 to 3
+     - 1 to 3
+   * - end of the hold
+     -
+     -
+     - 12 (LR hold), 16 (fill hold)
+   * - data pass in S0, S1, S2
+     -
+     - 4 to 6
+     - 13 to 15, 17 to 19
+   * - SnpResp
+     - 5
+     - 8
+     - 17, 21
+   * - first data beat
+     -
+     - 9
+     - 18, 22
+
+What may come in the way adds to these:
+
+- the core's forced slot, at most once before the lookup and once before the
+  data pass (one cycle each)
+- lookups of older snoops, one cycle each, and a lookup is issued at the
+  latest in the fourth cycle after the transfer (``PipeSnpLookupBounded``)
+- data passes of older snoops, one cycle each in the pipeline and two beats
+  each on the data link
+- the second beat of a write-back already started on the data link (one
+  cycle)
+- for a held line, the write half of an SC or AMO that completed under the
+  hold (three cycles)
+
+A clean line is thus answered within 8 cycles. A dirty line's data starts
+within 12 cycles unless other snoops' data passes come first, and a line
+under an LR hold within 24. An LR hold ends 12 cycles after its start once a
+snoop to its line waits (``SnoopedHoldCycles``), so that the write half that
+its SC leaves still fits. Fill holds keep their 16 cycles, since an SC woken
+by its upgrade needs the whole hold. ``make snoop-latency`` measures the
+three bounds under eight-thread traffic.
+
 The formal task ``arb_evict_bound`` proves both bounds on the arbiter alone,
 unbounded, with S1 and S2 following its own grants and the side locks and
 other requesters free within the rules above. ``reach_arb_evict_wait``
 reaches the longest waits, five counted cycles for an eviction read and four
 for a snoop data read. The assertions ``PipeEvictWaitBounded``,
-``PipeSnpDataWaitBounded`` and ``ArbSnpLookupWaitsOnce`` check the bounds in
-every simulation.
+``PipeSnpDataWaitBounded``, ``PipeSnpLookupBounded`` and
+``ArbSnpLookupWaitsOnce`` check the bounds in every simulation, and
+``ArbSnoopHoldsCore`` and ``ArbSnoopedSetYields`` check the hold-off and the
+yield. ``arb_core_share`` also proves that ready is low in the cycle after a
+snoop's transfer, a queued lookup or a lookup in S2, except in the core's
+forced slot, and that an AMO or SC on the set of such a snoop yields unless
+a hold waits for its thread.
 
 Against the requests that outrank it, forced side operations included, the
 core request gets at least one slot in four, except while the write-half
@@ -219,7 +297,7 @@ Side operations
 ~~~~~~~~~~~~~~~
 
 The write half of every read-modify-write takes a free side slot. After it
-has missed two side slots, or one while an eviction read or a snoop data pass
+has missed two side slots, or one while an eviction read waits or any snoop
 waits, it is forced into a main slot, so a word lock lasts about five cycles.
 An eviction read or snoop data pass waits for the side locks of its own line
 and for the AMO and SC passes of its set in S1 and S2. While either waits,
@@ -589,10 +667,12 @@ Thread control keeps two hold tables. Fill holds take one of six entries,
 and each entry records the line, its set and way, the threads it waits for,
 the woken ones among them, and an age. LR holds take one entry per thread,
 since a thread has one reservation, so an LR never looks for room. Each entry
-ends by its own release or when its age reaches 16. Entries are not merged by
-line, so a fill on a line that is already held, such as the Comp of an SC
-upgrade under the thread's LR hold, starts a fill hold of its own. The hold
-query of S1 and the snoop table both see the union of the two tables.
+ends by its own release or when its age reaches 16, and an LR hold already at
+12 once a snoop to its line waits. Entries are not merged by line, so a fill
+on a line that is already held, such as the Comp of an SC upgrade under the
+thread's LR hold, starts a fill hold of its own. The hold query of S1 and the
+snoop table both see the union of the two tables. Thread control also tells
+S0 which threads the live holds wait for.
 
 The fill table has an entry for every fill hold that can be live, so a fill
 never waits for room and no hold is dropped. Two rules of the design bound

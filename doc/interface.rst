@@ -472,7 +472,8 @@ may carry several holds at once, and each ends by its own rule.
   that completes only prefetches starts no hold.
 - An LR hold starts when an LR completes. It ends when its thread's next SC
   completes, when its thread's next LR reaches its outcome, or 16 cycles
-  after it started.
+  after it started. While a snoop to its line waits, it ends 12 cycles after
+  it started, or at once if it is older.
 - No hold starts on a line while a snoop to that line waits in this cache.
   Every fill and every completed LR gets its hold otherwise. None is dropped
   for lack of room.

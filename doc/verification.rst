@@ -1189,7 +1189,8 @@ task                         depth      engine  start     properties or covers
 ``evict_way_read``           14         bmc3    eviction  ``HitWayAsked``, ``HitBankRead``
 ``reach_way_skip``           14         cover   eviction  a hit with another way left unread 2
 ``arb_core_share``           unbounded  pdr     arbiter   ``ArbCoreLowBounded``, ``ArbCoreShare``, the turn
-                                                          bounds and turns kept
+                                                          bounds and turns kept, the snoop hold-off and the
+                                                          yield on snooped sets
 ``arb_core_quarter``         unbounded  pdr     arbiter   the same without sweeps and prefetches
 ``reach_arb_low_run``        12         cover   arbiter   ``LowRunReached`` 6, ``SweepLateReached`` 5,
                                                           ``PrefetchLateReached`` 7
