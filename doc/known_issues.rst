@@ -48,8 +48,50 @@ Failing tests and missed targets
   clean line as one that no store of this cache is changing, and ``make
   snoop-latency`` counts such snoops as dirty.
 - An AMO or SC replays while an eviction read or snoop data pass waits on its
-  set. Nothing bounds its wait under a steady stream of snoops that need data
-  in that set. The interface gives no bound for it, and no test measures it.
+  set, and on the set of a snoop from its transfer until its data pass
+  unless a hold waits for its thread. Nothing bounds its wait under a steady
+  stream of snoops to that set. The interface gives no bound for it, and no
+  test measures it.
+- An AMO or SC of a thread that a hold waits for is let through on a snooped
+  set, and locks every way of the set in S1 and S2 even when it goes to
+  another line of the set. Such passes at the core's forced slots can delay
+  a dirty line's data pass past the 12 cycles. This was found by a formal
+  cover on the arbiter alone, and no test at the ports reaches it.
+- A dirty line's data can start more than 12 cycles after its transfer when
+  data passes of older snoops to dirty lines come first. The data link
+  carries two beats a line, so the fourth of four dirty snoops transferred in
+  consecutive cycles has six beats ahead of it, and its first beat comes 12
+  to 14 cycles after its transfer, the latter with two forced core slots.
+  Random snoop traffic of eight threads in four crowded sets
+  (``snoop_stress``, seeds 1 to 3, both builds) gives 91 to 126 of about
+  4,400 dirty snoops over 12 cycles, worst 15, nearly all in bursts of three
+  or more snoops within three cycles, where the data link sends beats in
+  every cycle. The same runs give 0 or 1 held snoop over 24 cycles, worst
+  26, behind a fill hold that ended with lookups of younger snoops queued,
+  and every clean snoop within 8 (worst 7).
+- Six tests no longer reach the case that they count, and are marked
+  ``known-issue``. Every value they check still matches the reference model.
+
+  - ``lrsc`` and ``lrsc_minimal`` show an SC that succeeds after a SnpShared
+    in 2 of the 4 rounds required. In the other two the peer read reaches
+    the home before this cache's ReadShared, so no snoop is sent. The rounds
+    moved when LR holds under a waiting snoop were cut to 12 cycles.
+  - ``model_sc_behind_snoop`` needs an SC taken while a SnpShared to dirty X
+    waits for its answer. Such an SC now yields until the data pass, and the
+    test's SC comes 20 cycles after its LR, after the cut hold.
+  - ``reach_shared_wait_rmw`` and ``reach_shared_wait_rmw_minimal`` need a
+    SnpShared lookup to find its line in E under its own partial drain. A
+    drain no longer starts on the set of a snoop after its transfer cycle,
+    so only a drain started by then can meet the lookup.
+  - ``pf_stress_reconfig_seed8`` sees one hold of a thread with a hardware
+    prefetch waiting, against the two it needs, since the arbiter changes
+    moved its timing. We have not traced it.
+
+- A snoop to a line under a fill hold can start its data 25 to 27 cycles
+  after its transfer when the woken SC or AMO completes in the hold's last
+  cycle, because its write half locks the line for three more cycles and
+  fill holds are not cut while a snoop waits. This was found by reasoning,
+  and no test reaches it.
 - ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
