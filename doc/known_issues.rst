@@ -68,12 +68,11 @@ Failing tests and missed targets
   consecutive cycles has six beats ahead of it, and its first beat comes 12
   to 14 cycles after its transfer, the latter with two forced core slots.
   Random snoop traffic of eight threads in four crowded sets
-  (``snoop_stress``, seeds 1 to 3, both builds) gives 91 to 126 of about
-  4,400 dirty snoops over 12 cycles, worst 15, nearly all in bursts of three
+  (``snoop_stress``, seeds 1 to 3, both builds) gives 94 to 101 of about
+  4,300 dirty snoops over 12 cycles, worst 15, nearly all in bursts of three
   or more snoops within three cycles, where the data link sends beats in
-  every cycle. The same runs give 0 or 1 held snoop over 24 cycles, worst
-  26, behind a fill hold that ended with lookups of younger snoops queued,
-  and every clean snoop within 8 (worst 7).
+  every cycle. The same runs keep every held snoop within 24 cycles (worst
+  24) and every clean snoop within 8 (worst 7).
 - Six tests no longer reach the case that they count, and are marked
   ``known-issue``. Every value they check still matches the reference model.
 
@@ -95,9 +94,11 @@ Failing tests and missed targets
 - A snoop to a line under a fill hold can start its data 25 to 27 cycles
   after its transfer when the woken SC or AMO completes in the hold's last
   cycle, because its write half locks the line for three more cycles and
-  fill holds are not cut while a snoop waits. ``snoop_stress`` reaches 25
-  cycles behind the fill hold of a store's upgrade, with an AMO of the line
-  taken under the hold.
+  fill holds are not cut while a snoop waits. ``snoop_stress`` seed 1,
+  with the data link's ordering of snoop data ahead of write-back data,
+  reaches 25 cycles behind the fill hold of a store's upgrade with an AMO
+  of the line taken under the hold. Seeds 1 to 3 on this design without
+  that ordering stay within 24.
 - ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
