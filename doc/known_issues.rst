@@ -94,11 +94,11 @@ Failing tests and missed targets
 - A snoop to a line under a fill hold can start its data 25 to 27 cycles
   after its transfer when the woken SC or AMO completes in the hold's last
   cycle, because its write half locks the line for three more cycles and
-  fill holds are not cut while a snoop waits. ``snoop_stress`` seed 1,
-  with the data link's ordering of snoop data ahead of write-back data,
-  reaches 25 cycles behind the fill hold of a store's upgrade with an AMO
-  of the line taken under the hold. Seeds 1 to 3 on this design without
-  that ordering stay within 24.
+  fill holds are not cut while a snoop waits. Merged with the data link's
+  ordering of snoop data ahead of write-back data, ``snoop_stress`` seed 1
+  reached 25 cycles behind the fill hold of a store's upgrade with an AMO of
+  the line taken under the hold. That merge has not been run with the
+  present design, whose seeds 1 to 3 alone stay within 24.
 - ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
   stride-2 store stream sends ReadUniques past its distance by the monitor's
   table (lines 6 apart after its last event at 7041), and the ports do not
