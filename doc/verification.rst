@@ -803,7 +803,7 @@ make target                            tests, and what they measure
                              minimal build: the same with every line of every way dirty and the stream over
                              one line of each set in any way, so the threads fetch the swept lines again and
                              evict dirty victims. The fill must write nothing back, the stream must miss
-                             nothing before the disable and fetch at least one line again during it
+                             nothing before the disable and fetch at least one line again after it starts
 ``make way-disable-stride``  ``pf_way_disable_cost``: the same beside stride streams (+1, +2, -1, +3 lines) at
                              distance 4 with a prefetch a thread during it, dealt and moved by the seed with
                              ``+moved_streams`` (seeds 1 to 5)

@@ -2148,6 +2148,7 @@ package mkl1_tests_pkg;
   // compete with the sweep for the write-back buffers.
   class way_disable_dirty_test extends apb_test;
     localparam int unsigned FillTag = 9000;
+    localparam int unsigned RefetchWindow = 200;
     int unsigned target_way;
     bit streaming;
     bit stop;
@@ -2231,9 +2232,13 @@ package mkl1_tests_pkg;
       disable_end = now();
       disable_count = ports.total_completes - disable_count;
       written_back = write_backs(disable_start, disable_end);
-      for (int t = 0; t < threads; t++) foreach (hot[t][i]) refetched += ports.reads_of(line_of(hot[t][i]), disable_start) != 0;
       stop = 1'b1;
-      apb.wait_cycles(50);
+
+      // A miss whose victim is dirty may send its read only after the
+      // sweep's last write-back, so the refetches are counted once the
+      // stream's last requests have finished.
+      apb.wait_cycles(RefetchWindow);
+      for (int t = 0; t < threads; t++) foreach (hot[t][i]) refetched += ports.reads_of(line_of(hot[t][i]), disable_start) != 0;
 
       base_rate = real'(base_count) / real'(base_end - base_start);
       disable_rate = real'(disable_count) / real'(disable_end - disable_start);
@@ -2244,7 +2249,7 @@ package mkl1_tests_pkg;
                100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", threads, refetched);
       if (written_back < sets)
         test_error($sformatf("%0d write-backs during the disable, fewer than the %0d dirty lines of the way", written_back, sets));
-      if (refetched == 0) test_error("no stream line was in the disabled way, so the stream fetched nothing again");
+      if (refetched == 0) test_error("no stream line was fetched again after the disable started, so none was in the disabled way");
       if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
       if (!met) test_error("the way-disable target was missed");
     endtask
