@@ -65,17 +65,6 @@ Failing tests and missed targets
   that joined late, which changes the core's park, wake and re-issue contract
   and is not taken, or the main slots of the second load port. The usage
   target is met (95.6%).
-- ``way_disable_dirty`` and ``way_disable_dirty_minimal`` (``known-issue``)
-  fail only on the test's check that a line of the stream was read again
-  during the disable. The disable itself ends in 576 cycles with 76.2% to
-  77.3% of the access rate kept on both builds (``make way-disable-dirty`` and
-  ``make way-disable-dirty-minimal``, seeds 1 to 3). The check counts the
-  reads sent up to the end of the disable, and there are none, because the
-  sweep takes the lines in use last and a miss whose victim is dirty sends its
-  read only after the sweep's last write-back. A read sent during the disable would need
-  its victim written back first, and that turn of a write-back buffer would
-  end the disable past 600 cycles (see Write-back buffers in Marikina-L1D
-  architecture).
 - ``pf_stress_reconfig_streams_seed2`` (``known-issue``) reaches none of the
   two holds of a thread with a hardware prefetch waiting that it needs. The
   way sweep's order and buffer priority change the run's timing from its
