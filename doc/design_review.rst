@@ -548,3 +548,72 @@ replay order, AMO and reservation mends.
        A lookup that counts only drain and AMO or SC locks as a merge on the
        line would answer it at once.
      - none; found by reasoning, no test reaches it
+
+
+Snoop bounds, data link order and dirty way disable
+---------------------------------------------------
+
+The architecture changes for the snoop bounds (arbitration from a snoop's
+transfer to its SnpResp or first data beat), for the order of snoop and
+write-back data on the data link and for a way disable under the threads'
+own dirty victims were reviewed by one reviewer who had no part in them and
+read only the requirements and the changed documents. The cases were worked
+through the documents, recomputing each bound from the cycles they state, with
+no test run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SB-1
+     - Every line is dirty and the eighth line stored in each set, which
+       lands in way 7, is the one the threads use (thread t loads the lines
+       of sets t, t+8 up to t+56). Way 7 is disabled. Every set's line is in
+       use, but the walker passes over at most 16 sets, so each thread loses
+       a line among the first 16 swept, by about 150 cycles in. Its reload
+       parks, and its dirty victim waits for a buffer until the sweep's last
+       grant near cycle 560. From about cycle 210 all eight threads are
+       parked, so the threads keep about a third of their rate, against 70%.
+     - target missed
+     - open
+     - no test reaches it
+   * - SB-2
+     - Every line is dirty. In the few cycles after the ``WAY_CMD`` write,
+       before the walker's first line waits for a buffer, four misses take
+       the four buffers for dirty victims, which then turn for 36 cycles.
+       Sweep lines go ahead only of victims that wait, so the sweep's 16
+       turns a buffer start about 30 cycles late. By the architecture's own
+       budget (16 turns of 36 cycles take 576 of the 600 cycles) the disable
+       ends after 600 cycles, and buffers busy at the write itself do the
+       same.
+     - target missed
+     - open
+     - no test reaches it
+   * - SB-3
+     - During a disable with every line dirty, a thread's reload of a swept
+       line picks another thread's line as its dirty victim. The victim is
+       marked evicting but gets a buffer only after the sweep's last grant,
+       so a store, SC or AMO to it replays for about 500 cycles. The
+       interface says such a line leaves within the bound on eviction reads,
+       which starts only once a buffer is granted.
+     - documentation
+     - open
+     - no test reaches it
+   * - SB-4
+     - The home keeps one credit of the L1-to-L2 data link and frees it a
+       cycle after each beat, so the link moves a beat every two cycles, and
+       it sends a snoop of a dirty line whenever a snoop credit comes back. A
+       freed entry's next snoop owes data about 9 cycles after its credit,
+       while the other three entries' six beats take 12 cycles, so snoop data
+       is owed in every cycle. No write-back message starts while snoop data
+       is owed, so a WriteBack announced meanwhile sends no data for as long
+       as the home keeps this up, and misses with dirty victims and a way
+       disable wait with it.
+     - serious
+     - open
+     - no test reaches it
