@@ -617,3 +617,26 @@ no test run.
      - serious
      - open
      - no test reaches it
+   * - SB-5
+     - The home sends SnpShared of dirty lines A, B, C and D in cycles c0 to
+       c0+3. Lookups go at c0+1 to c0+3, the core's forced slot at c0+4, D's
+       lookup at c0+5, data passes of A and B at c0+6 and c0+7, the forced
+       slot again at c0+8, and data passes of C and D at c0+9 and c0+10. The
+       eight beats follow each other from c0+10, so D's first beat is at
+       c0+16, 13 cycles after its transfer. With data passes ahead of D's
+       lookup D's first beat is at exactly 12, and a write-back message that
+       starts at c0+8, before A's SnpResp, makes it 13.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-6
+     - The home gives the L1-to-L2 data link two credits and frees each 20
+       cycles after its beat. A WriteBack's beats take both at c0-1 and c0,
+       and a snoop of a dirty line transferred at c0 sends its first beat
+       19 cycles later. The interface counts every cycle from the transfer
+       against the 12, and the home may return its credits at any pace, so
+       the bounds as written cannot be met or measured. The same holds for a
+       SnpResp and the response link's credits.
+     - documentation
+     - open
+     - no test reaches it
