@@ -640,3 +640,51 @@ no test run.
      - documentation
      - open
      - no test reaches it
+   * - SB-7
+     - Line Z of another set is filled for store misses of threads 2 to 7, so
+       its fill hold waits for them. A snoop of dirty X is transferred at c0
+       and looked up at c0+1. AMOs of threads 2 and 3 to X, taken at c0+2 and
+       c0+3, are let through because a hold waits for their threads, and
+       they hold X's data pass until their write halves land. The core's
+       forced slot at c0+7 takes an AMO of thread 4 to X, let through too,
+       so the data pass is at c0+11 and the first beat at c0+15. Each later
+       forced slot inside Z's hold can add four cycles more.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-8
+     - A snoop to a line under a fill hold. By the architecture's own table
+       the hold ends at 16 and the first beat comes at 22 (21 when the first
+       beat goes with the SnpResp). The write half of the woken SC or AMO
+       that completed under the hold adds three cycles and the second beat
+       of a write-back one, so the data starts at 25 or 26, against 24.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-9
+     - LR holds of dirty lines W, Y, Z and X start at c0-3 to c0, and the
+       home snoops each line in the cycle its hold starts, so the holds are
+       cut to end at c0+9 to c0+12. Each holder's SC of its own line
+       completes at the end of its hold, and its write half holds the data
+       pass three cycles. The data passes go at c0+14, c0+15, c0+16 and,
+       after the core's forced slot, c0+18. A write-back message starts at
+       c0+17, before W's SnpResp, so the beats of W, Y and Z run from c0+19
+       to c0+24 and X's first beat is at c0+25, against 24. In any order of
+       the four data passes the last first beat is six beats behind the
+       first, so one of the four misses.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-10
+     - The ready low run reaches three at c0, so c0+1 is the core's forced
+       slot. A snoop of dirty X transferred at c0 is looked up at c0+2, and
+       younger snoops transferred at c0+1 to c0+3 are looked up at c0+3,
+       c0+4 and, after the forced slot at c0+5, c0+6, since lookups outrank
+       data passes. X's data pass is at c0+7 and its SnpResp at c0+11. The
+       architecture's list of what may come in the way names lookups of
+       older snoops only, and by its own table (first beat a cycle after the
+       SnpResp) the first beat with a write-back second beat ahead is at 13.
+       With the first beat in the SnpResp's cycle it is at exactly 12.
+     - bound
+     - open
+     - no test reaches it
