@@ -548,3 +548,143 @@ replay order, AMO and reservation mends.
        A lookup that counts only drain and AMO or SC locks as a merge on the
        line would answer it at once.
      - none; found by reasoning, no test reaches it
+
+
+Snoop bounds, data link order and dirty way disable
+---------------------------------------------------
+
+The architecture changes for the snoop bounds (arbitration from a snoop's
+transfer to its SnpResp or first data beat), for the order of snoop and
+write-back data on the data link and for a way disable under the threads'
+own dirty victims were reviewed by one reviewer who had no part in them and
+read only the requirements and the changed documents. The cases were worked
+through the documents, recomputing each bound from the cycles they state, with
+no test run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SB-1
+     - Every line is dirty and the eighth line stored in each set, which
+       lands in way 7, is the one the threads use (thread t loads the lines
+       of sets t, t+8 up to t+56). Way 7 is disabled. Every set's line is in
+       use, but the walker passes over at most 16 sets, so each thread loses
+       a line among the first 16 swept, by about 150 cycles in. Its reload
+       parks, and its dirty victim waits for a buffer until the sweep's last
+       grant near cycle 560. From about cycle 210 all eight threads are
+       parked, so the threads keep about a third of their rate, against 70%.
+     - target missed
+     - open
+     - no test reaches it
+   * - SB-2
+     - Every line is dirty. In the few cycles after the ``WAY_CMD`` write,
+       before the walker's first line waits for a buffer, four misses take
+       the four buffers for dirty victims, which then turn for 36 cycles.
+       Sweep lines go ahead only of victims that wait, so the sweep's 16
+       turns a buffer start about 30 cycles late. By the architecture's own
+       budget (16 turns of 36 cycles take 576 of the 600 cycles) the disable
+       ends after 600 cycles, and buffers busy at the write itself do the
+       same.
+     - target missed
+     - open
+     - no test reaches it
+   * - SB-3
+     - During a disable with every line dirty, a thread's reload of a swept
+       line picks another thread's line as its dirty victim. The victim is
+       marked evicting but gets a buffer only after the sweep's last grant,
+       so a store, SC or AMO to it replays for about 500 cycles. The
+       interface says such a line leaves within the bound on eviction reads,
+       which starts only once a buffer is granted.
+     - documentation
+     - open
+     - no test reaches it
+   * - SB-4
+     - The home keeps one credit of the L1-to-L2 data link and frees it a
+       cycle after each beat, so the link moves a beat every two cycles, and
+       it sends a snoop of a dirty line whenever a snoop credit comes back. A
+       freed entry's next snoop owes data about 9 cycles after its credit,
+       while the other three entries' six beats take 12 cycles, so snoop data
+       is owed in every cycle. No write-back message starts while snoop data
+       is owed, so a WriteBack announced meanwhile sends no data for as long
+       as the home keeps this up, and misses with dirty victims and a way
+       disable wait with it.
+     - serious
+     - open
+     - no test reaches it
+   * - SB-5
+     - The home sends SnpShared of dirty lines A, B, C and D in cycles c0 to
+       c0+3. Lookups go at c0+1 to c0+3, the core's forced slot at c0+4, D's
+       lookup at c0+5, data passes of A and B at c0+6 and c0+7, the forced
+       slot again at c0+8, and data passes of C and D at c0+9 and c0+10. The
+       eight beats follow each other from c0+10, so D's first beat is at
+       c0+16, 13 cycles after its transfer. With data passes ahead of D's
+       lookup D's first beat is at exactly 12, and a write-back message that
+       starts at c0+8, before A's SnpResp, makes it 13.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-6
+     - The home gives the L1-to-L2 data link two credits and frees each 20
+       cycles after its beat. A WriteBack's beats take both at c0-1 and c0,
+       and a snoop of a dirty line transferred at c0 sends its first beat
+       19 cycles later. The interface counts every cycle from the transfer
+       against the 12, and the home may return its credits at any pace, so
+       the bounds as written cannot be met or measured. The same holds for a
+       SnpResp and the response link's credits.
+     - documentation
+     - open
+     - no test reaches it
+   * - SB-7
+     - Line Z of another set is filled for store misses of threads 2 to 7, so
+       its fill hold waits for them. A snoop of dirty X is transferred at c0
+       and looked up at c0+1. AMOs of threads 2 and 3 to X, taken at c0+2 and
+       c0+3, are let through because a hold waits for their threads, and
+       they hold X's data pass until their write halves land. The core's
+       forced slot at c0+7 takes an AMO of thread 4 to X, let through too,
+       so the data pass is at c0+11 and the first beat at c0+15. Each later
+       forced slot inside Z's hold can add four cycles more.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-8
+     - A snoop to a line under a fill hold. By the architecture's own table
+       the hold ends at 16 and the first beat comes at 22 (21 when the first
+       beat goes with the SnpResp). The write half of the woken SC or AMO
+       that completed under the hold adds three cycles and the second beat
+       of a write-back one, so the data starts at 25 or 26, against 24.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-9
+     - LR holds of dirty lines W, Y, Z and X start at c0-3 to c0, and the
+       home snoops each line in the cycle its hold starts, so the holds are
+       cut to end at c0+9 to c0+12. Each holder's SC of its own line
+       completes at the end of its hold, and its write half holds the data
+       pass three cycles. The data passes go at c0+14, c0+15, c0+16 and,
+       after the core's forced slot, c0+18. A write-back message starts at
+       c0+17, before W's SnpResp, so the beats of W, Y and Z run from c0+19
+       to c0+24 and X's first beat is at c0+25, against 24. In any order of
+       the four data passes the last first beat is six beats behind the
+       first, so one of the four misses.
+     - bound
+     - open
+     - no test reaches it
+   * - SB-10
+     - The ready low run reaches three at c0, so c0+1 is the core's forced
+       slot. A snoop of dirty X transferred at c0 is looked up at c0+2, and
+       younger snoops transferred at c0+1 to c0+3 are looked up at c0+3,
+       c0+4 and, after the forced slot at c0+5, c0+6, since lookups outrank
+       data passes. X's data pass is at c0+7 and its SnpResp at c0+11. The
+       architecture's list of what may come in the way names lookups of
+       older snoops only, and by its own table (first beat a cycle after the
+       SnpResp) the first beat with a write-back second beat ahead is at 13.
+       With the first beat in the SnpResp's cycle it is at exactly 12.
+     - bound
+     - open
+     - no test reaches it
