@@ -462,8 +462,9 @@ prefetcher.
      - the data pass waits for the word locks of its line and the SC and
        AMO passes of its set, so the write half lands first (the model
        keeps the stricter replay rule, which the RTL does not follow)
-     - ``model_sc_behind_snoop``, 17 of 40 rounds; the snoop data holds the
-       write of an SC that completed before the answer
+     - ``model_sc_behind_snoop``, 5 of 60 rounds, all with the SC inside its
+       LR's hold, which the snoop waits for; the snoop data holds the write
+       of an SC that completed before the answer
    * - ``model_victim_downgraded``
      - pipe
      - a victim downgraded by a snoop reached its eviction read in S

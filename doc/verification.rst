@@ -625,7 +625,8 @@ test                                   case
                                       competing misses, no prefetch counted both late and useful, 4 joins near
                                       the fill and 2 before the request (``PfLatePrefetch``)
 ``model_sc_behind_snoop``             an SC reaches a line while a SnpShared owes its data pass, and the snoop
-                                      data holds the SC's write
+                                      data holds the SC's write. The SC comes 20 cycles after its LR, and in
+                                      the last 20 rounds 8 cycles after it, inside the LR's hold
 ``model_sc_drain_window``             another thread's store drains into a line while an SC to it is in
                                       flight, and the store ends up last
 ``model_sc_reissue_hold``             a woken SC re-issues inside its upgrade's fill hold, ahead of the peer's

@@ -606,13 +606,18 @@
   endclass
 
   // An SC reaches X while a SnpShared owes its data pass. The SC may
-  // complete, and then the snoop data holds its write.
+  // complete, and then the snoop data holds its write. An SC on the set of a
+  // waiting snoop replays until the data pass unless a hold waits for its
+  // thread, so the rounds from HoldRound on send the SC inside its LR's hold.
   class model_sc_behind_snoop_test extends model_case_test;
+    localparam int unsigned HoldRound = 40;
+    localparam int unsigned LateSc = 20;  // past the LR hold
+    localparam int unsigned HeldSc = 8;  // inside the LR hold, cut or not
     int unsigned replayed;
     int unsigned written_under_snoop;
 
     virtual function void tune();
-      sweep = 40;
+      sweep = HoldRound + 20;
       collision_text = "the SC was taken while a SnpShared to dirty X waited for its answer";
     endfunction
 
@@ -620,12 +625,13 @@
       model_phase setup_phase = stage(4);
       model_phase round_phase = stage(0);
       model_phase check_phase = stage(4);
+      bit held = r.offset >= HoldRound;
       r.x = fresh(round_set(r));
       r.ops["store"] = at_op(setup_phase, 0, 0, OpStore, r.x);
       void'(at_op(setup_phase, 0, 0, OpFence, '0));
       r.ops["lr"] = at_op(round_phase, 0, 0, OpLr, r.x);
-      r.ops["sc"] = at_op(round_phase, 20, 0, OpSc, r.x);
-      r.peers["read"] = peer(round_phase, PeerRead, r.x | 8, r.offset);
+      r.ops["sc"] = at_op(round_phase, held ? HeldSc : LateSc, 0, OpSc, r.x);
+      r.peers["read"] = peer(round_phase, PeerRead, r.x | 8, held ? r.offset - HoldRound : r.offset);
       void'(peer(check_phase, PeerEvict, r.x, 0));
       r.peers["after"] = peer(check_phase, PeerRead, r.x, 4);
       r.ops["check"] = at_op(check_phase, 0, 1, OpLoad, r.x);
