@@ -93,12 +93,6 @@ Failing tests and missed targets
   its victim written back first, and that turn of a write-back buffer would
   end the disable past 600 cycles (see Write-back buffers in Marikina-L1D
   architecture).
-- ``pf_stress_reconfig_streams_seed2`` (``known-issue``) reaches none of the
-  two holds of a thread with a hardware prefetch waiting that it needs. The
-  way sweep's order and buffer priority change the run's timing from its
-  first disable on (303 cycles, against 273 before), and the seed then draws
-  another mix of actions, with two holds, both quiesced within 27 cycles. Its
-  other seeds pass.
 - A thread whose line in a disabled way is swept in the sweep's first walk
   stays parked until the sweep's last write-back if its refetch evicts a dirty
   victim. The sweep leaves at most 16 lines in use for its second lap, and
@@ -206,6 +200,12 @@ Gaps in the prefetcher checks
 - ``pf_stress_errors`` and ``pf_reach_tag_parity`` excuse the skip check in
   the set of a standing planted tag error, and every skip it met in the
   ``pf_stress_errors`` runs was excused, so it is weak there.
+- ``pf_stress_reconfig`` without ``+stress_dealt_actions`` writes each hold
+  whenever its draw comes, so it reaches its two holds of a thread with a
+  hardware prefetch waiting only through the block's timing. The streams runs
+  reach two, three and two such holds at seeds 1, 2 and 10, in the simulator
+  and on Verilator, and ``pf_stress_reconfig_seed5`` reaches two on Verilator.
+  A change of the block's timing can leave any of them short.
 - The monitor takes a store that completes while a request of its line is in
   flight as a certain demand join, although the thread room rule makes that
   unclear too. This was found by reading, and no test hits that window of
