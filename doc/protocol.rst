@@ -459,11 +459,12 @@ prefetcher.
      - pipe
      - an SC succeeded behind a snoop lookup that owed a data pass, and its
        write found the line in S
-     - the data pass waits for the word locks of its line and the SC and
-       AMO passes of its set, so the write half lands first (the model
-       keeps the stricter replay rule, which the RTL does not follow)
+     - an SC or AMO on the set of a snoop replays until the snoop's data
+       pass, as in the model, unless a hold waits for its thread. The data
+       pass waits for the word locks of its line and the SC and AMO passes
+       of its set, so the write half of such an SC lands first
      - ``model_sc_behind_snoop``, 5 of 60 rounds, all with the SC inside its
-       LR's hold, which the snoop waits for; the snoop data holds the write
+       LR's hold, which the snoop waits for. The snoop data holds the write
        of an SC that completed before the answer
    * - ``model_victim_downgraded``
      - pipe
