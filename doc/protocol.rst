@@ -316,6 +316,13 @@ the counterexamples listed under Findings.
   answers only for a line that has left the array (WB_A).
 - Sweeps and maintenance skip a line in SM_A. A snoop that removes a line in
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
+- An AMO or SC taken on the set of a snoop that has been transferred and
+  has not yet had its data pass replays and locks nothing, as one taken on
+  the set of a waiting eviction read does. A snoop that waits for a hold is
+  not counted, so the holder's own SC still completes under the hold. No
+  drain or scrub read starts on such a set either. The pipeline model has
+  one set, so its SC, which stands for the AMOs too, yields to every snoop
+  between transfer and data pass that does not wait for a hold.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -509,7 +516,8 @@ A fill now always starts a hold of its own.
 The pipeline model follows the RTL's hold rules. A line has a fill hold whose
 waiters a later fill adds to, each thread has one LR hold, which its next LR
 replaces and its completed SC ends, and both kinds may be on one line. Since
-the model has no timers, every hold may still end at any time.
+the model has no timers, every hold may still end at any time, which also
+stands for an LR hold cut short because a snoop waits for its line.
 
 Models
 ------
@@ -532,7 +540,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 4 s
+     - 6 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -562,15 +570,17 @@ Models
        the second run a queued upgrade of a prefetch that loses its line,
        and the third run the wait for the buffer, the drop for want of MSHRs
        and the allocation of a joined and of an aged prefetch that the room
-       rule would hold back (``cover``)
-     - 2,689,401, 2,098,901 and 1,641,451
-     - 76 s, 68 s and 48 s
+       rule would hold back, that every run reaches an SC that yields to a
+       snoop and the first two an SC that completes under its LR hold while
+       a snoop waits for the hold (``cover``)
+     - 2,674,319, 2,095,315 and 1,640,735
+     - 138 s, 69 s and 72 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
-machine with the five-minute limit, while other jobs shared it. The
-one-minute load average that uptime gave was 0.5 as the runs started and 12
-during the last pipeline run. With three checker threads at a load of 40 to
+machine with the five-minute limit, while other jobs shared it. As the last
+run ended, uptime gave a one-minute load average of 24 and a five-minute
+average of 27. With three checker threads at a load of 40 to
 60, the first pipeline run took 448 s for 2,687,723 states, beyond the
 limit. The checker keeps its states unpacked, which took a run of 149,445
 states on one thread from 14 to 16 s down to 12 s. The run time is set by
@@ -644,8 +654,8 @@ thread. The next five were made from the model with misses of other sets and
 run with the budgets of the third run and two checker threads. The copy for
 a queued upgrade that loses its line was made from the present model before
 its cover of a store or SC upgrade was added, and run with the budgets of
-the second run and two checker threads. The last copy was made from the
-present model and run with the budgets of the first run and two checker
+the second run and two checker threads. The last two copies were made from
+the present model and run with the budgets of the first run and two checker
 threads.
 
 .. list-table::
@@ -708,7 +718,15 @@ threads.
      - 1,470,394
    * - a snoop data pass waits for no word lock of its line
      - side write into a way that does not own its line
-     - 395,765
+     - 326,124
+   * - an SC and a drain go ahead on the set of a snoop before its data
+       pass (its cover of an SC that yields taken out)
+     - none, no error found
+     - 2,689,507, 15,188 more than the model
+
+The copy without the yield to snoops finds no error, as expected. The rule
+only delays an SC or a drain that would be legal in that cycle too, and it
+is there for the snoop time bounds, which the model does not check.
 
 ``model_fill_bypass_data`` and ``model_owned_entry_after_wback`` were not
 rechecked this way. Copies of the model from before the misses of other
@@ -737,7 +755,10 @@ than four new events, partial drains and their read-modify-write, AMOs (the
 SC write half stands for them), core prefetches, FENCE, the PLRU (the victim
 is the only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the
-16-cycle timers (holds end at any time), and the round-robin MSHR allocation
+16-cycle timers (holds end at any time), the core's ready and its forced
+slot (the core takes only a slot that no other pass asks for, so the bounds
+on snoop time are left to the formal tasks on the arbiter), and the
+round-robin MSHR allocation
 order (threads are offered in a fixed order, demand misses first, then
 ownership, then prefetches, with the other sets' miss after the demand
 misses of the set). Of the hardware prefetcher it leaves out training and

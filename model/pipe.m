@@ -68,6 +68,7 @@ type
     hitWay: Way;
     forward: boolean;
     forwardVal: Value;
+    yield: boolean;               -- an SC taken on a snooped set, locks nothing
     side: SideKind;               -- side operation issued with this slot
     sideThread: Thread;
     sideWay: Way;
@@ -221,6 +222,8 @@ var
   agedOverRoom: boolean;
   coreUpgradeKept: boolean;       -- a queued store or SC upgrade lost its copy this cycle
   prefetchUpgradeKept: boolean;   -- the same for a hardware PREFETCH.W
+  scYieldSeen: boolean;           -- an SC yielded to a snoop this cycle
+  scUnderHoldSeen: boolean;       -- an SC succeeded with a snoop waiting for the hold
 
 -- HELPERS
 
@@ -326,6 +329,13 @@ end;
 function Locked(l: Line): boolean;
 begin
   return scValid & scLine = l;
+end;
+
+-- A snoop of the set from its transfer to its data pass, unless it waits
+-- for a hold. The model has one set.
+function SnoopBeforeData(): boolean;
+begin
+  return snpValid & (snpData & !snpIssued | !snpData & (snpIssued | !Held(snpLine)));
 end;
 
 -- Ways read out, removed or downgraded by a pass in S1 or S2.
@@ -596,6 +606,12 @@ begin
     EndLRHold(t);
   endif;
 
+  -- An SC that yielded to a snoop of its set replays
+  if st.op = SC & st.yield then
+    Replay(t);
+    return;
+  endif;
+
   -- LR, SC wait for an empty store buffer, and a locked word replays
   if (st.op = LR | st.op = SC) & thread[t].sb.valid then
     thread[t].state := ParkedStore;
@@ -705,6 +721,7 @@ begin
     endif;
     if way[w].state = E | way[w].state = M then
       assert thread[t].lrIntact "SC succeeded over another write";
+      scUnderHoldSeen := SnoopWaits(l) & Held(l);
       way[w].state := M;
       scValid := true;
       scThread := t;
@@ -1140,20 +1157,28 @@ end;
 function AtomicInFlight(l: Line): boolean;
 begin
   return exists s: 1..2 do
-    stage[s].kind = CoreAccess & stage[s].op = SC & stage[s].line = l
+    stage[s].kind = CoreAccess & stage[s].op = SC & !stage[s].yield & stage[s].line = l
   endexists;
 end;
 
 -- The model has one set, so every SC pass is of the snooped set
 function AtomicPassInSet(): boolean;
 begin
-  return exists s: 1..2 do stage[s].kind = CoreAccess & stage[s].op = SC endexists;
+  return exists s: 1..2 do
+    stage[s].kind = CoreAccess & stage[s].op = SC & !stage[s].yield
+  endexists;
 end;
 
 function DrainReady(t: Thread): boolean;
 begin
   return thread[t].sb.valid & thread[t].sb.owned & !thread[t].sb.draining &
          !Locked(thread[t].sb.line) & !AtomicInFlight(thread[t].sb.line);
+end;
+
+-- No drain starts on the set of a snoop before its data pass
+function DrainIssues(t: Thread): boolean;
+begin
+  return DrainReady(t) & !WayBusy(thread[t].sb.way) & !SnoopBeforeData();
 end;
 
 -- A side operation shares the slot only with a pass that leaves its bank free.
@@ -1231,7 +1256,7 @@ begin
     IssueSide(st, SCWrite, scThread);
   endif;
 
-  if !done & drainValid & DrainReady(dt) & !WayBusy(thread[dt].sb.way) then
+  if !done & drainValid & DrainIssues(dt) then
     st.kind := SideForced;
     IssueSide(st, Drain, dt);
     done := true;
@@ -1270,6 +1295,10 @@ begin
     st.thread := t;
     st.op := o;
     st.line := l;
+    if o = SC then
+      st.yield := SnoopBeforeData();
+      scYieldSeen := st.yield;
+    endif;
     thread[t].state := InPipe;
     thread[t].op := o;
     thread[t].line := l;
@@ -1332,7 +1361,7 @@ begin
   else
   endswitch;
 
-  if st.side = NoSide & drainValid & DrainReady(dt) & !WayBusy(thread[dt].sb.way) &
+  if st.side = NoSide & drainValid & DrainIssues(dt) &
      SideFits(st.kind, st.way, thread[dt].sb.way) then
     IssueSide(st, Drain, dt);
   endif;
@@ -1799,6 +1828,8 @@ begin
   agedOverRoom := false;
   coreUpgradeKept := false;
   prefetchUpgradeKept := false;
+  scYieldSeen := false;
+  scUnderHoldSeen := false;
   S1(stage[1]);
   S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
@@ -2272,6 +2303,8 @@ begin
   agedOverRoom := false;
   coreUpgradeKept := false;
   prefetchUpgradeKept := false;
+  scYieldSeen := false;
+  scUnderHoldSeen := false;
   reqLink.count := 0;
   upLink.count := 0;
   rspLink.count := 0;
@@ -2355,3 +2388,12 @@ cover "joined prefetch allocated over the room rule"
 
 cover "aged prefetch allocated over the room rule"
   PrefetchBudget = 0 | OtherBudget = 0 | agedOverRoom;
+
+-- Every run must reach an SC that yields to a snoop of its set. An SC under
+-- its own LR hold with a snoop of the line waiting needs an LR, the SC and
+-- a peer request, which only the first two runs have.
+cover "SC yields to a snoop before its data pass"
+  scYieldSeen;
+
+cover "SC completes under its LR hold with a snoop waiting for the hold"
+  OrdinaryBudget < 3 | scUnderHoldSeen;
