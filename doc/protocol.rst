@@ -316,13 +316,14 @@ the counterexamples listed under Findings.
   answers only for a line that has left the array (WB_A).
 - Sweeps and maintenance skip a line in SM_A. A snoop that removes a line in
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
-- An AMO or SC taken on the set of a snoop that has been transferred and
-  has not yet had its data pass replays and locks nothing, as one taken on
-  the set of a waiting eviction read does. A snoop that waits for a hold is
-  not counted, so the holder's own SC still completes under the hold. No
-  drain or scrub read starts on such a set either. The pipeline model has
-  one set, so its SC, which stands for the AMOs too, yields to every snoop
-  between transfer and data pass that does not wait for a hold.
+- An AMO or SC taken on the set of a waiting snoop data pass or eviction
+  read replays and locks nothing. So does one taken on the set of a snoop
+  from its transfer until its lookup leaves S2, unless a hold waits for the
+  request's thread, because the holder's own SC or a woken AMO must still
+  complete under the hold. A snoop that waits for a hold is not counted. No
+  drain or scrub read starts on the set of a snoop from its transfer to its
+  data pass. The pipeline model has one set, so these rules apply there to
+  every snoop, and its SC stands for the AMOs too.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -571,8 +572,9 @@ Models
        and the third run the wait for the buffer, the drop for want of MSHRs
        and the allocation of a joined and of an aged prefetch that the room
        rule would hold back, that every run reaches an SC that yields to a
-       snoop and the first two an SC that completes under its LR hold while
-       a snoop waits for the hold (``cover``)
+       snoop, and the first two an SC that completes under its LR hold
+       while a snoop waits for the hold and an SC that a hold waits for
+       passing a snoop before its lookup has left S2 (``cover``)
      - 2,674,319, 2,095,315 and 1,640,735
      - 138 s, 69 s and 72 s
      - no error

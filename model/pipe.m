@@ -224,6 +224,7 @@ var
   prefetchUpgradeKept: boolean;   -- the same for a hardware PREFETCH.W
   scYieldSeen: boolean;           -- an SC yielded to a snoop this cycle
   scUnderHoldSeen: boolean;       -- an SC succeeded with a snoop waiting for the hold
+  scHeldPassSeen: boolean;        -- an SC that a hold waits for did not yield to a snoop
 
 -- HELPERS
 
@@ -331,11 +332,24 @@ begin
   return scValid & scLine = l;
 end;
 
--- A snoop of the set from its transfer to its data pass, unless it waits
--- for a hold. The model has one set.
+-- A snoop of the set from its transfer to the S2 of its lookup, unless it
+-- waits for a hold. The model has one set.
+function SnoopBeforeLookupEnd(): boolean;
+begin
+  return snpValid & !snpData & (snpIssued | !Held(snpLine));
+end;
+
+-- The same, or its data pass owed and not yet issued
 function SnoopBeforeData(): boolean;
 begin
-  return snpValid & (snpData & !snpIssued | !snpData & (snpIssued | !Held(snpLine)));
+  return SnoopBeforeLookupEnd() | snpValid & snpData & !snpIssued;
+end;
+
+-- A fill hold or the thread's own LR hold waits for the thread
+function HoldWaitsFor(t: Thread): boolean;
+begin
+  return lrHold[t].valid |
+    exists l: Line do hold[l].active & (hold[l].waiter[t] | hold[l].sbWaiter[t]) endexists;
 end;
 
 -- Ways read out, removed or downgraded by a pass in S1 or S2.
@@ -1296,8 +1310,10 @@ begin
     st.op := o;
     st.line := l;
     if o = SC then
-      st.yield := SnoopBeforeData();
+      st.yield := snpValid & snpData & !snpIssued |
+                  SnoopBeforeLookupEnd() & !HoldWaitsFor(t);
       scYieldSeen := st.yield;
+      scHeldPassSeen := SnoopBeforeLookupEnd() & HoldWaitsFor(t);
     endif;
     thread[t].state := InPipe;
     thread[t].op := o;
@@ -1830,6 +1846,7 @@ begin
   prefetchUpgradeKept := false;
   scYieldSeen := false;
   scUnderHoldSeen := false;
+  scHeldPassSeen := false;
   S1(stage[1]);
   S2(stage[2]);
   S0(stage[0], coreValid, t, o, l, drainValid, dt, prefetchValid, pt, pl, pu);
@@ -2305,6 +2322,7 @@ begin
   prefetchUpgradeKept := false;
   scYieldSeen := false;
   scUnderHoldSeen := false;
+  scHeldPassSeen := false;
   reqLink.count := 0;
   upLink.count := 0;
   rspLink.count := 0;
@@ -2397,3 +2415,9 @@ cover "SC yields to a snoop before its data pass"
 
 cover "SC completes under its LR hold with a snoop waiting for the hold"
   OrdinaryBudget < 3 | scUnderHoldSeen;
+
+-- An SC of a thread that a hold waits for does not yield to a snoop whose
+-- lookup has not left S2. It needs an LR, a peer request and the SC, which
+-- only the first two runs have.
+cover "SC that a hold waits for passes a snoop of the set"
+  OrdinaryBudget < 3 | scHeldPassSeen;
