@@ -40,12 +40,13 @@ module mkl1_thread_ctrl
     output thread_mask_t quiesced_o,
 
     // Holds
-    input  set_idx_t                       hold_query_set_i,
-    output way_mask_t                      hold_query_ways_o,
-    output hold_entry_t [ HoldEntries-1:0] hold_o,
-    output logic                           hold_expired_o,
-    input  logic        [SnoopEntries-1:0] snp_wait_valid_i,
-    input  line_addr_t  [SnoopEntries-1:0] snp_wait_line_i
+    input  set_idx_t                        hold_query_set_i,
+    output way_mask_t                       hold_query_ways_o,
+    output hold_entry_t  [ HoldEntries-1:0] hold_o,
+    output logic                            hold_expired_o,
+    output thread_mask_t                    hold_threads_o,     // threads a live hold waits for
+    input  logic         [SnoopEntries-1:0] snp_wait_valid_i,
+    input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
 
   `include "mkl1_assert.svh"
@@ -389,6 +390,7 @@ module mkl1_thread_ctrl
   logic         lr_start;
   logic         lr_snoop_waits;
   logic         sc_done;
+  thread_mask_t lr_snooped;
 
   assign sc_done  = completion && (outcome_i.op == OpSc);
   assign lr_start = completion && (outcome_i.op == OpLr);
@@ -403,8 +405,9 @@ module mkl1_thread_ctrl
     lr_expire  = '0;
     lr_valid_d = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      lr_in_s2[t]  = outcome_valid_i && (outcome_i.op == OpLr) && completer[t];
-      lr_expire[t] = lr_valid_q[t] && (32'(lr_age_q[t]) == HoldCycles - 1);
+      lr_in_s2[t] = outcome_valid_i && (outcome_i.op == OpLr) && completer[t];
+      lr_expire[t] = lr_valid_q[t] && (32'(lr_age_q[t]) == HoldCycles - 1
+          || (lr_snooped[t] && 32'(lr_age_q[t]) >= SnoopedHoldCycles - 1));
       if (lr_in_s2[t]) begin
         lr_valid_d[t] = 1'b0;
         if (lr_start && !lr_snoop_waits) begin
@@ -412,6 +415,19 @@ module mkl1_thread_ctrl
         end
       end else begin
         lr_valid_d[t] = lr_valid_q[t] && !lr_expire[t] && !(sc_done && completer[t]);
+      end
+    end
+  end
+
+  // A snoop waiting on the line cuts its LR hold to SnoopedHoldCycles, so
+  // that the write half of its SC and the data passes that the end of the
+  // hold lets go still fit in the snoop's time. Fill holds are not cut,
+  // since an SC woken by its upgrade needs the whole hold.
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      lr_snooped[t] = 1'b0;
+      for (int unsigned s = 0; s < SnoopEntries; s++) begin
+        lr_snooped[t] |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == lr_line_q[t]);
       end
     end
   end
@@ -471,6 +487,13 @@ module mkl1_thread_ctrl
 
   assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
 
+  always_comb begin
+    hold_threads_o = lr_valid_q;
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      if (fill_valid_q[f]) hold_threads_o |= fill_pending_q[f];
+    end
+  end
+
   // A small build reads only the low thread bits.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
@@ -511,6 +534,11 @@ module mkl1_thread_ctrl
 
   for (genvar t = 0; t < NumThreads; t++) begin : gen_lr_rules
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
+    `MKL1_ASSERT(
+        LrSnoopedHoldCut,
+        lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
+    `MKL1_COVER(LrHoldCutBySnoop,
+                lr_valid_q[t] && lr_snooped[t] && lr_expire[t] && 32'(lr_age_q[t]) < HoldCycles - 1)
   end
 
 endmodule
