@@ -10,6 +10,18 @@ block in the tests we run. The README lists the faults fixed since release
 Failing tests and missed targets
 --------------------------------
 
+- ``arb_snoop_bound`` and ``arb_snoop_total`` (``known-issue``) fail on the
+  arbiter. A snoop to a dirty line can have its data pass more than six
+  cycles after its transfer, which with the second beat of a write-back ahead
+  puts its first beat past 12 cycles. Even with the cycles of other snoops'
+  lookups and data passes left out, a cover reaches a data pass 9 cycles
+  after the transfer. An AMO or SC of a thread that a hold waits for does not
+  yield, so it can lock the snooped set in S1 and S2 from a core slot before
+  the data pass. With other snoops queued, their lookups outrank the data
+  pass, ready rises after one data pass although another waits, an AMO on
+  the set of a waiting data pass that is not the one offered does not yield,
+  and a data pass that waits for a side lock holds back the younger ones.
+  These cases come from the proofs and have not been driven at the ports.
 - A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
   of a word of that line, after a corrected single-bit error, holds a side
   lock on the line's way as the snoop's lookup passes. The lookup then asks
@@ -318,6 +330,10 @@ Gaps in mutants and test bugs
 Gaps in formal and models
 -------------------------
 
+- The ``arb_snoop_*`` tasks leave out holds and fill installs, so neither a
+  snoop to a held line nor a lookup sent back after an install is bounded
+  there. The threads that holds wait for are a free input. The data pass
+  bounds are not yet concurrent assertions in simulation.
 - ``side_room`` is proved for 14 cycles from one state with the queue cut to
   two, so the queue of eight and the bound on ready held low for room
   (``ArbRoomLowBounded``) are checked in simulation only.
@@ -349,7 +365,7 @@ Gaps in formal and models
 - The pipeline protocol model runs at most four events and leaves out much of
   the pipeline and prefetcher (Marikina-L1D protocol, Models), and does not
   check the drop of a ``PREFETCH.W`` beside a miss queued on its line.
-- The first pipeline run of ``make model`` took 76 s with two checker
-  threads at a load of about 0.5, but 448 s with three at a load of about 40
+- The first pipeline run of ``make model`` took 138 s with two checker
+  threads at a load of about 24, but 448 s with three at a load of about 40
   to 60, beyond its five-minute limit. ``make model`` therefore passes as it
   stands only on a machine that other jobs do not load heavily.

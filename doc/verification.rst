@@ -1134,7 +1134,24 @@ slot and are taken at most one (sweep) or three (prefetch) cycles late.
 ``arb_evict_bound`` proves the bounds on eviction reads and snoop data
 passes on the same harness, whose S1 and S2 then follow its own grants:
 the pass in S1 holds an eviction read, ownership lookup or sweep of its set,
-and an AMO or SC that did not yield locks its set in S1 and S2. Proofs from
+and an AMO or SC that did not yield locks its set in S1 and S2. The
+``arb_snoop_*`` tasks add a snoop table of four entries kept in the harness
+as the snoop table keeps it. An entry asks for its lookup from the cycle
+after its transfer, oldest first, and for its data pass from the cycle after
+its lookup's S2 when the lookup's free result says dirty. Credits return as
+the link receiver returns them, and the home sends whenever it holds one.
+Holds and fill installs are left out, and a cycle in which the data pass
+offered waits for a side word lock of its line does not count.
+``arb_snoop_lookup`` proves that a lookup is issued within three cycles of
+the transfer. ``arb_snoop_bound`` checks that the data pass follows within
+six cycles of the transfer and five of the lookup, not counting the cycles
+of other snoops' lookups and data passes, and ``arb_snoop_total`` the six
+cycles counting every cycle. Six cycles leave the first beat within the 12
+of a snoop to a dirty line behind the second beat of a write-back. Both fail
+on the present RTL (see Marikina-L1D known issues). In simulation
+``SnoopLookupInTime`` of ``mkl1_props`` checks the lookup bound per snoop
+entry. The two data pass bounds have no concurrent form yet, since the RTL
+misses them and the assertion would stop tests that pass. Proofs from
 reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
@@ -1196,6 +1213,14 @@ task                         depth      engine  start     properties or covers
 ``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read and snoop data waits, with S1 and
                                                           S2 following the grants
 ``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7, ``SnpDataWaitReached`` 6
+``arb_snoop_lookup``         unbounded  pdr     arbiter   a snoop's lookup within three cycles of its
+                                                          transfer, with the snoop table
+``arb_snoop_bound``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer and
+                                                          five of the lookup without other snoops' passes
+                                                          (``known-issue``)
+``arb_snoop_total``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer
+                                                          (``known-issue``)
+``reach_arb_snoop_wait``     20         cover   arbiter   ``LookupWaitReached`` 9, ``DataWaitReached`` 9
 ===========================  =========  ======  ========  ====================================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second

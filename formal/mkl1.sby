@@ -41,6 +41,10 @@ arb_core_quarter arb arb_prove
 reach_arb_low_run arb arb_cover
 arb_evict_bound arb arb_prove
 reach_arb_evict_wait arb arb_cover
+arb_snoop_lookup arb arb_prove
+arb_snoop_bound arb arb_prove
+arb_snoop_total arb arb_prove
+reach_arb_snoop_wait arb snoop_cover
 
 [options]
 reach: mode cover
@@ -59,6 +63,8 @@ pfunit_prove: mode prove
 arb_prove: mode prove
 arb_cover: mode cover
 arb_cover: vcd off
+snoop_cover: mode cover
+snoop_cover: vcd off
 bmc: mode bmc
 unbounded: mode prove
 induction: mode prove
@@ -83,6 +89,7 @@ aged_bmc: depth 16
 pfunit_cover: depth 13
 pfunit_prove: depth 4
 arb_cover: depth 12
+snoop_cover: depth 20
 wayread: depth 19
 
 [engines]
@@ -95,6 +102,7 @@ pfunit_cover: smtbmc bitwuzla
 pfunit_prove: smtbmc bitwuzla
 arb_prove: abc pdr
 arb_cover: smtbmc bitwuzla
+snoop_cover: smtbmc bitwuzla
 bmc: abc bmc3
 unbounded: abc pdr
 induction: smtbmc bitwuzla
@@ -142,6 +150,10 @@ arb_core_quarter: read_slang -D FORMAL -D MKL1_NO_SVA -G AgedTurns=0 --top mkl1_
 reach_arb_low_run: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
 arb_evict_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
 reach_arb_evict_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
+arb_snoop_lookup: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnpSlots=7 --top mkl1_formal_arb -f files.f
+arb_snoop_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=1 -G SnpSlots=7 --top mkl1_formal_arb -f files.f
+arb_snoop_total: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=2 -G SnpSlots=7 --top mkl1_formal_arb -f files.f
+reach_arb_snoop_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnpSlots=7 --top mkl1_formal_arb -f files.f
 reset: prep -top mkl1_formal_top
 holds: prep -top mkl1_formal_holds
 start: prep -top mkl1_formal_start

@@ -5,7 +5,9 @@ module mkl1_formal_arb
     parameter int unsigned LockSlots = 3,
     parameter int unsigned SnpSlots  = 2,
     parameter bit          AgedTurns = 1'b1,  // sweeps and hardware prefetches may ask
-    parameter bit          Loop      = 1'b0   // holds and AMO locks follow the grants
+    parameter bit          Loop      = 1'b0,  // holds and AMO locks follow the grants
+    parameter bit          Queue     = 1'b0,  // snoops come from a table kept here
+    parameter int unsigned SnoopCheck = 0     // lookups, data passes, or data passes in all
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +32,10 @@ module mkl1_formal_arb
     input set_idx_t [SnpSlots-1:0] snp_set_i,
     input set_idx_t snp_data_set_i,
     input way_idx_t snp_data_way_i,
+    input set_idx_t snp_arrive_set_i,
+    input way_idx_t snp_arrive_way_i,
+    input logic     snp_dirty_i,  // the lookup in S2 finds its line dirty
+    input logic     [SnoopEntries-1:0] snp_free_i,
     input logic     fill_valid_i,
     input logic     fill_with_data_i,
     input way_idx_t fill_way_i,
@@ -82,6 +88,14 @@ module mkl1_formal_arb
   localparam int unsigned PrefetchLate = 3;
   localparam int unsigned EvictWait = 4;
   localparam int unsigned SnpDataWait = 3;
+  // A snoop is looked up within three cycles of its transfer, so a clean line
+  // is answered within seven. A dirty line's first beat comes five cycles
+  // after its data pass, and one more behind the second beat of a
+  // write-back, so the data pass must come within six cycles of the
+  // transfer, and within five of a lookup one cycle after it.
+  localparam int unsigned LookupBy = 3;
+  localparam int unsigned DataAfterLookup = 5;
+  localparam int unsigned DataBy = 6;
 
   // PIPELINE LOOP
   // With Loop set, S1 and S2 follow the grants: the pass in S1 holds an
@@ -122,12 +136,205 @@ module mkl1_formal_arb
     end
   end
 
+
+  // SNOOP TABLE
+  // With Queue set, snoops come from a table kept as the snoop table keeps
+  // it. An entry asks for its lookup from the cycle after its transfer,
+  // oldest first, and one whose lookup finds its line dirty asks for its data
+  // pass from the cycle after that lookup's S2. Credits go back as the link
+  // receiver gives them, one a cycle in the cycle after an entry is free, and
+  // the home sends a snoop in any cycle in which it holds one. An answered
+  // entry is freed at any time, and the lookup's result is free. Holds are
+  // left out, so no entry waits for one.
+  typedef enum logic [2:0] {
+    QIdle,
+    QLookup,
+    QLookupBusy,
+    QData,
+    QDataBusy,
+    QAnswer
+  } queue_state_e;
+
+  typedef logic [SnoopEntries-1:0] entry_mask_t;
+  typedef logic [SnoopIdxWidth-1:0] entry_idx_t;
+
+  logic snp_lookup_ready;
+  logic snp_data_ready;
+
+  queue_state_e [SnoopEntries-1:0] queue_state_q;
+  queue_state_e [SnoopEntries-1:0] queue_state_d;
+  set_idx_t     [SnoopEntries-1:0] queue_set_q;
+  way_idx_t     [SnoopEntries-1:0] queue_way_q;
+  entry_mask_t  [SnoopEntries-1:0] older_q;  // older_q[i][j]: entry i came before entry j
+  entry_mask_t                     queue_idle;
+  entry_mask_t                     lookup_eligible;
+  entry_mask_t                     data_eligible;
+  entry_idx_t                      alloc_idx;
+  entry_idx_t                      lookup_sel;
+  entry_idx_t                      data_sel;
+  logic                            lookup_s1_q;
+  logic                            lookup_s2_q;
+  entry_idx_t                      lookup_s1_entry_q;
+  entry_idx_t                      lookup_s2_entry_q;
+  logic                            data_s1_q;
+  logic                            data_s2_q;
+  entry_idx_t                      data_s1_entry_q;
+  entry_idx_t                      data_s2_entry_q;
+
+  function automatic entry_idx_t oldest(entry_mask_t eligible,
+                                        entry_mask_t [SnoopEntries-1:0] older);
+    entry_idx_t pick;
+    pick = '0;
+    for (int i = 0; i < SnoopEntries; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SnoopEntries; j++) begin
+        if (eligible[j] && older[j][i]) beaten = 1'b1;
+      end
+      if (eligible[i] && !beaten) pick = entry_idx_t'(i);
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = 0; i < SnoopEntries; i++) begin
+      queue_idle[i] = queue_state_q[i] == QIdle;
+      lookup_eligible[i] = queue_state_q[i] == QLookup;
+      data_eligible[i] = queue_state_q[i] == QData;
+    end
+    for (int i = SnoopEntries - 1; i >= 0; i--) begin
+      if (queue_idle[i]) alloc_idx = entry_idx_t'(i);
+    end
+    lookup_sel = oldest(lookup_eligible, older_q);
+    data_sel = oldest(data_eligible, older_q);
+  end
+
+  // The arbiter's snoop inputs, from the table or free
+  logic                          snp_lookup_valid;
+  logic                          snp_data_valid;
+  set_idx_t                      snp_data_set;
+  way_idx_t                      snp_data_way;
+  logic                          snp_arrive;
+  logic                          snp_lookup_more;
+  logic                          snp_lookup_s2;
+  logic                          snp_waiting;
+  logic          [SnpSlots-1:0]  snp_set_valid;
+  set_idx_t      [SnpSlots-1:0]  snp_set;
+  entry_mask_t                   lookup_pending;
+
+  always_comb begin
+    snp_arrive = snp_arrive_i;
+    if (Queue) begin
+      lookup_pending = lookup_eligible;
+      lookup_pending[lookup_sel] = 1'b0;
+      snp_lookup_valid = |lookup_eligible;
+      snp_data_valid = |data_eligible;
+      snp_data_set = queue_set_q[data_sel];
+      snp_data_way = queue_way_q[data_sel];
+      snp_lookup_more = |lookup_pending;
+      snp_lookup_s2 = lookup_s2_q;
+      snp_waiting = 1'b0;
+      for (int i = 0; i < SnoopEntries; i++) begin
+        snp_waiting |= !(queue_state_q[i] inside {QIdle, QAnswer});
+      end
+      snp_set_valid = '0;
+      snp_set = '0;
+      for (int i = 0; i < SnoopEntries; i++) begin
+        snp_set_valid[i] = lookup_eligible[i];
+        snp_set[i] = queue_set_q[i];
+      end
+      snp_set_valid[SnoopEntries] = snp_arrive_i;
+      snp_set[SnoopEntries] = snp_arrive_set_i;
+      snp_set_valid[SnoopEntries+1] = lookup_s1_q;
+      snp_set[SnoopEntries+1] = queue_set_q[lookup_s1_entry_q];
+      snp_set_valid[SnoopEntries+2] = lookup_s2_q;
+      snp_set[SnoopEntries+2] = queue_set_q[lookup_s2_entry_q];
+    end else begin
+      lookup_pending = '0;
+      snp_lookup_valid = snp_lookup_valid_i;
+      snp_data_valid = snp_data_valid_i;
+      snp_data_set = snp_data_set_i;
+      snp_data_way = snp_data_way_i;
+      snp_lookup_more = snp_lookup_more_i;
+      snp_lookup_s2 = snp_lookup_s2_i;
+      snp_waiting = snp_waiting_i;
+      snp_set_valid = snp_set_valid_i;
+      snp_set = snp_set_i;
+    end
+  end
+
+  // Credits of the snoop link
+  logic [2:0] credit_granted_q;
+  logic [2:0] home_credits_q;
+  logic       credit_q;
+  logic       credit_give;
+
+  assign credit_give = 32'($countones(queue_idle)) > 32'(credit_granted_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_granted_q <= '0;
+      home_credits_q   <= '0;
+      credit_q         <= 1'b0;
+    end else begin
+      credit_granted_q <= credit_granted_q + 3'(credit_give) - 3'(snp_arrive_i);
+      home_credits_q   <= home_credits_q + 3'(credit_q) - 3'(snp_arrive_i);
+      credit_q         <= credit_give;
+    end
+  end
+
+  always_comb begin
+    queue_state_d = queue_state_q;
+    for (int i = 0; i < SnoopEntries; i++) begin
+      if (queue_state_q[i] == QAnswer && snp_free_i[i]) queue_state_d[i] = QIdle;
+    end
+    if (snp_arrive_i && |queue_idle) queue_state_d[alloc_idx] = QLookup;
+    if (snp_lookup_ready) queue_state_d[lookup_sel] = QLookupBusy;
+    if (snp_data_ready) queue_state_d[data_sel] = QDataBusy;
+    if (lookup_s2_q) queue_state_d[lookup_s2_entry_q] = snp_dirty_i ? QData : QAnswer;
+    if (data_s2_q) queue_state_d[data_s2_entry_q] = QAnswer;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_state_q     <= {SnoopEntries{QIdle}};
+      queue_set_q       <= '0;
+      queue_way_q       <= '0;
+      older_q           <= '0;
+      lookup_s1_q       <= 1'b0;
+      lookup_s2_q       <= 1'b0;
+      lookup_s1_entry_q <= '0;
+      lookup_s2_entry_q <= '0;
+      data_s1_q         <= 1'b0;
+      data_s2_q         <= 1'b0;
+      data_s1_entry_q   <= '0;
+      data_s2_entry_q   <= '0;
+    end else if (Queue) begin
+      queue_state_q     <= queue_state_d;
+      lookup_s1_q       <= snp_lookup_ready;
+      lookup_s2_q       <= lookup_s1_q;
+      lookup_s1_entry_q <= lookup_sel;
+      lookup_s2_entry_q <= lookup_s1_entry_q;
+      data_s1_q         <= snp_data_ready;
+      data_s2_q         <= data_s1_q;
+      data_s1_entry_q   <= data_sel;
+      data_s2_entry_q   <= data_s1_entry_q;
+      if (snp_arrive_i && |queue_idle) begin
+        queue_set_q[alloc_idx] <= snp_arrive_set_i;
+        queue_way_q[alloc_idx] <= snp_arrive_way_i;
+        for (int j = 0; j < SnoopEntries; j++) begin
+          older_q[j][alloc_idx] <= !queue_idle[j];
+          older_q[alloc_idx][j] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ARBITER
   // The core always has a request, so every slot that ready gives it is used.
   logic     core_ready;
   logic     core_accept;
-  logic     snp_lookup_ready;
-  logic     snp_data_ready;
   logic     fill_ready;
   logic     evict_ready;
   logic     own_ready;
@@ -156,18 +363,18 @@ module mkl1_formal_arb
       .core_ready_o      (core_ready),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
-      .snp_lookup_valid_i(snp_lookup_valid_i),
+      .snp_lookup_valid_i(snp_lookup_valid),
       .snp_lookup_ready_o(snp_lookup_ready),
-      .snp_data_valid_i  (snp_data_valid_i),
-      .snp_data_set_i    (snp_data_set_i),
-      .snp_data_way_i    (snp_data_way_i),
+      .snp_data_valid_i  (snp_data_valid),
+      .snp_data_set_i    (snp_data_set),
+      .snp_data_way_i    (snp_data_way),
       .snp_data_ready_o  (snp_data_ready),
-      .snp_arrive_i      (snp_arrive_i),
-      .snp_lookup_more_i (snp_lookup_more_i),
-      .snp_lookup_s2_i   (snp_lookup_s2_i),
-      .snp_waiting_i     (snp_waiting_i),
-      .snp_set_valid_i   (snp_set_valid_i),
-      .snp_set_i         (snp_set_i),
+      .snp_arrive_i      (snp_arrive),
+      .snp_lookup_more_i (snp_lookup_more),
+      .snp_lookup_s2_i   (snp_lookup_s2),
+      .snp_waiting_i     (snp_waiting),
+      .snp_set_valid_i   (snp_set_valid),
+      .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid_i),
       .fill_with_data_i  (fill_with_data_i),
       .fill_way_i        (fill_way_i),
@@ -227,7 +434,8 @@ module mkl1_formal_arb
       MainSweep: granted_set = sweep_set_i;
       MainPrefetch: granted_set = pf_set_i;
       MainEvict: granted_set = evict_set_i;
-      MainSnpData: granted_set = snp_data_set_i;
+      MainSnpData: granted_set = snp_data_set;
+      MainSnpLookup: granted_set = Queue ? queue_set_q[lookup_sel] : other_set_i;
       default: granted_set = other_set_i;
     endcase
   end
@@ -268,8 +476,8 @@ module mkl1_formal_arb
     for (int unsigned slot = 0; slot < LockSlots; slot++) begin
       if (lock_valid[slot] && !lock_any_way[slot]) begin
         evict_line_side_locked |= lock_set[slot] == evict_set_i && lock_way_i[slot] == evict_way_i;
-        snp_data_line_side_locked |= lock_set[slot] == snp_data_set_i
-            && lock_way_i[slot] == snp_data_way_i;
+        snp_data_line_side_locked |= lock_set[slot] == snp_data_set
+            && lock_way_i[slot] == snp_data_way;
       end
     end
   end
@@ -278,7 +486,7 @@ module mkl1_formal_arb
       || (main_op == MainSweep && u_arb.sweep_turn_q);
   assign evict_counted = evict_valid_i && !evict_ready && !evict_outranked && !evict_outranked_q
       && !evict_line_side_locked;
-  assign snp_data_counted = snp_data_valid_i && !snp_data_ready && main_op != MainSnpLookup
+  assign snp_data_counted = snp_data_valid && !snp_data_ready && main_op != MainSnpLookup
       && !snp_data_line_side_locked;
 
   // Requests held until granted, as in the pipeline. No side lock of the
@@ -316,22 +524,87 @@ module mkl1_formal_arb
       evict_side_locked_q <= evict_line_side_locked;
       snp_data_side_locked_q <= snp_data_line_side_locked;
       s2_rmw_evict_q     <= s2_rmw_q && s2_set_q == evict_set_i;
-      s2_rmw_snp_data_q  <= s2_rmw_q && s2_set_q == snp_data_set_i;
+      s2_rmw_snp_data_q  <= s2_rmw_q && s2_set_q == snp_data_set;
       evict_waiting_q    <= evict_valid_i && !evict_ready;
       evict_set_q        <= evict_set_i;
       evict_way_q        <= evict_way_i;
-      snp_data_waiting_q <= snp_data_valid_i && !snp_data_ready;
-      snp_data_set_q     <= snp_data_set_i;
-      snp_data_way_q     <= snp_data_way_i;
+      snp_data_waiting_q <= snp_data_valid && !snp_data_ready;
+      snp_data_set_q     <= snp_data_set;
+      snp_data_way_q     <= snp_data_way;
       if (!evict_valid_i || evict_ready || evict_outranked) begin
         evict_wait_q <= '0;
       end else if (evict_counted && evict_wait_q != '1) begin
         evict_wait_q <= evict_wait_q + 3'd1;
       end
-      if (!snp_data_valid_i || snp_data_ready || main_op == MainSnpLookup) begin
+      if (!snp_data_valid || snp_data_ready || main_op == MainSnpLookup) begin
         snp_data_wait_q <= '0;
       end else if (snp_data_counted && snp_data_wait_q != '1) begin
         snp_data_wait_q <= snp_data_wait_q + 3'd1;
+      end
+    end
+  end
+
+
+  // SNOOP TIMES
+  // Per entry, the cycles from its transfer (one in the first cycle it asks
+  // for its lookup), and from its transfer and from its lookup's issue
+  // without the cycles that other snoops' lookups and data passes take. As
+  // for the data pass above, a cycle in which the data pass offered waits for
+  // a side word lock of its line counts in none of them, for every entry that
+  // waits behind it.
+  logic [SnoopEntries-1:0]      lookup_fire;
+  logic [SnoopEntries-1:0]      data_fire;
+  logic [SnoopEntries-1:0]      queue_line_locked;
+  logic                         data_side_locked;
+  logic [SnoopEntries-1:0][3:0] queue_age_q;
+  logic [SnoopEntries-1:0][3:0] queue_own_age_q;  // other snoops' passes left out
+  logic [SnoopEntries-1:0][3:0] queue_own_since_lookup_q;
+  logic [SnoopEntries-1:0]      other_snoop_pass;
+
+  always_comb begin
+    data_side_locked = 1'b0;
+    for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+      if (lock_valid[slot] && !lock_any_way[slot]) begin
+        data_side_locked |= snp_data_valid && lock_set[slot] == snp_data_set
+            && lock_way_i[slot] == snp_data_way;
+      end
+    end
+    for (int i = 0; i < SnoopEntries; i++) begin
+      lookup_fire[i] = snp_lookup_ready && lookup_sel == entry_idx_t'(i);
+      data_fire[i] = snp_data_ready && data_sel == entry_idx_t'(i);
+      queue_line_locked[i] = queue_state_q[i] == QData && data_side_locked;
+      other_snoop_pass[i] = (snp_lookup_ready && lookup_sel != entry_idx_t'(i))
+          || (snp_data_ready && data_sel != entry_idx_t'(i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_age_q              <= '0;
+      queue_own_age_q          <= '0;
+      queue_own_since_lookup_q <= '0;
+    end else begin
+      for (int i = 0; i < SnoopEntries; i++) begin
+        if (snp_arrive_i && |queue_idle && alloc_idx == entry_idx_t'(i)) begin
+          queue_age_q[i] <= 4'd1;
+        end else if (queue_state_q[i] inside {QLookup, QLookupBusy, QData}
+                     && !queue_line_locked[i] && queue_age_q[i] != '1) begin
+          queue_age_q[i] <= queue_age_q[i] + 4'd1;
+        end
+        if (snp_arrive_i && |queue_idle && alloc_idx == entry_idx_t'(i)) begin
+          queue_own_age_q[i] <= 4'd1;
+        end else if (queue_state_q[i] inside {QLookup, QLookupBusy, QData}
+                     && !queue_line_locked[i] && !other_snoop_pass[i]
+                     && queue_own_age_q[i] != '1) begin
+          queue_own_age_q[i] <= queue_own_age_q[i] + 4'd1;
+        end
+        if (lookup_fire[i]) begin
+          queue_own_since_lookup_q[i] <= 4'd1;
+        end else if (queue_state_q[i] inside {QLookupBusy, QData}
+                     && !queue_line_locked[i] && !other_snoop_pass[i]
+                     && queue_own_since_lookup_q[i] != '1) begin
+          queue_own_since_lookup_q[i] <= queue_own_since_lookup_q[i] + 4'd1;
+        end
       end
     end
   end
@@ -416,7 +689,7 @@ module mkl1_formal_arb
       snoop_hold_q <= 1'b0;
       forced_q     <= 1'b0;
     end else begin
-      snoop_hold_q <= snp_arrive_i || snp_lookup_more_i || snp_lookup_s2_i;
+      snoop_hold_q <= snp_arrive || snp_lookup_more || snp_lookup_s2;
       forced_q     <= u_arb.low_run_q == 2'd3;
     end
   end
@@ -442,7 +715,7 @@ module mkl1_formal_arb
       // An AMO or SC on a snooped set locks nothing unless a hold waits for it
       if (core_accept && core_rmw_i && !core_held_i) begin
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
-          if (snp_set_valid_i[slot] && snp_set_i[slot] == core_set_i) assert (core_yield);
+          if (snp_set_valid[slot] && snp_set[slot] == core_set_i) assert (core_yield);
         end
       end
       // A deferred turn is not lost while its requester still asks
@@ -463,14 +736,54 @@ module mkl1_formal_arb
           if (evict_line_side_locked) assume (evict_side_locked_q || s2_rmw_evict_q);
         end
         if (snp_data_waiting_q) begin
-          assume (snp_data_valid_i && snp_data_set_i == snp_data_set_q
-                  && snp_data_way_i == snp_data_way_q);
+          assume (snp_data_valid && snp_data_set == snp_data_set_q
+                  && snp_data_way == snp_data_way_q);
           if (snp_data_line_side_locked) assume (snp_data_side_locked_q || s2_rmw_snp_data_q);
         end
         assert (!(evict_counted && 32'(evict_wait_q) >= EvictWait));
         assert (!(snp_data_counted && 32'(snp_data_wait_q) >= SnpDataWait));
         EvictWaitReached : cover (evict_counted && 32'(evict_wait_q) == EvictWait - 1);
-        SnpDataWaitReached : cover (snp_data_counted && 32'(snp_data_wait_q) == SnpDataWait - 1);
+        if (!Queue) begin
+          SnpDataWaitReached : cover (snp_data_counted && 32'(snp_data_wait_q) == SnpDataWait - 1);
+        end
+      end
+    end
+  end
+
+  // Each snoop is looked up and its data pass issued within its bounds.
+  // SnoopCheck 0 checks the lookups, 1 the data passes without the cycles of
+  // other snoops' passes, and 2 the data passes counting every cycle.
+  logic lookup_late;
+  logic data_late;
+
+  always_comb begin
+    lookup_late = 1'b0;
+    data_late = 1'b0;
+    for (int i = 0; i < SnoopEntries; i++) begin
+      lookup_late |= lookup_fire[i] && 32'(queue_age_q[i]) == LookupBy;
+      data_late |= data_fire[i] && 32'(queue_own_age_q[i]) == DataBy;
+    end
+  end
+
+  if (Queue) begin : g_queue
+    always_comb begin
+      if (rst_ni) begin
+        if (snp_arrive_i) assume (home_credits_q != '0);
+        assert (!snp_arrive_i || |queue_idle);
+        for (int i = 0; i < SnoopEntries; i++) begin
+          if (SnoopCheck == 0 && lookup_eligible[i] && !lookup_fire[i]) begin
+            assert (32'(queue_age_q[i]) < LookupBy);
+          end
+          if (data_eligible[i] && !data_fire[i] && !queue_line_locked[i]) begin
+            if (SnoopCheck == 2) assert (32'(queue_age_q[i]) < DataBy);
+            if (SnoopCheck == 1 && !other_snoop_pass[i]) begin
+              assert (32'(queue_own_since_lookup_q[i]) < DataAfterLookup);
+              assert (32'(queue_own_age_q[i]) < DataBy);
+            end
+          end
+        end
+        LookupWaitReached : cover (lookup_late);
+        DataWaitReached : cover (data_late);
       end
     end
   end

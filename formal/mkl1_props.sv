@@ -998,6 +998,54 @@ module mkl1_props
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
+`ifndef FORMAL
+  // SNOOP LOOKUP TIME
+  // A snoop is looked up within three cycles of its transfer, as
+  // arb_snoop_lookup proves on the arbiter alone. The first cycle after the
+  // transfer counts as one. An entry sent back to its lookup after a fill
+  // install is not timed again.
+  localparam int unsigned SnpLookupState = 1;
+  localparam int unsigned SnoopLookupBy = 3;
+
+  logic [SnoopEntries-1:0]      snoop_timed_q;  // transferred, first lookup not yet issued
+  logic [SnoopEntries-1:0][2:0] snoop_age_q;
+  logic [SnoopEntries-1:0]      snoop_new;
+  logic [SnoopEntries-1:0]      snoop_looked_up;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      snoop_new[entry] = u_coherence.u_snoop_table.snp_in_valid_i
+          && u_coherence.u_snoop_table.alloc_found
+          && 32'(u_coherence.u_snoop_table.alloc_idx) == entry;
+      snoop_looked_up[entry] = u_coherence.u_snoop_table.lookup_fire
+          && 32'(u_coherence.u_snoop_table.lookup_sel) == entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_timed_q <= '0;
+      snoop_age_q   <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        if (snoop_new[entry]) begin
+          snoop_timed_q[entry] <= 1'b1;
+          snoop_age_q[entry]   <= 3'd1;
+        end else begin
+          if (snoop_looked_up[entry]) snoop_timed_q[entry] <= 1'b0;
+          if (snoop_age_q[entry] != '1) snoop_age_q[entry] <= snoop_age_q[entry] + 3'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < SnoopEntries; entry++) begin : g_snoop_lookup
+    `MKL1_ASSERT(SnoopLookupInTime,
+                 snoop_timed_q[entry] && int'(u_coherence.u_snoop_table.state_q[entry]) == SnpLookupState
+                 && !snoop_looked_up[entry] |-> 32'(snoop_age_q[entry]) < SnoopLookupBy)
+  end
+`endif
+
 `ifdef FORMAL
   // The proofs take one group at a time, so a failure in one group does not
   // end the search in the others.
