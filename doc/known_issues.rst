@@ -13,15 +13,14 @@ Failing tests and missed targets
 - ``arb_snoop_bound`` and ``arb_snoop_total`` (``known-issue``) fail on the
   arbiter. A snoop to a dirty line can have its data pass more than six
   cycles after its transfer, which with the second beat of a write-back ahead
-  puts its first beat past 12 cycles. Even with the cycles of other snoops'
-  lookups and data passes left out, a cover reaches a data pass 9 cycles
-  after the transfer. An AMO or SC of a thread that a hold waits for does not
-  yield, so it can lock the snooped set in S1 and S2 from a core slot before
-  the data pass. With other snoops queued, their lookups outrank the data
-  pass, ready rises after one data pass although another waits, an AMO on
-  the set of a waiting data pass that is not the one offered does not yield,
-  and a data pass that waits for a side lock holds back the younger ones.
-  These cases come from the proofs and have not been driven at the ports.
+  puts its first beat past 12 cycles. Without other snoops, an AMO or SC of
+  a thread that a hold waits for does not yield, so when ready admits it in
+  the cycle after the lookup it locks the snooped set in S1 and S2 as the
+  data pass is offered, and with the core's forced slot before the lookup
+  the data pass comes 7 cycles after the transfer. With other snoops queued,
+  their lookups and data passes come first, and ready rises after one data
+  pass although another waits. These cases come from the proofs and have
+  not been driven at the ports.
 - A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
   of a word of that line, after a corrected single-bit error, holds a side
   lock on the line's way as the snoop's lookup passes. The lookup then asks

@@ -241,7 +241,7 @@ module mkl1_formal_arb
       snp_set_valid = '0;
       snp_set = '0;
       for (int i = 0; i < SnoopEntries; i++) begin
-        snp_set_valid[i] = lookup_eligible[i];
+        snp_set_valid[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QData};
         snp_set[i] = queue_set_q[i];
       end
       snp_set_valid[SnoopEntries] = snp_arrive_i;
