@@ -30,6 +30,7 @@ module mkl1_pipe
     output core_rsp_t    core_rsp_o,
     output logic         outcome_valid_o,
     output s2_outcome_t  outcome_o,
+    output logic         outcome_misaligned_o,
     input  thread_mask_t wake_i,
     input  thread_mask_t config_stop_i,
 
@@ -133,6 +134,7 @@ module mkl1_pipe
     output logic       rsv_write_valid_o,
     output thread_id_t rsv_write_thread_o,
     output line_addr_t rsv_write_line_o,
+    output logic       rsv_write_drain_o,
     output thread_id_t rsv_query_thread_o,
     output line_addr_t rsv_query_line_o,
     input  logic       rsv_query_valid_i,
@@ -963,6 +965,9 @@ module mkl1_pipe
   assign s2_rsv_kept = s2_rsv_set && !s2_rsv_lost
       && !(drain_go && sb_drain_i.line == s2_line && sb_drain_i.thread != s2_q.core.thread);
 
+  // Misaligned request, for the LR hold
+  assign outcome_misaligned_o = misaligned(s2_q.core.size, s2_q.core.offset[2:0]);
+
   // Every LR that completes without the error flag moves its thread's
   // reservation to its line. A drain of another thread to the line that
   // started after the LR's read leaves the thread no reservation at all.
@@ -978,6 +983,7 @@ module mkl1_pipe
   assign rsv_write_valid_o = s2_rsv_write || drain_go;
   assign rsv_write_thread_o = s2_rsv_write ? s2_q.core.thread : sb_drain_i.thread;
   assign rsv_write_line_o = s2_rsv_write ? s2_line : sb_drain_i.line;
+  assign rsv_write_drain_o = !s2_rsv_write;
 
   // ---------------------------------------------------------------------------
   // SIDE OPERATIONS
