@@ -279,6 +279,17 @@ test                                   what it checks
                                   also minimal
 ``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
                                   open, two of them dirty in half the rounds, also minimal
+``misaligned_lr_snoop_own``       a misaligned LR.D (offset 0x21) or LR.W (0x1f) of a clean E line, swept from
+                                  14 cycles before to 1 after a peer write or read of it, answered within 8
+                                  cycles as a line with no hold, at least 4 of 64 snoops transferred 0 to 12
+                                  cycles after the LR's outcome, also minimal
+``misaligned_lr_snoop_other``     the same with the LR to a line absent here and the snoop to the only line of
+                                  the LR's set, also minimal
+``misaligned_lr_clean_own``       the two shapes with the line dirty and a CBO.CLEAN or CBO.INVAL of thread 7
+                                  in place of the snoop, the write-back within 21 cycles of the CBO
+                                  (``misaligned_lr_clean_other``, and minimal). ``misaligned_load_clean_own``
+                                  runs a misaligned load in place of the LR and shows that the bound holds
+                                  where no hold can start
 ================================  ============================================================================
 
 Atomics and side writes
@@ -289,6 +300,14 @@ test                                   what it checks
 ==============================  ==============================================================================
 ``amo``                         every AMO function at both sizes from every thread on shared words with peer
                                 writes, also minimal (``amo_minimal``) and at seed 2 (``rule_word_lock``)
+``misaligned_sc_drain``         a misaligned SC.W (offset 0x2d) of thread 3 released 0 to 15 cycles after
+                                full-word or byte stores of its own to six M lines, and 16 to 50 cycles after
+                                a store to an S line whose upgrade lets it drain, with the reservation on the
+                                stored line or on the SC's; an aligned SC of the reserved line after it must
+                                fail, and the run must end. Also minimal
+``misaligned_sc_random``        thread 3 stores to six lines among LR.W, SC.W and misaligned SC.W while the
+                                other threads load and store their own lines and the peer reads thread 3's
+                                lines, every value and SC checked. Also minimal
 ``lrsc_loop``                   constrained LR/SC loops of every thread on one word while the peer reads and
                                 writes the line, every thread finishing, and R2-4 at seed 2
                                 (``rv2_case4_lrsc_livelock``)
@@ -828,7 +847,7 @@ make target                            tests, and what they measure
                              minimal build: the same with every line of every way dirty and the stream over
                              one line of each set in any way, so the threads fetch the swept lines again and
                              evict dirty victims. The fill must write nothing back, the stream must miss
-                             nothing before the disable and fetch at least one line again during it
+                             nothing before the disable and fetch at least one line again after it starts
 ``make way-disable-stride``  ``pf_way_disable_cost``: the same beside stride streams (+1, +2, -1, +3 lines) at
                              distance 4 with a prefetch a thread during it, dealt and moved by the seed with
                              ``+moved_streams`` (seeds 1 to 5)
