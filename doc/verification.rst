@@ -1409,9 +1409,9 @@ trace, so we name the property from the output number and witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 67 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 75 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (35 and 32), the operator,
+file and line, whether the line is control or data (43 and 32), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
@@ -1450,6 +1450,24 @@ the top-level test written with its mend:
 
 Their kinds follow the draw script's rule, which puts four of them on control
 lines.
+
+Rows 78 to 85 were added the same way for the mends of the snoop bounds, the
+misaligned LR and SC and the way disable, all on control lines:
+
+- row 78, an AMO or SC on the set of a snoop before its data pass no longer
+  yields (``snoop_dirty_sc_minimal``);
+- row 79, the core is not held off after a snoop's transfer, behind a queued
+  lookup or after a lookup's S2 (``snoop_burst_minimal``);
+- row 80, an LR hold is not cut while a snoop waits for its line
+  (``snoop_held_sc_minimal``);
+- row 81, a misaligned LR starts an LR hold (``misaligned_lr_snoop_own``);
+- row 82, ``ScWritesReservedLine`` takes every write of the SC's thread in
+  the SC's S2 for the SC's own (``misaligned_sc_drain``);
+- row 83, write-back data that has not started goes ahead of owed snoop data
+  (``snoop_dirty_writeback``);
+- row 84, a way sweep's write-backs take turns with the victims' for the
+  buffers (``way_disable_dirty``);
+- row 85, the way sweep passes over no line in use (``way_disable_dirty``).
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
