@@ -357,6 +357,11 @@ Gaps in mutants and test bugs
   takes a way while a read is owed on it, and the pipeline's unit test has no
   case of a way that holds another line at the read. Row 74 faults the victim
   choice instead.
+- Mutant rows 84 and 85, the two mends of the way disable brought back,
+  survive every way-disable test (``make mutants MUTANT_SELECT="84 85"``).
+  The disable still ends within 600 cycles with more than 70% of the access
+  rate on both copies, so no test has the traffic that the mends were made
+  for, and the rows fail ``make mutants`` until one does.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
   not a testbench check, and so are rows 74 (``PipeVictimNotOwed``) and 75

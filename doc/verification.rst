@@ -1462,12 +1462,13 @@ misaligned LR and SC and the way disable, all on control lines:
   (``snoop_held_sc_minimal``);
 - row 81, a misaligned LR starts an LR hold (``misaligned_lr_snoop_own``);
 - row 82, ``ScWritesReservedLine`` takes every write of the SC's thread in
-  the SC's S2 for the SC's own (``misaligned_sc_drain``);
+  the SC's S2 for the SC's own (``atomics_seed1``);
 - row 83, write-back data that has not started goes ahead of owed snoop data
-  (``snoop_dirty_writeback``);
+  (``coherence_links``);
 - row 84, a way sweep's write-backs take turns with the victims' for the
-  buffers (``way_disable_dirty``);
-- row 85, the way sweep passes over no line in use (``way_disable_dirty``).
+  buffers (``way_disable_dirty_minimal``);
+- row 85, the way sweep passes over no line in use
+  (``way_disable_dirty_minimal``).
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
@@ -1507,6 +1508,14 @@ rows                 fault, and how it is settled
                     prefetched joins, killed by ``side_write_ways``, ``capture_own_drain``,
                     ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``, written from Marikina-L1D
                     interface for them
+82, 83              the old antecedent of ``ScWritesReservedLine`` and write-back data ahead of snoop data,
+                    killed by the unit tests ``atomics_seed1`` and ``coherence_links``. The top-level tests
+                    ``misaligned_sc_drain`` and ``snoop_dirty_writeback`` pass on both copies at seed 1
+84, 85              the way sweep's turn-taking with victims for the buffers, and a sweep that passes over no
+                    line in use. Both survive ``way_disable_dirty`` and its minimal run,
+                    ``way_disable_cost`` and ``pf_way_disable_cost`` at seed 1, which end the disable within
+                    597 and 576 cycles with 77.6% and 76.2% of the access rate. No test yet makes the
+                    victims compete with the sweep as the failing case of the mend did
 ==================  ==========================================================================================
 
 Deliberate test bugs
