@@ -412,7 +412,7 @@ Gaps in formal and models
 - The pipeline protocol model runs at most four events and leaves out much of
   the pipeline and prefetcher (Marikina-L1D protocol, Models), and does not
   check the drop of a ``PREFETCH.W`` beside a miss queued on its line.
-- The first pipeline run of ``make model`` took 138 s with two checker
-  threads at a load of about 24, but 448 s with three at a load of about 40
+- The first pipeline run of ``make model`` took 157 s with two checker
+  threads at a load of about 32 to 39, but 448 s with three at a load of about 40
   to 60, beyond its five-minute limit. ``make model`` therefore passes as it
   stands only on a machine that other jobs do not load heavily.

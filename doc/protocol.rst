@@ -316,14 +316,14 @@ the counterexamples listed under Findings.
   answers only for a line that has left the array (WB_A).
 - Sweeps and maintenance skip a line in SM_A. A snoop that removes a line in
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
-- An AMO or SC taken on the set of a waiting snoop data pass or eviction
-  read replays and locks nothing. So does one taken on the set of a snoop
-  from its transfer until its lookup leaves S2, unless a hold waits for the
-  request's thread, because the holder's own SC or a woken AMO must still
-  complete under the hold. A snoop that waits for a hold is not counted. No
-  drain or scrub read starts on the set of a snoop from its transfer to its
-  data pass. The pipeline model has one set, so these rules apply there to
-  every snoop, and its SC stands for the AMOs too.
+- An AMO or SC taken on the set of a snoop data pass that is offered, or of
+  a waiting eviction read, replays and locks nothing. So does one taken on
+  the set of any other snoop from its transfer to its data pass, a snoop
+  waiting for a hold included, unless a hold waits for the request's
+  thread, because the holder's own SC or a woken AMO must still complete
+  under the hold. No drain or scrub read starts on the set of a snoop from
+  its transfer to its data pass. The pipeline model has one set, so these
+  rules apply there to every snoop, and its SC stands for the AMOs too.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -574,15 +574,15 @@ Models
        rule would hold back, that every run reaches an SC that yields to a
        snoop, and the first two an SC that completes under its LR hold
        while a snoop waits for the hold and an SC that a hold waits for
-       passing a snoop before its lookup has left S2 (``cover``)
-     - 2,674,319, 2,095,315 and 1,640,735
-     - 138 s, 69 s and 72 s
+       passing a snoop before its data pass (``cover``)
+     - 2,679,531, 2,096,531 and 1,640,735
+     - 157 s, 140 s and 64 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
 machine with the five-minute limit, while other jobs shared it. As the last
-run ended, uptime gave a one-minute load average of 24 and a five-minute
-average of 27. With three checker threads at a load of 40 to
+run ended, uptime gave a one-minute load average of 32 and a five-minute
+average of 39. With three checker threads at a load of 40 to
 60, the first pipeline run took 448 s for 2,687,723 states, beyond the
 limit. The checker keeps its states unpacked, which took a run of 149,445
 states on one thread from 14 to 16 s down to 12 s. The run time is set by
@@ -720,11 +720,11 @@ threads.
      - 1,470,394
    * - a snoop data pass waits for no word lock of its line
      - side write into a way that does not own its line
-     - 326,124
+     - 637,846
    * - an SC and a drain go ahead on the set of a snoop before its data
        pass (its cover of an SC that yields taken out)
      - none, no error found
-     - 2,689,507, 15,188 more than the model
+     - 2,690,819, 11,288 more than the model
 
 The copy without the yield to snoops finds no error, as expected. The rule
 only delays an SC or a drain that would be legal in that cycle too, and it

@@ -332,17 +332,17 @@ begin
   return scValid & scLine = l;
 end;
 
--- A snoop of the set from its transfer to the S2 of its lookup, unless it
--- waits for a hold. The model has one set.
-function SnoopBeforeLookupEnd(): boolean;
-begin
-  return snpValid & !snpData & (snpIssued | !Held(snpLine));
-end;
-
--- The same, or its data pass owed and not yet issued
+-- A snoop of the set from its transfer to its data pass, waiting for a
+-- hold included. The model has one set.
 function SnoopBeforeData(): boolean;
 begin
-  return SnoopBeforeLookupEnd() | snpValid & snpData & !snpIssued;
+  return snpValid & !(snpData & snpIssued);
+end;
+
+-- A snoop data pass offered and not yet issued
+function DataPassWaits(): boolean;
+begin
+  return snpValid & snpData & !snpIssued;
 end;
 
 -- A fill hold or the thread's own LR hold waits for the thread
@@ -1310,10 +1310,9 @@ begin
     st.op := o;
     st.line := l;
     if o = SC then
-      st.yield := snpValid & snpData & !snpIssued |
-                  SnoopBeforeLookupEnd() & !HoldWaitsFor(t);
+      st.yield := DataPassWaits() | SnoopBeforeData() & !HoldWaitsFor(t);
       scYieldSeen := st.yield;
-      scHeldPassSeen := SnoopBeforeLookupEnd() & HoldWaitsFor(t);
+      scHeldPassSeen := !DataPassWaits() & SnoopBeforeData() & HoldWaitsFor(t);
     endif;
     thread[t].state := InPipe;
     thread[t].op := o;
@@ -2416,8 +2415,8 @@ cover "SC yields to a snoop before its data pass"
 cover "SC completes under its LR hold with a snoop waiting for the hold"
   OrdinaryBudget < 3 | scUnderHoldSeen;
 
--- An SC of a thread that a hold waits for does not yield to a snoop whose
--- lookup has not left S2. It needs an LR, a peer request and the SC, which
--- only the first two runs have.
+-- An SC of a thread that a hold waits for does not yield to a snoop before
+-- its data pass unless that pass is offered. It needs an LR, a peer request
+-- and the SC, which only the first two runs have.
 cover "SC that a hold waits for passes a snoop of the set"
   OrdinaryBudget < 3 | scHeldPassSeen;
