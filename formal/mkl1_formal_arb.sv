@@ -25,6 +25,7 @@ module mkl1_formal_arb
     input logic     snp_lookup_valid_i,
     input logic     snp_data_valid_i,
     input logic     snp_arrive_i,
+    input set_idx_t snp_arrive_set_i,
     input logic     snp_lookup_more_i,
     input logic     snp_lookup_s2_i,
     input logic     snp_waiting_i,
@@ -32,7 +33,6 @@ module mkl1_formal_arb
     input set_idx_t [SnpSlots-1:0] snp_set_i,
     input set_idx_t snp_data_set_i,
     input way_idx_t snp_data_way_i,
-    input set_idx_t snp_arrive_set_i,
     input way_idx_t snp_arrive_way_i,
     input logic     snp_dirty_i,  // the lookup in S2 finds its line dirty
     input logic     [SnoopEntries-1:0] snp_free_i,
@@ -244,12 +244,10 @@ module mkl1_formal_arb
         snp_set_valid[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QData};
         snp_set[i] = queue_set_q[i];
       end
-      snp_set_valid[SnoopEntries] = snp_arrive_i;
-      snp_set[SnoopEntries] = snp_arrive_set_i;
-      snp_set_valid[SnoopEntries+1] = lookup_s1_q;
-      snp_set[SnoopEntries+1] = queue_set_q[lookup_s1_entry_q];
-      snp_set_valid[SnoopEntries+2] = lookup_s2_q;
-      snp_set[SnoopEntries+2] = queue_set_q[lookup_s2_entry_q];
+      snp_set_valid[SnoopEntries] = lookup_s1_q;
+      snp_set[SnoopEntries] = queue_set_q[lookup_s1_entry_q];
+      snp_set_valid[SnoopEntries+1] = lookup_s2_q;
+      snp_set[SnoopEntries+1] = queue_set_q[lookup_s2_entry_q];
     end else begin
       lookup_pending = '0;
       snp_lookup_valid = snp_lookup_valid_i;
@@ -370,6 +368,7 @@ module mkl1_formal_arb
       .snp_data_way_i    (snp_data_way),
       .snp_data_ready_o  (snp_data_ready),
       .snp_arrive_i      (snp_arrive),
+      .snp_arrive_set_i  (snp_arrive_set_i),
       .snp_lookup_more_i (snp_lookup_more),
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (snp_waiting),
@@ -714,6 +713,7 @@ module mkl1_formal_arb
       if (snoop_hold_q && !forced_q) assert (!core_ready);
       // An AMO or SC on a snooped set locks nothing unless a hold waits for it
       if (core_accept && core_rmw_i && !core_held_i) begin
+        if (snp_arrive_i && snp_arrive_set_i == core_set_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
           if (snp_set_valid[slot] && snp_set[slot] == core_set_i) assert (core_yield);
         end
