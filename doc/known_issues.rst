@@ -9,6 +9,17 @@ block in the tests we run.
 Failing tests and missed targets
 --------------------------------
 
+- ``arb_snoop_bound`` and ``arb_snoop_total`` (``known-issue``) fail on the
+  arbiter. A snoop to a dirty line can have its data pass more than six
+  cycles after its transfer, which with the second beat of a write-back ahead
+  puts its first beat past 12 cycles. Without other snoops, an AMO or SC of
+  a thread that a hold waits for does not yield, so when ready admits it in
+  the cycle after the lookup it locks the snooped set in S1 and S2 as the
+  data pass is offered, and with the core's forced slot before the lookup
+  the data pass comes 7 cycles after the transfer. With other snoops queued,
+  their lookups and data passes come first, and ready rises after one data
+  pass although another waits. These cases come from the proofs and have
+  not been driven at the ports.
 - The three snoop bounds are missed under the random traffic of
   ``snoop_stress`` (``snoop_stress_seed1`` to ``_seed3`` and their
   ``_minimal`` runs, which fail). About 10% of the snoops to dirty lines start
@@ -388,6 +399,11 @@ Gaps in mutants and test bugs
   takes a way while a read is owed on it, and the pipeline's unit test has no
   case of a way that holds another line at the read. Row 74 faults the victim
   choice instead.
+- Mutant rows 84 and 85, the two mends of the way disable brought back,
+  survive every way-disable test (``make mutants MUTANT_SELECT="84 85"``).
+  The disable still ends within 600 cycles with more than 70% of the access
+  rate on both copies, so no test has the traffic that the mends were made
+  for, and the rows fail ``make mutants`` until one does.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
   not a testbench check, and so are rows 74 (``PipeVictimNotOwed``) and 75
@@ -403,6 +419,10 @@ Gaps in mutants and test bugs
 Gaps in formal and models
 -------------------------
 
+- The ``arb_snoop_*`` tasks leave out holds and fill installs, so neither a
+  snoop to a held line nor a lookup sent back after an install is bounded
+  there. The threads that holds wait for are a free input. The data pass
+  bounds are not yet concurrent assertions in simulation.
 - ``side_room`` is proved for 14 cycles from one state with the queue cut to
   two, so the queue of eight and the bound on ready held low for room
   (``ArbRoomLowBounded``) are checked in simulation only.
@@ -434,7 +454,7 @@ Gaps in formal and models
 - The pipeline protocol model runs at most four events and leaves out much of
   the pipeline and prefetcher (Marikina-L1D protocol, Models), and does not
   check the drop of a ``PREFETCH.W`` beside a miss queued on its line.
-- The first pipeline run of ``make model`` took 76 s with two checker
-  threads at a load of about 0.5, but 448 s with three at a load of about 40
+- The first pipeline run of ``make model`` took 157 s with two checker
+  threads at a load of about 32 to 39, but 448 s with three at a load of about 40
   to 60, beyond its five-minute limit. ``make model`` therefore passes as it
   stands only on a machine that other jobs do not load heavily.

@@ -1197,7 +1197,24 @@ slot and are taken at most one (sweep) or three (prefetch) cycles late.
 ``arb_evict_bound`` proves the bounds on eviction reads and snoop data
 passes on the same harness, whose S1 and S2 then follow its own grants:
 the pass in S1 holds an eviction read, ownership lookup or sweep of its set,
-and an AMO or SC that did not yield locks its set in S1 and S2. Proofs from
+and an AMO or SC that did not yield locks its set in S1 and S2. The
+``arb_snoop_*`` tasks add a snoop table of four entries kept in the harness
+as the snoop table keeps it. An entry asks for its lookup from the cycle
+after its transfer, oldest first, and for its data pass from the cycle after
+its lookup's S2 when the lookup's free result says dirty. Credits return as
+the link receiver returns them, and the home sends whenever it holds one.
+Holds and fill installs are left out, and a cycle in which the data pass
+offered waits for a side word lock of its line does not count.
+``arb_snoop_lookup`` proves that a lookup is issued within three cycles of
+the transfer. ``arb_snoop_bound`` checks that the data pass follows within
+six cycles of the transfer and five of the lookup, not counting the cycles
+of other snoops' lookups and data passes, and ``arb_snoop_total`` the six
+cycles counting every cycle. Six cycles leave the first beat within the 12
+of a snoop to a dirty line behind the second beat of a write-back. Both fail
+on the present RTL (see Marikina-L1D known issues). In simulation
+``SnoopLookupInTime`` of ``mkl1_props`` checks the lookup bound per snoop
+entry. The two data pass bounds have no concurrent form yet, since the RTL
+misses them and the assertion would stop tests that pass. Proofs from
 reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
@@ -1260,6 +1277,14 @@ task                         depth      engine  start     properties or covers
 ``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read and snoop data waits, with S1 and
                                                           S2 following the grants
 ``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7, ``SnpDataWaitReached`` 6
+``arb_snoop_lookup``         unbounded  pdr     arbiter   a snoop's lookup within three cycles of its
+                                                          transfer, with the snoop table
+``arb_snoop_bound``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer and
+                                                          five of the lookup without other snoops' passes
+                                                          (``known-issue``)
+``arb_snoop_total``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer
+                                                          (``known-issue``)
+``reach_arb_snoop_wait``     20         cover   arbiter   ``LookupWaitReached`` 9, ``DataWaitReached`` 9
 ===========================  =========  ======  ========  ====================================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
@@ -1384,9 +1409,9 @@ trace, so we name the property from the output number and witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 67 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 75 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (35 and 32), the operator,
+file and line, whether the line is control or data (43 and 32), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
@@ -1426,6 +1451,25 @@ the top-level test written with its mend:
 Their kinds follow the draw script's rule, which puts four of them on control
 lines.
 
+Rows 78 to 85 were added the same way for the mends of the snoop bounds, the
+misaligned LR and SC and the way disable, all on control lines:
+
+- row 78, an AMO or SC on the set of a snoop before its data pass no longer
+  yields (``snoop_dirty_sc_minimal``);
+- row 79, the core is not held off after a snoop's transfer, behind a queued
+  lookup or after a lookup's S2 (``snoop_burst_minimal``);
+- row 80, an LR hold is not cut while a snoop waits for its line
+  (``snoop_held_sc_minimal``);
+- row 81, a misaligned LR starts an LR hold (``misaligned_lr_snoop_own``);
+- row 82, ``ScWritesReservedLine`` takes every write of the SC's thread in
+  the SC's S2 for the SC's own (``atomics_seed1``);
+- row 83, write-back data that has not started goes ahead of owed snoop data
+  (``coherence_links``);
+- row 84, a way sweep's write-backs take turns with the victims' for the
+  buffers (``way_disable_dirty_minimal``);
+- row 85, the way sweep passes over no line in use
+  (``way_disable_dirty_minimal``).
+
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
 its test on the unchanged design and on the copy, ``MUTANT_JOBS`` at a time,
@@ -1464,6 +1508,14 @@ rows                 fault, and how it is settled
                     prefetched joins, killed by ``side_write_ways``, ``capture_own_drain``,
                     ``pf_room_pressure_loads`` and ``pf_counts_demand_joins``, written from Marikina-L1D
                     interface for them
+82, 83              the old antecedent of ``ScWritesReservedLine`` and write-back data ahead of snoop data,
+                    killed by the unit tests ``atomics_seed1`` and ``coherence_links``. The top-level tests
+                    ``misaligned_sc_drain`` and ``snoop_dirty_writeback`` pass on both copies at seed 1
+84, 85              the way sweep's turn-taking with victims for the buffers, and a sweep that passes over no
+                    line in use. Both survive ``way_disable_dirty`` and its minimal run,
+                    ``way_disable_cost`` and ``pf_way_disable_cost`` at seed 1, which end the disable within
+                    597 and 576 cycles with 77.6% and 76.2% of the access rate. No test yet makes the
+                    victims compete with the sweep as the failing case of the mend did
 ==================  ==========================================================================================
 
 Deliberate test bugs
