@@ -206,6 +206,13 @@ Gaps in the prefetcher checks
   reach two, three and two such holds at seeds 1, 2 and 10, in the simulator
   and on Verilator, and ``pf_stress_reconfig_seed5`` reaches two on Verilator.
   A change of the block's timing can leave any of them short.
+- No check counts the park of a load within the hold margin of
+  ``THREAD_PARK`` that ``pf_stress_reconfig_streams_seed2`` and
+  ``pf_stress_reconfig_seed5`` stand for. A probe outside the lists (a
+  message from the monitor at each such park) found one before the fill at
+  seed 2 in the simulator and on Verilator, and one before and one after the
+  fill at seed 5 in the simulator, but none there on Verilator, where the
+  run's timing differs (two holds with a prefetch waiting, against four).
 - The monitor takes a store that completes while a request of its line is in
   flight as a certain demand join, although the thread room rule makes that
   unclear too. This was found by reading, and no test hits that window of

@@ -804,8 +804,8 @@ test                                   what it checks
                                    kind of action comes once in each group and a hold waits up to 300 cycles
                                    for a held thread's prefetch (``+stress_dealt_actions``). Seeds 5 and 2
                                    (``pf_stress_reconfig_seed5``, ``pf_stress_reconfig_streams_seed2``) park a
-                                   load of a prefetched line within the hold margin of ``THREAD_PARK``, and
-                                   both at seed 8 (``pf_stress_reconfig_seed8``,
+                                   load of a prefetched line within the hold margin of ``THREAD_PARK`` (seed
+                                   5 in the simulator only), and both at seed 8 (``pf_stress_reconfig_seed8``,
                                    ``pf_stress_reconfig_streams_seed8``) send a prefetch behind its dirty
                                    victim's WriteBack after a demand joined it. Seed 10 of the streams run
                                    is a known issue
