@@ -557,9 +557,10 @@ The architecture changes for the snoop bounds (arbitration from a snoop's
 transfer to its SnpResp or first data beat), for the order of snoop and
 write-back data on the data link and for a way disable under the threads'
 own dirty victims were reviewed by one reviewer who had no part in them and
-read only the requirements and the changed documents. The cases were worked
-through the documents, recomputing each bound from the cycles they state, with
-no test run.
+read the requirements and the changed documents, not the RTL or the tests.
+The cases were worked through the documents, recomputing each bound from the
+cycles they state, and no test was run for the review. The covered-by column
+names what the known issues report for each case.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +581,10 @@ no test run.
        grant near cycle 560. From about cycle 210 all eight threads are
        parked, so the threads keep about a third of their rate, against 70%.
      - target missed
-     - open
-     - no test reaches it
+     - None in this design. The interface limits the figures to threads that
+       use at most 16 lines of the way, and Marikina-L1D known issues lists
+       the workloads that use more, against the requirement's 70%.
+     - no test in the lists; the known issues give a probe outside them
    * - SB-2
      - Every line is dirty. In the few cycles after the ``WAY_CMD`` write,
        before the walker's first line waits for a buffer, four misses take
@@ -592,7 +595,7 @@ no test run.
        ends after 600 cycles, and buffers busy at the write itself do the
        same.
      - target missed
-     - open
+     - None in this design. Marikina-L1D known issues lists it.
      - no test reaches it
    * - SB-3
      - During a disable with every line dirty, a thread's reload of a swept
@@ -602,7 +605,9 @@ no test run.
        interface says such a line leaves within the bound on eviction reads,
        which starts only once a buffer is granted.
      - documentation
-     - open
+     - The interface now says that while a way disable runs the replays can
+       last until the sweep's last WriteBack, and the known issues list the
+       stall.
      - no test reaches it
    * - SB-4
      - The home keeps one credit of the L1-to-L2 data link and frees it a
@@ -615,8 +620,10 @@ no test run.
        as the home keeps this up, and misses with dirty victims and a way
        disable wait with it.
      - serious
-     - open
-     - no test reaches it
+     - Write-back data goes next once four snoop messages have passed it
+       (Marikina-L1D interface, L2 links).
+     - a case of the coherence unit testbench with a data credit every
+       other cycle; no test at the ports reaches it
    * - SB-5
      - The home sends SnpShared of dirty lines A, B, C and D in cycles c0 to
        c0+3. Lookups go at c0+1 to c0+3, the core's forced slot at c0+4, D's
@@ -627,8 +634,11 @@ no test run.
        lookup D's first beat is at exactly 12, and a write-back message that
        starts at c0+8, before A's SnpResp, makes it 13.
      - bound
-     - open
-     - no test reaches it
+     - None in this design. The architecture states the dirty bound only
+       where no older snoop's data pass comes first, and Marikina-L1D known
+       issues lists the miss.
+     - ``snoop_stress`` meets such bursts at random and misses the bound
+       in them; no directed test sends four dirty snoops in four cycles
    * - SB-6
      - The home gives the L1-to-L2 data link two credits and frees each 20
        cycles after its beat. A WriteBack's beats take both at c0-1 and c0,
@@ -638,7 +648,8 @@ no test run.
        the bounds as written cannot be met or measured. The same holds for a
        SnpResp and the response link's credits.
      - documentation
-     - open
+     - Open. No branch says which cycles the bounds count or gives the home
+       an obligation on its credits.
      - no test reaches it
    * - SB-7
      - Line Z of another set is filled for store misses of threads 2 to 7, so
@@ -650,8 +661,9 @@ no test run.
        so the data pass is at c0+11 and the first beat at c0+15. Each later
        forced slot inside Z's hold can add four cycles more.
      - bound
-     - open
-     - no test reaches it
+     - None in this design. Marikina-L1D known issues lists it.
+     - a formal cover on the arbiter alone (Marikina-L1D known issues); no
+       test at the ports reaches it
    * - SB-8
      - A snoop to a line under a fill hold. By the architecture's own table
        the hold ends at 16 and the first beat comes at 22 (21 when the first
@@ -659,8 +671,9 @@ no test run.
        that completed under the hold adds three cycles and the second beat
        of a write-back one, so the data starts at 25 or 26, against 24.
      - bound
-     - open
-     - no test reaches it
+     - None in this design. Marikina-L1D known issues lists it.
+     - ``snoop_stress`` seed 1 reached 25 cycles with the data link order
+       merged in (Marikina-L1D known issues)
    * - SB-9
      - LR holds of dirty lines W, Y, Z and X start at c0-3 to c0, and the
        home snoops each line in the cycle its hold starts, so the holds are
@@ -673,8 +686,10 @@ no test run.
        the four data passes the last first beat is six beats behind the
        first, so one of the four misses.
      - bound
-     - open
-     - no test reaches it
+     - Open. The known issues name held-line misses only behind fill
+       holds.
+     - no test reaches it (``snoop_held_set`` has three held
+       snoops without the write-back)
    * - SB-10
      - The ready low run reaches three at c0, so c0+1 is the core's forced
        slot. A snoop of dirty X transferred at c0 is looked up at c0+2, and
@@ -686,5 +701,5 @@ no test run.
        SnpResp) the first beat with a write-back second beat ahead is at 13.
        With the first beat in the SnpResp's cycle it is at exactly 12.
      - bound
-     - open
+     - Open, and not in the known issues.
      - no test reaches it
