@@ -1,0 +1,215 @@
+  // ---------------------------------------------------------------------------
+  // WAY SWEEP UNDER DIRTY TRAFFIC
+  // ---------------------------------------------------------------------------
+  // Every line of every way is dirty when the disable starts. The target way
+  // is filled first while the other ways are disabled, so the test knows the
+  // line that each set holds in it. Both tests measure the disable as
+  // way_disable_cost does and hold it to the same limits.
+  typedef enum {
+    SweepInUse,   // the threads hit lines of the way in the sets swept first
+    SweepVictims  // threads miss with dirty victims while the way is swept
+  } way_sweep_kind_e;
+
+  class way_sweep_test extends apb_test;
+    localparam int unsigned FillTag = 9600;
+    localparam int unsigned MissTag = 12000;
+    localparam int unsigned RunOn = 150;         // cycles the stream runs on after the disable
+    localparam int unsigned RefetchWindow = 200;
+    localparam int unsigned InUseSets = 8;     // lines of the way in use, one a thread
+    localparam int unsigned OtherHotLines = 3; // lines of other ways a hit thread also uses
+    localparam int unsigned HitThreads = 4;    // threads of the victims case that only hit
+    int miss_start = 12;                       // cycles into the disable of the first miss
+
+    way_sweep_kind_e kind;
+    int unsigned target_way;
+    bit streaming;
+    bit stop;
+    longint unsigned miss_from;
+    int unsigned miss_count[MaxThreads];
+    paddr_t hot[MaxThreads][$];
+
+    virtual function void configure(mkl1_tb_config settings);
+      settings.l2_latency = 30;
+      settings.stall_pct = 0;
+      settings.link_gap_pct = 0;
+      settings.issue_pct = 100;
+      target_way = (settings.seed + 5) % settings.ways;
+      void'($value$plusargs("miss_start=%d", miss_start));
+    endfunction
+
+    // Slot 0 of a set is the line in the target way.
+    function paddr_t filled(int unsigned slot, int unsigned set, int unsigned word = 0);
+      return word_address(FillTag + slot, set, word);
+    endfunction
+
+    function bit misser(int unsigned thread);
+      return kind == SweepVictims && thread >= HitThreads;
+    endfunction
+
+    virtual function void build();
+      mkl1_phase target = phase(0);
+      mkl1_phase others = phase(4);
+      for (int s = 0; s < sets; s++) void'(store(target, s % threads, filled(0, s, s % 8)));
+      fence_all(target);
+      for (int s = 0; s < sets; s++)
+      for (int k = 1; k < ways; k++) void'(store(others, (s + k) % threads, filled(k, s, (s + k) % 8)));
+      fence_all(others);
+
+      // hot lines
+      for (int t = 0; t < threads; t++) begin
+        if (misser(t)) continue;
+        if (kind == SweepInUse) hot[t].push_back(filled(0, t));
+        for (int i = 0; i < OtherHotLines; i++)
+          hot[t].push_back(filled(1 + (t + i) % (ways - 1), InUseSets + (t * OtherHotLines + i) % (sets / 2 - InUseSets)));
+      end
+    endfunction
+
+    // A miss to a line never used before, in the upper half of the sets,
+    // where no hit thread has a line. Its victim is a dirty line.
+    function mkl1_core_op miss_op(int unsigned thread);
+      int unsigned index = miss_count[thread]++;
+      int unsigned set = sets / 2 + (index * 7 + thread * 5) % (sets / 2);
+      paddr_t addr = word_address(MissTag + thread * 1024 + index, set, $urandom_range(7, 0));
+      mkl1_core_op op;
+      if ($urandom_range(1, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
+      else op = new(thread, OpLoad, addr, SizeDouble);
+      return op;
+    endfunction
+
+    virtual function mkl1_core_op next_op(int unsigned thread, longint unsigned cycle);
+      paddr_t addr;
+      mkl1_core_op op;
+      if (!streaming) return super.next_op(thread, cycle);
+      if (stop) return null;
+      if (misser(thread)) return miss_from != 0 && cycle >= miss_from ? miss_op(thread) : null;
+      addr = hot[thread][$urandom_range(hot[thread].size() - 1, 0)] | paddr_t'($urandom_range(7, 0) * 8);
+      if ($urandom_range(3, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
+      else op = new(thread, OpLoad, addr, SizeDouble);
+      return op;
+    endfunction
+
+    virtual function void completed(mkl1_core_op op);
+      if (!streaming) super.completed(op);
+    endfunction
+
+    virtual function bit done();
+      return apb_done;
+    endfunction
+
+    function longint unsigned last_write_back(line_addr_t line, longint unsigned from);
+      longint unsigned last = 0;
+      foreach (ports.requests[i])
+      if (ports.requests[i].req.op == ReqWriteBack && ports.requests[i].line == line && ports.requests[i].cycle >= from)
+        last = ports.requests[i].cycle;
+      return last;
+    endfunction
+
+    task ways_except_target(bit enable_way);
+      for (int k = 0; k < ways; k++) if (k != target_way) expect_way_change(k, !enable_way);
+    endtask
+
+    virtual task apb_program(mkl1_apb_access apb);
+      logic [31:0] status;
+      longint unsigned base_start, base_end, base_count;
+      longint unsigned disable_start, disable_end, disable_count;
+      longint unsigned in_use_first = 64'hffff_ffff_ffff_ffff, other_last = 0;
+      int unsigned fill_evictions, evicted_before = 0, missing_write_backs = 0, refetched = 0, victims = 0;
+      real base_rate, disable_rate;
+      bit met;
+
+      // every way dirty, the target way's lines known
+      ways_except_target(1'b0);
+      run_phases(1);
+      ways_except_target(1'b1);
+      run_phases(2);
+      for (int s = 0; s < sets; s++)
+      for (int k = 0; k < ways; k++) fill_evictions += ports.sent(ReqWriteBack, line_of(filled(k, s)), 0, now());
+      if (fill_evictions != 0)
+        test_error($sformatf("%0d write-backs while the ways were being filled, so not every line is dirty", fill_evictions));
+
+      streaming = 1'b1;
+      apb.wait_cycles(300);
+
+      base_start = now();
+      base_count = ports.total_completes;
+      apb.wait_cycles(WayDisableLimit);
+      base_end = now();
+      base_count = ports.total_completes - base_count;
+      if (ports.sent_any(ReqReadShared, base_start, base_end) + ports.sent_any(ReqReadUnique, base_start, base_end) != 0)
+        test_error("the stream missed before the disable, so its reference rate is not of an all-hit stream");
+
+      // A negative start has the misses begin ahead of the command.
+      if (miss_start < 0) begin
+        miss_from = now();
+        apb.wait_cycles(-miss_start);
+      end
+      reg_write(WayCmdAddr, 32'h100 | 32'(target_way));
+      disable_start = now();
+      if (miss_start >= 0) miss_from = disable_start + miss_start;
+      disable_count = ports.total_completes;
+      do reg_read(WayStatusAddr, status); while (status[0] && now() - disable_start < 20 * WayDisableLimit);
+      disable_end = now();
+      disable_count = ports.total_completes - disable_count;
+
+      // The lines in use are swept last, so the stream runs on to fetch
+      // them again.
+      apb.wait_cycles(RunOn);
+      stop = 1'b1;
+      apb.wait_cycles(RefetchWindow);
+
+      // Every line of the way was dirty, so each must have been written back,
+      // unless a miss ahead of the command evicted it. A write-back may leave
+      // a few cycles after the disable has ended.
+      for (int s = 0; s < sets; s++) begin
+        longint unsigned sent_at = last_write_back(line_of(filled(0, s)), disable_start);
+        if (ports.sent(ReqWriteBack, line_of(filled(0, s)), 0, disable_start) != 0) evicted_before++;
+        else if (sent_at == 0) missing_write_backs++;
+        else if (s < InUseSets) in_use_first = sent_at < in_use_first ? sent_at : in_use_first;
+        else other_last = sent_at > other_last ? sent_at : other_last;
+      end
+      for (int s = 0; s < InUseSets; s++) refetched += ports.reads_of(line_of(filled(0, s)), disable_start) != 0;
+      for (int s = 0; s < sets; s++)
+      for (int k = 1; k < ways; k++) victims += ports.sent(ReqWriteBack, line_of(filled(k, s)), disable_start, disable_end);
+
+      base_rate = real'(base_count) / real'(base_end - base_start);
+      disable_rate = real'(disable_count) / real'(disable_end - disable_start);
+      met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
+          !status[0] && !status[1];
+      $display("way-disable: way %0d, every line dirty, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; %0d dirty victims written back during it, %0d lines of the way in use fetched again",
+               target_way, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", victims, refetched);
+      if (missing_write_backs != 0)
+        test_error($sformatf("%0d of the %0d dirty lines left in the way were not written back", missing_write_backs,
+                             sets - evicted_before));
+      if (status[0] || status[1] || !status[8+target_way]) test_error($sformatf("way disable ended with WAY_STATUS %08h", status));
+
+      // case reached
+      if (kind == SweepInUse) begin
+        if (refetched != InUseSets)
+          test_error($sformatf("%0d of the %0d lines of the way in use were fetched again", refetched, InUseSets));
+        if (in_use_first <= other_last)
+          test_error($sformatf("a line in use was written back at cycle %0d, ahead of the last other line of the way at %0d",
+                               in_use_first, other_last));
+      end else begin
+        int unsigned misses = 0;
+        for (int t = HitThreads; t < threads; t++) misses += miss_count[t];
+        if (misses < threads - HitThreads)
+          test_error($sformatf("only %0d misses were issued during the disable", misses));
+      end
+      if (!met) test_error("the way-disable target was missed");
+    endtask
+  endclass
+
+  function automatic mkl1_program make_way_sweep_test(string name);
+    way_sweep_test t;
+    case (name)
+      "way_sweep_in_use": begin t = new(); t.kind = SweepInUse; end
+      "way_sweep_victims": begin t = new(); t.kind = SweepVictims; end
+      default: return null;
+    endcase
+    return t;
+  endfunction
+
+  function automatic void add_way_sweep_test_names(ref string names[$]);
+    names = {names, "way_sweep_in_use", "way_sweep_victims"};
+  endfunction
