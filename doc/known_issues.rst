@@ -156,7 +156,18 @@ Failing tests and missed targets
   a victim takes a buffer in the few cycles before the sweep's first line
   waits for one, starts its 16 turns a buffer late by up to one turn, and
   with every line of the way dirty then ends past 600 cycles (576 and up to
-  36). This was found by reasoning, and no test reaches it.
+  36). ``way_sweep_victims`` reaches this when its four missing threads start
+  around the command rather than 12 cycles after it, and then misses by more
+  than one turn. ``way_sweep_victims_early_seed4`` (``known-issue``), with
+  the misses from 20 cycles before the command, ends in 810 cycles, and 21
+  dirty victims are written back during the disable.
+  ``way_sweep_victims_at_start_seed3`` (``known-issue``), with the misses
+  from the command's cycle, ends in 600 cycles and keeps 68.5% of the access
+  rate. Over seeds 1 to 6 with the misses from 40, 20 or 10 cycles before the
+  command or from its cycle, 9 of the 24 runs missed a figure in the
+  simulator: three ended in 675, 690 and 810 cycles, and six kept 65.0% to
+  68.8% of the rate. With the misses from 12 cycles after the command, seeds
+  1 to 6 end in 597 cycles with 77.1% to 77.4% of the rate.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
   and the tag read registers (minimal). It uses ideal clocks and fan-out
@@ -399,11 +410,6 @@ Gaps in mutants and test bugs
   takes a way while a read is owed on it, and the pipeline's unit test has no
   case of a way that holds another line at the read. Row 74 faults the victim
   choice instead.
-- Mutant rows 84 and 85, the two mends of the way disable brought back,
-  survive every way-disable test (``make mutants MUTANT_SELECT="84 85"``).
-  The disable still ends within 600 cycles with more than 70% of the access
-  rate on both copies, so no test has the traffic that the mends were made
-  for, and the rows fail ``make mutants`` until one does.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
   not a testbench check, and so are rows 74 (``PipeVictimNotOwed``) and 75

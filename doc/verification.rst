@@ -868,6 +868,16 @@ make target                            tests, and what they measure
 ``make perf-stride``         ``perf_stride``, marked ``known-issue``: access rate of eight stride streams with
                              the prefetcher on against off, at least 1.5 times, and 80% of prefetch fills
                              used. Probes sum busy MSHRs, fill passes and main slots for the printout
+none                         ``way_sweep_in_use`` (seeds 1 to 3, and minimal): a disable measured as in
+                             ``way_disable_cost`` with every line of every way dirty, the target way filled
+                             first while the others are disabled, and each thread hitting the way's line in
+                             one of sets 0 to 7 and three lines of other ways. Every line of the way must be
+                             written back, the lines in use after all the others, and all eight fetched again
+none                         ``way_sweep_victims`` (seeds 1 to 3, and minimal): the same fill, four threads
+                             hitting lines of other ways and four missing to new lines in sets 32 to 63 from
+                             12 cycles into the disable (``+miss_start``), half loads and half stores, each
+                             miss with a dirty victim. Two runs with the misses from 20 cycles before the
+                             command and from its cycle are known issues
 none                         ``dr13_word_group_stores``: DR-13, an all-hit stream in one word group with
                              sub-word stores, printed and not held to the target
 ===========================  =================================================================================
@@ -1466,9 +1476,9 @@ misaligned LR and SC and the way disable, all on control lines:
 - row 83, write-back data that has not started goes ahead of owed snoop data
   (``coherence_links``);
 - row 84, a way sweep's write-backs take turns with the victims' for the
-  buffers (``way_disable_dirty_minimal``);
+  buffers (``way_sweep_victims``);
 - row 85, the way sweep passes over no line in use
-  (``way_disable_dirty_minimal``).
+  (``way_sweep_in_use``).
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
@@ -1511,11 +1521,6 @@ rows                 fault, and how it is settled
 82, 83              the old antecedent of ``ScWritesReservedLine`` and write-back data ahead of snoop data,
                     killed by the unit tests ``atomics_seed1`` and ``coherence_links``. The top-level tests
                     ``misaligned_sc_drain`` and ``snoop_dirty_writeback`` pass on both copies at seed 1
-84, 85              the way sweep's turn-taking with victims for the buffers, and a sweep that passes over no
-                    line in use. Both survive ``way_disable_dirty`` and its minimal run,
-                    ``way_disable_cost`` and ``pf_way_disable_cost`` at seed 1, which end the disable within
-                    597 and 576 cycles with 77.6% and 76.2% of the access rate. No test yet makes the
-                    victims compete with the sweep as the failing case of the mend did
 ==================  ==========================================================================================
 
 Deliberate test bugs
