@@ -66,10 +66,12 @@
 
     // A miss to a line never used before, in the upper half of the sets,
     // where no hit thread has a line. Its victim is a dirty line.
+    function paddr_t missed(int unsigned thread, int unsigned index, int unsigned word = 0);
+      return word_address(MissTag + thread * 1024 + index, sets / 2 + (index * 7 + thread * 5) % (sets / 2), word);
+    endfunction
+
     function mkl1_core_op miss_op(int unsigned thread);
-      int unsigned index = miss_count[thread]++;
-      int unsigned set = sets / 2 + (index * 7 + thread * 5) % (sets / 2);
-      paddr_t addr = word_address(MissTag + thread * 1024 + index, set, $urandom_range(7, 0));
+      paddr_t addr = missed(thread, miss_count[thread]++, $urandom_range(7, 0));
       mkl1_core_op op;
       if ($urandom_range(1, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
       else op = new(thread, OpLoad, addr, SizeDouble);
@@ -175,9 +177,11 @@
       disable_rate = real'(disable_count) / real'(disable_end - disable_start);
       met = disable_end - disable_start <= WayDisableLimit && disable_rate >= WayDisableRateShare * base_rate &&
           !status[0] && !status[1];
-      $display("way-disable: way %0d, every line dirty, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; %0d dirty victims written back during it, %0d lines of the way in use fetched again",
+      $display("way-disable: way %0d, every line dirty, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f before, %0.1f%% (limit at least %0.0f%%) %s; %0d dirty victims written back during it, %s",
                target_way, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate,
-               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", victims, refetched);
+               100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", victims,
+               kind == SweepInUse ? $sformatf("%0d lines of the way in use fetched again", refetched) :
+                                    $sformatf("misses from cycle %0d of the disable", miss_start));
       if (missing_write_backs != 0)
         test_error($sformatf("%0d of the %0d dirty lines left in the way were not written back", missing_write_backs,
                              sets - evicted_before));
@@ -191,10 +195,16 @@
           test_error($sformatf("a line in use was written back at cycle %0d, ahead of the last other line of the way at %0d",
                                in_use_first, other_last));
       end else begin
-        int unsigned misses = 0;
-        for (int t = HitThreads; t < threads; t++) misses += miss_count[t];
-        if (misses < threads - HitThreads)
-          test_error($sformatf("only %0d misses were issued during the disable", misses));
+        int unsigned victims_after = 0;
+        for (int t = HitThreads; t < threads; t++) begin
+          int unsigned reads = 0;
+          for (int i = 0; i < miss_count[t]; i++) reads += ports.reads_of(line_of(missed(t, i)), disable_start);
+          if (reads == 0) test_error($sformatf("thread %0d sent no miss after the command", t));
+        end
+        for (int s = 0; s < sets; s++)
+        for (int k = 1; k < ways; k++) victims_after += ports.sent(ReqWriteBack, line_of(filled(k, s)), disable_start);
+        if (victims_after < threads - HitThreads)
+          test_error($sformatf("only %0d dirty victims were written back after the command", victims_after));
       end
       if (!met) test_error("the way-disable target was missed");
     endtask
