@@ -13,12 +13,12 @@
   class way_sweep_test extends apb_test;
     localparam int unsigned FillTag = 9600;
     localparam int unsigned MissTag = 12000;
-    localparam int unsigned RunOn = 150;         // cycles the stream runs on after the disable
+    localparam int unsigned RunOn = 150;       // cycles the stream runs on after the disable
     localparam int unsigned RefetchWindow = 200;
     localparam int unsigned InUseSets = 8;     // lines of the way in use, one a thread
     localparam int unsigned OtherHotLines = 3; // lines of other ways a hit thread also uses
     localparam int unsigned HitThreads = 4;    // threads of the victims case that only hit
-    int miss_start = 12;                       // cycles into the disable of the first miss
+    int miss_start = 12;                       // first miss, in cycles from the command
 
     way_sweep_kind_e kind;
     int unsigned target_way;
@@ -42,7 +42,7 @@
       return word_address(FillTag + slot, set, word);
     endfunction
 
-    function bit misser(int unsigned thread);
+    function bit missing_thread(int unsigned thread);
       return kind == SweepVictims && thread >= HitThreads;
     endfunction
 
@@ -57,7 +57,7 @@
 
       // hot lines
       for (int t = 0; t < threads; t++) begin
-        if (misser(t)) continue;
+        if (missing_thread(t)) continue;
         if (kind == SweepInUse) hot[t].push_back(filled(0, t));
         for (int i = 0; i < OtherHotLines; i++)
           hot[t].push_back(filled(1 + (t + i) % (ways - 1), InUseSets + (t * OtherHotLines + i) % (sets / 2 - InUseSets)));
@@ -83,7 +83,7 @@
       mkl1_core_op op;
       if (!streaming) return super.next_op(thread, cycle);
       if (stop) return null;
-      if (misser(thread)) return miss_from != 0 && cycle >= miss_from ? miss_op(thread) : null;
+      if (missing_thread(thread)) return miss_from != 0 && cycle >= miss_from ? miss_op(thread) : null;
       addr = hot[thread][$urandom_range(hot[thread].size() - 1, 0)] | paddr_t'($urandom_range(7, 0) * 8);
       if ($urandom_range(3, 0) == 0) op = new(thread, OpStore, addr, SizeDouble, word_t'({$urandom, $urandom}));
       else op = new(thread, OpLoad, addr, SizeDouble);
