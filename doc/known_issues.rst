@@ -158,16 +158,24 @@ Failing tests and missed targets
   with every line of the way dirty then ends past 600 cycles (576 and up to
   36). ``way_sweep_victims`` reaches this when its four missing threads start
   around the command rather than 12 cycles after it, and then misses by more
-  than one turn. ``way_sweep_victims_early_seed4`` (``known-issue``), with
-  the misses from 20 cycles before the command, ends in 810 cycles, and 21
-  dirty victims are written back during the disable.
-  ``way_sweep_victims_at_start_seed3`` (``known-issue``), with the misses
-  from the command's cycle, ends in 600 cycles and keeps 68.5% of the access
-  rate. Over seeds 1 to 6 with the misses from 40, 20 or 10 cycles before the
+  than one turn or keeps less than 70% of the access rate. Three such runs
+  are listed as known issues:
+
+  - ``way_sweep_victims_early_seed4``, with the misses from 20 cycles before
+    the command, ends in 810 cycles in the simulator with 21 dirty victims
+    written back during the disable, and in 675 cycles in Verilator.
+  - ``way_sweep_victims_before_seed2``, with the misses from 10 cycles before
+    the command, keeps 65.0% of the rate (64.0% in Verilator).
+  - ``way_sweep_victims_at_start_seed3``, with the misses from the command's
+    cycle, keeps 68.5% of the rate in the simulator and passes in Verilator
+    (76.8%).
+
+  Over seeds 1 to 6 with the misses from 40, 20 or 10 cycles before the
   command or from its cycle, 9 of the 24 runs missed a figure in the
-  simulator: three ended in 675, 690 and 810 cycles, and six kept 65.0% to
-  68.8% of the rate. With the misses from 12 cycles after the command, seeds
-  1 to 6 end in 597 cycles with 77.1% to 77.4% of the rate.
+  simulator (675 to 810 cycles, or 65.0% to 68.8% of the rate) and 14 in
+  Verilator (603 to 807 cycles, or 57.2% to 69.1%). With the misses from 12
+  cycles after the command, seeds 1 to 6 end in 597 cycles with 77.1% to
+  77.4% of the rate in the simulator.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
   and the tag read registers (minimal). It uses ideal clocks and fan-out

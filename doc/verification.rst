@@ -876,8 +876,9 @@ none                         ``way_sweep_in_use`` (seeds 1 to 3, and minimal): a
 none                         ``way_sweep_victims`` (seeds 1 to 3, and minimal): the same fill, four threads
                              hitting lines of other ways and four missing to new lines in sets 32 to 63 from
                              12 cycles into the disable (``+miss_start``), half loads and half stores, each
-                             miss with a dirty victim. Two runs with the misses from 20 cycles before the
-                             command and from its cycle are known issues
+                             miss with a dirty victim. Each missing thread must send a miss after the
+                             command. Three runs with the misses from 20 or 10 cycles before the command or
+                             from its cycle are known issues
 none                         ``dr13_word_group_stores``: DR-13, an all-hit stream in one word group with
                              sub-word stores, printed and not held to the target
 ===========================  =================================================================================
