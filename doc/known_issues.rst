@@ -156,7 +156,26 @@ Failing tests and missed targets
   a victim takes a buffer in the few cycles before the sweep's first line
   waits for one, starts its 16 turns a buffer late by up to one turn, and
   with every line of the way dirty then ends past 600 cycles (576 and up to
-  36). This was found by reasoning, and no test reaches it.
+  36). ``way_sweep_victims`` reaches this when its four missing threads start
+  around the command rather than 12 cycles after it, and then misses by more
+  than one turn or keeps less than 70% of the access rate. Three such runs
+  are listed as known issues:
+
+  - ``way_sweep_victims_early_seed4``, with the misses from 20 cycles before
+    the command, ends in 810 cycles in the simulator with 21 dirty victims
+    written back during the disable, and in 675 cycles in Verilator.
+  - ``way_sweep_victims_before_seed2``, with the misses from 10 cycles before
+    the command, keeps 65.0% of the rate (64.0% in Verilator).
+  - ``way_sweep_victims_at_start_seed3``, with the misses from the command's
+    cycle, keeps 68.5% of the rate in the simulator and passes in Verilator
+    (76.8%).
+
+  Over seeds 1 to 6 with the misses from 40, 20 or 10 cycles before the
+  command or from its cycle, 9 of the 24 runs missed a figure in the
+  simulator (675 to 810 cycles, or 65.0% to 68.8% of the rate) and 14 in
+  Verilator (603 to 807 cycles, or 57.2% to 69.1%). With the misses from 12
+  cycles after the command, seeds 1 to 6 end in 597 cycles with 77.1% to
+  77.4% of the rate in the simulator.
 - ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
   -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
   and the tag read registers (minimal). It uses ideal clocks and fan-out
@@ -406,11 +425,6 @@ Gaps in mutants and test bugs
   takes a way while a read is owed on it, and the pipeline's unit test has no
   case of a way that holds another line at the read. Row 74 faults the victim
   choice instead.
-- Mutant rows 84 and 85, the two mends of the way disable brought back,
-  survive every way-disable test (``make mutants MUTANT_SELECT="84 85"``).
-  The disable still ends within 600 cycles with more than 70% of the access
-  rate on both copies, so no test has the traffic that the mends were made
-  for, and the rows fail ``make mutants`` until one does.
 - ``pf_room_pressure`` misses row 63, so rows 57, 58, 61 and 63 name
   ``pf_room_pressure_loads``. Rows 56 to 58 and 61 are killed by assertions,
   not a testbench check, and so are rows 74 (``PipeVictimNotOwed``) and 75
