@@ -349,23 +349,81 @@ def write_job(args, module, folder):
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
-def check(args, module, folder):
-    start = time.monotonic()
+def run_check(args, folder):
     try:
         with open(folder / "eqcheck.log", "w") as channel:
             status = subprocess.run([args.eqcheck, "--config", "job.yaml"], stdout=channel, stderr=subprocess.STDOUT,
                                     cwd=folder, timeout=args.budget + 600).returncode
     except subprocess.TimeoutExpired:
         status = "timeout"
-    seconds = time.monotonic() - start
     verdict = "no report"
-    report = folder / "eqcheck.json"
-    if report.exists():
+    report = {}
+    if (folder / "eqcheck.json").exists():
         try:
-            verdict = json.loads(report.read_text()).get("verdict", "no verdict")
+            report = json.loads((folder / "eqcheck.json").read_text())
+            verdict = report.get("verdict", "no verdict")
         except ValueError:
             verdict = "unreadable report"
-    return module, status, verdict, seconds
+    return status, verdict, report
+
+
+def differing_box_pin(modules, module, report):
+    # The box input bit that the report names as the difference, if its
+    # child's netlist never reads it.
+    match = re.search(r"differ at \\?([\w$]+)\.(\w+)\[(\d+)\]", report.get("why", ""))
+    if match is None:
+        return None
+    instance, pin, bit = match.group(1), match.group(2), int(match.group(3))
+    for cell, name, _connections in BLOCK_RE.findall(inner_lines(modules[module])):
+        if name.lstrip("\\") != instance or cell not in modules:
+            continue
+        if ports_of(modules[cell]).get(pin, ("", 0))[0] != "input" or reads_port_bit(modules, cell, pin, bit):
+            return None
+        return instance, pin, bit
+    return None
+
+
+def tie_box_bit(text, instance, pin, bit):
+    start = re.search(rf"^\s*\S+\s+\\?{re.escape(instance)}\s*\(", text, re.MULTILINE).end()
+    end = text.index(");", start)
+    block = text[start:end]
+    match = PIN_RE.search(block)
+    while match is not None and match.group(1) != pin:
+        match = PIN_RE.search(block, match.end())
+    if match is None:
+        return None
+    items = signal_list(match.group(2))
+    if len(items) == 1 and bit > 0:
+        return None
+    items[len(items) - 1 - bit] = "1'b0"
+    block = block[:match.start(2)] + "{" + ", ".join(items) + "}" + block[match.end(2):]
+    return text[:start] + block + text[end:]
+
+
+def check(args, modules, module, folder, ties):
+    # A box input bit that the child's netlist never reads may be driven by
+    # any net, as synthesis treats it as free. Where the proof fails on such
+    # a bit alone, the bit is tied on both sides and the proof run again.
+    start = time.monotonic()
+    status, verdict, report = run_check(args, folder)
+    while verdict == "NOT-EQUIVALENT" and len(ties) < args.max_ties:
+        pin = differing_box_pin(modules, module, report)
+        if pin is None:
+            break
+        instance, name, bit = pin
+        candidate = tie_box_bit((folder / "in" / "net.v").read_text(), instance, name, bit)
+        reference = tie_reference((folder / "in" / "ref.v").read_text(), [(instance, name, bit, None)])
+        if candidate is None or reference is None:
+            break
+        (folder / "in" / "net.v").write_text(candidate)
+        (folder / "in" / "ref.v").write_text(reference)
+        ties.append((instance, name, bit, "driven"))
+        for stale in ("eqcheck.json", "eqcheck.log"):
+            (folder / stale).unlink(missing_ok=True)
+        status, verdict, report = run_check(args, folder)
+    if ties:
+        (folder / "ties.tsv").write_text("".join(f"{i}\t{p}\t{b}\t{n}\n" for i, p, b, n in ties))
+    return module, status, verdict, time.monotonic() - start
 
 
 def main():
@@ -381,6 +439,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--max-ties", type=int, default=64)
     parser.add_argument("--gatesyn", default="gatesyn")
     parser.add_argument("--eqcheck", default="eqcheck")
     args = parser.parse_args()
@@ -421,8 +480,7 @@ def main():
                 continue
             (folder / "in" / "ref.v").write_text(reference)
             (folder / "in" / "net.v").write_text(tie_candidate(modules[module], ties))
-            (folder / "ties.tsv").write_text("".join(f"{i}\t{p}\t{b}\t{n}\n" for i, p, b, n in ties))
-            tied[module] = len(ties)
+            tied[module] = ties
         open_bits = open_output_bits(modules, module)
         if open_bits:
             if any(output_bit_read(modules, args.top, module, port, bit) for port, bit in open_bits):
@@ -454,13 +512,14 @@ def main():
              for module in ready}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(check, args, module, work / module) for module in ready]
+        pending = [pool.submit(check, args, modules, module, work / module, tied.setdefault(module, []))
+                   for module in ready]
         for future in concurrent.futures.as_completed(pending):
             module, status, verdict, seconds = future.result()
             results.append((module, status, verdict, seconds))
             notes = []
-            if module in tied:
-                notes.append(f"{tied[module]} unread box pins tied")
+            if tied.get(module):
+                notes.append(f"{len(tied[module])} unread box pins tied")
             if module in tied_outputs:
                 notes.append(f"{tied_outputs[module]} unread output bits tied")
             note = f"  ({', '.join(notes)})" if notes else ""
@@ -471,7 +530,7 @@ def main():
     with open(summary, "w") as channel:
         channel.write("module\tcells\texit\tverdict\tseconds\ttied\ttied outputs\n")
         for module, status, verdict, seconds in sorted(results):
-            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{tied.get(module, 0)}\t{tied_outputs.get(module, 0)}\n")
+            channel.write(f"{module}\t{cells[module]}\t{status}\t{verdict}\t{seconds:.1f}\t{len(tied.get(module, []))}\t{tied_outputs.get(module, 0)}\n")
         for module, reason in failed:
             channel.write(f"{module}\t-\t-\t{reason}\t-\t-\n")
 
