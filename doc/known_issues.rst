@@ -4,30 +4,50 @@ Marikina-L1D known issues
 This is the one list of what fails, misses its target, is not built or not
 run, and what our checks leave open, each with its reason. Apart from the hang
 of the two-way build below, nothing here is known to corrupt data or hang the
-block in the tests we run.
+block in the tests we run. The lost reservation clear below was found by
+reading the RTL and has not been reached.
 
 Failing tests and missed targets
 --------------------------------
 
-- ``arb_snoop_bound`` and ``arb_snoop_total`` (``known-issue``) fail on the
-  arbiter. A snoop to a dirty line can have its data pass more than six
-  cycles after its transfer, which with the second beat of a write-back ahead
-  puts its first beat past 12 cycles. Without other snoops, an AMO or SC of
-  a thread that a hold waits for does not yield, so when ready admits it in
-  the cycle after the lookup it locks the snooped set in S1 and S2 as the
-  data pass is offered, and with the core's forced slot before the lookup
-  the data pass comes 7 cycles after the transfer. With other snoops queued,
-  their lookups and data passes come first, and ready rises after one data
-  pass although another waits. These cases come from the proofs and have
-  not been driven at the ports.
-- The three snoop bounds are missed under the random traffic of
-  ``snoop_stress`` (``snoop_stress_seed1`` to ``_seed3`` and their
-  ``_minimal`` runs, which fail). About 10% of the snoops to dirty lines start
-  their data after 12 cycles (worst 17), most of them queued behind other
-  snoops in bursts, some beside an AMO or SC of their set or behind
-  write-back data. Snoops to clean lines queued in a burst of four are
-  answered in 9 cycles, and a few snoops to held lines start their data in 25
-  or 26. The README gives the figures (``make snoop-latency``).
+- The snoop bounds are missed under the random traffic of ``snoop_stress``
+  (``snoop_stress_seed1`` to ``_seed3`` and their ``_minimal`` runs, all
+  ``known-issue``, ``make snoop-latency``). Over seeds 1 to 3 in the
+  simulator, 70 to 86 of about 4,300 snoops to dirty lines a run start their
+  data after 12 cycles (worst 16), 0 to 3 of about 3,000 snoops to held
+  lines after 24 (worst 25), and every snoop to a clean or absent line is
+  answered within 8 (worst 7). Both builds give the same figures. Nearly all
+  the dirty misses come in bursts of three or more snoops within three
+  cycles. The causes we know:
+
+  - The data link carries two beats a line, so the fourth of four dirty
+    snoops transferred in consecutive cycles has six beats ahead of it, and
+    its first beat comes 12 to 14 cycles after its transfer, the latter with
+    two forced core slots (design review SB-5).
+  - Lookups of younger snoops outrank a waiting data pass, and the core's
+    forced slot comes between them, so a dirty snoop's data pass can come 7
+    cycles after its transfer and its first beat at 12, or 13 with the second
+    beat of a write-back ahead (SB-10).
+  - An AMO or SC of a thread that a hold waits for is let through on a
+    snooped set and locks every way of the set in S1 and S2, even when it
+    goes to another line. Such passes at the core's forced slots delay the
+    data pass (SB-7). The formal tasks ``arb_snoop_bound`` and
+    ``arb_snoop_total`` (``known-issue``) fail on this and on the queued
+    lookups above.
+  - Fill holds are not cut while a snoop waits, so a woken SC or AMO that
+    completes in the hold's last cycle locks the line for three more cycles
+    and the data starts 25 to 27 cycles after the transfer (SB-8).
+  - Four snoops to lines under LR holds that start in consecutive cycles can
+    start the last data at 25 cycles, because each holder's SC write half and
+    the forced slot come between the data passes (SB-9, by reasoning, not
+    reached by a test).
+
+  This is the second design that misses the dirty bound in bursts, so the
+  miss is listed at its measured worst rather than kept open.
+- The snoop bounds count every cycle, but the home may return its credits on
+  the response and data links at any pace. Two data credits freed 20 cycles
+  after use put a dirty snoop's first beat at 19 cycles (design review SB-6).
+  The interface sets no credit obligation on the home.
 - A snoop of a clean line in E can miss its bound of 8 cycles when a scrub
   of a word of that line, after a corrected single-bit error, holds a side
   lock on the line's way as the snoop's lookup passes. The lookup then asks
@@ -50,13 +70,13 @@ Failing tests and missed targets
   (replacement, and the park and replay controller), and have not traced it.
   The same programs on the eight-way builds pass. A shipped build with all
   but two ways of a set disabled has not been run under such traffic.
-- A misaligned LR starts an LR hold, because thread control starts one for
-  every LR that completes, with the error flag or not, although the
-  interface gives a misaligned LR no effect but its error outcome. When the
-  LR's line is absent, the hold names way 0 of its set, whose line is then
-  neither chosen as a victim nor removed by a sweep or maintenance for up
-  to 16 cycles, and a snoop that finds that line clean takes a second pass.
-  This was found by reading the RTL, and no test reaches it.
+- A store buffer drain and the write of an AMO or SC in S2 in the same cycle
+  report only the AMO or SC write to the atomics unit, so the drain does not
+  clear the other threads' reservations on its line. An LR of that line
+  followed by the drain of another thread's store and then the LR's SC could
+  succeed. This was found by reading the RTL. A probe over six top-level
+  tests and about 80,000 cycles of ``snoop_stress`` never saw the two writes
+  in one cycle, and no test reaches it.
 - A stored tag that goes bad between a maintenance read's decision and the
   read itself leaves the line alone. It stays marked evicting until a lookup
   drops it with a tag parity report, and a way-disable sweep of that way
@@ -76,52 +96,18 @@ Failing tests and missed targets
   unless a hold waits for its thread. Nothing bounds its wait under a steady
   stream of snoops to that set. The interface gives no bound for it, and no
   test measures it.
-- An AMO or SC of a thread that a hold waits for is let through on a snooped
-  set, and locks every way of the set in S1 and S2 even when it goes to
-  another line of the set. Such passes at the core's forced slots can delay
-  a dirty line's data pass past the 12 cycles. This was found by a formal
-  cover on the arbiter alone, and no test at the ports reaches it.
-- A dirty line's data can start more than 12 cycles after its transfer when
-  data passes of older snoops to dirty lines come first. The data link
-  carries two beats a line, so the fourth of four dirty snoops transferred in
-  consecutive cycles has six beats ahead of it, and its first beat comes 12
-  to 14 cycles after its transfer, the latter with two forced core slots.
-  Random snoop traffic of eight threads in four crowded sets
-  (``snoop_stress``, seeds 1 to 3, both builds) gives 94 to 101 of about
-  4,300 dirty snoops over 12 cycles, worst 15, nearly all in bursts of three
-  or more snoops within three cycles, where the data link sends beats in
-  every cycle. The same runs keep every held snoop within 24 cycles (worst
-  24) and every clean snoop within 8 (worst 7).
-- Six tests no longer reach the case that they count, and are marked
+- Four tests no longer reach the case that they count, and are marked
   ``known-issue``. Every value they check still matches the reference model.
 
   - ``lrsc`` and ``lrsc_minimal`` show an SC that succeeds after a SnpShared
     in 2 of the 4 rounds required. In the other two the peer read reaches
     the home before this cache's ReadShared, so no snoop is sent. The rounds
     moved when LR holds under a waiting snoop were cut to 12 cycles.
-  - ``model_sc_behind_snoop`` needs an SC taken while a SnpShared to dirty X
-    waits for its answer. Such an SC now yields until the data pass, and the
-    test's SC comes 20 cycles after its LR, after the cut hold.
   - ``reach_shared_wait_rmw`` and ``reach_shared_wait_rmw_minimal`` need a
     SnpShared lookup to find its line in E under its own partial drain. A
     drain no longer starts on the set of a snoop after its transfer cycle,
     so only a drain started by then can meet the lookup.
-  - ``pf_stress_reconfig_seed8`` sees one hold of a thread with a hardware
-    prefetch waiting, against the two it needs, since the arbiter changes
-    moved its timing. We have not traced it.
 
-- A snoop to a line under a fill hold can start its data 25 to 27 cycles
-  after its transfer when the woken SC or AMO completes in the hold's last
-  cycle, because its write half locks the line for three more cycles and
-  fill holds are not cut while a snoop waits. Merged with the data link's
-  ordering of snoop data ahead of write-back data, ``snoop_stress`` seed 1
-  reached 25 cycles behind the fill hold of a store's upgrade with an AMO of
-  the line taken under the hold. That merge has not been run with the
-  present design, whose seeds 1 to 3 alone stay within 24.
-- ``pf_stress_reconfig_streams_seed10`` (``known-issue``): thread 1's
-  stride-2 store stream sends ReadUniques past its distance by the monitor's
-  table (lines 6 apart after its last event at 7041), and the ports do not
-  show whether the design or the monitor is wrong. It is not yet traced.
 - The stride streams miss the target of 1.5 times the access rate with the
   prefetcher off. The lowest figure known is 1.33 times (0.235 against 0.177
   accesses a cycle), with a core that presents a request whenever ready allows
