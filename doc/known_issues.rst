@@ -73,7 +73,8 @@ Failing tests and missed targets
   other seeds pass.
 - A thread whose line in a disabled way is swept in the sweep's first walk
   stays parked until the sweep's last write-back if its refetch evicts a dirty
-  victim. The sweep leaves at most 16 lines in use for its second lap, and
+  victim, and a store, SC or AMO of any thread to that victim's line replays
+  until then too. The sweep leaves at most 16 lines in use for its second lap, and
   only those it sees in use (the most recent of their set, or hit since the
   disable began), so a workload that uses more lines of the way, or lines that
   are not the most recent of their sets, keeps less of its access rate. A
