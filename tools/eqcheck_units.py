@@ -406,7 +406,8 @@ def check(args, modules, module, folder, ties):
     # a bit alone, the bit is tied on both sides and the proof run again.
     start = time.monotonic()
     status, verdict, report = run_check(args, folder)
-    while verdict == "NOT-EQUIVALENT" and len(ties) < args.max_ties:
+    added = 0
+    while verdict == "NOT-EQUIVALENT" and added < args.max_ties:
         pin = differing_box_pin(modules, module, report)
         if pin is None:
             break
@@ -418,6 +419,7 @@ def check(args, modules, module, folder, ties):
         (folder / "in" / "net.v").write_text(candidate)
         (folder / "in" / "ref.v").write_text(reference)
         ties.append((instance, name, bit, "driven"))
+        added += 1
         for stale in ("eqcheck.json", "eqcheck.log"):
             (folder / stale).unlink(missing_ok=True)
         status, verdict, report = run_check(args, folder)
