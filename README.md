@@ -27,6 +27,9 @@ These faults of release 1.0 have been fixed:
 - An LR whose reservation a write one pass ahead had taken left the thread's earlier reservation in place, and an SC right behind an LR read the reservation before the LR's had landed, so an SC paired with an older LR of another line could succeed. Every LR that completes without the error flag moves its thread's reservation to its line, and an SC right behind an LR of its thread takes the LR's result.
 - A snoop of an E line retried without bound while any word lock of its set was held, and a snoop data pass waited for every lock of its set and for the core's forced slot, so the 8-cycle and 12-cycle snoop bounds could be broken. A lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it.
 - A snoop's lookup and data pass each gave way to a core request that ready had admitted, a queue of lookups let the core in after each one, an AMO or SC taken while the lookup was in flight still locked the snooped set, and a 16-cycle LR hold left no room for the write half of its SC, so a dirty line's data could start 16 cycles after the snoop's transfer, a held line's 26, and a clean line in a burst of snoops was answered after 9. The core is held off after a snoop's transfer, behind queued lookups and in the cycle its data pass is first offered, an AMO or SC on the set of a snoop before its data pass yields unless a hold waits for its thread, drains keep off that set, and an LR hold ends 12 cycles after its start while a snoop waits for its line.
+- Write-back data chosen in the cycle of a SnpResp, or announced before it, went ahead of the snoop's data on the data link, so a dirty line's data could start two cycles late. Snoop data goes ahead of write-back data whose first beat has not left, and write-back data goes next once four snoop messages have passed it.
+- A misaligned LR started an LR hold on the way that S1 handed it, which could hold another line of its set, so a snoop of that line waited for the hold. A misaligned LR starts no hold.
+- A way disable of a fully dirty way took 606 to 672 cycles when the threads' own dirty victims took turns of the write-back buffers from the sweep. A sweep's write-back takes a free buffer ahead of a waiting victim, and the sweep takes the lines in use last, at most 16 of them in a second lap.
 
 ## Block diagram
 
@@ -73,7 +76,7 @@ Every unit runs under `mkl1_top`, and every test of the top-level list but those
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of the younger requests of its thread behind every park or stopping replay
-- a hold of at most 16 cycles on every filled line and every LR's line, never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
+- a hold of at most 16 cycles on every filled line and every aligned LR's line, cut to 12 cycles for an LR hold while a snoop waits for its line and never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
 - per-thread store buffers of eight coalescing word entries with same-thread forwarding, FENCE drain and no forwarding between threads
 - per-thread miss queues of four feeding 16 shared MSHRs that merge same-line misses across threads and upgrade a merged read when a store joins
 - MESI coherence with the transient states of the protocol models, a four-entry snoop table, two fill line buffers and four write-back buffers, over six credited links with an activity handshake each way
@@ -104,7 +107,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 
 One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,322 s: lint 9 s, elab 1 s, test 253 s, coverage 582 s, mutants 128 s and formal 349 s (42 of 42 proofs). Every step passed, with a closing line of 888 passed and 17 failed. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. The five `_ways2_` known-issue lines at the end of the top-level list are not in that count. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
-`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
+`make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `way-disable-dirty`, `way-disable-dirty-minimal`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
 Each line of a unit list names a test, its simulation top, its file list, its arguments and `pass`, `known-issue` or `known-issue:verilator`; each line of the top-level list names a test and its plusargs (`+build=minimal` for the minimal build, `+build=ways2` and `+build=small` for two testbench builds that are not shipped, with two ways and at the formal sizes, `+pf_enable=MASK` and `+pf_distance=N` to have the testbench write `PREFETCH_CTRL` after every reset) and may end in either mark. A test fails on a non-zero exit, on an error message in its log, or after `TEST_TIMEOUT` seconds (600 by default). A known-issue test that fails is named and counted, and does not fail the run. `known-issue:verilator` marks a test so in the Verilator runs of `make test SIM=verilator` and `make coverage` only, and elsewhere it must pass. `TEST_FILTER` takes a regular expression on test names.
 
