@@ -92,13 +92,9 @@ Failing tests and missed targets
   or more snoops within three cycles, where the data link sends beats in
   every cycle. The same runs keep every held snoop within 24 cycles (worst
   24) and every clean snoop within 8 (worst 7).
-- Six tests no longer reach the case that they count, and are marked
+- Four tests no longer reach the case that they count, and are marked
   ``known-issue``. Every value they check still matches the reference model.
 
-  - ``lrsc`` and ``lrsc_minimal`` show an SC that succeeds after a SnpShared
-    in 2 of the 4 rounds required. In the other two the peer read reaches
-    the home before this cache's ReadShared, so no snoop is sent. The rounds
-    moved when LR holds under a waiting snoop were cut to 12 cycles.
   - ``model_sc_behind_snoop`` needs an SC taken while a SnpShared to dirty X
     waits for its answer. Such an SC now yields until the data pass, and the
     test's SC comes 20 cycles after its LR, after the cut hold.

@@ -427,8 +427,12 @@ package mkl1_tests_pkg;
   // with a SnpShared (keeps the reservation) or SnpUnique (clears it) in
   // between, and SC of another thread clearing a reservation.
   class lrsc_test extends mkl1_test_base;
+    // The home grants some clean reads in S at random, and such a line draws
+    // no SnpShared, so there are three times the rounds that the counts need.
+    int unsigned rounds = 48;
+
     virtual function void build();
-      for (int round = 0; round < 16; round++) begin
+      for (int round = 0; round < rounds; round++) begin
         paddr_t addr = word_address(700 + round, 40 + round % 8);
         int unsigned t = round % threads;
         mkl1_phase p = phase(4);
