@@ -92,16 +92,12 @@ Failing tests and missed targets
   or more snoops within three cycles, where the data link sends beats in
   every cycle. The same runs keep every held snoop within 24 cycles (worst
   24) and every clean snoop within 8 (worst 7).
-- Four tests no longer reach the case that they count, and are marked
+- Two tests no longer reach the case that they count, and are marked
   ``known-issue``. Every value they check still matches the reference model.
 
   - ``model_sc_behind_snoop`` needs an SC taken while a SnpShared to dirty X
     waits for its answer. Such an SC now yields until the data pass, and the
     test's SC comes 20 cycles after its LR, after the cut hold.
-  - ``reach_shared_wait_rmw`` and ``reach_shared_wait_rmw_minimal`` need a
-    SnpShared lookup to find its line in E under its own partial drain. A
-    drain no longer starts on the set of a snoop after its transfer cycle,
-    so only a drain started by then can meet the lookup.
   - ``pf_stress_reconfig_seed8`` sees one hold of a thread with a hardware
     prefetch waiting, against the two it needs, since the arbiter changes
     moved its timing. We have not traced it.
@@ -298,7 +294,7 @@ Gaps in cover points and directed tests
   (4 of 64 and 2 of 48), and ``model_upgrade_loses_copy``,
   ``model_capture_own_store`` and ``model_stale_writeclean`` (three) are as
   narrow.
-- ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (2 of 12 offsets),
+- ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (1 of 8 offsets),
   ``pf_reach_tag_parity`` and ``pf_reach_evicting`` reach their windows in
   sweeps set from present timing, so a small timing change fails their counts.
   ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles.

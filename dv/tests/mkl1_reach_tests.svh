@@ -169,16 +169,18 @@
   // Once X is E under the partial drain, a peer read of X is released. A
   // SnpShared lookup that finds X in E while the drain's word is locked must
   // wait, because the write half makes X M. Either the snoop takes dirty data
-  // or the drain asks for ownership again.
+  // or the drain asks for ownership again. A drain does not start on the set
+  // of a snoop after the snoop's transfer, so the read's release sweeps eight
+  // offsets around the one whose snoop arrives as the drain starts.
   class reach_shared_wait_rmw_test extends reach_e_drain_test;
     virtual function void tune();
-      sweep = 36;
+      sweep = 48;
       least = 4;
       collision_text = "a SnpShared lookup found X in E under its own partial drain";
     endfunction
 
     virtual function int unsigned release_offset(model_round r);
-      return 2 + r.offset % 12;
+      return 4 + r.offset % 8;
     endfunction
 
     virtual function void add_event(model_round r, model_phase round_phase);
