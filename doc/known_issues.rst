@@ -96,17 +96,6 @@ Failing tests and missed targets
   unless a hold waits for its thread. Nothing bounds its wait under a steady
   stream of snoops to that set. The interface gives no bound for it, and no
   test measures it.
-- Four tests no longer reach the case that they count, and are marked
-  ``known-issue``. Every value they check still matches the reference model.
-
-  - ``lrsc`` and ``lrsc_minimal`` show an SC that succeeds after a SnpShared
-    in 2 of the 4 rounds required. In the other two the peer read reaches
-    the home before this cache's ReadShared, so no snoop is sent. The rounds
-    moved when LR holds under a waiting snoop were cut to 12 cycles.
-  - ``reach_shared_wait_rmw`` and ``reach_shared_wait_rmw_minimal`` need a
-    SnpShared lookup to find its line in E under its own partial drain. A
-    drain no longer starts on the set of a snoop after its transfer cycle,
-    so only a drain started by then can meet the lookup.
 
 - The stride streams miss the target of 1.5 times the access rate with the
   prefetcher off. The lowest figure known is 1.33 times (0.235 against 0.177
@@ -315,7 +304,7 @@ Gaps in cover points and directed tests
   (4 of 64 and 2 of 48), and ``model_upgrade_loses_copy``,
   ``model_capture_own_store`` and ``model_stale_writeclean`` (three) are as
   narrow.
-- ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (2 of 12 offsets),
+- ``reach_drain_cancel``, ``reach_shared_wait_rmw`` (1 of 8 offsets),
   ``pf_reach_tag_parity`` and ``pf_reach_evicting`` reach their windows in
   sweeps set from present timing, so a small timing change fails their counts.
   ``pf_reach_evicting`` also rests on a testbench margin of 16 cycles.
