@@ -96,7 +96,6 @@ Failing tests and missed targets
   unless a hold waits for its thread. Nothing bounds its wait under a steady
   stream of snoops to that set. The interface gives no bound for it, and no
   test measures it.
-
 - The stride streams miss the target of 1.5 times the access rate with the
   prefetcher off. The lowest figure known is 1.33 times (0.235 against 0.177
   accesses a cycle), with a core that presents a request whenever ready allows
