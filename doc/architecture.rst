@@ -484,11 +484,12 @@ gives each family of long paths and how the RTL shortens it.
 The miss queue grant, the MSHR's new entry, the error and counter events
 and the APB read are registered in the same way, and thread control's late
 S2 outcome picks between conditions formed a cycle ahead. The pipeline is
-split into one module per stage. ``make synth`` gives -372.2 ps on the full
-build and -298.5 ps on the minimal build, from S1 into the fill capture and
-the tag read registers, and the paths left are listed in Marikina-L1D known
-issues. After repair and routing the layout meets the clock, with a worst
-setup slack of +77.6 ps at the slow corner (``make pnr``).
+split into one module per stage. ``make synth`` gives -506.0 ps on the full
+build and -254.4 ps on the minimal build, from the S2 record into the S2
+result register and from the store buffer's lookup into the line state, and
+the paths left are listed in Marikina-L1D known issues. After repair and
+routing the layout meets the clock, with a worst setup slack of +35.2 ps at
+the slow corner (``make pnr``).
 
 Store buffers
 -------------
@@ -1435,125 +1436,125 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,457
+     - 7,487
      - 10
      - 32
-     - 17,505
+     - 17,514
    * - ``mkl1_tag_array``
-     - 69,809
+     - 69,553
      - 19,240
      - 0
-     - 10,409
+     - 10,333
    * - ``mkl1_pipe``
-     - 55,363
-     - 11,152
+     - 55,248
+     - 11,256
      - 0
-     - 8,752
+     - 8,769
    * - ``mkl1_store_buffer``
-     - 48,480
+     - 48,149
      - 8,338
      - 0
-     - 6,685
+     - 6,665
    * - ``mkl1_miss_queue``
-     - 20,768
+     - 20,817
      - 3,663
      - 0
-     - 3,116
+     - 3,117
    * - ``mkl1_line_state``
-     - 15,655
+     - 15,405
      - 2,560
      - 0
-     - 2,225
+     - 2,229
    * - ``mkl1_fill_evict``
-     - 14,848
+     - 14,912
      - 3,653
      - 0
-     - 2,187
+     - 2,192
    * - ``mkl1_err_status``
-     - 12,715
+     - 12,661
      - 2,777
      - 0
-     - 1,840
+     - 1,839
    * - ``mkl1_snoop_table``
-     - 13,298
+     - 13,387
      - 2,327
      - 0
-     - 1,791
+     - 1,804
    * - ``mkl1_mshr``
-     - 9,713
-     - 1,566
+     - 11,158
+     - 1,582
      - 0
-     - 1,375
+     - 1,562
+   * - ``mkl1_thread_ctrl``
+     - 9,318
+     - 1,430
+     - 0
+     - 1,221
    * - ``mkl1_prefetch``
-     - 7,734
+     - 7,743
      - 1,494
      - 0
      - 1,207
    * - ``mkl1_pipe_capture``
-     - 8,303
+     - 8,135
      - 904
      - 0
-     - 1,182
+     - 1,163
    * - ``mkl1_pipe_rmw``
-     - 7,081
+     - 6,932
      - 1,517
      - 0
-     - 1,155
-   * - ``mkl1_thread_ctrl``
-     - 7,185
-     - 1,430
-     - 0
-     - 997
+     - 1,146
    * - ``mkl1_pipe_s2``
-     - 6,424
+     - 6,529
      - 71
      - 0
-     - 708
+     - 730
    * - ``mkl1_reconfig``
-     - 3,401
-     - 920
+     - 4,337
+     - 1,065
      - 0
-     - 576
+     - 703
    * - ``mkl1_atomics``
-     - 3,058
+     - 3,059
      - 344
      - 0
      - 388
-   * - ``mkl1_apb_regs``
-     - 2,302
-     - 199
-     - 0
-     - 325
    * - ``mkl1_replace``
-     - 2,102
+     - 2,378
      - 448
      - 0
-     - 324
+     - 362
+   * - ``mkl1_apb_regs``
+     - 2,260
+     - 199
+     - 0
+     - 323
    * - ``mkl1_coh_links``
-     - 1,765
+     - 1,764
      - 444
      - 0
      - 275
    * - ``mkl1_pipe_arb``
-     - 1,285
+     - 1,663
      - 11
      - 0
-     - 133
+     - 175
    * - ``mkl1_coherence``
-     - 672
-     - 53
+     - 585
+     - 37
      - 0
-     - 88
+     - 74
    * - ``mkl1_top``
-     - 418
+     - 351
      - 2
      - 0
-     - 26
+     - 22
    * - whole block
-     - 319,836
-     - 63,123
+     - 323,831
+     - 63,372
      - 32
-     - 63,268
+     - 63,813
 
 The tag array is the largest unit by cells because the tags sit in flops.
 The pipeline comes next since it holds the way prediction's copy of 8,705

@@ -151,12 +151,12 @@ Failing tests and missed targets
   Verilator (603 to 807 cycles, or 57.2% to 69.1%). With the misses from 12
   cycles after the command, seeds 1 to 6 end in 597 cycles with 77.1% to
   77.4% of the rate in the simulator.
-- ``make synth`` gives a worst setup slack of -372.2 ps (full build) and
-  -298.5 ps (minimal) at the slow corner, from S1 into the fill capture (full)
-  and the tag read registers (minimal). It uses ideal clocks and fan-out
-  wires before repair and moves by 100 ps or more between runs, and the
-  layout meets the clock (``make pnr``, +77.6 ps
-  at the slow corner).
+- ``make synth`` gives a worst setup slack of -506.0 ps (full build) and
+  -254.4 ps (minimal) at the slow corner, from the S2 record into the S2
+  result register (full) and from the store buffer's lookup into the line
+  state (minimal). It uses ideal clocks and fan-out wires before repair and
+  moves by 100 ps or more between runs, and the layout meets the clock
+  (``make pnr``, +35.2 ps at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
