@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan added the cases
 marked R2. The table keeps each finding, its fix, and the test or run that
 covers it. Every test named passes in both simulators except
-``perf_stride``, a known issue because its rate misses the target. The models
+``perf_stride``, a known issue because its rate misses the target, and
+``snoop_stress``, a known issue because it misses the snoop bounds. The models
 are run by ``make model`` and the proofs by ``make formal``.
 
 .. list-table::
@@ -648,8 +649,8 @@ names what the known issues report for each case.
        the bounds as written cannot be met or measured. The same holds for a
        SnpResp and the response link's credits.
      - documentation
-     - Open. No branch says which cycles the bounds count or gives the home
-       an obligation on its credits.
+     - None in this design. The interface sets no credit obligation on the
+       home, and Marikina-L1D known issues lists it.
      - no test reaches it
    * - SB-7
      - Line Z of another set is filled for store misses of threads 2 to 7, so
@@ -672,8 +673,8 @@ names what the known issues report for each case.
        of a write-back one, so the data starts at 25 or 26, against 24.
      - bound
      - None in this design. Marikina-L1D known issues lists it.
-     - ``snoop_stress`` seed 1 reached 25 cycles with the data link order
-       merged in (Marikina-L1D known issues)
+     - ``snoop_stress`` reaches 25 cycles on held lines at seeds 1 and 2,
+       not traced to this case
    * - SB-9
      - LR holds of dirty lines W, Y, Z and X start at c0-3 to c0, and the
        home snoops each line in the cycle its hold starts, so the holds are
@@ -686,8 +687,7 @@ names what the known issues report for each case.
        the four data passes the last first beat is six beats behind the
        first, so one of the four misses.
      - bound
-     - Open. The known issues name held-line misses only behind fill
-       holds.
+     - None in this design. Marikina-L1D known issues lists it.
      - no test reaches it (``snoop_held_set`` has three held
        snoops without the write-back)
    * - SB-10
@@ -701,5 +701,5 @@ names what the known issues report for each case.
        SnpResp) the first beat with a write-back second beat ahead is at 13.
        With the first beat in the SnpResp's cycle it is at exactly 12.
      - bound
-     - Open, and not in the known issues.
+     - None in this design. Marikina-L1D known issues lists it.
      - no test reaches it
