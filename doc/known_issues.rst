@@ -201,9 +201,12 @@ Not built or not run
   borders, so logic behind unread outputs stays in the layout (``make
   synth-area``). The pipeline's stage modules are proved inside ``mkl1_pipe``
   and ``mkl1_pipe_s2``.
-- Undriven input pins of kept modules that no netlist reads are tied to 0 in
-  both designs of a proof (13 in the top at the last ``make pnr``), bit by
-  bit behind a part-select.
+- Input pins of kept modules that their own netlist never reads are tied to
+  0 in both designs of a proof where they are undriven, and also where the
+  proof of the parent differs at such a pin alone. The last ``make pnr`` tied
+  110 in the top, 109 undriven and one driven from the inverse of its RTL
+  net (bit 2 of the atomics unit's line removal port, a way bit it does not
+  read), bit by bit behind a part-select.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).
