@@ -16,7 +16,9 @@ Failing tests and missed targets
   simulator, 70 to 86 of about 4,300 snoops to dirty lines a run start their
   data after 12 cycles (worst 16), 0 to 3 of about 3,000 snoops to held
   lines after 24 (worst 25), and every snoop to a clean or absent line is
-  answered within 8 (worst 7). Both builds give the same figures. Nearly all
+  answered within 8 (worst 7). Both builds give the same figures. In
+  Verilator the same seeds give 66 to 95 dirty snoops over 12 (worst 15) and
+  every held snoop within 24. Nearly all
   the dirty misses come in bursts of three or more snoops within three
   cycles. The causes we know:
 
@@ -289,7 +291,7 @@ Gaps in the prefetcher checks
   ``DisabledGivebackIgnored`` cannot fail on it alone.
 - The prefetcher testbench's miss queue model leaves out joins, write-back
   waits and MSHR holds, and the smoke testbench has open rooms, no give-back.
-- ``pf_way_disable_cost`` takes 582 to 585 cycles against 600 at seeds 1 to 5
+- ``pf_way_disable_cost`` takes 579 to 585 cycles against 600 at seeds 1 to 5
   (``make way-disable-stride``). Without the rule that a prefetch's turn gives
   way to a waiting eviction read, the wait of two cycles took 606 to 624, so
   the margin rests on that rule.

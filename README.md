@@ -6,7 +6,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 Release 1.0 (commit 6ca7498) had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
 
-- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate with the testbench's core is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 582 to 585 cycles, within 600 (`make way-disable-stride`).
+- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate with the testbench's core is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 579 to 585 cycles, within 600 (`make way-disable-stride`).
 - Way prediction for power, in every build. S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off. The RAM model behind the wrapper drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test.
 
 The core's forced slot goes ahead of aged sweep and prefetch turns, so the core keeps at least one main slot in four against them, as proved on the arbiter alone (`arb_core_share`). Cover points are bound into every unit and enforced by `make coverage`, and `make synth-area` tables the area of each kept unit.
@@ -130,8 +130,8 @@ The target figures are of the present design, from the top-level tests of `make 
 | snoop to a dirty line, first data | within 12 cycles | worst 9 over 108 snoops, also with the prefetcher on; under `snoop_stress`, 70 to 86 of about 4,300 snoops a run over 12, worst 16, nearly all in bursts of snoops (Marikina-L1D known issues) | no | `make snoop-latency` |
 | snoop to a held line, first data | within 24 cycles | worst 21 over 95 snoops, also with the prefetcher on; under `snoop_stress`, 0 to 3 of about 3,000 snoops a run over 24, worst 25 | no | `make snoop-latency` |
 | parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 21 over 494 parked loads, also with the prefetcher on | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 cycles, also with the prefetcher on; with stride streams that the prefetcher follows, 582 to 585 cycles over seeds 1 to 5 | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
-| way disable, access rate kept meanwhile | at least 70% | 77.8%, also with the prefetcher on; 87.8% to 92.0% with stride streams | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-stride` |
+| way disable of a fully dirty way, duration | within 600 cycles | 576 to 579 cycles over seeds 1 to 3, also with the prefetcher on; 576 with every line of every way dirty and the threads' streams over every way, on both builds; 579 to 585 with stride streams that the prefetcher follows, over seeds 1 to 5; 591 with the threads' lines in the way's first sets (`way_sweep_in_use`) and 597 with four threads missing from 12 cycles after the command (`way_sweep_victims`); up to 810 when those misses start before the command (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
+| way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.8%, also with the prefetcher on; 76.2% to 77.3% with every line dirty; 87.8% to 91.5% with stride streams; 75.8% to 77.4% in the way-sweep tests; down to 65.0% when the misses start before the command, and 21% to 29% with all 64 lines of the way in use (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle) with the testbench's core; of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
 | clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -506.0 ps on the full build, -254.4 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
@@ -144,7 +144,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
 | layout, cells | | 323,831 after synthesis with the units kept, 379,104 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 163,608 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 862 s, with four jobs at once beside a CI run; 13 unread input pins of kept modules tied in the top | yes | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 570 s, with four jobs at once beside a CI run; 110 input pins of kept modules that their modules never read tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (796 of 804), 98.1% of branches (997 of 1016) | yes | `make coverage` |
