@@ -163,7 +163,7 @@ Failing tests and missed targets
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
   perf-hit``), so this is a bank layout limit.
-- ``make coverage`` reaches 136 of 147 cover points, and the other eleven are
+- ``make coverage`` reaches 139 of 150 cover points, and the other eleven are
   in ``dv/tests/coverage_known_misses.txt``. The eight ``MqDemandBusyThread``
   points are missed because a thread's younger requests replay behind its
   demand park and it wakes only after the fill frees the demand entry

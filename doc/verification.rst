@@ -174,7 +174,7 @@ Tests
 ``make test`` runs the unit lists ``dv/unit/*/tests.list`` and the top-level
 list ``dv/tests/top.list`` in the team simulator, or in Verilator with
 ``SIM=verilator``, and ``make test-top`` runs the top-level list in both. The
-top-level list has 297 entries and the unit lists 59 tests. An entry that
+top-level list has 350 entries and the unit lists 59 tests. An entry that
 names another ``+test`` runs that program with other plusargs, and
 ``_minimal`` names a run on the minimal build. A required count is the least
 number of times a test's case must occur. Cover points in parentheses are

@@ -147,9 +147,9 @@ The target figures are of the present design, from the top-level tests of `make 
 | routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 570 s, with four jobs at once beside a CI run; 110 input pins of kept modules that their modules never read tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (796 of 804), 98.1% of branches (997 of 1016) | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (711 of 719), 98.0% of branches (892 of 910) | yes | `make coverage` |
-| cover points of the test plan | every one reached | 136 of 147; the other 11 are listed as known misses with their reasons | no | `make coverage` |
+| line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (735 of 743), 98.0% of branches (921 of 940) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 139 of 150; the other 11 are listed as known misses with their reasons | no | `make coverage` |
 | mutants | every row killed or proved equivalent, at most two waived | 67 rows, 35 in control and 32 in data logic: 61 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.33 times (0.235 against 0.177 accesses per cycle), measured outside the project's tests. That is the lowest figure known.
