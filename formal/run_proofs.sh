@@ -51,6 +51,7 @@ export dir limit
 # log counts as a failure.
 passed=0
 failed=0
+known=0
 for i in "${!tasks[@]}"; do
   task=${tasks[i]}
   log=$dir/$task.log
@@ -79,12 +80,15 @@ for i in "${!tasks[@]}"; do
     passed=$((passed + 1))
   elif [[ $result == FAIL && ${expects[i]} == known-issue ]]; then
     echo "  known-issue  $task fails as listed ($detail)"
-    passed=$((passed + 1))
+    failed=$((failed + 1))
+    known=$((known + 1))
   else
     echo "  FAIL         $task: $result, expected ${expects[i]} ($detail, $log)"
     grep -E 'failed assertion|Assert failed|Unreached' "$log" 2>/dev/null | head -n 5 | sed 's/^/               /'
     failed=$((failed + 1))
   fi
 done
+# A known-issue proof that fails is counted as failed, as the tests count
+# theirs, and does not fail the run.
 echo "$passed passed, $failed failed"
-((failed == 0))
+((failed == known))
