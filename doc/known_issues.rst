@@ -396,8 +396,15 @@ Gaps in mutants and test bugs
   formal build without the prefetcher, not at the shipped sizes. An eqy script
   for row 43 passed a non-equivalent copy and was dropped, and row 9's script
   was checked against one faulty copy only.
+- Row 77 (a snoop lookup of an E line asking for a data pass on a lock of
+  any line of its set, not only its own) survives ``snoop_lock_clean`` and
+  the six other snoop tests tried, and is out of the CI set (``no``) until a
+  test kills it. Drains, scrubs and AMO and SC passes keep off a snooped set
+  from the cycle after the transfer, so the fault can show only through a
+  lock of another line taken in the transfer cycle or earlier and still held
+  at the lookup, which no test aims at.
 - The first 30 rows hold 17 control and 13 data rows, because replacement rows
-  do not keep their kind, and the whole table 35 and 32. The S2 core part has
+  do not keep their kind, and the whole table 43 and 32. The S2 core part has
   only the hand-made row 73, because the draw never takes its changed line.
 - No row faults the S2 check that an eviction read of a clean, sweep or
   maintenance acts only on the line it was decided for. With that check
