@@ -214,8 +214,9 @@ What may come in the way adds to these:
 
 - the core's forced slot, at most once before the lookup and once before the
   data pass (one cycle each)
-- lookups of older snoops, one cycle each, and a lookup is issued at the
-  latest in the fourth cycle after the transfer (``PipeSnpLookupBounded``)
+- lookups of other snoops, one cycle each, younger ones included, since a
+  lookup outranks a data pass, and a lookup is issued at the latest in the
+  fourth cycle after the transfer (``PipeSnpLookupBounded``)
 - data passes of older snoops, one cycle each in the pipeline and two beats
   each on the data link
 - the second beat of a write-back already started on the data link (one
@@ -223,9 +224,13 @@ What may come in the way adds to these:
 - for a held line, the write half of an SC or AMO that completed under the
   hold (three cycles)
 
-A clean line is thus answered within 8 cycles. A dirty line's data starts
-within 12 cycles unless other snoops' data passes come first, and a line
-under an LR hold within 24. An LR hold ends 12 cycles after its start once a
+The first beat may also leave in the SnpResp's cycle when no snoop data is
+owed ahead of it (see Data link order). A clean line is thus answered within
+8 cycles. A dirty line's data starts within 12 cycles unless other snoops'
+lookups and data passes come first, and a line under an LR hold within 24.
+Bursts of dirty snoops, AMOs and SCs of threads that a hold waits for, and
+fill holds whose woken SC or AMO completes late can still take a snoop past
+its bound, as Marikina-L1D known issues lists. An LR hold ends 12 cycles after its start once a
 snoop to its line waits (``SnoopedHoldCycles``), so that the write half that
 its SC leaves still fits. Fill holds keep their 16 cycles, since an SC woken
 by its upgrade needs the whole hold. ``make snoop-latency`` measures the
