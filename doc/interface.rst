@@ -435,8 +435,11 @@ Requests that meet
        other victim replays, and an upgrade of the line whose copy is removed
        is sent as ReadUnique into its reserved way
    * - an SC or AMO to a set whose line is read out for a write-back or for
-       snoop data
-     - replays, so the read-out is not held off by the request's word lock
+       snoop data, or to the set of a snoop from the snoop's transfer until
+       its data pass
+     - replays, so the read-out is not held off by the request's word lock.
+       On a snooped set an SC or AMO of a thread that a hold waits for goes
+       ahead, so that it completes under the hold
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
