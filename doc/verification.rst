@@ -666,6 +666,11 @@ test                                   what it checks
                                    the drain asks again (4
                                    rounds), also minimal (``reach_shared_wait_rmw_minimal``)
                                    (``SharedLookupWaitRmw``)
+``snoop_clean_beside_drain``       a SnpShared of a clean E line, first of four back to back, as a partial
+                                   drain of another line of its set starts, answered within 8 cycles (4
+                                   rounds, counted by the gap at the ports from the CompData that frees the
+                                   drain to the snoop, with no cover point), also minimal
+                                   (``snoop_clean_beside_drain_minimal``)
 ``reach_clean_twice``              two WriteCleans of a line from a set and way clean and a whole-cache clean,
                                    a store between and a peer read behind the first, the line dirty until the
                                    second WbAck (8 rounds) (``CleanSupersededByWalker``)
@@ -1457,7 +1462,7 @@ the top-level test written with its mend:
 - row 76, an SC right behind an LR of its thread uses the reservation read
   before that LR (``lr_replace_back_to_back``);
 - row 77, a word lock of another line of its set sends the lookup of an E line
-  to a data pass (``snoop_lock_clean``).
+  to a data pass (``snoop_clean_beside_drain``).
 
 Their kinds follow the draw script's rule, which puts four of them on control
 lines.

@@ -207,6 +207,126 @@
     endfunction
   endclass
 
+  // CLEAN SNOOP BESIDE A PARTIAL DRAIN OF ITS SET
+  // As above, but thread 1 first reads C, a line of X's set that only this
+  // cache holds, and three lines of other sets. At the release the home
+  // snoops C and then the other three back to back with SnpShared. C has
+  // no store or word lock of its own, so it must be answered within the
+  // clean bound while the drain locks a word of X. The younger lookups come
+  // ahead of any data pass that C's lookup might ask for, so such a pass
+  // shows as a late SnpResp. The ports do not show the drain start, so a
+  // round is placed by the gap from Z's first CompData beat to C's snoop.
+  // For the gaps of DrainGapFirst to DrainGapLast the drain of X starts
+  // within two cycles of that transfer and still holds its lock at C's
+  // lookup.
+  class snoop_clean_beside_drain_test extends reach_e_drain_test;
+    localparam int unsigned DrainGapFirst = 9;
+    localparam int unsigned DrainGapLast = 10;
+    localparam int unsigned Snooped = 4;
+    paddr_t clean_lines[int unsigned][Snooped];  // by round, C first
+    bit snooped[int unsigned];
+    int unsigned rounds_by_gap[int unsigned];
+    int unsigned worst;
+    int unsigned shared_grants;
+
+    virtual function void tune();
+      sweep = 72;
+      least = 4;
+      collision_text = "a SnpShared of a clean E line met a partial drain of another line of its set";
+    endfunction
+
+    virtual function int unsigned release_offset(model_round r);
+      return 2 + r.offset % 12;
+    endfunction
+
+    // The setup and check phases are the ones either side of the round phase
+    virtual function void add_event(model_round r, model_phase round_phase);
+      model_phase setup_phase;
+      model_phase check_phase;
+      void'($cast(setup_phase, phases[phases.size() - 3]));
+      void'($cast(check_phase, phases[phases.size() - 1]));
+      for (int i = 0; i < Snooped; i++) begin
+        paddr_t line = fresh(i == 0 ? round_set(r) : 56 + (r.index * (Snooped - 1) + i) % 8);
+        clean_lines[r.index][i] = line;
+        r.ops[$sformatf("read%0d", i)] = at_op(setup_phase, 0, 1, OpLoad, line | paddr_t'(16));
+        r.ops[$sformatf("recheck%0d", i)] = at_op(check_phase, 0, 1, OpLoad, line | paddr_t'(8));
+      end
+    endfunction
+
+    virtual function void home_snoops(longint unsigned cycle, ref line_addr_t lines[$], ref bit shared[$]);
+      foreach (release_at[index]) begin
+        if (snooped.exists(index) || cycle < release_at[index]) continue;
+        snooped[index] = 1'b1;
+        for (int i = 0; i < Snooped; i++) begin
+          lines.push_back(line_of(clean_lines[index][i]));
+          shared.push_back(1'b1);
+        end
+      end
+    endfunction
+
+    virtual function bit evaluate(model_round r);
+      mkl1_core_op miss = r.ops["miss"];
+      mkl1_core_op store_op = r.ops["store"];
+      mkl1_link_msg z_read = log.request(ReqReadUnique, r.y, miss.accept_cycle);
+      mkl1_link_msg z_grant = log.grant(z_read);
+      mkl1_link_msg snoops[Snooped];
+      longint unsigned gap;
+      bit exclusive = 1'b1;
+      if (z_grant == null || z_grant.link != LinkL2Dat) begin
+        fail(r, "no CompData answered the ReadUnique of Z");
+        return 1'b0;
+      end
+      for (int i = 0; i < Snooped; i++) begin
+        paddr_t line = clean_lines[r.index][i];
+        mkl1_link_msg read = log.request(ReqReadShared, line, 0);
+        mkl1_link_msg grant = log.grant(read);
+        mkl1_link_msg resp;
+        longint unsigned took;
+        if (grant == null || grant.link != LinkL2Dat) begin
+          fail(r, $sformatf("no CompData answered the ReadShared of %011h", line_of(line)));
+          return 1'b0;
+        end
+        // The home grants S to a lone reader in one read of five
+        if (i == 0 && grant.l2_dat.grant != MesiE) exclusive = 1'b0;
+        snoops[i] = log.snoop(SnpShared, line, store_op.accept_cycle);
+        resp = log.answer(snoops[i]);
+        if (snoops[i] == null) begin
+          fail(r, $sformatf("the home sent no SnpShared of %011h", line_of(line)));
+          return 1'b0;
+        end
+        if (resp == null) begin
+          fail(r, $sformatf("the SnpShared of %011h at %0d was not answered", line_of(line), snoops[i].cycle));
+          return 1'b0;
+        end
+        took = resp.cycle - snoops[i].cycle;
+        if (took > worst) worst = int'(took);
+        if (took > mkl1_perf_pkg::SnoopCleanLimit)
+          fail(r, $sformatf("the SnpShared of clean or absent line %011h at %0d, %0d cycles after Z's data, was answered at %0d, %0d cycles (limit %0d)",
+                            line_of(line), snoops[i].cycle, snoops[i].cycle - z_grant.cycle, resp.cycle, took,
+                            mkl1_perf_pkg::SnoopCleanLimit));
+      end
+      if (!exclusive) begin
+        shared_grants++;
+        details = extra();
+        return 1'b0;
+      end
+      if (snoops[0].cycle < z_grant.cycle) return 1'b0;
+      gap = snoops[0].cycle - z_grant.cycle;
+      if (rounds_by_gap.exists(int'(gap))) rounds_by_gap[int'(gap)]++;
+      else rounds_by_gap[int'(gap)] = 1;
+      details = extra();
+      if (gap < DrainGapFirst || gap > DrainGapLast) return 1'b0;
+      return note_reached(r);
+    endfunction
+
+    virtual function string extra();
+      string text = $sformatf("; %0d rounds with C granted S; worst answer %0d cycles; rounds by gap from Z's data to C's snoop:",
+                              shared_grants, worst);
+      foreach (rounds_by_gap[gap]) text = {text, $sformatf(" %0d:%0d", gap, rounds_by_gap[gap])};
+      return text;
+    endfunction
+  endclass
+
   // TWO WRITECLEANS OF ONE LINE FROM THE REGISTERS
   // Thread 0 allocates in way 7 only, so each round's X has a known set and
   // way. In even rounds a set and way clean sends the first WriteClean and
@@ -385,6 +505,7 @@
     case (name)
       "reach_drain_cancel": begin reach_drain_cancel_test t = new(); return t; end
       "reach_shared_wait_rmw": begin reach_shared_wait_rmw_test t = new(); return t; end
+      "snoop_clean_beside_drain": begin snoop_clean_beside_drain_test t = new(); return t; end
       "reach_clean_twice": begin reach_clean_twice_test t = new(); return t; end
       "reach_snoop_behind_fill": begin reach_snoop_behind_fill_test t = new(); return t; end
       default: return null;
@@ -392,5 +513,5 @@
   endfunction
 
   function automatic void add_reach_test_names(ref string names[$]);
-    names = {names, "reach_drain_cancel", "reach_shared_wait_rmw", "reach_clean_twice", "reach_snoop_behind_fill"};
+    names = {names, "reach_drain_cancel", "reach_shared_wait_rmw", "snoop_clean_beside_drain", "reach_clean_twice", "reach_snoop_behind_fill"};
   endfunction
