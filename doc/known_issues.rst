@@ -397,13 +397,14 @@ Gaps in mutants and test bugs
   for row 43 passed a non-equivalent copy and was dropped, and row 9's script
   was checked against one faulty copy only.
 - Row 77 (a snoop lookup of an E line asking for a data pass on a lock of
-  any line of its set, not only its own) is killed by
-  ``snoop_clean_beside_drain`` in a run of its own, and is still out of the
-  CI set (``no``). Drains, scrubs and AMO and SC passes keep off a snooped
-  set from the cycle after the transfer, so the fault shows only through a
-  lock of another line taken in the transfer cycle or earlier and still held
-  at the lookup. Even then the data pass answers a lone snoop in 8 cycles, and
-  the bound is missed only when younger lookups come ahead of the data pass.
+  any line of its set, not only its own) is killed only by
+  ``snoop_clean_beside_drain``. Drains, scrubs and AMO and SC passes keep off
+  a snooped set from the cycle after the transfer, so the fault shows only
+  through a lock of another line taken in the transfer cycle or earlier and
+  still held at the lookup. Even then the data pass answers a lone snoop in
+  8 cycles, and the bound is missed only when younger lookups come ahead of
+  the data pass, so the test's rounds are counted at the two gaps where the
+  fault was seen.
 - The first 30 rows hold 17 control and 13 data rows, because replacement rows
   do not keep their kind, and the whole table 43 and 32. The S2 core part has
   only the hand-made row 73, because the draw never takes its changed line.
