@@ -173,7 +173,7 @@ Failing tests and missed targets
   prefetch pass finds no way it may take) is not reached by the random
   prefetcher traffic, though neither the prefetch's two-cycle wait nor the
   way prediction makes it unreachable. No directed test aims there.
-- CI aims at half an hour. Its last run took 1,322 s on 8 cores. On a
+- CI aims at half an hour. Its last run took 1,494 s on 8 cores. On a
   machine of 2 cores it has not been timed.
 
 Way prediction

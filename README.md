@@ -105,7 +105,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, took 1,322 s: lint 9 s, elab 1 s, test 253 s, coverage 582 s, mutants 128 s and formal 349 s (42 of 42 proofs). Every step passed, with a closing line of 888 passed and 17 failed. The closing line counts as failed each known-issue test that fails, in the simulator run and again in the Verilator runs of `make coverage`, three in each (`perf_stride`, `reach_snoop_behind_fill` and `pf_stress_reconfig_streams_seed10`), and the eleven known misses of the cover points. The five `_ways2_` known-issue lines at the end of the top-level list are not in that count. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 9078422, took 1,494 s: lint 11 s, elab 1 s, test 278 s, coverage 774 s, mutants 121 s and formal 309 s (44 of 46 proofs pass, and `arb_snoop_bound` and `arb_snoop_total` fail as listed known issues). Every step passed, with a closing line of 976 passed and 42 failed. The closing line counts as failed each known-issue test or proof that fails: sixteen tests in the simulator run (the six `snoop_stress` runs, three `way_sweep_victims` runs, `perf_stride`, `reach_snoop_behind_fill` and the five `_ways2_` runs), thirteen in the Verilator runs of `make coverage` (the same but `way_sweep_victims_at_start_seed3` and two `_ways2_` runs, which pass there), the two proofs and the eleven known misses of the cover points. Mutant row 77 was out of the CI set in that run. It came back with its test `snoop_clean_beside_drain`, which `make mutants MUTANT_SELECT=77` shows killing it, and which passes on both builds in the simulator. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `way-disable-dirty`, `way-disable-dirty-minimal`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -150,7 +150,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (735 of 743), 98.0% of branches (921 of 940) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 139 of 150; the other 11 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 67 rows, 35 in control and 32 in data logic: 61 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 75 rows, 43 in control and 32 in data logic: 69 killed (row 77 in a run of its own), 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
 The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.33 times (0.235 against 0.177 accesses per cycle), measured outside the project's tests. That is the lowest figure known.
 
