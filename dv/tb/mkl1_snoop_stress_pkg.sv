@@ -5,15 +5,9 @@ package mkl1_snoop_stress_pkg;
   import mkl1_tb_api_pkg::*;
   import mkl1_tb_pkg::*;
 
-  // Bounds of the requirements, from the snoop's transfer to the transfer of
-  // its SnpResp, or of its first data beat when data follows
-  localparam int unsigned StressCleanLimit = 8;
-  localparam int unsigned StressDirtyLimit = 12;
-  localparam int unsigned StressHeldLimit = 24;
-
-  // A snoop this soon after its line's CompAck may meet a fill hold, and one
-  // this soon after an LR hold's last cycle may still see it in the pipeline.
-  localparam int unsigned StressFillWindow = HoldCycles + 4;
+  // The bounds of the requirements, the fill hold window and the AMO window
+  // are those of the target tests (mkl1_perf_pkg). A snoop this soon after an
+  // LR hold's last cycle may still see it in the pipeline.
   localparam int unsigned StressLrMargin = 4;
 
   // An LR hold starts in the LR's S2, the cycle before its complete outcome
@@ -21,10 +15,8 @@ package mkl1_snoop_stress_pkg;
   localparam int unsigned StressLrLead = 1;
 
   // Stress windows around a snoop's transfer: an AMO or SC of its set taken
-  // from 6 cycles before to 8 after, and three or more snoops transferred
-  // within three cycles.
-  localparam int unsigned StressAmoBefore = 6;
-  localparam int unsigned StressAmoAfter = 8;
+  // in the AMO window, and three or more snoops transferred within three
+  // cycles.
   localparam int unsigned StressBurstSpan = 3;
   localparam int unsigned StressListSlack = 64;  // cycles or entries a search of the event lists reaches past its window
 
@@ -171,7 +163,7 @@ package mkl1_snoop_stress_pkg;
       if (!rec.answered || (rec.with_data && !rec.data_seen)) return;
       open.delete(rec.line);
       rec.took = int'((rec.with_data ? rec.data_start : rec.answer) - rec.arrive);
-      rec.held = (last_ack.exists(rec.line) && rec.arrive - last_ack[rec.line] <= StressFillWindow) ||
+      rec.held = (last_ack.exists(rec.line) && rec.arrive - last_ack[rec.line] <= mkl1_perf_pkg::HeldWindow) ||
           lr_held(rec.line, rec.arrive);
       if (rec.held) rec.kind = ClassHeld;
       else if (rec.with_data || rec.merging) rec.kind = ClassDirty;
@@ -320,11 +312,11 @@ package mkl1_snoop_stress_pkg;
 
     function void mark(stress_snoop_rec rec, int unsigned index);
       longint unsigned done = rec.with_data ? rec.data_start : rec.answer;
-      longint unsigned stop = rec.arrive + StressAmoAfter + StressListSlack;
-      for (int unsigned k = first_from(ListRmw, earlier(rec.arrive, StressAmoBefore + StressListSlack));
+      longint unsigned stop = rec.arrive + mkl1_perf_pkg::LockAmoAfter + StressListSlack;
+      for (int unsigned k = first_from(ListRmw, earlier(rec.arrive, mkl1_perf_pkg::LockAmoBefore + StressListSlack));
            k < rmw_cycles.size() && rmw_cycles[k] <= stop; k++)
-        if (set_of(rmw_lines[k]) == set_of(rec.line) && rmw_cycles[k] + StressAmoBefore >= rec.arrive &&
-            rmw_cycles[k] <= rec.arrive + StressAmoAfter)
+        if (set_of(rmw_lines[k]) == set_of(rec.line) && rmw_cycles[k] + mkl1_perf_pkg::LockAmoBefore >= rec.arrive &&
+            rmw_cycles[k] <= rec.arrive + mkl1_perf_pkg::LockAmoAfter)
           rec.meets[MeetAmoSc] = 1'b1;
       for (int unsigned k = first_from(ListWbRequest, earlier(rec.arrive, StressListSlack));
            k < wb_requests.size() && wb_requests[k] <= rec.answer; k++) begin
@@ -376,9 +368,9 @@ package mkl1_snoop_stress_pkg;
 
     function int unsigned limit_of(snoop_class_e kind);
       case (kind)
-        ClassClean: return StressCleanLimit;
-        ClassDirty: return StressDirtyLimit;
-        default: return StressHeldLimit;
+        ClassClean: return mkl1_perf_pkg::SnoopCleanLimit;
+        ClassDirty: return mkl1_perf_pkg::SnoopDirtyLimit;
+        default: return mkl1_perf_pkg::SnoopHeldLimit;
       endcase
     endfunction
 
@@ -431,9 +423,9 @@ package mkl1_snoop_stress_pkg;
       end
 
       $display("snoop-latency: %s: clean or absent %0d snoops, worst %0d cycles (limit %0d), %0d over; dirty %0d, worst %0d (limit %0d), %0d over; held %0d, worst %0d (limit %0d), %0d over",
-               label, count[ClassClean], worst[ClassClean], StressCleanLimit, over[ClassClean], count[ClassDirty],
-               worst[ClassDirty], StressDirtyLimit, over[ClassDirty], count[ClassHeld], worst[ClassHeld],
-               StressHeldLimit, over[ClassHeld]);
+               label, count[ClassClean], worst[ClassClean], mkl1_perf_pkg::SnoopCleanLimit, over[ClassClean], count[ClassDirty],
+               worst[ClassDirty], mkl1_perf_pkg::SnoopDirtyLimit, over[ClassDirty], count[ClassHeld], worst[ClassHeld],
+               mkl1_perf_pkg::SnoopHeldLimit, over[ClassHeld]);
       line = "";
       for (int m = 0; m < MeetCount; m++) begin
         if (m != 0) line = {line, "; "};
