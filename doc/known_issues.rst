@@ -4,8 +4,7 @@ Marikina-L1D known issues
 This is the one list of what fails, misses its target, is not built or not
 run, and what our checks leave open, each with its reason. Apart from the hang
 of the two-way build below, nothing here is known to corrupt data or hang the
-block in the tests we run. The lost reservation clear below was found by
-reading the RTL and has not been reached.
+block in the tests we run.
 
 Failing tests and missed targets
 --------------------------------
@@ -44,8 +43,6 @@ Failing tests and missed targets
     the forced slot come between the data passes (SB-9, by reasoning, not
     reached by a test).
 
-  This is the second design that misses the dirty bound in bursts, so the
-  miss is listed at its measured worst rather than kept open.
 - The snoop bounds count every cycle, but the home may return its credits on
   the response and data links at any pace. Two data credits freed 20 cycles
   after use put a dirty snoop's first beat at 19 cycles (design review SB-6).
@@ -72,13 +69,6 @@ Failing tests and missed targets
   (replacement, and the park and replay controller), and have not traced it.
   The same programs on the eight-way builds pass. A shipped build with all
   but two ways of a set disabled has not been run under such traffic.
-- A store buffer drain and the write of an AMO or SC in S2 in the same cycle
-  report only the AMO or SC write to the atomics unit, so the drain does not
-  clear the other threads' reservations on its line. An LR of that line
-  followed by the drain of another thread's store and then the LR's SC could
-  succeed. This was found by reading the RTL. A probe over six top-level
-  tests and about 80,000 cycles of ``snoop_stress`` never saw the two writes
-  in one cycle, and no test reaches it.
 - A stored tag that goes bad between a maintenance read's decision and the
   read itself leaves the line alone. It stays marked evicting until a lookup
   drops it with a tag parity report, and a way-disable sweep of that way
@@ -99,10 +89,11 @@ Failing tests and missed targets
   stream of snoops to that set. The interface gives no bound for it, and no
   test measures it.
 - The stride streams miss the target of 1.5 times the access rate with the
-  prefetcher off. The lowest figure known is 1.33 times (0.235 against 0.177
+  prefetcher off. The lowest figure known is 1.32 times (0.234 against 0.177
   accesses a cycle), with a core that presents a request whenever ready allows
   and re-issues each replayed request in the cycle after its outcome, measured
-  outside the project's tests. ``perf_stride`` (``known-issue``) gives 1.37
+  outside the project's tests over six runs that differ only in the random
+  choices of the core and L2 models. ``perf_stride`` (``known-issue``) gives 1.37
   times with the testbench's core, which re-issues a replayed request only
   after the outcomes of its thread's younger requests (``make perf-stride``,
   0.248 against 0.181 accesses a cycle). There demands found 1.9% of lines

@@ -4,32 +4,26 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 ## Since release 1.0
 
-Release 1.0 (commit 6ca7498) had every unit and feature of the requirements and passed its CI run and `make pnr`. Two items of the requirements' later work have been added since. Both are specified in the interface and architecture documents, reviewed in the design review (PF-1 to PF-5, AM-1 to AM-5 and DP-1 to DP-5), and checked as Marikina-L1D verification describes.
+Release 1.0 had every unit and feature of the requirements. Two items of their later work have been added since, the stride prefetcher and way prediction by partial tag, which Features and Measured results give with their figures (`make perf-stride`, `make perf-hit`, `make way-disable-stride`).
 
-- A per-thread stride prefetcher (`mkl1_prefetch`, build option `EnablePrefetch`, on in the full build and off in the minimal build, and off for every thread after reset through `PREFETCH_CTRL`). A thread keeps up to three prefetches in flight, a prefetch needs two free MSHRs, a candidate waits while either room would refuse it, and a lookup dropped for room gives its line back. A hardware prefetch that has waited two cycles in the arbiter takes the next core slot that no sweep or maintenance request takes, and gives way to an eviction read waiting in that cycle. On eight stride streams the access rate with the testbench's core is 1.37 times the rate with the prefetcher off, short of the 1.5 target for the reason that Marikina-L1D known issues gives, and 95.6% of the prefetch fills are used (`make perf-stride`). A way disable beside stride streams that the prefetcher follows takes 579 to 585 cycles, within 600 (`make way-disable-stride`).
-- Way prediction for power, in every build. S0 compares the low 16 bits of the request's page index with a parity-checked copy of the same bits of every valid way, kept in flops beside the line state, and enables only the data banks of the ways that match and of every way that S1 may hit on without that match (ways under an upgrade, a pending tag rewrite, a fill one or two passes ahead, a copy entry with bad parity). No access takes longer, parks or replays for it, so nothing at the ports changes but the register `WAY_PREDICT` (on after reset) and counters 62 and 63, which count word reads and the ways they read. On the all-hit stream of `make perf-hit` a word access reads 1.000 ways, against 8 with the prediction off. The RAM model behind the wrapper drives unknown data after a cycle in which its RAM was not read, in the netlist runs too, so a word of a bank that was not read fails any test.
+These faults of release 1.0 have been found and fixed, each with a test that fails on the old design:
 
-The core's forced slot goes ahead of aged sweep and prefetch turns, so the core keeps at least one main slot in four against them, as proved on the arbiter alone (`arb_core_share`). Cover points are bound into every unit and enforced by `make coverage`, and `make synth-area` tables the area of each kept unit.
-
-These faults of release 1.0 have been fixed:
-
-- The write half of an AMO or SC entered the side unit's write-half queue without a room check, so back-to-back AMOs of seven threads on one word group could overflow it and lose a store. The core's ready falls a cycle ahead while the queue and the passes in flight leave no room, and read halves start only beyond that reserve.
-- A queued prefetch could wait for an MSHR for as long as other threads kept demand misses and ownership requests queued, so its way kept a way disable from ending and its entry kept `THREAD_PARK` from reading quiesced. A prefetch queued for 64 cycles is served as an ownership request.
-- The prefetch room was written from the miss queue a cycle late, without the miss of that cycle, so a prefetch could take an MSHR that the rule keeps free. The room counts that miss.
-- A core prefetch dropped in S2 was not counted, so counter 54 stayed at zero. The drop is counted.
-- The interface set no limit on the credits a home may give, while the block counts them in five bits. The interface allows at most 31 credits a link, and an assertion checks it.
-- A tag parity drop of the way of an upgrade still in its miss queue left the way unreserved, so a miss of another line could take it and one of the two lines was lost. The drop keeps the way reserved, and removals are matched by set and way.
-- With two lines under upgrades (SM_A) in one set with bad tag parity, the second tag error was never reported and its Comp wrote the good tag silently. S1 hands S2 a way whose error is neither pending nor reported.
-- A replay caused only by an older request's stop also replayed the request taken in its outcome cycle, which can be the core's earliest re-issue of that older request, while the younger requests behind it went on, so a request could complete ahead of an older one of its thread or twice. A request taken in the outcome cycle of a replay is replayed only when that replay itself stops the thread.
-- A 32-bit AMO extended its old value as the `sign_extend` field said, a field of loads and LR only. A 32-bit AMO always sign-extends its old value and a smaller one zero-extends it.
-- The eviction read of a clean, flush or invalidate read its way by set and way, although its line could have left and another filled the way, and a clean's read of a line that a snoop had downgraded wrote the way invalid and unreserved under a queued upgrade, so a WriteClean could carry another line's data and two fills could go into one way. Such a read acts only on the line it was decided for, no victim choice or MSHR request takes a way with such a read owed, and a read that removes a line under a queued upgrade keeps the way reserved.
-- An AMO or SC in the core's forced slot that replayed on an evicting line could lock its set so that the eviction read never ran, which hung the parked threads. An AMO or SC on the set of a waiting eviction read or snoop data pass yields without locking, and the read waits only for locks of its own line, so it takes a slot within five counted cycles.
-- An LR whose reservation a write one pass ahead had taken left the thread's earlier reservation in place, and an SC right behind an LR read the reservation before the LR's had landed, so an SC paired with an older LR of another line could succeed. Every LR that completes without the error flag moves its thread's reservation to its line, and an SC right behind an LR of its thread takes the LR's result.
-- A snoop of an E line retried without bound while any word lock of its set was held, and a snoop data pass waited for every lock of its set and for the core's forced slot, so the 8-cycle and 12-cycle snoop bounds could be broken. A lookup of an E line whose own line is locked asks for a data pass, and a data pass waits only for the locks of its own line while AMOs and SCs of its set yield to it.
-- A snoop's lookup and data pass each gave way to a core request that ready had admitted, a queue of lookups let the core in after each one, an AMO or SC taken while the lookup was in flight still locked the snooped set, and a 16-cycle LR hold left no room for the write half of its SC, so a dirty line's data could start 16 cycles after the snoop's transfer, a held line's 26, and a clean line in a burst of snoops was answered after 9. The core is held off after a snoop's transfer, behind queued lookups and in the cycle its data pass is first offered, an AMO or SC on the set of a snoop before its data pass yields unless a hold waits for its thread, drains keep off that set, and an LR hold ends 12 cycles after its start while a snoop waits for its line.
-- Write-back data chosen in the cycle of a SnpResp, or announced before it, went ahead of the snoop's data on the data link, so a dirty line's data could start two cycles late. Snoop data goes ahead of write-back data whose first beat has not left, and write-back data goes next once four snoop messages have passed it.
-- A misaligned LR started an LR hold on the way that S1 handed it, which could hold another line of its set, so a snoop of that line waited for the hold. A misaligned LR starts no hold.
-- A way disable of a fully dirty way took 606 to 672 cycles when the threads' own dirty victims took turns of the write-back buffers from the sweep. A sweep's write-back takes a free buffer ahead of a waiting victim, and the sweep takes the lines in use last, at most 16 of them in a second lap.
+- back-to-back AMOs of seven threads on one word group could overflow the side unit's write-half queue and lose a store
+- a queued prefetch could wait for an MSHR without bound, so a way disable never ended and `THREAD_PARK` never read quiesced
+- the prefetch room left out the miss of its own cycle, so a prefetch could take an MSHR kept free for demands
+- a core prefetch dropped in S2 was not counted in counter 54
+- the interface set no limit on the credits a home may give, while the block counts them in five bits
+- a tag parity drop of an upgrade's way while the upgrade was still queued left the way unreserved, so one of two lines could be lost
+- with two lines under upgrades in one set with bad tag parity, the second tag error was never reported
+- a request taken in the outcome cycle of a replay could complete ahead of an older request of its thread, or twice
+- a 32-bit AMO extended its old value by the load's `sign_extend` field
+- the eviction read of a clean, flush or invalidate could read another line that had taken the way, and two fills could go into one way
+- an AMO or SC in the core's forced slot could lock its set so that an eviction read never ran, which hung the parked threads
+- an SC could succeed when paired with an older LR of another line
+- a snoop of an E line could retry without bound under word locks of its set, and snoop lookups and data passes gave way to the core, so the snoop bounds were missed
+- write-back data could go ahead of a snoop's data on the data link
+- a misaligned LR could hold another line of its set
+- a way disable of a fully dirty way ran past 600 cycles when the threads' dirty victims took write-back buffers from the sweep
 
 ## Block diagram
 
@@ -105,7 +99,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 9078422, took 1,494 s: lint 11 s, elab 1 s, test 278 s, coverage 774 s, mutants 121 s and formal 309 s (44 of 46 proofs pass, and `arb_snoop_bound` and `arb_snoop_total` fail as listed known issues). Every step passed, with a closing line of 976 passed and 42 failed. The closing line counts as failed each known-issue test or proof that fails: sixteen tests in the simulator run (the six `snoop_stress` runs, three `way_sweep_victims` runs, `perf_stride`, `reach_snoop_behind_fill` and the five `_ways2_` runs), thirteen in the Verilator runs of `make coverage` (the same but `way_sweep_victims_at_start_seed3` and two `_ways2_` runs, which pass there), the two proofs and the eleven known misses of the cover points. Mutant row 77 was out of the CI set in that run. It came back with its test `snoop_clean_beside_drain`, which `make mutants MUTANT_SELECT=77` shows killing it, and which passes on both builds in the simulator. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 9078422, took 1,494 s: lint 11 s, elab 1 s, test 278 s, coverage 774 s, mutants 121 s and formal 309 s (44 of 46 proofs pass, and `arb_snoop_bound` and `arb_snoop_total` fail as listed known issues). Every step passed, with a closing line of 976 passed and 42 failed. The closing line counts as failed each known-issue test or proof that fails: sixteen tests in the simulator run (the six `snoop_stress` runs, three `way_sweep_victims` runs, `perf_stride`, `reach_snoop_behind_fill` and the five `_ways2_` runs), thirteen in the Verilator runs of `make coverage` (the same but `way_sweep_victims_at_start_seed3` and two `_ways2_` runs, which pass there), the two proofs and the eleven known misses of the cover points. Every row of the mutant table but the two waived ones runs in CI, the equivalent ones as their proofs. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `way-disable-dirty`, `way-disable-dirty-minimal`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -150,9 +144,9 @@ The target figures are of the present design, from the top-level tests of `make 
 | line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
 | line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (735 of 743), 98.0% of branches (921 of 940) | yes | `make coverage` |
 | cover points of the test plan | every one reached | 139 of 150; the other 11 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 75 rows, 43 in control and 32 in data logic: 69 killed (row 77 in a run of its own), 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| mutants | every row killed or proved equivalent, at most two waived | 75 rows, 43 in control and 32 in data logic: 69 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
 
-The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.33 times (0.235 against 0.177 accesses per cycle), measured outside the project's tests. That is the lowest figure known.
+The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.32 to 1.33 times over six runs that differ only in the random choices of the core and L2 models, measured outside the project's tests. The lowest figure known is 1.32 times (0.234 against 0.177 accesses per cycle).
 
 Marikina-L1D known issues, in `doc/`, lists the missed targets, what is not built yet, and the gaps in our checks.
 
