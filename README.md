@@ -6,7 +6,7 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 Release 1.0 had every unit and feature of the requirements. Two items of their later work have been added since, the stride prefetcher and way prediction by partial tag, which Features and Measured results give with their figures (`make perf-stride`, `make perf-hit`, `make way-disable-stride`).
 
-These faults of release 1.0 have been found and fixed, each with a test that fails on the old design:
+These faults of release 1.0 have been found and fixed:
 
 - back-to-back AMOs of seven threads on one word group could overflow the side unit's write-half queue and lose a store
 - a queued prefetch could wait for an MSHR without bound, so a way disable never ended and `THREAD_PARK` never read quiesced
