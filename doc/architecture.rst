@@ -523,6 +523,12 @@ downgrade a line clears the owned marks of every entry on it in its S2. An
 entry that loses its mark asks for ownership again through an ownership
 lookup.
 
+An ownership lookup outranks the core, so a failed one keeps its thread's
+lookups off the main slot for seven cycles. One that failed because its
+thread's miss queue had no room is not repeated until the queue has room
+again. A thread whose misses wait for write-back buffers, as during a way
+disable, then takes no main slots from the other threads.
+
 The store buffer is not built from ``mkl1_fifo``. Its entries are allocated
 and freed in order, but every entry is searched by line and word for
 forwarding, coalescing and ownership changes, and a store or an ownership
@@ -753,11 +759,26 @@ Comp. A WriteBack buffer whose data has left and that no snoop is reading ends
 in that cycle, and the next line can be granted the buffer at once. Any other
 buffer ends in the first cycle in which it is acknowledged, its data has left
 and no snoop reads it. WriteClean buffers end one a cycle, each with its
-acknowledgement to the line state. With a 30-cycle L2 a buffer turns round in
-36 cycles, so the 64 dirty lines of a way are written back in about 570 cycles
-(``make way-disable``). The 16 turns of each buffer take 576 of the 600 cycles
-that the requirement allows, so a victim granted a buffer during a disable
-would add a whole turn to it. Victims therefore wait for the sweep.
+acknowledgement to the line state.
+
+With a 30-cycle L2 a buffer turns round in 36 cycles: two from the grant to
+the eviction read, two more to the request, and 32 from the request to the
+WbAck. The 64 dirty lines of a way take 16 turns of each buffer, and the
+disable ends with the eviction read of its last line, so a buffer's last turn
+counts only up to its read (``make way-disable``). A buffer that is busy at
+the command starts its 16 turns up to one turn late, which still ends the
+disable near 580 cycles, but a victim granted a buffer while the sweep runs
+would add a whole turn to it and end past 600. The grant order is therefore:
+
+#. a victim whose line is in the way being disabled, because it was chosen
+   before the command and the disable cannot end until that line has left;
+#. a line of the sweep;
+#. any other victim or source, in turns.
+
+Other victims thus wait for the sweep's last grant. We keep the turn as it
+is. The request can only follow the eviction read that finds the line still
+dirty, and granting a buffer before its WbAck would need a fifth line
+register.
 
 Atomics
 -------
@@ -980,20 +1001,24 @@ valid or reserved line is left in the way, so its last write-backs may still
 wait for their WbAck then. The last enabled way cannot be disabled.
 
 A line that the threads use is swept last. The walker passes over a set whose
-line in the way is the most recent of its set in the PLRU tree, or has been hit
-since the disable began, and comes back to the sets it passed over in a second
-lap after the last set. A thread that refetches a swept line into another way
-waits for a buffer for its dirty victim until the sweep has taken its last
-buffer (see Write-back buffers), so we keep that wait at the end of the
-disable. The limits are:
+line in the way is the most recent of its set in the PLRU tree, or has been
+hit since the disable began, and keeps one mark a set for it. Every hit on
+the way also records its thread for the set. After the last set the walker
+comes back for the marked sets in a second lap, which takes the sets of one
+thread after those of another. A thread that refetches a swept line into
+another way waits for a buffer for its dirty victim until the sweep has taken
+its last buffer (see Write-back buffers), so it stalls from its first swept
+line to the end of the disable. Taking its lines together and at the end
+keeps the threads that have stalled few at any time. The limits are:
 
-- At most 16 sets (a quarter of them) are passed over in a disable, and the
-  walker's second lap visits only them.
+- Every set seen in use is passed over, up to all of them. While fewer than
+  two lines are queued for buffers the walker rather than the buffers sets
+  the pace, so at most 8 sets are passed over then.
 - A set passed over costs the walker two cycles, and the second lap one more
-  for each set it visits. While fewer than two lines are queued for buffers,
-  the walker rather than the buffers sets the pace, so at most 8 of the 16 are
-  passed over then. A disable of a fully dirty way is paced by the buffers
-  after its first lines and is delayed by at most 16 cycles.
+  for each set it visits and one for each thread whose sets are done. A
+  disable of a fully dirty way is paced by the buffers after its first lines.
+- A set is grouped under the thread that hit its line last. Lines that
+  several threads share are thus taken with one of them.
 - Only the first walk passes sets over. A walk again for a reserved or skipped
   line takes every line as it comes.
 

@@ -421,9 +421,9 @@ Requests that meet
      - replays until the line has left the array. Once the line has a
        write-back buffer, it leaves within the bound on eviction reads
        (Marikina-L1D architecture, Pipeline), which no request or replay of
-       the core can extend. While a way disable runs, a dirty victim gets a
-       buffer only when no line of the sweep waits for one, so the replays
-       can last until the sweep's last WriteBack
+       the core can extend. While a way disable runs, a dirty victim outside
+       the way gets a buffer only when no line of the sweep waits for one, so
+       the replays can last until the sweep's last WriteBack
    * - a clean, invalidate or flush (``OpCboClean``, ``OpCboInval``,
        ``MAINT_CMD`` by address, by set and way or of the whole cache, or a
        way disable) and an eviction, a snoop or an upgrade of its line
@@ -951,12 +951,16 @@ bit in [15:8] is set in the same cycle. Write-backs of the way may still wait
 for their WbAck then. With a 30-cycle L2, a disable of a way whose every line
 is dirty must end within 600 cycles, while the threads keep at least 70% of the
 access rate they had before it, also when every other line is dirty and the
-threads refetch lines that the sweep removes. The sweep's write-backs go ahead
-of the threads' dirty victims for the write-back buffers, so while a disable
-runs, a miss whose victim is dirty can wait until the sweep's last WriteBack
-before its request leaves. The sweep removes up to 16 lines that the threads
-use last. The figures are met with eight lines of the way in use, and
-Marikina-L1D known issues lists workloads that use more and miss them.
+threads refetch lines that the sweep removes or miss with dirty victims of
+their own. The order of the write-backs is:
+
+- a dirty victim in the way, chosen by a miss before the command, goes first;
+- the sweep's write-backs go ahead of the threads' other dirty victims, so
+  while a disable runs, a miss whose victim is dirty can wait until the
+  sweep's last WriteBack before its request leaves;
+- every line that the threads were seen to use (hit since the command, or
+  the most recent of its set) is removed after the other lines of the way,
+  and the lines last hit by one thread are removed together.
 
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in
