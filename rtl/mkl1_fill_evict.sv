@@ -28,6 +28,8 @@ module mkl1_fill_evict
     input  mshr_info_t [  MaxMshrs-1:0] mshr_info_i,
     input  logic                        evict_req_valid_i,
     input  evict_req_t                  evict_req_i,
+    input  logic                        evict_req_first_i,  // the victim is in the swept way
+    input  logic                        sweep_hold_i,  // a way sweep may still queue lines
     output logic                        evict_req_ready_o,
     output logic                        evict_req_done_valid_o,
     output logic       [MshrIdxWidth:0] evict_req_done_tag_o,
@@ -485,12 +487,20 @@ module mkl1_fill_evict
 
   // A way sweep's line goes ahead of a victim for every buffer. The disable
   // then ends after the sweep's own write-backs, and the victims of the lines
-  // that the threads refetch meanwhile wait for it. Other sources take turns.
+  // that the threads refetch meanwhile wait for it. A victim in the swept way
+  // goes ahead of the sweep instead, since the disable cannot end before that
+  // line has left. Other sources take turns.
+  // While the sweep may still queue lines, other victims wait.
+  logic victim_first;
+  logic victim_held;
   logic sweep_first;
-  assign sweep_first = sweep_evict_req_valid_i
+  assign victim_first = evict_req_valid_i && evict_req_first_i;
+  assign victim_held = sweep_hold_i && !evict_req_first_i;
+  assign sweep_first = sweep_evict_req_valid_i && !victim_first
                        && (sweep_turn_q || sweep_evict_req_i.src == EvictSweep);
-  assign evict_req_ready_o = free_found && !sweep_first;
-  assign sweep_evict_req_ready_o = free_found && !(evict_req_valid_i && !sweep_first);
+  assign evict_req_ready_o = free_found && !sweep_first && !victim_held;
+  assign sweep_evict_req_ready_o = free_found
+                                   && !(evict_req_valid_i && !sweep_first && !victim_held);
   assign grant_victim = evict_req_valid_i && evict_req_ready_o;
   assign grant_sweep = sweep_evict_req_valid_i && sweep_evict_req_ready_o;
   assign grant_req = grant_sweep ? sweep_evict_req_i : evict_req_i;
@@ -864,6 +874,8 @@ module mkl1_fill_evict
       (grant_victim || grant_sweep) && wb_state_q[free_idx] != WbFree |-> (wb_ending[free_idx] || wb_ack_frees[free_idx]) && !wb_keep_q[free_idx])
   `MKL1_ASSERT(RequestWithData, wreq_valid_o && !loaded_found |-> wb_state_q[wreq_idx] == WbReading)
   `MKL1_ASSERT_ONEHOT0(InstallOneSource, inst_sel)
+  `MKL1_ASSERT(SweptVictimFirst, victim_first && free_found |-> grant_victim && !grant_sweep)
+  `MKL1_ASSERT(HeldVictimWaits, victim_held |-> !grant_victim)
 
   // At most one loaded WriteClean of a line may still clean it
   logic [MaxWbb-1:0] wb_current_twice;

@@ -49,6 +49,11 @@ module mkl1_mshr
     input  logic                        evict_req_ready_i,
     input  logic                        evict_req_done_valid_i,
     input  logic       [MshrIdxWidth:0] evict_req_done_tag_i,
+    output logic                        evict_req_first_o,  // the victim is in the swept way
+
+    // Way disable in progress
+    input logic     sweep_busy_i,
+    input way_idx_t sweep_way_i,
 
     // Fill path and pipeline events
     input logic       dat_received_valid_i,
@@ -204,6 +209,8 @@ module mkl1_mshr
   logic req_fire;
   mshr_idx_t req_index;
   logic [NumMshrs-1:0] need_evict;
+  logic [NumMshrs-1:0] need_evict_swept;
+  logic [NumMshrs-1:0] evict_from;
   logic [NumMshrs-1:0] evict_masked;
   logic [NumMshrs-1:0] evict_pick;
   logic evict_fire;
@@ -214,12 +221,16 @@ module mkl1_mshr
       can_send[i] = mshr_q[i].valid && !mshr_q[i].sent && !mshr_q[i].victim && !mshr_q[i].received
                     && !owed_q[i];
       need_evict[i] = mshr_q[i].valid && mshr_q[i].victim && !mshr_q[i].evict_sent;
+      need_evict_swept[i] = need_evict[i] && sweep_busy_i && mshr_q[i].way == sweep_way_i;
     end
     req_masked = can_send & req_mask_q;
     req_pick = |req_masked ? req_masked & (~req_masked + 1'b1) : can_send & (~can_send + 1'b1);
-    evict_masked = need_evict & evict_mask_q;
+
+    // A victim in the swept way goes first, as the disable waits for it
+    evict_from = |need_evict_swept ? need_evict_swept : need_evict;
+    evict_masked = evict_from & evict_mask_q;
     evict_pick = |evict_masked ? evict_masked & (~evict_masked + 1'b1)
-        : need_evict & (~need_evict + 1'b1);
+        : evict_from & (~evict_from + 1'b1);
     req_index = index_of(req_pick);
     evict_index = index_of(evict_pick);
   end
@@ -242,6 +253,7 @@ module mkl1_mshr
   end
 
   assign evict_req_valid_o = |need_evict;
+  assign evict_req_first_o = |need_evict_swept;
   assign evict_fire = evict_req_valid_o && evict_req_ready_i;
   assign evict_mask_d = evict_fire ? ~(evict_pick | (evict_pick - 1'b1)) : evict_mask_q;
 
@@ -487,6 +499,8 @@ module mkl1_mshr
   `MKL1_ASSERT(HwOnlyInherited, alloc_fire |-> !new_mshr.hw_only || alloc_i.hw)
   `MKL1_ASSERT(HwOnlyClearedByJoin, !hw_only_joined)
   `MKL1_ASSERT(HwMissIsNew, miss_valid_i && miss_i.hw |-> !arrive_mshr_hit_o)
+  `MKL1_ASSERT(EvictFirstInSweptWay,
+               evict_req_first_o |-> sweep_busy_i && evict_req_o.way == sweep_way_i)
   `MKL1_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
   `MKL1_ASSERT_KNOWN(EvictValidKnown, evict_req_valid_o)
   `MKL1_ASSERT_KNOWN(AllocReadyKnown, alloc_ready_o)

@@ -154,6 +154,7 @@ module mkl1_pipe
     output logic       repl_touch_valid_o,
     output set_idx_t   repl_touch_set_o,
     output way_idx_t   repl_touch_way_o,
+    output thread_id_t repl_touch_thread_o,
 
     // Sweeps and maintenance
     input  logic                        sweep_valid_i,
@@ -893,6 +894,7 @@ module mkl1_pipe
       .repl_touch_valid_o       (repl_touch_valid_o),
       .repl_touch_set_o         (repl_touch_set_o),
       .repl_touch_way_o         (repl_touch_way_o),
+      .repl_touch_thread_o      (repl_touch_thread_o),
       .maint_result_valid_o     (maint_result_valid_o),
       .maint_result_o           (maint_result_o),
       .cbo_valid_o              (cbo_valid_o),

@@ -136,6 +136,7 @@ module mkl1_pipe_s2
     output logic          repl_touch_valid_o,
     output set_idx_t      repl_touch_set_o,
     output way_idx_t      repl_touch_way_o,
+    output thread_id_t    repl_touch_thread_o,
     output logic          maint_result_valid_o,
     output maint_result_t maint_result_o,
     output logic          cbo_valid_o,
@@ -863,6 +864,7 @@ module mkl1_pipe_s2
   assign snp_line_poison_o = line_poison;
 
   assign repl_touch_set_o = set_i;
+  assign repl_touch_thread_o = core_i.thread;
 
   assign cbo_o = '{
           by_addr: 1'b1,

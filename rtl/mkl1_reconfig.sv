@@ -49,11 +49,13 @@ module mkl1_reconfig
     input logic sweep_evict_req_done_valid_i,
     input logic [MshrIdxWidth:0] sweep_evict_req_done_tag_i,
     output owed_read_t [MaintEvictDepth-1:0] owed_o,  // queued eviction reads
+    output logic sweep_hold_o,  // the sweep may still queue a line for a buffer
 
     // Ways used by the pipeline
     input logic touch_valid_i,
     input set_idx_t touch_set_i,
     input way_idx_t touch_way_i,
+    input thread_id_t touch_thread_i,
     output way_idx_t sweep_way_o,
     input logic sweep_way_recent_i,  // the way is the most recent of the state read's set
 
@@ -71,9 +73,10 @@ module mkl1_reconfig
   localparam int unsigned EvictFifoDepth = MaintEvictDepth;
   localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
   localparam int unsigned WalkEvictCntWidth = 6;
-  localparam int unsigned DeferLimit = (NumSets >= 4) ? NumSets / 4 : 1;
-  localparam int unsigned DeferCntWidth = $clog2(DeferLimit + 1);
-  localparam int unsigned EarlyDeferLimit = (DeferLimit >= 2) ? DeferLimit / 2 : 1;
+  localparam int unsigned EarlyDeferLimit = (NumSets >= 16) ? NumSets / 8 : 1;
+  localparam int unsigned EarlyCntWidth = $clog2(EarlyDeferLimit + 1);
+  // Groups of the second lap: sets in use that no thread hit, then one a thread
+  localparam int unsigned LapGroups = MaxThreads + 1;
   localparam way_mask_t BuildWays = way_mask_t'((1 << NumWays) - 1);
   localparam thread_mask_t BuildThreads = thread_mask_t'((1 << NumThreads) - 1);
   // Tags of write-back requests: the top bit marks the walker, else a thread
@@ -237,18 +240,18 @@ module mkl1_reconfig
   logic walk_drained;
   logic walk_restart;
 
-  // A way sweep passes over up to DeferLimit sets whose line is the most
-  // recent of its set or has been used since the disable began, and sweeps
-  // them in a second lap after the last set. A line in use is then removed
-  // late, so the threads that refetch it and wait for a write-back buffer for
-  // their victims do so at the end of the disable rather than through it. A
-  // set passed over costs the walker two cycles, which delays the disable
-  // only while fewer than two lines are queued for buffers, so at most
-  // EarlyDeferLimit sets are passed over then.
+  // A way sweep passes over every set whose line is the most recent of its
+  // set or has been hit since the disable began, and sweeps them in a second
+  // lap after the last set, the sets last hit by one thread together. A
+  // thread that refetches a swept line waits for a write-back buffer for its
+  // victim until the sweep's last grant, so its lines are taken late and
+  // together. A set passed over costs the walker two cycles, which delays the
+  // disable only while fewer than two lines are queued for buffers, so at
+  // most EarlyDeferLimit sets are passed over then.
   logic [NumSets-1:0] used_q;
+  thread_id_t [NumSets-1:0] user_q;  // thread that last hit the set's line
   logic [NumSets-1:0] deferred_q;
-  logic [DeferCntWidth-1:0] defer_count_q;
-  logic [DeferCntWidth-1:0] early_count_q;
+  logic [EarlyCntWidth-1:0] early_count_q;
   logic defer_early;
   logic defer_open_q;  // first walk of a disable
   logic lap_q;  // second lap over the deferred sets
@@ -256,6 +259,12 @@ module mkl1_reconfig
   logic [NumSets-1:0] deferred_rest;
   logic deferred_any;
   logic [SetBits-1:0] deferred_first;
+
+  // A walk again visits only the sets where it found a reserved or evicting
+  // line or had a pass skipped, in the same way as the second lap.
+  logic [NumSets-1:0] again_q;
+  logic again_any;
+  logic [SetBits-1:0] again_first;
 
   assign walk_active = (op_q != OpIdle) && !walk_end_q;
   assign state_read_set_o = set_idx_t'(walk_set_q);
@@ -289,20 +298,41 @@ module mkl1_reconfig
 
   assign walk_defer = walk_active && walk_fresh && walk_wants && (op_q == OpWaySweep)
                       && defer_open_q && !lap_q && (used_q[walk_set_q] || read_recent_q)
-                      && (32'(defer_count_q) < DeferLimit)
                       && (!defer_early || 32'(early_count_q) < EarlyDeferLimit);
+
+  // LAP ORDER
+  // The lap takes the lowest group that has a set left and in it the lowest
+  // set. Group 0 holds the sets passed over as most recent that no thread
+  // has hit since the command, and group t + 1 the sets last hit by thread t.
+  logic [LapGroups-1:0][NumSets-1:0] group_sets;
+  logic [NumSets-1:0] lap_pick_sets;
 
   always_comb begin
     deferred_rest = deferred_q;
     deferred_rest[walk_set_q] = 1'b0;
     if (walk_defer) deferred_rest[walk_set_q] = 1'b1;
-    deferred_any   = 1'b0;
+    for (int g = 0; g < LapGroups; g++) begin
+      for (int s = 0; s < NumSets; s++) begin
+        if (g == 0) group_sets[g][s] = deferred_rest[s] && !used_q[s];
+        else group_sets[g][s] = deferred_rest[s] && used_q[s] && (32'(user_q[s]) == g - 1);
+      end
+    end
+    lap_pick_sets = '0;
+    for (int g = LapGroups - 1; g >= 0; g--) begin
+      if (group_sets[g] != '0) lap_pick_sets = group_sets[g];
+    end
+    deferred_any   = deferred_rest != '0;
     deferred_first = '0;
     for (int s = NumSets - 1; s >= 0; s--) begin
-      if (deferred_rest[s]) begin
-        deferred_any   = 1'b1;
-        deferred_first = SetBits'(s);
-      end
+      if (lap_pick_sets[s]) deferred_first = SetBits'(s);
+    end
+  end
+
+  always_comb begin
+    again_any   = again_q != '0;
+    again_first = '0;
+    for (int s = NumSets - 1; s >= 0; s--) begin
+      if (again_q[s]) again_first = SetBits'(s);
     end
   end
 
@@ -546,6 +576,11 @@ module mkl1_reconfig
   assign evict_pop = sweep_evict_req_valid_o && sweep_evict_req_ready_i;
   assign walk_evict_done = sweep_evict_req_done_valid_i && sweep_evict_req_done_tag_i[WalkTagBit];
 
+  // While a way sweep walks or has lines on their way to the queue, other
+  // victims keep off the buffers. A victim that took a buffer in a gap of
+  // the sweep would hold it for a whole turn, which the disable cannot spare.
+  assign sweep_hold_o = (op_q == OpWaySweep) && (!walk_end_q || walk_passes_q != '0 || !evict_empty);
+
   mkl1_fifo #(
       .entry_t(evict_req_t),
       .Depth  (EvictFifoDepth)
@@ -618,7 +653,7 @@ module mkl1_reconfig
         walk_again_q <= 1'b0;
         walk_end_q   <= 1'b0;
       end else if (walk_restart) begin
-        walk_set_q   <= '0;
+        walk_set_q   <= (op_q == OpWaySweep) ? again_first : '0;
         walk_way_q   <= (op_q == OpWaySweep) ? op_req_q.way : '0;
         walk_again_q <= 1'b0;
         walk_end_q   <= 1'b0;
@@ -648,38 +683,56 @@ module mkl1_reconfig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
+      user_q <= '0;
       deferred_q <= '0;
-      defer_count_q <= '0;
       early_count_q <= '0;
       defer_open_q <= 1'b0;
       lap_q <= 1'b0;
     end else if (start_disable) begin
       used_q <= '0;
+      user_q <= '0;
       deferred_q <= '0;
-      defer_count_q <= '0;
       early_count_q <= '0;
       defer_open_q <= 1'b1;
       lap_q <= 1'b0;
     end else begin
       if (touch_valid_i && op_q == OpWaySweep && touch_way_i == op_req_q.way) begin
         used_q[SetBits'(touch_set_i)] <= 1'b1;
+        user_q[SetBits'(touch_set_i)] <= touch_thread_i;
       end
       if (walk_step && op_q == OpWaySweep) begin
         deferred_q <= deferred_rest;
-        if (walk_defer) begin
-          defer_count_q <= defer_count_q + 1'b1;
-          if (defer_early) begin
-            early_count_q <= early_count_q + 1'b1;
-          end
+        if (walk_defer && defer_early) begin
+          early_count_q <= early_count_q + 1'b1;
         end
         if (walk_last) begin
           lap_q <= deferred_any;
           defer_open_q <= 1'b0;
         end
       end
-      if (walk_restart || op_finish) begin
+      if (walk_restart && op_q == OpWaySweep) begin
+        deferred_q <= again_q;
+        lap_q <= again_any;
+        defer_open_q <= 1'b0;
+      end else if (walk_restart || op_finish) begin
         lap_q <= 1'b0;
         defer_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Sets to walk again. A set leaves the mask when the walk reaches it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      again_q <= '0;
+    end else if (start_disable || start_maint || walk_restart) begin
+      again_q <= '0;
+    end else if (op_q == OpWaySweep) begin
+      if (walk_step && walk_fresh && walk_pending) begin
+        again_q[walk_set_q] <= 1'b1;
+      end
+      if (walk_result_again) begin
+        again_q[SetBits'(maint_result_i.set)] <= 1'b1;
       end
     end
   end
@@ -701,8 +754,9 @@ module mkl1_reconfig
   `MKL1_ASSERT(disabled_way_not_allocated, (gone_q & ~off_q) == '0)
   `MKL1_ASSERT(swept_way_not_allocated, op_q == OpWaySweep |-> off_q[op_req_q.way])
   `MKL1_ASSERT(deferred_swept, walk_end_q && op_q == OpWaySweep |-> deferred_q == '0 && !lap_q)
-  `MKL1_ASSERT(defer_within_limit, 32'(defer_count_q) <= DeferLimit
-                                   && 32'(early_count_q) <= EarlyDeferLimit)
+  `MKL1_ASSERT(defer_within_limit, 32'(early_count_q) <= EarlyDeferLimit)
+  `MKL1_ASSERT(again_marked, walk_restart && op_q == OpWaySweep |-> again_any)
+  `MKL1_ASSERT(again_only_in_sweep, again_q != '0 |-> op_q == OpWaySweep)
   `MKL1_ASSERT(lap_only_in_sweep, lap_q |-> op_q == OpWaySweep)
   `MKL1_ASSERT(walk_evicts_no_underflow, walk_evict_done |-> (walk_evicts_q != '0 || evict_push))
 

@@ -50,6 +50,7 @@ module mkl1_store_buffer
     input  logic    sb_own_result_valid_i,
     input  sb_own_t sb_own_result_i,
     input  logic    sb_own_result_requested_i,
+    input  mq_count_t [MaxThreads-1:0] mq_free_i,
 
     input thread_mask_t drain_urgent_i,
 
@@ -92,6 +93,7 @@ module mkl1_store_buffer
   count_t count_q[NumThreads];
   logic [WaitWidth-1:0] wait_q[NumThreads];
   logic [BackoffWidth-1:0] backoff_q[NumThreads];
+  logic [NumThreads-1:0] room_wait_q;  // a lookup failed for a full miss queue
   thread_sel_t own_rr_q;
   thread_mask_t full_q;
   thread_mask_t empty_q;
@@ -323,7 +325,7 @@ module mkl1_store_buffer
     for (int unsigned t = 0; t < NumThreads; t++) begin
       own_oldest[t] = first_from(lookup_q[t], head_q[t]);
       own_line[t] = line_q[t][own_oldest[t]];
-      own_request[t] = |lookup_q[t] && (backoff_q[t] == '0);
+      own_request[t] = |lookup_q[t] && (backoff_q[t] == '0) && !room_wait_q[t];
     end
   end
 
@@ -538,6 +540,31 @@ module mkl1_store_buffer
 
   assign own_rr_d = sb_own_valid_o ? next_thread(own_thread) : own_rr_q;
 
+  // ROOM WAIT
+  // An ownership request needs MqMinFreeEntries free in its thread's miss
+  // queue. A lookup that failed without them is not repeated until they are
+  // free, so a thread whose misses wait for write-back buffers keeps its
+  // lookups off the main slot, which they would take from the core.
+  logic [NumThreads-1:0] own_room;
+  logic [NumThreads-1:0] room_wait_d;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      own_room[t] = mq_free_i[t] >= mq_count_t'(MqMinFreeEntries);
+      if (own_room[t]) room_wait_d[t] = 1'b0;
+      else if (result_at[t] && result_backoff) room_wait_d[t] = 1'b1;
+      else room_wait_d[t] = room_wait_q[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_wait_q <= '0;
+    end else begin
+      room_wait_q <= room_wait_d;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
@@ -634,5 +661,6 @@ module mkl1_store_buffer
   `MKL1_ASSERT_KNOWN(DrainKnown, sb_drain_valid_o ? sb_drain_o : '0)
   `MKL1_ASSERT_KNOWN(OwnKnown, sb_own_valid_o ? sb_own_o : '0)
   `MKL1_ASSERT_KNOWN(LevelsKnown, {sb_full_o, sb_empty_o, sb_freed_o})
+  `MKL1_ASSERT(RoomWaitNoLookup, sb_own_valid_o |-> !room_wait_q[own_thread])
 
 endmodule

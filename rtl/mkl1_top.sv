@@ -158,6 +158,8 @@ module mkl1_top
   logic req_ready;
   logic evict_req_valid;
   evict_req_t evict_req;
+  logic evict_req_first;
+  logic sweep_hold;
   logic evict_req_ready;
   logic evict_req_done_valid;
   logic [MshrIdxWidth:0] evict_req_done_tag;
@@ -236,6 +238,7 @@ module mkl1_top
   logic repl_touch_valid;
   set_idx_t repl_touch_set;
   way_idx_t repl_touch_way;
+  thread_id_t repl_touch_thread;
   way_idx_t sweep_way;
   logic sweep_way_recent;
   way_mask_t part_mask[MaxThreads];
@@ -441,6 +444,7 @@ module mkl1_top
     .repl_touch_valid_o       (repl_touch_valid),
     .repl_touch_set_o         (repl_touch_set),
     .repl_touch_way_o         (repl_touch_way),
+    .repl_touch_thread_o      (repl_touch_thread),
     .sweep_valid_i            (sweep_valid),
     .sweep_i                  (sweep),
     .sweep_ready_o            (sweep_ready),
@@ -595,6 +599,7 @@ module mkl1_top
     .sb_own_result_valid_i    (sb_own_result_valid),
     .sb_own_result_i          (sb_own_result),
     .sb_own_result_requested_i(sb_own_result_requested),
+    .mq_free_i                (mq_free),
     .drain_urgent_i           (drain_urgent),
     .sb_full_o                (sb_full),
     .sb_empty_o               (sb_empty),
@@ -737,6 +742,9 @@ module mkl1_top
     .evict_req_ready_i     (evict_req_ready),
     .evict_req_done_valid_i(evict_req_done_valid),
     .evict_req_done_tag_i  (evict_req_done_tag),
+    .evict_req_first_o     (evict_req_first),
+    .sweep_busy_i          (way_busy),
+    .sweep_way_i           (sweep_way),
     .dat_received_valid_i  (dat_received_valid),
     .dat_received_mshr_i   (dat_received_mshr),
     .fill_done_valid_i     (fill_done_valid),
@@ -816,6 +824,8 @@ module mkl1_top
     .req_ready_o                 (req_ready),
     .evict_req_valid_i           (evict_req_valid),
     .evict_req_i                 (evict_req),
+    .evict_req_first_i           (evict_req_first),
+    .sweep_hold_i                (sweep_hold),
     .evict_req_ready_o           (evict_req_ready),
     .evict_req_done_valid_o      (evict_req_done_valid),
     .evict_req_done_tag_o        (evict_req_done_tag),
@@ -874,9 +884,11 @@ module mkl1_top
     .sweep_evict_req_done_valid_i(sweep_evict_req_done_valid),
     .sweep_evict_req_done_tag_i  (sweep_evict_req_done_tag),
     .owed_o                      (maint_owed),
+    .sweep_hold_o                (sweep_hold),
     .touch_valid_i               (repl_touch_valid),
     .touch_set_i                 (repl_touch_set),
     .touch_way_i                 (repl_touch_way),
+    .touch_thread_i              (repl_touch_thread),
     .sweep_way_o                 (sweep_way),
     .sweep_way_recent_i          (sweep_way_recent),
     .cbo_valid_i                 (cbo_valid),

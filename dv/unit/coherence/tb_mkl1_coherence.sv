@@ -132,6 +132,8 @@ module tb_mkl1_coherence;
       .req_ready_o                 (req_ready),
       .evict_req_valid_i           (evict_req_valid),
       .evict_req_i                 (evict_req),
+      .evict_req_first_i           (1'b0),
+      .sweep_hold_i                (1'b0),
       .evict_req_ready_o           (evict_req_ready),
       .evict_req_done_valid_o      (evict_req_done_valid),
       .evict_req_done_tag_o        (evict_req_done_tag),

@@ -43,6 +43,9 @@ module tb_mshr
   logic evict_valid;
   evict_req_t evict;
   logic evict_ready;
+  logic evict_first;
+  logic sweep_busy;
+  way_idx_t sweep_way;
   logic evict_done_valid;
   logic [MshrIdxWidth:0] evict_done_tag;
   logic dat_valid;
@@ -154,6 +157,9 @@ module tb_mshr
       .evict_req_ready_i(evict_ready),
       .evict_req_done_valid_i(evict_done_valid),
       .evict_req_done_tag_i(evict_done_tag),
+      .evict_req_first_o(evict_first),
+      .sweep_busy_i(sweep_busy),
+      .sweep_way_i(sweep_way),
       .dat_received_valid_i(dat_valid),
       .dat_received_mshr_i(dat_mshr),
       .fill_done_valid_i(fill_valid),
@@ -828,6 +834,8 @@ module tb_mshr
     evict_done_tag = '0;
     req_ready = 0;
     evict_ready = 0;
+    sweep_busy = 0;
+    sweep_way = '0;
     wbb_free = '1;
     match_line = pool_line(0);
     upgrade_set = '0;
@@ -943,6 +951,11 @@ module tb_mshr
 
     req_ready   = req_ready_mode == 2 || (req_ready_mode == 0 && $urandom_range(99) < 80);
     evict_ready = evict_ready_mode == 2 || (evict_ready_mode == 0 && $urandom_range(99) < 60);
+    // a way disable now and then, on a way that victims may already have
+    if ($urandom_range(99) < 2) begin
+      sweep_busy = !sweep_busy;
+      sweep_way  = way_idx_t'($urandom_range(NumWays - 1));
+    end
     // a freed buffer shows as a level, or as a pulse in the cycle after it frees
     for (int k = 0; k < NumWbb; k++) wbb_free[k] = wbb_pulses ? wbb_freed[k] : !wbb_busy[k];
 
@@ -1066,9 +1079,15 @@ module tb_mshr
     begin
       bit any_send = 0;
       bit any_evict = 0;
+      bit any_swept = 0;
       for (int i = 0; i < NumMshrs; i++) begin
         any_send |= model_sendable(i);
         any_evict |= model_needs_evict(i);
+        any_swept |= model_needs_evict(i) && sweep_busy && model_mshr[i].way == sweep_way;
+      end
+      if (evict_first !== any_swept) fail($sformatf("evict_req_first %b, model %b", evict_first, any_swept));
+      if (any_swept && evict_valid === 1'b1 && evict.way !== sweep_way) begin
+        fail($sformatf("victim of way %0d offered while one of the swept way %0d waits", evict.way, sweep_way));
       end
       if (req_valid !== any_send) fail($sformatf("req_valid %b, model %b", req_valid, any_send));
       if (req_valid === 1'b1) begin

@@ -253,6 +253,7 @@ module tb_pipe;
       .repl_touch_valid_o       (touch_valid),
       .repl_touch_set_o         (touch_set),
       .repl_touch_way_o         (touch_way),
+      .repl_touch_thread_o      (),
       .sweep_valid_i            (sweep_valid),
       .sweep_i                  (sweep),
       .sweep_ready_o            (sweep_ready),

@@ -44,6 +44,7 @@ module tb_store_buffer;
   logic result_valid;
   sb_own_t result;
   logic result_requested;
+  mq_count_t [MaxThreads-1:0] mq_free;
   thread_mask_t urgent;
   thread_mask_t full;
   thread_mask_t empty;
@@ -82,6 +83,7 @@ module tb_store_buffer;
       .sb_own_result_valid_i(result_valid),
       .sb_own_result_i(result),
       .sb_own_result_requested_i(result_requested),
+      .mq_free_i(mq_free),
       .drain_urgent_i(urgent),
       .sb_full_o(full),
       .sb_empty_o(empty),
@@ -135,6 +137,7 @@ module tb_store_buffer;
     result_valid = 1'b0;
     result = '0;
     result_requested = 1'b0;
+    mq_free = {MaxThreads{mq_count_t'(MaxMqDepth)}};
     urgent = '0;
   endtask
 
@@ -343,6 +346,22 @@ module tb_store_buffer;
       step();
     end
     expect_eq("offered again after backoff", 64'(own_valid), 1);
+    // A lookup that fails for a full miss queue waits for room
+    mq_free[3] = mq_count_t'(MqMinFreeEntries - 1);
+    own_ready = 1'b1;
+    step();
+    own_ready = 1'b0;
+    result_valid = 1'b1;
+    result_requested = 1'b0;
+    step();
+    result_valid = 1'b0;
+    repeat (3 * BackoffCycles) begin
+      expect_eq("no lookup while the miss queue is full", 64'(own_valid), 0);
+      step();
+    end
+    mq_free[3] = mq_count_t'(MqMinFreeEntries);
+    step();
+    expect_eq("offered again once the miss queue has room", 64'(own_valid), 1);
     // Lookup sends a miss: no further offers until ownership comes
     own_ready = 1'b1;
     step();
