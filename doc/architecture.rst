@@ -775,10 +775,16 @@ would add a whole turn to it and end past 600. The grant order is therefore:
 #. a line of the sweep;
 #. any other victim or source, in turns.
 
-Other victims thus wait for the sweep's last grant. We keep the turn as it
-is. The request can only follow the eviction read that finds the line still
-dirty, and granting a buffer before its WbAck would need a fifth line
-register.
+Other victims also wait while the walker has not finished its walk or has
+passes in flight or lines queued, even when no line of the sweep waits at
+that moment. A victim that took a buffer in such a gap, at the start of the
+walk or between its lines, would hold the buffer for a whole turn. Other
+victims thus wait for the sweep's last grant. A disable of a clean way holds
+them for its walk too, which no figure measures.
+
+We keep the turn as it is. The request can only follow the eviction read
+that finds the line still dirty, and granting a buffer before its WbAck
+would need a fifth line register.
 
 Atomics
 -------
@@ -1001,8 +1007,12 @@ valid or reserved line is left in the way, so its last write-backs may still
 wait for their WbAck then. The last enabled way cannot be disabled.
 
 A line that the threads use is swept last. The walker passes over a set whose
-line in the way is the most recent of its set in the PLRU tree, or has been
-hit since the disable began, and keeps one mark a set for it. Every hit on
+line in the way has been hit since the disable began, or that the PLRU tree
+of its set protects at every level but at most one, and keeps one mark a set
+for it. The tree alone would miss a line in use whose set holds another one,
+because a hit on either moves the root, and the hits alone would miss the
+lines of the first sets, which the walker reaches before the threads come
+back to them. Every hit on
 the way also records its thread for the set. After the last set the walker
 comes back for the marked sets in a second lap, which takes the sets of one
 thread after those of another. A thread that refetches a swept line into
@@ -1013,14 +1023,16 @@ keeps the threads that have stalled few at any time. The limits are:
 
 - Every set seen in use is passed over, up to all of them. While fewer than
   two lines are queued for buffers the walker rather than the buffers sets
-  the pace, so at most 8 sets are passed over then.
+  the pace, so at most 4 sets are passed over then.
 - A set passed over costs the walker two cycles, and the second lap one more
-  for each set it visits and one for each thread whose sets are done. A
-  disable of a fully dirty way is paced by the buffers after its first lines.
-- A set is grouped under the thread that hit its line last. Lines that
-  several threads share are thus taken with one of them.
-- Only the first walk passes sets over. A walk again for a reserved or skipped
-  line takes every line as it comes.
+  for each set it visits. A disable of a fully dirty way is paced by the
+  buffers after its first lines.
+- The lap takes first the sets passed over that no thread hit, then those of
+  each thread in turn. A set is grouped under the thread that hit its line
+  last, so lines that several threads share are taken with one of them.
+- Only the first walk passes sets over. A walk again for a reserved,
+  evicting or skipped line visits only the sets where it found one, and
+  takes every line as it comes.
 
 A way retirement from the error unit starts the same disable. Like a register
 command, it is refused while the controller is busy, for a way that is already

@@ -422,8 +422,8 @@ Requests that meet
        write-back buffer, it leaves within the bound on eviction reads
        (Marikina-L1D architecture, Pipeline), which no request or replay of
        the core can extend. While a way disable runs, a dirty victim outside
-       the way gets a buffer only when no line of the sweep waits for one, so
-       the replays can last until the sweep's last WriteBack
+       the way gets a buffer only once the sweep has no line left to queue,
+       so the replays can last until the sweep's last WriteBack
    * - a clean, invalidate or flush (``OpCboClean``, ``OpCboInval``,
        ``MAINT_CMD`` by address, by set and way or of the whole cache, or a
        way disable) and an eviction, a snoop or an upgrade of its line
@@ -959,8 +959,8 @@ their own. The order of the write-backs is:
   while a disable runs, a miss whose victim is dirty can wait until the
   sweep's last WriteBack before its request leaves;
 - every line that the threads were seen to use (hit since the command, or
-  the most recent of its set) is removed after the other lines of the way,
-  and the lines last hit by one thread are removed together.
+  recent in its set's PLRU order) is removed after the other lines of the
+  way, and the lines last hit by one thread are removed together.
 
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in

@@ -73,7 +73,7 @@ module mkl1_reconfig
   localparam int unsigned EvictFifoDepth = MaintEvictDepth;
   localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
   localparam int unsigned WalkEvictCntWidth = 6;
-  localparam int unsigned EarlyDeferLimit = (NumSets >= 16) ? NumSets / 8 : 1;
+  localparam int unsigned EarlyDeferLimit = (NumSets >= 16) ? NumSets / 16 : 1;
   localparam int unsigned EarlyCntWidth = $clog2(EarlyDeferLimit + 1);
   // Groups of the second lap: sets in use that no thread hit, then one a thread
   localparam int unsigned LapGroups = MaxThreads + 1;

@@ -127,17 +127,24 @@ module mkl1_replace
   assign repl_none_o   = (candidates == '0);
   assign repl_victim_o = (invalid_candidates != '0) ? invalid_way : plru_way;
 
-  // MOST RECENT WAY
+  // RECENT WAY
+  // A way counts as recent when the tree protects it at all levels but at
+  // most one. The most recent way alone would miss a line in use whose set
+  // holds another line in use, since a hit on either moves the root.
+  localparam int unsigned RecentLevels = (WayBits >= 3) ? WayBits - 1 : WayBits;
+
   always_comb begin
     tree_t recent_tree;
     int unsigned node;
+    int unsigned protected_levels;
     recent_tree = tree_q[set_sel_t'(recent_set_i)];
     node = NumWays + 32'(recent_way_i[WayBits-1:0]);
-    recent_o = 1'b1;
+    protected_levels = 0;
     for (int unsigned level = 0; level < WayBits; level++) begin
-      if (recent_tree[(node>>1)-1] != !node[0]) recent_o = 1'b0;
+      if (recent_tree[(node>>1)-1] == !node[0]) protected_levels++;
       node = node >> 1;
     end
+    recent_o = protected_levels >= RecentLevels;
   end
 
   // ---------------------------------------------------------------------------

@@ -120,6 +120,20 @@ module tb_replace;
   // NumWays-1 after reset, where every tree bit points to the lower half.
   int last_touched[NumSets];
 
+  // A way is recent for the sweep when the bits on its path point away from
+  // it at every level, or at every level but one in a tree of three or more.
+  function automatic bit reference_recent(int set, int way);
+    int node = NumWays + way;
+    int levels = 0;
+    int protected_levels = 0;
+    while (node > 1) begin
+      levels++;
+      if (tree[set][node>>1] == !(node & 1)) protected_levels++;
+      node = node >> 1;
+    end
+    return protected_levels >= (levels >= 3 ? levels - 1 : levels);
+  endfunction
+
   function automatic void reference_touch(int set, int way);
     int node;
     last_touched[set] = way;
@@ -222,7 +236,7 @@ module tb_replace;
       recent_set = set_idx_t'(NumSets - 1);
       recent_way = way_idx_t'(w);
       #1;
-      expect_eq("most recent way after reset", 64'(recent), 64'(w == int'(NumWays) - 1));
+      expect_eq("recent way after reset", 64'(recent), 64'(reference_recent(int'(NumSets) - 1, w)));
     end
     directed();
     for (int s = 0; s < int'(NumSets); s++)
@@ -245,7 +259,8 @@ module tb_replace;
                                              : way_idx_t'($urandom_range(NumWays - 1));
       #1;
       check_query("random");
-      expect_eq("most recent way", 64'(recent), 64'(last_touched[recent_set] == int'(recent_way)));
+      expect_eq("recent way", 64'(recent), 64'(reference_recent(int'(recent_set), int'(recent_way))));
+      if (last_touched[recent_set] == int'(recent_way)) expect_eq("most recent way is recent", 64'(recent), 1);
       if (touch_valid) reference_touch(int'(touch_set), int'(touch_way));
       step();
     end
