@@ -1009,10 +1009,10 @@ wait for their WbAck then. The last enabled way cannot be disabled.
 A line that the threads use is swept last. The walker passes over a set whose
 line in the way has been hit since the disable began, or that the PLRU tree
 of its set protects at every level but at most one, and keeps one mark a set
-for it. The tree alone would miss a line in use whose set holds another one,
-because a hit on either moves the root, and the hits alone would miss the
-lines of the first sets, which the walker reaches before the threads come
-back to them. Every hit on
+for it. The most recent way alone would miss a line in use whose set holds
+another one, because a hit on either moves the root, and the hits alone would
+miss the lines of the first sets, which the walker reaches before the threads
+come back to them. Every hit on
 the way also records its thread for the set. After the last set the walker
 comes back for the marked sets in a second lap, which takes the sets of one
 thread after those of another. A thread that refetches a swept line into
@@ -1023,7 +1023,8 @@ keeps the threads that have stalled few at any time. The limits are:
 
 - Every set seen in use is passed over, up to all of them. While fewer than
   two lines are queued for buffers the walker rather than the buffers sets
-  the pace, so at most 4 sets are passed over then.
+  the pace, so at most 8 sets are passed over then, and only for a hit or
+  the most recent way of the set.
 - A set passed over costs the walker two cycles, and the second lap one more
   for each set it visits. A disable of a fully dirty way is paced by the
   buffers after its first lines.

@@ -58,6 +58,7 @@ module mkl1_reconfig
     input thread_id_t touch_thread_i,
     output way_idx_t sweep_way_o,
     input logic sweep_way_recent_i,  // the way is the most recent of the state read's set
+    input logic sweep_way_near_i,  // the tree protects it at all levels but one
 
     // Clean and invalidate by address from the core
     input logic cbo_valid_i,
@@ -73,7 +74,7 @@ module mkl1_reconfig
   localparam int unsigned EvictFifoDepth = MaintEvictDepth;
   localparam int unsigned EvictCntWidth = $clog2(EvictFifoDepth + 1);
   localparam int unsigned WalkEvictCntWidth = 6;
-  localparam int unsigned EarlyDeferLimit = (NumSets >= 16) ? NumSets / 16 : 1;
+  localparam int unsigned EarlyDeferLimit = (NumSets >= 16) ? NumSets / 8 : 1;
   localparam int unsigned EarlyCntWidth = $clog2(EarlyDeferLimit + 1);
   // Groups of the second lap: sets in use that no thread hit, then one a thread
   localparam int unsigned LapGroups = MaxThreads + 1;
@@ -240,14 +241,15 @@ module mkl1_reconfig
   logic walk_drained;
   logic walk_restart;
 
-  // A way sweep passes over every set whose line is the most recent of its
-  // set or has been hit since the disable began, and sweeps them in a second
-  // lap after the last set, the sets last hit by one thread together. A
-  // thread that refetches a swept line waits for a write-back buffer for its
-  // victim until the sweep's last grant, so its lines are taken late and
-  // together. A set passed over costs the walker two cycles, which delays the
-  // disable only while fewer than two lines are queued for buffers, so at
-  // most EarlyDeferLimit sets are passed over then.
+  // A way sweep passes over every set whose line is near the top of its
+  // set's PLRU tree or has been hit since the disable began, and sweeps them
+  // in a second lap after the last set, the sets last hit by one thread
+  // together. A thread that refetches a swept line waits for a write-back
+  // buffer for its victim until the sweep's last grant, so its lines are
+  // taken late and together. A set passed over costs the walker two cycles,
+  // which delays the disable only while fewer than two lines are queued for
+  // buffers, so at most EarlyDeferLimit sets are passed over then, and only
+  // for a hit or the most recent way, which are fewer.
   logic [NumSets-1:0] used_q;
   thread_id_t [NumSets-1:0] user_q;  // thread that last hit the set's line
   logic [NumSets-1:0] deferred_q;
@@ -275,6 +277,7 @@ module mkl1_reconfig
   // presented.
   line_state_t [MaxWays-1:0] read_state_q;
   logic read_recent_q;
+  logic read_near_q;
   logic [SetBits-1:0] read_set_q;
   logic read_ok_q;
   logic walk_fresh;
@@ -283,11 +286,13 @@ module mkl1_reconfig
     if (!rst_ni) begin
       read_state_q <= '0;
       read_recent_q <= 1'b0;
+      read_near_q <= 1'b0;
       read_set_q <= '0;
       read_ok_q <= 1'b0;
     end else begin
       read_state_q <= state_read_i;
       read_recent_q <= sweep_way_recent_i;
+      read_near_q <= sweep_way_near_i;
       read_set_q <= walk_set_q;
       read_ok_q <= walk_active;
     end
@@ -297,13 +302,15 @@ module mkl1_reconfig
   assign walk_state = read_state_q[walk_way_q];
 
   assign walk_defer = walk_active && walk_fresh && walk_wants && (op_q == OpWaySweep)
-                      && defer_open_q && !lap_q && (used_q[walk_set_q] || read_recent_q)
-                      && (!defer_early || 32'(early_count_q) < EarlyDeferLimit);
+                      && defer_open_q && !lap_q
+                      && (defer_early ? (used_q[walk_set_q] || read_recent_q)
+                                        && 32'(early_count_q) < EarlyDeferLimit
+                                      : used_q[walk_set_q] || read_near_q);
 
   // LAP ORDER
   // The lap takes the lowest group that has a set left and in it the lowest
-  // set. Group 0 holds the sets passed over as most recent that no thread
-  // has hit since the command, and group t + 1 the sets last hit by thread t.
+  // set. Group 0 holds the sets passed over as recent that no thread has
+  // hit since the command, and group t + 1 the sets last hit by thread t.
   logic [LapGroups-1:0][NumSets-1:0] group_sets;
   logic [NumSets-1:0] lap_pick_sets;
 

@@ -30,10 +30,11 @@ module mkl1_replace
     input set_idx_t repl_touch_set_i,
     input way_idx_t repl_touch_way_i,
 
-    // Most recently used way of a set, for the way sweep
+    // Recency of a way in its set, for the way sweep
     input  set_idx_t recent_set_i,
     input  way_idx_t recent_way_i,
-    output logic     recent_o,
+    output logic     recent_o,  // the most recent way
+    output logic     recent_near_o,  // protected at every level but at most one
 
     input way_mask_t part_mask_i   [MaxThreads],
     input way_mask_t way_disabled_i
@@ -128,10 +129,10 @@ module mkl1_replace
   assign repl_victim_o = (invalid_candidates != '0) ? invalid_way : plru_way;
 
   // RECENT WAY
-  // A way counts as recent when the tree protects it at all levels but at
-  // most one. The most recent way alone would miss a line in use whose set
-  // holds another line in use, since a hit on either moves the root.
-  localparam int unsigned RecentLevels = (WayBits >= 3) ? WayBits - 1 : WayBits;
+  // The most recent way alone misses a line in use whose set holds another
+  // line in use, since a hit on either moves the root, so a way protected at
+  // all levels but one also counts as near.
+  localparam int unsigned NearLevels = (WayBits >= 3) ? WayBits - 1 : WayBits;
 
   always_comb begin
     tree_t recent_tree;
@@ -144,7 +145,8 @@ module mkl1_replace
       if (recent_tree[(node>>1)-1] == !node[0]) protected_levels++;
       node = node >> 1;
     end
-    recent_o = protected_levels >= RecentLevels;
+    recent_o = protected_levels == WayBits;
+    recent_near_o = protected_levels >= NearLevels;
   end
 
   // ---------------------------------------------------------------------------

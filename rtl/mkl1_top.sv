@@ -241,6 +241,7 @@ module mkl1_top
   thread_id_t repl_touch_thread;
   way_idx_t sweep_way;
   logic sweep_way_recent;
+  logic sweep_way_near;
   way_mask_t part_mask[MaxThreads];
 
   // Reconfiguration
@@ -656,6 +657,7 @@ module mkl1_top
     .recent_set_i      (state_read_set),
     .recent_way_i      (sweep_way),
     .recent_o          (sweep_way_recent),
+    .recent_near_o     (sweep_way_near),
     .part_mask_i       (part_mask),
     .way_disabled_i    (alloc_disabled)
   );
@@ -891,6 +893,7 @@ module mkl1_top
     .touch_thread_i              (repl_touch_thread),
     .sweep_way_o                 (sweep_way),
     .sweep_way_recent_i          (sweep_way_recent),
+    .sweep_way_near_i            (sweep_way_near),
     .cbo_valid_i                 (cbo_valid),
     .cbo_thread_i                (cbo_thread),
     .cbo_i                       (cbo),

@@ -24,6 +24,7 @@ module tb_replace;
   set_idx_t recent_set;
   way_idx_t recent_way;
   logic recent;
+  logic recent_near;
 
   mkl1_replace #(
       .NumSets(NumSets),
@@ -44,6 +45,7 @@ module tb_replace;
       .recent_set_i(recent_set),
       .recent_way_i(recent_way),
       .recent_o(recent),
+      .recent_near_o(recent_near),
       .part_mask_i(part_mask),
       .way_disabled_i(disabled)
   );
@@ -120,9 +122,10 @@ module tb_replace;
   // NumWays-1 after reset, where every tree bit points to the lower half.
   int last_touched[NumSets];
 
-  // A way is recent for the sweep when the bits on its path point away from
-  // it at every level, or at every level but one in a tree of three or more.
-  function automatic bit reference_recent(int set, int way);
+  // A way is near the top for the sweep when the bits on its path point away
+  // from it at every level, or at every level but one in a tree of three or
+  // more.
+  function automatic bit reference_near(int set, int way);
     int node = NumWays + way;
     int levels = 0;
     int protected_levels = 0;
@@ -236,7 +239,8 @@ module tb_replace;
       recent_set = set_idx_t'(NumSets - 1);
       recent_way = way_idx_t'(w);
       #1;
-      expect_eq("recent way after reset", 64'(recent), 64'(reference_recent(int'(NumSets) - 1, w)));
+      expect_eq("most recent way after reset", 64'(recent), 64'(w == int'(NumWays) - 1));
+      expect_eq("near way after reset", 64'(recent_near), 64'(reference_near(int'(NumSets) - 1, w)));
     end
     directed();
     for (int s = 0; s < int'(NumSets); s++)
@@ -259,8 +263,8 @@ module tb_replace;
                                              : way_idx_t'($urandom_range(NumWays - 1));
       #1;
       check_query("random");
-      expect_eq("recent way", 64'(recent), 64'(reference_recent(int'(recent_set), int'(recent_way))));
-      if (last_touched[recent_set] == int'(recent_way)) expect_eq("most recent way is recent", 64'(recent), 1);
+      expect_eq("most recent way", 64'(recent), 64'(last_touched[recent_set] == int'(recent_way)));
+      expect_eq("near way", 64'(recent_near), 64'(reference_near(int'(recent_set), int'(recent_way))));
       if (touch_valid) reference_touch(int'(touch_set), int'(touch_way));
       step();
     end
