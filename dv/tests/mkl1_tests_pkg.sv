@@ -2152,6 +2152,7 @@ package mkl1_tests_pkg;
   // compete with the sweep for the write-back buffers.
   class way_disable_dirty_test extends apb_test;
     localparam int unsigned FillTag = 9000;
+    localparam int unsigned RunOn = 150;  // cycles the stream runs on after the disable
     localparam int unsigned RefetchWindow = 200;
     int unsigned target_way;
     bit streaming;
@@ -2236,6 +2237,10 @@ package mkl1_tests_pkg;
       disable_end = now();
       disable_count = ports.total_completes - disable_count;
       written_back = write_backs(disable_start, disable_end);
+
+      // The lines in use are swept last, so the stream runs on to fetch
+      // them again.
+      apb.wait_cycles(RunOn);
       stop = 1'b1;
 
       // A miss whose victim is dirty may send its read only after the
