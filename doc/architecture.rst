@@ -1012,10 +1012,9 @@ of its set protects at every level but at most one, and keeps one mark a set
 for it. The most recent way alone would miss a line in use whose set holds
 another one, because a hit on either moves the root, and the hits alone would
 miss the lines of the first sets, which the walker reaches before the threads
-come back to them. Every hit on
-the way also records its thread for the set. After the last set the walker
-comes back for the marked sets in a second lap, which takes the sets of one
-thread after those of another. A thread that refetches a swept line into
+come back to them. Every hit on the way also records its thread for the set.
+After the last set the walker comes back for the marked sets in a second lap,
+which takes the sets of one thread after those of another. A thread that refetches a swept line into
 another way waits for a buffer for its dirty victim until the sweep has taken
 its last buffer (see Write-back buffers), so it stalls from its first swept
 line to the end of the disable. Taking its lines together and at the end

@@ -962,6 +962,11 @@ their own. The order of the write-backs is:
   recent in its set's PLRU order) is removed after the other lines of the
   way, and the lines last hit by one thread are removed together.
 
+The figures are met with eight lines of the way in use and with misses that
+evict dirty victims from 20 cycles before the command on. Marikina-L1D known
+issues lists workloads that use more lines of the way and keep less of the
+rate.
+
 A write with bit 8 clear enables the way. It is refused while a disable is
 busy. Otherwise the way's bit in ``WAY_ENABLE`` is set and its bit in
 ``WAY_STATUS`` [15:8] cleared in the cycle after the write. A ``MAINT_CMD``
