@@ -30,10 +30,11 @@ module mkl1_replace
     input set_idx_t repl_touch_set_i,
     input way_idx_t repl_touch_way_i,
 
-    // Most recently used way of a set, for the way sweep
+    // Recency of a way in its set, for the way sweep
     input  set_idx_t recent_set_i,
     input  way_idx_t recent_way_i,
-    output logic     recent_o,
+    output logic     recent_o,  // the most recent way
+    output logic     recent_near_o,  // protected at every level but at most one
 
     input way_mask_t part_mask_i   [MaxThreads],
     input way_mask_t way_disabled_i
@@ -127,17 +128,25 @@ module mkl1_replace
   assign repl_none_o   = (candidates == '0);
   assign repl_victim_o = (invalid_candidates != '0) ? invalid_way : plru_way;
 
-  // MOST RECENT WAY
+  // RECENT WAY
+  // The most recent way alone misses a line in use whose set holds another
+  // line in use, since a hit on either moves the root, so a way protected at
+  // all levels but one also counts as near.
+  localparam int unsigned NearLevels = (WayBits >= 3) ? WayBits - 1 : WayBits;
+
   always_comb begin
     tree_t recent_tree;
     int unsigned node;
+    int unsigned protected_levels;
     recent_tree = tree_q[set_sel_t'(recent_set_i)];
     node = NumWays + 32'(recent_way_i[WayBits-1:0]);
-    recent_o = 1'b1;
+    protected_levels = 0;
     for (int unsigned level = 0; level < WayBits; level++) begin
-      if (recent_tree[(node>>1)-1] != !node[0]) recent_o = 1'b0;
+      if (recent_tree[(node>>1)-1] == !node[0]) protected_levels++;
       node = node >> 1;
     end
+    recent_o = protected_levels == WayBits;
+    recent_near_o = protected_levels >= NearLevels;
   end
 
   // ---------------------------------------------------------------------------
