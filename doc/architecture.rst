@@ -136,13 +136,13 @@ An eviction read takes the main slot within five counted cycles. A cycle in
 which the slot goes to a requester that outranks it (snoop lookup, snoop
 data read, forced side operation, fill, a sweep's aged turn) starts the
 count again, and neither that cycle, nor the cycle after it, nor a cycle in
-which a side word lock of the read's own line is held counts. A snoop data
-read takes the main slot within four counted cycles, where a snoop lookup
-starts the count again and a cycle with a side word lock of its own line
-does not count. A snoop lookup waits at most one cycle, for the core's
-forced slot or, after a fill install, for a core request that ready had
-already admitted. Neither the core nor a lower-ranked pass can extend these
-bounds:
+which a side word lock of the read's own line is held counts. An offered
+snoop data read takes the main slot within three counted cycles, and a cycle
+with a side word lock of its own line does not count. The cycles it loses go
+to the other snoop's lookup or data read and to the core's forced slot. A
+snoop lookup waits at most one cycle, for the core's forced slot or, after a
+fill install, for a core request that ready had already admitted. Neither
+the core nor a lower-ranked pass can extend these bounds:
 
 - The core is held off while either read waits, so it takes only its forced
   slot and the slot of the cycle in which the read is offered.
@@ -153,11 +153,18 @@ bounds:
   therefore never wait for a core request that ready admitted.
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
-  the cycle of its transfer until its data pass, held lines included, unless
-  a hold waits for the request's thread, because the holder's own SC or
-  woken AMO must still complete under the hold. Drains and scrub reads do
-  not start on these sets either from the cycle after the transfer, since
-  the transfer comes from the port too late for the side grant.
+  the cycle of its transfer until its data pass. An AMO or SC goes ahead on
+  a snooped set only while every snoop on that set waits for a hold of its
+  line and one of those holds waits for the request's thread, because the
+  holder's own SC or woken AMO must still complete under the hold. Both
+  conditions come from registers: the snoop table's entry states, and the
+  threads that thread control finds waited for by a hold of a snooped line
+  (``hold_threads``, registered a cycle ahead). A thread held by a line that
+  no snoop waits for therefore yields like any other, and no AMO or SC is
+  let through on the set of a snoop that may still need a data read.
+  Drains and scrub reads do not start on these sets either from the cycle
+  after the transfer, since the transfer comes from the port too late for
+  the side grant.
 - While any snoop waits, held lines included, a write half is forced into
   the main slot once it has missed one side slot.
 - While an eviction read waits, no ownership lookup, prefetch or sweep is
@@ -167,9 +174,24 @@ bounds:
   AMO or SC pass in S1 or S2 locks its whole set, because its hit way is
   not known in time for S0.
 - No side word lock of the line of a waiting read starts, since drains and
-  scrubs keep off its set and an AMO or SC yields. Only the write half of
-  an AMO or SC that was already in S2 can follow, so the locked cycles of
+  scrubs keep off its set and an AMO or SC yields. Only the write halves
+  already on their way at the transfer can follow, so the locked cycles of
   the line come in one run.
+
+Snoop data reads are offered in two classes. The read that a lookup asked
+for goes before the read of a snoop whose line hold has ended, and each class
+goes oldest first. An offered read of the second class is withdrawn as soon as
+one of the first class is asked for. A held line has 24 cycles to a dirty
+line's 12, so the held line's data is the one that waits.
+
+The snoop link gives the home two credits, and the snoop table has two
+entries (``SnoopEntries``). The data link carries a line in two beats. Of n
+dirty snoops sent in consecutive cycles, the last therefore starts its data
+at least n - 1 cycles later than the first, each counted from its own
+transfer. With the 8 cycles of an undisturbed dirty snoop, four entries left
+one cycle for everything else that may come in the way, and a forced core
+slot used it up. With two entries only one other snoop can stand ahead of a
+snoop, in the main slot or on the data link.
 
 The snoop bounds at the ports are made up as follows, in cycles after the
 snoop's transfer in cycle 0, with nothing in the way:
@@ -185,10 +207,6 @@ snoop's transfer in cycle 0, with nothing in the way:
      - 1
      - 1
      - 1
-   * - admitted core slot
-     - none
-     - none
-     - none
    * - lookup in S0, S1, S2
      - 1 to 3
      - 1 to 3
@@ -207,47 +225,117 @@ snoop's transfer in cycle 0, with nothing in the way:
      - 17, 21
    * - first data beat
      -
-     - 9
-     - 18, 22
+     - 8
+     - 17, 21
 
-What may come in the way adds to these:
+The first data beat leaves in the SnpResp's cycle when no snoop data is owed
+ahead of it and no write-back message is under way (see Data link order).
+
+The worst case of a dirty line puts the other snoop, two forced core slots, a
+write-back and a CompAck against it. Each row gives the cycle of the step
+with nothing in the way, what may come in the way with the cycles it adds at
+most, and the latest cycle of the step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - nothing in the way
+     - what may come in the way
+     - latest
+   * - snoop table entry, lookup offered
+     - 1
+     -
+     - 1
+   * - lookup in S0
+     - 1
+     - the other snoop's lookup (1), the forced slot (1)
+     - 3
+   * - data read offered
+     - 4
+     - as for the lookup
+     - 6
+   * - data read in S0
+     - 4
+     - the other snoop's lookup or data read (1), the forced slot (1), and
+       over this row and the lookup's at most two forced slots and one pass
+       of the other snoop
+     - 7
+   * - SnpResp
+     - 8
+     - a CompAck on the response link (1)
+     - 11
+   * - first data beat
+     - 8
+     - the other snoop's two beats (2) when its data read went first, the
+       second beat of a write-back under way (1), a CompAck (1), never more
+       than one of the last two
+     - 12
+
+The counts rest on these rules:
+
+- The forced slot comes at most once in any four cycles, so at most twice
+  from cycle 1 to cycle 7. A lookup in cycle 3 needs the other snoop's
+  lookup in cycle 1 and the forced slot in cycle 2, and then the next forced
+  slot is in cycle 6 at the earliest.
+- The other snoop takes the main slot at most once in that time. A younger
+  snoop's lookup outranks the data read, but its own data read comes after
+  this one. An older snoop's lookup came first, so only its data read can
+  come between. An older snoop back from a fill install is looked up in
+  cycle 1 at the latest and finds its line held, so its data read is of the
+  second class and waits for this one.
+- With the data read in cycle 7 the other snoop is younger or waits for a
+  hold, no snoop data is ahead on the link, and the first beat is at 11 on
+  its own. When the other snoop's data read goes first, its lookup came
+  first too. Its data read is then in cycle 5 at the latest and this one in
+  cycle 6. Its beats leave by cycles 9 and 10, or 10 and 11 behind a
+  write-back's second beat or a CompAck, and this snoop's first beat
+  follows by cycle 12.
+- A write-back message starts only while no snoop data is owed, so its
+  second beat holds back only the first snoop message after it, by one
+  cycle. A CompAck and a SnpResp take turns on the response link, and the
+  install passes that queue CompAcks are at least three cycles apart, so a
+  SnpResp waits at most one cycle for a CompAck. The first beat waits for
+  the later of its SnpResp and the free link, so the two delays do not add.
+
+A clean or absent line is looked up in cycle 3 at the latest and answered
+from its S2, so its SnpResp leaves by cycle 7, or 8 behind a CompAck or the
+other snoop's SnpResp. The table leaves out side word locks of the snooped
+line. Drains and scrubs do not start on the snooped set after the transfer
+and an AMO or SC yields there, so only write halves already on their way at
+the transfer can lock the line. A write half waits behind those ahead of it in
+the queue of eight, so a queue that is nearly full at the transfer can hold
+the data read past cycle 7, and the dirty bound is then missed.
+
+What may come in the way of a held line adds to its column:
 
 - the core's forced slot, at most once before the lookup and once before the
   data pass (one cycle each)
-- lookups of other snoops, one cycle each, younger ones included, since a
-  lookup outranks a data pass, and a lookup is issued at the latest in the
-  fourth cycle after the transfer (``PipeSnpLookupBounded``)
-- data passes of older snoops, one cycle each in the pipeline and two beats
-  each on the data link
+- the other snoop's lookup, and its data read when it was asked for by a
+  lookup (one cycle each), and its two beats on the data link
 - the second beat of a write-back already started on the data link (one
   cycle)
-- for a held line, the write half of an SC or AMO that completed under the
-  hold (three cycles)
+- the write half of an SC or AMO that completed under the hold (three
+  cycles)
 
-The first beat may also leave in the SnpResp's cycle when no snoop data is
-owed ahead of it (see Data link order). A clean line is thus answered within
-8 cycles. A dirty line's data starts within 12 cycles unless other snoops'
-lookups and data passes come first, and a line under an LR hold within 24.
-Bursts of dirty snoops, AMOs and SCs of threads that a hold waits for, and
-fill holds whose woken SC or AMO completes late can still take a snoop past
-its bound, as Marikina-L1D known issues lists. An LR hold ends 12 cycles after its start once a
-snoop to its line waits (``SnoopedHoldCycles``), so that the write half that
-its SC leaves still fits. Fill holds keep their 16 cycles, since an SC woken
-by its upgrade needs the whole hold. ``make snoop-latency`` measures the
-three bounds under eight-thread traffic.
+An LR hold ends 12 cycles after its start once a snoop to its line waits
+(``SnoopedHoldCycles``), so that the write half that its SC leaves still
+fits. Fill holds keep their 16 cycles, since an SC woken by its upgrade
+needs the whole hold. ``make snoop-latency`` measures the three bounds under
+eight-thread traffic.
 
-The formal task ``arb_evict_bound`` proves both bounds on the arbiter alone,
-unbounded, with S1 and S2 following its own grants and the side locks and
-other requesters free within the rules above. ``reach_arb_evict_wait``
-reaches the longest waits, five counted cycles for an eviction read and four
-for a snoop data read. The assertions ``PipeEvictWaitBounded``,
+The formal task ``arb_evict_bound`` proves the eviction read's bound on the
+arbiter alone, unbounded, with S1 and S2 following its own grants and the
+side locks and other requesters free within the rules above.
+``reach_arb_evict_wait`` reaches the longest wait, five counted cycles for an
+eviction read. The assertions ``PipeEvictWaitBounded``,
 ``PipeSnpDataWaitBounded``, ``PipeSnpLookupBounded`` and
-``ArbSnpLookupWaitsOnce`` check the bounds in every simulation, and
+``ArbSnpLookupWaitsOnce`` check the bounds in every simulation,
+``SnoopDataClassOrder`` checks the order of data reads, and
 ``ArbSnoopHoldsCore`` and ``ArbSnoopedSetYields`` check the hold-off and the
 yield. ``arb_core_share`` also proves that ready is low in the cycle after a
 snoop's transfer, a queued lookup or a lookup in S2, except in the core's
-forced slot, and that an AMO or SC on the set of such a snoop yields unless
-a hold waits for its thread.
+forced slot.
 
 Against the requests that outrank it, forced side operations included, the
 core request gets at least one slot in four, except while the write-half
@@ -698,7 +786,7 @@ Coherence
 The protocol, its transient states and the tables of every event are given in
 Marikina-L1D protocol, which the protocol models check.
 
-Snoops go into a four-entry table and are handled independently, so a snoop
+Snoops go into a two-entry table and are handled independently, so a snoop
 waiting on a held line never blocks a snoop to another line. A snoop lookup to
 a clean or absent line answers from its S2. A dirty hit takes a data pass that
 reads the line. The array answers whenever it holds the line. A write-back
@@ -723,19 +811,19 @@ cycle, a snoop's first beat therefore waits on the data link only for the
 snoop data announced before it and for the second beat of a write-back message
 already under way, which takes one cycle.
 
-Write-back data waits only while snoop data is owed, and for at most four
-snoop messages. A counter (``passed_q``) counts the snoop messages that start
-while write-back data is queued and clears when a write-back message starts.
-At four, the write-back goes next whatever snoop data is owed, so a home that
-returns data credits slowly while it keeps snooping dirty lines cannot starve
-the write-back buffers.
+Write-back data waits only while snoop data is owed, and for at most as many
+snoop messages as the snoop table has entries, two. A counter (``passed_q``)
+counts the snoop messages that start while write-back data is queued and
+clears when a write-back message starts. At two, the write-back goes next
+whatever snoop data is owed, so a home that returns data credits slowly while
+it keeps snooping dirty lines cannot starve the write-back buffers.
 
 With the data link taking a beat a cycle the counter never holds a snoop back.
 Each snoop entry owes one message at most and returns its snoop credit only
 after its data has left, and the snoop that takes the freed entry needs its
-lookup and data pass, about nine cycles, before it owes data. Four messages
-back to back take eight beats, so the owed snoop data runs out and the
-write-back starts before a fifth snoop message is owed.
+credit, its lookup and its data pass, about eleven cycles, before it owes
+data. Two messages back to back take four beats, so the owed snoop data runs
+out and the write-back starts before a third snoop message is owed.
 
 Write-back buffers
 ~~~~~~~~~~~~~~~~~~
@@ -836,7 +924,7 @@ in the last column.
      - handshake. The prefetch room (``mshr_spare``) is a policy, not a
        capacity check, and a prefetch held by it waits for an MSHR
    * - snoop table (``mkl1_snoop_table``)
-     - 4
+     - 2
      - the snoop link
      - at the credit: a credit goes back only while the idle entries exceed
        the credits the home holds (``mkl1_link_rx``)
@@ -880,13 +968,14 @@ in the last column.
      - handshake, so a read-out never runs without its buffer
        (``GrantEndsWriteBack``, ``EvictDoneExpected``)
    * - data order queues (``mkl1_coherence``)
-     - 4 write-back buffers and 4 snoop entries
+     - 4 write-back buffers and 2 snoop entries
      - a WriteBack or WriteClean sent, and a snoop response with data sent,
        one a cycle into each queue
      - none, sized for every producer
      - every write-back buffer and snoop entry
      - a buffer and a snoop entry each push once and stay busy until their
-       data has left, so at most four of each are queued
+       data has left, so at most one per buffer and one per snoop entry is
+       queued
        (``DatOrderNoOverflow``)
    * - fill hold table (``mkl1_thread_ctrl``)
      - 6

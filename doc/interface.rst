@@ -438,8 +438,9 @@ Requests that meet
        snoop data, or to the set of a snoop from the snoop's transfer until
        its data pass
      - replays, so the read-out is not held off by the request's word lock.
-       On a snooped set an SC or AMO of a thread that a hold waits for goes
-       ahead, so that it completes under the hold
+       On a snooped set an SC or AMO goes ahead, so that it completes under
+       the hold, only while every snoop to that set has found its line held
+       and one of those holds waits for the request's thread
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -700,7 +701,7 @@ message's beats on the same link, though gaps may separate them.
      - 4 beats
      - CompData with the granted state S, E or M and a poison bit per word
    * - snoop, L2 to L1
-     - 4
+     - 2
      - SnpShared (leave at most S), SnpUnique (leave I)
    * - response, L1 to L2
      - the home's choice, at most 31
@@ -722,11 +723,11 @@ and WriteClean requests that announced it, and snoop data the order of the
 SnpResps that announced it. The home tells the two apart by the message code.
 Snoop data passes write-back data whose first beat has not been sent, and
 waits at most for the second beat of a write-back message already started.
-The exception is a write-back that four snoop messages have passed. Snoop
+The exception is a write-back that two snoop messages have passed. Snoop
 messages that start while write-back data announced in an earlier cycle is
 owed are counted, and the count clears when a write-back message starts. A
 write-back message starts while snoop data is owed, counting a SnpResp sent in
-the same cycle, only when the count is four, and then it starts next. The
+the same cycle, only when the count is two, and then it starts next. The
 first beat of snoop data may go in the cycle of its SnpResp.
 
 Link activity

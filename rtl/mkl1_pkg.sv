@@ -49,8 +49,10 @@ package mkl1_pkg;
   localparam int unsigned DefWbb = 4;
 
   // Snoop table, fill buffers and link credits
-  localparam int unsigned SnoopEntries = 4;
-  localparam int unsigned SnoopIdxWidth = 2;
+  // Two snoop entries, so a dirty snoop finds at most one other snoop's data
+  // ahead of it on the data link and still starts its own within 12 cycles.
+  localparam int unsigned SnoopEntries = 2;
+  localparam int unsigned SnoopIdxWidth = 1;
   localparam int unsigned FillBuffers = 2;
   localparam int unsigned FillBufIdxWidth = 1;
   localparam int unsigned L2RspCredits = 4;
