@@ -18,7 +18,7 @@ module mkl1_pipe_arb
     input  logic     core_group_i,
     input  logic     core_rmw_i,         // an AMO or SC
     input  set_idx_t core_set_i,
-    input  logic     core_held_i,        // a hold waits for the request's thread
+    input  logic     core_held_i,        // the request's thread holds a snooped line
     output logic     core_ready_o,
     output logic     core_accept_o,
     output logic     core_yield_o,       // the request taken replays and locks nothing
@@ -272,8 +272,10 @@ module mkl1_pipe_arb
   // each time could keep the read out for good, so the pass replays instead.
   // It also replays on the set of a snoop between its transfer and its data
   // pass, since its locks or write half would still be held when that pass
-  // is offered. A thread that a hold waits for is let through there, or a
-  // snoop would take the held line from every SC woken or paired for it.
+  // is offered. A thread that a hold of a snooped line waits for is let
+  // through there while every waiting snoop's line is held, or a snoop would
+  // take the held line from every SC woken or paired for it. No snoop that
+  // may still need its data pass soon then waits.
   assign core_yield_o = core_accept_o && core_rmw_i
       && ((evict_valid_i && core_set_i == evict_set_i)
           || (snp_data_valid_i && core_set_i == snp_data_set_i)

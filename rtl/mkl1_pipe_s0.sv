@@ -26,7 +26,7 @@ module mkl1_pipe_s0
     input  line_addr_t                      snp_arrive_line_i,
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,    // entries before their answer
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
-    input  thread_mask_t                    hold_threads_i,      // threads a live hold waits for
+    input  thread_mask_t                    hold_threads_i,      // threads a hold of a snooped line waits for
     input  logic                            fill_valid_i,
     input  fill_req_t                       fill_i,
     output logic                            fill_ready_o,
@@ -235,6 +235,23 @@ module mkl1_pipe_s0
   assign snp_lookup_more = |(snp_pending & ~snp_offered);
   assign snp_lookup_s2   = s2_op_i.kind == MainSnpLookup;
 
+  // AMOS AND SCS ON SNOOPED SETS
+  // Thread control registers its holders of snooped lines from the waiting
+  // entries of the cycle before, which leave out a snoop transferred then,
+  // so that snoop's line counts as not held for one more cycle.
+  logic snp_arrived_q;
+  logic core_passes_snoop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_arrived_q <= 1'b0;
+    end else begin
+      snp_arrived_q <= snp_arrive_i;
+    end
+  end
+
+  assign core_passes_snoop = hold_threads_i[core_req_i.thread] && !snp_arrive_i && !snp_arrived_q;
+
   // Sets of snoops from the cycle after their transfer to their data pass:
   // the waiting entries, and the lookups in S1 and S2
   always_comb begin
@@ -264,7 +281,7 @@ module mkl1_pipe_s0
       .core_group_i      (core_req_i.offset[3]),
       .core_rmw_i        (core_req_i.op inside {OpAmo, OpSc}),
       .core_set_i        (core_set),
-      .core_held_i       (hold_threads_i[core_req_i.thread]),
+      .core_held_i       (core_passes_snoop),
       .core_ready_o      (core_req_ready_o),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
@@ -418,31 +435,26 @@ module mkl1_pipe_s0
   // READ-OUT WAITS
   // The count of an eviction read starts again whenever a requester that
   // outranks it takes the slot, and skips the cycle after, when that pass may
-  // hold it from S1, and the cycles with a side lock of its own line. A snoop
-  // data pass starts again at each snoop lookup and skips its side locks.
+  // hold it from S1, and the cycles with a side lock of its own line. The
+  // count of a snoop data pass runs while one entry's pass is offered, and
+  // skips the cycles in which a lock of its line holds it.
   localparam int unsigned EvictWaitLimit = 4;
-  localparam int unsigned SnpDataWaitLimit = 3;
+  localparam int unsigned SnpDataWaitLimit = 2;
 
-  set_idx_t       snp_data_set;
   logic           evict_line_side_locked;
-  logic           snp_data_line_side_locked;
   logic           evict_outranked;
   logic           evict_outranked_q;
   logic           evict_counted;
   logic           snp_data_counted;
   logic     [2:0] evict_wait_q;
   logic     [2:0] snp_data_wait_q;
-
-  assign snp_data_set = set_of(snp_data_i.line, NumSets);
+  logic     [SnoopIdxWidth-1:0] snp_data_entry_q;
 
   always_comb begin
     evict_line_side_locked = 1'b0;
-    snp_data_line_side_locked = 1'b0;
     for (int unsigned slot = 0; slot < ArbLocks; slot++) begin
       if (lock_valid[slot] && !lock_any_way[slot]) begin
         evict_line_side_locked |= lock_set[slot] == evict_i.set && lock_way[slot] == evict_i.way;
-        snp_data_line_side_locked |= lock_set[slot] == snp_data_set
-            && lock_way[slot] == snp_data_i.way;
       end
     end
   end
@@ -451,14 +463,14 @@ module mkl1_pipe_s0
       || (arb_main_op == MainSweep && u_arb.sweep_turn_q);
   assign evict_counted = evict_valid_i && !evict_ready_o && !evict_outranked
       && !evict_outranked_q && !evict_line_side_locked;
-  assign snp_data_counted = snp_data_valid_i && !snp_data_ready_o
-      && arb_main_op != MainSnpLookup && !snp_data_line_side_locked;
+  assign snp_data_counted = snp_data_valid_i && !snp_data_ready_o && !u_arb.snp_data_locked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evict_outranked_q <= 1'b0;
       evict_wait_q      <= '0;
       snp_data_wait_q   <= '0;
+      snp_data_entry_q  <= '0;
     end else begin
       evict_outranked_q <= evict_outranked;
       if (!evict_valid_i || evict_ready_o || evict_outranked) begin
@@ -466,8 +478,11 @@ module mkl1_pipe_s0
       end else if (evict_counted && evict_wait_q != '1) begin
         evict_wait_q <= evict_wait_q + 3'd1;
       end
-      if (!snp_data_valid_i || snp_data_ready_o || arb_main_op == MainSnpLookup) begin
+      snp_data_entry_q <= snp_data_i.entry;
+      if (!snp_data_valid_i || snp_data_ready_o) begin
         snp_data_wait_q <= '0;
+      end else if (snp_data_i.entry != snp_data_entry_q) begin
+        snp_data_wait_q <= 3'(snp_data_counted);
       end else if (snp_data_counted && snp_data_wait_q != '1) begin
         snp_data_wait_q <= snp_data_wait_q + 3'd1;
       end
@@ -476,9 +491,9 @@ module mkl1_pipe_s0
 
   // LOOKUP WAITS
   // A snoop waits for its lookup from the cycle after its transfer, behind
-  // older lookups and the core's forced slot only, and a lookup issued by
-  // the third cycle after that answers a clean line within 8 cycles.
-  localparam int unsigned SnpLookupWaitLimit = 3;
+  // the other entry's lookup and the core's forced slot only, so it is
+  // issued by the third cycle after the transfer.
+  localparam int unsigned SnpLookupWaitLimit = 2;
 
   logic [1:0] snp_lookup_age_q[SnoopEntries];
 
@@ -505,7 +520,9 @@ module mkl1_pipe_s0
   end
 
   `MKL1_ASSERT(PipeEvictWaitBounded, evict_counted |-> 32'(evict_wait_q) < EvictWaitLimit)
-  `MKL1_ASSERT(PipeSnpDataWaitBounded, snp_data_counted |-> 32'(snp_data_wait_q) < SnpDataWaitLimit)
+  `MKL1_ASSERT(
+      PipeSnpDataWaitBounded,
+      snp_data_counted && snp_data_i.entry == snp_data_entry_q |-> 32'(snp_data_wait_q) < SnpDataWaitLimit)
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Four-entry snoop table: lookup and data passes, waits, and the answers.
+// Snoop table: lookup and data passes, waits, and the answers.
 module mkl1_snoop_table
   import mkl1_pkg::*;
 (
@@ -166,24 +166,33 @@ module mkl1_snoop_table
   // ---------------------------------------------------------------------------
   // The pipeline's data pass does not look at holds, and a held dirty line
   // comes back from its lookup as SnpActNeedData, so the data pass waits here.
+  // Data passes that a lookup asked for go before those whose hold has
+  // ended, oldest first in each class, and one of the first class takes the
+  // place of an offered pass of the second. A held line has twice a dirty
+  // line's time, so its data is the one that waits.
   entry_mask_t lookup_eligible, data_eligible;
+  entry_mask_t data_asked, data_after_hold;
   entry_mask_t lookup_pick, data_pick;
   logic lookup_presenting_q, data_presenting_q;
   entry_idx_t lookup_sel_q, data_sel_q;
   entry_idx_t lookup_sel, data_sel;
+  logic data_keep;
   logic lookup_fire, data_fire;
 
   always_comb begin
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_eligible[i] = state_q[i] == SnpLookup;
-      data_eligible[i]   = state_q[i] inside {SnpData, SnpWaitHold} && !held[i];
+      data_asked[i]      = state_q[i] == SnpData;
+      data_after_hold[i] = state_q[i] == SnpWaitHold && !held[i];
     end
+    data_eligible = data_asked | data_after_hold;
     lookup_pick = oldest(lookup_eligible, older_q);
-    data_pick   = oldest(data_eligible, older_q);
+    data_pick = (data_asked != '0) ? oldest(data_asked, older_q) : oldest(data_after_hold, older_q);
   end
 
+  assign data_keep = data_presenting_q && (data_asked[data_sel_q] || data_asked == '0);
   assign lookup_sel = lookup_presenting_q ? lookup_sel_q : encode(lookup_pick);
-  assign data_sel = data_presenting_q ? data_sel_q : encode(data_pick);
+  assign data_sel = data_keep ? data_sel_q : encode(data_pick);
   assign snp_lookup_valid_o = lookup_presenting_q || (|lookup_eligible);
   assign snp_data_valid_o = data_presenting_q || (|data_eligible);
   assign lookup_fire = snp_lookup_valid_o && snp_lookup_ready_i;
@@ -398,8 +407,14 @@ module mkl1_snoop_table
   `MKL1_ASSERT(LookupHeldSteady,
                snp_lookup_valid_o && !snp_lookup_ready_i |=> snp_lookup_valid_o && $stable
                (snp_lookup_o))
-  `MKL1_ASSERT(DataHeldSteady,
-               snp_data_valid_o && !snp_data_ready_i |=> snp_data_valid_o && $stable(snp_data_o))
+  logic data_sel_after_hold;
+
+  assign data_sel_after_hold = data_after_hold[data_sel];
+
+  `MKL1_ASSERT(
+      DataHeldSteady,
+      snp_data_valid_o && !snp_data_ready_i |=> snp_data_valid_o && ($stable(snp_data_o) || ($past(data_sel_after_hold) && data_asked[data_sel])))
+  `MKL1_ASSERT(SnoopDataClassOrder, snp_data_valid_o && data_asked != '0 |-> data_asked[data_sel])
   `MKL1_ASSERT(
       DataDoneExpected,
       sdat_done_valid_i |-> state_q[sdat_entry_i] == SnpAnswer && follows_q[sdat_entry_i] && !dat_sent_q[sdat_entry_i])
