@@ -154,14 +154,15 @@ the core nor a lower-ranked pass can extend these bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass. An AMO or SC goes ahead on
-  a snooped set only while every snoop on that set waits for a hold of its
-  line and one of those holds waits for the request's thread, because the
-  holder's own SC or woken AMO must still complete under the hold. Both
-  conditions come from registers: the snoop table's entry states, and the
-  threads that thread control finds waited for by a hold of a snooped line
-  (``hold_threads``, registered a cycle ahead). A thread held by a line that
-  no snoop waits for therefore yields like any other, and no AMO or SC is
-  let through on the set of a snoop that may still need a data read.
+  a snooped set only while the line of every waiting snoop is held and one
+  of those holds waits for the request's thread, because the holder's own
+  SC or woken AMO must still complete under the hold. Thread control
+  decides this a cycle ahead from the next state of its holds and registers
+  the threads that may go ahead (``hold_threads``). A snoop transferred in
+  the cycle before is not yet in that register, so no AMO or SC goes ahead
+  in the cycle of a transfer or the cycle after. A thread held by a line
+  that no snoop waits for yields like any other, and no AMO or SC is let
+  through while a snoop that may still need a data read waits.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.
@@ -751,7 +752,7 @@ ends by its own release or when its age reaches 16, and an LR hold already at
 on a line that is already held, such as the Comp of an SC upgrade under the
 thread's LR hold, starts a fill hold of its own. The hold query of S1 and the
 snoop table both see the union of the two tables. Thread control also tells
-S0 which threads the live holds wait for.
+S0 which threads the holds of snooped lines wait for (see Pipeline).
 
 The fill table has an entry for every fill hold that can be live, so a fill
 never waits for room and no hold is dropped. Two rules of the design bound
