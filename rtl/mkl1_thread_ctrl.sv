@@ -45,7 +45,7 @@ module mkl1_thread_ctrl
     output way_mask_t                       hold_query_ways_o,
     output hold_entry_t  [ HoldEntries-1:0] hold_o,
     output logic                            hold_expired_o,
-    output thread_mask_t                    hold_threads_o,     // threads a hold of a snooped line waits for
+    output thread_mask_t                    hold_threads_o,     // threads a live hold waits for
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
@@ -489,46 +489,12 @@ module mkl1_thread_ctrl
 
   assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
 
-  // HOLDERS OF SNOOPED LINES
-  // S0 lets an AMO or SC through on a snooped set only for a thread that a
-  // hold of a snooped line waits for, and only while every waiting snoop's
-  // line is held, since any other snoop may need its data pass soon. The
-  // mask is registered from the next hold state, so a hold that ends lets
-  // nothing through in the cycle after. New holds never start on a snooped
-  // line, so only holds that go on are compared.
-  thread_mask_t            holders_d;
-  thread_mask_t            holders_q;
-  logic [SnoopEntries-1:0] snp_held;
-
   always_comb begin
-    holders_d = '0;
-    snp_held  = '0;
-    for (int unsigned s = 0; s < SnoopEntries; s++) begin
-      for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-        if (fill_valid_q[f] && fill_valid_d[f] && fill_line_q[f] == snp_wait_line_i[s]) begin
-          snp_held[s] = 1'b1;
-          if (snp_wait_valid_i[s]) holders_d |= fill_pending_d[f];
-        end
-      end
-      for (int unsigned t = 0; t < NumThreads; t++) begin
-        if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_line_q[t] == snp_wait_line_i[s]) begin
-          snp_held[s] = 1'b1;
-          if (snp_wait_valid_i[s]) holders_d[t] = 1'b1;
-        end
-      end
-    end
-    if ((snp_wait_valid_i & ~snp_held) != '0) holders_d = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holders_q <= '0;
-    end else begin
-      holders_q <= holders_d;
+    hold_threads_o = lr_valid_q;
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      if (fill_valid_q[f]) hold_threads_o |= fill_pending_q[f];
     end
   end
-
-  assign hold_threads_o = holders_q;
 
   // A small build reads only the low thread bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -549,18 +515,6 @@ module mkl1_thread_ctrl
     `MKL1_ASSERT(FillPassesSpaced, mshr_wake_valid_i |-> !$past(mshr_wake_valid_i, k))
   end
   `MKL1_ASSERT(FillHoldFound, fill_start && !fill_snoop_waits |-> !fill_valid_q[fill_slot])
-
-  // A thread let through on a snooped set is one that a live hold waits for
-  thread_mask_t live_hold_threads;
-
-  always_comb begin
-    live_hold_threads = lr_valid_q;
-    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      if (fill_valid_q[f]) live_hold_threads |= fill_pending_q[f];
-    end
-  end
-
-  `MKL1_ASSERT(SnoopedHoldersLive, (hold_threads_o & ~live_hold_threads) == '0)
   `MKL1_ASSERT(LrHoldStarts, lr_start && !lr_snoop_waits |=> lr_valid_q[$past(park_thread)])
   `MKL1_COVER(FillHoldsAtLimit, fill_allocate && $countones(fill_valid_q) == FillHoldEntries - 1)
   `MKL1_COVER(FillHoldTableFull, fill_valid_q == '1)
