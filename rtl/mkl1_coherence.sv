@@ -91,7 +91,8 @@ module mkl1_coherence
     // Thread control
     input  hold_entry_t [ HoldEntries-1:0] hold_i,
     output logic        [SnoopEntries-1:0] snp_wait_valid_o,
-    output line_addr_t  [SnoopEntries-1:0] snp_wait_line_o
+    output line_addr_t  [SnoopEntries-1:0] snp_wait_line_o,
+    output logic        [SnoopEntries-1:0] snp_wait_held_o
 );
 
   `include "mkl1_assert.svh"
@@ -201,6 +202,7 @@ module mkl1_coherence
       .hold_i             (hold_i),
       .snp_wait_valid_o   (snp_wait_valid_o),
       .snp_wait_line_o    (snp_wait_line_o),
+      .snp_wait_held_o    (snp_wait_held_o),
       .wbb_query_idx_o    (wbb_query_idx),
       .wbb_query_line_o   (wbb_query_line),
       .wbb_can_give_i     (wbb_can_give),

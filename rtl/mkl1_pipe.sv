@@ -122,6 +122,7 @@ module mkl1_pipe
     input line_addr_t                      snp_arrive_line_i,
     input logic         [SnoopEntries-1:0] snp_wait_valid_i,
     input line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
+    input logic         [SnoopEntries-1:0] snp_wait_held_i,
     input thread_mask_t                    hold_threads_i,
 
     // Atomics
@@ -292,6 +293,7 @@ module mkl1_pipe
       .snp_arrive_line_i (snp_arrive_line_i),
       .snp_wait_valid_i  (snp_wait_valid_i),
       .snp_wait_line_i   (snp_wait_line_i),
+      .snp_wait_held_i   (snp_wait_held_i),
       .hold_threads_i    (hold_threads_i),
       .fill_valid_i      (fill_valid_i),
       .fill_i            (fill_i),

@@ -38,6 +38,7 @@ module mkl1_pipe_arb
     input logic snp_lookup_s2_i,  // its data pass may be offered next cycle
     input logic snp_waiting_i,  // any snoop waits, held lines included
     input logic [SnpSlots-1:0] snp_set_valid_i,
+    input logic [SnpSlots-1:0] snp_set_held_i,  // a live hold has the snooped line
     input set_idx_t [SnpSlots-1:0] snp_set_i,
     input logic fill_valid_i,
     input logic fill_with_data_i,
@@ -179,16 +180,19 @@ module mkl1_pipe_arb
   logic drain_set_waited;
   logic scrub_set_waited;
   logic core_set_snooped;
+  logic core_set_open;  // a snoop of the set may need its data pass soon
   logic drain_set_snooped;
   logic scrub_set_snooped;
 
   always_comb begin
-    core_set_snooped  = snp_arrive_i && snp_arrive_set_i == core_set_i;
+    core_set_open     = snp_arrive_i && snp_arrive_set_i == core_set_i;
+    core_set_snooped  = core_set_open;
     drain_set_snooped = 1'b0;
     scrub_set_snooped = 1'b0;
     for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
       if (snp_set_valid_i[slot]) begin
         core_set_snooped |= snp_set_i[slot] == core_set_i;
+        core_set_open |= !snp_set_held_i[slot] && snp_set_i[slot] == core_set_i;
         drain_set_snooped |= snp_set_i[slot] == drain_set_i;
         scrub_set_snooped |= snp_set_i[slot] == scrub_set_i;
       end
@@ -273,12 +277,13 @@ module mkl1_pipe_arb
   // It also replays on the set of a snoop between its transfer and its data
   // pass, since its locks or write half would still be held when that pass
   // is offered. A thread that a hold of a snooped line waits for is let
-  // through there while every waiting snoop's line is held, or a snoop would
-  // take the held line from every SC woken or paired for it. No snoop that
-  // may still need its data pass soon then waits.
+  // through there while the line of every snoop of the set is held, or a
+  // snoop would take the held line from every SC woken or paired for it.
+  // A snoop of the set that may still need its data pass soon stops it.
   assign core_yield_o = core_accept_o && core_rmw_i
       && ((evict_valid_i && core_set_i == evict_set_i)
           || (snp_data_valid_i && core_set_i == snp_data_set_i)
+          || core_set_open
           || (core_set_snooped && !core_held_i));
 
   // MAIN SLOT
@@ -525,8 +530,9 @@ module mkl1_pipe_arb
   `MKL1_ASSERT(
       ArbSnoopHoldsCore,
       (snp_arrive_i || snp_lookup_more_i || snp_lookup_s2_i) && low_run_q != 2'd3 |-> !ready_d)
-  `MKL1_ASSERT(ArbSnoopedSetYields,
-               core_accept_o && core_rmw_i && core_set_snooped && !core_held_i |-> core_yield_o)
+  `MKL1_ASSERT(
+      ArbSnoopedSetYields,
+      core_accept_o && core_rmw_i && core_set_snooped && (core_set_open || !core_held_i) |-> core_yield_o)
   `MKL1_ASSERT(ArbOneAgedTurn, !(sweep_turn_d && pf_turn_d))
   `MKL1_ASSERT(ArbPrefetchOnlyWhenOffered, pf_ready_o |-> pf_valid)
   `MKL1_ASSERT(

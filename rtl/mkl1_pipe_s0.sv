@@ -26,6 +26,7 @@ module mkl1_pipe_s0
     input  line_addr_t                      snp_arrive_line_i,
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,    // entries before their answer
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
+    input  logic         [SnoopEntries-1:0] snp_wait_held_i,     // a live hold has the entry's line
     input  thread_mask_t                    hold_threads_i,      // threads a hold of a snooped line waits for
     input  logic                            fill_valid_i,
     input  fill_req_t                       fill_i,
@@ -208,6 +209,7 @@ module mkl1_pipe_s0
   logic                     snp_lookup_more;
   logic                     snp_lookup_s2;
   logic      [SnpSlots-1:0] snp_set_valid;
+  logic      [SnpSlots-1:0] snp_set_held;
   set_idx_t  [SnpSlots-1:0] snp_set;
 
   always_comb begin
@@ -235,33 +237,19 @@ module mkl1_pipe_s0
   assign snp_lookup_more = |(snp_pending & ~snp_offered);
   assign snp_lookup_s2   = s2_op_i.kind == MainSnpLookup;
 
-  // AMOS AND SCS ON SNOOPED SETS
-  // Thread control registers its holders of snooped lines from the waiting
-  // entries of the cycle before, which leave out a snoop transferred then,
-  // so that snoop's line counts as not held for one more cycle.
-  logic snp_arrived_q;
-  logic core_passes_snoop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_arrived_q <= 1'b0;
-    end else begin
-      snp_arrived_q <= snp_arrive_i;
-    end
-  end
-
-  assign core_passes_snoop = hold_threads_i[core_req_i.thread] && !snp_arrive_i && !snp_arrived_q;
-
   // Sets of snoops from the cycle after their transfer to their data pass:
   // the waiting entries, and the lookups in S1 and S2
   always_comb begin
     for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
       snp_set_valid[entry] = snp_wait_valid_i[entry] && !snp_data_fired_q[entry];
+      snp_set_held[entry] = snp_wait_held_i[entry];
       snp_set[entry] = set_of(snp_wait_line_i[entry], NumSets);
     end
     snp_set_valid[SnoopEntries] = s1_op_i.kind == MainSnpLookup;
+    snp_set_held[SnoopEntries] = snp_wait_held_i[s1_op_i.snp.entry];
     snp_set[SnoopEntries] = s1_op_i.set;
     snp_set_valid[SnoopEntries+1] = snp_lookup_s2;
+    snp_set_held[SnoopEntries+1] = snp_wait_held_i[s2_op_i.snp.entry];
     snp_set[SnoopEntries+1] = s2_op_i.set;
   end
 
@@ -281,7 +269,7 @@ module mkl1_pipe_s0
       .core_group_i      (core_req_i.offset[3]),
       .core_rmw_i        (core_req_i.op inside {OpAmo, OpSc}),
       .core_set_i        (core_set),
-      .core_held_i       (core_passes_snoop),
+      .core_held_i       (hold_threads_i[core_req_i.thread]),
       .core_ready_o      (core_req_ready_o),
       .core_accept_o     (core_accept),
       .core_yield_o      (core_yield),
@@ -297,6 +285,7 @@ module mkl1_pipe_s0
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (|snp_wait_valid_i),
       .snp_set_valid_i   (snp_set_valid),
+      .snp_set_held_i    (snp_set_held),
       .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid_i),
       .fill_with_data_i  (fill_i.with_data),

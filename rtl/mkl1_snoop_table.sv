@@ -32,6 +32,7 @@ module mkl1_snoop_table
     input  hold_entry_t [ HoldEntries-1:0] hold_i,
     output logic        [SnoopEntries-1:0] snp_wait_valid_o,
     output line_addr_t  [SnoopEntries-1:0] snp_wait_line_o,
+    output logic        [SnoopEntries-1:0] snp_wait_held_o,   // a live hold has the entry's line
 
     // Write-back buffers
     output wbb_idx_t   wbb_query_idx_o,
@@ -158,6 +159,7 @@ module mkl1_snoop_table
       snp_wait_valid_o[i] = state_q[i] inside {SnpLookup, SnpLookupBusy, SnpWaitHold, SnpData,
                                                SnpDataBusy};
       snp_wait_line_o[i] = line_q[i];
+      snp_wait_held_o[i] = held[i];
     end
   end
 

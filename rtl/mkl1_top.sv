@@ -197,6 +197,7 @@ module mkl1_top
   logic [SnoopEntries-1:0] snp_wait_valid;
   thread_mask_t hold_threads;
   line_addr_t [SnoopEntries-1:0] snp_wait_line;
+  logic [SnoopEntries-1:0] snp_wait_held;
   logic links_active;
 
   // Line events
@@ -407,6 +408,7 @@ module mkl1_top
     .snp_arrive_line_i        (l2_snp_i.line),
     .snp_wait_valid_i         (snp_wait_valid),
     .snp_wait_line_i          (snp_wait_line),
+    .snp_wait_held_i          (snp_wait_held),
     .hold_threads_i           (hold_threads),
     .snp_result_valid_o       (snp_result_valid),
     .snp_result_o             (snp_result),
@@ -829,7 +831,8 @@ module mkl1_top
     .sweep_evict_req_done_tag_o  (sweep_evict_req_done_tag),
     .hold_i                      (hold_table),
     .snp_wait_valid_o            (snp_wait_valid),
-    .snp_wait_line_o             (snp_wait_line)
+    .snp_wait_line_o             (snp_wait_line),
+    .snp_wait_held_o             (snp_wait_held)
   );
 
   // ---------------------------------------------------------------------------

@@ -220,6 +220,7 @@ module tb_pipe;
       .snp_arrive_line_i        ('0),
       .snp_wait_valid_i         (SnoopEntries'(snp_lookup_valid)),
       .snp_wait_line_i          ({SnoopEntries{snp_req.line}}),
+      .snp_wait_held_i          ('0),
       .hold_threads_i           ('0),
       .snp_result_valid_o       (snp_result_valid),
       .snp_result_o             (snp_result),

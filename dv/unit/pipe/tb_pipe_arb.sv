@@ -16,7 +16,7 @@ module tb_pipe_arb;
 
   // STIMULUS
   logic core_valid, core_reads, core_group, core_rmw;
-  logic core_held;  // a hold waits for the request's thread
+  logic core_held;  // a hold of a snooped line waits for the request's thread
   set_idx_t core_set, own_set, sweep_set, pf_set;
   logic snp_lookup_valid, snp_data_valid, fill_valid, fill_with_data, evict_valid, own_valid;
   logic sweep_valid;
@@ -50,6 +50,7 @@ module tb_pipe_arb;
   logic snp_arrive, snp_lookup_more, snp_lookup_s2, snp_lookup_s2_rand, snp_waiting;
   set_idx_t snp_arrive_set;
   logic [SnpSlots-1:0] snp_set_valid;
+  logic [SnpSlots-1:0] snp_set_held;
   set_idx_t [SnpSlots-1:0] snp_set;
   logic [Locks-1:0] lock_any_way_rand;
   set_idx_t [Locks-1:0] lock_set_rand;
@@ -148,6 +149,7 @@ module tb_pipe_arb;
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (snp_waiting),
       .snp_set_valid_i   (snp_set_valid),
+      .snp_set_held_i    (snp_set_held),
       .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid),
       .fill_with_data_i  (fill_with_data),
@@ -242,6 +244,14 @@ module tb_pipe_arb;
     return 1'b0;
   endfunction
 
+  // A snoop whose line no hold has may need its data pass soon
+  function automatic logic set_open(set_idx_t set);
+    for (int slot = 0; slot < SnpSlots; slot++) begin
+      if (snp_set_valid[slot] && !snp_set_held[slot] && snp_set[slot] == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic set_waited(set_idx_t set);
     return (evict_valid && evict_set == set) || (snp_data_valid && snp_data_set == set)
         || set_snooped(set);
@@ -289,8 +299,8 @@ module tb_pipe_arb;
     pf_ok = pf_valid && !(evict_valid && pf_set == evict_set);
     exp_yield = model_ready && core_valid && core_rmw
         && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set)
-            || ((set_snooped(core_set) || (snp_arrive && snp_arrive_set == core_set))
-                && !core_held));
+            || (snp_arrive && snp_arrive_set == core_set) || set_open(core_set)
+            || (set_snooped(core_set) && !core_held));
 
     // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
@@ -439,6 +449,7 @@ module tb_pipe_arb;
       {evict_hold_rand, own_hold_rand, sweep_hold_rand} <= '0;
       {snp_arrive, snp_lookup_more, snp_lookup_s2_rand, snp_waiting} <= '0;
       snp_set_valid <= '0;
+      snp_set_held <= '0;
       lock_valid_rand <= '0;
       core_room <= 1'b1;
       core_rmw <= 1'b0;
@@ -461,6 +472,7 @@ module tb_pipe_arb;
       snp_waiting <= chance(rate_snoop);
       for (int slot = 0; slot < SnpSlots; slot++) begin
         snp_set_valid[slot] <= chance(rate_snoop / 3);
+        snp_set_held[slot] <= chance(50);
         snp_set[slot] <= chance(rate_same_set) ? 0 : $urandom % 4;
       end
       if (snp_data_taken_q || !snp_data_valid) begin
