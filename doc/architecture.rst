@@ -154,15 +154,15 @@ the core nor a lower-ranked pass can extend these bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass. An AMO or SC goes ahead on
-  a snooped set only while the line of every waiting snoop is held and one
-  of those holds waits for the request's thread, because the holder's own
-  SC or woken AMO must still complete under the hold. Thread control
-  decides this a cycle ahead from the next state of its holds and registers
-  the threads that may go ahead (``hold_threads``). A snoop transferred in
-  the cycle before is not yet in that register, so no AMO or SC goes ahead
-  in the cycle of a transfer or the cycle after. A thread held by a line
-  that no snoop waits for yields like any other, and no AMO or SC is let
-  through while a snoop that may still need a data read waits.
+  a snooped set only while the line of every snoop of that set is held and
+  a hold of a snooped line waits for the request's thread, because the
+  holder's own SC or woken AMO must still complete under the hold. The
+  snoop table shows which waiting snoops have a held line
+  (``snp_wait_held``), thread control gives the threads that holds of
+  snooped lines wait for (``hold_threads``), and a snoop in the cycle of its
+  transfer counts as not held. A thread held by a line that no snoop waits
+  for yields like any other, and no AMO or SC goes ahead on the set of a
+  snoop that may still need a data read.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.

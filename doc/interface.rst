@@ -439,9 +439,9 @@ Requests that meet
        its data pass
      - replays, so the read-out is not held off by the request's word lock.
        On a snooped set an SC or AMO goes ahead, so that it completes under
-       the hold, only while the line of every snoop waiting in this cache is
-       held, one of those holds waits for the request's thread, and no snoop
-       was transferred in that cycle or the one before
+       the hold, only while the line of every snoop to that set is held and
+       a hold of a snooped line waits for the request's thread. A snoop
+       transferred in the request's cycle counts as not held
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
