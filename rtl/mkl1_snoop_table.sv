@@ -171,9 +171,11 @@ module mkl1_snoop_table
   // Data passes that a lookup asked for go before those whose hold has
   // ended, oldest first in each class, and one of the first class takes the
   // place of an offered pass of the second. A held line has twice a dirty
-  // line's time, so its data is the one that waits.
+  // line's time, so its data is the one that waits. A held dirty line also
+  // comes back as SnpData, so the entry remembers that it met a hold.
   entry_mask_t lookup_eligible, data_eligible;
   entry_mask_t data_asked, data_after_hold;
+  entry_mask_t met_hold_d, met_hold_q;
   entry_mask_t lookup_pick, data_pick;
   logic lookup_presenting_q, data_presenting_q;
   entry_idx_t lookup_sel_q, data_sel_q;
@@ -184,8 +186,11 @@ module mkl1_snoop_table
   always_comb begin
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_eligible[i] = state_q[i] == SnpLookup;
-      data_asked[i]      = state_q[i] == SnpData;
-      data_after_hold[i] = state_q[i] == SnpWaitHold && !held[i];
+      met_hold_d[i]      = !(snp_in_valid_i && alloc_found && alloc_idx == entry_idx_t'(i))
+          && (met_hold_q[i] || (state_q[i] == SnpData && held[i]));
+      data_asked[i]      = state_q[i] == SnpData && !held[i] && !met_hold_q[i];
+      data_after_hold[i] = (state_q[i] == SnpWaitHold || (state_q[i] == SnpData && met_hold_q[i]))
+          && !held[i];
     end
     data_eligible = data_asked | data_after_hold;
     lookup_pick = oldest(lookup_eligible, older_q);
@@ -349,6 +354,7 @@ module mkl1_snoop_table
       older_q             <= '0;
       lookup_presenting_q <= 1'b0;
       lookup_sel_q        <= '0;
+      met_hold_q          <= '0;
       data_presenting_q   <= 1'b0;
       data_sel_q          <= '0;
     end else begin
@@ -362,6 +368,7 @@ module mkl1_snoop_table
       rsp_sent_q          <= rsp_sent_d;
       dat_sent_q          <= dat_sent_d;
       lookup_presenting_q <= snp_lookup_valid_o && !snp_lookup_ready_i;
+      met_hold_q          <= met_hold_d;
       lookup_sel_q        <= lookup_sel;
       data_presenting_q   <= snp_data_valid_o && !snp_data_ready_i;
       data_sel_q          <= data_sel;
