@@ -971,12 +971,13 @@ module tb_mkl1_coherence;
     if (req_seen.size() != 0) fail("request sent while the L2 is inactive");
     raise_active = 1'b1;
     wait_cycles(12);
-    if (!credits_are(4))
+    if (credit_count[0] != int'(L2SnpCredits) || credit_count[1] != 4 || credit_count[2] != 4)
       fail($sformatf(
-           "credits returned %0d %0d %0d, expected 4 each",
+           "credits returned %0d %0d %0d, expected %0d, 4 and 4",
            credit_count[0],
            credit_count[1],
-           credit_count[2]
+           credit_count[2],
+           L2SnpCredits
            ));
     expect_request("first request", ReqReadShared, 42'h100, txn_id_t'(1));
     // The snoop forced in reset must not have been taken
@@ -1270,16 +1271,13 @@ module tb_mkl1_coherence;
     // Snoop link into the cache: a full table returns no credit
     pipe_on <= 1'b0;
     credit_count = '{0, 0, 0};
-    snoop(42'h7400, SnpUnique);
-    snoop(42'h7401, SnpUnique);
-    snoop(42'h7402, SnpUnique);
-    snoop(42'h7403, SnpUnique);
+    for (int k = 0; k < int'(L2SnpCredits); k++) snoop(42'h7400 + 42'(k), SnpUnique);
     snoop(s4l, SnpUnique);
     wait_cycles(20);
     if (credit_count[0] != 0 || snp_out_q.size() != 1)
       fail("snoop credit returned with the table full");
     pipe_on <= 1'b1;
-    for (int k = 0; k < 4; k++)
+    for (int k = 0; k < int'(L2SnpCredits); k++)
       expect_answer("full table", 42'h7400 + 42'(k), MesiI, 1'b0, '0, 400, 1'b1);
     expect_answer("snoop after a full table", s4l, MesiI, 1'b0, '0, 400, 1'b1);
     wait_idle();
@@ -1338,13 +1336,14 @@ module tb_mkl1_coherence;
     // The first snoop goes as soon as the home holds a snoop credit
     snoop(first, SnpUnique);
     wait_cycles(12);
-    // The first snoop's entry may already have freed and sent a fifth credit
-    if (credit_count[0] < 4 || credit_count[1] != 4 || credit_count[2] != 4)
+    // The first snoop's entry may already have freed and sent one more credit
+    if (credit_count[0] < int'(L2SnpCredits) || credit_count[1] != 4 || credit_count[2] != 4)
       fail($sformatf(
-           "credits after reset %0d %0d %0d, expected 4 each",
+           "credits after reset %0d %0d %0d, expected %0d, 4 and 4",
            credit_count[0],
            credit_count[1],
-           credit_count[2]
+           credit_count[2],
+           L2SnpCredits
            ));
     expect_answer("first snoop after reset", first, MesiI, 1'b0, '0, CleanLimit);
     wait_idle();

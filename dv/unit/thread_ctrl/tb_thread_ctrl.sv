@@ -446,8 +446,8 @@ module tb_thread_ctrl;
     repeat (FillPassSpacing - 1) step();
 
     // No hold while a snoop waits on the line
-    snp_valid[2] = 1'b1;
-    snp_line[2]  = c;
+    snp_valid[SnoopEntries-1] = 1'b1;
+    snp_line[SnoopEntries-1] = c;
     drive_mshr_wake(thread_mask_t'(8'h01), c, 1);
     step();
     clear_pulses();
@@ -456,15 +456,15 @@ module tb_thread_ctrl;
     step();
     clear_pulses();
     expect_eq("no LR hold under a waiting snoop", 64'(holds_on(c)), 0);
-    snp_valid[2] = 1'b0;
+    snp_valid[SnoopEntries-1] = 1'b0;
     step();
 
     // A snoop that comes to an LR hold cuts it to twelve cycles
     drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
     step();
     clear_pulses();
-    snp_valid[2] = 1'b1;
-    snp_line[2]  = c;
+    snp_valid[SnoopEntries-1] = 1'b1;
+    snp_line[SnoopEntries-1] = c;
     expect_eq("LR hold before the snoop", 64'(holds_on(c)), 1);
     repeat (SnoopedHoldLength - 1) begin
       step();
@@ -472,7 +472,7 @@ module tb_thread_ctrl;
     end
     step();
     expect_eq("LR hold cut by the snoop", 64'(holds_on(c)), 0);
-    snp_valid[2] = 1'b0;
+    snp_valid[SnoopEntries-1] = 1'b0;
 
     // A misaligned LR completes with the error flag and starts no hold
     drive_outcome(2, OpLr, OutComplete, ParkNone, c, 1);
