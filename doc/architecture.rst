@@ -138,7 +138,7 @@ data read, forced side operation, fill, a sweep's aged turn) starts the
 count again, and neither that cycle, nor the cycle after it, nor a cycle in
 which a side word lock of the read's own line is held counts. An offered
 snoop data read takes the main slot within three counted cycles, and a cycle
-with a side word lock of its own line does not count. The cycles it loses go
+in which a lock of its line holds it does not count. The cycles it loses go
 to the other snoop's lookup or data read and to the core's forced slot. A
 snoop lookup waits at most one cycle, for the core's forced slot or, after a
 fill install, for a core request that ready had already admitted. Neither
@@ -189,10 +189,10 @@ The snoop link gives the home two credits, and the snoop table has two
 entries (``SnoopEntries``). The data link carries a line in two beats. Of n
 dirty snoops sent in consecutive cycles, the last therefore starts its data
 at least n - 1 cycles later than the first, each counted from its own
-transfer. With the 8 cycles of an undisturbed dirty snoop, four entries left
-one cycle for everything else that may come in the way, and a forced core
-slot used it up. With two entries only one other snoop can stand ahead of a
-snoop, in the main slot or on the data link.
+transfer. With four entries the last of four such snoops would need the first
+to start within 9 cycles, one more than an undisturbed dirty snoop takes, and
+a single forced core slot would use that cycle up. With two entries only one
+other snoop can stand ahead of a snoop, in the main slot or on the data link.
 
 The snoop bounds at the ports are made up as follows, in cycles after the
 snoop's transfer in cycle 0, with nothing in the way:
