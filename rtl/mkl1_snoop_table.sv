@@ -171,8 +171,9 @@ module mkl1_snoop_table
   // Data passes that a lookup asked for go before those whose hold has
   // ended, oldest first in each class, and one of the first class takes the
   // place of an offered pass of the second. A held line has twice a dirty
-  // line's time, so its data is the one that waits. A held dirty line also
-  // comes back as SnpData, so the entry remembers that it met a hold.
+  // line's time, so its data is the one that waits. An entry whose line has
+  // been held at any time since its transfer is a snoop of a held line, even
+  // when its lookup came back as SnpData, so the entry remembers the hold.
   entry_mask_t lookup_eligible, data_eligible;
   entry_mask_t data_asked, data_after_hold;
   entry_mask_t met_hold_d, met_hold_q;
@@ -187,7 +188,7 @@ module mkl1_snoop_table
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_eligible[i] = state_q[i] == SnpLookup;
       met_hold_d[i]      = !(snp_in_valid_i && alloc_found && alloc_idx == entry_idx_t'(i))
-          && (met_hold_q[i] || (state_q[i] == SnpData && held[i]));
+          && (met_hold_q[i] || (valid[i] && held[i]));
       data_asked[i]      = state_q[i] == SnpData && !held[i] && !met_hold_q[i];
       data_after_hold[i] = (state_q[i] == SnpWaitHold || (state_q[i] == SnpData && met_hold_q[i]))
           && !held[i];
