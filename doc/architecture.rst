@@ -183,7 +183,10 @@ Snoop data reads are offered in two classes. The read that a lookup asked
 for goes before the read of a snoop whose line hold has ended, and each class
 goes oldest first. An offered read of the second class is withdrawn as soon as
 one of the first class is asked for. A held line has 24 cycles to a dirty
-line's 12, so the held line's data is the one that waits.
+line's 12, so the held line's data is the one that waits. A snoop whose line
+was held in any cycle since its transfer is a snoop of a held line, so its
+read is of the second class even when its lookup finds the line free and
+dirty, because an AMO or SC of the holder may still be in S1 or S2.
 
 The snoop link gives the home two credits, and the snoop table has two
 entries (``SnoopEntries``). The data link carries a line in two beats. Of n
