@@ -159,10 +159,16 @@ the core nor a lower-ranked pass can extend these bounds:
   holder's own SC or woken AMO must still complete under the hold. The
   snoop table shows which waiting snoops have a held line
   (``snp_wait_held``), thread control gives the threads that holds of
-  snooped lines wait for (``hold_threads``), and a snoop in the cycle of its
-  transfer counts as not held. A thread held by a line that no snoop waits
-  for yields like any other, and no AMO or SC goes ahead on the set of a
-  snoop that may still need a data read.
+  snooped lines wait for (``hold_threads``). A snoop in the cycle of its
+  transfer counts as held, because its line comes from the port too late to
+  be compared with the holds. A holder's AMO or SC taken then acts as one
+  taken a cycle before the transfer, whose write half is written before the
+  data pass is offered unless the write-half queue holds it back (see
+  below). A woken SC that the core presents right after its upgrade meets
+  the snoop that the home sends right after the CompAck in exactly that
+  cycle, and must not replay there. A thread held by a line that no snoop
+  waits for yields like any other, and no AMO or SC goes ahead on the set of
+  a snoop that may still need a data read.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.

@@ -441,7 +441,7 @@ Requests that meet
        On a snooped set an SC or AMO goes ahead, so that it completes under
        the hold, only while the line of every snoop to that set is held and
        a hold of a snooped line waits for the request's thread. A snoop
-       transferred in the request's cycle counts as not held
+       transferred in the request's cycle counts as held
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread

@@ -185,8 +185,8 @@ module mkl1_pipe_arb
   logic scrub_set_snooped;
 
   always_comb begin
-    core_set_open     = snp_arrive_i && snp_arrive_set_i == core_set_i;
-    core_set_snooped  = core_set_open;
+    core_set_open     = 1'b0;
+    core_set_snooped  = snp_arrive_i && snp_arrive_set_i == core_set_i;
     drain_set_snooped = 1'b0;
     scrub_set_snooped = 1'b0;
     for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
@@ -279,7 +279,10 @@ module mkl1_pipe_arb
   // is offered. A thread that a hold of a snooped line waits for is let
   // through there while the line of every snoop of the set is held, or a
   // snoop would take the held line from every SC woken or paired for it.
-  // A snoop of the set that may still need its data pass soon stops it.
+  // A snoop of the set that may still need its data pass soon stops it. A
+  // snoop in its transfer cycle comes from the port too late to be compared
+  // with the holds, and a holder's request taken then acts as one taken a
+  // cycle before the transfer, whose locks clear before any data pass.
   assign core_yield_o = core_accept_o && core_rmw_i
       && ((evict_valid_i && core_set_i == evict_set_i)
           || (snp_data_valid_i && core_set_i == snp_data_set_i)

@@ -299,8 +299,9 @@ module tb_pipe_arb;
     pf_ok = pf_valid && !(evict_valid && pf_set == evict_set);
     exp_yield = model_ready && core_valid && core_rmw
         && ((evict_valid && core_set == evict_set) || (snp_data_valid && core_set == snp_data_set)
-            || (snp_arrive && snp_arrive_set == core_set) || set_open(core_set)
-            || (set_snooped(core_set) && !core_held));
+            || set_open(core_set)
+            || ((set_snooped(core_set) || (snp_arrive && snp_arrive_set == core_set))
+                && !core_held));
 
     // A held eviction read, ownership lookup or sweep is not issued
     if (model_ready && core_valid) exp_main = MainCore;
