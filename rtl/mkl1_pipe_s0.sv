@@ -27,7 +27,7 @@ module mkl1_pipe_s0
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,    // entries before their answer
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i,
     input  logic         [SnoopEntries-1:0] snp_wait_held_i,     // a live hold has the entry's line
-    input  thread_mask_t                    hold_threads_i,      // threads a hold of a snooped line waits for
+    input  thread_mask_t                    hold_threads_i,      // held by snooped lines
     input  logic                            fill_valid_i,
     input  fill_req_t                       fill_i,
     output logic                            fill_ready_o,
@@ -430,14 +430,14 @@ module mkl1_pipe_s0
   localparam int unsigned EvictWaitLimit = 4;
   localparam int unsigned SnpDataWaitLimit = 2;
 
-  logic           evict_line_side_locked;
-  logic           evict_outranked;
-  logic           evict_outranked_q;
-  logic           evict_counted;
-  logic           snp_data_counted;
-  logic     [2:0] evict_wait_q;
-  logic     [2:0] snp_data_wait_q;
-  logic     [SnoopIdxWidth-1:0] snp_data_entry_q;
+  logic                     evict_line_side_locked;
+  logic                     evict_outranked;
+  logic                     evict_outranked_q;
+  logic                     evict_counted;
+  logic                     snp_data_counted;
+  logic [              2:0] evict_wait_q;
+  logic [              2:0] snp_data_wait_q;
+  logic [SnoopIdxWidth-1:0] snp_data_entry_q;
 
   always_comb begin
     evict_line_side_locked = 1'b0;

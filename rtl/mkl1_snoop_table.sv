@@ -189,7 +189,7 @@ module mkl1_snoop_table
       lookup_eligible[i] = state_q[i] == SnpLookup;
       met_hold_d[i]      = !(snp_in_valid_i && alloc_found && alloc_idx == entry_idx_t'(i))
           && (met_hold_q[i] || (valid[i] && held[i]));
-      data_asked[i]      = state_q[i] == SnpData && !held[i] && !met_hold_q[i];
+      data_asked[i] = state_q[i] == SnpData && !held[i] && !met_hold_q[i];
       data_after_hold[i] = (state_q[i] == SnpWaitHold || (state_q[i] == SnpData && met_hold_q[i]))
           && !held[i];
     end
@@ -421,9 +421,9 @@ module mkl1_snoop_table
 
   assign data_sel_after_hold = data_after_hold[data_sel];
 
-  `MKL1_ASSERT(
-      DataHeldSteady,
-      snp_data_valid_o && !snp_data_ready_i |=> snp_data_valid_o && ($stable(snp_data_o) || ($past(data_sel_after_hold) && data_asked[data_sel])))
+  `MKL1_ASSERT(DataHeldSteady,
+               snp_data_valid_o && !snp_data_ready_i |=> snp_data_valid_o && ($stable(snp_data_o)
+               || ($past(data_sel_after_hold) && data_asked[data_sel])))
   `MKL1_ASSERT(SnoopDataClassOrder, snp_data_valid_o && data_asked != '0 |-> data_asked[data_sel])
   `MKL1_ASSERT(
       DataDoneExpected,
