@@ -154,8 +154,9 @@ bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass, held lines included, unless
-  a hold waits for the request's thread, because the holder's own SC or
-  woken AMO must still complete under the hold. Drains and scrub reads do
+  a young hold of a snooped line waits for the request's thread (see Holds),
+  because the holder's own SC or woken AMO must still complete under the
+  hold. Drains and scrub reads do
   not start on these sets either from the cycle after the transfer, since
   the transfer comes from the port too late for the side grant.
 - While any snoop waits, held lines included, a write half is forced into
@@ -196,19 +197,19 @@ snoop's transfer in cycle 0, with nothing in the way:
    * - end of the hold
      -
      -
-     - 12 (LR hold), 16 (fill hold)
+     - 10
    * - data pass in S0, S1, S2
      -
      - 4 to 6
-     - 13 to 15, 17 to 19
+     - 11 to 13
    * - SnpResp
      - 5
      - 8
-     - 17, 21
+     - 15
    * - first data beat
      -
      - 9
-     - 18, 22
+     - 16
 
 What may come in the way adds to these:
 
@@ -227,14 +228,59 @@ What may come in the way adds to these:
 The first beat may also leave in the SnpResp's cycle when no snoop data is
 owed ahead of it (see Data link order). A clean line is thus answered within
 8 cycles. A dirty line's data starts within 12 cycles unless other snoops'
-lookups and data passes come first, and a line under an LR hold within 24.
-Bursts of dirty snoops, AMOs and SCs of threads that a hold waits for, and
-fill holds whose woken SC or AMO completes late can still take a snoop past
-its bound, as Marikina-L1D known issues lists. An LR hold ends 12 cycles after its start once a
-snoop to its line waits (``SnoopedHoldCycles``), so that the write half that
-its SC leaves still fits. Fill holds keep their 16 cycles, since an SC woken
-by its upgrade needs the whole hold. ``make snoop-latency`` measures the
-three bounds under eight-thread traffic.
+lookups and data passes come first. Bursts of dirty snoops and AMOs and SCs
+of threads that a hold waits for can still take a dirty snoop past its bound,
+as Marikina-L1D known issues lists. ``make snoop-latency`` measures the three
+bounds under eight-thread traffic.
+
+A held line's row assumes the longest hold that a waiting snoop allows. Every
+hold of the line, fill and LR holds alike, ends 10 cycles after its start
+once a snoop to its line waits (``SnoopedHoldCycles``), and no hold starts
+while the snoop waits, so the hold's last cycle is at most cycle 10 of the
+snoop. An SC or AMO of a thread that the hold waits for is let through on the
+snooped set only up to 8 cycles after the hold's start
+(``SnoopedHoldTakeCycles``), so it reaches its outcome by the hold's last
+cycle and its write half is the only pass of the line left behind the hold.
+The worst case of one held snoop is then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+     - first beat by
+   * - hold's last cycle
+     - 10
+     - 10
+   * - data pass in S0, S1, S2, SnpResp, first beat
+     - 6
+     - 16
+   * - write half of an SC or AMO that reached its outcome in cycle 10
+     - 3
+     - 19
+   * - the core's forced slot before the data pass
+     - 1
+     - 20
+   * - second beat of a write-back already on the data link
+     - 1
+     - 21
+   * - each other snoop holding a credit
+     - 1
+     - 22 with two credits, 24 with four
+
+Another snoop costs one cycle whichever way it comes. A younger one's lookup
+takes the main slot in the cycle the data pass was offered. An older held
+line's hold ended at least a cycle earlier than this one's, since each snoop
+has its own transfer cycle and its line's hold started no later, so its two
+beats start at least a cycle ahead of this snoop's ready beat. A dirty line
+without a hold has its data pass in a cycle before this one's and its two
+beats likewise end a cycle after this one's ready beat. With n snoops in a row
+on the data link the last first beat is at most n - 1 cycles behind its own
+ready cycle. Fill holds wait no longer than LR holds, so the row holds for a
+line under both. An SC woken by its upgrade and taken up to 8 cycles after
+its fill hold's start still completes under the hold, which is the window
+that the LR/SC progress rule gives the core (Marikina-L1D interface, Line
+holds).
 
 The formal task ``arb_evict_bound`` proves both bounds on the arbiter alone,
 unbounded, with S1 and S2 following its own grants and the side locks and
@@ -658,12 +704,17 @@ Thread control keeps two hold tables. Fill holds take one of six entries,
 and each entry records the line, its set and way, the threads it waits for,
 the woken ones among them, and an age. LR holds take one entry per thread,
 since a thread has one reservation, so an LR never looks for room. Each entry
-ends by its own release or when its age reaches 16, and an LR hold already at
-12 once a snoop to its line waits. Entries are not merged by line, so a fill
-on a line that is already held, such as the Comp of an SC upgrade under the
-thread's LR hold, starts a fill hold of its own. The hold query of S1 and the
-snoop table both see the union of the two tables. Thread control also tells
-S0 which threads the live holds wait for.
+ends by its own release or when its age reaches 16, and an entry of either
+table already at 10 once a snoop to its line waits. Entries are not merged by
+line, so a fill on a line that is already held, such as the Comp of an SC
+upgrade under the thread's LR hold, starts a fill hold of its own. The hold
+query of S1 and the snoop table both see the union of the two tables.
+
+Thread control also tells S0 which threads may take an SC or AMO on a snooped
+set. These are the threads that a hold of a waiting snoop's line waits for,
+while that hold is younger than 8 cycles, so that the pass reaches its
+outcome in S2 by the hold's last cycle. The age is that of the cycle in which
+the request is taken.
 
 The fill table has an entry for every fill hold that can be live, so a fill
 never waits for room and no hold is dropped. Two rules of the design bound

@@ -438,8 +438,9 @@ Requests that meet
        snoop data, or to the set of a snoop from the snoop's transfer until
        its data pass
      - replays, so the read-out is not held off by the request's word lock.
-       On a snooped set an SC or AMO of a thread that a hold waits for goes
-       ahead, so that it completes under the hold
+       On a snooped set an SC or AMO of a thread that a hold of a snooped
+       line waits for goes ahead while it can still complete under the hold
+       (see Line holds)
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -481,21 +482,28 @@ may carry several holds at once, and each ends by its own rule.
   unless the LR is misaligned. An LR that completes with the error flag for a
   double-bit error starts one. It ends when its thread's next SC completes,
   when its thread's next LR reaches its outcome, or 16 cycles after it
-  started. While a snoop to its line waits, it ends 12 cycles after it
-  started, or at once if it is older.
+  started.
 - No hold starts on a line while a snoop to that line waits in this cache.
   Every fill and every completed LR that is not misaligned gets its hold
   otherwise. None is dropped for lack of room.
 
-A snoop to a held line therefore starts its data within 24 cycles, as stated
-under L2 links.
+A hold started in cycle c holds its line from cycle c+1 to at most c+16.
+While a snoop to the line waits, every hold of the line, fill and LR holds
+alike, ends 10 cycles after it started (its last held cycle is c+10), or at
+once if it is older. In that time an SC or AMO of a thread that such a hold
+waits for is taken on the snooped set only up to cycle c+8, so that it
+reaches its outcome under the hold. Taken later, it replays like any other
+SC or AMO on a snooped set. A snoop to a held line therefore starts its data
+within 24 cycles, as stated under L2 links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the
 core presents every SC that was woken by its own upgrade so that the block
-takes it within 12 cycles after the cycle in which its ``core_wake_o`` bit is
-set. The SC then completes inside its fill hold. An SC taken later may find
-the line snooped away and fail, and the bound on failures no longer holds.
+takes it within 7 cycles after the cycle in which its ``core_wake_o`` bit is
+set. The wake is set in cycle c+1 of the upgrade's fill hold, so the SC then
+completes inside the hold even when the peer's request has the line snooped.
+An SC taken later may find the line snooped away and fail, and the bound on
+failures no longer holds.
 
 Hardware prefetch
 -----------------

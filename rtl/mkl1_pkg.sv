@@ -60,7 +60,10 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
-  localparam int unsigned SnoopedHoldCycles = 12;  // an LR hold whose line a snoop waits for
+  localparam int unsigned SnoopedHoldCycles = 10;  // a hold whose line a snoop waits for
+  // A held thread's SC or AMO on a snooped set is taken only while its hold is
+  // younger than this, so that it reaches S2 by the hold's last cycle.
+  localparam int unsigned SnoopedHoldTakeCycles = SnoopedHoldCycles - 2;
   // One fill install is in the pipeline at a time, and the next one issues
   // only after its S2, so fill passes are at least this many cycles apart.
   localparam int unsigned FillPassSpacing = 3;
