@@ -602,15 +602,16 @@ module mkl1_props
 
   // A fill hold whose woken access is an SC lasts until that SC is back in
   // S2, which is the thread's next outcome, or until the hold's 16 cycles are
-  // up. The SCs a hold wakes are those parked on their miss or upgrade to the
-  // hold's line when it starts. Fill holds are the first entries of the
-  // table.
+  // up, or its 10 once a snoop to its line waits. The SCs a hold wakes are
+  // those parked on their miss or upgrade to the hold's line when it starts.
+  // Fill holds are the first entries of the table.
   logic [MaxThreads-1:0] sc_parked_q;
   line_addr_t [MaxThreads-1:0] sc_line_q;
   logic [HoldEntries-1:0] hold_valid_q;
   logic [HoldEntries-1:0][4:0] hold_age_q;
   logic [HoldEntries-1:0][MaxThreads-1:0] hold_sc_q, hold_sc;
   logic [HoldEntries-1:0] hold_owed, hold_owed_q;
+  logic [HoldEntries-1:0] hold_snooped, hold_snooped_q;
   line_addr_t [HoldEntries-1:0] hold_owed_line_q;
   logic [MaxThreads-1:0] outcome_now;
   logic hold_kept;
@@ -630,7 +631,13 @@ module mkl1_props
       end
       hold_sc[hold] &= ~outcome_now;
       hold_owed[hold] = u_thread_ctrl.hold_o[hold].valid && (|hold_sc[hold]);
+      hold_snooped[hold] = 1'b0;
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        hold_snooped[hold] |= u_thread_ctrl.snp_wait_valid_i[entry] &&
+            u_thread_ctrl.snp_wait_line_i[entry] == u_thread_ctrl.hold_o[hold].line;
+      end
       if (hold_owed_q[hold] && int'(hold_age_q[hold]) < HoldCycles &&
+          !(hold_snooped_q[hold] && int'(hold_age_q[hold]) >= SnoopedHoldCycles) &&
           !(u_thread_ctrl.hold_o[hold].valid &&
             u_thread_ctrl.hold_o[hold].line == hold_owed_line_q[hold])) begin
         hold_kept = 1'b0;
@@ -646,6 +653,7 @@ module mkl1_props
       hold_age_q       <= '0;
       hold_sc_q        <= '0;
       hold_owed_q      <= '0;
+      hold_snooped_q   <= '0;
       hold_owed_line_q <= '0;
     end else begin
       if (u_pipe.outcome_valid_o) begin
@@ -654,6 +662,7 @@ module mkl1_props
         sc_line_q[u_pipe.outcome_o.thread] <= u_pipe.outcome_o.line;
       end
       hold_owed_q <= hold_owed;
+      hold_snooped_q <= hold_snooped;
       for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
         hold_valid_q[hold]     <= u_thread_ctrl.hold_o[hold].valid;
         if (!u_thread_ctrl.hold_o[hold].valid || !hold_valid_q[hold]) hold_age_q[hold] <= 5'd1;

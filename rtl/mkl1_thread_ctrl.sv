@@ -45,7 +45,7 @@ module mkl1_thread_ctrl
     output way_mask_t                       hold_query_ways_o,
     output hold_entry_t  [ HoldEntries-1:0] hold_o,
     output logic                            hold_expired_o,
-    output thread_mask_t                    hold_threads_o,     // threads a live hold waits for
+    output thread_mask_t                    hold_threads_o,     // threads a young snooped hold waits for
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
@@ -279,7 +279,8 @@ module mkl1_thread_ctrl
   // fill completes. A line may carry a fill hold and LR holds at once, and
   // each ends on its own. The table has an entry for every hold that can be
   // live, because fill passes come at least FillPassSpacing cycles apart and
-  // each hold ends within HoldCycles, so a fill never waits for room.
+  // each hold ends within HoldCycles, so a fill never waits for room. A snoop
+  // waiting on the line cuts the hold to SnoopedHoldCycles, as for LR holds.
   logic [FillHoldEntries-1:0] fill_valid_q;
   logic [FillHoldEntries-1:0] fill_valid_d;
   line_addr_t fill_line_q[FillHoldEntries];
@@ -291,6 +292,7 @@ module mkl1_thread_ctrl
   thread_mask_t fill_woken_d[FillHoldEntries];
   age_t fill_age_q[FillHoldEntries];
   logic [FillHoldEntries-1:0] fill_expire;
+  logic [FillHoldEntries-1:0] fill_snooped;  // a snoop to the line waits
   logic [FillHoldEntries-1:0] fill_line_done;  // an outcome on the line completes
 
   logic completion;
@@ -313,8 +315,12 @@ module mkl1_thread_ctrl
     store_progress   = (sb_freed_i | sb_empty_i) & ThreadsPresent;
 
     fill_snoop_waits = 1'b0;
+    fill_snooped = '0;
     for (int unsigned s = 0; s < SnoopEntries; s++) begin
       fill_snoop_waits |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == mshr_wake_i.line);
+      for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+        fill_snooped[f] |= snp_wait_valid_i[s] && (snp_wait_line_i[s] == fill_line_q[f]);
+      end
     end
 
     // The lowest free entry takes the next fill
@@ -334,7 +340,8 @@ module mkl1_thread_ctrl
       thread_mask_t rest;
       rest = fill_pending_q[f] & ~(~fill_woken_q[f] & store_progress);
       fill_line_done[f] = outcome_i.line == fill_line_q[f];
-      fill_expire[f] = fill_valid_q[f] && (32'(fill_age_q[f]) == HoldCycles - 1);
+      fill_expire[f] = fill_valid_q[f] && (32'(fill_age_q[f]) == HoldCycles - 1
+          || (fill_snooped[f] && 32'(fill_age_q[f]) >= SnoopedHoldCycles - 1));
       fill_pending_d[f] = rest & ~((completion && fill_line_done[f]) ? completer : '0);
       fill_woken_d[f] = fill_woken_q[f];
       if (fill_valid_q[f]) begin
@@ -423,8 +430,7 @@ module mkl1_thread_ctrl
 
   // A snoop waiting on the line cuts its LR hold to SnoopedHoldCycles, so
   // that the write half of its SC and the data passes that the end of the
-  // hold lets go still fit in the snoop's time. Fill holds are not cut,
-  // since an SC woken by its upgrade needs the whole hold.
+  // hold lets go still fit in the snoop's time.
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       lr_snooped[t] = 1'b0;
@@ -489,10 +495,23 @@ module mkl1_thread_ctrl
 
   assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
 
+  // S0 lets an SC or AMO through on a snooped set only for a thread that a
+  // hold of a waiting snoop's line waits for, and only while the pass can
+  // still reach S2 by the hold's last cycle. Taken later, its write half
+  // would land after the hold and push the snoop's data pass back.
+  thread_mask_t lr_young;
+  logic [FillHoldEntries-1:0] fill_young;
+
   always_comb begin
-    hold_threads_o = lr_valid_q;
+    hold_threads_o = '0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      if (fill_valid_q[f]) hold_threads_o |= fill_pending_q[f];
+      fill_young[f] = 32'(fill_age_q[f]) < SnoopedHoldTakeCycles;
+      if (fill_valid_q[f] && fill_snooped[f] && fill_young[f]) hold_threads_o |= fill_pending_q[f];
+    end
+    lr_young = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      lr_young[t] = 32'(lr_age_q[t]) < SnoopedHoldTakeCycles;
+      if (lr_valid_q[t] && lr_snooped[t] && lr_young[t]) hold_threads_o[t] = 1'b1;
     end
   end
 
@@ -520,10 +539,20 @@ module mkl1_thread_ctrl
   `MKL1_COVER(FillHoldTableFull, fill_valid_q == '1)
   `MKL1_COVER(OwnershipFillHold, fill_allocate && (mshr_wake_i.threads == '0))
   `MKL1_COVER(LrHoldEveryThread, lr_valid_q == ThreadsPresent)
+  `MKL1_COVER(SnoopedFillHoldCut, |(fill_expire & fill_snooped))
+  `MKL1_ASSERT(HeldThreadsPresent, (hold_threads_o & ~ThreadsPresent) == '0)
 
   for (genvar f = 0; f < FillHoldEntries; f++) begin : gen_fill_rules
     // Every hold ends within HoldCycles of its start
     `MKL1_ASSERT(FillHoldBounded, fill_expire[f] |=> !fill_valid_q[f])
+    `MKL1_ASSERT(
+        FillSnoopedHoldCut,
+        fill_valid_q[f] && fill_snooped[f] |=> !fill_valid_q[f] || 32'(fill_age_q[f]) < SnoopedHoldCycles)
+    `MKL1_ASSERT(FillHoldAgeBounded, fill_valid_q[f] |-> 32'(fill_age_q[f]) < HoldCycles)
+
+    // A pass let through on a snooped set while the hold was young reaches S2
+    // two cycles later, before the hold can run out.
+    `MKL1_ASSERT(FillExpiresAfterTake, fill_expire[f] |-> 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles + 1)
 
     // A thread woken by the fill keeps the hold until it completes an access
     // to the line, a woken SC included, or the hold reaches its limit.
@@ -536,6 +565,8 @@ module mkl1_thread_ctrl
 
   for (genvar t = 0; t < NumThreads; t++) begin : gen_lr_rules
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
+    `MKL1_ASSERT(LrHoldAgeBounded, lr_valid_q[t] |-> 32'(lr_age_q[t]) < HoldCycles)
+    `MKL1_ASSERT(LrExpiresAfterTake, lr_expire[t] |-> 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles + 1)
     `MKL1_ASSERT(
         LrSnoopedHoldCut,
         lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
