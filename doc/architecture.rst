@@ -714,7 +714,9 @@ Thread control also tells S0 which threads may take an SC or AMO on a snooped
 set. These are the threads that a hold of a waiting snoop's line waits for,
 while that hold is younger than 8 cycles, so that the pass reaches its
 outcome in S2 by the hold's last cycle. The age is that of the cycle in which
-the request is taken.
+the request is taken. The list leaves a register (``hold_threads``), formed a
+cycle ahead from each hold's age, release and snooped line, so a snoop that
+starts to wait names its hold's threads from the next cycle.
 
 The fill table has an entry for every fill hold that can be live, so a fill
 never waits for room and no hold is dropped. Two rules of the design bound

@@ -498,22 +498,38 @@ module mkl1_thread_ctrl
   // S0 lets an SC or AMO through on a snooped set only for a thread that a
   // hold of a waiting snoop's line waits for, and only while the pass can
   // still reach S2 by the hold's last cycle. Taken later, its write half
-  // would land after the hold and push the snoop's data pass back.
-  thread_mask_t lr_young;
-  logic [FillHoldEntries-1:0] fill_young;
+  // would land after the hold and push the snoop's data pass back. The list
+  // is registered for S0's timing, so it is formed from each hold's state in
+  // the next cycle: still live, still waiting for the thread, and younger
+  // than SnoopedHoldTakeCycles there.
+  thread_mask_t hold_threads_d;
+  thread_mask_t hold_threads_q;
 
   always_comb begin
-    hold_threads_o = '0;
+    hold_threads_d = '0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      fill_young[f] = 32'(fill_age_q[f]) < SnoopedHoldTakeCycles;
-      if (fill_valid_q[f] && fill_snooped[f] && fill_young[f]) hold_threads_o |= fill_pending_q[f];
+      if (fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f]
+          && 32'(fill_age_q[f]) + 1 < SnoopedHoldTakeCycles) begin
+        hold_threads_d |= fill_pending_d[f];
+      end
     end
-    lr_young = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      lr_young[t] = 32'(lr_age_q[t]) < SnoopedHoldTakeCycles;
-      if (lr_valid_q[t] && lr_snooped[t] && lr_young[t]) hold_threads_o[t] = 1'b1;
+      if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t]
+          && 32'(lr_age_q[t]) + 1 < SnoopedHoldTakeCycles) begin
+        hold_threads_d[t] = 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_threads_q <= '0;
+    end else begin
+      hold_threads_q <= hold_threads_d & ThreadsPresent;
+    end
+  end
+
+  assign hold_threads_o = hold_threads_q;
 
   // A small build reads only the low thread bits.
   // verilator lint_off UNUSEDSIGNAL
@@ -541,6 +557,21 @@ module mkl1_thread_ctrl
   `MKL1_COVER(LrHoldEveryThread, lr_valid_q == ThreadsPresent)
   `MKL1_COVER(SnoopedFillHoldCut, |(fill_expire & fill_snooped))
   `MKL1_ASSERT(HeldThreadsPresent, (hold_threads_o & ~ThreadsPresent) == '0)
+
+`ifndef SYNTHESIS
+  // Every thread named to S0 has a live hold young enough for its pass
+  thread_mask_t young_held;
+  always_comb begin
+    young_held = '0;
+    for (int unsigned f = 0; f < FillHoldEntries; f++) begin
+      if (fill_valid_q[f] && 32'(fill_age_q[f]) < SnoopedHoldTakeCycles) young_held |= fill_pending_q[f];
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (lr_valid_q[t] && 32'(lr_age_q[t]) < SnoopedHoldTakeCycles) young_held[t] = 1'b1;
+    end
+  end
+  `MKL1_ASSERT(HeldThreadsYoung, (hold_threads_o & ~young_held) == '0)
+`endif
 
   for (genvar f = 0; f < FillHoldEntries; f++) begin : gen_fill_rules
     // Every hold ends within HoldCycles of its start
