@@ -491,17 +491,19 @@ A hold started in cycle c holds its line from cycle c+1 to at most c+16.
 While a snoop to the line waits, every hold of the line, fill and LR holds
 alike, ends 10 cycles after it started (its last held cycle is c+10), or at
 once if it is older. In that time an SC or AMO of a thread that such a hold
-waits for is taken on the snooped set only up to cycle c+8, so that it
-reaches its outcome under the hold. Taken later, it replays like any other
-SC or AMO on a snooped set. A snoop to a held line therefore starts its data
-within 24 cycles, as stated under L2 links.
+waits for is taken on the snooped set only from the second cycle after the
+snoop's transfer, once the snoop waits for the hold, up to cycle c+8, so
+that it reaches its outcome under the hold. Taken outside that window, it
+replays like any other SC or AMO on a snooped set. A snoop to a held line
+therefore starts its data within 24 cycles, as stated under L2 links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the
-core presents every SC that was woken by its own upgrade so that the block
-takes it within 7 cycles after the cycle in which its ``core_wake_o`` bit is
-set. The wake is set in cycle c+1 of the upgrade's fill hold, so the SC then
-completes inside the hold even when the peer's request has the line snooped.
+core presents every SC that was woken by its own upgrade, and presents it
+again after each replay, so that the block takes it without a replay within
+7 cycles after the cycle in which its ``core_wake_o`` bit is set. The wake
+is set in cycle c+1 of the upgrade's fill hold, so the SC then completes
+inside the hold even when the peer's request has the line snooped.
 An SC taken later may find the line snooped away and fail, and the bound on
 failures no longer holds.
 
