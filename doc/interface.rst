@@ -438,9 +438,11 @@ Requests that meet
        snoop data, or to the set of a snoop from the snoop's transfer until
        its data pass
      - replays, so the read-out is not held off by the request's word lock.
-       On a snooped set an SC or AMO of a thread that a hold of a snooped
-       line waits for goes ahead while it can still complete under the hold
-       (see Line holds)
+       On a snooped set an SC or AMO goes ahead, so that it completes under
+       the hold, only while the line of every snoop waiting in this cache is
+       held, one of those holds waits for the request's thread and is young
+       enough (see Line holds), and no snoop was transferred in that cycle or
+       the one before
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -489,10 +491,10 @@ may carry several holds at once, and each ends by its own rule.
 
 A hold started in cycle c holds its line from cycle c+1 to at most c+16.
 While a snoop to the line waits, every hold of the line, fill and LR holds
-alike, ends 10 cycles after it started (its last held cycle is c+10), or at
+alike, ends 9 cycles after it started (its last held cycle is c+9), or at
 once if it is older. In that time an SC or AMO of a thread that such a hold
 waits for is taken on the snooped set only from the second cycle after the
-snoop's transfer, once the snoop waits for the hold, up to cycle c+8, so
+snoop's transfer, once the snoop waits for the hold, up to cycle c+7, so
 that it reaches its outcome under the hold. Taken outside that window, it
 replays like any other SC or AMO on a snooped set. A snoop to a held line
 therefore starts its data within 24 cycles, as stated under L2 links.
@@ -501,7 +503,7 @@ With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the
 core presents every SC that was woken by its own upgrade, and presents it
 again after each replay, so that the block takes it without a replay within
-7 cycles after the cycle in which its ``core_wake_o`` bit is set. The wake
+6 cycles after the cycle in which its ``core_wake_o`` bit is set. The wake
 is set in cycle c+1 of the upgrade's fill hold, so the SC then completes
 inside the hold even when the peer's request has the line snooped.
 An SC taken later may find the line snooped away and fail, and the bound on
@@ -710,7 +712,7 @@ message's beats on the same link, though gaps may separate them.
      - 4 beats
      - CompData with the granted state S, E or M and a poison bit per word
    * - snoop, L2 to L1
-     - 4
+     - 2
      - SnpShared (leave at most S), SnpUnique (leave I)
    * - response, L1 to L2
      - the home's choice, at most 31
@@ -732,11 +734,11 @@ and WriteClean requests that announced it, and snoop data the order of the
 SnpResps that announced it. The home tells the two apart by the message code.
 Snoop data passes write-back data whose first beat has not been sent, and
 waits at most for the second beat of a write-back message already started.
-The exception is a write-back that four snoop messages have passed. Snoop
+The exception is a write-back that two snoop messages have passed. Snoop
 messages that start while write-back data announced in an earlier cycle is
 owed are counted, and the count clears when a write-back message starts. A
 write-back message starts while snoop data is owed, counting a SnpResp sent in
-the same cycle, only when the count is four, and then it starts next. The
+the same cycle, only when the count is two, and then it starts next. The
 first beat of snoop data may go in the cycle of its SnpResp.
 
 Link activity

@@ -602,7 +602,7 @@ module mkl1_props
 
   // A fill hold whose woken access is an SC lasts until that SC is back in
   // S2, which is the thread's next outcome, or until the hold's 16 cycles are
-  // up, or its 10 once a snoop to its line waits. The SCs a hold wakes are
+  // up, or its 9 once a snoop to its line waits. The SCs a hold wakes are
   // those parked on their miss or upgrade to the hold's line when it starts.
   // Fill holds are the first entries of the table.
   logic [MaxThreads-1:0] sc_parked_q;

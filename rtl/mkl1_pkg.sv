@@ -49,8 +49,10 @@ package mkl1_pkg;
   localparam int unsigned DefWbb = 4;
 
   // Snoop table, fill buffers and link credits
-  localparam int unsigned SnoopEntries = 4;
-  localparam int unsigned SnoopIdxWidth = 2;
+  // Two snoop entries, so a dirty snoop finds at most one other snoop's data
+  // ahead of it on the data link and still starts its own within 12 cycles.
+  localparam int unsigned SnoopEntries = 2;
+  localparam int unsigned SnoopIdxWidth = 1;
   localparam int unsigned FillBuffers = 2;
   localparam int unsigned FillBufIdxWidth = 1;
   localparam int unsigned L2RspCredits = 4;
@@ -60,7 +62,7 @@ package mkl1_pkg;
 
   // Hold and side-operation timing
   localparam int unsigned HoldCycles = 16;
-  localparam int unsigned SnoopedHoldCycles = 10;  // a hold whose line a snoop waits for
+  localparam int unsigned SnoopedHoldCycles = 9;  // a hold whose line a snoop waits for
   // A held thread's SC or AMO on a snooped set is taken only while its hold is
   // younger than this, so that it reaches S2 by the hold's last cycle.
   localparam int unsigned SnoopedHoldTakeCycles = SnoopedHoldCycles - 2;
