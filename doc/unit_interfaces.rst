@@ -426,7 +426,14 @@ Thread control (``mkl1_thread_ctrl``)
    * - ``snp_wait_valid_i``, ``snp_wait_line_i``
      - in
      - ``[SnoopEntries]``
-     - lines with a waiting snoop: no new hold starts on them
+     - lines with a waiting snoop: no new hold starts on them, and their
+       holds end at ``SnoopedHoldCycles``
+   * - ``hold_threads_o``
+     - out
+     - ``thread_mask_t``
+     - registered: the threads that a hold of a line with a waiting snoop
+       waits for while the hold is younger than ``SnoopedHoldTakeCycles``,
+       for the AMO and SC pass on snooped sets in S0
 
 Store buffer (``mkl1_store_buffer``)
 ------------------------------------
