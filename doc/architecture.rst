@@ -138,7 +138,7 @@ data read, forced side operation, fill, a sweep's aged turn) starts the
 count again, and neither that cycle, nor the cycle after it, nor a cycle in
 which a side word lock of the read's own line is held counts. An offered
 snoop data read takes the main slot within three counted cycles, and a cycle
-with a side word lock of its own line does not count. The cycles it loses go
+in which a lock of its line holds it does not count. The cycles it loses go
 to the other snoop's lookup or data read and to the core's forced slot. A
 snoop lookup waits at most one cycle, for the core's forced slot or, after a
 fill install, for a core request that ready had already admitted. Neither
@@ -154,16 +154,16 @@ the core nor a lower-ranked pass can extend these bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass. An AMO or SC goes ahead on
-  a snooped set only while the line of every waiting snoop is held and one
-  of those holds waits for the request's thread and is young enough for the
-  pass to complete under it (see Holds), because the holder's own SC or
-  woken AMO must still complete under the hold. Thread control
-  decides this a cycle ahead from the next state of its holds and registers
-  the threads that may go ahead (``hold_threads``). A snoop transferred in
-  the cycle before is not yet in that register, so no AMO or SC goes ahead
-  in the cycle of a transfer or the cycle after. A thread held by a line
-  that no snoop waits for yields like any other, and no AMO or SC is let
-  through while a snoop that may still need a data read waits.
+  a snooped set only while the line of every snoop of that set is held and
+  a hold of a snooped line waits for the request's thread and is young
+  enough for the pass to complete under it (see Holds), because the
+  holder's own SC or woken AMO must still complete under the hold. The
+  snoop table shows which waiting snoops have a held line
+  (``snp_wait_held``), thread control gives the threads that young holds of
+  snooped lines wait for (``hold_threads``), and a snoop in the cycle of its
+  transfer counts as not held. A thread held by a line that no snoop waits
+  for yields like any other, and no AMO or SC goes ahead on the set of a
+  snoop that may still need a data read.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.
@@ -190,10 +190,10 @@ The snoop link gives the home two credits, and the snoop table has two
 entries (``SnoopEntries``). The data link carries a line in two beats. Of n
 dirty snoops sent in consecutive cycles, the last therefore starts its data
 at least n - 1 cycles later than the first, each counted from its own
-transfer. With the 8 cycles of an undisturbed dirty snoop, four entries left
-one cycle for everything else that may come in the way, and a forced core
-slot used it up. With two entries only one other snoop can stand ahead of a
-snoop, in the main slot or on the data link.
+transfer. With four entries the last of four such snoops would need the first
+to start within 9 cycles, one more than an undisturbed dirty snoop takes, and
+a single forced core slot would use that cycle up. With two entries only one
+other snoop can stand ahead of a snoop, in the main slot or on the data link.
 
 The snoop bounds at the ports are made up as follows, in cycles after the
 snoop's transfer in cycle 0, with nothing in the way:
