@@ -811,7 +811,10 @@ Thread control also tells S0 which threads may take an SC or AMO on a snooped
 set (see Pipeline). These are the threads that a hold of a waiting snoop's
 line waits for, while that hold is younger than 7 cycles, so that the pass
 reaches S2 by the hold's last cycle. The age is that of the cycle in which
-the request is taken. The list leaves a register (``hold_threads``), formed a
+the request is taken. S0 matches the request's set and thread, not its line,
+so a thread named by one hold could lock the set of another snooped line in
+that line's last hold cycles. The list is therefore empty while any hold of
+a line with a waiting snoop is 7 cycles old or older. The list leaves a register (``hold_threads``), formed a
 cycle ahead from each hold's age, release and snooped line, so a snoop that
 starts to wait names its hold's threads from the next cycle.
 

@@ -495,8 +495,11 @@ alike, ends 9 cycles after it started (its last held cycle is c+9), or at
 once if it is older. In that time an SC or AMO of a thread that such a hold
 waits for is taken on the snooped set only from the second cycle after the
 snoop's transfer, once the snoop waits for the hold, up to cycle c+7, so
-that it reaches its outcome under the hold. Taken outside that window, it
-replays like any other SC or AMO on a snooped set. A snoop to a held line
+that it reaches its outcome under the hold. It is also not taken there in a
+cycle in which a hold of any line with a waiting snoop is in its last two
+cycles (older than 6 cycles), since the pass would lock that line's set as
+well. Taken outside that window, it replays like any other SC or AMO on a
+snooped set. A snoop to a held line
 therefore starts its data within 24 cycles, as stated under L2 links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
@@ -505,7 +508,8 @@ core presents every SC that was woken by its own upgrade, and presents it
 again after each replay, so that the block takes it without a replay within
 6 cycles after the cycle in which its ``core_wake_o`` bit is set. The wake
 is set in cycle c+1 of the upgrade's fill hold, so the SC then completes
-inside the hold even when the peer's request has the line snooped.
+inside the hold even when the peer's request has the line snooped, as long as
+no other snooped line's hold is in its last two cycles when the SC is taken.
 An SC taken later may find the line snooped away and fail, and the bound on
 failures no longer holds.
 

@@ -498,27 +498,38 @@ module mkl1_thread_ctrl
   // S0 lets an SC or AMO through on a snooped set only for a thread that a
   // hold of a waiting snoop's line waits for, and only while the pass can
   // still reach S2 by the hold's last cycle. Taken later, its write half
-  // would land after the hold and push the snoop's data pass back. The list
-  // is registered for S0's timing, so it is formed from each hold's state in
-  // the next cycle: still live, still waiting for the thread, and younger
-  // than SnoopedHoldTakeCycles there.
+  // would land after the hold and push the snoop's data pass back. S0 checks
+  // the set and the thread, not the line, so a thread named by one hold
+  // could lock the set of another snooped line just as that line's hold
+  // runs out. The list is therefore empty while any snooped hold is too old
+  // for a pass. It is registered for S0's timing, so it is formed from each
+  // hold's state in the next cycle.
   thread_mask_t hold_threads_d;
   thread_mask_t hold_threads_q;
+  logic         snooped_hold_old;  // a snooped hold lasts into a cycle too late for a pass
 
   always_comb begin
     hold_threads_d = '0;
+    snooped_hold_old = 1'b0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      if (fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f]
-          && 32'(fill_age_q[f]) + 1 < SnoopedHoldTakeCycles) begin
-        hold_threads_d |= fill_pending_d[f];
+      if (fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f]) begin
+        if (32'(fill_age_q[f]) + 1 < SnoopedHoldTakeCycles) begin
+          hold_threads_d |= fill_pending_d[f];
+        end else begin
+          snooped_hold_old = 1'b1;
+        end
       end
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t]
-          && 32'(lr_age_q[t]) + 1 < SnoopedHoldTakeCycles) begin
-        hold_threads_d[t] = 1'b1;
+      if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t]) begin
+        if (32'(lr_age_q[t]) + 1 < SnoopedHoldTakeCycles) begin
+          hold_threads_d[t] = 1'b1;
+        end else begin
+          snooped_hold_old = 1'b1;
+        end
       end
     end
+    if (snooped_hold_old) hold_threads_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,6 +595,9 @@ module mkl1_thread_ctrl
     // A pass let through on a snooped set while the hold was young reaches S2
     // two cycles later, before the hold can run out.
     `MKL1_ASSERT(FillExpiresAfterTake, fill_expire[f] |-> 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles + 1)
+    `MKL1_ASSERT(FillOldHoldStopsPasses,
+                 $past(fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f])
+          && 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
 
     // A thread woken by the fill keeps the hold until it completes an access
     // to the line, a woken SC included, or the hold reaches its limit.
@@ -598,6 +612,9 @@ module mkl1_thread_ctrl
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
     `MKL1_ASSERT(LrHoldAgeBounded, lr_valid_q[t] |-> 32'(lr_age_q[t]) < HoldCycles)
     `MKL1_ASSERT(LrExpiresAfterTake, lr_expire[t] |-> 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles + 1)
+    `MKL1_ASSERT(LrOldHoldStopsPasses,
+                 $past(lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t])
+          && 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
     `MKL1_ASSERT(
         LrSnoopedHoldCut,
         lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
