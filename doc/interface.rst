@@ -499,8 +499,8 @@ that it reaches its outcome under the hold. It is also not taken there in a
 cycle in which a hold of any line with a waiting snoop is in its last two
 cycles (older than 6 cycles), since the pass would lock that line's set as
 well. Taken outside that window, it replays like any other SC or AMO on a
-snooped set. A snoop to a held line
-therefore starts its data within 24 cycles, as stated under L2 links.
+snooped set. A snoop to a held line therefore starts its data within 24
+cycles, as stated under L2 links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the
