@@ -315,8 +315,10 @@ a snoop to its line waits (``SnoopedHoldCycles``), and no hold starts while
 the snoop waits, so the hold's last cycle is cycle 9 of the snoop at the
 latest. An SC or AMO of a thread that the hold waits for is let through on
 the snooped set only up to 7 cycles after the hold's start
-(``SnoopedHoldTakeCycles``), so it reaches S2 by the hold's last cycle and
-its write half is the only pass of the line left behind the hold. The worst
+(``SnoopedHoldTakeCycles``), and no SC or AMO is let through on any snooped
+set while a snooped hold is older (see Holds). Every pass let through
+therefore reaches S2 by cycle 9, and its write half is the only pass of the
+line left behind the hold. The worst
 case of a held line, in the form of the dirty line's table:
 
 .. list-table::
