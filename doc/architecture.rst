@@ -154,16 +154,20 @@ the core nor a lower-ranked pass can extend these bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass. An AMO or SC goes ahead on
-  a snooped set only while the line of every snoop of that set is held and
-  a hold of a snooped line waits for the request's thread and is young
-  enough for the pass to complete under it (see Holds), because the
-  holder's own SC or woken AMO must still complete under the hold. The
-  snoop table shows which waiting snoops have a held line
-  (``snp_wait_held``), thread control gives the threads that young holds of
-  snooped lines wait for (``hold_threads``), and a snoop in the cycle of its
-  transfer counts as not held. A thread held by a line that no snoop waits
-  for yields like any other, and no AMO or SC goes ahead on the set of a
-  snoop that may still need a data read.
+  a snooped set only while the line of every snoop of that set is held, a
+  hold younger than 7 cycles waits for the request's thread, and no hold of
+  a snooped line is older (see Holds), because the holder's own SC or woken
+  AMO must still complete under the hold. The snoop table shows which
+  waiting snoops have a held line (``snp_wait_held``), and thread control
+  gives the threads that may go ahead (``hold_threads``). A snoop in the
+  cycle of its transfer counts as held, because its line comes from the
+  port too late to be compared with the holds. A holder's AMO or SC taken
+  then acts as one taken a cycle before the transfer, whose write half is
+  written before the data pass is offered unless the write-half queue holds
+  it back (see below). A woken SC that the core presents right after its
+  upgrade meets the snoop that the home sends right after the CompAck in
+  exactly that cycle, and must not replay there. No AMO or SC goes ahead on
+  the set of a snoop that may still need a data read.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.
@@ -184,7 +188,10 @@ Snoop data reads are offered in two classes. The read that a lookup asked
 for goes before the read of a snoop whose line hold has ended, and each class
 goes oldest first. An offered read of the second class is withdrawn as soon as
 one of the first class is asked for. A held line has 24 cycles to a dirty
-line's 12, so the held line's data is the one that waits.
+line's 12, so the held line's data is the one that waits. A snoop whose line
+was held in any cycle since its transfer is a snoop of a held line, so its
+read is of the second class even when its lookup finds the line free and
+dirty, because an AMO or SC of the holder may still be in S1 or S2.
 
 The snoop link gives the home two credits, and the snoop table has two
 entries (``SnoopEntries``). The data link carries a line in two beats. Of n
@@ -810,13 +817,17 @@ upgrade under the thread's LR hold, starts a fill hold of its own. The hold
 query of S1 and the snoop table both see the union of the two tables.
 
 Thread control also tells S0 which threads may take an SC or AMO on a snooped
-set (see Pipeline). These are the threads that a hold of a waiting snoop's
-line waits for, while that hold is younger than 7 cycles, so that the pass
-reaches S2 by the hold's last cycle. The age is that of the cycle in which
-the request is taken. S0 matches the request's set and thread, not its line,
-so a thread named by one hold could lock the set of another snooped line in
-that line's last hold cycles. The list is therefore empty while any hold of
-a line with a waiting snoop is 7 cycles old or older. The list leaves a register (``hold_threads``), formed a
+set (see Pipeline). These are the threads that a hold younger than 7 cycles
+waits for, so that the pass reaches S2 by the hold's last cycle even when a
+snoop cuts the hold. The age is that of the cycle in which the request is
+taken. Holds of lines that no snoop waits for count too, because a snoop
+transferred in the cycle of the request, or in the cycle before, is not yet
+known to thread control, and the woken SC that the core presents right
+after its upgrade meets the snoop that the home sends right after the
+CompAck. S0 matches the request's set and thread, not its line, so a thread
+named by one hold could lock the set of another snooped line in that line's
+last hold cycles. The list is therefore empty while any hold of a line with
+a waiting snoop is 7 cycles old or older. The list leaves a register (``hold_threads``), formed a
 cycle ahead from each hold's age, release and snooped line, so a snoop that
 starts to wait names its hold's threads from the next cycle.
 

@@ -440,9 +440,9 @@ Requests that meet
      - replays, so the read-out is not held off by the request's word lock.
        On a snooped set an SC or AMO goes ahead, so that it completes under
        the hold, only while the line of every snoop to that set is held and
-       a hold of a snooped line waits for the request's thread and is young
-       enough (see Line holds). A snoop transferred in the request's cycle
-       counts as not held
+       a hold that may let the request through waits for its thread (see
+       Line holds). A snoop transferred in the request's cycle counts as
+       held
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -492,15 +492,15 @@ may carry several holds at once, and each ends by its own rule.
 A hold started in cycle c holds its line from cycle c+1 to at most c+16.
 While a snoop to the line waits, every hold of the line, fill and LR holds
 alike, ends 9 cycles after it started (its last held cycle is c+9), or at
-once if it is older. In that time an SC or AMO of a thread that such a hold
-waits for is taken on the snooped set only from the second cycle after the
-snoop's transfer, once the snoop waits for the hold, up to cycle c+7, so
-that it reaches its outcome under the hold. It is also not taken there in a
-cycle in which a hold of any line with a waiting snoop is in its last two
-cycles (older than 6 cycles), since the pass would lock that line's set as
-well. Taken outside that window, it replays like any other SC or AMO on a
-snooped set. A snoop to a held line therefore starts its data within 24
-cycles, as stated under L2 links.
+once if it is older. A hold lets an SC or AMO of a thread that it waits for
+through on a snooped set only when the request is taken in cycles c+2 to
+c+7, so that it reaches its outcome under the hold. No hold lets a request
+through in a cycle in which a hold of any line with a waiting snoop is older
+than 6 cycles (a snoop counts from the second cycle after its transfer),
+since the pass would lock that line's set as well. A request that no hold
+lets through replays like any other SC or AMO on a snooped set. A snoop to a
+held line therefore starts its data within 24 cycles, as stated under L2
+links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the

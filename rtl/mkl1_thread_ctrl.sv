@@ -496,13 +496,17 @@ module mkl1_thread_ctrl
   assign hold_expired_o = (fill_expire != '0) || (lr_expire != '0);
 
   // S0 lets an SC or AMO through on a snooped set only for a thread that a
-  // hold of a waiting snoop's line waits for, and only while the pass can
-  // still reach S2 by the hold's last cycle. Taken later, its write half
-  // would land after the hold and push the snoop's data pass back. S0 checks
-  // the set and the thread, not the line, so a thread named by one hold
-  // could lock the set of another snooped line just as that line's hold
-  // runs out. The list is therefore empty while any snooped hold is too old
-  // for a pass. It is registered for S0's timing, so it is formed from each
+  // young hold waits for, so that the pass reaches S2 by the hold's last
+  // cycle even when a snoop cuts the hold. Taken later, its write half would
+  // land after the hold and push the snoop's data pass back. Holds of lines
+  // without a waiting snoop count too, since a snoop transferred in this or
+  // the last cycle is not yet among the waiting lines, and the woken SC
+  // right after an upgrade meets the snoop that follows the CompAck.
+  //
+  // S0 checks the set and the thread, not the line, so a thread named by one
+  // hold could lock the set of another snooped line just as that line's
+  // hold runs out. The list is empty while any snooped hold is too old for
+  // a pass. It is registered for S0's timing, so it is formed from each
   // hold's state in the next cycle.
   thread_mask_t hold_threads_d;
   thread_mask_t hold_threads_q;
@@ -512,19 +516,19 @@ module mkl1_thread_ctrl
     hold_threads_d = '0;
     snooped_hold_old = 1'b0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      if (fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f]) begin
+      if (fill_valid_q[f] && fill_valid_d[f]) begin
         if (32'(fill_age_q[f]) + 1 < SnoopedHoldTakeCycles) begin
           hold_threads_d |= fill_pending_d[f];
-        end else begin
+        end else if (fill_snooped[f]) begin
           snooped_hold_old = 1'b1;
         end
       end
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t]) begin
+      if (lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t]) begin
         if (32'(lr_age_q[t]) + 1 < SnoopedHoldTakeCycles) begin
           hold_threads_d[t] = 1'b1;
-        end else begin
+        end else if (lr_snooped[t]) begin
           snooped_hold_old = 1'b1;
         end
       end
