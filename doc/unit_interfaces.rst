@@ -431,9 +431,10 @@ Thread control (``mkl1_thread_ctrl``)
    * - ``hold_threads_o``
      - out
      - ``thread_mask_t``
-     - registered: the threads that a hold of a line with a waiting snoop
-       waits for while the hold is younger than ``SnoopedHoldTakeCycles``,
-       for the AMO and SC pass on snooped sets in S0
+     - registered: the threads that a hold younger than
+       ``SnoopedHoldTakeCycles`` waits for, none while a hold of a line with
+       a waiting snoop is older, for the AMO and SC pass on snooped sets in
+       S0
 
 Store buffer (``mkl1_store_buffer``)
 ------------------------------------
