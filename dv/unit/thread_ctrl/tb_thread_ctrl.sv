@@ -5,7 +5,8 @@ module tb_thread_ctrl;
   localparam int unsigned NumThreads = 8;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned HoldLength = 16;  // cycles a hold is visible at most
-  localparam int unsigned SnoopedHoldLength = 12;  // an LR hold whose line a snoop waits for
+  localparam int unsigned SnoopedHoldLength = 9;  // a hold whose line a snoop waits for
+  localparam int unsigned TakeLength = 7;  // a younger hold lets its threads' SCs and AMOs pass
   localparam int unsigned WakeWindow = 2;  // wake events this many cycles before a park count
 
   // ---------------------------------------------------------------------------
@@ -459,7 +460,7 @@ module tb_thread_ctrl;
     snp_valid[SnoopEntries-1] = 1'b0;
     step();
 
-    // A snoop that comes to an LR hold cuts it to twelve cycles
+    // A snoop that comes to an LR hold cuts it to nine cycles
     drive_outcome(3, OpLr, OutComplete, ParkNone, c, 1);
     step();
     clear_pulses();
@@ -542,8 +543,9 @@ module tb_thread_ctrl;
   endtask
 
   // The hold after an SC's upgrade lasts until the woken SC completes, at
-  // most 16 cycles. An SC taken 12 cycles after its wake is shown completes
-  // while the line is still held.
+  // most 16 cycles, or 9 while a snoop waits for its line. An SC taken 6
+  // cycles after its wake under a snoop is shown completes while the line is
+  // still held.
   task automatic directed_sc_hold();
     line_addr_t x;
     int wake_cycle;
@@ -575,8 +577,9 @@ module tb_thread_ctrl;
       step();
       clear_pulses();
       if (late == 0) begin
-        // Accepted 12 cycles after the wake, S2 two cycles later
-        while (int'(cycle) < wake_cycle + 14) begin
+        // Accepted 6 cycles after the wake, S2 two cycles later, in the
+        // hold's last cycle
+        while (int'(cycle) < wake_cycle + 8) begin
           #1;
           expect_eq("held until the SC", 64'(query_ways), 64'h10);
           step();
@@ -588,10 +591,11 @@ module tb_thread_ctrl;
         clear_pulses();
         expect_eq("SC ends both holds", 64'(holds_on(x)), 0);
       end else begin
-        // Never re-issued: the hold ends at its limit and no new one starts
-        while (int'(cycle) < wake_cycle + int'(HoldLength)) begin
+        // Never re-issued: the hold ends at the snooped limit and no new one
+        // starts
+        while (int'(cycle) < wake_cycle + int'(SnoopedHoldLength)) begin
           #1;
-          expect_eq("held at most sixteen cycles", 64'(query_ways != 0), 1);
+          expect_eq("held for the snooped limit", 64'(query_ways != 0), 1);
           step();
         end
         expect_eq("fill hold ended at its limit", 64'(holds_on(x)), 0);
@@ -660,7 +664,10 @@ module tb_thread_ctrl;
   // ---------------------------------------------------------------------------
   // A model of the hold rules as specified: fill holds wait for the threads
   // the fill names, LR holds for the thread's SC, and every hold ends after
-  // 16 cycles, an LR hold after 12 while a snoop waits for its line. Fill completions come at least FillPassSpacing cycles apart.
+  // 16 cycles, or 9 while a snoop waits for its line. Fill completions come
+  // at least FillPassSpacing cycles apart. The threads named for SC and AMO
+  // passes are those of holds younger than TakeLength in the next cycle,
+  // none while a hold whose line a snoop waited for is that old.
   // Threads are never parked here, so no fill wakes one.
   typedef struct {
     line_addr_t line;
@@ -694,9 +701,26 @@ module tb_thread_ctrl;
       // Registered outputs of the last cycle
       begin
         thread_mask_t waited;
+        bit any_old;  // a hold whose line a snoop waited for is too old
+        any_old = 0;
         waited = '0;
-        foreach (fill_model[e]) waited |= fill_model[e].pending;
-        for (int t = 0; t < int'(NumThreads); t++) if (lr_model_valid[t]) waited[t] = 1'b1;
+        foreach (fill_model[e]) begin
+          bit was;
+          was = 0;
+          for (int s = 0; s < int'(SnoopEntries); s++)
+          if (snp_valid[s] && snp_line[s] == fill_model[e].line) was = 1;
+          if (fill_model[e].age >= 1 && fill_model[e].age < int'(TakeLength)) waited |= fill_model[e].pending;
+          if (was && fill_model[e].age >= int'(TakeLength)) any_old = 1;
+        end
+        for (int t = 0; t < int'(NumThreads); t++) begin
+          bit was;
+          was = 0;
+          for (int s = 0; s < int'(SnoopEntries); s++)
+          if (snp_valid[s] && snp_line[s] == lr_model_line[t]) was = 1;
+          if (lr_model_valid[t] && lr_model_age[t] >= 1 && lr_model_age[t] < int'(TakeLength)) waited[t] = 1'b1;
+          if (lr_model_valid[t] && was && lr_model_age[t] >= int'(TakeLength)) any_old = 1;
+        end
+        if (any_old) waited = '0;
         expect_eq("threads that holds wait for", 64'(hold_threads), 64'(waited));
       end
       for (int k = 0; k < 10; k++) begin
@@ -746,7 +770,12 @@ module tb_thread_ctrl;
       expiry   = 0;
       progress = (sb_freed | sb_empty);
       for (int e = fill_model.size() - 1; e >= 0; e--) begin
-        if (fill_model[e].age == int'(HoldLength) - 1) begin
+        bit fsnooped;
+        fsnooped = 0;
+        for (int s = 0; s < int'(SnoopEntries); s++)
+        if (snp_valid[s] && snp_line[s] == fill_model[e].line) fsnooped = 1;
+        if (fill_model[e].age == int'(HoldLength) - 1
+            || (fsnooped && fill_model[e].age >= int'(SnoopedHoldLength) - 1)) begin
           expiry = 1;
           fill_model.delete(e);
           continue;
