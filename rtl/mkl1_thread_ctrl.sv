@@ -19,7 +19,7 @@ module mkl1_thread_ctrl
     // S2 outcomes
     input logic        outcome_valid_i,
     input s2_outcome_t outcome_i,
-    input logic        misaligned_i,  // the outcome's request is misaligned
+    input logic        misaligned_i,     // the outcome's request is misaligned
 
     // Park and wake
     output thread_mask_t wake_o,
@@ -45,7 +45,7 @@ module mkl1_thread_ctrl
     output way_mask_t                       hold_query_ways_o,
     output hold_entry_t  [ HoldEntries-1:0] hold_o,
     output logic                            hold_expired_o,
-    output thread_mask_t                    hold_threads_o,     // threads a young snooped hold waits for
+    output thread_mask_t                    hold_threads_o,     // threads a young hold waits for
     input  logic         [SnoopEntries-1:0] snp_wait_valid_i,
     input  line_addr_t   [SnoopEntries-1:0] snp_wait_line_i
 );
@@ -312,7 +312,7 @@ module mkl1_thread_ctrl
     for (int unsigned t = 0; t < NumThreads; t++) begin
       completer[t] = 32'(park_thread) == t;
     end
-    store_progress   = (sb_freed_i | sb_empty_i) & ThreadsPresent;
+    store_progress = (sb_freed_i | sb_empty_i) & ThreadsPresent;
 
     fill_snoop_waits = 1'b0;
     fill_snooped = '0;
@@ -513,7 +513,7 @@ module mkl1_thread_ctrl
   logic         snooped_hold_old;  // a snooped hold lasts into a cycle too late for a pass
 
   always_comb begin
-    hold_threads_d = '0;
+    hold_threads_d   = '0;
     snooped_hold_old = 1'b0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
       if (fill_valid_q[f] && fill_valid_d[f]) begin
@@ -579,7 +579,8 @@ module mkl1_thread_ctrl
   always_comb begin
     young_held = '0;
     for (int unsigned f = 0; f < FillHoldEntries; f++) begin
-      if (fill_valid_q[f] && 32'(fill_age_q[f]) < SnoopedHoldTakeCycles) young_held |= fill_pending_q[f];
+      if (fill_valid_q[f] && 32'(fill_age_q[f]) < SnoopedHoldTakeCycles)
+        young_held |= fill_pending_q[f];
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
       if (lr_valid_q[t] && 32'(lr_age_q[t]) < SnoopedHoldTakeCycles) young_held[t] = 1'b1;
@@ -591,17 +592,21 @@ module mkl1_thread_ctrl
   for (genvar f = 0; f < FillHoldEntries; f++) begin : gen_fill_rules
     // Every hold ends within HoldCycles of its start
     `MKL1_ASSERT(FillHoldBounded, fill_expire[f] |=> !fill_valid_q[f])
-    `MKL1_ASSERT(
-        FillSnoopedHoldCut,
-        fill_valid_q[f] && fill_snooped[f] |=> !fill_valid_q[f] || 32'(fill_age_q[f]) < SnoopedHoldCycles)
+    `MKL1_ASSERT(FillSnoopedHoldCut,
+                 fill_valid_q[f] && fill_snooped[f] |=> !fill_valid_q[f] || 32'(fill_age_q[f]) < SnoopedHoldCycles)
     `MKL1_ASSERT(FillHoldAgeBounded, fill_valid_q[f] |-> 32'(fill_age_q[f]) < HoldCycles)
 
     // A pass let through on a snooped set while the hold was young reaches S2
     // two cycles later, before the hold can run out.
-    `MKL1_ASSERT(FillExpiresAfterTake, fill_expire[f] |-> 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles + 1)
-    `MKL1_ASSERT(FillOldHoldStopsPasses,
-                 $past(fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f])
-          && 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
+    `MKL1_ASSERT(FillExpiresAfterTake,
+                 fill_expire[f] |-> 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles + 1)
+`ifndef SYNTHESIS
+    logic snooped_live;  // live and snooped, and still live in the next cycle
+    assign snooped_live = fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f];
+    `MKL1_ASSERT(
+        FillOldHoldStopsPasses,
+        $past(snooped_live) && 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
+`endif
 
     // A thread woken by the fill keeps the hold until it completes an access
     // to the line, a woken SC included, or the hold reaches its limit.
@@ -616,9 +621,13 @@ module mkl1_thread_ctrl
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
     `MKL1_ASSERT(LrHoldAgeBounded, lr_valid_q[t] |-> 32'(lr_age_q[t]) < HoldCycles)
     `MKL1_ASSERT(LrExpiresAfterTake, lr_expire[t] |-> 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles + 1)
-    `MKL1_ASSERT(LrOldHoldStopsPasses,
-                 $past(lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t])
-          && 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
+`ifndef SYNTHESIS
+    logic snooped_live;
+    assign snooped_live = lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t];
+    `MKL1_ASSERT(
+        LrOldHoldStopsPasses,
+        $past(snooped_live) && 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
+`endif
     `MKL1_ASSERT(
         LrSnoopedHoldCut,
         lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
