@@ -154,21 +154,20 @@ the core nor a lower-ranked pass can extend these bounds:
 - An AMO or SC taken on the set of a waiting eviction read or snoop data
   read replays and locks nothing. The same holds on the set of a snoop from
   the cycle of its transfer until its data pass. An AMO or SC goes ahead on
-  a snooped set only while the line of every snoop of that set is held and
-  a hold of a snooped line waits for the request's thread, because the
-  holder's own SC or woken AMO must still complete under the hold. The
-  snoop table shows which waiting snoops have a held line
-  (``snp_wait_held``), thread control gives the threads that holds of
-  snooped lines wait for (``hold_threads``). A snoop in the cycle of its
-  transfer counts as held, because its line comes from the port too late to
-  be compared with the holds. A holder's AMO or SC taken then acts as one
-  taken a cycle before the transfer, whose write half is written before the
-  data pass is offered unless the write-half queue holds it back (see
-  below). A woken SC that the core presents right after its upgrade meets
-  the snoop that the home sends right after the CompAck in exactly that
-  cycle, and must not replay there. A thread held by a line that no snoop
-  waits for yields like any other, and no AMO or SC goes ahead on the set of
-  a snoop that may still need a data read.
+  a snooped set only while the line of every snoop of that set is held, a
+  hold younger than 7 cycles waits for the request's thread, and no hold of
+  a snooped line is older (see Holds), because the holder's own SC or woken
+  AMO must still complete under the hold. The snoop table shows which
+  waiting snoops have a held line (``snp_wait_held``), and thread control
+  gives the threads that may go ahead (``hold_threads``). A snoop in the
+  cycle of its transfer counts as held, because its line comes from the
+  port too late to be compared with the holds. A holder's AMO or SC taken
+  then acts as one taken a cycle before the transfer, whose write half is
+  written before the data pass is offered unless the write-half queue holds
+  it back (see below). A woken SC that the core presents right after its
+  upgrade meets the snoop that the home sends right after the CompAck in
+  exactly that cycle, and must not replay there. No AMO or SC goes ahead on
+  the set of a snoop that may still need a data read.
   Drains and scrub reads do not start on these sets either from the cycle
   after the transfer, since the transfer comes from the port too late for
   the side grant.
@@ -224,19 +223,19 @@ snoop's transfer in cycle 0, with nothing in the way:
    * - end of the hold
      -
      -
-     - 12 (LR hold), 16 (fill hold)
+     - 9
    * - data pass in S0, S1, S2
      -
      - 4 to 6
-     - 13 to 15, 17 to 19
+     - 10 to 12
    * - SnpResp
      - 5
      - 8
-     - 17, 21
+     - 14
    * - first data beat
      -
      - 8
-     - 17, 21
+     - 14
 
 The first data beat leaves in the SnpResp's cycle when no snoop data is owed
 ahead of it and no write-back message is under way (see Data link order).
@@ -317,22 +316,77 @@ the transfer can lock the line. A write half waits behind those ahead of it in
 the queue of eight, so a queue that is nearly full at the transfer can hold
 the data read past cycle 7, and the dirty bound is then missed.
 
-What may come in the way of a held line adds to its column:
+A held line's column takes the longest hold that a waiting snoop allows. Every
+hold of the line, fill and LR holds alike, ends 9 cycles after its start once
+a snoop to its line waits (``SnoopedHoldCycles``), and no hold starts while
+the snoop waits, so the hold's last cycle is cycle 9 of the snoop at the
+latest. An SC or AMO of a thread that the hold waits for is let through on
+the snooped set only up to 7 cycles after the hold's start
+(``SnoopedHoldTakeCycles``), and no SC or AMO is let through on any snooped
+set while a snooped hold is older (see Holds). Every pass let through
+therefore reaches S2 by cycle 9, and its write half is the only pass of the
+line left behind the hold. The worst
+case of a held line, in the form of the dirty line's table:
 
-- the core's forced slot, at most once before the lookup and once before the
-  data pass (one cycle each)
-- the other snoop's lookup, and its data read when it was asked for by a
-  lookup (one cycle each), and its two beats on the data link
-- the second beat of a write-back already started on the data link (one
-  cycle)
-- the write half of an SC or AMO that completed under the hold (three
-  cycles)
+.. list-table::
+   :header-rows: 1
 
-An LR hold ends 12 cycles after its start once a snoop to its line waits
-(``SnoopedHoldCycles``), so that the write half that its SC leaves still
-fits. Fill holds keep their 16 cycles, since an SC woken by its upgrade
-needs the whole hold. ``make snoop-latency`` measures the three bounds under
-eight-thread traffic.
+   * - step
+     - nothing in the way
+     - what may come in the way
+     - latest
+   * - snoop table entry, lookup offered
+     - 1
+     -
+     - 1
+   * - lookup in S0
+     - 1
+     - the other snoop's lookup (1), the forced slot (1)
+     - 3
+   * - hold's last cycle
+     - 9
+     -
+     - 9
+   * - data read in S0
+     - 10
+     - the write half of an SC or AMO that reached S2 under the hold (3),
+       after one missed side slot (1), two forced slots (2), the other
+       snoop's lookup and data read (2)
+     - 18
+   * - SnpResp
+     - 14
+     - a CompAck on the response link (1)
+     - 23
+   * - first data beat
+     - 14
+     - the other snoop's two beats when its data read went in the cycle
+       before (1), the second beat of a write-back under way or a CompAck
+       (1)
+     - 24
+
+The counts rest on these rules, beside those of the dirty line:
+
+- Write halves are forced into the main slot while any snoop waits, once
+  they have missed one side slot. Forced side operations rank below snoop
+  lookups and data reads, so the other snoop's passes and the core's forced
+  slots can each hold the write half back by a cycle.
+- Cycles 10 to 17 are eight cycles, so they hold at most two forced slots.
+- The other entry takes the main slot at most twice in that time, for a
+  lookup and a first-class data read. A snoop that takes the entry after it
+  is transferred only once that one's data has left.
+- Several SCs and AMOs under holds of the line each leave a write half. They
+  reach S2 one a cycle at most, and the forced write halves leave one a
+  cycle, so only the last one's three cycles follow the hold's last cycle.
+- Every row is an upper bound added in full. The cases that reach them
+  together are rarer than the table, and the three rows behind the hold
+  overlap in most of them.
+
+A line under both a fill hold and an LR hold is covered, since both end by
+the same cycle. An SC woken by its upgrade and taken up to 6 cycles after its
+wake, which is cycle 7 of its fill hold, completes under the hold, and that
+is the window that the LR/SC progress rule gives the core (Marikina-L1D
+interface, Line holds). ``make snoop-latency`` measures the three bounds
+under eight-thread traffic.
 
 The formal task ``arb_evict_bound`` proves the eviction read's bound on the
 arbiter alone, unbounded, with S1 and S2 following its own grants and the
@@ -762,12 +816,26 @@ Thread control keeps two hold tables. Fill holds take one of six entries,
 and each entry records the line, its set and way, the threads it waits for,
 the woken ones among them, and an age. LR holds take one entry per thread,
 since a thread has one reservation, so an LR never looks for room. Each entry
-ends by its own release or when its age reaches 16, and an LR hold already at
-12 once a snoop to its line waits. Entries are not merged by line, so a fill
-on a line that is already held, such as the Comp of an SC upgrade under the
-thread's LR hold, starts a fill hold of its own. The hold query of S1 and the
-snoop table both see the union of the two tables. Thread control also tells
-S0 which threads the holds of snooped lines wait for (see Pipeline).
+ends by its own release or when its age reaches 16, and an entry of either
+table already at 9 once a snoop to its line waits. Entries are not merged by
+line, so a fill on a line that is already held, such as the Comp of an SC
+upgrade under the thread's LR hold, starts a fill hold of its own. The hold
+query of S1 and the snoop table both see the union of the two tables.
+
+Thread control also tells S0 which threads may take an SC or AMO on a snooped
+set (see Pipeline). These are the threads that a hold younger than 7 cycles
+waits for, so that the pass reaches S2 by the hold's last cycle even when a
+snoop cuts the hold. The age is that of the cycle in which the request is
+taken. Holds of lines that no snoop waits for count too, because a snoop
+transferred in the cycle of the request, or in the cycle before, is not yet
+known to thread control, and the woken SC that the core presents right
+after its upgrade meets the snoop that the home sends right after the
+CompAck. S0 matches the request's set and thread, not its line, so a thread
+named by one hold could lock the set of another snooped line in that line's
+last hold cycles. The list is therefore empty while any hold of a line with
+a waiting snoop is 7 cycles old or older. The list leaves a register (``hold_threads``), formed a
+cycle ahead from each hold's age, release and snooped line, so a snoop that
+starts to wait names its hold's threads from the next cycle.
 
 The fill table has an entry for every fill hold that can be live, so a fill
 never waits for room and no hold is dropped. Two rules of the design bound

@@ -440,8 +440,9 @@ Requests that meet
      - replays, so the read-out is not held off by the request's word lock.
        On a snooped set an SC or AMO goes ahead, so that it completes under
        the hold, only while the line of every snoop to that set is held and
-       a hold of a snooped line waits for the request's thread. A snoop
-       transferred in the request's cycle counts as held
+       a hold that may let the request through waits for its thread (see
+       Line holds). A snoop transferred in the request's cycle counts as
+       held
    * - a way disable and a fill already headed for the way
      - the fill completes, and the sweep then removes the line
    * - a core prefetch behind a CBO of the same line from the same thread
@@ -483,21 +484,34 @@ may carry several holds at once, and each ends by its own rule.
   unless the LR is misaligned. An LR that completes with the error flag for a
   double-bit error starts one. It ends when its thread's next SC completes,
   when its thread's next LR reaches its outcome, or 16 cycles after it
-  started. While a snoop to its line waits, it ends 12 cycles after it
-  started, or at once if it is older.
+  started.
 - No hold starts on a line while a snoop to that line waits in this cache.
   Every fill and every completed LR that is not misaligned gets its hold
   otherwise. None is dropped for lack of room.
 
-A snoop to a held line therefore starts its data within 24 cycles, as stated
-under L2 links.
+A hold started in cycle c holds its line from cycle c+1 to at most c+16.
+While a snoop to the line waits, every hold of the line, fill and LR holds
+alike, ends 9 cycles after it started (its last held cycle is c+9), or at
+once if it is older. A hold lets an SC or AMO of a thread that it waits for
+through on a snooped set only when the request is taken in cycles c+2 to
+c+7, so that it reaches its outcome under the hold. No hold lets a request
+through in a cycle in which a hold of any line with a waiting snoop is older
+than 6 cycles (a snoop counts from the second cycle after its transfer),
+since the pass would lock that line's set as well. A request that no hold
+lets through replays like any other SC or AMO on a snooped set. A snoop to a
+held line therefore starts its data within 24 cycles, as stated under L2
+links.
 
 With a constrained LR/SC loop on one line in one thread of this cache and in
 the peer, at most three SCs fail in a row across both caches, provided the
-core presents every SC that was woken by its own upgrade so that the block
-takes it within 12 cycles after the cycle in which its ``core_wake_o`` bit is
-set. The SC then completes inside its fill hold. An SC taken later may find
-the line snooped away and fail, and the bound on failures no longer holds.
+core presents every SC that was woken by its own upgrade, and presents it
+again after each replay, so that the block takes it without a replay within
+6 cycles after the cycle in which its ``core_wake_o`` bit is set. The wake
+is set in cycle c+1 of the upgrade's fill hold, so the SC then completes
+inside the hold even when the peer's request has the line snooped, as long as
+no other snooped line's hold is in its last two cycles when the SC is taken.
+An SC taken later may find the line snooped away and fail, and the bound on
+failures no longer holds.
 
 Hardware prefetch
 -----------------
