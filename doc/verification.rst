@@ -291,6 +291,22 @@ test                                   what it checks
                                   also minimal
 ``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
                                   open, two of them dirty in half the rounds, also minimal
+``snoop_dirty_burst``             lines recalled in one cycle, so the home snoops them one a cycle while
+                                  it holds snoop credits and the rest as credits come back: four dirty
+                                  lines (SnpShared, SnpShared, SnpUnique, SnpShared in half the rounds)
+                                  with a peer write of another dirty line and busy loads, stores, AMOs and
+                                  an LR/SC pair of other threads, six dirty lines, and clean or absent
+                                  lines among the dirty ones, every snoop within its own bound, also
+                                  minimal
+``snoop_dirty_burst_writeback``   the four dirty lines with a CBO.CLEAN or a store miss with a dirty
+                                  victim whose write-back data starts around the first transfer, or two
+                                  write-backs announced around the burst, also minimal
+``snoop_dirty_burst_rmw``         the four dirty lines with SCs of threads that hold reservations on a
+                                  snooped set and on a snooped line, AMOs of other threads on a snooped
+                                  set and line, and a thread woken by a fill of a snooped set whose AMO
+                                  follows, also minimal
+``snoop_dirty_burst_merge``       byte or half-word stores of threads 4 to 7 into the four dirty lines,
+                                  swept around the transfers, also minimal
 ================================  ============================================================================
 
 Atomics and side writes
@@ -856,7 +872,11 @@ make target                            tests, and what they measure
                              snoop, a burst of three, a write of a held line under its hold, two held snoops of
                              a set), and how many had write-back data go ahead of their own. It fails on any
                              snoop over its bound, on fewer than 20 snoops of a class, and on a stress condition
-                             that no snoop met
+                             that no snoop met. ``snoop_stress_dirty_bursts`` (seeds 1 and 2, and seed 1 on the
+                             minimal build, in ``make test`` only) runs the same traffic with recalls of up to
+                             six lines that the ports show dirty, from all four sets and never a line that a
+                             hold may keep, and 31 credits on each link toward the home. It also fails when no
+                             dirty snoop followed three dirty snoops sent one a cycle
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make

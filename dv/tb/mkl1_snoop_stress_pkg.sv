@@ -44,6 +44,7 @@ package mkl1_snoop_stress_pkg;
     MeetBurst,
     MeetHeldWrite,
     MeetHeldTogether,
+    MeetDirtyRun,  // required only with +dirty_bursts
     MeetCount
   } stress_meet_e;
 
@@ -69,6 +70,7 @@ package mkl1_snoop_stress_pkg;
     snoop_class_e kind;
     int unsigned queued;  // other snoops open at the transfer
     int unsigned recent;  // other snoops transferred in the cycles just before
+    stress_snoop_rec ahead[$];  // up to three snoops transferred in the cycles just before, one a cycle
     bit meets[MeetCount];
   endclass
 
@@ -91,6 +93,8 @@ package mkl1_snoop_stress_pkg;
     stress_snoop_rec open[line_addr_t];
     stress_snoop_rec settled[$];
     longint unsigned transfers[$];  // cycles of every snoop transfer
+    stress_snoop_rec run[$];  // the last snoops transferred on consecutive cycles
+    bit need_dirty_run;
     int unsigned details[3];
 
     // port history
@@ -99,6 +103,7 @@ package mkl1_snoop_stress_pkg;
     longint unsigned grant_cycle[line_addr_t];
     longint unsigned store_done[line_addr_t];
     bit here[line_addr_t];  // held by this cache as far as the links show
+    bit dirty[line_addr_t];  // likely dirty here as far as the ports show, to choose recalls
     stress_lr_hold lr_open[MaxThreads];
     stress_lr_hold lr_closed[$];
     line_addr_t rmw_lines[$];  // AMOs and SCs completed, by acceptance
@@ -126,6 +131,7 @@ package mkl1_snoop_stress_pkg;
 
     virtual function void reset(longint unsigned cycle, bit asserted);
       open.delete();
+      dirty.delete();
     endfunction
 
     function int unsigned set_of(line_addr_t line);
@@ -142,6 +148,12 @@ package mkl1_snoop_stress_pkg;
             arrive <= lr_closed[i].last + StressLrMargin)
           return 1'b1;
       return 1'b0;
+    endfunction
+
+    // A line chosen for a dirty burst is one that no hold can keep, so that
+    // its snoop is held to the dirty bound.
+    function bit held_at(line_addr_t line, longint unsigned cycle);
+      return (last_ack.exists(line) && cycle - last_ack[line] <= mkl1_perf_pkg::HeldWindow) || lr_held(line, cycle);
     endfunction
 
     function void close_lr(int unsigned thread, longint unsigned cycle);
@@ -187,6 +199,7 @@ package mkl1_snoop_stress_pkg;
         end
         OpSc, OpAmo: begin
           if (op.op == OpSc) close_lr(op.thread, cycle);
+          if (here.exists(line) && here[line] && !op.error && (op.op == OpAmo || op.result == '0)) dirty[line] = 1'b1;
           rmw_lines.push_back(line);
           rmw_cycles.push_back(op.accept_cycle);
           write_lines.push_back(line);
@@ -194,6 +207,7 @@ package mkl1_snoop_stress_pkg;
         end
         OpStore: begin
           store_done[line] = cycle;
+          if (here.exists(line) && here[line]) dirty[line] = 1'b1;
           write_lines.push_back(line);
           write_cycles.push_back(cycle);
         end
@@ -209,6 +223,7 @@ package mkl1_snoop_stress_pkg;
             wb_requests.push_back(msg.cycle);
             wb_lines.push_back(msg.line);
             wb_done.push_back(0);
+            dirty[msg.line] = 1'b0;
           end
           if (msg.req.op == ReqWriteBack) here[msg.line] = 1'b0;
         end
@@ -217,6 +232,7 @@ package mkl1_snoop_stress_pkg;
             granted[msg.line] = MesiM;
             grant_cycle[msg.line] = msg.cycle;
             here[msg.line] = 1'b1;
+            dirty[msg.line] = 1'b1;
           end
         end
         LinkL2Dat: begin
@@ -224,6 +240,7 @@ package mkl1_snoop_stress_pkg;
             granted[msg.line] = msg.l2_dat.grant;
             grant_cycle[msg.line] = msg.cycle;
             here[msg.line] = 1'b1;
+            dirty[msg.line] = msg.l2_dat.grant == MesiM;
           end
         end
         LinkL1Rsp: begin
@@ -231,6 +248,7 @@ package mkl1_snoop_stress_pkg;
             last_ack[msg.line] = msg.cycle;
           end else begin
             if (msg.l1_rsp.final_state == MesiI) here[msg.line] = 1'b0;
+            dirty[msg.line] = 1'b0;
             if (open.exists(msg.line) && !open[msg.line].answered) begin
               rec = open[msg.line];
               rec.answered = 1'b1;
@@ -267,6 +285,10 @@ package mkl1_snoop_stress_pkg;
           foreach (transfers[i]) if (transfers[i] + StressBurstSpan > msg.cycle) rec.recent++;
           while (transfers.size() > 0 && transfers[0] + StressBurstSpan <= msg.cycle) void'(transfers.pop_front());
           transfers.push_back(msg.cycle);
+          if (run.size() == 0 || run[$].arrive + 1 != msg.cycle) run.delete();
+          rec.ahead = run;
+          run.push_back(rec);
+          if (run.size() > 3) void'(run.pop_front());
           open[msg.line] = rec;
         end
         default: ;
@@ -328,6 +350,8 @@ package mkl1_snoop_stress_pkg;
           rec.meets[MeetWbAhead] = 1'b1;
       rec.meets[MeetQueued] = rec.queued != 0;
       rec.meets[MeetBurst] = rec.recent >= 2;
+      rec.meets[MeetDirtyRun] = rec.with_data && rec.ahead.size() == 3;
+      foreach (rec.ahead[k]) if (!rec.ahead[k].with_data) rec.meets[MeetDirtyRun] = 1'b0;
       if (!rec.held) return;
       for (int unsigned k = first_from(ListWrite, rec.arrive); k < write_cycles.size() && write_cycles[k] <= done; k++)
         if (write_lines[k] == rec.line) rec.meets[MeetHeldWrite] = 1'b1;
@@ -354,6 +378,7 @@ package mkl1_snoop_stress_pkg;
         MeetBurst: return "in a burst of three or more within three cycles";
         MeetHeldWrite: return "held, with a write of its line done under the hold";
         MeetHeldTogether: return "held, beside another held snoop of its set";
+        MeetDirtyRun: return "dirty, behind three dirty snoops transferred one a cycle";
         default: return "none";
       endcase
     endfunction
@@ -444,7 +469,7 @@ package mkl1_snoop_stress_pkg;
                          class_name(snoop_class_e'(k)), StressClassSamples));
       end
       for (int m = 0; m < MeetCount; m++)
-        if (meet_count[m] == 0 && m != MeetWbAhead) fail($sformatf("no snoop met the stress condition: %s", meet_name(stress_meet_e'(m))));
+        if (meet_count[m] == 0 && m != MeetWbAhead && (m != MeetDirtyRun || need_dirty_run)) fail($sformatf("no snoop met the stress condition: %s", meet_name(stress_meet_e'(m))));
       if (open.num() != 0) fail($sformatf("%0d snoops never answered", open.num()));
     endfunction
   endclass
@@ -465,6 +490,8 @@ package mkl1_snoop_stress_pkg;
     int unsigned ops = 3000;  // +ops, a thread
     int unsigned peer_gap = 8;  // +peer_gap, mean cycles between peer operations
     int unsigned burst_gap = 40;  // +burst_gap, mean cycles between home recalls
+    int unsigned burst_max = StressBurstMax;  // +burst_max, lines a recall takes at most
+    bit dirty_bursts;  // +dirty_bursts, recalls take dirty lines of any hot set
     int unsigned hot_set[StressHotSets];
 
     int unsigned left[MaxThreads];
@@ -485,6 +512,8 @@ package mkl1_snoop_stress_pkg;
       plusarg_uint("ops", ops);
       plusarg_uint("peer_gap", peer_gap);
       plusarg_uint("burst_gap", burst_gap);
+      plusarg_uint("burst_max", burst_max);
+      dirty_bursts = $test$plusargs("dirty_bursts");
       rng = new(settings.seed + 41);
       settings.l2_latency = 30;
       settings.stall_pct = 0;
@@ -492,6 +521,14 @@ package mkl1_snoop_stress_pkg;
       settings.poison_pct = 0;
       settings.peer_pct = 0;
       settings.issue_pct = 100;
+      // The home gives the most credits the interface allows on the links
+      // toward it, so that only the snoop credits pace a dirty burst.
+      if (dirty_bursts) begin
+        settings.req_credits = 31;
+        settings.l1_rsp_credits = 31;
+        settings.l1_dat_credits = 31;
+      end
+      meter.need_dirty_run = dirty_bursts;
       for (int k = 0; k < StressHotSets; k++) hot_set[k] = (5 + 17 * k) % sets;
       for (int t = 0; t < MaxThreads; t++) left[t] = t < threads ? ops : 0;
       meter.seed = settings.seed;
@@ -617,6 +654,9 @@ package mkl1_snoop_stress_pkg;
 
     // HOME RECALLS
     // Up to four lines of one hot set that this cache holds, snooped at once.
+    // With +dirty_bursts, up to burst_max lines of any hot set that the
+    // ports show as dirty, so the home sends them as fast as its snoop
+    // credits allow.
     virtual function void home_snoops(longint unsigned cycle, ref line_addr_t lines[$], ref bit shared[$]);
       line_addr_t held[$];
       int unsigned set_index;
@@ -624,11 +664,18 @@ package mkl1_snoop_stress_pkg;
       next_burst = cycle + burst_gap / 2 + rng.below(burst_gap + 1);
       set_index = rng.below(StressHotSets);
       for (int tag = 0; tag < StressLinesPerSet; tag++) begin
-        line_addr_t line = hot_line(set_index, tag);
-        if (meter.here.exists(line) && meter.here[line]) held.push_back(line);
+        if (dirty_bursts) begin
+          for (int k = 0; k < StressHotSets; k++) begin
+            line_addr_t line = hot_line(k, tag);
+            if (meter.dirty.exists(line) && meter.dirty[line] && !meter.held_at(line, cycle)) held.push_back(line);
+          end
+          continue;
+        end
+        if (meter.here.exists(hot_line(set_index, tag)) && meter.here[hot_line(set_index, tag)])
+          held.push_back(hot_line(set_index, tag));
       end
       held.shuffle();
-      for (int i = 0; i < held.size() && i < StressBurstMax; i++) begin
+      for (int i = 0; i < held.size() && i < burst_max; i++) begin
         lines.push_back(held[i]);
         shared.push_back(rng.below(2) == 0);
       end
