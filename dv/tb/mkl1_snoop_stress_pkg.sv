@@ -24,6 +24,7 @@ package mkl1_snoop_stress_pkg;
   localparam int unsigned StressHotSets = 4;
   localparam int unsigned StressLinesPerSet = 11;  // three past the ways, so dirty victims leave
   localparam int unsigned StressBurstMax = 4;
+  localparam int unsigned StressDirtyAhead = (L2SnpCredits < 4 ? L2SnpCredits : 4) - 1;  // dirty snoops sent one a cycle just before
 
   // Fewest snoops of each class that make a figure
   localparam int unsigned StressClassSamples = 20;
@@ -350,8 +351,9 @@ package mkl1_snoop_stress_pkg;
           rec.meets[MeetWbAhead] = 1'b1;
       rec.meets[MeetQueued] = rec.queued != 0;
       rec.meets[MeetBurst] = rec.recent >= 2;
-      rec.meets[MeetDirtyRun] = rec.with_data && rec.ahead.size() == 3;
-      foreach (rec.ahead[k]) if (!rec.ahead[k].with_data) rec.meets[MeetDirtyRun] = 1'b0;
+      rec.meets[MeetDirtyRun] = rec.with_data && rec.ahead.size() >= StressDirtyAhead;
+      foreach (rec.ahead[k])
+        if (k + StressDirtyAhead >= rec.ahead.size() && !rec.ahead[k].with_data) rec.meets[MeetDirtyRun] = 1'b0;
       if (!rec.held) return;
       for (int unsigned k = first_from(ListWrite, rec.arrive); k < write_cycles.size() && write_cycles[k] <= done; k++)
         if (write_lines[k] == rec.line) rec.meets[MeetHeldWrite] = 1'b1;
@@ -378,7 +380,7 @@ package mkl1_snoop_stress_pkg;
         MeetBurst: return "in a burst of three or more within three cycles";
         MeetHeldWrite: return "held, with a write of its line done under the hold";
         MeetHeldTogether: return "held, beside another held snoop of its set";
-        MeetDirtyRun: return "dirty, behind three dirty snoops transferred one a cycle";
+        MeetDirtyRun: return $sformatf("dirty, behind %0d dirty snoops transferred one a cycle", StressDirtyAhead);
         default: return "none";
       endcase
     endfunction

@@ -33,6 +33,7 @@
   localparam int unsigned BurstCredits = 31;  // most credits a link toward the home may give
   localparam int unsigned BurstFillLead = 50;  // a miss taken this long before T is filled around c0
   localparam int unsigned BurstParts = 3;
+  localparam int unsigned BurstRun = L2SnpCredits < 4 ? L2SnpCredits : 4;  // snoops sent one a cycle from c0
 
   // Role of each recalled line in a round with clean lines: d dirty,
   // c clean and present, a absent.
@@ -380,16 +381,18 @@
       return events.snoop_of(line_of(lines[index]));
     endfunction
 
-    // The first four recalled lines went out on consecutive cycles, and
-    // every dirty one among them was answered with data.
+    // The home holds every snoop credit at T, so the first BurstRun
+    // recalled lines go out on consecutive cycles and the others follow in
+    // order as credits come back. Every dirty line is answered with data.
     function bit back_to_back(output longint unsigned c0, output int unsigned dirty);
       bound_snoop_rec first = recalled(0);
       dirty = 0;
       c0 = first == null ? 0 : first.arrive;
       if (first == null) return 1'b0;
-      for (int i = 0; i < 4 && i < lines.size(); i++) begin
+      foreach (lines[i]) begin
         bound_snoop_rec rec = recalled(i);
-        if (rec == null || rec.arrive != c0 + longint'(i)) return 1'b0;
+        if (rec == null || (i < BurstRun && rec.arrive != c0 + longint'(i))) return 1'b0;
+        if (i > 0 && rec.arrive <= recalled(i - 1).arrive) return 1'b0;
         if (roles[i] == "d") begin
           if (!rec.with_data) return 1'b0;
           dirty++;
@@ -453,13 +456,15 @@
           bound_snoop_rec fifth = recalled(4);
           bound_snoop_rec sixth = recalled(5);
           part[1] = fifth != null && sixth != null && fifth.with_data && sixth.with_data &&
-              fifth.arrive > c0 + 3 && sixth.arrive > fifth.arrive;
+              fifth.arrive >= c0 + BurstRun;
         end
         BurstClean: begin
-          for (int i = 0; i < 4 && i < lines.size(); i++) begin
+          foreach (lines[i]) begin
             bound_snoop_rec rec = recalled(i);
-            if (roles[i] != "d" && rec != null && !rec.with_data) part[1] = 1'b1;
-            if (i > 0 && roles[i] == "d" && roles[i-1] != "d") part[2] = 1'b1;
+            if (rec == null || (i > 0 && recalled(i - 1) == null)) continue;
+            if (roles[i] != "d" && !rec.with_data) part[1] = 1'b1;
+            if (i > 0 && roles[i] == "d" && roles[i-1] != "d" && rec.arrive == recalled(i - 1).arrive + 1)
+              part[2] = 1'b1;
           end
         end
         BurstWbBeat: part[1] = events.write_data_between(line_of(lines[0]), c0 - 1, c0 + 2);
@@ -502,8 +507,8 @@
     function string part_names(burst_variant_e v);
       case (v)
         BurstPlain: return "the peer's snoop of another dirty line transferred before the last data of the burst";
-        BurstCredit: return "the fifth and sixth snoops sent as credits came back, both dirty";
-        BurstClean: return "a clean or absent line among the first four answered without data; a dirty line right behind it";
+        BurstCredit: return "the fifth and sixth snoops sent as credits came back";
+        BurstClean: return "a clean or absent line answered without data; a dirty line sent in the cycle after a clean or absent one";
         BurstWbBeat: return "write-back data of another line starting from c0 - 1 to c0 + 1";
         BurstWbOwed: return "a write-back announced from c0 - 2 on whose data started after the first SnpResp";
         BurstRmw: return "an AMO or SC of another thread taken on a snooped set within 10 cycles of c0; a thread woken by a fill of a snooped set around c0 whose AMO completed";
@@ -518,10 +523,10 @@
                unanswered);
       foreach (variants[v]) begin
         burst_variant_e kind = variants[v];
-        $display("%s: %s: %0d rounds, the first four recalls back to back with their dirty lines answered with data in %0d; %s: %0d, %0d",
-                 settings.test_name, kind.name(), rounds_of[kind], reached[kind][0], part_names(kind),
+        $display("%s: %s: %0d rounds, recalls sent one a cycle for the first %0d and in order after, every dirty line answered with data, in %0d; %s: %0d, %0d",
+                 settings.test_name, kind.name(), rounds_of[kind], BurstRun, reached[kind][0], part_names(kind),
                  reached[kind][1], reached[kind][2]);
-        if (reached[kind][0] == 0) fail($sformatf("%s: no round sent its first four snoops back to back", kind.name()));
+        if (reached[kind][0] == 0) fail($sformatf("%s: no round sent its snoops as fast as the credits allow", kind.name()));
         if (reached[kind][1] == 0) fail($sformatf("%s: no round reached the first condition", kind.name()));
         if (kind inside {BurstClean, BurstRmw} && reached[kind][2] == 0)
           fail($sformatf("%s: no round reached the second condition", kind.name()));
