@@ -20,7 +20,19 @@ Failing tests and missed targets
   Verilator the same seeds give 66 to 95 dirty snoops over 12 (worst 15) and
   every held snoop within 24. Nearly all
   the dirty misses come in bursts of three or more snoops within three
-  cycles. The causes we know:
+  cycles.
+
+  The tests that recall dirty lines as fast as the snoop credits allow miss
+  the dirty bound in the same way (``snoop_dirty_burst``,
+  ``snoop_dirty_burst_writeback``, ``snoop_dirty_burst_rmw`` and
+  ``snoop_dirty_burst_merge`` on both builds, and
+  ``snoop_stress_dirty_bursts``, all ``known-issue``). In every directed round
+  the fourth of four dirty snoops sent one a cycle starts its data 13 cycles
+  after its transfer, and 14 in a few rounds with AMOs or partial stores of
+  other threads on the snooped lines and sets. Under
+  ``snoop_stress_dirty_bursts`` seed 1 in the simulator, 328 of 5,955 dirty
+  snoops start their data after 12 cycles (worst 15), and one held snoop
+  takes 25. The causes we know:
 
   - The data link carries two beats a line, so the fourth of four dirty
     snoops transferred in consecutive cycles has six beats ahead of it, and
