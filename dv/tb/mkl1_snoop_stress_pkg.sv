@@ -16,8 +16,9 @@ package mkl1_snoop_stress_pkg;
 
   // Stress windows around a snoop's transfer: an AMO or SC of its set taken
   // in the AMO window, and three or more snoops transferred within three
-  // cycles.
+  // cycles, or as many as the snoop credits let the home send.
   localparam int unsigned StressBurstSpan = 3;
+  localparam int unsigned StressBurstSize = L2SnpCredits < 3 ? L2SnpCredits : 3;  // no more can come within the span
   localparam int unsigned StressListSlack = 64;  // cycles or entries a search of the event lists reaches past its window
 
   // Traffic shape
@@ -350,7 +351,7 @@ package mkl1_snoop_stress_pkg;
         for (int unsigned k = first_from(ListWbBeat, rec.answer); k < wb_beats.size() && wb_beats[k] < rec.data_start; k++)
           rec.meets[MeetWbAhead] = 1'b1;
       rec.meets[MeetQueued] = rec.queued != 0;
-      rec.meets[MeetBurst] = rec.recent >= 2;
+      rec.meets[MeetBurst] = rec.recent + 1 >= StressBurstSize;
       rec.meets[MeetDirtyRun] = rec.with_data && rec.ahead.size() >= StressDirtyAhead;
       foreach (rec.ahead[k])
         if (k + StressDirtyAhead >= rec.ahead.size() && !rec.ahead[k].with_data) rec.meets[MeetDirtyRun] = 1'b0;
@@ -377,7 +378,7 @@ package mkl1_snoop_stress_pkg;
         MeetWbOwed: return "write-back data owed at the SnpResp";
         MeetWbAhead: return "write-back data ahead of its data";
         MeetQueued: return "queued behind another snoop";
-        MeetBurst: return "in a burst of three or more within three cycles";
+        MeetBurst: return $sformatf("in a burst of %0d or more within three cycles", StressBurstSize);
         MeetHeldWrite: return "held, with a write of its line done under the hold";
         MeetHeldTogether: return "held, beside another held snoop of its set";
         MeetDirtyRun: return $sformatf("dirty, behind %0d dirty snoops transferred one a cycle", StressDirtyAhead);
