@@ -235,7 +235,7 @@ test                                   what it checks
                                   (``rv2_case2_writeclean_snoop``)
 ``writeclean_twice``              two WriteCleans of a line in flight with a store between and a peer read
                                   swept across both WbAcks, the first WbAck leaving the line dirty
-``dr12_snoop_burst``              DR-12: four snoops in a row, the first three to dirty lines
+``dr12_snoop_burst``              DR-12: four snoops queued at once, the first three to dirty lines
 ``rv2_case1_evicting_store``      R2-1: stores to a line marked evicting while every write-back buffer is busy
 ``rv2_case3_upgrade_invalidate``  R2-3: a store upgrades an S line while a CBO invalidates it
 ``rv2_case5_merged_park``         R2-5: eight threads park on one line, and the peer asks for it right after
@@ -286,11 +286,12 @@ test                                   what it checks
                                   traffic, each within its own bound, also minimal
 ``snoop_held_amo``                as ``snoop_held_set`` without the clean line and with an AMO of another
                                   thread to X swept over the end of the holds, also minimal
-``snoop_burst``                   four snoops on consecutive cycles, the last a SnpShared of clean X,
-                                  while two threads keep the core offering hits, each within 8 cycles,
+``snoop_burst``                   four snoops queued at once and sent as fast as the snoop credits allow,
+                                  the last a SnpShared of clean X, while two threads keep the core
+                                  offering hits, each within 8 cycles, also minimal
+``snoop_queue``                   four snoops queued 0 to 2 cycles apart, X's sent while as many others
+                                  as the credits allow are open, two of them dirty in half the rounds,
                                   also minimal
-``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
-                                  open, two of them dirty in half the rounds, also minimal
 ``snoop_dirty_burst``             lines recalled in one cycle, so the home snoops them one a cycle while
                                   it holds snoop credits and the rest as credits come back: four dirty
                                   lines (SnpShared, SnpShared, SnpUnique, SnpShared in half the rounds)
@@ -1753,7 +1754,7 @@ point                                unit         condition
                                                   waits
 ``ResetMidFill``                     fill, evict  a reset while the fill buffers hold data
 ``ResetMidEviction``                 fill, evict  a reset while a write-back buffer is busy
-``SnoopTableFull``                   snoop table  all four snoop entries busy, so no snoop credit is out
+``SnoopTableFull``                   snoop table  every snoop entry busy, so no snoop credit is out
 ``SnoopTakesWbbData``                snoop table  a snoop answered from a write-back buffer
 ``SnoopAfterWbAck``                  snoop table  a snoop finds its line only in a buffer no longer able to
                                                   give data

@@ -19,8 +19,8 @@
     CaseHeldSc,  // a snoop of X as an LR of X completes, and the LR's SC of X late in the hold
     CaseHeldSet,  // snoops of three lines of one set as LRs of them complete
     CaseHeldAmo,  // as CaseHeldSet, with an AMO of another thread to X near the end of the holds
-    CaseBurst,  // four snoops on consecutive cycles, the last a SnpShared of clean X
-    CaseQueue  // four snoops a few cycles apart, X's sent while the other three are open
+    CaseBurst,  // four snoops sent as fast as the snoop credits allow, the last a SnpShared of clean X
+    CaseQueue  // four snoops a few cycles apart, X's sent while the others the credits allow are open
   } snoop_case_e;
 
   typedef enum int {
@@ -35,6 +35,7 @@
   localparam int unsigned CaseHeldBefore = HoldCycles + 4;  // an LR or CompAck this soon before a snoop may hold its line
   localparam int unsigned CaseHeldAfter = 2;  // an LR outcome this soon after the transfer may still have held it first
   localparam int unsigned CaseQuietCycles = 48;  // a round lasts at least this long after T
+  localparam int unsigned CaseSnoopsAhead = (L2SnpCredits < 4 ? L2SnpCredits : 4) - 1;  // other snoops the credits let be open beside X's
 
   // Port events of one round, each with its cycle.
   class snoop_case_watch extends mkl1_observer;
@@ -670,7 +671,7 @@
           foreach (events.snoops[i]) if (events.snoops[i].line != xl && events.snoops[i].arrive + 3 >= c0 &&
                                          events.snoops[i].arrive < c0)
             ahead++;
-          part[1] = ahead == 3;
+          part[1] = ahead >= CaseSnoopsAhead;
         end
         default: begin
           int unsigned open = 0;
@@ -679,7 +680,7 @@
             bound_snoop_rec rec = events.snoops[i];
             if (rec.line != xl && rec.arrive <= c0 && rec.answer > c0) open++;
           end
-          part[1] = open == 3;
+          part[1] = open >= CaseSnoopsAhead;
         end
       endcase
     endfunction
@@ -692,8 +693,9 @@
         CaseHeldSc: return "LR of X done 4 cycles before to 1 after the transfer, its SC done 8 to 18 after";
         CaseHeldSet: return "LR of X done 4 cycles before to 1 after the transfer, another held line of the set snooped";
         CaseHeldAmo: return "LR of X done near the transfer, another held line snooped and an AMO of X taken 13 to 19 after";
-        CaseBurst: return "SnpShared of clean X answered without data, three snoops in the three cycles before";
-        default: return "X answered without data, three other snoops open at its transfer";
+        CaseBurst: return $sformatf("SnpShared of clean X answered without data, %0d snoops in the three cycles before",
+                                    CaseSnoopsAhead);
+        default: return $sformatf("X answered without data, %0d other snoops open at its transfer", CaseSnoopsAhead);
       endcase
     endfunction
 
