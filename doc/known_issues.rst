@@ -24,11 +24,11 @@ Failing tests and missed targets
 
   The tests that recall dirty lines as fast as the snoop credits allow miss
   the dirty bound in the same way (``snoop_dirty_burst``,
-  ``snoop_dirty_burst_writeback``, ``snoop_dirty_burst_rmw`` and
-  ``snoop_dirty_burst_merge`` on both builds, and
-  ``snoop_stress_dirty_bursts``, all ``known-issue``, ``make test``). In every
-  directed round the fourth of four dirty snoops sent one a cycle starts its
-  data 13 cycles after its transfer, and 14 in a few rounds with AMOs or
+  ``snoop_dirty_burst_writeback``, ``snoop_dirty_burst_rmw``,
+  ``snoop_dirty_burst_merge`` and ``snoop_dirty_burst_amo`` on both builds,
+  and ``snoop_stress_dirty_bursts``, all ``known-issue``, ``make test``). In
+  every directed round the fourth of four dirty snoops sent one a cycle starts
+  its data 13 cycles after its transfer, and 14 in a few rounds with AMOs or
   partial stores of other threads on the snooped lines and sets. Under
   ``snoop_stress_dirty_bursts`` seed 1 in the simulator, 328 of 5,955 dirty
   snoops start their data after 12 cycles (worst 15), and one held snoop takes

@@ -308,6 +308,10 @@ test                                   what it checks
                                   follows, also minimal
 ``snoop_dirty_burst_merge``       byte or half-word stores of threads 4 to 7 into the four dirty lines,
                                   swept around the transfers, also minimal
+``snoop_dirty_burst_amo``         AMOs of threads 4 to 7 to the four dirty lines swept up to the
+                                  transfers, while four other threads run AMOs of other sets, so that
+                                  write halves of the snooped lines wait behind others at the first
+                                  transfer, also minimal
 ================================  ============================================================================
 
 Atomics and side writes

@@ -17,7 +17,8 @@
     BurstWbBeat,  // write-back data of another line starting around the first transfer
     BurstWbOwed,  // write-backs of two other lines announced around the burst
     BurstRmw,  // AMOs and SCs on the snooped sets, LR reservations, a thread woken by a fill there
-    BurstMerge  // byte and half-word stores of other threads into the snooped lines
+    BurstMerge,  // byte and half-word stores of other threads into the snooped lines
+    BurstAmo  // AMOs of other threads to the snooped lines, their write halves queued behind others at c0
   } burst_variant_e;
 
   typedef enum int {
@@ -85,8 +86,8 @@
     int unsigned worst[3];
     int unsigned over;
     int unsigned unanswered;
-    int unsigned rounds_of[BurstMerge+1];
-    int unsigned reached[BurstMerge+1][BurstParts];
+    int unsigned rounds_of[BurstAmo+1];
+    int unsigned reached[BurstAmo+1][BurstParts];
     string first_over;
 
     virtual function void configure();
@@ -126,7 +127,8 @@
         BurstWbBeat: sweep(variant, -18, 2, 0, 1, 2);  // CBO.CLEAN or store miss; which of the two
         BurstWbOwed: sweep(variant, -8, 4, 0, 3, 2);  // first CBO.CLEAN; gap to the second
         BurstRmw: sweep(variant, -4, 6, 0, 4, 2);  // SC of the reservation and the woken miss; other AMO and SC
-        default: sweep(variant, -10, 4, 0, 2, 2);  // first store; gap between the stores
+        BurstMerge: sweep(variant, -10, 4, 0, 2, 2);  // first store; gap between the stores
+        default: sweep(variant, -8, 2, 0, 2, 2);  // first AMO of a snooped line; gap between them
       endcase
     endfunction
 
@@ -319,6 +321,16 @@
           wait_for(give(6, OpSc, lines[1] + 16, at(2 * b)));
           wait_for(give(7, OpAmo, lines[2] + 32, at(2 * b + 1), SizeWord, AmoOr));
         end
+        BurstAmo: begin
+          give_busy(-10, 1'b1);
+          for (int k = -20; k <= 0; k++) begin
+            void'(give(0, OpAmo, busy_lines[0] + paddr_t'(8 * rng.below(WordsPerLine)), at(k)));
+            void'(give(2, OpAmo, busy_lines[2] + paddr_t'(8 * rng.below(WordsPerLine)), at(k)));
+          end
+          for (int i = 0; i < 4; i++)
+            wait_for(give(4 + i, OpAmo, lines[i] + paddr_t'(8 * rng.below(WordsPerLine)), at(a + i * b), SizeDouble,
+                          amo_e'(rng.below(9))));
+        end
         default: begin
           give_busy(-6, 1'b0);
           for (int i = 0; i < 4; i++) begin
@@ -492,6 +504,16 @@
               events.completed_in(5, OpAmo, line_of(woken_line), events.ack_at[i], c0 + 24))
             part[2] = 1'b1;
         end
+        BurstAmo: begin
+          int unsigned others = 0;
+          foreach (events.accepted_ops[i]) begin
+            mkl1_core_op op = events.accepted_ops[i];
+            if (op.op != OpAmo || events.accepted_at[i] + 6 < c0 || events.accepted_at[i] > c0) continue;
+            if (op.thread >= 4 && recalled_line(line_of(op.addr)) && events.accepted_at[i] + 4 >= c0) part[1] = 1'b1;
+            if (!recalled_line(line_of(op.addr))) others++;
+          end
+          part[2] = part[1] && others >= 2;
+        end
         default: begin
           foreach (events.done_ops[i]) begin
             mkl1_core_op op = events.done_ops[i];
@@ -512,7 +534,8 @@
         BurstWbBeat: return "write-back data of another line starting from c0 - 1 to c0 + 1";
         BurstWbOwed: return "a write-back announced from c0 - 2 on whose data started after the first SnpResp";
         BurstRmw: return "an AMO or SC of another thread taken on a snooped set within 10 cycles of c0; a thread woken by a fill of a snooped set around c0 whose AMO completed";
-        default: return "a byte or half-word store of another thread into a snooped line completed in the 6 cycles up to c0";
+        BurstMerge: return "a byte or half-word store of another thread into a snooped line completed in the 6 cycles up to c0";
+        default: return "an AMO of a snooped line taken in the 4 cycles up to c0; that with two AMOs of other lines taken in the 6 cycles up to c0";
       endcase
     endfunction
 
@@ -528,7 +551,7 @@
                  reached[kind][1], reached[kind][2]);
         if (reached[kind][0] == 0) fail($sformatf("%s: no round sent its snoops as fast as the credits allow", kind.name()));
         if (reached[kind][1] == 0) fail($sformatf("%s: no round reached the first condition", kind.name()));
-        if (kind inside {BurstClean, BurstRmw} && reached[kind][2] == 0)
+        if (kind inside {BurstClean, BurstRmw, BurstAmo} && reached[kind][2] == 0)
           fail($sformatf("%s: no round reached the second condition", kind.name()));
       end
       if (first_over != "") $display("%s: first over the bound: %s", settings.test_name, first_over);
@@ -543,6 +566,7 @@
       "snoop_dirty_burst_writeback": t.variants = {BurstWbBeat, BurstWbOwed};
       "snoop_dirty_burst_rmw": t.variants = {BurstRmw};
       "snoop_dirty_burst_merge": t.variants = {BurstMerge};
+      "snoop_dirty_burst_amo": t.variants = {BurstAmo};
       default: return null;
     endcase
     return t;
@@ -550,5 +574,5 @@
 
   function automatic void add_snoop_burst_test_names(ref string names[$]);
     names = {names, "snoop_dirty_burst", "snoop_dirty_burst_writeback", "snoop_dirty_burst_rmw",
-             "snoop_dirty_burst_merge"};
+             "snoop_dirty_burst_merge", "snoop_dirty_burst_amo"};
   endfunction
