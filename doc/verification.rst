@@ -235,7 +235,7 @@ test                                   what it checks
                                   (``rv2_case2_writeclean_snoop``)
 ``writeclean_twice``              two WriteCleans of a line in flight with a store between and a peer read
                                   swept across both WbAcks, the first WbAck leaving the line dirty
-``dr12_snoop_burst``              DR-12: four snoops in a row, the first three to dirty lines
+``dr12_snoop_burst``              DR-12: four snoops queued at once, the first three to dirty lines
 ``rv2_case1_evicting_store``      R2-1: stores to a line marked evicting while every write-back buffer is busy
 ``rv2_case3_upgrade_invalidate``  R2-3: a store upgrades an S line while a CBO invalidates it
 ``rv2_case5_merged_park``         R2-5: eight threads park on one line, and the peer asks for it right after
@@ -286,11 +286,32 @@ test                                   what it checks
                                   traffic, each within its own bound, also minimal
 ``snoop_held_amo``                as ``snoop_held_set`` without the clean line and with an AMO of another
                                   thread to X swept over the end of the holds, also minimal
-``snoop_burst``                   four snoops on consecutive cycles, the last a SnpShared of clean X,
-                                  while two threads keep the core offering hits, each within 8 cycles,
+``snoop_burst``                   four snoops queued at once and sent as fast as the snoop credits allow,
+                                  the last a SnpShared of clean X, while two threads keep the core
+                                  offering hits, each within 8 cycles, also minimal
+``snoop_queue``                   four snoops queued 0 to 2 cycles apart, X's sent while as many others
+                                  as the credits allow are open, two of them dirty in half the rounds,
                                   also minimal
-``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
-                                  open, two of them dirty in half the rounds, also minimal
+``snoop_dirty_burst``             lines recalled in one cycle, so the home snoops them one a cycle while
+                                  it holds snoop credits and the rest as credits come back: four dirty
+                                  lines (SnpShared, SnpShared, SnpUnique, SnpShared in half the rounds)
+                                  with a peer write of another dirty line and busy loads, stores, AMOs and
+                                  an LR/SC pair of other threads, six dirty lines, and clean or absent
+                                  lines among the dirty ones, every snoop within its own bound, also
+                                  minimal
+``snoop_dirty_burst_writeback``   the four dirty lines with a CBO.CLEAN or a store miss with a dirty
+                                  victim whose write-back data starts around the first transfer, or two
+                                  write-backs announced around the burst, also minimal
+``snoop_dirty_burst_rmw``         the four dirty lines with SCs of threads that hold reservations on a
+                                  snooped set and on a snooped line, AMOs of other threads on a snooped
+                                  set and line, and a thread woken by a fill of a snooped set whose AMO
+                                  follows, also minimal
+``snoop_dirty_burst_merge``       byte or half-word stores of threads 4 to 7 into the four dirty lines,
+                                  swept around the transfers, also minimal
+``snoop_dirty_burst_amo``         AMOs of threads 4 to 7 to the four dirty lines swept up to the
+                                  transfers, while four other threads run AMOs of other sets, so that
+                                  write halves of the snooped lines wait behind others at the first
+                                  transfer, also minimal
 ================================  ============================================================================
 
 Atomics and side writes
@@ -856,7 +877,11 @@ make target                            tests, and what they measure
                              snoop, a burst of three, a write of a held line under its hold, two held snoops of
                              a set), and how many had write-back data go ahead of their own. It fails on any
                              snoop over its bound, on fewer than 20 snoops of a class, and on a stress condition
-                             that no snoop met
+                             that no snoop met. ``snoop_stress_dirty_bursts`` (seeds 1 and 2, and seed 1 on the
+                             minimal build, in ``make test`` only) runs the same traffic with recalls of up to
+                             six lines that the ports show dirty, from all four sets and never a line that a
+                             hold may keep, and 31 credits on each link toward the home. It also fails when no
+                             dirty snoop followed three dirty snoops sent one a cycle
 ``make park-progress``       ``park_progress``, ``park_progress_pf``: every parked load completes within 64
                              cycles of its fill under conflicting snoops
 ``make way-disable``         ``way_disable_cost`` (seeds 1 to 3), and ``way_disable_cost_pf`` by ``make
@@ -1733,7 +1758,7 @@ point                                unit         condition
                                                   waits
 ``ResetMidFill``                     fill, evict  a reset while the fill buffers hold data
 ``ResetMidEviction``                 fill, evict  a reset while a write-back buffer is busy
-``SnoopTableFull``                   snoop table  all four snoop entries busy, so no snoop credit is out
+``SnoopTableFull``                   snoop table  every snoop entry busy, so no snoop credit is out
 ``SnoopTakesWbbData``                snoop table  a snoop answered from a write-back buffer
 ``SnoopAfterWbAck``                  snoop table  a snoop finds its line only in a buffer no longer able to
                                                   give data
