@@ -2284,6 +2284,7 @@ package mkl1_tests_pkg;
 `include "mkl1_latency_bound_tests.svh"
 `include "mkl1_misaligned_tests.svh"
 `include "mkl1_snoop_case_tests.svh"
+`include "mkl1_held_snoop_tests.svh"
 `include "mkl1_way_sweep_tests.svh"
 
   class mkl1_test_maker extends mkl1_program_maker;
@@ -2308,6 +2309,7 @@ package mkl1_tests_pkg;
       if (make_latency_bound_test(name) != null) return make_latency_bound_test(name);
       if (make_misaligned_test(name) != null) return make_misaligned_test(name);
       if (make_snoop_case_test(name) != null) return make_snoop_case_test(name);
+      if (make_held_snoop_test(name) != null) return make_held_snoop_test(name);
       if (make_way_sweep_test(name) != null) return make_way_sweep_test(name);
       error_test = make_room_test(name);
       if (error_test != null) return error_test;
@@ -2444,6 +2446,7 @@ package mkl1_tests_pkg;
     add_latency_bound_test_names(names);
     add_misaligned_test_names(names);
     add_snoop_case_test_names(names);
+    add_held_snoop_test_names(names);
     add_way_sweep_test_names(names);
     add_room_test_names(names);
     add_pf_reach_test_names(names);

@@ -1,0 +1,580 @@
+  // ---------------------------------------------------------------------------
+  // SNOOPS TO HELD LINES
+  // ---------------------------------------------------------------------------
+  // Each directed round sets up fresh lines, waits until no hold is left, and
+  // then starts the hold and its snoop at the ports. In the fill cases the
+  // home sends a peer's write of X just behind this cache's request of X, so
+  // its SnpUnique follows the CompAck, and the woken request is presented a
+  // swept number of cycles after its wake. In the LR case four threads take
+  // LRs of four dirty lines in consecutive cycles, the home snoops each line
+  // as its hold starts, and each SC and a CBO.CLEAN of another dirty line
+  // come at swept offsets. The random case runs eight threads on six lines
+  // of one set with the peer. Every snoop is held to its bound.
+  typedef enum int {
+    HeldFillAmo,  // a parked AMO of X woken by its upgrade
+    HeldFillSc,  // a parked SC of X woken by its upgrade
+    HeldFillLoadStore,  // a load parked on X's miss and a store of X from another thread
+    HeldLrFour,  // four LR holds in consecutive cycles, each snooped, each SC late
+    HeldRandom  // random traffic on six lines of one set with the peer
+  } held_case_e;
+
+  typedef enum int {
+    HeldPrep,
+    HeldPrepPeer,
+    HeldPrepWait,
+    HeldSettle,
+    HeldWait
+  } held_stage_e;
+
+  localparam int unsigned HeldSettleCycles = 40;  // longer than every hold
+  localparam int unsigned HeldQuietCycles = 60;  // a round lasts at least this long after its start
+  localparam int unsigned HeldPeerCycles = 80;  // a peer read of a fresh line has taken effect
+  localparam int unsigned HeldRandomOps = 2500;  // requests of each thread in the random case
+  localparam int unsigned HeldRandomLines = 6;
+
+  // As the bound tests' watch, but a snoop transferred up to two cycles
+  // before an LR of its line completes counts as held, because the LR's hold
+  // may start in the snoop's own cycle.
+  localparam int unsigned HeldLrAfter = 2;
+
+  class held_bound_watch extends bound_watch;
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      line_addr_t line = line_of(op.addr);
+      super.outcome(op, outcome, cycle);
+      if (outcome != OutComplete || op.op != OpLr || (op.addr[2:0] & 3'((1 << op.size) - 1)) != '0) return;
+      if (open_snoops.exists(line) && !open_snoops[line].answered && open_snoops[line].arrive + HeldLrAfter >= cycle)
+        open_snoops[line].held = 1'b1;
+    endfunction
+  endclass
+
+  // Wake cycle of each thread.
+  class held_wake_watch extends mkl1_observer;
+    longint unsigned wake_at[MaxThreads];
+
+    function new();
+      foreach (wake_at[t]) wake_at[t] = NoCycle;
+    endfunction
+
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      wake_at[thread] = cycle;
+    endfunction
+  endclass
+
+  class held_snoop_test extends bound_program;
+    held_case_e kind;
+    held_stage_e stage;
+    held_wake_watch wakes;
+    longint unsigned stage_until;
+    longint unsigned fire_at;
+    int unsigned round;
+    mkl1_core_op wait_ops[$];
+
+    // sweep, one entry per round
+    int delay[$];  // cycles from the wake to the woken request, or from the LRs to the SCs
+    int extra[$];  // variant of the round
+    int unsigned passes = 4;
+
+    // lines
+    int unsigned x_set = 37;
+    int unsigned line_tag = 18000;
+    paddr_t x;
+    paddr_t lr_lines[4];
+    paddr_t clean_line;
+    paddr_t busy_lines[MaxThreads];
+    paddr_t round_busy[MaxThreads];  // busy_lines, or lines of X's set in the last two passes
+    paddr_t random_lines[HeldRandomLines];
+
+    // the round's woken request
+    mkl1_core_op woken;
+    int unsigned woken_thread;
+    bit peer_armed;
+    bit clean_given;
+    mkl1_core_op lr_op[4];
+    mkl1_core_op lr_sc[4];
+    bit lr_snooped[4];
+
+    // recalls to send
+    line_addr_t recall_lines[$];
+    longint unsigned recall_at[$];
+
+    // figures
+    int unsigned reached;
+    int unsigned skipped;
+    int unsigned rounds_run;
+    int unsigned random_left[MaxThreads];
+    int unsigned count[3];  // clean or absent, dirty, held
+    int unsigned worst[3];
+    int unsigned over[3];
+    int unsigned unanswered;
+
+    virtual function void setup(mkl1_tb_config settings);
+      held_bound_watch held_watch = new();
+      this.settings = settings;
+      threads = settings.threads;
+      sets = settings.sets;
+      rng = new(longint'(settings.seed) * 31 + 7);
+      watch = held_watch;
+      mkl1_test_registry::add_observer(watch);
+      configure();
+    endfunction
+
+    virtual function void configure();
+      settings.max_cycles = 2_000_000;
+      settings.present_woken = 1'b1;
+      if (threads < 8) fail("this test needs eight threads");
+      wakes = new();
+      mkl1_test_registry::add_observer(wakes);
+      watch.measuring = 1'b1;
+      for (int t = 0; t < MaxThreads; t++) begin
+        busy_lines[t] = word_address(17900 + t, (x_set + 5 + 3 * t) % sets);
+        watch.watched[line_of(busy_lines[t])] = 1'b1;
+      end
+      build_sweep();
+      if (kind == HeldRandom) begin
+        settings.peer_pct = 3;
+        for (int i = 0; i < HeldRandomLines; i++) begin
+          random_lines[i] = word_address(17950 + i, x_set % sets);
+          settings.peer_addrs.push_back(random_lines[i]);
+          watch.watched[line_of(random_lines[i])] = 1'b1;
+        end
+        for (int t = 0; t < MaxThreads; t++) random_left[t] = HeldRandomOps;
+      end
+      stage = HeldPrep;
+    endfunction
+
+    // The fill cases sweep the woken request from 4 to 20 cycles after the
+    // wake, past the 16 cycles of the fill hold, and in the last pass from
+    // 11 to 16 against the CBO.CLEAN from 6 to 20 cycles after X's snoop. The LR case sweeps the SCs
+    // from 6 to 14 cycles after the LRs and the CBO.CLEAN from 8 to 18.
+    function void build_sweep();
+      case (kind)
+        HeldFillAmo, HeldFillSc, HeldFillLoadStore: begin
+          for (int p = 0; p < passes - 1; p++) for (int d = 4; d <= 20; d++) begin
+            delay.push_back(d);
+            extra.push_back(p);
+          end
+          for (int d = 11; d <= 16; d++) for (int c = 6; c <= 20; c++) begin
+            delay.push_back(d);
+            extra.push_back(3 + 4 * c);
+          end
+        end
+        HeldLrFour:
+          for (int p = 0; p < 2; p++) for (int d = 6; d <= 14; d++) for (int w = 8; w <= 18; w += 2) begin
+            delay.push_back(d);
+            extra.push_back(p * 32 + w);
+          end
+        default: ;
+      endcase
+    endfunction
+
+    function int unsigned pass();
+      return kind == HeldLrFour ? extra[round] / 32 : extra[round] % 4;
+    endfunction
+
+    function paddr_t fresh_line(int unsigned set);
+      line_tag++;
+      return word_address(line_tag, set % sets);
+    endfunction
+
+    function bit ops_done();
+      foreach (wait_ops[i]) if (!wait_ops[i].completed) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void wait_for(mkl1_core_op op);
+      wait_ops.push_back(op);
+    endfunction
+
+    function longint unsigned at(int offset);
+      return longint'(fire_at) + offset;
+    endfunction
+
+    // Each LR's line is snooped so that the snoop is transferred in the
+    // cycle its hold starts, or a cycle later in the second half of the
+    // rounds.
+    function void snoop_lr_holds();
+      if (kind != HeldLrFour) return;
+      foreach (lr_op[i])
+      if (!lr_snooped[i] && lr_op[i].accepts > 0 && lr_op[i].accept_cycle <= now) begin
+        recall(lr_lines[i], lr_op[i].accept_cycle + 1 + longint'(round >= delay.size() / 2));
+        lr_snooped[i] = 1'b1;
+      end
+    endfunction
+
+    // RECALLS AND THE PEER
+    virtual function bit next_recall(longint unsigned cycle, output line_addr_t line, output bit shared);
+      line = '0;
+      shared = 1'b0;
+      if (recall_lines.size() == 0 || cycle < recall_at[0]) return 1'b0;
+      line = recall_lines.pop_front();
+      void'(recall_at.pop_front());
+      return 1'b1;
+    endfunction
+
+    function void recall(paddr_t addr, longint unsigned when);
+      int i = recall_at.size();
+      while (i > 0 && recall_at[i-1] > when) i--;
+      recall_lines.insert(i, line_of(addr));
+      recall_at.insert(i, when);
+    endfunction
+
+    // A peer write of X just behind this cache's first request of X in the
+    // round, and in the random case behind every third request that finds
+    // the peer idle.
+    virtual function mkl1_peer_op peer_at_request(l2_req_t req, longint unsigned cycle, output bit behind);
+      mkl1_peer_op op;
+      behind = 1'b1;
+      if (req.op inside {ReqWriteBack, ReqWriteClean}) return null;
+      if (kind == HeldRandom) begin
+        if (rng.below(3) != 0) return null;
+        op = new(rng.below(2) == 0 ? PeerWrite : PeerRead, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)),
+                 fresh_data(), '1);
+        return op;
+      end
+      if (!peer_armed || req.line != line_of(x)) return null;
+      peer_armed = 1'b0;
+      op = new(PeerWrite, x + 16, fresh_data(), '1);
+      return op;
+    endfunction
+
+    // STEPS
+    virtual function void step();
+      if (kind == HeldRandom) begin
+        random_step();
+        return;
+      end
+      case (stage)
+        HeldPrep: begin
+          if (!ops_done()) return;
+          if (round >= delay.size()) begin
+            report();
+            finished = 1'b1;
+            return;
+          end
+          wait_ops.delete();
+          prepare();
+        end
+        HeldPrepPeer: begin
+          if (now < stage_until) return;
+          wait_for(give(0, OpLoad, x, now));
+          if (kind == HeldFillSc) wait_for(give(woken_thread, OpLr, x, now));
+          stage = HeldPrepWait;
+        end
+        HeldPrepWait: begin
+          if (!ops_done()) return;
+          stage_until = now + HeldSettleCycles;
+          stage = HeldSettle;
+        end
+        HeldSettle: begin
+          if (now < stage_until) return;
+          fire();
+          stage = HeldWait;
+        end
+        HeldWait: begin
+          hold_back_sc();
+          give_clean();
+          snoop_lr_holds();
+          if (!ops_done() || recall_lines.size() != 0 || now < fire_at + HeldQuietCycles ||
+              watch.open_snoops.size() != 0 || peer_armed) begin
+            if (now > fire_at + BoundRoundLimit) begin
+              fail($sformatf("%s did not finish within %0d cycles%s", round_image(), BoundRoundLimit,
+                             watch.parked_image(now)));
+              finished = 1'b1;
+            end
+            return;
+          end
+          settings.wake_delay = 0;
+          settings.issue_pct = 100;
+          evaluate();
+          round++;
+          rounds_run++;
+          stage = HeldPrep;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Lines of the round. X must be shared here for the AMO and SC cases,
+    // so the peer reads it first and this cache's read then gets it in S.
+    function void prepare();
+      x = fresh_line(x_set + (pass() % 2) * 9);
+      watch.watched[line_of(x)] = 1'b1;
+      woken = null;
+      woken_thread = 4 + round % 2;
+      foreach (busy_lines[t]) begin
+        round_busy[t] = busy_lines[t];
+        if (kind != HeldLrFour && pass() >= 2 && t < 4) round_busy[t] = word_address(17930 + t, int'(line_of(x) % line_addr_t'(sets)));
+        if (t != woken_thread) wait_for(give(t, OpLoad, round_busy[t], now));
+      end
+      if (kind != HeldLrFour && pass() == 3) begin
+        clean_line = fresh_line(x_set + 29);
+        wait_for(give(0, OpStore, clean_line, now));
+        wait_for(give(0, OpFence, '0, now));
+      end
+      case (kind)
+        HeldFillAmo, HeldFillSc: begin
+          void'(give_peer(PeerRead, x + 8, now));
+          stage_until = now + HeldPeerCycles;
+          stage = HeldPrepPeer;
+        end
+        HeldFillLoadStore: begin
+          // the store-only variant needs X shared here
+          if (pass() % 2 == 1) begin
+            void'(give_peer(PeerRead, x + 8, now));
+            stage_until = now + HeldPeerCycles;
+            stage = HeldPrepPeer;
+          end else begin
+            stage = HeldPrepWait;
+          end
+        end
+        default: begin
+          // four dirty lines, of one set in the second pass, and a dirty line to clean
+          for (int i = 0; i < 4; i++) begin
+            lr_lines[i] = fresh_line(pass() == 0 ? x_set + 11 * i : x_set);
+            watch.watched[line_of(lr_lines[i])] = 1'b1;
+            wait_for(give(0, OpStore, lr_lines[i] + paddr_t'(8 * rng.below(WordsPerLine)), now));
+          end
+          x = lr_lines[3];
+          clean_line = fresh_line(x_set + 29);
+          wait_for(give(1, OpStore, clean_line, now));
+          wait_for(give(0, OpFence, '0, now));
+          wait_for(give(1, OpFence, '0, now));
+          stage = HeldPrepWait;
+        end
+      endcase
+    endfunction
+
+    // Busy threads offer a request every fourth cycle each from T - 10 to
+    // T + 40, or T + 80 past the fill's CompAck, so the core offers a
+    // request in every cycle. They are loads in the first pass, and loads
+    // and AMOs after it. In the fill cases threads 0 to 3 go to other lines
+    // of X's set in the last two passes, so that write halves of the set
+    // meet X's data pass.
+    function void give_busy(int unsigned skip[$]);
+      int last = kind == HeldLrFour ? 40 : 80;
+      for (int t = 0; t < MaxThreads; t++) begin
+        bit skipped_thread = 1'b0;
+        foreach (skip[i]) if (skip[i] == t) skipped_thread = 1'b1;
+        if (skipped_thread) continue;
+        for (int k = -10 + t % 4; k <= last; k += 4) begin
+          op_e busy_op = pass() >= 1 && (k / 4) % 2 == 0 ? OpAmo : OpLoad;
+          void'(give(t, busy_op, round_busy[t] + paddr_t'(8 * rng.below(WordsPerLine)), at(k)));
+        end
+      end
+    endfunction
+
+    // In the last pass of the fill cases thread 7 cleans a dirty line of
+    // another set a swept number of cycles after X's snoop, and the home
+    // snoops thread 3's line of X's set 12 to 16 cycles after it, so that
+    // write-back data and a younger snoop meet X's data pass.
+    function void give_clean();
+      bound_snoop_rec target;
+      if (kind == HeldLrFour || pass() != 3 || clean_given) return;
+      target = snoop_of(x);
+      if (target == null) return;
+      wait_for(give(7, OpCboClean, clean_line, target.arrive + longint'(extra[round] / 4)));
+      recall(round_busy[3], target.arrive + 12 + longint'(extra[round] / 4 % 5));
+      clean_given = 1'b1;
+    endfunction
+
+    function void fire();
+      fire_at = now + 12;
+      clean_given = 1'b0;
+      wait_ops.delete();
+      tally();
+      foreach (wakes.wake_at[t]) wakes.wake_at[t] = NoCycle;
+      case (kind)
+        HeldFillAmo: begin
+          settings.wake_delay = delay[round];
+          peer_armed = 1'b1;
+          woken = give(woken_thread, OpAmo, x + 8, at(0), SizeDouble, AmoAdd);
+          wait_for(woken);
+          give_busy({woken_thread, 7});
+        end
+        HeldFillSc: begin
+          peer_armed = 1'b1;
+          woken = give(woken_thread, OpSc, x, at(0));
+          wait_for(woken);
+          give_busy({woken_thread, 7});
+        end
+        HeldFillLoadStore: begin
+          settings.wake_delay = delay[round];
+          peer_armed = 1'b1;
+          if (pass() % 2 == 0) begin
+            woken = give(woken_thread, OpLoad, x + 24, at(0));
+            wait_for(woken);
+            wait_for(give(6, OpStore, x + 32, at(1 + int'(rng.below(3)))));
+            give_busy({woken_thread, 6, 7});
+          end else begin
+            // a store's ownership request of shared X, with an AMO of another thread parked on it
+            wait_for(give(6, OpStore, x + 32, at(0)));
+            woken = give(woken_thread, OpAmo, x + 24, at(1 + int'(rng.below(3))), SizeDouble, AmoAdd);
+            wait_for(woken);
+            give_busy({woken_thread, 6, 7});
+          end
+        end
+        default: begin
+          int d = delay[round];
+          int w = extra[round] % 32;
+          for (int i = 0; i < 4; i++) begin
+            lr_op[i] = give(4 + i, OpLr, lr_lines[i], at(i));
+            wait_for(lr_op[i]);
+            lr_sc[i] = give(4 + i, OpSc, lr_lines[i], at(i + d));
+            wait_for(lr_sc[i]);
+            lr_snooped[i] = 1'b0;
+          end
+          wait_for(give(1, OpCboClean, clean_line, at(w)));
+          give_busy({1, 4, 5, 6, 7});
+        end
+      endcase
+    endfunction
+
+    // The woken SC is presented delay cycles after its wake. The core keeps
+    // a woken SC ahead of every other request, so it is held back by
+    // throttling the whole core until then. The late SC gives up the LR/SC
+    // progress promise on purpose, not the snoop bound.
+    function void hold_back_sc();
+      longint unsigned woke;
+      if (kind != HeldFillSc || woken == null) return;
+      woke = wakes.wake_at[woken_thread];
+      if (woken.completed || woke == NoCycle || woken.accept_cycle > woke) begin
+        settings.issue_pct = 100;
+        return;
+      end
+      settings.issue_pct = now + 1 < woke + longint'(delay[round]) ? 0 : 100;
+    endfunction
+
+    function string round_image();
+      return $sformatf("round %0d (delay %0d, variant %0d)", round, delay[round], extra[round]);
+    endfunction
+
+    function bound_snoop_rec snoop_of(paddr_t addr);
+      foreach (watch.snoops[i]) if (watch.snoops[i].line == line_of(addr)) return watch.snoops[i];
+      return null;
+    endfunction
+
+    // A fill round reaches the case when X's snoop follows its CompAck as a
+    // held snoop and the woken request is taken 10 or more cycles after the
+    // snoop's transfer and completes before X is answered. The LR round
+    // reaches it when the four lines are snooped while held, within four
+    // cycles, and each SC completes after its line's snoop was transferred.
+    function void evaluate();
+      bound_snoop_rec target;
+      bit hit = 1'b0;
+      string text;
+      if (kind == HeldLrFour) begin
+        longint unsigned first = NoCycle;
+        longint unsigned last = 0;
+        longint unsigned answer_last = 0;
+        hit = 1'b1;
+        foreach (lr_lines[i]) begin
+          bound_snoop_rec rec = snoop_of(lr_lines[i]);
+          if (rec == null || !rec.settled || !rec.held) begin
+            hit = 1'b0;
+            continue;
+          end
+          if (rec.arrive < first) first = rec.arrive;
+          if (rec.arrive > last) last = rec.arrive;
+          if ((rec.with_data ? rec.data_start : rec.answer) > answer_last)
+            answer_last = rec.with_data ? rec.data_start : rec.answer;
+          if (!lr_sc[i].completed || lr_sc[i].complete_cycle < rec.arrive) hit = 1'b0;
+        end
+        if (hit && last - first > 4) hit = 1'b0;
+        if (hit) begin
+          reached++;
+          text = $sformatf("%s: %s reaches the case: snoops transferred from cycle %0d to %0d, last first beat or SnpResp at cycle %0d, %0d cycles after the first transfer",
+                           settings.test_name, round_image(), first, last, answer_last, answer_last - first);
+          $display("%s", text);
+        end
+        return;
+      end
+      target = snoop_of(x);
+      if (target == null || !target.settled || woken == null || !woken.completed) return;
+      if (target.held && woken.accept_cycle >= target.arrive + 10 &&
+          woken.complete_cycle <= (target.with_data ? target.data_start : target.answer))
+        hit = 1'b1;
+      if (!hit) return;
+      reached++;
+      $display("%s: %s reaches the case: %s of X transferred at cycle %0d, wake at %0d, woken %s taken at %0d and done at %0d, %s at %0d, %0d cycles (limit %0d)",
+               settings.test_name, round_image(), target.op.name(), target.arrive,
+               wakes.wake_at[woken_thread], woken.op.name(), woken.accept_cycle, woken.complete_cycle,
+               target.with_data ? "first data beat" : "SnpResp",
+               target.with_data ? target.data_start : target.answer, target.took, watch.limit_of(target));
+    endfunction
+
+    // RANDOM CASE
+    // Each thread runs loads, stores, AMOs and LR/SC pairs on the six lines.
+    // The delay of woken requests is drawn again every 64 cycles from 0 to
+    // 20, and the peer writes or reads behind a third of the requests.
+    function void random_step();
+      if (now % 64 == 0) settings.wake_delay = rng.below(21);
+      for (int t = 0; t < MaxThreads; t++) begin
+        paddr_t addr;
+        int unsigned pick;
+        if (random_left[t] == 0 || queued[t].size() > 2) continue;
+        addr = random_lines[rng.below(HeldRandomLines)] + paddr_t'(8 * rng.below(WordsPerLine));
+        pick = rng.below(20);
+        random_left[t]--;
+        if (pick < 8) void'(give(t, OpLoad, addr, now));
+        else if (pick < 13) void'(give(t, OpStore, addr, now));
+        else if (pick < 16) void'(give(t, OpAmo, addr, now, SizeDouble, AmoAdd));
+        else begin
+          void'(give(t, OpLr, addr, now));
+          void'(give(t, OpSc, addr, now + 2 + rng.below(14)));
+        end
+      end
+      for (int t = 0; t < MaxThreads; t++) if (random_left[t] != 0 || queued[t].size() != 0) return;
+      if (!all_done() || watch.open_snoops.size() != 0) return;
+      report();
+      finished = 1'b1;
+    endfunction
+
+    // FIGURES
+    // Counts the snoops seen since the last call and clears them. Each was
+    // already held to its bound as it settled.
+    function void tally();
+      int unsigned limit[3] = '{BoundSnoopClean, BoundSnoopDirty, BoundSnoopHeld};
+      foreach (watch.snoops[i]) begin
+        bound_snoop_rec rec = watch.snoops[i];
+        int unsigned k = rec.held ? 2 : (rec.with_data || rec.merging ? 1 : 0);
+        if (!rec.settled) begin
+          unanswered++;
+          continue;
+        end
+        count[k]++;
+        if (rec.took > worst[k]) worst[k] = rec.took;
+        if (rec.took > limit[k]) over[k]++;
+      end
+      watch.snoops.delete();
+    endfunction
+
+    function void report();
+      tally();
+      $display("%s: %0d snoops checked: clean or absent %0d, worst %0d, %0d over %0d; dirty %0d, worst %0d, %0d over %0d; held %0d, worst %0d, %0d over %0d; %0d unanswered",
+               settings.test_name, count[0] + count[1] + count[2], count[0], worst[0], over[0], BoundSnoopClean,
+               count[1], worst[1], over[1], BoundSnoopDirty, count[2], worst[2], over[2], BoundSnoopHeld,
+               unanswered);
+      if (unanswered != 0) fail($sformatf("%0d snoops were never answered", unanswered));
+      if (count[2] == 0) fail("no snoop met a held line");
+      if (kind == HeldRandom) return;
+      $display("%s: case reached in %0d of %0d rounds", settings.test_name, reached, rounds_run);
+      if (reached == 0) fail($sformatf("the case was not reached in %0d rounds", rounds_run));
+    endfunction
+  endclass
+
+  function automatic mkl1_program make_held_snoop_test(string name);
+    held_snoop_test t;
+    case (name)
+      "held_fill_amo": begin t = new(); t.kind = HeldFillAmo; end
+      "held_fill_sc": begin t = new(); t.kind = HeldFillSc; end
+      "held_fill_load_store": begin t = new(); t.kind = HeldFillLoadStore; end
+      "held_lr_four": begin t = new(); t.kind = HeldLrFour; end
+      "held_random": begin t = new(); t.kind = HeldRandom; end
+      default: return null;
+    endcase
+    return t;
+  endfunction
+
+  function automatic void add_held_snoop_test_names(ref string names[$]);
+    names = {names, "held_fill_amo", "held_fill_sc", "held_fill_load_store", "held_lr_four", "held_random"};
+  endfunction
