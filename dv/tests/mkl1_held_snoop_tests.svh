@@ -562,6 +562,102 @@
     endfunction
   endclass
 
+  // ---------------------------------------------------------------------------
+  // LR/SC PROGRESS AT THE LIMIT OF THE SC WINDOW
+  // ---------------------------------------------------------------------------
+  // The LR/SC loops against the peer, with every SC woken by its own upgrade
+  // presented HeldScWindow cycles after its wake, the latest the LR/SC
+  // progress promise allows. The core keeps a woken SC ahead of every other
+  // request, so it is throttled until the first such SC is due. An SC due
+  // beside another, or not taken for want of ready, is taken late and
+  // counted apart, and at least half must be taken exactly at the limit. No
+  // line may see more than three SCs fail in a row across both caches.
+  localparam int unsigned HeldScWindow = 7;
+
+  class held_sc_park_watch extends mkl1_observer;
+    mkl1_core_op parked_sc[MaxThreads];
+    bit upgraded[MaxThreads];
+    longint unsigned woke[MaxThreads];
+    int unsigned woken;
+    int unsigned taken_at_limit;
+    int unsigned taken_early;
+    int unsigned taken_late;
+
+    function new();
+      foreach (woke[t]) woke[t] = NoCycle;
+    endfunction
+
+    virtual function void outcome(mkl1_core_op op, outcome_e outcome, longint unsigned cycle);
+      if (op.op != OpSc || outcome != OutPark) return;
+      parked_sc[op.thread] = op;
+      upgraded[op.thread] = 1'b0;
+      woke[op.thread] = NoCycle;
+    endfunction
+
+    virtual function void link_message(mkl1_link_msg msg);
+      bit granted = (msg.link == LinkL2Rsp && msg.l2_rsp.op == RspComp) || (msg.link == LinkL2Dat && msg.l2_dat.beat);
+      if (!granted) return;
+      foreach (parked_sc[t])
+      if (parked_sc[t] != null && woke[t] == NoCycle && line_of(parked_sc[t].addr) == msg.line) upgraded[t] = 1'b1;
+    endfunction
+
+    virtual function void wake(int unsigned thread, longint unsigned cycle);
+      if (parked_sc[thread] == null) return;
+      if (!upgraded[thread]) begin
+        parked_sc[thread] = null;
+        return;
+      end
+      woke[thread] = cycle;
+      woken++;
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      int unsigned t = op.thread;
+      if (op != parked_sc[t] || woke[t] == NoCycle) return;
+      if (cycle == woke[t] + HeldScWindow) taken_at_limit++;
+      else if (cycle < woke[t] + HeldScWindow) taken_early++;
+      else taken_late++;
+      parked_sc[t] = null;
+      woke[t] = NoCycle;
+    endfunction
+
+    function longint unsigned first_due();
+      longint unsigned due = NoCycle;
+      foreach (woke[t]) if (woke[t] != NoCycle && woke[t] + HeldScWindow < due) due = woke[t] + HeldScWindow;
+      return due;
+    endfunction
+  endclass
+
+  class held_lrsc_limit_test extends lrsc_peer_loops_test;
+    held_sc_park_watch sc_park;
+
+    virtual function void configure(mkl1_tb_config settings);
+      super.configure(settings);
+      sc_park = new();
+      mkl1_test_registry::add_observer(sc_park);
+    endfunction
+
+    virtual function void cycle_tick(longint unsigned cycle);
+      longint unsigned due = sc_park.first_due();
+      settings.issue_pct = due != NoCycle && cycle + 1 < due ? 0 : 100;
+    endfunction
+
+    bit limit_reported;
+    virtual function bit done();
+      if (!super.done()) return 1'b0;
+      if (!limit_reported) begin
+        limit_reported = 1'b1;
+        $display("%s: %0d SCs woken by their upgrade, %0d taken exactly %0d cycles after the wake, %0d earlier beside another, %0d later",
+                 settings.test_name, sc_park.woken, sc_park.taken_at_limit, HeldScWindow, sc_park.taken_early,
+                 sc_park.taken_late);
+        if (sc_park.taken_at_limit * 2 < sc_park.woken)
+          test_error($sformatf("only %0d of %0d SCs woken by their upgrade were taken %0d cycles after the wake",
+                               sc_park.taken_at_limit, sc_park.woken, HeldScWindow));
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
   function automatic mkl1_program make_held_snoop_test(string name);
     held_snoop_test t;
     case (name)
@@ -570,11 +666,12 @@
       "held_fill_load_store": begin t = new(); t.kind = HeldFillLoadStore; end
       "held_lr_four": begin t = new(); t.kind = HeldLrFour; end
       "held_random": begin t = new(); t.kind = HeldRandom; end
+      "held_lrsc_limit": begin held_lrsc_limit_test l = new(); return l; end
       default: return null;
     endcase
     return t;
   endfunction
 
   function automatic void add_held_snoop_test_names(ref string names[$]);
-    names = {names, "held_fill_amo", "held_fill_sc", "held_fill_load_store", "held_lr_four", "held_random"};
+    names = {names, "held_fill_amo", "held_fill_sc", "held_fill_load_store", "held_lr_four", "held_random", "held_lrsc_limit"};
   endfunction
