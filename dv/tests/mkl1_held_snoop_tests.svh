@@ -80,6 +80,7 @@
     paddr_t x;
     paddr_t lr_lines[4];
     paddr_t clean_line;
+    paddr_t probe_lines[3];  // clean lines of X's set that the home snoops near X's data pass
     paddr_t busy_lines[MaxThreads];
     paddr_t round_busy[MaxThreads];  // busy_lines, or lines of X's set in the last two passes
     paddr_t random_lines[HeldRandomLines];
@@ -106,6 +107,7 @@
     int unsigned worst[3];
     int unsigned over[3];
     int unsigned unanswered;
+    int unsigned sc_under[5];  // LR rounds by the number of SCs that succeeded under their holds
 
     virtual function void setup(mkl1_tb_config settings);
       held_bound_watch held_watch = new();
@@ -145,7 +147,7 @@
     // The fill cases sweep the woken request from 4 to 20 cycles after the
     // wake, past the 16 cycles of the fill hold, and in the last pass from
     // 11 to 16 against the CBO.CLEAN from 6 to 20 cycles after X's snoop. The LR case sweeps the SCs
-    // from 6 to 14 cycles after the LRs and the CBO.CLEAN from 8 to 18.
+    // from 6 to 14 cycles after the LRs and the CBO.CLEAN from 8 to 24.
     function void build_sweep();
       case (kind)
         HeldFillAmo, HeldFillSc, HeldFillLoadStore: begin
@@ -159,7 +161,7 @@
           end
         end
         HeldLrFour:
-          for (int p = 0; p < 2; p++) for (int d = 6; d <= 14; d++) for (int w = 8; w <= 18; w += 2) begin
+          for (int p = 0; p < 2; p++) for (int d = 6; d <= 14; d++) for (int w = 8; w <= 24; w += 2) begin
             delay.push_back(d);
             extra.push_back(p * 32 + w);
           end
@@ -304,12 +306,19 @@
       foreach (busy_lines[t]) begin
         round_busy[t] = busy_lines[t];
         if (kind != HeldLrFour && pass() >= 2 && t < 4) round_busy[t] = word_address(17930 + t, int'(line_of(x) % line_addr_t'(sets)));
+        watch.watched[line_of(round_busy[t])] = 1'b1;
         if (t != woken_thread) wait_for(give(t, OpLoad, round_busy[t], now));
       end
       if (kind != HeldLrFour && pass() == 3) begin
         clean_line = fresh_line(x_set + 29);
+        watch.watched[line_of(clean_line)] = 1'b1;
         wait_for(give(0, OpStore, clean_line, now));
         wait_for(give(0, OpFence, '0, now));
+        foreach (probe_lines[i]) begin
+          probe_lines[i] = fresh_line(int'(line_of(x) % line_addr_t'(sets)));
+          watch.watched[line_of(probe_lines[i])] = 1'b1;
+          wait_for(give(1 + i, OpLoad, probe_lines[i], now));
+        end
       end
       case (kind)
         HeldFillAmo, HeldFillSc: begin
@@ -344,19 +353,21 @@
       endcase
     endfunction
 
-    // Busy threads offer a request every fourth cycle each from T - 10 to
-    // T + 40, or T + 80 past the fill's CompAck, so the core offers a
+    // Busy threads offer a request every fourth cycle each from T - 10, or
+    // from T + 4 behind the four LRs, to T + 40, or to T + 80 past the
+    // fill's CompAck, so the core offers a
     // request in every cycle. They are loads in the first pass, and loads
     // and AMOs after it. In the fill cases threads 0 to 3 go to other lines
     // of X's set in the last two passes, so that write halves of the set
     // meet X's data pass.
     function void give_busy(int unsigned skip[$]);
+      int first = kind == HeldLrFour ? 4 : -10;
       int last = kind == HeldLrFour ? 40 : 80;
       for (int t = 0; t < MaxThreads; t++) begin
         bit skipped_thread = 1'b0;
         foreach (skip[i]) if (skip[i] == t) skipped_thread = 1'b1;
         if (skipped_thread) continue;
-        for (int k = -10 + t % 4; k <= last; k += 4) begin
+        for (int k = first + t % 4; k <= last; k += 4) begin
           op_e busy_op = pass() >= 1 && (k / 4) % 2 == 0 ? OpAmo : OpLoad;
           void'(give(t, busy_op, round_busy[t] + paddr_t'(8 * rng.below(WordsPerLine)), at(k)));
         end
@@ -365,15 +376,22 @@
 
     // In the last pass of the fill cases thread 7 cleans a dirty line of
     // another set a swept number of cycles after X's snoop, and the home
-    // snoops thread 3's line of X's set 12 to 16 cycles after it, so that
-    // write-back data and a younger snoop meet X's data pass.
+    // snoops three clean lines of X's set from 10 to 16 cycles after it, so
+    // that write-back data and the lookups of three younger snoops meet X's
+    // data pass.
     function void give_clean();
       bound_snoop_rec target;
       if (kind == HeldLrFour || pass() != 3 || clean_given) return;
       target = snoop_of(x);
       if (target == null) return;
       wait_for(give(7, OpCboClean, clean_line, target.arrive + longint'(extra[round] / 4)));
-      recall(round_busy[3], target.arrive + 12 + longint'(extra[round] / 4 % 5));
+      begin
+        longint unsigned when = target.arrive + 10 + longint'(extra[round] / 4 % 7);
+        foreach (probe_lines[i]) begin
+          recall(probe_lines[i], when);
+          when += rng.below(2);
+        end
+      end
       clean_given = 1'b1;
     endfunction
 
@@ -457,7 +475,7 @@
     // held snoop and the woken request is taken 10 or more cycles after the
     // snoop's transfer and completes before X is answered. The LR round
     // reaches it when the four lines are snooped while held, within four
-    // cycles, and each SC completes after its line's snoop was transferred.
+    // cycles, and an SC succeeds between its line's snoop and its answer.
     function void evaluate();
       bound_snoop_rec target;
       bit hit = 1'b0;
@@ -466,26 +484,30 @@
         longint unsigned first = NoCycle;
         longint unsigned last = 0;
         longint unsigned answer_last = 0;
+        int unsigned under = 0;
         hit = 1'b1;
         foreach (lr_lines[i]) begin
           bound_snoop_rec rec = snoop_of(lr_lines[i]);
+          longint unsigned answered;
           if (rec == null || !rec.settled || !rec.held) begin
             hit = 1'b0;
             continue;
           end
+          answered = rec.with_data ? rec.data_start : rec.answer;
           if (rec.arrive < first) first = rec.arrive;
           if (rec.arrive > last) last = rec.arrive;
-          if ((rec.with_data ? rec.data_start : rec.answer) > answer_last)
-            answer_last = rec.with_data ? rec.data_start : rec.answer;
-          if (!lr_sc[i].completed || lr_sc[i].complete_cycle < rec.arrive) hit = 1'b0;
+          if (answered > answer_last) answer_last = answered;
+          if (lr_sc[i].completed && lr_sc[i].complete_cycle >= rec.arrive && lr_sc[i].complete_cycle <= answered &&
+              lr_sc[i].result == '0)
+            under++;
         end
         if (hit && last - first > 4) hit = 1'b0;
-        if (hit) begin
-          reached++;
-          text = $sformatf("%s: %s reaches the case: snoops transferred from cycle %0d to %0d, last first beat or SnpResp at cycle %0d, %0d cycles after the first transfer",
-                           settings.test_name, round_image(), first, last, answer_last, answer_last - first);
-          $display("%s", text);
-        end
+        if (!hit) return;
+        sc_under[under]++;
+        if (under == 0) return;
+        reached++;
+        $display("%s: %s reaches the case: snoops transferred from cycle %0d to %0d, %0d SCs done under the holds, last first beat or SnpResp at cycle %0d, %0d cycles after the first transfer",
+                 settings.test_name, round_image(), first, last, under, answer_last, answer_last - first);
         return;
       end
       target = snoop_of(x);
@@ -558,6 +580,9 @@
       if (count[2] == 0) fail("no snoop met a held line");
       if (kind == HeldRandom) return;
       $display("%s: case reached in %0d of %0d rounds", settings.test_name, reached, rounds_run);
+      if (kind == HeldLrFour)
+        $display("%s: rounds with four held snoops by SCs done under the holds: none %0d, one %0d, two %0d, three %0d, four %0d",
+                 settings.test_name, sc_under[0], sc_under[1], sc_under[2], sc_under[3], sc_under[4]);
       if (reached == 0) fail($sformatf("the case was not reached in %0d rounds", rounds_run));
     endfunction
   endclass
