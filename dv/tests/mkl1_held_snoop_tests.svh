@@ -31,6 +31,8 @@
   localparam int unsigned HeldPeerCycles = 80;  // a peer read of a fresh line has taken effect
   localparam int unsigned HeldRandomOps = 2500;  // requests of each thread in the random case
   localparam int unsigned HeldRandomLines = 6;
+  localparam int unsigned HeldScWindow = 6;  // an SC woken by its upgrade is taken within this many cycles of its wake
+  localparam int unsigned HeldLateTake = 4;  // a woken request taken this late after the snoop counts as late in the hold
 
   // As the bound tests' watch, but a snoop transferred up to two cycles
   // before an LR of its line completes counts as held, because the LR's hold
@@ -47,16 +49,28 @@
     endfunction
   endclass
 
-  // Wake cycle of each thread.
+  // Wake cycle of each thread, and the first acceptance of its request
+  // after the wake.
   class held_wake_watch extends mkl1_observer;
     longint unsigned wake_at[MaxThreads];
+    longint unsigned taken_at[MaxThreads];
 
     function new();
+      clear();
+    endfunction
+
+    function void clear();
       foreach (wake_at[t]) wake_at[t] = NoCycle;
+      foreach (taken_at[t]) taken_at[t] = NoCycle;
     endfunction
 
     virtual function void wake(int unsigned thread, longint unsigned cycle);
       wake_at[thread] = cycle;
+      taken_at[thread] = NoCycle;
+    endfunction
+
+    virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
+      if (wake_at[op.thread] != NoCycle && taken_at[op.thread] == NoCycle) taken_at[op.thread] = cycle;
     endfunction
   endclass
 
@@ -108,6 +122,8 @@
     int unsigned over[3];
     int unsigned unanswered;
     int unsigned sc_under[5];  // LR rounds by the number of SCs that succeeded under their holds
+    int unsigned sc_in_window;  // woken SCs taken within the window of the LR/SC progress promise
+    int unsigned done_under;  // fill rounds whose woken request completed before X's answer
 
     virtual function void setup(mkl1_tb_config settings);
       held_bound_watch held_watch = new();
@@ -400,7 +416,7 @@
       clean_given = 1'b0;
       wait_ops.delete();
       tally();
-      foreach (wakes.wake_at[t]) wakes.wake_at[t] = NoCycle;
+      wakes.clear();
       case (kind)
         HeldFillAmo: begin
           settings.wake_delay = delay[round];
@@ -472,8 +488,9 @@
     endfunction
 
     // A fill round reaches the case when X's snoop follows its CompAck as a
-    // held snoop and the woken request is taken 10 or more cycles after the
-    // snoop's transfer and completes before X is answered. The LR round
+    // held snoop and the woken request is first taken HeldLateTake or more
+    // cycles after the snoop's transfer, before X is answered. Those that also
+    // complete before the answer are counted. The LR round
     // reaches it when the four lines are snooped while held, within four
     // cycles, and an SC succeeds between its line's snoop and its answer.
     function void evaluate();
@@ -512,16 +529,33 @@
       end
       target = snoop_of(x);
       if (target == null || !target.settled || woken == null || !woken.completed) return;
-      if (target.held && woken.accept_cycle >= target.arrive + 10 &&
-          woken.complete_cycle <= (target.with_data ? target.data_start : target.answer))
-        hit = 1'b1;
-      if (!hit) return;
-      reached++;
-      $display("%s: %s reaches the case: %s of X transferred at cycle %0d, wake at %0d, woken %s taken at %0d and done at %0d, %s at %0d, %0d cycles (limit %0d)",
-               settings.test_name, round_image(), target.op.name(), target.arrive,
-               wakes.wake_at[woken_thread], woken.op.name(), woken.accept_cycle, woken.complete_cycle,
-               target.with_data ? "first data beat" : "SnpResp",
-               target.with_data ? target.data_start : target.answer, target.took, watch.limit_of(target));
+      check_sc_window(target);
+      begin
+        longint unsigned answered = target.with_data ? target.data_start : target.answer;
+        longint unsigned taken = wakes.taken_at[woken_thread];
+        if (!target.held || taken == NoCycle || taken < target.arrive + HeldLateTake || taken > answered) return;
+        reached++;
+        if (woken.complete_cycle <= answered) done_under++;
+        $display("%s: %s reaches the case: %s of X transferred at cycle %0d, wake at %0d, woken %s first taken at %0d and done at %0d, %s at %0d, %0d cycles (limit %0d)",
+                 settings.test_name, round_image(), target.op.name(), target.arrive, wakes.wake_at[woken_thread],
+                 woken.op.name(), taken, woken.complete_cycle, target.with_data ? "first data beat" : "SnpResp",
+                 answered, target.took, watch.limit_of(target));
+      end
+    endfunction
+
+    // An SC woken by its own upgrade and taken within HeldScWindow cycles of
+    // its wake must reach its outcome at that take and complete inside the
+    // fill hold, before X's snoop is answered.
+    function void check_sc_window(bound_snoop_rec target);
+      longint unsigned woke = wakes.wake_at[woken_thread];
+      longint unsigned taken = wakes.taken_at[woken_thread];
+      longint unsigned answered = target.with_data ? target.data_start : target.answer;
+      if (kind != HeldFillSc || woke == NoCycle || taken == NoCycle || taken > woke + HeldScWindow) return;
+      sc_in_window++;
+      if (woken.complete_cycle == taken + mkl1_tb_pkg::OutcomeDelay && woken.complete_cycle <= answered) return;
+      fail($sformatf("%s: SC of X woken by its upgrade at cycle %0d and taken at %0d, %0d cycles after the wake, completed at %0d, and X's %s was at %0d",
+                     round_image(), woke, taken, taken - woke, woken.complete_cycle,
+                     target.with_data ? "first data beat" : "SnpResp", answered));
     endfunction
 
     // RANDOM CASE
@@ -580,6 +614,12 @@
       if (count[2] == 0) fail("no snoop met a held line");
       if (kind == HeldRandom) return;
       $display("%s: case reached in %0d of %0d rounds", settings.test_name, reached, rounds_run);
+      if (kind == HeldFillSc)
+        $display("%s: %0d woken SCs taken within %0d cycles of their wake checked to complete at that take under the hold",
+                 settings.test_name, sc_in_window, HeldScWindow);
+      if (kind != HeldLrFour)
+        $display("%s: in %0d of those rounds the woken request completed before X was answered", settings.test_name,
+                 done_under);
       if (kind == HeldLrFour)
         $display("%s: rounds with four held snoops by SCs done under the holds: none %0d, one %0d, two %0d, three %0d, four %0d",
                  settings.test_name, sc_under[0], sc_under[1], sc_under[2], sc_under[3], sc_under[4]);
@@ -597,8 +637,6 @@
   // beside another, or not taken for want of ready, is taken late and
   // counted apart, and at least half must be taken exactly at the limit. No
   // line may see more than three SCs fail in a row across both caches.
-  localparam int unsigned HeldScWindow = 7;
-
   class held_sc_park_watch extends mkl1_observer;
     mkl1_core_op parked_sc[MaxThreads];
     bit upgraded[MaxThreads];
