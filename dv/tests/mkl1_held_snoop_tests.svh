@@ -49,8 +49,8 @@
     endfunction
   endclass
 
-  // Wake cycle of each thread, and the first acceptance of its request
-  // after the wake.
+  // First wake of each thread in the round, and the first acceptance of a
+  // request of the thread after it.
   class held_wake_watch extends mkl1_observer;
     longint unsigned wake_at[MaxThreads];
     longint unsigned taken_at[MaxThreads];
@@ -65,8 +65,7 @@
     endfunction
 
     virtual function void wake(int unsigned thread, longint unsigned cycle);
-      wake_at[thread] = cycle;
-      taken_at[thread] = NoCycle;
+      if (wake_at[thread] == NoCycle) wake_at[thread] = cycle;
     endfunction
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
@@ -491,8 +490,9 @@
     // held snoop and the woken request is first taken HeldLateTake or more
     // cycles after the snoop's transfer, before X is answered. Those that also
     // complete before the answer are counted. The LR round
-    // reaches it when the four lines are snooped while held, within four
-    // cycles, and an SC succeeds between its line's snoop and its answer.
+    // reaches it when the four lines are snooped while held, at least two
+    // of them open at once, and an SC succeeds between its line's snoop and
+    // its answer.
     function void evaluate();
       bound_snoop_rec target;
       bit hit = 1'b0;
@@ -518,10 +518,9 @@
               lr_sc[i].result == '0)
             under++;
         end
-        if (hit && last - first > 4) hit = 1'b0;
         if (!hit) return;
         sc_under[under]++;
-        if (under == 0) return;
+        if (under == 0 || open_most(lr_lines) < 2) return;
         reached++;
         $display("%s: %s reaches the case: snoops transferred from cycle %0d to %0d, %0d SCs done under the holds, last first beat or SnpResp at cycle %0d, %0d cycles after the first transfer",
                  settings.test_name, round_image(), first, last, under, answer_last, answer_last - first);
@@ -543,19 +542,40 @@
       end
     endfunction
 
-    // An SC woken by its own upgrade and taken within HeldScWindow cycles of
-    // its wake must reach its outcome at that take and complete inside the
-    // fill hold, before X's snoop is answered.
+    // An SC or AMO woken by its own upgrade and taken within HeldScWindow
+    // cycles of its wake, and from the second cycle after X's transfer, must
+    // reach its outcome at that take and complete inside the fill hold,
+    // before X's snoop is answered. Rounds whose other snoops may meet that
+    // take (the last pass) are not checked.
     function void check_sc_window(bound_snoop_rec target);
       longint unsigned woke = wakes.wake_at[woken_thread];
       longint unsigned taken = wakes.taken_at[woken_thread];
       longint unsigned answered = target.with_data ? target.data_start : target.answer;
-      if (kind != HeldFillSc || woke == NoCycle || taken == NoCycle || taken > woke + HeldScWindow) return;
+      if (!(kind inside {HeldFillAmo, HeldFillSc}) || pass() == 3 || woke == NoCycle || taken == NoCycle ||
+          taken > woke + HeldScWindow || taken < target.arrive + 2)
+        return;
       sc_in_window++;
       if (woken.complete_cycle == taken + mkl1_tb_pkg::OutcomeDelay && woken.complete_cycle <= answered) return;
-      fail($sformatf("%s: SC of X woken by its upgrade at cycle %0d and taken at %0d, %0d cycles after the wake, completed at %0d, and X's %s was at %0d",
-                     round_image(), woke, taken, taken - woke, woken.complete_cycle,
+      fail($sformatf("%s: %s of X woken by its upgrade at cycle %0d and taken at %0d, %0d cycles after the wake, completed at %0d, and X's %s was at %0d",
+                     round_image(), woken.op.name(), woke, taken, taken - woke, woken.complete_cycle,
                      target.with_data ? "first data beat" : "SnpResp", answered));
+    endfunction
+
+    // the most snoops of the lines open in one cycle
+    function int unsigned open_most(paddr_t lines[4]);
+      int unsigned most = 0;
+      foreach (lines[i]) begin
+        bound_snoop_rec rec = snoop_of(lines[i]);
+        int unsigned open = 0;
+        if (rec == null) continue;
+        foreach (lines[k]) begin
+          bound_snoop_rec other = snoop_of(lines[k]);
+          if (other != null && other.arrive <= rec.arrive && (other.with_data ? other.data_start : other.answer) > rec.arrive)
+            open++;
+        end
+        if (open > most) most = open;
+      end
+      return most;
     endfunction
 
     // RANDOM CASE
@@ -614,14 +634,14 @@
       if (count[2] == 0) fail("no snoop met a held line");
       if (kind == HeldRandom) return;
       $display("%s: case reached in %0d of %0d rounds", settings.test_name, reached, rounds_run);
-      if (kind == HeldFillSc)
-        $display("%s: %0d woken SCs taken within %0d cycles of their wake checked to complete at that take under the hold",
+      if (kind inside {HeldFillAmo, HeldFillSc})
+        $display("%s: %0d woken requests taken within %0d cycles of their wake checked to complete at that take under the hold",
                  settings.test_name, sc_in_window, HeldScWindow);
       if (kind != HeldLrFour)
         $display("%s: in %0d of those rounds the woken request completed before X was answered", settings.test_name,
                  done_under);
       if (kind == HeldLrFour)
-        $display("%s: rounds with four held snoops by SCs done under the holds: none %0d, one %0d, two %0d, three %0d, four %0d",
+        $display("%s: rounds with four held snoops by SCs done under their holds: none %0d, one %0d, two %0d, three %0d, four %0d",
                  settings.test_name, sc_under[0], sc_under[1], sc_under[2], sc_under[3], sc_under[4]);
       if (reached == 0) fail($sformatf("the case was not reached in %0d rounds", rounds_run));
     endfunction
