@@ -31,6 +31,7 @@
   localparam int unsigned HeldPeerCycles = 80;  // a peer read of a fresh line has taken effect
   localparam int unsigned HeldRandomOps = 2500;  // requests of each thread in the random case
   localparam int unsigned HeldRandomLines = 6;
+  localparam int unsigned HeldRandomRecallPct = 3;
   localparam int unsigned HeldScWindow = 6;  // an SC woken by its upgrade is taken within this many cycles of its wake
   localparam int unsigned HeldLateTake = 4;  // a woken request taken this late after the snoop counts as late in the hold
 
@@ -581,9 +582,11 @@
     // RANDOM CASE
     // Each thread runs loads, stores, AMOs and LR/SC pairs on the six lines.
     // The delay of woken requests is drawn again every 64 cycles from 0 to
-    // 20, and the peer writes or reads behind a third of the requests.
+    // 20, the peer writes or reads behind a third of the requests, and the
+    // home snoops one of the lines on its own in 3% of the cycles.
     function void random_step();
       if (now % 64 == 0) settings.wake_delay = rng.below(21);
+      if (rng.below(100) < HeldRandomRecallPct) recall(random_lines[rng.below(HeldRandomLines)], now);
       for (int t = 0; t < MaxThreads; t++) begin
         paddr_t addr;
         int unsigned pick;
