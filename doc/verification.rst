@@ -291,6 +291,25 @@ test                                   what it checks
                                   also minimal
 ``snoop_queue``                   four snoops 0 to 2 cycles apart, X's sent while the other three are
                                   open, two of them dirty in half the rounds, also minimal
+``held_fill_amo``                 a peer write of shared X put just behind this cache's CleanUnique for a
+                                  parked AMO of X, so the SnpUnique follows the CompAck, with the woken AMO
+                                  taken 4 to 20 cycles after its wake. Busy threads add loads and AMOs, in
+                                  the last passes to other lines of X's set, and the last pass adds a
+                                  CBO.CLEAN of another set and snoops of three clean lines of X's set near
+                                  X's data pass. Every snoop is held to its bound, and a woken AMO taken
+                                  within the SC window of the progress promise must complete at that take
+                                  before X is answered. Also minimal
+``held_fill_sc``                  the same with an LR of X and its SC woken by the upgrade
+``held_fill_load_store``          the same with a load parked on X's miss and a store of another thread,
+                                  or a store's upgrade of X with an AMO of another thread joining it
+``held_lr_four``                  LRs of four dirty lines by threads 4 to 7 in consecutive cycles, each
+                                  snooped as its hold starts, each SC 6 to 14 cycles later and a CBO.CLEAN
+                                  of another line 8 to 24 cycles later, in four sets or one. The figures
+                                  count the rounds by the SCs that succeed under their holds. Also minimal
+``held_random``                   eight threads of loads, stores, AMOs and LR/SC on six lines of one set,
+                                  woken requests delayed 0 to 20 cycles, a peer request just behind a third
+                                  of this cache's requests and home snoops of the lines, every snoop held
+                                  to its bound, seeds 1 and 2 and minimal
 ================================  ============================================================================
 
 Atomics and side writes
@@ -315,6 +334,10 @@ test                                   what it checks
 ``lrsc_peer_loops``             LR/SC loops of every thread on its own line against the peer's loop, no line
                                 seeing more than three SCs fail in a row across both caches (24 SCs lost to a
                                 SnpUnique, 24 peer SCs), also minimal (``lrsc_peer_loops_minimal``)
+``held_lrsc_limit``             the same loops with every SC woken by its upgrade taken exactly at the end
+                                of the window of the progress promise (Marikina-L1D interface, Line holds),
+                                the core throttled until then, at least half of them at the limit, also
+                                minimal
 ``dr07_sc_clears_reservation``  DR-7: one thread's SC makes another's SC on the line fail
 ``lr_write_clears``             a reservation is cleared by another thread's AMO or store to the line, and by
                                 a CBO invalidate and an eviction (``lr_removal_clears``)
