@@ -74,14 +74,12 @@
     endfunction
   endclass
 
-  class held_snoop_test extends bound_program;
+  class held_snoop_test extends snoop_round_program;
     held_case_e kind;
     held_stage_e stage;
     held_wake_watch wakes;
     longint unsigned stage_until;
-    longint unsigned fire_at;
     int unsigned round;
-    mkl1_core_op wait_ops[$];
 
     // sweep, one entry per round
     int delay[$];  // cycles from the wake to the woken request, or from the LRs to the SCs
@@ -107,10 +105,6 @@
     mkl1_core_op lr_op[4];
     mkl1_core_op lr_sc[4];
     bit lr_snooped[4];
-
-    // recalls to send
-    line_addr_t recall_lines[$];
-    longint unsigned recall_at[$];
 
     // figures
     int unsigned reached;
@@ -194,19 +188,6 @@
       return word_address(line_tag, set % sets);
     endfunction
 
-    function bit ops_done();
-      foreach (wait_ops[i]) if (!wait_ops[i].completed) return 1'b0;
-      return 1'b1;
-    endfunction
-
-    function void wait_for(mkl1_core_op op);
-      wait_ops.push_back(op);
-    endfunction
-
-    function longint unsigned at(int offset);
-      return longint'(fire_at) + offset;
-    endfunction
-
     // Each LR's line is snooped so that the snoop is transferred in the
     // cycle its hold starts, or a cycle later in the second half of the
     // rounds.
@@ -214,28 +195,12 @@
       if (kind != HeldLrFour) return;
       foreach (lr_op[i])
       if (!lr_snooped[i] && lr_op[i].accepts > 0 && lr_op[i].accept_cycle <= now) begin
-        recall(lr_lines[i], lr_op[i].accept_cycle + 1 + longint'(round >= delay.size() / 2));
+        recall(lr_lines[i], 1'b0, lr_op[i].accept_cycle + 1 + longint'(round >= delay.size() / 2));
         lr_snooped[i] = 1'b1;
       end
     endfunction
 
-    // RECALLS AND THE PEER
-    virtual function bit next_recall(longint unsigned cycle, output line_addr_t line, output bit shared);
-      line = '0;
-      shared = 1'b0;
-      if (recall_lines.size() == 0 || cycle < recall_at[0]) return 1'b0;
-      line = recall_lines.pop_front();
-      void'(recall_at.pop_front());
-      return 1'b1;
-    endfunction
-
-    function void recall(paddr_t addr, longint unsigned when);
-      int i = recall_at.size();
-      while (i > 0 && recall_at[i-1] > when) i--;
-      recall_lines.insert(i, line_of(addr));
-      recall_at.insert(i, when);
-    endfunction
-
+    // THE PEER
     // A peer write of X just behind this cache's first request of X in the
     // round, and in the random case behind every third request that finds
     // the peer idle.
@@ -404,7 +369,7 @@
       begin
         longint unsigned when = target.arrive + 10 + longint'(extra[round] / 4 % 7);
         foreach (probe_lines[i]) begin
-          recall(probe_lines[i], when);
+          recall(probe_lines[i], 1'b0, when);
           when += rng.below(2);
         end
       end
@@ -586,7 +551,7 @@
     // home snoops one of the lines on its own in 3% of the cycles.
     function void random_step();
       if (now % 64 == 0) settings.wake_delay = rng.below(21);
-      if (rng.below(100) < HeldRandomRecallPct) recall(random_lines[rng.below(HeldRandomLines)], now);
+      if (rng.below(100) < HeldRandomRecallPct) recall(random_lines[rng.below(HeldRandomLines)], 1'b0, now);
       for (int t = 0; t < MaxThreads; t++) begin
         paddr_t addr;
         int unsigned pick;

@@ -210,18 +210,59 @@
     endfunction
   endclass
 
-  class snoop_case_test extends bound_program;
+  // Rounds of requests released around a chosen cycle T, with snoops the
+  // home sends on its own at chosen cycles. A round waits for the requests
+  // it names.
+  virtual class snoop_round_program extends bound_program;
+    longint unsigned fire_at;  // T
+    mkl1_core_op wait_ops[$];
+    line_addr_t recall_lines[$];
+    bit recall_shared[$];
+    longint unsigned recall_at[$];
+    int unsigned recalls_given;
+
+    virtual function bit next_recall(longint unsigned cycle, output line_addr_t line, output bit shared);
+      line = '0;
+      shared = 1'b0;
+      if (recall_lines.size() == 0 || cycle < recall_at[0]) return 1'b0;
+      line = recall_lines.pop_front();
+      shared = recall_shared.pop_front();
+      void'(recall_at.pop_front());
+      return 1'b1;
+    endfunction
+
+    function void recall(paddr_t addr, bit shared, longint unsigned at);
+      int i = recall_at.size();
+      while (i > 0 && recall_at[i-1] > at) i--;
+      recall_lines.insert(i, line_of(addr));
+      recall_shared.insert(i, shared);
+      recall_at.insert(i, at);
+      recalls_given++;
+    endfunction
+
+    function bit ops_done();
+      foreach (wait_ops[i]) if (!wait_ops[i].completed) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void wait_for(mkl1_core_op op);
+      wait_ops.push_back(op);
+    endfunction
+
+    function longint unsigned at(int offset);
+      return longint'(fire_at) + offset;
+    endfunction
+  endclass
+
+  class snoop_case_test extends snoop_round_program;
     snoop_case_e kind;
     snoop_case_watch events;
     snoop_case_stage_e stage;
     longint unsigned stage_until;
     longint unsigned round_start;
-    longint unsigned fire_at;  // T
     int unsigned round;
     int unsigned passes = 4;
     bit trace;
-    mkl1_core_op wait_ops[$];
-
     // the sweep: one entry per round
     int first_offset[$];
     int second_offset[$];
@@ -235,12 +276,6 @@
     paddr_t far_lines[$];  // lines of other sets
     int unsigned busy[$];
     paddr_t busy_lines[MaxThreads];
-
-    // recalls to send
-    line_addr_t recall_lines[$];
-    bit recall_shared[$];
-    longint unsigned recall_at[$];
-    int unsigned recalls_given;
 
     // figures
     int unsigned reached;
@@ -299,34 +334,6 @@
         CaseBurst: sweep(-8, 1, 0, 1);  // start of the busy loads, kinds of the first three snoops
         default: sweep(0, 8, 0, 5);  // gaps between the recalls (base 3 digits), dirty lines ahead
       endcase
-    endfunction
-
-    virtual function bit next_recall(longint unsigned cycle, output line_addr_t line, output bit shared);
-      line = '0;
-      shared = 1'b0;
-      if (recall_lines.size() == 0 || cycle < recall_at[0]) return 1'b0;
-      line = recall_lines.pop_front();
-      shared = recall_shared.pop_front();
-      void'(recall_at.pop_front());
-      return 1'b1;
-    endfunction
-
-    function void recall(paddr_t addr, bit shared, longint unsigned at);
-      int i = recall_at.size();
-      while (i > 0 && recall_at[i-1] > at) i--;
-      recall_lines.insert(i, line_of(addr));
-      recall_shared.insert(i, shared);
-      recall_at.insert(i, at);
-      recalls_given++;
-    endfunction
-
-    function bit ops_done();
-      foreach (wait_ops[i]) if (!wait_ops[i].completed) return 1'b0;
-      return 1'b1;
-    endfunction
-
-    function void wait_for(mkl1_core_op op);
-      wait_ops.push_back(op);
     endfunction
 
     function void make_dirty(int unsigned t, paddr_t addr);
@@ -524,10 +531,6 @@
           recall(x, 1'b1, at(when));
         end
       endcase
-    endfunction
-
-    function longint unsigned at(int offset);
-      return longint'(fire_at) + offset;
     endfunction
 
     // A load of each busy thread every cycle from T + start to T + 20, or
