@@ -334,10 +334,11 @@ test                                   what it checks
 ``lrsc_peer_loops``             LR/SC loops of every thread on its own line against the peer's loop, no line
                                 seeing more than three SCs fail in a row across both caches (24 SCs lost to a
                                 SnpUnique, 24 peer SCs), also minimal (``lrsc_peer_loops_minimal``)
-``held_lrsc_limit``             the same loops with every SC woken by its upgrade taken exactly at the end
-                                of the window of the progress promise (Marikina-L1D interface, Line holds),
-                                the core throttled until then, at least half of them at the limit, also
-                                minimal
+``held_lrsc_limit``             the same loops with every SC woken by its upgrade presented at the end of
+                                the window of the progress promise (Marikina-L1D interface, Line holds),
+                                the core throttled until then. At least 24 must be taken there, and those
+                                taken later, beside another woken SC or for want of ready, are counted
+                                apart. Also minimal
 ``dr07_sc_clears_reservation``  DR-7: one thread's SC makes another's SC on the line fail
 ``lr_write_clears``             a reservation is cleared by another thread's AMO or store to the line, and by
                                 a CBO invalidate and an eviction (``lr_removal_clears``)

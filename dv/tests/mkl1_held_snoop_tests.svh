@@ -33,6 +33,7 @@
   localparam int unsigned HeldRandomLines = 6;
   localparam int unsigned HeldRandomRecallPct = 3;
   localparam int unsigned HeldScWindow = 6;  // an SC woken by its upgrade is taken within this many cycles of its wake
+  localparam int unsigned HeldScAtLimit = 24;  // woken SCs the loop test must see taken at the limit
   localparam int unsigned HeldLateTake = 4;  // a woken request taken this late after the snoop counts as late in the hold
 
   // As the bound tests' watch, but a snoop transferred up to two cycles
@@ -623,8 +624,9 @@
   // progress promise allows. The core keeps a woken SC ahead of every other
   // request, so it is throttled until the first such SC is due. An SC due
   // beside another, or not taken for want of ready, is taken late and
-  // counted apart, and at least half must be taken exactly at the limit. No
-  // line may see more than three SCs fail in a row across both caches.
+  // counted apart, and at least HeldScAtLimit must be taken exactly at the
+  // limit. No line may see more than three SCs fail in a row across both
+  // caches.
   class held_sc_park_watch extends mkl1_observer;
     mkl1_core_op parked_sc[MaxThreads];
     bit upgraded[MaxThreads];
@@ -632,7 +634,9 @@
     int unsigned woken;
     int unsigned taken_at_limit;
     int unsigned taken_early;
-    int unsigned taken_late;
+    int unsigned taken_late;  // no other woken SC was taken in its due cycle
+    int unsigned taken_late_beside;  // another woken SC was taken in its due cycle
+    bit taken_cycles[longint unsigned];
 
     function new();
       foreach (woke[t]) woke[t] = NoCycle;
@@ -664,9 +668,13 @@
 
     virtual function void accepted(mkl1_core_op op, longint unsigned cycle);
       int unsigned t = op.thread;
+      longint unsigned due;
       if (op != parked_sc[t] || woke[t] == NoCycle) return;
-      if (cycle == woke[t] + HeldScWindow) taken_at_limit++;
-      else if (cycle < woke[t] + HeldScWindow) taken_early++;
+      due = woke[t] + HeldScWindow;
+      taken_cycles[cycle] = 1'b1;
+      if (cycle == due) taken_at_limit++;
+      else if (cycle < due) taken_early++;
+      else if (taken_cycles.exists(due)) taken_late_beside++;
       else taken_late++;
       parked_sc[t] = null;
       woke[t] = NoCycle;
@@ -698,12 +706,12 @@
       if (!super.done()) return 1'b0;
       if (!limit_reported) begin
         limit_reported = 1'b1;
-        $display("%s: %0d SCs woken by their upgrade, %0d taken exactly %0d cycles after the wake, %0d earlier beside another, %0d later",
+        $display("%s: %0d SCs woken by their upgrade, %0d taken exactly %0d cycles after the wake, %0d earlier beside another, %0d later behind another taken in their cycle, %0d later with none taken in their cycle",
                  settings.test_name, sc_park.woken, sc_park.taken_at_limit, HeldScWindow, sc_park.taken_early,
-                 sc_park.taken_late);
-        if (sc_park.taken_at_limit * 2 < sc_park.woken)
-          test_error($sformatf("only %0d of %0d SCs woken by their upgrade were taken %0d cycles after the wake",
-                               sc_park.taken_at_limit, sc_park.woken, HeldScWindow));
+                 sc_park.taken_late_beside, sc_park.taken_late);
+        if (sc_park.taken_at_limit < HeldScAtLimit)
+          test_error($sformatf("only %0d SCs woken by their upgrade were taken %0d cycles after the wake, at least %0d required",
+                               sc_park.taken_at_limit, HeldScWindow, HeldScAtLimit));
       end
       return 1'b1;
     endfunction
