@@ -109,7 +109,6 @@
 
     // figures
     int unsigned reached;
-    int unsigned skipped;
     int unsigned rounds_run;
     int unsigned random_left[MaxThreads];
     int unsigned count[3];  // clean or absent, dirty, held
@@ -117,7 +116,7 @@
     int unsigned over[3];
     int unsigned unanswered;
     int unsigned sc_under[5];  // LR rounds by the number of SCs that succeeded under their holds
-    int unsigned sc_in_window;  // woken SCs taken within the window of the LR/SC progress promise
+    int unsigned sc_in_window;  // woken SCs and AMOs taken within the window of the LR/SC progress promise
     int unsigned done_under;  // fill rounds whose woken request completed before X's answer
 
     virtual function void setup(mkl1_tb_config settings);
@@ -157,8 +156,9 @@
 
     // The fill cases sweep the woken request from 4 to 20 cycles after the
     // wake, past the 16 cycles of the fill hold, and in the last pass from
-    // 11 to 16 against the CBO.CLEAN from 6 to 20 cycles after X's snoop. The LR case sweeps the SCs
-    // from 6 to 14 cycles after the LRs and the CBO.CLEAN from 8 to 24.
+    // 11 to 16 against the CBO.CLEAN from 6 to 20 cycles after X's snoop.
+    // The LR case sweeps the SCs from 6 to 14 cycles after the LRs and the
+    // CBO.CLEAN from 8 to 24.
     function void build_sweep();
       case (kind)
         HeldFillAmo, HeldFillSc, HeldFillLoadStore: begin
@@ -190,8 +190,8 @@
     endfunction
 
     // Each LR's line is snooped so that the snoop is transferred in the
-    // cycle its hold starts, or a cycle later in the second half of the
-    // rounds.
+    // cycle after the LR is taken, the cycle before its hold starts, or a
+    // cycle later in the second half of the rounds.
     function void snoop_lr_holds();
       if (kind != HeldLrFour) return;
       foreach (lr_op[i])
@@ -211,8 +211,8 @@
       if (req.op inside {ReqWriteBack, ReqWriteClean}) return null;
       if (kind == HeldRandom) begin
         if (rng.below(3) != 0) return null;
-        op = new(rng.below(2) == 0 ? PeerWrite : PeerRead, mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)),
-                 fresh_data(), '1);
+        op = new(rng.below(2) == 0 ? PeerWrite : PeerRead,
+                 mkl1_tb_pkg::line_base(req.line) + paddr_t'(8 * rng.below(WordsPerLine)), fresh_data(), '1);
         return op;
       end
       if (!peer_armed || req.line != line_of(x)) return null;
@@ -287,7 +287,8 @@
       woken_thread = 4 + round % 2;
       foreach (busy_lines[t]) begin
         round_busy[t] = busy_lines[t];
-        if (kind != HeldLrFour && pass() >= 2 && t < 4) round_busy[t] = word_address(17930 + t, int'(line_of(x) % line_addr_t'(sets)));
+        if (kind != HeldLrFour && pass() >= 2 && t < 4)
+          round_busy[t] = word_address(17930 + t, int'(line_of(x) % line_addr_t'(sets)));
         watch.watched[line_of(round_busy[t])] = 1'b1;
         if (t != woken_thread) wait_for(give(t, OpLoad, round_busy[t], now));
       end
@@ -335,13 +336,12 @@
       endcase
     endfunction
 
-    // Busy threads offer a request every fourth cycle each from T - 10, or
-    // from T + 4 behind the four LRs, to T + 40, or to T + 80 past the
-    // fill's CompAck, so the core offers a
-    // request in every cycle. They are loads in the first pass, and loads
-    // and AMOs after it. In the fill cases threads 0 to 3 go to other lines
-    // of X's set in the last two passes, so that write halves of the set
-    // meet X's data pass.
+    // Busy threads offer a request every fourth cycle each, from T - 10 (or
+    // T + 4, behind the four LRs) to T + 40 (or T + 80, past the fill's
+    // CompAck), so that the core offers a request in every cycle. They are
+    // loads in the first pass, and loads and AMOs after it. In the fill
+    // cases threads 0 to 3 go to other lines of X's set in the last two
+    // passes, so that write halves of the set meet X's data pass.
     function void give_busy(int unsigned skip[$]);
       int first = kind == HeldLrFour ? 4 : -10;
       int last = kind == HeldLrFour ? 40 : 80;
