@@ -293,7 +293,7 @@ test                                   what it checks
                                   open, two of them dirty in half the rounds, also minimal
 ``held_fill_amo``                 a peer write of shared X put just behind this cache's CleanUnique for a
                                   parked AMO of X, so the SnpUnique follows the CompAck, with the woken AMO
-                                  taken 4 to 20 cycles after its wake. Busy threads add loads and AMOs, in
+                                  taken 3 to 20 cycles after its wake. Busy threads add loads and AMOs, in
                                   the last passes to other lines of X's set, and the last pass adds a
                                   CBO.CLEAN of another set and snoops of three clean lines of X's set near
                                   X's data pass. Every snoop is held to its bound, and a woken AMO taken

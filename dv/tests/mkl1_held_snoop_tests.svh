@@ -154,7 +154,7 @@
       stage = HeldPrep;
     endfunction
 
-    // The fill cases sweep the woken request from 4 to 20 cycles after the
+    // The fill cases sweep the woken request from 3 to 20 cycles after the
     // wake, past the 16 cycles of the fill hold, and in the last pass from
     // 11 to 16 against the CBO.CLEAN from 6 to 20 cycles after X's snoop.
     // The LR case sweeps the SCs from 6 to 14 cycles after the LRs and the
@@ -162,7 +162,7 @@
     function void build_sweep();
       case (kind)
         HeldFillAmo, HeldFillSc, HeldFillLoadStore: begin
-          for (int p = 0; p < passes - 1; p++) for (int d = 4; d <= 20; d++) begin
+          for (int p = 0; p < passes - 1; p++) for (int d = 3; d <= 20; d++) begin
             delay.push_back(d);
             extra.push_back(p);
           end
