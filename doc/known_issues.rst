@@ -119,16 +119,19 @@ Failing tests and missed targets
   until then too. The sweep leaves at most 16 lines in use for its second lap, and
   only those it sees in use (the most recent of their set, or hit since the
   disable began), so a workload that uses more lines of the way, or lines that
-  are not the most recent of their sets, keeps less of its access rate. A
-  probe outside the lists, with every line dirty and each thread using two to
-  four lines of the disabled way among its eight, kept 64% to 68% of the rate
-  (seed 1, the simulator), against the 70% required, while the disable took
-  579 to 588 cycles. With all 64 lines of the way in use (eight a thread),
-  the same probe kept 21% and 29% of the rate (seeds 1 and 2) in a disable
-  of 582 cycles. Such a workload cannot keep its rate with the disable within
-  600 cycles, because each refetch evicts a dirty victim and a victim's turn
-  of a buffer during the disable ends it past 600 cycles. No test in the
-  lists measures such a workload.
+  are not the most recent of their sets, keeps less of its access rate.
+  ``way_sweep_shared`` has every thread use four lines of the way among its
+  eight, with every line dirty, and keeps 36.3% to 52.5% of the rate in
+  disables of 570 to 576 cycles (seeds 1, 3, 7 and 12, and 2 minimal).
+  ``way_sweep_shared_mixed``, with two to four such lines a thread, keeps
+  61.5% to 65.3% (seeds 1, 5, 7 and 15, and 6 minimal). All ten runs are
+  listed as known issues. Over seeds 1 to 16 in the simulator every run of
+  the first and 14 of the second kept less than 70%. With all 64 lines of the
+  way in use (eight a thread), a probe outside the lists kept 21% and 29% of
+  the rate (seeds 1 and 2) in a disable of 582 cycles. Such a workload cannot
+  keep its rate with the disable within 600 cycles, because each refetch
+  evicts a dirty victim and a victim's turn of a buffer during the disable
+  ends it past 600 cycles.
 - A way disable that starts while write-back buffers are busy, or in which
   a victim takes a buffer in the few cycles before the sweep's first line
   waits for one, starts its 16 turns a buffer late by up to one turn, and
@@ -153,6 +156,18 @@ Failing tests and missed targets
   Verilator (603 to 807 cycles, or 57.2% to 69.1%). With the misses from 12
   cycles after the command, seeds 1 to 6 end in 597 cycles with 77.1% to
   77.4% of the rate in the simulator.
+
+  ``way_sweep_misses`` has four threads hit eight lines each at random sets
+  and ways while the other four load new lines one at a time, every miss
+  evicting a dirty line of another way. With the misses from 10 cycles before
+  the command it ends in 585 to 591 cycles but keeps 43.9% to 69.4% of the
+  rate (seeds 2, 5 and 6, and 3 minimal). From the command's cycle it ends in
+  603 or 606 cycles (seeds 2, 7 and 8, and 4 and 10 minimal), and seed 2 also
+  keeps only 67.0%. These nine runs are listed as known issues. The lowest
+  rates come with five to eight of the hit lines in the disabled way, and
+  seed 7, with none there, still ends at 606 cycles from the command's cycle.
+  Over seeds 1 to 12 in the simulator, 4 runs with the misses from 10 cycles
+  before and 9 from the command's cycle missed a figure.
 - ``make synth`` gives a worst setup slack of -506.0 ps (full build) and
   -254.4 ps (minimal) at the slow corner, from the S2 record into the S2
   result register (full) and from the store buffer's lookup into the line
