@@ -275,8 +275,8 @@
           workload = $sformatf("%0d lines of the way in use (%0d to %0d a thread), %0d fetched again", in_use,
                                way_lines_min, way_lines_max, refetched);
       endcase
-      $display("way-disable: way %0d, every line dirty, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f over %0d cycles before, %0.1f%% (limit at least %0.0f%%) %s; %0d write-backs during it, %0d of them dirty victims; %s",
-               target_way, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate, window,
+      $display("way-disable: way %0d from cycle %0d, every line dirty, disable finished within %0d cycles (limit %0d); access rate %0.3f during it against %0.3f over %0d cycles before, %0.1f%% (limit at least %0.0f%%) %s; %0d write-backs during it, %0d of them dirty victims; %s",
+               target_way, disable_start, disable_end - disable_start, WayDisableLimit, disable_rate, base_rate, window,
                100.0 * disable_rate / base_rate, 100.0 * WayDisableRateShare, met ? "met" : "MISSED", written_back,
                victims, workload);
       if (missing_write_backs != 0)
