@@ -126,7 +126,9 @@ Failing tests and missed targets
   ``way_sweep_shared_mixed``, with two to four such lines a thread, keeps
   61.5% to 65.3% (seeds 1, 5, 7 and 15, and 6 minimal). All ten runs are
   listed as known issues. Over seeds 1 to 16 in the simulator every run of
-  the first and 14 of the second kept less than 70%. With all 64 lines of the
+  the first and 14 of the second kept less than 70%. In Verilator the same
+  ten runs keep 46.7% to 68.8%, except ``way_sweep_shared_mixed_seed1``,
+  which keeps 71.7%. With all 64 lines of the
   way in use (eight a thread), a probe outside the lists kept 21% and 29% of
   the rate (seeds 1 and 2) in a disable of 582 cycles. Such a workload cannot
   keep its rate with the disable within 600 cycles, because each refetch
@@ -166,8 +168,12 @@ Failing tests and missed targets
   keeps only 67.0%. These nine runs are listed as known issues. The lowest
   rates come with five to eight of the hit lines in the disabled way, and
   seed 7, with none there, still ends at 606 cycles from the command's cycle.
-  Over seeds 1 to 12 in the simulator, 4 runs with the misses from 10 cycles
-  before and 9 from the command's cycle missed a figure.
+  Over seeds 1 to 20 in the simulator, 5 runs with the misses from 10 cycles
+  before and 14 from the command's cycle missed a figure. Verilator draws
+  other lines, and there seeds 6 and 3 minimal from 10 cycles before pass
+  (74.7% and 72.4%), while ``way_sweep_misses_before_seed19``, which passes
+  in the simulator (591 cycles, 76.1%), keeps 60.2% (``known-issue`` in
+  Verilator only).
 - ``make synth`` gives a worst setup slack of -506.0 ps (full build) and
   -254.4 ps (minimal) at the slow corner, from the S2 record into the S2
   result register (full) and from the store buffer's lookup into the line
