@@ -886,11 +886,13 @@ none                         ``way_sweep_victims`` (seeds 1 to 3, and minimal): 
                              from its cycle are known issues
 none                         ``way_sweep_misses`` (known issues, seeds 2, 5, 6 and 3 minimal with the misses
                              from 10 cycles before the command, seeds 2, 7, 8 and 4 and 10 minimal from its
-                             cycle, and seed 19 from 10 cycles before in Verilator only): the same fill, four threads hitting eight lines each at random sets and
-                             ways (70% loads, 30% full-word stores), and four loading new lines one at a time
-                             in the sets the hit lines leave. The way's line in each of those sets is loaded
-                             after the fill, so a miss ahead of the command evicts a dirty line of another
-                             way and the way stays fully dirty. The rate before is taken over 1,500 cycles
+                             cycle, and seed 19 from 10 cycles before in Verilator only): the same fill, four
+                             threads hitting eight lines each at random sets and ways (70% loads, 30%
+                             full-word stores), and four loading new lines one at a time in the sets the hit
+                             lines leave. The way's line in each of those sets is loaded after the fill, so a
+                             miss ahead of the command evicts a dirty line of another way, and the test fails
+                             if a line of the way left before the command. The rate before is taken over
+                             1,500 cycles
 none                         ``way_sweep_shared`` and ``way_sweep_shared_mixed`` (known issues, seeds 1, 3,
                              7, 12 and 2 minimal, and 1, 5, 7, 15 and 6 minimal): the same fill and the rate
                              over 1,500 cycles, with every thread hitting eight lines at random sets, four of
