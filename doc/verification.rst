@@ -1433,8 +1433,10 @@ the old and new text, the test that must catch it and its CI mark.
 and picks each fault from a fixed list of operators. The table is committed
 before its rows run, a row leaves only when its mutant does not build or its
 line is gone, and a later draw only adds rows. A row whose line has moved goes
-to the nearest line with its old text, by hand or by the runner, which prints
-it.
+to the nearest line with its old text. The runner plants it there and prints
+the move, and ``make mutants-relocate`` (``draw.py --relocate``) writes the
+new line into the table, or names the row when its text is gone or two lines
+with it are equally near.
 
 Rows 1 to 39 were drawn across every unit but the prefetcher, its S2 pass,
 the prefetched bits and the way prediction, and rows 40 to 52 one draw per

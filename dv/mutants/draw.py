@@ -4,7 +4,9 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from data logic unless --data sets the data share, and each
 gets its fault from a fixed list of operators. Rows already in the table are never redrawn: a later draw
-names the units it adds and appends rows.
+names the units it adds and appends rows. With --relocate nothing is drawn,
+and each row whose line no longer holds its old text moves to the nearest
+line that does, as the runner plants it.
 """
 import argparse
 import os
@@ -208,17 +210,59 @@ def shuffled(items, count):
     return result.stdout.split()
 
 
+def write_table(rows):
+    with open(TABLE, "w") as table:
+        table.write(HEADING + "\n")
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def relocate(rows):
+    """Move each row to the nearest line with its old text; 1 if any is gone."""
+    moved = gone = 0
+    for row in rows:
+        with open(row["file"]) as source:
+            lines = [text.strip() for text in source.read().split("\n")]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if not places:
+            print(f"row {row['id']}: the text of {row['file']}:{number} is gone")
+            gone += 1
+            continue
+        nearest = min(places, key=lambda place: abs(place - number))
+        ties = [place for place in places if abs(place - number) == abs(nearest - number)]
+        if len(ties) > 1:
+            print(f"row {row['id']}: lines {ties} of {row['file']} are equally near, left at {number}")
+            gone += 1
+            continue
+        print(f"row {row['id']}: {row['file']} line {number} -> {nearest}")
+        row["line"] = str(nearest)
+        moved += 1
+    write_table(rows)
+    print(f"{moved} rows moved, {gone} not placed")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move rows whose old text has moved, and draw nothing")
+    parser.add_argument("--count", type=int, help="rows to add, half control")
     parser.add_argument("--data", type=int,
                         help="rows of the count drawn from data lines, to even out the table's kinds")
     parser.add_argument("--changed-since", metavar="REVISION",
                         help="draw only lines that differ from this git revision")
-    parser.add_argument("units", nargs="+", help="RTL files to draw from")
+    parser.add_argument("units", nargs="*", help="RTL files to draw from")
     args = parser.parse_args()
 
     rows = read_table()
+    if args.relocate:
+        return relocate(rows)
+    if args.count is None or not args.units:
+        parser.error("a draw needs --count and the RTL files")
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {"control": [], "data": []}
     for path in args.units:
@@ -264,13 +308,10 @@ def main():
             next_id += 1
             taken_now += 1
 
-    with open(TABLE, "w") as table:
-        table.write(HEADING + "\n")
-        table.write("\t".join(COLUMNS) + "\n")
-        for row in rows + added:
-            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    write_table(rows + added)
     print(f"added {len(added)} rows to {TABLE}")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -11,3 +11,9 @@ mutants:
 	@echo "== mutants: dv/mutants/mutants.tsv"
 	@SIM_CMD='$(SIM_CMD_$(SIM)) $(TB_RANDOM_STATE_$(SIM))' UNIT_SIM_CMD='$(SIM_CMD_$(SIM))' SIM_FAIL='$(SIM_FAIL_$(SIM))' \
 	  MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(MUTANT_JOBS) TB_LIST=$(TB_LIST) TOP_TESTS=$(TOP_TESTS) bash dv/mutants/run_mutants.sh
+
+# Rows whose old text has moved in rtl/ take the nearest line with that text
+.PHONY: mutants-relocate
+
+mutants-relocate:
+	@python3 dv/mutants/draw.py --relocate
