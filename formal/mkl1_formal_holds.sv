@@ -32,6 +32,7 @@ module mkl1_formal_holds
   way_mask_t                      hold_query_ways;
   hold_entry_t  [HoldEntries-1:0] hold;
   logic                           hold_expired;
+  thread_mask_t                   hold_threads;
 
   mkl1_thread_ctrl #(
       .NumThreads(NumThreads)
@@ -57,6 +58,7 @@ module mkl1_formal_holds
       .hold_query_ways_o(hold_query_ways),
       .hold_o           (hold),
       .hold_expired_o   (hold_expired),
+      .hold_threads_o   (hold_threads),
       .snp_wait_valid_i (snp_wait_valid_i),
       .snp_wait_line_i  (snp_wait_line_i)
   );
@@ -99,8 +101,93 @@ module mkl1_formal_holds
     assume (rst_ni == started_q);
     if (rst_ni) begin
       assume (!(mshr_wake_valid_i && (|completed_q)));
+      assume (32'(outcome_i.thread) < NumThreads);
       FillHoldsWithinTable :
       assert (fill_holds_live + FillCountWidth'(fill_hold_starting) <= FillCountWidth'(FillHoldEntries));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SNOOPED HOLDS
+  // ---------------------------------------------------------------------------
+  // Each hold's age is counted here from its start: zero in the first cycle
+  // its entry is valid, and again after an LR outcome of the entry's thread,
+  // which replaces its LR hold. A hold that was valid with a snoop to its line
+  // waiting must end by age SnoopedHoldCycles - 1, or at once if older. A
+  // thread named to S0 must be waited for by a hold of a snooped line young
+  // enough that its SC or AMO taken now reaches S2 under the hold.
+  localparam int unsigned AgeWidth = $clog2(HoldCycles + 2);
+
+  logic [HoldEntries-1:0]               hold_snooped;
+  logic [HoldEntries-1:0]               hold_snooped_q;
+  logic [HoldEntries-1:0]               hold_valid_q;
+  logic [HoldEntries-1:0]               hold_restart_q;
+  logic [HoldEntries-1:0][AgeWidth-1:0] hold_age_q;
+  logic [HoldEntries-1:0][AgeWidth-1:0] hold_age;
+  logic [HoldEntries-1:0]               hold_restart;
+  logic [HoldEntries-1:0][AgeWidth-1:0] design_age;
+  thread_mask_t [HoldEntries-1:0]       hold_waits_for;
+  thread_mask_t                         young_snooped;
+
+  always_comb begin
+    young_snooped = '0;
+    for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
+      hold_snooped[entry] = 1'b0;
+      for (int unsigned snoop = 0; snoop < SnoopEntries; snoop++) begin
+        hold_snooped[entry] |= hold[entry].valid && snp_wait_valid_i[snoop]
+            && snp_wait_line_i[snoop] == hold[entry].line;
+      end
+      hold_age[entry] = (hold_valid_q[entry] && !hold_restart_q[entry]) ? hold_age_q[entry] + 1'b1
+          : '0;
+      hold_restart[entry] = 1'b0;
+      hold_waits_for[entry] = '0;
+      design_age[entry] = '0;
+    end
+    for (int unsigned entry = 0; entry < FillHoldEntries; entry++) begin
+      hold_waits_for[entry] = u_thread_ctrl.fill_pending_q[entry];
+      design_age[entry] = AgeWidth'(u_thread_ctrl.fill_age_q[entry]);
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      hold_restart[FillHoldEntries+t] = outcome_valid_i && outcome_i.op == OpLr
+          && 32'(outcome_i.thread) == t;
+      hold_waits_for[FillHoldEntries+t][t] = 1'b1;
+      design_age[FillHoldEntries+t] = AgeWidth'(u_thread_ctrl.lr_age_q[t]);
+    end
+    for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
+      if (hold[entry].valid && hold_snooped_q[entry]
+          && 32'(hold_age[entry]) < SnoopedHoldTakeCycles) begin
+        young_snooped |= hold_waits_for[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_snooped_q <= '0;
+      hold_valid_q   <= '0;
+      hold_restart_q <= '0;
+      hold_age_q     <= '0;
+    end else begin
+      hold_snooped_q <= hold_snooped;
+      hold_restart_q <= hold_restart;
+      hold_age_q     <= hold_age;
+      for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
+        hold_valid_q[entry] <= hold[entry].valid;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
+        if (hold[entry].valid) begin
+          assert (hold_age[entry] == design_age[entry]);
+          if (hold_snooped_q[entry]) begin
+            assert (32'(hold_age[entry]) < SnoopedHoldCycles);
+          end
+        end
+      end
+      HeldThreadsTakeInTime : assert ((hold_threads & ~young_snooped) == '0);
     end
   end
 

@@ -182,6 +182,7 @@ var
   snpLine: Line;
   snpIssued: boolean;
   snpData: boolean;               -- dirty hit, data pass owed
+  snpHeld: boolean;               -- the lookup found the line held
   snpWay: Way;
 
   fillValid: boolean;             -- fill line buffer
@@ -345,11 +346,15 @@ begin
   return snpValid & snpData & !snpIssued;
 end;
 
--- A fill hold or the thread's own LR hold waits for the thread
-function HoldWaitsFor(t: Thread): boolean;
+-- The snoop waits for a hold of its line, and that line's fill hold or the
+-- thread's own LR hold of it waits for the thread
+function SnoopHoldWaitsFor(t: Thread): boolean;
 begin
-  return lrHold[t].valid |
-    exists l: Line do hold[l].active & (hold[l].waiter[t] | hold[l].sbWaiter[t]) endexists;
+  if !snpValid | !snpHeld then
+    return false;
+  endif;
+  return lrHold[t].valid & lrHold[t].line = snpLine |
+    hold[snpLine].active & (hold[snpLine].waiter[t] | hold[snpLine].sbWaiter[t]);
 end;
 
 -- Ways read out, removed or downgraded by a pass in S1 or S2.
@@ -394,6 +399,7 @@ begin
   snpValid := false;
   snpIssued := false;
   snpData := false;
+  snpHeld := false;
   undefine snpKind;
   undefine snpLine;
   undefine snpWay;
@@ -796,6 +802,7 @@ begin
   l := snpLine;
   snpIssued := false;
   if Held(l) then
+    snpHeld := true;
     return;
   endif;
   if snpKind = SnpShared then
@@ -1246,11 +1253,14 @@ begin
   st.side := NoSide;
   done := false;
 
-  -- A word lock holds back the data pass, not the lookup
-  if snpValid & !snpIssued & !snpData & !Held(snpLine) then
+  -- A word lock holds back the data pass, not the lookup. A lookup that
+  -- found its line held goes again once the hold has ended, which stands for
+  -- the RTL's data read after a hold.
+  if snpValid & !snpIssued & !snpData & !(snpHeld & Held(snpLine)) then
     st.kind := SnoopLookup;
     st.line := snpLine;
     snpIssued := true;
+    snpHeld := false;
     done := true;
   endif;
   if !done & snpData & !snpIssued & !Locked(snpLine) & !AtomicPassInSet() then
@@ -1310,9 +1320,9 @@ begin
     st.op := o;
     st.line := l;
     if o = SC then
-      st.yield := DataPassWaits() | SnoopBeforeData() & !HoldWaitsFor(t);
+      st.yield := DataPassWaits() | SnoopBeforeData() & !SnoopHoldWaitsFor(t);
       scYieldSeen := st.yield;
-      scHeldPassSeen := !DataPassWaits() & SnoopBeforeData() & HoldWaitsFor(t);
+      scHeldPassSeen := !DataPassWaits() & SnoopBeforeData() & SnoopHoldWaitsFor(t);
     endif;
     thread[t].state := InPipe;
     thread[t].op := o;
@@ -2195,6 +2205,7 @@ ruleset l: Line do
       snpLine := l;
       snpIssued := false;
       snpData := false;
+      snpHeld := false;
     else
       assert home[l].mem = latest[l] "home serves stale data";
       home[l].peer := PeerS;
@@ -2215,6 +2226,7 @@ ruleset l: Line do
       snpLine := l;
       snpIssued := false;
       snpData := false;
+      snpHeld := false;
     else
       assert home[l].mem = latest[l] "home serves stale data";
       home[l].peer := PeerM;
@@ -2297,6 +2309,7 @@ begin
   snpValid := false;
   snpIssued := false;
   snpData := false;
+  snpHeld := false;
   fillValid := false;
   fillIssued := false;
   compValid := false;
@@ -2415,8 +2428,9 @@ cover "SC yields to a snoop before its data pass"
 cover "SC completes under its LR hold with a snoop waiting for the hold"
   OrdinaryBudget < 3 | scUnderHoldSeen;
 
--- An SC of a thread that a hold waits for does not yield to a snoop before
--- its data pass unless that pass is offered. It needs an LR, a peer request
--- and the SC, which only the first two runs have.
+-- An SC of a thread that a hold of the snooped line waits for does not
+-- yield once the snoop's lookup has found the line held, unless the data
+-- pass is offered. It needs an LR, a peer request and the SC, which only
+-- the first two runs have.
 cover "SC that a hold waits for passes a snoop of the set"
   OrdinaryBudget < 3 | scHeldPassSeen;
