@@ -150,10 +150,10 @@ arb_core_quarter: read_slang -D FORMAL -D MKL1_NO_SVA -G AgedTurns=0 --top mkl1_
 reach_arb_low_run: read_slang -D FORMAL -D MKL1_NO_SVA --top mkl1_formal_arb -f files.f
 arb_evict_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
 reach_arb_evict_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 --top mkl1_formal_arb -f files.f
-arb_snoop_lookup: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnpSlots=6 --top mkl1_formal_arb -f files.f
-arb_snoop_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=1 -G SnpSlots=6 --top mkl1_formal_arb -f files.f
-arb_snoop_total: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=2 -G SnpSlots=6 --top mkl1_formal_arb -f files.f
-reach_arb_snoop_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnpSlots=6 --top mkl1_formal_arb -f files.f
+arb_snoop_lookup: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 --top mkl1_formal_arb -f files.f
+arb_snoop_bound: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=1 --top mkl1_formal_arb -f files.f
+arb_snoop_total: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 -G SnoopCheck=2 --top mkl1_formal_arb -f files.f
+reach_arb_snoop_wait: read_slang -D FORMAL -D MKL1_NO_SVA -G Loop=1 -G Queue=1 --top mkl1_formal_arb -f files.f
 reset: prep -top mkl1_formal_top
 holds: prep -top mkl1_formal_holds
 start: prep -top mkl1_formal_start

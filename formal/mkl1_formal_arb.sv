@@ -2,12 +2,13 @@
 module mkl1_formal_arb
   import mkl1_pkg::*;
 #(
-    parameter int unsigned LockSlots = 3,
-    parameter int unsigned SnpSlots  = 2,
-    parameter bit          AgedTurns = 1'b1,  // sweeps and hardware prefetches may ask
-    parameter bit          Loop      = 1'b0,  // holds and AMO locks follow the grants
-    parameter bit          Queue     = 1'b0,  // snoops come from a table kept here
-    parameter int unsigned SnoopCheck = 0     // lookups, data passes, or data passes in all
+    parameter int unsigned LockSlots  = 3,
+    parameter bit          AgedTurns  = 1'b1,  // sweeps and hardware prefetches may ask
+    parameter bit          Loop       = 1'b0,  // holds and AMO locks follow the grants
+    parameter bit          Queue      = 1'b0,  // snoops come from a table kept here
+    parameter int unsigned SnoopCheck = 0,     // lookups, data passes, or data passes in all
+    // The table's entries and its lookup in S1 and S2, or two free sets
+    parameter int unsigned SnpSlots   = Queue ? SnoopEntries + 2 : 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,11 +31,17 @@ module mkl1_formal_arb
     input logic     snp_lookup_s2_i,
     input logic     snp_waiting_i,
     input logic     [SnpSlots-1:0] snp_set_valid_i,
+    input logic     [SnpSlots-1:0] snp_set_held_i,
     input set_idx_t [SnpSlots-1:0] snp_set_i,
     input set_idx_t snp_data_set_i,
     input way_idx_t snp_data_way_i,
     input way_idx_t snp_arrive_way_i,
     input logic     snp_dirty_i,  // the lookup in S2 finds its line dirty
+    input logic     snp_install_i,  // the lookup in S2 finds the line's fill not yet installed
+    input logic     snp_held_at_arrive_i,  // the snooped line is held at the transfer
+    input logic     [SnoopEntries-1:0] snp_hold_end_i,
+    input logic     [SnoopEntries-1:0] snp_install_done_i,
+    input logic     [SnoopEntries-1:0] snp_install_held_i,  // the installed fill starts a hold
     input logic     [SnoopEntries-1:0] snp_free_i,
     input logic     fill_valid_i,
     input logic     fill_with_data_i,
@@ -87,15 +94,17 @@ module mkl1_formal_arb
   localparam int unsigned SweepLate = 1;
   localparam int unsigned PrefetchLate = 3;
   localparam int unsigned EvictWait = 4;
-  localparam int unsigned SnpDataWait = 3;
-  // A snoop is looked up within three cycles of its transfer, so a clean line
-  // is answered within seven. A dirty line's first beat comes five cycles
-  // after its data pass, and one more behind the second beat of a
-  // write-back, so the data pass must come within six cycles of the
-  // transfer, and within five of a lookup one cycle after it.
+  // An offered snoop data read waits at most two counted cycles, for the
+  // other snoop's lookup or data read and the forced slot.
+  localparam int unsigned SnpDataWait = 2;
+  // A snoop is looked up within three cycles of its transfer, and a dirty
+  // line's data read is in S0 by the seventh. Without the other snoop's
+  // passes, only forced slots come in the way, at most two of them, so the
+  // data read comes within six cycles of the transfer and five of the lookup.
   localparam int unsigned LookupBy = 3;
   localparam int unsigned DataAfterLookup = 5;
-  localparam int unsigned DataBy = 6;
+  localparam int unsigned DataByOwn = 6;
+  localparam int unsigned DataByTotal = 7;
 
   // PIPELINE LOOP
   // With Loop set, S1 and S2 follow the grants: the pass in S1 holds an
@@ -140,19 +149,26 @@ module mkl1_formal_arb
   // SNOOP TABLE
   // With Queue set, snoops come from a table kept as the snoop table keeps
   // it. An entry asks for its lookup from the cycle after its transfer,
-  // oldest first, and one whose lookup finds its line dirty asks for its data
-  // pass from the cycle after that lookup's S2. Credits go back as the link
-  // receiver gives them, one a cycle in the cycle after an entry is free, and
-  // the home sends a snoop in any cycle in which it holds one. An answered
-  // entry is freed at any time, and the lookup's result is free. Holds are
-  // left out, so no entry waits for one.
+  // oldest first. The lookup's S2 finds the line's fill not yet installed,
+  // the line held, the line dirty or none of these. An entry back from an
+  // install asks for its lookup again and finds its line held or clean,
+  // since the install starts the line's fill hold. Data reads go in two
+  // classes, those that a lookup asked for first and then those whose hold
+  // has ended, oldest first in each, and an offered read of the second class
+  // is withdrawn when one of the first class appears. Holds end at any time,
+  // and none starts on a line that a snoop waits for but the install's.
+  // Credits go back as the link receiver gives them, one a cycle in the
+  // cycle after an entry is free, and the home sends a snoop in any cycle in
+  // which it holds one. An answered entry is freed at any time.
   typedef enum logic [2:0] {
     QIdle,
     QLookup,
     QLookupBusy,
     QData,
     QDataBusy,
-    QAnswer
+    QAnswer,
+    QWaitHold,
+    QWaitInstall
   } queue_state_e;
 
   typedef logic [SnoopEntries-1:0] entry_mask_t;
@@ -166,12 +182,21 @@ module mkl1_formal_arb
   set_idx_t     [SnoopEntries-1:0] queue_set_q;
   way_idx_t     [SnoopEntries-1:0] queue_way_q;
   entry_mask_t  [SnoopEntries-1:0] older_q;  // older_q[i][j]: entry i came before entry j
+  entry_mask_t                     held_q;  // a hold of the entry's line is live
+  entry_mask_t                     installed_q;  // back from an install
+  entry_mask_t                     held_seen_q;  // a hold had the line since the transfer
   entry_mask_t                     queue_idle;
+  entry_mask_t                     queue_waiting;  // the RTL's snp_wait_valid
   entry_mask_t                     lookup_eligible;
-  entry_mask_t                     data_eligible;
+  entry_mask_t                     data_first;
+  entry_mask_t                     data_second;
   entry_idx_t                      alloc_idx;
   entry_idx_t                      lookup_sel;
+  entry_idx_t                      data_pick;
   entry_idx_t                      data_sel;
+  logic                            data_presenting_q;
+  entry_idx_t                      data_sel_q;
+  logic                            data_withdrawn;
   logic                            lookup_s1_q;
   logic                            lookup_s2_q;
   entry_idx_t                      lookup_s1_entry_q;
@@ -200,14 +225,19 @@ module mkl1_formal_arb
     alloc_idx = '0;
     for (int i = 0; i < SnoopEntries; i++) begin
       queue_idle[i] = queue_state_q[i] == QIdle;
+      queue_waiting[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QWaitHold, QData,
+                                                  QDataBusy};
       lookup_eligible[i] = queue_state_q[i] == QLookup;
-      data_eligible[i] = queue_state_q[i] == QData;
+      data_first[i] = queue_state_q[i] == QData;
+      data_second[i] = queue_state_q[i] == QWaitHold && !held_q[i];
     end
     for (int i = SnoopEntries - 1; i >= 0; i--) begin
       if (queue_idle[i]) alloc_idx = entry_idx_t'(i);
     end
     lookup_sel = oldest(lookup_eligible, older_q);
-    data_sel = oldest(data_eligible, older_q);
+    data_pick = |data_first ? oldest(data_first, older_q) : oldest(data_second, older_q);
+    data_withdrawn = data_presenting_q && queue_state_q[data_sel_q] == QWaitHold && |data_first;
+    data_sel = data_presenting_q && !data_withdrawn ? data_sel_q : data_pick;
   end
 
   // The arbiter's snoop inputs, from the table or free
@@ -220,6 +250,7 @@ module mkl1_formal_arb
   logic                          snp_lookup_s2;
   logic                          snp_waiting;
   logic          [SnpSlots-1:0]  snp_set_valid;
+  logic          [SnpSlots-1:0]  snp_set_held;  // a live hold has the snooped line
   set_idx_t      [SnpSlots-1:0]  snp_set;
   entry_mask_t                   lookup_pending;
 
@@ -229,24 +260,25 @@ module mkl1_formal_arb
       lookup_pending = lookup_eligible;
       lookup_pending[lookup_sel] = 1'b0;
       snp_lookup_valid = |lookup_eligible;
-      snp_data_valid = |data_eligible;
+      snp_data_valid = data_presenting_q || |data_first || |data_second;
       snp_data_set = queue_set_q[data_sel];
       snp_data_way = queue_way_q[data_sel];
       snp_lookup_more = |lookup_pending;
       snp_lookup_s2 = lookup_s2_q;
-      snp_waiting = 1'b0;
-      for (int i = 0; i < SnoopEntries; i++) begin
-        snp_waiting |= !(queue_state_q[i] inside {QIdle, QAnswer});
-      end
+      snp_waiting = |queue_waiting;
       snp_set_valid = '0;
+      snp_set_held = '0;
       snp_set = '0;
       for (int i = 0; i < SnoopEntries; i++) begin
-        snp_set_valid[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QData};
+        snp_set_valid[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QWaitHold, QData};
+        snp_set_held[i] = held_q[i];
         snp_set[i] = queue_set_q[i];
       end
       snp_set_valid[SnoopEntries] = lookup_s1_q;
+      snp_set_held[SnoopEntries] = held_q[lookup_s1_entry_q];
       snp_set[SnoopEntries] = queue_set_q[lookup_s1_entry_q];
       snp_set_valid[SnoopEntries+1] = lookup_s2_q;
+      snp_set_held[SnoopEntries+1] = held_q[lookup_s2_entry_q];
       snp_set[SnoopEntries+1] = queue_set_q[lookup_s2_entry_q];
     end else begin
       lookup_pending = '0;
@@ -258,6 +290,7 @@ module mkl1_formal_arb
       snp_lookup_s2 = snp_lookup_s2_i;
       snp_waiting = snp_waiting_i;
       snp_set_valid = snp_set_valid_i;
+      snp_set_held = snp_set_held_i;
       snp_set = snp_set_i;
     end
   end
@@ -287,10 +320,23 @@ module mkl1_formal_arb
     for (int i = 0; i < SnoopEntries; i++) begin
       if (queue_state_q[i] == QAnswer && snp_free_i[i]) queue_state_d[i] = QIdle;
     end
+    for (int i = 0; i < SnoopEntries; i++) begin
+      if (queue_state_q[i] == QWaitInstall && snp_install_done_i[i]) queue_state_d[i] = QLookup;
+    end
     if (snp_arrive_i && |queue_idle) queue_state_d[alloc_idx] = QLookup;
     if (snp_lookup_ready) queue_state_d[lookup_sel] = QLookupBusy;
     if (snp_data_ready) queue_state_d[data_sel] = QDataBusy;
-    if (lookup_s2_q) queue_state_d[lookup_s2_entry_q] = snp_dirty_i ? QData : QAnswer;
+    if (lookup_s2_q) begin
+      if (snp_install_i) begin
+        queue_state_d[lookup_s2_entry_q] = QWaitInstall;
+      end else if (held_q[lookup_s2_entry_q]) begin
+        queue_state_d[lookup_s2_entry_q] = QWaitHold;
+      end else if (snp_dirty_i) begin
+        queue_state_d[lookup_s2_entry_q] = QData;
+      end else begin
+        queue_state_d[lookup_s2_entry_q] = QAnswer;
+      end
+    end
     if (data_s2_q) queue_state_d[data_s2_entry_q] = QAnswer;
   end
 
@@ -308,7 +354,22 @@ module mkl1_formal_arb
       data_s2_q         <= 1'b0;
       data_s1_entry_q   <= '0;
       data_s2_entry_q   <= '0;
+      held_q            <= '0;
+      installed_q       <= '0;
+      held_seen_q       <= '0;
+      data_presenting_q <= 1'b0;
+      data_sel_q        <= '0;
     end else if (Queue) begin
+      data_presenting_q <= snp_data_valid && !snp_data_ready;
+      data_sel_q        <= data_sel;
+      for (int i = 0; i < SnoopEntries; i++) begin
+        if (snp_hold_end_i[i]) held_q[i] <= 1'b0;
+        if (queue_state_q[i] == QWaitInstall && snp_install_done_i[i]) begin
+          installed_q[i] <= 1'b1;
+          held_q[i] <= snp_install_held_i[i];
+          held_seen_q[i] <= held_seen_q[i] || snp_install_held_i[i];
+        end
+      end
       queue_state_q     <= queue_state_d;
       lookup_s1_q       <= snp_lookup_ready;
       lookup_s2_q       <= lookup_s1_q;
@@ -321,6 +382,9 @@ module mkl1_formal_arb
       if (snp_arrive_i && |queue_idle) begin
         queue_set_q[alloc_idx] <= snp_arrive_set_i;
         queue_way_q[alloc_idx] <= snp_arrive_way_i;
+        held_q[alloc_idx]      <= snp_held_at_arrive_i;
+        held_seen_q[alloc_idx] <= snp_held_at_arrive_i;
+        installed_q[alloc_idx] <= 1'b0;
         for (int j = 0; j < SnoopEntries; j++) begin
           older_q[j][alloc_idx] <= !queue_idle[j];
           older_q[alloc_idx][j] <= 1'b0;
@@ -373,6 +437,7 @@ module mkl1_formal_arb
       .snp_lookup_s2_i   (snp_lookup_s2),
       .snp_waiting_i     (snp_waiting),
       .snp_set_valid_i   (snp_set_valid),
+      .snp_set_held_i    (snp_set_held),
       .snp_set_i         (snp_set),
       .fill_valid_i      (fill_valid_i),
       .fill_with_data_i  (fill_with_data_i),
@@ -485,8 +550,15 @@ module mkl1_formal_arb
       || (main_op == MainSweep && u_arb.sweep_turn_q);
   assign evict_counted = evict_valid_i && !evict_ready && !evict_outranked && !evict_outranked_q
       && !evict_line_side_locked;
-  assign snp_data_counted = snp_data_valid && !snp_data_ready && main_op != MainSnpLookup
-      && !snp_data_line_side_locked;
+  // Lookups count against a snoop data read, and the cycles in which a lock
+  // of its line holds it back do not. The count starts again when the
+  // table offers another entry's read.
+  logic [2:0] snp_data_wait_now;
+  logic       snp_data_changed;
+
+  assign snp_data_changed = Queue && data_presenting_q && data_sel != data_sel_q;
+  assign snp_data_counted = snp_data_valid && !snp_data_ready && !u_arb.snp_data_locked;
+  assign snp_data_wait_now = snp_data_changed ? '0 : snp_data_wait_q;
 
   // Requests held until granted, as in the pipeline. No side lock of the
   // line of a waiting read starts, because drains and scrubs keep off its set
@@ -535,10 +607,12 @@ module mkl1_formal_arb
       end else if (evict_counted && evict_wait_q != '1) begin
         evict_wait_q <= evict_wait_q + 3'd1;
       end
-      if (!snp_data_valid || snp_data_ready || main_op == MainSnpLookup) begin
+      if (!snp_data_valid || snp_data_ready) begin
         snp_data_wait_q <= '0;
-      end else if (snp_data_counted && snp_data_wait_q != '1) begin
-        snp_data_wait_q <= snp_data_wait_q + 3'd1;
+      end else if (snp_data_counted && snp_data_wait_now != '1) begin
+        snp_data_wait_q <= snp_data_wait_now + 3'd1;
+      end else begin
+        snp_data_wait_q <= snp_data_wait_now;
       end
     end
   end
@@ -548,9 +622,10 @@ module mkl1_formal_arb
   // Per entry, the cycles from its transfer (one in the first cycle it asks
   // for its lookup), and from its transfer and from its lookup's issue
   // without the cycles that other snoops' lookups and data passes take. As
-  // for the data pass above, a cycle in which the data pass offered waits for
-  // a side word lock of its line counts in none of them, for every entry that
-  // waits behind it.
+  // for the data read above, a cycle in which the data read offered waits for
+  // a side word lock of its line counts in none of them, for every entry
+  // still timed, since the read offered may be another snoop's that goes
+  // ahead of this one.
   logic [SnoopEntries-1:0]      lookup_fire;
   logic [SnoopEntries-1:0]      data_fire;
   logic [SnoopEntries-1:0]      queue_line_locked;
@@ -571,7 +646,8 @@ module mkl1_formal_arb
     for (int i = 0; i < SnoopEntries; i++) begin
       lookup_fire[i] = snp_lookup_ready && lookup_sel == entry_idx_t'(i);
       data_fire[i] = snp_data_ready && data_sel == entry_idx_t'(i);
-      queue_line_locked[i] = queue_state_q[i] == QData && data_side_locked;
+      queue_line_locked[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QData}
+          && data_side_locked;
       other_snoop_pass[i] = (snp_lookup_ready && lookup_sel != entry_idx_t'(i))
           || (snp_data_ready && data_sel != entry_idx_t'(i));
     end
@@ -711,11 +787,16 @@ module mkl1_formal_arb
       assert (32'(sweep_late_q) <= SweepLate);
       assert (32'(pf_late_q) <= PrefetchLate);
       if (snoop_hold_q && !forced_q) assert (!core_ready);
-      // An AMO or SC on a snooped set locks nothing unless a hold waits for it
-      if (core_accept && core_rmw_i && !core_held_i) begin
+      // An AMO or SC on a snooped set locks nothing unless every snoop of the
+      // set waits for a hold of its line and a hold of a snooped line waits
+      // for its thread
+      if (core_accept && core_rmw_i) begin
         if (snp_arrive_i && snp_arrive_set_i == core_set_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
-          if (snp_set_valid[slot] && snp_set[slot] == core_set_i) assert (core_yield);
+          if (snp_set_valid[slot] && snp_set[slot] == core_set_i
+              && (!snp_set_held[slot] || !core_held_i)) begin
+            assert (core_yield);
+          end
         end
       end
       // A deferred turn is not lost while its requester still asks
@@ -735,33 +816,44 @@ module mkl1_formal_arb
           assume (evict_valid_i && evict_set_i == evict_set_q && evict_way_i == evict_way_q);
           if (evict_line_side_locked) assume (evict_side_locked_q || s2_rmw_evict_q);
         end
-        if (snp_data_waiting_q) begin
+        if (snp_data_waiting_q && !Queue) begin
           assume (snp_data_valid && snp_data_set == snp_data_set_q
                   && snp_data_way == snp_data_way_q);
-          if (snp_data_line_side_locked) assume (snp_data_side_locked_q || s2_rmw_snp_data_q);
+        end
+        if (snp_data_waiting_q && snp_data_valid && snp_data_set == snp_data_set_q
+            && snp_data_way == snp_data_way_q && snp_data_line_side_locked) begin
+          assume (snp_data_side_locked_q || s2_rmw_snp_data_q);
         end
         assert (!(evict_counted && 32'(evict_wait_q) >= EvictWait));
-        assert (!(snp_data_counted && 32'(snp_data_wait_q) >= SnpDataWait));
         EvictWaitReached : cover (evict_counted && 32'(evict_wait_q) == EvictWait - 1);
-        if (!Queue) begin
-          SnpDataWaitReached : cover (snp_data_counted && 32'(snp_data_wait_q) == SnpDataWait - 1);
+        // The table alone keeps the snoop passes that count against a data read
+        if (Queue && SnoopCheck == 0) begin
+          assert (!(snp_data_counted && !snp_data_changed && 32'(snp_data_wait_q) >= SnpDataWait));
+          SnpDataWaitReached : cover (snp_data_counted && 32'(snp_data_wait_now) == SnpDataWait - 1);
         end
       end
     end
   end
 
-  // Each snoop is looked up and its data pass issued within its bounds.
-  // SnoopCheck 0 checks the lookups, 1 the data passes without the cycles of
-  // other snoops' passes, and 2 the data passes counting every cycle.
-  logic lookup_late;
-  logic data_late;
+  // Each snoop is looked up and a dirty line's data read issued within their
+  // bounds. SnoopCheck 0 checks the first lookups and the wait of an offered
+  // data read, 1 the data reads of dirty lines without the cycles of the
+  // other snoop's passes, and 2 the data reads counting every cycle. A
+  // lookup after an install is not timed, and a data read is timed only for
+  // a snoop whose line no hold had since its transfer, since any other is a
+  // snoop to a held line with the held line's bound. The table still serves
+  // a snoop whose line's hold ended before its lookup as a dirty one.
+  logic                    lookup_late;
+  logic                    data_late;
+  logic [SnoopEntries-1:0] data_timed;
 
   always_comb begin
     lookup_late = 1'b0;
     data_late = 1'b0;
     for (int i = 0; i < SnoopEntries; i++) begin
-      lookup_late |= lookup_fire[i] && 32'(queue_age_q[i]) == LookupBy;
-      data_late |= data_fire[i] && 32'(queue_own_age_q[i]) == DataBy;
+      data_timed[i] = data_first[i] && !held_seen_q[i] && !installed_q[i];
+      lookup_late |= lookup_fire[i] && !installed_q[i] && 32'(queue_age_q[i]) == LookupBy;
+      data_late |= data_fire[i] && data_timed[i] && 32'(queue_age_q[i]) == DataByTotal;
     end
   end
 
@@ -769,16 +861,34 @@ module mkl1_formal_arb
     always_comb begin
       if (rst_ni) begin
         if (snp_arrive_i) assume (home_credits_q != '0);
+        if (lookup_s2_q && installed_q[lookup_s2_entry_q]) begin
+          assume (!snp_install_i && (held_q[lookup_s2_entry_q] || !snp_dirty_i));
+        end
         assert (!snp_arrive_i || |queue_idle);
+        // The bound of 7 leaves out side word locks of the snooped lines,
+        // since a write half queued at the transfer can hold a data read
+        // back for longer. Counting those cycles out instead would leave room
+        // for a third forced slot and a third snoop.
+        if (SnoopCheck == 2) begin
+          for (int unsigned slot = 0; slot < LockSlots; slot++) begin
+            for (int i = 0; i < SnoopEntries; i++) begin
+              if (lock_valid[slot] && !lock_any_way[slot]
+                  && queue_state_q[i] inside {QLookup, QLookupBusy, QData}
+                  && !held_seen_q[i] && !installed_q[i]) begin
+                assume (lock_set[slot] != queue_set_q[i] || lock_way_i[slot] != queue_way_q[i]);
+              end
+            end
+          end
+        end
         for (int i = 0; i < SnoopEntries; i++) begin
-          if (SnoopCheck == 0 && lookup_eligible[i] && !lookup_fire[i]) begin
+          if (SnoopCheck == 0 && lookup_eligible[i] && !lookup_fire[i] && !installed_q[i]) begin
             assert (32'(queue_age_q[i]) < LookupBy);
           end
-          if (data_eligible[i] && !data_fire[i] && !queue_line_locked[i]) begin
-            if (SnoopCheck == 2) assert (32'(queue_age_q[i]) < DataBy);
+          if (data_timed[i] && !data_fire[i] && !queue_line_locked[i]) begin
+            if (SnoopCheck == 2) assert (32'(queue_age_q[i]) < DataByTotal);
             if (SnoopCheck == 1 && !other_snoop_pass[i]) begin
               assert (32'(queue_own_since_lookup_q[i]) < DataAfterLookup);
-              assert (32'(queue_own_age_q[i]) < DataBy);
+              assert (32'(queue_own_age_q[i]) < DataByOwn);
             end
           end
         end
