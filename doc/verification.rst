@@ -1209,28 +1209,60 @@ The pipeline arbiter gives the core at least one main slot in four, and never
 more than three low-ready cycles in a row while the write-half queue has room,
 also against aged sweep and prefetch turns. Those give way to the forced core
 slot and are taken at most one (sweep) or three (prefetch) cycles late.
-``arb_core_share`` proves this unbounded on the arbiter alone.
-``arb_evict_bound`` proves the bounds on eviction reads and snoop data
-passes on the same harness, whose S1 and S2 then follow its own grants:
-the pass in S1 holds an eviction read, ownership lookup or sweep of its set,
-and an AMO or SC that did not yield locks its set in S1 and S2. The
-``arb_snoop_*`` tasks add a snoop table of four entries kept in the harness
-as the snoop table keeps it. An entry asks for its lookup from the cycle
-after its transfer, oldest first, and for its data pass from the cycle after
-its lookup's S2 when the lookup's free result says dirty. Credits return as
-the link receiver returns them, and the home sends whenever it holds one.
-Holds and fill installs are left out, and a cycle in which the data pass
-offered waits for a side word lock of its line does not count.
-``arb_snoop_lookup`` proves that a lookup is issued within three cycles of
-the transfer. ``arb_snoop_bound`` checks that the data pass follows within
-six cycles of the transfer and five of the lookup, not counting the cycles
-of other snoops' lookups and data passes, and ``arb_snoop_total`` the six
-cycles counting every cycle. Six cycles leave the first beat within the 12
-of a snoop to a dirty line behind the second beat of a write-back. Both fail
-on the present RTL (see Marikina-L1D known issues). In simulation
-``SnoopLookupInTime`` of ``mkl1_props`` checks the lookup bound per snoop
-entry. The two data pass bounds have no concurrent form yet, since the RTL
-misses them and the assertion would stop tests that pass. Proofs from
+``arb_core_share`` proves this unbounded on the arbiter alone, with the
+yield of an AMO or SC on a snooped set unless every snoop of the set has a
+held line and a hold of a snooped line waits for its thread.
+``arb_evict_bound`` proves the bound on eviction reads on the same harness,
+whose S1 and S2 then follow its own grants: the pass in S1 holds an eviction
+read, ownership lookup or sweep of its set, and an AMO or SC that did not
+yield locks its set in S1 and S2.
+
+The ``arb_snoop_*`` tasks add a snoop table kept in the harness as the snoop
+table keeps it, with two entries. An entry asks for its lookup from the cycle
+after its transfer, oldest first. The lookup's S2 finds the line's fill not
+yet installed, the line held, the line dirty or none of these, as free
+inputs. An entry back from an install asks for its lookup again and then
+finds its line held or clean. Data passes go in two classes, those a lookup
+asked for and then those whose hold has ended, oldest first in each, and an
+offered pass of the second class gives way to one of the first. Holds may be
+live at the transfer and end at any time, and an install may start one. The
+threads that holds of snooped lines wait for are a free input. Credits return
+as the link receiver returns them, and the home sends whenever it holds one.
+
+- ``arb_snoop_lookup`` proves that a first lookup is issued within three
+  cycles of the transfer, and that an offered data pass waits at most two
+  counted cycles, where lookups count and cycles in which a lock of its line
+  holds it do not (``PipeSnpDataWaitBounded``).
+- ``arb_snoop_total`` proves that the data pass of a snoop whose line no hold
+  had since its transfer is in S0 within seven cycles of the transfer,
+  counting every cycle, with no side word lock of a snooped line.
+  ``reach_arb_snoop_wait`` reaches the seventh cycle.
+- ``arb_snoop_bound`` proves, for the same snoops, six cycles from the
+  transfer and five from the lookup, without the other entry's lookups and
+  data passes and without cycles in which the offered data pass waits for a
+  side word lock of its line.
+
+A snoop whose line was held at its transfer is a snoop to a held line. The
+table still serves it in the first class if the hold has ended by its
+lookup's S2, and a held thread's AMO or SC let through in the hold's last
+cycle can then put its data pass at cycle 8, which the 24 cycles of a held
+line cover. The dirty bounds failed on copies of the arbiter with the yield
+on sets with an unheld snoop dropped, or with the hold-off after a lookup's
+S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
+``mkl1_props`` check the lookup bound and the bound of
+``arb_snoop_bound`` per snoop entry.
+
+``fill_holds`` runs thread control alone with free outcomes, wakes, snoop
+waits and store progress, fills spaced as ``fill_spacing`` proves. Besides
+the count of fill holds it counts each hold's age from the hold's first
+cycle, and again after an LR outcome of an LR hold's thread, and proves that
+a hold whose line a snoop waited for in the cycle before is no older than
+``SnoopedHoldCycles - 1``, and that every thread named to S0 as held is
+waited for by such a hold younger than ``SnoopedHoldTakeCycles``. Each fails
+on a copy with the snooped cut of fill holds one cycle late or the LR holds'
+age limit for S0 one cycle late. ``HeldThreadsTakeInTime`` of ``mkl1_props``
+and ``FillSnoopedHoldCut`` and ``LrSnoopedHoldCut`` of thread control check
+the same in simulation. Proofs from
 reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
@@ -1253,8 +1285,8 @@ task                         depth      engine  start     properties or covers
 ``word_lock``                16         bmc3    reset     ``SideWriteOwnsLine``, ``DataPassUnlocked``
 ``fill_s0``                  18         bmc3    reset     ``FillWritesInS0``
 ``fill_spacing``             unbounded  pdr     reset     ``FillCompletionsSpaced``
-``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, on thread control alone
-                             depth 20
+``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, the snooped hold cut and
+                             depth 20                     ``HeldThreadsTakeInTime``, on thread control alone
 ``evict_one_writer``         14         bmc3    eviction  ``OneWriter``
 ``evict_lines``              14         bmc3    eviction  ``LineOneWay``, ``MshrOneLine``,
                                                           ``LinePendingOneWay``
@@ -1290,17 +1322,19 @@ task                         depth      engine  start     properties or covers
 ``arb_core_quarter``         unbounded  pdr     arbiter   the same without sweeps and prefetches
 ``reach_arb_low_run``        12         cover   arbiter   ``LowRunReached`` 6, ``SweepLateReached`` 5,
                                                           ``PrefetchLateReached`` 7
-``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read and snoop data waits, with S1 and
-                                                          S2 following the grants
-``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7, ``SnpDataWaitReached`` 6
+``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read's wait, with S1 and S2 following
+                                                          the grants
+``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7
 ``arb_snoop_lookup``         unbounded  pdr     arbiter   a snoop's lookup within three cycles of its
-                                                          transfer, with the snoop table
-``arb_snoop_bound``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer and
-                                                          five of the lookup without other snoops' passes
-                                                          (``known-issue``)
-``arb_snoop_total``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer
-                                                          (``known-issue``)
-``reach_arb_snoop_wait``     20         cover   arbiter   ``LookupWaitReached`` 9, ``DataWaitReached`` 9
+                                                          transfer and the offered data pass's wait, with the
+                                                          snoop table
+``arb_snoop_bound``          unbounded  pdr     arbiter   a dirty line's data pass within six cycles of the
+                                                          transfer and five of the lookup without the other
+                                                          snoop's passes
+``arb_snoop_total``          unbounded  pdr     arbiter   a dirty line's data pass within seven cycles of the
+                                                          transfer
+``reach_arb_snoop_wait``     20         cover   arbiter   ``SnpDataWaitReached`` 8, ``LookupWaitReached`` 9,
+                                                          ``DataWaitReached`` 10
 ===========================  =========  ======  ========  ====================================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
@@ -1357,6 +1391,12 @@ property                     statement
 ``FillWritesInS0``         a fill the pipeline takes writes its line at its set and way in the same cycle
 ``FillCompletionsSpaced``  fill completions are at least three cycles apart
 ``FillHoldsWithinTable``   the live fill holds never exceed the table
+``HeldThreadsTakeInTime``  every thread named to S0 as held is waited for by a hold, younger than
+                           ``SnoopedHoldTakeCycles``, of a line that a snoop waited for in the cycle before
+``SnoopDataInTime``        a snoop whose line no hold had since its transfer and whose lookup asked for a data
+                           pass has it in S0 within six cycles of the transfer and five of the lookup, without
+                           the other entry's passes and cycles in which a lock of its line holds it (simulation
+                           only)
 ``SideNoPushFull``         the write-half queue is never pushed while full, even in a cycle that pops it
 ``SideRoomKept``           queued write halves, pushes in flight and the registered ready never exceed the
                            depth (Marikina-L1D architecture, Write-half room)

@@ -1044,6 +1044,161 @@ module mkl1_props
                  snoop_timed_q[entry] && int'(u_coherence.u_snoop_table.state_q[entry]) == SnpLookupState
                  && !snoop_looked_up[entry] |-> 32'(snoop_age_q[entry]) < SnoopLookupBy)
   end
+
+  // SNOOP DATA PASS TIME
+  // A snoop whose line no hold has had since its transfer, and whose lookup
+  // asks for a data pass, has that pass in S0 within six cycles of its
+  // transfer and five of its lookup, as arb_snoop_bound proves on the
+  // arbiter alone. The other entry's lookups and data passes do not count,
+  // nor do cycles in which the offered data pass waits for a lock of its
+  // line. An entry back from a fill install is not timed.
+  localparam int unsigned SnpLookupBusyState = 2;
+  localparam int unsigned SnpWaitInstallState = 3;
+  localparam int unsigned SnpDataState = 6;
+  localparam int unsigned SnoopDataBy = 6;
+  localparam int unsigned SnoopDataAfterLookup = 5;
+
+  logic [SnoopEntries-1:0]      snoop_clear_q;  // no hold had the line, no install
+  logic [SnoopEntries-1:0]      snoop_asked_q;  // the lookup asked for a data pass
+  logic [SnoopEntries-1:0][3:0] snoop_own_age_q;
+  logic [SnoopEntries-1:0][3:0] snoop_own_lookup_q;
+  logic [SnoopEntries-1:0]      snoop_line_held;
+  logic [SnoopEntries-1:0]      snoop_data_fired;
+  logic [SnoopEntries-1:0]      snoop_other_pass;
+  logic [SnoopEntries-1:0]      snoop_timed_state;
+  logic [SnoopEntries-1:0]      snoop_counts;
+  logic                         snoop_arrive_held;
+  logic                         snoop_data_held_back;
+
+  always_comb begin
+    snoop_arrive_held = 1'b0;
+    for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+      snoop_arrive_held |= u_coherence.u_snoop_table.hold_i[hold].valid
+          && u_coherence.u_snoop_table.hold_i[hold].line == u_coherence.u_snoop_table.snp_in_i.line;
+    end
+    snoop_data_held_back = u_pipe.u_s0.u_arb.snp_data_valid_i && u_pipe.u_s0.u_arb.snp_data_locked;
+    for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+      snoop_line_held[entry] = 1'b0;
+      for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+        snoop_line_held[entry] |= u_coherence.u_snoop_table.hold_i[hold].valid
+            && u_coherence.u_snoop_table.hold_i[hold].line == u_coherence.u_snoop_table.line_q[entry];
+      end
+      snoop_data_fired[entry] = u_coherence.u_snoop_table.data_fire
+          && 32'(u_coherence.u_snoop_table.data_sel) == entry;
+      snoop_other_pass[entry] = (u_coherence.u_snoop_table.lookup_fire && !snoop_looked_up[entry])
+          || (u_coherence.u_snoop_table.data_fire && !snoop_data_fired[entry]);
+      snoop_timed_state[entry] = int'(u_coherence.u_snoop_table.state_q[entry])
+          inside {SnpLookupState, SnpLookupBusyState, SnpDataState};
+      snoop_counts[entry] = snoop_timed_state[entry] && !snoop_data_held_back
+          && !snoop_other_pass[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_clear_q      <= '0;
+      snoop_asked_q      <= '0;
+      snoop_own_age_q    <= '0;
+      snoop_own_lookup_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        if (snoop_new[entry]) begin
+          snoop_clear_q[entry]   <= !snoop_arrive_held;
+          snoop_asked_q[entry]   <= 1'b0;
+          snoop_own_age_q[entry] <= 4'd1;
+        end else begin
+          if (snoop_line_held[entry]
+              || int'(u_coherence.u_snoop_table.state_q[entry]) == SnpWaitInstallState) begin
+            snoop_clear_q[entry] <= 1'b0;
+          end
+          if (u_coherence.u_snoop_table.snp_result_valid_i
+              && 32'(u_coherence.u_snoop_table.snp_result_i.entry) == entry
+              && u_coherence.u_snoop_table.snp_result_i.action == SnpActNeedData) begin
+            snoop_asked_q[entry] <= 1'b1;
+          end
+          if (snoop_counts[entry] && snoop_own_age_q[entry] != '1) begin
+            snoop_own_age_q[entry] <= snoop_own_age_q[entry] + 4'd1;
+          end
+        end
+        if (snoop_looked_up[entry]) begin
+          snoop_own_lookup_q[entry] <= 4'd1;
+        end else if (snoop_counts[entry] && snoop_own_lookup_q[entry] != '1) begin
+          snoop_own_lookup_q[entry] <= snoop_own_lookup_q[entry] + 4'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < SnoopEntries; entry++) begin : g_snoop_data
+    `MKL1_ASSERT(SnoopDataInTime,
+                 snoop_clear_q[entry] && !snoop_line_held[entry] && snoop_asked_q[entry]
+                 && int'(u_coherence.u_snoop_table.state_q[entry]) == SnpDataState
+                 && !snoop_data_fired[entry] && snoop_counts[entry]
+                 |-> 32'(snoop_own_age_q[entry]) < SnoopDataBy
+                 && 32'(snoop_own_lookup_q[entry]) < SnoopDataAfterLookup)
+  end
+
+  // HELD THREADS
+  // A thread that S0 may let through on a snooped set is one that a hold
+  // waits for, of a line that a snoop waited for in the cycle before, and
+  // the hold is younger than SnoopedHoldTakeCycles, so that the thread's SC
+  // or AMO reaches S2 under the hold. The age is counted here from the
+  // hold's first cycle, and again after an LR outcome of an LR hold's thread.
+  localparam int unsigned FillHolds = HoldEntries - MaxThreads;
+
+  logic [HoldEntries-1:0]      held_snooped;
+  logic [HoldEntries-1:0]      held_snooped_q;
+  logic [HoldEntries-1:0]      held_valid_q;
+  logic [HoldEntries-1:0]      held_restart_q;
+  logic [HoldEntries-1:0][4:0] held_age_q;
+  logic [HoldEntries-1:0][4:0] held_age;
+  logic [HoldEntries-1:0]      held_restart;
+  logic [MaxThreads-1:0]       held_young;
+
+  always_comb begin
+    held_young = '0;
+    for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+      held_snooped[hold] = 1'b0;
+      for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
+        held_snooped[hold] |= u_thread_ctrl.hold_o[hold].valid && u_thread_ctrl.snp_wait_valid_i[entry]
+            && u_thread_ctrl.snp_wait_line_i[entry] == u_thread_ctrl.hold_o[hold].line;
+      end
+      held_age[hold] = (held_valid_q[hold] && !held_restart_q[hold]) ? held_age_q[hold] + 5'd1 : '0;
+      held_restart[hold] = 1'b0;
+    end
+    for (int unsigned hold = 0; hold < FillHolds; hold++) begin
+      if (u_thread_ctrl.hold_o[hold].valid && held_snooped_q[hold]
+          && 32'(held_age[hold]) < SnoopedHoldTakeCycles) begin
+        held_young |= MaxThreads'(u_thread_ctrl.fill_pending_q[hold]);
+      end
+    end
+    for (int unsigned t = 0; t < MaxThreads; t++) begin
+      held_restart[FillHolds+t] = u_thread_ctrl.outcome_valid_i && u_thread_ctrl.outcome_i.op == OpLr
+          && 32'(u_thread_ctrl.outcome_i.thread) == t;
+      if (u_thread_ctrl.hold_o[FillHolds+t].valid && held_snooped_q[FillHolds+t]
+          && 32'(held_age[FillHolds+t]) < SnoopedHoldTakeCycles) begin
+        held_young[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_snooped_q <= '0;
+      held_valid_q   <= '0;
+      held_restart_q <= '0;
+      held_age_q     <= '0;
+    end else begin
+      held_snooped_q <= held_snooped;
+      held_restart_q <= held_restart;
+      held_age_q     <= held_age;
+      for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
+        held_valid_q[hold] <= u_thread_ctrl.hold_o[hold].valid;
+      end
+    end
+  end
+
+  `MKL1_ASSERT(HeldThreadsTakeInTime, (MaxThreads'(u_thread_ctrl.hold_threads_o) & ~held_young) == '0)
 `endif
 
 `ifdef FORMAL

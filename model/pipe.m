@@ -346,11 +346,11 @@ begin
   return snpValid & snpData & !snpIssued;
 end;
 
--- The snoop waits for a hold of its line, and that line's fill hold or the
--- thread's own LR hold of it waits for the thread
+-- A hold has the snooped line, and that line's fill hold or the thread's
+-- own LR hold of it waits for the thread
 function SnoopHoldWaitsFor(t: Thread): boolean;
 begin
-  if !snpValid | !snpHeld then
+  if !snpValid then
     return false;
   endif;
   return lrHold[t].valid & lrHold[t].line = snpLine |
@@ -2429,8 +2429,7 @@ cover "SC completes under its LR hold with a snoop waiting for the hold"
   OrdinaryBudget < 3 | scUnderHoldSeen;
 
 -- An SC of a thread that a hold of the snooped line waits for does not
--- yield once the snoop's lookup has found the line held, unless the data
--- pass is offered. It needs an LR, a peer request and the SC, which only
--- the first two runs have.
+-- yield to the snoop unless its data pass is offered. It needs an LR, a peer
+-- request and the SC, which only the first two runs have.
 cover "SC that a hold waits for passes a snoop of the set"
   OrdinaryBudget < 3 | scHeldPassSeen;
