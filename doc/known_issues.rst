@@ -429,10 +429,22 @@ Gaps in mutants and test bugs
 Gaps in formal and models
 -------------------------
 
-- The ``arb_snoop_*`` tasks leave out holds and fill installs, so neither a
-  snoop to a held line nor a lookup sent back after an install is bounded
-  there. The threads that holds wait for are a free input. The data pass
-  bounds are not yet concurrent assertions in simulation.
+- The ``arb_snoop_*`` tasks bound the data pass of a dirty line only. A
+  snoop to a held line and a lookup sent back after an install are not
+  bounded there, since hold ends and installs are free inputs of the harness.
+  The threads that holds of snooped lines wait for are a free input too.
+  ``arb_snoop_total`` assumes no side word lock of a snooped line, which a
+  write half queued at the transfer can break (Marikina-L1D architecture,
+  Pipeline).
+- A snoop whose line is held at its transfer and no longer at its lookup's
+  S2 is served as a dirty snoop, and a held thread's AMO or SC let through in
+  the hold's last cycle can put its data pass at cycle 8, one past the
+  dirty snoop's table. ``arb_snoop_total`` finds this case when it times
+  every snoop served as dirty, and so times only snoops whose line no hold
+  had since the transfer. The held line's 24 cycles cover it.
+- The pipeline protocol model keeps one snoop and no timers, so the window
+  in which a held thread's SC passes a snoop and the cut of snooped holds
+  are proved only on thread control (``fill_holds``).
 - ``side_room`` is proved for 14 cycles from one state with the queue cut to
   two, so the queue of eight and the bound on ready held low for room
   (``ArbRoomLowBounded``) are checked in simulation only.

@@ -318,12 +318,13 @@ the counterexamples listed under Findings.
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
 - An AMO or SC taken on the set of a snoop data pass that is offered, or of
   a waiting eviction read, replays and locks nothing. So does one taken on
-  the set of any other snoop from its transfer to its data pass, a snoop
-  waiting for a hold included, unless a hold waits for the request's
-  thread, because the holder's own SC or a woken AMO must still complete
-  under the hold. No drain or scrub read starts on the set of a snoop from
-  its transfer to its data pass. The pipeline model has one set, so these
-  rules apply there to every snoop, and its SC stands for the AMOs too.
+  the set of any other snoop from its transfer to its data pass, unless a
+  hold has the line of every snoop of the set and a hold of a snooped line
+  waits for the request's thread, because the holder's own SC or a woken AMO
+  must still complete under the hold. No drain or scrub read starts on the
+  set of a snoop from its transfer to its data pass. The pipeline model has
+  one set, so these rules apply there to every snoop, and its SC stands for
+  the AMOs too.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -518,7 +519,10 @@ The pipeline model follows the RTL's hold rules. A line has a fill hold whose
 waiters a later fill adds to, each thread has one LR hold, which its next LR
 replaces and its completed SC ends, and both kinds may be on one line. Since
 the model has no timers, every hold may still end at any time, which also
-stands for an LR hold cut short because a snoop waits for its line.
+stands for a hold cut short because a snoop waits for its line, and for the
+end of the window in which a held thread's SC passes a snoop. A snoop's
+lookup that finds its line held is issued again once the hold has ended,
+which stands for the data pass that the snoop table offers after a hold.
 
 Models
 ------
@@ -753,7 +757,9 @@ checked only in simulation, by the test ``writeclean_twice`` and the
 assertion ``CleanCopyCurrentOnce``.
 
 The pipeline model leaves out, to stay within five minutes: runs with more
-than four new events, partial drains and their read-modify-write, AMOs (the
+than four new events, a second snoop (the snoop table has two entries, and
+the arbiter tasks of the formal proofs run both), partial drains and their
+read-modify-write, AMOs (the
 SC write half stands for them), core prefetches, FENCE, the PLRU (the victim
 is the only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the

@@ -1242,13 +1242,10 @@ as the link receiver returns them, and the home sends whenever it holds one.
   data passes and without cycles in which the offered data pass waits for a
   side word lock of its line.
 
-A snoop whose line was held at its transfer is a snoop to a held line. The
-table still serves it in the first class if the hold has ended by its
-lookup's S2, and a held thread's AMO or SC let through in the hold's last
-cycle can then put its data pass at cycle 8, which the 24 cycles of a held
-line cover. The dirty bounds failed on copies of the arbiter with the yield
-on sets with an unheld snoop dropped, or with the hold-off after a lookup's
-S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
+A snoop whose line was held at its transfer is a snoop to a held line, even
+when the table serves it as dirty (see Marikina-L1D known issues). The dirty
+bounds failed on copies of the arbiter with the yield on sets with an unheld
+snoop dropped, or with the hold-off after a lookup's S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
 ``mkl1_props`` check the lookup bound and the bound of
 ``arb_snoop_bound`` per snoop entry.
 
