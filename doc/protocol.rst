@@ -545,7 +545,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 6 s
+     - 4 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -579,14 +579,14 @@ Models
        snoop, and the first two an SC that completes under its LR hold
        while a snoop waits for the hold and an SC that a hold waits for
        passing a snoop before its data pass (``cover``)
-     - 2,679,531, 2,096,531 and 1,640,735
-     - 157 s, 140 s and 64 s
+     - 2,760,537, 2,129,402 and 1,647,013
+     - 165 s, 156 s and 115 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
-machine with the five-minute limit, while other jobs shared it. As the last
-run ended, uptime gave a one-minute load average of 32 and a five-minute
-average of 39. With three checker threads at a load of 40 to
+machine with the five-minute limit, while other jobs shared it. During the
+first two runs uptime gave a one-minute load average of 24 and a five-minute
+average of 28. With three checker threads at a load of 40 to
 60, the first pipeline run took 448 s for 2,687,723 states, beyond the
 limit. The checker keeps its states unpacked, which took a run of 149,445
 states on one thread from 14 to 16 s down to 12 s. The run time is set by
