@@ -436,12 +436,6 @@ Gaps in formal and models
   ``arb_snoop_total`` assumes no side word lock of a snooped line, which a
   write half queued at the transfer can break (Marikina-L1D architecture,
   Pipeline).
-- A snoop whose line is held at its transfer and no longer at its lookup's
-  S2 is served as a dirty snoop, and a held thread's AMO or SC let through in
-  the hold's last cycle can put its data pass at cycle 8, one past the
-  dirty snoop's table. ``arb_snoop_total`` finds this case when it times
-  every snoop served as dirty, and so times only snoops whose line no hold
-  had since the transfer. The held line's 24 cycles cover it.
 - The pipeline protocol model keeps one snoop and no timers, so the window
   in which a held thread's SC passes a snoop and the cut of snooped holds
   are proved only on thread control (``fill_holds``).

@@ -1222,9 +1222,10 @@ table keeps it, with two entries. An entry asks for its lookup from the cycle
 after its transfer, oldest first. The lookup's S2 finds the line's fill not
 yet installed, the line held, the line dirty or none of these, as free
 inputs. An entry back from an install asks for its lookup again and then
-finds its line held or clean. Data passes go in two classes, those a lookup
-asked for and then those whose hold has ended, oldest first in each, and an
-offered pass of the second class gives way to one of the first. Holds may be
+finds its line held or clean. Data passes go in two classes, first those a
+lookup asked for on a line that no hold had since the transfer, then the
+others once their hold has ended, oldest first in each, and an offered pass
+of the second class gives way to one of the first. Holds may be
 live at the transfer and end at any time, and an install may start one. The
 threads that holds of snooped lines wait for are a free input. Credits return
 as the link receiver returns them, and the home sends whenever it holds one.
@@ -1242,10 +1243,10 @@ as the link receiver returns them, and the home sends whenever it holds one.
   data passes and without cycles in which the offered data pass waits for a
   side word lock of its line.
 
-A snoop whose line was held at its transfer is a snoop to a held line, even
-when the table serves it as dirty (see Marikina-L1D known issues). The dirty
-bounds failed on copies of the arbiter with the yield on sets with an unheld
-snoop dropped, or with the hold-off after a lookup's S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
+A snoop whose line a hold had at any time since its transfer is a snoop to
+a held line, and the table serves it in the second class. The dirty bounds
+failed on copies of the arbiter with the yield on sets with an unheld snoop
+dropped, or with the hold-off after a lookup's S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
 ``mkl1_props`` check the lookup bound and the bound of
 ``arb_snoop_bound`` per snoop entry.
 
@@ -1254,12 +1255,13 @@ waits and store progress, fills spaced as ``fill_spacing`` proves. Besides
 the count of fill holds it counts each hold's age from the hold's first
 cycle, and again after an LR outcome of an LR hold's thread, and proves that
 a hold whose line a snoop waited for in the cycle before is no older than
-``SnoopedHoldCycles - 1``, and that every thread named to S0 as held is
-waited for by such a hold younger than ``SnoopedHoldTakeCycles``. Each fails
-on a copy with the snooped cut of fill holds one cycle late or the LR holds'
-age limit for S0 one cycle late. ``HeldThreadsTakeInTime`` of ``mkl1_props``
-and ``FillSnoopedHoldCut`` and ``LrSnoopedHoldCut`` of thread control check
-the same in simulation. Proofs from
+``SnoopedHoldCycles - 1``, that every thread named to S0 as held is waited
+for by such a hold younger than ``SnoopedHoldTakeCycles``, and that no
+thread is named while such a hold is older. The first two fail on a copy
+with the snooped cut of fill holds one cycle late or the LR holds' age limit
+for S0 one cycle late. ``HeldThreadsTakeInTime`` and ``OldHoldStopsPasses``
+of ``mkl1_props`` and ``FillSnoopedHoldCut`` and ``LrSnoopedHoldCut`` of
+thread control check the same in simulation. Proofs from
 reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
@@ -1282,8 +1284,9 @@ task                         depth      engine  start     properties or covers
 ``word_lock``                16         bmc3    reset     ``SideWriteOwnsLine``, ``DataPassUnlocked``
 ``fill_s0``                  18         bmc3    reset     ``FillWritesInS0``
 ``fill_spacing``             unbounded  pdr     reset     ``FillCompletionsSpaced``
-``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, the snooped hold cut and
-                             depth 20                     ``HeldThreadsTakeInTime``, on thread control alone
+``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, the snooped hold cut,
+                             depth 20                     ``HeldThreadsTakeInTime`` and ``OldHoldStopsPasses``,
+                                                          on thread control alone
 ``evict_one_writer``         14         bmc3    eviction  ``OneWriter``
 ``evict_lines``              14         bmc3    eviction  ``LineOneWay``, ``MshrOneLine``,
                                                           ``LinePendingOneWay``
@@ -1390,6 +1393,7 @@ property                     statement
 ``FillHoldsWithinTable``   the live fill holds never exceed the table
 ``HeldThreadsTakeInTime``  every thread named to S0 as held is waited for by a hold, younger than
                            ``SnoopedHoldTakeCycles``, of a line that a snoop waited for in the cycle before
+``OldHoldStopsPasses``     no thread is named to S0 as held while such a hold is as old or older
 ``SnoopDataInTime``        a snoop whose line no hold had since its transfer and whose lookup asked for a data
                            pass has it in S0 within six cycles of the transfer and five of the lookup, without
                            the other entry's passes and cycles in which a lock of its line holds it (simulation

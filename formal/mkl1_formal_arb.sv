@@ -153,9 +153,10 @@ module mkl1_formal_arb
   // the line held, the line dirty or none of these. An entry back from an
   // install asks for its lookup again and finds its line held or clean,
   // since the install starts the line's fill hold. Data reads go in two
-  // classes, those that a lookup asked for first and then those whose hold
-  // has ended, oldest first in each, and an offered read of the second class
-  // is withdrawn when one of the first class appears. Holds end at any time,
+  // classes, first those that a lookup asked for on a line that no hold had
+  // since the transfer, then the others once their hold has ended, oldest
+  // first in each, and an offered read of the second class is withdrawn when
+  // one of the first class appears. Holds end at any time,
   // and none starts on a line that a snoop waits for but the install's.
   // Credits go back as the link receiver gives them, one a cycle in the
   // cycle after an entry is free, and the home sends a snoop in any cycle in
@@ -228,15 +229,16 @@ module mkl1_formal_arb
       queue_waiting[i] = queue_state_q[i] inside {QLookup, QLookupBusy, QWaitHold, QData,
                                                   QDataBusy};
       lookup_eligible[i] = queue_state_q[i] == QLookup;
-      data_first[i] = queue_state_q[i] == QData;
-      data_second[i] = queue_state_q[i] == QWaitHold && !held_q[i];
+      data_first[i] = queue_state_q[i] == QData && !held_seen_q[i];
+      data_second[i] = (queue_state_q[i] == QWaitHold
+                        || (queue_state_q[i] == QData && held_seen_q[i])) && !held_q[i];
     end
     for (int i = SnoopEntries - 1; i >= 0; i--) begin
       if (queue_idle[i]) alloc_idx = entry_idx_t'(i);
     end
     lookup_sel = oldest(lookup_eligible, older_q);
     data_pick = |data_first ? oldest(data_first, older_q) : oldest(data_second, older_q);
-    data_withdrawn = data_presenting_q && queue_state_q[data_sel_q] == QWaitHold && |data_first;
+    data_withdrawn = data_presenting_q && !data_first[data_sel_q] && |data_first;
     data_sel = data_presenting_q && !data_withdrawn ? data_sel_q : data_pick;
   end
 
@@ -841,8 +843,7 @@ module mkl1_formal_arb
   // other snoop's passes, and 2 the data reads counting every cycle. A
   // lookup after an install is not timed, and a data read is timed only for
   // a snoop whose line no hold had since its transfer, since any other is a
-  // snoop to a held line with the held line's bound. The table still serves
-  // a snoop whose line's hold ended before its lookup as a dirty one.
+  // snoop to a held line with the held line's bound.
   logic                    lookup_late;
   logic                    data_late;
   logic [SnoopEntries-1:0] data_timed;
@@ -851,7 +852,7 @@ module mkl1_formal_arb
     lookup_late = 1'b0;
     data_late = 1'b0;
     for (int i = 0; i < SnoopEntries; i++) begin
-      data_timed[i] = data_first[i] && !held_seen_q[i] && !installed_q[i];
+      data_timed[i] = data_first[i] && !installed_q[i];
       lookup_late |= lookup_fire[i] && !installed_q[i] && 32'(queue_age_q[i]) == LookupBy;
       data_late |= data_fire[i] && data_timed[i] && 32'(queue_age_q[i]) == DataByTotal;
     end

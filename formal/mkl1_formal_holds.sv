@@ -115,7 +115,9 @@ module mkl1_formal_holds
   // which replaces its LR hold. A hold that was valid with a snoop to its line
   // waiting must end by age SnoopedHoldCycles - 1, or at once if older. A
   // thread named to S0 must be waited for by a hold of a snooped line young
-  // enough that its SC or AMO taken now reaches S2 under the hold.
+  // enough that its SC or AMO taken now reaches S2 under the hold, and none
+  // is named while a snooped hold is older than that, since S0 matches the
+  // set and not the line.
   localparam int unsigned AgeWidth = $clog2(HoldCycles + 2);
 
   logic [HoldEntries-1:0]               hold_snooped;
@@ -128,9 +130,11 @@ module mkl1_formal_holds
   logic [HoldEntries-1:0][AgeWidth-1:0] design_age;
   thread_mask_t [HoldEntries-1:0]       hold_waits_for;
   thread_mask_t                         young_snooped;
+  logic                                 old_snooped;  // a snooped hold too old for a pass
 
   always_comb begin
     young_snooped = '0;
+    old_snooped = 1'b0;
     for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
       hold_snooped[entry] = 1'b0;
       for (int unsigned snoop = 0; snoop < SnoopEntries; snoop++) begin
@@ -158,6 +162,8 @@ module mkl1_formal_holds
           && 32'(hold_age[entry]) < SnoopedHoldTakeCycles) begin
         young_snooped |= hold_waits_for[entry];
       end
+      old_snooped |= hold[entry].valid && hold_snooped_q[entry]
+          && 32'(hold_age[entry]) >= SnoopedHoldTakeCycles;
     end
   end
 
@@ -188,6 +194,7 @@ module mkl1_formal_holds
         end
       end
       HeldThreadsTakeInTime : assert ((hold_threads & ~young_snooped) == '0);
+      if (old_snooped) OldHoldStopsPasses : assert (hold_threads == '0);
     end
   end
 

@@ -1142,8 +1142,10 @@ module mkl1_props
   // A thread that S0 may let through on a snooped set is one that a hold
   // waits for, of a line that a snoop waited for in the cycle before, and
   // the hold is younger than SnoopedHoldTakeCycles, so that the thread's SC
-  // or AMO reaches S2 under the hold. The age is counted here from the
-  // hold's first cycle, and again after an LR outcome of an LR hold's thread.
+  // or AMO reaches S2 under the hold. No thread is named while such a hold
+  // is older, since S0 matches the set and not the line. The age is counted
+  // here from the hold's first cycle, and again after an LR outcome of an LR
+  // hold's thread.
   localparam int unsigned FillHolds = HoldEntries - MaxThreads;
 
   logic [HoldEntries-1:0]      held_snooped;
@@ -1154,9 +1156,11 @@ module mkl1_props
   logic [HoldEntries-1:0][4:0] held_age;
   logic [HoldEntries-1:0]      held_restart;
   logic [MaxThreads-1:0]       held_young;
+  logic                        held_old;  // a snooped hold too old for a pass
 
   always_comb begin
     held_young = '0;
+    held_old = 1'b0;
     for (int unsigned hold = 0; hold < HoldEntries; hold++) begin
       held_snooped[hold] = 1'b0;
       for (int unsigned entry = 0; entry < SnoopEntries; entry++) begin
@@ -1165,6 +1169,8 @@ module mkl1_props
       end
       held_age[hold] = (held_valid_q[hold] && !held_restart_q[hold]) ? held_age_q[hold] + 5'd1 : '0;
       held_restart[hold] = 1'b0;
+      held_old |= u_thread_ctrl.hold_o[hold].valid && held_snooped_q[hold]
+          && 32'(held_age[hold]) >= SnoopedHoldTakeCycles;
     end
     for (int unsigned hold = 0; hold < FillHolds; hold++) begin
       if (u_thread_ctrl.hold_o[hold].valid && held_snooped_q[hold]
@@ -1199,6 +1205,7 @@ module mkl1_props
   end
 
   `MKL1_ASSERT(HeldThreadsTakeInTime, (MaxThreads'(u_thread_ctrl.hold_threads_o) & ~held_young) == '0)
+  `MKL1_ASSERT(OldHoldStopsPasses, held_old |-> u_thread_ctrl.hold_threads_o == '0)
 `endif
 
 `ifdef FORMAL
