@@ -1466,9 +1466,9 @@ trace, so we name the property from the output number and witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 75 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 81 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (43 and 32), the operator,
+file and line, whether the line is control or data (46 and 35), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
@@ -1528,6 +1528,39 @@ misaligned LR and SC and the way disable, all on control lines:
   buffers (``way_sweep_victims``);
 - row 85, the way sweep passes over no line in use
   (``way_sweep_in_use``).
+
+Rows 86 to 91 were added the same way for the mends of the dirty snoop
+bound in bursts, the held-line bound and the dirty way disable under the
+threads' victims, three on control and three on data lines:
+
+- row 86, an AMO or SC of a held thread goes ahead on a set with a snoop
+  whose line no hold has (``tb_pipe_arb``);
+- row 87, the snoop table reports no snooped line as held, so every AMO
+  and SC on a snooped set yields (``held_fill_sc``);
+- row 88, a fill hold is not cut while a snoop waits for its line
+  (``held_fill_amo``);
+- row 89, a held thread's AMO or SC is let through one cycle later in the
+  hold's life (``held_fill_amo``);
+- row 90, the threads' other victims are not held off the write-back
+  buffers while the sweep may still queue lines
+  (``way_sweep_misses_at_start_seed2``);
+- row 91, a store buffer repeats an ownership lookup while its thread's
+  miss queue has no room (``way_sweep_victims_before_seed2``).
+
+On a scratch merge of the mends and their tests, ``make mutants
+MUTANT_SELECT="86 87 88 89 90 91"`` showed each row killed. Of the first
+faults tried on data lines, these survived their tests and are not in the
+table: the snoop table's flag stuck low against ``lrsc_peer_loops`` and
+``held_lrsc_limit``, ``SnoopedHoldCycles`` one cycle longer against
+``held_fill_amo``, the walk's marks of sets to visit again stuck low against
+``way_sweep_misses_at_start_seed2`` and ``way_sweep_misses_before_seed2``,
+the deferred sets of a new lap taken empty against
+``way_sweep_misses_at_start_seed2``, ``way_sweep_misses_before_seed5`` and
+``way_disable_dirty``, the MSHRs'
+choice of a victim in the swept way dropped from the mask against
+``way_sweep_misses_at_start_seed2`` and ``way_sweep_misses_before_seed2``,
+and the room wait stuck high against ``way_sweep_misses_at_start_seed2`` and
+``way_sweep_victims_seed2``.
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
