@@ -156,11 +156,11 @@ module mkl1_formal_arb
   // classes, first those that a lookup asked for on a line that no hold had
   // since the transfer, then the others once their hold has ended, oldest
   // first in each, and an offered read of the second class is withdrawn when
-  // one of the first class appears. Holds end at any time,
-  // and none starts on a line that a snoop waits for but the install's.
-  // Credits go back as the link receiver gives them, one a cycle in the
-  // cycle after an entry is free, and the home sends a snoop in any cycle in
-  // which it holds one. An answered entry is freed at any time.
+  // one of the first class appears. Holds end at any time, and none starts
+  // on a line that a snoop waits for but the install's. Credits go back as
+  // the link receiver gives them, one a cycle in the cycle after an entry is
+  // free, and the home sends a snoop in any cycle in which it holds one. An
+  // answered entry is freed at any time.
   typedef enum logic [2:0] {
     QIdle,
     QLookup,
@@ -789,9 +789,9 @@ module mkl1_formal_arb
       assert (32'(sweep_late_q) <= SweepLate);
       assert (32'(pf_late_q) <= PrefetchLate);
       if (snoop_hold_q && !forced_q) assert (!core_ready);
-      // An AMO or SC on a snooped set locks nothing unless every snoop of the
-      // set waits for a hold of its line and a hold of a snooped line waits
-      // for its thread
+      // An AMO or SC on a snooped set locks nothing unless a hold has the
+      // line of every snoop of the set and a hold of a snooped line waits for
+      // its thread
       if (core_accept && core_rmw_i) begin
         if (snp_arrive_i && snp_arrive_set_i == core_set_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
