@@ -791,9 +791,9 @@ module mkl1_formal_arb
       if (snoop_hold_q && !forced_q) assert (!core_ready);
       // An AMO or SC on a snooped set locks nothing unless a hold has the
       // line of every snoop of the set and a hold of a snooped line waits for
-      // its thread
+      // its thread. A snoop in its transfer cycle counts as held.
       if (core_accept && core_rmw_i) begin
-        if (snp_arrive_i && snp_arrive_set_i == core_set_i) assert (core_yield);
+        if (snp_arrive_i && snp_arrive_set_i == core_set_i && !core_held_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
           if (snp_set_valid[slot] && snp_set[slot] == core_set_i
               && (!snp_set_held[slot] || !core_held_i)) begin
