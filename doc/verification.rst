@@ -1257,13 +1257,18 @@ the count of fill holds it counts each hold's age from the hold's first
 cycle, and again after an LR outcome of an LR hold's thread, and proves that
 a hold whose line a snoop waited for in the cycle before is no older than
 ``SnoopedHoldCycles - 1``, that every thread named to S0 as held is waited
-for by such a hold younger than ``SnoopedHoldTakeCycles``, and that no
-thread is named while such a hold is older. The first two fail on a copy
-with the snooped cut of fill holds one cycle late or the LR holds' age limit
-for S0 one cycle late. ``HeldThreadsTakeInTime`` and ``OldHoldStopsPasses``
-of ``mkl1_props`` and ``FillSnoopedHoldCut`` and ``LrSnoopedHoldCut`` of
-thread control check the same in simulation. Proofs from
-reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
+for by a hold younger than ``SnoopedHoldTakeCycles``, and that no thread is
+named while a hold whose line a snoop waited for in the cycle before is
+older. The young hold need not be a snooped one, since a snoop in its
+transfer cycle or the next is not yet among the waiting lines. The task
+failed on copies with the snooped cut of fill holds one cycle late (the cut
+property), with the age limit for S0 of fill holds one cycle late
+(``HeldThreadsTakeInTime``), and with that of LR holds one cycle late or the
+emptied list dropped (``OldHoldStopsPasses``). ``HeldThreadsTakeInTime``
+and ``OldHoldStopsPasses`` of ``mkl1_props`` and ``FillSnoopedHoldCut`` and
+``LrSnoopedHoldCut`` of thread control check the same in simulation.
+
+Proofs from reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
 which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
 with Boolector, which writes its trace faster) and fail if a cover is not
@@ -1392,9 +1397,10 @@ property                     statement
 ``FillWritesInS0``         a fill the pipeline takes writes its line at its set and way in the same cycle
 ``FillCompletionsSpaced``  fill completions are at least three cycles apart
 ``FillHoldsWithinTable``   the live fill holds never exceed the table
-``HeldThreadsTakeInTime``  every thread named to S0 as held is waited for by a hold, younger than
-                           ``SnoopedHoldTakeCycles``, of a line that a snoop waited for in the cycle before
-``OldHoldStopsPasses``     no thread is named to S0 as held while such a hold is as old or older
+``HeldThreadsTakeInTime``  every thread named to S0 as held is waited for by a hold younger than
+                           ``SnoopedHoldTakeCycles``
+``OldHoldStopsPasses``     no thread is named to S0 as held while a hold whose line a snoop waited for in the
+                           cycle before is that old or older
 ``SnoopDataInTime``        a snoop whose line no hold had since its transfer and whose lookup asked for a data
                            pass has it in S0 within six cycles of the transfer and five of the lookup, without
                            the other entry's passes and cycles in which a lock of its line holds it (simulation

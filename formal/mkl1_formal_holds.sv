@@ -114,10 +114,11 @@ module mkl1_formal_holds
   // its entry is valid, and again after an LR outcome of the entry's thread,
   // which replaces its LR hold. A hold that was valid with a snoop to its line
   // waiting must end by age SnoopedHoldCycles - 1, or at once if older. A
-  // thread named to S0 must be waited for by a hold of a snooped line young
-  // enough that its SC or AMO taken now reaches S2 under the hold, and none
-  // is named while a snooped hold is older than that, since S0 matches the
-  // set and not the line.
+  // thread named to S0 must be waited for by a hold young enough that its SC
+  // or AMO taken now reaches S2 under the hold, and none is named while a
+  // snooped hold is older than that, since S0 matches the set and not the
+  // line. A snoop in its transfer cycle or the next is not yet among the
+  // waiting lines, so the young hold need not be a snooped one.
   localparam int unsigned AgeWidth = $clog2(HoldCycles + 2);
 
   logic [HoldEntries-1:0]               hold_snooped;
@@ -129,11 +130,11 @@ module mkl1_formal_holds
   logic [HoldEntries-1:0]               hold_restart;
   logic [HoldEntries-1:0][AgeWidth-1:0] design_age;
   thread_mask_t [HoldEntries-1:0]       hold_waits_for;
-  thread_mask_t                         young_snooped;
+  thread_mask_t                         young;  // threads that a young hold waits for
   logic                                 old_snooped;  // a snooped hold too old for a pass
 
   always_comb begin
-    young_snooped = '0;
+    young = '0;
     old_snooped = 1'b0;
     for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
       hold_snooped[entry] = 1'b0;
@@ -158,9 +159,8 @@ module mkl1_formal_holds
       design_age[FillHoldEntries+t] = AgeWidth'(u_thread_ctrl.lr_age_q[t]);
     end
     for (int unsigned entry = 0; entry < HoldEntries; entry++) begin
-      if (hold[entry].valid && hold_snooped_q[entry]
-          && 32'(hold_age[entry]) < SnoopedHoldTakeCycles) begin
-        young_snooped |= hold_waits_for[entry];
+      if (hold[entry].valid && 32'(hold_age[entry]) < SnoopedHoldTakeCycles) begin
+        young |= hold_waits_for[entry];
       end
       old_snooped |= hold[entry].valid && hold_snooped_q[entry]
           && 32'(hold_age[entry]) >= SnoopedHoldTakeCycles;
@@ -193,7 +193,7 @@ module mkl1_formal_holds
           end
         end
       end
-      HeldThreadsTakeInTime : assert ((hold_threads & ~young_snooped) == '0);
+      HeldThreadsTakeInTime : assert ((hold_threads & ~young) == '0);
       if (old_snooped) OldHoldStopsPasses : assert (hold_threads == '0);
     end
   end

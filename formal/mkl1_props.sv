@@ -1140,10 +1140,10 @@ module mkl1_props
 
   // HELD THREADS
   // A thread that S0 may let through on a snooped set is one that a hold
-  // waits for, of a line that a snoop waited for in the cycle before, and
-  // the hold is younger than SnoopedHoldTakeCycles, so that the thread's SC
-  // or AMO reaches S2 under the hold. No thread is named while such a hold
-  // is older, since S0 matches the set and not the line. The age is counted
+  // younger than SnoopedHoldTakeCycles waits for, so that the thread's SC or
+  // AMO reaches S2 under the hold. No thread is named while a hold of a line
+  // that a snoop waited for in the cycle before is older, since S0 matches
+  // the set and not the line. The age is counted
   // here from the hold's first cycle, and again after an LR outcome of an LR
   // hold's thread.
   localparam int unsigned FillHolds = HoldEntries - MaxThreads;
@@ -1173,15 +1173,14 @@ module mkl1_props
           && 32'(held_age[hold]) >= SnoopedHoldTakeCycles;
     end
     for (int unsigned hold = 0; hold < FillHolds; hold++) begin
-      if (u_thread_ctrl.hold_o[hold].valid && held_snooped_q[hold]
-          && 32'(held_age[hold]) < SnoopedHoldTakeCycles) begin
+      if (u_thread_ctrl.hold_o[hold].valid && 32'(held_age[hold]) < SnoopedHoldTakeCycles) begin
         held_young |= MaxThreads'(u_thread_ctrl.fill_pending_q[hold]);
       end
     end
     for (int unsigned t = 0; t < MaxThreads; t++) begin
       held_restart[FillHolds+t] = u_thread_ctrl.outcome_valid_i && u_thread_ctrl.outcome_i.op == OpLr
           && 32'(u_thread_ctrl.outcome_i.thread) == t;
-      if (u_thread_ctrl.hold_o[FillHolds+t].valid && held_snooped_q[FillHolds+t]
+      if (u_thread_ctrl.hold_o[FillHolds+t].valid
           && 32'(held_age[FillHolds+t]) < SnoopedHoldTakeCycles) begin
         held_young[t] = 1'b1;
       end
