@@ -1226,10 +1226,10 @@ inputs. An entry back from an install asks for its lookup again and then
 finds its line held or clean. Data passes go in two classes, first those a
 lookup asked for on a line that no hold had since the transfer, then the
 others once their hold has ended, oldest first in each, and an offered pass
-of the second class gives way to one of the first. Holds may be
-live at the transfer and end at any time, and an install may start one. The
-threads that holds of snooped lines wait for are a free input. Credits return
-as the link receiver returns them, and the home sends whenever it holds one.
+of the second class gives way to one of the first. Holds may be live at the
+transfer and end at any time, and an install may start one. The threads that
+holds wait for are a free input. Credits return as the link receiver returns
+them, and the home sends whenever it holds one.
 
 - ``arb_snoop_lookup`` proves that a first lookup is issued within three
   cycles of the transfer, and that an offered data pass waits at most two
@@ -1247,9 +1247,9 @@ as the link receiver returns them, and the home sends whenever it holds one.
 A snoop whose line a hold had at any time since its transfer is a snoop to
 a held line, and the table serves it in the second class. The dirty bounds
 failed on copies of the arbiter with the yield on sets with an unheld snoop
-dropped, or with the hold-off after a lookup's S2 removed. In simulation ``SnoopLookupInTime`` and ``SnoopDataInTime`` of
-``mkl1_props`` check the lookup bound and the bound of
-``arb_snoop_bound`` per snoop entry.
+dropped, or with the hold-off after a lookup's S2 removed. In simulation
+``SnoopLookupInTime`` and ``SnoopDataInTime`` of ``mkl1_props`` check the
+lookup bound and the bound of ``arb_snoop_bound`` per snoop entry.
 
 ``fill_holds`` runs thread control alone with free outcomes, wakes, snoop
 waits and store progress, fills spaced as ``fill_spacing`` proves. Besides
@@ -1268,8 +1268,8 @@ emptied list dropped (``OldHoldStopsPasses``). ``HeldThreadsTakeInTime``
 and ``OldHoldStopsPasses`` of ``mkl1_props`` and ``FillSnoopedHoldCut`` and
 ``LrSnoopedHoldCut`` of thread control check the same in simulation.
 
-Proofs from reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
-which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
+Proofs from reset use ABC's ``bmc3``, except the outcome and fill spacing
+properties, which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
 with Boolector, which writes its trace faster) and fail if a cover is not
 reached. The number after each cover is the step that reaches it.
