@@ -319,13 +319,14 @@ the counterexamples listed under Findings.
 - An AMO or SC taken on the set of a snoop data pass that is offered, or of
   a waiting eviction read, replays and locks nothing. So does one taken on
   the set of any other snoop from its transfer to its data pass, unless a
-  hold has the line of every snoop of the set and a hold of a snooped line
-  waits for the request's thread, because the holder's own SC or a woken AMO
-  must still complete under the hold. A snoop in its transfer cycle counts
-  as held. No drain or scrub read starts on the set of a snoop from its
-  transfer to its data pass. The pipeline model has
-  one set, so these rules apply there to every snoop, and its SC stands for
-  the AMOs too.
+  hold has the line of every snoop of the set and thread control names the
+  request's thread as held (a hold younger than ``SnoopedHoldTakeCycles``
+  waits for it, and no hold of a snooped line is that old), because the
+  holder's own SC or a woken AMO must still complete under the hold. A
+  snoop in its transfer cycle counts as held. No drain or scrub read starts
+  on the set of a snoop from its transfer to its data pass. The pipeline
+  model has one set, so these rules apply there to every snoop, and its SC
+  stands for the AMOs too.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -522,9 +523,8 @@ replaces and its completed SC ends, and both kinds may be on one line. Since
 the model has no timers, every hold may still end at any time, which also
 stands for a hold cut short because a snoop waits for its line, and for the
 end of the window in which a held thread's SC passes a snoop. The model's SC
-passes whenever a hold of the snooped line waits for its thread, in the
-snoop's transfer cycle too, where the RTL names the held threads from the
-cycle before. A snoop's lookup that finds its line held is issued again once
+passes a snoop of a held line whenever a hold waits for its thread, so the
+ages that limit the RTL's list of held threads are left out. A snoop's lookup that finds its line held is issued again once
 the hold has ended, which stands for the data pass that the snoop table
 offers after a hold.
 

@@ -1211,8 +1211,8 @@ also against aged sweep and prefetch turns. Those give way to the forced core
 slot and are taken at most one (sweep) or three (prefetch) cycles late.
 ``arb_core_share`` proves this unbounded on the arbiter alone, with the
 yield of an AMO or SC on a snooped set unless every snoop of the set has a
-held line and a hold of a snooped line waits for its thread, a snoop in its
-transfer cycle counting as held.
+held line and the thread is named as held, a snoop in its transfer cycle
+counting as held.
 ``arb_evict_bound`` proves the bound on eviction reads on the same harness,
 whose S1 and S2 then follow its own grants: the pass in S1 holds an eviction
 read, ownership lookup or sweep of its set, and an AMO or SC that did not

@@ -790,8 +790,8 @@ module mkl1_formal_arb
       assert (32'(pf_late_q) <= PrefetchLate);
       if (snoop_hold_q && !forced_q) assert (!core_ready);
       // An AMO or SC on a snooped set locks nothing unless a hold has the
-      // line of every snoop of the set and a hold of a snooped line waits for
-      // its thread. A snoop in its transfer cycle counts as held.
+      // line of every snoop of the set and its thread is named as held. A
+      // snoop in its transfer cycle counts as held.
       if (core_accept && core_rmw_i) begin
         if (snp_arrive_i && snp_arrive_set_i == core_set_i && !core_held_i) assert (core_yield);
         for (int unsigned slot = 0; slot < SnpSlots; slot++) begin
