@@ -346,15 +346,12 @@ begin
   return snpValid & snpData & !snpIssued;
 end;
 
--- A hold has the snooped line, and that line's fill hold or the thread's
--- own LR hold of it waits for the thread
+-- A hold has the snooped line, and a hold of any line waits for the thread
 function SnoopHoldWaitsFor(t: Thread): boolean;
 begin
-  if !snpValid then
-    return false;
-  endif;
-  return lrHold[t].valid & lrHold[t].line = snpLine |
-    hold[snpLine].active & (hold[snpLine].waiter[t] | hold[snpLine].sbWaiter[t]);
+  return snpValid & Held(snpLine) &
+    (lrHold[t].valid |
+     exists l: Line do hold[l].active & (hold[l].waiter[t] | hold[l].sbWaiter[t]) endexists);
 end;
 
 -- Ways read out, removed or downgraded by a pass in S1 or S2.
@@ -2428,8 +2425,8 @@ cover "SC yields to a snoop before its data pass"
 cover "SC completes under its LR hold with a snoop waiting for the hold"
   OrdinaryBudget < 3 | scUnderHoldSeen;
 
--- An SC of a thread that a hold of the snooped line waits for does not
--- yield to the snoop unless its data pass is offered. It needs an LR, a peer
+-- An SC of a thread that a hold waits for does not yield to a snoop of a
+-- held line unless its data pass is offered. It needs an LR, a peer
 -- request and the SC, which only the first two runs have.
 cover "SC that a hold waits for passes a snoop of the set"
   OrdinaryBudget < 3 | scHeldPassSeen;
