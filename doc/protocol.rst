@@ -584,13 +584,14 @@ Models
        while a snoop waits for the hold and an SC that a hold waits for
        passing a snoop before its data pass (``cover``)
      - 2,760,537, 2,129,402 and 1,647,013
-     - 165 s, 156 s and 115 s
+     - 78 s, 69 s and 48 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
-machine with the five-minute limit, while other jobs shared it. During the
-first two runs uptime gave a one-minute load average of 24 and a five-minute
-average of 28. With three checker threads at a load of 40 to
+machine with the five-minute limit, while other jobs shared it. As the last
+run ended, uptime gave a one-minute load average of 14 and a five-minute
+average of 9. Under a load of 24 to 28 the same runs took 165 s, 156 s and
+115 s. With three checker threads at a load of 40 to
 60, the first pipeline run took 448 s for 2,687,723 states, beyond the
 limit. The checker keeps its states unpacked, which took a run of 149,445
 states on one thread from 14 to 16 s down to 12 s. The run time is set by
