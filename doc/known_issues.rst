@@ -453,10 +453,19 @@ Gaps in mutants and test bugs
 Gaps in formal and models
 -------------------------
 
-- The ``arb_snoop_*`` tasks leave out holds and fill installs, so neither a
-  snoop to a held line nor a lookup sent back after an install is bounded
-  there. The threads that holds wait for are a free input. The data pass
-  bounds are not yet concurrent assertions in simulation.
+- The ``arb_snoop_*`` tasks bound the data pass of a dirty line only. A
+  snoop to a held line and a lookup sent back after an install are not
+  bounded there, since hold ends and installs are free inputs of the harness.
+  The threads that holds of snooped lines wait for are a free input too.
+  ``arb_snoop_total`` assumes no side word lock of a snooped line, which a
+  write half queued at the transfer can break (Marikina-L1D architecture,
+  Pipeline).
+- Faults on several lines of the last mends survive the tests written for
+  them, so those lines are checked only where a test happens to need them
+  (Marikina-L1D verification, Mutants).
+- The pipeline protocol model keeps one snoop and no timers, so the window
+  in which a held thread's SC passes a snoop and the cut of snooped holds
+  are proved only on thread control (``fill_holds``).
 - ``side_room`` is proved for 14 cycles from one state with the queue cut to
   two, so the queue of eight and the bound on ready held low for room
   (``ArbRoomLowBounded``) are checked in simulation only.

@@ -318,12 +318,15 @@ the counterexamples listed under Findings.
   SM_A keeps its way reserved for the MSHR, which continues as IM_D.
 - An AMO or SC taken on the set of a snoop data pass that is offered, or of
   a waiting eviction read, replays and locks nothing. So does one taken on
-  the set of any other snoop from its transfer to its data pass, a snoop
-  waiting for a hold included, unless a hold waits for the request's
-  thread, because the holder's own SC or a woken AMO must still complete
-  under the hold. No drain or scrub read starts on the set of a snoop from
-  its transfer to its data pass. The pipeline model has one set, so these
-  rules apply there to every snoop, and its SC stands for the AMOs too.
+  the set of any other snoop from its transfer to its data pass, unless a
+  hold has the line of every snoop of the set and thread control names the
+  request's thread as held (a hold younger than ``SnoopedHoldTakeCycles``
+  waits for it, and no hold of a snooped line is that old), because the
+  holder's own SC or a woken AMO must still complete under the hold. A
+  snoop in its transfer cycle counts as held. No drain or scrub read starts
+  on the set of a snoop from its transfer to its data pass. The pipeline
+  model has one set, so these rules apply there to every snoop, and its SC
+  stands for the AMOs too.
 - An LR miss sends ReadShared. SnpShared keeps reservations. SnpUnique,
   eviction, sweep, another thread's write and the thread's own SC clear them.
 - Holds follow Marikina-L1D interface, section Line holds. Each hold lasts
@@ -518,7 +521,12 @@ The pipeline model follows the RTL's hold rules. A line has a fill hold whose
 waiters a later fill adds to, each thread has one LR hold, which its next LR
 replaces and its completed SC ends, and both kinds may be on one line. Since
 the model has no timers, every hold may still end at any time, which also
-stands for an LR hold cut short because a snoop waits for its line.
+stands for a hold cut short because a snoop waits for its line, and for the
+end of the window in which a held thread's SC passes a snoop. The model's SC
+passes a snoop of a held line whenever a hold waits for its thread, so the
+ages that limit the RTL's list of held threads are left out. A snoop's lookup that finds its line held is issued again once
+the hold has ended, which stands for the data pass that the snoop table
+offers after a hold.
 
 Models
 ------
@@ -541,7 +549,7 @@ Models
        at quiescence, SC atomicity, SC failures in a row, every operation
        completes (liveness)
      - 172,538
-     - 6 s
+     - 4 s
      - no error
    * - pipeline (``pipe.m``), three runs
      - S0 to S2 each cycle, S1 reading the line state before the S2 write of
@@ -575,14 +583,15 @@ Models
        snoop, and the first two an SC that completes under its LR hold
        while a snoop waits for the hold and an SC that a hold waits for
        passing a snoop before its data pass (``cover``)
-     - 2,679,531, 2,096,531 and 1,640,735
-     - 157 s, 140 s and 64 s
+     - 2,760,537, 2,129,402 and 1,647,013
+     - 78 s, 69 s and 48 s
      - no error
 
 The figures were measured by ``make model MODEL_THREADS=2`` on the 8-core
 machine with the five-minute limit, while other jobs shared it. As the last
-run ended, uptime gave a one-minute load average of 32 and a five-minute
-average of 39. With three checker threads at a load of 40 to
+run ended, uptime gave a one-minute load average of 14 and a five-minute
+average of 9. Under a load of 24 to 28 the same runs took 165 s, 156 s and
+115 s. With three checker threads at a load of 40 to
 60, the first pipeline run took 448 s for 2,687,723 states, beyond the
 limit. The checker keeps its states unpacked, which took a run of 149,445
 states on one thread from 14 to 16 s down to 12 s. The run time is set by
@@ -753,7 +762,9 @@ checked only in simulation, by the test ``writeclean_twice`` and the
 assertion ``CleanCopyCurrentOnce``.
 
 The pipeline model leaves out, to stay within five minutes: runs with more
-than four new events, partial drains and their read-modify-write, AMOs (the
+than four new events, a second snoop (the snoop table has two entries, and
+the arbiter tasks of the formal proofs run both), partial drains and their
+read-modify-write, AMOs (the
 SC write half stands for them), core prefetches, FENCE, the PLRU (the victim
 is the only way), partition masks, way disable (a sweep is the same lookup as
 maintenance), more than one request of a thread in the pipeline, the

@@ -1273,30 +1273,67 @@ The pipeline arbiter gives the core at least one main slot in four, and never
 more than three low-ready cycles in a row while the write-half queue has room,
 also against aged sweep and prefetch turns. Those give way to the forced core
 slot and are taken at most one (sweep) or three (prefetch) cycles late.
-``arb_core_share`` proves this unbounded on the arbiter alone.
-``arb_evict_bound`` proves the bounds on eviction reads and snoop data
-passes on the same harness, whose S1 and S2 then follow its own grants:
-the pass in S1 holds an eviction read, ownership lookup or sweep of its set,
-and an AMO or SC that did not yield locks its set in S1 and S2. The
-``arb_snoop_*`` tasks add a snoop table of four entries kept in the harness
-as the snoop table keeps it. An entry asks for its lookup from the cycle
-after its transfer, oldest first, and for its data pass from the cycle after
-its lookup's S2 when the lookup's free result says dirty. Credits return as
-the link receiver returns them, and the home sends whenever it holds one.
-Holds and fill installs are left out, and a cycle in which the data pass
-offered waits for a side word lock of its line does not count.
-``arb_snoop_lookup`` proves that a lookup is issued within three cycles of
-the transfer. ``arb_snoop_bound`` checks that the data pass follows within
-six cycles of the transfer and five of the lookup, not counting the cycles
-of other snoops' lookups and data passes, and ``arb_snoop_total`` the six
-cycles counting every cycle. Six cycles leave the first beat within the 12
-of a snoop to a dirty line behind the second beat of a write-back. Both fail
-on the present RTL (see Marikina-L1D known issues). In simulation
-``SnoopLookupInTime`` of ``mkl1_props`` checks the lookup bound per snoop
-entry. The two data pass bounds have no concurrent form yet, since the RTL
-misses them and the assertion would stop tests that pass. Proofs from
-reset use ABC's ``bmc3``, except the outcome and fill spacing properties,
-which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
+``arb_core_share`` proves this unbounded on the arbiter alone, with the
+yield of an AMO or SC on a snooped set unless every snoop of the set has a
+held line and the thread is named as held, a snoop in its transfer cycle
+counting as held.
+``arb_evict_bound`` proves the bound on eviction reads on the same harness,
+whose S1 and S2 then follow its own grants: the pass in S1 holds an eviction
+read, ownership lookup or sweep of its set, and an AMO or SC that did not
+yield locks its set in S1 and S2.
+
+The ``arb_snoop_*`` tasks add a snoop table kept in the harness as the snoop
+table keeps it, with two entries. An entry asks for its lookup from the cycle
+after its transfer, oldest first. The lookup's S2 finds the line's fill not
+yet installed, the line held, the line dirty or none of these, as free
+inputs. An entry back from an install asks for its lookup again and then
+finds its line held or clean. Data passes go in two classes, first those a
+lookup asked for on a line that no hold had since the transfer, then the
+others once their hold has ended, oldest first in each, and an offered pass
+of the second class gives way to one of the first. Holds may be live at the
+transfer and end at any time, and an install may start one. The threads that
+holds wait for are a free input. Credits return as the link receiver returns
+them, and the home sends whenever it holds one.
+
+- ``arb_snoop_lookup`` proves that a first lookup is issued within three
+  cycles of the transfer, and that an offered data pass waits at most two
+  counted cycles, where lookups count and cycles in which a lock of its line
+  holds it do not (``PipeSnpDataWaitBounded``).
+- ``arb_snoop_total`` proves that the data pass of a snoop whose line no hold
+  had since its transfer is in S0 within seven cycles of the transfer,
+  counting every cycle, with no side word lock of a snooped line.
+  ``reach_arb_snoop_wait`` reaches the seventh cycle.
+- ``arb_snoop_bound`` proves, for the same snoops, six cycles from the
+  transfer and five from the lookup, without the other entry's lookups and
+  data passes and without cycles in which the offered data pass waits for a
+  side word lock of its line.
+
+A snoop whose line a hold had at any time since its transfer is a snoop to
+a held line, and the table serves it in the second class. The dirty bounds
+failed on copies of the arbiter with the yield on sets with an unheld snoop
+dropped, or with the hold-off after a lookup's S2 removed. In simulation
+``SnoopLookupInTime`` and ``SnoopDataInTime`` of ``mkl1_props`` check the
+lookup bound and the bound of ``arb_snoop_bound`` per snoop entry.
+
+``fill_holds`` runs thread control alone with free outcomes, wakes, snoop
+waits and store progress, fills spaced as ``fill_spacing`` proves. Besides
+the count of fill holds it counts each hold's age from the hold's first
+cycle, and again after an LR outcome of an LR hold's thread, and proves that
+a hold whose line a snoop waited for in the cycle before is no older than
+``SnoopedHoldCycles - 1``, that every thread named to S0 as held is waited
+for by a hold younger than ``SnoopedHoldTakeCycles``, and that no thread is
+named while a hold whose line a snoop waited for in the cycle before is
+older. The young hold need not be a snooped one, since a snoop in its
+transfer cycle or the next is not yet among the waiting lines. The task
+failed on copies with the snooped cut of fill holds one cycle late (the cut
+property), with the age limit for S0 of fill holds one cycle late
+(``HeldThreadsTakeInTime``), and with that of LR holds one cycle late or the
+emptied list dropped (``OldHoldStopsPasses``). ``HeldThreadsTakeInTime``
+and ``OldHoldStopsPasses`` of ``mkl1_props`` and ``FillSnoopedHoldCut`` and
+``LrSnoopedHoldCut`` of thread control check the same in simulation.
+
+Proofs from reset use ABC's ``bmc3``, except the outcome and fill spacing
+properties, which ``pdr`` proves unbounded. A depth counts cycles from reset or the end of
 the start. Cover tasks run Yosys-SMTBMC with Bitwuzla (``evict_aged_reach``
 with Boolector, which writes its trace faster) and fail if a cover is not
 reached. The number after each cover is the step that reaches it.
@@ -1317,8 +1354,9 @@ task                         depth      engine  start     properties or covers
 ``word_lock``                16         bmc3    reset     ``SideWriteOwnsLine``, ``DataPassUnlocked``
 ``fill_s0``                  18         bmc3    reset     ``FillWritesInS0``
 ``fill_spacing``             unbounded  pdr     reset     ``FillCompletionsSpaced``
-``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, on thread control alone
-                             depth 20
+``fill_holds``               induction  smtbmc  holds     ``FillHoldsWithinTable``, the snooped hold cut,
+                             depth 20                     ``HeldThreadsTakeInTime`` and ``OldHoldStopsPasses``,
+                                                          on thread control alone
 ``evict_one_writer``         14         bmc3    eviction  ``OneWriter``
 ``evict_lines``              14         bmc3    eviction  ``LineOneWay``, ``MshrOneLine``,
                                                           ``LinePendingOneWay``
@@ -1354,17 +1392,19 @@ task                         depth      engine  start     properties or covers
 ``arb_core_quarter``         unbounded  pdr     arbiter   the same without sweeps and prefetches
 ``reach_arb_low_run``        12         cover   arbiter   ``LowRunReached`` 6, ``SweepLateReached`` 5,
                                                           ``PrefetchLateReached`` 7
-``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read and snoop data waits, with S1 and
-                                                          S2 following the grants
-``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7, ``SnpDataWaitReached`` 6
+``arb_evict_bound``          unbounded  pdr     arbiter   the eviction read's wait, with S1 and S2 following
+                                                          the grants
+``reach_arb_evict_wait``     12         cover   arbiter   ``EvictWaitReached`` 7
 ``arb_snoop_lookup``         unbounded  pdr     arbiter   a snoop's lookup within three cycles of its
-                                                          transfer, with the snoop table
-``arb_snoop_bound``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer and
-                                                          five of the lookup without other snoops' passes
-                                                          (``known-issue``)
-``arb_snoop_total``          unbounded  pdr     arbiter   the data pass within six cycles of the transfer
-                                                          (``known-issue``)
-``reach_arb_snoop_wait``     20         cover   arbiter   ``LookupWaitReached`` 9, ``DataWaitReached`` 9
+                                                          transfer and the offered data pass's wait, with the
+                                                          snoop table
+``arb_snoop_bound``          unbounded  pdr     arbiter   a dirty line's data pass within six cycles of the
+                                                          transfer and five of the lookup without the other
+                                                          snoop's passes
+``arb_snoop_total``          unbounded  pdr     arbiter   a dirty line's data pass within seven cycles of the
+                                                          transfer
+``reach_arb_snoop_wait``     20         cover   arbiter   ``SnpDataWaitReached`` 8, ``LookupWaitReached`` 9,
+                                                          ``DataWaitReached`` 10
 ===========================  =========  ======  ========  ====================================================
 
 The proofs from reset at depth 18 thus cover one miss with its fill, a second
@@ -1421,6 +1461,14 @@ property                     statement
 ``FillWritesInS0``         a fill the pipeline takes writes its line at its set and way in the same cycle
 ``FillCompletionsSpaced``  fill completions are at least three cycles apart
 ``FillHoldsWithinTable``   the live fill holds never exceed the table
+``HeldThreadsTakeInTime``  every thread named to S0 as held is waited for by a hold younger than
+                           ``SnoopedHoldTakeCycles``
+``OldHoldStopsPasses``     no thread is named to S0 as held while a hold whose line a snoop waited for in the
+                           cycle before is that old or older
+``SnoopDataInTime``        a snoop whose line no hold had since its transfer and whose lookup asked for a data
+                           pass has it in S0 within six cycles of the transfer and five of the lookup, without
+                           the other entry's passes and cycles in which a lock of its line holds it (simulation
+                           only)
 ``SideNoPushFull``         the write-half queue is never pushed while full, even in a cycle that pops it
 ``SideRoomKept``           queued write halves, pushes in flight and the registered ready never exceed the
                            depth (Marikina-L1D architecture, Write-half room)
@@ -1489,16 +1537,18 @@ trace, so we name the property from the output number and witness map.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 75 one-line faults, each a deliberate test
+``dv/mutants/mutants.tsv`` holds 81 one-line faults, each a deliberate test
 bug planted in a copy of ``rtl/`` and never in the design. A row gives its
-file and line, whether the line is control or data (43 and 32), the operator,
+file and line, whether the line is control or data (46 and 35), the operator,
 the old and new text, the test that must catch it and its CI mark.
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a fixed random source
 and picks each fault from a fixed list of operators. The table is committed
 before its rows run, a row leaves only when its mutant does not build or its
 line is gone, and a later draw only adds rows. A row whose line has moved goes
-to the nearest line with its old text, by hand or by the runner, which prints
-it.
+to the nearest line with its old text. The runner plants it there and prints
+the move, and ``make mutants-relocate`` (``draw.py --relocate``) writes the
+new line into the table, or names the row when its text is gone or two lines
+with it are equally near.
 
 Rows 1 to 39 were drawn across every unit but the prefetcher, its S2 pass,
 the prefetched bits and the way prediction, and rows 40 to 52 one draw per
@@ -1549,6 +1599,39 @@ misaligned LR and SC and the way disable, all on control lines:
   buffers (``way_sweep_victims``);
 - row 85, the way sweep passes over no line in use
   (``way_sweep_in_use``).
+
+Rows 86 to 91 were added the same way for the mends of the dirty snoop
+bound in bursts, the held-line bound and the dirty way disable under the
+threads' victims, three on control and three on data lines:
+
+- row 86, an AMO or SC of a held thread goes ahead on a set with a snoop
+  whose line no hold has (``tb_pipe_arb``);
+- row 87, the snoop table reports no snooped line as held, so every AMO
+  and SC on a snooped set yields (``held_fill_sc``);
+- row 88, a fill hold is not cut while a snoop waits for its line
+  (``held_fill_amo``);
+- row 89, a held thread's AMO or SC is let through one cycle later in the
+  hold's life (``held_fill_amo``);
+- row 90, the threads' other victims are not held off the write-back
+  buffers while the sweep may still queue lines
+  (``way_sweep_misses_at_start_seed2``);
+- row 91, a store buffer repeats an ownership lookup while its thread's
+  miss queue has no room (``way_sweep_victims_before_seed2``).
+
+On a scratch merge of the mends and their tests, ``make mutants
+MUTANT_SELECT="86 87 88 89 90 91"`` showed each row killed. Of the first
+faults tried on data lines, these survived their tests and are not in the
+table: the snoop table's flag stuck low against ``lrsc_peer_loops`` and
+``held_lrsc_limit``, ``SnoopedHoldCycles`` one cycle longer against
+``held_fill_amo``, the walk's marks of sets to visit again stuck low against
+``way_sweep_misses_at_start_seed2`` and ``way_sweep_misses_before_seed2``,
+the deferred sets of a new lap taken empty against
+``way_sweep_misses_at_start_seed2``, ``way_sweep_misses_before_seed5`` and
+``way_disable_dirty``, the MSHRs'
+choice of a victim in the swept way dropped from the mask against
+``way_sweep_misses_at_start_seed2`` and ``way_sweep_misses_before_seed2``,
+and the room wait stuck high against ``way_sweep_misses_at_start_seed2`` and
+``way_sweep_victims_seed2``.
 
 ``make mutants`` runs every row, each marked ``yes`` or ``waived``, with
 ``dv/mutants/run_mutants.sh``, which applies each row to its own copy and runs
