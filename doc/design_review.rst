@@ -703,3 +703,80 @@ names what the known issues report for each case.
      - bound
      - None in this design. Marikina-L1D known issues lists it.
      - no test reaches it
+
+
+Snoop credits, snooped holds and the way disable grant order
+------------------------------------------------------------
+
+The later changes for the snoop bounds (two snoop credits and data reads
+offered by class), for snooped holds (every hold of a snooped line cut to 9
+cycles, and an SC or AMO of a held thread let through only while every snoop
+of its set is held and the hold is younger than 7 cycles) and for the dirty
+way disable (victims in the way first, every line in use left to a second lap
+grouped by thread) were reviewed by one reviewer who had no part in them. The
+reviewer read the requirements and the changed documents, not the RTL or the
+tests, and worked the cases through the documents. No test was run for the
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SB-11
+     - Seven write halves are queued when the home snoops dirty X in cycle
+       c0, the last from an AMO to X that reached S2 at c0-1 and the others
+       of lines of other sets. One leaves a cycle, X's at c0+6. The core is
+       held off while the data read waits, so c0+7 is its forced slot, the
+       data read goes at c0+8 and the SnpResp at c0+12. A write-back message
+       started at c0+11 puts X's first beat at c0+13, against 12.
+     - bound
+     - None yet. Marikina-L1D architecture, Pipeline, states that a queue
+       nearly full at the transfer can hold the data read past cycle 7.
+     - none yet
+   * - SB-12
+     - The Comp of thread 0's SC upgrade of X starts a fill hold in cycle c
+       and wakes the thread at c+1. The home snoops X at c+1 and Y, a line
+       in M of X's set, at c+2. Ready is low at c+2 and c+3, so the SC is
+       taken at c+4, or in the forced slot at c+5, while Y's snoop is on the
+       set and not held, and it replays. Its outcome comes at c+7 or c+8,
+       and the window for a take without replay ends at c+7. The hold ends
+       at c+9, the SnpUnique clears the reservation and the SC fails, as
+       does the peer's SC of that round, so a home that repeats this breaks
+       the bound of three failures in a row. Ready held low for write-half
+       room (four cycles and two snoop lookups) covers the whole window as
+       well, and a core that takes its eight threads in turn reaches a thread
+       woken just after its turn at c+9.
+     - progress
+     - None yet.
+     - none yet
+   * - SB-13
+     - Every line is dirty, and four dirty victims of other ways hold the
+       write-back buffers at the ``WAY_CMD`` write in cycle c, freeing at
+       about c+28 to c+34. A store that missed at c-3 chose the disabled
+       way's line of its set as its victim. That victim is granted a buffer
+       first, and the store's line is then filled into the way in M, so the
+       way has 65 dirty lines to write back. One buffer takes 17 turns of 36
+       cycles, and its last eviction read is at about c+606. Five such
+       stores before the command give 69 lines and about 616 cycles with no
+       buffer busy at the command.
+     - target missed
+     - None yet.
+     - none yet
+   * - SB-14
+     - The workload of SB-1, with every line dirty and all 64 lines of the
+       disabled way in use, eight a thread. Nothing is queued at the command,
+       so the walker passes over sets 0 to 7, sweeps sets 8 to 13, and then
+       sweeps the sets it reaches whenever fewer than two lines wait for a
+       buffer (about sets 32 to 35 and 54 to 57). These lines belong to all
+       eight threads, and each refetch's dirty victim waits for the sweep's
+       last grant, so from about cycle 100 every thread is parked until the
+       end near cycle 580. Marikina-L1D interface, Way changes, no longer
+       limits the figures to eight lines of the way in use.
+     - target missed
+     - None yet.
+     - none yet
