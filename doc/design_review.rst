@@ -769,14 +769,15 @@ review.
      - none yet
    * - SB-14
      - The workload of SB-1, with every line dirty and all 64 lines of the
-       disabled way in use, eight a thread. Nothing is queued at the command,
-       so the walker passes over sets 0 to 7, sweeps sets 8 to 13, and then
-       sweeps the sets it reaches whenever fewer than two lines wait for a
-       buffer (about sets 32 to 35 and 54 to 57). These lines belong to all
-       eight threads, and each refetch's dirty victim waits for the sweep's
-       last grant, so from about cycle 100 every thread is parked until the
-       end near cycle 580. Marikina-L1D interface, Way changes, no longer
-       limits the figures to eight lines of the way in use.
+       disabled way in use, eight a thread (thread t uses sets t, t+8 up to
+       t+56). Nothing is queued at the command, so the walker passes over
+       sets 0 to 3 and sweeps sets 4 to 9, lines of threads 4 to 7, 0 and 1.
+       When the buffers take the queued lines, near cycle 46, it sweeps the
+       next sets it reaches (about 25 to 28, threads 1 to 4). Each refetch's
+       dirty victim waits for the sweep's last grant, so from about cycle 50
+       after the command every thread is parked until the end near cycle
+       580. Marikina-L1D interface, Way changes, no longer limits the
+       figures to eight lines of the way in use.
      - target missed
      - None yet.
      - none yet
