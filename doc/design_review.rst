@@ -771,13 +771,13 @@ review.
      - The workload of SB-1, with every line dirty and all 64 lines of the
        disabled way in use, eight a thread (thread t uses sets t, t+8 up to
        t+56). Nothing is queued at the command, so the walker passes over
-       sets 0 to 3 and sweeps sets 4 to 9, lines of threads 4 to 7, 0 and 1.
-       When the buffers take the queued lines, near cycle 46, it sweeps the
-       next sets it reaches (about 25 to 28, threads 1 to 4). Each refetch's
-       dirty victim waits for the sweep's last grant, so from about cycle 50
-       after the command every thread is parked until the end near cycle
-       580. Marikina-L1D interface, Way changes, no longer limits the
-       figures to eight lines of the way in use.
+       sets 0 to 7 and sweeps sets 8 to 13, lines of threads 0 to 5. When
+       the buffers take the queued lines, near cycle 55, it sweeps the next
+       sets it reaches (about 30 to 33, threads 6, 7, 0 and 1). Each
+       refetch's dirty victim waits for the sweep's last grant, so from
+       about cycle 60 after the command every thread is parked until the
+       end near cycle 580. Marikina-L1D interface, Way changes, no longer
+       limits the figures to eight lines of the way in use.
      - target missed
      - None yet.
      - none yet
