@@ -710,13 +710,13 @@ Snoop credits, snooped holds and the way disable grant order
 
 The later changes for the snoop bounds (two snoop credits and data reads
 offered by class), for snooped holds (every hold of a snooped line cut to 9
-cycles, and an SC or AMO of a held thread let through only while every snoop
-of its set is held and the hold is younger than 7 cycles) and for the dirty
-way disable (victims in the way first, every line in use left to a second lap
-grouped by thread) were reviewed by one reviewer who had no part in them. The
-reviewer read the requirements and the changed documents, not the RTL or the
-tests, and worked the cases through the documents. No test was run for the
-review.
+cycles, and an SC or AMO let through on a snooped set only while every snoop
+of the set is held and a hold younger than 7 cycles waits for its thread) and
+for the dirty way disable (victims in the way first, every line in use left to
+a second lap grouped by thread) were reviewed by one reviewer who had no part
+in them. The reviewer read the requirements and the changed documents, not the
+RTL or the tests, and worked the cases through the documents. No test was run
+for the review.
 
 .. list-table::
    :header-rows: 1
