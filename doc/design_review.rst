@@ -737,6 +737,9 @@ for the review.
      - bound
      - None yet. Marikina-L1D architecture, Pipeline, states that a queue
        nearly full at the transfer can hold the data read past cycle 7.
+       Neither the arbiter nor the snoop table can shorten it. A mend would
+       let a queued write half of a line whose snoop waits leave ahead of
+       the others, or let the data read merge it.
      - none yet
    * - SB-12
      - The Comp of thread 0's SC upgrade of X starts a fill hold in cycle c
@@ -752,7 +755,11 @@ for the review.
        well, and a core that takes its eight threads in turn reaches a thread
        woken just after its turn at c+9.
      - progress
-     - None yet.
+     - None in this design. The 24-cycle bound of a held line leaves a
+       hold of 9 cycles once a snoop waits and a take window of c+2 to c+7,
+       and every cycle added to the window costs a cycle of that bound. An
+       AMO or SC must yield on a set with a snoop of an unheld line, because
+       S0 cannot compare its line with the snooped one. No data is lost.
      - none yet
    * - SB-13
      - Every line is dirty, and four dirty victims of other ways hold the
