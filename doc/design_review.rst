@@ -783,8 +783,9 @@ for the review.
        sets it reaches (about 30 to 33, threads 6, 7, 0 and 1). Each
        refetch's dirty victim waits for the sweep's last grant, so from
        about cycle 60 after the command every thread is parked until the
-       end near cycle 580. Marikina-L1D interface, Way changes, no longer
-       limits the figures to eight lines of the way in use.
+       end near cycle 580.
      - target missed
-     - None yet.
+     - None in this design. Marikina-L1D interface, Way changes, gives the
+       figures for eight lines of the way in use, and Marikina-L1D known
+       issues lists workloads that use more.
      - none yet
