@@ -582,10 +582,11 @@ names what the known issues report for each case.
        grant near cycle 560. From about cycle 210 all eight threads are
        parked, so the threads keep about a third of their rate, against 70%.
      - target missed
-     - None in this design. The interface limits the figures to threads that
-       use at most 16 lines of the way, and Marikina-L1D known issues lists
-       the workloads that use more, against the requirement's 70%.
-     - no test in the lists; the known issues give a probe outside them
+     - None in this design. The sweep leaves every line it sees in use to
+       a second lap, one thread's lines together, but with all 64 lines in use
+       the threads still park (SB-14), and Marikina-L1D known issues lists the
+       miss.
+     - no test in the lists
    * - SB-2
      - Every line is dirty. In the few cycles after the ``WAY_CMD`` write,
        before the walker's first line waits for a buffer, four misses take
@@ -596,8 +597,12 @@ names what the known issues report for each case.
        ends after 600 cycles, and buffers busy at the write itself do the
        same.
      - target missed
-     - None in this design. Marikina-L1D known issues lists it.
-     - no test reaches it
+     - A victim in the disabled way is granted a buffer first, and other
+       victims wait while the sweep has passes in flight or lines queued
+       (Marikina-L1D architecture, Write-back buffers).
+     - ``way_sweep_misses`` with the misses from 10 cycles before the command
+       and from its cycle, and the ``way_sweep_victims`` runs from 20 and 10
+       cycles before and from the command
    * - SB-3
      - During a disable with every line dirty, a thread's reload of a swept
        line picks another thread's line as its dirty victim. The victim is
@@ -635,11 +640,10 @@ names what the known issues report for each case.
        lookup D's first beat is at exactly 12, and a write-back message that
        starts at c0+8, before A's SnpResp, makes it 13.
      - bound
-     - None in this design. The architecture states the dirty bound only
-       where no older snoop's data pass comes first, and Marikina-L1D known
-       issues lists the miss.
-     - ``snoop_stress`` meets such bursts at random and misses the bound
-       in them; no directed test sends four dirty snoops in four cycles
+     - The snoop link gives two credits, so a dirty snoop has at most one
+       other snoop ahead of it in the main slot and on the data link
+       (Marikina-L1D interface, L2 links).
+     - ``snoop_dirty_burst`` and its variants, ``arb_snoop_bound``
    * - SB-6
      - The home gives the L1-to-L2 data link two credits and frees each 20
        cycles after its beat. A WriteBack's beats take both at c0-1 and c0,
@@ -662,9 +666,10 @@ names what the known issues report for each case.
        so the data pass is at c0+11 and the first beat at c0+15. Each later
        forced slot inside Z's hold can add four cycles more.
      - bound
-     - None in this design. Marikina-L1D known issues lists it.
-     - a formal cover on the arbiter alone (Marikina-L1D known issues); no
-       test at the ports reaches it
+     - An AMO or SC goes ahead on a snooped set only while every snoop of the
+       set is to a held line and a hold younger than 7 cycles waits for its
+       thread (Marikina-L1D architecture, Pipeline).
+     - ``snoop_dirty_burst_rmw``, ``arb_snoop_total``
    * - SB-8
      - A snoop to a line under a fill hold. By the architecture's own table
        the hold ends at 16 and the first beat comes at 22 (21 when the first
@@ -672,9 +677,10 @@ names what the known issues report for each case.
        that completed under the hold adds three cycles and the second beat
        of a write-back one, so the data starts at 25 or 26, against 24.
      - bound
-     - None in this design. Marikina-L1D known issues lists it.
-     - ``snoop_stress`` reaches 25 cycles on held lines at seeds 1 and 2,
-       not traced to this case
+     - Every hold of a line for which a snoop waits, fill holds included, ends
+       9 cycles after its start (Marikina-L1D interface, Line holds).
+     - ``held_fill_amo``, ``held_fill_sc``, ``held_fill_load_store``,
+       ``fill_holds``
    * - SB-9
      - LR holds of dirty lines W, Y, Z and X start at c0-3 to c0, and the
        home snoops each line in the cycle its hold starts, so the holds are
@@ -687,9 +693,10 @@ names what the known issues report for each case.
        the four data passes the last first beat is six beats behind the
        first, so one of the four misses.
      - bound
-     - None in this design. Marikina-L1D known issues lists it.
-     - no test reaches it (``snoop_held_set`` has three held
-       snoops without the write-back)
+     - With two snoop credits at most two held snoops are open at once, and
+       with holds cut to 9 cycles the last first beat comes at 20.
+     - ``held_lr_four`` runs four LR holds snooped in turn but cannot have
+       four snoops open
    * - SB-10
      - The ready low run reaches three at c0, so c0+1 is the core's forced
        slot. A snoop of dirty X transferred at c0 is looked up at c0+2, and
@@ -701,8 +708,9 @@ names what the known issues report for each case.
        SnpResp) the first beat with a write-back second beat ahead is at 13.
        With the first beat in the SnpResp's cycle it is at exactly 12.
      - bound
-     - None in this design. Marikina-L1D known issues lists it.
-     - no test reaches it
+     - With two snoop credits one younger lookup at most comes ahead of a data
+       pass, which the architecture's worst case counts.
+     - ``snoop_dirty_burst``, ``arb_snoop_bound``
 
 
 Snoop credits, snooped holds and the way disable grant order

@@ -9,52 +9,33 @@ block in the tests we run.
 Failing tests and missed targets
 --------------------------------
 
-- The snoop bounds are missed under the random traffic of ``snoop_stress``
-  (``snoop_stress_seed1`` to ``_seed3`` and their ``_minimal`` runs, all
-  ``known-issue``, ``make snoop-latency``). Over seeds 1 to 3 in the
-  simulator, 70 to 86 of about 4,300 snoops to dirty lines a run start their
-  data after 12 cycles (worst 16), 0 to 3 of about 3,000 snoops to held
-  lines after 24 (worst 25), and every snoop to a clean or absent line is
-  answered within 8 (worst 7). Both builds give the same figures. In
-  Verilator the same seeds give 66 to 95 dirty snoops over 12 (worst 15) and
-  every held snoop within 24. Nearly all
-  the dirty misses come in bursts of three or more snoops within three
-  cycles.
-
-  The tests that recall dirty lines as fast as the snoop credits allow miss
-  the dirty bound in the same way (``snoop_dirty_burst``,
-  ``snoop_dirty_burst_writeback``, ``snoop_dirty_burst_rmw``,
-  ``snoop_dirty_burst_merge`` and ``snoop_dirty_burst_amo`` on both builds,
-  and ``snoop_stress_dirty_bursts``, all ``known-issue``, ``make test``). In
-  every directed round the fourth of four dirty snoops sent one a cycle starts
-  its data 13 cycles after its transfer, and 14 in a few rounds with AMOs or
-  partial stores of other threads on the snooped lines and sets. Under
-  ``snoop_stress_dirty_bursts`` seed 1 in the simulator, 328 of 5,955 dirty
-  snoops start their data after 12 cycles (worst 15), and one held snoop takes
-  25. The causes we know:
-
-  - The data link carries two beats a line, so the fourth of four dirty
-    snoops transferred in consecutive cycles has six beats ahead of it, and
-    its first beat comes 12 to 14 cycles after its transfer, the latter with
-    two forced core slots (design review SB-5).
-  - Lookups of younger snoops outrank a waiting data pass, and the core's
-    forced slot comes between them, so a dirty snoop's data pass can come 7
-    cycles after its transfer and its first beat at 12, or 13 with the second
-    beat of a write-back ahead (SB-10).
-  - An AMO or SC of a thread that a hold waits for is let through on a
-    snooped set and locks every way of the set in S1 and S2, even when it
-    goes to another line. Such passes at the core's forced slots delay the
-    data pass (SB-7). The formal tasks ``arb_snoop_bound`` and
-    ``arb_snoop_total`` (``known-issue``) fail on this and on the queued
-    lookups above.
-  - Fill holds are not cut while a snoop waits, so a woken SC or AMO that
-    completes in the hold's last cycle locks the line for three more cycles
-    and the data starts 25 to 27 cycles after the transfer (SB-8).
-  - Four snoops to lines under LR holds that start in consecutive cycles can
-    start the last data at 25 cycles, because each holder's SC write half and
-    the forced slot come between the data passes (SB-9, by reasoning, not
-    reached by a test).
-
+- A snoop to a dirty line can start its data 13 cycles after its transfer
+  when a write half of its line waits behind others in the side unit's
+  write-half queue at the transfer. The queue writes one entry a cycle, so
+  with seven queued and the snooped line's last, the data read waits until
+  cycle 8 (design review SB-11). ``snoop_dirty_burst_amo`` and its minimal run
+  (``known-issue``) reach it with AMOs of four threads to the snooped lines
+  beside AMO streams of other sets: 3 of 264 dirty snoops take 13 cycles at
+  seed 3 and 2 take 13 on the minimal build at seed 2. A mend would let the
+  snooped line's write half leave ahead of the others, or merge it into the
+  data read, and is not built. Every other snoop of the tests meets its
+  bound. Over seeds 1 to 3 of ``snoop_stress`` on both builds the worst are 6
+  cycles clean, 12 dirty and 16 held, and under ``snoop_stress_dirty_bursts``,
+  with the home recalling up to six dirty lines at once, 11 dirty and 17 held
+  (``make snoop-latency``, ``make test``).
+- The bound of three failed SCs in a row for LR/SC loops against the peer
+  holds only if the core presents each SC woken by its own upgrade so that
+  the block takes it within 6 cycles of the wake (Marikina-L1D interface,
+  Line holds). The block itself can keep the SC out of that window. Ready
+  held low for write-half room or behind snoop lookups can cover the whole
+  window, and the SC replays while a snoop of an unheld line of its set waits,
+  because S0 cannot compare its line with the snooped one (design review
+  SB-12). A core that serves its eight threads strictly in turn cannot meet
+  the window either. In ``held_lrsc_limit`` on the minimal build, 165 of 255
+  SCs presented at the end of the window were taken one or two cycles late
+  with no other request taken in their cycle. The window is what the
+  24-cycle bound of a held line leaves, since every cycle added to it costs
+  a cycle of that bound. No data is lost.
 - The snoop bounds count every cycle, but the home may return its credits on
   the response and data links at any pace. Two data credits freed 20 cycles
   after use put a dirty snoop's first beat at 19 cycles (design review SB-6).
@@ -97,7 +78,8 @@ Failing tests and missed targets
   snoop-latency`` counts such snoops as dirty.
 - An AMO or SC replays while an eviction read or snoop data pass waits on its
   set, and on the set of a snoop from its transfer until its data pass
-  unless a hold waits for its thread. Nothing bounds its wait under a steady
+  unless every snoop of the set is to a held line and a hold younger than 7
+  cycles waits for its thread. Nothing bounds its wait under a steady
   stream of snoops to that set. The interface gives no bound for it, and no
   test measures it.
 - The stride streams miss the target of 1.5 times the access rate with the
@@ -116,67 +98,29 @@ Failing tests and missed targets
   further needs the fill to complete a parked load that joined late, which
   changes the core's park, wake and re-issue contract and is not taken, or the
   main slots of the second load port. The usage target is met (95.6%).
-- A thread whose line in a disabled way is swept in the sweep's first walk
-  stays parked until the sweep's last write-back if its refetch evicts a dirty
-  victim, and a store, SC or AMO of any thread to that victim's line replays
-  until then too. The sweep leaves at most 16 lines in use for its second lap, and
-  only those it sees in use (the most recent of their set, or hit since the
-  disable began), so a workload that uses more lines of the way, or lines that
-  are not the most recent of their sets, keeps less of its access rate.
-  ``way_sweep_shared`` has every thread use four lines of the way among its
-  eight, with every line dirty, and keeps 36.3% to 52.5% of the rate in
-  disables of 570 to 576 cycles (seeds 1, 3, 7 and 12, and 2 minimal).
-  ``way_sweep_shared_mixed``, with two to four such lines a thread, keeps
-  61.5% to 65.3% (seeds 1, 5, 7 and 15, and 6 minimal). All ten runs are
-  listed as known issues. Over seeds 1 to 16 in the simulator every run of
-  the first and 14 of the second kept less than 70%. In Verilator the same
-  ten runs keep 46.7% to 68.8%, except ``way_sweep_shared_mixed_seed1``,
-  which keeps 71.7%. With all 64 lines of the
-  way in use (eight a thread), a probe outside the lists kept 21% and 29% of
-  the rate (seeds 1 and 2) in a disable of 582 cycles. Such a workload cannot
-  keep its rate with the disable within 600 cycles, because each refetch
-  evicts a dirty victim and a victim's turn of a buffer during the disable
-  ends it past 600 cycles.
-- A way disable that starts while write-back buffers are busy, or in which
-  a victim takes a buffer in the few cycles before the sweep's first line
-  waits for one, starts its 16 turns a buffer late by up to one turn, and
-  with every line of the way dirty then ends past 600 cycles (576 and up to
-  36). ``way_sweep_victims`` reaches this when its four missing threads start
-  around the command rather than 12 cycles after it, and then misses by more
-  than one turn or keeps less than 70% of the access rate. Three such runs
-  are listed as known issues:
-
-  - ``way_sweep_victims_early_seed4``, with the misses from 20 cycles before
-    the command, ends in 810 cycles in the simulator with 21 dirty victims
-    written back during the disable, and in 675 cycles in Verilator.
-  - ``way_sweep_victims_before_seed2``, with the misses from 10 cycles before
-    the command, keeps 65.0% of the rate (64.0% in Verilator).
-  - ``way_sweep_victims_at_start_seed3``, with the misses from the command's
-    cycle, keeps 68.5% of the rate in the simulator and passes in Verilator
-    (76.8%).
-
-  Over seeds 1 to 6 with the misses from 40, 20 or 10 cycles before the
-  command or from its cycle, 9 of the 24 runs missed a figure in the
-  simulator (675 to 810 cycles, or 65.0% to 68.8% of the rate) and 14 in
-  Verilator (603 to 807 cycles, or 57.2% to 69.1%). With the misses from 12
-  cycles after the command, seeds 1 to 6 end in 597 cycles with 77.1% to
-  77.4% of the rate in the simulator.
-
-  ``way_sweep_misses`` has four threads hit eight lines each at random sets
-  and ways while the other four load new lines one at a time, every miss
-  evicting a dirty line of another way. With the misses from 10 cycles before
-  the command it ends in 585 to 591 cycles but keeps 43.9% to 69.4% of the
-  rate (seeds 2, 5 and 6, and 3 minimal). From the command's cycle it ends in
-  603 or 606 cycles (seeds 2, 7 and 8, and 4 and 10 minimal), and seed 2 also
-  keeps only 67.0%. These nine runs are listed as known issues. The lowest
-  rates come with five to eight of the hit lines in the disabled way, and
-  seed 7, with none there, still ends at 606 cycles from the command's cycle.
-  Over seeds 1 to 20 in the simulator, 5 runs with the misses from 10 cycles
-  before and 14 from the command's cycle missed a figure. Verilator draws
-  other lines, and there seeds 6 and 3 minimal from 10 cycles before pass
-  (74.7% and 72.4%), while ``way_sweep_misses_before_seed19``, which passes
-  in the simulator (591 cycles, 76.1%), keeps 60.2% (``known-issue`` in
-  Verilator only).
+- A way disable of a fully dirty way keeps less than 70% of the access rate
+  when every line is dirty and each thread uses several lines of the way. A
+  thread whose line in the way is swept stays parked until the sweep's last
+  write-back grant once its refetch evicts a dirty victim, because a victim
+  outside the way takes a write-back buffer only when no line of the sweep
+  waits for one. The sweep takes the lines it sees in use (hit since the
+  command, or kept by the set's PLRU tree at every level but one) last, one
+  thread's lines together, which parks the fewest threads for the shortest
+  time, and its 64 lookups and 64 eviction reads take about 22% of the main
+  slots. ``way_sweep_shared``, with four lines of the way among each thread's
+  eight, keeps 64.9% to just under 70% of the rate in disables of 576 to 582
+  cycles (seeds 1, 3, 7 and 12, and 2 minimal), and
+  ``way_sweep_shared_mixed``, with two to four such lines a thread, 66.8% to
+  69.3% (seeds 1 and 5, and 6 minimal), all ``known-issue``. Letting the 32
+  refetches' dirty victims take buffers would add about eight turns of 36
+  cycles to every buffer, so such a workload cannot meet both figures in this
+  design. With all 64 lines of the way in use, every thread is parked from
+  about 60 cycles after the command to its end (design review SB-14).
+- A store that misses shortly before a way disable and takes the way's line
+  of its set as its victim fills that way again in M, so the sweep has one
+  more dirty line than the way held, a buffer takes 17 turns and the disable
+  ends near 606 cycles, or 616 with five such stores (design review SB-13).
+  This was found by reasoning, and no test reaches it.
 - ``make synth`` gives a worst setup slack of -506.0 ps (full build) and
   -254.4 ps (minimal) at the slow corner, from the S2 record into the S2
   result register (full) and from the store buffer's lookup into the line
