@@ -641,11 +641,11 @@ gives each family of long paths and how the RTL shortens it.
 The miss queue grant, the MSHR's new entry, the error and counter events
 and the APB read are registered in the same way, and thread control's late
 S2 outcome picks between conditions formed a cycle ahead. The pipeline is
-split into one module per stage. ``make synth`` gives -506.0 ps on the full
-build and -254.4 ps on the minimal build, from the S2 record into the S2
-result register and from the store buffer's lookup into the line state, and
-the paths left are listed in Marikina-L1D known issues. After repair and
-routing the layout meets the clock, with a worst setup slack of +35.2 ps at
+split into one module per stage. ``make synth`` gives -378.2 ps on the full
+build and -165.6 ps on the minimal build, from the S1 record into the tag
+array's read register and from the store buffer's lookup into the line state,
+and the paths left are listed in Marikina-L1D known issues. After repair and
+routing the layout meets the clock, with a worst setup slack of +70.8 ps at
 the slow corner (``make pnr``).
 
 Store buffers

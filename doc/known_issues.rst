@@ -121,12 +121,12 @@ Failing tests and missed targets
   more dirty line than the way held, a buffer takes 17 turns and the disable
   ends near 606 cycles, or 616 with five such stores (design review SB-13).
   This was found by reasoning, and no test reaches it.
-- ``make synth`` gives a worst setup slack of -506.0 ps (full build) and
-  -254.4 ps (minimal) at the slow corner, from the S2 record into the S2
-  result register (full) and from the store buffer's lookup into the line
-  state (minimal). It uses ideal clocks and fan-out wires before repair and
+- ``make synth`` gives a worst setup slack of -378.2 ps (full build) and
+  -165.6 ps (minimal) at the slow corner, from the S1 record into the tag
+  array's read register (full) and from the store buffer's lookup into the
+  line state (minimal). It uses ideal clocks and fan-out wires before repair and
   moves by 100 ps or more between runs, and the layout meets the clock
-  (``make pnr``, +35.2 ps at the slow corner).
+  (``make pnr``, +70.8 ps at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
