@@ -1645,125 +1645,125 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,487
+     - 7,566
      - 10
      - 32
-     - 17,514
+     - 17,520
    * - ``mkl1_tag_array``
-     - 69,553
+     - 69,557
      - 19,240
      - 0
-     - 10,333
+     - 10,306
    * - ``mkl1_pipe``
-     - 55,248
-     - 11,256
+     - 56,068
+     - 11,250
      - 0
-     - 8,769
+     - 8,853
    * - ``mkl1_store_buffer``
-     - 48,149
-     - 8,338
+     - 48,389
+     - 8,346
      - 0
-     - 6,665
+     - 6,678
    * - ``mkl1_miss_queue``
-     - 20,817
+     - 20,698
      - 3,663
      - 0
-     - 3,117
+     - 3,107
    * - ``mkl1_line_state``
-     - 15,405
+     - 15,638
      - 2,560
      - 0
-     - 2,229
+     - 2,225
    * - ``mkl1_fill_evict``
-     - 14,912
+     - 15,157
      - 3,653
      - 0
-     - 2,192
+     - 2,210
    * - ``mkl1_err_status``
-     - 12,661
+     - 12,677
      - 2,777
      - 0
-     - 1,839
-   * - ``mkl1_snoop_table``
-     - 13,387
-     - 2,327
-     - 0
-     - 1,804
+     - 1,840
    * - ``mkl1_mshr``
-     - 11,158
+     - 11,453
      - 1,582
      - 0
-     - 1,562
-   * - ``mkl1_thread_ctrl``
-     - 9,318
-     - 1,430
-     - 0
-     - 1,221
+     - 1,576
    * - ``mkl1_prefetch``
-     - 7,743
+     - 7,803
      - 1,494
      - 0
-     - 1,207
+     - 1,208
+   * - ``mkl1_thread_ctrl``
+     - 9,497
+     - 1,438
+     - 0
+     - 1,199
    * - ``mkl1_pipe_capture``
-     - 8,135
+     - 8,327
      - 904
      - 0
-     - 1,163
+     - 1,189
    * - ``mkl1_pipe_rmw``
-     - 6,932
+     - 6,993
      - 1,517
      - 0
-     - 1,146
+     - 1,147
+   * - ``mkl1_reconfig``
+     - 6,727
+     - 1,316
+     - 0
+     - 997
+   * - ``mkl1_snoop_table``
+     - 6,990
+     - 1,163
+     - 0
+     - 939
    * - ``mkl1_pipe_s2``
-     - 6,529
+     - 6,472
      - 71
      - 0
-     - 730
-   * - ``mkl1_reconfig``
-     - 4,337
-     - 1,065
-     - 0
-     - 703
+     - 725
    * - ``mkl1_atomics``
-     - 3,059
+     - 3,085
      - 344
      - 0
-     - 388
+     - 389
    * - ``mkl1_replace``
-     - 2,378
+     - 2,406
      - 448
      - 0
      - 362
    * - ``mkl1_apb_regs``
-     - 2,260
+     - 2,351
      - 199
      - 0
-     - 323
+     - 328
    * - ``mkl1_coh_links``
-     - 1,764
+     - 1,767
      - 444
      - 0
      - 275
    * - ``mkl1_pipe_arb``
-     - 1,663
+     - 1,670
      - 11
      - 0
-     - 175
+     - 176
    * - ``mkl1_coherence``
-     - 585
-     - 37
+     - 546
+     - 27
      - 0
-     - 74
+     - 68
    * - ``mkl1_top``
-     - 351
+     - 539
      - 2
      - 0
-     - 22
+     - 31
    * - whole block
-     - 323,831
-     - 63,372
+     - 322,376
+     - 62,459
      - 32
-     - 63,813
+     - 63,349
 
 The tag array is the largest unit by cells because the tags sit in flops.
 The pipeline comes next since it holds the way prediction's copy of 8,705
