@@ -6,6 +6,8 @@ Marikina-L1D is a 32 KiB, 8-way, 64-byte-line private L1 data cache for an eight
 
 Release 1.0 had every unit and feature of the requirements. Two items of their later work have been added since, the stride prefetcher and way prediction by partial tag, which Features and Measured results give with their figures (`make perf-stride`, `make perf-hit`, `make way-disable-stride`).
 
+The interface differs from release 1.0 in two rules: the snoop link gives two credits, not four, and the bound on failed SCs of an LR/SC loop needs each SC woken by its own upgrade to be taken within 6 cycles of its wake, not 12 (Marikina-L1D interface, L2 links and Line holds).
+
 These faults of release 1.0 have been found and fixed:
 
 - back-to-back AMOs of seven threads on one word group could overflow the side unit's write-half queue and lose a store
@@ -23,7 +25,9 @@ These faults of release 1.0 have been found and fixed:
 - a snoop of an E line could retry without bound under word locks of its set, and snoop lookups and data passes gave way to the core, so the snoop bounds were missed
 - write-back data could go ahead of a snoop's data on the data link
 - a misaligned LR could hold another line of its set
-- a way disable of a fully dirty way ran past 600 cycles when the threads' dirty victims took write-back buffers from the sweep
+- a way disable of a fully dirty way ran past 600 cycles, or kept less than 70% of the access rate, when the threads' dirty victims took write-back buffers from the sweep, also when their misses started around the command
+- four dirty snoops sent in consecutive cycles could start the last one's data 13 cycles after its transfer, and an AMO or SC of a held thread could hold a dirty snoop's data pass on its set
+- a fill hold was not cut while a snoop waited for its line, so a woken AMO or SC that completed at its end could start a held line's data 25 cycles after the snoop's transfer
 
 ## Block diagram
 
@@ -70,10 +74,10 @@ Every unit runs under `mkl1_top`, and every test of the top-level list but those
 
 - a three-stage access pipeline with a 3-cycle load-to-use hit path, one main and one side operation a cycle, data in single-port SRAM macros and tags in flops, both behind one RAM wrapper
 - thread park on a miss, wake on fill, replay of a request whose line is removed under it, and replay of the younger requests of its thread behind every park or stopping replay
-- a hold of at most 16 cycles on every filled line and every aligned LR's line, cut to 12 cycles for an LR hold while a snoop waits for its line and never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
+- a hold of at most 16 cycles on every filled line and every aligned LR's line, cut to 9 cycles while a snoop waits for its line and never dropped for want of an entry, so a woken thread or an LR/SC pair makes progress while snoops wait a bounded time
 - per-thread store buffers of eight coalescing word entries with same-thread forwarding, FENCE drain and no forwarding between threads
 - per-thread miss queues of four feeding 16 shared MSHRs that merge same-line misses across threads and upgrade a merged read when a store joins
-- MESI coherence with the transient states of the protocol models, a four-entry snoop table, two fill line buffers and four write-back buffers, over six credited links with an activity handshake each way
+- MESI coherence with the transient states of the protocol models, a two-entry snoop table, two fill line buffers and four write-back buffers, over six credited links with an activity handshake each way
 - a fill capture register per thread, so a woken load completes even if its line has gone
 - LR/SC with per-thread reservations and a bounded LR hold, and AMOs executed near the cache
 - tree-PLRU replacement with per-thread way-allocation masks
