@@ -111,7 +111,10 @@ Failing tests and missed targets
   eight, keeps 64.9% to just under 70% of the rate in disables of 576 to 582
   cycles (seeds 1, 3, 7 and 12, and 2 minimal), and
   ``way_sweep_shared_mixed``, with two to four such lines a thread, 66.8% to
-  69.3% (seeds 1 and 5, and 6 minimal), all ``known-issue``. Letting the 32
+  69.3% (seeds 1 and 5, and 6 minimal), all ``known-issue``, in the
+  simulator. Verilator draws other lines, and there seeds 3, 7, 12 and 2
+  minimal of the first keep 58.3% to 69.1% and the other runs 70.6% to
+  73.2%. Letting the 32
   refetches' dirty victims take buffers would add about eight turns of 36
   cycles to every buffer, so such a workload cannot meet both figures in this
   design. With all 64 lines of the way in use, every thread is parked from
