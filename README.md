@@ -117,31 +117,31 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one CI run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost`, `way_disable_dirty`, `way_sweep_in_use`, `way_sweep_victims` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same tests in Verilator and prints their figures. The snoop figures of `snoop_stress` are from seeds 1 to 3 in the simulator, on the full and the minimal build, which gave the same figures. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 588 cycles and 86.4%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost`, `way_disable_dirty`, `way_sweep_in_use`, `way_sweep_victims` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same tests in Verilator and prints their figures. The snoop figures of `snoop_stress` are from seeds 1 to 3 in the simulator, on the full and the minimal build, and those of the burst and held-line tests from their runs in the list. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 591 cycles and 86.0%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
 | access rate, all hits, eight threads (70% loads, 30% stores, both word groups) | at least 0.95 per cycle | 0.982 over 3,000 cycles with the way prediction on, also with the prefetcher on, and 0.981 with the prediction off | yes | `make perf-hit` |
 | data bank reads per word-reading access, same stream, each thread's lines in a page dealt at random | at most 1.5 with the way prediction on, against 8 off | 1.000 on (3,975 ways for 3,975 word reads) and 8.000 off; a stream over all 512 ways filled from random pages gives 1.000 on and 8.000 off | yes | `make perf-hit` |
 | access rate, 10% misses, 30-cycle L2 | at least 0.75 per cycle | 0.809 over 3,000 cycles, 0.808 with the prefetcher on | yes | `make perf-miss` |
-| snoop to a clean or absent line, response | within 8 cycles | worst 5 over 105 snoops, also with the prefetcher on; under the random traffic of `snoop_stress`, worst 7 over about 4,400 snoops a run | yes | `make snoop-latency` |
-| snoop to a dirty line, first data | within 12 cycles | worst 9 over 108 snoops, also with the prefetcher on; under `snoop_stress`, 70 to 86 of about 4,300 snoops a run over 12, worst 16, nearly all in bursts of snoops (Marikina-L1D known issues) | no | `make snoop-latency` |
-| snoop to a held line, first data | within 24 cycles | worst 21 over 95 snoops, also with the prefetcher on; under `snoop_stress`, 0 to 3 of about 3,000 snoops a run over 24, worst 25 | no | `make snoop-latency` |
-| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 21 over 494 parked loads, also with the prefetcher on | yes | `make park-progress` |
-| way disable of a fully dirty way, duration | within 600 cycles | 576 to 579 cycles over seeds 1 to 3, also with the prefetcher on; 576 with every line of every way dirty and the threads' streams over every way, on both builds; 579 to 585 with stride streams that the prefetcher follows, over seeds 1 to 5; 591 with the threads' lines in the way's first sets (`way_sweep_in_use`) and 597 with four threads missing from 12 cycles after the command (`way_sweep_victims`); up to 810 when those misses start before the command (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
-| way disable, access rate kept meanwhile | at least 70% | 77.5% to 77.8%, also with the prefetcher on; 76.2% to 77.3% with every line dirty; 87.8% to 91.5% with stride streams; 75.8% to 77.4% in the way-sweep tests; down to 65.0% when the misses start before the command, and 21% to 29% with all 64 lines of the way in use (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
+| snoop to a clean or absent line, response | within 8 cycles | worst 5 over 117 snoops, also with the prefetcher on; under the random traffic of `snoop_stress`, worst 6 over 4,300 to 4,400 snoops a run | yes | `make snoop-latency` |
+| snoop to a dirty line, first data | within 12 cycles | worst 9 over 118 snoops, also with the prefetcher on; under `snoop_stress`, worst 12 over 4,500 to 4,600 snoops a run; worst 11 with the home recalling up to six dirty lines at once (`snoop_dirty_burst`, `snoop_stress_dirty_bursts`); 13 for 3 of 264 snoops when a write half of the snooped line waits behind six others (`snoop_dirty_burst_amo`, Marikina-L1D known issues) | no | `make snoop-latency`, `make test` |
+| snoop to a held line, first data | within 24 cycles | worst 13 over 102 snoops, also with the prefetcher on; under `snoop_stress`, worst 16 over 2,400 to 2,500 snoops a run, and 17 with the dirty bursts; worst 14 to 17 in the held-line tests with woken requests taken late in their holds (`held_fill_amo`, `held_fill_sc`, `held_fill_load_store`, `held_lr_four`, `held_random`) | yes | `make snoop-latency`, `make test` |
+| parked load, completion after its fill, conflicting peer snoops | within 64 cycles | worst 22 over 464 parked loads, also with the prefetcher on | yes | `make park-progress` |
+| way disable of a fully dirty way, duration | within 600 cycles | 591 cycles over seeds 1 to 3, also with the prefetcher on; 576 with every line of every way dirty and the threads' streams over every way, on both builds; 576 to 585 with stride streams that the prefetcher follows, over seeds 1 to 5; 591 with the threads' lines in the way's first sets (`way_sweep_in_use`); 576 to 591 with four threads missing with dirty victims from 20 cycles before the command to 12 after it (`way_sweep_victims`), and 576 to 597 from 10 cycles before or from its cycle (`way_sweep_misses`); 576 to 582 with four lines of the way among each thread's eight (`way_sweep_shared`) | yes | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
+| way disable, access rate kept meanwhile | at least 70% | 78.2% to 78.3%, also with the prefetcher on; 76.6% to 77.6% with every line dirty; 85.9% to 89.4% with stride streams; 75.9% to 77.1% in `way_sweep_victims` and 74.3% to 77.1% in `way_sweep_misses`; 64.9% to just under 70% with four lines of the way among each thread's eight, and 66.8% to 74.0% with two to four (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle) with the testbench's core; of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -506.0 ps on the full build, -254.4 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 62,676 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
-| area of each kept unit | | 63,813 um2 in all with the units kept, the prefetcher 1,207 um2 (7,743 cells), the pipeline with the way prediction 8,769 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +35.2 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +541.4 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +62.8 ps (WC), +29.8 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 380,773 of 380,773 | yes | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -378.2 ps on the full build, -165.6 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 62,400 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
+| area of each kept unit | | 63,349 um2 in all with the units kept, the prefetcher 1,208 um2 (7,803 cells), the pipeline with the way prediction 8,853 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +70.8 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +561.6 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +50.8 ps (WC), +19.0 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 371,274 of 371,274 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 323,831 after synthesis with the units kept, 379,104 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 163,608 um2 | | `make pnr` |
+| layout, cells | | 322,376 after synthesis with the units kept, 369,649 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 162,437 um2 | | `make pnr` |
 | routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 570 s, with four jobs at once beside a CI run; 110 input pins of kept modules that their modules never read tied in the top | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
