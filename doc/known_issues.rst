@@ -177,9 +177,16 @@ Not built or not run
 - Input pins of kept modules that their own netlist never reads are tied to
   0 in both designs of a proof where they are undriven, and also where the
   proof of the parent differs at such a pin alone. The last ``make pnr`` tied
-  110 in the top, 109 undriven and one driven from the inverse of its RTL
-  net (bit 2 of the atomics unit's line removal port, a way bit it does not
-  read), bit by bit behind a part-select.
+  58 undriven pins in the top. An output bit that the layout left undriven
+  and no parent reads is tied in the proof of its module, which was one bit
+  of the arbiter (``rmw_write_go_o``).
+- The layout gave the store buffer three input ports that its RTL lacks, fed
+  from a buffered pipeline output in the top, although the flow asks it to
+  keep the ports of every kept module. The store buffer is therefore proved
+  only inside the proof of the top, netlist and RTL together, and that proof
+  runs without the equivalence check's rule on control registers, as the
+  tool notes in ``tools/`` describe, so glitches on the resets and enables of the top and the store
+  buffer are not checked there.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).
