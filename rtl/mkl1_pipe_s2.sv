@@ -381,12 +381,17 @@ module mkl1_pipe_s2
   logic       pf_giveback;
   logic       demand_hit;
   logic       demand_miss;
+  logic       store_unowned;
 
   // Loads, LRs, AMOs and stores train, and their hits in the arrays count
-  // for the prefetched bit. A store that needs ownership is a miss here.
+  // for the prefetched bit. A store that needs ownership is a miss here, and
+  // it trains even when its thread lacks the room to ask, since the ports do
+  // not show that room.
+  assign store_unowned = core_live && core_i.op == OpStore && core_sb_write_valid
+      && !core_sb_write.owned;
   assign demand_hit = core_live && core_outcome == OutComplete && core_repl_touch_valid
       && !core_miss_go && core_i.op inside {OpLoad, OpLr, OpAmo, OpStore};
-  assign demand_miss = kind_i == MainCore && core_miss_go
+  assign demand_miss = kind_i == MainCore && (core_miss_go || store_unowned)
       && core_i.op inside {OpLoad, OpLr, OpAmo, OpStore};
 
   if (EnablePrefetch) begin : g_pf
@@ -423,6 +428,8 @@ module mkl1_pipe_s2
         .train_o           (pf_train_o),
         .events_o          (pf_events_o)
     );
+
+    `MKL1_ASSERT(S2UnownedStoreTrains, store_unowned |-> pf_train_valid_o)
   end else begin : g_no_pf
     assign pf_miss_go         = 1'b0;
     assign pf_miss_kind       = MissPrefetchR;
