@@ -111,6 +111,7 @@ package mkl1_pf_pkg;
     longint unsigned queued_from;  // earliest cycle a hardware prefetch can have entered its queue
     bit young;  // a hardware prefetch certainly granted its MSHR before it aged
     bit hold_park;  // a load parked near a hold of its thread before the fill, so the mark is unknown
+    int hold_thread = -1;  // the thread of that park
 
     function void remove(longint unsigned cycle);
       if (removed) return;
@@ -764,6 +765,7 @@ package mkl1_pf_pkg;
         // may take the prefetch and the next hit may or may not train.
         else if (hold_unclear) begin
           r.hold_park = 1'b1;
+          r.hold_thread = op.thread;
           fate = FateUncertain;
         end else fate = before_ack ? FateLate : FateMissed;
       end else if (load_like) begin
@@ -870,6 +872,18 @@ package mkl1_pf_pkg;
     endfunction
 
     virtual function void wake(int unsigned thread, longint unsigned cycle);
+      // A load parked on a miss wakes when its line is filled, held or not.
+      // A thread parked near a hold that first wakes well after the fill's
+      // CompAck was therefore parked by the hold, and the fill kept its mark.
+      foreach (latest[line]) begin
+        pf_request r = latest[line];
+        if (!r.hw || !r.hold_park || r.hold_thread != int'(thread)) continue;
+        r.hold_thread = -1;
+        if (r.fate != FateUncertain || !r.acked || cycle <= r.ack_cycle + HoldMargin) continue;
+        r.hold_park = 1'b0;
+        r.fate = FateOpen;
+        uncertain--;
+      end
       parked[thread] = 1'b0;
       config_parked[thread] = 1'b0;
     endfunction
