@@ -9,6 +9,10 @@ block in the tests we run.
 Failing tests and missed targets
 --------------------------------
 
+- ``pf_stress_reconfig_streams`` fails on Verilator, where thread control's
+  ``FillOldHoldStopsPasses`` assertion finds a snooped fill hold at or past
+  its take age while ``hold_threads`` still names a thread. The simulator
+  passes it. The cause is not yet known.
 - The snoop bounds are missed under the random traffic of ``snoop_stress``
   (``snoop_stress_seed1`` to ``_seed3`` and their ``_minimal`` runs, all
   ``known-issue``, ``make snoop-latency``). Over seeds 1 to 3 in the
@@ -269,10 +273,11 @@ Gaps in the prefetcher checks
   ``pf_stress_errors`` runs was excused, so it is weak there.
 - ``pf_stress_reconfig`` without ``+stress_dealt_actions`` writes each hold
   whenever its draw comes, so it reaches its two holds of a thread with a
-  hardware prefetch waiting only through the block's timing. The streams runs
-  reach two, three and two such holds at seeds 1, 2 and 10, in the simulator
-  and on Verilator, and ``pf_stress_reconfig_seed5`` reaches two on Verilator.
-  A change of the block's timing can leave any of them short.
+  hardware prefetch waiting only through the block's timing. In the
+  simulator the streams runs reach five, six and four such holds at seeds 1,
+  2 and 10, and ``pf_stress_reconfig_seed5`` reaches six. On Verilator seeds
+  2 and 10 reach six and four, and ``pf_stress_reconfig_seed5`` six. A change
+  of the block's timing can leave any of them short.
 - No check counts the park of a load within the hold margin of
   ``THREAD_PARK`` that ``pf_stress_reconfig_streams_seed2`` and
   ``pf_stress_reconfig_seed5`` stand for. A probe outside the lists (a
