@@ -641,11 +641,11 @@ gives each family of long paths and how the RTL shortens it.
 The miss queue grant, the MSHR's new entry, the error and counter events
 and the APB read are registered in the same way, and thread control's late
 S2 outcome picks between conditions formed a cycle ahead. The pipeline is
-split into one module per stage. ``make synth`` gives -378.2 ps on the full
-build and -165.6 ps on the minimal build, from the S1 record into the tag
-array's read register and from the store buffer's lookup into the line state,
+split into one module per stage. ``make synth`` gives -617.3 ps on the full
+build and -165.6 ps on the minimal build, from the S1 record into the line
+state and from the store buffer's lookup into the line state,
 and the paths left are listed in Marikina-L1D known issues. After repair and
-routing the layout meets the clock, with a worst setup slack of +70.8 ps at
+routing the layout meets the clock, with a worst setup slack of +89.6 ps at
 the slow corner (``make pnr``).
 
 Store buffers
@@ -1645,125 +1645,125 @@ is almost all its 32 SRAM macros.
      - SRAM macros
      - area (um2)
    * - ``mkl1_data_array``
-     - 7,566
+     - 7,582
      - 10
      - 32
-     - 17,520
+     - 17,523
    * - ``mkl1_tag_array``
-     - 69,557
+     - 69,772
      - 19,240
      - 0
-     - 10,306
+     - 10,356
    * - ``mkl1_pipe``
-     - 56,068
+     - 56,850
      - 11,250
      - 0
-     - 8,853
+     - 8,922
    * - ``mkl1_store_buffer``
-     - 48,389
+     - 48,824
      - 8,346
      - 0
-     - 6,678
+     - 6,715
    * - ``mkl1_miss_queue``
-     - 20,698
+     - 20,644
      - 3,663
      - 0
-     - 3,107
+     - 3,110
    * - ``mkl1_line_state``
-     - 15,638
+     - 15,529
      - 2,560
      - 0
-     - 2,225
+     - 2,228
    * - ``mkl1_fill_evict``
-     - 15,157
+     - 15,131
      - 3,653
      - 0
      - 2,210
    * - ``mkl1_err_status``
-     - 12,677
+     - 12,759
      - 2,777
      - 0
-     - 1,840
+     - 1,841
    * - ``mkl1_mshr``
-     - 11,453
+     - 11,631
      - 1,582
      - 0
-     - 1,576
+     - 1,591
+   * - ``mkl1_pipe_capture``
+     - 8,573
+     - 904
+     - 0
+     - 1,210
    * - ``mkl1_prefetch``
-     - 7,803
+     - 7,761
      - 1,494
      - 0
      - 1,208
    * - ``mkl1_thread_ctrl``
-     - 9,497
+     - 9,329
      - 1,438
-     - 0
-     - 1,199
-   * - ``mkl1_pipe_capture``
-     - 8,327
-     - 904
      - 0
      - 1,189
    * - ``mkl1_pipe_rmw``
-     - 6,993
+     - 7,122
      - 1,517
      - 0
-     - 1,147
+     - 1,157
    * - ``mkl1_reconfig``
-     - 6,727
+     - 6,847
      - 1,316
      - 0
-     - 997
+     - 1,007
    * - ``mkl1_snoop_table``
-     - 6,990
+     - 6,900
      - 1,163
      - 0
-     - 939
+     - 932
    * - ``mkl1_pipe_s2``
-     - 6,472
+     - 6,788
      - 71
      - 0
-     - 725
+     - 747
    * - ``mkl1_atomics``
-     - 3,085
+     - 3,116
      - 344
      - 0
-     - 389
+     - 394
    * - ``mkl1_replace``
-     - 2,406
+     - 2,379
      - 448
      - 0
-     - 362
+     - 360
    * - ``mkl1_apb_regs``
-     - 2,351
+     - 2,296
      - 199
      - 0
-     - 328
+     - 326
    * - ``mkl1_coh_links``
-     - 1,767
+     - 1,764
      - 444
      - 0
      - 275
    * - ``mkl1_pipe_arb``
-     - 1,670
+     - 1,695
      - 11
      - 0
-     - 176
+     - 177
    * - ``mkl1_coherence``
-     - 546
+     - 544
      - 27
      - 0
      - 68
    * - ``mkl1_top``
-     - 539
+     - 552
      - 2
      - 0
-     - 31
+     - 34
    * - whole block
-     - 322,376
+     - 324,388
      - 62,459
      - 32
-     - 63,349
+     - 63,580
 
 The tag array is the largest unit by cells because the tags sit in flops.
 The pipeline comes next since it holds the way prediction's copy of 8,705

@@ -124,12 +124,12 @@ Failing tests and missed targets
   more dirty line than the way held, a buffer takes 17 turns and the disable
   ends near 606 cycles, or 616 with five such stores (design review SB-13).
   This was found by reasoning, and no test reaches it.
-- ``make synth`` gives a worst setup slack of -378.2 ps (full build) and
-  -165.6 ps (minimal) at the slow corner, from the S1 record into the tag
-  array's read register (full) and from the store buffer's lookup into the
-  line state (minimal). It uses ideal clocks and fan-out wires before repair and
+- ``make synth`` gives a worst setup slack of -617.3 ps (full build) and
+  -165.6 ps (minimal) at the slow corner, from the S1 record into the line
+  state (full) and from the store buffer's lookup into the line state
+  (minimal). It uses ideal clocks and fan-out wires before repair and
   moves by 100 ps or more between runs, and the layout meets the clock
-  (``make pnr``, +70.8 ps at the slow corner).
+  (``make pnr``, +89.6 ps at the slow corner).
 - An all-hit stream in one word group with sub-word stores reaches 0.75
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
@@ -177,16 +177,14 @@ Not built or not run
 - Input pins of kept modules that their own netlist never reads are tied to
   0 in both designs of a proof where they are undriven, and also where the
   proof of the parent differs at such a pin alone. The last ``make pnr`` tied
-  58 undriven pins in the top. An output bit that the layout left undriven
-  and no parent reads is tied in the proof of its module, which was one bit
-  of the arbiter (``rmw_write_go_o``).
-- The layout gave the store buffer three input ports that its RTL lacks, fed
-  from a buffered pipeline output in the top, although the flow asks it to
-  keep the ports of every kept module. The store buffer is therefore proved
-  only inside the proof of the top, netlist and RTL together, and that proof
-  runs without the equivalence check's rule on control registers, as the
-  tool notes in ``tools/`` describe, so glitches on the resets and enables of the top and the store
-  buffer are not checked there.
+  46 undriven pins in the top.
+- The layout gave the side unit (``mkl1_pipe_rmw``) two input ports that its
+  RTL lacks, although the flow asks it to keep the ports of every kept
+  module. The side unit is therefore proved only inside the proof of the
+  pipeline, netlist and RTL together, and that proof runs without the
+  equivalence check's rule on control registers, as the tool notes in
+  ``tools/`` describe, so glitches on the resets and enables of the pipeline
+  and the side unit are not checked there.
 - A snoop or eviction read with errors in two words reports and scrubs only
   the lowest, because a pass has one report and one scrub (Marikina-L1D
   interface, Errors).

@@ -132,17 +132,17 @@ The target figures are of the present design, from the top-level tests of `make 
 | way disable, access rate kept meanwhile | at least 70% | 78.2% to 78.3%, also with the prefetcher on; 76.6% to 77.6% with every line dirty; 85.9% to 89.4% with stride streams; 75.9% to 77.1% in `way_sweep_victims` and 74.3% to 77.1% in `way_sweep_misses`; 64.9% to just under 70% with four lines of the way among each thread's eight, and 66.8% to 74.0% with two to four (Marikina-L1D known issues) | no | `make way-disable`, `make way-disable-pf`, `make way-disable-dirty`, `make way-disable-dirty-minimal`, `make way-disable-stride`, `make test` |
 | access rate of eight stride streams (+1, +2, -1, +3 lines, one word a line), 30-cycle L2, distance 4, prefetcher on against off | at least 1.5 times | 1.37 times (0.248 against 0.181 accesses per cycle) with the testbench's core; of the lines demands took, 1.9% were found filled, 87.1% joined late and 11.0% missed, with the main slot busy in every cycle | no | `make perf-stride` |
 | prefetch fills used by a demand access (a first hit or a late join), same streams | at least 80% | 95.6% (15 first hits and 685 late joins of 732 fills) | yes | `make perf-stride` |
-| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -378.2 ps on the full build, -165.6 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
-| area of the full build | | 62,400 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
-| area of each kept unit | | 63,349 um2 in all with the units kept, the prefetcher 1,208 um2 (7,803 cells), the pipeline with the way prediction 8,853 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
-| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +70.8 ps | yes | `make pnr` |
-| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +561.6 ps | yes | `make pnr` |
-| layout, worst hold slack after routing, WC and BC | no negative slack | +50.8 ps (WC), +19.0 ps (BC) | yes | `make pnr` |
-| layout, nets routed | every net | 371,274 of 371,274 | yes | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 425 MHz (2.353 ns) | worst setup slack -617.3 ps on the full build, -165.6 ps on the minimal build (`SYN_BUILD=minimal`), before repair | no | `make synth` |
+| area of the full build | | 62,075 um2, cells and SRAM macros, of which the way prediction's copy of partial tags is about 3,300 um2 | | `make synth` |
+| area of each kept unit | | 63,580 um2 in all with the units kept, the prefetcher 1,208 um2 (7,761 cells), the pipeline with the way prediction 8,922 um2; every unit in Marikina-L1D architecture, Area | | `make synth-area` |
+| layout, worst setup slack after routing, slow corner (WC) | no negative slack at 425 MHz | +89.6 ps | yes | `make pnr` |
+| layout, worst setup slack after routing, fast corner (BC) | no negative slack | +542.3 ps | yes | `make pnr` |
+| layout, worst hold slack after routing, WC and BC | no negative slack | +61.2 ps (WC), +26.9 ps (BC) | yes | `make pnr` |
+| layout, nets routed | every net | 373,465 of 373,465 | yes | `make pnr` |
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
-| layout, cells | | 322,376 after synthesis with the units kept, 369,649 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 162,437 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 570 s, with four jobs at once beside a CI run; 110 input pins of kept modules that their modules never read tied in the top | yes | `make pnr` |
+| layout, cells | | 324,388 after synthesis with the units kept, 371,840 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 163,021 um2 | | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 190 s; the side unit, which the layout gave two ports of its own, proved inside the pipeline without the check's control rule; 46 input pins of kept modules that their modules never read tied in the top (Marikina-L1D known issues) | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
