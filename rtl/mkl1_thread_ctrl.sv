@@ -600,13 +600,14 @@ module mkl1_thread_ctrl
     // two cycles later, before the hold can run out.
     `MKL1_ASSERT(FillExpiresAfterTake,
                  fill_expire[f] |-> 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles + 1)
-`ifndef SYNTHESIS
-    logic snooped_live;  // live and snooped, and still live in the next cycle
-    assign snooped_live = fill_valid_q[f] && fill_valid_d[f] && fill_snooped[f];
-    `MKL1_ASSERT(
-        FillOldHoldStopsPasses,
-        $past(snooped_live) && 32'(fill_age_q[f]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
-`endif
+    // Formed from registered state only, because the simulators were seen to
+    // sample the next-state terms differently. A hold live now at an age of
+    // one or more was live in the last cycle too.
+    `MKL1_ASSERT(FillOldHoldStopsPasses,
+                 $past(
+                     fill_valid_q[f] && fill_snooped[f]
+                 ) && fill_valid_q[f] &&
+                     32'(fill_age_q[f]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
 
     // A thread woken by the fill keeps the hold until it completes an access
     // to the line, a woken SC included, or the hold reaches its limit.
@@ -621,13 +622,11 @@ module mkl1_thread_ctrl
     `MKL1_ASSERT(LrHoldBounded, lr_expire[t] && !lr_in_s2[t] |=> !lr_valid_q[t])
     `MKL1_ASSERT(LrHoldAgeBounded, lr_valid_q[t] |-> 32'(lr_age_q[t]) < HoldCycles)
     `MKL1_ASSERT(LrExpiresAfterTake, lr_expire[t] |-> 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles + 1)
-`ifndef SYNTHESIS
-    logic snooped_live;
-    assign snooped_live = lr_valid_q[t] && lr_valid_d[t] && !lr_in_s2[t] && lr_snooped[t];
-    `MKL1_ASSERT(
-        LrOldHoldStopsPasses,
-        $past(snooped_live) && 32'(lr_age_q[t]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
-`endif
+    `MKL1_ASSERT(LrOldHoldStopsPasses,
+                 $past(
+                     lr_valid_q[t] && lr_snooped[t]
+                 ) && lr_valid_q[t] &&
+                     32'(lr_age_q[t]) >= SnoopedHoldTakeCycles |-> hold_threads_o == '0)
     `MKL1_ASSERT(
         LrSnoopedHoldCut,
         lr_valid_q[t] && lr_snooped[t] |=> !lr_valid_q[t] || 32'(lr_age_q[t]) < SnoopedHoldCycles)
