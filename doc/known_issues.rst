@@ -413,9 +413,10 @@ Gaps in formal and models
   ``arb_snoop_total`` assumes no side word lock of a snooped line, which a
   write half queued at the transfer can break (Marikina-L1D architecture,
   Pipeline).
-- Faults on several lines of the last mends survive the tests written for
-  them, so those lines are checked only where a test happens to need them
-  (Marikina-L1D verification, Mutants).
+- Faults on several lines of the snoop table's held flags, the snooped hold
+  cut and the way sweep survive the tests written for those rules, so those
+  lines are checked only where a test happens to need them (Marikina-L1D
+  verification, Mutants). They are not rows of the mutant table.
 - The pipeline protocol model keeps one snoop and no timers, so the window
   in which a held thread's SC passes a snoop and the cut of snooped holds
   are proved only on thread control (``fill_holds``).

@@ -1618,10 +1618,8 @@ threads' victims, three on control and three on data lines:
 - row 91, a store buffer repeats an ownership lookup while its thread's
   miss queue has no room (``way_sweep_victims_before_seed2``).
 
-On a scratch merge of the mends and their tests, ``make mutants
-MUTANT_SELECT="86 87 88 89 90 91"`` showed each row killed. Of the first
-faults tried on data lines, these survived their tests and are not in the
-table: the snoop table's flag stuck low against ``lrsc_peer_loops`` and
+``make mutants MUTANT_SELECT="86 87 88 89 90 91"`` kills each row. These
+faults on data lines survive their tests and are not rows of the table: the snoop table's flag stuck low against ``lrsc_peer_loops`` and
 ``held_lrsc_limit``, ``SnoopedHoldCycles`` one cycle longer against
 ``held_fill_amo``, the walk's marks of sets to visit again stuck low against
 ``way_sweep_misses_at_start_seed2`` and ``way_sweep_misses_before_seed2``,
