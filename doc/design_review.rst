@@ -743,12 +743,12 @@ for the review.
        data read goes at c0+8 and the SnpResp at c0+12. A write-back message
        started at c0+11 puts X's first beat at c0+13, against 12.
      - bound
-     - None yet. Marikina-L1D architecture, Pipeline, states that a queue
-       nearly full at the transfer can hold the data read past cycle 7.
-       Neither the arbiter nor the snoop table can shorten it. A mend would
-       let a queued write half of a line whose snoop waits leave ahead of
-       the others, or let the data read merge it.
-     - none yet
+     - None in this design. Marikina-L1D architecture, Pipeline, states that a
+       queue nearly full at the transfer can hold the data read past cycle 7,
+       and Marikina-L1D known issues lists the miss. A mend would let a queued
+       write half of a line whose snoop waits leave ahead of the others, or
+       let the data read merge it.
+     - ``snoop_dirty_burst_amo`` and its minimal run (known issues)
    * - SB-12
      - The Comp of thread 0's SC upgrade of X starts a fill hold in cycle c
        and wakes the thread at c+1. The home snoops X at c+1 and Y, a line
@@ -768,7 +768,8 @@ for the review.
        and every cycle added to the window costs a cycle of that bound. An
        AMO or SC must yield on a set with a snoop of an unheld line, because
        S0 cannot compare its line with the snooped one. No data is lost.
-     - none yet
+     - ``held_lrsc_limit`` shows woken SCs presented at the end of the window
+       and taken late (known issues)
    * - SB-13
      - Every line is dirty, and four dirty victims of other ways hold the
        write-back buffers at the ``WAY_CMD`` write in cycle c, freeing at
