@@ -781,8 +781,8 @@ for the review.
        stores before the command give 69 lines and about 616 cycles with no
        buffer busy at the command.
      - target missed
-     - None yet.
-     - none yet
+     - None in this design. Marikina-L1D known issues lists it.
+     - no test reaches it
    * - SB-14
      - The workload of SB-1, with every line dirty and all 64 lines of the
        disabled way in use, eight a thread (thread t uses sets t, t+8 up to
