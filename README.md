@@ -142,7 +142,7 @@ The target figures are of the present design, from the top-level tests of `make 
 | layout, router DRC violations | none | 0 | yes | `make pnr` |
 | layout, ports without a minimum or maximum delay | none | 0 | yes | `make pnr` |
 | layout, cells | | 324,388 after synthesis with the units kept, 371,840 placed (with buffers, tie cells and the clock tree), 32 SRAM macros, die of 163,021 um2 | | `make pnr` |
-| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved, the longest (store buffer) in 190 s; the side unit, which the layout gave two ports of its own, proved inside the pipeline without the check's control rule; 46 input pins of kept modules that their modules never read tied in the top (Marikina-L1D known issues) | yes | `make pnr` |
+| routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved against the present RTL, the longest (store buffer) in 514 s beside a CI run; the side unit, which the layout gave two ports of its own, proved inside the pipeline without the check's control rule; 46 input pins of kept modules that their modules never read tied in the top (Marikina-L1D known issues) | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
 | line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
