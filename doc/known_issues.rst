@@ -134,16 +134,13 @@ Failing tests and missed targets
   accesses a cycle (``dr13_word_group_stores``), because every access needs
   that group's banks. The 0.95 target is defined over both groups (``make
   perf-hit``), so this is a bank layout limit.
-- ``make coverage`` reaches 139 of 150 cover points, and the other eleven are
+- ``make coverage`` reaches 141 of 151 cover points, and the other ten are
   in ``dv/tests/coverage_known_misses.txt``. The eight ``MqDemandBusyThread``
   points are missed because a thread's younger requests replay behind its
   demand park and it wakes only after the fill frees the demand entry
   (``demand_behind_joined_prefetch`` tries the other route and reaches none).
   ``SnpUniqueBeforeInstall`` is missed because no snoop comes between CompData
-  and CompAck, and ``SnoopBehindFill`` is above. ``PfDropNoVictim`` (a missing
-  prefetch pass finds no way it may take) is not reached by the random
-  prefetcher traffic, though neither the prefetch's two-cycle wait nor the
-  way prediction makes it unreachable. No directed test aims there.
+  and CompAck, and ``SnoopBehindFill`` is above.
 - CI aims at half an hour. Its last run took 1,494 s on 8 cores. On a
   machine of 2 cores it has not been timed.
 
