@@ -410,6 +410,14 @@ Gaps in formal and models
   ``arb_snoop_total`` assumes no side word lock of a snooped line, which a
   write half queued at the transfer can break (Marikina-L1D architecture,
   Pipeline).
+- Mutant row 84 (a way sweep's write-backs take turns with the victims'
+  for the buffers) survives ``way_sweep_victims``, and also
+  ``way_sweep_misses_before_seed2``, ``way_sweep_in_use``,
+  ``way_disable_dirty`` and its minimal run. Victims outside the swept way
+  wait while the sweep may still queue lines, so the dropped term decides
+  only when the sweep's last lines and a victim wait together, and it may no
+  longer change any outcome. No proof of that was run, so the row is out of
+  the CI set (``no`` in its last column) until a test or a proof settles it.
 - Faults on several lines of the snoop table's held flags, the snooped hold
   cut and the way sweep survive the tests written for those rules, so those
   lines are checked only where a test happens to need them (Marikina-L1D

@@ -1576,7 +1576,7 @@ the top-level test written with its mend:
 - row 76, an SC right behind an LR of its thread uses the reservation read
   before that LR (``lr_replace_back_to_back``);
 - row 77, a word lock of another line of its set sends the lookup of an E line
-  to a data pass (``snoop_clean_beside_drain``).
+  to a data pass (``snoop_stress_seed1``).
 
 Their kinds follow the draw script's rule, which puts four of them on control
 lines.
@@ -1585,7 +1585,7 @@ Rows 78 to 85 were added the same way for the mends of the snoop bounds, the
 misaligned LR and SC and the way disable, all on control lines:
 
 - row 78, an AMO or SC on the set of a snoop before its data pass no longer
-  yields (``snoop_dirty_sc_minimal``);
+  yields (``snoop_dirty_burst_rmw``);
 - row 79, the core is not held off after a snoop's transfer, behind a queued
   lookup or after a lookup's S2 (``snoop_burst_minimal``);
 - row 80, an LR hold is not cut while a snoop waits for its line
@@ -1596,7 +1596,8 @@ misaligned LR and SC and the way disable, all on control lines:
 - row 83, write-back data that has not started goes ahead of owed snoop data
   (``coherence_links``);
 - row 84, a way sweep's write-backs take turns with the victims' for the
-  buffers (``way_sweep_victims``);
+  buffers (``way_sweep_victims``), which survives it and is out of the CI set
+  (Marikina-L1D known issues);
 - row 85, the way sweep passes over no line in use
   (``way_sweep_in_use``).
 
