@@ -415,8 +415,8 @@ Gaps in formal and models
   ``way_sweep_misses_before_seed2``, ``way_sweep_in_use``,
   ``way_disable_dirty`` and its minimal run. Victims outside the swept way
   wait while the sweep may still queue lines, so the dropped term decides
-  only when the sweep's last lines and a victim wait together, and it may no
-  longer change any outcome. No proof of that was run, so the row is out of
+  only when the sweep's last lines and a victim wait together, and it may
+  change no outcome. No proof of that was run, so the row is out of
   the CI set (``no`` in its last column) until a test or a proof settles it.
 - Faults on several lines of the snoop table's held flags, the snooped hold
   cut and the way sweep survive the tests written for those rules, so those
