@@ -141,7 +141,7 @@ Failing tests and missed targets
   (``demand_behind_joined_prefetch`` tries the other route and reaches none).
   ``SnpUniqueBeforeInstall`` is missed because no snoop comes between CompData
   and CompAck, and ``SnoopBehindFill`` is above.
-- CI aims at half an hour. Its last run took 1,494 s on 8 cores. On a
+- CI aims at half an hour. Its last run took about 1,880 s on 8 cores. On a
   machine of 2 cores it has not been timed.
 
 Way prediction

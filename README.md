@@ -103,7 +103,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-One `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 9078422, took 1,494 s: lint 11 s, elab 1 s, test 278 s, coverage 774 s, mutants 121 s and formal 309 s (44 of 46 proofs pass, and `arb_snoop_bound` and `arb_snoop_total` fail as listed known issues). Every step passed, with a closing line of 976 passed and 42 failed. The closing line counts as failed each known-issue test or proof that fails: sixteen tests in the simulator run (the six `snoop_stress` runs, three `way_sweep_victims` runs, `perf_stride`, `reach_snoop_behind_fill` and the five `_ways2_` runs), thirteen in the Verilator runs of `make coverage` (the same but `way_sweep_victims_at_start_seed3` and two `_ways2_` runs, which pass there), the two proofs and the eleven known misses of the cover points. Every row of the mutant table but the two waived ones runs in CI, the equivalent ones as their proofs. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+The last `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 7e28e7d, took about 1,880 s: lint 13 s, elab 2 s, test 414 s, coverage 881 s, mutants 161 s and formal 404 s (46 of 46 proofs pass). It ended with a closing line of 1,076 passed and 39 failed, and two steps failed. In `make coverage`, `err_random_double_peer` failed in Verilator (Marikina-L1D known issues), and the cover point `PfDropNoVictim`, then listed as a known miss, was reached, so the list no longer names it. In `make mutants`, rows 77 and 78 survived the tests they named and row 84 survived its own. Rows 77 and 78 now name `snoop_stress_seed1` and `snoop_dirty_burst_rmw`, which kill them in `make mutants MUTANT_SELECT=77` and `MUTANT_SELECT=78`, and row 84 is out of the CI set (Marikina-L1D known issues). CI has not run since these changes. The closing line counts as failed each known-issue test or proof that fails, and each listed cover point miss. Every row of the mutant table but the two waived ones and row 84 runs in CI, the equivalent ones as their proofs. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `way-disable-dirty`, `way-disable-dirty-minimal`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
@@ -117,7 +117,7 @@ The flow is the stock OpenROAD-flow-scripts on ASAP7, timed after routing at the
 
 ## Measured results
 
-The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost`, `way_disable_dirty`, `way_sweep_in_use`, `way_sweep_victims` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same tests in Verilator and prints their figures. The snoop figures of `snoop_stress` are from seeds 1 to 3 in the simulator, on the full and the minimal build, and those of the burst and held-line tests from their runs in the list. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 591 cycles and 86.0%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the same CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
+The target figures are of the present design, from the top-level tests of `make test` with seed 1 in the simulator in one run (`perf_hit`, `perf_miss`, `snoop_latency`, `park_progress`, `way_disable_cost`, `way_disable_dirty`, `way_sweep_in_use`, `way_sweep_victims` and `perf_stride`, and the `_pf` runs of the first five with the prefetcher on for every thread), all with the way prediction on as it is after reset, and `perf_hit` also with it off. Each make target named below runs the same tests in Verilator and prints their figures. The snoop figures of `snoop_stress` are from seeds 1 to 3 in the simulator, on the full and the minimal build, and those of the burst and held-line tests from their runs in the list. The way-disable figures with stride streams are from `make way-disable-stride`, which deals the strides to the threads and moves the streams' start lines by the seed, over seeds 1 to 5 in Verilator (seed 1 in the simulator gives 591 cycles and 86.0%). The synthesis, layout and equivalence figures come from `make synth`, `make synth-area` and one call of `make pnr` on the present RTL. The coverage figures are from `make coverage` in the last CI run, and the mutant figures from `make mutants` on the present table. A figure from `make synth` rests on estimated wires and an ideal clock, before any repair and layout.
 
 | target | required | measured | met | make target |
 |---|---|---|---|---|
@@ -145,10 +145,10 @@ The target figures are of the present design, from the top-level tests of `make 
 | routed netlist equal to the RTL, one kept module at a time | every module proved | 23 of 23 modules proved against the present RTL, the longest (store buffer) in 514 s beside a CI run; the side unit, which the layout gave two ports of its own, proved inside the pipeline without the check's control rule; 46 input pins of kept modules that their modules never read tied in the top (Marikina-L1D known issues) | yes | `make pnr` |
 | synthesized netlist, top-level test `hit_miss` in the simulator | passes | passes | yes | `make pnr` |
 | synthesized netlist from unknown values, control outputs after reset | every one known | every one known from the first cycle after reset, over 400 cycles | yes | `make pnr` |
-| line and branch coverage of the RTL, full build | at least 90% | 99.0% of lines (820 of 828), 98.1% of branches (1026 of 1046) | yes | `make coverage` |
-| line and branch coverage of the RTL, minimal build | at least 90% | 98.9% of lines (735 of 743), 98.0% of branches (921 of 940) | yes | `make coverage` |
-| cover points of the test plan | every one reached | 139 of 150; the other 11 are listed as known misses with their reasons | no | `make coverage` |
-| mutants | every row killed or proved equivalent, at most two waived | 75 rows, 43 in control and 32 in data logic: 69 killed, 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30) | yes | `make mutants` |
+| line and branch coverage of the RTL, full build | at least 90% | 99.1% of lines (844 of 852), 98.1% of branches (1057 of 1078) | yes | `make coverage` |
+| line and branch coverage of the RTL, minimal build | at least 90% | 99.0% of lines (759 of 767), 97.9% of branches (952 of 972) | yes | `make coverage` |
+| cover points of the test plan | every one reached | 141 of 151; the other 10 are listed as known misses with their reasons | no | `make coverage` |
+| mutants | every row killed or proved equivalent, at most two waived | 81 rows, 46 in control and 35 in data logic: 74 killed (rows 77 and 78 in runs of their own), 4 proved equivalent (rows 9, 36, 43 and 60), 2 waived (rows 8 and 30), and row 84 survives every test tried and is out of the CI set (Marikina-L1D known issues) | no | `make mutants` |
 
 The stride figures depend on how the core issues and re-issues. The testbench's core presents a request in every cycle in which one of its threads has one to issue, taking the threads in turn with at most three requests of a thread in flight, and after a replay or park it re-issues from that request only once every younger request of the thread has had its outcome. With a core that presents a request whenever ready allows and re-issues each replayed request in the cycle after its outcome, the same streams gave 1.32 to 1.33 times over six runs that differ only in the random choices of the core and L2 models, measured outside the project's tests. The lowest figure known is 1.32 times (0.234 against 0.177 accesses per cycle).
 
