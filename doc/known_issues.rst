@@ -3,11 +3,20 @@ Marikina-L1D known issues
 
 This is the one list of what fails, misses its target, is not built or not
 run, and what our checks leave open, each with its reason. Apart from the hang
-of the two-way build below, nothing here is known to corrupt data or hang the
-block in the tests we run.
+of the two-way build and the poisoned write-back of ``err_random_double_peer``
+in Verilator below, nothing here is known to corrupt data or hang the block in
+the tests we run.
 
 Failing tests and missed targets
 --------------------------------
+
+- ``err_random_double_peer`` (``known-issue:verilator``) fails in Verilator
+  on the present RTL and passes there on the RTL before the changes to the
+  snoop credits, snooped holds and way sweep. At cycle 1480 a write-back of
+  line ``0x90e43`` carries poison on word 7, where the reference model saw no
+  poison reach that word. The simulator run of the same test passes, and its
+  random draws differ. It is not traced, so it may be a poison bit set on good
+  data, which would corrupt it, or a case the reference model does not follow.
 
 - A snoop to a dirty line can start its data 13 cycles after its transfer
   when a write half of its line waits behind others in the side unit's
