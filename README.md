@@ -103,7 +103,7 @@ SECDED, partitioning, the counters and the prefetcher can each be left out at bu
 | `make pnr` | synthesis, layout on ASAP7 with OpenROAD-flow-scripts (settings in `pnr/`, `FLOW_HOME` set), equivalence of the routed netlist to the RTL, and the synthesized netlist in the simulator |
 | `.ci/run` | the CI run: `make lint elab test coverage mutants formal`, ending with one line `N passed, N failed` |
 
-The last `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit 7e28e7d, took about 1,880 s: lint 13 s, elab 2 s, test 414 s, coverage 881 s, mutants 161 s and formal 404 s (46 of 46 proofs pass). It ended with a closing line of 1,076 passed and 39 failed, and two steps failed. In `make coverage`, `err_random_double_peer` failed in Verilator (Marikina-L1D known issues), and the cover point `PfDropNoVictim`, then listed as a known miss, was reached, so the list no longer names it. In `make mutants`, rows 77 and 78 survived the tests they named and row 84 survived its own. Rows 77 and 78 now name `snoop_stress_seed1` and `snoop_dirty_burst_rmw`, which kill them in `make mutants MUTANT_SELECT=77` and `MUTANT_SELECT=78`, and row 84 is out of the CI set (Marikina-L1D known issues). CI has not run since these changes. The closing line counts as failed each known-issue test or proof that fails, and each listed cover point miss. Every row of the mutant table but the two waived ones and row 84 runs in CI, the equivalent ones as their proofs. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
+The last `.ci/run` in a fresh clone with an empty HOME, on the 8-core machine, at commit cae2872, took about 1,880 s: lint 13 s, elab 2 s, test 414 s, coverage 881 s, mutants 161 s and formal 404 s (46 of 46 proofs pass). It ended with a closing line of 1,076 passed and 39 failed, and two steps failed. In `make coverage`, `err_random_double_peer` failed in Verilator (Marikina-L1D known issues), and the cover point `PfDropNoVictim`, then listed as a known miss, was reached, so the list no longer names it. In `make mutants`, rows 77 and 78 survived the tests they named and row 84 survived its own. Rows 77 and 78 now name `snoop_stress_seed1` and `snoop_dirty_burst_rmw`, which kill them in `make mutants MUTANT_SELECT=77` and `MUTANT_SELECT=78`, and row 84 is out of the CI set (Marikina-L1D known issues). CI has not run since these changes. The closing line counts as failed each known-issue test or proof that fails, and each listed cover point miss. Every row of the mutant table but the two waived ones and row 84 runs in CI, the equivalent ones as their proofs. Tests, coverage runs, mutants and proofs each run as many at once as the machine has cores, the longest first.
 
 `make model` (the Murphi protocol models, with the Debian package rumur), `make synth`, `make synth-area` and `make pnr` run outside CI. The target measurements run in `make test` as top-level tests, and each also has a make target of its own (`make perf-hit`, `perf-miss`, `snoop-latency`, `park-progress`, `way-disable`, `way-disable-pf`, `way-disable-stride`, `way-disable-dirty`, `way-disable-dirty-minimal`, `perf-stride`) that runs it in Verilator and prints its figure. Build products go under `build/`, or under `BUILD_DIR` when it is set.
 
