@@ -15,7 +15,9 @@ Failing tests and missed targets
   snoop credits, snooped holds and way sweep. At cycle 1480 a write-back of
   line ``0x90e43`` carries poison on word 7, where the reference model saw no
   poison reach that word. The simulator run of the same test passes, and its
-  random draws differ. It is not traced, so it may be a poison bit set on good
+  random draws differ. In Verilator it also passes on the snoop credit
+  changes alone and on the way sweep changes alone, so the snooped hold cut
+  or the merge of the three is the suspect. It is not traced, so it may be a poison bit set on good
   data, which would corrupt it, or a case the reference model does not follow.
 
 - A snoop to a dirty line can start its data 13 cycles after its transfer
